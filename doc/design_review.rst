@@ -1,0 +1,195 @@
+Design review
+=============
+
+The plan of the gate was reviewed before any RTL was written, and again later by a second reading of the plan
+against the requirements. Each finding below was worked through as a concrete case, and the plan was changed as
+shown. The last column names the test or run that covers the finding, or says that it has none yet. A test listed
+in the known-issues list (``doc/known_issues.rst``) is named there with its failure.
+
+Ordinary operation
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Forwarding only from P6 missed the index (read at P0) and the order records (read at P3). A cancel six slots
+       after its new order found no entry, and two fills six slots apart lost one.
+     - High
+     - Forwarding spans every table's own read stage to P11: eleven operations for the index, eight for records.
+     - Not covered yet
+   * - R2
+     - Two different keys in one wash set, index bucket or position set both took the same free way, because
+       forwarding compared keys only. The second insert overwrote the first.
+     - High
+     - In-flight inserts carry set, way and key. Later operations on the same set mask claimed ways, and the full
+       check counts in-flight claims.
+     - Not covered yet
+   * - R3
+     - The wash compare at P9 missed the operation one slot ahead, so a buy was rejected against a sell whose cancel
+       ack had just been applied. Free-slot counts had the same gap.
+     - High
+     - Cross and free-slot vectors are corrected at P10 for the operation at P11.
+     - Not built yet (wash matcher)
+   * - R4
+     - A fill in the slot after a replace of the same order left the replacement with 100 leaves where the exchange
+       had 60, so 440 stayed reserved for ever.
+     - High
+     - Replace acks carry both tokens and the exchange's leaves for the replacement and are applied as two
+       operations. Every execution report carries leaves.
+     - Not built yet (event reconciler)
+   * - R5
+     - After cancel-resting freed a slot that a new order then took, the resting order's cancel ack cleared the new
+       owner's slot.
+     - High
+     - Each slot stores its owner's handle and session, and a close frees only a slot that still holds its handle.
+     - Not built yet (wash matcher)
+
+Limits, errors and mode changes
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - Under a standing event backlog, a starving control operation (a kill, a lowered limit, a lock clear) lost
+       every free slot to a queued event and never took effect.
+     - High
+     - A control operation that has waited 256 cycles takes the next slot ahead of events and orders.
+       Single-stage table operations share a slot with an event that does not use those tables.
+     - Not covered yet
+   * - L2
+     - A scrub read passed a write parked in the write buffer and then wrote the stale word back over it, losing a
+       reservation.
+     - High
+     - Scrub reads merge with the write buffer, a scrub write-back is dropped if the address was written after the
+       scrub read, and a double-bit word is never written back.
+     - Not covered yet
+   * - L3
+     - An account moved to another group while it had a working sell at 100 sent a buy at 101. The buy was matched
+       only against the new group and crossed the account's own order.
+     - High
+     - The exposure record keeps the working-order count and the group those orders were accepted under. New orders
+       and replaces are rejected (group move pending) until the count is zero.
+     - Not covered yet
+   * - L4
+     - Cancel-resting removed the resting slot at once. The exchange rejected the gate's cancel, the resting order
+       stayed live, and a later buy crossed it unseen.
+     - High
+     - The slot stays, marked cancel-pending, and a later crossing order is rejected. A cancel reject clears the
+       mark.
+     - Not built yet (wash matcher)
+   * - L5
+     - A double-bit error in a word of lock bits, followed by any lock write to that word, rewrote it with fresh
+       check bits and unlocked an account that software had not cleared.
+     - High
+     - A double-bit error in a lock word reads as all locked, and the word is rewritten all locked.
+     - Not covered yet
+   * - L6
+     - A packet without tlast on beat 2 swallows what follows up to its tlast.
+     - Not a fault
+     - Every packet, from one tlast to the next, gets exactly one verdict.
+     - Not covered yet
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - With random keys a single 4-way hash rejects about 20% of 64K positions and 3.8% of 32K orders.
+     - High
+     - Two-choice hashing over two sub-tables for the index (2 x 8K x 4) and positions (2 x 16K x 4).
+     - Not covered yet
+   * - B2
+     - Index ways that shared a macro word made every removal a read-modify-write, so closing events needed an index
+       read that collided with order reads.
+     - High
+     - Each index way sits in macros of its own and the record keeps its way, so a removal is a plain write.
+     - Not covered yet
+   * - B3
+     - A 16-entry write buffer less the 14 writes still in flight after a stall left two usable entries, and two
+       streams in one bank stalled ingress at the target rate.
+     - Medium
+     - 32 entries. A read that hits the buffer skips its bank so the bank drains, and the watermark reserves only
+       the writes that can still arrive.
+     - Not covered yet
+   * - B4
+     - An 8K execution-ID filter evicts an ID within about 1,200 fills, so a late repeated fill would be applied
+       twice.
+     - High
+     - Records keep the last execution ID and every execution report carries leaves, so a repeated or stale report
+       on a working order always fails. The filter adds repeats across orders within its window.
+     - Not built yet (event reconciler)
+   * - B5
+     - At the target load orders and events fill every slot, so a control operation either stalls ingress or grows
+       the event backlog.
+     - Medium
+     - Control operations on single-stage tables share a slot with an event that does not use those tables.
+     - Not covered yet
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Under the cancel-resting policy a buy at 101 was forwarded while the group's sell at 100 was only marked
+       cancel-pending. The buy can reach the exchange first and trade with the sell, and the gate cancel may be
+       rejected or travel on another session.
+     - High
+     - Under this policy too the crossing order is rejected (reason wash retry) while the gate cancels are sent.
+       A resubmission passes once the resting orders are closed.
+     - Not built yet (wash matcher)
+   * - S2
+     - A notional of 2^64 (price 2^34 equal to the reference, quantity 2^30) wrapped to zero in a 64-bit compare,
+       reserved nothing and passed every limit.
+     - High
+     - The full 96-bit product is kept, and an order whose notional is 2^63 or more is rejected (notional range).
+       Limit compares carry a guard bit, and fill notionals saturate.
+     - Not covered yet
+   * - S3
+     - A gate cancel queued by an order launched two cycles after the resting order could leave on egress before
+       the resting order itself. The exchange rejected the cancel and the resting order stayed live.
+     - High
+     - A generated cancel becomes eligible only at the c24 point of the order that caused it, and verdicts go
+       first, so every target has already left.
+     - Not built yet (wash matcher)
+   * - S4
+     - A replace launched one slot after a fill of 40 on a 100-lot order reserved 100 x 11 at its multiply, which
+       starts before the fill is decided, while the serial result is 60 x 11.
+     - High
+     - A replacement's leaves are its full new quantity until the replace ack sets the exchange's leaves, so its
+       reservation depends only on the descriptor. The ack releases the difference.
+     - Not covered yet
+   * - S5
+     - 4,096 groups each placing one order in 8 symbols need 32,768 wash entries, but the store had 8,192.
+     - High
+     - The wash store has 2 x 4,096 sets x 8 ways, sized for 32K distinct pairs with hashing slack.
+     - Not built yet (wash matcher)
