@@ -1,0 +1,173 @@
+// Assertions bound into sur_vdt
+module sur_vdt_chk (
+  input         clk,
+  input         rst_n,
+  input         op_valid_p0,
+  input [4:0]   op_kind_p0,
+  input [3:0]   op_session_p0,
+  input [319:0] op_desc_p0,
+  input [31:0]  op_stamp_p0,
+  input         vdt_count_valid,
+  input         map_fail_p10,
+  input [7:0]   map_reason_p10,
+  input         ari_fail_p10,
+  input [7:0]   ari_reason_p10,
+  input         wot_fail_p10,
+  input [7:0]   wot_reason_p10,
+  input         exp_fail_p10,
+  input [7:0]   exp_reason_p10,
+  input         m_egr_tvalid,
+  input         m_egr_tready,
+  input [255:0] m_egr_tdata,
+  input         m_egr_tlast,
+  input [3:0]   m_egr_tdest,
+  input [31:0]  m_egr_tuser,
+  input         m_rej_tvalid,
+  input         m_rej_tready,
+  input [127:0] m_rej_tdata,
+  input         m_rej_tlast,
+
+  // internal state of the verdict unit
+  input         is_order,
+  input [21:1]  verdict_at,
+  input         accept_p11,
+  input         verdict,
+  input         context_empty,
+  input         context_full,
+  input         egr_push,
+  input         egr_full,
+  input         rej_push,
+  input         rej_full,
+  input         ntc_push,
+  input         ntc_full
+);
+
+`include "sur_defs.vh"
+
+  // launched orders, split by outcome at P11, checked against the streams
+  typedef struct {
+    logic [3:0]  session;
+    logic [63:0] clordid;
+    logic [31:0] stamp;
+  } order_t;
+
+  order_t launched[$];
+  order_t accepted[$];
+  order_t rejected[$];
+  order_t order;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      launched.delete();
+      accepted.delete();
+      rejected.delete();
+    end else begin
+      if (verdict_at[SUR_P_COMMIT]) begin
+        if (launched.size() == 0) begin
+          $error("verdict without a launched order");
+        end else begin
+          order = launched.pop_front();
+          if (accept_p11)
+            accepted.push_back(order);
+          else
+            rejected.push_back(order);
+        end
+      end
+      if (is_order)
+        launched.push_back('{op_session_p0, op_desc_p0[SUR_D_CLORDID +: 64], op_stamp_p0});
+
+      if (m_egr_tvalid && m_egr_tready) begin
+        if (accepted.size() == 0) begin
+          $error("egress beat without an accepted order");
+        end else begin
+          order = accepted.pop_front();
+          if (m_egr_tdest != order.session || m_egr_tdata[SUR_G_CLORDID_LO +: 32] != order.clordid[31:0] ||
+              m_egr_tuser != order.stamp)
+            $error("egress beat out of launch order");
+        end
+      end
+      if (m_rej_tvalid && m_rej_tready && m_rej_tdata[SUR_R_KIND +: 8] == SUR_RJ_REJECT) begin
+        if (rejected.size() == 0) begin
+          $error("reject beat without a rejected order");
+        end else begin
+          order = rejected.pop_front();
+          if (m_rej_tdata[SUR_R_SESSION +: 8] != {4'd0, order.session} ||
+              m_rej_tdata[SUR_R_CLORDID +: 64] != order.clordid || m_rej_tdata[SUR_R_STAMP +: 32] != order.stamp)
+            $error("reject beat out of launch order");
+        end
+      end
+    end
+  end
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (!rst_n);
+
+  // AXI-Stream outputs hold until taken
+  a_egr_stable:  assert property (m_egr_tvalid && !m_egr_tready |=>
+                                  m_egr_tvalid && $stable(m_egr_tdata) && $stable(m_egr_tdest) &&
+                                  $stable(m_egr_tuser));
+  a_rej_stable:  assert property (m_rej_tvalid && !m_rej_tready |=> m_rej_tvalid && $stable(m_rej_tdata));
+  a_egr_last:    assert property (m_egr_tvalid |-> m_egr_tlast);
+  a_rej_last:    assert property (m_rej_tvalid |-> m_rej_tlast);
+
+  // a unit fails exactly when it reports a reason
+  a_map_reason:  assert property (map_fail_p10 == (map_reason_p10 != SUR_RSN_NONE));
+  a_ari_reason:  assert property (ari_fail_p10 == (ari_reason_p10 != SUR_RSN_NONE));
+  a_wot_reason:  assert property (wot_fail_p10 == (wot_reason_p10 != SUR_RSN_NONE));
+  a_exp_reason:  assert property (exp_fail_p10 == (exp_reason_p10 != SUR_RSN_NONE));
+
+  // one verdict per launched order, formed at P21 and counted at P22
+  a_one_verdict: assert property (is_order |-> ##(SUR_P_VERDICT - 1) verdict);
+  a_verdict_src: assert property (verdict |-> $past(is_order, SUR_P_VERDICT - 1));
+  a_counted:     assert property (verdict |=> vdt_count_valid);
+  a_count_src:   assert property (vdt_count_valid |-> $past(verdict));
+
+  // queues never overflow
+  a_context:     assert property (is_order |-> !context_full);
+  a_context_pop: assert property (verdict |-> !context_empty);
+  a_egr_room:    assert property (egr_push |-> !egr_full);
+  a_rej_room:    assert property (rej_push |-> !rej_full);
+  a_ntc_room:    assert property (ntc_push |-> !ntc_full);
+
+endmodule
+
+bind sur_vdt sur_vdt_chk u_chk (
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .op_valid_p0     (op_valid_p0),
+  .op_kind_p0      (op_kind_p0),
+  .op_session_p0   (op_session_p0),
+  .op_desc_p0      (op_desc_p0),
+  .op_stamp_p0     (op_stamp_p0),
+  .vdt_count_valid (vdt_count_valid),
+  .map_fail_p10    (map_fail_p10),
+  .map_reason_p10  (map_reason_p10),
+  .ari_fail_p10    (ari_fail_p10),
+  .ari_reason_p10  (ari_reason_p10),
+  .wot_fail_p10    (wot_fail_p10),
+  .wot_reason_p10  (wot_reason_p10),
+  .exp_fail_p10    (exp_fail_p10),
+  .exp_reason_p10  (exp_reason_p10),
+  .m_egr_tvalid    (m_egr_tvalid),
+  .m_egr_tready    (m_egr_tready),
+  .m_egr_tdata     (m_egr_tdata),
+  .m_egr_tlast     (m_egr_tlast),
+  .m_egr_tdest     (m_egr_tdest),
+  .m_egr_tuser     (m_egr_tuser),
+  .m_rej_tvalid    (m_rej_tvalid),
+  .m_rej_tready    (m_rej_tready),
+  .m_rej_tdata     (m_rej_tdata),
+  .m_rej_tlast     (m_rej_tlast),
+  .is_order        (is_order),
+  .verdict_at      (verdict_at),
+  .accept_p11      (accept_p11),
+  .verdict         (verdict),
+  .context_empty   (context_empty),
+  .context_full    (context_full),
+  .egr_push        (egr_push),
+  .egr_full        (egr_full),
+  .rej_push        (rej_push),
+  .rej_full        (rej_full),
+  .ntc_push        (ntc_push),
+  .ntc_full        (ntc_full)
+);

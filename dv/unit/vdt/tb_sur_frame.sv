@@ -1,0 +1,937 @@
+// Slot pipeline frame test: ingress, arbiter and verdict units around stub table units
+module tb_sur_frame;
+
+`include "sur_defs.vh"
+
+  import "DPI-C" function int unsigned sur_crc32_bytes(input bit [511:0] data, input int len);
+
+  localparam int CYCLE_LIMIT = 3_000_000;
+  localparam int INIT_CYCLES = 40;
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+
+  logic                              clk;
+  logic                              rst_n;
+  logic [63:0]                       time_ns;
+  logic                              s_ord_tvalid;
+  logic                              s_ord_tready;
+  logic [255:0]                      s_ord_tdata;
+  logic                              s_ord_tlast;
+  logic [4:0]                        s_ord_tuser;
+  logic                              s_evt_tvalid;
+  logic                              s_evt_tready;
+  logic [255:0]                      s_evt_tdata;
+  logic                              s_evt_tlast;
+  logic [0:0]                        s_evt_tuser;
+  logic                              m_egr_tvalid;
+  logic                              m_egr_tready;
+  logic [255:0]                      m_egr_tdata;
+  logic                              m_egr_tlast;
+  logic [3:0]                        m_egr_tdest;
+  logic [31:0]                       m_egr_tuser;
+  logic                              m_rej_tvalid;
+  logic                              m_rej_tready;
+  logic [127:0]                      m_rej_tdata;
+  logic                              m_rej_tlast;
+
+  logic                              op_valid_p0;
+  logic [SUR_OP_W-1:0]               op_kind_p0;
+  logic [SUR_REASON_W-1:0]           op_reason_p0;
+  logic [SUR_SESSION_W-1:0]          op_session_p0;
+  logic [SUR_DESC_KEEP_W-1:0]        op_desc_p0;
+  logic [SUR_TIME_W-1:0]             op_time_p0;
+  logic [SUR_STAMP_W-1:0]            op_stamp_p0;
+  logic                              ctl_valid_p0;
+  logic [SUR_TID_W-1:0]              ctl_table_p0;
+  logic                              ctl_write_p0;
+  logic [SUR_CTL_ADDR_W-1:0]         ctl_addr_p0;
+  logic [SUR_CTL_DATA_W-1:0]         ctl_data_p0;
+  logic                              ing_valid_c2;
+  logic [SUR_OP_W-1:0]               ing_kind_c2;
+  logic [SUR_REASON_W-1:0]           ing_reason_c2;
+  logic [SUR_SESSION_W-1:0]          ing_session_c2;
+  logic [SUR_DESC_KEEP_W-1:0]        ing_desc_c2;
+  logic                              ing_busy;
+  logic [SUR_SESSIONS*SUR_SEQ_W-1:0] ing_seq_expect;
+  logic                              evt_order_hold;
+  logic                              evt_init_done;
+  logic [SUR_STAMP_W-1:0]            evt_stamp;
+  logic                              evt_ctl_ack;
+  logic                              evt_ntc_valid;
+  logic [127:0]                      evt_ntc_data;
+  logic                              vdt_commit_p11;
+  logic                              vdt_credit_ok;
+  logic                              vdt_count_valid;
+  logic [SUR_REASON_W-1:0]           vdt_count_reason;
+  logic                              vdt_ntc_drop;
+
+  // stub units and software
+  logic                              tbl_stall;
+  logic                              tbl_init_done;
+  logic                              map_fail_p10;
+  logic [SUR_REASON_W-1:0]           map_reason_p10;
+  logic                              ari_fail_p10;
+  logic [SUR_REASON_W-1:0]           ari_reason_p10;
+  logic                              wot_fail_p10;
+  logic [SUR_REASON_W-1:0]           wot_reason_p10;
+  logic                              exp_fail_p10;
+  logic [SUR_REASON_W-1:0]           exp_reason_p10;
+  logic [SUR_TOKEN_W-1:0]            wot_token_p11;
+  logic [SUR_TOKEN_W-1:0]            wot_orig_token_p11;
+  logic                              csr_ctl_req;
+  logic [SUR_OP_W-1:0]               csr_ctl_kind;
+  logic [SUR_TID_W-1:0]              csr_ctl_table;
+  logic                              csr_ctl_write;
+  logic [SUR_CTL_ADDR_W-1:0]         csr_ctl_addr;
+  logic [SUR_CTL_DATA_W-1:0]         csr_ctl_data;
+  logic                              csr_ntc_valid;
+  logic [127:0]                      csr_ntc_data;
+  logic                              stub_ntc_valid;
+  logic [127:0]                      stub_ntc_data;
+
+  sur_ing u_ing (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_ord_tvalid   (s_ord_tvalid),
+    .s_ord_tready   (s_ord_tready),
+    .s_ord_tdata    (s_ord_tdata),
+    .s_ord_tlast    (s_ord_tlast),
+    .s_ord_tuser    (s_ord_tuser),
+    .evt_order_hold (evt_order_hold),
+    .vdt_credit_ok  (vdt_credit_ok),
+    .csr_seq_we     (1'b0),
+    .csr_seq_session(4'd0),
+    .csr_seq_value  (32'd0),
+    .ing_valid_c2   (ing_valid_c2),
+    .ing_kind_c2    (ing_kind_c2),
+    .ing_reason_c2  (ing_reason_c2),
+    .ing_session_c2 (ing_session_c2),
+    .ing_desc_c2    (ing_desc_c2),
+    .ing_busy       (ing_busy),
+    .ing_seq_expect (ing_seq_expect)
+  );
+
+  sur_evt u_evt (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .time_ns        (time_ns),
+    .s_evt_tvalid   (s_evt_tvalid),
+    .s_evt_tready   (s_evt_tready),
+    .s_evt_tdata    (s_evt_tdata),
+    .s_evt_tlast    (s_evt_tlast),
+    .s_evt_tuser    (s_evt_tuser),
+    .ing_valid_c2   (ing_valid_c2),
+    .ing_kind_c2    (ing_kind_c2),
+    .ing_reason_c2  (ing_reason_c2),
+    .ing_session_c2 (ing_session_c2),
+    .ing_desc_c2    (ing_desc_c2),
+    .ing_busy       (ing_busy),
+    .csr_ctl_req    (csr_ctl_req),
+    .csr_ctl_kind   (csr_ctl_kind),
+    .csr_ctl_table  (csr_ctl_table),
+    .csr_ctl_write  (csr_ctl_write),
+    .csr_ctl_addr   (csr_ctl_addr),
+    .csr_ctl_data   (csr_ctl_data),
+    .tbl_stall      (tbl_stall),
+    .tbl_init_done  (tbl_init_done),
+    .op_valid_p0    (op_valid_p0),
+    .op_kind_p0     (op_kind_p0),
+    .op_reason_p0   (op_reason_p0),
+    .op_session_p0  (op_session_p0),
+    .op_desc_p0     (op_desc_p0),
+    .op_time_p0     (op_time_p0),
+    .op_stamp_p0    (op_stamp_p0),
+    .ctl_valid_p0   (ctl_valid_p0),
+    .ctl_table_p0   (ctl_table_p0),
+    .ctl_write_p0   (ctl_write_p0),
+    .ctl_addr_p0    (ctl_addr_p0),
+    .ctl_data_p0    (ctl_data_p0),
+    .evt_ctl_ack    (evt_ctl_ack),
+    .evt_order_hold (evt_order_hold),
+    .evt_init_done  (evt_init_done),
+    .evt_stamp      (evt_stamp),
+    .evt_ntc_valid  (evt_ntc_valid),
+    .evt_ntc_data   (evt_ntc_data)
+  );
+
+  // the event half sends no notices yet, so the stub drives that input
+  sur_vdt u_vdt (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .op_valid_p0        (op_valid_p0),
+    .op_kind_p0         (op_kind_p0),
+    .op_reason_p0       (op_reason_p0),
+    .op_session_p0      (op_session_p0),
+    .op_desc_p0         (op_desc_p0),
+    .op_stamp_p0        (op_stamp_p0),
+    .ing_valid_c2       (ing_valid_c2),
+    .ing_busy           (ing_busy),
+    .map_fail_p10       (map_fail_p10),
+    .map_reason_p10     (map_reason_p10),
+    .ari_fail_p10       (ari_fail_p10),
+    .ari_reason_p10     (ari_reason_p10),
+    .wot_fail_p10       (wot_fail_p10),
+    .wot_reason_p10     (wot_reason_p10),
+    .exp_fail_p10       (exp_fail_p10),
+    .exp_reason_p10     (exp_reason_p10),
+    .wot_token_p11      (wot_token_p11),
+    .wot_orig_token_p11 (wot_orig_token_p11),
+    .csr_ntc_valid      (csr_ntc_valid),
+    .csr_ntc_data       (csr_ntc_data),
+    .evt_ntc_valid      (stub_ntc_valid),
+    .evt_ntc_data       (stub_ntc_data),
+    .vdt_commit_p11     (vdt_commit_p11),
+    .vdt_credit_ok      (vdt_credit_ok),
+    .vdt_count_valid    (vdt_count_valid),
+    .vdt_count_reason   (vdt_count_reason),
+    .vdt_ntc_drop       (vdt_ntc_drop),
+    .m_egr_tvalid       (m_egr_tvalid),
+    .m_egr_tready       (m_egr_tready),
+    .m_egr_tdata        (m_egr_tdata),
+    .m_egr_tlast        (m_egr_tlast),
+    .m_egr_tdest        (m_egr_tdest),
+    .m_egr_tuser        (m_egr_tuser),
+    .m_rej_tvalid       (m_rej_tvalid),
+    .m_rej_tready       (m_rej_tready),
+    .m_rej_tdata        (m_rej_tdata),
+    .m_rej_tlast        (m_rej_tlast)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------------
+
+  int unsigned now;
+  int unsigned errors;
+  bit          tbl_stall_seen;
+  bit          evt_order_hold_next;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", now, message);
+  endfunction
+
+  // knobs of the current phase
+  int unsigned gap_percent;
+  int unsigned bad_percent;
+  int unsigned truncated_percent;
+  int unsigned egr_stall_percent;
+  int unsigned rej_stall_percent;
+  int unsigned stall_percent;
+  int unsigned ctl_percent;
+  int unsigned notice_percent;
+  int unsigned fail_percent;
+  bit          strict;
+  bit          ready_watch;
+  int unsigned ready_drops;
+
+  // ---------------------------------------------------------------------------
+  // Ingress source
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [255:0] data;
+    logic         last;
+    logic [4:0]   user;
+  } beat_t;
+
+  typedef struct {
+    logic [SUR_OP_W-1:0] kind;
+    logic [255:0]        beat;
+    bit                  last_half;
+  } event_op_t;
+
+  event_op_t   events_expected[$];
+  bit          events_on;
+  int unsigned event_percent;
+  bit          event_taken;
+  int unsigned events_launched;
+  int unsigned event_beats_in;
+  int unsigned event_beats_out;
+  int unsigned backlog_peak;
+  int unsigned shared_slots;
+
+  beat_t       stimulus[$];
+  logic [31:0] planned_seq[SUR_SESSIONS];
+  int unsigned to_generate;
+  int unsigned packets_sent;
+  bit          accepted;
+
+  task automatic queue_packet();
+    bit [511:0] desc;
+    int         session;
+    int         lot;
+    int         tick;
+    int         order_type;
+    beat_t      beat;
+
+    session = $urandom_range(0, SUR_SESSIONS - 1);
+    for (int index = 0; index < 16; index++)
+      desc[32*index +: 32] = $urandom;
+    lot        = $urandom_range(0, 3);
+    tick       = $urandom_range(0, 4);
+    order_type = $urandom_range(1, 2);
+    desc[SUR_D_MSG +: 8]       = 8'($urandom_range(1, 3));
+    desc[SUR_D_SIDE +: 8]      = 8'($urandom_range(1, 2));
+    desc[SUR_D_ORD_TYPE +: 8]  = 8'(order_type);
+    desc[SUR_D_LOT_CODE +: 4]  = 4'(lot);
+    desc[SUR_D_TICK_CODE +: 4] = 4'(tick);
+    desc[SUR_D_QTY +: 32]      = 32'($urandom_range(1, 1000)) * 32'(lot == 0 ? 1 : lot == 1 ? 10 : lot == 2 ? 100 : 1000);
+    desc[SUR_D_PRICE +: 64]    = (order_type == 2) ? 64'd0 :
+                                 64'($urandom_range(1, 1000)) * 64'(tick == 0 ? 1 : tick == 1 ? 100 :
+                                                                    tick == 2 ? 10_000 : tick == 3 ? 50_000 : 100_000);
+    if ($urandom_range(0, 99) < bad_percent)
+      desc[SUR_D_SIDE +: 8] = 8'd9;
+    desc[SUR_D_SEQ +: 32] = planned_seq[session];
+    planned_seq[session]++;
+    desc[SUR_D_CRC +: 32] = sur_crc32_bytes(desc, SUR_D_CRC_BYTES);
+
+    beat.data = desc[255:0];
+    beat.user = {1'b0, 4'(session)};
+    if ($urandom_range(0, 99) < truncated_percent) begin
+      // a one-beat packet does not advance the sequence
+      planned_seq[session]--;
+      beat.last = 1'b1;
+      stimulus.push_back(beat);
+    end else begin
+      beat.last = 1'b0;
+      stimulus.push_back(beat);
+      beat.data = desc[511:256];
+      beat.last = 1'b1;
+      stimulus.push_back(beat);
+    end
+    packets_sent++;
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      while (to_generate > 0 && stimulus.size() < 8) begin
+        queue_packet();
+        to_generate--;
+      end
+      if (!s_ord_tvalid || accepted) begin
+        if (stimulus.size() > 0 && $urandom_range(0, 99) >= gap_percent) begin
+          s_ord_tvalid <= 1'b1;
+          s_ord_tdata  <= stimulus[0].data;
+          s_ord_tlast  <= stimulus[0].last;
+          s_ord_tuser  <= stimulus[0].user;
+          void'(stimulus.pop_front());
+        end else begin
+          s_ord_tvalid <= 1'b0;
+        end
+      end
+      m_egr_tready <= ($urandom_range(0, 99) >= egr_stall_percent);
+      m_rej_tready <= ($urandom_range(0, 99) >= rej_stall_percent);
+      tbl_stall    <= ($urandom_range(0, 99) < stall_percent);
+      if (!events_on) begin
+        s_evt_tvalid <= 1'($urandom_range(0, 1));
+        s_evt_tdata  <= {8{$urandom}};
+        s_evt_tlast  <= 1'b1;
+        s_evt_tuser  <= 1'b0;
+      end else if (!s_evt_tvalid || event_taken) begin
+        if ($urandom_range(0, 99) < event_percent) begin
+          s_evt_tvalid <= 1'b1;
+          s_evt_tdata  <= {{7{$urandom}}, 16'($urandom), 8'($urandom), 8'($urandom_range(0, 10))};
+          s_evt_tlast  <= ($urandom_range(0, 19) != 0);
+          s_evt_tuser  <= ($urandom_range(0, 19) == 0);
+        end else begin
+          s_evt_tvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // slot operations of an event beat, from the event type byte
+  function automatic void expect_event(logic [255:0] beat, bit last, bit error);
+    event_op_t op;
+    op.beat = beat;
+    op.last_half = 1'b1;
+    if (error || !last) begin
+      op.kind = SUR_OP_EV_BAD;
+    end else begin
+      case (beat[7:0])
+        SUR_EV_ACK:          op.kind = SUR_OP_EV_ACK;
+        SUR_EV_FILL:         op.kind = SUR_OP_EV_FILL;
+        SUR_EV_CANCEL_ACK:   op.kind = SUR_OP_EV_CANCEL_ACK;
+        SUR_EV_REPLACE_REJ:  op.kind = SUR_OP_EV_REPL_REJECT;
+        SUR_EV_CANCEL_REJ:   op.kind = SUR_OP_EV_CANCEL_REJ;
+        SUR_EV_EXCH_REJECT:  op.kind = SUR_OP_EV_EXCH_REJECT;
+        SUR_EV_UNSOL_CANCEL: op.kind = SUR_OP_EV_UNSOL_CANCEL;
+        SUR_EV_REF_PRICE:    op.kind = SUR_OP_EV_REF_PRICE;
+        SUR_EV_REPLACE_ACK: begin
+          op.kind = SUR_OP_EV_REPL_CLOSE;
+          op.last_half = 1'b0;
+          events_expected.push_back(op);
+          op.kind = SUR_OP_EV_REPL_SET;
+          op.last_half = 1'b1;
+        end
+        default:             op.kind = SUR_OP_EV_BAD;
+      endcase
+    end
+    events_expected.push_back(op);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Software: control operations and notices
+  // ---------------------------------------------------------------------------
+
+  int unsigned ctl_requested_at;
+  int unsigned ctl_launched;
+  int unsigned ctl_longest_wait;
+  int unsigned ctl_starved;
+  int unsigned ctl_stalled;
+  bit          ctl_acked;
+  int unsigned notices_sent;
+  logic [127:0] notices[$];
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      // software raises the next request at least a cycle after the ack
+      if (!csr_ctl_req && !ctl_acked && $urandom_range(0, 999) < ctl_percent) begin
+        csr_ctl_req   <= 1'b1;
+        if ($urandom_range(0, 1) == 0) begin
+          csr_ctl_kind  <= SUR_OP_NONE;
+          csr_ctl_table <= 4'($urandom_range(SUR_TID_ACCOUNT, SUR_TID_SYMBOL));
+        end else begin
+          csr_ctl_kind  <= 5'($urandom_range(SUR_OP_CTL_LOCK_CLEAR, SUR_OP_CTL_ORDER_READ));
+          csr_ctl_table <= 4'($urandom_range(SUR_TID_LOCK, SUR_TID_ORDER));
+        end
+        csr_ctl_write <= 1'($urandom_range(0, 1));
+        csr_ctl_addr  <= 16'($urandom);
+        csr_ctl_data  <= {16{$urandom}};
+        ctl_requested_at <= now;
+        ctl_stalled      <= 0;
+      end
+
+      csr_ntc_valid  <= 1'b0;
+      stub_ntc_valid <= 1'b0;
+      if ($urandom_range(0, 999) < notice_percent) begin
+        csr_ntc_valid <= 1'b1;
+        csr_ntc_data  <= {32'(notices_sent), {11{8'($urandom)}}, SUR_RJ_ALARM};
+        notices_sent++;
+      end
+      if ($urandom_range(0, 999) < notice_percent) begin
+        stub_ntc_valid <= 1'b1;
+        stub_ntc_data  <= {32'(notices_sent + 32'h8000_0000), {11{8'($urandom)}}, SUR_RJ_NOTICE};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stub table units: results at P10 and tokens at P11, planned at launch
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit                      order;
+    bit                      verdict;
+    bit                      commit;
+    bit [3:0]                fails;
+    logic [SUR_REASON_W-1:0] reasons[4];
+    logic [SUR_TOKEN_W-1:0]  token;
+    logic [SUR_TOKEN_W-1:0]  orig_token;
+  } plan_t;
+
+  plan_t plans[int unsigned];
+
+  typedef struct {
+    int unsigned             c0;
+    int unsigned             launch;
+    logic [255:0]            egress;
+    logic [3:0]              dest;
+    logic [31:0]             stamp;
+    logic [127:0]            reject;
+    logic [SUR_REASON_W-1:0] reason;
+  } expect_t;
+
+  expect_t     egr_expected[$];
+  expect_t     rej_expected[$];
+  expect_t     count_expected[$];
+  int unsigned c0_cycles[$];
+  int unsigned verdicts;
+  int unsigned accepts;
+  int unsigned rejects;
+  int unsigned notices_out;
+  int unsigned notices_skipped;
+  int unsigned drop_pulses;
+
+  function automatic logic [SUR_REASON_W-1:0] lowest(plan_t plan);
+    logic [SUR_REASON_W-1:0] reason;
+    reason = '0;
+    for (int unit = 0; unit < 4; unit++)
+      if (plan.fails[unit] && (reason == 0 || plan.reasons[unit] < reason))
+        reason = plan.reasons[unit];
+    return reason;
+  endfunction
+
+  // expected beats of a launched order, formatted from the interface rules
+  function automatic expect_t format(plan_t plan, int unsigned launch);
+    expect_t      item;
+    bit           entry;
+    logic [7:0]   msg;
+    logic [SUR_REASON_W-1:0] reason;
+
+    item.launch = launch;
+    item.egress = '0;
+    entry = (op_kind_p0 == SUR_OP_NEW || op_kind_p0 == SUR_OP_REPLACE);
+    msg   = (op_kind_p0 == SUR_OP_CANCEL) ? SUR_EGR_CANCEL :
+            (op_kind_p0 == SUR_OP_REPLACE) ? SUR_EGR_REPLACE : SUR_EGR_NEW;
+    item.egress[7:0]     = msg;
+    item.egress[15:8]    = op_desc_p0[15:8];
+    item.egress[23:16]   = entry ? op_desc_p0[23:16] : 8'd0;
+    item.egress[63:32]   = plan.token;
+    item.egress[95:64]   = (op_kind_p0 == SUR_OP_REPLACE) ? plan.orig_token : 32'd0;
+    item.egress[111:96]  = op_desc_p0[79:64];
+    item.egress[127:112] = op_desc_p0[95:80];
+    item.egress[191:128] = (entry && op_desc_p0[23:16] == 8'd1) ? op_desc_p0[191:128] : 64'd0;
+    item.egress[223:192] = entry ? op_desc_p0[127:96] : 32'd0;
+    item.egress[255:224] = op_desc_p0[223:192];
+    item.dest  = op_session_p0;
+    item.stamp = op_stamp_p0;
+    reason = (op_reason_p0 != 0) ? op_reason_p0 : plan.commit ? 8'd0 : lowest(plan);
+    item.reason = reason;
+    item.reject = {op_desc_p0[255:192], op_stamp_p0, op_desc_p0[7:0], 4'd0, op_session_p0, reason,
+                   SUR_RJ_REJECT};
+    return item;
+  endfunction
+
+  always @(posedge clk) begin
+    plan_t   plan;
+    expect_t item;
+    bit      is_order;
+    bit      is_event;
+    int unsigned waited;
+    bit      clean;
+    event_op_t event_op;
+
+    if (rst_n) begin
+      now <= now + 1;
+      if (now > CYCLE_LIMIT) begin
+        fail("watchdog");
+        $finish;
+      end
+      accepted  <= s_ord_tvalid && s_ord_tready;
+      ctl_acked <= evt_ctl_ack;
+      if (s_ord_tvalid && s_ord_tready && s_ord_tlast)
+        c0_cycles.push_back(now);
+
+      // launch bus
+      if (op_time_p0 !== time_ns)
+        fail("op_time_p0 is not time_ns");
+      if (!evt_init_done && (op_valid_p0 || ctl_valid_p0 || s_ord_tready))
+        fail("activity before init");
+      if (!events_on && s_evt_tready !== 1'b0)
+        fail("the event port is open");
+      is_order = op_valid_p0 && (op_kind_p0 inside {SUR_OP_NEW, SUR_OP_CANCEL, SUR_OP_REPLACE, SUR_OP_BAD});
+      is_event = op_valid_p0 && (op_kind_p0 inside {[SUR_OP_EV_ACK:SUR_OP_EV_BAD]});
+      if (op_valid_p0 && !is_order && !is_event &&
+          !(op_kind_p0 inside {[SUR_OP_CTL_LOCK_CLEAR:SUR_OP_CTL_ORDER_READ]}))
+        fail($sformatf("unexpected kind %0d on the launch bus", op_kind_p0));
+
+      // events, oldest first, each with the stamp of what launched before it
+      event_taken <= s_evt_tvalid && s_evt_tready;
+      if (event_beats_in - event_beats_out >= SUR_EVT_MARK && !evt_order_hold_next)
+        fail($sformatf("backlog %0d without an ingress hold", event_beats_in - event_beats_out));
+      if (is_event) begin
+        if (events_expected.size() == 0) begin
+          fail("event launch without an event");
+        end else begin
+          event_op = events_expected.pop_front();
+          if (op_kind_p0 !== event_op.kind || op_desc_p0 !== {64'd0, event_op.beat} ||
+              op_session_p0 !== event_op.beat[SUR_E_SESSION +: 4] || op_reason_p0 !== 8'd0)
+            fail($sformatf("event kind %0d, expected %0d", op_kind_p0, event_op.kind));
+          if (op_stamp_p0 !== {16'(ctl_launched + (ctl_valid_p0 ? 1 : 0)), 16'(events_launched)})
+            fail($sformatf("event stamp %h after %0d control operations and %0d events", op_stamp_p0,
+                           ctl_launched, events_launched));
+          if (tbl_stall_seen)
+            fail("event launched under a table stall");
+          if (event_op.last_half)
+            event_beats_out++;
+        end
+        events_launched++;
+      end
+      if (s_evt_tvalid && s_evt_tready) begin
+        expect_event(s_evt_tdata, s_evt_tlast, s_evt_tuser[0]);
+        event_beats_in++;
+      end
+      if (event_beats_in - event_beats_out > backlog_peak)
+        backlog_peak = event_beats_in - event_beats_out;
+      evt_order_hold_next = (event_beats_in - event_beats_out >= SUR_EVT_MARK) ? 1'b1 : evt_order_hold;
+      tbl_stall_seen <= tbl_stall;
+      if (ing_valid_c2 && (!op_valid_p0 || op_kind_p0 !== ing_kind_c2 || op_desc_p0 !== ing_desc_c2 ||
+                           op_reason_p0 !== ing_reason_c2 || op_session_p0 !== ing_session_c2))
+        fail("order not launched in c2");
+      if (ing_valid_c2 && (ctl_valid_p0 || evt_ctl_ack))
+        fail("control operation beside an order");
+
+      // control operations
+      if (evt_ctl_ack) begin
+        if (!csr_ctl_req)
+          fail("ack without a request");
+        if (csr_ctl_kind == SUR_OP_NONE) begin
+          if (!ctl_valid_p0 || (op_valid_p0 && !is_event) || ctl_table_p0 !== csr_ctl_table ||
+              ctl_addr_p0 !== csr_ctl_addr || ctl_data_p0 !== csr_ctl_data || ctl_write_p0 !== csr_ctl_write)
+            fail("side-channel operation launched wrong");
+          if (is_event && op_kind_p0 == SUR_OP_EV_REF_PRICE && csr_ctl_table == SUR_TID_SYMBOL)
+            fail("symbol operation beside a reference price event");
+          if (is_event)
+            shared_slots++;
+        end else if (!op_valid_p0 || op_kind_p0 !== csr_ctl_kind || ctl_valid_p0 ||
+                     ctl_addr_p0 !== csr_ctl_addr || ctl_data_p0 !== csr_ctl_data) begin
+          fail("slot control operation launched wrong");
+        end
+        if (op_stamp_p0 !== {16'(ctl_launched), 16'(events_launched)} && op_valid_p0 && !is_event)
+          fail($sformatf("control stamp %h after %0d launches", op_stamp_p0, ctl_launched));
+        // a table stall holds a slot operation on top of its wait
+        waited = now - ctl_requested_at - ((csr_ctl_kind == SUR_OP_NONE) ? 0 : ctl_stalled);
+        if (waited > ctl_longest_wait)
+          ctl_longest_wait = waited;
+        if (waited >= SUR_CTL_STARVE - SUR_LAUNCH_CYCLE - 1)
+          ctl_starved++;
+        if (waited > SUR_CTL_STARVE)
+          fail($sformatf("control operation waited %0d cycles", waited));
+        if (csr_ctl_kind != SUR_OP_NONE && tbl_stall_seen)
+          fail("slot control operation launched under a table stall");
+        ctl_launched++;
+        csr_ctl_req <= 1'b0;
+      end else if (ctl_valid_p0) begin
+        fail("side channel without an ack");
+      end
+      if (csr_ctl_req && tbl_stall_seen)
+        ctl_stalled++;
+
+      // plan the unit results of this launch
+      plan = '{default: '0};
+      plan.order   = is_order;
+      plan.verdict = is_order;
+      clean = is_order && op_kind_p0 != SUR_OP_BAD;
+      if ((clean || is_event) && $urandom_range(0, 99) < fail_percent) begin
+        for (int unit = 0; unit < 4; unit++) begin
+          plan.fails[unit]   = 1'($urandom_range(0, 1));
+          plan.reasons[unit] = 8'($urandom_range(SUR_RSN_ECC, SUR_RSN_WASH_RETRY));
+        end
+        if (plan.fails == 0)
+          plan.fails[$urandom_range(0, 3)] = 1'b1;
+      end
+      plan.commit = ((clean || (is_event && op_kind_p0 != SUR_OP_EV_BAD)) && plan.fails == 0) ||
+                    (op_valid_p0 && op_kind_p0 inside {[SUR_OP_CTL_LOCK_CLEAR:SUR_OP_CTL_ORDER_READ]});
+      plan.token      = $urandom;
+      plan.orig_token = $urandom;
+      plans[now] = plan;
+
+      if (is_order) begin
+        item = format(plan, now);
+        if (c0_cycles.size() == 0) begin
+          fail("launch without a packet");
+        end else begin
+          item.c0 = c0_cycles.pop_front();
+          if (now != item.c0 + SUR_LAUNCH_CYCLE)
+            fail($sformatf("launch %0d cycles after c0", now - item.c0));
+        end
+        if (op_stamp_p0 !== {16'(ctl_launched), 16'(events_launched)})
+          fail($sformatf("order stamp %h after %0d control operations", op_stamp_p0, ctl_launched));
+        if (op_kind_p0 != SUR_OP_BAD && plan.fails == 0)
+          egr_expected.push_back(item);
+        else
+          rej_expected.push_back(item);
+        count_expected.push_back(item);
+      end
+
+      // stub outputs for the operations at P10 and P11, seen in the next cycle
+      if (plans.exists(now - (SUR_P_DECIDE - 1))) begin
+        plan = plans[now - (SUR_P_DECIDE - 1)];
+        map_fail_p10   <= plan.fails[0];
+        ari_fail_p10   <= plan.fails[1];
+        wot_fail_p10   <= plan.fails[2];
+        exp_fail_p10   <= plan.fails[3];
+        map_reason_p10 <= plan.fails[0] ? plan.reasons[0] : 8'd0;
+        ari_reason_p10 <= plan.fails[1] ? plan.reasons[1] : 8'd0;
+        wot_reason_p10 <= plan.fails[2] ? plan.reasons[2] : 8'd0;
+        exp_reason_p10 <= plan.fails[3] ? plan.reasons[3] : 8'd0;
+      end else begin
+        {map_fail_p10, ari_fail_p10, wot_fail_p10, exp_fail_p10} <= '0;
+      end
+      if (plans.exists(now - (SUR_P_COMMIT - 1))) begin
+        plan = plans[now - (SUR_P_COMMIT - 1)];
+        wot_token_p11      <= plan.token;
+        wot_orig_token_p11 <= plan.orig_token;
+      end
+      if (plans.exists(now - SUR_P_COMMIT)) begin
+        plan = plans[now - SUR_P_COMMIT];
+        if (vdt_commit_p11 !== plan.commit)
+          fail($sformatf("commit %b, expected %b", vdt_commit_p11, plan.commit));
+        plans.delete(now - SUR_P_COMMIT);
+      end else if (vdt_commit_p11 !== 1'b0) begin
+        fail("commit without an operation");
+      end
+
+      // reason counter pulses at P22
+      if (vdt_count_valid) begin
+        if (count_expected.size() == 0) begin
+          fail("count pulse without a verdict");
+        end else begin
+          item = count_expected.pop_front();
+          if (vdt_count_reason !== item.reason)
+            fail($sformatf("count reason %0d, expected %0d", vdt_count_reason, item.reason));
+          if (now != item.launch + SUR_P_VERDICT)
+            fail($sformatf("count pulse %0d cycles after launch", now - item.launch));
+        end
+      end
+
+      // egress
+      if (m_egr_tvalid && m_egr_tready) begin
+        if (egr_expected.size() == 0) begin
+          fail("egress beat without an accepted order");
+        end else begin
+          item = egr_expected.pop_front();
+          if (m_egr_tdata !== item.egress || m_egr_tdest !== item.dest || m_egr_tuser !== item.stamp ||
+              m_egr_tlast !== 1'b1)
+            fail($sformatf("egress %h dest %0d user %h, expected %h dest %0d user %h", m_egr_tdata, m_egr_tdest,
+                           m_egr_tuser, item.egress, item.dest, item.stamp));
+          if (strict && now != item.c0 + SUR_VERDICT_CYCLE)
+            fail($sformatf("egress beat at c0 + %0d", now - item.c0));
+          accepts++;
+        end
+      end
+
+      // rejects and notices
+      if (m_rej_tvalid && m_rej_tready) begin
+        if (m_rej_tlast !== 1'b1)
+          fail("reject beat without tlast");
+        if (m_rej_tdata[7:0] == SUR_RJ_REJECT) begin
+          if (rej_expected.size() == 0) begin
+            fail("reject beat without a rejected order");
+          end else begin
+            item = rej_expected.pop_front();
+            if (m_rej_tdata !== item.reject)
+              fail($sformatf("reject %h, expected %h", m_rej_tdata, item.reject));
+            if (strict && now != item.c0 + SUR_VERDICT_CYCLE)
+              fail($sformatf("reject beat at c0 + %0d", now - item.c0));
+            rejects++;
+          end
+        end else begin
+          // notices leave in arrival order, some may be dropped
+          while (notices.size() > 0 && notices[0] !== m_rej_tdata) begin
+            void'(notices.pop_front());
+            notices_skipped++;
+          end
+          if (notices.size() == 0)
+            fail($sformatf("notice %h out of order or unknown", m_rej_tdata));
+          else
+            void'(notices.pop_front());
+          notices_out++;
+        end
+      end
+      if (vdt_ntc_drop)
+        drop_pulses++;
+      if (csr_ntc_valid)
+        notices.push_back(csr_ntc_data);
+      if (stub_ntc_valid)
+        notices.push_back(stub_ntc_data);
+      if (ready_watch && evt_init_done && !s_ord_tready)
+        ready_drops++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n)
+      time_ns <= 64'd1000;
+    else
+      time_ns <= time_ns + 64'd3;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+
+  task automatic drain(string name);
+    int unsigned start;
+    start = now;
+    while ((to_generate > 0 || stimulus.size() > 0 || s_ord_tvalid || egr_expected.size() > 0 ||
+            rej_expected.size() > 0 || csr_ctl_req) && now < start + 500_000)
+      @(posedge clk);
+    repeat (40) @(posedge clk);
+    if (egr_expected.size() > 0 || rej_expected.size() > 0 || count_expected.size() > 0 ||
+        to_generate > 0 || stimulus.size() > 0)
+      fail($sformatf("%s: %0d packets unsent, %0d egress and %0d reject beats missing", name,
+                     to_generate + stimulus.size(), egr_expected.size(), rej_expected.size()));
+    $display("%s: %0d verdicts (%0d accepted, %0d rejected), %0d control operations, %0d starved, longest wait %0d, cycle %0d",
+             name, accepts + rejects, accepts, rejects, ctl_launched, ctl_starved, ctl_longest_wait, now);
+  endtask
+
+  task automatic quiet();
+    gap_percent       = 0;
+    bad_percent       = 0;
+    truncated_percent = 0;
+    egr_stall_percent = 0;
+    rej_stall_percent = 0;
+    stall_percent     = 0;
+    ctl_percent       = 0;
+    notice_percent    = 0;
+    fail_percent      = 0;
+    strict            = 0;
+    ready_watch       = 0;
+  endtask
+
+  int unsigned packets;
+
+  initial begin
+    if (!$value$plusargs("packets=%d", packets))
+      packets = 20_000;
+    for (int session = 0; session < SUR_SESSIONS; session++)
+      planned_seq[session] = 1;
+    quiet();
+    now            = 0;
+    errors         = 0;
+    to_generate    = 0;
+    s_ord_tvalid   = 1'b0;
+    s_ord_tdata    = '0;
+    s_ord_tlast    = 1'b0;
+    s_ord_tuser    = '0;
+    s_evt_tvalid   = 1'b0;
+    s_evt_tdata    = '0;
+    s_evt_tlast    = 1'b0;
+    s_evt_tuser    = '0;
+    m_egr_tready   = 1'b1;
+    m_rej_tready   = 1'b1;
+    tbl_stall      = 1'b0;
+    tbl_init_done  = 1'b0;
+    csr_ctl_req    = 1'b0;
+    csr_ctl_kind   = '0;
+    csr_ctl_table  = '0;
+    csr_ctl_write  = 1'b0;
+    csr_ctl_addr   = '0;
+    csr_ctl_data   = '0;
+    csr_ntc_valid  = 1'b0;
+    csr_ntc_data   = '0;
+    stub_ntc_valid = 1'b0;
+    stub_ntc_data  = '0;
+    events_on      = 0;
+    event_percent  = 0;
+    {map_fail_p10, ari_fail_p10, wot_fail_p10, exp_fail_p10} = '0;
+    {map_reason_p10, ari_reason_p10, wot_reason_p10, exp_reason_p10} = '0;
+    wot_token_p11      = '0;
+    wot_orig_token_p11 = '0;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // a control request and packets wait for the init sweep
+    ctl_percent = 1000;
+    to_generate = 4;
+    repeat (INIT_CYCLES) @(posedge clk);
+    @(negedge clk);
+    tbl_init_done = 1'b1;
+    ctl_percent = 0;
+    drain("init");
+
+    // full rate with both outputs ready: every verdict at c0 + 24, ingress never stalls
+    strict       = 1;
+    ready_watch  = 1;
+    fail_percent = 30;
+    bad_percent  = 5;
+    to_generate  = packets / 4;
+    drain("full rate");
+    if (ready_drops != 0)
+      fail($sformatf("ingress ready dropped in %0d cycles at full rate", ready_drops));
+    ready_watch = 0;
+
+    // one-beat packets in every cycle, with control operations that must still launch
+    truncated_percent = 100;
+    ctl_percent       = 20;
+    to_generate       = packets / 2;
+    drain("every slot an order");
+    truncated_percent = 0;
+    if (ctl_starved == 0)
+      fail("no control operation had to starve");
+
+    // control operations and notices between orders, still strict
+    ctl_percent    = 30;
+    notice_percent = 20;
+    to_generate    = packets / 8;
+    drain("control and notices");
+
+    // stalls on both outputs and at the tables
+    strict            = 0;
+    gap_percent       = 20;
+    truncated_percent = 10;
+    egr_stall_percent = 40;
+    rej_stall_percent = 40;
+    stall_percent     = 5;
+    notice_percent    = 50;
+    to_generate       = packets / 4;
+    drain("backpressure");
+
+    // one-beat packets in every cycle against stalled outputs, credit at its limit
+    gap_percent       = 0;
+    truncated_percent = 100;
+    egr_stall_percent = 70;
+    rej_stall_percent = 70;
+    stall_percent     = 0;
+    notice_percent    = 0;
+    to_generate       = packets / 4;
+    drain("credit limit");
+    truncated_percent = 10;
+    gap_percent       = 20;
+
+    // events with the port forced open, at and above the backlog watermark
+    egr_stall_percent = 0;
+    rej_stall_percent = 0;
+    truncated_percent = 0;
+    gap_percent       = 0;
+    stall_percent     = 3;
+    ctl_percent       = 50;
+    event_percent     = 70;
+    @(negedge clk);
+    s_evt_tvalid = 1'b0;
+    force u_evt.s_evt_tready = u_evt.init_done && !u_evt.queue_full;
+    events_on   = 1;
+    to_generate = packets / 4;
+    drain("events");
+    event_percent = 30;
+    to_generate   = packets / 4;
+    drain("events below the watermark");
+    event_percent = 0;
+    while (events_expected.size() > 0)
+      @(posedge clk);
+    @(negedge clk);
+    events_on = 0;
+    s_evt_tvalid = 1'b0;
+    release u_evt.s_evt_tready;
+    $display("events: %0d beats, %0d launches, backlog peak %0d, %0d shared slots", event_beats_in,
+             events_launched, backlog_peak, shared_slots);
+    if (backlog_peak < SUR_EVT_MARK)
+      fail("the event backlog never reached its watermark");
+    if (shared_slots == 0)
+      fail("no side-channel operation shared a slot with an event");
+    stall_percent = 5;
+
+    // a long reject stall with a notice storm, so notices drop
+    egr_stall_percent = 0;
+    rej_stall_percent = 97;
+    notice_percent    = 400;
+    to_generate       = packets / 8;
+    drain("notice storm");
+    notice_percent    = 0;
+    rej_stall_percent = 0;
+    repeat (200) @(posedge clk);
+
+    $display("notices %0d out, %0d lost, %0d drop pulses", notices_out, notices_skipped + notices.size(),
+             drop_pulses);
+    if (notices_skipped + notices.size() != drop_pulses)
+      fail($sformatf("%0d notices lost, %0d drop pulses", notices_skipped + notices.size(), drop_pulses));
+    if (drop_pulses == 0)
+      fail("no notice was dropped in the storm");
+    if (errors == 0)
+      $display("TEST PASSED");
+    else
+      $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

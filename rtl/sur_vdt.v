@@ -1,0 +1,625 @@
+// Verdict merge, c24 alignment, egress and reject formatting
+//
+// We take the unit results at P10, register the commit for P11 and keep the
+// order's own fields in a context queue from P0. At P21 the beat is formatted
+// and loaded into the output register of its stream, or queued behind earlier
+// beats when the stream is stalled, so it is on the port in exactly c24 while
+// both outputs are ready. Ingress credit is granted only while each queue has
+// room for every order in flight, so no verdict ever finds its queue full.
+module sur_vdt (
+  clk,
+  rst_n,
+  op_valid_p0,
+  op_kind_p0,
+  op_reason_p0,
+  op_session_p0,
+  op_desc_p0,
+  op_stamp_p0,
+  ing_valid_c2,
+  ing_busy,
+  map_fail_p10,
+  map_reason_p10,
+  ari_fail_p10,
+  ari_reason_p10,
+  wot_fail_p10,
+  wot_reason_p10,
+  exp_fail_p10,
+  exp_reason_p10,
+  wot_token_p11,
+  wot_orig_token_p11,
+  csr_ntc_valid,
+  csr_ntc_data,
+  evt_ntc_valid,
+  evt_ntc_data,
+  vdt_commit_p11,
+  vdt_credit_ok,
+  vdt_count_valid,
+  vdt_count_reason,
+  vdt_ntc_drop,
+  m_egr_tvalid,
+  m_egr_tready,
+  m_egr_tdata,
+  m_egr_tlast,
+  m_egr_tdest,
+  m_egr_tuser,
+  m_rej_tvalid,
+  m_rej_tready,
+  m_rej_tdata,
+  m_rej_tlast
+);
+
+`include "sur_defs.vh"
+
+input  clk;
+input  rst_n;
+input  op_valid_p0;
+input  [SUR_OP_W-1:0] op_kind_p0;
+input  [SUR_REASON_W-1:0] op_reason_p0;
+input  [SUR_SESSION_W-1:0] op_session_p0;
+/* verilator lint_off UNUSEDSIGNAL */
+// only the fields that go into a beat are kept
+input  [SUR_DESC_KEEP_W-1:0] op_desc_p0;
+/* verilator lint_on UNUSEDSIGNAL */
+input  [SUR_STAMP_W-1:0] op_stamp_p0;
+input  ing_valid_c2;
+input  ing_busy;
+input  map_fail_p10;
+input  [SUR_REASON_W-1:0] map_reason_p10;
+input  ari_fail_p10;
+input  [SUR_REASON_W-1:0] ari_reason_p10;
+input  wot_fail_p10;
+input  [SUR_REASON_W-1:0] wot_reason_p10;
+input  exp_fail_p10;
+input  [SUR_REASON_W-1:0] exp_reason_p10;
+input  [SUR_TOKEN_W-1:0] wot_token_p11;
+input  [SUR_TOKEN_W-1:0] wot_orig_token_p11;
+input  csr_ntc_valid;
+input  [127:0] csr_ntc_data;
+input  evt_ntc_valid;
+input  [127:0] evt_ntc_data;
+output vdt_commit_p11;
+output vdt_credit_ok;
+output vdt_count_valid;
+output [SUR_REASON_W-1:0] vdt_count_reason;
+output vdt_ntc_drop;
+output m_egr_tvalid;
+input  m_egr_tready;
+output [255:0] m_egr_tdata;
+output m_egr_tlast;
+output [3:0] m_egr_tdest;
+output [31:0] m_egr_tuser;
+output m_rej_tvalid;
+input  m_rej_tready;
+output [127:0] m_rej_tdata;
+output m_rej_tlast;
+
+  // queue depths, each above the most orders that can be in flight from c0 to P21
+  localparam EGR_QUEUE     = 32;
+  localparam REJ_QUEUE     = 32;
+  localparam CONTEXT_QUEUE = 32;
+
+  // Credit is registered, so it keeps room for a packet that completes in the
+  // cycle after the decision.
+  localparam CREDIT_MARGIN = 1;
+
+  localparam EGR_BEAT_W = 256;
+  localparam REJ_BEAT_W = 128;
+  localparam EGR_W      = EGR_BEAT_W + SUR_SESSION_W + SUR_STAMP_W;
+  localparam EGR_CW     = $clog2(EGR_QUEUE + 1);
+  localparam REJ_CW     = $clog2(REJ_QUEUE + 1);
+  localparam NTC_CW     = $clog2(SUR_NOTICE_QUEUE + 1);
+  localparam FLIGHT_W   = 6;
+  localparam SUM_W      = FLIGHT_W + 2;
+  localparam DROP_W     = 4;
+
+  localparam P_RESULT = SUR_P_COMMIT + 1;
+  localparam P_OUTPUT = SUR_P_VERDICT - 1;
+
+  localparam [SUM_W-1:0] EGR_LIMIT = EGR_QUEUE - CREDIT_MARGIN;
+  localparam [SUM_W-1:0] REJ_LIMIT = REJ_QUEUE - CREDIT_MARGIN;
+
+  // context fields
+  localparam C_KIND    = 0;
+  localparam C_REASON  = C_KIND + SUR_OP_W;
+  localparam C_SESSION = C_REASON + SUR_REASON_W;
+  localparam C_STAMP   = C_SESSION + SUR_SESSION_W;
+  localparam C_MSG     = C_STAMP + SUR_STAMP_W;
+  localparam C_SIDE    = C_MSG + 8;
+  localparam C_TYPE    = C_SIDE + 8;
+  localparam C_ACCOUNT = C_TYPE + 8;
+  localparam C_SYMBOL  = C_ACCOUNT + SUR_ACCT_FIELD_W;
+  localparam C_PRICE   = C_SYMBOL + SUR_SYM_FIELD_W;
+  localparam C_QTY     = C_PRICE + SUR_PRICE_W;
+  localparam C_CLORDID = C_QTY + SUR_QTY_W;
+  localparam CONTEXT_W = C_CLORDID + SUR_CLORDID_W;
+
+  // result fields, from P11 to the output
+  localparam R_ACCEPT  = 0;
+  localparam R_REASON  = 1;
+  localparam R_TOKEN   = R_REASON + SUR_REASON_W;
+  localparam R_ORIG    = R_TOKEN + SUR_TOKEN_W;
+  localparam RESULT_W  = R_ORIG + SUR_TOKEN_W;
+
+  // ---------------------------------------------------------------------------
+  // P0: operation class and order context
+  // ---------------------------------------------------------------------------
+
+  wire is_order;
+  wire is_clean;
+  wire is_ctl;
+  wire is_event;
+
+  assign is_order = op_valid_p0 && (op_kind_p0 == SUR_OP_NEW || op_kind_p0 == SUR_OP_CANCEL ||
+                                    op_kind_p0 == SUR_OP_REPLACE || op_kind_p0 == SUR_OP_BAD);
+  assign is_clean = is_order && (op_kind_p0 != SUR_OP_BAD) && (op_reason_p0 == SUR_RSN_NONE);
+  assign is_ctl   = op_valid_p0 && (op_kind_p0 >= SUR_OP_CTL_LOCK_CLEAR) &&
+                    (op_kind_p0 <= SUR_OP_CTL_ORDER_READ);
+  assign is_event = op_valid_p0 && (op_kind_p0 >= SUR_OP_EV_ACK) && (op_kind_p0 <= SUR_OP_EV_REF_PRICE);
+
+  wire [CONTEXT_W-1:0] context_in;
+  wire [CONTEXT_W-1:0] order_info;
+  wire                 context_pop;
+
+  // queue status that only the bound checker reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 context_empty;
+  wire                 context_full;
+  wire [$clog2(CONTEXT_QUEUE+1)-1:0] context_count;
+  wire                 egr_full;
+  wire                 rej_full;
+  wire [NTC_CW-1:0]    ntc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign context_in = {op_desc_p0[SUR_D_CLORDID +: SUR_CLORDID_W],
+                       op_desc_p0[SUR_D_QTY +: SUR_QTY_W],
+                       op_desc_p0[SUR_D_PRICE +: SUR_PRICE_W],
+                       op_desc_p0[SUR_D_SYMBOL +: SUR_SYM_FIELD_W],
+                       op_desc_p0[SUR_D_ACCOUNT +: SUR_ACCT_FIELD_W],
+                       op_desc_p0[SUR_D_ORD_TYPE +: 8],
+                       op_desc_p0[SUR_D_SIDE +: 8],
+                       op_desc_p0[SUR_D_MSG +: 8],
+                       op_stamp_p0,
+                       op_session_p0,
+                       op_reason_p0,
+                       op_kind_p0};
+
+  sur_fifo #(
+    .WIDTH (CONTEXT_W),
+    .DEPTH (CONTEXT_QUEUE)
+  ) u_context (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push      (is_order),
+    .push_data (context_in),
+    .pop       (context_pop),
+    .pop_data  (order_info),
+    .empty     (context_empty),
+    .full      (context_full),
+    .count     (context_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage markers, P1 to the output stage
+  // ---------------------------------------------------------------------------
+
+  reg [P_OUTPUT:1]      verdict_at;
+  reg [SUR_P_DECIDE:1]  clean_at;
+  reg [SUR_P_DECIDE:1]  ctl_at;
+  reg [SUR_P_DECIDE:1]  event_at;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_at <= {P_OUTPUT{1'b0}};
+      clean_at   <= {SUR_P_DECIDE{1'b0}};
+      ctl_at     <= {SUR_P_DECIDE{1'b0}};
+      event_at   <= {SUR_P_DECIDE{1'b0}};
+    end else begin
+      verdict_at <= {verdict_at[P_OUTPUT-1:1], is_order};
+      clean_at   <= {clean_at[SUR_P_DECIDE-1:1], is_clean};
+      ctl_at     <= {ctl_at[SUR_P_DECIDE-1:1], is_ctl};
+      event_at   <= {event_at[SUR_P_DECIDE-1:1], is_event};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // P10: decision, P11: commit and reason
+  // ---------------------------------------------------------------------------
+
+  wire unit_fail;
+  wire commit;
+  wire accept;
+
+  // exp_fail_p10 arrives late in the cycle, so it only meets the last gate
+  assign unit_fail = map_fail_p10 || ari_fail_p10 || wot_fail_p10 || exp_fail_p10;
+  assign commit    = ctl_at[SUR_P_DECIDE] || ((clean_at[SUR_P_DECIDE] || event_at[SUR_P_DECIDE]) && !unit_fail);
+  assign accept    = clean_at[SUR_P_DECIDE] && !unit_fail;
+
+  reg                    commit_p11;
+  reg                    accept_p11;
+  reg [SUR_REASON_W-1:0] map_reason_p11;
+  reg [SUR_REASON_W-1:0] ari_reason_p11;
+  reg [SUR_REASON_W-1:0] wot_reason_p11;
+  reg [SUR_REASON_W-1:0] exp_reason_p11;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_p11     <= 1'b0;
+      accept_p11     <= 1'b0;
+      map_reason_p11 <= SUR_RSN_NONE;
+      ari_reason_p11 <= SUR_RSN_NONE;
+      wot_reason_p11 <= SUR_RSN_NONE;
+      exp_reason_p11 <= SUR_RSN_NONE;
+    end else begin
+      commit_p11     <= commit;
+      accept_p11     <= accept;
+      map_reason_p11 <= map_reason_p10;
+      ari_reason_p11 <= ari_reason_p10;
+      wot_reason_p11 <= wot_reason_p10;
+      exp_reason_p11 <= exp_reason_p10;
+    end
+  end
+
+  assign vdt_commit_p11 = commit_p11;
+
+  // lowest nonzero code among the units
+  function [SUR_REASON_W-1:0] lower;
+    input [SUR_REASON_W-1:0] first;
+    input [SUR_REASON_W-1:0] second;
+    begin
+      if (first == SUR_RSN_NONE)
+        lower = second;
+      else if (second == SUR_RSN_NONE || first < second)
+        lower = first;
+      else
+        lower = second;
+    end
+  endfunction
+
+  wire [SUR_REASON_W-1:0] unit_reason;
+
+  assign unit_reason = lower(lower(map_reason_p11, ari_reason_p11), lower(wot_reason_p11, exp_reason_p11));
+
+  // results ride from P12 to the output stage, the oldest at the top
+  localparam RESULT_STAGES = P_OUTPUT - P_RESULT + 1;
+  localparam LINE_W        = RESULT_STAGES * RESULT_W;
+
+  reg [LINE_W-1:0] result_line;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n)
+      result_line <= {LINE_W{1'b0}};
+    else
+      result_line <= {result_line[LINE_W-RESULT_W-1:0], wot_orig_token_p11, wot_token_p11, unit_reason, accept_p11};
+  end
+
+  // ---------------------------------------------------------------------------
+  // P21: beat formatting
+  // ---------------------------------------------------------------------------
+
+  wire [RESULT_W-1:0]      result;
+  wire                     verdict;
+  wire                     accepted;
+  wire [SUR_OP_W-1:0]      kind;
+  wire [SUR_REASON_W-1:0]  reason;
+  wire [SUR_SESSION_W-1:0] session;
+  wire [SUR_STAMP_W-1:0]   stamp;
+  wire                     entry;
+  wire                     priced;
+
+  assign result      = result_line[LINE_W-1 -: RESULT_W];
+  assign verdict     = verdict_at[P_OUTPUT];
+  assign context_pop = verdict;
+  assign accepted    = result[R_ACCEPT];
+  assign kind        = order_info[C_KIND +: SUR_OP_W];
+  assign session     = order_info[C_SESSION +: SUR_SESSION_W];
+  assign stamp       = order_info[C_STAMP +: SUR_STAMP_W];
+  assign reason      = (order_info[C_REASON +: SUR_REASON_W] != SUR_RSN_NONE) ? order_info[C_REASON +: SUR_REASON_W] :
+                       accepted ? SUR_RSN_NONE : result[R_REASON +: SUR_REASON_W];
+  assign entry       = (kind == SUR_OP_NEW) || (kind == SUR_OP_REPLACE);
+  assign priced      = entry && (order_info[C_TYPE +: 8] == SUR_ORD_LIMIT);
+
+  reg [7:0] egress_msg;
+
+  always @* begin
+    case (kind)
+      SUR_OP_CANCEL:  egress_msg = SUR_EGR_CANCEL;
+      SUR_OP_REPLACE: egress_msg = SUR_EGR_REPLACE;
+      default:        egress_msg = SUR_EGR_NEW;
+    endcase
+  end
+
+  reg [EGR_BEAT_W-1:0] egress_beat;
+  reg [REJ_BEAT_W-1:0] reject_beat;
+
+  always @* begin
+    egress_beat = {EGR_BEAT_W{1'b0}};
+    egress_beat[SUR_G_MSG +: 8]       = egress_msg;
+    egress_beat[SUR_G_SIDE +: 8]      = order_info[C_SIDE +: 8];
+    egress_beat[SUR_G_ORD_TYPE +: 8]  = entry ? order_info[C_TYPE +: 8] : 8'd0;
+    egress_beat[SUR_G_TOKEN +: SUR_TOKEN_W] = result[R_TOKEN +: SUR_TOKEN_W];
+    egress_beat[SUR_G_ORIG_TOKEN +: SUR_TOKEN_W] =
+      (kind == SUR_OP_REPLACE) ? result[R_ORIG +: SUR_TOKEN_W] : {SUR_TOKEN_W{1'b0}};
+    egress_beat[SUR_G_ACCOUNT +: SUR_ACCT_FIELD_W] = order_info[C_ACCOUNT +: SUR_ACCT_FIELD_W];
+    egress_beat[SUR_G_SYMBOL +: SUR_SYM_FIELD_W]   = order_info[C_SYMBOL +: SUR_SYM_FIELD_W];
+    egress_beat[SUR_G_PRICE +: SUR_PRICE_W] = priced ? order_info[C_PRICE +: SUR_PRICE_W] : {SUR_PRICE_W{1'b0}};
+    egress_beat[SUR_G_QTY +: SUR_QTY_W]     = entry ? order_info[C_QTY +: SUR_QTY_W] : {SUR_QTY_W{1'b0}};
+    egress_beat[SUR_G_CLORDID_LO +: 32]     = order_info[C_CLORDID +: 32];
+  end
+
+  always @* begin
+    reject_beat = {REJ_BEAT_W{1'b0}};
+    reject_beat[SUR_R_KIND +: 8]    = SUR_RJ_REJECT;
+    reject_beat[SUR_R_REASON +: 8]  = reason;
+    reject_beat[SUR_R_SESSION +: 8] = {{(8 - SUR_SESSION_W){1'b0}}, session};
+    reject_beat[SUR_R_MSG +: 8]     = order_info[C_MSG +: 8];
+    reject_beat[SUR_R_STAMP +: SUR_STAMP_W] = stamp;
+    reject_beat[SUR_R_CLORDID +: SUR_CLORDID_W] = order_info[C_CLORDID +: SUR_CLORDID_W];
+  end
+
+  reg                    count_valid;
+  reg [SUR_REASON_W-1:0] count_reason;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_valid  <= 1'b0;
+      count_reason <= SUR_RSN_NONE;
+    end else begin
+      count_valid  <= verdict;
+      count_reason <= verdict ? reason : SUR_RSN_NONE;
+    end
+  end
+
+  assign vdt_count_valid  = count_valid;
+  assign vdt_count_reason = count_reason;
+
+  // ---------------------------------------------------------------------------
+  // Egress stream
+  // ---------------------------------------------------------------------------
+
+  wire               egr_beat_valid;
+  wire [EGR_W-1:0]   egr_beat;
+  wire               egr_load;
+  wire               egr_from_queue;
+  wire               egr_bypass;
+  wire               egr_push;
+  wire [EGR_W-1:0]   egr_head;
+  wire               egr_empty;
+  wire [EGR_CW-1:0]  egr_count;
+  reg                egr_valid;
+  reg  [EGR_W-1:0]   egr_out;
+
+  assign egr_beat_valid = verdict && accepted;
+  assign egr_beat       = {stamp, session, egress_beat};
+  assign egr_load       = !egr_valid || m_egr_tready;
+  assign egr_from_queue = egr_load && !egr_empty;
+  assign egr_bypass     = egr_load && egr_empty && egr_beat_valid;
+  assign egr_push       = egr_beat_valid && !egr_bypass;
+
+  sur_fifo #(
+    .WIDTH (EGR_W),
+    .DEPTH (EGR_QUEUE)
+  ) u_egress (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push      (egr_push),
+    .push_data (egr_beat),
+    .pop       (egr_from_queue),
+    .pop_data  (egr_head),
+    .empty     (egr_empty),
+    .full      (egr_full),
+    .count     (egr_count)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_valid <= 1'b0;
+      egr_out   <= {EGR_W{1'b0}};
+    end else if (egr_load) begin
+      egr_valid <= egr_from_queue || egr_bypass;
+      if (egr_from_queue)
+        egr_out <= egr_head;
+      else if (egr_bypass)
+        egr_out <= egr_beat;
+    end
+  end
+
+  assign m_egr_tvalid = egr_valid;
+  assign m_egr_tdata  = egr_out[EGR_BEAT_W-1:0];
+  assign m_egr_tdest  = egr_out[EGR_BEAT_W +: SUR_SESSION_W];
+  assign m_egr_tuser  = egr_out[EGR_BEAT_W + SUR_SESSION_W +: SUR_STAMP_W];
+  assign m_egr_tlast  = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Notice intake
+  // ---------------------------------------------------------------------------
+
+  // Two notices can arrive in one cycle and the queue takes one, so the one
+  // that loses waits a cycle in the hold register. The held notice goes first.
+  reg         held;
+  reg [127:0] held_data;
+
+  wire         ntc_push_valid;
+  wire [127:0] ntc_push_data;
+  wire         ntc_push;
+  wire         ntc_pop;
+  wire [127:0] ntc_head;
+  wire         ntc_empty;
+  wire         ntc_full;
+  wire         event_waits;
+  wire         event_lost;
+  wire         queue_lost;
+
+  assign ntc_push_valid = held || csr_ntc_valid || evt_ntc_valid;
+  assign ntc_push_data  = held ? held_data : csr_ntc_valid ? csr_ntc_data : evt_ntc_data;
+  assign ntc_push       = ntc_push_valid && !ntc_full;
+  assign event_waits    = evt_ntc_valid && (held || csr_ntc_valid);
+  assign event_lost     = event_waits && held && csr_ntc_valid;
+  assign queue_lost     = ntc_push_valid && ntc_full;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held      <= 1'b0;
+      held_data <= 128'd0;
+    end else if (held && csr_ntc_valid) begin
+      // the held notice goes in, the software notice takes its place
+      held_data <= csr_ntc_data;
+    end else begin
+      held <= event_waits;
+      if (event_waits)
+        held_data <= evt_ntc_data;
+    end
+  end
+
+  sur_fifo #(
+    .WIDTH (128),
+    .DEPTH (SUR_NOTICE_QUEUE)
+  ) u_notice (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push      (ntc_push),
+    .push_data (ntc_push_data),
+    .pop       (ntc_pop),
+    .pop_data  (ntc_head),
+    .empty     (ntc_empty),
+    .full      (ntc_full),
+    .count     (ntc_count)
+  );
+
+  // Two drops can happen in one cycle and the counter takes one pulse a
+  // cycle, so the rest wait here. It saturates only under a notice storm.
+  localparam [DROP_W:0]   DROPS_MAX  = {1'b0, {DROP_W{1'b1}}};
+  localparam [DROP_W-1:0] DROPS_FULL = {DROP_W{1'b1}};
+
+  reg [DROP_W-1:0] drops;
+  reg              drop_pulse;
+
+  wire [DROP_W:0]   drops_total;
+  wire [DROP_W-1:0] drops_left;
+
+  assign drops_total = {1'b0, drops} + {{DROP_W{1'b0}}, event_lost} + {{DROP_W{1'b0}}, queue_lost};
+  assign drops_left  = (drops_total > DROPS_MAX) ? DROPS_FULL : drops_total[DROP_W-1:0] - 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drops      <= {DROP_W{1'b0}};
+      drop_pulse <= 1'b0;
+    end else begin
+      drop_pulse <= (drops_total != {(DROP_W + 1){1'b0}});
+      if (drops_total != {(DROP_W + 1){1'b0}})
+        drops <= drops_left;
+    end
+  end
+
+  assign vdt_ntc_drop = drop_pulse;
+
+  // ---------------------------------------------------------------------------
+  // Reject stream
+  // ---------------------------------------------------------------------------
+
+  // The notice at the head of its queue waits in a register of its own, so
+  // that m_rej_tready never reaches into the notice queue.
+  reg                   notice_ready;
+  reg  [REJ_BEAT_W-1:0] notice_next;
+
+  wire                  rej_beat_valid;
+  wire                  rej_load;
+  wire                  rej_from_queue;
+  wire                  rej_bypass;
+  wire                  rej_push;
+  wire                  ntc_send;
+  wire [REJ_BEAT_W-1:0] rej_head;
+  wire                  rej_empty;
+  wire [REJ_CW-1:0]     rej_count;
+  reg                   rej_valid;
+  reg  [REJ_BEAT_W-1:0] rej_out;
+
+  // a notice goes out only in a cycle that no reject can use
+  assign rej_beat_valid = verdict && !accepted;
+  assign rej_load       = !rej_valid || m_rej_tready;
+  assign rej_from_queue = rej_load && !rej_empty;
+  assign rej_bypass     = rej_load && rej_empty && rej_beat_valid;
+  assign rej_push       = rej_beat_valid && !rej_bypass;
+  assign ntc_send       = rej_load && rej_empty && !rej_beat_valid && notice_ready;
+  assign ntc_pop        = !notice_ready && !ntc_empty;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notice_ready <= 1'b0;
+      notice_next  <= {REJ_BEAT_W{1'b0}};
+    end else if (ntc_pop) begin
+      notice_ready <= 1'b1;
+      notice_next  <= ntc_head;
+    end else if (ntc_send) begin
+      notice_ready <= 1'b0;
+    end
+  end
+
+  sur_fifo #(
+    .WIDTH (REJ_BEAT_W),
+    .DEPTH (REJ_QUEUE)
+  ) u_reject (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push      (rej_push),
+    .push_data (reject_beat),
+    .pop       (rej_from_queue),
+    .pop_data  (rej_head),
+    .empty     (rej_empty),
+    .full      (rej_full),
+    .count     (rej_count)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rej_valid <= 1'b0;
+      rej_out   <= {REJ_BEAT_W{1'b0}};
+    end else if (rej_load) begin
+      rej_valid <= rej_from_queue || rej_bypass || ntc_send;
+      if (rej_from_queue)
+        rej_out <= rej_head;
+      else if (rej_bypass)
+        rej_out <= reject_beat;
+      else if (ntc_send)
+        rej_out <= notice_next;
+    end
+  end
+
+  assign m_rej_tvalid = rej_valid;
+  assign m_rej_tdata  = rej_out;
+  assign m_rej_tlast  = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Credits
+  // ---------------------------------------------------------------------------
+
+  // orders launched and not yet at the output stage
+  reg  [FLIGHT_W-1:0] flight;
+  reg                 credit;
+
+  wire [SUM_W-1:0]    ahead;
+  wire [SUM_W-1:0]    egr_need;
+  wire [SUM_W-1:0]    rej_need;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n)
+      flight <= {FLIGHT_W{1'b0}};
+    else if (ing_valid_c2 && !verdict)
+      flight <= flight + 1'b1;
+    else if (verdict && !ing_valid_c2)
+      flight <= flight - 1'b1;
+  end
+
+  assign ahead    = {2'b00, flight} + {{(SUM_W - 1){1'b0}}, ing_valid_c2} + {{(SUM_W - 1){1'b0}}, ing_busy};
+  assign egr_need = ahead + {{(SUM_W - EGR_CW){1'b0}}, egr_count};
+  assign rej_need = ahead + {{(SUM_W - REJ_CW){1'b0}}, rej_count};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n)
+      credit <= 1'b0;
+    else
+      credit <= (egr_need <= EGR_LIMIT) && (rej_need <= REJ_LIMIT);
+  end
+
+  assign vdt_credit_ok = credit;
+
+endmodule
