@@ -1,0 +1,10 @@
+# Tool bindings: Poppy simulates, gatesyn elaborates and synthesizes
+
+# One test seed
+SIM_RUN := tools/sim_run
+
+# Design rule check of the elaborated design
+ELAB_RUN := tools/elab_run
+
+# Versions as the tools print them
+TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
