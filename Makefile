@@ -1,0 +1,139 @@
+# Surin-PTR build, lint and regression
+
+SHELL := /bin/bash
+.DEFAULT_GOAL := all
+
+# Keep going after a failed target, so that one run of lint, test and elab
+# reports all three.
+MAKEFLAGS += --keep-going --no-print-directory
+
+include tools/tools.mk
+
+TOP           := sur_top
+RTL_LIST      := rtl/sur.f
+MODEL_LIST    := dv/models/models.f
+LAYOUT_PARAMS := syn/layout_params.f
+KNOWN_ISSUES  := doc/known_issues.rst
+BUILD         := build
+
+JOBS    ?= 4
+TIMEOUT ?= 600
+
+# Test fragments
+TESTS :=
+include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/tb/tests.mk)
+
+# Mutants of these units run in CI
+MUTANT_TABLE := dv/mutants.tsv
+MUTANT_UNITS :=
+
+.PHONY: all help lint test elab mutants versions clean
+all: lint test elab
+
+help:
+	@echo "make lint              Verilator and slang on both builds and the testbenches"
+	@echo "make test [TESTS=...]  simulation regression (JOBS=$(JOBS), TIMEOUT=$(TIMEOUT) s per run)"
+	@echo "make elab              design rule check of the elaborated design"
+	@echo "make mutants           mutants of the units in MUTANT_UNITS"
+	@echo "make versions          tool versions"
+
+versions:
+	@$(TOOL_VERSIONS); verilator --version; slang --version
+
+clean:
+	rm -rf $(BUILD)
+
+# Report a check as one line; on failure show the start of its log.
+# $(call run_check,label,log,command)
+define run_check
+	@mkdir -p $(dir $(2))
+	@if ( $(3) ) > $(2) 2>&1; then \
+	  echo "ok    $(1)"; \
+	else \
+	  echo "FAIL  $(1)  ($(2))"; \
+	  grep -m 20 -i -E 'error|warning|missing' $(2) | sed 's/^/      /'; \
+	  exit 1; \
+	fi
+endef
+
+# Lint
+
+VERILATOR_LINT := verilator --lint-only -Wall --default-language 1364-2005 +1800-2017ext+sv lint/sur.vlt
+SLANG_LINT     := slang -f lint/slang.f
+SLANG_TB_LINT  := slang -f lint/slang_tb.f
+
+require_file = test -f $(1) || { echo "$(1) is missing"; exit 1; }
+full_sources   = $(call require_file,$(RTL_LIST)) && $(call require_file,$(MODEL_LIST))
+layout_sources = $(full_sources) && $(call require_file,$(LAYOUT_PARAMS))
+
+# One lint per testbench and file list, however many tests share them
+TB_LINT := $(addprefix lint-tb/,$(sort $(foreach t,$(TESTS),$($(t)_TOP)@$($(t)_FILES))))
+.PHONY: lint-verilator-full lint-verilator-layout lint-slang-full lint-slang-layout $(TB_LINT)
+
+lint: lint-verilator-full lint-slang-full lint-verilator-layout lint-slang-layout $(TB_LINT)
+	@$(if $(strip $(TESTS)),true,echo "FAIL  lint of testbenches: no tests are defined"; exit 1)
+
+FULL_SOURCES   := -f $(RTL_LIST) -f $(MODEL_LIST)
+LAYOUT_SOURCES := $(FULL_SOURCES) -f $(LAYOUT_PARAMS)
+
+lint-verilator-full:
+	$(call run_check,lint verilator $(TOP),$(BUILD)/lint/verilator_full.log,$(full_sources) && $(VERILATOR_LINT) --top-module $(TOP) $(FULL_SOURCES))
+
+lint-verilator-layout:
+	$(call run_check,lint verilator $(TOP) layout size,$(BUILD)/lint/verilator_layout.log,$(layout_sources) && $(VERILATOR_LINT) --top-module $(TOP) $(LAYOUT_SOURCES))
+
+lint-slang-full:
+	$(call run_check,lint slang $(TOP),$(BUILD)/lint/slang_full.log,$(full_sources) && $(SLANG_LINT) --top $(TOP) $(FULL_SOURCES))
+
+lint-slang-layout:
+	$(call run_check,lint slang $(TOP) layout size,$(BUILD)/lint/slang_layout.log,$(layout_sources) && $(SLANG_LINT) --top $(TOP) $(LAYOUT_SOURCES))
+
+tb_top   = $(word 1,$(subst @, ,$(1)))
+tb_files = $(word 2,$(subst @, ,$(1)))
+
+$(TB_LINT): lint-tb/%:
+	$(call run_check,lint slang $(call tb_top,$*) $(call tb_files,$*),$(BUILD)/lint/$(call tb_top,$*)_$(notdir $(basename $(call tb_files,$*))).log,$(call require_file,$(call tb_files,$*)) && $(SLANG_TB_LINT) --top $(call tb_top,$*) -f $(call tb_files,$*))
+
+# Simulation
+
+define newline
+
+
+endef
+tab := $(shell printf '\t')
+test_row = $(1)$(tab)$($(1)_TOP)$(tab)$($(1)_FILES)$(tab)$($(1)_C)$(tab)$(or $($(1)_SEEDS),1)$(tab)$(or $($(1)_TIMEOUT),$(TIMEOUT))$(tab)$($(1)_RANDOM_START)$(tab)$($(1)_ARGS)
+incomplete_tests = $(strip $(foreach t,$(TESTS),$(if $(and $($(t)_TOP),$($(t)_FILES)),,$(t))))
+MANIFEST := $(BUILD)/test/manifest.tsv
+
+$(BUILD)/test:
+	@mkdir -p $@
+
+.PHONY: $(MANIFEST)
+$(MANIFEST): | $(BUILD)/test
+	@$(if $(strip $(TESTS)),true,echo "FAIL  test: no tests are defined (TESTS is empty)"; exit 1)
+	@$(if $(incomplete_tests),echo "FAIL  test: no _TOP or _FILES for $(incomplete_tests)"; exit 1,true)
+	$(file >$@,$(foreach t,$(TESTS),$(call test_row,$(t))$(newline)))
+
+test: $(MANIFEST)
+	@python3 scripts/run_tests --manifest $(MANIFEST) --hook $(SIM_RUN) --jobs $(JOBS) \
+	  --out $(BUILD)/test --known $(KNOWN_ISSUES)
+
+# Elaboration
+
+.PHONY: elab-full elab-layout
+elab: elab-full elab-layout
+
+elab-full:
+	@missing=$$( $(full_sources) ) || { echo "FAIL  elab $(TOP)  ($$missing)"; exit 1; }
+	@$(ELAB_RUN) --top $(TOP) --files $(RTL_LIST) --models $(MODEL_LIST) --out $(BUILD)/elab/full
+
+elab-layout:
+	@missing=$$( $(layout_sources) ) || { echo "FAIL  elab $(TOP) layout size  ($$missing)"; exit 1; }
+	@$(ELAB_RUN) --top $(TOP) --files $(RTL_LIST) --models $(MODEL_LIST) --params $(LAYOUT_PARAMS) \
+	  --out $(BUILD)/elab/layout
+
+# Mutants
+
+mutants: $(MANIFEST)
+	@python3 scripts/mutants_run --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" \
+	  --manifest $(MANIFEST) --hook $(SIM_RUN) --jobs $(JOBS) --out $(BUILD)/mutants

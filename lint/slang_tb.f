@@ -1,0 +1,2 @@
+// slang on the testbenches, with its default warnings
+-Werror
