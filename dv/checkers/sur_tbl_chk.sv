@@ -1,0 +1,224 @@
+// Assertions bound into every sur_tbl
+module sur_tbl_chk #(
+  parameter DEPTH       = 16384,
+  parameter DATA_W      = 128,
+  parameter BUF_DEPTH   = 32,
+  parameter LATE_WRITES = 14,
+  parameter AW          = $clog2(DEPTH),
+  parameter LANES       = (DATA_W + 63) / 64
+) (
+  input                        clk,
+  input                        rst_n,
+  input                        rd_en,
+  input [AW-1:0]               rd_addr,
+  input                        rd_valid,
+  input [DATA_W-1:0]           rd_data,
+  input                        rd_single,
+  input                        rd_double,
+  input                        wr_en,
+  input [AW-1:0]               wr_addr,
+  input [DATA_W-1:0]           wr_data,
+  input                        scrub_req,
+  input [AW-1:0]               scrub_addr,
+  input                        scrub_ack,
+  input                        scrub_valid,
+  input                        err_valid,
+  input [AW-1:0]               err_addr,
+  input                        err_double,
+  input                        stall_req,
+  input                        init_done,
+
+  // internal state of the table
+  input                        init_active,
+  input                        read_hit,
+  input [3:0]                  bank_read,
+  input [3:0]                  bank_write,
+  input [3:0]                  bank_drain,
+  input [3:0]                  bank_writeback,
+  input [3:0]                  bank_scrub,
+  input                        wr_park,
+  input [1:0]                  wb_bank,
+  input [AW-3:0]               wb_row,
+  input [DATA_W+8*LANES-1:0]   wb_word,
+  input [BUF_DEPTH-1:0]        buffer_valid,
+  input [BUF_DEPTH*AW-1:0]     buffer_addr,
+  input [$clog2(BUF_DEPTH+1)-1:0] buffer_count,
+  input [2:0]                  scrub_queue_count
+);
+
+`include "sur_defs.vh"
+
+  localparam SLICES        = (AW + 1) / 2;
+  localparam SCRUB_LATENCY = 3;
+
+  // reference fold, written apart from the table's own
+  function automatic [AW-1:0] address_of(input [1:0] bank, input [AW-3:0] row);
+    logic [2*SLICES-1:0] padded;
+    logic [1:0] fold;
+    padded = '0;
+    padded[AW-1:2] = row;
+    fold = bank;
+    for (int s = 1; s < SLICES; s++) fold ^= padded[2*s +: 2];
+    address_of = {row, fold};
+  endfunction
+
+  function automatic [1:0] address_bank(input [AW-1:0] address);
+    logic [2*SLICES-1:0] padded;
+    padded = '0;
+    padded[AW-1:0] = address;
+    address_bank = '0;
+    for (int s = 0; s < SLICES; s++) address_bank ^= padded[2*s +: 2];
+  endfunction
+
+  // Shadow of every word, updated by each write in its own cycle. A read sees
+  // the shadow as it was before the write of the same cycle.
+  logic [DATA_W-1:0] shadow [DEPTH];
+  logic [DATA_W-1:0] expect_data [SUR_TBL_RD_LAT];
+  logic [AW-1:0]     expect_addr [SUR_TBL_RD_LAT];
+  logic              read_go;
+  logic              write_go;
+  logic              reset_seen;
+  logic [DATA_W-1:0] expect_writeback;
+  logic [AW-1:0]     writeback_addr;
+  logic              duplicate_entry;
+  int                occupied;
+
+  assign read_go  = rd_en && init_done;
+  assign write_go = wr_en && init_done;
+
+  // Unknown outputs are checked only after the first reset, because a reset
+  // synchronizer above the table can leave rst_n unknown for a few cycles.
+  // Until then reset_seen is unknown itself, which leaves the check vacuous.
+  always @(negedge rst_n) reset_seen <= 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int a = 0; a < DEPTH; a++) shadow[a] <= '0;
+    end else begin
+      if (read_go) begin
+        expect_data[0] <= shadow[rd_addr];
+        expect_addr[0] <= rd_addr;
+      end
+      for (int s = 1; s < SUR_TBL_RD_LAT; s++) begin
+        expect_data[s] <= expect_data[s-1];
+        expect_addr[s] <= expect_addr[s-1];
+      end
+      if (write_go) shadow[wr_addr] <= wr_data;
+    end
+  end
+
+  always_comb begin
+    writeback_addr   = address_of(wb_bank, wb_row);
+    expect_writeback = shadow[writeback_addr];
+  end
+
+  // buffer bookkeeping
+  always_comb begin
+    duplicate_entry = 1'b0;
+    occupied = 0;
+    for (int i = 0; i < BUF_DEPTH; i++) begin
+      if (buffer_valid[i]) occupied++;
+      for (int j = i + 1; j < BUF_DEPTH; j++) begin
+        if (buffer_valid[i] && buffer_valid[j] && buffer_addr[i*AW +: AW] == buffer_addr[j*AW +: AW])
+          duplicate_entry = 1'b1;
+      end
+    end
+  end
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (!rst_n);
+
+  // access rules
+  a_idle_before_init: assert property (!init_done |-> !(rd_en || wr_en || scrub_req));
+  a_init_stays:       assert property (init_done |=> init_done);
+  a_rd_range:         assert property (rd_en |-> int'(rd_addr) < DEPTH);
+  a_wr_range:         assert property (wr_en |-> int'(wr_addr) < DEPTH);
+  a_scrub_range:      assert property (scrub_req |-> int'(scrub_addr) < DEPTH);
+  a_ack_with_req:     assert property (scrub_ack |-> scrub_req);
+
+  // the scrub write-back drop rule relies on this
+  a_no_write_on_scrub_read: assert property (|bank_scrub |-> !(wr_en && wr_addr == scrub_addr));
+
+  // a read that hits the buffer leaves its bank to drains
+  a_hit_skips_bank:  assert property (read_go && read_hit |-> bank_read == 4'b0000);
+  a_miss_uses_bank:  assert property (read_go && !read_hit |-> bank_read == 4'b0001 << address_bank(rd_addr));
+
+  // one access per bank
+  for (genvar b = 0; b < 4; b++) begin : gen_bank
+    a_one_access: assert property ($onehot0({init_active, bank_read[b], bank_write[b], bank_drain[b],
+                                             bank_writeback[b], bank_scrub[b]}));
+  end
+
+  // write buffer
+  a_no_overflow:   assert property (!(wr_park && &buffer_valid));
+  a_count:         assert property (int'(buffer_count) == occupied);
+  a_unique:        assert property (!duplicate_entry);
+  a_stall_covers:  assert property (!stall_req |-> int'(buffer_count) + LATE_WRITES + 1 <= BUF_DEPTH);
+  a_scrub_queue:   assert property (int'(scrub_queue_count) <= 4);
+
+  // latency
+  a_rd_latency:    assert property (read_go |-> ##SUR_TBL_RD_LAT rd_valid);
+  a_rd_issued:     assert property (rd_valid |-> $past(read_go, SUR_TBL_RD_LAT));
+  a_rd_flags:      assert property (rd_single || rd_double |-> rd_valid);
+  a_rd_known:      assert property (rd_valid |-> !$isunknown({rd_data, rd_single, rd_double}));
+  a_control_known: assert property (reset_seen |-> !$isunknown({rd_valid, scrub_ack, scrub_valid, err_valid, stall_req, init_done}));
+  a_scrub_latency: assert property (scrub_ack |-> ##SCRUB_LATENCY scrub_valid);
+  a_scrub_issued:  assert property (scrub_valid |-> $past(scrub_ack, SCRUB_LATENCY));
+
+  // data
+  a_read_after_write: assert property (rd_valid && !rd_double |-> rd_data == expect_data[SUR_TBL_RD_LAT-1]);
+  a_writeback_fresh:  assert property (|bank_writeback |-> wb_word[DATA_W-1:0] == expect_writeback);
+
+  // Redundant with the shadow, but the write of the cycle before a read is the
+  // tightest case of a two-cycle read, so it gets a check of its own.
+  a_previous_write: assert property (read_go && $past(write_go) && rd_addr == $past(wr_addr)
+                                     |-> ##SUR_TBL_RD_LAT rd_valid && (rd_double || rd_data == $past(wr_data, SUR_TBL_RD_LAT + 1)));
+
+  // a read error takes the report port in the cycle of its data
+  a_read_reported: assert property (rd_valid && (rd_single || rd_double)
+                                    |-> err_valid && err_addr == expect_addr[SUR_TBL_RD_LAT-1] && err_double == rd_double);
+
+endmodule
+
+bind sur_tbl sur_tbl_chk #(
+  .DEPTH(DEPTH),
+  .DATA_W(DATA_W),
+  .BUF_DEPTH(BUF_DEPTH),
+  .LATE_WRITES(LATE_WRITES)
+) tbl_checker (
+  .clk(clk),
+  .rst_n(rst_n),
+  .rd_en(rd_en),
+  .rd_addr(rd_addr),
+  .rd_valid(rd_valid),
+  .rd_data(rd_data),
+  .rd_single(rd_single),
+  .rd_double(rd_double),
+  .wr_en(wr_en),
+  .wr_addr(wr_addr),
+  .wr_data(wr_data),
+  .scrub_req(scrub_req),
+  .scrub_addr(scrub_addr),
+  .scrub_ack(scrub_ack),
+  .scrub_valid(scrub_valid),
+  .err_valid(err_valid),
+  .err_addr(err_addr),
+  .err_double(err_double),
+  .stall_req(stall_req),
+  .init_done(init_done),
+  .init_active(init_active),
+  .read_hit(rd_hit),
+  .bank_read(bank_read),
+  .bank_write(bank_write),
+  .bank_drain(bank_drain),
+  .bank_writeback(bank_writeback),
+  .bank_scrub(bank_scrub),
+  .wr_park(wr_park),
+  .wb_bank(wb_bank),
+  .wb_row(wb_row),
+  .wb_word(wb_word),
+  .buffer_valid(wbuf.entry_valid),
+  .buffer_addr(wbuf.entry_addr),
+  .buffer_count(wbuf.count),
+  .scrub_queue_count(scrub.count)
+);

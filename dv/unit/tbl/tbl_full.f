@@ -1,0 +1,2 @@
++define+TBL_DEPTH=16384
+-f dv/unit/tbl/tbl.f

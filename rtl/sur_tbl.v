@@ -1,0 +1,450 @@
+// One-read one-write table on four one-port banks
+//
+// An XOR fold of the address picks one of four banks, so a read and a write
+// land in different banks three times out of four on random keys. A write that
+// loses its bank to the read, or whose address is already parked, goes into a
+// coalescing write buffer that reads are merged with and that drains into idle
+// banks. Reads return corrected data two cycles after the request, with the
+// bank access and buffer lookup in the first cycle and the merge and decode in
+// the second. Scrub reads use idle banks, and after reset an init sweep writes
+// every word to zero.
+module sur_tbl (
+  clk,
+  rst_n,
+  rd_en,
+  rd_addr,
+  rd_valid,
+  rd_data,
+  rd_single,
+  rd_double,
+  wr_en,
+  wr_addr,
+  wr_data,
+  scrub_req,
+  scrub_addr,
+  scrub_ack,
+  scrub_valid,
+  scrub_result_addr,
+  scrub_single,
+  scrub_double,
+  scrub_syndrome,
+  err_valid,
+  err_addr,
+  err_double,
+  err_syndrome,
+  stall_req,
+  init_done
+);
+
+  parameter DEPTH = 16384;
+  parameter DATA_W = 128;
+  parameter BUF_DEPTH = 32;
+  parameter LATE_WRITES = 14;
+
+  localparam AW = $clog2(DEPTH);
+  localparam LANES = (DATA_W + 63) / 64;
+
+  input clk;
+  input rst_n;
+
+  // read port
+  input rd_en;
+  input [AW-1:0] rd_addr;
+  output rd_valid;
+  output [DATA_W-1:0] rd_data;
+  output rd_single;
+  output rd_double;
+
+  // write port
+  input wr_en;
+  input [AW-1:0] wr_addr;
+  input [DATA_W-1:0] wr_data;
+
+  // scrub port
+  input scrub_req;
+  input [AW-1:0] scrub_addr;
+  output scrub_ack;
+  output scrub_valid;
+  output [AW-1:0] scrub_result_addr;
+  output scrub_single;
+  output scrub_double;
+  output [8*LANES-1:0] scrub_syndrome;
+
+  // error reports
+  output err_valid;
+  output [AW-1:0] err_addr;
+  output err_double;
+  output [8*LANES-1:0] err_syndrome;
+
+  output stall_req;
+  output init_done;
+
+  localparam BANKS      = 4;
+  localparam BANK_W     = 2;
+  localparam ROW_W      = AW - BANK_W;
+  localparam BANK_DEPTH = (DEPTH + BANKS - 1) / BANKS;
+  localparam SLICES     = (AW + 1) / 2;
+  localparam CHECK_W    = 8 * LANES;
+  localparam WORD_W     = DATA_W + CHECK_W;
+  localparam LAST       = BANK_DEPTH - 1;
+  localparam [ROW_W-1:0] LAST_ROW = LAST[ROW_W-1:0];
+
+  // At most one write is parked per cycle, so the buffer holds exactly
+  // STALL_LEVEL entries in the cycle that stall_req first shows. Reads can
+  // keep a bank from draining, so we leave room for LATE_WRITES writes after
+  // that cycle plus the one in it, whichever way the caller counts it.
+  localparam STALL_MARGIN = 1;
+  localparam STALL_LEVEL  = BUF_DEPTH - LATE_WRITES - STALL_MARGIN;
+
+  // XOR fold of the 2-bit address slices. The row is the address above the
+  // low slice, so the low slice is recovered from bank and row.
+  function [BANK_W-1:0] bank_of;
+    input [AW-1:0] address;
+    reg   [2*SLICES-1:0] padded;
+    integer s;
+    begin
+      padded             = {2*SLICES{1'b0}};
+      padded[AW-1:0]     = address;
+      bank_of            = {BANK_W{1'b0}};
+      for (s = 0; s < SLICES; s = s + 1) begin
+        bank_of = bank_of ^ padded[2*s +: 2];
+      end
+    end
+  endfunction
+
+  function [BANKS-1:0] bank_select;
+    input [BANK_W-1:0] bank;
+    begin
+      bank_select       = {BANKS{1'b0}};
+      bank_select[bank] = 1'b1;
+    end
+  endfunction
+
+  // init sweep
+  reg  [ROW_W-1:0]        init_row;
+  reg                     init_done_q;
+  wire                    init_active;
+  wire [CHECK_W-1:0]      init_check;
+  wire [WORD_W-1:0]       init_word;
+
+  // request stage
+  wire                    rd_go;
+  wire                    wr_go;
+  wire [BANK_W-1:0]       rd_bank;
+  wire [BANK_W-1:0]       wr_bank;
+  wire [BANK_W-1:0]       scrub_bank;
+  wire [ROW_W-1:0]        rd_row;
+  wire [ROW_W-1:0]        wr_row;
+  wire [ROW_W-1:0]        scrub_row;
+  wire [CHECK_W-1:0]      wr_check;
+  wire [WORD_W-1:0]       wr_word;
+  wire                    rd_hit;
+  wire [WORD_W-1:0]       rd_hit_word;
+  wire                    wr_hit;
+  wire                    wr_collide;
+  wire                    wr_park;
+  wire                    scrub_hit;
+  wire                    scrub_room;
+  wire                    scrub_take;
+  wire                    stall;
+
+  // bank use in the request cycle
+  wire [BANKS-1:0]        bank_read;
+  wire [BANKS-1:0]        bank_write;
+  wire [BANKS-1:0]        drain_ready;
+  wire [BANKS-1:0]        bank_drain;
+  wire [BANKS-1:0]        bank_writeback;
+  wire [BANKS-1:0]        bank_idle;
+  wire [BANKS-1:0]        bank_scrub;
+  wire [BANKS*ROW_W-1:0]  drain_row;
+  wire [BANKS*WORD_W-1:0] drain_word;
+  wire [BANKS*WORD_W-1:0] bank_rdata;
+
+  // scrub write-back and reports
+  wire                    wb_valid;
+  wire [ROW_W-1:0]        wb_row;
+  wire [BANK_W-1:0]       wb_bank;
+  wire [WORD_W-1:0]       wb_word;
+  wire                    report_valid;
+  wire [AW-1:0]           report_addr;
+  wire                    report_double;
+  wire [CHECK_W-1:0]      report_syndrome;
+  wire                    report_grant;
+
+  // read pipeline
+  reg                     rd1_valid;
+  reg                     rd1_hit;
+  reg  [BANK_W-1:0]       rd1_bank;
+  reg  [AW-1:0]           rd1_addr;
+  reg  [WORD_W-1:0]       rd1_hit_word;
+  wire [WORD_W-1:0]       rd1_word;
+  wire [DATA_W-1:0]       rd1_fixed;
+  wire [CHECK_W-1:0]      rd1_syndrome;
+  wire                    rd1_single;
+  wire                    rd1_double;
+  wire [2*LANES-1:0]      unused_lane_flags;
+  wire                    rd1_error;
+
+  // outputs
+  reg                     rd_valid_q;
+  reg  [DATA_W-1:0]       rd_data_q;
+  reg                     rd_single_q;
+  reg                     rd_double_q;
+  reg                     err_valid_q;
+  reg  [AW-1:0]           err_addr_q;
+  reg                     err_double_q;
+  reg  [CHECK_W-1:0]      err_syndrome_q;
+
+  // init sweep
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_row    <= {ROW_W{1'b0}};
+      init_done_q <= 1'b0;
+    end else if (!init_done_q) begin
+      if (init_row == LAST_ROW) begin
+        init_done_q <= 1'b1;
+      end else begin
+        init_row <= init_row + 1'b1;
+      end
+    end
+  end
+
+  assign init_active = ~init_done_q;
+
+  sur_ecc_enc #(
+    .DATA_W(DATA_W)
+  ) init_encoder (
+    .data({DATA_W{1'b0}}),
+    .check(init_check)
+  );
+
+  assign init_word = {init_check, {DATA_W{1'b0}}};
+
+  // request decode
+  assign rd_go      = rd_en & init_done_q;
+  assign wr_go      = wr_en & init_done_q;
+  assign rd_bank    = bank_of(rd_addr);
+  assign wr_bank    = bank_of(wr_addr);
+  assign scrub_bank = bank_of(scrub_addr);
+  assign rd_row     = rd_addr[AW-1:BANK_W];
+  assign wr_row     = wr_addr[AW-1:BANK_W];
+  assign scrub_row  = scrub_addr[AW-1:BANK_W];
+
+  sur_ecc_enc #(
+    .DATA_W(DATA_W)
+  ) write_encoder (
+    .data(wr_data),
+    .check(wr_check)
+  );
+
+  assign wr_word = {wr_check, wr_data};
+
+  // write buffer
+  sur_tbl_wbuf #(
+    .AW(AW),
+    .WORD_W(WORD_W),
+    .BUF_DEPTH(BUF_DEPTH),
+    .STALL_LEVEL(STALL_LEVEL),
+    .BANKS(BANKS),
+    .BANK_W(BANK_W)
+  ) wbuf (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rd_lookup(rd_go),
+    .rd_addr(rd_addr),
+    .rd_hit(rd_hit),
+    .rd_word(rd_hit_word),
+    .wr_lookup(wr_go),
+    .wr_addr(wr_addr),
+    .wr_bank(wr_bank),
+    .wr_word(wr_word),
+    .wr_hit(wr_hit),
+    .wr_park(wr_park),
+    .scrub_lookup(scrub_req & init_done_q),
+    .scrub_addr(scrub_addr),
+    .scrub_hit(scrub_hit),
+    .drain_ready(drain_ready),
+    .drain_grant(bank_drain),
+    .drain_row(drain_row),
+    .drain_word(drain_word),
+    .stall(stall)
+  );
+
+  // Bank arbitration in priority order: the read, the direct write, one
+  // drain, the scrub write-back, then the scrub read. A read that hits the
+  // buffer leaves its bank to the others.
+  assign bank_read      = {BANKS{rd_go & ~rd_hit}} & bank_select(rd_bank);
+  assign wr_collide     = bank_read[wr_bank];
+  assign wr_park        = wr_go & ~wr_hit & wr_collide;
+  assign bank_write     = {BANKS{wr_go & ~wr_hit & ~wr_collide}} & bank_select(wr_bank);
+  assign bank_drain     = drain_ready & ~bank_read & ~bank_write;
+  assign bank_writeback = {BANKS{wb_valid}} & bank_select(wb_bank)
+                        & ~bank_read & ~bank_write & ~drain_ready;
+  assign bank_idle      = ~(bank_read | bank_write | bank_drain | bank_writeback);
+
+  assign scrub_take     = scrub_req & init_done_q & scrub_room & (scrub_hit | bank_idle[scrub_bank]);
+  assign bank_scrub     = {BANKS{scrub_take & ~scrub_hit}} & bank_select(scrub_bank);
+
+  // banks
+  genvar g;
+  generate
+    for (g = 0; g < BANKS; g = g + 1) begin : gen_bank
+      wire              enable;
+      wire              write;
+      wire [ROW_W-1:0]  row;
+      wire [WORD_W-1:0] word;
+
+      assign enable = init_active | bank_read[g] | bank_write[g] | bank_drain[g]
+                    | bank_writeback[g] | bank_scrub[g];
+      assign write  = init_active | bank_write[g] | bank_drain[g] | bank_writeback[g];
+
+      // sources are one-hot per bank
+      assign row  = ({ROW_W{init_active}} & init_row)
+                  | ({ROW_W{bank_read[g]}} & rd_row)
+                  | ({ROW_W{bank_write[g]}} & wr_row)
+                  | ({ROW_W{bank_drain[g]}} & drain_row[g*ROW_W +: ROW_W])
+                  | ({ROW_W{bank_writeback[g]}} & wb_row)
+                  | ({ROW_W{bank_scrub[g]}} & scrub_row);
+      assign word = ({WORD_W{init_active}} & init_word)
+                  | ({WORD_W{bank_write[g]}} & wr_word)
+                  | ({WORD_W{bank_drain[g]}} & drain_word[g*WORD_W +: WORD_W])
+                  | ({WORD_W{bank_writeback[g]}} & wb_word);
+
+      sur_ram_sp #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(WORD_W)
+      ) ram (
+        .clk(clk),
+        .en(enable),
+        .we(write),
+        .addr(row),
+        .wdata(word),
+        .rdata(bank_rdata[g*WORD_W +: WORD_W])
+      );
+    end
+  endgenerate
+
+  // Read stage 1: bank read and buffer lookup. An entry still hits in the
+  // cycle of its drain and its word is in the bank from the next cycle on, so
+  // a read finds every earlier write in the buffer or in the bank.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd1_valid <= 1'b0;
+      rd1_hit   <= 1'b0;
+      rd1_bank  <= {BANK_W{1'b0}};
+      rd1_addr  <= {AW{1'b0}};
+    end else begin
+      rd1_valid <= rd_go;
+      rd1_hit   <= rd_hit;
+      rd1_bank  <= rd_bank;
+      rd1_addr  <= rd_addr;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd1_hit_word <= rd_hit_word;
+  end
+
+  // read stage 2: bank mux, buffer merge and decode
+  assign rd1_word = rd1_hit ? rd1_hit_word : bank_rdata[rd1_bank*WORD_W +: WORD_W];
+
+  sur_ecc_dec #(
+    .DATA_W(DATA_W)
+  ) read_decoder (
+    .data(rd1_word[DATA_W-1:0]),
+    .check(rd1_word[WORD_W-1:DATA_W]),
+    .data_fixed(rd1_fixed),
+    .syndrome(rd1_syndrome),
+    .lane_single(unused_lane_flags[0 +: LANES]),
+    .lane_double(unused_lane_flags[LANES +: LANES]),
+    .single(rd1_single),
+    .double(rd1_double)
+  );
+
+  // Every error leaves a nonzero syndrome, so the report port is claimed from
+  // the syndrome alone. That keeps the decoder's classification off the path
+  // into the scrub queue.
+  assign rd1_error = rd1_valid & (|rd1_syndrome);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q  <= 1'b0;
+      rd_single_q <= 1'b0;
+      rd_double_q <= 1'b0;
+    end else begin
+      rd_valid_q  <= rd1_valid;
+      rd_single_q <= rd1_valid & rd1_single;
+      rd_double_q <= rd1_valid & rd1_double;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_data_q <= rd1_fixed;
+  end
+
+  // scrub
+  sur_tbl_scrub #(
+    .AW(AW),
+    .DATA_W(DATA_W),
+    .CHECK_W(CHECK_W),
+    .BANKS(BANKS),
+    .BANK_W(BANK_W)
+  ) scrub (
+    .clk(clk),
+    .rst_n(rst_n),
+    .take(scrub_take),
+    .take_hit(scrub_hit),
+    .take_addr(scrub_addr),
+    .take_bank(scrub_bank),
+    .room(scrub_room),
+    .wr_go(wr_go),
+    .wr_addr(wr_addr),
+    .bank_rdata(bank_rdata),
+    .result_valid(scrub_valid),
+    .result_addr(scrub_result_addr),
+    .result_single(scrub_single),
+    .result_double(scrub_double),
+    .result_syndrome(scrub_syndrome),
+    .wb_valid(wb_valid),
+    .wb_row(wb_row),
+    .wb_bank(wb_bank),
+    .wb_word(wb_word),
+    .wb_grant(|bank_writeback),
+    .report_valid(report_valid),
+    .report_addr(report_addr),
+    .report_double(report_double),
+    .report_syndrome(report_syndrome),
+    .report_grant(report_grant)
+  );
+
+  // Error reports. An operation read takes the port, and scrub errors wait in
+  // the scrub queue for a cycle without one.
+  assign report_grant = report_valid & ~rd1_error;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q    <= 1'b0;
+      err_addr_q     <= {AW{1'b0}};
+      err_double_q   <= 1'b0;
+      err_syndrome_q <= {CHECK_W{1'b0}};
+    end else begin
+      err_valid_q    <= rd1_error | report_valid;
+      err_addr_q     <= rd1_error ? rd1_addr : report_addr;
+      err_double_q   <= rd1_error ? rd1_double : report_double;
+      err_syndrome_q <= rd1_error ? rd1_syndrome : report_syndrome;
+    end
+  end
+
+  assign rd_valid     = rd_valid_q;
+  assign rd_data      = rd_data_q;
+  assign rd_single    = rd_single_q;
+  assign rd_double    = rd_double_q;
+  assign err_valid    = err_valid_q;
+  assign err_addr     = err_addr_q;
+  assign err_double   = err_double_q;
+  assign err_syndrome = err_syndrome_q;
+  assign scrub_ack    = scrub_take;
+  assign stall_req    = stall;
+  assign init_done    = init_done_q;
+
+endmodule
