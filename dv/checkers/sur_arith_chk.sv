@@ -1,0 +1,74 @@
+// Assertions bound into sur_arith
+module sur_arith_chk (
+  input                clk,
+  input                rst_n,
+  input                op_valid_p0,
+  input [4:0]          op_kind_p0,
+  input                ctl_valid_p0,
+  input [3:0]          ctl_table_p0,
+  input                ari_fail_p10,
+  input [7:0]          ari_reason_p10,
+  input                ari_dbe_p10,
+  input                ari_init_done,
+  input                ari_ctl_done,
+  input [3:0]          ari_ctl_status,
+  input                ari_ecc_valid,
+  input                ari_ecc_double,
+  input [3:0]          ari_ecc_table
+);
+
+`include "sur_defs.vh"
+
+  logic checked_p0;
+  logic symbol_ctl_p0;
+
+  assign checked_p0 = op_valid_p0 && (op_kind_p0 == SUR_OP_NEW || op_kind_p0 == SUR_OP_REPLACE);
+  assign symbol_ctl_p0 = ctl_valid_p0 && ctl_table_p0 == SUR_TID_SYMBOL;
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (!rst_n);
+
+  // the symbol table has one port, taken at P0 by orders and control operations alike
+  a_one_symbol_access: assert property (!(checked_p0 && symbol_ctl_p0));
+  a_init_first:        assert property ((checked_p0 || symbol_ctl_p0) |-> ari_init_done);
+
+  // results at P10
+  a_fail_rule:         assert property (ari_fail_p10 == (ari_reason_p10 != SUR_RSN_NONE));
+  a_reason_set:        assert property (ari_reason_p10 inside {SUR_RSN_NONE, SUR_RSN_ECC,
+                                          SUR_RSN_SYMBOL_UNKNOWN, SUR_RSN_SYMBOL_RULE,
+                                          SUR_RSN_REF_MISSING, SUR_RSN_REF_STALE, SUR_RSN_COLLAR,
+                                          SUR_RSN_QTY_LIMIT, SUR_RSN_NOTIONAL_RANGE,
+                                          SUR_RSN_NOTIONAL_LIMIT});
+  a_reason_cause:      assert property (ari_fail_p10 |-> $past(checked_p0, 10));
+  a_dbe_is_ecc:        assert property (ari_dbe_p10 |-> ari_reason_p10 == SUR_RSN_ECC);
+
+  // one control result per symbol operation, three cycles after launch
+  a_ctl_answered:      assert property (symbol_ctl_p0 |-> ##3 ari_ctl_done);
+  a_ctl_cause:         assert property (ari_ctl_done |-> $past(symbol_ctl_p0, 3));
+  a_ctl_status:        assert property (ari_ctl_done |-> !ari_ctl_status[2]
+                                                         && !(ari_ctl_status[0] && ari_ctl_status[1]));
+
+  a_ecc_table:         assert property (ari_ecc_valid |-> ari_ecc_table == SUR_TID_SYMBOL);
+  a_outputs_known:     assert property (!$isunknown({ari_fail_p10, ari_reason_p10, ari_dbe_p10,
+                                                     ari_ctl_done, ari_ecc_valid, ari_ecc_double,
+                                                     ari_init_done}));
+
+endmodule
+
+bind sur_arith sur_arith_chk u_chk (
+  .clk            (clk),
+  .rst_n          (rst_n),
+  .op_valid_p0    (op_valid_p0),
+  .op_kind_p0     (op_kind_p0),
+  .ctl_valid_p0   (ctl_valid_p0),
+  .ctl_table_p0   (ctl_table_p0),
+  .ari_fail_p10   (ari_fail_p10),
+  .ari_reason_p10 (ari_reason_p10),
+  .ari_dbe_p10    (ari_dbe_p10),
+  .ari_init_done  (ari_init_done),
+  .ari_ctl_done   (ari_ctl_done),
+  .ari_ctl_status (ari_ctl_status),
+  .ari_ecc_valid  (ari_ecc_valid),
+  .ari_ecc_double (ari_ecc_double),
+  .ari_ecc_table  (ari_ecc_table)
+);

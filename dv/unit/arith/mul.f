@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/sur_mul.v
+dv/unit/arith/tb_sur_mul.sv
