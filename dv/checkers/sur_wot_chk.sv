@@ -1,0 +1,126 @@
+// Assertions of the working-order table
+
+module sur_wot_chk #(
+  parameter ORDERS = 32768
+) (
+  input        clk,
+  input        rst_n,
+  input        op_valid_p0,
+  input  [4:0] op_kind_p0,
+  input        wot_init_done,
+  input        wot_fail_p10,
+  input  [7:0] wot_reason_p10,
+  input        wot_ctl_done,
+  input        idx_rd_en,
+  input        rec_rd_en,
+  input        bus_idx_we,
+  input        bus_rec_we,
+  input        bus_pend_we,
+  input        bus_take,
+  input        bus_give,
+  input        spare_valid,
+  input [31:0] spare_token,
+  input [$clog2(ORDERS+1)-1:0] free_count
+);
+
+  localparam [4:0] OP_NEW     = 5'd1;
+  localparam [4:0] OP_CANCEL  = 5'd2;
+  localparam [4:0] OP_REPLACE = 5'd3;
+
+  wire order_p0 = op_valid_p0 && (op_kind_p0 == OP_NEW || op_kind_p0 == OP_CANCEL
+                                  || op_kind_p0 == OP_REPLACE);
+
+  // launch rules the unit relies on
+  a_order_spacing: assume property (@(posedge clk) disable iff (!rst_n)
+    order_p0 |=> !order_p0);
+
+  a_launch_after_init: assume property (@(posedge clk) disable iff (!rst_n)
+    op_valid_p0 |-> wot_init_done);
+
+  // tables are touched only after their sweep
+  p_reads_after_init: assert property (@(posedge clk) disable iff (!rst_n)
+    (idx_rd_en || rec_rd_en) |-> wot_init_done);
+
+  p_writes_after_init: assert property (@(posedge clk) disable iff (!rst_n)
+    (bus_idx_we || bus_rec_we || bus_pend_we) |-> wot_init_done);
+
+  // an allocation always finds its handle waiting
+  p_take_has_spare: assert property (@(posedge clk) disable iff (!rst_n)
+    bus_take |-> spare_valid && free_count != 0);
+
+  p_spare_in_range: assert property (@(posedge clk) disable iff (!rst_n)
+    spare_valid |-> spare_token[14:0] < ORDERS);
+
+  p_take_or_give: assert property (@(posedge clk) disable iff (!rst_n)
+    !(bus_take && bus_give));
+
+  p_free_bounded: assert property (@(posedge clk) disable iff (!rst_n)
+    free_count <= ORDERS);
+
+  p_free_no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
+    bus_give |-> free_count < ORDERS);
+
+  // reason and fail flag agree
+  p_fail_flag: assert property (@(posedge clk) disable iff (!rst_n)
+    wot_fail_p10 == (wot_reason_p10 != 8'd0));
+
+  p_reason_known: assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown({wot_fail_p10, wot_reason_p10, wot_ctl_done}));
+
+endmodule
+
+// A double-bit report is never dropped: its slot is free or granted when it arrives.
+module sur_wot_errq_chk #(
+  parameter SOURCES = 10
+) (
+  input               clk,
+  input               rst_n,
+  input [SOURCES-1:0] src_valid,
+  input [SOURCES-1:0] src_double,
+  input [SOURCES-1:0] slot_valid,
+  input [SOURCES-1:0] slot_double,
+  input [SOURCES-1:0] grant
+);
+
+  p_double_kept: assert property (@(posedge clk) disable iff (!rst_n)
+    (src_valid & src_double & slot_valid & slot_double & ~grant) == {SOURCES{1'b0}});
+
+  p_one_grant: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(grant));
+
+endmodule
+
+bind sur_wot sur_wot_chk #(
+  .ORDERS(ORDERS)
+) u_wot_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .op_valid_p0(op_valid_p0),
+  .op_kind_p0(op_kind_p0),
+  .wot_init_done(wot_init_done),
+  .wot_fail_p10(wot_fail_p10),
+  .wot_reason_p10(wot_reason_p10),
+  .wot_ctl_done(wot_ctl_done),
+  .idx_rd_en(idx_rd_en),
+  .rec_rd_en(rec_rd_en),
+  .bus_idx_we(bus_idx_we),
+  .bus_rec_we(bus_rec_we),
+  .bus_pend_we(bus_pend_we),
+  .bus_take(bus_take),
+  .bus_give(bus_give),
+  .spare_valid(spare_valid),
+  .spare_token(spare_token),
+  .free_count(free_count)
+);
+
+bind sur_wot_errq sur_wot_errq_chk #(
+  .SOURCES(SOURCES)
+) u_errq_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .src_valid(src_valid),
+  .src_double(src_double),
+  .slot_valid(slot_valid),
+  .slot_double(slot_double),
+  .grant(grant)
+);

@@ -1,0 +1,1028 @@
+// Unit testbench of the working-order table
+
+`ifndef WOT_ORDERS
+`define WOT_ORDERS 32
+`endif
+`ifndef WOT_INDEX_SETS
+`define WOT_INDEX_SETS 16
+`endif
+
+module tb_sur_wot;
+
+`include "sur_defs.vh"
+
+  localparam ORDERS     = `WOT_ORDERS;
+  localparam INDEX_SETS = `WOT_INDEX_SETS;
+  localparam SET_W      = $clog2(INDEX_SETS);
+  localparam WAYS       = SUR_INDEX_WAYS;
+  localparam KEY_W      = 68;
+  localparam DEPTH      = 12;
+  localparam WATCHDOG   = 400000;
+  localparam MAX_ERRORS = 10;
+
+  // ---------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------
+
+  reg                         clk;
+  reg                         rst_n;
+  reg                         op_valid_p0;
+  reg  [SUR_OP_W-1:0]         op_kind_p0;
+  reg  [SUR_SESSION_W-1:0]    op_session_p0;
+  reg  [SUR_DESC_KEEP_W-1:0]  op_desc_p0;
+  reg  [SUR_CTL_ADDR_W-1:0]   ctl_addr_p0;
+  reg                         vdt_commit_p11;
+  wire [SUR_TOKEN_W-1:0]      wot_token_p11;
+  wire [SUR_TOKEN_W-1:0]      wot_orig_token_p11;
+  wire                        wot_fail_p10;
+  wire [SUR_REASON_W-1:0]     wot_reason_p10;
+  wire                        wot_dbe_p10;
+  wire                        wot_stall;
+  wire                        wot_init_done;
+  wire                        wot_ctl_done;
+  wire [SUR_CTL_DATA_W-1:0]   wot_ctl_rdata;
+  wire [3:0]                  wot_ctl_status;
+  wire                        wot_ecc_valid;
+  wire                        wot_ecc_double;
+  wire [SUR_TID_W-1:0]        wot_ecc_table;
+  wire [15:0]                 wot_ecc_addr;
+
+  sur_wot #(
+    .ORDERS(ORDERS),
+    .INDEX_SETS(INDEX_SETS)
+  ) dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .op_valid_p0(op_valid_p0),
+    .op_kind_p0(op_kind_p0),
+    .op_session_p0(op_session_p0),
+    .op_desc_p0(op_desc_p0),
+    .ctl_addr_p0(ctl_addr_p0),
+    .vdt_commit_p11(vdt_commit_p11),
+    .wot_token_p11(wot_token_p11),
+    .wot_orig_token_p11(wot_orig_token_p11),
+    .wot_fail_p10(wot_fail_p10),
+    .wot_reason_p10(wot_reason_p10),
+    .wot_dbe_p10(wot_dbe_p10),
+    .wot_stall(wot_stall),
+    .wot_init_done(wot_init_done),
+    .wot_ctl_done(wot_ctl_done),
+    .wot_ctl_rdata(wot_ctl_rdata),
+    .wot_ctl_status(wot_ctl_status),
+    .wot_ecc_valid(wot_ecc_valid),
+    .wot_ecc_double(wot_ecc_double),
+    .wot_ecc_table(wot_ecc_table),
+    .wot_ecc_addr(wot_ecc_addr)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------
+  // operations
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    bit [SUR_OP_W-1:0] kind;
+    bit [3:0]          session;
+    bit [63:0]         client_id;
+    bit [63:0]         orig_id;
+    bit [15:0]         account;
+    bit [15:0]         symbol;
+    bit [7:0]          side;
+    bit [7:0]          order_type;
+    bit [31:0]         qty;
+    bit [63:0]         price;
+    bit [31:0]         token;
+    bit [15:0]         ctl_addr;
+    bit                other_reject;
+    bit                apply;
+  } op_t;
+
+  typedef struct {
+    bit                 order;
+    bit                 commit;
+    bit [7:0]           reason;
+    bit                 dbe;
+    bit                 check_token;
+    bit [31:0]          token;
+    bit                 check_orig;
+    bit [31:0]          orig_token;
+    bit                 read;
+    bit [SUR_ORD_W-1:0] read_data;
+    bit [3:0]           read_status;
+  } expect_t;
+
+  op_t     ops[$];
+  expect_t expects[$];
+  int      stage_op[DEPTH];
+  int      errors;
+  int      cycle;
+  int      launched;
+  int      last_order_cycle;
+  int      accepted;
+  int      rejected;
+  int      reason_seen[256];
+
+  // random mix state
+  bit [63:0] pool[$];
+  int        random_left;
+  int        order_gap;
+
+  // operations known to meet an injected fault, by their place in ops
+  bit ecc_double_at[int];
+  bit ecc_single_at[int];
+  bit ecc_read_double_at[int];
+
+  // ---------------------------------------------------------------------
+  // reference model, from the specification
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    bit        valid;
+    bit [67:0] key;
+    bit [14:0] handle;
+  } entry_t;
+
+  typedef struct {
+    bit [2:0]  state;
+    bit [16:0] gen;
+    bit [3:0]  session;
+    bit        sell;
+    bit        market;
+    bit        replacement;
+    bit [15:0] account;
+    bit [15:0] symbol;
+    bit [14:0] link;
+    bit        sub;
+    bit [1:0]  way;
+    bit [31:0] qty;
+    bit [31:0] leaves;
+    bit [63:0] price;
+    bit [63:0] client_id;
+  } record_t;
+
+  entry_t    index_table[2][INDEX_SETS][WAYS];
+  record_t   records[ORDERS];
+  int        fresh_next;
+  bit [31:0] recycle[$];
+
+  // fold: XOR of the SET_W-bit chunks from bit 0 up, last chunk zero padded
+  function automatic int hash_fold(bit [67:0] key);
+    int value = 0;
+    for (int b = 0; b < KEY_W; b++) begin
+      if (key[b])
+        value ^= 1 << (b % SET_W);
+    end
+    return value;
+  endfunction
+
+  // rotated fold: chunk i rotated left by i mod SET_W
+  function automatic int hash_rfold(bit [67:0] key);
+    int value = 0;
+    for (int b = 0; b < KEY_W; b++) begin
+      int chunk = b / SET_W;
+      int bit_in_chunk = b % SET_W;
+      if (key[b])
+        value ^= 1 << ((bit_in_chunk + chunk) % SET_W);
+    end
+    return value;
+  endfunction
+
+  function automatic int bucket(bit [67:0] key, int sub);
+    return (sub == 0) ? hash_fold(key) : hash_rfold(key);
+  endfunction
+
+  function automatic bit lookup(bit [67:0] key, output bit [14:0] handle);
+    for (int sub = 0; sub < 2; sub++) begin
+      int set = bucket(key, sub);
+      for (int way = 0; way < WAYS; way++) begin
+        if (index_table[sub][set][way].valid && index_table[sub][set][way].key == key) begin
+          handle = index_table[sub][set][way].handle;
+          return 1;
+        end
+      end
+    end
+    handle = 0;
+    return 0;
+  endfunction
+
+  function automatic int taken(bit [67:0] key, int sub);
+    int set = bucket(key, sub);
+    int count = 0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (index_table[sub][set][way].valid)
+        count++;
+    end
+    return count;
+  endfunction
+
+  function automatic bit handles_free();
+    return (fresh_next < ORDERS) || (recycle.size() > 0);
+  endfunction
+
+  function automatic bit [31:0] allocate();
+    bit [31:0] token;
+    if (fresh_next < ORDERS) begin
+      token = fresh_next;
+      fresh_next++;
+    end else begin
+      token = recycle.pop_front();
+    end
+    return token;
+  endfunction
+
+  // fewer taken ways first, ties to sub-table 0, lowest free way
+  function automatic void insert(bit [67:0] key, bit [14:0] handle, output bit sub_out,
+                                 output bit [1:0] way_out);
+    int sub = (taken(key, 1) < taken(key, 0)) ? 1 : 0;
+    int set = bucket(key, sub);
+    for (int way = 0; way < WAYS; way++) begin
+      if (!index_table[sub][set][way].valid) begin
+        index_table[sub][set][way].valid = 1;
+        index_table[sub][set][way].key = key;
+        index_table[sub][set][way].handle = handle;
+        sub_out = sub;
+        way_out = way;
+        return;
+      end
+    end
+    $error("model: insert into a full bucket");
+  endfunction
+
+  function automatic bit [SUR_ORD_W-1:0] software_view(record_t r);
+    bit [SUR_ORD_W-1:0] data = '0;
+    data[SUR_ORD_STATE +: 3]       = r.state;
+    data[SUR_ORD_GEN +: 17]        = r.gen;
+    data[SUR_ORD_SESSION +: 4]     = r.session;
+    data[SUR_ORD_SIDE]             = r.sell;
+    data[SUR_ORD_IS_MARKET]        = r.market;
+    data[SUR_ORD_REPLACEMENT]      = r.replacement;
+    data[SUR_ORD_ACCOUNT +: 16]    = r.account;
+    data[SUR_ORD_SYMBOL +: 16]     = r.symbol;
+    data[SUR_ORD_LINK +: 15]       = r.link;
+    data[SUR_ORD_INDEX_WAY +: 2]   = r.way;
+    data[SUR_ORD_INDEX_WAY + 2]    = r.sub;
+    data[SUR_ORD_QTY +: 32]        = r.qty;
+    data[SUR_ORD_LEAVES +: 32]     = r.leaves;
+    data[SUR_ORD_PRICE +: 64]      = r.price;
+    data[SUR_ORD_CLORDID +: 64]    = r.client_id;
+    return data;
+  endfunction
+
+  function automatic bit is_close(bit [SUR_OP_W-1:0] kind);
+    return kind == SUR_OP_EV_CANCEL_ACK || kind == SUR_OP_EV_EXCH_REJECT
+        || kind == SUR_OP_EV_UNSOL_CANCEL || kind == SUR_OP_EV_REPL_CLOSE;
+  endfunction
+
+  function automatic bit is_order(bit [SUR_OP_W-1:0] kind);
+    return kind == SUR_OP_NEW || kind == SUR_OP_CANCEL || kind == SUR_OP_REPLACE;
+  endfunction
+
+  // set while the model runs an order that meets an injected double-bit error
+  bit force_ecc;
+
+  // Runs one operation in launch order and returns what the unit must show.
+  function automatic expect_t model(op_t op);
+    expect_t   e = '{default: 0};
+    bit [67:0] key_a;
+    bit [67:0] key_b;
+    bit [14:0] target;
+    bit        found;
+    bit        sell = (op.side == SUR_SIDE_SELL);
+    bit        market = (op.order_type == SUR_ORD_MARKET);
+    key_b = {op.session, op.client_id};
+    key_a = (op.kind == SUR_OP_NEW) ? key_b : {op.session, op.orig_id};
+    e.order = is_order(op.kind);
+
+    case (op.kind)
+      SUR_OP_NEW: begin
+        found = lookup(key_a, target);
+        if (force_ecc)                     e.reason = SUR_RSN_ECC;
+        else if (found)                    e.reason = SUR_RSN_DUPLICATE_ID;
+        else if (taken(key_a, 0) == WAYS && taken(key_a, 1) == WAYS)
+                                           e.reason = SUR_RSN_INDEX_FULL;
+        else if (!handles_free())          e.reason = SUR_RSN_ORDERS_FULL;
+        e.dbe = force_ecc;
+        e.commit = (e.reason == 0) && !op.other_reject;
+        if (e.commit) begin
+          bit [31:0] token = allocate();
+          bit [14:0] h = token[14:0];
+          bit        sub;
+          bit [1:0]  way;
+          insert(key_a, h, sub, way);
+          records[h] = '{state: SUR_ST_SENT, gen: token[31:15], session: op.session, sell: sell,
+                         market: market, replacement: 0, account: op.account, symbol: op.symbol,
+                         link: 0, sub: sub, way: way, qty: op.qty, leaves: op.qty, price: op.price,
+                         client_id: op.client_id};
+          e.check_token = 1;
+          e.token = token;
+        end
+      end
+
+      SUR_OP_CANCEL, SUR_OP_REPLACE: begin
+        bit replace = (op.kind == SUR_OP_REPLACE);
+        record_t r;
+        found = lookup(key_a, target);
+        r = records[target];
+        if (force_ecc)
+          e.reason = SUR_RSN_ECC;
+        else if (!found || r.state == SUR_ST_FREE)
+          e.reason = SUR_RSN_UNKNOWN_ORDER;
+        else if (r.account != op.account || r.symbol != op.symbol || r.sell != sell
+                 || (replace && r.market != market))
+          e.reason = SUR_RSN_ORDER_MISMATCH;
+        else if (r.state == SUR_ST_CANCEL_SENT || r.state == SUR_ST_REPLACE_SENT)
+          e.reason = SUR_RSN_ORDER_CLOSING;
+        else if (replace) begin
+          bit [14:0] other;
+          if (lookup(key_b, other))
+            e.reason = SUR_RSN_DUPLICATE_ID;
+          else if (taken(key_b, 0) == WAYS && taken(key_b, 1) == WAYS)
+            e.reason = SUR_RSN_INDEX_FULL;
+          else if (!handles_free())
+            e.reason = SUR_RSN_ORDERS_FULL;
+        end
+        e.dbe = force_ecc;
+        e.commit = (e.reason == 0) && !op.other_reject;
+        if (e.commit && !replace) begin
+          records[target].state = SUR_ST_CANCEL_SENT;
+          e.check_token = 1;
+          e.token = {records[target].gen, target};
+        end
+        if (e.commit && replace) begin
+          bit [31:0] token = allocate();
+          bit [14:0] h = token[14:0];
+          bit        sub;
+          bit [1:0]  way;
+          insert(key_b, h, sub, way);
+          records[h] = '{state: SUR_ST_SENT, gen: token[31:15], session: op.session, sell: sell,
+                         market: market, replacement: 1, account: op.account, symbol: op.symbol,
+                         link: target, sub: sub, way: way, qty: op.qty, leaves: op.qty,
+                         price: op.price, client_id: op.client_id};
+          records[target].state = SUR_ST_REPLACE_SENT;
+          records[target].link = h;
+          e.check_token = 1;
+          e.token = token;
+          e.check_orig = 1;
+          e.orig_token = {records[target].gen, target};
+        end
+      end
+
+      SUR_OP_CTL_ORDER_READ: begin
+        e.read = 1;
+        e.commit = 1;
+        if (op.ctl_addr >= ORDERS) begin
+          e.read_status = 4'b1000;
+        end else begin
+          e.read_data = software_view(records[op.ctl_addr]);
+        end
+      end
+
+      SUR_OP_BAD: begin
+        e.commit = 0;
+      end
+
+      default: begin
+        e.commit = op.apply;
+        if (is_close(op.kind) && op.apply && op.token[14:0] < ORDERS) begin
+          bit [14:0] h = op.token[14:0];
+          record_t   r = records[h];
+          if (r.state != SUR_ST_FREE && r.gen == op.token[31:15]) begin
+            bit [67:0] key = {r.session, r.client_id};
+            int        set = bucket(key, r.sub);
+            index_table[r.sub][set][r.way] = '{default: 0};
+            records[h].state = SUR_ST_FREE;
+            records[h].gen = r.gen + 1;
+            recycle.push_back({r.gen + 17'd1, h});
+          end
+        end
+      end
+    endcase
+    return e;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // launch bus and commit stub
+  // ---------------------------------------------------------------------
+
+  function automatic op_t blank();
+    op_t op = '{default: 0};
+    op.kind = SUR_OP_NONE;
+    op.side = SUR_SIDE_BUY;
+    op.order_type = SUR_ORD_LIMIT;
+    op.qty = 100;
+    op.price = 1000000;
+    return op;
+  endfunction
+
+  task automatic error(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+    if (errors >= MAX_ERRORS)
+      $fatal(1, "too many errors");
+  endtask
+
+  task automatic drive(op_t op);
+    bit [SUR_DESC_KEEP_W-1:0] desc = '0;
+    if (is_order(op.kind)) begin
+      desc[SUR_D_MSG +: 8]      = (op.kind == SUR_OP_NEW) ? SUR_MSG_NEW
+                                : (op.kind == SUR_OP_CANCEL) ? SUR_MSG_CANCEL : SUR_MSG_REPLACE;
+      desc[SUR_D_SIDE +: 8]     = op.side;
+      desc[SUR_D_ORD_TYPE +: 8] = op.order_type;
+      desc[SUR_D_ACCOUNT +: 16] = op.account;
+      desc[SUR_D_SYMBOL +: 16]  = op.symbol;
+      desc[SUR_D_QTY +: 32]     = op.qty;
+      desc[SUR_D_PRICE +: 64]   = op.price;
+      desc[SUR_D_CLORDID +: 64] = op.client_id;
+      desc[SUR_D_ORIG_ID +: 64] = op.orig_id;
+    end else begin
+      desc[SUR_E_TOKEN +: 32]   = op.token;
+      desc[SUR_E_SESSION +: 8]  = op.session;
+    end
+    op_valid_p0   <= (op.kind != SUR_OP_NONE);
+    op_kind_p0    <= op.kind;
+    op_session_p0 <= op.session;
+    op_desc_p0    <= desc;
+    ctl_addr_p0   <= op.ctl_addr;
+  endtask
+
+  int pending_ecc_id;
+
+  // one operation per cycle from the queue, none when it is empty
+  always @(posedge clk) begin
+    if (rst_n && wot_init_done) begin
+      cycle++;
+      if (cycle > WATCHDOG)
+        $fatal(1, "watchdog: %0d cycles", cycle);
+
+      // commit of the operation leaving P10
+      if (stage_op[10] >= 0) begin
+        op_t o;
+        o = ops[stage_op[10]];
+        if (is_order(o.kind))
+          vdt_commit_p11 <= !wot_fail_p10 && !o.other_reject;
+        else
+          vdt_commit_p11 <= expects[stage_op[10]].commit;
+      end else begin
+        vdt_commit_p11 <= 1'b0;
+      end
+
+      for (int k = DEPTH - 1; k > 0; k--)
+        stage_op[k] = stage_op[k-1];
+
+      if (launched == ops.size() && random_left > 0) begin
+        ops.push_back(random_op());
+        random_left--;
+      end
+      if (launched < ops.size()) begin
+        op_t o;
+        o = ops[launched];
+        if (is_order(o.kind)) begin
+          if (cycle - last_order_cycle < 2)
+            error("stimulus: orders closer than two cycles");
+          last_order_cycle = cycle;
+        end
+        force_ecc = ecc_double_at.exists(launched);
+        expects.push_back(model(o));
+        if (ecc_single_at.exists(launched))
+          expects[launched].read_status[1] = 1'b1;
+        if (ecc_read_double_at.exists(launched)) begin
+          expects[launched].read_status[0] = 1'b1;
+          expects[launched].dbe = 1'b1;
+        end
+        force_ecc = 0;
+        stage_op[0] = (o.kind == SUR_OP_NONE) ? -1 : launched;
+        drive(o);
+        launched++;
+      end else begin
+        stage_op[0] = -1;
+        drive(blank());
+      end
+    end
+  end
+
+  // results, sampled in the middle of the cycle
+  always @(negedge clk) begin
+    if (rst_n && wot_init_done) begin
+      if (stage_op[10] >= 0) begin
+        expect_t e;
+        e = expects[stage_op[10]];
+        if (wot_reason_p10 !== e.reason)
+          error($sformatf("op %0d (%0d): reason %02h, expected %02h", stage_op[10],
+                          ops[stage_op[10]].kind, wot_reason_p10, e.reason));
+        if (wot_fail_p10 !== (e.reason != 0))
+          error($sformatf("op %0d: fail flag wrong", stage_op[10]));
+        if (wot_dbe_p10 !== e.dbe)
+          error($sformatf("op %0d: dbe %0d, expected %0d", stage_op[10], wot_dbe_p10, e.dbe));
+        if (e.order) begin
+          reason_seen[e.reason]++;
+          if (e.reason == 0 && !ops[stage_op[10]].other_reject)
+            accepted++;
+          else
+            rejected++;
+        end
+      end else if (wot_reason_p10 !== 0 || wot_fail_p10 !== 0) begin
+        error("reason without an operation");
+      end
+
+      if (stage_op[11] >= 0) begin
+        expect_t e;
+        e = expects[stage_op[11]];
+        if (e.commit !== vdt_commit_p11)
+          error($sformatf("op %0d: commit %0d, model %0d", stage_op[11], vdt_commit_p11, e.commit));
+        if (e.check_token && wot_token_p11 !== e.token)
+          error($sformatf("op %0d: token %08h, expected %08h", stage_op[11], wot_token_p11, e.token));
+        if (e.check_orig && wot_orig_token_p11 !== e.orig_token)
+          error($sformatf("op %0d: orig token %08h, expected %08h", stage_op[11], wot_orig_token_p11,
+                          e.orig_token));
+        if (wot_ctl_done !== e.read)
+          error($sformatf("op %0d: ctl_done %0d, expected %0d", stage_op[11], wot_ctl_done, e.read));
+        if (e.read) begin
+          // a double-bit error leaves the word uncorrected
+          if (!e.read_status[0] && wot_ctl_rdata !== {128'd0, e.read_data})
+            error($sformatf("op %0d: order read\n  got %h\n  exp %h", stage_op[11],
+                            wot_ctl_rdata[SUR_ORD_W-1:0], e.read_data));
+          if (wot_ctl_status !== e.read_status)
+            error($sformatf("op %0d: read status %b, expected %b", stage_op[11], wot_ctl_status,
+                            e.read_status));
+        end
+      end else if (wot_ctl_done !== 0) begin
+        error("ctl_done without an operation");
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // stimulus helpers
+  // ---------------------------------------------------------------------
+
+  bit [63:0] next_id;
+
+  function automatic bit [63:0] fresh_id();
+    next_id = next_id + 64'h0000_0001_0000_0001 + {$urandom, $urandom} % 977;
+    return next_id;
+  endfunction
+
+  function automatic op_t make_new(bit [3:0] session, bit [63:0] client_id);
+    op_t op = blank();
+    op.kind = SUR_OP_NEW;
+    op.session = session;
+    op.client_id = client_id;
+    op.account = 16'd7;
+    op.symbol = 16'd11;
+    return op;
+  endfunction
+
+  function automatic op_t make_cancel(bit [3:0] session, bit [63:0] orig_id);
+    op_t op = make_new(session, fresh_id());
+    op.kind = SUR_OP_CANCEL;
+    op.orig_id = orig_id;
+    return op;
+  endfunction
+
+  function automatic op_t make_replace(bit [3:0] session, bit [63:0] orig_id, bit [63:0] new_id);
+    op_t op = make_new(session, new_id);
+    op.kind = SUR_OP_REPLACE;
+    op.orig_id = orig_id;
+    op.qty = 200;
+    op.price = 2000000;
+    return op;
+  endfunction
+
+  function automatic op_t make_close(bit [31:0] token);
+    op_t op = blank();
+    op.kind = SUR_OP_EV_CANCEL_ACK;
+    op.token = token;
+    op.apply = 1;
+    return op;
+  endfunction
+
+  function automatic op_t make_read(int handle);
+    op_t op = blank();
+    op.kind = SUR_OP_CTL_ORDER_READ;
+    op.ctl_addr = handle;
+    return op;
+  endfunction
+
+  // a slot that changes nothing: empty, a reject-only packet or a read
+  bit filler_reads = 1;
+
+  function automatic op_t filler();
+    op_t op = blank();
+    case ($urandom % (filler_reads ? 3 : 2))
+      0: op.kind = SUR_OP_NONE;
+      1: op.kind = SUR_OP_BAD;
+      default: op = make_read($urandom % ORDERS);
+    endcase
+    return op;
+  endfunction
+
+  // queue an order so that it launches exactly distance cycles after the
+  // previous order
+  task automatic after(int distance, op_t op);
+    for (int i = 1; i < distance; i++)
+      ops.push_back(filler());
+    ops.push_back(op);
+  endtask
+
+  function automatic bit [63:0] id_in_buckets(bit [3:0] session, int set0, int set1);
+    bit [63:0] id;
+    do begin
+      id = fresh_id();
+    end while (hash_fold({session, id}) != set0 || hash_rfold({session, id}) != set1);
+    return id;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // scenarios
+  // ---------------------------------------------------------------------
+
+  // R1: a cancel at every distance finds its order, and a second cancel
+  // right behind it sees the first
+  task automatic scenario_cancel_distance();
+    for (int distance = 2; distance <= 14; distance++) begin
+      bit [63:0] id = fresh_id();
+      after(2, make_new(4'd3, id));
+      after(distance, make_cancel(4'd3, id));
+      after(2, make_cancel(4'd3, id));
+      settle();
+    end
+  endtask
+
+  // R1: a duplicate at every distance, as a new order and as a replace
+  task automatic scenario_duplicate_distance();
+    for (int distance = 2; distance <= 14; distance++) begin
+      bit [63:0] id = fresh_id();
+      bit [63:0] other = fresh_id();
+      after(2, make_new(4'd5, id));
+      after(distance, make_new(4'd5, id));
+      after(14, make_new(4'd5, other));
+      after(distance, make_replace(4'd5, other, id));
+      after(14, make_cancel(4'd5, id));
+      after(2, make_cancel(4'd5, other));
+      settle();
+    end
+    settle();
+  endtask
+
+  // R2: two keys of one bucket pair never claim the same way
+  task automatic scenario_bucket_pair();
+    for (int distance = 2; distance <= 14; distance++) begin
+      // Both hashes keep the parity of the key, so half the pairs never
+      // occur. We take the pair of a random key.
+      bit [63:0] seed_id = fresh_id();
+      int set0 = hash_fold({4'd1, seed_id});
+      int set1 = hash_rfold({4'd1, seed_id});
+      bit [63:0] first = id_in_buckets(4'd1, set0, set1);
+      bit [63:0] second = id_in_buckets(4'd1, set0, set1);
+      after(2, make_new(4'd1, first));
+      after(distance, make_new(4'd1, second));
+      after(2, make_cancel(4'd1, first));
+      after(2, make_cancel(4'd1, second));
+      for (int h = 0; h < ORDERS; h++)
+        after(1, make_read(h));
+      settle();
+    end
+  endtask
+
+  // R2: fill a bucket pair at full rate, then free one way from the slot
+  // just ahead of the next insert
+  task automatic scenario_index_full();
+    int set0 = 3 % INDEX_SETS;
+    int set1 = 9 % INDEX_SETS;
+    bit [63:0] ids[$];
+    for (int i = 0; i < 2 * WAYS + 2; i++)
+      ids.push_back(id_in_buckets(4'd2, set0, set1));
+    for (int i = 0; i < 2 * WAYS + 1; i++)
+      after(2, make_new(4'd2, ids[i]));
+    settle();
+    for (int h = 0; h < ORDERS; h++)
+      after(1, make_read(h));
+    // close handle 4 one slot ahead of a new order in the same pair
+    ops.push_back(make_close({17'd0, 15'd4}));
+    ops.push_back(make_new(4'd2, ids[2 * WAYS + 1]));
+    after(2, make_new(4'd2, ids[2 * WAYS]));
+    for (int h = 0; h < ORDERS; h++)
+      after(1, make_read(h));
+    settle();
+  endtask
+
+  // allocate every handle, then recycle them in the order they are freed
+  task automatic scenario_orders_full();
+    bit [63:0] ids[$];
+    for (int i = 0; i < ORDERS + 2; i++) begin
+      ids.push_back(fresh_id());
+      after(2, make_new(4'd4, ids[i]));
+    end
+    settle();
+    // free a few in a scrambled order, the first one slot ahead of a new
+    ops.push_back(make_close({17'd0, 15'd5}));
+    ops.push_back(make_new(4'd4, fresh_id()));
+    ops.push_back(make_close({17'd0, 15'd2}));
+    ops.push_back(make_close({17'd0, 15'd9}));
+    after(2, make_new(4'd4, fresh_id()));
+    after(2, make_new(4'd4, fresh_id()));
+    after(2, make_new(4'd4, fresh_id()));
+    // a stale token changes nothing
+    after(2, make_close({17'd0, 15'd5}));
+    after(2, make_new(4'd4, fresh_id()));
+    for (int h = 0; h < ORDERS; h++)
+      after(1, make_read(h));
+    settle();
+  endtask
+
+  // let every operation in flight commit before the next step
+  task automatic settle();
+    after(14, blank());
+  endtask
+
+  // random mix against the model, drawn at launch so that targets and
+  // tokens can follow the orders that are live at that point
+
+  int live_count;
+
+  function automatic bit pick_live(output bit [14:0] handle);
+    int start = $urandom % ORDERS;
+    bit found = 0;
+    handle = 0;
+    live_count = 0;
+    for (int i = 0; i < ORDERS; i++) begin
+      int h = (start + i) % ORDERS;
+      if (records[h].state != SUR_ST_FREE) begin
+        live_count++;
+        if (!found)
+          handle = h;
+        found = 1;
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic op_t random_op();
+    op_t       op = blank();
+    int        pick = $urandom % 100;
+    bit [14:0] live;
+    bit        have_live = pick_live(live);
+    order_gap++;
+    if (pool.size() == 0) begin
+      for (int i = 0; i < 48; i++)
+        pool.push_back(fresh_id());
+    end
+    if (order_gap >= 2 && pick < 50) begin
+      bit [3:0]  session = $urandom % 3;
+      bit [63:0] id = pool[$urandom % pool.size()];
+      bit [63:0] id2 = pool[$urandom % pool.size()];
+      int        which = $urandom % 100;
+      if (which < 40) begin
+        if (have_live && $urandom % 8 == 0) begin
+          session = records[live].session;
+          id = records[live].client_id;
+        end
+        op = make_new(session, id);
+      end else begin
+        if (have_live && $urandom % 4 != 0) begin
+          session = records[live].session;
+          id = records[live].client_id;
+        end
+        if (which < 70)
+          op = make_cancel(session, id);
+        else
+          op = make_replace(session, id, ($urandom % 3 == 0) ? fresh_id() : id2);
+      end
+      op.account = 7 + ($urandom % 20 == 0);
+      op.symbol = 11 + ($urandom % 20 == 0);
+      op.side = ($urandom % 20 == 0) ? SUR_SIDE_SELL : SUR_SIDE_BUY;
+      op.order_type = ($urandom % 20 == 0) ? SUR_ORD_MARKET : SUR_ORD_LIMIT;
+      op.qty = 1 + $urandom % 1000;
+      op.price = {$urandom, $urandom};
+      op.other_reject = ($urandom % 8 == 0);
+      if ($urandom % 16 == 0)
+        pool[$urandom % pool.size()] = fresh_id();
+      order_gap = 0;
+    end else if ($urandom % 100 < ((live_count >= ORDERS - 1) ? 45 : (live_count > ORDERS * 3 / 4) ? 10 : 5)) begin
+      // close a live order, or name a stale or unused token
+      bit [14:0] h = have_live ? live : $urandom % (ORDERS + 2);
+      bit [16:0] g = (h < ORDERS) ? records[h].gen : 17'd0;
+      op = make_close({g, h});
+      case ($urandom % 4)
+        0: op.kind = SUR_OP_EV_EXCH_REJECT;
+        1: op.kind = SUR_OP_EV_UNSOL_CANCEL;
+        2: op.kind = SUR_OP_EV_REPL_CLOSE;
+        default: op.kind = SUR_OP_EV_CANCEL_ACK;
+      endcase
+      op.apply = ($urandom % 8 != 0);
+      case ($urandom % 10)
+        0: op.token[31:15] = op.token[31:15] + 1;
+        1: op.token[14:0] = $urandom % (ORDERS + 2);
+        default: ;
+      endcase
+    end else if (pick % 50 < 30) begin
+      op = make_read($urandom % (ORDERS + 2));
+    end else if (pick % 50 < 40) begin
+      op.kind = SUR_OP_BAD;
+    end else begin
+      op.kind = ($urandom % 2) ? SUR_OP_EV_ACK : SUR_OP_EV_REF_PRICE;
+      op.token = $urandom;
+      op.apply = 1;
+    end
+    return op;
+  endfunction
+
+  task automatic scenario_random(int count);
+    order_gap = 2;
+    random_left = count;
+    wait (random_left == 0);
+    settle();
+  endtask
+
+  // double- and single-bit errors in the index and the records
+  task automatic run_ecc();
+    bit [63:0] id = fresh_id();
+    bit [63:0] other = fresh_id();
+    int        set0 = hash_fold({4'd6, id});
+    int        handle_bank0 = bank_of(0, $clog2(ORDERS));
+    int        handle_bank1 = bank_of(1, $clog2(ORDERS));
+    filler_reads = 0;
+
+    // a double-bit error in a word of the key's index bucket
+    after(2, make_new(4'd6, id));
+    settle();
+    run_ops();
+    inject_index(0, 2, bank_of(set0, SET_W), set0 >> 2, 3, 40);
+    mark_double();
+    after(2, make_new(4'd6, id));
+    settle();
+    run_ops();
+    expect_report(1, SUR_TID_INDEX, {3'b000, 13'(set0)});
+    inject_index(0, 2, bank_of(set0, SET_W), set0 >> 2, 3, 40);
+
+    // a single-bit error in a record is corrected on a control read
+    inject_record(handle_bank0, 0, 77, -1);
+    mark_single();
+    after(2, make_read(0));
+    settle();
+    run_ops();
+    expect_report(0, SUR_TID_ORDER, 16'd0);
+    inject_record(handle_bank0, 0, 77, -1);
+
+    // a double-bit error in the record a cancel reads
+    after(2, make_new(4'd6, other));
+    settle();
+    run_ops();
+    inject_record(handle_bank1, 0, 5, 40);
+    mark_double();
+    after(2, make_cancel(4'd6, other));
+    settle();
+    run_ops();
+    expect_report(1, SUR_TID_ORDER, 16'd1);
+    mark_double_read();
+    after(2, make_read(1));
+    settle();
+    run_ops();
+    inject_record(handle_bank1, 0, 5, 40);
+
+    // and the order is still there to cancel
+    after(2, make_cancel(4'd6, other));
+    settle();
+  endtask
+
+  function automatic int bank_of(int address, int width);
+    int result = 0;
+    for (int s = 0; s < (width + 1) / 2; s++)
+      result ^= (address >> (2 * s)) & 3;
+    return result;
+  endfunction
+
+  // the operation the next after() queues is known to meet the fault
+  task automatic mark_double();
+    ecc_double_at[ops.size() + 1] = 1;
+  endtask
+
+  task automatic mark_single();
+    ecc_single_at[ops.size() + 1] = 1;
+  endtask
+
+  task automatic mark_double_read();
+    ecc_read_double_at[ops.size() + 1] = 1;
+  endtask
+
+  task automatic inject_index(int sub, int way, int bank, int row, int bit_a, int bit_b);
+    if (sub != 0 || way != 2)
+      $fatal(1, "inject_index: only sub-table 0 way 2 is wired");
+    case (bank)
+      0: dut.u_index.gen_way[2].u_tbl.gen_bank[0].ram.inject(row, bit_a, bit_b);
+      1: dut.u_index.gen_way[2].u_tbl.gen_bank[1].ram.inject(row, bit_a, bit_b);
+      2: dut.u_index.gen_way[2].u_tbl.gen_bank[2].ram.inject(row, bit_a, bit_b);
+      default: dut.u_index.gen_way[2].u_tbl.gen_bank[3].ram.inject(row, bit_a, bit_b);
+    endcase
+  endtask
+
+  task automatic inject_record(int bank, int row, int bit_a, int bit_b);
+    case (bank)
+      0: dut.u_store.u_rec.gen_bank[0].ram.inject(row, bit_a, bit_b);
+      1: dut.u_store.u_rec.gen_bank[1].ram.inject(row, bit_a, bit_b);
+      2: dut.u_store.u_rec.gen_bank[2].ram.inject(row, bit_a, bit_b);
+      default: dut.u_store.u_rec.gen_bank[3].ram.inject(row, bit_a, bit_b);
+    endcase
+  endtask
+
+  // ECC reports seen since the last check
+  int        report_count;
+  bit        report_double;
+  bit [3:0]  report_table;
+  bit [15:0] report_addr;
+
+  always @(posedge clk) begin
+    if (rst_n && wot_ecc_valid) begin
+      report_count++;
+      report_double = wot_ecc_double;
+      report_table = wot_ecc_table;
+      report_addr = wot_ecc_addr;
+    end
+  end
+
+  task automatic expect_report(bit double, bit [3:0] table_id, bit [15:0] addr);
+    if (report_count == 0)
+      error("no ECC report");
+    else if (report_double !== double || report_table !== table_id || report_addr !== addr)
+      error($sformatf("ECC report double %0d table %0d addr %h, expected %0d %0d %h", report_double,
+                      report_table, report_addr, double, table_id, addr));
+    report_count = 0;
+  endtask
+
+  task automatic run_ops();
+    while (launched < ops.size() || stage_op_busy())
+      @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  function automatic bit stage_op_busy();
+    for (int k = 0; k < DEPTH; k++) begin
+      if (stage_op[k] >= 0)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // run
+  // ---------------------------------------------------------------------
+
+  string scenario;
+  int    random_count;
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    launched = 0;
+    last_order_cycle = -10;
+    next_id = 64'h1234_5678_0000_0000;
+    fresh_next = 0;
+    force_ecc = 0;
+    for (int k = 0; k < DEPTH; k++)
+      stage_op[k] = -1;
+    op_valid_p0 = 0;
+    op_kind_p0 = 0;
+    op_session_p0 = 0;
+    op_desc_p0 = 0;
+    ctl_addr_p0 = 0;
+    vdt_commit_p11 = 0;
+    rst_n = 0;
+    if (!$value$plusargs("scenario=%s", scenario))
+      scenario = "random";
+    if (!$value$plusargs("count=%d", random_count))
+      random_count = 4000;
+    repeat (3) @(posedge clk);
+    rst_n = 1;
+    wait (wot_init_done === 1'b1);
+    @(posedge clk);
+
+    case (scenario)
+      "cancel_distance":    scenario_cancel_distance();
+      "duplicate_distance": scenario_duplicate_distance();
+      "bucket_pair":        scenario_bucket_pair();
+      "index_full":         scenario_index_full();
+      "orders_full":        scenario_orders_full();
+      "random":             scenario_random(random_count);
+      "ecc":                run_ecc();
+      default:              $fatal(1, "unknown scenario %s", scenario);
+    endcase
+    run_ops();
+
+    $display("scenario %s: %0d operations, %0d orders accepted, %0d rejected, %0d cycles", scenario,
+             launched, accepted, rejected, cycle);
+    for (int r = 1; r < 256; r++) begin
+      if (reason_seen[r] > 0)
+        $display("  reason %02h: %0d", r, reason_seen[r]);
+    end
+    if (errors == 0)
+      $display("TEST PASSED");
+    else
+      $error("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

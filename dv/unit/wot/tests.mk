@@ -1,0 +1,64 @@
+# sur_wot unit tests
+
+TESTS += wot_cancel_distance
+wot_cancel_distance_FILES := dv/unit/wot/wot.f
+wot_cancel_distance_TOP := tb_sur_wot
+wot_cancel_distance_C :=
+wot_cancel_distance_ARGS := +scenario=cancel_distance
+wot_cancel_distance_SEEDS := 1
+
+TESTS += wot_duplicate_distance
+wot_duplicate_distance_FILES := dv/unit/wot/wot.f
+wot_duplicate_distance_TOP := tb_sur_wot
+wot_duplicate_distance_C :=
+wot_duplicate_distance_ARGS := +scenario=duplicate_distance
+wot_duplicate_distance_SEEDS := 1
+
+TESTS += wot_bucket_pair
+wot_bucket_pair_FILES := dv/unit/wot/wot.f
+wot_bucket_pair_TOP := tb_sur_wot
+wot_bucket_pair_C :=
+wot_bucket_pair_ARGS := +scenario=bucket_pair
+wot_bucket_pair_SEEDS := 1
+
+TESTS += wot_index_full
+wot_index_full_FILES := dv/unit/wot/wot.f
+wot_index_full_TOP := tb_sur_wot
+wot_index_full_C :=
+wot_index_full_ARGS := +scenario=index_full
+wot_index_full_SEEDS := 1
+
+TESTS += wot_orders_full
+wot_orders_full_FILES := dv/unit/wot/wot.f
+wot_orders_full_TOP := tb_sur_wot
+wot_orders_full_C :=
+wot_orders_full_ARGS := +scenario=orders_full
+wot_orders_full_SEEDS := 1
+
+TESTS += wot_ecc
+wot_ecc_FILES := dv/unit/wot/wot.f
+wot_ecc_TOP := tb_sur_wot
+wot_ecc_C :=
+wot_ecc_ARGS := +scenario=ecc
+wot_ecc_SEEDS := 1
+
+TESTS += wot_random
+wot_random_FILES := dv/unit/wot/wot.f
+wot_random_TOP := tb_sur_wot
+wot_random_C :=
+wot_random_ARGS := +scenario=random
+wot_random_SEEDS := 1 2 3
+
+TESTS += wot_random_dense
+wot_random_dense_FILES := dv/unit/wot/wot_dense.f
+wot_random_dense_TOP := tb_sur_wot
+wot_random_dense_C :=
+wot_random_dense_ARGS := +scenario=random
+wot_random_dense_SEEDS := 1 2
+
+TESTS += wot_random_wide
+wot_random_wide_FILES := dv/unit/wot/wot_wide.f
+wot_random_wide_TOP := tb_sur_wot
+wot_random_wide_C :=
+wot_random_wide_ARGS := +scenario=random
+wot_random_wide_SEEDS := 1 2
