@@ -1,0 +1,252 @@
+// Assertions bound into sur_csr and its counter and ECC blocks
+module sur_csr_chk (
+  input         clk,
+  input         rst_n,
+  input         s_axil_awvalid,
+  input         s_axil_awready,
+  input  [15:0] s_axil_awaddr,
+  input         s_axil_wvalid,
+  input         s_axil_wready,
+  input  [31:0] s_axil_wdata,
+  input  [3:0]  s_axil_wstrb,
+  input         s_axil_bvalid,
+  input         s_axil_bready,
+  input  [1:0]  s_axil_bresp,
+  input         s_axil_arvalid,
+  input         s_axil_arready,
+  input  [15:0] s_axil_araddr,
+  input         s_axil_rvalid,
+  input         s_axil_rready,
+  input  [31:0] s_axil_rdata,
+  input  [1:0]  s_axil_rresp,
+  input         irq,
+  input         evt_ctl_ack,
+  input         csr_ctl_req,
+  input  [4:0]  csr_ctl_kind,
+  input  [3:0]  csr_ctl_table,
+  input         csr_ctl_write,
+  input  [15:0] csr_ctl_addr,
+  input  [511:0] csr_ctl_data,
+  input         csr_ntc_valid,
+  input  [127:0] csr_ntc_data,
+  input         csr_seq_we,
+
+  // internal state of the unit
+  input         tbl_busy,
+  input  [3:0]  irq_status,
+  input  [3:0]  irq_enable
+);
+
+`include "sur_defs.vh"
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Reset
+
+  a_quiet_in_reset: assert property (disable iff (1'b0) !rst_n |->
+    !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid
+    && !irq && !csr_ctl_req && !csr_ntc_valid && !csr_seq_we)
+    else $error("%m: an output is active in reset");
+
+  a_known: assert property (!$isunknown({s_axil_awready, s_axil_wready, s_axil_arready,
+                                         s_axil_bvalid, s_axil_rvalid, irq, csr_ctl_req,
+                                         csr_ntc_valid, csr_seq_we}))
+    else $error("%m: a handshake or strobe output is unknown");
+
+  // ---------------------------------------------------------------------------
+  // AXI4-Lite, master side
+
+  m_aw_stable: assert property (s_axil_awvalid && !s_axil_awready |=>
+                                s_axil_awvalid && $stable(s_axil_awaddr))
+    else $error("%m: master dropped or changed a write address before awready");
+  m_w_stable: assert property (s_axil_wvalid && !s_axil_wready |=>
+                               s_axil_wvalid && $stable({s_axil_wdata, s_axil_wstrb}))
+    else $error("%m: master dropped or changed write data before wready");
+  m_ar_stable: assert property (s_axil_arvalid && !s_axil_arready |=>
+                                s_axil_arvalid && $stable(s_axil_araddr))
+    else $error("%m: master dropped or changed a read address before arready");
+
+  // ---------------------------------------------------------------------------
+  // AXI4-Lite, slave side
+
+  a_b_stable: assert property (s_axil_bvalid && !s_axil_bready |=>
+                               s_axil_bvalid && $stable(s_axil_bresp))
+    else $error("%m: write response dropped or changed before bready");
+  a_r_stable: assert property (s_axil_rvalid && !s_axil_rready |=>
+                               s_axil_rvalid && $stable({s_axil_rdata, s_axil_rresp}))
+    else $error("%m: read response dropped or changed before rready");
+  a_b_resp_code: assert property (s_axil_bvalid |-> s_axil_bresp inside {2'b00, 2'b10})
+    else $error("%m: bresp %b is neither OKAY nor SLVERR", s_axil_bresp);
+  a_r_resp_code: assert property (s_axil_rvalid |-> s_axil_rresp inside {2'b00, 2'b10})
+    else $error("%m: rresp %b is neither OKAY nor SLVERR", s_axil_rresp);
+
+  // Handshake counts: one response per request, and one response at a time.
+  int unsigned aw_count;
+  int unsigned w_count;
+  int unsigned b_count;
+  int unsigned ar_count;
+  int unsigned r_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_count <= 0;
+      w_count <= 0;
+      b_count <= 0;
+      ar_count <= 0;
+      r_count <= 0;
+    end else begin
+      aw_count <= aw_count + (s_axil_awvalid && s_axil_awready);
+      w_count <= w_count + (s_axil_wvalid && s_axil_wready);
+      b_count <= b_count + (s_axil_bvalid && s_axil_bready);
+      ar_count <= ar_count + (s_axil_arvalid && s_axil_arready);
+      r_count <= r_count + (s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  a_b_has_request: assert property (s_axil_bvalid |-> aw_count > b_count && w_count > b_count)
+    else $error("%m: write response without a write address and data");
+  a_r_has_request: assert property (s_axil_rvalid |-> ar_count > r_count)
+    else $error("%m: read response without a read address");
+  a_write_open: assert property (aw_count - b_count <= 2 && w_count - b_count <= 2)
+    else $error("%m: more than one write waits beside the open response");
+  a_read_open: assert property (ar_count - r_count <= 1)
+    else $error("%m: more than one read open");
+
+  // ---------------------------------------------------------------------------
+  // Table commands
+
+  a_req_held: assert property (csr_ctl_req && !evt_ctl_ack |=> csr_ctl_req
+                               && $stable({csr_ctl_kind, csr_ctl_table, csr_ctl_write,
+                                           csr_ctl_addr, csr_ctl_data}))
+    else $error("%m: table command changed or withdrawn before its ack");
+  a_ack_ends_req: assert property (evt_ctl_ack |-> csr_ctl_req ##1 !csr_ctl_req)
+    else $error("%m: ack without a request, or request held after its ack");
+  a_req_busy: assert property (csr_ctl_req |-> tbl_busy)
+    else $error("%m: table command raised while not busy");
+
+  a_req_kind: assert property (csr_ctl_req |->
+    (csr_ctl_table inside {SUR_TID_ACCOUNT, SUR_TID_LIMIT, SUR_TID_GROUP, SUR_TID_SYMBOL}
+       && csr_ctl_kind == SUR_OP_NONE)
+    || (csr_ctl_table == SUR_TID_LOCK && csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_LOCK_CLEAR)
+    || (csr_ctl_table == SUR_TID_LOCK && !csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_LOCK_READ)
+    || (csr_ctl_table == SUR_TID_EXPOSURE && !csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_EXP_READ)
+    || (csr_ctl_table == SUR_TID_POSITION && !csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_POS_READ)
+    || (csr_ctl_table == SUR_TID_ORDER && !csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_ORDER_READ))
+    else $error("%m: table %0d write %0d launched with kind %0d", csr_ctl_table, csr_ctl_write,
+                csr_ctl_kind);
+
+  // ---------------------------------------------------------------------------
+  // Notices and interrupt
+
+  a_notice_code: assert property (csr_ntc_valid |->
+    (csr_ntc_data[SUR_R_KIND +: 8] == SUR_RJ_ALARM && csr_ntc_data[SUR_R_REASON +: 8] == SUR_RSN_ECC_DOUBLE)
+    || (csr_ntc_data[SUR_R_KIND +: 8] == SUR_RJ_NOTICE && csr_ntc_data[SUR_R_REASON +: 8] == SUR_RSN_ECC_SINGLE))
+    else $error("%m: notice beat with kind %0d reason %h", csr_ntc_data[SUR_R_KIND +: 8],
+                csr_ntc_data[SUR_R_REASON +: 8]);
+  a_notice_detail: assert property (csr_ntc_valid |-> csr_ntc_data[127:116] == 12'd0)
+    else $error("%m: notice detail word has bits above the table id");
+
+  a_irq: assert property (1'b1 |=> irq == $past(|(irq_status & irq_enable)))
+    else $error("%m: irq does not follow IRQ_STATUS and IRQ_ENABLE");
+
+endmodule
+
+// Queue bounds inside the reason counters
+module sur_csr_count_chk (
+  input       clk,
+  input       rst_n,
+  input [4:0] fill,
+  input [1:0] pushes,
+  input       pop,
+  input       modify_valid,
+  input       issue_count,
+  input       do_read,
+  input       do_clear
+);
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (!rst_n);
+
+  a_no_overflow: assert property (fill + pushes - pop <= 16)
+    else $error("%m: counter queue overflow, fill %0d pushes %0d", fill, pushes);
+  a_one_head_action: assert property ($onehot0({issue_count, do_read, do_clear}))
+    else $error("%m: more than one head action in a cycle");
+  a_read_clear_alone: assert property ((do_read || do_clear) |-> !modify_valid)
+    else $error("%m: software access beside a counter write-back");
+
+endmodule
+
+// Doubles are never dropped in the notice queue of the ECC block
+module sur_csr_ecc_chk (
+  input       clk,
+  input       rst_n,
+  input [3:0] report_valid,
+  input [3:0] report_double,
+  input [3:0] admit
+);
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (!rst_n);
+
+  a_double_kept: assert property ((report_valid & report_double & ~admit) == 4'd0)
+    else $error("%m: a double-bit error alarm was dropped");
+
+endmodule
+
+bind sur_csr sur_csr_chk u_sur_csr_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .s_axil_awvalid(s_axil_awvalid),
+  .s_axil_awready(s_axil_awready),
+  .s_axil_awaddr(s_axil_awaddr),
+  .s_axil_wvalid(s_axil_wvalid),
+  .s_axil_wready(s_axil_wready),
+  .s_axil_wdata(s_axil_wdata),
+  .s_axil_wstrb(s_axil_wstrb),
+  .s_axil_bvalid(s_axil_bvalid),
+  .s_axil_bready(s_axil_bready),
+  .s_axil_bresp(s_axil_bresp),
+  .s_axil_arvalid(s_axil_arvalid),
+  .s_axil_arready(s_axil_arready),
+  .s_axil_araddr(s_axil_araddr),
+  .s_axil_rvalid(s_axil_rvalid),
+  .s_axil_rready(s_axil_rready),
+  .s_axil_rdata(s_axil_rdata),
+  .s_axil_rresp(s_axil_rresp),
+  .irq(irq),
+  .evt_ctl_ack(evt_ctl_ack),
+  .csr_ctl_req(csr_ctl_req),
+  .csr_ctl_kind(csr_ctl_kind),
+  .csr_ctl_table(csr_ctl_table),
+  .csr_ctl_write(csr_ctl_write),
+  .csr_ctl_addr(csr_ctl_addr),
+  .csr_ctl_data(csr_ctl_data),
+  .csr_ntc_valid(csr_ntc_valid),
+  .csr_ntc_data(csr_ntc_data),
+  .csr_seq_we(csr_seq_we),
+  .tbl_busy(tbl_busy),
+  .irq_status(irq_status),
+  .irq_enable(irq_enable)
+);
+
+bind sur_csr_count sur_csr_count_chk u_sur_csr_count_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .fill(fill),
+  .pushes(pushes),
+  .pop(pop),
+  .modify_valid(modify_valid),
+  .issue_count(issue_count),
+  .do_read(do_read),
+  .do_clear(do_clear)
+);
+
+bind sur_csr_ecc sur_csr_ecc_chk u_sur_csr_ecc_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .report_valid(report_valid),
+  .report_double(report_double),
+  .admit(admit)
+);

@@ -1,0 +1,1379 @@
+// Unit testbench of sur_csr against a register model
+module tb_sur_csr;
+
+`include "sur_defs.vh"
+`include "sur_regs.vh"
+
+  localparam int WATCHDOG_CYCLES = 3000000;
+  localparam int UNITS = 4;
+  localparam int MAP = 0;
+  localparam int ARI = 1;
+  localparam int WOT = 2;
+  localparam int EXP = 3;
+
+  // Notice queue of the unit: 32 beats. A report is taken while the queue has
+  // room for four more, and a single only while the queue is below half full.
+  localparam int NOTICE_DOUBLE_LEVEL = 28;
+  localparam int NOTICE_SINGLE_LEVEL = 12;
+
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = ~clk;
+
+  logic         awvalid = 1'b0;
+  logic [15:0]  awaddr = '0;
+  logic         wvalid = 1'b0;
+  logic [31:0]  wdata = '0;
+  logic [3:0]   wstrb = '0;
+  logic         bready = 1'b0;
+  logic         arvalid = 1'b0;
+  logic [15:0]  araddr = '0;
+  logic         rready = 1'b0;
+  wire          awready;
+  wire          wready;
+  wire          bvalid;
+  wire  [1:0]   bresp;
+  wire          arready;
+  wire          rvalid;
+  wire  [31:0]  rdata;
+  wire  [1:0]   rresp;
+  wire          irq;
+
+  logic         evt_init_done = 1'b0;
+  logic [31:0]  evt_stamp = '0;
+  logic         evt_ctl_ack = 1'b0;
+  logic [SUR_SESSIONS*SUR_SEQ_W-1:0] ing_seq_expect;
+  logic         vdt_count_valid = 1'b0;
+  logic [7:0]   vdt_count_reason = '0;
+  logic         vdt_ntc_drop = 1'b0;
+
+  logic [UNITS-1:0]   unit_done = '0;
+  logic [511:0]       unit_rdata [UNITS];
+  logic [3:0]         unit_status [UNITS];
+  logic [UNITS-1:0]   unit_ecc_valid = '0;
+  logic [UNITS-1:0]   unit_ecc_double = '0;
+  logic [3:0]         unit_ecc_table [UNITS];
+  logic [15:0]        unit_ecc_addr [UNITS];
+
+  wire          csr_global_kill;
+  wire  [15:0]  csr_session_kill;
+  wire  [63:0]  csr_stale_ns;
+  wire          csr_seq_we;
+  wire  [3:0]   csr_seq_session;
+  wire  [31:0]  csr_seq_value;
+  wire          csr_ctl_req;
+  wire  [4:0]   csr_ctl_kind;
+  wire  [3:0]   csr_ctl_table;
+  wire          csr_ctl_write;
+  wire  [15:0]  csr_ctl_addr;
+  wire  [511:0] csr_ctl_data;
+  wire          csr_ntc_valid;
+  wire  [127:0] csr_ntc_data;
+
+  sur_csr dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axil_awvalid(awvalid),
+    .s_axil_awready(awready),
+    .s_axil_awaddr(awaddr),
+    .s_axil_wvalid(wvalid),
+    .s_axil_wready(wready),
+    .s_axil_wdata(wdata),
+    .s_axil_wstrb(wstrb),
+    .s_axil_bvalid(bvalid),
+    .s_axil_bready(bready),
+    .s_axil_bresp(bresp),
+    .s_axil_arvalid(arvalid),
+    .s_axil_arready(arready),
+    .s_axil_araddr(araddr),
+    .s_axil_rvalid(rvalid),
+    .s_axil_rready(rready),
+    .s_axil_rdata(rdata),
+    .s_axil_rresp(rresp),
+    .irq(irq),
+    .evt_init_done(evt_init_done),
+    .evt_stamp(evt_stamp),
+    .evt_ctl_ack(evt_ctl_ack),
+    .ing_seq_expect(ing_seq_expect),
+    .vdt_count_valid(vdt_count_valid),
+    .vdt_count_reason(vdt_count_reason),
+    .vdt_ntc_drop(vdt_ntc_drop),
+    .map_ctl_done(unit_done[MAP]),
+    .map_ctl_rdata(unit_rdata[MAP]),
+    .map_ctl_status(unit_status[MAP]),
+    .ari_ctl_done(unit_done[ARI]),
+    .ari_ctl_rdata(unit_rdata[ARI]),
+    .ari_ctl_status(unit_status[ARI]),
+    .wot_ctl_done(unit_done[WOT]),
+    .wot_ctl_rdata(unit_rdata[WOT]),
+    .wot_ctl_status(unit_status[WOT]),
+    .exp_ctl_done(unit_done[EXP]),
+    .exp_ctl_rdata(unit_rdata[EXP]),
+    .exp_ctl_status(unit_status[EXP]),
+    .map_ecc_valid(unit_ecc_valid[MAP]),
+    .map_ecc_double(unit_ecc_double[MAP]),
+    .map_ecc_table(unit_ecc_table[MAP]),
+    .map_ecc_addr(unit_ecc_addr[MAP]),
+    .ari_ecc_valid(unit_ecc_valid[ARI]),
+    .ari_ecc_double(unit_ecc_double[ARI]),
+    .ari_ecc_table(unit_ecc_table[ARI]),
+    .ari_ecc_addr(unit_ecc_addr[ARI]),
+    .wot_ecc_valid(unit_ecc_valid[WOT]),
+    .wot_ecc_double(unit_ecc_double[WOT]),
+    .wot_ecc_table(unit_ecc_table[WOT]),
+    .wot_ecc_addr(unit_ecc_addr[WOT]),
+    .exp_ecc_valid(unit_ecc_valid[EXP]),
+    .exp_ecc_double(unit_ecc_double[EXP]),
+    .exp_ecc_table(unit_ecc_table[EXP]),
+    .exp_ecc_addr(unit_ecc_addr[EXP]),
+    .csr_global_kill(csr_global_kill),
+    .csr_session_kill(csr_session_kill),
+    .csr_stale_ns(csr_stale_ns),
+    .csr_seq_we(csr_seq_we),
+    .csr_seq_session(csr_seq_session),
+    .csr_seq_value(csr_seq_value),
+    .csr_ctl_req(csr_ctl_req),
+    .csr_ctl_kind(csr_ctl_kind),
+    .csr_ctl_table(csr_ctl_table),
+    .csr_ctl_write(csr_ctl_write),
+    .csr_ctl_addr(csr_ctl_addr),
+    .csr_ctl_data(csr_ctl_data),
+    .csr_ntc_valid(csr_ntc_valid),
+    .csr_ntc_data(csr_ntc_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+
+  int unsigned cycle = 0;
+  int errors = 0;
+
+  always @(posedge clk)
+    cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("watchdog: no finish after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  function automatic void fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Register map from the specification
+
+  function automatic bit is_mapped(logic [15:0] addr);
+    logic [15:0] a = {addr[15:2], 2'b00};
+    case (a)
+      SUR_REG_ID, SUR_REG_VERSION, SUR_REG_CTRL, SUR_REG_STATUS, SUR_REG_SESSION_KILL,
+      SUR_REG_IRQ_STATUS, SUR_REG_IRQ_ENABLE, SUR_REG_STALE_NS_LO, SUR_REG_STALE_NS_HI,
+      SUR_REG_REPEAT_NS_LO, SUR_REG_REPEAT_NS_HI, SUR_REG_THR_INTERVAL, SUR_REG_THR_SESS,
+      SUR_REG_THR_ACCT, SUR_REG_ERR_INFO, SUR_REG_ERR_ADDR, SUR_REG_ECC_SINGLES,
+      SUR_REG_ECC_DOUBLES, SUR_REG_NOTICE_DROPS, SUR_REG_STAMP, SUR_REG_TBL_CMD,
+      SUR_REG_TBL_ADDR, SUR_REG_TBL_STATUS:
+        return 1;
+      default:
+        return (a >= SUR_REG_SEQ_EXPECT && a < SUR_REG_SEQ_EXPECT + 16'd64)
+            || (a >= SUR_REG_TBL_DATA && a < SUR_REG_TBL_DATA + 16'd64)
+            || (a >= SUR_REG_REASON_COUNT && a < SUR_REG_REASON_COUNT + 16'd1024);
+    endcase
+  endfunction
+
+  logic [15:0] plain_regs [$] = '{SUR_REG_ID, SUR_REG_VERSION, SUR_REG_CTRL, SUR_REG_STATUS,
+    SUR_REG_SESSION_KILL, SUR_REG_IRQ_STATUS, SUR_REG_IRQ_ENABLE, SUR_REG_STALE_NS_LO,
+    SUR_REG_STALE_NS_HI, SUR_REG_REPEAT_NS_LO, SUR_REG_REPEAT_NS_HI, SUR_REG_THR_INTERVAL,
+    SUR_REG_THR_SESS, SUR_REG_THR_ACCT, SUR_REG_ERR_INFO, SUR_REG_ERR_ADDR, SUR_REG_ECC_SINGLES,
+    SUR_REG_ECC_DOUBLES, SUR_REG_NOTICE_DROPS, SUR_REG_STAMP, SUR_REG_TBL_CMD, SUR_REG_TBL_ADDR,
+    SUR_REG_TBL_STATUS};
+
+  logic [15:0] unmapped_regs [$] = '{16'h001C, 16'h003C, 16'h0054, 16'h0058, 16'h005C,
+    16'h0064, 16'h007C, 16'h00C0, 16'h00FC, 16'h010C, 16'h0110, 16'h013C, 16'h0180,
+    16'h03FC, 16'h0800, 16'h1000, 16'hFFFC};
+
+  function automatic logic [15:0] any_mapped();
+    int pick = $urandom_range(0, 99);
+    if (pick < 50)
+      return plain_regs[$urandom_range(0, plain_regs.size() - 1)];
+    else if (pick < 65)
+      return SUR_REG_SEQ_EXPECT + 16'(4 * $urandom_range(0, 15));
+    else if (pick < 85)
+      return SUR_REG_TBL_DATA + 16'(4 * $urandom_range(0, 15));
+    else
+      return SUR_REG_REASON_COUNT + 16'(4 * $urandom_range(0, 255));
+  endfunction
+
+  // Table command outcome: owner unit, kind, refusal
+  function automatic int owner_of(logic [3:0] table_id);
+    case (table_id)
+      SUR_TID_SYMBOL: return ARI;
+      SUR_TID_EXPOSURE, SUR_TID_POSITION: return EXP;
+      SUR_TID_ORDER: return WOT;
+      default: return MAP;
+    endcase
+  endfunction
+
+  function automatic logic [4:0] kind_of(logic [3:0] table_id, logic write);
+    case (table_id)
+      SUR_TID_LOCK: return write ? SUR_OP_CTL_LOCK_CLEAR : SUR_OP_CTL_LOCK_READ;
+      SUR_TID_EXPOSURE: return SUR_OP_CTL_EXP_READ;
+      SUR_TID_POSITION: return SUR_OP_CTL_POS_READ;
+      SUR_TID_ORDER: return SUR_OP_CTL_ORDER_READ;
+      default: return SUR_OP_NONE;
+    endcase
+  endfunction
+
+  function automatic bit refused(logic [3:0] table_id, logic write, logic [15:0] addr);
+    int depth;
+    case (table_id)
+      SUR_TID_ACCOUNT, SUR_TID_LOCK: depth = SUR_ACCOUNTS;
+      SUR_TID_SYMBOL: depth = SUR_SYMBOLS;
+      SUR_TID_LIMIT: depth = SUR_LIMITS;
+      SUR_TID_GROUP: depth = SUR_GROUPS;
+      SUR_TID_EXPOSURE, SUR_TID_POSITION: depth = SUR_ACCOUNTS;
+      SUR_TID_ORDER: depth = SUR_ORDERS;
+      default: return 1;
+    endcase
+    if (write && table_id inside {SUR_TID_EXPOSURE, SUR_TID_POSITION, SUR_TID_ORDER})
+      return 1;
+    return int'(addr) >= depth;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model state (reset values of the register map)
+
+  logic [1:0]   m_ctrl;
+  logic [15:0]  m_session_kill;
+  logic [3:0]   m_irq_status;
+  logic [3:0]   m_irq_enable;
+  logic         m_irq;
+  logic [63:0]  m_stale;
+  logic [63:0]  m_repeat;
+  logic [31:0]  m_thr_interval;
+  logic [31:0]  m_thr_sess;
+  logic [31:0]  m_thr_acct;
+  logic         m_err_valid;
+  logic         m_err_double;
+  logic [3:0]   m_err_table;
+  logic [15:0]  m_err_addr;
+  logic [31:0]  m_singles;
+  logic [31:0]  m_doubles;
+  logic [31:0]  m_drops;
+  logic [31:0]  m_reason [256];
+  logic [3:0]   m_tbl_table;
+  logic         m_tbl_write;
+  logic [15:0]  m_tbl_addr;
+  logic [511:0] m_tbl_data;
+  logic         m_busy;
+  logic         m_req;
+  logic [4:0]   m_kind;
+  logic [4:0]   m_tbl_status_bits;
+
+  typedef struct packed {
+    logic        double_bit;
+    logic [3:0]  table_id;
+    logic [15:0] addr;
+  } report_t;
+
+  report_t m_notices [$];
+  logic          beat_due = 0;
+  logic [127:0]  beat_due_data;
+
+  function automatic void model_reset();
+    m_ctrl = '0;
+    m_session_kill = '0;
+    m_irq_status = '0;
+    m_irq_enable = '0;
+    m_irq = 0;
+    m_stale = 64'd1_000_000_000;
+    m_repeat = '0;
+    m_thr_interval = '0;
+    m_thr_sess = '0;
+    m_thr_acct = '0;
+    m_err_valid = 0;
+    m_err_double = 0;
+    m_err_table = '0;
+    m_err_addr = '0;
+    m_singles = '0;
+    m_doubles = '0;
+    m_drops = '0;
+    foreach (m_reason[n])
+      m_reason[n] = '0;
+    m_tbl_table = '0;
+    m_tbl_write = 0;
+    m_tbl_addr = '0;
+    m_tbl_data = '0;
+    m_busy = 0;
+    m_req = 0;
+    m_kind = '0;
+    m_tbl_status_bits = '0;
+    m_notices.delete();
+    beat_due = 0;
+  endfunction
+
+  function automatic logic [31:0] saturate_add(logic [31:0] value, int step);
+    logic [32:0] total = {1'b0, value} + 33'(step);
+    return total[32] ? 32'hFFFF_FFFF : total[31:0];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-cycle samples
+
+  typedef struct {
+    int unsigned  n;
+    logic         aw_hs;
+    logic         w_hs;
+    logic         b_hs;
+    logic         ar_hs;
+    logic         r_hs;
+    logic [15:0]  araddr;
+    logic         bvalid;
+    logic [1:0]   bresp;
+    logic [31:0]  rdata;
+    logic [1:0]   rresp;
+    logic         irq;
+    logic         init_done;
+    logic [31:0]  stamp;
+    logic         ack;
+    logic [511:0] seq;
+    logic         count_valid;
+    logic [7:0]   count_reason;
+    logic         ntc_drop;
+    logic [3:0]   done;
+    logic [511:0] done_rdata [UNITS];
+    logic [3:0]   done_status [UNITS];
+    logic [3:0]   ecc_valid;
+    logic [3:0]   ecc_double;
+    logic [3:0]   ecc_table [UNITS];
+    logic [15:0]  ecc_addr [UNITS];
+    logic         kill;
+    logic [15:0]  session_kill;
+    logic [63:0]  stale;
+    logic         seq_we;
+    logic [3:0]   seq_session;
+    logic [31:0]  seq_value;
+    logic         req;
+    logic [4:0]   kind;
+    logic [3:0]   table_id;
+    logic         write;
+    logic [15:0]  ctl_addr;
+    logic [511:0] ctl_data;
+    logic         ntc_valid;
+    logic [127:0] ntc_data;
+  } sample_t;
+
+  function automatic sample_t take_sample();
+    sample_t s;
+    s.n = cycle;
+    s.aw_hs = awvalid && awready;
+    s.w_hs = wvalid && wready;
+    s.b_hs = bvalid && bready;
+    s.ar_hs = arvalid && arready;
+    s.r_hs = rvalid && rready;
+    s.araddr = araddr;
+    s.bvalid = bvalid;
+    s.bresp = bresp;
+    s.rdata = rdata;
+    s.rresp = rresp;
+    s.irq = irq;
+    s.init_done = evt_init_done;
+    s.stamp = evt_stamp;
+    s.ack = evt_ctl_ack;
+    s.seq = ing_seq_expect;
+    s.count_valid = vdt_count_valid;
+    s.count_reason = vdt_count_reason;
+    s.ntc_drop = vdt_ntc_drop;
+    s.done = unit_done;
+    for (int u = 0; u < UNITS; u++) begin
+      s.done_rdata[u] = unit_rdata[u];
+      s.done_status[u] = unit_status[u];
+      s.ecc_table[u] = unit_ecc_table[u];
+      s.ecc_addr[u] = unit_ecc_addr[u];
+    end
+    s.ecc_valid = unit_ecc_valid;
+    s.ecc_double = unit_ecc_double;
+    s.kill = csr_global_kill;
+    s.session_kill = csr_session_kill;
+    s.stale = csr_stale_ns;
+    s.seq_we = csr_seq_we;
+    s.seq_session = csr_seq_session;
+    s.seq_value = csr_seq_value;
+    s.req = csr_ctl_req;
+    s.kind = csr_ctl_kind;
+    s.table_id = csr_ctl_table;
+    s.write = csr_ctl_write;
+    s.ctl_addr = csr_ctl_addr;
+    s.ctl_data = csr_ctl_data;
+    s.ntc_valid = csr_ntc_valid;
+    s.ntc_data = csr_ntc_data;
+    return s;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model step
+  //
+  // Cycle c is processed two edges after it, once the rise of bvalid in cycle
+  // c+1 tells whether a write was performed in c. Within a cycle, reads see
+  // the state before it, then writes apply, then the cycle's reports, counts
+  // and completions.
+
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+  } write_t;
+
+  typedef struct {
+    logic [31:0] data;
+    logic [1:0]  resp;
+  } response_t;
+
+  write_t      writes_issued [$];
+  logic [1:0]  bresp_due [$];
+  response_t   reads_due [$];
+  response_t   read_results [$];
+  int unsigned writes_answered = 0;
+  int unsigned reads_answered = 0;
+
+  logic [15:0] last_read_addr;
+  logic        read_pending = 0;
+  int unsigned read_cycle;
+  logic [15:0] read_addr;
+
+  logic        seq_pending = 0;
+  int unsigned seq_cycle;
+  logic [3:0]  seq_session;
+  logic [31:0] seq_value;
+
+  // Deposits into the DUT's counters, applied to the model in their cycle
+  logic        deposit_pending = 0;
+  int unsigned deposit_cycle;
+  int          deposit_kind;
+  logic [7:0]  deposit_reason;
+  logic [31:0] deposit_value;
+
+  int unsigned notices_seen = 0;
+  int unsigned doubles_seen = 0;
+  int unsigned commands_done = 0;
+  int unsigned commands_refused = 0;
+  int unsigned max_notice_fill = 0;
+  int unsigned internal_drops = 0;
+
+  function automatic response_t model_read(logic [15:0] addr, sample_t s);
+    response_t r;
+    logic [15:0] a = {addr[15:2], 2'b00};
+    r.data = '0;
+    r.resp = OKAY;
+    if (!is_mapped(addr)) begin
+      r.resp = SLVERR;
+      return r;
+    end
+    case (a)
+      SUR_REG_ID: r.data = SUR_ID_VALUE;
+      SUR_REG_VERSION: r.data = SUR_VERSION_VALUE;
+      SUR_REG_CTRL: r.data = {30'd0, m_ctrl};
+      SUR_REG_STATUS: r.data = {30'd0, m_busy, s.init_done};
+      SUR_REG_SESSION_KILL: r.data = {16'd0, m_session_kill};
+      SUR_REG_IRQ_STATUS: r.data = {28'd0, m_irq_status};
+      SUR_REG_IRQ_ENABLE: r.data = {28'd0, m_irq_enable};
+      SUR_REG_STALE_NS_LO: r.data = m_stale[31:0];
+      SUR_REG_STALE_NS_HI: r.data = m_stale[63:32];
+      SUR_REG_REPEAT_NS_LO: r.data = m_repeat[31:0];
+      SUR_REG_REPEAT_NS_HI: r.data = m_repeat[63:32];
+      SUR_REG_THR_INTERVAL: r.data = m_thr_interval;
+      SUR_REG_THR_SESS: r.data = m_thr_sess;
+      SUR_REG_THR_ACCT: r.data = m_thr_acct;
+      SUR_REG_ERR_INFO: r.data = {24'd0, m_err_table, 2'b00, m_err_double, m_err_valid};
+      SUR_REG_ERR_ADDR: r.data = {16'd0, m_err_addr};
+      SUR_REG_ECC_SINGLES: r.data = m_singles;
+      SUR_REG_ECC_DOUBLES: r.data = m_doubles;
+      SUR_REG_NOTICE_DROPS: r.data = m_drops;
+      SUR_REG_STAMP: r.data = s.stamp;
+      SUR_REG_TBL_CMD: r.data = {23'd0, m_tbl_write, 4'd0, m_tbl_table};
+      SUR_REG_TBL_ADDR: r.data = {16'd0, m_tbl_addr};
+      SUR_REG_TBL_STATUS: r.data = {27'd0, m_tbl_status_bits[4:1], m_busy};
+      default: begin
+        if (a >= SUR_REG_REASON_COUNT)
+          r.data = m_reason[a[9:2]];
+        else if (a >= SUR_REG_TBL_DATA)
+          r.data = m_tbl_data[32 * a[5:2] +: 32];
+        else
+          r.data = s.seq[32 * a[5:2] +: 32];
+      end
+    endcase
+    return r;
+  endfunction
+
+  function automatic logic [1:0] model_write(write_t w, sample_t s);
+    logic [15:0] a = {w.addr[15:2], 2'b00};
+    if (!is_mapped(w.addr))
+      return SLVERR;
+    if (w.strb != 4'hF)
+      return OKAY;
+    case (a)
+      SUR_REG_CTRL: m_ctrl = w.data[1:0];
+      SUR_REG_SESSION_KILL: m_session_kill = w.data[15:0];
+      SUR_REG_IRQ_STATUS: m_irq_status = m_irq_status & ~w.data[3:0];
+      SUR_REG_IRQ_ENABLE: m_irq_enable = w.data[3:0];
+      SUR_REG_STALE_NS_LO: m_stale[31:0] = w.data;
+      SUR_REG_STALE_NS_HI: m_stale[63:32] = w.data;
+      SUR_REG_REPEAT_NS_LO: m_repeat[31:0] = w.data;
+      SUR_REG_REPEAT_NS_HI: m_repeat[63:32] = w.data;
+      SUR_REG_THR_INTERVAL: m_thr_interval = w.data;
+      SUR_REG_THR_SESS: m_thr_sess = w.data;
+      SUR_REG_THR_ACCT: m_thr_acct = w.data;
+      SUR_REG_ERR_INFO: begin
+        m_err_valid = 0;
+        m_err_double = 0;
+        m_err_table = '0;
+        m_err_addr = '0;
+      end
+      SUR_REG_ID, SUR_REG_VERSION, SUR_REG_STATUS, SUR_REG_ERR_ADDR, SUR_REG_STAMP,
+      SUR_REG_TBL_STATUS: ;
+      SUR_REG_ECC_SINGLES: m_singles = '0;
+      SUR_REG_ECC_DOUBLES: m_doubles = '0;
+      SUR_REG_NOTICE_DROPS: m_drops = '0;
+      SUR_REG_TBL_CMD: begin
+        logic [3:0] table_id = w.data[3:0];
+        logic write = w.data[8];
+        if (m_busy)
+          return SLVERR;
+        m_tbl_table = table_id;
+        m_tbl_write = write;
+        if (refused(table_id, write, m_tbl_addr)) begin
+          m_tbl_status_bits = 5'b10000;
+          commands_refused++;
+        end else begin
+          m_tbl_status_bits = '0;
+          m_busy = 1;
+          m_req = 1;
+          m_kind = kind_of(table_id, write);
+        end
+      end
+      SUR_REG_TBL_ADDR: begin
+        if (m_req)
+          fail("TBL_ADDR written while a command waits for its ack");
+        m_tbl_addr = w.data[15:0];
+      end
+      default: begin
+        if (a >= SUR_REG_REASON_COUNT) begin
+          m_reason[a[9:2]] = '0;
+        end else if (a >= SUR_REG_TBL_DATA) begin
+          if (m_req)
+            fail("TBL_DATA written while a command waits for its ack");
+          m_tbl_data[32 * a[5:2] +: 32] = w.data;
+        end else if (a >= SUR_REG_SEQ_EXPECT) begin
+          seq_pending = 1;
+          seq_cycle = s.n + 1;
+          seq_session = a[5:2];
+          seq_value = w.data;
+        end
+      end
+    endcase
+    return OKAY;
+  endfunction
+
+  function automatic void check_outputs(sample_t s);
+    if (s.kill !== m_ctrl[SUR_CTRL_GLOBAL_KILL])
+      fail($sformatf("csr_global_kill %b, model %b", s.kill, m_ctrl[0]));
+    if (s.session_kill !== m_session_kill)
+      fail($sformatf("csr_session_kill %h, model %h", s.session_kill, m_session_kill));
+    if (s.stale !== m_stale)
+      fail($sformatf("csr_stale_ns %0d, model %0d", s.stale, m_stale));
+    if (s.irq !== m_irq)
+      fail($sformatf("irq %b, model %b", s.irq, m_irq));
+
+    if (seq_pending && seq_cycle == s.n) begin
+      seq_pending = 0;
+      if (s.seq_we !== 1'b1 || s.seq_session !== seq_session || s.seq_value !== seq_value)
+        fail($sformatf("SEQ_EXPECT write pulse %b session %0d value %h, model session %0d value %h",
+                       s.seq_we, s.seq_session, s.seq_value, seq_session, seq_value));
+    end else if (s.seq_we !== 1'b0) begin
+      fail("csr_seq_we without a SEQ_EXPECT write");
+    end
+
+    if (s.req !== m_req) begin
+      fail($sformatf("csr_ctl_req %b, model %b", s.req, m_req));
+    end else if (m_req) begin
+      if (s.kind !== m_kind || s.table_id !== m_tbl_table || s.write !== m_tbl_write
+          || s.ctl_addr !== m_tbl_addr || s.ctl_data !== m_tbl_data)
+        fail($sformatf("command kind %0d table %0d write %b addr %h, model %0d %0d %b %h%s",
+                       s.kind, s.table_id, s.write, s.ctl_addr, m_kind, m_tbl_table,
+                       m_tbl_write, m_tbl_addr, s.ctl_data !== m_tbl_data ? ", data differs" : ""));
+    end
+
+    if (s.ntc_valid !== beat_due) begin
+      fail($sformatf("csr_ntc_valid %b, model %b", s.ntc_valid, beat_due));
+    end else if (beat_due) begin
+      notices_seen++;
+      if (s.ntc_data !== beat_due_data)
+        fail($sformatf("notice beat %h, model %h", s.ntc_data, beat_due_data));
+    end
+  endfunction
+
+  // The unit registers the ECC reports and notice drops on entry, so they
+  // act one cycle after they arrive.
+  sample_t ecc_previous;
+
+  function automatic void model_events(sample_t s, sample_t e);
+    int singles = 0;
+    int doubles = 0;
+    int lost = 0;
+    int fill = m_notices.size();
+    report_t popped;
+    bit pop = (fill != 0);
+
+    // notice beat of this cycle, sent in the next
+    beat_due = pop;
+    if (pop) begin
+      popped = m_notices.pop_front();
+      beat_due_data = '0;
+      beat_due_data[SUR_R_KIND +: 8] = popped.double_bit ? SUR_RJ_ALARM : SUR_RJ_NOTICE;
+      beat_due_data[SUR_R_REASON +: 8] = popped.double_bit ? SUR_RSN_ECC_DOUBLE : SUR_RSN_ECC_SINGLE;
+      beat_due_data[SUR_R_STAMP +: 32] = s.stamp;
+      beat_due_data[SUR_R_DETAIL +: 32] = {12'd0, popped.table_id, popped.addr};
+      if (popped.double_bit)
+        doubles_seen++;
+    end
+
+    // ECC reports, map first
+    for (int u = 0; u < UNITS; u++) begin
+      report_t r;
+      if (!e.ecc_valid[u])
+        continue;
+      r.double_bit = e.ecc_double[u];
+      r.table_id = e.ecc_table[u];
+      r.addr = e.ecc_addr[u];
+      if (r.double_bit)
+        doubles++;
+      else
+        singles++;
+      if (!m_err_valid) begin
+        m_err_valid = 1;
+        m_err_double = r.double_bit;
+        m_err_table = r.table_id;
+        m_err_addr = r.addr;
+      end
+      if (fill <= (r.double_bit ? NOTICE_DOUBLE_LEVEL : NOTICE_SINGLE_LEVEL)) begin
+        m_notices.push_back(r);
+      end else begin
+        if (r.double_bit)
+          fail("model: a double-bit alarm found the notice queue full");
+        lost++;
+      end
+    end
+    if (m_notices.size() > max_notice_fill)
+      max_notice_fill = m_notices.size();
+    internal_drops += lost;
+    m_singles = saturate_add(m_singles, singles);
+    m_doubles = saturate_add(m_doubles, doubles);
+    m_drops = saturate_add(m_drops, lost + int'(e.ntc_drop));
+    if (singles != 0)
+      m_irq_status[SUR_IRQ_ECC_SINGLE] = 1;
+    if (doubles != 0)
+      m_irq_status[SUR_IRQ_ECC_DOUBLE] = 1;
+    if (lost != 0 || e.ntc_drop)
+      m_irq_status[SUR_IRQ_NOTICE_DROP] = 1;
+
+    // verdict counts
+    if (s.count_valid)
+      m_reason[s.count_reason] = saturate_add(m_reason[s.count_reason], 1);
+
+    // table command completion, then the arbiter's ack
+    if (m_busy && !m_req && s.done[owner_of(m_tbl_table)]) begin
+      int u = owner_of(m_tbl_table);
+      m_busy = 0;
+      m_tbl_status_bits = {s.done_status[u][3:0], 1'b0};
+      if (!m_tbl_write)
+        m_tbl_data = s.done_rdata[u];
+      commands_done++;
+    end
+    if (s.ack) begin
+      if (!m_req)
+        fail("evt_ctl_ack without a pending command");
+      m_req = 0;
+    end
+  endfunction
+
+  function automatic void model_step(sample_t s, bit performed);
+    logic irq_next;
+
+    if (deposit_pending && deposit_cycle == s.n) begin
+      deposit_pending = 0;
+      case (deposit_kind)
+        0: m_singles = deposit_value;
+        1: m_doubles = deposit_value;
+        2: m_drops = deposit_value;
+        default: m_reason[deposit_reason] = deposit_value;
+      endcase
+    end
+
+    // read performed in this cycle: its address was taken in the last one
+    if (read_pending && read_cycle == s.n) begin
+      read_pending = 0;
+      reads_due.push_back(model_read(read_addr, s));
+    end
+    if (s.ar_hs) begin
+      if (read_pending)
+        fail("a second read address was taken while one was open");
+      read_pending = 1;
+      read_cycle = s.n + 1;
+      read_addr = s.araddr;
+    end
+
+    check_outputs(s);
+    irq_next = |(m_irq_status & m_irq_enable);
+
+    if (performed) begin
+      if (writes_issued.size() == 0)
+        fail("write response without a write");
+      else
+        bresp_due.push_back(model_write(writes_issued.pop_front(), s));
+    end
+
+    model_events(s, ecc_previous);
+    ecc_previous = s;
+    m_irq = irq_next;
+
+    if (s.b_hs) begin
+      if (bresp_due.size() == 0) begin
+        fail("write response handshake with no write performed");
+      end else begin
+        logic [1:0] due = bresp_due.pop_front();
+        if (s.bresp !== due)
+          fail($sformatf("bresp %b, model %b", s.bresp, due));
+      end
+      writes_answered++;
+    end
+    if (s.r_hs) begin
+      response_t got;
+      got.data = s.rdata;
+      got.resp = s.rresp;
+      if (reads_due.size() == 0) begin
+        fail("read response with no read performed");
+      end else begin
+        response_t due = reads_due.pop_front();
+        if (got.data !== due.data || got.resp !== due.resp)
+          fail($sformatf("read of %h gave %h/%b, model %h/%b", last_read_addr, got.data,
+                         got.resp, due.data, due.resp));
+      end
+      read_results.push_back(got);
+      reads_answered++;
+    end
+  endfunction
+
+  sample_t previous;
+  bit have_previous = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic sample_t now = take_sample();
+      if (have_previous)
+        model_step(previous, now.bvalid && !previous.bvalid);
+      previous = now;
+      have_previous = 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AXI4-Lite master with random timing
+
+  int max_gap = 3;
+
+  always @(posedge clk) begin
+    bready <= ($urandom_range(0, 3) != 0);
+    rready <= ($urandom_range(0, 3) != 0);
+  end
+
+  // Stimulus changes right after a rising edge, and ready is looked at on the
+  // falling edge, where it is settled in every simulator.
+  task automatic drive_aw(logic [15:0] addr, int gap);
+    repeat (gap + 1) @(posedge clk);
+    awvalid <= 1'b1;
+    awaddr <= addr;
+    @(negedge clk);
+    while (!awready)
+      @(negedge clk);
+    @(posedge clk);
+    awvalid <= 1'b0;
+    awaddr <= 16'($urandom);
+  endtask
+
+  task automatic drive_w(logic [31:0] data, logic [3:0] strb, int gap);
+    repeat (gap + 1) @(posedge clk);
+    wvalid <= 1'b1;
+    wdata <= data;
+    wstrb <= strb;
+    @(negedge clk);
+    while (!wready)
+      @(negedge clk);
+    @(posedge clk);
+    wvalid <= 1'b0;
+    wdata <= $urandom;
+    wstrb <= 4'($urandom);
+  endtask
+
+  // Address and data go out in random order, or together. With wait_b clear
+  // the next write may start before this one's response. Each channel has one
+  // user at a time.
+  semaphore write_lock = new(1);
+  semaphore read_lock = new(1);
+  int unsigned writes_started = 0;
+
+  task automatic axi_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF,
+                           bit wait_b = 1);
+    write_t w;
+    int unsigned serial;
+    write_lock.get(1);
+    w.addr = addr;
+    w.data = data;
+    w.strb = strb;
+    writes_issued.push_back(w);
+    writes_started++;
+    serial = writes_started;
+    fork
+      drive_aw(addr, $urandom_range(0, max_gap));
+      drive_w(data, strb, $urandom_range(0, max_gap));
+    join
+    write_lock.put(1);
+    if (wait_b)
+      while (writes_answered < serial)
+        @(posedge clk);
+  endtask
+
+  task automatic axi_read(logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    response_t got;
+    int unsigned target;
+    read_lock.get(1);
+    target = reads_answered + 1;
+    repeat ($urandom_range(0, max_gap) + 1) @(posedge clk);
+    arvalid <= 1'b1;
+    araddr <= addr;
+    last_read_addr <= addr;
+    @(negedge clk);
+    while (!arready)
+      @(negedge clk);
+    @(posedge clk);
+    arvalid <= 1'b0;
+    araddr <= 16'($urandom);
+    while (reads_answered < target)
+      @(posedge clk);
+    got = read_results.pop_front();
+    read_lock.put(1);
+    data = got.data;
+    resp = got.resp;
+  endtask
+
+  task automatic read_only(logic [15:0] addr);
+    logic [31:0] data;
+    logic [1:0] resp;
+    axi_read(addr, data, resp);
+  endtask
+
+  task automatic flush_writes();
+    while (writes_issued.size() != 0 || bresp_due.size() != 0)
+      @(posedge clk);
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Arbiter and unit stubs
+
+  int init_cycles = 300;
+  int ack_delay_max = 12;
+  int done_delay_max = 30;
+  int ack_wait = -1;
+  int done_wait = -1;
+  int done_unit;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      evt_init_done <= 1'b0;
+    end else begin
+      if (cycle >= init_cycles)
+        evt_init_done <= 1'b1;
+      if ($urandom_range(0, 7) == 0)
+        evt_stamp <= evt_stamp + (($urandom_range(0, 3) == 0) ? 32'h0001_0000 : 32'd1);
+    end
+  end
+
+  // The arbiter takes a command after a random wait, never before init.
+  always @(posedge clk) begin
+    evt_ctl_ack <= 1'b0;
+    unit_done <= '0;
+    if (rst_n) begin
+      if (csr_ctl_req && !evt_ctl_ack && ack_wait < 0)
+        ack_wait = ($urandom_range(0, 20) == 0) ? $urandom_range(0, 300)
+                                                : $urandom_range(0, ack_delay_max);
+      if (ack_wait == 0 && evt_init_done && csr_ctl_req && !evt_ctl_ack) begin
+        evt_ctl_ack <= 1'b1;
+        ack_wait = -1;
+        done_unit = owner_of(csr_ctl_table);
+        done_wait = $urandom_range(1, done_delay_max);
+      end else if (ack_wait > 0) begin
+        ack_wait--;
+      end
+
+      if (done_wait == 0) begin
+        logic [511:0] record;
+        logic [3:0] status;
+        for (int n = 0; n < 16; n++)
+          record[32 * n +: 32] = $urandom;
+        status = '0;
+        status[0] = ($urandom_range(0, 9) == 0);
+        status[1] = ($urandom_range(0, 9) == 0);
+        status[2] = ($urandom_range(0, 9) == 0);
+        status[3] = ($urandom_range(0, 19) == 0);
+        unit_done[done_unit] <= 1'b1;
+        unit_rdata[done_unit] <= record;
+        unit_status[done_unit] <= status;
+        done_wait = -1;
+      end else if (done_wait > 0) begin
+        done_wait--;
+      end
+    end
+  end
+
+  // Sequence numbers as sur_ing keeps them: written values land a cycle after
+  // the pulse, and matches move them on now and then.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < SUR_SESSIONS; s++)
+        ing_seq_expect[32 * s +: 32] <= 32'd1;
+    end else if (csr_seq_we) begin
+      ing_seq_expect[32 * csr_seq_session +: 32] <= csr_seq_value;
+    end else if ($urandom_range(0, 15) == 0) begin
+      automatic int s = $urandom_range(0, SUR_SESSIONS - 1);
+      ing_seq_expect[32 * s +: 32] <= ing_seq_expect[32 * s +: 32] + 32'd1;
+    end
+  end
+
+  // Verdict counts: 0 off, 1 random, 2 one reason every cycle, 3 a new reason
+  // every cycle
+  int count_mode = 0;
+  int count_percent = 50;
+  logic [7:0] count_hot = 8'h01;
+
+  always @(posedge clk) begin
+    vdt_count_valid <= 1'b0;
+    if (rst_n) begin
+      case (count_mode)
+        1: begin
+          vdt_count_valid <= ($urandom_range(0, 99) < count_percent);
+          vdt_count_reason <= ($urandom_range(0, 3) == 0) ? count_hot : 8'($urandom);
+        end
+        2: begin
+          vdt_count_valid <= 1'b1;
+          vdt_count_reason <= count_hot;
+        end
+        3: begin
+          vdt_count_valid <= 1'b1;
+          vdt_count_reason <= vdt_count_reason + 8'd37;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ECC reports: 0 off, 1 sparse, 2 bursts from all four units in one cycle
+  int ecc_mode = 0;
+  int burst_left = 0;
+  int double_percent = 30;
+
+  function automatic logic [3:0] table_of(int u);
+    case (u)
+      MAP: return 4'($urandom_range(0, 4) == 4 ? SUR_TID_LOCK : $urandom_range(0, 2));
+      ARI: return SUR_TID_SYMBOL;
+      WOT: return ($urandom_range(0, 1) == 0) ? SUR_TID_ORDER : SUR_TID_INDEX;
+      default: return ($urandom_range(0, 1) == 0) ? SUR_TID_EXPOSURE : SUR_TID_POSITION;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    unit_ecc_valid <= '0;
+    vdt_ntc_drop <= 1'b0;
+    if (rst_n && ecc_mode != 0) begin
+      automatic logic [3:0] valid = '0;
+      if (ecc_mode == 1) begin
+        for (int u = 0; u < UNITS; u++)
+          valid[u] = ($urandom_range(0, 49) == 0);
+      end else if (burst_left > 0) begin
+        valid = ($urandom_range(0, 2) == 0) ? 4'hF : 4'($urandom);
+        burst_left--;
+      end else if ($urandom_range(0, 39) == 0) begin
+        valid = 4'hF;
+        burst_left = $urandom_range(0, 4);
+      end
+      unit_ecc_valid <= valid;
+      for (int u = 0; u < UNITS; u++) begin
+        unit_ecc_double[u] <= ($urandom_range(0, 99) < double_percent);
+        unit_ecc_table[u] <= table_of(u);
+        unit_ecc_addr[u] <= 16'($urandom);
+      end
+      vdt_ntc_drop <= ($urandom_range(0, 199) == 0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+
+  task automatic read_everything();
+    foreach (plain_regs[n])
+      read_only(plain_regs[n]);
+    for (int n = 0; n < 16; n++)
+      read_only(SUR_REG_SEQ_EXPECT + 16'(4 * n));
+    for (int n = 0; n < 16; n++)
+      read_only(SUR_REG_TBL_DATA + 16'(4 * n));
+    for (int n = 0; n < 256; n++)
+      read_only(SUR_REG_REASON_COUNT + 16'(4 * n));
+    foreach (unmapped_regs[n])
+      read_only(unmapped_regs[n] | 16'($urandom_range(0, 3)));
+  endtask
+
+  // Reset values while the init sweep runs, and a command that waits for it
+  task automatic reset_values();
+    logic [31:0] data;
+    logic [1:0] resp;
+    read_everything();
+    axi_read(SUR_REG_STATUS, data, resp);
+    if (data[SUR_STATUS_INIT_DONE])
+      fail("init sweep ended before the reset-value reads; raise init_cycles");
+    axi_write(SUR_REG_TBL_ADDR, 32'd42);
+    axi_write(SUR_REG_TBL_DATA, 32'h1234_5678);
+    axi_write(SUR_REG_TBL_CMD, {23'd0, 1'b1, 4'd0, SUR_TID_ACCOUNT});
+    while (!evt_init_done) begin
+      axi_read(SUR_REG_TBL_STATUS, data, resp);
+      if (!data[SUR_TBL_ST_BUSY])
+        fail("command finished before the init sweep ended");
+    end
+    wait_command();
+  endtask
+
+  task automatic wait_command();
+    logic [31:0] data;
+    logic [1:0] resp;
+    do
+      axi_read(SUR_REG_TBL_STATUS, data, resp);
+    while (data[SUR_TBL_ST_BUSY]);
+  endtask
+
+  // Every register written with random data and read back, partial strobes,
+  // W1C, WC and unmapped offsets
+  task automatic access_types();
+    for (int round = 0; round < 6; round++) begin
+      foreach (plain_regs[n])
+        if (plain_regs[n] != SUR_REG_TBL_CMD)
+          axi_write(plain_regs[n], $urandom, ($urandom_range(0, 4) == 0) ? 4'($urandom) : 4'hF,
+                    $urandom_range(0, 1));
+      for (int n = 0; n < 16; n++)
+        axi_write(SUR_REG_SEQ_EXPECT + 16'(4 * n), $urandom, 4'hF, $urandom_range(0, 1));
+      for (int n = 0; n < 16; n++)
+        axi_write(SUR_REG_TBL_DATA + 16'(4 * n), $urandom, 4'hF, $urandom_range(0, 1));
+      foreach (unmapped_regs[n])
+        axi_write(unmapped_regs[n], $urandom, ($urandom_range(0, 1) == 0) ? 4'hF : 4'($urandom),
+                  $urandom_range(0, 1));
+      flush_writes();
+      read_everything();
+    end
+  endtask
+
+  // Table commands against the stubs, with writes while busy
+  task automatic table_commands(int commands);
+    logic [31:0] data;
+    logic [1:0] resp;
+    for (int n = 0; n < commands; n++) begin
+      logic [3:0] table_id = ($urandom_range(0, 9) == 0) ? 4'($urandom) : 4'($urandom_range(0, 7));
+      logic write = $urandom_range(0, 1);
+      logic [15:0] addr = ($urandom_range(0, 5) == 0) ? 16'($urandom) : 16'($urandom_range(0, 4095));
+      axi_write(SUR_REG_TBL_ADDR, {16'($urandom), addr});
+      for (int w = 0; w < 16; w++)
+        if ($urandom_range(0, 1) == 0)
+          axi_write(SUR_REG_TBL_DATA + 16'(4 * w), $urandom, 4'hF, $urandom_range(0, 1));
+      axi_write(SUR_REG_TBL_CMD, {23'($urandom), write, 4'($urandom), table_id},
+                ($urandom_range(0, 9) == 0) ? 4'b0111 : 4'hF);
+      while ($urandom_range(0, 2) != 0) begin
+        case ($urandom_range(0, 5))
+          0: axi_write(SUR_REG_TBL_CMD, {23'd0, 1'($urandom), 4'd0, 4'($urandom_range(0, 7))});
+          1: axi_write(SUR_REG_TBL_DATA + 16'(4 * $urandom_range(0, 15)), $urandom);
+          2: axi_write(SUR_REG_TBL_ADDR, $urandom);
+          3: read_only(SUR_REG_STATUS);
+          4: read_only(SUR_REG_TBL_DATA + 16'(4 * $urandom_range(0, 15)));
+          default: read_only(SUR_REG_TBL_CMD);
+        endcase
+      end
+      wait_command();
+      for (int w = 0; w < 16; w++)
+        if ($urandom_range(0, 3) == 0)
+          read_only(SUR_REG_TBL_DATA + 16'(4 * w));
+      axi_read(SUR_REG_TBL_STATUS, data, resp);
+    end
+  endtask
+
+  task automatic set_deposit(int kind, logic [7:0] reason, logic [31:0] value);
+    @(posedge clk);
+    #1;
+    case (kind)
+      0: dut.u_ecc.singles_q = value;
+      1: dut.u_ecc.doubles_q = value;
+      2: dut.u_ecc.drops_q = value;
+      default: ;
+    endcase
+    deposit_pending = 1;
+    deposit_cycle = cycle;
+    deposit_kind = kind;
+    deposit_reason = reason;
+    deposit_value = value;
+    @(posedge clk);
+  endtask
+
+  // Counter halves in the two RAMs, written behind the queue's back while
+  // no count is in flight
+  task automatic set_reason_count(logic [7:0] reason, logic [31:0] half_a, logic [31:0] half_b);
+    logic [32:0] total = {1'b0, half_a} + {1'b0, half_b};
+    @(posedge clk);
+    #1;
+    dut.u_count.u_ram_a.tiles.rows[0].columns[0].macro.u_macro.memory[reason] = half_a;
+    dut.u_count.u_ram_b.tiles.rows[0].columns[0].macro.u_macro.memory[reason] = half_b;
+    dut.u_count.valid_a[reason] = 1'b1;
+    dut.u_count.valid_b[reason] = 1'b1;
+    deposit_pending = 1;
+    deposit_cycle = cycle;
+    deposit_kind = 3;
+    deposit_reason = reason;
+    deposit_value = total[32] ? 32'hFFFF_FFFF : total[31:0];
+    @(posedge clk);
+  endtask
+
+  // One counter counted in every cycle while software reads and clears it
+  task automatic hot_counter(int operations);
+    count_hot = 8'($urandom);
+    count_mode = 2;
+    fork
+      begin
+        for (int n = 0; n < operations; n++)
+          read_only(SUR_REG_REASON_COUNT + 16'(4 * count_hot));
+      end
+      begin
+        for (int n = 0; n < operations / 4; n++) begin
+          idle($urandom_range(0, 20));
+          axi_write(SUR_REG_REASON_COUNT + 16'(4 * count_hot), $urandom, 4'hF, $urandom_range(0, 1));
+        end
+      end
+    join
+    count_mode = 0;
+    flush_writes();
+    idle(8);
+    read_only(SUR_REG_REASON_COUNT + 16'(4 * count_hot));
+  endtask
+
+  task automatic reason_counters();
+    hot_counter(400);
+
+    // random reasons, reads and clears of any counter
+    count_mode = 1;
+    for (int percent = 20; percent <= 100; percent += 40) begin
+      count_percent = percent;
+      fork
+        for (int n = 0; n < 300; n++)
+          read_only(SUR_REG_REASON_COUNT + 16'(4 * (($urandom_range(0, 1) == 0) ? count_hot
+                                                                               : 8'($urandom))));
+        for (int n = 0; n < 80; n++)
+          axi_write(SUR_REG_REASON_COUNT + 16'(4 * (($urandom_range(0, 1) == 0) ? count_hot
+                                                                               : 8'($urandom))),
+                    $urandom, 4'hF, $urandom_range(0, 1));
+      join
+    end
+    count_mode = 0;
+    flush_writes();
+
+    // a new counter in every cycle, then everything read
+    count_mode = 3;
+    idle(600);
+    count_mode = 0;
+    idle(30);
+    for (int n = 0; n < 256; n++)
+      read_only(SUR_REG_REASON_COUNT + 16'(4 * n));
+
+    // saturation, of the halves and of their sum
+    idle(10);
+    set_reason_count(8'h22, 32'hFFFF_FFF0, 32'h0000_0020);
+    set_reason_count(8'h23, 32'hFFFF_FFFE, 32'h0000_0000);
+    set_reason_count(8'h24, 32'h0000_0000, 32'hFFFF_FFFD);
+    count_percent = 100;
+    count_mode = 2;
+    for (int n = 0; n < 3; n++) begin
+      count_hot = 8'h22 + 8'(n);
+      idle(8);
+      read_only(SUR_REG_REASON_COUNT + 16'(4 * count_hot));
+    end
+    count_mode = 0;
+    idle(8);
+    for (int n = 0; n < 3; n++)
+      read_only(SUR_REG_REASON_COUNT + 16'(4 * (8'h22 + 8'(n))));
+    for (int n = 0; n < 3; n++)
+      axi_write(SUR_REG_REASON_COUNT + 16'(4 * (8'h22 + 8'(n))), 32'd0);
+    for (int n = 0; n < 3; n++)
+      read_only(SUR_REG_REASON_COUNT + 16'(4 * (8'h22 + 8'(n))));
+  endtask
+
+  // ECC bursts with reads, W1C, clears and capture of the first error
+  task automatic ecc_reports();
+    axi_write(SUR_REG_IRQ_ENABLE, 32'hF);
+    ecc_mode = 2;
+    for (int round = 0; round < 3; round++) begin
+      double_percent = (round == 0) ? 30 : (round == 1) ? 5 : 90;
+      fork
+        for (int n = 0; n < 400; n++) begin
+          case ($urandom_range(0, 7))
+            0: read_only(SUR_REG_ECC_SINGLES);
+            1: read_only(SUR_REG_ECC_DOUBLES);
+            2: read_only(SUR_REG_NOTICE_DROPS);
+            3: read_only(SUR_REG_ERR_INFO);
+            4: read_only(SUR_REG_ERR_ADDR);
+            5: read_only(SUR_REG_IRQ_STATUS);
+            default: read_only(SUR_REG_STAMP);
+          endcase
+        end
+        for (int n = 0; n < 150; n++) begin
+          idle($urandom_range(0, 10));
+          case ($urandom_range(0, 5))
+            0: axi_write(SUR_REG_ERR_INFO, $urandom, 4'hF, $urandom_range(0, 1));
+            1: axi_write(SUR_REG_ECC_SINGLES, $urandom, 4'hF, $urandom_range(0, 1));
+            2: axi_write(SUR_REG_ECC_DOUBLES, $urandom, 4'hF, $urandom_range(0, 1));
+            3: axi_write(SUR_REG_NOTICE_DROPS, $urandom, 4'hF, $urandom_range(0, 1));
+            4: axi_write(SUR_REG_IRQ_STATUS, $urandom, 4'hF, $urandom_range(0, 1));
+            default: axi_write(SUR_REG_IRQ_ENABLE, $urandom, 4'hF, $urandom_range(0, 1));
+          endcase
+        end
+      join
+    end
+    ecc_mode = 0;
+    flush_writes();
+    idle(40);
+
+    // saturation
+    set_deposit(0, 8'd0, 32'hFFFF_FFFD);
+    set_deposit(1, 8'd0, 32'hFFFF_FFFE);
+    set_deposit(2, 8'd0, 32'hFFFF_FFFC);
+    ecc_mode = 2;
+    double_percent = 50;
+    idle(300);
+    ecc_mode = 0;
+    idle(40);
+    read_only(SUR_REG_ECC_SINGLES);
+    read_only(SUR_REG_ECC_DOUBLES);
+    read_only(SUR_REG_NOTICE_DROPS);
+    axi_write(SUR_REG_ECC_SINGLES, 32'd0);
+    axi_write(SUR_REG_ECC_DOUBLES, 32'd0);
+    axi_write(SUR_REG_NOTICE_DROPS, 32'd0);
+    read_everything();
+  endtask
+
+  // Everything at once
+  task automatic random_traffic(int operations);
+    count_mode = 1;
+    count_percent = 40;
+    ecc_mode = 1;
+    max_gap = 6;
+    fork
+      for (int n = 0; n < operations; n++) begin
+        logic [15:0] addr = ($urandom_range(0, 19) == 0)
+                          ? unmapped_regs[$urandom_range(0, unmapped_regs.size() - 1)]
+                          : any_mapped();
+        read_only(addr | 16'($urandom_range(0, 3)));
+      end
+      for (int n = 0; n < operations / 2; n++) begin
+        case ($urandom_range(0, 9))
+          0: table_commands(1);
+          1: axi_write(SUR_REG_TBL_CMD, {23'd0, 1'($urandom), 4'd0, 4'($urandom_range(0, 8))},
+                       4'hF, $urandom_range(0, 1));
+          2: axi_write(unmapped_regs[$urandom_range(0, unmapped_regs.size() - 1)], $urandom);
+          default: begin
+            logic [15:0] addr = any_mapped();
+            if (addr != SUR_REG_TBL_CMD)
+              axi_write(addr, $urandom, ($urandom_range(0, 9) == 0) ? 4'($urandom) : 4'hF,
+                        $urandom_range(0, 1));
+          end
+        endcase
+        if ($urandom_range(0, 50) == 0)
+          ecc_mode = 3 - ecc_mode;
+      end
+    join
+    count_mode = 0;
+    ecc_mode = 0;
+    flush_writes();
+    wait_command();
+    idle(40);
+    read_everything();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+
+  initial begin
+    string scenario;
+    int operations;
+    if (!$value$plusargs("scenario=%s", scenario))
+      scenario = "directed";
+    if (!$value$plusargs("operations=%d", operations))
+      operations = 2000;
+    for (int u = 0; u < UNITS; u++) begin
+      unit_rdata[u] = '0;
+      unit_status[u] = '0;
+      unit_ecc_table[u] = '0;
+      unit_ecc_addr[u] = '0;
+    end
+    #1;
+    rst_n = 1'b0;
+    model_reset();
+    ecc_previous.ecc_valid = '0;
+    ecc_previous.ntc_drop = 0;
+    init_cycles = $urandom_range(4000, 5000);
+
+    idle(4);
+    rst_n <= 1'b1;
+    idle(2);
+
+    reset_values();
+    if (scenario == "directed") begin
+      access_types();
+      table_commands(300);
+      reason_counters();
+      ecc_reports();
+    end else if (scenario == "random") begin
+      random_traffic(operations);
+    end else begin
+      fail($sformatf("unknown scenario %s", scenario));
+    end
+    flush_writes();
+    idle(40);
+
+    if (reads_due.size() != 0 || bresp_due.size() != 0)
+      fail($sformatf("%0d reads and %0d writes never answered", reads_due.size(), bresp_due.size()));
+    if (m_notices.size() != 0)
+      fail($sformatf("%0d notices never sent", m_notices.size()));
+    $display("reads %0d, writes %0d, commands done %0d, refused %0d", reads_answered,
+             writes_answered, commands_done, commands_refused);
+    $display("notices %0d (doubles %0d), notice queue peak %0d, dropped singles %0d",
+             notices_seen, doubles_seen, max_notice_fill, internal_drops);
+    if (errors == 0)
+      $display("TEST PASSED");
+    else
+      $error("%0d mismatches", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,13 @@
+TESTS += csr_directed
+csr_directed_FILES := dv/unit/csr/csr.f
+csr_directed_TOP := tb_sur_csr
+csr_directed_C :=
+csr_directed_ARGS := +scenario=directed
+csr_directed_SEEDS := 1 2
+
+TESTS += csr_random
+csr_random_FILES := dv/unit/csr/csr.f
+csr_random_TOP := tb_sur_csr
+csr_random_C :=
+csr_random_ARGS := +scenario=random +operations=4000
+csr_random_SEEDS := 1 2
