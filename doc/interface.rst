@@ -246,20 +246,21 @@ memory error. A notice reports a corrected memory error. ``m_rej_tlast`` is 1.
    [7:0]     kind             1 reject, 2 alarm, 3 notice.
    [15:8]    reason           Reason, alarm or notice code (see `Reason codes`_ and
                               `Alarms`_).
-   [23:16]   session          Reject: the packet's session. Otherwise the session of the
-                              event or order that found it (the event's session byte), or
-                              0.
-   [31:24]   message          Reject: byte 0 of the packet as received. Otherwise the event
-                              type byte or the order's message type, or 0.
-   [63:32]   stamp            The state stamp of the operation, or the value of ``STAMP``
-                              when no operation found it.
+   [23:16]   session          Reject: the packet's session. Alarm of an event: the event's
+                              session byte. Memory error: 0.
+   [31:24]   message          Reject: byte 0 of the packet as received. Alarm of an event:
+                              the event type byte. Memory error: 0.
+   [63:32]   stamp            Reject and event alarm: the state stamp of the operation.
+                              Memory error: the value of ``STAMP`` when the beat is
+                              queued, which counts at least every operation launched
+                              before the one that found the error.
    [127:64]  client order ID  Reject only: bytes 24 to 31 of the packet as received.
    [95:64]   token            Alarm and notice only: the event's token field, or 0.
    [127:96]  detail           Alarm and notice only: see `Alarms`_.
    ========  ===============  =============================================================
 
-The zero values and the ``STAMP`` value apply to reports that no operation found
-(scrub and the free list). Tokens are 0 in reports found by orders.
+Memory-error notices and alarms carry no token (0), and their detail word names the
+table and address.
 
 Launch, timing and serial execution
 ===================================
@@ -306,8 +307,8 @@ The state stamp of an operation is ``{control[15:0], events[15:0]}``. *events*
 counts the event operations launched before it, and *control* counts the table
 commands launched before it, both modulo 2^16 and both zero after reset. Every
 event beat counts, including garbage, and a replace ack counts twice because it
-launches as two operations. A table command that ends in ``BAD_CMD`` never launches
-and does not count. An operation's own launch is not included in its stamp. The
+launches as two operations. A table command refused before launch (see `Table
+commands`_) does not count. An operation's own launch is not included in its stamp. The
 stamp appears on ``m_egr_tuser``, in bits [63:32] of every reject stream beat, and
 ``STAMP`` reads the stamp that the next operation would get.
 
@@ -401,7 +402,7 @@ Reason codes
    0x1E  THROTTLE_ACCT    N R    The account bucket is on and empty.
    0x1F  REPEAT           N R    The account's last accepted order repeated within
                                  ``REPEAT_NS``.
-   0x20  REF_MISSING      N R    The symbol has no reference price.
+   0x20  REF_MISSING      N R    The symbol has no positive reference price.
    0x21  REF_STALE        N R    The reference price is older than ``STALE_NS``.
    0x22  COLLAR           N R    A limit price outside the symbol's collar.
    0x23  QTY_LIMIT        N R    Quantity above the maximum order quantity.
@@ -470,7 +471,7 @@ set. A REF_PRICE event sets the price and the valid flag and stores ``time_ns`` 
 its launch cycle as the reference time. A SYMBOL table write takes the valid flag
 and the price from its data and stores ``time_ns`` of its own launch cycle. An order
 launched at time *T* (``time_ns`` in its cycle c2) fails ``REF_MISSING`` when the
-valid flag is clear and ``REF_STALE`` when
+valid flag is clear or the reference price is not positive, and ``REF_STALE`` when
 ``(T - reference time) mod 2^64 > STALE_NS``. A reference time in the future
 therefore reads as stale. ``STALE_NS`` resets to 1,000,000,000 (one second).
 
@@ -1063,7 +1064,7 @@ good. An operation does not rewrite a word only because it found one, but the
 scrub writes the corrected word back, unless an operation wrote the same address
 after the scrub read. A table command that corrects an error sets
 ``TBL_STATUS.SINGLE``. A double-bit error has the outcomes below, and apart from
-table commands each raises an ``ECC_DOUBLE`` alarm.
+every finding, a table command's included, raises an ``ECC_DOUBLE`` alarm.
 
 .. table:: Double-bit errors
 
@@ -1075,7 +1076,7 @@ table commands each raises an ``ECC_DOUBLE`` alarm.
    Event                 The event is not applied. The account of its order is locked if
                          the order record itself was read without a double-bit error.
    Table command         ``TBL_STATUS.DOUBLE`` is set and read data is returned as stored.
-                         Nothing is locked and no alarm is raised.
+                         Nothing is locked.
    Scrub                 The word is never written back and nothing is locked.
    ====================  ==================================================================
 
@@ -1387,7 +1388,12 @@ Software reads and writes the tables through ``TBL_CMD``, ``TBL_ADDR`` and
    write.
 
 A command that names another table, writes a read-only table or gives an address
-beyond the table's depth sets ``BAD_CMD``, does nothing and does not launch.
+beyond the table's full-size depth sets ``BAD_CMD``, does nothing and does not
+launch. In a reduced-size configuration, an address within the full-size depth but
+beyond the configured one launches, changes nothing and ends with ``BAD_CMD``.
+While a command waits to launch, a write to ``TBL_ADDR`` or ``TBL_DATA`` is held
+(its write response comes later) until the command has launched, so a command
+always executes with the values it captured.
 
 .. table:: Table commands
 
