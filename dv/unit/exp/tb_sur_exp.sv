@@ -1,0 +1,1216 @@
+// Exposure unit test: operation streams against a serial model of the exposure rules
+module tb_sur_exp;
+
+`include "sur_defs.vh"
+
+`ifndef EXP_ACCOUNTS
+  `define EXP_ACCOUNTS 64
+`endif
+`ifndef EXP_POS_SETS
+  `define EXP_POS_SETS 16
+`endif
+
+  localparam int ACCOUNTS    = `EXP_ACCOUNTS;
+  localparam int POS_SETS    = `EXP_POS_SETS;
+  localparam int SET_W       = $clog2(POS_SETS);
+  localparam int ACCOUNT_AW  = $clog2(ACCOUNTS);
+  localparam int KEY_W       = SUR_SYM_W + SUR_ACCT_W;
+  localparam int SYMBOLS     = 1 << SUR_SYM_W;
+  localparam int READ_STAGE  = SUR_P_FORWARD - 1 - SUR_TBL_RD_LAT;
+  localparam int LAST_STAGE  = SUR_P_COMMIT;
+  localparam int CYCLE_LIMIT = 2_000_000;
+  localparam int EXP_DATA_W  = SUR_EXP_W;
+  localparam int POS_WAY_W   = 1 + KEY_W + 3 * SUR_POSITION_W;
+  localparam int POS_DATA_W  = SUR_POS_WAYS * POS_WAY_W;
+  localparam logic [63:0] NO_LIMIT = '1;
+  localparam logic [63:0] NO_POSITION_LIMIT = {1'b0, {63{1'b1}}};
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+
+  logic                        clk;
+  logic                        rst_n;
+  logic                        op_valid_p0;
+  logic [SUR_OP_W-1:0]         op_kind_p0;
+  logic [SUR_DESC_KEEP_W-1:0]  op_desc_p0;
+  logic [SUR_CTL_ADDR_W-1:0]   ctl_addr_p0;
+  logic [SUR_CTL_DATA_W-1:0]   ctl_data_p0;
+  logic [SUR_GROUP_W-1:0]      map_group_p5;
+  logic [SUR_LIM_W-1:0]        map_limits_p5;
+  logic [SUR_NOTIONAL_W-1:0]   ari_notional_p9;
+  logic                        vdt_commit_p11;
+  logic                        exp_fail_p10;
+  logic [SUR_REASON_W-1:0]     exp_reason_p10;
+  logic                        exp_dbe_p10;
+  logic                        exp_stall;
+  logic                        exp_init_done;
+  logic                        exp_ctl_done;
+  logic [SUR_CTL_DATA_W-1:0]   exp_ctl_rdata;
+  logic [3:0]                  exp_ctl_status;
+  logic                        exp_ecc_valid;
+  logic                        exp_ecc_double;
+  logic [SUR_TID_W-1:0]        exp_ecc_table;
+  logic [15:0]                 exp_ecc_addr;
+
+  sur_exp #(
+    .ACCOUNTS (ACCOUNTS),
+    .POS_SETS (POS_SETS)
+  ) dut (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .op_valid_p0     (op_valid_p0),
+    .op_kind_p0      (op_kind_p0),
+    .op_desc_p0      (op_desc_p0),
+    .ctl_addr_p0     (ctl_addr_p0),
+    .ctl_data_p0     (ctl_data_p0),
+    .map_group_p5    (map_group_p5),
+    .map_limits_p5   (map_limits_p5),
+    .ari_notional_p9 (ari_notional_p9),
+    .vdt_commit_p11  (vdt_commit_p11),
+    .exp_fail_p10    (exp_fail_p10),
+    .exp_reason_p10  (exp_reason_p10),
+    .exp_dbe_p10     (exp_dbe_p10),
+    .exp_stall       (exp_stall),
+    .exp_init_done   (exp_init_done),
+    .exp_ctl_done    (exp_ctl_done),
+    .exp_ctl_rdata   (exp_ctl_rdata),
+    .exp_ctl_status  (exp_ctl_status),
+    .exp_ecc_valid   (exp_ecc_valid),
+    .exp_ecc_double  (exp_ecc_double),
+    .exp_ecc_table   (exp_ecc_table),
+    .exp_ecc_addr    (exp_ecc_addr)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Operations
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [SUR_OP_W-1:0] kind;
+    logic [15:0]         account;
+    logic [15:0]         symbol;
+    bit                  buy;
+    logic [31:0]         qty;
+    logic [11:0]         group;
+    logic [63:0]         max_buy;
+    logic [63:0]         max_sell;
+    logic [63:0]         credit;
+    logic [63:0]         max_position;
+    logic [15:0]         max_working;
+    logic [63:0]         notional;
+    bit                  other_ok;
+    bit                  commit;
+    int                  read_exp;
+    int                  read_pos [2];
+  } op_t;
+
+  op_t ops [$];
+  int  pending [$];
+  int  stage [0:LAST_STAGE+1];
+  bit  stall_history [$];
+  int  stall_lag;
+  bit  hold;
+  int  cycle;
+  int  errors;
+  int  launched;
+  int  stall_cycles;
+  int  reason_count [256];
+
+  // ---------------------------------------------------------------------------
+  // Model, written from the exposure rules
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic signed [63:0] net;
+    logic [63:0]        buy;
+    logic [63:0]        sell;
+    bit                 sub;
+  } position_t;
+
+  logic [63:0]  m_buy [ACCOUNTS];
+  logic [63:0]  m_sell [ACCOUNTS];
+  logic [63:0]  m_credit [ACCOUNTS];
+  int           m_working [ACCOUNTS];
+  logic [11:0]  m_group [ACCOUNTS];
+  position_t    m_pos [int];
+  int           m_taken [2][POS_SETS];
+
+  // independent tallies of what was reserved
+  logic [127:0] t_buy [ACCOUNTS];
+  logic [127:0] t_sell [ACCOUNTS];
+  int           t_orders [ACCOUNTS];
+  logic [127:0] t_qty_buy [int];
+  logic [127:0] t_qty_sell [int];
+
+  // words holding an injected error: 0 clean, 1 single, 2 double
+  int           bad_exp [ACCOUNTS];
+  int           bad_pos [2][POS_SETS];
+
+  // expected and seen ECC reports, {double, table, address}
+  int           ecc_expected [$];
+  int           ecc_seen [$];
+
+  function automatic bit is_order(logic [SUR_OP_W-1:0] kind);
+    return kind == SUR_OP_NEW || kind == SUR_OP_REPLACE;
+  endfunction
+
+  function automatic bit is_control(logic [SUR_OP_W-1:0] kind);
+    return kind == SUR_OP_CTL_EXP_READ || kind == SUR_OP_CTL_POS_READ;
+  endfunction
+
+  function automatic int key_of(logic [15:0] account, logic [15:0] symbol);
+    return (int'(symbol[SUR_SYM_W-1:0]) << SUR_ACCT_W) | int'(account[SUR_ACCT_W-1:0]);
+  endfunction
+
+  // sub-table 0: XOR of the SET_W-bit chunks of the key
+  function automatic int fold(int key);
+    int result = 0;
+    for (int b = 0; b < KEY_W; b += SET_W)
+      result ^= (key >> b) & (POS_SETS - 1);
+    return result;
+  endfunction
+
+  // sub-table 1: chunk i rotated left by i mod SET_W
+  function automatic int rfold(int key);
+    int result = 0;
+    int index = 0;
+    for (int b = 0; b < KEY_W; b += SET_W) begin
+      int chunk = (key >> b) & (POS_SETS - 1);
+      int turn = index % SET_W;
+      result ^= ((chunk << turn) | (chunk >> (SET_W - turn))) & (POS_SETS - 1);
+      index++;
+    end
+    return result;
+  endfunction
+
+  function automatic int set_of(int key, bit sub);
+    return sub ? rfold(key) : fold(key);
+  endfunction
+
+  function automatic bit account_ok(op_t op);
+    return op.account < ACCOUNTS;
+  endfunction
+
+  function automatic bit symbol_ok(op_t op);
+    return op.symbol < SYMBOLS;
+  endfunction
+
+  // the lowest failing exposure reason of an order, on the model state
+  function automatic logic [7:0] expect_reason(op_t op);
+    int key;
+    int account;
+    logic signed [127:0] net;
+    logic signed [127:0] open_buy;
+    logic signed [127:0] open_sell;
+    logic signed [127:0] qty;
+    logic signed [127:0] limit;
+    bit found;
+    if (!is_order(op.kind) || !account_ok(op))
+      return SUR_RSN_NONE;
+    account = op.account;
+    key = key_of(op.account, op.symbol);
+    if (bad_exp[account] == 2)
+      return SUR_RSN_ECC;
+    if (symbol_ok(op) && (bad_pos[0][fold(key)] == 2 || bad_pos[1][rfold(key)] == 2))
+      return SUR_RSN_ECC;
+    if (m_working[account] > 0 && m_group[account] != op.group)
+      return SUR_RSN_GROUP_MOVE;
+    if (m_working[account] + 1 > int'(op.max_working))
+      return SUR_RSN_WORKING_LIMIT;
+    if (op.buy && 128'(m_buy[account]) + 128'(op.notional) > 128'(op.max_buy))
+      return SUR_RSN_OPEN_BUY;
+    if (!op.buy && 128'(m_sell[account]) + 128'(op.notional) > 128'(op.max_sell))
+      return SUR_RSN_OPEN_SELL;
+    if (128'(m_credit[account]) + 128'(m_buy[account]) + 128'(m_sell[account]) + 128'(op.notional)
+        > 128'(op.credit))
+      return SUR_RSN_CREDIT;
+    if (!symbol_ok(op))
+      return SUR_RSN_NONE;
+    found = m_pos.exists(key);
+    net = found ? 128'(m_pos[key].net) : 0;
+    open_buy = found ? $signed({64'd0, m_pos[key].buy}) : 0;
+    open_sell = found ? $signed({64'd0, m_pos[key].sell}) : 0;
+    // max position is signed
+    qty = $signed({96'd0, op.qty});
+    limit = $signed(op.max_position);
+    if (op.buy ? (net + open_buy + qty > limit) : (-net + open_sell + qty > limit))
+      return SUR_RSN_POSITION;
+    if (!found && m_taken[0][fold(key)] == SUR_POS_WAYS && m_taken[1][rfold(key)] == SUR_POS_WAYS)
+      return SUR_RSN_POSITION_FULL;
+    return SUR_RSN_NONE;
+  endfunction
+
+  // effects of a committed order
+  function automatic void apply(op_t op);
+    int account;
+    int key;
+    bit sub;
+    if (!is_order(op.kind) || !account_ok(op))
+      return;
+    account = op.account;
+    if (m_working[account] == 0)
+      m_group[account] = op.group;
+    m_working[account]++;
+    if (op.buy) begin
+      m_buy[account] += op.notional;
+      t_buy[account] += op.notional;
+    end else begin
+      m_sell[account] += op.notional;
+      t_sell[account] += op.notional;
+    end
+    t_orders[account]++;
+    bad_exp[account] = 0;
+    if (!symbol_ok(op))
+      return;
+    key = key_of(op.account, op.symbol);
+    if (!m_pos.exists(key)) begin
+      sub = m_taken[1][rfold(key)] < m_taken[0][fold(key)];
+      if (m_taken[sub][set_of(key, sub)] >= SUR_POS_WAYS)
+        fail($sformatf("model: order on full key %07h committed", key));
+      m_taken[sub][set_of(key, sub)]++;
+      m_pos[key] = '{net: 0, buy: 0, sell: 0, sub: sub};
+      t_qty_buy[key] = 0;
+      t_qty_sell[key] = 0;
+    end
+    if (op.buy) begin
+      m_pos[key].buy += op.qty;
+      t_qty_buy[key] += op.qty;
+    end else begin
+      m_pos[key].sell += op.qty;
+      t_qty_sell[key] += op.qty;
+    end
+    bad_pos[m_pos[key].sub][set_of(key, m_pos[key].sub)] = 0;
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pipeline driver: launch at P0, limits at P5, notional at P9, commit at P11
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [SUR_DESC_KEEP_W-1:0] descriptor_of(op_t op);
+    logic [SUR_DESC_KEEP_W-1:0] desc;
+    for (int w = 0; w < SUR_DESC_KEEP_W / 32; w++)
+      desc[w*32 +: 32] = $urandom;
+    desc[SUR_D_MSG +: 8]     = op.kind == SUR_OP_CANCEL ? SUR_MSG_CANCEL
+                             : op.kind == SUR_OP_REPLACE ? SUR_MSG_REPLACE : SUR_MSG_NEW;
+    desc[SUR_D_SIDE +: 8]    = op.buy ? SUR_SIDE_BUY : SUR_SIDE_SELL;
+    desc[SUR_D_ACCOUNT +: 16] = op.account;
+    desc[SUR_D_SYMBOL +: 16] = op.symbol;
+    desc[SUR_D_QTY +: 32]    = op.qty;
+    return desc;
+  endfunction
+
+  task automatic drive_idle_launch();
+    op_valid_p0 = 1'b0;
+    op_kind_p0  = SUR_OP_NONE;
+    op_desc_p0  = {SUR_DESC_KEEP_W{1'bx}};
+    ctl_addr_p0 = 'x;
+    ctl_data_p0 = 'x;
+  endtask
+
+  task automatic drive_launch(int id);
+    if (id < 0) begin
+      drive_idle_launch();
+      return;
+    end
+    op_valid_p0 = 1'b1;
+    op_kind_p0  = ops[id].kind;
+    op_desc_p0  = descriptor_of(ops[id]);
+    if (is_control(ops[id].kind)) begin
+      ctl_addr_p0 = ops[id].account;
+      for (int w = 0; w < SUR_CTL_DATA_W / 32; w++)
+        ctl_data_p0[w*32 +: 32] = $urandom;
+      ctl_data_p0[15:0] = ops[id].symbol;
+    end else begin
+      ctl_addr_p0 = $urandom;
+      ctl_data_p0 = 'x;
+    end
+  endtask
+
+  task automatic drive_limits(int id);
+    logic [SUR_LIM_W-1:0] limits;
+    for (int w = 0; w < (SUR_LIM_W + 31) / 32; w++)
+      limits[w*32 +: 32] = $urandom;
+    if (id < 0) begin
+      map_group_p5  = 'x;
+      map_limits_p5 = 'x;
+      return;
+    end
+    limits[SUR_LIM_MAX_BUY +: 64]      = ops[id].max_buy;
+    limits[SUR_LIM_MAX_SELL +: 64]     = ops[id].max_sell;
+    limits[SUR_LIM_CREDIT +: 64]       = ops[id].credit;
+    limits[SUR_LIM_MAX_POSITION +: 64] = ops[id].max_position;
+    limits[SUR_LIM_MAX_WORKING +: 16]  = ops[id].max_working;
+    map_group_p5  = ops[id].group;
+    map_limits_p5 = limits;
+  endtask
+
+  // reads issued at the read stage, and the errors they meet
+  function automatic int report_of(bit double, logic [3:0] table_id, int address);
+    return (int'(double) << 24) | (int'(table_id) << 16) | address;
+  endfunction
+
+  function automatic void note_reads(int id);
+    op_t op;
+    int key;
+    if (id < 0)
+      return;
+    op = ops[id];
+    ops[id].read_exp = 0;
+    ops[id].read_pos[0] = 0;
+    ops[id].read_pos[1] = 0;
+    if (!account_ok(op))
+      return;
+    if (is_order(op.kind) || op.kind == SUR_OP_CTL_EXP_READ) begin
+      ops[id].read_exp = bad_exp[op.account];
+      if (bad_exp[op.account] != 0)
+        ecc_expected.push_back(report_of(bad_exp[op.account] == 2, SUR_TID_EXPOSURE, op.account));
+    end
+    if ((is_order(op.kind) || op.kind == SUR_OP_CTL_POS_READ) && symbol_ok(op)) begin
+      key = key_of(op.account, op.symbol);
+      if (dut.u_pos.read_valid !== 1'b1 || dut.u_pos.read_set0 !== fold(key)
+          || dut.u_pos.read_set1 !== rfold(key))
+        fail($sformatf("op %0d key %07h: sets %0h %0h read, expected %0h %0h", id, key,
+                       dut.u_pos.read_set0, dut.u_pos.read_set1, fold(key), rfold(key)));
+      for (int s = 0; s < 2; s++) begin
+        ops[id].read_pos[s] = bad_pos[s][set_of(key, s)];
+        if (bad_pos[s][set_of(key, s)] != 0)
+          ecc_expected.push_back(report_of(bad_pos[s][set_of(key, s)] == 2, SUR_TID_POSITION,
+                                           (s << 15) | set_of(key, s)));
+      end
+    end
+  endfunction
+
+  function automatic void check_decision(int id);
+    logic [7:0] expected;
+    if (id < 0) begin
+      if (exp_fail_p10 !== 1'b0 || exp_dbe_p10 !== 1'b0)
+        fail("fail or dbe without an operation at P10");
+      return;
+    end
+    expected = expect_reason(ops[id]);
+    if (exp_reason_p10 !== expected || exp_fail_p10 !== (expected != SUR_RSN_NONE))
+      fail($sformatf("op %0d kind %0d account %0d symbol %0d: reason %02h fail %b, expected %02h",
+                     id, ops[id].kind, ops[id].account, ops[id].symbol, exp_reason_p10,
+                     exp_fail_p10, expected));
+    if (exp_dbe_p10 !== (expected == SUR_RSN_ECC))
+      fail($sformatf("op %0d: dbe %b, expected %b", id, exp_dbe_p10, expected == SUR_RSN_ECC));
+    if (is_order(ops[id].kind)) begin
+      ops[id].commit = ops[id].other_ok && !exp_fail_p10;
+      reason_count[expected]++;
+    end else begin
+      ops[id].commit = is_control(ops[id].kind) || (ops[id].kind == SUR_OP_CANCEL && ops[id].other_ok);
+    end
+  endfunction
+
+  function automatic void check_control(int id);
+    op_t op;
+    int key;
+    logic [SUR_CTL_DATA_W-1:0] expected_data;
+    logic [3:0] expected_status;
+    bit double;
+    bit single;
+    if (id < 0 || !is_control(ops[id].kind)) begin
+      if (exp_ctl_done !== 1'b0)
+        fail("control result without a control read at P11");
+      return;
+    end
+    op = ops[id];
+    if (exp_ctl_done !== 1'b1) begin
+      fail($sformatf("op %0d: no control result", id));
+      return;
+    end
+    expected_data = '0;
+    expected_status = 4'b0000;
+    if (!account_ok(op)) begin
+      expected_status[3] = 1'b1;
+    end else if (op.kind == SUR_OP_CTL_EXP_READ) begin
+      expected_data[SUR_EXP_OPEN_BUY +: 64]  = m_buy[op.account];
+      expected_data[SUR_EXP_OPEN_SELL +: 64] = m_sell[op.account];
+      expected_data[SUR_EXP_CREDIT +: 64]    = m_credit[op.account];
+      expected_data[SUR_EXP_WORKING +: 16]   = m_working[op.account];
+      expected_data[SUR_EXP_GROUP +: 12]     = m_group[op.account];
+      expected_status[0] = bad_exp[op.account] == 2;
+      expected_status[1] = bad_exp[op.account] == 1;
+    end else if (!symbol_ok(op)) begin
+      expected_status[2] = 1'b1;
+    end else begin
+      key = key_of(op.account, op.symbol);
+      if (m_pos.exists(key)) begin
+        expected_data[SUR_POS_NET +: 64]       = m_pos[key].net;
+        expected_data[SUR_POS_OPEN_BUY +: 64]  = m_pos[key].buy;
+        expected_data[SUR_POS_OPEN_SELL +: 64] = m_pos[key].sell;
+      end else begin
+        expected_status[2] = 1'b1;
+      end
+      double = bad_pos[0][fold(key)] == 2 || bad_pos[1][rfold(key)] == 2;
+      single = bad_pos[0][fold(key)] == 1 || bad_pos[1][rfold(key)] == 1;
+      expected_status[0] = double;
+      expected_status[1] = single;
+    end
+    // after a double error the key may not be found, and the data is not
+    // checked
+    if (expected_status[0] && op.kind == SUR_OP_CTL_POS_READ) begin
+      expected_status[2] = exp_ctl_status[2];
+    end
+    if (exp_ctl_status !== expected_status)
+      fail($sformatf("op %0d kind %0d account %0d symbol %0d: status %b, expected %b", id,
+                     op.kind, op.account, op.symbol, exp_ctl_status, expected_status));
+    if (!expected_status[0] && exp_ctl_rdata !== expected_data)
+      fail($sformatf("op %0d kind %0d account %0d symbol %0d: data %h, expected %h", id, op.kind,
+                     op.account, op.symbol, exp_ctl_rdata[255:0], expected_data[255:0]));
+  endfunction
+
+  // one cycle, at the falling edge
+  task automatic step();
+    int id;
+    for (int k = LAST_STAGE + 1; k > 0; k--)
+      stage[k] = stage[k-1];
+    stage[0] = -1;
+    // the arbiter stops launching stall_lag cycles after it sees the stall
+    if (!stall_history[0] && !hold && pending.size() > 0) begin
+      id = pending.pop_front();
+      stage[0] = id;
+      if (id >= 0)
+        launched++;
+    end
+    void'(stall_history.pop_front());
+    stall_history.push_back(exp_stall === 1'b1);
+    if (exp_stall === 1'b1)
+      stall_cycles++;
+
+    drive_launch(stage[0]);
+    drive_limits(stage[5]);
+    ari_notional_p9 = stage[9] >= 0 ? ops[stage[9]].notional : 'x;
+    vdt_commit_p11  = stage[LAST_STAGE] >= 0 && ops[stage[LAST_STAGE]].commit;
+
+    note_reads(stage[READ_STAGE]);
+    if (stage[LAST_STAGE] >= 0 && ops[stage[LAST_STAGE]].commit)
+      apply(ops[stage[LAST_STAGE]]);
+
+    #1;
+    check_decision(stage[SUR_P_DECIDE]);
+    check_control(stage[LAST_STAGE]);
+    if (exp_ecc_valid === 1'b1)
+      ecc_seen.push_back(report_of(exp_ecc_double, exp_ecc_table, exp_ecc_addr));
+    cycle++;
+  endtask
+
+  function automatic bit pipeline_empty();
+    for (int k = 0; k <= LAST_STAGE + 1; k++)
+      if (stage[k] >= 0)
+        return 1'b0;
+    return pending.size() == 0;
+  endfunction
+
+  task automatic drain();
+    while (!pipeline_empty())
+      @(posedge clk);
+    repeat (SUR_TBL_BUF + 8)
+      @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic op_t blank_op();
+    op_t op;
+    op.kind         = SUR_OP_NEW;
+    op.account      = 0;
+    op.symbol       = 0;
+    op.buy          = 1'b1;
+    op.qty          = 100;
+    op.group        = 0;
+    op.max_buy      = NO_LIMIT;
+    op.max_sell     = NO_LIMIT;
+    op.credit       = NO_LIMIT;
+    op.max_position = NO_POSITION_LIMIT;
+    op.max_working  = 16'hFFFF;
+    op.notional     = 1000;
+    op.other_ok     = 1'b1;
+    op.commit       = 1'b0;
+    op.read_exp     = 0;
+    op.read_pos     = '{0, 0};
+    return op;
+  endfunction
+
+  // The other units reject unknown accounts and symbols themselves.
+  task automatic push_op(op_t op);
+    if (!account_ok(op) || !symbol_ok(op))
+      op.other_ok = 1'b0;
+    ops.push_back(op);
+    pending.push_back(ops.size() - 1);
+  endtask
+
+  task automatic push_idle();
+    pending.push_back(-1);
+  endtask
+
+  // wait until the driver has taken everything queued, to keep generation
+  // close to launch
+  task automatic wait_room();
+    while (pending.size() > 1)
+      @(posedge clk);
+  endtask
+
+  function automatic logic [63:0] near(logic [63:0] base, logic [63:0] step);
+    logic [64:0] value;
+    value = {1'b0, base} + ({1'b0, step} >> $urandom_range(0, 2)) + $urandom_range(0, 2) - 1;
+    return value[64] ? NO_LIMIT : value[63:0];
+  endfunction
+
+  // one of the limits put just around the model's present value
+  function automatic void edge_limits(ref op_t op);
+    int account;
+    int key;
+    account = op.account < ACCOUNTS ? op.account : 0;
+    key = key_of(op.account, op.symbol);
+    case ($urandom_range(0, 6))
+      0: op.max_buy = near(m_buy[account], op.notional);
+      1: op.max_sell = near(m_sell[account], op.notional);
+      2: op.credit = near(m_credit[account] + m_buy[account] + m_sell[account], op.notional);
+      3: op.max_working = m_working[account] + $urandom_range(0, 2);
+      4: op.max_position = near(m_pos.exists(key)
+                                ? (op.buy ? m_pos[key].net + m_pos[key].buy
+                                          : m_pos[key].sell - m_pos[key].net)
+                                : 64'd0, op.qty);
+      5: begin
+        op.max_buy = near(m_buy[account], op.notional);
+        op.max_sell = near(m_sell[account], op.notional);
+        op.max_position = near(m_pos.exists(key) ? m_pos[key].buy + m_pos[key].sell : 64'd0, op.qty);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic logic [SUR_OP_W-1:0] random_kind();
+    int pick = $urandom_range(0, 99);
+    if (pick < 45) return SUR_OP_NEW;
+    if (pick < 65) return SUR_OP_REPLACE;
+    if (pick < 75) return SUR_OP_CANCEL;
+    if (pick < 80) return SUR_OP_BAD;
+    if (pick < 90) return SUR_OP_CTL_EXP_READ;
+    return SUR_OP_CTL_POS_READ;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  // The same account and symbol in every slot. In each block one limit
+  // climbs by one order's worth every second order, starting from the
+  // drained state, so accept and reject alternate and every decision hangs
+  // on the commit of the order just ahead.
+  task automatic run_same_key(int count);
+    op_t op;
+    int focus;
+    int side;
+    int step;
+    logic [63:0] notional;
+    logic [31:0] qty;
+    logic [63:0] base;
+    logic [63:0] base_buy;
+    logic [63:0] base_sell;
+    int key;
+    int order;
+    key = key_of(5, 77);
+    for (int i = 0; i < count; ) begin
+      drain();
+      focus = $urandom_range(0, 5);
+      side = $urandom_range(0, 2);
+      qty = $urandom_range(1, 500);
+      notional = qty * $urandom_range(1, 3000);
+      case (focus)
+        0: base = m_buy[5];
+        1: base = m_sell[5];
+        2: base = m_credit[5] + m_buy[5] + m_sell[5];
+        3: base = m_working[5];
+        default: base = 0;
+      endcase
+      base_buy = m_pos.exists(key) ? m_pos[key].net + m_pos[key].buy : 0;
+      base_sell = m_pos.exists(key) ? m_pos[key].sell - m_pos[key].net : 0;
+      order = 0;
+      for (int j = 0; j < 64; j++, i++) begin
+        wait_room();
+        op = blank_op();
+        op.kind     = random_kind();
+        op.account  = 5;
+        op.symbol   = 77;
+        op.buy      = side == 2 ? $urandom_range(0, 1) : side == 0;
+        op.qty      = qty;
+        op.notional = notional;
+        op.group    = 3;
+        op.other_ok = $urandom_range(0, 9) != 0;
+        if (focus == 0 || focus == 1)
+          op.buy = focus == 0;
+        step = order / 2 + 1;
+        case (focus)
+          0: op.max_buy = base + notional * step;
+          1: op.max_sell = base + notional * step;
+          2: op.credit = base + notional * step;
+          3: op.max_working = base + step;
+          4: op.max_position = (op.buy ? base_buy : base_sell) + qty * step;
+          default: edge_limits(op);
+        endcase
+        if (is_order(op.kind))
+          order++;
+        push_op(op);
+      end
+    end
+  endtask
+
+  // A limit lowered below the exposure while orders are in flight, then
+  // raised again.
+  task automatic run_limit_drop(int count);
+    op_t op;
+    logic [63:0] level;
+    level = NO_LIMIT;
+    for (int i = 0; i < count; i++) begin
+      wait_room();
+      if (i % 40 == 20)
+        level = m_buy[9] > 5000 ? m_buy[9] - 5000 : 0;
+      else if (i % 40 == 0)
+        level = NO_LIMIT;
+      op = blank_op();
+      op.account      = 9;
+      op.symbol       = $urandom_range(0, 3);
+      op.buy          = $urandom_range(0, 3) != 0;
+      op.qty          = $urandom_range(1, 100);
+      op.notional     = op.qty * 100;
+      op.max_buy      = level;
+      op.credit       = level == NO_LIMIT ? NO_LIMIT : level + 100000;
+      op.max_position = level == NO_LIMIT ? NO_POSITION_LIMIT : 5000;
+      op.other_ok     = $urandom_range(0, 7) != 0;
+      push_op(op);
+    end
+  endtask
+
+  // Both hashes are XOR-linear in the key, so the keys that share the
+  // candidate sets of a key k are k XOR the kernel of the hash. We find a
+  // kernel basis over the key bits that name valid accounts and symbols.
+  function automatic void hash_kernel(int which, ref int basis[$]);
+    int pivot [int];
+    int pivot_combo [int];
+    int vector;
+    int combo;
+    int top;
+    basis.delete();
+    for (int p = 0; p < KEY_W; p++) begin
+      if (p < SUR_ACCT_W && p >= ACCOUNT_AW)
+        continue;
+      case (which)
+        0: vector = fold(1 << p);
+        1: vector = rfold(1 << p);
+        default: vector = (fold(1 << p) << SET_W) | rfold(1 << p);
+      endcase
+      combo = 1 << p;
+      while (vector != 0) begin
+        top = $clog2(vector + 1) - 1;
+        if (!pivot.exists(top))
+          break;
+        vector ^= pivot[top];
+        combo ^= pivot_combo[top];
+      end
+      if (vector == 0) begin
+        basis.push_back(combo);
+      end else begin
+        top = $clog2(vector + 1) - 1;
+        pivot[top] = vector;
+        pivot_combo[top] = combo;
+      end
+    end
+  endfunction
+
+  function automatic int kernel_pick(int basis[$]);
+    int combo = 0;
+    foreach (basis[b])
+      if ($urandom_range(0, 1))
+        combo ^= basis[b];
+    return combo;
+  endfunction
+
+  function automatic op_t order_for_key(int key);
+    op_t op = blank_op();
+    op.account = key & ((1 << SUR_ACCT_W) - 1);
+    op.symbol  = key >> SUR_ACCT_W;
+    op.buy     = $urandom_range(0, 1);
+    op.qty     = $urandom_range(1, 1000);
+    op.notional = op.qty * 7;
+    return op;
+  endfunction
+
+  // R2: in each round a group of distinct keys that share both candidate
+  // sets, plus keys that share only one of them, inserted one per slot in
+  // random order, so every insert meets claims of the same sets in flight.
+  task automatic run_set_share(int rounds);
+    int both [$];
+    int first [$];
+    int second [$];
+    int group [$];
+    int seed_key;
+    op_t op;
+    hash_kernel(2, both);
+    hash_kernel(0, first);
+    hash_kernel(1, second);
+    if (both.size() < 3)
+      fail($sformatf("set_share: kernel of both hashes has only %0d dimensions", both.size()));
+    for (int r = 0; r < rounds; r++) begin
+      seed_key = (int'($urandom_range(0, SYMBOLS - 1)) << SUR_ACCT_W) | $urandom_range(0, ACCOUNTS - 1);
+      group.delete();
+      for (int k = 0; k < 2 * SUR_POS_WAYS + 2; k++)
+        group.push_back(seed_key ^ kernel_pick(both));
+      for (int k = 0; k < 3; k++) begin
+        group.push_back(seed_key ^ kernel_pick(first));
+        group.push_back(seed_key ^ kernel_pick(second));
+      end
+      group.shuffle();
+      foreach (group[k]) begin
+        wait_room();
+        op = order_for_key(group[k]);
+        op.other_ok = $urandom_range(0, 4) != 0;
+        push_op(op);
+        if ($urandom_range(0, 4) == 0) begin
+          op = order_for_key(group[$urandom_range(0, group.size() - 1)]);
+          op.kind = SUR_OP_CTL_POS_READ;
+          push_op(op);
+        end
+      end
+    end
+  endtask
+
+  // Orders of an account moved to another group with working orders
+  task automatic run_group_move(int count);
+    op_t op;
+    for (int i = 0; i < count; i++) begin
+      wait_room();
+      op = blank_op();
+      case (i % 3)
+        0: begin
+          op.account = 11;
+          op.group = (i < count / 3) ? 12'd7 : 12'd8;
+        end
+        1: begin
+          op.account = 12;
+          op.group = 12'd20 + (i / 30);
+          op.other_ok = i > count / 2;
+        end
+        default: begin
+          op.account = 13;
+          op.group = (i / 9) % 2 == 0 ? 12'd1 : 12'd2;
+          op.kind = $urandom_range(0, 2) == 0 ? SUR_OP_CANCEL : SUR_OP_NEW;
+        end
+      endcase
+      op.symbol = $urandom_range(0, 2);
+      op.buy = $urandom_range(0, 1);
+      push_op(op);
+    end
+  endtask
+
+  // Many distinct keys on few sets: the position table fills up.
+  task automatic run_pos_full(int count);
+    op_t op;
+    for (int i = 0; i < count; i++) begin
+      wait_room();
+      op = blank_op();
+      op.account  = $urandom_range(0, ACCOUNTS - 1);
+      op.symbol   = $urandom_range(0, 31);
+      op.buy      = $urandom_range(0, 1);
+      op.qty      = $urandom_range(1, 50);
+      op.notional = op.qty;
+      op.other_ok = $urandom_range(0, 5) != 0;
+      if ($urandom_range(0, 9) == 0)
+        op.kind = SUR_OP_CTL_POS_READ;
+      push_op(op);
+    end
+  endtask
+
+  // Random mixes over a small pool, with wide values and unknown keys.
+  task automatic run_random(int count);
+    op_t op;
+    int accounts [6];
+    int symbols [5];
+    foreach (accounts[a])
+      accounts[a] = $urandom_range(0, ACCOUNTS - 1);
+    accounts[5] = ACCOUNTS + $urandom_range(0, 100);
+    foreach (symbols[s])
+      symbols[s] = $urandom_range(0, SYMBOLS - 1);
+    symbols[4] = SYMBOLS + $urandom_range(0, 100);
+    for (int i = 0; i < count; i++) begin
+      wait_room();
+      if ($urandom_range(0, 9) == 0)
+        push_idle();
+      op = blank_op();
+      op.kind    = random_kind();
+      op.account = accounts[$urandom_range(0, 5)];
+      op.symbol  = symbols[$urandom_range(0, 4)];
+      op.buy     = $urandom_range(0, 1);
+      op.qty     = $urandom_range(1, 1 << $urandom_range(1, 30));
+      case ($urandom_range(0, 3))
+        0: op.notional = {$urandom, $urandom};
+        1: op.notional = 64'd0;
+        default: op.notional = op.qty * $urandom_range(1, 100000);
+      endcase
+      op.group    = $urandom_range(0, 1);
+      op.other_ok = $urandom_range(0, 9) != 0;
+      if ($urandom_range(0, 2) == 0) begin
+        op.max_buy      = {$urandom, $urandom};
+        op.max_sell     = {$urandom, $urandom};
+        op.credit       = {$urandom, $urandom};
+        op.max_position = {$urandom, $urandom};
+        op.max_working  = $urandom;
+      end else begin
+        edge_limits(op);
+      end
+      push_op(op);
+    end
+  endtask
+
+  // tbl bank of a word: XOR of the 2-bit slices of its address
+  function automatic int bank_of(int address, int address_w);
+    int bank = 0;
+    for (int b = 0; b < address_w; b += 2)
+      bank ^= (address >> b) & 3;
+    return bank;
+  endfunction
+
+  // two flips in one 64-bit lane make a double error
+  task automatic pick_bits(int data_w, output int bit_a, output int bit_b);
+    int lane;
+    int lane_w;
+    lane = $urandom_range(0, (data_w + 63) / 64 - 1);
+    lane_w = (lane * 64 + 64 <= data_w) ? 64 : data_w - lane * 64;
+    bit_a = lane * 64 + $urandom_range(0, lane_w - 1);
+    do
+      bit_b = lane * 64 + $urandom_range(0, lane_w - 1);
+    while (bit_b == bit_a);
+  endtask
+
+  task automatic inject_exp(int account, bit double);
+    int bit_a;
+    int bit_b;
+    int row;
+    pick_bits(EXP_DATA_W, bit_a, bit_b);
+    if (!double)
+      bit_b = -1;
+    row = account >> 2;
+    case (bank_of(account, ACCOUNT_AW))
+      0: dut.u_acc.u_table.gen_bank[0].ram.inject(row, bit_a, bit_b);
+      1: dut.u_acc.u_table.gen_bank[1].ram.inject(row, bit_a, bit_b);
+      2: dut.u_acc.u_table.gen_bank[2].ram.inject(row, bit_a, bit_b);
+      default: dut.u_acc.u_table.gen_bank[3].ram.inject(row, bit_a, bit_b);
+    endcase
+    bad_exp[account] = double ? 2 : 1;
+  endtask
+
+  task automatic inject_pos(int sub, int set, bit double);
+    int bit_a;
+    int bit_b;
+    int row;
+    pick_bits(POS_DATA_W, bit_a, bit_b);
+    if (!double)
+      bit_b = -1;
+    row = set >> 2;
+    case (sub * 4 + bank_of(set, SET_W))
+      0: dut.u_pos.gen_sub[0].u_table.gen_bank[0].ram.inject(row, bit_a, bit_b);
+      1: dut.u_pos.gen_sub[0].u_table.gen_bank[1].ram.inject(row, bit_a, bit_b);
+      2: dut.u_pos.gen_sub[0].u_table.gen_bank[2].ram.inject(row, bit_a, bit_b);
+      3: dut.u_pos.gen_sub[0].u_table.gen_bank[3].ram.inject(row, bit_a, bit_b);
+      4: dut.u_pos.gen_sub[1].u_table.gen_bank[0].ram.inject(row, bit_a, bit_b);
+      5: dut.u_pos.gen_sub[1].u_table.gen_bank[1].ram.inject(row, bit_a, bit_b);
+      6: dut.u_pos.gen_sub[1].u_table.gen_bank[2].ram.inject(row, bit_a, bit_b);
+      default: dut.u_pos.gen_sub[1].u_table.gen_bank[3].ram.inject(row, bit_a, bit_b);
+    endcase
+    bad_pos[sub][set] = double ? 2 : 1;
+  endtask
+
+  // Single and double errors in exposure and position words, then traffic
+  // on the keys that use them.
+  task automatic run_ecc(int rounds);
+    op_t op;
+    int account;
+    int symbol;
+    int key;
+    int sub;
+    for (int r = 0; r < rounds; r++) begin
+      drain();
+      hold = 1'b1;
+      // a second flip in a word that already holds one could make a double
+      // that the model does not know of, so only clean words are hit
+      do begin
+        account = $urandom_range(0, ACCOUNTS - 1);
+        symbol = $urandom_range(0, 63);
+        key = key_of(account, symbol);
+        sub = $urandom_range(0, 1);
+      end while (r % 4 < 2 ? bad_exp[account] != 0 : bad_pos[sub][set_of(key, sub)] != 0);
+      case (r % 4)
+        0: inject_exp(account, 1'b0);
+        1: inject_exp(account, 1'b1);
+        2: inject_pos(sub, set_of(key, sub), 1'b0);
+        default: inject_pos(sub, set_of(key, sub), 1'b1);
+      endcase
+      @(posedge clk);
+      hold = 1'b0;
+      for (int i = 0; i < 12; i++) begin
+        wait_room();
+        op = blank_op();
+        op.kind     = random_kind();
+        op.account  = account;
+        op.symbol   = $urandom_range(0, 3) == 0 ? $urandom_range(0, 63) : symbol;
+        op.buy      = $urandom_range(0, 1);
+        op.notional = $urandom_range(1, 1000);
+        op.other_ok = $urandom_range(0, 5) != 0;
+        push_op(op);
+      end
+    end
+  endtask
+
+  // B1: random keys at half load of both sub-tables, and the same count
+  // with one choice only, on the model
+  task automatic run_load(int count);
+    op_t op;
+    int keys [int];
+    int key;
+    int single_full;
+    int single_taken [int];
+    int placed;
+    while (keys.size() < count) begin
+      key = $urandom_range(0, (1 << KEY_W) - 1);
+      if ((key & ((1 << SUR_ACCT_W) - 1)) < ACCOUNTS)
+        keys[key] = 1;
+    end
+    foreach (keys[k]) begin
+      wait_room();
+      op = order_for_key(k);
+      push_op(op);
+    end
+    drain();
+    single_full = 0;
+    placed = 0;
+    foreach (keys[k]) begin
+      if (!single_taken.exists(fold(k)))
+        single_taken[fold(k)] = 0;
+      if (single_taken[fold(k)] >= 2 * SUR_POS_WAYS)
+        single_full++;
+      else
+        single_taken[fold(k)]++;
+    end
+    foreach (keys[k])
+      if (m_pos.exists(k))
+        placed++;
+    $display("load: %0d keys in 2 x %0d sets x %0d ways: %0d placed, %0d full (one %0d-way hash of the same size: %0d full)",
+             count, POS_SETS, SUR_POS_WAYS, placed, reason_count[SUR_RSN_POSITION_FULL],
+             2 * SUR_POS_WAYS, single_full);
+  endtask
+
+  // B1 at full size on the model alone: 64K random positions in
+  // 2 x 16K sets x 4 ways, against one 16K x 4 hash of half the size
+  task automatic full_size_load();
+    localparam int FULL_SETS = 16384;
+    int taken0 [int];
+    int taken1 [int];
+    int single [int];
+    int seen [int];
+    int two_full;
+    int one_full;
+    int key;
+    int f;
+    int r;
+    two_full = 0;
+    one_full = 0;
+    while (seen.size() < 65536) begin
+      key = $urandom_range(0, (1 << KEY_W) - 1);
+      if (seen.exists(key))
+        continue;
+      seen[key] = 1;
+      f = 0;
+      r = 0;
+      for (int b = 0, i = 0; b < KEY_W; b += 14, i++) begin
+        int chunk = (key >> b) & (FULL_SETS - 1);
+        f ^= chunk;
+        r ^= ((chunk << (i % 14)) | (chunk >> (14 - i % 14))) & (FULL_SETS - 1);
+      end
+      if (!taken0.exists(f)) taken0[f] = 0;
+      if (!taken1.exists(r)) taken1[r] = 0;
+      if (!single.exists(f)) single[f] = 0;
+      if (taken0[f] == 4 && taken1[r] == 4)
+        two_full++;
+      else if (taken1[r] < taken0[f])
+        taken1[r]++;
+      else
+        taken0[f]++;
+      if (single[f] == 4)
+        one_full++;
+      else
+        single[f]++;
+    end
+    $display("load at full size: 65536 random positions, two-choice 2 x 16384 x 4: %0d full; one 16384 x 4 hash: %0d full",
+             two_full, one_full);
+    if (two_full != 0)
+      fail($sformatf("two-choice placement left %0d of 65536 positions without a way", two_full));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // End of test: read back every record and compare with the tallies
+  // ---------------------------------------------------------------------------
+
+  task automatic read_back();
+    op_t op;
+    int accounts [$];
+    drain();
+    if (ACCOUNTS <= 256) begin
+      for (int a = 0; a < ACCOUNTS; a++)
+        accounts.push_back(a);
+    end else begin
+      for (int a = 0; a < ACCOUNTS; a++)
+        if (t_orders[a] != 0)
+          accounts.push_back(a);
+    end
+    foreach (accounts[i]) begin
+      wait_room();
+      op = blank_op();
+      op.kind = SUR_OP_CTL_EXP_READ;
+      op.account = accounts[i];
+      push_op(op);
+    end
+    foreach (m_pos[key]) begin
+      wait_room();
+      op = blank_op();
+      op.kind = SUR_OP_CTL_POS_READ;
+      op.account = key & ((1 << SUR_ACCT_W) - 1);
+      op.symbol = key >> SUR_ACCT_W;
+      push_op(op);
+    end
+    drain();
+    for (int a = 0; a < ACCOUNTS; a++) begin
+      if ({64'd0, m_buy[a]} != t_buy[a] || {64'd0, m_sell[a]} != t_sell[a] || m_working[a] != t_orders[a])
+        fail($sformatf("account %0d: reserved %0d/%0d working %0d, orders accepted sum %0d/%0d count %0d",
+                       a, m_buy[a], m_sell[a], m_working[a], t_buy[a], t_sell[a], t_orders[a]));
+    end
+    foreach (m_pos[key]) begin
+      if ({64'd0, m_pos[key].buy} != t_qty_buy[key] || {64'd0, m_pos[key].sell} != t_qty_sell[key])
+        fail($sformatf("key %07h: open quantities differ from the accepted orders", key));
+    end
+  endtask
+
+  task automatic check_reports();
+    ecc_expected.sort();
+    ecc_seen.sort();
+    if (ecc_expected.size() != ecc_seen.size())
+      fail($sformatf("%0d ECC reports, expected %0d", ecc_seen.size(), ecc_expected.size()));
+    else
+      foreach (ecc_expected[i])
+        if (ecc_expected[i] != ecc_seen[i])
+          fail($sformatf("ECC report %07h, expected %07h", ecc_seen[i], ecc_expected[i]));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n)
+        step();
+    end
+  end
+
+  initial begin
+    #(CYCLE_LIMIT * 10);
+    $fatal(1, "watchdog: still running after %0d cycles", CYCLE_LIMIT);
+  end
+
+  initial begin
+    string scenario;
+    int count;
+    errors = 0;
+    cycle = 0;
+    launched = 0;
+    stall_cycles = 0;
+    hold = 1'b0;
+    if (!$value$plusargs("stall_lag=%d", stall_lag))
+      stall_lag = SUR_TBL_LATE - SUR_P_COMMIT;
+    for (int k = 0; k <= stall_lag; k++)
+      stall_history.push_back(1'b0);
+    foreach (stage[k])
+      stage[k] = -1;
+    for (int a = 0; a < ACCOUNTS; a++) begin
+      m_buy[a] = 0;
+      m_sell[a] = 0;
+      m_credit[a] = 0;
+      m_working[a] = 0;
+      m_group[a] = 0;
+      t_buy[a] = 0;
+      t_sell[a] = 0;
+      t_orders[a] = 0;
+      bad_exp[a] = 0;
+    end
+    for (int s = 0; s < POS_SETS; s++) begin
+      m_taken[0][s] = 0;
+      m_taken[1][s] = 0;
+      bad_pos[0][s] = 0;
+      bad_pos[1][s] = 0;
+    end
+    foreach (reason_count[r])
+      reason_count[r] = 0;
+    drive_idle_launch();
+    map_group_p5 = 'x;
+    map_limits_p5 = 'x;
+    ari_notional_p9 = 'x;
+    vdt_commit_p11 = 1'b0;
+
+    if (!$value$plusargs("scenario=%s", scenario))
+      scenario = "random";
+    if (!$value$plusargs("count=%d", count))
+      count = 3000;
+
+    rst_n = 1'b0;
+    repeat (5)
+      @(posedge clk);
+    rst_n = 1'b1;
+    while (exp_init_done !== 1'b1)
+      @(posedge clk);
+    $display("init done after %0d cycles", cycle);
+    if (SET_W == 14 && (fold(key_of(42, 7)) != 'h02D || rfold(key_of(42, 7)) != 'h024))
+      fail("model hash differs from the worked example of the specification");
+
+    case (scenario)
+      "same_key": run_same_key(count);
+      "limit_drop": run_limit_drop(count);
+      "set_share": run_set_share(count);
+      "group_move": run_group_move(count);
+      "pos_full": run_pos_full(count);
+      "ecc": run_ecc(count);
+      "load": begin
+        full_size_load();
+        run_load(count);
+      end
+      "random": run_random(count);
+      default: fail($sformatf("unknown scenario %s", scenario));
+    endcase
+    read_back();
+    check_reports();
+
+    $display("scenario %s: %0d operations, %0d stall cycles, %0d ECC reports, orders passing %0d, failing: group move %0d, working %0d, open buy %0d, open sell %0d, credit %0d, position %0d, full %0d, ecc %0d",
+             scenario, launched, stall_cycles, ecc_seen.size(), reason_count[0], reason_count[SUR_RSN_GROUP_MOVE],
+             reason_count[SUR_RSN_WORKING_LIMIT], reason_count[SUR_RSN_OPEN_BUY],
+             reason_count[SUR_RSN_OPEN_SELL], reason_count[SUR_RSN_CREDIT],
+             reason_count[SUR_RSN_POSITION], reason_count[SUR_RSN_POSITION_FULL],
+             reason_count[SUR_RSN_ECC]);
+    if (errors == 0)
+      $display("TEST PASSED");
+    else
+      $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,66 @@
+# sur_exp unit tests
+
+TESTS += exp_same_key
+exp_same_key_FILES := dv/unit/exp/exp.f
+exp_same_key_TOP := tb_sur_exp
+exp_same_key_C :=
+exp_same_key_ARGS := +scenario=same_key +count=3000
+exp_same_key_SEEDS := 1
+
+TESTS += exp_limit_drop
+exp_limit_drop_FILES := dv/unit/exp/exp.f
+exp_limit_drop_TOP := tb_sur_exp
+exp_limit_drop_C :=
+exp_limit_drop_ARGS := +scenario=limit_drop +count=3000
+exp_limit_drop_SEEDS := 1
+
+TESTS += exp_set_share
+exp_set_share_FILES := dv/unit/exp/exp_sets256.f
+exp_set_share_TOP := tb_sur_exp
+exp_set_share_C :=
+exp_set_share_ARGS := +scenario=set_share +count=150
+exp_set_share_SEEDS := 1
+
+TESTS += exp_group_move
+exp_group_move_FILES := dv/unit/exp/exp.f
+exp_group_move_TOP := tb_sur_exp
+exp_group_move_C :=
+exp_group_move_ARGS := +scenario=group_move +count=3000
+exp_group_move_SEEDS := 1
+
+TESTS += exp_pos_full
+exp_pos_full_FILES := dv/unit/exp/exp.f
+exp_pos_full_TOP := tb_sur_exp
+exp_pos_full_C :=
+exp_pos_full_ARGS := +scenario=pos_full +count=3000
+exp_pos_full_SEEDS := 1
+
+TESTS += exp_random
+exp_random_FILES := dv/unit/exp/exp.f
+exp_random_TOP := tb_sur_exp
+exp_random_C :=
+exp_random_ARGS := +scenario=random +count=5000
+exp_random_SEEDS := 1
+
+TESTS += exp_ecc
+exp_ecc_FILES := dv/unit/exp/exp.f
+exp_ecc_TOP := tb_sur_exp
+exp_ecc_C :=
+exp_ecc_ARGS := +scenario=ecc +count=60
+exp_ecc_SEEDS := 1
+
+# two-choice placement at half load, and at full size on the model
+TESTS += exp_load
+exp_load_FILES := dv/unit/exp/exp_sets256.f
+exp_load_TOP := tb_sur_exp
+exp_load_C :=
+exp_load_ARGS := +scenario=load +count=1024
+exp_load_SEEDS := 1
+
+# full-size tables
+TESTS += exp_full_size
+exp_full_size_FILES := dv/unit/exp/exp_full.f
+exp_full_size_TOP := tb_sur_exp
+exp_full_size_C :=
+exp_full_size_ARGS := +scenario=random +count=2000
+exp_full_size_SEEDS := 1
