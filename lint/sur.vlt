@@ -5,3 +5,10 @@
 // because Verilator 5.052 drops a plain -file waiver for included text in
 // instances below the top.
 lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "*"
+
+// The group policy is read for the wash matcher, which is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sur_top.v" -match "*'map_policy_p5'*"
+
+// sur_map locks the account itself on its own double-bit errors; the flag is
+// an output for its bound checker and unit test, and no other unit needs it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sur_top.v" -match "*'map_dbe_p10'*"
