@@ -119,6 +119,38 @@ module sur_rec_ram (
     end
   endgenerate
 
+`ifndef SYNTHESIS
+  // Error injection for the testbench: flips stored bits of the word at a
+  // logical address in whichever bank holds it
+  integer inject_bank;
+  integer inject_row;
+  integer inject_bit_a;
+  integer inject_bit_b;
+  event   inject_now;
+
+  task inject;
+    input integer address;
+    input integer bit_a;
+    input integer bit_b;
+    begin
+      inject_bank  = address & (BANKS - 1);
+      inject_row   = address >> BANK_W;
+      inject_bit_a = bit_a;
+      inject_bit_b = bit_b;
+      -> inject_now;
+    end
+  endtask
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : gen_inject
+      always @(inject_now) begin
+        if (inject_bank == bank)
+          gen_bank[bank].ram.inject(inject_row, inject_bit_a, inject_bit_b);
+      end
+    end
+  endgenerate
+`endif
+
   // read select
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

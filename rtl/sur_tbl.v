@@ -324,6 +324,39 @@ module sur_tbl (
     end
   endgenerate
 
+`ifndef SYNTHESIS
+  // Error injection for the testbench: flips stored bits of the word at a
+  // logical address in whichever bank holds it. A word parked in the write
+  // buffer is not touched.
+  integer    inject_bank;
+  integer    inject_row;
+  integer    inject_bit_a;
+  integer    inject_bit_b;
+  event      inject_now;
+
+  task inject;
+    input integer address;
+    input integer bit_a;
+    input integer bit_b;
+    begin
+      inject_bank  = {30'd0, bank_of(address[AW-1:0])};
+      inject_row   = address >> BANK_W;
+      inject_bit_a = bit_a;
+      inject_bit_b = bit_b;
+      -> inject_now;
+    end
+  endtask
+
+  generate
+    for (g = 0; g < BANKS; g = g + 1) begin : gen_inject
+      always @(inject_now) begin
+        if (inject_bank == g)
+          gen_bank[g].ram.inject(inject_row, inject_bit_a, inject_bit_b);
+      end
+    end
+  endgenerate
+`endif
+
   // Read stage 1: bank read and buffer lookup. An entry still hits in the
   // cycle of its drain and its word is in the bank from the next cycle on, so
   // a read finds every earlier write in the buffer or in the bank.
