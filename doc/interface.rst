@@ -1170,16 +1170,21 @@ is parked in a coalescing write buffer of ``SUR_TBL_BUF`` (32) entries, which
 drains into idle banks. Reads are merged with the buffer, and repeated writes of
 one address share one entry, so the same account and symbol on every order never
 grows the buffer. When the occupancy of any buffer reaches ``SUR_TBL_BUF -
-SUR_TBL_LATE`` (18) entries, the table asks for a stall. The stall is taken only at
-order ingress (``s_ord_tready`` low) and at event and table-command launch, never
+SUR_TBL_LATE - 1`` (17) entries, the table asks for a stall. The stall is taken only
+at order ingress (``s_ord_tready`` low) and at event and table-command launch, never
 inside the pipeline, so the verdict of every admitted order still leaves at c24.
-The 14 entries above the mark hold the writes that can still arrive.
+The 15 entries above the mark hold the 14 writes that can still arrive and the one
+issued in the cycle the stall is raised.
 
-A stream of orders with distinct keys chosen so that all their words fall in one
-bank can force this stall. The throughput floor such a stream forces is measured
-by the table unit test ``make test TESTS=tbl_bank_aligned``.
-
-.. figure pending
+A stream of operations with distinct keys chosen so that all their words fall in
+one bank can force this stall. Every such operation needs a read and a write in
+the same bank, so one bank sustains at most one operation every two cycles, and
+the stall holds the stream to that rate. Operations spread over the four banks are
+never held. The floor, 0.4998 operations per cycle for a bank-aligned stream of
+distinct keys with a read and a write in every operation, is measured by the table
+unit test (``make test TESTS=tbl_aligned``). At one order every two cycles this
+floor is the target rate itself, so the stall then costs at most the occasional
+cycle.
 
 Deadlock freedom
 ----------------

@@ -1,0 +1,395 @@
+Surin-PTR microarchitecture
+===========================
+
+Each packet and each table command becomes one operation in a single in-order slot pipeline, and at most one
+operation launches per cycle. A packet launches at c2, two cycles after its last beat, and the cycles that no packet
+claims carry table commands or nothing (events do not launch yet, see `Not built yet`_). Each table is read at one
+fixed stage and written at one fixed later stage, the same for all kinds of operation, and the tables that are read
+and written at different stages are all written at P11. The units merge the writes still in flight between those two
+stages into the operations behind them. An operation therefore decides on the state left by all operations launched
+before it, and nothing stalls inside the pipeline. This is how the RTL meets the serial rule of the interface
+specification (section Launch, timing and serial execution). The fields, codes and rules themselves are in that
+specification and are not repeated here.
+
+The work is split across eight units. ``sur_ing`` assembles and sanitizes packets. ``sur_evt`` owns the launch slot,
+the state stamp and the event queue, and folds all reasons to hold order ingress into one flag. ``sur_map`` owns the
+account, limit and group records, the account locks and the kill switches. ``sur_arith`` owns the symbol records and
+the price arithmetic. ``sur_wot`` owns the working-order index, the order records, the pending marks and the handle
+allocator. ``sur_exp`` owns the exposures and positions. ``sur_vdt`` merges the unit results, puts each verdict on
+its port at c24 and owns the output queues. ``sur_csr`` holds the registers, the table commands, the reason counters
+and the ECC report intake. The stage numbers below are the ``SUR_P_*`` values of ``sur_defs.vh``.
+
+Slot pipeline
+-------------
+
+Cycle c0 is the cycle in which the last beat of a packet is accepted, and stage P0 is c2. A packet that fails the
+sanitizer launches as kind ``SUR_OP_BAD``, which no unit acts on, so its reject still leaves at c24. Each unit
+presents a fail flag and the lowest reason it found at P10, from registers loaded at the end of P9, and ``sur_vdt``
+combines them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 9 82
+
+   * - Cycle
+     - Stage
+     - Work
+   * - c0
+     -
+     - ``sur_ing`` takes the last beat, continues the CRC of beat 1 over the 28 bytes of beat 2 that it covers,
+       decides the framing and ``tuser`` checks, and starts the lot and tick residues from the held first beat.
+   * - c1
+     -
+     - ``sur_ing`` compares the CRC and the sequence number, finishes the field, lot and tick checks and picks the
+       lowest reason. A matching sequence number advances at the end of the cycle.
+   * - c2
+     - P0
+     - ``sur_evt`` launches the packet ahead of anything else and attaches the stamp. ``sur_map`` reads the
+       account and ``sur_arith`` the symbol. ``sur_wot`` hashes both keys and reads both buckets of key A (the
+       client key of a new order, the original key of a cancel or replace). ``sur_exp`` forms the position key and
+       its two sets. ``sur_vdt`` pushes the beat fields of the packet into its context queue.
+   * - c3
+     - P1
+     - ``sur_wot`` reads both buckets of key B, the client key of a replace.
+   * - c4
+     - P2
+     - The account record arrives. ``sur_map`` flags an unknown or killed account and reads the limit and group
+       records it names. ``sur_arith`` checks the symbol record and its reference, subtracts the reference time
+       and price, and starts the market bound on its first multiplier. ``sur_wot`` compares key A with the eight
+       ways, which gives found and handle, and for a new order the taken ways.
+   * - c5
+     - P3
+     - ``sur_arith`` compares the reference age and starts the collar product. ``sur_wot`` compares key B (the
+       duplicate check and taken ways of a replace) and reads the order record and pending word of the handle.
+   * - c6
+     - P4
+     - The limit and group records arrive in ``sur_map``.
+   * - c7
+     - P5
+     - ``sur_map`` hands the group, policy and limits to the other units. ``sur_arith`` clamps the bound, picks
+       price or bound, starts the notional product and compares the quantity limit. The order record and pending
+       word arrive in ``sur_wot``.
+   * - c8
+     - P6
+     - ``sur_map`` reads the lock word, ``sur_arith`` compares the collar, and ``sur_exp`` reads the exposure
+       record and both position sets.
+   * - c9
+     - P7
+     - The reads of P6 are in the banks.
+   * - c10
+     - P8
+     - The lock word, the exposure record and the position sets arrive and are merged with the writes made since
+       their read. ``sur_exp`` finds the position key or the free ways and the room under the position limit.
+       ``sur_arith`` has the product and checks the notional range and limit.
+   * - c11
+     - P9
+     - Each unit finds its lowest reason. ``sur_map`` applies the lock write of the operation at P10.
+       ``sur_arith`` passes on the notional and the price it used. ``sur_wot`` and ``sur_exp`` work out their
+       checks with and without the operation at P10.
+   * - c12
+     - P10
+     - Decision. ``sur_wot`` and ``sur_exp`` pick their result by ``vdt_commit_p11``, and ``sur_vdt`` registers
+       commit and accept. ``sur_wot`` places the index entry, ``sur_exp`` the position entry, and ``sur_map``
+       builds the new lock word.
+   * - c13
+     - P11
+     - Commit. All table writes of the operation are issued, with the handle taken or given back. ``sur_vdt``
+       registers the lowest reason and the tokens. Slot table commands return their data.
+   * - c14 to c22
+     - P12 to P20
+     - The result rides a shift line in ``sur_vdt``. Nothing else happens.
+   * - c23
+     - P21
+     - ``sur_vdt`` pops the context, formats the egress or reject beat and loads its output register, or queues
+       it behind earlier beats.
+   * - c24
+     - P22
+     - The beat is on the port.
+
+Tables and macros
+-----------------
+
+The SRAM macros of the PDK have one read-write port and no write mask, and its register-file macros have one read
+and one write port. ``sur_ram_sp`` keeps an array of 4,096 bits or less in flops. It tiles a larger array onto one
+SRAM kind, the one whose tiling (macro rows times macro columns times the LEF outline with its 2 um halo) covers the
+least area, an earlier kind winning a tie. The upper address bits pick a macro row. ``sur_ram_1r1w`` picks among the
+three register-file kinds by the same rule, and ``sur_fifo`` uses it above 4,096 bits with a two-entry prefetch
+buffer in front.
+
+A table word carries eight Hsiao check bits per 64-bit lane of data, in all tables but the free list. Two table
+wrappers sit on ``sur_ram_sp``, and both return read data two cycles after the request. ``sur_rec_ram`` is a
+one-port table for tables that are read and written at the same stage. It is split into two or four banks on the low
+address bits only when the depth exceeds 8,192 rows (``ROW_LIMIT``), which keeps its init sweep at 8,192 cycles or
+less. ``sur_tbl`` builds one read and one write per cycle out of four banks and serves the tables written at P11.
+Its bank depth is a quarter of the table depth.
+
+The tables at full size are these. The word is data plus check bits, and the macros, counted over all banks, are those that
+``sur_ram_sp`` or ``sur_ram_1r1w`` pick for the bank shape.
+
+==========  =============  ==========  =========  ===========================  ======  =====  ========================
+Table       Owner          Depth       Word       Organisation                 Read    Write  Macros
+==========  =============  ==========  =========  ===========================  ======  =====  ========================
+ACCOUNT     sur_map        16,384      26 + 8     sur_rec_ram, 2 banks         P0      P0     8 fakeram7_2048x39
+LIMIT       sur_map        4,096       368 + 48   sur_rec_ram, 1 bank          P2      P2     22 fakeram7_2048x39
+GROUP       sur_map        4,096       2 + 8      sur_rec_ram, 1 bank          P2      P2     2 fakeram7_2048x39
+SYMBOL      sur_arith      16,384      154 + 24   sur_rec_ram, 2 banks         P0      P0     40 fakeram7_2048x39
+LOCK        sur_map        256         64 + 8     sur_tbl, 64 accounts a word  P6      P11    12 fakeram7_256x32
+EXPOSURE    sur_exp        16,384      220 + 32   sur_tbl                      P6      P11    64 fakeram7_256x256
+POSITION    sur_exp        2 x 16,384  884 + 112  2 sur_tbl, 4 ways a word     P6      P11    512 fakeram7_256x256
+INDEX       sur_wot        8 x 8,192   84 + 16    8 sur_tbl, 1 way a table     P0, P1  P11    96 fakeram7_2048x39
+ORDER       sur_wot        32,768      384 + 48   sur_tbl                      P3      P11    192 fakeram7_2048x39
+Pending     sur_wot        32,768      17 + 8     sur_tbl                      P3      P11    16 fakeram7_2048x39
+Free list   sur_wot_alloc  32,768      32         sur_fifo, no check bits              P11    256 fakeregfile_128x64
+==========  =============  ==========  =========  ===========================  ======  =====  ========================
+
+An index word holds a valid bit, the 68-bit key and the handle. A position word is one set, four ways of valid bit,
+28-bit key, net position and the two open quantities. The pending word is described under `Working-order table`_.
+
+=================  =============  ============  ======================
+Array              Owner          Entries       Macros
+=================  =============  ============  ======================
+Event queue        sur_evt        64 x 258      5 fakeregfile_64x64
+Context queue      sur_vdt        32 x 265      6 fakeregfile_32x46
+Egress queue       sur_vdt        32 x 292      7 fakeregfile_32x46
+Reject queue       sur_vdt        32 x 128      flops
+Notice queue       sur_vdt        64 x 128      2 fakeregfile_64x64
+Reason counters    sur_csr_count  2 x 256 x 32  2 fakeram7_256x32
+=================  =============  ============  ======================
+
+That is 966 SRAM and 276 register-file macros at full size, 1,242 in all. The position sets alone take 512 of them,
+and the free list 256.
+
+The banked table, sur_tbl
+-------------------------
+
+The bank of a word is the XOR of the 2-bit slices of its address, and its row is the address above the low slice. On
+random keys the read and the write of a cycle fall in the same bank one time in four. In each cycle the banks are
+granted in this order: the read, the direct write, one buffer drain per bank, a scrub write-back, a scrub read. A
+write goes straight to its bank unless the read holds that bank or its address is already parked. Then it is parked
+in the write buffer, or rewrites its parked entry.
+
+The write buffer has 32 flop entries (``SUR_TBL_BUF``) with a CAM on the address and one entry per address, so a key
+that repeats on order after order (one account, one symbol) takes one entry only. Each bank that the read and the
+direct write leave free drains one entry of its own bank per cycle, round robin. A read looks the buffer up in its
+first cycle. A hit takes the buffered word and leaves the bank free to drain. An entry still hits in the cycle of
+its drain and the bank holds the word from the next cycle, so a read returns all writes issued in earlier cycles. It
+does not return a write issued in its own cycle, and the units cover that case themselves.
+
+Read data comes two cycles after the request (``SUR_TBL_RD_LAT``). The first cycle is the macro access and the
+buffer lookup. The second holds the bank mux, the buffer merge and the SECDED decode into the output register.
+
+When the occupancy that the buffer will have in the next cycle reaches 17 entries, the table raises its stall
+request from a register. That is 32 less 14 entries for the late writes (``SUR_TBL_LATE``) and one more for the
+cycle in which the request first shows. ``sur_evt`` registers the OR of all stall requests and then holds order
+ingress and the launch of events and slot table commands. The operations already admitted still write at P11, at
+most once per table each, and the 14 entries take those writes. A stall does not move a verdict, because it acts
+only on operations that have not launched. The interface specification (section Write-buffer stall) gives the mark
+as 18, and the RTL stalls one entry earlier.
+
+Each ``sur_tbl`` carries a scrub port and pipeline. A scrub read takes an idle bank (or a buffer hit) and runs three
+stages through a decoder of its own. Words with an error wait in a four-entry queue until their report has left and,
+for a single-bit error, until the corrected word has been written into an idle bank. A write-back is dropped when
+any write to its address was issued from the cycle of the scrub read on, and a double-bit word is not written back.
+All instances tie ``scrub_req`` low today.
+
+Forwarding
+----------
+
+ACCOUNT and SYMBOL are read and written at P0, LIMIT and GROUP at P2. Only the side-channel commands write them, and
+those do not launch in a packet's cycle, so an order launched after the command reads the new record in full and one
+launched before it the old one. These tables need no forwarding. The other tables are read before P11 and written at
+P11, and each operation must see the writes of the operations ahead of it that commit between its read and its
+decision. The third column counts those operations.
+
+=================  ======  ==========  =========================================================
+Table              Read    Ahead       Forwarded in
+=================  ======  ==========  =========================================================
+INDEX              P0, P1  11 ahead    ``sur_wot_snoop`` at P0 to P10, by key and by bucket
+ORDER, pending     P3      8 ahead     ``sur_wot_snoop`` at P3 to P10, by handle
+LOCK               P6      5 ahead     ``sur_map`` lock view at P6 to P10, by word
+EXPOSURE           P6      5 ahead     ``sur_exp_acc`` at P8 to P10, by account
+POSITION           P6      5 ahead     ``sur_exp_pos`` at P8 to P10, by sub-table and set
+=================  ======  ==========  =========================================================
+
+Working-order table
+~~~~~~~~~~~~~~~~~~~
+
+Each stage from P0 to P10 of ``sur_wot`` has a ``sur_wot_snoop``. It holds what the operation has learned so far
+(found and handle of key A, found of key B, the taken bits of its eight insert ways, its record and pending word)
+and applies the commit at P11 on top. An index write whose key equals key A sets found (insert) or clears it
+(removal) and takes the handle from the bus, and one whose key equals key B sets or clears the duplicate flag. An
+index write into one of the two insert buckets of the operation, matched on sub-table and set, claims or frees that
+way. A record or pending write at the handle the operation holds replaces its copy, and an insert of key A brings
+its fresh record and an empty pending word. Each hit sets an override flag, so that table data read before the
+write does not replace the newer value when it arrives. At P3, where the record is read, the record overrides are
+cleared, since the table holds all earlier writes by then.
+
+A cancel or replace does not rewrite its target's 384-bit record. It sets the target's pending word instead (valid,
+replace flag and the replacement's handle), which keeps each operation at one write per table. A replace writes the
+replacement's record and index entry and the original's pending word. An ORDER read folds the pending word into the
+state and link that software sees, and a close clears it.
+
+Orders are at least two cycles apart, so when an order is at P9 the operation at P10 is never an order. Only a close
+there can change the order's result, by removing a key, freeing a way or returning a handle. ``sur_wot`` therefore
+registers two reasons at P9, one as read and one with that close applied, and picks at P10 by whether the close
+committed. The handle check at P9 counts the take or give at P11 of the same cycle. The allocator keeps the next
+token in a spare register, filled from a counter of fresh handles first and from the recycle queue after.
+
+As an example, take a new order N and a cancel C of it launched six cycles later, with N's c0 as cycle 0. N launches
+at cycle 2 and C at cycle 8. C reads key A at cycle 8, finds no entry at cycle 10 and issues no record read at cycle
+11. N commits at cycle 13, when C is at P5. C's snoop sees N's insert with its key A, takes N's handle, copies N's
+new record and clears its pending word. At cycle 17 C is at P9 and finds a live ``SENT`` target whose fields match
+and that has no pending mark. It commits at cycle 19 by writing the pending word at N's handle, and its CANCEL beat
+carries N's token.
+
+As a second example, take two new orders A and B whose keys share their set in sub-table 0, with B launched two
+cycles after A. That set has ways 0 and 1 taken, and each key's set in sub-table 1 has three taken ways. Both read
+the same bucket contents at their P0. A places itself at P10 in sub-table 0, way 2 (fewer taken ways), and commits
+at P11 while B is at P9. B's snoop matches the index write on sub-table and set and marks way 2 taken. Both
+sub-tables then have three taken ways, so B takes sub-table 0, way 3, at P10. Without the bucket compare B would
+also take way 2 and overwrite A's entry.
+
+Exposure and positions
+~~~~~~~~~~~~~~~~~~~~~~
+
+``sur_exp`` reads the exposure record and both position sets at P6. At P8 the read data is merged with the two
+writes issued at P11 while the read was in flight, kept in a two-entry history, and with the write issued in this
+cycle, the newest winning. At P9 the operation two ahead is at P11, its write is final and its commit is known, so
+the base of the checks is either the merged read or that write when it hit the same account or set. The operation
+one ahead is at P10 and not yet decided. Each check is worked out on the base without it and on the base with its
+deltas, including where a new position key lands and which ways it claims. Both reasons and both resulting records
+are registered, and at P10 ``vdt_commit_p11`` (the commit of that operation, now at P11) picks one. The picked
+record is written at P11.
+
+The limit checks are the sign of the limit less the value and the deltas, in 68 bits for exposure and 67 bits for
+positions, so no sum wraps. Today only accepted orders change exposure and positions, and orders are two cycles
+apart, so the two versions agree. They will differ once fills and closes launch.
+
+Locks
+~~~~~
+
+``sur_map`` reads the lock word at P6, and the data arrives at P8. Each stage from P6 to P10 compares its word with
+the lock write at P11. A hit replaces the stage's view with the written word and clears its error flags, and read
+data that lands after a hit is ignored. The operation at P10 writes its word in the next cycle, after the P9 reason
+is registered, so ``sur_map`` applies that write at P9 from what it will be. An order writes when any unit found a
+double-bit error. The P10 flags say so, and such an order is rejected, so its write does not depend on the commit.
+A lock clear always writes. An order sets its account's bit, and a lock clear clears its bit. When the view had a
+double-bit error, an order sets the whole word and a lock clear sets all the other bits. A cancel reads its lock
+word only so that it can lock the account, so an error in that word neither rejects it nor is reported.
+
+Decision loop
+-------------
+
+The operation one ahead commits at P11 in the cycle in which an operation is at P10, and its commit is a register,
+``vdt_commit_p11``. That register feeds a two-way mux between registered results in ``sur_exp``, and a mux between
+two registered reasons and a nonzero compare in ``sur_wot``. ``sur_map`` and ``sur_arith`` present registered
+flags. ``sur_vdt`` ORs the four fail flags, qualifies them with the kind of the operation and registers the commit
+for P11. The loop is therefore a register, a mux, a small compare and an OR, and the adds, compares and multiplies
+all sit at P9 or earlier, done once for each outcome. Slot table commands always commit, and a packet commits when
+it passed the sanitizer and no unit failed it.
+
+Budget
+------
+
+Of the 24 cycles, c0 and c1 sanitize, P0 to P11 read, check, decide and commit, P21 formats the beat and P22 is the
+port. The nine stages P12 to P20 carry only the result line and are spare. A table read takes two cycles and each
+of the three multipliers three. The late tables are read at P6 so that their data arrives at P8, one stage before
+the checks at P9 (``SUR_P_FORWARD``).
+
+Output queues and credits
+-------------------------
+
+Each output stream has an output register. At P21 a beat goes straight into it when its queue is empty and the
+register is free or being taken, and into the 32-entry queue otherwise. ``sur_vdt`` keeps the beat fields of each
+packet in a 32-entry context queue from P0 to P21. A verdict waits only behind earlier verdicts of its stream, and
+no pipeline stage waits on an output.
+
+The ingress credit counts the packets launched and not yet at P21, plus one at c2 and one more while a packet is
+being assembled or is in c0 or c1. It is granted while that count plus the entries of the egress queue, and that
+count plus the entries of the reject queue, are each at most 31. The credit is a register, and the one entry left
+over covers the packet that completes in the cycle after it is computed. Each packet holds an entry in both queues,
+because its stream is known only at P10. With both outputs ready, about a dozen packets are in flight and the
+credit stays granted.
+
+Alarms and notices wait in the 64-entry notice queue, and a one-entry hold register takes the one that loses when
+two arrive in a cycle. A notice enters the reject output register only in a cycle with no reject beat and an empty
+reject queue. A notice that finds the queue full is dropped and counted.
+
+``s_ord_tready`` is high while the ingress credit is granted and ``evt_order_hold`` is low. That flag is registered
+and is set before the init sweep ends, during a table stall, while the event backlog is 32 or more, and while a
+table command is about to starve.
+
+Control operations
+------------------
+
+``sur_csr`` holds a table command (kind, table, write bit, address and 512 data bits) from its ``TBL_CMD`` write
+until ``sur_evt`` launches it, and writes to ``TBL_ADDR`` and ``TBL_DATA`` wait for that launch. It refuses an
+unknown table, a write to a read-only table and an address beyond the full-size depth without launching. An address
+within the full size but beyond a reduced build launches, and the owning unit answers with the bad-command bit.
+
+Commands on ACCOUNT, LIMIT, GROUP and SYMBOL take no slot. They ride the ``ctl_*_p0`` side channel with
+``op_valid_p0`` low, in any cycle without a packet, beside an event unless the event is a reference price and the
+command names SYMBOL. The unit reads or writes the record at that table's stage (P0 or P2) and reports done at P2
+or P4. A SYMBOL write stamps the record with ``time_ns`` of its launch cycle. These commands touch no ``sur_tbl``,
+so a table stall does not hold them.
+
+Commands on LOCK, EXPOSURE, POSITION and ORDER launch as slot operations of kinds ``SUR_OP_CTL_*`` in a cycle that
+no packet or event claims. They pass through the same stages as orders, so they see the state through the same
+forwarding, and they always commit. Their data is taken at P11. A lock clear writes the lock word at P11, so slot
+commands are held by a table stall like events.
+
+A command that waits is counted from its request. At 253 cycles (``SUR_CTL_STARVE - SUR_LAUNCH_CYCLE - 1``)
+``sur_evt`` holds order ingress, so that no packet reaches c2 by the time the count reaches 256. From then on the
+command takes the next cycle ahead of queued events, unless a table stall holds a slot command, and a side-channel
+command shares that cycle with the event when it can. The stamp counts a command at its launch, and a side-channel
+command beside an event counts before that event.
+
+Init sweep
+----------
+
+When the internal reset ends, each ``sur_tbl`` and ``sur_rec_ram`` writes zero words, whose check bits are also
+zero, one row per cycle into all of its banks at once. Reads and writes are ignored until the table is done. The
+sweep takes 8,192 cycles for ACCOUNT, SYMBOL, ORDER and the pending words, 4,096 for LIMIT, GROUP, EXPOSURE and
+POSITION, 2,048 for the index and 64 for LOCK. The free list needs no sweep, because the allocator hands out fresh
+handles from a counter before it reads the recycle queue. ``sur_evt`` registers the AND of all the done flags as
+``STATUS.INIT_DONE``, and only then opens ingress and lets table commands launch.
+
+ECC reports
+-----------
+
+A ``sur_tbl`` reports an operation read with a nonzero syndrome from its second read cycle, and scrub errors wait
+for a cycle without one. Each unit has one report port into ``sur_csr_ecc`` and collects its sources as below.
+
+==========  =====================================  ====================================  ===========================
+Unit        Sources                                Holding                               When it fills
+==========  =====================================  ====================================  ===========================
+sur_map     account (P2), limit and group (P4),    32-entry queue, up to four pushes a   stall request at 4 entries
+            lock word (P11, from the view)         cycle
+sur_arith   symbol (P2)                            one register
+sur_wot     eight index ways, record, pending      one slot per source, doubles first    a newer report replaces a
+                                                                                         waiting single
+sur_exp     exposure, two position sub-tables      16 entries per source, round robin    stall request at 4 entries
+==========  =====================================  ====================================  ===========================
+
+``sur_csr_ecc`` registers the four ports, counts all reports, captures the first one and queues it for a notice
+(single) or alarm (double) beat, which takes the stamp of the cycle it leaves in. Its 32-entry queue takes singles
+while it holds 12 or fewer and doubles while it holds 28 or fewer, which leaves room for the four reports of one
+cycle. A report it cannot take is counted in ``NOTICE_DROPS``. The queue sends one beat per cycle to the notice
+queue of ``sur_vdt``. A single-bit report that ``sur_wot`` replaces, or that meets a waiting double of the same
+source, is lost without a count. That takes repeated errors from one source.
+
+Not built yet
+-------------
+
+These parts of the interface specification are not in the RTL.
+
+- The event reconciler (section Events). ``s_evt_tready`` is held low by ``EVENT_PORT_ON`` in ``sur_evt``. The
+  event queue, the staged head that launches a replace ack twice, the arbiter path and the close path of
+  ``sur_wot`` exist, but nothing checks or applies events, no alarm is raised and ``IRQ_STATUS.ALARM`` stays clear.
+- The wash matcher (section Wash matching). There is no wash store and no gate cancel, the credits reserve no
+  gate-cancel entries, and the group policy that ``sur_map`` reads goes nowhere. Codes 0x2E to 0x32 are not produced.
+- The throttles and the repeated-order window (section Throttles and kill switches). The ``THR_*`` and ``REPEAT_NS``
+  registers are stored and unused, and codes 0x1D to 0x1F are not produced. The kill switches are built.
+- The scrubber (section Scrub). No unit drives a scrub port, ``CTRL.SCRUB_EN`` drives nothing, and ``sur_rec_ram``
+  has no scrub path at all.
+- Check bits on the free list (section Words an operation uses). The recycle queue stores plain tokens.
