@@ -1182,9 +1182,7 @@ the same bank, so one bank sustains at most one operation every two cycles, and
 the stall holds the stream to that rate. Operations spread over the four banks are
 never held. The floor, 0.4998 operations per cycle for a bank-aligned stream of
 distinct keys with a read and a write in every operation, is measured by the table
-unit test (``make test TESTS=tbl_aligned``). At one order every two cycles this
-floor is the target rate itself, so the stall then costs at most the occasional
-cycle.
+unit test (``make test TESTS=tbl_aligned``).
 
 Deadlock freedom
 ----------------
