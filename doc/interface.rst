@@ -1083,7 +1083,8 @@ every finding, a table command's included, raises an ``ECC_DOUBLE`` alarm.
 Every single-bit error increments ``ECC_SINGLES``, sets ``IRQ_STATUS.ECC_SINGLE``
 and is captured in ``ERR_INFO`` and ``ERR_ADDR`` if no error is held there. A
 double-bit error does the same with ``ECC_DOUBLES`` and ``IRQ_STATUS.ECC_DOUBLE``.
-Orders, events and scrub also raise an ``ECC_SINGLE`` notice for a single-bit error.
+Orders, events, table commands and scrub also raise an ``ECC_SINGLE`` notice for a
+single-bit error.
 The detail word of both reports names the table and address (see `Alarms`_). An
 error is counted each time a word is read with it.
 
