@@ -5,7 +5,8 @@
 // ref + ((ref * collar_bp + 8191) >> 13) and the collar compare
 // |price - ref| * 10000 > ref * collar_bp on two small multipliers, and from
 // P5 the notional quantity * price (or quantity * bound) on the 64x32 one.
-// Every check ends in a flag, and the flags meet in one priority encoder at P9.
+// Every check ends in a flag, and the flags meet in one priority encoder at P9,
+// where the notional and the price it used also leave for the order record.
 module sur_arith #(
   parameter SYMBOLS = 16384
 ) (
@@ -23,6 +24,7 @@ module sur_arith #(
   csr_stale_ns,
   map_limits_p5,
   ari_notional_p9,
+  ari_price_p9,
   ari_fail_p10,
   ari_reason_p10,
   ari_dbe_p10,
@@ -52,6 +54,7 @@ input  [SUR_CTL_DATA_W-1:0] ctl_data_p0;
 input  [SUR_TIME_W-1:0] csr_stale_ns;
 input  [SUR_LIM_W-1:0] map_limits_p5;
 output [SUR_NOTIONAL_W-1:0] ari_notional_p9;
+output [SUR_PRICE_W-1:0] ari_price_p9;
 output ari_fail_p10;
 output [SUR_REASON_W-1:0] ari_reason_p10;
 output ari_dbe_p10;
@@ -120,6 +123,7 @@ output [15:0] ari_ecc_addr;
   wire bound_fits_p5;
   wire [SUR_PRICE_W-1:0] bound_clamped_p5;
   wire [SUR_PRICE_W-1:0] operand_p5;
+  reg [SUR_PRICE_W-1:0] operand_at [6:9];
   wire [SUR_PRODUCT_W-1:0] product_p8;
   reg [SUR_NOTIONAL_W-1:0] notional_p9;
 
@@ -312,6 +316,13 @@ output [15:0] ari_ecc_addr;
     notional_limit_at[8] <= notional_limit_at[7];
   end
 
+  // price of the notional, for the order record
+  always @(posedge clk) begin
+    operand_at[6] <= operand_p5;
+    for (stage = 7; stage <= 9; stage = stage + 1)
+      operand_at[stage] <= operand_at[stage-1];
+  end
+
   // notional, P5 to P8
   sur_mul #(
     .A_W(SUR_PRICE_W),
@@ -429,6 +440,7 @@ output [15:0] ari_ecc_addr;
 
   // outputs
   assign ari_notional_p9 = notional_p9;
+  assign ari_price_p9 = operand_at[9];
   assign ari_fail_p10 = fail_q;
   assign ari_reason_p10 = reason_q;
   assign ari_dbe_p10 = dbe_q;

@@ -105,6 +105,7 @@ module sur_top #(
   wire                       map_stall;
   wire                       map_init_done;
   wire [SUR_NOTIONAL_W-1:0]  ari_notional_p9;
+  wire [SUR_PRICE_W-1:0]     ari_price_p9;
   wire                       ari_fail_p10;
   wire [SUR_REASON_W-1:0]    ari_reason_p10;
   wire                       ari_dbe_p10;
@@ -303,6 +304,7 @@ module sur_top #(
     .csr_stale_ns    (csr_stale_ns),
     .map_limits_p5   (map_limits_p5),
     .ari_notional_p9 (ari_notional_p9),
+    .ari_price_p9    (ari_price_p9),
     .ari_fail_p10    (ari_fail_p10),
     .ari_reason_p10  (ari_reason_p10),
     .ari_dbe_p10     (ari_dbe_p10),
@@ -327,6 +329,8 @@ module sur_top #(
     .op_session_p0      (op_session_p0),
     .op_desc_p0         (op_desc_p0),
     .ctl_addr_p0        (ctl_addr_p0),
+    .ari_notional_p9    (ari_notional_p9),
+    .ari_price_p9       (ari_price_p9),
     .vdt_commit_p11     (vdt_commit_p11),
     .wot_token_p11      (wot_token_p11),
     .wot_orig_token_p11 (wot_orig_token_p11),

@@ -18,6 +18,8 @@ module sur_wot #(
   op_session_p0,
   op_desc_p0,
   ctl_addr_p0,
+  ari_notional_p9,
+  ari_price_p9,
   vdt_commit_p11,
   wot_token_p11,
   wot_orig_token_p11,
@@ -47,6 +49,8 @@ input  [SUR_SESSION_W-1:0] op_session_p0;
 input  [SUR_DESC_KEEP_W-1:0] op_desc_p0;
 /* verilator lint_on UNUSEDSIGNAL */
 input  [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
+input  [SUR_NOTIONAL_W-1:0] ari_notional_p9;
+input  [SUR_PRICE_W-1:0] ari_price_p9;
 input  vdt_commit_p11;
 output [SUR_TOKEN_W-1:0] wot_token_p11;
 output [SUR_TOKEN_W-1:0] wot_orig_token_p11;
@@ -110,8 +114,7 @@ output [15:0] wot_ecc_addr;
   localparam OP_SELL    = OP_SYMBOL + SUR_SYM_FIELD_W;
   localparam OP_MARKET  = OP_SELL + 1;
   localparam OP_QTY     = OP_MARKET + 1;
-  localparam OP_PRICE   = OP_QTY + SUR_QTY_W;
-  localparam OP_GEN     = OP_PRICE + SUR_PRICE_W;
+  localparam OP_GEN     = OP_QTY + SUR_QTY_W;
   localparam OP_W       = OP_GEN + SUR_GEN_W;
 
   localparam STAGES = ST_LAST + 1;
@@ -386,7 +389,6 @@ output [15:0] wot_ecc_addr;
   assign p0_op[OP_SELL]                        = (op_desc_p0[SUR_D_SIDE +: 8] == SUR_SIDE_SELL);
   assign p0_op[OP_MARKET]                      = (op_desc_p0[SUR_D_ORD_TYPE +: 8] == SUR_ORD_MARKET);
   assign p0_op[OP_QTY +: SUR_QTY_W]            = op_desc_p0[SUR_D_QTY +: SUR_QTY_W];
-  assign p0_op[OP_PRICE +: SUR_PRICE_W]        = op_desc_p0[SUR_D_PRICE +: SUR_PRICE_W];
   assign p0_op[OP_GEN +: SUR_GEN_W]            = p0_token[SUR_HANDLE_W +: SUR_GEN_W];
 
   assign cur_valid          = {st_valid, op_valid_p0};
@@ -697,6 +699,7 @@ output [15:0] wot_ecc_addr;
   wire                 c_found_b = nxt_b_found[C];
   wire                 c_live = (c_rec[SUR_ORD_STATE +: SUR_STATE_W] != SUR_ST_FREE);
   wire                 c_mismatch;
+  wire                 c_closing;
   wire                 c_free;
   wire                 c_close_a;
   wire                 c_close_b;
@@ -704,11 +707,16 @@ output [15:0] wot_ecc_addr;
   wire [2*WAYS-1:0]    c_taken_after;
   reg  [SUR_REASON_W-1:0] reason_as_is_q;
   reg  [SUR_REASON_W-1:0] reason_closed_q;
+  reg  [SUR_PRICE_W-1:0] order_price;
+  reg  [SUR_NOTIONAL_W-1:0] order_notional;
 
   assign c_mismatch = (c_rec[SUR_ORD_ACCOUNT +: SUR_ACCT_FIELD_W] != c_op[OP_ACCOUNT +: SUR_ACCT_FIELD_W])
                     | (c_rec[SUR_ORD_SYMBOL +: SUR_SYM_FIELD_W] != c_op[OP_SYMBOL +: SUR_SYM_FIELD_W])
                     | (c_rec[SUR_ORD_SIDE] != c_op[OP_SELL])
                     | ((c_kind == SUR_OP_REPLACE) & (c_rec[SUR_ORD_IS_MARKET] != c_op[OP_MARKET]));
+
+  // A replacement stays closing until its replace ack clears the flag.
+  assign c_closing = c_pend[PEND_VALID] | c_rec[SUR_ORD_REPLACEMENT];
 
   // handles left after the commit at P11 in this cycle
   assign c_free = bus_give | (free_count > FREE_ONE) | ((free_count == FREE_ONE) & ~bus_take);
@@ -737,12 +745,22 @@ output [15:0] wot_ecc_addr;
       reason_closed_q <= SUR_RSN_NONE;
     end else begin
       reason_as_is_q  <= order_reason(c_kind & {SUR_OP_W{cur_valid[C]}}, nxt_dbe[C], c_found_a,
-                                      c_found_a & c_live, c_mismatch, c_pend[PEND_VALID],
+                                      c_found_a & c_live, c_mismatch, c_closing,
                                       c_found_b, &c_taken, c_free);
       reason_closed_q <= order_reason(c_kind & {SUR_OP_W{cur_valid[C]}}, nxt_dbe[C],
                                       c_found_a & ~c_close_a, c_found_a & ~c_close_a & c_live,
-                                      c_mismatch, c_pend[PEND_VALID], c_found_b & ~c_close_b,
+                                      c_mismatch, c_closing, c_found_b & ~c_close_b,
                                       &c_taken_after, c_free | d_close);
+    end
+  end
+
+  // Price and notional of a new order or replacement, held for its commit.
+  // One register serves P10 and P11 because orders launch at least two
+  // cycles apart, so the next one reaches P9 only as this one commits.
+  always @(posedge clk) begin
+    if (cur_valid[C] & ((c_kind == SUR_OP_NEW) | (c_kind == SUR_OP_REPLACE))) begin
+      order_price    <= ari_price_p9;
+      order_notional <= ari_notional_p9;
     end
   end
 
@@ -845,7 +863,8 @@ output [15:0] wot_ecc_addr;
       bus_rec_data[SUR_ORD_INDEX_WAY + WAY_SUB]          = wr_idx_sub;
       bus_rec_data[SUR_ORD_QTY +: SUR_QTY_W]             = l_op[OP_QTY +: SUR_QTY_W];
       bus_rec_data[SUR_ORD_LEAVES +: SUR_QTY_W]          = l_op[OP_QTY +: SUR_QTY_W];
-      bus_rec_data[SUR_ORD_PRICE +: SUR_PRICE_W]         = l_op[OP_PRICE +: SUR_PRICE_W];
+      bus_rec_data[SUR_ORD_PRICE +: SUR_PRICE_W]         = order_price;
+      bus_rec_data[SUR_ORD_RESERVED +: SUR_NOTIONAL_W]   = order_notional;
       bus_rec_data[SUR_ORD_CLORDID +: SUR_CLORDID_W]     = l_new_key[SUR_CLORDID_W-1:0];
     end else begin
       bus_rec_data = l_soft_rec;

@@ -4,6 +4,7 @@ module sur_arith_chk (
   input                rst_n,
   input                op_valid_p0,
   input [4:0]          op_kind_p0,
+  input [319:0]        op_desc_p0,
   input                ctl_valid_p0,
   input [3:0]          ctl_table_p0,
   input                ari_fail_p10,
@@ -14,7 +15,8 @@ module sur_arith_chk (
   input [3:0]          ari_ctl_status,
   input                ari_ecc_valid,
   input                ari_ecc_double,
-  input [3:0]          ari_ecc_table
+  input [3:0]          ari_ecc_table,
+  input [63:0]         ari_price_p9
 );
 
 `include "sur_defs.vh"
@@ -42,6 +44,10 @@ module sur_arith_chk (
   a_reason_cause:      assert property (ari_fail_p10 |-> $past(checked_p0, 10));
   a_dbe_is_ecc:        assert property (ari_dbe_p10 |-> ari_reason_p10 == SUR_RSN_ECC);
 
+  // a limit order's notional uses its own price
+  a_limit_price:       assert property (checked_p0 && op_desc_p0[SUR_D_ORD_TYPE +: 8] != SUR_ORD_MARKET
+                                        |-> ##9 ari_price_p9 == $past(op_desc_p0[SUR_D_PRICE +: 64], 9));
+
   // one control result per symbol operation, three cycles after launch
   a_ctl_answered:      assert property (symbol_ctl_p0 |-> ##3 ari_ctl_done);
   a_ctl_cause:         assert property (ari_ctl_done |-> $past(symbol_ctl_p0, 3));
@@ -60,6 +66,7 @@ bind sur_arith sur_arith_chk u_chk (
   .rst_n          (rst_n),
   .op_valid_p0    (op_valid_p0),
   .op_kind_p0     (op_kind_p0),
+  .op_desc_p0     (op_desc_p0),
   .ctl_valid_p0   (ctl_valid_p0),
   .ctl_table_p0   (ctl_table_p0),
   .ari_fail_p10   (ari_fail_p10),
@@ -70,5 +77,6 @@ bind sur_arith sur_arith_chk u_chk (
   .ari_ctl_status (ari_ctl_status),
   .ari_ecc_valid  (ari_ecc_valid),
   .ari_ecc_double (ari_ecc_double),
-  .ari_ecc_table  (ari_ecc_table)
+  .ari_ecc_table  (ari_ecc_table),
+  .ari_price_p9   (ari_price_p9)
 );

@@ -20,7 +20,12 @@ module sur_wot_chk #(
   input        bus_give,
   input        spare_valid,
   input [31:0] spare_token,
-  input [$clog2(ORDERS+1)-1:0] free_count
+  input [$clog2(ORDERS+1)-1:0] free_count,
+  input [63:0] ari_notional_p9,
+  input [63:0] ari_price_p9,
+  input [383:0] bus_rec_data,
+  input        check_target,
+  input        check_replacement
 );
 
   localparam [4:0] OP_NEW     = 5'd1;
@@ -59,6 +64,17 @@ module sur_wot_chk #(
 
   p_free_no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
     bus_give |-> free_count < ORDERS);
+
+  // a new record takes the price and notional its order had at P9
+  p_record_price: assert property (@(posedge clk) disable iff (!rst_n)
+    bus_take |-> bus_rec_data[255:192] == $past(ari_price_p9, 2));
+
+  p_record_reservation: assert property (@(posedge clk) disable iff (!rst_n)
+    bus_take |-> bus_rec_data[319:256] == $past(ari_notional_p9, 2));
+
+  // a cancel or replace never passes when its target is an unconfirmed replacement
+  p_replacement_closing: assert property (@(posedge clk) disable iff (!rst_n)
+    check_target && check_replacement |=> wot_fail_p10);
 
   // reason and fail flag agree
   p_fail_flag: assert property (@(posedge clk) disable iff (!rst_n)
@@ -110,7 +126,12 @@ bind sur_wot sur_wot_chk #(
   .bus_give(bus_give),
   .spare_valid(spare_valid),
   .spare_token(spare_token),
-  .free_count(free_count)
+  .free_count(free_count),
+  .ari_notional_p9(ari_notional_p9),
+  .ari_price_p9(ari_price_p9),
+  .bus_rec_data(bus_rec_data),
+  .check_target(cur_valid[ST_CHECK] && (c_kind == SUR_OP_CANCEL || c_kind == SUR_OP_REPLACE)),
+  .check_replacement(c_found_a && c_live && c_rec[SUR_ORD_REPLACEMENT])
 );
 
 bind sur_wot_errq sur_wot_errq_chk #(

@@ -29,6 +29,7 @@ module tb_sur_arith;
   logic [SUR_TIME_W-1:0]       csr_stale_ns = 64'd1_000_000_000;
   logic [SUR_LIM_W-1:0]        map_limits_p5 = '0;
   wire  [SUR_NOTIONAL_W-1:0]   ari_notional_p9;
+  wire  [SUR_PRICE_W-1:0]      ari_price_p9;
   wire                         ari_fail_p10;
   wire  [SUR_REASON_W-1:0]     ari_reason_p10;
   wire                         ari_dbe_p10;
@@ -58,6 +59,7 @@ module tb_sur_arith;
     .csr_stale_ns(csr_stale_ns),
     .map_limits_p5(map_limits_p5),
     .ari_notional_p9(ari_notional_p9),
+    .ari_price_p9(ari_price_p9),
     .ari_fail_p10(ari_fail_p10),
     .ari_reason_p10(ari_reason_p10),
     .ari_dbe_p10(ari_dbe_p10),
@@ -90,6 +92,9 @@ module tb_sur_arith;
     logic [63:0]               max_quantity;
     logic [63:0]               max_notional;
     int                        want;        // hand-computed reason, -1 if none given
+    bit                        want_values; // hand-computed price and notional given
+    logic [63:0]               want_price;
+    logic [63:0]               want_notional;
   } request_t;
 
   typedef struct {
@@ -99,6 +104,8 @@ module tb_sur_arith;
     bit                        dbe;
     bit                        notional_known;
     logic [63:0]               notional;
+    bit                        price_known;
+    logic [63:0]               price;
     logic [SUR_LIM_W-1:0]      limits;
     bit                        ctl;
     logic [REC_W-1:0]          ctl_rdata;
@@ -118,6 +125,7 @@ module tb_sur_arith;
   int               errors = 0;
   int               reason_seen [256];
   int               notional_checks = 0;
+  int               price_checks = 0;
 
   function automatic logic [REC_W-1:0] make_record(bit valid, logic [3:0] lot, logic [3:0] tick,
                                                    logic [15:0] collar, bit ref_valid,
@@ -211,6 +219,13 @@ module tb_sur_arith;
         e.notional_known = 1;
         e.notional = (notional >= (160'sd1 <<< 63)) ? 64'h8000_0000_0000_0000 : notional[63:0];
       end
+
+      // The price the notional used goes to the order record. A bound outside
+      // the signed 64-bit range only meets an order that fails NOTIONAL_RANGE.
+      if (!double && used_price >= -(160'sd1 <<< 63) && used_price < (160'sd1 <<< 63)) begin
+        e.price_known = 1;
+        e.price = used_price[63:0];
+      end
     end
 
     if (r.ctl) begin
@@ -260,6 +275,12 @@ module tb_sur_arith;
       notional_checks++;
       if (ari_notional_p9 !== at9.notional)
         fail($sformatf("notional %h, want %h", ari_notional_p9, at9.notional));
+    end
+
+    if (at9.price_known) begin
+      price_checks++;
+      if (ari_price_p9 !== at9.price)
+        fail($sformatf("price %h, want %h", ari_price_p9, at9.price));
     end
 
     if (ari_ctl_done !== at3.ctl)
@@ -332,6 +353,10 @@ module tb_sur_arith;
     e = rst_n ? model(r, now, csr_stale_ns) : '{default: '0};
     if (r.want >= 0 && e.reason !== r.want[7:0])
       fail($sformatf("model gives %02h where the case was worked out as %02h", e.reason, r.want));
+    if (r.want_values && (!e.price_known || e.price !== r.want_price || !e.notional_known
+                          || e.notional !== r.want_notional))
+      fail($sformatf("model gives price %0d notional %0d where the case was worked out as %0d %0d",
+                     e.price, e.notional, r.want_price, r.want_notional));
     pending[slot(cycle)] = e;
 
     // the symbol write lands at P0, so later launches see it
@@ -538,6 +563,39 @@ module tb_sur_arith;
     idle_cycles(12);
   endtask
 
+  // the values an order record takes: limit price or market bound, and notional
+  task automatic record_values();
+    logic [63:0] t = 64'd80_000_000;
+    request_t r;
+    write_symbol(44, make_record(1, 4'd0, 4'd0, 16'd500, 1, 64'd100_000_000), t);
+    write_symbol(45, make_record(1, 4'd0, 4'd0, 16'd500, 1, 64'd150_000_000), t);
+    idle_cycles(2);
+    r = order(44, LIMIT, 32'd100, 64'd100_000_000, SUR_RSN_NONE);
+    r.want_values = 1;
+    r.want_price = 64'd100_000_000;
+    r.want_notional = 64'h2_540B_E400;
+    step(r, t);
+    idle_cycles(1);
+    r.kind = SUR_OP_REPLACE;
+    r.quantity = 32'd300;
+    r.price = 64'd101_000_000;
+    r.want_price = 64'd101_000_000;
+    r.want_notional = 64'd30_300_000_000;
+    step(r, t);
+    idle_cycles(1);
+    r = order(45, MARKET, 32'd100, 64'd0, SUR_RSN_NONE);
+    r.want_values = 1;
+    r.want_price = 64'd159_155_274;
+    r.want_notional = 64'd15_915_527_400;
+    step(r, t);
+    idle_cycles(1);
+    r.kind = SUR_OP_REPLACE;
+    r.quantity = 32'd7;
+    r.want_notional = 64'd1_114_086_918;
+    step(r, t);
+    idle_cycles(12);
+  endtask
+
   task automatic record_checks();
     logic [63:0] t = 64'd90_000_000;
     request_t r;
@@ -713,6 +771,7 @@ module tb_sur_arith;
       collar_boundaries(200);
       stale_boundaries();
       market_bounds(300);
+      record_values();
       record_checks();
       ecc_errors();
     end else if (scenario == "random") begin
@@ -721,7 +780,7 @@ module tb_sur_arith;
       fail($sformatf("unknown scenario %s", scenario));
     end
 
-    $display("checked %0d notionals; reasons seen:", notional_checks);
+    $display("checked %0d notionals and %0d prices; reasons seen:", notional_checks, price_checks);
     for (int n = 0; n < 256; n++)
       if (reason_seen[n] != 0)
         $display("  %02h: %0d", n, reason_seen[n]);

@@ -31,6 +31,8 @@ module tb_sur_wot;
   reg  [SUR_SESSION_W-1:0]    op_session_p0;
   reg  [SUR_DESC_KEEP_W-1:0]  op_desc_p0;
   reg  [SUR_CTL_ADDR_W-1:0]   ctl_addr_p0;
+  reg  [SUR_NOTIONAL_W-1:0]   ari_notional_p9;
+  reg  [SUR_PRICE_W-1:0]      ari_price_p9;
   reg                         vdt_commit_p11;
   wire [SUR_TOKEN_W-1:0]      wot_token_p11;
   wire [SUR_TOKEN_W-1:0]      wot_orig_token_p11;
@@ -58,6 +60,8 @@ module tb_sur_wot;
     .op_session_p0(op_session_p0),
     .op_desc_p0(op_desc_p0),
     .ctl_addr_p0(ctl_addr_p0),
+    .ari_notional_p9(ari_notional_p9),
+    .ari_price_p9(ari_price_p9),
     .vdt_commit_p11(vdt_commit_p11),
     .wot_token_p11(wot_token_p11),
     .wot_orig_token_p11(wot_orig_token_p11),
@@ -95,6 +99,7 @@ module tb_sur_wot;
     bit [7:0]          order_type;
     bit [31:0]         qty;
     bit [63:0]         price;
+    bit [63:0]         bound;
     bit [31:0]         token;
     bit [15:0]         ctl_addr;
     bit                other_reject;
@@ -161,6 +166,7 @@ module tb_sur_wot;
     bit [31:0] qty;
     bit [31:0] leaves;
     bit [63:0] price;
+    bit [63:0] reserved;
     bit [63:0] client_id;
   } record_t;
 
@@ -268,6 +274,7 @@ module tb_sur_wot;
     data[SUR_ORD_QTY +: 32]        = r.qty;
     data[SUR_ORD_LEAVES +: 32]     = r.leaves;
     data[SUR_ORD_PRICE +: 64]      = r.price;
+    data[SUR_ORD_RESERVED +: 64]   = r.reserved;
     data[SUR_ORD_CLORDID +: 64]    = r.client_id;
     return data;
   endfunction
@@ -279,6 +286,17 @@ module tb_sur_wot;
 
   function automatic bit is_order(bit [SUR_OP_W-1:0] kind);
     return kind == SUR_OP_NEW || kind == SUR_OP_CANCEL || kind == SUR_OP_REPLACE;
+  endfunction
+
+  // The testbench stands in for the price unit: an order is priced at its
+  // limit, or at the market bound for a market order, and its notional is
+  // the quantity times that price.
+  function automatic bit [63:0] order_price(op_t op);
+    return (op.order_type == SUR_ORD_MARKET) ? op.bound : op.price;
+  endfunction
+
+  function automatic bit [63:0] order_notional(op_t op);
+    return op.qty * order_price(op);
   endfunction
 
   // set while the model runs an order that meets an injected double-bit error
@@ -315,7 +333,8 @@ module tb_sur_wot;
           insert(key_a, h, sub, way);
           records[h] = '{state: SUR_ST_SENT, gen: token[31:15], session: op.session, sell: sell,
                          market: market, replacement: 0, account: op.account, symbol: op.symbol,
-                         link: 0, sub: sub, way: way, qty: op.qty, leaves: op.qty, price: op.price,
+                         link: 0, sub: sub, way: way, qty: op.qty, leaves: op.qty,
+                         price: order_price(op), reserved: order_notional(op),
                          client_id: op.client_id};
           e.check_token = 1;
           e.token = token;
@@ -334,7 +353,7 @@ module tb_sur_wot;
         else if (r.account != op.account || r.symbol != op.symbol || r.sell != sell
                  || (replace && r.market != market))
           e.reason = SUR_RSN_ORDER_MISMATCH;
-        else if (r.state == SUR_ST_CANCEL_SENT || r.state == SUR_ST_REPLACE_SENT)
+        else if (r.state == SUR_ST_CANCEL_SENT || r.state == SUR_ST_REPLACE_SENT || r.replacement)
           e.reason = SUR_RSN_ORDER_CLOSING;
         else if (replace) begin
           bit [14:0] other;
@@ -361,7 +380,8 @@ module tb_sur_wot;
           records[h] = '{state: SUR_ST_SENT, gen: token[31:15], session: op.session, sell: sell,
                          market: market, replacement: 1, account: op.account, symbol: op.symbol,
                          link: target, sub: sub, way: way, qty: op.qty, leaves: op.qty,
-                         price: op.price, client_id: op.client_id};
+                         price: order_price(op), reserved: order_notional(op),
+                         client_id: op.client_id};
           records[target].state = SUR_ST_REPLACE_SENT;
           records[target].link = h;
           e.check_token = 1;
@@ -415,6 +435,7 @@ module tb_sur_wot;
     op.order_type = SUR_ORD_LIMIT;
     op.qty = 100;
     op.price = 1000000;
+    op.bound = 1100000;
     return op;
   endfunction
 
@@ -472,6 +493,16 @@ module tb_sur_wot;
 
       for (int k = DEPTH - 1; k > 0; k--)
         stage_op[k] = stage_op[k-1];
+
+      // price and notional at P9, noise beside new orders and replaces
+      if (stage_op[9] >= 0 && (ops[stage_op[9]].kind == SUR_OP_NEW
+                               || ops[stage_op[9]].kind == SUR_OP_REPLACE)) begin
+        ari_price_p9    <= order_price(ops[stage_op[9]]);
+        ari_notional_p9 <= order_notional(ops[stage_op[9]]);
+      end else begin
+        ari_price_p9    <= {$urandom, $urandom};
+        ari_notional_p9 <= {$urandom, $urandom};
+      end
 
       if (launched == ops.size() && random_left > 0) begin
         ops.push_back(random_op());
@@ -668,6 +699,44 @@ module tb_sur_wot;
     settle();
   endtask
 
+  // The records hold the price and notional of the order, and a cancel or
+  // replace aimed at an unconfirmed replacement is closing at every distance,
+  // also while the replacement is still in flight
+  task automatic scenario_replacement_target();
+    for (int distance = 2; distance <= 14; distance++) begin
+      bit [63:0] id = fresh_id();
+      bit [63:0] replacement = fresh_id();
+      op_t       limit_order = make_new(4'd8, id);
+      op_t       market_order = make_new(4'd8, fresh_id());
+      limit_order.price = 64'd100_000_000;
+      market_order.order_type = SUR_ORD_MARKET;
+      market_order.price = 64'd0;
+      market_order.bound = 64'd159_155_274;
+      after(2, limit_order);
+      after(2, market_order);
+      after(14, make_replace(4'd8, id, replacement));
+      after(distance, make_cancel(4'd8, replacement));
+      after(2, make_replace(4'd8, replacement, fresh_id()));
+      after(2, make_cancel(4'd8, id));
+      settle();
+      for (int h = 0; h < ORDERS; h++)
+        after(1, make_read(h));
+      run_ops();
+      close_live();
+    end
+    settle();
+  endtask
+
+  // close every live order, one per cycle
+  task automatic close_live();
+    for (int h = 0; h < ORDERS; h++) begin
+      if (records[h].state != SUR_ST_FREE)
+        ops.push_back(make_close({records[h].gen, h[14:0]}));
+    end
+    settle();
+    run_ops();
+  endtask
+
   // R2: two keys of one bucket pair never claim the same way
   task automatic scenario_bucket_pair();
     for (int distance = 2; distance <= 14; distance++) begin
@@ -797,7 +866,8 @@ module tb_sur_wot;
       op.side = ($urandom % 20 == 0) ? SUR_SIDE_SELL : SUR_SIDE_BUY;
       op.order_type = ($urandom % 20 == 0) ? SUR_ORD_MARKET : SUR_ORD_LIMIT;
       op.qty = 1 + $urandom % 1000;
-      op.price = {$urandom, $urandom};
+      op.price = (op.order_type == SUR_ORD_MARKET) ? 64'd0 : 64'(1 + $urandom % 5000) * 64'd10_000;
+      op.bound = (64'd1 + $urandom) << ($urandom % 12);
       op.other_reject = ($urandom % 8 == 0);
       if ($urandom % 16 == 0)
         pool[$urandom % pool.size()] = fresh_id();
@@ -989,6 +1059,8 @@ module tb_sur_wot;
     op_session_p0 = 0;
     op_desc_p0 = 0;
     ctl_addr_p0 = 0;
+    ari_price_p9 = 0;
+    ari_notional_p9 = 0;
     vdt_commit_p11 = 0;
     rst_n = 0;
     if (!$value$plusargs("scenario=%s", scenario))
@@ -1003,6 +1075,7 @@ module tb_sur_wot;
     case (scenario)
       "cancel_distance":    scenario_cancel_distance();
       "duplicate_distance": scenario_duplicate_distance();
+      "replacement_target": scenario_replacement_target();
       "bucket_pair":        scenario_bucket_pair();
       "index_full":         scenario_index_full();
       "orders_full":        scenario_orders_full();

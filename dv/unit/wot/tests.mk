@@ -14,6 +14,13 @@ wot_duplicate_distance_C :=
 wot_duplicate_distance_ARGS := +scenario=duplicate_distance
 wot_duplicate_distance_SEEDS := 1
 
+TESTS += wot_replacement_target
+wot_replacement_target_FILES := dv/unit/wot/wot.f
+wot_replacement_target_TOP := tb_sur_wot
+wot_replacement_target_C :=
+wot_replacement_target_ARGS := +scenario=replacement_target
+wot_replacement_target_SEEDS := 1
+
 TESTS += wot_bucket_pair
 wot_bucket_pair_FILES := dv/unit/wot/wot.f
 wot_bucket_pair_TOP := tb_sur_wot
