@@ -238,8 +238,8 @@ token in a spare register, filled from a counter of fresh handles first and from
 As an example, take a new order N and a cancel C of it launched six cycles later, with N's c0 as cycle 0. N launches
 at cycle 2 and C at cycle 8. C reads key A at cycle 8, finds no entry at cycle 10 and issues no record read at cycle
 11. N commits at cycle 13, when C is at P5. C's snoop sees N's insert with its key A, takes N's handle, copies N's
-new record and clears its pending word. At cycle 17 C is at P9 and finds a live ``SENT`` target whose fields match
-and that has no pending mark. It commits at cycle 19 by writing the pending word at N's handle, and its CANCEL beat
+new record and clears its pending word. At cycle 17 C is at P9 and finds a live ``SENT`` target whose fields match,
+that has no pending mark and that is not an unconfirmed replacement. It commits at cycle 19 by writing the pending word at N's handle, and its CANCEL beat
 carries N's token.
 
 As a second example, take two new orders A and B whose keys share their set in sub-table 0, with B launched two
