@@ -25,7 +25,7 @@ include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/tb/tests.mk)
 
 # Mutants of these units run in CI
 MUTANT_TABLE := dv/mutants.tsv
-MUTANT_UNITS :=
+MUTANT_UNITS := arith crc32 csr ecc evt exp fifo ing map mul ram rec tbl vdt wot
 
 .PHONY: all help lint test elab mutants versions clean
 all: lint test elab
