@@ -1,0 +1,243 @@
+==========================
+Surin-PTR top-level tests
+==========================
+
+The top-level testbench drives ``sur_top`` through its ports only and checks every
+output against one transaction-level reference model written from the interface
+specification. The model executes packets and table commands one at a time in launch
+order, which it learns from the state stamp that the gate puts on every verdict, so it
+needs no knowledge of the pipeline. Everything runs from one module, ``tb_top``, and a
+plusarg selects the test.
+
+Testbench
+=========
+
+.. table:: Parts of the testbench (``dv/tb``)
+
+   ==========================  =========================================================
+   Part                        Job
+   ==========================  =========================================================
+   ``sur_tb_model.svh``        Sanitizer with per-session sequence numbers, account,
+                               limit, group, symbol and lock tables, kill switches,
+                               collars, market bound, the exact 96-bit notional, limit
+                               checks, exposures, positions and the working-order index
+                               with two-choice placement, handles, generations and
+                               tokens, the wash store, ECC faults, table commands and
+                               the registers.
+   ``sur_tb_scoreboard.svh``   Pairs each packet with its verdict, replays table
+                               commands and register writes in stamp order, checks
+                               every egress and reject beat, the latency, the stamp
+                               bounds, alarms and notices, and table read-backs.
+   ``sur_tb_agents.svh``       Monitor, order and event drivers, output sinks with
+                               random and long stalls, and the AXI4-Lite agent with
+                               random valid and ready timing.
+   ``sur_tb_env.svh``          Sixteen session engines, table loading, reset, the
+                               watchdog and the end-of-run checks.
+   ``sur_tb_tests.svh``        The tests and the random traffic generator.
+   ``sur_top_chk.sv``          Assertions bound onto the ports: payloads held while
+                               valid waits, AXI4-Lite handshakes, nothing active in
+                               reset, no stream transfer before the init sweep ends,
+                               known outputs.
+   ==========================  =========================================================
+
+``time_ns`` advances by 3 or 4 ns a cycle, 25 ns every eight cycles, from a start near
+1.7e18 ns so that the upper bits are used. Expected CRCs come from zlib through
+``dv/c/sur_dpi.c``. Fields are drawn with ``$urandom``, one call per field, so a run
+of 100,000 orders costs no constraint solving.
+
+Matching verdicts
+-----------------
+
+Packets leave the ingress port in order and launch in that order, and each output
+stream keeps launch order, so the oldest packet without a verdict always owns the head
+of one of the two streams. When both heads are present the stamps decide: a head whose
+stamp is below the other's must be the older verdict. With equal stamps the packet's
+own session, message type and client order ID pick the head, and the model decides
+only when both fit. When only one head is present, the scoreboard waits until the
+other stream has been ready long enough past c24 of the packet to show that the
+verdict is not there.
+
+Before the model runs a packet with stamp (*C*, *E*) it applies the first *C* table
+commands and *E* event operations, and it checks both bounds of the specification's
+state stamp section. A command whose ``BUSY`` was seen clear before the packet's first
+beat must be counted, and one written after the verdict left must not. The model
+therefore resolves every interleaving that the stamp resolves. For a ``SYMBOL`` write
+the reference time is known only between ``time_ns`` one cycle after the ``TBL_CMD``
+write and the launch of the first order that counts it, and the model keeps that
+window. An order whose staleness depends on where the time falls in the window takes
+the gate's answer, and the window narrows from it. Register writes that act on
+packets are made while no packet is in flight, because the specification leaves that
+case free.
+
+Checks
+======
+
+Every verdict is compared bit for bit, egress beat with ``tdest`` and ``tuser`` or
+reject beat, and every packet must get exactly one. Alarms and notices are matched in
+any order within the operation that raised them. A memory-error report carries the
+value of ``STAMP`` when it was queued, so its stamp is checked only to be at least that
+of the operation that found the error. The three invariants are checked
+as follows.
+
+- Nothing reaches egress unless every check passed: an egress beat for a packet that
+  the model rejects is an error at once.
+- Reserved open exposure equals the sum of leaves times price over the working orders:
+  at the end of every test the open buy and sell of each account are read through
+  EXPOSURE commands and compared with the sum over the model's live records. EXPOSURE
+  reads issued during random traffic are compared with the model at their place in
+  launch order.
+- Egress order equals ingress order within a session: verdicts are matched in launch
+  order, so any reordering shows up as a mismatch of the beat's session and client
+  order ID.
+
+While a sink has never dropped ``tready``, every verdict must leave exactly 24 cycles
+after the last beat of its packet. A backpressured stream may delay its verdicts, but
+never before c24 and never more than two cycles after the first cycle in which the
+sink was ready and the verdict was due. The reason histogram and the minimum and
+maximum latency are printed at the end of every run, and ``TEST PASSED`` only when
+no check failed.
+
+A watchdog fails the run when packets wait for a verdict, or a beat waits at ingress,
+for 20,000 cycles with no ingress beat and no verdict (``+watchdog=N``). Every run
+also has a cycle limit (``+max_cycles=N``).
+
+Tests
+=====
+
+.. table:: Tests in ``dv/tb/tests.mk``
+
+   =======================  ==============================================================
+   Test                     What it does
+   =======================  ==============================================================
+   ``top_sanitizer``        Every sanitizer reason and their priority: the worked example
+                            of the specification, truncation with a descriptor at once
+                            behind it, three to five beats without ``tlast``, ``tuser``
+                            errors on either beat and a session change, bit flips in every
+                            part of the packet, sequence gaps, repeats and the wrap at
+                            2^32, every illegal field, and the sessions interleaved at
+                            full rate.
+   ``top_reasons``          Every later reason that is built, each at its edge where the
+                            specification gives one (collar and market bound examples,
+                            notional of 2^63 and 2^64, limits at and one above their
+                            maximum, a negative maximum position), kill switches against
+                            cancels, group moves, duplicate ids across sessions, the
+                            order states behind ``ORDER_CLOSING``, priorities among the
+                            limit checks, and read-back of every table.
+   ``top_full``             Reduced sizes (``ORDERS`` 64, ``INDEX_SETS`` and ``POS_SETS``
+                            16). Nine index keys with the same two buckets back to back,
+                            nine positions with the same two sets, then every handle used.
+                            Expects ``INDEX_FULL``, ``POSITION_FULL`` and ``ORDERS_FULL``,
+                            checks the index way of every record, and reads beyond the
+                            configured depths (launched, ``BAD_CMD``).
+   ``top_random``           5,000 packets from 16 sessions, 5 % corrupted (bit flips,
+                            truncation, truncation followed by a good packet, missing
+                            ``tlast``, bad CRC, illegal fields, ``tuser`` errors,
+                            sequence gaps), cancels and replaces, random and long
+                            backpressure on both outputs, and table commands every few
+                            hundred cycles: limit rewrites, kill toggles, reference
+                            changes and reads of every readable table.
+   ``top_random_start``     1,500 packets of the same flow with every register of
+                            ``sur_top`` started at a random value (seeds 1 and 7).
+   ``top_long``             100,000 packets with both outputs ready. Requires no ingress
+                            stall. Outside the per-landing run.
+   ``top_throughput``       2,000 orders back to back on one account and one symbol.
+                            Requires no stall and a latency of exactly 24 cycles.
+   ``top_throughput_spread``The same on one account and 128 symbols, so that no wash side
+                            fills up.
+   ``top_review``           Cancels, duplicates and replaces 2 to 24 slots after their
+                            order, a notional of exactly 2^64, and the reservation of a
+                            replace (full new quantity at the new price).
+   ``top_limit_inflight``   Orders at full rate on one account while its open buy limit
+                            is lowered below the exposure, raised again, then the working
+                            and quantity limits lowered. Requires no stall.
+   ``top_reset``            Reads, a write and a packet waiting through reset, register
+                            reset values during the sweep, a table command issued in the
+                            sweep, zero tables after it, ``TBL_CMD`` while busy, refused
+                            commands, a reset in mid-traffic and short resets in the sweep.
+   ``top_event_port``       A garbage event waiting through reset and a reference price
+                            after the sweep.
+   ``top_ecc``              Every single-bit error of one word of each table read back by
+                            a table command, 32 double-bit errors per word, single-bit
+                            errors in the index found by cancels, and double-bit errors
+                            found by orders: the order fails ``ECC``, the account stays
+                            locked until software clears it, and the repaired account
+                            passes. Errors in exposure, position and order words stay
+                            until the word is written again.
+   =======================  ==============================================================
+
+Design-review cases
+-------------------
+
+.. table:: Review findings and the tests that cover them
+
+   ====  ===========================================================================
+   Case  Covered by
+   ====  ===========================================================================
+   R1    ``top_review``: cancels and duplicates at every distance from 2 to 24 slots.
+   R2    ``top_full``: keys sharing both index buckets and positions sharing both
+         sets, sent back to back, with the ways read back.
+   R3    Not covered: the wash matcher is not built.
+   R4    Not covered: execution reports are neither built nor modelled.
+   R5    Not covered: the wash matcher is not built.
+   L1    ``top_limit_inflight``: limit commands launch at full order rate.
+   L2    Not covered: the scrub is not built.
+   L3    ``top_reasons``: an account with a working order moved to another group.
+   L4    Not covered: the wash matcher is not built.
+   L5    ``top_ecc``: a double-bit error in a lock word, then lock clears.
+   L6    ``top_sanitizer``, ``top_random``: packets of three to five beats.
+   B1    ``top_full`` for full buckets and sets at reduced sizes.
+   B3    ``top_long`` and ``top_throughput``: no ingress stall.
+   B5    ``top_limit_inflight``: no stall while limits change at full load.
+   ====  ===========================================================================
+
+Cover points
+============
+
+The scoreboard samples two covergroups and prints their coverage at the end.
+
+.. table:: Cover points
+
+   ================  ==========================================================
+   Cover point       Bins
+   ================  ==========================================================
+   Verdict reason    Accepted, each sanitizer reason, each later reason, crossed
+                     with the message type (new, cancel, replace, other)
+   Packet length     1, 2, 3, and 4 or more beats
+   Commands between  None, one, or more table commands launched between two
+   packets           consecutive packets
+   Table command     Each table with read and write, and tables 8 to 15
+   Command status    Done, single, double, not found, refused
+   ================  ==========================================================
+
+The reason histogram of ``top_long`` shows which reasons the random flow reaches.
+Reasons that need state the flow cannot build (the full conditions, ``ECC``,
+``ACCOUNT_LOCKED``, ``GROUP_MOVE``) are reached by the directed tests.
+
+Running
+=======
+
+``make test TESTS=top_random`` runs one test, and ``make test TESTS=top_long`` the long
+one. The seed is the simulator's. Useful plusargs are ``+orders=N``, ``+ready`` (no
+backpressure), ``+corrupt_pct=N``, ``+max_errors=N`` and ``+verbose``. The reduced
+sizes are parameters of ``tb_top`` given with ``-G`` (``-GORDERS=64``). A random start
+state is a test variant: ``top_random_start_RANDOM_START := sur_top`` makes the run
+script start every register of ``sur_top`` at a random value drawn from the seed.
+
+Error injection uses ``dv/tb/sur_mem_paths.svh``. For each table *T* it defines
+``SUR_MEM_INJECT_T(address, bit_a, bit_b)``, a statement that calls ``inject()`` on the
+``sur_ram_sp`` holding the word at that ECC address, and ``SUR_MEM_BITS_T``, the stored
+bits of that word. The double-bit cases flip neighbouring bits below bit 64, so those
+must lie in one SECDED lane. ``+ecc_bit_step=N`` thins the single-bit sweep.
+
+Limits of the model
+===================
+
+The model covers what the specification says is built, the wash store, garbage events
+and reference prices. It does not model execution reports, the token buckets, the
+repeat window or the scrub, and it fails a test that turns any of them on. Errors in the free list are not injected,
+because the cycle in which the free list is read is not visible. With a double-bit error
+in a position set, ``NOT_FOUND`` of a POSITION read is not checked, because it depends on
+the stored word. Because no order ever
+closes, the random flow keeps at most 15 requests per group, symbol and side, and puts
+all orders of a symbol on one side, so that the wash matcher never has to act.
+``+cross_pct=N`` lets orders cross once the matcher is built.

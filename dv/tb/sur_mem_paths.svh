@@ -1,0 +1,30 @@
+// RAM instances of each table for error injection
+//
+// Each table T has `SUR_MEM_INJECT_T(address, bit_a, bit_b), which flips stored
+// bits of the word at the address that ECC reports name, and `SUR_MEM_BITS_T,
+// the stored width of that word (data from bit 0, check bits above). The index
+// and positions take the sub-table from address bit 15; an index error is
+// injected into way 0 of the set.
+
+`define SUR_MEM_INJECT_ACCOUNT(a, x, y) tb_top.u_dut.u_map.u_account.inject(a, x, y)
+`define SUR_MEM_BITS_ACCOUNT            tb_top.u_dut.u_map.u_account.WORD_W
+`define SUR_MEM_INJECT_LIMIT(a, x, y)   tb_top.u_dut.u_map.u_limit.inject(a, x, y)
+`define SUR_MEM_BITS_LIMIT              tb_top.u_dut.u_map.u_limit.WORD_W
+`define SUR_MEM_INJECT_GROUP(a, x, y)   tb_top.u_dut.u_map.u_group.inject(a, x, y)
+`define SUR_MEM_BITS_GROUP              tb_top.u_dut.u_map.u_group.WORD_W
+`define SUR_MEM_INJECT_SYMBOL(a, x, y)  tb_top.u_dut.u_arith.u_symbol.inject(a, x, y)
+`define SUR_MEM_BITS_SYMBOL             tb_top.u_dut.u_arith.u_symbol.WORD_W
+`define SUR_MEM_INJECT_LOCK(a, x, y)    tb_top.u_dut.u_map.u_lock.inject(a, x, y)
+`define SUR_MEM_BITS_LOCK               tb_top.u_dut.u_map.u_lock.WORD_W
+`define SUR_MEM_INJECT_EXPOSURE(a, x, y) tb_top.u_dut.u_exp.u_acc.u_table.inject(a, x, y)
+`define SUR_MEM_BITS_EXPOSURE           tb_top.u_dut.u_exp.u_acc.u_table.WORD_W
+`define SUR_MEM_INJECT_POSITION(a, x, y) \
+  if ((a) & 16'h8000) tb_top.u_dut.u_exp.u_pos.gen_sub[1].u_table.inject((a) & 16'h7FFF, x, y); \
+  else tb_top.u_dut.u_exp.u_pos.gen_sub[0].u_table.inject((a) & 16'h7FFF, x, y)
+`define SUR_MEM_BITS_POSITION           tb_top.u_dut.u_exp.u_pos.gen_sub[0].u_table.WORD_W
+`define SUR_MEM_INJECT_ORDER(a, x, y)   tb_top.u_dut.u_wot.u_store.u_rec.inject(a, x, y)
+`define SUR_MEM_BITS_ORDER              tb_top.u_dut.u_wot.u_store.u_rec.WORD_W
+`define SUR_MEM_INJECT_INDEX(a, x, y) \
+  if ((a) & 16'h8000) tb_top.u_dut.u_wot.u_index.gen_way[4].u_tbl.inject((a) & 16'h7FFF, x, y); \
+  else tb_top.u_dut.u_wot.u_index.gen_way[0].u_tbl.inject((a) & 16'h7FFF, x, y)
+`define SUR_MEM_BITS_INDEX              tb_top.u_dut.u_wot.u_index.gen_way[0].u_tbl.WORD_W

@@ -1,0 +1,1253 @@
+// Transaction-level reference model of the gate
+
+class sur_order_rec;
+  bit [2:0]  state;
+  bit [16:0] gen;
+  bit [3:0]  session;
+  bit        sell;
+  bit        market;
+  bit        replacement;
+  bit [15:0] account;
+  bit [15:0] symbol;
+  bit [15:0] link;
+  bit        index_sub;
+  bit [1:0]  index_way;
+  bit [31:0] qty;
+  bit [31:0] leaves;
+  bit [31:0] exec_id;
+  bit [63:0] price;
+  bit [63:0] reservation;
+  bit [63:0] clordid;
+
+  function bit [SUR_ORD_W-1:0] pack();
+    bit [SUR_ORD_W-1:0] rec;
+    rec = '0;
+    rec[SUR_ORD_STATE +: 3]        = state;
+    rec[SUR_ORD_GEN +: 17]         = gen;
+    rec[SUR_ORD_SESSION +: 4]      = session;
+    rec[SUR_ORD_SIDE]              = sell;
+    rec[SUR_ORD_IS_MARKET]         = market;
+    rec[SUR_ORD_REPLACEMENT]       = replacement;
+    rec[SUR_ORD_ACCOUNT +: 16]     = account;
+    rec[SUR_ORD_SYMBOL +: 16]      = symbol;
+    rec[SUR_ORD_LINK +: 16]        = link;
+    rec[SUR_ORD_INDEX_WAY +: 2]    = index_way;
+    rec[SUR_ORD_INDEX_WAY + 2]     = index_sub;
+    rec[SUR_ORD_QTY +: 32]         = qty;
+    rec[SUR_ORD_LEAVES +: 32]      = leaves;
+    rec[SUR_ORD_EXEC_ID +: 32]     = exec_id;
+    rec[SUR_ORD_PRICE +: 64]       = price;
+    rec[SUR_ORD_RESERVED +: 64]    = reservation;
+    rec[SUR_ORD_CLORDID +: 64]     = clordid;
+    return rec;
+  endfunction
+endclass
+
+class sur_position_rec;
+  bit               sub;
+  int               set;
+  int               way;
+  bit signed [63:0] net;
+  bit [63:0]        open_buy;
+  bit [63:0]        open_sell;
+endclass
+
+class sur_wash_entry;
+  bit        sub;
+  int        set;
+  int        way;
+  bit        slot_valid[32];
+  int        slot_handle[32];
+  bit [31:0] slot_token[32];
+  bit [3:0]  slot_session[32];
+  bit [63:0] slot_price[32];
+  bit        slot_market[32];
+  bit        slot_pending[32];
+endclass
+
+typedef struct packed {
+  bit [11:0] wgroup;
+  bit [15:0] working;
+  bit [63:0] credit;
+  bit [63:0] open_sell;
+  bit [63:0] open_buy;
+} sur_exposure_t;
+
+class sur_model;
+  sur_cfg cfg;
+
+  // registers
+  bit [1:0]  ctrl;
+  bit [15:0] session_kill;
+  bit [3:0]  irq_status;
+  bit [3:0]  irq_enable;
+  bit [63:0] stale_ns;
+  bit [63:0] repeat_ns;
+  bit [31:0] thr_interval;
+  bit [31:0] thr_sess;
+  bit [31:0] thr_acct;
+  bit [31:0] seq_expect[16];
+  bit [31:0] reason_count[256];
+  bit [31:0] ecc_singles;
+  bit [31:0] ecc_doubles;
+  bit        err_valid;
+  bit        err_double;
+  bit [3:0]  err_table;
+  bit [15:0] err_addr;
+  bit [31:0] tbl_cmd_reg;
+  bit [4:0]  tbl_status;
+  bit [15:0] tbl_addr_reg;
+  int unsigned ctl_count;
+  int unsigned evt_count;
+
+  // tables
+  bit [SUR_ACC_W-1:0] acct_rec[int];
+  bit [SUR_LIM_W-1:0] limit_rec[int];
+  bit [SUR_GRP_W-1:0] group_rec[int];
+  bit [89:0]          sym_rec[int];
+  longint unsigned    sym_ref_lo[int];
+  longint unsigned    sym_ref_hi[int];
+  bit                 lock_bit[int];
+  sur_exposure_t      expo[int];
+  sur_position_rec    pos[bit [27:0]];
+  bit [3:0]           pos_ways[int];
+  sur_order_rec       ord[int];
+  bit [16:0]          gen[int];
+  int                 free_list[$];
+  int                 index_map[bit [67:0]];
+  bit [3:0]           index_ways[int];
+  sur_wash_entry      wash[bit [25:0]];
+  bit [7:0]           wash_ways[int];
+
+  // injected memory errors: 1 single, 2 double, by {table, address}
+  int fault[int];
+
+  // totals for the summary
+  int accepted;
+  int rejected;
+  int error_count;
+
+  function new(sur_cfg cfg);
+    this.cfg = cfg;
+    reset();
+  endfunction
+
+  function void reset();
+    ctrl         = '0;
+    session_kill = '0;
+    irq_status   = '0;
+    irq_enable   = '0;
+    stale_ns     = 64'd1_000_000_000;
+    repeat_ns    = '0;
+    thr_interval = '0;
+    thr_sess     = '0;
+    thr_acct     = '0;
+    foreach (seq_expect[s])
+      seq_expect[s] = 32'd1;
+    foreach (reason_count[r])
+      reason_count[r] = '0;
+    ecc_singles  = '0;
+    ecc_doubles  = '0;
+    err_valid    = 1'b0;
+    err_double   = 1'b0;
+    err_table    = '0;
+    err_addr     = '0;
+    tbl_cmd_reg  = '0;
+    tbl_status   = '0;
+    tbl_addr_reg = '0;
+    ctl_count    = 0;
+    evt_count    = 0;
+    acct_rec.delete();
+    limit_rec.delete();
+    group_rec.delete();
+    sym_rec.delete();
+    sym_ref_lo.delete();
+    sym_ref_hi.delete();
+    lock_bit.delete();
+    expo.delete();
+    pos.delete();
+    pos_ways.delete();
+    ord.delete();
+    gen.delete();
+    free_list.delete();
+    for (int handle = 0; handle < cfg.orders; handle++)
+      free_list.push_back(handle);
+    index_map.delete();
+    index_ways.delete();
+    wash.delete();
+    wash_ways.delete();
+    fault.delete();
+  endfunction
+
+  function void model_error(string text);
+    error_count++;
+    $error("model: %s", text);
+  endfunction
+
+  // table access with zero defaults
+
+  function bit [SUR_ACC_W-1:0] account_of(int account);
+    return acct_rec.exists(account) ? acct_rec[account] : '0;
+  endfunction
+
+  function bit [SUR_LIM_W-1:0] limit_of(int index);
+    return limit_rec.exists(index) ? limit_rec[index] : '0;
+  endfunction
+
+  function bit [SUR_GRP_W-1:0] group_of(int group);
+    return group_rec.exists(group) ? group_rec[group] : '0;
+  endfunction
+
+  function bit [89:0] symbol_of(int symbol);
+    return sym_rec.exists(symbol) ? sym_rec[symbol] : '0;
+  endfunction
+
+  function sur_exposure_t exposure_of(int account);
+    return expo.exists(account) ? expo[account] : '0;
+  endfunction
+
+  function bit [16:0] gen_of(int handle);
+    return gen.exists(handle) ? gen[handle] : '0;
+  endfunction
+
+  function bit [31:0] token_of(int handle);
+    return {gen_of(handle), handle[14:0]};
+  endfunction
+
+  function bit locked(int account);
+    if (fault_at(SUR_TID_LOCK, account >> 6) == 2)
+      return 1'b1;
+    return lock_bit.exists(account) ? lock_bit[account] : 1'b0;
+  endfunction
+
+  // hashed keys
+
+  function bit [67:0] index_key(bit [3:0] session, bit [63:0] clordid);
+    return {session, clordid};
+  endfunction
+
+  function int index_set(bit [67:0] key, int sub);
+    return sub ? sur_rfold(key, 68, cfg.index_w) : sur_fold(key, 68, cfg.index_w);
+  endfunction
+
+  function bit [27:0] pos_key(bit [15:0] account, bit [15:0] symbol);
+    return {symbol[13:0], account[13:0]};
+  endfunction
+
+  function int pos_set(bit [27:0] key, int sub);
+    return sub ? sur_rfold(key, 28, cfg.pos_w) : sur_fold(key, 28, cfg.pos_w);
+  endfunction
+
+  function bit [25:0] wash_key(bit [11:0] group, bit [15:0] symbol);
+    return {group, symbol[13:0]};
+  endfunction
+
+  function int wash_set(bit [25:0] key, int sub);
+    return sub ? sur_rfold(key, 26, 12) : sur_fold(key, 26, 12);
+  endfunction
+
+  function bit [3:0] index_ways_of(int sub, int set);
+    int slot = sub * cfg.index_sets + set;
+    return index_ways.exists(slot) ? index_ways[slot] : '0;
+  endfunction
+
+  function bit [3:0] pos_ways_of(int sub, int set);
+    int slot = sub * cfg.pos_sets + set;
+    return pos_ways.exists(slot) ? pos_ways[slot] : '0;
+  endfunction
+
+  function bit [7:0] wash_ways_of(int sub, int set);
+    int slot = sub * SUR_WASH_SETS + set;
+    return wash_ways.exists(slot) ? wash_ways[slot] : '0;
+  endfunction
+
+  // memory errors
+
+  function int fault_key(bit [3:0] table_id, bit [15:0] address);
+    return {12'd0, table_id, address};
+  endfunction
+
+  function int fault_at(bit [3:0] table_id, bit [15:0] address);
+    int key = fault_key(table_id, address);
+    return fault.exists(key) ? fault[key] : 0;
+  endfunction
+
+  function void inject(bit [3:0] table_id, bit [15:0] address, int kind);
+    if (kind == 0)
+      fault.delete(fault_key(table_id, address));
+    else if (fault_at(table_id, address) != 0)
+      fault.delete(fault_key(table_id, address));
+    else
+      fault[fault_key(table_id, address)] = kind;
+  endfunction
+
+  // a write with fresh check bits removes any error of the word
+  function void rewrite(bit [3:0] table_id, bit [15:0] address);
+    if (fault.size() != 0)
+      fault.delete(fault_key(table_id, address));
+  endfunction
+
+  function void capture_error(bit double_error, bit [3:0] table_id, bit [15:0] address);
+    if (double_error) begin
+      if (ecc_doubles != 32'hFFFF_FFFF)
+        ecc_doubles++;
+      irq_status[SUR_IRQ_ECC_DOUBLE] = 1'b1;
+    end else begin
+      if (ecc_singles != 32'hFFFF_FFFF)
+        ecc_singles++;
+      irq_status[SUR_IRQ_ECC_SINGLE] = 1'b1;
+    end
+    if (!err_valid) begin
+      err_valid  = 1'b1;
+      err_double = double_error;
+      err_table  = table_id;
+      err_addr   = address;
+    end
+  endfunction
+
+  function bit [127:0] report_beat(bit [7:0] kind, bit [7:0] code, bit [3:0] session, bit [7:0] msg,
+                                   bit [31:0] stamp, bit [31:0] token, bit [31:0] detail);
+    bit [127:0] beat;
+    beat = '0;
+    beat[SUR_R_KIND +: 8]    = kind;
+    beat[SUR_R_REASON +: 8]  = code;
+    beat[SUR_R_SESSION +: 8] = {4'd0, session};
+    beat[SUR_R_MSG +: 8]     = msg;
+    beat[SUR_R_STAMP +: 32]  = stamp;
+    beat[SUR_R_TOKEN +: 32]  = token;
+    beat[SUR_R_DETAIL +: 32] = detail;
+    return beat;
+  endfunction
+
+  // Reads the listed words for an order. Returns 1 when one has a double-bit error.
+  function bit read_words(bit [3:0] tables[$], bit [15:0] addresses[$], bit [3:0] session, bit [7:0] msg,
+                          bit [31:0] stamp, sur_verdict verdict);
+    bit double_found;
+    int kind;
+    double_found = 1'b0;
+    foreach (tables[i]) begin
+      kind = fault_at(tables[i], addresses[i]);
+      if (kind == 0)
+        continue;
+      capture_error(kind == 2, tables[i], addresses[i]);
+      // memory-error reports carry no session or message, and STAMP as it was when queued
+      if (kind == 2) begin
+        double_found = 1'b1;
+        verdict.notices.push_back(report_beat(SUR_RJ_ALARM, SUR_RSN_ECC_DOUBLE, '0, '0, stamp, '0,
+                                              {12'd0, tables[i], addresses[i]}));
+      end else begin
+        verdict.notices.push_back(report_beat(SUR_RJ_NOTICE, SUR_RSN_ECC_SINGLE, '0, '0, stamp, '0,
+                                              {12'd0, tables[i], addresses[i]}));
+      end
+    end
+    return double_found;
+  endfunction
+
+  // sanitizer
+
+  function bit [7:0] sanitize(sur_packet packet, bit [511:0] desc, bit [3:0] session);
+    int        beats;
+    bit [7:0]  msg;
+    bit [7:0]  side;
+    bit [7:0]  otype;
+    bit [3:0]  lot;
+    bit [3:0]  tick;
+    bit [31:0] qty;
+    bit signed [63:0] price;
+    bit        market;
+
+    beats = packet.beats.size();
+    if (beats == 1)
+      return SUR_RSN_TRUNCATED;
+    if (beats >= 3)
+      return SUR_RSN_TOO_LONG;
+    if (packet.beats[0].user[4] || packet.beats[1].user[4] || packet.beats[1].user[3:0] != session)
+      return SUR_RSN_TUSER_ERROR;
+    if (sur_crc32_bytes(desc, SUR_D_CRC_BYTES) != desc[SUR_D_CRC +: 32])
+      return SUR_RSN_CRC;
+    if (desc[SUR_D_SEQ +: 32] != seq_expect[session])
+      return SUR_RSN_SEQUENCE;
+    seq_expect[session] = seq_expect[session] + 1;
+
+    msg    = desc[SUR_D_MSG +: 8];
+    side   = desc[SUR_D_SIDE +: 8];
+    otype  = desc[SUR_D_ORD_TYPE +: 8];
+    lot    = desc[SUR_D_LOT_CODE +: 4];
+    tick   = desc[SUR_D_TICK_CODE +: 4];
+    qty    = desc[SUR_D_QTY +: 32];
+    price  = desc[SUR_D_PRICE +: 64];
+    market = otype == SUR_ORD_MARKET;
+    if (msg != SUR_MSG_NEW && msg != SUR_MSG_CANCEL && msg != SUR_MSG_REPLACE)
+      return SUR_RSN_MSG_TYPE;
+    if (side != SUR_SIDE_BUY && side != SUR_SIDE_SELL)
+      return SUR_RSN_SIDE;
+    if (msg == SUR_MSG_CANCEL)
+      return SUR_RSN_NONE;
+    if (otype != SUR_ORD_LIMIT && otype != SUR_ORD_MARKET)
+      return SUR_RSN_ORDER_TYPE;
+    if (qty == 0)
+      return SUR_RSN_QTY_ZERO;
+    if (qty[31])
+      return SUR_RSN_QTY_RANGE;
+    if (lot > 3 || (qty % sur_lot_size(lot)) != 0)
+      return SUR_RSN_LOT;
+    if (tick > 4 || (!market && price > 0 && (price % $signed({1'b0, sur_tick_size(tick)})) != 0))
+      return SUR_RSN_TICK;
+    if ((!market && price <= 0) || (market && price != 0))
+      return SUR_RSN_PRICE;
+    return SUR_RSN_NONE;
+  endfunction
+
+  // reference age against STALE_NS: 0 fresh, 1 stale, 2 either
+  function int stale_state(int symbol, longint unsigned launch_ns);
+    longint unsigned lo;
+    longint unsigned hi;
+    lo = sym_ref_lo.exists(symbol) ? sym_ref_lo[symbol] : 0;
+    hi = sym_ref_hi.exists(symbol) ? sym_ref_hi[symbol] : 0;
+    if (hi > launch_ns && lo <= launch_ns) begin
+      hi = launch_ns;
+      sym_ref_hi[symbol] = hi;
+    end
+    if (launch_ns - hi > stale_ns && launch_ns - lo > stale_ns)
+      return 1;
+    if (launch_ns - hi <= stale_ns && launch_ns - lo <= stale_ns)
+      return 0;
+    return 2;
+  endfunction
+
+  // later checks and effects of one packet that passed the sanitizer
+
+  function bit [7:0] check_order(bit [511:0] desc, bit [3:0] session, bit [31:0] stamp,
+                                 longint unsigned launch_ns, int observed_reason, int packet_id,
+                                 longint verdict_cycle, sur_verdict verdict);
+    bit [7:0]           msg;
+    bit                 is_new;
+    bit                 is_cancel;
+    bit                 is_replace;
+    bit                 sell;
+    bit                 market;
+    bit [3:0]           lot;
+    bit [3:0]           tick;
+    bit [15:0]          account;
+    bit [15:0]          symbol;
+    bit [31:0]          qty;
+    bit signed [63:0]   price;
+    bit [63:0]          clordid;
+    bit [63:0]          origid;
+    bit                 account_ok;
+    bit                 symbol_ok;
+    bit [SUR_ACC_W-1:0] arec;
+    bit [11:0]          agroup;
+    bit [11:0]          alimit;
+    bit [SUR_LIM_W-1:0] lrec;
+    bit [89:0]          srec;
+    bit [67:0]          new_key;
+    bit [67:0]          orig_key;
+    int                 target;
+    sur_order_rec       trec;
+    sur_exposure_t      exp_rec;
+    bit [27:0]          pkey;
+    sur_position_rec    prec;
+    bit [25:0]          wkey;
+    sur_wash_entry      went;
+    bit [3:0]           tables[$];
+    bit [15:0]          addresses[$];
+    bit                 account_double;
+    bit                 double_found;
+    bit signed [127:0]  ref_price;
+    bit signed [127:0]  collar;
+    bit signed [127:0]  distance;
+    bit signed [127:0]  bound;
+    bit signed [127:0]  product;
+    bit [63:0]          notional;
+    bit signed [127:0]  net;
+    bit signed [127:0]  max_position;
+    bit [127:0]         sum;
+    int                 stale;
+    int                 crossing[$];
+    bit                 pending_cross;
+    bit [1:0]           policy;
+    int                 side_base;
+    int                 opp_base;
+    int                 taken;
+
+    msg        = desc[SUR_D_MSG +: 8];
+    is_new     = msg == SUR_MSG_NEW;
+    is_cancel  = msg == SUR_MSG_CANCEL;
+    is_replace = msg == SUR_MSG_REPLACE;
+    sell       = desc[SUR_D_SIDE +: 8] == SUR_SIDE_SELL;
+    market     = desc[SUR_D_ORD_TYPE +: 8] == SUR_ORD_MARKET;
+    lot        = desc[SUR_D_LOT_CODE +: 4];
+    tick       = desc[SUR_D_TICK_CODE +: 4];
+    account    = desc[SUR_D_ACCOUNT +: 16];
+    symbol     = desc[SUR_D_SYMBOL +: 16];
+    qty        = desc[SUR_D_QTY +: 32];
+    price      = desc[SUR_D_PRICE +: 64];
+    clordid    = desc[SUR_D_CLORDID +: 64];
+    origid     = desc[SUR_D_ORIG_ID +: 64];
+    account_ok = account < cfg.accounts;
+    symbol_ok  = symbol < cfg.symbols;
+    arec       = account_ok ? account_of(account) : '0;
+    agroup     = arec[SUR_ACC_GROUP +: 12];
+    alimit     = arec[SUR_ACC_LIMIT +: 12];
+    lrec       = limit_of(alimit);
+    srec       = symbol_ok ? symbol_of(symbol) : '0;
+    new_key    = index_key(session, clordid);
+    orig_key   = index_key(session, origid);
+    target     = is_new ? -1 : (index_map.exists(orig_key) ? index_map[orig_key] : -1);
+    trec       = target >= 0 ? ord[target] : null;
+    exp_rec    = account_ok ? exposure_of(account) : '0;
+    pkey       = pos_key(account, symbol);
+    prec       = pos.exists(pkey) ? pos[pkey] : null;
+    wkey       = wash_key(agroup, symbol);
+    went       = wash.exists(wkey) ? wash[wkey] : null;
+
+    if (thr_sess != 0 || thr_acct != 0 || repeat_ns != 0)
+      model_error("throttles and the repeat window are not modelled; keep THR_SESS, THR_ACCT and REPEAT_NS at 0");
+
+    // words used and their memory errors
+    double_found = 1'b0;
+    if (fault.size() != 0) begin
+      account_double = account_ok && fault_at(SUR_TID_ACCOUNT, account) == 2;
+      if (account_ok) begin
+        tables.push_back(SUR_TID_ACCOUNT);
+        addresses.push_back(account);
+      end
+      if (!is_cancel) begin
+        if (account_ok) begin
+          tables.push_back(SUR_TID_LOCK);
+          addresses.push_back(account >> 6);
+        end
+        if (account_ok && !account_double) begin
+          tables.push_back(SUR_TID_LIMIT);
+          addresses.push_back(alimit);
+          tables.push_back(SUR_TID_GROUP);
+          addresses.push_back(agroup);
+        end
+        if (symbol_ok) begin
+          tables.push_back(SUR_TID_SYMBOL);
+          addresses.push_back(symbol);
+        end
+        for (int sub = 0; sub < 2; sub++) begin
+          tables.push_back(SUR_TID_INDEX);
+          addresses.push_back(16'(sub << 15 | index_set(new_key, sub)));
+        end
+        if (account_ok) begin
+          tables.push_back(SUR_TID_EXPOSURE);
+          addresses.push_back(account);
+        end
+        if (account_ok && symbol_ok)
+          for (int sub = 0; sub < 2; sub++) begin
+            tables.push_back(SUR_TID_POSITION);
+            addresses.push_back(16'(sub << 15 | pos_set(pkey, sub)));
+          end
+        if (account_ok) begin
+          tables.push_back(SUR_TID_BUCKET);
+          addresses.push_back(account);
+        end
+        if (account_ok && !account_double && symbol_ok)
+          for (int sub = 0; sub < 2; sub++) begin
+            tables.push_back(SUR_TID_WASH);
+            addresses.push_back(16'(sub << 15 | wash_set(wkey, sub)));
+          end
+      end
+      if (!is_new) begin
+        for (int sub = 0; sub < 2; sub++) begin
+          tables.push_back(SUR_TID_INDEX);
+          addresses.push_back(16'(sub << 15 | index_set(orig_key, sub)));
+        end
+        if (target >= 0) begin
+          tables.push_back(SUR_TID_ORDER);
+          addresses.push_back(target);
+        end
+      end
+      double_found = read_words(tables, addresses, session, msg, stamp, verdict);
+    end
+
+    if (double_found) begin
+      if (account_ok)
+        set_lock(account);
+      return SUR_RSN_ECC;
+    end
+    if (!account_ok || !arec[SUR_ACC_VALID])
+      return SUR_RSN_ACCOUNT_UNKNOWN;
+    if (!is_cancel) begin
+      if (locked(account))
+        return SUR_RSN_ACCOUNT_LOCKED;
+      if (ctrl[SUR_CTRL_GLOBAL_KILL])
+        return SUR_RSN_KILL_GLOBAL;
+      if (session_kill[session])
+        return SUR_RSN_KILL_SESSION;
+      if (arec[SUR_ACC_KILL])
+        return SUR_RSN_KILL_ACCOUNT;
+      if (!symbol_ok || !srec[SUR_SYM_VALID])
+        return SUR_RSN_SYMBOL_UNKNOWN;
+      if (lot != srec[SUR_SYM_LOT +: 4] || tick != srec[SUR_SYM_TICK +: 4])
+        return SUR_RSN_SYMBOL_RULE;
+    end
+    if (!is_new) begin
+      if (trec == null)
+        return SUR_RSN_UNKNOWN_ORDER;
+      if (trec.account != account || trec.sell != sell || trec.symbol != symbol ||
+          (is_replace && trec.market != market))
+        return SUR_RSN_ORDER_MISMATCH;
+      if (trec.state == SUR_ST_CANCEL_SENT || trec.state == SUR_ST_REPLACE_SENT ||
+          (trec.state == SUR_ST_SENT && trec.replacement))
+        return SUR_RSN_ORDER_CLOSING;
+    end
+    if (is_cancel) begin
+      trec.state = SUR_ST_CANCEL_SENT;
+      rewrite(SUR_TID_ORDER, target);
+      verdict.egr = egress_beat(SUR_EGR_CANCEL, desc, token_of(target), '0);
+      return SUR_RSN_NONE;
+    end
+
+    if (index_map.exists(new_key))
+      return SUR_RSN_DUPLICATE_ID;
+    if (exp_rec.working != 0 && exp_rec.wgroup != agroup)
+      return SUR_RSN_GROUP_MOVE;
+    if (!srec[SUR_SYM_REF_VALID] || $signed(srec[SUR_SYM_REF_PRICE +: 64]) <= 0)
+      return SUR_RSN_REF_MISSING;
+    stale = stale_state(symbol, launch_ns);
+    if (stale == 2) begin
+      stale = observed_reason == SUR_RSN_REF_STALE;
+      if (stale)
+        sym_ref_hi[symbol] = launch_ns - stale_ns - 1;
+      else
+        sym_ref_lo[symbol] = launch_ns - stale_ns;
+    end
+    if (stale == 1)
+      return SUR_RSN_REF_STALE;
+
+    ref_price = $signed(srec[SUR_SYM_REF_PRICE +: 64]);
+    collar    = $signed({1'b0, srec[SUR_SYM_COLLAR +: 16]});
+    if (!market) begin
+      distance = $signed({{64{price[63]}}, price}) - ref_price;
+      if (distance < 0)
+        distance = -distance;
+      if (distance * 10000 > ref_price * collar)
+        return SUR_RSN_COLLAR;
+    end
+    if (qty > lrec[SUR_LIM_MAX_QTY +: 32])
+      return SUR_RSN_QTY_LIMIT;
+
+    if (market) begin
+      bound   = ref_price + ((ref_price * collar + 8191) >>> 13);
+      product = bound * $signed({96'd0, qty});
+      if (bound >= 128'sh8000_0000_0000_0000)
+        product = 128'sh8000_0000_0000_0000;
+    end else begin
+      bound   = $signed({{64{price[63]}}, price});
+      product = bound * $signed({96'd0, qty});
+    end
+    notional = product >= 128'sh8000_0000_0000_0000 ? 64'h8000_0000_0000_0000 : product[63:0];
+    if (product >= 128'sh8000_0000_0000_0000)
+      return SUR_RSN_NOTIONAL_RANGE;
+    if (notional > lrec[SUR_LIM_MAX_NOTIONAL +: 64])
+      return SUR_RSN_NOTIONAL_LIMIT;
+    if (exp_rec.working + 17'd1 > {1'b0, lrec[SUR_LIM_MAX_WORKING +: 16]})
+      return SUR_RSN_WORKING_LIMIT;
+    sum = {64'd0, exp_rec.open_buy} + notional;
+    if (!sell && sum > lrec[SUR_LIM_MAX_BUY +: 64])
+      return SUR_RSN_OPEN_BUY;
+    sum = {64'd0, exp_rec.open_sell} + notional;
+    if (sell && sum > lrec[SUR_LIM_MAX_SELL +: 64])
+      return SUR_RSN_OPEN_SELL;
+    sum = {64'd0, exp_rec.credit} + exp_rec.open_buy + exp_rec.open_sell + notional;
+    if (sum > lrec[SUR_LIM_CREDIT +: 64])
+      return SUR_RSN_CREDIT;
+    max_position = $signed(lrec[SUR_LIM_MAX_POSITION +: 64]);
+    net          = prec == null ? 0 : $signed(prec.net);
+    if (sell)
+      net = -net + (prec == null ? 0 : $signed({64'd0, prec.open_sell})) + $signed({96'd0, qty});
+    else
+      net = net + (prec == null ? 0 : $signed({64'd0, prec.open_buy})) + $signed({96'd0, qty});
+    if (net > max_position)
+      return SUR_RSN_POSITION;
+    if (index_ways_of(0, index_set(new_key, 0)) == 4'hF && index_ways_of(1, index_set(new_key, 1)) == 4'hF)
+      return SUR_RSN_INDEX_FULL;
+    if (free_list.size() == 0)
+      return SUR_RSN_ORDERS_FULL;
+    if (prec == null && pos_ways_of(0, pos_set(pkey, 0)) == 4'hF && pos_ways_of(1, pos_set(pkey, 1)) == 4'hF)
+      return SUR_RSN_POSITION_FULL;
+    if (went == null && wash_ways_of(0, wash_set(wkey, 0)) == 8'hFF &&
+        wash_ways_of(1, wash_set(wkey, 1)) == 8'hFF)
+      return SUR_RSN_WASH_SET_FULL;
+
+    // wash side and cross
+    side_base = sell ? 16 : 0;
+    opp_base  = sell ? 0 : 16;
+    if (went != null) begin
+      taken = 0;
+      for (int slot = 0; slot < 16; slot++)
+        taken += went.slot_valid[side_base + slot];
+      if (taken == 16)
+        return SUR_RSN_WASH_SIDE_FULL;
+      pending_cross = 1'b0;
+      for (int slot = 0; slot < 16; slot++) begin
+        int index = opp_base + slot;
+        bit crosses;
+        if (!went.slot_valid[index])
+          continue;
+        if (market || went.slot_market[index])
+          crosses = 1'b1;
+        else if (sell)
+          crosses = $signed(went.slot_price[index]) >= price;
+        else
+          crosses = $signed(went.slot_price[index]) <= price;
+        if (crosses) begin
+          crossing.push_back(index);
+          if (went.slot_pending[index])
+            pending_cross = 1'b1;
+        end
+      end
+      if (pending_cross)
+        return SUR_RSN_WASH_PENDING;
+      if (crossing.size() != 0) begin
+        policy = group_of(agroup);
+        if (policy == SUR_POLICY_CANCEL_OLD || policy == SUR_POLICY_BOTH)
+          foreach (crossing[i]) begin
+            sur_cancel_exp cancel = new();
+            int            index  = crossing[i];
+            sur_order_rec  rest   = ord[went.slot_handle[index]];
+            went.slot_pending[index] = 1'b1;
+            cancel.data                         = '0;
+            cancel.data[SUR_G_MSG +: 8]         = SUR_EGR_GATE_CANCEL;
+            cancel.data[SUR_G_SIDE +: 8]        = rest.sell ? SUR_SIDE_SELL : SUR_SIDE_BUY;
+            cancel.data[SUR_G_TOKEN +: 32]      = went.slot_token[index];
+            cancel.data[SUR_G_SYMBOL +: 16]     = rest.symbol;
+            cancel.dest                         = went.slot_session[index];
+            cancel.stamp                        = stamp;
+            cancel.packet_id                    = packet_id;
+            cancel.earliest                     = verdict_cycle;
+            verdict.cancels.push_back(cancel);
+          end
+        return policy == SUR_POLICY_CANCEL_OLD ? SUR_RSN_WASH_RETRY : SUR_RSN_WASH_CROSS;
+      end
+    end
+
+    // accepted
+    begin
+      int            handle;
+      sur_order_rec  rec;
+      handle = free_list.pop_front();
+      rec    = new();
+      rec.state       = SUR_ST_SENT;
+      rec.gen         = gen_of(handle);
+      rec.session     = session;
+      rec.sell        = sell;
+      rec.market      = market;
+      rec.replacement = is_replace;
+      rec.account     = account;
+      rec.symbol      = symbol;
+      rec.link        = is_replace ? 16'(target) : '0;
+      rec.qty         = qty;
+      rec.leaves      = qty;
+      rec.exec_id     = '0;
+      rec.price       = bound[63:0];
+      rec.reservation = notional;
+      rec.clordid     = clordid;
+      insert_index(new_key, handle, rec);
+      ord[handle] = rec;
+      rewrite(SUR_TID_ORDER, handle);
+
+      if (exp_rec.working == 0)
+        exp_rec.wgroup = agroup;
+      exp_rec.working = exp_rec.working + 1;
+      if (sell)
+        exp_rec.open_sell = exp_rec.open_sell + notional;
+      else
+        exp_rec.open_buy = exp_rec.open_buy + notional;
+      expo[account] = exp_rec;
+      rewrite(SUR_TID_EXPOSURE, account);
+
+      if (prec == null)
+        prec = insert_position(pkey);
+      if (sell)
+        prec.open_sell = prec.open_sell + qty;
+      else
+        prec.open_buy = prec.open_buy + qty;
+      rewrite(SUR_TID_POSITION, 16'(prec.sub << 15 | prec.set));
+
+      if (went == null)
+        went = insert_wash(wkey);
+      for (int slot = 0; slot < 16; slot++)
+        if (!went.slot_valid[side_base + slot]) begin
+          went.slot_valid[side_base + slot]   = 1'b1;
+          went.slot_handle[side_base + slot]  = handle;
+          went.slot_token[side_base + slot]   = token_of(handle);
+          went.slot_session[side_base + slot] = session;
+          went.slot_price[side_base + slot]   = bound[63:0];
+          went.slot_market[side_base + slot]  = market;
+          went.slot_pending[side_base + slot] = 1'b0;
+          break;
+        end
+
+      if (is_replace) begin
+        trec.state = SUR_ST_REPLACE_SENT;
+        trec.link  = 16'(handle);
+        rewrite(SUR_TID_ORDER, target);
+        verdict.egr = egress_beat(SUR_EGR_REPLACE, desc, token_of(handle), token_of(target));
+      end else begin
+        verdict.egr = egress_beat(SUR_EGR_NEW, desc, token_of(handle), '0);
+      end
+    end
+    return SUR_RSN_NONE;
+  endfunction
+
+  // A word with a double-bit error reads as all locked and is rewritten that way.
+  function void set_lock(bit [15:0] account);
+    if (fault_at(SUR_TID_LOCK, account >> 6) == 2)
+      for (int bit_index = 0; bit_index < 64; bit_index++)
+        lock_bit[(account & ~63) + bit_index] = 1'b1;
+    lock_bit[account] = 1'b1;
+    rewrite(SUR_TID_LOCK, account >> 6);
+  endfunction
+
+  function void insert_index(bit [67:0] key, int handle, sur_order_rec rec);
+    int       sets[2];
+    bit [3:0] ways[2];
+    int       sub;
+    int       way;
+    for (int i = 0; i < 2; i++) begin
+      sets[i] = index_set(key, i);
+      ways[i] = index_ways_of(i, sets[i]);
+    end
+    sub = sur_popcount({12'd0, ways[1]}) < sur_popcount({12'd0, ways[0]}) ? 1 : 0;
+    way = sur_lowest_zero({12'hFFF, ways[sub]});
+    ways[sub][way] = 1'b1;
+    index_ways[sub * cfg.index_sets + sets[sub]] = ways[sub];
+    index_map[key] = handle;
+    rec.index_sub  = sub[0];
+    rec.index_way  = way[1:0];
+    rewrite(SUR_TID_INDEX, 16'(sub << 15 | sets[sub]));
+  endfunction
+
+  function sur_position_rec insert_position(bit [27:0] key);
+    sur_position_rec prec = new();
+    int              sets[2];
+    bit [3:0]        ways[2];
+    for (int i = 0; i < 2; i++) begin
+      sets[i] = pos_set(key, i);
+      ways[i] = pos_ways_of(i, sets[i]);
+    end
+    prec.sub = sur_popcount({12'd0, ways[1]}) < sur_popcount({12'd0, ways[0]});
+    prec.set = sets[prec.sub];
+    prec.way = sur_lowest_zero({12'hFFF, ways[prec.sub]});
+    ways[prec.sub][prec.way] = 1'b1;
+    pos_ways[prec.sub * cfg.pos_sets + prec.set] = ways[prec.sub];
+    prec.net       = '0;
+    prec.open_buy  = '0;
+    prec.open_sell = '0;
+    pos[key] = prec;
+    return prec;
+  endfunction
+
+  function sur_wash_entry insert_wash(bit [25:0] key);
+    sur_wash_entry went = new();
+    int            sets[2];
+    bit [7:0]      ways[2];
+    for (int i = 0; i < 2; i++) begin
+      sets[i] = wash_set(key, i);
+      ways[i] = wash_ways_of(i, sets[i]);
+    end
+    went.sub = sur_popcount({8'd0, ways[1]}) < sur_popcount({8'd0, ways[0]});
+    went.set = sets[went.sub];
+    went.way = sur_lowest_zero({8'hFF, ways[went.sub]});
+    ways[went.sub][went.way] = 1'b1;
+    wash_ways[went.sub * SUR_WASH_SETS + went.set] = ways[went.sub];
+    wash[key] = went;
+    rewrite(SUR_TID_WASH, 16'(went.sub << 15 | went.set));
+    return went;
+  endfunction
+
+  function bit [255:0] egress_beat(bit [7:0] kind, bit [511:0] desc, bit [31:0] token, bit [31:0] orig_token);
+    bit [255:0] beat;
+    beat = '0;
+    beat[SUR_G_MSG +: 8]        = kind;
+    beat[SUR_G_SIDE +: 8]       = desc[SUR_D_SIDE +: 8];
+    beat[SUR_G_TOKEN +: 32]     = token;
+    beat[SUR_G_ORIG_TOKEN +: 32] = orig_token;
+    beat[SUR_G_ACCOUNT +: 16]   = desc[SUR_D_ACCOUNT +: 16];
+    beat[SUR_G_SYMBOL +: 16]    = desc[SUR_D_SYMBOL +: 16];
+    beat[SUR_G_CLORDID_LO +: 32] = desc[SUR_D_CLORDID +: 32];
+    if (kind != SUR_EGR_CANCEL) begin
+      beat[SUR_G_ORD_TYPE +: 8] = desc[SUR_D_ORD_TYPE +: 8];
+      beat[SUR_G_PRICE +: 64]   = desc[SUR_D_PRICE +: 64];
+      beat[SUR_G_QTY +: 32]     = desc[SUR_D_QTY +: 32];
+    end
+    return beat;
+  endfunction
+
+  // One packet in launch order. stamp is the stamp the gate gave it.
+  function sur_verdict process_packet(sur_packet packet, bit [31:0] stamp, longint unsigned launch_ns,
+                                      int observed_reason, longint verdict_cycle);
+    sur_verdict verdict = new();
+    bit [511:0] desc;
+    bit [3:0]   session;
+    bit [7:0]   reason;
+
+    session = packet.beats[0].user[3:0];
+    desc    = '0;
+    desc[255:0] = packet.beats[0].data;
+    if (packet.beats.size() >= 2)
+      desc[511:256] = packet.beats[1].data;
+
+    reason = sanitize(packet, desc, session);
+    if (reason == SUR_RSN_NONE)
+      reason = check_order(desc, session, stamp, launch_ns, observed_reason, packet.id, verdict_cycle, verdict);
+
+    verdict.reason = reason;
+    verdict.accept = reason == SUR_RSN_NONE;
+    verdict.dest   = session;
+    if (verdict.accept) begin
+      accepted++;
+    end else begin
+      rejected++;
+      verdict.rej = report_beat(SUR_RJ_REJECT, reason, session, packet.beats[0].data[7:0], stamp, '0, '0);
+      verdict.rej[SUR_R_CLORDID +: 64] = packet.beats[0].data[SUR_D_CLORDID +: 64];
+    end
+    if (reason_count[reason] != 32'hFFFF_FFFF)
+      reason_count[reason]++;
+    return verdict;
+  endfunction
+
+  // events: garbage and reference prices only
+
+  // EV_GARBAGE rule of one single-beat frame
+  function bit event_garbage(bit [255:0] data, bit error_seen);
+    bit [7:0]  kind;
+    bit signed [63:0] price;
+    kind  = data[SUR_E_TYPE +: 8];
+    price = data[SUR_E_PRICE +: 64];
+    if (error_seen || kind < 1 || kind > 9)
+      return 1'b1;
+    if (kind == SUR_EV_REF_PRICE)
+      return data[SUR_E_SYMBOL +: 16] >= cfg.symbols || price <= 0;
+    return data[SUR_E_SESSION +: 8] > 15 || data[SUR_E_EXEC_ID +: 32] == 0 ||
+           (kind == SUR_EV_FILL && (data[SUR_E_FILL_QTY +: 32] == 0 || data[SUR_E_FILL_QTY + 31] || price <= 0));
+  endfunction
+
+  function bit [127:0] process_event(bit [255:0] data, bit garbage, bit [31:0] stamp,
+                                     longint unsigned launch_lo, longint unsigned launch_hi);
+    bit [7:0]  kind;
+    bit [7:0]  session;
+    bit [15:0] symbol;
+    bit signed [63:0] price;
+
+    kind    = data[SUR_E_TYPE +: 8];
+    session = data[SUR_E_SESSION +: 8];
+    symbol  = data[SUR_E_SYMBOL +: 16];
+    price   = data[SUR_E_PRICE +: 64];
+    evt_count++;
+    if (garbage) begin
+      irq_status[SUR_IRQ_ALARM] = 1'b1;
+      return report_beat(SUR_RJ_ALARM, SUR_RSN_EV_GARBAGE, session[3:0], kind, stamp,
+                         data[SUR_E_TOKEN +: 32], '0);
+    end
+    if (kind != SUR_EV_REF_PRICE) begin
+      model_error("execution reports are not modelled");
+      return '0;
+    end
+    if (fault_at(SUR_TID_SYMBOL, symbol) != 0)
+      model_error("memory errors in the symbol table during reference price events are not modelled");
+    begin
+      bit [89:0] rec = symbol_of(symbol);
+      rec[SUR_SYM_REF_VALID]       = 1'b1;
+      rec[SUR_SYM_REF_PRICE +: 64] = price;
+      sym_rec[symbol] = rec;
+    end
+    sym_ref_lo[symbol] = launch_lo;
+    sym_ref_hi[symbol] = launch_hi;
+    return '0;
+  endfunction
+
+  // table commands
+
+  // Refused before launch: another table, a write of a read-only table, or an address beyond
+  // the full-size depth
+  function bit cmd_refused(bit [3:0] table_id, bit write, bit [15:0] address);
+    case (table_id)
+      SUR_TID_ACCOUNT:  return address >= SUR_ACCOUNTS;
+      SUR_TID_LIMIT:    return address >= SUR_LIMITS;
+      SUR_TID_GROUP:    return address >= SUR_GROUPS;
+      SUR_TID_SYMBOL:   return address >= SUR_SYMBOLS;
+      SUR_TID_LOCK:     return address >= SUR_ACCOUNTS;
+      SUR_TID_EXPOSURE: return write || address >= SUR_ACCOUNTS;
+      SUR_TID_POSITION: return write || address >= SUR_ACCOUNTS;
+      SUR_TID_ORDER:    return write || address >= SUR_ORDERS;
+      default:          return 1'b1;
+    endcase
+  endfunction
+
+  // Beyond the configured depth of a reduced-size gate: launches, changes nothing, BAD_CMD
+  function bit cmd_beyond_depth(bit [3:0] table_id, bit [15:0] address);
+    case (table_id)
+      SUR_TID_ACCOUNT, SUR_TID_LOCK, SUR_TID_EXPOSURE, SUR_TID_POSITION: return address >= cfg.accounts;
+      SUR_TID_LIMIT:  return address >= cfg.limits;
+      SUR_TID_GROUP:  return address >= cfg.groups;
+      SUR_TID_SYMBOL: return address >= cfg.symbols;
+      SUR_TID_ORDER:  return address >= cfg.orders;
+      default:        return 1'b0;
+    endcase
+  endfunction
+
+  // Applies a command that launched. Fills in the expected status and read data.
+  function void apply_cmd(sur_cmd cmd);
+    bit [15:0]  address;
+    bit [3:0]   tables[$];
+    bit [15:0]  addresses[$];
+    bit         single_found;
+    bit         double_found;
+    int         kind;
+    bit [27:0]  pkey;
+
+    address       = cmd.addr;
+    cmd.status_exp = '0;
+    cmd.read_exp   = '0;
+    cmd.read_mask  = '0;
+    cmd.alarms.delete();
+    if (cmd_beyond_depth(cmd.table_id, address)) begin
+      cmd.status_exp[SUR_TBL_ST_BAD_CMD] = 1'b1;
+      tbl_status  = cmd.status_exp;
+      cmd.applied = 1'b1;
+      ctl_count++;
+      return;
+    end
+
+    case (cmd.table_id)
+      SUR_TID_LOCK: begin
+        tables.push_back(SUR_TID_LOCK);
+        addresses.push_back(address >> 6);
+      end
+      SUR_TID_POSITION: begin
+        pkey = pos_key(address, cmd.data[15:0]);
+        for (int sub = 0; sub < 2; sub++) begin
+          tables.push_back(SUR_TID_POSITION);
+          addresses.push_back(16'(sub << 15 | pos_set(pkey, sub)));
+        end
+      end
+      default: begin
+        tables.push_back(cmd.table_id);
+        addresses.push_back(address);
+      end
+    endcase
+    // A write replaces the whole record without reading it, except that a LOCK write changes one bit.
+    if (cmd.write && cmd.table_id != SUR_TID_LOCK)
+      tables.delete();
+    single_found = 1'b0;
+    double_found = 1'b0;
+    foreach (tables[i]) begin
+      kind = fault_at(tables[i], addresses[i]);
+      if (kind == 0)
+        continue;
+      capture_error(kind == 2, tables[i], addresses[i]);
+      if (kind == 2) begin
+        double_found = 1'b1;
+        cmd.alarms.push_back(report_beat(SUR_RJ_ALARM, SUR_RSN_ECC_DOUBLE, '0, '0, {16'(ctl_count), 16'(evt_count)},
+                                         '0, {12'd0, tables[i], addresses[i]}));
+      end else begin
+        single_found = 1'b1;
+        cmd.alarms.push_back(report_beat(SUR_RJ_NOTICE, SUR_RSN_ECC_SINGLE, '0, '0, {16'(ctl_count), 16'(evt_count)},
+                                         '0, {12'd0, tables[i], addresses[i]}));
+      end
+    end
+    cmd.status_exp[SUR_TBL_ST_SINGLE] = single_found;
+    cmd.status_exp[SUR_TBL_ST_DOUBLE] = double_found;
+
+    if (cmd.write) begin
+      case (cmd.table_id)
+        SUR_TID_ACCOUNT: begin
+          acct_rec[address] = cmd.data[SUR_ACC_W-1:0];
+          rewrite(SUR_TID_ACCOUNT, address);
+        end
+        SUR_TID_LIMIT: begin
+          limit_rec[address] = cmd.data[SUR_LIM_W-1:0];
+          rewrite(SUR_TID_LIMIT, address);
+        end
+        SUR_TID_GROUP: begin
+          group_rec[address] = cmd.data[SUR_GRP_W-1:0];
+          rewrite(SUR_TID_GROUP, address);
+        end
+        SUR_TID_SYMBOL: begin
+          sym_rec[address]    = cmd.data[89:0];
+          sym_ref_lo[address] = cmd.ref_lo;
+          sym_ref_hi[address] = cmd.ref_hi;
+          rewrite(SUR_TID_SYMBOL, address);
+        end
+        SUR_TID_LOCK: begin
+          if (fault_at(SUR_TID_LOCK, address >> 6) == 2)
+            for (int bit_index = 0; bit_index < 64; bit_index++)
+              lock_bit[(address & ~63) + bit_index] = 1'b1;
+          lock_bit[address] = 1'b0;
+          rewrite(SUR_TID_LOCK, address >> 6);
+        end
+        default: ;
+      endcase
+    end else begin
+      case (cmd.table_id)
+        SUR_TID_ACCOUNT: begin
+          cmd.read_exp[SUR_ACC_W-1:0] = account_of(address);
+          cmd.read_mask = '1;
+        end
+        SUR_TID_LIMIT: begin
+          cmd.read_exp[SUR_LIM_W-1:0] = limit_of(address);
+          cmd.read_mask = '1;
+        end
+        SUR_TID_GROUP: begin
+          cmd.read_exp[SUR_GRP_W-1:0] = group_of(address);
+          cmd.read_mask = '1;
+        end
+        SUR_TID_SYMBOL: begin
+          cmd.read_exp[89:0] = symbol_of(address);
+          cmd.read_mask = '1;
+          // the reference time is checked against its window when the data comes back
+          cmd.read_mask[SUR_SYM_REF_TIME +: 64] = '0;
+          cmd.ref_lo = sym_ref_lo.exists(address) ? sym_ref_lo[address] : 0;
+          cmd.ref_hi = sym_ref_hi.exists(address) ? sym_ref_hi[address] : 0;
+        end
+        SUR_TID_LOCK: begin
+          cmd.read_exp[0] = locked(address);
+          cmd.read_mask = '1;
+        end
+        SUR_TID_EXPOSURE: begin
+          cmd.read_exp[SUR_EXP_W-1:0] = exposure_of(address);
+          cmd.read_mask = '1;
+        end
+        SUR_TID_POSITION: begin
+          pkey = pos_key(address, cmd.data[15:0]);
+          if (pos.exists(pkey)) begin
+            cmd.read_exp[SUR_POS_NET +: 64]       = pos[pkey].net;
+            cmd.read_exp[SUR_POS_OPEN_BUY +: 64]  = pos[pkey].open_buy;
+            cmd.read_exp[SUR_POS_OPEN_SELL +: 64] = pos[pkey].open_sell;
+          end else begin
+            cmd.status_exp[SUR_TBL_ST_NOT_FOUND] = 1'b1;
+          end
+          cmd.read_mask = '1;
+        end
+        SUR_TID_ORDER: begin
+          if (ord.exists(address)) begin
+            cmd.read_exp[SUR_ORD_W-1:0] = ord[address].pack();
+            cmd.read_mask = '1;
+          end else begin
+            cmd.read_exp[SUR_ORD_GEN +: 17] = gen_of(address);
+            cmd.read_mask[SUR_ORD_STATE +: 3] = '1;
+            cmd.read_mask[SUR_ORD_GEN +: 17]  = '1;
+          end
+          if (ord.exists(address) && ord[address].state == SUR_ST_FREE) begin
+            cmd.read_mask = '0;
+            cmd.read_mask[SUR_ORD_STATE +: 3] = '1;
+            cmd.read_mask[SUR_ORD_GEN +: 17]  = '1;
+          end
+        end
+        default: ;
+      endcase
+      // A double-bit error returns the word as stored, except that a lock word reads as locked.
+      if (double_found && cmd.table_id != SUR_TID_LOCK)
+        cmd.read_mask = '0;
+    end
+    tbl_status = cmd.status_exp;
+    cmd.applied = 1'b1;
+    ctl_count++;
+  endfunction
+
+  // registers
+
+  function void reg_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
+    bit [15:0] offset;
+    offset = {addr[15:2], 2'b00};
+    if (strb != 4'hF)
+      return;
+    if (offset >= SUR_REG_SEQ_EXPECT && offset < SUR_REG_SEQ_EXPECT + 64) begin
+      seq_expect[(offset - SUR_REG_SEQ_EXPECT) >> 2] = data;
+      return;
+    end
+    if (offset >= SUR_REG_REASON_COUNT && offset < SUR_REG_REASON_COUNT + 1024) begin
+      reason_count[(offset - SUR_REG_REASON_COUNT) >> 2] = '0;
+      return;
+    end
+    case (offset)
+      SUR_REG_CTRL:         ctrl = data[1:0];
+      SUR_REG_SESSION_KILL: session_kill = data[15:0];
+      SUR_REG_IRQ_STATUS:   irq_status = irq_status & ~data[3:0];
+      SUR_REG_IRQ_ENABLE:   irq_enable = data[3:0];
+      SUR_REG_STALE_NS_LO:  stale_ns[31:0] = data;
+      SUR_REG_STALE_NS_HI:  stale_ns[63:32] = data;
+      SUR_REG_REPEAT_NS_LO: repeat_ns[31:0] = data;
+      SUR_REG_REPEAT_NS_HI: repeat_ns[63:32] = data;
+      SUR_REG_THR_INTERVAL: thr_interval = data;
+      SUR_REG_THR_SESS:     thr_sess = data;
+      SUR_REG_THR_ACCT:     thr_acct = data;
+      SUR_REG_ERR_INFO: begin
+        err_valid  = 1'b0;
+        err_double = 1'b0;
+        err_table  = '0;
+        err_addr   = '0;
+      end
+      SUR_REG_ECC_SINGLES:  ecc_singles = '0;
+      SUR_REG_ECC_DOUBLES:  ecc_doubles = '0;
+      SUR_REG_TBL_ADDR:     tbl_addr_reg = data[15:0];
+      default: ;
+    endcase
+  endfunction
+
+  function void tbl_cmd_write(bit [31:0] data);
+    tbl_cmd_reg = data & 32'h0000_010F;
+  endfunction
+
+  // Expected value of a register while no traffic is in flight. known is 0 where the model
+  // does not keep the value.
+  function bit [31:0] reg_expect(bit [15:0] addr, output bit known, output bit slverr);
+    bit [15:0] offset;
+    offset = {addr[15:2], 2'b00};
+    known  = 1'b1;
+    slverr = 1'b0;
+    if (offset >= SUR_REG_SEQ_EXPECT && offset < SUR_REG_SEQ_EXPECT + 64)
+      return seq_expect[(offset - SUR_REG_SEQ_EXPECT) >> 2];
+    if (offset >= SUR_REG_REASON_COUNT && offset < SUR_REG_REASON_COUNT + 1024)
+      return reason_count[(offset - SUR_REG_REASON_COUNT) >> 2];
+    if (offset >= SUR_REG_TBL_DATA && offset < SUR_REG_TBL_DATA + 64) begin
+      known = 1'b0;
+      return '0;
+    end
+    case (offset)
+      SUR_REG_ID:           return SUR_ID_VALUE;
+      SUR_REG_VERSION:      return SUR_VERSION_VALUE;
+      SUR_REG_CTRL:         return {30'd0, ctrl};
+      SUR_REG_STATUS:       return 32'd1;
+      SUR_REG_SESSION_KILL: return {16'd0, session_kill};
+      SUR_REG_IRQ_STATUS:   return {28'd0, irq_status};
+      SUR_REG_IRQ_ENABLE:   return {28'd0, irq_enable};
+      SUR_REG_STALE_NS_LO:  return stale_ns[31:0];
+      SUR_REG_STALE_NS_HI:  return stale_ns[63:32];
+      SUR_REG_REPEAT_NS_LO: return repeat_ns[31:0];
+      SUR_REG_REPEAT_NS_HI: return repeat_ns[63:32];
+      SUR_REG_THR_INTERVAL: return thr_interval;
+      SUR_REG_THR_SESS:     return thr_sess;
+      SUR_REG_THR_ACCT:     return thr_acct;
+      SUR_REG_ERR_INFO:     return {24'd0, err_table, 2'd0, err_double, err_valid};
+      SUR_REG_ERR_ADDR:     return {16'd0, err_addr};
+      SUR_REG_ECC_SINGLES:  return ecc_singles;
+      SUR_REG_ECC_DOUBLES:  return ecc_doubles;
+      SUR_REG_NOTICE_DROPS: return '0;
+      SUR_REG_STAMP:        return {ctl_count[15:0], evt_count[15:0]};
+      SUR_REG_TBL_CMD:      return tbl_cmd_reg;
+      SUR_REG_TBL_ADDR:     return {16'd0, tbl_addr_reg};
+      SUR_REG_TBL_STATUS:   return {27'd0, tbl_status};
+      default: begin
+        slverr = 1'b1;
+        return '0;
+      end
+    endcase
+  endfunction
+
+  // Reserved notional of the live orders of one account and side, from the records
+  function bit [63:0] reserved_sum(int account, bit sell);
+    bit [127:0] sum;
+    sum = '0;
+    foreach (ord[handle])
+      if (ord[handle].state != SUR_ST_FREE && ord[handle].account == account && ord[handle].sell == sell)
+        sum += ord[handle].leaves * ord[handle].price;
+    return sum[63:0];
+  endfunction
+endclass

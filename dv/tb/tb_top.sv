@@ -1,0 +1,199 @@
+// Top-level testbench of sur_top
+
+module tb_top #(
+  parameter ACCOUNTS   = 16384,
+  parameter GROUPS     = 4096,
+  parameter LIMITS     = 4096,
+  parameter SYMBOLS    = 16384,
+  parameter ORDERS     = 32768,
+  parameter INDEX_SETS = 8192,
+  parameter POS_SETS   = 16384
+);
+
+  import sur_tb_pkg::*;
+
+`include "sur_defs.vh"
+`include "sur_mem_paths.svh"
+
+  logic clk;
+
+  sur_tb_if u_if (
+    .clk (clk)
+  );
+
+  sur_env env;
+
+  // clock, and time_ns advancing 3 or 4 ns a cycle (25 ns every 8 cycles, 320 MHz)
+  initial begin
+    clk          = 1'b0;
+    u_if.cycle   = 0;
+    u_if.time_ns = 64'd1_700_000_000_000_000_000;
+    forever #2 clk = ~clk;
+  end
+
+  // rst_n falls before the first edge. A reset that is low from time 0 gives no negedge, and
+  // registers that start at random values would keep them until the first clock edge.
+  initial begin
+    u_if.rst_n = 1'b1;
+    #1;
+    u_if.rst_n = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    u_if.cycle   <= u_if.cycle + 1;
+    u_if.time_ns <= u_if.time_ns + ((u_if.cycle % 8 == 7) ? 64'd4 : 64'd3);
+  end
+
+  sur_top #(
+    .ACCOUNTS   (ACCOUNTS),
+    .GROUPS     (GROUPS),
+    .LIMITS     (LIMITS),
+    .SYMBOLS    (SYMBOLS),
+    .ORDERS     (ORDERS),
+    .INDEX_SETS (INDEX_SETS),
+    .POS_SETS   (POS_SETS)
+  ) u_dut (
+    .clk            (clk),
+    .rst_n          (u_if.rst_n),
+    .time_ns        (u_if.time_ns),
+    .s_ord_tvalid   (u_if.s_ord_tvalid),
+    .s_ord_tready   (u_if.s_ord_tready),
+    .s_ord_tdata    (u_if.s_ord_tdata),
+    .s_ord_tlast    (u_if.s_ord_tlast),
+    .s_ord_tuser    (u_if.s_ord_tuser),
+    .s_evt_tvalid   (u_if.s_evt_tvalid),
+    .s_evt_tready   (u_if.s_evt_tready),
+    .s_evt_tdata    (u_if.s_evt_tdata),
+    .s_evt_tlast    (u_if.s_evt_tlast),
+    .s_evt_tuser    (u_if.s_evt_tuser),
+    .m_egr_tvalid   (u_if.m_egr_tvalid),
+    .m_egr_tready   (u_if.m_egr_tready),
+    .m_egr_tdata    (u_if.m_egr_tdata),
+    .m_egr_tlast    (u_if.m_egr_tlast),
+    .m_egr_tdest    (u_if.m_egr_tdest),
+    .m_egr_tuser    (u_if.m_egr_tuser),
+    .m_rej_tvalid   (u_if.m_rej_tvalid),
+    .m_rej_tready   (u_if.m_rej_tready),
+    .m_rej_tdata    (u_if.m_rej_tdata),
+    .m_rej_tlast    (u_if.m_rej_tlast),
+    .s_axil_awvalid (u_if.s_axil_awvalid),
+    .s_axil_awready (u_if.s_axil_awready),
+    .s_axil_awaddr  (u_if.s_axil_awaddr),
+    .s_axil_wvalid  (u_if.s_axil_wvalid),
+    .s_axil_wready  (u_if.s_axil_wready),
+    .s_axil_wdata   (u_if.s_axil_wdata),
+    .s_axil_wstrb   (u_if.s_axil_wstrb),
+    .s_axil_bvalid  (u_if.s_axil_bvalid),
+    .s_axil_bready  (u_if.s_axil_bready),
+    .s_axil_bresp   (u_if.s_axil_bresp),
+    .s_axil_arvalid (u_if.s_axil_arvalid),
+    .s_axil_arready (u_if.s_axil_arready),
+    .s_axil_araddr  (u_if.s_axil_araddr),
+    .s_axil_rvalid  (u_if.s_axil_rvalid),
+    .s_axil_rready  (u_if.s_axil_rready),
+    .s_axil_rdata   (u_if.s_axil_rdata),
+    .s_axil_rresp   (u_if.s_axil_rresp),
+    .irq            (u_if.irq)
+  );
+
+  // test
+  initial begin
+    sur_cfg  cfg;
+    sur_test test;
+    longint  max_cycles;
+    cfg = new(ACCOUNTS, GROUPS, LIMITS, SYMBOLS, ORDERS, INDEX_SETS, POS_SETS);
+    env = new(cfg, u_if);
+    env.start();
+    test = sur_make_test(cfg.test_name, env);
+    if (test == null) begin
+      $error("unknown test '%s' (+test=NAME)", cfg.test_name);
+      $finish;
+    end
+    max_cycles = 2_000_000;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    $display("test %s: ACCOUNTS %0d, SYMBOLS %0d, ORDERS %0d, INDEX_SETS %0d, POS_SETS %0d", cfg.test_name,
+             ACCOUNTS, SYMBOLS, ORDERS, INDEX_SETS, POS_SETS);
+    fork
+      test.body();
+      begin
+        while (u_if.cycle < max_cycles)
+          @(posedge clk);
+        env.error($sformatf("the test ran past %0d cycles (+max_cycles)", max_cycles));
+      end
+    join_any
+    env.finish();
+  end
+
+  // error injection into the RAM models
+  initial begin
+    sur_mem_req req;
+    wait (env != null);
+    forever begin
+      env.mem_box.get(req);
+      req.ok   = 1'b0;
+      req.bits = 0;
+`ifndef SUR_MEM_PATHS_STUB
+      req.ok = 1'b1;
+      case (req.table_id)
+        SUR_TID_ACCOUNT: begin
+          req.bits = `SUR_MEM_BITS_ACCOUNT;
+          if (!req.query) begin
+            `SUR_MEM_INJECT_ACCOUNT(req.address, req.bit_a, req.bit_b);
+          end
+        end
+        SUR_TID_LIMIT: begin
+          req.bits = `SUR_MEM_BITS_LIMIT;
+          if (!req.query) begin
+            `SUR_MEM_INJECT_LIMIT(req.address, req.bit_a, req.bit_b);
+          end
+        end
+        SUR_TID_GROUP: begin
+          req.bits = `SUR_MEM_BITS_GROUP;
+          if (!req.query) begin
+            `SUR_MEM_INJECT_GROUP(req.address, req.bit_a, req.bit_b);
+          end
+        end
+        SUR_TID_SYMBOL: begin
+          req.bits = `SUR_MEM_BITS_SYMBOL;
+          if (!req.query) begin
+            `SUR_MEM_INJECT_SYMBOL(req.address, req.bit_a, req.bit_b);
+          end
+        end
+        SUR_TID_LOCK: begin
+          req.bits = `SUR_MEM_BITS_LOCK;
+          if (!req.query) begin
+            `SUR_MEM_INJECT_LOCK(req.address, req.bit_a, req.bit_b);
+          end
+        end
+        SUR_TID_EXPOSURE: begin
+          req.bits = `SUR_MEM_BITS_EXPOSURE;
+          if (!req.query) begin
+            `SUR_MEM_INJECT_EXPOSURE(req.address, req.bit_a, req.bit_b);
+          end
+        end
+        SUR_TID_POSITION: begin
+          req.bits = `SUR_MEM_BITS_POSITION;
+          if (!req.query) begin
+            `SUR_MEM_INJECT_POSITION(req.address, req.bit_a, req.bit_b);
+          end
+        end
+        SUR_TID_ORDER: begin
+          req.bits = `SUR_MEM_BITS_ORDER;
+          if (!req.query) begin
+            `SUR_MEM_INJECT_ORDER(req.address, req.bit_a, req.bit_b);
+          end
+        end
+        SUR_TID_INDEX: begin
+          req.bits = `SUR_MEM_BITS_INDEX;
+          if (!req.query) begin
+            `SUR_MEM_INJECT_INDEX(req.address, req.bit_a, req.bit_b);
+          end
+        end
+        default: req.ok = 1'b0;
+      endcase
+`endif
+      req.done = 1'b1;
+    end
+  end
+
+endmodule

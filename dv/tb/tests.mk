@@ -1,0 +1,96 @@
+# Top-level tests of sur_top, one testbench selected by +test=NAME
+
+TESTS += top_sanitizer
+top_sanitizer_FILES := dv/tb/sur_tb.f
+top_sanitizer_TOP := tb_top
+top_sanitizer_C := dv/c/sur_dpi.c
+top_sanitizer_ARGS := +test=sanitizer
+top_sanitizer_SEEDS := 1
+
+TESTS += top_reasons
+top_reasons_FILES := dv/tb/sur_tb.f
+top_reasons_TOP := tb_top
+top_reasons_C := dv/c/sur_dpi.c
+top_reasons_ARGS := +test=reasons
+top_reasons_SEEDS := 1
+
+# reduced tables, so that buckets, sets and handles fill up
+TESTS += top_full
+top_full_FILES := dv/tb/sur_tb.f
+top_full_TOP := tb_top
+top_full_C := dv/c/sur_dpi.c
+top_full_ARGS := +test=full -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
+top_full_SEEDS := 1
+
+TESTS += top_random
+top_random_FILES := dv/tb/sur_tb.f
+top_random_TOP := tb_top
+top_random_C := dv/c/sur_dpi.c
+top_random_ARGS := +test=random +orders=5000
+top_random_SEEDS := 1
+
+# random start state of every register of the gate; seed 7 is kept for the reset it showed
+TESTS += top_random_start
+top_random_start_FILES := dv/tb/sur_tb.f
+top_random_start_TOP := tb_top
+top_random_start_C := dv/c/sur_dpi.c
+top_random_start_ARGS := +test=random_start
+top_random_start_SEEDS := 1 7
+top_random_start_RANDOM_START := sur_top
+
+TESTS += top_throughput
+top_throughput_FILES := dv/tb/sur_tb.f
+top_throughput_TOP := tb_top
+top_throughput_C := dv/c/sur_dpi.c
+top_throughput_ARGS := +test=throughput
+top_throughput_SEEDS := 1
+
+TESTS += top_throughput_spread
+top_throughput_spread_FILES := dv/tb/sur_tb.f
+top_throughput_spread_TOP := tb_top
+top_throughput_spread_C := dv/c/sur_dpi.c
+top_throughput_spread_ARGS := +test=throughput_spread
+top_throughput_spread_SEEDS := 1
+
+TESTS += top_review
+top_review_FILES := dv/tb/sur_tb.f
+top_review_TOP := tb_top
+top_review_C := dv/c/sur_dpi.c
+top_review_ARGS := +test=review
+top_review_SEEDS := 1
+
+TESTS += top_limit_inflight
+top_limit_inflight_FILES := dv/tb/sur_tb.f
+top_limit_inflight_TOP := tb_top
+top_limit_inflight_C := dv/c/sur_dpi.c
+top_limit_inflight_ARGS := +test=limit_inflight
+top_limit_inflight_SEEDS := 1
+
+TESTS += top_reset
+top_reset_FILES := dv/tb/sur_tb.f
+top_reset_TOP := tb_top
+top_reset_C := dv/c/sur_dpi.c
+top_reset_ARGS := +test=reset
+top_reset_SEEDS := 1
+
+TESTS += top_event_port
+top_event_port_FILES := dv/tb/sur_tb.f
+top_event_port_TOP := tb_top
+top_event_port_C := dv/c/sur_dpi.c
+top_event_port_ARGS := +test=event_port
+top_event_port_SEEDS := 1
+
+TESTS += top_ecc
+top_ecc_FILES := dv/tb/sur_tb.f
+top_ecc_TOP := tb_top
+top_ecc_C := dv/c/sur_dpi.c
+top_ecc_ARGS := +test=ecc
+top_ecc_SEEDS := 1
+
+# 100,000 orders; outside the per-landing run, started with make test TESTS=top_long
+top_long_FILES := dv/tb/sur_tb.f
+top_long_TOP := tb_top
+top_long_C := dv/c/sur_dpi.c
+top_long_ARGS := +test=long +orders=100000 +max_cycles=4000000
+top_long_SEEDS := 1
+top_long_TIMEOUT := 3600
