@@ -8,12 +8,16 @@ SHELL := /bin/bash
 MAKEFLAGS += --keep-going --no-print-directory
 
 include tools/tools.mk
+include model/model.mk
 
 TOP           := sur_top
 RTL_LIST      := rtl/sur.f
 MODEL_LIST    := dv/models/models.f
 LAYOUT_PARAMS := syn/layout_params.f
 KNOWN_ISSUES  := doc/known_issues.rst
+SDC           := syn/sur_top.sdc
+ASAP7_PLATFORM ?= $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7
+SYNTH_UNITS   := sur_ing sur_evt sur_map sur_arith sur_wot sur_exp sur_vdt sur_csr sur_tbl
 BUILD         := build
 
 JOBS    ?= 4
@@ -27,13 +31,15 @@ include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/tb/tests.mk)
 MUTANT_TABLE := dv/mutants.tsv
 MUTANT_UNITS := arith crc32 csr ecc evt exp fifo ing map mul ram rec tbl vdt wot
 
-.PHONY: all help lint test elab mutants versions clean
+.PHONY: all help lint test elab synth mutants versions clean
 all: lint test elab
 
 help:
 	@echo "make lint              Verilator and slang on both builds and the testbenches"
 	@echo "make test [TESTS=...]  simulation regression (JOBS=$(JOBS), TIMEOUT=$(TIMEOUT) s per run)"
 	@echo "make elab              design rule check of the elaborated design"
+	@echo "make synth             synthesis and timing at full size, layout size and per unit"
+	@echo "make model             the protocol and pipeline models (outside CI)"
 	@echo "make mutants           mutants of the units in MUTANT_UNITS"
 	@echo "make versions          tool versions"
 
@@ -137,3 +143,11 @@ elab-layout:
 mutants: $(MANIFEST)
 	@python3 scripts/mutants_run --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" \
 	  --manifest $(MANIFEST) --hook $(SIM_RUN) --jobs $(JOBS) --out $(BUILD)/mutants
+
+# Synthesis
+
+synth:
+	@$(call require_file,$(RTL_LIST)) && $(call require_file,$(LAYOUT_PARAMS)) && $(call require_file,$(SDC))
+	@$(SYNTH_RUN) --top $(TOP) --files $(RTL_LIST) --sdc $(SDC) --platform $(ASAP7_PLATFORM) \
+	  --out $(BUILD)/synth --run full:$(TOP) --run layout:$(TOP):$(LAYOUT_PARAMS) \
+	  $(foreach unit,$(SYNTH_UNITS),--run $(unit):$(unit))
