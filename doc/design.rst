@@ -204,7 +204,7 @@ decision. The third column counts those operations.
 =================  ======  ==========  =========================================================
 Table              Read    Ahead       Forwarded in
 =================  ======  ==========  =========================================================
-INDEX              P0, P1  11 ahead    ``sur_wot_snoop`` at P0 to P10, by key and by bucket
+INDEX              P0, P1  11 ahead    ``sur_wot_snoop`` at P0 to P10, inserts and removals, by key and bucket
 ORDER, pending     P3      8 ahead     ``sur_wot_snoop`` at P3 to P10, by handle
 LOCK               P6      5 ahead     ``sur_map`` lock view at P6 to P10, by word
 EXPOSURE           P6      5 ahead     ``sur_exp_acc`` at P8 to P10, by account

@@ -696,7 +696,9 @@ not fit the gate's record is caught.
                                         UNSOL_CANCEL, 9 REF_PRICE
    [15:8]     1      session            Session of the order, 0 to 15. Ignored by
                                         REF_PRICE.
-   [31:16]    2-3    symbol             REF_PRICE only.
+   [31:16]    2-3    symbol, or gate    REF_PRICE: the symbol. CANCEL_REJECT: bit 16 is 1
+                     flag               when the rejected cancel was a GATE_CANCEL and 0
+                                        when it was the client's. Zero otherwise.
    [63:32]    4-7    token              The order's token. REPLACE_ACK: the original's
                                         token. REPLACE_REJECT: the replacement's token.
    [95:64]    8-11   token 2, or        REPLACE_ACK: the replacement's token. Other
@@ -797,7 +799,7 @@ a code in capitals is the reject or alarm raised, with no change. The column
    CANCEL_ACK           EV_UNKNOWN  close     EV_STATE    close     close        close
    UNSOL_CANCEL         EV_UNKNOWN  close     EV_STATE    close     close        close
    EXCH_REJECT          EV_UNKNOWN  close     EV_STATE    close     close        close
-   CANCEL_REJECT        EV_UNKNOWN  same      same        same      WORKING      same
+   CANCEL_REJECT        EV_UNKNOWN  same      same        same      see below    same
    REPLACE_ACK op 1     EV_UNKNOWN  EV_STATE  EV_STATE    EV_STATE  EV_STATE     close
    REPLACE_ACK op 2     EV_UNKNOWN  EV_STATE  WORKING     EV_STATE  EV_STATE     EV_STATE
    REPLACE_REJECT       EV_UNKNOWN  EV_STATE  close       EV_STATE  EV_STATE     EV_STATE
@@ -823,8 +825,14 @@ The effects behind the table are these.
 - REPLACE_REJECT closes the replacement. The original (the replacement's link)
   goes back to ``WORKING`` only when it is still ``REPLACE_SENT`` and its link is
   this replacement. Otherwise it is left alone.
-- CANCEL_REJECT also clears the cancel-pending mark of the order's wash slot, if
-  the slot is marked. That is how a rejected gate cancel is undone.
+- A CANCEL_REJECT answers exactly one of the two cancels an order can have in
+  flight, and its gate flag says which. With the flag set it clears the
+  cancel-pending mark of the order's wash slot, if the slot is marked, and changes
+  nothing else. That is how a rejected gate cancel is undone. With the flag clear
+  it answers the client's cancel: a ``CANCEL_SENT`` order goes back to
+  ``WORKING`` and the wash mark is left alone. Without the flag, a rejected gate
+  cancel could end the client's ``CANCEL_SENT`` or a rejected client cancel could
+  clear the mark of a gate cancel still in flight.
 - REF_PRICE sets the symbol's reference price, sets its valid flag and stores
   ``time_ns`` of its launch cycle as the reference time, whatever the symbol
   record's own valid flag is.
