@@ -87,7 +87,8 @@ top_ecc_C := dv/c/sur_dpi.c
 top_ecc_ARGS := +test=ecc
 top_ecc_SEEDS := 1
 
-# 100,000 orders; outside the per-landing run, started with make test TESTS=top_long
+# 100,000 descriptors, 5% of them corrupted
+TESTS += top_long
 top_long_FILES := dv/tb/sur_tb.f
 top_long_TOP := tb_top
 top_long_C := dv/c/sur_dpi.c
