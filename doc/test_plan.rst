@@ -106,64 +106,64 @@ Tests
 
 .. table:: Tests in ``dv/tb/tests.mk``
 
-   =======================  ==============================================================
-   Test                     What it does
-   =======================  ==============================================================
-   ``top_sanitizer``        Every sanitizer reason and their priority: the worked example
-                            of the specification, truncation with a descriptor at once
-                            behind it, three to five beats without ``tlast``, ``tuser``
-                            errors on either beat and a session change, bit flips in every
-                            part of the packet, sequence gaps, repeats and the wrap at
-                            2^32, every illegal field, and the sessions interleaved at
-                            full rate.
-   ``top_reasons``          Every later reason that is built, each at its edge where the
-                            specification gives one (collar and market bound examples,
-                            notional of 2^63 and 2^64, limits at and one above their
-                            maximum, a negative maximum position), kill switches against
-                            cancels, group moves, duplicate ids across sessions, the
-                            order states behind ``ORDER_CLOSING``, priorities among the
-                            limit checks, and read-back of every table.
-   ``top_full``             Reduced sizes (``ORDERS`` 64, ``INDEX_SETS`` and ``POS_SETS``
-                            16). Nine index keys with the same two buckets back to back,
-                            nine positions with the same two sets, then every handle used.
-                            Expects ``INDEX_FULL``, ``POSITION_FULL`` and ``ORDERS_FULL``,
-                            checks the index way of every record, and reads beyond the
-                            configured depths (launched, ``BAD_CMD``).
-   ``top_random``           5,000 packets from 16 sessions, 5 % corrupted (bit flips,
-                            truncation, truncation followed by a good packet, missing
-                            ``tlast``, bad CRC, illegal fields, ``tuser`` errors,
-                            sequence gaps), cancels and replaces, random and long
-                            backpressure on both outputs, and table commands every few
-                            hundred cycles: limit rewrites, kill toggles, reference
-                            changes and reads of every readable table.
-   ``top_random_start``     1,500 packets of the same flow with every register of
-                            ``sur_top`` started at a random value (seeds 1 and 7).
-   ``top_long``             100,000 packets with both outputs ready. Requires no ingress
-                            stall. Outside the per-landing run.
-   ``top_throughput``       2,000 orders back to back on one account and one symbol.
-                            Requires no stall and a latency of exactly 24 cycles.
-   ``top_throughput_spread``The same on one account and 128 symbols, so that no wash side
-                            fills up.
-   ``top_review``           Cancels, duplicates and replaces 2 to 24 slots after their
-                            order, a notional of exactly 2^64, and the reservation of a
-                            replace (full new quantity at the new price).
-   ``top_limit_inflight``   Orders at full rate on one account while its open buy limit
-                            is lowered below the exposure, raised again, then the working
-                            and quantity limits lowered. Requires no stall.
-   ``top_reset``            Reads, a write and a packet waiting through reset, register
-                            reset values during the sweep, a table command issued in the
-                            sweep, zero tables after it, ``TBL_CMD`` while busy, refused
-                            commands, a reset in mid-traffic and short resets in the sweep.
-   ``top_event_port``       A garbage event waiting through reset and a reference price
-                            after the sweep.
-   ``top_ecc``              Every single-bit error of one word of each table read back by
-                            a table command, 32 double-bit errors per word, single-bit
-                            errors in the index found by cancels, and double-bit errors
-                            found by orders: the order fails ``ECC``, the account stays
-                            locked until software clears it, and the repaired account
-                            passes. Errors in exposure, position and order words stay
-                            until the word is written again.
-   =======================  ==============================================================
+   ==========================  ==============================================================
+   Test                        What it does
+   ==========================  ==============================================================
+   ``top_sanitizer``           Every sanitizer reason and their priority: the worked example
+                               of the specification, truncation with a descriptor at once
+                               behind it, three to five beats without ``tlast``, ``tuser``
+                               errors on either beat and a session change, bit flips in every
+                               part of the packet, sequence gaps, repeats and the wrap at
+                               2^32, every illegal field, and the sessions interleaved at
+                               full rate.
+   ``top_reasons``             Every later reason that is built, each at its edge where the
+                               specification gives one (collar and market bound examples,
+                               notional of 2^63 and 2^64, limits at and one above their
+                               maximum, a negative maximum position), kill switches against
+                               cancels, group moves, duplicate ids across sessions, the
+                               order states behind ``ORDER_CLOSING``, priorities among the
+                               limit checks, and read-back of every table.
+   ``top_full``                Reduced sizes (``ORDERS`` 64, ``INDEX_SETS`` and ``POS_SETS``
+                               16). Nine index keys with the same two buckets back to back,
+                               nine positions with the same two sets, then every handle used.
+                               Expects ``INDEX_FULL``, ``POSITION_FULL`` and ``ORDERS_FULL``,
+                               checks the index way of every record, and reads beyond the
+                               configured depths (launched, ``BAD_CMD``).
+   ``top_random``              5,000 packets from 16 sessions, 5 % corrupted (bit flips,
+                               truncation, truncation followed by a good packet, missing
+                               ``tlast``, bad CRC, illegal fields, ``tuser`` errors,
+                               sequence gaps), cancels and replaces, random and long
+                               backpressure on both outputs, and table commands every few
+                               hundred cycles: limit rewrites, kill toggles, reference
+                               changes and reads of every readable table.
+   ``top_random_start``        1,500 packets of the same flow with every register of
+                               ``sur_top`` started at a random value (seeds 1 and 7).
+   ``top_long``                100,000 packets with both outputs ready. Requires no ingress
+                               stall. About 75 seconds.
+   ``top_throughput``          2,000 orders back to back on one account and one symbol.
+                               Requires no stall and a latency of exactly 24 cycles.
+   ``top_throughput_spread``   The same on one account and 128 symbols, so that no wash side
+                               fills up.
+   ``top_review``              Cancels, duplicates and replaces 2 to 24 slots after their
+                               order, a notional of exactly 2^64, and the reservation of a
+                               replace (full new quantity at the new price).
+   ``top_limit_inflight``      Orders at full rate on one account while its open buy limit
+                               is lowered below the exposure, raised again, then the working
+                               and quantity limits lowered. Requires no stall.
+   ``top_reset``               Reads, a write and a packet waiting through reset, register
+                               reset values during the sweep, a table command issued in the
+                               sweep, zero tables after it, ``TBL_CMD`` while busy, refused
+                               commands, a reset in mid-traffic and short resets in the sweep.
+   ``top_event_port``          A garbage event waiting through reset and a reference price
+                               after the sweep.
+   ``top_ecc``                 Every single-bit error of one word of each table read back by
+                               a table command, 32 double-bit errors per word, single-bit
+                               errors in the index found by cancels, and double-bit errors
+                               found by orders: the order fails ``ECC``, the account stays
+                               locked until software clears it, and the repaired account
+                               passes. Errors in exposure, position and order words stay
+                               until the word is written again.
+   ==========================  ==============================================================
 
 Design-review cases
 -------------------
@@ -188,6 +188,34 @@ Design-review cases
    B1    ``top_full`` for full buckets and sets at reduced sizes.
    B3    ``top_long`` and ``top_throughput``: no ingress stall.
    B5    ``top_limit_inflight``: no stall while limits change at full load.
+   ====  ===========================================================================
+
+Planned tests
+-------------
+
+These cases have a rule in the interface specification but need a unit that is not built yet. Each becomes a
+directed test when that unit lands.
+
+.. table:: Planned directed tests
+
+   ====  ===========================================================================
+   Case  Test
+   ====  ===========================================================================
+   S1    Cancel-resting policy: a buy at 101 against a working sell at 100 of its group
+         is rejected with ``WASH_RETRY`` while one gate cancel leaves; a resend while the
+         cancel is pending gets ``WASH_PENDING``; after the cancel ack a resend passes.
+   S3    A resting sell launched two cycles before the crossing buy: the gate cancel
+         leaves egress no earlier than the c24 of the buy, after the sell's own beat.
+   S4    A fill of 40 on a 100-lot order in the slot before a replace to 100 at 11:
+         the replacement reserves 100 x 11, and the replace ack with leaves 60
+         releases 40 x 11. (``top_review`` already checks the reservation at the
+         replace.)
+   S5    4,096 groups each placing one order in 8 symbols at full size: 32,768
+         distinct group-and-symbol pairs, none rejected for a full wash set.
+   M1    Protocol model case 1: a gate cancel and a client cancel of one order both
+         in flight, each rejected in turn, with the gate flag telling them apart.
+   M2    Protocol model case 2: a close followed by a new order with the same key at
+         every distance from 1 to 12 slots, and the variant with a full bucket.
    ====  ===========================================================================
 
 Cover points
