@@ -23,14 +23,14 @@ Ordinary operation
        after its new order found no entry, and two fills six slots apart lost one.
      - High
      - Forwarding spans every table's own read stage to P11: eleven operations for the index, eight for records.
-     - Not covered yet
+     - ``wot_cancel_distance``, ``wot_duplicate_distance``, ``top_review``
    * - R2
      - Two different keys in one wash set, index bucket or position set both took the same free way, because
        forwarding compared keys only. The second insert overwrote the first.
      - High
      - In-flight inserts carry set, way and key. Later operations on the same set mask claimed ways, and the full
        check counts in-flight claims.
-     - Not covered yet
+     - ``wot_bucket_pair``, ``exp_set_share``, ``top_full``
    * - R3
      - The wash compare at P9 missed the operation one slot ahead, so a buy was rejected against a sell whose cancel
        ack had just been applied. Free-slot counts had the same gap.
@@ -69,21 +69,21 @@ Limits, errors and mode changes
      - High
      - A control operation that has waited 256 cycles takes the next slot ahead of events and orders.
        Single-stage table operations share a slot with an event that does not use those tables.
-     - Not covered yet
+     - ``top_limit_inflight``, and ``vdt_frame`` for the 256-cycle bound
    * - L2
      - A scrub read passed a write parked in the write buffer and then wrote the stale word back over it, losing a
        reservation.
      - High
      - Scrub reads merge with the write buffer, a scrub write-back is dropped if the address was written after the
        scrub read, and a double-bit word is never written back.
-     - Not covered yet
+     - ``tbl_scrub_race`` on the table's scrub port (the scrubber that drives it is not built yet)
    * - L3
      - An account moved to another group while it had a working sell at 100 sent a buy at 101. The buy was matched
        only against the new group and crossed the account's own order.
      - High
      - The exposure record keeps the working-order count and the group those orders were accepted under. New orders
        and replaces are rejected (group move pending) until the count is zero.
-     - Not covered yet
+     - ``exp_group_move``, ``top_reasons``
    * - L4
      - Cancel-resting removed the resting slot at once. The exchange rejected the gate's cancel, the resting order
        stayed live, and a later buy crossed it unseen.
@@ -96,12 +96,12 @@ Limits, errors and mode changes
        check bits and unlocked an account that software had not cleared.
      - High
      - A double-bit error in a lock word reads as all locked, and the word is rewritten all locked.
-     - Not covered yet
+     - ``map_directed``, ``top_ecc``
    * - L6
      - A packet without tlast on beat 2 swallows what follows up to its tlast.
      - Not a fault
      - Every packet, from one tlast to the next, gets exactly one verdict.
-     - Not covered yet
+     - ``ing_sanitizer``, ``top_sanitizer``, ``top_random``
 
 Budgets
 -------
@@ -119,20 +119,20 @@ Budgets
      - With random keys a single 4-way hash rejects about 20% of 64K positions and 3.8% of 32K orders.
      - High
      - Two-choice hashing over two sub-tables for the index (2 x 8K x 4) and positions (2 x 16K x 4).
-     - Not covered yet
+     - Partly: ``top_full`` fills buckets and sets at reduced sizes, and ``exp_load`` places 1,024 random positions in 2 x 256 x 4 sets with none full. No run places 32K orders or 64K positions at full size.
    * - B2
      - Index ways that shared a macro word made every removal a read-modify-write, so closing events needed an index
        read that collided with order reads.
      - High
      - Each index way sits in macros of its own and the record keeps its way, so a removal is a plain write.
-     - Not covered yet
+     - Not covered yet: removals come with closes, which need the event reconciler
    * - B3
      - A 16-entry write buffer less the 14 writes still in flight after a stall left two usable entries, and two
        streams in one bank stalled ingress at the target rate.
      - Medium
      - 32 entries. A read that hits the buffer skips its bank so the bank drains, and the watermark reserves only
        the writes that can still arrive.
-     - Not covered yet
+     - ``tbl_two_keys``, ``tbl_aligned``, and no ingress stall in ``top_long`` and ``top_throughput``
    * - B4
      - An 8K execution-ID filter evicts an ID within about 1,200 fills, so a late repeated fill would be applied
        twice.
@@ -145,7 +145,7 @@ Budgets
        the event backlog.
      - Medium
      - Control operations on single-stage tables share a slot with an event that does not use those tables.
-     - Not covered yet
+     - ``top_limit_inflight``
 
 Second review
 -------------
@@ -166,30 +166,30 @@ Second review
      - High
      - Under this policy too the crossing order is rejected (reason wash retry) while the gate cancels are sent.
        A resubmission passes once the resting orders are closed.
-     - Not built yet (wash matcher)
+     - Not built yet (wash matcher). A planned test is in the test plan
    * - S2
      - A notional of 2^64 (price 2^34 equal to the reference, quantity 2^30) wrapped to zero in a 64-bit compare,
        reserved nothing and passed every limit.
      - High
      - The full 96-bit product is kept, and an order whose notional is 2^63 or more is rejected (notional range).
        Limit compares carry a guard bit, and fill notionals saturate.
-     - Not covered yet
+     - ``arith_corners``, ``top_reasons``, ``top_review``
    * - S3
      - A gate cancel queued by an order launched two cycles after the resting order could leave on egress before
        the resting order itself. The exchange rejected the cancel and the resting order stayed live.
      - High
      - A generated cancel becomes eligible only at the c24 point of the order that caused it, and verdicts go
        first, so every target has already left.
-     - Not built yet (wash matcher)
+     - Not built yet (wash matcher). A planned test is in the test plan
    * - S4
      - A replace launched one slot after a fill of 40 on a 100-lot order reserved 100 x 11 at its multiply, which
        starts before the fill is decided, while the serial result is 60 x 11.
      - High
      - A replacement's leaves are its full new quantity until the replace ack sets the exchange's leaves, so its
        reservation depends only on the descriptor. The ack releases the difference.
-     - Not covered yet
+     - ``top_review`` checks the reservation at the replace. The fill that meets it needs the event reconciler and is a planned test.
    * - S5
      - 4,096 groups each placing one order in 8 symbols need 32,768 wash entries, but the store had 8,192.
      - High
      - The wash store has 2 x 4,096 sets x 8 ways, sized for 32K distinct pairs with hashing slack.
-     - Not built yet (wash matcher)
+     - Not built yet (wash matcher). A planned test is in the test plan
