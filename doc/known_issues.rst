@@ -1,0 +1,52 @@
+Known issues
+============
+
+This is the one list of what the gate does not do yet, which tests fail and why, which targets are not measured,
+and which weaknesses are known. A test named in the first section still runs in ``make test``. It is reported as a
+known failure and does not fail the run, and it leaves this list when it passes.
+
+Failing tests
+-------------
+
+- ``top_event_port``: the event reconciler is not built, so ``s_evt_tready`` stays low and no event beat is taken.
+- ``top_throughput``: the wash matcher is not built, so the 17th working buy of one group and symbol is forwarded
+  where the specification rejects it with ``WASH_SIDE_FULL``. The same run measures no ingress stall and a latency
+  of exactly 24 cycles for every verdict.
+
+Features not built
+------------------
+
+- Event reconciler. Event ingress holds ``s_evt_tready`` low, so no ack, fill, cancel ack, replace ack, reject or
+  reference-price event is applied. Working orders therefore never close, handles are never recycled, and no event
+  alarm is raised (``IRQ_STATUS.ALARM`` is never set). Reference prices are set by SYMBOL table writes only.
+- Wash matcher. No ``WASH_*`` reason is ever given and no gate cancel is generated. The group policy is read and
+  left unused.
+- Throttles and the repeated-order window. ``THROTTLE_SESS``, ``THROTTLE_ACCT`` and ``REPEAT`` are never given, and
+  ``THR_INTERVAL``, ``THR_SESS``, ``THR_ACCT`` and ``REPEAT_NS`` have no effect.
+- Scrub. ``CTRL.SCRUB_EN`` has no effect. The tables' scrub ports exist and are tested in the table's own unit test,
+  but nothing drives them.
+- The free list of handles has no check bits.
+
+Checks not run
+--------------
+
+- Line and branch coverage, formal proofs, layout (``make pnr``) and equivalence checks of netlists have no make
+  target yet and were not run.
+- The 100,000-order run (``make test TESTS=top_long``) is outside the per-landing run.
+
+Weaknesses
+----------
+
+- Each unit reports at most one ECC finding per cycle. ``sur_wot`` reads up to ten words in a cycle, so under
+  several simultaneous single-bit errors a single-bit report can be lost and ``ECC_SINGLES`` undercounts. Double-bit
+  reports are kept ahead of single-bit ones, and a checker assertion flags a lost double.
+- A double-bit error in a word that software cannot rewrite (exposure, positions, index, order records) keeps
+  rejecting every order that uses the word until the next reset, because no scrub or table write repairs it.
+- ``sur_exp`` reports an ECC error on a word that was rewritten while its read was in flight, although the
+  operation uses the forwarded value. The count can then exceed the specification's, which counts errors only in
+  words an operation uses.
+- At reduced table sizes ``sur_exp`` does not know ``SYMBOLS``, so an order whose symbol lies between ``SYMBOLS`` and
+  16,383 still reads positions, and a double-bit error found there gives ``ECC`` where the specification says the
+  word is not used.
+- ``sur_csr`` delays an AXI4-Lite read while its reason-counter queue is backed up, and holds writes to ``TBL_ADDR``
+  and ``TBL_DATA`` while a table command waits to launch, up to the length of the init sweep.

@@ -1,0 +1,87 @@
+# Surin-PTR
+
+Surin-PTR is an inline pre-trade risk gate for equity order flow, written in Verilog-2005 for the ASAP7 PDK at
+320 MHz. It sits between 16 order-entry sessions and the exchange-facing engines. Each 64-byte order descriptor is
+checked for integrity, against its account's limits, locks and kill switches, against the symbol's reference price
+and against the account's working orders, and is forwarded only when every check passes. Anything else gets one
+reject with one reason code. Every verdict leaves exactly 24 cycles after the last beat of its descriptor.
+
+```
+                +------------------------------------------------------------------+
+ order ingress  |  sur_ing ----> sur_evt: slot arbiter, launch bus at P0            |
+ 256-bit ------>|  sanitizer       |                                               |
+                |       +----------+-----------+-------------+-------------+       |
+ event ingress  |       v          v           v             v             |       |
+ 256-bit ------>|   sur_map    sur_arith    sur_wot       sur_exp          |       |
+ (held off)     |   accounts,  symbols,     index,        exposure,        |       |
+                |   limits,    notional,    order         positions,       |       |
+                |   groups,    collars      records,      decision loop    |       |
+                |   locks                   handles                        |       |
+                |       |          |           |             |             |       |
+                |       +----------+-----+-----+-------------+             |       |
+                |                        v                                 |       |
+                |                     sur_vdt: merge at P10, align to c24 -------------> egress 256-bit
+                |                                                          |  ------> rejects, notices 128-bit
+ AXI4-Lite <--->|  sur_csr: registers, table commands, counters, irq  -----+       |
+                +------------------------------------------------------------------+
+```
+
+## Features
+
+- Two-beat descriptors (new, cancel, replace) with CRC-32, per-session sequence numbers and field checks, one reason
+  code per reject by a fixed priority, and one verdict per packet however it is framed.
+- Account, limit, group and symbol records loaded by indirect table commands, with limit updates that fall between
+  two orders.
+- Reference-price collars by cross-multiplication, stale and missing references, and the full 96-bit notional,
+  rejected when it does not fit the accumulators.
+- Working orders indexed by session and client order ID with two-choice hashing, tokens with generations, duplicate,
+  unknown and closing orders, and table-full rejects.
+- Exposure, credit, working-order count and position per account and account-symbol, reserved on accept, with the
+  same key allowed in every cycle.
+- SECDED on every table word, double-bit errors reject the order and lock its account until software clears it.
+- Serial semantics: the result equals executing the operations one at a time in launch order, and every verdict
+  carries the state stamp that lets a model replay it.
+
+The event reconciler, the wash-trade matcher, the throttles and the background scrub are specified but not built.
+`doc/known_issues.rst` lists them with everything else that is missing or failing.
+
+## Measured results
+
+| Figure | Requirement | Measured | Make target |
+|---|---|---|---|
+| Ingress stalls while both outputs are ready | none | 0 in 201,310 cycles with a beat offered, 100,605 descriptors | `make test TESTS=top_long` |
+| Same, every order on one account and symbol | none | 0 over 2,000 orders back to back | `make test TESTS=top_throughput` (fails on the missing wash matcher, see known issues) |
+| Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,605 verdicts | `make test TESTS=top_long` |
+| 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed (100,605 verdicts, 77,776 rejects) | `make test TESTS=top_long` |
+| Single-bit and double-bit SRAM errors | every single corrected, every double detected | every bit of one word of each table corrected, 32 double-bit errors per word detected | `make test TESTS=top_ecc` |
+| Init sweep after reset | | 8,196 cycles at full size | `make test TESTS=top_sanitizer` (log) |
+| Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
+| Clock at the slow corner | 3,125 ps | see `doc/known_issues.rst` | `make synth` |
+
+## Documents
+
+- `doc/interface.rst`: the specification, everything seen at the ports and registers.
+- `doc/design.rst`: the microarchitecture, the slot pipeline and the tables.
+- `doc/design_review.rst`: the review findings on the plan and the tests that cover them.
+- `doc/test_plan.rst`: the top-level testbench and its tests.
+- `doc/model.rst`: the protocol and pipeline models (`make model`, which needs the Debian package `rumur`).
+- `doc/known_issues.rst`: what is missing, failing or not yet measured.
+- `sw/sur_regs.h`: the register map for software.
+- `tools/README.rst`: which tool runs each step, and their versions.
+
+## Building and testing
+
+The test command, run by CI, is:
+
+```
+make lint test elab
+```
+
+`make lint` runs Verilator -Wall and slang on the full-size build and on the reduced-size layout build
+(`syn/layout_params.f`), and slang on every testbench. `make test` runs every unit and top-level test in the
+simulator on fixed seeds with assertions on and ends with one line `N passed, N failed`; tests named in
+`doc/known_issues.rst` still run but do not fail it. `make elab` checks the whole design for latches,
+combinational loops and undriven or multiply driven nets. `make mutants` applies the deliberate test bugs of
+`dv/mutants.tsv`, each to a copy of the RTL, and runs the test that must catch it; CI runs it too. `make synth`
+and `make model` run outside CI. `make help` lists the targets. CI (`.ci/run`) installs the Debian packages it
+needs and expects the simulator, synthesis and lint tools of `tools/README.rst` on the machine.
