@@ -148,6 +148,7 @@ module tb_sur_map;
   int                   errors = 0;
   int                   reason_seen [256];
   int                   ctl_busy_until = 0;
+  bit                   stall_seen [RING];
   bit                   global_kill_setting = 0;
   logic [15:0]          session_kill_setting = '0;
 
@@ -429,6 +430,7 @@ module tb_sur_map;
     @(negedge clk);
     if (rst_n)
       check_outputs();
+    stall_seen[slot(cycle)] = (map_stall === 1'b1);
     apply_inject();
     csr_global_kill = global_kill_setting;
     csr_session_kill = session_kill_setting;
@@ -790,6 +792,48 @@ module tb_sur_map;
     idle_cycles(12);
   endtask
 
+  // The arbiter sees map_stall one cycle late and may still launch in the
+  // cycle after that, so we hold an order only when the stall was seen two
+  // cycles ago. Every order of the burst finds four single-bit errors, one in
+  // each table, which is four reports a cycle against one drained.
+  task automatic report_burst(int orders);
+    int account = 600;
+    int limit = 50;
+    int group = 50;
+    int word = account / 64;
+    int held = 0;
+    bit stalled = 0;
+    step(side(SUR_TID_ACCOUNT, 1, account, SUR_LIM_W'(make_account(1, 0, group, limit))));
+    step(side(SUR_TID_LIMIT, 1, limit, random_limits()));
+    step(side(SUR_TID_GROUP, 1, group, SUR_LIM_W'(1)));
+    step(lock_op(LOCK_CLEAR, account));
+    inject(SUR_TID_ACCOUNT, account, 0);
+    inject(SUR_TID_LIMIT, limit, 0);
+    inject(SUR_TID_GROUP, group, 0);
+    inject(SUR_TID_LOCK, word, 0);
+
+    for (int n = 0; n < orders; n++) begin
+      while (stall_seen[slot(cycle - 2)]) begin
+        stalled = 1;
+        held++;
+        step(nothing());
+      end
+      step(order(account, SUR_RSN_NONE, (n % 3 == 2) ? SUR_OP_REPLACE : SUR_OP_NEW));
+    end
+    idle_cycles(12);
+    $display("report burst: %0d orders, held for %0d cycles", orders, held);
+    if (!stalled)
+      fail("four reports a cycle never raised map_stall");
+
+    // a clean account afterwards reports nothing
+    step(side(SUR_TID_ACCOUNT, 1, account, SUR_LIM_W'(make_account(1, 0, group, limit))));
+    step(side(SUR_TID_LIMIT, 1, limit, random_limits()));
+    step(side(SUR_TID_GROUP, 1, group, SUR_LIM_W'(1)));
+    step(lock_op(LOCK_CLEAR, account));
+    step(order(account, SUR_RSN_NONE));
+    idle_cycles(12);
+  endtask
+
   task automatic random_traffic(int operations);
     for (int n = 0; n < operations; n++) begin
       request_t r = nothing();
@@ -868,6 +912,7 @@ module tb_sur_map;
     for (int n = 0; n < RING; n++) begin
       pending[n] = '{default: '0};
       order_source[n] = nothing();
+      stall_seen[n] = 0;
     end
     foreach (account_rec[n]) begin
       account_rec[n] = '0;
@@ -901,6 +946,8 @@ module tb_sur_map;
       kill_switches();
     end else if (scenario == "random") begin
       random_traffic(operations);
+    end else if (scenario == "report_burst") begin
+      report_burst(operations);
     end else begin
       fail($sformatf("unknown scenario %s", scenario));
     end

@@ -26,3 +26,10 @@ map_rec_ram_TOP := tb_sur_rec_ram
 map_rec_ram_C :=
 map_rec_ram_ARGS :=
 map_rec_ram_SEEDS := 1
+
+TESTS += map_report_burst
+map_report_burst_FILES := dv/unit/map/map.f
+map_report_burst_TOP := tb_sur_map
+map_report_burst_C :=
+map_report_burst_ARGS := +scenario=report_burst +operations=200
+map_report_burst_SEEDS := 1 2
