@@ -79,6 +79,10 @@ output [15:0] ari_ecc_addr;
   localparam [14:0] COLLAR_SCALE = 15'd10000;
   localparam [SUR_PRICE_W-1:0] PRICE_MAX = {1'b0, {(SUR_PRICE_W - 1){1'b1}}};
   localparam [SUR_PRICE_W-1:0] PRICE_MIN = {1'b1, {(SUR_PRICE_W - 1){1'b0}}};
+  localparam DIFFERENCE_W = SUR_PRICE_W + 1;
+  localparam LOW_W = 32;
+  localparam HIGH_W = DIFFERENCE_W - LOW_W;
+  localparam PIECES_W = LOW_W + 1 + 2 * HIGH_W;
 
   // launch decode
   wire new_or_replace_p0;
@@ -97,7 +101,7 @@ output [15:0] ari_ecc_addr;
   reg [2*SUR_RULE_CODE_W-1:0] rule_codes_at [1:2];
   reg [SUR_TIME_W-1:0] time_at [1:2];
   reg [SUR_TIME_W-1:0] stale_limit_at [1:3];
-  reg [SUR_PRICE_W-1:0] price_at [1:5];
+  reg [SUR_PRICE_W-1:0] price_at [1:4];
   reg [SUR_QTY_W-1:0] quantity_at [1:8];
 
   // symbol record at P2
@@ -106,24 +110,30 @@ output [15:0] ari_ecc_addr;
   wire record_double_p2;
   wire symbol_init_done;
   wire [SUR_PRICE_W-1:0] ref_price_p2;
+  wire [SUR_TIME_W-1:0] ref_time_p2;
   wire [SUR_BP_W-1:0] collar_p2;
 
   // reference age and price distance
-  reg [SUR_TIME_W-1:0] age_p3;
-  reg [SUR_PRICE_W:0] above_p3;
-  reg [SUR_PRICE_W:0] below_p3;
+  reg [PIECES_W-1:0] age_pieces_p3;
+  reg [PIECES_W-1:0] above_pieces_p3;
+  reg [PIECES_W-1:0] below_pieces_p3;
+  wire [DIFFERENCE_W-1:0] age_p3;
+  wire unused_age_top;
+  wire [SUR_PRICE_W:0] above_p3;
+  wire [SUR_PRICE_W:0] below_p3;
   reg [SUR_PRICE_W-1:0] ref_price_p3;
   wire [SUR_PRICE_W:0] distance_p3;
 
   // multipliers
-  wire [SUM_W-1:0] bound_sum_p5;
-  wire [SUM_W-1:0] collar_sum_p6;
+  wire [SUM_W-1:0] bound_sum_p4;
+  reg [SUM_W-1:0] bound_sum_p5;
   reg [SUM_W-1:0] bound_sum_p6;
-  wire [BOUND_W-1:0] bound_p5;
-  wire bound_fits_p5;
-  wire [SUR_PRICE_W-1:0] bound_clamped_p5;
-  wire [SUR_PRICE_W-1:0] operand_p5;
-  reg [SUR_PRICE_W-1:0] operand_at [6:9];
+  wire [SUM_W-1:0] collar_sum_p6;
+  wire [BOUND_W-1:0] bound_p4;
+  wire bound_fits_p4;
+  wire [SUR_PRICE_W-1:0] bound_clamped_p4;
+  wire [SUR_PRICE_W-1:0] operand_p4;
+  reg [SUR_PRICE_W-1:0] operand_at [5:9];
   wire [SUR_PRODUCT_W-1:0] product_p8;
   reg [SUR_NOTIONAL_W-1:0] notional_p9;
 
@@ -135,7 +145,7 @@ output [15:0] ari_ecc_addr;
   reg [9:4] stale_at;
   reg [9:7] collar_at;
   reg [9:6] quantity_over_at;
-  reg [8:6] bound_high_at;
+  reg [8:5] bound_high_at;
   reg [SUR_NOTIONAL_W-1:0] notional_limit_at [6:8];
   wire range_p8;
   reg range_at9;
@@ -206,7 +216,7 @@ output [15:0] ari_ecc_addr;
     stale_limit_at[2] <= stale_limit_at[1];
     stale_limit_at[3] <= stale_limit_at[2];
     price_at[1] <= op_desc_p0[SUR_D_PRICE +: SUR_PRICE_W];
-    for (stage = 2; stage <= 5; stage = stage + 1)
+    for (stage = 2; stage <= 4; stage = stage + 1)
       price_at[stage] <= price_at[stage-1];
     quantity_at[1] <= op_desc_p0[SUR_D_QTY +: SUR_QTY_W];
     for (stage = 2; stage <= 8; stage = stage + 1)
@@ -251,25 +261,62 @@ output [15:0] ari_ecc_addr;
     end
   end
 
+  // We split each subtract at bit 32, register the low half with its borrow
+  // and the high half for both borrows, and pick the high half at P3. Neither
+  // a full-width carry chain nor a borrow select behind the low half meets the
+  // clock. The complement add gives the difference less one.
+  function [PIECES_W-1:0] pieces;
+    input [DIFFERENCE_W-1:0] minuend;
+    input [DIFFERENCE_W-1:0] subtrahend;
+    reg [LOW_W:0] low;
+    reg [HIGH_W-1:0] high;
+    reg [HIGH_W-1:0] high_borrow;
+    begin
+      low = {1'b0, minuend[LOW_W-1:0]} - {1'b0, subtrahend[LOW_W-1:0]};
+      high = minuend[DIFFERENCE_W-1:LOW_W] - subtrahend[DIFFERENCE_W-1:LOW_W];
+      high_borrow = minuend[DIFFERENCE_W-1:LOW_W] + ~subtrahend[DIFFERENCE_W-1:LOW_W];
+      pieces = {high_borrow, high, low};
+    end
+  endfunction
+
+  function [DIFFERENCE_W-1:0] difference;
+    input [PIECES_W-1:0] parts;
+    begin
+      difference = {parts[LOW_W] ? parts[PIECES_W-1 -: HIGH_W] : parts[LOW_W+1 +: HIGH_W],
+                    parts[LOW_W-1:0]};
+    end
+  endfunction
+
+  assign ref_time_p2 = record_p2[SUR_SYM_REF_TIME +: SUR_TIME_W];
+
   always @(posedge clk) begin
-    age_p3 <= time_at[2] - record_p2[SUR_SYM_REF_TIME +: SUR_TIME_W];
-    above_p3 <= {price_at[2][SUR_PRICE_W-1], price_at[2]} - {ref_price_p2[SUR_PRICE_W-1], ref_price_p2};
-    below_p3 <= {ref_price_p2[SUR_PRICE_W-1], ref_price_p2} - {price_at[2][SUR_PRICE_W-1], price_at[2]};
+    age_pieces_p3 <= pieces({{(DIFFERENCE_W - SUR_TIME_W){1'b0}}, time_at[2]},
+                            {{(DIFFERENCE_W - SUR_TIME_W){1'b0}}, ref_time_p2});
+    above_pieces_p3 <= pieces({price_at[2][SUR_PRICE_W-1], price_at[2]},
+                              {ref_price_p2[SUR_PRICE_W-1], ref_price_p2});
+    below_pieces_p3 <= pieces({ref_price_p2[SUR_PRICE_W-1], ref_price_p2},
+                              {price_at[2][SUR_PRICE_W-1], price_at[2]});
     ref_price_p3 <= ref_price_p2;
   end
 
-  // market bound sum, P2 to P5: ref * (collar + 8192) + 8191
+  assign age_p3 = difference(age_pieces_p3);
+  assign unused_age_top = age_p3[DIFFERENCE_W-1];
+  assign above_p3 = difference(above_pieces_p3);
+  assign below_p3 = difference(below_pieces_p3);
+
+  // market bound sum, P2 to P4: ref * (collar + 8192) + 8191
   sur_mul #(
     .A_W(SUR_PRICE_W),
     .B_W(SUR_BP_W + 1),
-    .P_W(SUM_W)
+    .P_W(SUM_W),
+    .REGISTERED(0)
   ) u_bound_mul (
     .clk(clk),
     .a(ref_price_p2),
     .b({1'b0, collar_p2}),
     .addend({{(SUM_W - SUR_PRICE_W - BOUND_SHIFT){ref_price_p2[SUR_PRICE_W-1]}}, ref_price_p2,
              {BOUND_SHIFT{1'b1}}}),
-    .product(bound_sum_p5)
+    .product(bound_sum_p4)
   );
 
   // collar sum, P3 to P6: |price - ref| * 10000 + ref * 8192 + 8191
@@ -293,23 +340,24 @@ output [15:0] ari_ecc_addr;
     if (!rst_n)
       stale_at[4] <= 1'b0;
     else
-      stale_at[4] <= checked_at[3] & (age_p3 > stale_limit_at[3]);
+      stale_at[4] <= checked_at[3] & (age_p3[SUR_TIME_W-1:0] > stale_limit_at[3]);
   end
 
-  // Notional operand, P5. A bound beyond the signed 64-bit range is clamped,
+  // Notional operand, P4. A bound beyond the signed 64-bit range is clamped,
   // and a clamp at the top marks the notional as out of range by itself. The
-  // clamp and the operand select sit in front of the partial products in this
-  // cycle, so that the product is ready at P8 and the notional can be
-  // saturated before its register at P9.
-  assign bound_p5 = bound_sum_p5[SUM_W-1:BOUND_SHIFT];
-  assign bound_fits_p5 = (bound_p5[BOUND_W-1:SUR_PRICE_W-1] == {(BOUND_W - SUR_PRICE_W + 1){1'b0}})
-                       | (bound_p5[BOUND_W-1:SUR_PRICE_W-1] == {(BOUND_W - SUR_PRICE_W + 1){1'b1}});
-  assign bound_clamped_p5 = bound_fits_p5 ? bound_p5[SUR_PRICE_W-1:0]
-                          : bound_p5[BOUND_W-1] ? PRICE_MIN : PRICE_MAX;
+  // bound leaves its multiplier without a register, so that the clamp and the
+  // operand select fit in the third cycle of that multiplier and the notional
+  // multiplier starts from a register at P5.
+  assign bound_p4 = bound_sum_p4[SUM_W-1:BOUND_SHIFT];
+  assign bound_fits_p4 = (bound_p4[BOUND_W-1:SUR_PRICE_W-1] == {(BOUND_W - SUR_PRICE_W + 1){1'b0}})
+                       | (bound_p4[BOUND_W-1:SUR_PRICE_W-1] == {(BOUND_W - SUR_PRICE_W + 1){1'b1}});
+  assign bound_clamped_p4 = bound_fits_p4 ? bound_p4[SUR_PRICE_W-1:0]
+                          : bound_p4[BOUND_W-1] ? PRICE_MIN : PRICE_MAX;
 
-  assign operand_p5 = market_at[5] ? bound_clamped_p5 : price_at[5];
+  assign operand_p4 = market_at[4] ? bound_clamped_p4 : price_at[4];
 
   always @(posedge clk) begin
+    bound_sum_p5 <= bound_sum_p4;
     bound_sum_p6 <= bound_sum_p5;
     notional_limit_at[6] <= map_limits_p5[SUR_LIM_MAX_NOTIONAL +: SUR_NOTIONAL_W];
     notional_limit_at[7] <= notional_limit_at[6];
@@ -318,8 +366,8 @@ output [15:0] ari_ecc_addr;
 
   // price of the notional, for the order record
   always @(posedge clk) begin
-    operand_at[6] <= operand_p5;
-    for (stage = 7; stage <= 9; stage = stage + 1)
+    operand_at[5] <= operand_p4;
+    for (stage = 6; stage <= 9; stage = stage + 1)
       operand_at[stage] <= operand_at[stage-1];
   end
 
@@ -330,7 +378,7 @@ output [15:0] ari_ecc_addr;
     .P_W(SUR_PRODUCT_W)
   ) u_notional_mul (
     .clk(clk),
-    .a(operand_p5),
+    .a(operand_at[5]),
     .b(quantity_at[5]),
     .addend({SUR_PRODUCT_W{1'b0}}),
     .product(product_p8)
@@ -345,7 +393,7 @@ output [15:0] ari_ecc_addr;
       missing_at[9:4] <= 6'd0;
       stale_at[9:5] <= 5'd0;
       quantity_over_at <= 4'd0;
-      bound_high_at <= 3'd0;
+      bound_high_at <= 4'd0;
       collar_at <= 3'd0;
     end else begin
       ecc_at[9:4] <= ecc_at[8:3];
@@ -356,8 +404,8 @@ output [15:0] ari_ecc_addr;
       quantity_over_at[6] <= checked_at[5]
                            & (quantity_at[5] > map_limits_p5[SUR_LIM_MAX_QTY +: SUR_QTY_W]);
       quantity_over_at[9:7] <= quantity_over_at[8:6];
-      bound_high_at[6] <= market_at[5] & ~bound_fits_p5 & ~bound_p5[BOUND_W-1];
-      bound_high_at[8:7] <= bound_high_at[7:6];
+      bound_high_at[5] <= market_at[4] & ~bound_fits_p4 & ~bound_p4[BOUND_W-1];
+      bound_high_at[8:6] <= bound_high_at[7:5];
       collar_at[7] <= checked_at[6] & ~market_at[6] & ($signed(collar_sum_p6) > $signed(bound_sum_p6));
       collar_at[9:8] <= collar_at[8:7];
     end

@@ -4,8 +4,11 @@
 // multiplied as 17x17 signed numbers in the first cycle (a low chunk gets a
 // zero on top, the top chunk its sign). The second cycle reduces the shifted
 // partial products and the addend to two vectors with 3:2 compressors and adds
-// the low half. The third cycle adds the high half with the carry from below.
-// The product is a * b + addend modulo 2^P_W.
+// them in 24-bit segments, each with its own carry out. The third cycle passes
+// the carries up the segments and adds them in. The product is a * b + addend
+// modulo 2^P_W. With REGISTERED at 0 the product comes straight from the
+// carry logic in the third cycle, for a user that registers it after a little
+// logic of its own.
 module sur_mul (
   clk,
   a,
@@ -17,6 +20,7 @@ module sur_mul (
   parameter A_W = 64;
   parameter B_W = 32;
   parameter P_W = 96;
+  parameter REGISTERED = 1;
 
   localparam CHUNK = 16;
   localparam A_CHUNKS = (A_W + CHUNK - 1) / CHUNK;
@@ -26,8 +30,8 @@ module sur_mul (
   localparam PARTIALS = A_CHUNKS * B_CHUNKS;
   localparam PARTIAL_W = 2 * (CHUNK + 1);
   localparam TERMS = PARTIALS + 1;
-  localparam LOW_W = P_W / 2;
-  localparam HIGH_W = P_W - LOW_W;
+  localparam SEGMENT = 24;
+  localparam SEGMENTS = (P_W + SEGMENT - 1) / SEGMENT;
 
   input clk;
   input [A_W-1:0] a;
@@ -72,13 +76,11 @@ module sur_mul (
   wire [TERMS*P_W-1:0] terms;
   wire [P_W-1:0] tree_sum;
   wire [P_W-1:0] tree_carry;
-  wire [LOW_W:0] low_sum;
 
-  reg [LOW_W-1:0] low_q;
-  reg low_carry_q;
-  reg [HIGH_W-1:0] high_sum_q;
-  reg [HIGH_W-1:0] high_carry_q;
-  reg [P_W-1:0] product_q;
+  reg [P_W-1:0] segment_q;
+  reg [SEGMENTS-2:0] carry_out_q;
+  wire [SEGMENTS-1:0] carry_in;
+  wire [P_W-1:0] total;
 
   assign a_ext = {{(A_EXT_W - A_W){a[A_W-1]}}, a};
   assign b_ext = {{(B_EXT_W - B_W){b[B_W-1]}}, b};
@@ -87,6 +89,7 @@ module sur_mul (
   genvar j;
   genvar level;
   genvar group;
+  genvar segment;
 
   // partial products
   generate
@@ -190,21 +193,52 @@ module sur_mul (
   assign tree_sum = stage[LEVELS].vectors[0 +: P_W];
   assign tree_carry = stage[LEVELS].vectors[P_W +: P_W];
 
-  // low half
-  assign low_sum = {1'b0, tree_sum[LOW_W-1:0]} + {1'b0, tree_carry[LOW_W-1:0]};
+  // segment adds
+  generate
+    for (segment = 0; segment < SEGMENTS; segment = segment + 1) begin : part
+      localparam BASE = SEGMENT * segment;
+      localparam WIDTH = (P_W - BASE < SEGMENT) ? P_W - BASE : SEGMENT;
 
-  always @(posedge clk) begin
-    low_q <= low_sum[LOW_W-1:0];
-    low_carry_q <= low_sum[LOW_W];
-    high_sum_q <= tree_sum[P_W-1:LOW_W];
-    high_carry_q <= tree_carry[P_W-1:LOW_W];
-  end
+      if (segment < SEGMENTS - 1) begin : carried
+        wire [WIDTH:0] sum;
 
-  // high half
-  always @(posedge clk) begin
-    product_q <= {high_sum_q + high_carry_q + {{(HIGH_W - 1){1'b0}}, low_carry_q}, low_q};
-  end
+        assign sum = {1'b0, tree_sum[BASE +: WIDTH]} + {1'b0, tree_carry[BASE +: WIDTH]};
 
-  assign product = product_q;
+        always @(posedge clk) begin
+          segment_q[BASE +: WIDTH] <= sum[WIDTH-1:0];
+          carry_out_q[segment] <= sum[WIDTH];
+        end
+      end else begin : top
+        always @(posedge clk) begin
+          segment_q[BASE +: WIDTH] <= tree_sum[BASE +: WIDTH] + tree_carry[BASE +: WIDTH];
+        end
+      end
+
+      // carry into this segment
+      if (segment == 0) begin : first
+        assign carry_in[segment] = 1'b0;
+      end else begin : later
+        assign carry_in[segment] = carry_out_q[segment-1]
+                                 | (&segment_q[BASE-SEGMENT +: SEGMENT] & carry_in[segment-1]);
+      end
+
+      assign total[BASE +: WIDTH] = segment_q[BASE +: WIDTH] + {{(WIDTH - 1){1'b0}}, carry_in[segment]};
+    end
+  endgenerate
+
+  // product
+  generate
+    if (REGISTERED != 0) begin : registered
+      reg [P_W-1:0] product_q;
+
+      always @(posedge clk) begin
+        product_q <= total;
+      end
+
+      assign product = product_q;
+    end else begin : direct
+      assign product = total;
+    end
+  endgenerate
 
 endmodule

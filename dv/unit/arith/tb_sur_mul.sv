@@ -17,6 +17,7 @@ module tb_sur_mul;
   logic [16:0] bound_b;
   logic [81:0] bound_addend;
   logic [81:0] bound_product;
+  logic [81:0] early_product;
   logic [65:0] collar_a;
   logic [14:0] collar_b;
   logic [81:0] collar_addend;
@@ -38,6 +39,15 @@ module tb_sur_mul;
     .product(bound_product)
   );
 
+  // the bound shape without the product register, one cycle earlier
+  sur_mul #(.A_W(64), .B_W(17), .P_W(82), .REGISTERED(0)) early_mul (
+    .clk(clk),
+    .a(bound_a),
+    .b(bound_b),
+    .addend(bound_addend),
+    .product(early_product)
+  );
+
   sur_mul #(.A_W(66), .B_W(15), .P_W(82)) collar_mul (
     .clk(clk),
     .a(collar_a),
@@ -48,9 +58,11 @@ module tb_sur_mul;
 
   logic [95:0] expect_notional [$];
   logic [81:0] expect_bound [$];
+  logic [81:0] expect_early [$];
   logic [81:0] expect_collar [$];
   int errors = 0;
   int cycles = 0;
+  int passed_through = 0;
 
   function automatic logic [63:0] pick64();
     case ($urandom_range(0, 9))
@@ -60,6 +72,8 @@ module tb_sur_mul;
       3: return 64'd0;
       4: return 64'd1 << $urandom_range(0, 63);
       5: return -(64'd1 << $urandom_range(0, 62));
+      // near zero, so that carries run through whole segments
+      6: return 64'(signed'($urandom_range(0, 16)) - 8);
       default: return {$urandom, $urandom};
     endcase
   endfunction
@@ -74,6 +88,13 @@ module tb_sur_mul;
     endcase
   endfunction
 
+  // carries that cross a whole segment of the notional shape
+  always @(posedge clk) begin
+    for (int k = 1; k < 4; k++)
+      if (notional_mul.carry_in[k] && !notional_mul.carry_out_q[k-1])
+        passed_through <= passed_through + 1;
+  end
+
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (cycles > WATCHDOG_CYCLES) begin
@@ -84,9 +105,18 @@ module tb_sur_mul;
 
   initial begin
     logic signed [127:0] wide;
+    logic [63:0] addend_low;
     // drive and check on the falling edge, away from the sampling edge
     for (int n = 0; n < OPERATIONS + LATENCY; n++) begin
       @(negedge clk);
+      if (n >= LATENCY - 1 && n < OPERATIONS + LATENCY - 1) begin
+        logic [81:0] want_early;
+        want_early = expect_early.pop_front();
+        if (early_product !== want_early) begin
+          errors++;
+          $error("early bound %0d: got %h want %h", n, early_product, want_early);
+        end
+      end
       if (n >= LATENCY) begin
         logic [95:0] want_notional;
         logic [81:0] want_bound;
@@ -110,7 +140,14 @@ module tb_sur_mul;
       if (n < OPERATIONS) begin
         notional_a = pick64();
         notional_b = pick32();
-        notional_addend = (n % 3 == 0) ? {pick32(), pick64()} : 96'd0;
+        case (n % 3)
+          0: notional_addend = {pick32(), pick64()};
+          1: begin
+            addend_low = pick64();
+            notional_addend = {{32{addend_low[63]}}, addend_low};
+          end
+          default: notional_addend = 96'd0;
+        endcase
         bound_a = pick64();
         bound_b = {1'b0, pick32()};
         bound_addend = {{5{bound_a[63]}}, bound_a, 13'h1FFF};
@@ -124,10 +161,16 @@ module tb_sur_mul;
         expect_notional.push_back(wide[95:0]);
         wide = $signed(bound_a) * $signed(bound_b) + $signed(bound_addend);
         expect_bound.push_back(wide[81:0]);
+        expect_early.push_back(wide[81:0]);
         wide = $signed(collar_a) * $signed(collar_b) + $signed(collar_addend);
         expect_collar.push_back(wide[81:0]);
       end
     end
+    if (passed_through == 0) begin
+      errors++;
+      $error("no carry crossed a whole segment");
+    end
+    $display("carries across a segment: %0d", passed_through);
     if (errors == 0)
       $display("TEST PASSED");
     else
