@@ -63,12 +63,12 @@ combines them.
        duplicate check and taken ways of a replace) and reads the order record and pending word of the handle.
    * - c6
      - P4
-     - The limit and group records arrive in ``sur_map``.
+     - The limit and group records arrive in ``sur_map``. ``sur_arith`` clamps the market bound and registers
+       the price or bound that the notional uses.
    * - c7
      - P5
-     - ``sur_map`` hands the group, policy and limits to the other units. ``sur_arith`` clamps the bound, picks
-       price or bound, starts the notional product and compares the quantity limit. The order record and pending
-       word arrive in ``sur_wot``.
+     - ``sur_map`` hands the group, policy and limits to the other units. ``sur_arith`` starts the notional
+       product and compares the quantity limit. The order record and pending word arrive in ``sur_wot``.
    * - c8
      - P6
      - ``sur_map`` reads the lock word, ``sur_arith`` compares the collar, and ``sur_exp`` reads the exposure
