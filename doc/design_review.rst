@@ -119,7 +119,8 @@ Budgets
      - With random keys a single 4-way hash rejects about 20% of 64K positions and 3.8% of 32K orders.
      - High
      - Two-choice hashing over two sub-tables for the index (2 x 8K x 4) and positions (2 x 16K x 4).
-     - Partly: ``top_full`` fills buckets and sets at reduced sizes, and ``exp_load`` places 1,024 random positions in 2 x 256 x 4 sets with none full. No run places 32K orders or 64K positions at full size.
+     - ``exp_place_full`` places 65,536 random positions and ``top_place_orders`` 32,768 orders with random
+       IDs, accounts and symbols at full size, none refused. ``top_full`` fills buckets and sets at reduced sizes.
    * - B2
      - Index ways that shared a macro word made every removal a read-modify-write, so closing events needed an index
        read that collided with order reads.

@@ -185,7 +185,11 @@ Design-review cases
    L4    Not covered: the wash matcher is not built.
    L5    ``top_ecc``: a double-bit error in a lock word, then lock clears.
    L6    ``top_sanitizer``, ``top_random``: packets of three to five beats.
-   B1    ``top_full`` for full buckets and sets at reduced sizes.
+   B1    ``exp_place_full``: 65,536 positions with random keys at full size, none
+         refused, every one read back. ``top_place_orders``: 32,768 orders with
+         random IDs, accounts and symbols at full size, all accepted, then one
+         more that gets ``ORDERS_FULL``. ``top_full`` for full buckets and sets at
+         reduced sizes.
    B3    ``top_long`` and ``top_throughput``: no ingress stall.
    B5    ``top_limit_inflight``: no stall while limits change at full load.
    ====  ===========================================================================

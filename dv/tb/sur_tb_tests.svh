@@ -1693,6 +1693,169 @@ class sur_test_ecc extends sur_test;
   endtask
 endclass
 
+// Full size: random client order IDs, accounts and symbols fill every handle, none refused for a
+// full index bucket, and one order more finds no handle
+class sur_test_place_orders extends sur_test;
+  int orders;
+  int account_count;
+  int group_count;
+  int symbol_count;
+
+  function new(sur_env env);
+    super.new(env);
+    orders        = env.cfg.orders;
+    account_count = 2048;
+    group_count   = 256;
+    symbol_count  = 1024;
+    void'($value$plusargs("accounts=%d", account_count));
+    void'($value$plusargs("symbols=%d", symbol_count));
+  endfunction
+
+  // a fresh random ID of a random session, never sent before
+  function sur_order_fields random_order(int account, int symbol, bit sell, ref bit used[bit [67:0]]);
+    sur_order_fields fields;
+    int              session;
+    bit [63:0]       id;
+    do begin
+      session = $urandom_range(15);
+      id      = {$urandom, $urandom};
+    end while (used.exists(env.model.index_key(4'(session), id)));
+    used[env.model.index_key(4'(session), id)] = 1'b1;
+    fields = env.order(session, account, symbol, sell, 100, 100_000_000);
+    fields.clordid = id;
+    return fields;
+  endfunction
+
+  task body();
+    int              account_ids[$];
+    int              symbol_ids[$];
+    int              picked[int];
+    bit              used[bit [67:0]];
+    bit              pair_sell[bit [25:0]];
+    int              pair_count[bit [25:0]];
+    int              account_group[int];
+    int              session_count[16];
+    int              placed_account[$];
+    int              placed_symbol[$];
+    int              index_sub[2];
+    int              full_buckets;
+    sur_order_fields fields;
+    sur_limit_info   limit;
+    sur_cmd          cmd;
+    longint          started;
+
+    env.reset();
+    env.wait_init();
+
+    // tables: one open limit record, random accounts in a few groups, random symbols
+    env.axil.max_delay = 0;
+    for (int g = 1; g <= group_count; g++)
+      env.put_group(g, SUR_POLICY_REJECT_NEW);
+    limit = new();
+    limit.id = 1;
+    env.put_limit(limit);
+    while (account_ids.size() < account_count) begin
+      int id = $urandom_range(env.cfg.accounts - 1);
+      if (picked.exists(id))
+        continue;
+      picked[id] = 1;
+      account_group[id] = $urandom_range(group_count, 1);
+      env.simple_account(id, account_group[id], 1);
+      account_ids.push_back(id);
+    end
+    picked.delete();
+    while (symbol_ids.size() < symbol_count) begin
+      int id = $urandom_range(env.cfg.symbols - 1);
+      if (picked.exists(id))
+        continue;
+      picked[id] = 1;
+      env.simple_symbol(id);
+      symbol_ids.push_back(id);
+    end
+    env.wait_quiet();
+    env.axil.max_delay = 3;
+    $display("[%0d] %0d accounts in %0d groups and %0d symbols written", env.vif.cycle, account_count, group_count,
+             symbol_count);
+
+    // Each group and symbol keeps the side of its first order and at most 15 orders, so no order
+    // crosses and no wash side fills up.
+    started = longint'(env.vif.cycle);
+    for (int i = 0; i < orders; i++) begin
+      int        account;
+      int        symbol;
+      bit [25:0] pair;
+      do begin
+        account = account_ids[$urandom_range(account_ids.size() - 1)];
+        symbol  = symbol_ids[$urandom_range(symbol_ids.size() - 1)];
+        pair    = {12'(account_group[account]), 14'(symbol)};
+      end while (pair_count.exists(pair) && pair_count[pair] >= 15);
+      if (!pair_count.exists(pair)) begin
+        pair_count[pair] = 0;
+        pair_sell[pair]  = 1'($urandom_range(1));
+      end
+      pair_count[pair]++;
+      while (env.drv.queued > 32)
+        @(posedge env.vif.clk);
+      fields = random_order(account, symbol, pair_sell[pair], used);
+      session_count[fields.session]++;
+      placed_account.push_back(account);
+      placed_symbol.push_back(symbol);
+      expect_order(fields, SUR_RSN_NONE, $sformatf("order %0d", i));
+    end
+    env.wait_quiet();
+    $display("[%0d] %0d orders sent in %0d cycles, %0d working, %0d handles free", env.vif.cycle, orders,
+             longint'(env.vif.cycle) - started, env.model.index_map.size(), env.model.free_list.size());
+
+    // one more, on a key whose buckets are not both full
+    do
+      fields = random_order(account_ids[0], symbol_ids[0], 1'b0, used);
+    while (env.model.index_ways_of(0, env.model.index_set(env.model.index_key(fields.session, fields.clordid), 0))
+             == 4'hF &&
+           env.model.index_ways_of(1, env.model.index_set(env.model.index_key(fields.session, fields.clordid), 1))
+             == 4'hF);
+    pair_count[{12'(account_group[account_ids[0]]), 14'(symbol_ids[0])}]++;
+    expect_order(fields, SUR_RSN_ORDERS_FULL, "one order more than the handles");
+    env.wait_quiet();
+
+    // counts
+    index_sub    = '{0, 0};
+    full_buckets = 0;
+    foreach (env.model.ord[handle])
+      if (env.model.ord[handle] != null)
+        index_sub[env.model.ord[handle].index_sub]++;
+    for (int sub = 0; sub < 2; sub++)
+      for (int set = 0; set < env.cfg.index_sets; set++)
+        if (env.model.index_ways_of(sub, set) == 4'hF)
+          full_buckets++;
+    $write("orders per session:");
+    foreach (session_count[session])
+      $write(" %0d", session_count[session]);
+    $write("\n");
+    $display("%0d orders: %0d accepted, INDEX_FULL %0d, ORDERS_FULL %0d, POSITION_FULL %0d, WASH_SET_FULL %0d, WASH_SIDE_FULL %0d, other rejects %0d",
+             orders + 1, env.sb.accepted, env.sb.reason_seen[SUR_RSN_INDEX_FULL],
+             env.sb.reason_seen[SUR_RSN_ORDERS_FULL], env.sb.reason_seen[SUR_RSN_POSITION_FULL],
+             env.sb.reason_seen[SUR_RSN_WASH_SET_FULL], env.sb.reason_seen[SUR_RSN_WASH_SIDE_FULL],
+             env.sb.rejected - env.sb.reason_seen[SUR_RSN_INDEX_FULL] - env.sb.reason_seen[SUR_RSN_ORDERS_FULL]
+             - env.sb.reason_seen[SUR_RSN_POSITION_FULL] - env.sb.reason_seen[SUR_RSN_WASH_SET_FULL]
+             - env.sb.reason_seen[SUR_RSN_WASH_SIDE_FULL]);
+    $display("index: %0d entries in sub-table 0, %0d in sub-table 1, %0d of 2 x %0d buckets full; %0d positions, %0d group and symbol pairs",
+             index_sub[0], index_sub[1], full_buckets, env.cfg.index_sets, env.model.pos.size(), env.model.wash.size());
+    if (env.sb.accepted != orders || env.sb.rejected != 1 || env.sb.reason_seen[SUR_RSN_ORDERS_FULL] != 1)
+      error($sformatf("%0d of %0d orders accepted and %0d rejected, expected all but the last accepted and the last ORDERS_FULL",
+                      env.sb.accepted, orders + 1, env.sb.rejected));
+
+    // Order records carry the index sub-table and way, so reading a sample of them checks the
+    // placement against the model. Reading all 32K would take most of the run.
+    for (int i = 0; i < 512; i++)
+      env.table_read(SUR_TID_ORDER, 16'($urandom_range(env.cfg.orders - 1)), cmd);
+    for (int i = 0; i < 256; i++) begin
+      int pick = $urandom_range(placed_account.size() - 1);
+      read_position(placed_account[pick], placed_symbol[pick]);
+    end
+    env.check_registers();
+  endtask
+endclass
+
 function automatic sur_test sur_make_test(string name, sur_env env);
   case (name)
     "sanitizer": begin
@@ -1745,6 +1908,10 @@ function automatic sur_test sur_make_test(string name, sur_env env);
     end
     "ecc": begin
       sur_test_ecc test = new(env);
+      return test;
+    end
+    "place_orders": begin
+      sur_test_place_orders test = new(env);
       return test;
     end
     default: return null;

@@ -95,3 +95,11 @@ top_long_C := dv/c/sur_dpi.c
 top_long_ARGS := +test=long +orders=100000 +max_cycles=4000000
 top_long_SEEDS := 1
 top_long_TIMEOUT := 3600
+
+# B1: every handle taken by random IDs, accounts and symbols at full size, then one order more
+TESTS += top_place_orders
+top_place_orders_FILES := dv/tb/sur_tb.f
+top_place_orders_TOP := tb_top
+top_place_orders_C := dv/c/sur_dpi.c
+top_place_orders_ARGS := +test=place_orders
+top_place_orders_SEEDS := 1

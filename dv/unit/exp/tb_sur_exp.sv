@@ -1058,6 +1058,47 @@ module tb_sur_exp;
       fail($sformatf("two-choice placement left %0d of 65536 positions without a way", two_full));
   endtask
 
+  // B1 at full size: distinct random keys, each order opening its own
+  // position, with every limit open, so any reject is a failure
+  task automatic run_place_full(int count);
+    op_t op;
+    int keys [int];
+    int key;
+    int sub_count [2];
+    int full_sets [2];
+    int rejected;
+    while (keys.size() < count) begin
+      key = (int'($urandom_range(0, SYMBOLS - 1)) << SUR_ACCT_W) | $urandom_range(0, ACCOUNTS - 1);
+      if (keys.exists(key))
+        continue;
+      keys[key] = 1;
+      wait_room();
+      op = order_for_key(key);
+      push_op(op);
+    end
+    drain();
+
+    sub_count = '{0, 0};
+    foreach (m_pos[k])
+      sub_count[m_pos[k].sub]++;
+    full_sets = '{0, 0};
+    for (int s = 0; s < POS_SETS; s++)
+      for (int t = 0; t < 2; t++)
+        if (m_taken[t][s] == SUR_POS_WAYS)
+          full_sets[t]++;
+    rejected = 0;
+    foreach (reason_count[r])
+      if (r != int'(SUR_RSN_NONE))
+        rejected += reason_count[r];
+    $display("place_full: %0d keys in 2 x %0d sets x %0d ways: %0d placed (%0d in sub-table 0, %0d in sub-table 1), %0d rejected, %0d position full; full sets %0d and %0d",
+             count, POS_SETS, SUR_POS_WAYS, m_pos.size(), sub_count[0], sub_count[1], rejected,
+             reason_count[SUR_RSN_POSITION_FULL], full_sets[0], full_sets[1]);
+    if (rejected != 0 || reason_count[SUR_RSN_NONE] != count)
+      fail($sformatf("%0d of %0d orders passed, %0d rejected", reason_count[SUR_RSN_NONE], count, rejected));
+    if (m_pos.size() != count)
+      fail($sformatf("%0d positions held, expected %0d", m_pos.size(), count));
+  endtask
+
   // ---------------------------------------------------------------------------
   // End of test: read back every record and compare with the tallies
   // ---------------------------------------------------------------------------
@@ -1195,6 +1236,7 @@ module tb_sur_exp;
         run_load(count);
       end
       "random": run_random(count);
+      "place_full": run_place_full(count);
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
     read_back();

@@ -64,3 +64,11 @@ exp_full_size_TOP := tb_sur_exp
 exp_full_size_C :=
 exp_full_size_ARGS := +scenario=random +count=2000
 exp_full_size_SEEDS := 1
+
+# B1: 64K random positions at full size, none refused, all read back
+TESTS += exp_place_full
+exp_place_full_FILES := dv/unit/exp/exp_full.f
+exp_place_full_TOP := tb_sur_exp
+exp_place_full_C :=
+exp_place_full_ARGS := +scenario=place_full +count=65536
+exp_place_full_SEEDS := 1
