@@ -9,6 +9,7 @@ MAKEFLAGS += --keep-going --no-print-directory
 
 include tools/tools.mk
 include model/model.mk
+include dv/formal/mutants/mutants.mk
 
 TOP           := sur_top
 RTL_LIST      := rtl/sur.f
@@ -41,6 +42,7 @@ help:
 	@echo "make synth             synthesis and timing at full size, layout size and per unit"
 	@echo "make model             the protocol and pipeline models (outside CI)"
 	@echo "make mutants           mutants of the units in MUTANT_UNITS"
+	@echo "make mutants-eqy       equivalence proofs of the mutants that no test can kill"
 	@echo "make versions          tool versions"
 
 versions:

@@ -1,0 +1,15 @@
+# Equivalence proofs of the mutants that no test can kill
+
+MUTANT_PROOF_DIR := dv/formal/mutants
+MUTANT_PROOFS := M003:exp_acc_history.sby M005:exp_pos_second_key.sby \
+                 M007:ram_read_view.sby M009:ram_extend.eqy M009:ram_full_width.eqy \
+                 M014:map_lock_view.sby M020:ram_extend.eqy
+
+.PHONY: mutants-eqy
+mutants-eqy:
+	@status=0; \
+	for proof in $(MUTANT_PROOFS); do \
+	  $(MUTANT_PROOF_DIR)/prove_mutant $(MUTANT_TABLE) $${proof%%:*} \
+	    $(MUTANT_PROOF_DIR)/$${proof#*:} $(BUILD)/formal/mutants || status=1; \
+	done; \
+	exit $$status

@@ -1,0 +1,62 @@
+// Pins of sur_tbl, read as a black box so both sides of the miter share its outputs
+module table_pins (
+  clk,
+  rst_n,
+  rd_en,
+  rd_addr,
+  rd_valid,
+  rd_data,
+  rd_single,
+  rd_double,
+  wr_en,
+  wr_addr,
+  wr_data,
+  scrub_req,
+  scrub_addr,
+  scrub_ack,
+  scrub_valid,
+  scrub_result_addr,
+  scrub_single,
+  scrub_double,
+  scrub_syndrome,
+  err_valid,
+  err_addr,
+  err_double,
+  err_syndrome,
+  stall_req,
+  init_done
+);
+
+  parameter DEPTH = 16384;
+  parameter DATA_W = 128;
+
+  localparam AW = $clog2(DEPTH);
+  localparam LANES = (DATA_W + 63) / 64;
+
+  input clk;
+  input rst_n;
+  input rd_en;
+  input [AW-1:0] rd_addr;
+  output rd_valid;
+  output [DATA_W-1:0] rd_data;
+  output rd_single;
+  output rd_double;
+  input wr_en;
+  input [AW-1:0] wr_addr;
+  input [DATA_W-1:0] wr_data;
+  input scrub_req;
+  input [AW-1:0] scrub_addr;
+  output scrub_ack;
+  output scrub_valid;
+  output [AW-1:0] scrub_result_addr;
+  output scrub_single;
+  output scrub_double;
+  output [8*LANES-1:0] scrub_syndrome;
+  output err_valid;
+  output [AW-1:0] err_addr;
+  output err_double;
+  output [8*LANES-1:0] err_syndrome;
+  output stall_req;
+  output init_done;
+
+endmodule
