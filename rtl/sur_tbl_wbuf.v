@@ -2,10 +2,11 @@
 //
 // Parked writes sit in flop entries with a CAM on the address, one entry per
 // address. The read, the write and the scrub each look the buffer up every
-// cycle, and a write that hits an entry rewrites it. Every bank that the table
-// grants a drain takes one entry of that bank in round-robin order, so no
-// entry is passed over for long. The stall request is registered from the
-// occupancy that the next cycle will see.
+// cycle, and a write that hits an entry rewrites it. Each bank has a drain
+// register that holds the entry it will offer next cycle, with its row and
+// word, picked a cycle ahead in round-robin order so that the bank ports see
+// flops. The stall request is registered from the occupancy that the next
+// cycle will see.
 module sur_tbl_wbuf #(
   parameter AW          = 14,
   parameter WORD_W      = 144,
@@ -56,6 +57,10 @@ module sur_tbl_wbuf #(
   reg  [BUF_DEPTH*BANKS-1:0]  entry_bank;
   reg  [BUF_DEPTH*WORD_W-1:0] entry_word;
   reg  [BANKS*BUF_DEPTH-1:0]  drain_after;
+  reg  [BANKS-1:0]            drain_valid;
+  reg  [BANKS*BUF_DEPTH-1:0]  drain_entry;
+  reg  [BANKS*ROW_W-1:0]      drain_row_q;
+  reg  [BANKS*WORD_W-1:0]     drain_word_q;
   reg  [COUNT_W-1:0]          count;
   reg                         stall_q;
 
@@ -72,6 +77,11 @@ module sur_tbl_wbuf #(
   reg  [BUF_DEPTH-1:0]        upper;
   reg  [BUF_DEPTH-1:0]        pick;
   reg  [BANKS*BUF_DEPTH-1:0]  drain_pick;
+  reg  [BANKS-1:0]            picked;
+  reg  [BANKS-1:0]            pick_rewritten;
+  reg  [BANKS-1:0]            drain_rewritten;
+  reg  [BANKS-1:0]            taken;
+  reg  [BANKS-1:0]            kept;
   reg  [BANKS*ROW_W-1:0]      drain_row_select;
   reg  [BANKS*WORD_W-1:0]     drain_word_select;
   reg  [BUF_DEPTH-1:0]        drained;
@@ -87,6 +97,26 @@ module sur_tbl_wbuf #(
 
   integer i;
   integer b;
+
+  // Bit i is set when any bit below i is set. A log-depth prefix OR keeps
+  // the round-robin pick off a carry chain.
+  function [BUF_DEPTH-1:0] below_any;
+    input [BUF_DEPTH-1:0] bits;
+    integer step;
+    begin
+      below_any = bits << 1;
+      for (step = 1; step < BUF_DEPTH; step = step * 2) begin
+        below_any = below_any | (below_any << step);
+      end
+    end
+  endfunction
+
+  function [BUF_DEPTH-1:0] lowest;
+    input [BUF_DEPTH-1:0] bits;
+    begin
+      lowest = bits & ~below_any(bits);
+    end
+  endfunction
 
   // address compare
   always @* begin
@@ -113,22 +143,30 @@ module sur_tbl_wbuf #(
 
   assign rd_word = rd_select;
 
-  // drain pick per bank, first entry above the last one drained
+  // Next drain per bank. The entry offered this cycle is left out of the
+  // pick, so an entry that drains now is never offered again. The bank grant
+  // arrives late and only chooses between the pick and the current offer at
+  // the register: a refused offer stays, and a granted one gives way to the
+  // pick. An entry that the write rewrote as it drained stays valid and can
+  // be offered again.
   always @* begin
     drain_pick        = {BANKS*BUF_DEPTH{1'b0}};
     drain_row_select  = {BANKS*ROW_W{1'b0}};
     drain_word_select = {BANKS*WORD_W{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
       for (i = 0; i < BUF_DEPTH; i = i + 1) begin
-        candidate[i] = entry_valid[i] & entry_bank[i*BANKS+b];
+        candidate[i] = entry_valid[i] & entry_bank[i*BANKS+b] & ~drain_entry[b*BUF_DEPTH+i];
       end
       upper = candidate & drain_after[b*BUF_DEPTH +: BUF_DEPTH];
       if (|upper) begin
-        pick = upper & (~upper + ONE);
+        pick = lowest(upper);
       end else begin
-        pick = candidate & (~candidate + ONE);
+        pick = lowest(candidate);
       end
       drain_pick[b*BUF_DEPTH +: BUF_DEPTH] = pick;
+      picked[b]          = |candidate;
+      pick_rewritten[b]  = |(rewritten & pick);
+      drain_rewritten[b] = |(rewritten & drain_entry[b*BUF_DEPTH +: BUF_DEPTH]);
       for (i = 0; i < BUF_DEPTH; i = i + 1) begin
         drain_row_select[b*ROW_W +: ROW_W] = drain_row_select[b*ROW_W +: ROW_W]
                                            | ({ROW_W{pick[i]}} & entry_addr[i*AW+BANK_W +: ROW_W]);
@@ -138,15 +176,9 @@ module sur_tbl_wbuf #(
     end
   end
 
-  genvar g;
-  generate
-    for (g = 0; g < BANKS; g = g + 1) begin : gen_ready
-      assign drain_ready[g] = |drain_pick[g*BUF_DEPTH +: BUF_DEPTH];
-    end
-  endgenerate
-
-  assign drain_row  = drain_row_select;
-  assign drain_word = drain_word_select;
+  assign drain_ready = drain_valid;
+  assign drain_row   = drain_row_q;
+  assign drain_word  = drain_word_q;
 
   // Drained entries are released, except one that the write of the same cycle
   // rewrites. That entry stays valid with the new word, so the bank takes the
@@ -155,8 +187,10 @@ module sur_tbl_wbuf #(
     drained = {BUF_DEPTH{1'b0}};
     release_count = 3'd0;
     for (b = 0; b < BANKS; b = b + 1) begin
-      drained = drained | ({BUF_DEPTH{drain_grant[b]}} & drain_pick[b*BUF_DEPTH +: BUF_DEPTH]);
-      released[b] = drain_grant[b] & ~|(rewritten & drain_pick[b*BUF_DEPTH +: BUF_DEPTH]);
+      drained = drained | ({BUF_DEPTH{drain_grant[b]}} & drain_entry[b*BUF_DEPTH +: BUF_DEPTH]);
+      released[b] = drain_grant[b] & ~drain_rewritten[b];
+      taken[b] = picked[b] & (~drain_valid[b] | drain_grant[b]);
+      kept[b] = drain_valid[b] & ~taken[b] & ~released[b];
       release_count = release_count + {2'b00, released[b]};
     end
   end
@@ -179,17 +213,39 @@ module sur_tbl_wbuf #(
     if (!rst_n) begin
       entry_valid <= {BUF_DEPTH{1'b0}};
       drain_after <= {BANKS*BUF_DEPTH{1'b0}};
+      drain_valid <= {BANKS{1'b0}};
+      drain_entry <= {BANKS*BUF_DEPTH{1'b0}};
       count       <= {COUNT_W{1'b0}};
       stall_q     <= 1'b0;
     end else begin
       entry_valid <= (entry_valid & ~(drained & ~rewritten)) | alloc;
       for (b = 0; b < BANKS; b = b + 1) begin
-        if (drain_grant[b]) begin
-          drain_after[b*BUF_DEPTH +: BUF_DEPTH] <= ~((drain_pick[b*BUF_DEPTH +: BUF_DEPTH] << 1) - ONE);
+        if (taken[b]) begin
+          drain_valid[b]                        <= 1'b1;
+          drain_entry[b*BUF_DEPTH +: BUF_DEPTH] <= drain_pick[b*BUF_DEPTH +: BUF_DEPTH];
+          drain_after[b*BUF_DEPTH +: BUF_DEPTH] <= below_any(drain_pick[b*BUF_DEPTH +: BUF_DEPTH]);
+        end else if (!kept[b]) begin
+          drain_valid[b]                        <= 1'b0;
+          drain_entry[b*BUF_DEPTH +: BUF_DEPTH] <= {BUF_DEPTH{1'b0}};
         end
       end
       count       <= count_next;
       stall_q     <= (count_next >= LEVEL);
+    end
+  end
+
+  // Drain row and word. A write that rewrites the entry in this cycle
+  // replaces the word, so the register always equals the entry next cycle.
+  always @(posedge clk) begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (taken[b]) begin
+        drain_row_q[b*ROW_W +: ROW_W] <= drain_row_select[b*ROW_W +: ROW_W];
+      end
+      if (taken[b] ? pick_rewritten[b] : drain_rewritten[b]) begin
+        drain_word_q[b*WORD_W +: WORD_W] <= wr_word;
+      end else if (taken[b]) begin
+        drain_word_q[b*WORD_W +: WORD_W] <= drain_word_select[b*WORD_W +: WORD_W];
+      end
     end
   end
 

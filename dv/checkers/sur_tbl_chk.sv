@@ -43,6 +43,12 @@ module sur_tbl_chk #(
   input [BUF_DEPTH-1:0]        buffer_valid,
   input [BUF_DEPTH*AW-1:0]     buffer_addr,
   input [$clog2(BUF_DEPTH+1)-1:0] buffer_count,
+  input [BUF_DEPTH*4-1:0]      buffer_bank,
+  input [BUF_DEPTH*(DATA_W+8*LANES)-1:0] buffer_word,
+  input [3:0]                  drain_ready,
+  input [4*BUF_DEPTH-1:0]      drain_entry,
+  input [4*(AW-2)-1:0]         drain_row,
+  input [4*(DATA_W+8*LANES)-1:0] drain_word,
   input [2:0]                  scrub_queue_count
 );
 
@@ -50,6 +56,7 @@ module sur_tbl_chk #(
 
   localparam SLICES        = (AW + 1) / 2;
   localparam SCRUB_LATENCY = 3;
+  localparam WORD_W        = DATA_W + 8 * LANES;
 
   // reference fold, written apart from the table's own
   function automatic [AW-1:0] address_of(input [1:0] bank, input [AW-3:0] row);
@@ -125,6 +132,24 @@ module sur_tbl_chk #(
     end
   end
 
+  // Entry behind each bank's drain offer. The offer is registered a cycle
+  // ahead, so its row and word must still match the entry when it is used.
+  logic [4*BUF_DEPTH-1:0] bank_entries;
+  logic [3:0]             offer_matches;
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      offer_matches[b] = 1'b0;
+      for (int i = 0; i < BUF_DEPTH; i++) begin
+        bank_entries[b*BUF_DEPTH + i] = buffer_valid[i] && buffer_bank[i*4 + b];
+        if (drain_entry[b*BUF_DEPTH + i])
+          offer_matches[b] = bank_entries[b*BUF_DEPTH + i]
+                          && buffer_addr[i*AW + 2 +: AW-2] == drain_row[b*(AW-2) +: AW-2]
+                          && buffer_word[i*WORD_W +: WORD_W] == drain_word[b*WORD_W +: WORD_W];
+      end
+    end
+  end
+
   default clocking @(posedge clk); endclocking
   default disable iff (!rst_n);
 
@@ -147,6 +172,17 @@ module sur_tbl_chk #(
   for (genvar b = 0; b < 4; b++) begin : gen_bank
     a_one_access: assert property ($onehot0({init_active, bank_read[b], bank_write[b], bank_drain[b],
                                              bank_writeback[b], bank_scrub[b]}));
+
+    // drain offer
+    a_offer_onehot: assert property (drain_ready[b] |-> $onehot(drain_entry[b*BUF_DEPTH +: BUF_DEPTH]));
+    a_offer_none:   assert property (!drain_ready[b] |-> drain_entry[b*BUF_DEPTH +: BUF_DEPTH] == '0);
+    a_offer_entry:  assert property (drain_ready[b] |-> offer_matches[b]);
+    a_drain_offer:  assert property (bank_drain[b] |-> drain_ready[b]);
+
+    // An entry parked for two cycles always has an offer in its bank, so the
+    // early pick costs no drain cycles beyond the first.
+    a_offer_made:   assert property (|(bank_entries[b*BUF_DEPTH +: BUF_DEPTH] & $past(bank_entries[b*BUF_DEPTH +: BUF_DEPTH]))
+                                     |-> drain_ready[b]);
   end
 
   // write buffer
@@ -220,5 +256,11 @@ bind sur_tbl sur_tbl_chk #(
   .buffer_valid(wbuf.entry_valid),
   .buffer_addr(wbuf.entry_addr),
   .buffer_count(wbuf.count),
+  .buffer_bank(wbuf.entry_bank),
+  .buffer_word(wbuf.entry_word),
+  .drain_ready(drain_ready),
+  .drain_entry(wbuf.drain_entry),
+  .drain_row(drain_row),
+  .drain_word(drain_word),
   .scrub_queue_count(scrub.count)
 );
