@@ -26,13 +26,30 @@ Features not built
 - Scrub. ``CTRL.SCRUB_EN`` has no effect. The tables' scrub ports exist and are tested in the table's own unit test,
   but nothing drives them.
 - The free list of handles has no check bits.
+- ``sur_wot`` forwards index removals by key and bucket, but no operation removes an index entry until events
+  close orders, so that path has not run.
+- The reference model of the top-level testbench does not model execution reports, token buckets, the repeat
+  window or the scrub.
+
+Timing
+------
+
+``make synth`` meets the 3,125 ps clock at the slow corner on the synthesis tool's own estimate of the layout, at
+full size, at the reduced layout size and for every unit alone. Timed as written, with an ideal clock and no
+buffers added, the full-size netlist misses by about 1,080 ps at SRAM macro pins: the write address and enable of
+the order records in ``sur_wot`` (from the handle allocator through ``sur_wot_store`` into the table's write
+lookup, then a 48-load enable net) and the position tables' write set in ``sur_exp``. Layout, which buffers those
+nets, has not been run, so whether these paths close is not known.
 
 Checks not run
 --------------
 
-- Line and branch coverage, formal proofs, layout (``make pnr``) and equivalence checks of netlists have no make
-  target yet and were not run.
-- The 100,000-order run (``make test TESTS=top_long``) is outside the per-landing run.
+- Layout (``make pnr``), equivalence checks of netlists and gate-level simulation have no make target yet and were
+  not run. The reduced-size build is still about 930,000 cells, far above what one layout run takes, so layout
+  will need to go unit by unit.
+- Formal proofs of the gate's properties are not written. Only the equivalence proofs of mutants run
+  (``make mutants-eqy``).
+- The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``.
 
 Weaknesses
 ----------
