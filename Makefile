@@ -9,7 +9,6 @@ MAKEFLAGS += --keep-going --no-print-directory
 
 include tools/tools.mk
 include model/model.mk
-include dv/formal/mutants/mutants.mk
 
 TOP           := sur_top
 RTL_LIST      := rtl/sur.f
@@ -28,6 +27,10 @@ TIMEOUT ?= 600
 TESTS :=
 include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/tb/tests.mk)
 
+# Targets outside CI, and the proofs of the mutant table
+include dv/formal/mutants/mutants.mk
+include dv/tb/coverage.mk
+
 # Mutants of these units run in CI
 MUTANT_TABLE := dv/mutants.tsv
 MUTANT_UNITS := arith crc32 csr ecc evt exp fifo ing map mul ram rec tbl vdt wot
@@ -41,6 +44,7 @@ help:
 	@echo "make elab              design rule check of the elaborated design"
 	@echo "make synth             synthesis and timing at full size, layout size and per unit"
 	@echo "make model             the protocol and pipeline models (outside CI)"
+	@echo "make coverage          line and branch coverage of top-level tests under Verilator (outside CI)"
 	@echo "make mutants           mutants of the units in MUTANT_UNITS"
 	@echo "make mutants-eqy       equivalence proofs of the mutants that no test can kill"
 	@echo "make versions          tool versions"

@@ -50,6 +50,12 @@ Checks not run
 - Formal proofs of the gate's properties are not written. Only the equivalence proofs of mutants run
   (``make mutants-eqy``).
 - The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``.
+- Line and branch coverage runs outside CI (``make coverage``, about 25 minutes, most of it the C++ build). Its
+  one run so far measured 84.6% of Verilator's line and branch points of the RTL (1,008 of 1,191) and 133 of 290
+  cover bins, from ``top_sanitizer``, ``top_reasons``, ``top_random`` and ``top_review``. ``top_ecc`` timed out at
+  600 s under Verilator and is missing from that figure, and ``top_full`` needs a build of its own and was left
+  out. ``sur_crc32`` and ``sur_ecc_enc`` show no points hit although the design uses both, which has not been
+  looked into.
 
 Weaknesses
 ----------
