@@ -327,12 +327,16 @@ module sur_tbl (
 `ifndef SYNTHESIS
   // Error injection for the testbench: flips stored bits of the word at a
   // logical address in whichever bank holds it. A word parked in the write
-  // buffer is not touched.
+  // buffer is not touched. The task returns once the bank has queued the flip,
+  // so calls may follow one another in one time step.
   integer    inject_bank;
   integer    inject_row;
   integer    inject_bit_a;
   integer    inject_bit_b;
   event      inject_now;
+  reg        inject_pending;
+
+  initial inject_pending = 1'b0;
 
   task inject;
     input integer address;
@@ -343,15 +347,19 @@ module sur_tbl (
       inject_row   = address >> BANK_W;
       inject_bit_a = bit_a;
       inject_bit_b = bit_b;
+      inject_pending = 1'b1;
       -> inject_now;
+      wait (!inject_pending);
     end
   endtask
 
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : gen_inject
       always @(inject_now) begin
-        if (inject_bank == g)
+        if (inject_bank == g) begin
           gen_bank[g].ram.inject(inject_row, inject_bit_a, inject_bit_b);
+          inject_pending = 1'b0;
+        end
       end
     end
   endgenerate

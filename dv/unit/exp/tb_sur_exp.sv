@@ -874,14 +874,6 @@ module tb_sur_exp;
     end
   endtask
 
-  // tbl bank of a word: XOR of the 2-bit slices of its address
-  function automatic int bank_of(int address, int address_w);
-    int bank = 0;
-    for (int b = 0; b < address_w; b += 2)
-      bank ^= (address >> b) & 3;
-    return bank;
-  endfunction
-
   // two flips in one 64-bit lane make a double error
   task automatic pick_bits(int data_w, output int bit_a, output int bit_b);
     int lane;
@@ -897,38 +889,23 @@ module tb_sur_exp;
   task automatic inject_exp(int account, bit double);
     int bit_a;
     int bit_b;
-    int row;
     pick_bits(EXP_DATA_W, bit_a, bit_b);
     if (!double)
       bit_b = -1;
-    row = account >> 2;
-    case (bank_of(account, ACCOUNT_AW))
-      0: dut.u_acc.u_table.gen_bank[0].ram.inject(row, bit_a, bit_b);
-      1: dut.u_acc.u_table.gen_bank[1].ram.inject(row, bit_a, bit_b);
-      2: dut.u_acc.u_table.gen_bank[2].ram.inject(row, bit_a, bit_b);
-      default: dut.u_acc.u_table.gen_bank[3].ram.inject(row, bit_a, bit_b);
-    endcase
+    dut.u_acc.u_table.inject(account, bit_a, bit_b);
     bad_exp[account] = double ? 2 : 1;
   endtask
 
   task automatic inject_pos(int sub, int set, bit double);
     int bit_a;
     int bit_b;
-    int row;
     pick_bits(POS_DATA_W, bit_a, bit_b);
     if (!double)
       bit_b = -1;
-    row = set >> 2;
-    case (sub * 4 + bank_of(set, SET_W))
-      0: dut.u_pos.gen_sub[0].u_table.gen_bank[0].ram.inject(row, bit_a, bit_b);
-      1: dut.u_pos.gen_sub[0].u_table.gen_bank[1].ram.inject(row, bit_a, bit_b);
-      2: dut.u_pos.gen_sub[0].u_table.gen_bank[2].ram.inject(row, bit_a, bit_b);
-      3: dut.u_pos.gen_sub[0].u_table.gen_bank[3].ram.inject(row, bit_a, bit_b);
-      4: dut.u_pos.gen_sub[1].u_table.gen_bank[0].ram.inject(row, bit_a, bit_b);
-      5: dut.u_pos.gen_sub[1].u_table.gen_bank[1].ram.inject(row, bit_a, bit_b);
-      6: dut.u_pos.gen_sub[1].u_table.gen_bank[2].ram.inject(row, bit_a, bit_b);
-      default: dut.u_pos.gen_sub[1].u_table.gen_bank[3].ram.inject(row, bit_a, bit_b);
-    endcase
+    if (sub != 0)
+      dut.u_pos.gen_sub[1].u_table.inject(set, bit_a, bit_b);
+    else
+      dut.u_pos.gen_sub[0].u_table.inject(set, bit_a, bit_b);
     bad_pos[sub][set] = double ? 2 : 1;
   endtask
 
