@@ -82,8 +82,16 @@ layout_sources = $(full_sources) && $(call require_file,$(LAYOUT_PARAMS))
 TB_LINT := $(addprefix lint-tb/,$(sort $(foreach t,$(TESTS),$($(t)_TOP)@$($(t)_FILES))))
 .PHONY: lint-verilator-full lint-verilator-layout lint-slang-full lint-slang-layout $(TB_LINT)
 
-lint: lint-verilator-full lint-slang-full lint-verilator-layout lint-slang-layout $(TB_LINT)
+lint: lint-format lint-verilator-full lint-slang-full lint-verilator-layout lint-slang-layout $(TB_LINT)
 	@$(if $(strip $(TESTS)),true,echo "FAIL  lint of testbenches: no tests are defined"; exit 1)
+
+# Every RTL file must be as the formatter leaves it under the project's flags
+FORMAT_FLAGS := lint/verible_format.flags
+RTL_FORMAT   := $(sort $(wildcard rtl/*.v rtl/include/*.vh))
+.PHONY: lint-format
+lint-format:
+	$(call run_check,format rtl,$(BUILD)/lint/format.log,$(call require_file,$(FORMAT_FLAGS)) && \
+	  for f in $(RTL_FORMAT); do verible-verilog-format --flagfile=$(FORMAT_FLAGS) --verify $$f || exit 1; done)
 
 FULL_SOURCES   := -f $(RTL_LIST) -f $(MODEL_LIST)
 LAYOUT_SOURCES := $(FULL_SOURCES) -f $(LAYOUT_PARAMS)

@@ -8,7 +8,7 @@
 // Every check ends in a flag, and the flags meet in one priority encoder at P9,
 // where the notional and the price it used also leave for the order record.
 module sur_arith #(
-  parameter SYMBOLS = 16384
+    parameter SYMBOLS = 16384
 ) (
   clk,
   rst_n,
@@ -38,34 +38,34 @@ module sur_arith #(
   ari_ecc_addr
 );
 
-`include "sur_defs.vh"
+  `include "sur_defs.vh"
 
-input  clk;
-input  rst_n;
-input  op_valid_p0;
-input  [SUR_OP_W-1:0] op_kind_p0;
-input  [SUR_DESC_KEEP_W-1:0] op_desc_p0;
-input  [SUR_TIME_W-1:0] op_time_p0;
-input  ctl_valid_p0;
-input  [SUR_TID_W-1:0] ctl_table_p0;
-input  ctl_write_p0;
-input  [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
-input  [SUR_CTL_DATA_W-1:0] ctl_data_p0;
-input  [SUR_TIME_W-1:0] csr_stale_ns;
-input  [SUR_LIM_W-1:0] map_limits_p5;
-output [SUR_NOTIONAL_W-1:0] ari_notional_p9;
-output [SUR_PRICE_W-1:0] ari_price_p9;
-output ari_fail_p10;
-output [SUR_REASON_W-1:0] ari_reason_p10;
-output ari_dbe_p10;
-output ari_init_done;
-output ari_ctl_done;
-output [SUR_CTL_DATA_W-1:0] ari_ctl_rdata;
-output [3:0] ari_ctl_status;
-output ari_ecc_valid;
-output ari_ecc_double;
-output [SUR_TID_W-1:0] ari_ecc_table;
-output [15:0] ari_ecc_addr;
+  input clk;
+  input rst_n;
+  input op_valid_p0;
+  input [SUR_OP_W-1:0] op_kind_p0;
+  input [SUR_DESC_KEEP_W-1:0] op_desc_p0;
+  input [SUR_TIME_W-1:0] op_time_p0;
+  input ctl_valid_p0;
+  input [SUR_TID_W-1:0] ctl_table_p0;
+  input ctl_write_p0;
+  input [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
+  input [SUR_CTL_DATA_W-1:0] ctl_data_p0;
+  input [SUR_TIME_W-1:0] csr_stale_ns;
+  input [SUR_LIM_W-1:0] map_limits_p5;
+  output [SUR_NOTIONAL_W-1:0] ari_notional_p9;
+  output [SUR_PRICE_W-1:0] ari_price_p9;
+  output ari_fail_p10;
+  output [SUR_REASON_W-1:0] ari_reason_p10;
+  output ari_dbe_p10;
+  output ari_init_done;
+  output ari_ctl_done;
+  output [SUR_CTL_DATA_W-1:0] ari_ctl_rdata;
+  output [3:0] ari_ctl_status;
+  output ari_ecc_valid;
+  output ari_ecc_double;
+  output [SUR_TID_W-1:0] ari_ecc_table;
+  output [15:0] ari_ecc_addr;
 
   localparam KEY_W = SUR_CTL_ADDR_W;
   localparam SYM_AW = (SYMBOLS > 1) ? $clog2(SYMBOLS) : 1;
@@ -77,8 +77,8 @@ output [15:0] ari_ecc_addr;
   localparam SUM_W = 82;
   localparam BOUND_W = SUM_W - BOUND_SHIFT;
   localparam [14:0] COLLAR_SCALE = 15'd10000;
-  localparam [SUR_PRICE_W-1:0] PRICE_MAX = {1'b0, {(SUR_PRICE_W - 1){1'b1}}};
-  localparam [SUR_PRICE_W-1:0] PRICE_MIN = {1'b1, {(SUR_PRICE_W - 1){1'b0}}};
+  localparam [SUR_PRICE_W-1:0] PRICE_MAX = {1'b0, {(SUR_PRICE_W - 1) {1'b1}}};
+  localparam [SUR_PRICE_W-1:0] PRICE_MIN = {1'b1, {(SUR_PRICE_W - 1) {1'b0}}};
   localparam DIFFERENCE_W = SUR_PRICE_W + 1;
   localparam LOW_W = 32;
   localparam HIGH_W = DIFFERENCE_W - LOW_W;
@@ -97,12 +97,12 @@ output [15:0] ari_ecc_addr;
   reg [2:1] key_known_at;
   reg [2:1] ctl_symbol_at;
   reg [2:1] ctl_write_at;
-  reg [KEY_W-1:0] key_at [1:2];
-  reg [2*SUR_RULE_CODE_W-1:0] rule_codes_at [1:2];
-  reg [SUR_TIME_W-1:0] time_at [1:2];
-  reg [SUR_TIME_W-1:0] stale_limit_at [1:3];
-  reg [SUR_PRICE_W-1:0] price_at [1:4];
-  reg [SUR_QTY_W-1:0] quantity_at [1:8];
+  reg [KEY_W-1:0] key_at[1:2];
+  reg [2*SUR_RULE_CODE_W-1:0] rule_codes_at[1:2];
+  reg [SUR_TIME_W-1:0] time_at[1:2];
+  reg [SUR_TIME_W-1:0] stale_limit_at[1:3];
+  reg [SUR_PRICE_W-1:0] price_at[1:4];
+  reg [SUR_QTY_W-1:0] quantity_at[1:8];
 
   // symbol record at P2
   wire [SUR_SYM_REC_W-1:0] record_p2;
@@ -133,7 +133,7 @@ output [15:0] ari_ecc_addr;
   wire bound_fits_p4;
   wire [SUR_PRICE_W-1:0] bound_clamped_p4;
   wire [SUR_PRICE_W-1:0] operand_p4;
-  reg [SUR_PRICE_W-1:0] operand_at [5:9];
+  reg [SUR_PRICE_W-1:0] operand_at[5:9];
   wire [SUR_PRODUCT_W-1:0] product_p8;
   reg [SUR_NOTIONAL_W-1:0] notional_p9;
 
@@ -146,7 +146,7 @@ output [15:0] ari_ecc_addr;
   reg [9:7] collar_at;
   reg [9:6] quantity_over_at;
   reg [8:5] bound_high_at;
-  reg [SUR_NOTIONAL_W-1:0] notional_limit_at [6:8];
+  reg [SUR_NOTIONAL_W-1:0] notional_limit_at[6:8];
   wire range_p8;
   reg range_at9;
   reg notional_over_at9;
@@ -170,35 +170,34 @@ output [15:0] ari_ecc_addr;
   wire [SUR_LIM_W-SUR_LIM_MAX_NOTIONAL-SUR_NOTIONAL_W-1:0] unused_limits;
 
   // launch decode
-  assign new_or_replace_p0 = op_valid_p0 & ((op_kind_p0 == SUR_OP_NEW) | (op_kind_p0 == SUR_OP_REPLACE));
-  assign ctl_symbol_p0 = ctl_valid_p0 & (ctl_table_p0 == SUR_TID_SYMBOL);
-  assign key_p0 = new_or_replace_p0 ? op_desc_p0[SUR_D_SYMBOL +: SUR_SYM_FIELD_W] : ctl_addr_p0;
-  assign key_known_p0 = ({1'b0, key_p0} < SYMBOL_END);
+  assign new_or_replace_p0  = op_valid_p0 & ((op_kind_p0 == SUR_OP_NEW) | (op_kind_p0 == SUR_OP_REPLACE));
+  assign ctl_symbol_p0      = ctl_valid_p0 & (ctl_table_p0 == SUR_TID_SYMBOL);
+  assign key_p0             = new_or_replace_p0 ? op_desc_p0[SUR_D_SYMBOL+:SUR_SYM_FIELD_W] : ctl_addr_p0;
+  assign key_known_p0       = ({1'b0, key_p0} < SYMBOL_END);
 
   // A symbol write stamps the record with its own launch time.
-  assign write_record_p0 = {op_time_p0, ctl_data_p0[SUR_SYM_REF_TIME-1:0]};
+  assign write_record_p0    = {op_time_p0, ctl_data_p0[SUR_SYM_REF_TIME-1:0]};
 
-  assign unused_desc_high = op_desc_p0[SUR_DESC_KEEP_W-1:SUR_D_PRICE+SUR_PRICE_W];
-  assign unused_desc_low = op_desc_p0[SUR_D_ORD_TYPE-1:0];
+  assign unused_desc_high   = op_desc_p0[SUR_DESC_KEEP_W-1:SUR_D_PRICE+SUR_PRICE_W];
+  assign unused_desc_low    = op_desc_p0[SUR_D_ORD_TYPE-1:0];
   assign unused_desc_middle = op_desc_p0[SUR_D_SYMBOL-1:SUR_D_SEQ];
-  assign unused_ctl_data = ctl_data_p0[SUR_CTL_DATA_W-1:SUR_SYM_REF_TIME];
-  assign unused_limits = map_limits_p5[SUR_LIM_W-1:SUR_LIM_MAX_NOTIONAL+SUR_NOTIONAL_W];
+  assign unused_ctl_data    = ctl_data_p0[SUR_CTL_DATA_W-1:SUR_SYM_REF_TIME];
+  assign unused_limits      = map_limits_p5[SUR_LIM_W-1:SUR_LIM_MAX_NOTIONAL+SUR_NOTIONAL_W];
 
   // stage flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      checked_at <= 9'd0;
-      market_at <= 6'd0;
-      key_known_at <= 2'd0;
+      checked_at    <= 9'd0;
+      market_at     <= 6'd0;
+      key_known_at  <= 2'd0;
       ctl_symbol_at <= 2'd0;
-      ctl_write_at <= 2'd0;
+      ctl_write_at  <= 2'd0;
     end else begin
-      checked_at <= {checked_at[8:1], new_or_replace_p0};
-      market_at <= {market_at[5:1],
-                    op_desc_p0[SUR_D_ORD_TYPE +: 8] == SUR_ORD_MARKET};
-      key_known_at <= {key_known_at[1], key_known_p0};
+      checked_at    <= {checked_at[8:1], new_or_replace_p0};
+      market_at     <= {market_at[5:1], op_desc_p0[SUR_D_ORD_TYPE+:8] == SUR_ORD_MARKET};
+      key_known_at  <= {key_known_at[1], key_known_p0};
       ctl_symbol_at <= {ctl_symbol_at[1], ctl_symbol_p0};
-      ctl_write_at <= {ctl_write_at[1], ctl_write_p0};
+      ctl_write_at  <= {ctl_write_at[1], ctl_write_p0};
     end
   end
 
@@ -206,49 +205,47 @@ output [15:0] ari_ecc_addr;
   integer stage;
 
   always @(posedge clk) begin
-    key_at[1] <= key_p0;
-    key_at[2] <= key_at[1];
-    rule_codes_at[1] <= op_desc_p0[SUR_D_LOT_CODE +: 2*SUR_RULE_CODE_W];
-    rule_codes_at[2] <= rule_codes_at[1];
-    time_at[1] <= op_time_p0;
-    time_at[2] <= time_at[1];
+    key_at[1]         <= key_p0;
+    key_at[2]         <= key_at[1];
+    rule_codes_at[1]  <= op_desc_p0[SUR_D_LOT_CODE+:2*SUR_RULE_CODE_W];
+    rule_codes_at[2]  <= rule_codes_at[1];
+    time_at[1]        <= op_time_p0;
+    time_at[2]        <= time_at[1];
     stale_limit_at[1] <= csr_stale_ns;
     stale_limit_at[2] <= stale_limit_at[1];
     stale_limit_at[3] <= stale_limit_at[2];
-    price_at[1] <= op_desc_p0[SUR_D_PRICE +: SUR_PRICE_W];
-    for (stage = 2; stage <= 4; stage = stage + 1)
-      price_at[stage] <= price_at[stage-1];
-    quantity_at[1] <= op_desc_p0[SUR_D_QTY +: SUR_QTY_W];
-    for (stage = 2; stage <= 8; stage = stage + 1)
-      quantity_at[stage] <= quantity_at[stage-1];
+    price_at[1]       <= op_desc_p0[SUR_D_PRICE+:SUR_PRICE_W];
+    for (stage = 2; stage <= 4; stage = stage + 1) price_at[stage] <= price_at[stage-1];
+    quantity_at[1] <= op_desc_p0[SUR_D_QTY+:SUR_QTY_W];
+    for (stage = 2; stage <= 8; stage = stage + 1) quantity_at[stage] <= quantity_at[stage-1];
   end
 
   // symbol table, P0
   sur_rec_ram #(
-    .DEPTH(SYMBOLS),
-    .DATA_W(SUR_SYM_REC_W)
+      .DEPTH (SYMBOLS),
+      .DATA_W(SUR_SYM_REC_W)
   ) u_symbol (
-    .clk(clk),
-    .rst_n(rst_n),
-    .en((new_or_replace_p0 | ctl_symbol_p0) & key_known_p0),
-    .we(ctl_symbol_p0 & ctl_write_p0),
-    .addr(key_p0[SYM_AW-1:0]),
-    .wdata(write_record_p0),
-    .rd_data(record_p2),
-    .rd_single(record_single_p2),
-    .rd_double(record_double_p2),
-    .init_done(symbol_init_done)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       ((new_or_replace_p0 | ctl_symbol_p0) & key_known_p0),
+      .we       (ctl_symbol_p0 & ctl_write_p0),
+      .addr     (key_p0[SYM_AW-1:0]),
+      .wdata    (write_record_p0),
+      .rd_data  (record_p2),
+      .rd_single(record_single_p2),
+      .rd_double(record_double_p2),
+      .init_done(symbol_init_done)
   );
 
-  assign ref_price_p2 = record_p2[SUR_SYM_REF_PRICE +: SUR_PRICE_W];
-  assign collar_p2 = record_p2[SUR_SYM_COLLAR +: SUR_BP_W];
+  assign ref_price_p2 = record_p2[SUR_SYM_REF_PRICE+:SUR_PRICE_W];
+  assign collar_p2    = record_p2[SUR_SYM_COLLAR+:SUR_BP_W];
 
   // record checks, P2
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ecc_at[3] <= 1'b0;
+      ecc_at[3]     <= 1'b0;
       unknown_at[3] <= 1'b0;
-      rule_at[3] <= 1'b0;
+      rule_at[3]    <= 1'b0;
       missing_at[3] <= 1'b0;
     end else begin
       ecc_at[3] <= checked_at[2] & record_double_p2;
@@ -256,8 +253,7 @@ output [15:0] ari_ecc_addr;
       rule_at[3] <= checked_at[2]
                   & (rule_codes_at[2] != {record_p2[SUR_SYM_TICK +: SUR_RULE_CODE_W],
                                           record_p2[SUR_SYM_LOT +: SUR_RULE_CODE_W]});
-      missing_at[3] <= checked_at[2]
-                     & (~record_p2[SUR_SYM_REF_VALID] | ref_price_p2[SUR_PRICE_W-1] | ~|ref_price_p2);
+      missing_at[3] <= checked_at[2] & (~record_p2[SUR_SYM_REF_VALID] | ref_price_p2[SUR_PRICE_W-1] | ~|ref_price_p2);
     end
   end
 
@@ -272,75 +268,69 @@ output [15:0] ari_ecc_addr;
     reg [HIGH_W-1:0] high;
     reg [HIGH_W-1:0] high_borrow;
     begin
-      low = {1'b0, minuend[LOW_W-1:0]} - {1'b0, subtrahend[LOW_W-1:0]};
-      high = minuend[DIFFERENCE_W-1:LOW_W] - subtrahend[DIFFERENCE_W-1:LOW_W];
+      low         = {1'b0, minuend[LOW_W-1:0]} - {1'b0, subtrahend[LOW_W-1:0]};
+      high        = minuend[DIFFERENCE_W-1:LOW_W] - subtrahend[DIFFERENCE_W-1:LOW_W];
       high_borrow = minuend[DIFFERENCE_W-1:LOW_W] + ~subtrahend[DIFFERENCE_W-1:LOW_W];
-      pieces = {high_borrow, high, low};
+      pieces      = {high_borrow, high, low};
     end
   endfunction
 
   function [DIFFERENCE_W-1:0] difference;
     input [PIECES_W-1:0] parts;
     begin
-      difference = {parts[LOW_W] ? parts[PIECES_W-1 -: HIGH_W] : parts[LOW_W+1 +: HIGH_W],
-                    parts[LOW_W-1:0]};
+      difference = {parts[LOW_W] ? parts[PIECES_W-1-:HIGH_W] : parts[LOW_W+1+:HIGH_W], parts[LOW_W-1:0]};
     end
   endfunction
 
-  assign ref_time_p2 = record_p2[SUR_SYM_REF_TIME +: SUR_TIME_W];
+  assign ref_time_p2 = record_p2[SUR_SYM_REF_TIME+:SUR_TIME_W];
 
   always @(posedge clk) begin
-    age_pieces_p3 <= pieces({{(DIFFERENCE_W - SUR_TIME_W){1'b0}}, time_at[2]},
-                            {{(DIFFERENCE_W - SUR_TIME_W){1'b0}}, ref_time_p2});
-    above_pieces_p3 <= pieces({price_at[2][SUR_PRICE_W-1], price_at[2]},
-                              {ref_price_p2[SUR_PRICE_W-1], ref_price_p2});
-    below_pieces_p3 <= pieces({ref_price_p2[SUR_PRICE_W-1], ref_price_p2},
-                              {price_at[2][SUR_PRICE_W-1], price_at[2]});
+    age_pieces_p3 <= pieces(
+        {{(DIFFERENCE_W - SUR_TIME_W) {1'b0}}, time_at[2]}, {{(DIFFERENCE_W - SUR_TIME_W) {1'b0}}, ref_time_p2}
+    );
+    above_pieces_p3 <= pieces({price_at[2][SUR_PRICE_W-1], price_at[2]}, {ref_price_p2[SUR_PRICE_W-1], ref_price_p2});
+    below_pieces_p3 <= pieces({ref_price_p2[SUR_PRICE_W-1], ref_price_p2}, {price_at[2][SUR_PRICE_W-1], price_at[2]});
     ref_price_p3 <= ref_price_p2;
   end
 
-  assign age_p3 = difference(age_pieces_p3);
+  assign age_p3         = difference(age_pieces_p3);
   assign unused_age_top = age_p3[DIFFERENCE_W-1];
-  assign above_p3 = difference(above_pieces_p3);
-  assign below_p3 = difference(below_pieces_p3);
+  assign above_p3       = difference(above_pieces_p3);
+  assign below_p3       = difference(below_pieces_p3);
 
   // market bound sum, P2 to P4: ref * (collar + 8192) + 8191
   sur_mul #(
-    .A_W(SUR_PRICE_W),
-    .B_W(SUR_BP_W + 1),
-    .P_W(SUM_W),
-    .REGISTERED(0)
+      .A_W       (SUR_PRICE_W),
+      .B_W       (SUR_BP_W + 1),
+      .P_W       (SUM_W),
+      .REGISTERED(0)
   ) u_bound_mul (
-    .clk(clk),
-    .a(ref_price_p2),
-    .b({1'b0, collar_p2}),
-    .addend({{(SUM_W - SUR_PRICE_W - BOUND_SHIFT){ref_price_p2[SUR_PRICE_W-1]}}, ref_price_p2,
-             {BOUND_SHIFT{1'b1}}}),
-    .product(bound_sum_p4)
+      .clk(clk),
+      .a(ref_price_p2),
+      .b({1'b0, collar_p2}),
+      .addend({{(SUM_W - SUR_PRICE_W - BOUND_SHIFT) {ref_price_p2[SUR_PRICE_W-1]}}, ref_price_p2, {BOUND_SHIFT{1'b1}}}),
+      .product(bound_sum_p4)
   );
 
   // collar sum, P3 to P6: |price - ref| * 10000 + ref * 8192 + 8191
   assign distance_p3 = above_p3[SUR_PRICE_W] ? below_p3 : above_p3;
 
   sur_mul #(
-    .A_W(SUR_PRICE_W + 2),
-    .B_W(15),
-    .P_W(SUM_W)
+      .A_W(SUR_PRICE_W + 2),
+      .B_W(15),
+      .P_W(SUM_W)
   ) u_collar_mul (
-    .clk(clk),
-    .a({1'b0, distance_p3}),
-    .b(COLLAR_SCALE),
-    .addend({{(SUM_W - SUR_PRICE_W - BOUND_SHIFT){ref_price_p3[SUR_PRICE_W-1]}}, ref_price_p3,
-             {BOUND_SHIFT{1'b1}}}),
-    .product(collar_sum_p6)
+      .clk(clk),
+      .a({1'b0, distance_p3}),
+      .b(COLLAR_SCALE),
+      .addend({{(SUM_W - SUR_PRICE_W - BOUND_SHIFT) {ref_price_p3[SUR_PRICE_W-1]}}, ref_price_p3, {BOUND_SHIFT{1'b1}}}),
+      .product(collar_sum_p6)
   );
 
   // stale reference, P3
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n)
-      stale_at[4] <= 1'b0;
-    else
-      stale_at[4] <= checked_at[3] & (age_p3[SUR_TIME_W-1:0] > stale_limit_at[3]);
+    if (!rst_n) stale_at[4] <= 1'b0;
+    else stale_at[4] <= checked_at[3] & (age_p3[SUR_TIME_W-1:0] > stale_limit_at[3]);
   end
 
   // Notional operand, P4. A bound beyond the signed 64-bit range is clamped,
@@ -351,15 +341,14 @@ output [15:0] ari_ecc_addr;
   assign bound_p4 = bound_sum_p4[SUM_W-1:BOUND_SHIFT];
   assign bound_fits_p4 = (bound_p4[BOUND_W-1:SUR_PRICE_W-1] == {(BOUND_W - SUR_PRICE_W + 1){1'b0}})
                        | (bound_p4[BOUND_W-1:SUR_PRICE_W-1] == {(BOUND_W - SUR_PRICE_W + 1){1'b1}});
-  assign bound_clamped_p4 = bound_fits_p4 ? bound_p4[SUR_PRICE_W-1:0]
-                          : bound_p4[BOUND_W-1] ? PRICE_MIN : PRICE_MAX;
+  assign bound_clamped_p4 = bound_fits_p4 ? bound_p4[SUR_PRICE_W-1:0] : bound_p4[BOUND_W-1] ? PRICE_MIN : PRICE_MAX;
 
   assign operand_p4 = market_at[4] ? bound_clamped_p4 : price_at[4];
 
   always @(posedge clk) begin
-    bound_sum_p5 <= bound_sum_p4;
-    bound_sum_p6 <= bound_sum_p5;
-    notional_limit_at[6] <= map_limits_p5[SUR_LIM_MAX_NOTIONAL +: SUR_NOTIONAL_W];
+    bound_sum_p5         <= bound_sum_p4;
+    bound_sum_p6         <= bound_sum_p5;
+    notional_limit_at[6] <= map_limits_p5[SUR_LIM_MAX_NOTIONAL+:SUR_NOTIONAL_W];
     notional_limit_at[7] <= notional_limit_at[6];
     notional_limit_at[8] <= notional_limit_at[7];
   end
@@ -367,47 +356,45 @@ output [15:0] ari_ecc_addr;
   // price of the notional, for the order record
   always @(posedge clk) begin
     operand_at[5] <= operand_p4;
-    for (stage = 6; stage <= 9; stage = stage + 1)
-      operand_at[stage] <= operand_at[stage-1];
+    for (stage = 6; stage <= 9; stage = stage + 1) operand_at[stage] <= operand_at[stage-1];
   end
 
   // notional, P5 to P8
   sur_mul #(
-    .A_W(SUR_PRICE_W),
-    .B_W(SUR_QTY_W),
-    .P_W(SUR_PRODUCT_W)
+      .A_W(SUR_PRICE_W),
+      .B_W(SUR_QTY_W),
+      .P_W(SUR_PRODUCT_W)
   ) u_notional_mul (
-    .clk(clk),
-    .a(operand_at[5]),
-    .b(quantity_at[5]),
-    .addend({SUR_PRODUCT_W{1'b0}}),
-    .product(product_p8)
+      .clk    (clk),
+      .a      (operand_at[5]),
+      .b      (quantity_at[5]),
+      .addend ({SUR_PRODUCT_W{1'b0}}),
+      .product(product_p8)
   );
 
   // limit, collar and bound flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ecc_at[9:4] <= 6'd0;
-      unknown_at[9:4] <= 6'd0;
-      rule_at[9:4] <= 6'd0;
-      missing_at[9:4] <= 6'd0;
-      stale_at[9:5] <= 5'd0;
+      ecc_at[9:4]      <= 6'd0;
+      unknown_at[9:4]  <= 6'd0;
+      rule_at[9:4]     <= 6'd0;
+      missing_at[9:4]  <= 6'd0;
+      stale_at[9:5]    <= 5'd0;
       quantity_over_at <= 4'd0;
-      bound_high_at <= 4'd0;
-      collar_at <= 3'd0;
+      bound_high_at    <= 4'd0;
+      collar_at        <= 3'd0;
     end else begin
-      ecc_at[9:4] <= ecc_at[8:3];
-      unknown_at[9:4] <= unknown_at[8:3];
-      rule_at[9:4] <= rule_at[8:3];
-      missing_at[9:4] <= missing_at[8:3];
-      stale_at[9:5] <= stale_at[8:4];
-      quantity_over_at[6] <= checked_at[5]
-                           & (quantity_at[5] > map_limits_p5[SUR_LIM_MAX_QTY +: SUR_QTY_W]);
+      ecc_at[9:4]           <= ecc_at[8:3];
+      unknown_at[9:4]       <= unknown_at[8:3];
+      rule_at[9:4]          <= rule_at[8:3];
+      missing_at[9:4]       <= missing_at[8:3];
+      stale_at[9:5]         <= stale_at[8:4];
+      quantity_over_at[6]   <= checked_at[5] & (quantity_at[5] > map_limits_p5[SUR_LIM_MAX_QTY+:SUR_QTY_W]);
       quantity_over_at[9:7] <= quantity_over_at[8:6];
-      bound_high_at[5] <= market_at[4] & ~bound_fits_p4 & ~bound_p4[BOUND_W-1];
-      bound_high_at[8:6] <= bound_high_at[7:5];
-      collar_at[7] <= checked_at[6] & ~market_at[6] & ($signed(collar_sum_p6) > $signed(bound_sum_p6));
-      collar_at[9:8] <= collar_at[8:7];
+      bound_high_at[5]      <= market_at[4] & ~bound_fits_p4 & ~bound_p4[BOUND_W-1];
+      bound_high_at[8:6]    <= bound_high_at[7:5];
+      collar_at[7]          <= checked_at[6] & ~market_at[6] & ($signed(collar_sum_p6) > $signed(bound_sum_p6));
+      collar_at[9:8]        <= collar_at[8:7];
     end
   end
 
@@ -418,87 +405,77 @@ output [15:0] ari_ecc_addr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      range_at9 <= 1'b0;
+      range_at9         <= 1'b0;
       notional_over_at9 <= 1'b0;
     end else begin
-      range_at9 <= range_p8;
-      notional_over_at9 <= ~product_p8[SUR_PRODUCT_W-1]
-                         & (product_p8[SUR_NOTIONAL_W-1:0] > notional_limit_at[8]);
+      range_at9         <= range_p8;
+      notional_over_at9 <= ~product_p8[SUR_PRODUCT_W-1] & (product_p8[SUR_NOTIONAL_W-1:0] > notional_limit_at[8]);
     end
   end
 
   always @(posedge clk) begin
-    notional_p9 <= range_p8 ? {1'b1, {(SUR_NOTIONAL_W - 1){1'b0}}} : product_p8[SUR_NOTIONAL_W-1:0];
+    notional_p9 <= range_p8 ? {1'b1, {(SUR_NOTIONAL_W - 1) {1'b0}}} : product_p8[SUR_NOTIONAL_W-1:0];
   end
 
   always @* begin
     reason_p9 = SUR_RSN_NONE;
     if (checked_at[9]) begin
-      if (ecc_at[9])
-        reason_p9 = SUR_RSN_ECC;
-      else if (unknown_at[9])
-        reason_p9 = SUR_RSN_SYMBOL_UNKNOWN;
-      else if (rule_at[9])
-        reason_p9 = SUR_RSN_SYMBOL_RULE;
-      else if (missing_at[9])
-        reason_p9 = SUR_RSN_REF_MISSING;
-      else if (stale_at[9])
-        reason_p9 = SUR_RSN_REF_STALE;
-      else if (collar_at[9])
-        reason_p9 = SUR_RSN_COLLAR;
-      else if (quantity_over_at[9])
-        reason_p9 = SUR_RSN_QTY_LIMIT;
-      else if (range_at9)
-        reason_p9 = SUR_RSN_NOTIONAL_RANGE;
-      else if (notional_over_at9)
-        reason_p9 = SUR_RSN_NOTIONAL_LIMIT;
+      if (ecc_at[9]) reason_p9 = SUR_RSN_ECC;
+      else if (unknown_at[9]) reason_p9 = SUR_RSN_SYMBOL_UNKNOWN;
+      else if (rule_at[9]) reason_p9 = SUR_RSN_SYMBOL_RULE;
+      else if (missing_at[9]) reason_p9 = SUR_RSN_REF_MISSING;
+      else if (stale_at[9]) reason_p9 = SUR_RSN_REF_STALE;
+      else if (collar_at[9]) reason_p9 = SUR_RSN_COLLAR;
+      else if (quantity_over_at[9]) reason_p9 = SUR_RSN_QTY_LIMIT;
+      else if (range_at9) reason_p9 = SUR_RSN_NOTIONAL_RANGE;
+      else if (notional_over_at9) reason_p9 = SUR_RSN_NOTIONAL_LIMIT;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fail_q <= 1'b0;
+      fail_q   <= 1'b0;
       reason_q <= SUR_RSN_NONE;
-      dbe_q <= 1'b0;
+      dbe_q    <= 1'b0;
     end else begin
-      fail_q <= (reason_p9 != SUR_RSN_NONE);
+      fail_q   <= (reason_p9 != SUR_RSN_NONE);
       reason_q <= reason_p9;
-      dbe_q <= checked_at[9] & ecc_at[9];
+      dbe_q    <= checked_at[9] & ecc_at[9];
     end
   end
 
   // control results and ECC reports, P2
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctl_done_q <= 1'b0;
-      ctl_rdata_q <= {SUR_SYM_REC_W{1'b0}};
+      ctl_done_q   <= 1'b0;
+      ctl_rdata_q  <= {SUR_SYM_REC_W{1'b0}};
       ctl_status_q <= 4'd0;
-      ecc_valid_q <= 1'b0;
+      ecc_valid_q  <= 1'b0;
       ecc_double_q <= 1'b0;
-      ecc_addr_q <= {KEY_W{1'b0}};
+      ecc_addr_q   <= {KEY_W{1'b0}};
     end else begin
-      ctl_done_q <= ctl_symbol_at[2];
-      ctl_rdata_q <= (ctl_write_at[2] | ~key_known_at[2]) ? {SUR_SYM_REC_W{1'b0}} : record_p2;
+      ctl_done_q   <= ctl_symbol_at[2];
+      ctl_rdata_q  <= (ctl_write_at[2] | ~key_known_at[2]) ? {SUR_SYM_REC_W{1'b0}} : record_p2;
       ctl_status_q <= {~key_known_at[2], 1'b0, record_single_p2, record_double_p2};
-      ecc_valid_q <= record_single_p2 | record_double_p2;
+      ecc_valid_q  <= record_single_p2 | record_double_p2;
       ecc_double_q <= record_double_p2;
-      ecc_addr_q <= key_at[2];
+      ecc_addr_q   <= key_at[2];
     end
   end
 
   // outputs
   assign ari_notional_p9 = notional_p9;
-  assign ari_price_p9 = operand_at[9];
-  assign ari_fail_p10 = fail_q;
-  assign ari_reason_p10 = reason_q;
-  assign ari_dbe_p10 = dbe_q;
-  assign ari_init_done = symbol_init_done;
-  assign ari_ctl_done = ctl_done_q;
-  assign ari_ctl_rdata = {{(SUR_CTL_DATA_W - SUR_SYM_REC_W){1'b0}}, ctl_rdata_q};
-  assign ari_ctl_status = ctl_status_q;
-  assign ari_ecc_valid = ecc_valid_q;
-  assign ari_ecc_double = ecc_double_q;
-  assign ari_ecc_table = SUR_TID_SYMBOL;
-  assign ari_ecc_addr = ecc_addr_q;
+  assign ari_price_p9    = operand_at[9];
+  assign ari_fail_p10    = fail_q;
+  assign ari_reason_p10  = reason_q;
+  assign ari_dbe_p10     = dbe_q;
+  assign ari_init_done   = symbol_init_done;
+  assign ari_ctl_done    = ctl_done_q;
+  assign ari_ctl_rdata   = {{(SUR_CTL_DATA_W - SUR_SYM_REC_W) {1'b0}}, ctl_rdata_q};
+  assign ari_ctl_status  = ctl_status_q;
+  assign ari_ecc_valid   = ecc_valid_q;
+  assign ari_ecc_double  = ecc_double_q;
+  assign ari_ecc_table   = SUR_TID_SYMBOL;
+  assign ari_ecc_addr    = ecc_addr_q;
 
 endmodule

@@ -33,15 +33,13 @@ module sur_crc32 (
       // A one fed into bit 0 and shifted n times is what data bit DATA_W - n
       // leaves behind. crc_in bit j reaches bit 0 after j shifts, where data
       // bit j enters, and bits above DATA_W only shift down.
-      state = 32'd1;
+      state      = 32'd1;
       for (shifts = 1; shifts <= DATA_W; shifts = shifts + 1) begin
-        state = (state >> 1) ^ ({32{state[0]}} & polynomial);
-        input_mask[DATA_W - shifts] = state[target];
-        if (DATA_W - shifts < 32)
-          input_mask[2 * DATA_W - shifts] = state[target];
+        state                     = (state >> 1) ^ ({32{state[0]}} & polynomial);
+        input_mask[DATA_W-shifts] = state[target];
+        if (DATA_W - shifts < 32) input_mask[2*DATA_W-shifts] = state[target];
       end
-      if (target + DATA_W < 32)
-        input_mask[2 * DATA_W + target] = 1'b1;
+      if (target + DATA_W < 32) input_mask[2*DATA_W+target] = 1'b1;
     end
   endfunction
 

@@ -78,78 +78,78 @@ module sur_csr (
   csr_ntc_data
 );
 
-`include "sur_defs.vh"
-`include "sur_regs.vh"
+  `include "sur_defs.vh"
+  `include "sur_regs.vh"
 
-input  clk;
-input  rst_n;
-input  s_axil_awvalid;
-output s_axil_awready;
-input  [15:0] s_axil_awaddr;
-input  s_axil_wvalid;
-output s_axil_wready;
-input  [31:0] s_axil_wdata;
-input  [3:0] s_axil_wstrb;
-output s_axil_bvalid;
-input  s_axil_bready;
-output [1:0] s_axil_bresp;
-input  s_axil_arvalid;
-output s_axil_arready;
-input  [15:0] s_axil_araddr;
-output s_axil_rvalid;
-input  s_axil_rready;
-output [31:0] s_axil_rdata;
-output [1:0] s_axil_rresp;
-output irq;
-input  evt_init_done;
-input  [SUR_STAMP_W-1:0] evt_stamp;
-input  evt_ctl_ack;
-input  [SUR_SESSIONS*SUR_SEQ_W-1:0] ing_seq_expect;
-input  vdt_count_valid;
-input  [SUR_REASON_W-1:0] vdt_count_reason;
-input  vdt_ntc_drop;
-input  map_ctl_done;
-input  [SUR_CTL_DATA_W-1:0] map_ctl_rdata;
-input  [3:0] map_ctl_status;
-input  ari_ctl_done;
-input  [SUR_CTL_DATA_W-1:0] ari_ctl_rdata;
-input  [3:0] ari_ctl_status;
-input  wot_ctl_done;
-input  [SUR_CTL_DATA_W-1:0] wot_ctl_rdata;
-input  [3:0] wot_ctl_status;
-input  exp_ctl_done;
-input  [SUR_CTL_DATA_W-1:0] exp_ctl_rdata;
-input  [3:0] exp_ctl_status;
-input  map_ecc_valid;
-input  map_ecc_double;
-input  [SUR_TID_W-1:0] map_ecc_table;
-input  [15:0] map_ecc_addr;
-input  ari_ecc_valid;
-input  ari_ecc_double;
-input  [SUR_TID_W-1:0] ari_ecc_table;
-input  [15:0] ari_ecc_addr;
-input  wot_ecc_valid;
-input  wot_ecc_double;
-input  [SUR_TID_W-1:0] wot_ecc_table;
-input  [15:0] wot_ecc_addr;
-input  exp_ecc_valid;
-input  exp_ecc_double;
-input  [SUR_TID_W-1:0] exp_ecc_table;
-input  [15:0] exp_ecc_addr;
-output csr_global_kill;
-output [SUR_SESSIONS-1:0] csr_session_kill;
-output [SUR_TIME_W-1:0] csr_stale_ns;
-output csr_seq_we;
-output [SUR_SESSION_W-1:0] csr_seq_session;
-output [SUR_SEQ_W-1:0] csr_seq_value;
-output csr_ctl_req;
-output [SUR_OP_W-1:0] csr_ctl_kind;
-output [SUR_TID_W-1:0] csr_ctl_table;
-output csr_ctl_write;
-output [SUR_CTL_ADDR_W-1:0] csr_ctl_addr;
-output [SUR_CTL_DATA_W-1:0] csr_ctl_data;
-output csr_ntc_valid;
-output [127:0] csr_ntc_data;
+  input clk;
+  input rst_n;
+  input s_axil_awvalid;
+  output s_axil_awready;
+  input [15:0] s_axil_awaddr;
+  input s_axil_wvalid;
+  output s_axil_wready;
+  input [31:0] s_axil_wdata;
+  input [3:0] s_axil_wstrb;
+  output s_axil_bvalid;
+  input s_axil_bready;
+  output [1:0] s_axil_bresp;
+  input s_axil_arvalid;
+  output s_axil_arready;
+  input [15:0] s_axil_araddr;
+  output s_axil_rvalid;
+  input s_axil_rready;
+  output [31:0] s_axil_rdata;
+  output [1:0] s_axil_rresp;
+  output irq;
+  input evt_init_done;
+  input [SUR_STAMP_W-1:0] evt_stamp;
+  input evt_ctl_ack;
+  input [SUR_SESSIONS*SUR_SEQ_W-1:0] ing_seq_expect;
+  input vdt_count_valid;
+  input [SUR_REASON_W-1:0] vdt_count_reason;
+  input vdt_ntc_drop;
+  input map_ctl_done;
+  input [SUR_CTL_DATA_W-1:0] map_ctl_rdata;
+  input [3:0] map_ctl_status;
+  input ari_ctl_done;
+  input [SUR_CTL_DATA_W-1:0] ari_ctl_rdata;
+  input [3:0] ari_ctl_status;
+  input wot_ctl_done;
+  input [SUR_CTL_DATA_W-1:0] wot_ctl_rdata;
+  input [3:0] wot_ctl_status;
+  input exp_ctl_done;
+  input [SUR_CTL_DATA_W-1:0] exp_ctl_rdata;
+  input [3:0] exp_ctl_status;
+  input map_ecc_valid;
+  input map_ecc_double;
+  input [SUR_TID_W-1:0] map_ecc_table;
+  input [15:0] map_ecc_addr;
+  input ari_ecc_valid;
+  input ari_ecc_double;
+  input [SUR_TID_W-1:0] ari_ecc_table;
+  input [15:0] ari_ecc_addr;
+  input wot_ecc_valid;
+  input wot_ecc_double;
+  input [SUR_TID_W-1:0] wot_ecc_table;
+  input [15:0] wot_ecc_addr;
+  input exp_ecc_valid;
+  input exp_ecc_double;
+  input [SUR_TID_W-1:0] exp_ecc_table;
+  input [15:0] exp_ecc_addr;
+  output csr_global_kill;
+  output [SUR_SESSIONS-1:0] csr_session_kill;
+  output [SUR_TIME_W-1:0] csr_stale_ns;
+  output csr_seq_we;
+  output [SUR_SESSION_W-1:0] csr_seq_session;
+  output [SUR_SEQ_W-1:0] csr_seq_value;
+  output csr_ctl_req;
+  output [SUR_OP_W-1:0] csr_ctl_kind;
+  output [SUR_TID_W-1:0] csr_ctl_table;
+  output csr_ctl_write;
+  output [SUR_CTL_ADDR_W-1:0] csr_ctl_addr;
+  output [SUR_CTL_DATA_W-1:0] csr_ctl_data;
+  output csr_ntc_valid;
+  output [127:0] csr_ntc_data;
 
   localparam [63:0] STALE_NS_RESET = 64'd1_000_000_000;
   localparam IRQ_W = 4;
@@ -206,37 +206,37 @@ output [127:0] csr_ntc_data;
   wire rd_error;
 
   sur_csr_axil u_axil (
-    .clk(clk),
-    .rst_n(rst_n),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_awaddr(s_axil_awaddr),
-    .s_axil_wvalid(s_axil_wvalid),
-    .s_axil_wready(s_axil_wready),
-    .s_axil_wdata(s_axil_wdata),
-    .s_axil_wstrb(s_axil_wstrb),
-    .s_axil_bvalid(s_axil_bvalid),
-    .s_axil_bready(s_axil_bready),
-    .s_axil_bresp(s_axil_bresp),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_araddr(s_axil_araddr),
-    .s_axil_rvalid(s_axil_rvalid),
-    .s_axil_rready(s_axil_rready),
-    .s_axil_rdata(s_axil_rdata),
-    .s_axil_rresp(s_axil_rresp),
-    .wr_req(wr_req),
-    .wr_addr(wr_addr),
-    .wr_data(wr_data),
-    .wr_strb(wr_strb),
-    .wr_done(wr_done),
-    .wr_error(wr_error),
-    .rd_open(rd_open),
-    .rd_start(rd_start),
-    .rd_addr(rd_addr),
-    .rd_done(rd_done),
-    .rd_data(rd_data),
-    .rd_error(rd_error)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .wr_req        (wr_req),
+      .wr_addr       (wr_addr),
+      .wr_data       (wr_data),
+      .wr_strb       (wr_strb),
+      .wr_done       (wr_done),
+      .wr_error      (wr_error),
+      .rd_open       (rd_open),
+      .rd_start      (rd_start),
+      .rd_addr       (rd_addr),
+      .rd_done       (rd_done),
+      .rd_data       (rd_data),
+      .rd_error      (rd_error)
   );
 
   // ---------------------------------------------------------------------------
@@ -285,13 +285,13 @@ output [127:0] csr_ntc_data;
   wire count_room;
 
   // Address bits [1:0] are ignored.
-  assign wr_word = wr_addr[15:2];
-  assign rd_word = rd_addr[15:2];
+  assign wr_word          = wr_addr[15:2];
+  assign rd_word          = rd_addr[15:2];
   assign unused_byte_bits = {wr_addr[1:0], rd_addr[1:0]};
-  assign wr_full = (wr_strb == 4'hF);
-  assign wr_seq = (wr_addr[15:6] == B_SEQ_EXPECT);
-  assign wr_tdata = (wr_addr[15:6] == B_TBL_DATA);
-  assign wr_reason = (wr_addr[15:10] == B_REASON_COUNT);
+  assign wr_full          = (wr_strb == 4'hF);
+  assign wr_seq           = (wr_addr[15:6] == B_SEQ_EXPECT);
+  assign wr_tdata         = (wr_addr[15:6] == B_TBL_DATA);
+  assign wr_reason        = (wr_addr[15:10] == B_REASON_COUNT);
 
   function mapped;
     input [13:0] word;
@@ -302,10 +302,8 @@ output [127:0] csr_ntc_data;
         W_THR_INTERVAL, W_THR_SESS, W_THR_ACCT,
         W_ERR_INFO, W_ERR_ADDR, W_ECC_SINGLES, W_ECC_DOUBLES, W_NOTICE_DROPS, W_STAMP,
         W_TBL_CMD, W_TBL_ADDR, W_TBL_STATUS:
-          mapped = 1'b1;
-        default:
-          mapped = (word[13:4] == B_SEQ_EXPECT) || (word[13:4] == B_TBL_DATA)
-                || (word[13:8] == B_REASON_COUNT);
+        mapped = 1'b1;
+        default: mapped = (word[13:4] == B_SEQ_EXPECT) || (word[13:4] == B_TBL_DATA) || (word[13:8] == B_REASON_COUNT);
       endcase
     end
   endfunction
@@ -315,11 +313,10 @@ output [127:0] csr_ntc_data;
   // A command takes TBL_ADDR and TBL_DATA as they are when it is written and
   // drives them until the arbiter takes it, so writes to them wait for that.
   // A counter clear waits for room in the counter queue.
-  assign wr_stall = wr_full && (((wr_word == W_TBL_ADDR || wr_tdata) && tbl_req)
-                              || (wr_reason && !count_room));
-  assign wr_done = wr_req && !wr_stall;
-  assign wr_error = !wr_mapped || (wr_full && wr_word == W_TBL_CMD && tbl_busy);
-  assign wr_apply = wr_done && wr_full && wr_mapped;
+  assign wr_stall  = wr_full && (((wr_word == W_TBL_ADDR || wr_tdata) && tbl_req) || (wr_reason && !count_room));
+  assign wr_done   = wr_req && !wr_stall;
+  assign wr_error  = !wr_mapped || (wr_full && wr_word == W_TBL_CMD && tbl_busy);
+  assign wr_apply  = wr_done && wr_full && wr_mapped;
 
   wire wr_ctrl = wr_apply && wr_word == W_CTRL;
   wire wr_session_kill = wr_apply && wr_word == W_SESSION_KILL;
@@ -345,71 +342,62 @@ output [127:0] csr_ntc_data;
 
   // sur_evt sends its alarms straight to sur_vdt and nothing tells this unit
   // about them, so the ALARM cause is never set here.
-  assign irq_set[SUR_IRQ_ECC_DOUBLE] = saw_double;
-  assign irq_set[SUR_IRQ_ALARM] = 1'b0;
-  assign irq_set[SUR_IRQ_ECC_SINGLE] = saw_single;
+  assign irq_set[SUR_IRQ_ECC_DOUBLE]  = saw_double;
+  assign irq_set[SUR_IRQ_ALARM]       = 1'b0;
+  assign irq_set[SUR_IRQ_ECC_SINGLE]  = saw_single;
   assign irq_set[SUR_IRQ_NOTICE_DROP] = saw_drop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_kill <= 1'b0;
-      ctrl_scrub <= 1'b0;
+      ctrl_kill    <= 1'b0;
+      ctrl_scrub   <= 1'b0;
       session_kill <= {SUR_SESSIONS{1'b0}};
-      irq_status <= {IRQ_W{1'b0}};
-      irq_enable <= {IRQ_W{1'b0}};
-      irq_q <= 1'b0;
-      stale_ns <= STALE_NS_RESET;
-      repeat_ns <= 64'd0;
+      irq_status   <= {IRQ_W{1'b0}};
+      irq_enable   <= {IRQ_W{1'b0}};
+      irq_q        <= 1'b0;
+      stale_ns     <= STALE_NS_RESET;
+      repeat_ns    <= 64'd0;
       thr_interval <= 32'd0;
-      thr_sess <= 32'd0;
-      thr_acct <= 32'd0;
-      seq_we <= 1'b0;
-      seq_session <= {SUR_SESSION_W{1'b0}};
-      seq_value <= {SUR_SEQ_W{1'b0}};
+      thr_sess     <= 32'd0;
+      thr_acct     <= 32'd0;
+      seq_we       <= 1'b0;
+      seq_session  <= {SUR_SESSION_W{1'b0}};
+      seq_value    <= {SUR_SEQ_W{1'b0}};
     end else begin
       if (wr_ctrl) begin
-        ctrl_kill <= wr_data[SUR_CTRL_GLOBAL_KILL];
+        ctrl_kill  <= wr_data[SUR_CTRL_GLOBAL_KILL];
         ctrl_scrub <= wr_data[SUR_CTRL_SCRUB_EN];
       end
-      if (wr_session_kill)
-        session_kill <= wr_data[SUR_SESSIONS-1:0];
+      if (wr_session_kill) session_kill <= wr_data[SUR_SESSIONS-1:0];
 
       // A cause in the cycle of its clear stays set.
       irq_status <= (wr_irq_status ? irq_status & ~wr_data[IRQ_W-1:0] : irq_status) | irq_set;
-      if (wr_irq_enable)
-        irq_enable <= wr_data[IRQ_W-1:0];
+      if (wr_irq_enable) irq_enable <= wr_data[IRQ_W-1:0];
       irq_q <= |(irq_status & irq_enable);
 
-      if (wr_apply && wr_word == W_STALE_NS_LO)
-        stale_ns[31:0] <= wr_data;
-      if (wr_apply && wr_word == W_STALE_NS_HI)
-        stale_ns[63:32] <= wr_data;
-      if (wr_apply && wr_word == W_REPEAT_NS_LO)
-        repeat_ns[31:0] <= wr_data;
-      if (wr_apply && wr_word == W_REPEAT_NS_HI)
-        repeat_ns[63:32] <= wr_data;
-      if (wr_apply && wr_word == W_THR_INTERVAL)
-        thr_interval <= wr_data;
-      if (wr_apply && wr_word == W_THR_SESS)
-        thr_sess <= wr_data;
-      if (wr_apply && wr_word == W_THR_ACCT)
-        thr_acct <= wr_data;
+      if (wr_apply && wr_word == W_STALE_NS_LO) stale_ns[31:0] <= wr_data;
+      if (wr_apply && wr_word == W_STALE_NS_HI) stale_ns[63:32] <= wr_data;
+      if (wr_apply && wr_word == W_REPEAT_NS_LO) repeat_ns[31:0] <= wr_data;
+      if (wr_apply && wr_word == W_REPEAT_NS_HI) repeat_ns[63:32] <= wr_data;
+      if (wr_apply && wr_word == W_THR_INTERVAL) thr_interval <= wr_data;
+      if (wr_apply && wr_word == W_THR_SESS) thr_sess <= wr_data;
+      if (wr_apply && wr_word == W_THR_ACCT) thr_acct <= wr_data;
 
       seq_we <= wr_seq_expect;
       if (wr_seq_expect) begin
-        seq_session <= wr_addr[2 +: SUR_SESSION_W];
-        seq_value <= wr_data;
+        seq_session <= wr_addr[2+:SUR_SESSION_W];
+        seq_value   <= wr_data;
       end
     end
   end
 
-  assign irq = irq_q;
-  assign csr_global_kill = ctrl_kill;
+  assign irq              = irq_q;
+  assign csr_global_kill  = ctrl_kill;
   assign csr_session_kill = session_kill;
-  assign csr_stale_ns = stale_ns;
-  assign csr_seq_we = seq_we;
-  assign csr_seq_session = seq_session;
-  assign csr_seq_value = seq_value;
+  assign csr_stale_ns     = stale_ns;
+  assign csr_seq_we       = seq_we;
+  assign csr_seq_session  = seq_session;
+  assign csr_seq_value    = seq_value;
 
   // ---------------------------------------------------------------------------
   // Table commands
@@ -420,43 +408,38 @@ output [127:0] csr_ntc_data;
   reg cmd_bad;
   reg [SUR_OP_W-1:0] cmd_kind;
 
-  assign cmd_table = wr_data[SUR_TBL_CMD_TABLE +: SUR_TID_W];
+  assign cmd_table = wr_data[SUR_TBL_CMD_TABLE+:SUR_TID_W];
   assign cmd_write = wr_data[SUR_TBL_CMD_WRITE];
-  assign cmd_addr = {1'b0, tbl_addr};
+  assign cmd_addr  = {1'b0, tbl_addr};
 
   // Unknown tables, writes of read-only tables and addresses past the
   // full-size depth are refused here. The owning unit checks the depth of a
   // reduced build and answers with its bad-command bit.
   always @* begin
     cmd_kind = SUR_OP_NONE;
-    cmd_bad = 1'b0;
+    cmd_bad  = 1'b0;
     case (cmd_table)
-      SUR_TID_ACCOUNT:
-        cmd_bad = (cmd_addr >= ACCOUNT_DEPTH);
-      SUR_TID_LIMIT:
-        cmd_bad = (cmd_addr >= LIMIT_DEPTH);
-      SUR_TID_GROUP:
-        cmd_bad = (cmd_addr >= GROUP_DEPTH);
-      SUR_TID_SYMBOL:
-        cmd_bad = (cmd_addr >= SYMBOL_DEPTH);
+      SUR_TID_ACCOUNT: cmd_bad = (cmd_addr >= ACCOUNT_DEPTH);
+      SUR_TID_LIMIT:   cmd_bad = (cmd_addr >= LIMIT_DEPTH);
+      SUR_TID_GROUP:   cmd_bad = (cmd_addr >= GROUP_DEPTH);
+      SUR_TID_SYMBOL:  cmd_bad = (cmd_addr >= SYMBOL_DEPTH);
       SUR_TID_LOCK: begin
         cmd_kind = cmd_write ? SUR_OP_CTL_LOCK_CLEAR : SUR_OP_CTL_LOCK_READ;
-        cmd_bad = (cmd_addr >= ACCOUNT_DEPTH);
+        cmd_bad  = (cmd_addr >= ACCOUNT_DEPTH);
       end
       SUR_TID_EXPOSURE: begin
         cmd_kind = SUR_OP_CTL_EXP_READ;
-        cmd_bad = cmd_write || (cmd_addr >= ACCOUNT_DEPTH);
+        cmd_bad  = cmd_write || (cmd_addr >= ACCOUNT_DEPTH);
       end
       SUR_TID_POSITION: begin
         cmd_kind = SUR_OP_CTL_POS_READ;
-        cmd_bad = cmd_write || (cmd_addr >= ACCOUNT_DEPTH);
+        cmd_bad  = cmd_write || (cmd_addr >= ACCOUNT_DEPTH);
       end
       SUR_TID_ORDER: begin
         cmd_kind = SUR_OP_CTL_ORDER_READ;
-        cmd_bad = cmd_write || (cmd_addr >= ORDER_DEPTH);
+        cmd_bad  = cmd_write || (cmd_addr >= ORDER_DEPTH);
       end
-      default:
-        cmd_bad = 1'b1;
+      default:         cmd_bad = 1'b1;
     endcase
   end
 
@@ -468,23 +451,23 @@ output [127:0] csr_ntc_data;
   always @* begin
     case (tbl_table)
       SUR_TID_SYMBOL: begin
-        owner_done = ari_ctl_done;
-        owner_rdata = ari_ctl_rdata;
+        owner_done   = ari_ctl_done;
+        owner_rdata  = ari_ctl_rdata;
         owner_status = ari_ctl_status;
       end
       SUR_TID_EXPOSURE, SUR_TID_POSITION: begin
-        owner_done = exp_ctl_done;
-        owner_rdata = exp_ctl_rdata;
+        owner_done   = exp_ctl_done;
+        owner_rdata  = exp_ctl_rdata;
         owner_status = exp_ctl_status;
       end
       SUR_TID_ORDER: begin
-        owner_done = wot_ctl_done;
-        owner_rdata = wot_ctl_rdata;
+        owner_done   = wot_ctl_done;
+        owner_rdata  = wot_ctl_rdata;
         owner_status = wot_ctl_status;
       end
       default: begin
-        owner_done = map_ctl_done;
-        owner_rdata = map_ctl_rdata;
+        owner_done   = map_ctl_done;
+        owner_rdata  = map_ctl_rdata;
         owner_status = map_ctl_status;
       end
     endcase
@@ -496,41 +479,39 @@ output [127:0] csr_ntc_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tbl_table <= {SUR_TID_W{1'b0}};
-      tbl_write <= 1'b0;
-      tbl_addr <= 16'd0;
-      tbl_busy <= 1'b0;
-      tbl_req <= 1'b0;
-      tbl_kind <= SUR_OP_NONE;
-      tbl_double <= 1'b0;
-      tbl_single <= 1'b0;
+      tbl_table     <= {SUR_TID_W{1'b0}};
+      tbl_write     <= 1'b0;
+      tbl_addr      <= 16'd0;
+      tbl_busy      <= 1'b0;
+      tbl_req       <= 1'b0;
+      tbl_kind      <= SUR_OP_NONE;
+      tbl_double    <= 1'b0;
+      tbl_single    <= 1'b0;
       tbl_not_found <= 1'b0;
-      tbl_bad <= 1'b0;
+      tbl_bad       <= 1'b0;
     end else begin
       if (wr_tbl_cmd) begin
-        tbl_table <= cmd_table;
-        tbl_write <= cmd_write;
-        tbl_kind <= cmd_kind;
-        tbl_busy <= !cmd_bad;
-        tbl_req <= !cmd_bad;
-        tbl_double <= 1'b0;
-        tbl_single <= 1'b0;
+        tbl_table     <= cmd_table;
+        tbl_write     <= cmd_write;
+        tbl_kind      <= cmd_kind;
+        tbl_busy      <= !cmd_bad;
+        tbl_req       <= !cmd_bad;
+        tbl_double    <= 1'b0;
+        tbl_single    <= 1'b0;
         tbl_not_found <= 1'b0;
-        tbl_bad <= cmd_bad;
+        tbl_bad       <= cmd_bad;
       end else begin
-        if (tbl_req && evt_ctl_ack)
-          tbl_req <= 1'b0;
+        if (tbl_req && evt_ctl_ack) tbl_req <= 1'b0;
         if (tbl_finish) begin
-          tbl_busy <= 1'b0;
-          tbl_double <= owner_status[0];
-          tbl_single <= owner_status[1];
+          tbl_busy      <= 1'b0;
+          tbl_double    <= owner_status[0];
+          tbl_single    <= owner_status[1];
           tbl_not_found <= owner_status[2];
-          tbl_bad <= owner_status[3];
+          tbl_bad       <= owner_status[3];
         end
       end
 
-      if (wr_tbl_addr)
-        tbl_addr <= wr_data[15:0];
+      if (wr_tbl_addr) tbl_addr <= wr_data[15:0];
     end
   end
 
@@ -544,17 +525,16 @@ output [127:0] csr_ntc_data;
       tbl_data <= owner_rdata;
     end else if (wr_tbl_data) begin
       for (word_index = 0; word_index < SUR_TBL_DATA_WORDS; word_index = word_index + 1)
-        if (wr_addr[5:2] == word_index[3:0])
-          tbl_data[32*word_index +: 32] <= wr_data;
+      if (wr_addr[5:2] == word_index[3:0]) tbl_data[32*word_index+:32] <= wr_data;
     end
   end
 
-  assign csr_ctl_req = tbl_req;
-  assign csr_ctl_kind = tbl_kind;
+  assign csr_ctl_req   = tbl_req;
+  assign csr_ctl_kind  = tbl_kind;
   assign csr_ctl_table = tbl_table;
   assign csr_ctl_write = tbl_write;
-  assign csr_ctl_addr = tbl_addr;
-  assign csr_ctl_data = tbl_data;
+  assign csr_ctl_addr  = tbl_addr;
+  assign csr_ctl_data  = tbl_data;
 
   // ---------------------------------------------------------------------------
   // ECC reports
@@ -568,30 +548,30 @@ output [127:0] csr_ntc_data;
   wire [31:0] notice_drops;
 
   sur_csr_ecc u_ecc (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid({exp_ecc_valid, wot_ecc_valid, ari_ecc_valid, map_ecc_valid}),
-    .in_double({exp_ecc_double, wot_ecc_double, ari_ecc_double, map_ecc_double}),
-    .in_table({exp_ecc_table, wot_ecc_table, ari_ecc_table, map_ecc_table}),
-    .in_addr({exp_ecc_addr, wot_ecc_addr, ari_ecc_addr, map_ecc_addr}),
-    .in_drop(vdt_ntc_drop),
-    .stamp(evt_stamp),
-    .clear_info(wr_err_info),
-    .clear_singles(wr_singles),
-    .clear_doubles(wr_doubles),
-    .clear_drops(wr_drops),
-    .err_valid(err_valid),
-    .err_double(err_double),
-    .err_table(err_table),
-    .err_addr(err_addr),
-    .singles(ecc_singles),
-    .doubles(ecc_doubles),
-    .drops(notice_drops),
-    .saw_single(saw_single),
-    .saw_double(saw_double),
-    .saw_drop(saw_drop),
-    .ntc_valid(csr_ntc_valid),
-    .ntc_data(csr_ntc_data)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     ({exp_ecc_valid, wot_ecc_valid, ari_ecc_valid, map_ecc_valid}),
+      .in_double    ({exp_ecc_double, wot_ecc_double, ari_ecc_double, map_ecc_double}),
+      .in_table     ({exp_ecc_table, wot_ecc_table, ari_ecc_table, map_ecc_table}),
+      .in_addr      ({exp_ecc_addr, wot_ecc_addr, ari_ecc_addr, map_ecc_addr}),
+      .in_drop      (vdt_ntc_drop),
+      .stamp        (evt_stamp),
+      .clear_info   (wr_err_info),
+      .clear_singles(wr_singles),
+      .clear_doubles(wr_doubles),
+      .clear_drops  (wr_drops),
+      .err_valid    (err_valid),
+      .err_double   (err_double),
+      .err_table    (err_table),
+      .err_addr     (err_addr),
+      .singles      (ecc_singles),
+      .doubles      (ecc_doubles),
+      .drops        (notice_drops),
+      .saw_single   (saw_single),
+      .saw_double   (saw_double),
+      .saw_drop     (saw_drop),
+      .ntc_valid    (csr_ntc_valid),
+      .ntc_data     (csr_ntc_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -604,17 +584,17 @@ output [127:0] csr_ntc_data;
   assign rd_reason = (rd_addr[15:10] == B_REASON_COUNT);
 
   sur_csr_count u_count (
-    .clk(clk),
-    .rst_n(rst_n),
-    .count_valid(vdt_count_valid),
-    .count_reason(vdt_count_reason),
-    .read_start(rd_start && rd_reason),
-    .read_reason(rd_addr[2 +: SUR_REASON_W]),
-    .clear_start(wr_count_clear),
-    .clear_reason(wr_addr[2 +: SUR_REASON_W]),
-    .room(count_room),
-    .read_done(count_read_done),
-    .read_value(count_value)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .count_valid (vdt_count_valid),
+      .count_reason(vdt_count_reason),
+      .read_start  (rd_start && rd_reason),
+      .read_reason (rd_addr[2+:SUR_REASON_W]),
+      .clear_start (wr_count_clear),
+      .clear_reason(wr_addr[2+:SUR_REASON_W]),
+      .room        (count_room),
+      .read_done   (count_read_done),
+      .read_value  (count_value)
   );
 
   // ---------------------------------------------------------------------------
@@ -625,68 +605,47 @@ output [127:0] csr_ntc_data;
   always @* begin
     plain_data = 32'd0;
     case (rd_word)
-      W_ID:
-        plain_data = SUR_ID_VALUE;
-      W_VERSION:
-        plain_data = SUR_VERSION_VALUE;
+      W_ID:           plain_data = SUR_ID_VALUE;
+      W_VERSION:      plain_data = SUR_VERSION_VALUE;
       W_CTRL: begin
         plain_data[SUR_CTRL_GLOBAL_KILL] = ctrl_kill;
-        plain_data[SUR_CTRL_SCRUB_EN] = ctrl_scrub;
+        plain_data[SUR_CTRL_SCRUB_EN]    = ctrl_scrub;
       end
       W_STATUS: begin
         plain_data[SUR_STATUS_INIT_DONE] = evt_init_done;
-        plain_data[SUR_STATUS_TBL_BUSY] = tbl_busy;
+        plain_data[SUR_STATUS_TBL_BUSY]  = tbl_busy;
       end
-      W_SESSION_KILL:
-        plain_data[SUR_SESSIONS-1:0] = session_kill;
-      W_IRQ_STATUS:
-        plain_data[IRQ_W-1:0] = irq_status;
-      W_IRQ_ENABLE:
-        plain_data[IRQ_W-1:0] = irq_enable;
-      W_STALE_NS_LO:
-        plain_data = stale_ns[31:0];
-      W_STALE_NS_HI:
-        plain_data = stale_ns[63:32];
-      W_REPEAT_NS_LO:
-        plain_data = repeat_ns[31:0];
-      W_REPEAT_NS_HI:
-        plain_data = repeat_ns[63:32];
-      W_THR_INTERVAL:
-        plain_data = thr_interval;
-      W_THR_SESS:
-        plain_data = thr_sess;
-      W_THR_ACCT:
-        plain_data = thr_acct;
-      W_ERR_INFO:
-        plain_data[7:0] = {err_table, 2'b00, err_double, err_valid};
-      W_ERR_ADDR:
-        plain_data[15:0] = err_addr;
-      W_ECC_SINGLES:
-        plain_data = ecc_singles;
-      W_ECC_DOUBLES:
-        plain_data = ecc_doubles;
-      W_NOTICE_DROPS:
-        plain_data = notice_drops;
-      W_STAMP:
-        plain_data = evt_stamp;
+      W_SESSION_KILL: plain_data[SUR_SESSIONS-1:0] = session_kill;
+      W_IRQ_STATUS:   plain_data[IRQ_W-1:0] = irq_status;
+      W_IRQ_ENABLE:   plain_data[IRQ_W-1:0] = irq_enable;
+      W_STALE_NS_LO:  plain_data = stale_ns[31:0];
+      W_STALE_NS_HI:  plain_data = stale_ns[63:32];
+      W_REPEAT_NS_LO: plain_data = repeat_ns[31:0];
+      W_REPEAT_NS_HI: plain_data = repeat_ns[63:32];
+      W_THR_INTERVAL: plain_data = thr_interval;
+      W_THR_SESS:     plain_data = thr_sess;
+      W_THR_ACCT:     plain_data = thr_acct;
+      W_ERR_INFO:     plain_data[7:0] = {err_table, 2'b00, err_double, err_valid};
+      W_ERR_ADDR:     plain_data[15:0] = err_addr;
+      W_ECC_SINGLES:  plain_data = ecc_singles;
+      W_ECC_DOUBLES:  plain_data = ecc_doubles;
+      W_NOTICE_DROPS: plain_data = notice_drops;
+      W_STAMP:        plain_data = evt_stamp;
       W_TBL_CMD: begin
-        plain_data[SUR_TBL_CMD_TABLE +: SUR_TID_W] = tbl_table;
-        plain_data[SUR_TBL_CMD_WRITE] = tbl_write;
+        plain_data[SUR_TBL_CMD_TABLE+:SUR_TID_W] = tbl_table;
+        plain_data[SUR_TBL_CMD_WRITE]            = tbl_write;
       end
-      W_TBL_ADDR:
-        plain_data[15:0] = tbl_addr;
+      W_TBL_ADDR:     plain_data[15:0] = tbl_addr;
       W_TBL_STATUS: begin
-        plain_data[SUR_TBL_ST_BUSY] = tbl_busy;
-        plain_data[SUR_TBL_ST_DOUBLE] = tbl_double;
-        plain_data[SUR_TBL_ST_SINGLE] = tbl_single;
+        plain_data[SUR_TBL_ST_BUSY]      = tbl_busy;
+        plain_data[SUR_TBL_ST_DOUBLE]    = tbl_double;
+        plain_data[SUR_TBL_ST_SINGLE]    = tbl_single;
         plain_data[SUR_TBL_ST_NOT_FOUND] = tbl_not_found;
-        plain_data[SUR_TBL_ST_BAD_CMD] = tbl_bad;
+        plain_data[SUR_TBL_ST_BAD_CMD]   = tbl_bad;
       end
       default: begin
-        if (rd_addr[15:6] == B_SEQ_EXPECT)
-          plain_data = ing_seq_expect[SUR_SEQ_W*rd_addr[5:2] +: SUR_SEQ_W];
-        else if (rd_addr[15:6] == B_TBL_DATA)
-          plain_data = tbl_data[32*rd_addr[5:2] +: 32];
+        if (rd_addr[15:6] == B_SEQ_EXPECT) plain_data = ing_seq_expect[SUR_SEQ_W*rd_addr[5:2]+:SUR_SEQ_W];
+        else if (rd_addr[15:6] == B_TBL_DATA) plain_data = tbl_data[32*rd_addr[5:2]+:32];
       end
     endcase
   end
@@ -695,9 +654,9 @@ output [127:0] csr_ntc_data;
   // reason counters when their queue has run the read. The address is not
   // known before it is taken, so every read waits while the counter queue is
   // backed up.
-  assign rd_open = count_room;
-  assign rd_done = rd_reason ? count_read_done : rd_start;
-  assign rd_data = rd_reason ? count_value : plain_data;
+  assign rd_open  = count_room;
+  assign rd_done  = rd_reason ? count_read_done : rd_start;
+  assign rd_data  = rd_reason ? count_value : plain_data;
   assign rd_error = !mapped(rd_word);
 
 endmodule

@@ -39,39 +39,39 @@ module sur_csr_axil (
   rd_error
 );
 
-`include "sur_regs.vh"
+  `include "sur_regs.vh"
 
-input  clk;
-input  rst_n;
-input  s_axil_awvalid;
-output s_axil_awready;
-input  [SUR_AXI_ADDR_W-1:0] s_axil_awaddr;
-input  s_axil_wvalid;
-output s_axil_wready;
-input  [SUR_AXI_DATA_W-1:0] s_axil_wdata;
-input  [3:0] s_axil_wstrb;
-output s_axil_bvalid;
-input  s_axil_bready;
-output [1:0] s_axil_bresp;
-input  s_axil_arvalid;
-output s_axil_arready;
-input  [SUR_AXI_ADDR_W-1:0] s_axil_araddr;
-output s_axil_rvalid;
-input  s_axil_rready;
-output [SUR_AXI_DATA_W-1:0] s_axil_rdata;
-output [1:0] s_axil_rresp;
-output wr_req;
-output [SUR_AXI_ADDR_W-1:0] wr_addr;
-output [SUR_AXI_DATA_W-1:0] wr_data;
-output [3:0] wr_strb;
-input  wr_done;
-input  wr_error;
-input  rd_open;
-output rd_start;
-output [SUR_AXI_ADDR_W-1:0] rd_addr;
-input  rd_done;
-input  [SUR_AXI_DATA_W-1:0] rd_data;
-input  rd_error;
+  input clk;
+  input rst_n;
+  input s_axil_awvalid;
+  output s_axil_awready;
+  input [SUR_AXI_ADDR_W-1:0] s_axil_awaddr;
+  input s_axil_wvalid;
+  output s_axil_wready;
+  input [SUR_AXI_DATA_W-1:0] s_axil_wdata;
+  input [3:0] s_axil_wstrb;
+  output s_axil_bvalid;
+  input s_axil_bready;
+  output [1:0] s_axil_bresp;
+  input s_axil_arvalid;
+  output s_axil_arready;
+  input [SUR_AXI_ADDR_W-1:0] s_axil_araddr;
+  output s_axil_rvalid;
+  input s_axil_rready;
+  output [SUR_AXI_DATA_W-1:0] s_axil_rdata;
+  output [1:0] s_axil_rresp;
+  output wr_req;
+  output [SUR_AXI_ADDR_W-1:0] wr_addr;
+  output [SUR_AXI_DATA_W-1:0] wr_data;
+  output [3:0] wr_strb;
+  input wr_done;
+  input wr_error;
+  input rd_open;
+  output rd_start;
+  output [SUR_AXI_ADDR_W-1:0] rd_addr;
+  input rd_done;
+  input [SUR_AXI_DATA_W-1:0] rd_data;
+  input rd_error;
 
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
@@ -98,18 +98,16 @@ input  rd_error;
   wire ar_take;
 
   assign s_axil_awready = alive && !aw_full;
-  assign s_axil_wready = alive && !w_full;
+  assign s_axil_wready  = alive && !w_full;
   assign s_axil_arready = alive && !ar_full && !r_valid && rd_open;
 
-  assign aw_take = s_axil_awvalid && s_axil_awready;
-  assign w_take = s_axil_wvalid && s_axil_wready;
-  assign ar_take = s_axil_arvalid && s_axil_arready;
+  assign aw_take        = s_axil_awvalid && s_axil_awready;
+  assign w_take         = s_axil_wvalid && s_axil_wready;
+  assign ar_take        = s_axil_arvalid && s_axil_arready;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n)
-      alive <= 1'b0;
-    else
-      alive <= 1'b1;
+    if (!rst_n) alive <= 1'b0;
+    else alive <= 1'b1;
   end
 
   // write channels
@@ -117,11 +115,11 @@ input  rd_error;
     if (!rst_n) begin
       aw_full <= 1'b0;
       aw_addr <= {SUR_AXI_ADDR_W{1'b0}};
-      w_full <= 1'b0;
-      w_data <= {SUR_AXI_DATA_W{1'b0}};
-      w_strb <= 4'd0;
+      w_full  <= 1'b0;
+      w_data  <= {SUR_AXI_DATA_W{1'b0}};
+      w_strb  <= 4'd0;
       b_valid <= 1'b0;
-      b_resp <= RESP_OKAY;
+      b_resp  <= RESP_OKAY;
     end else begin
       if (aw_take) begin
         aw_full <= 1'b1;
@@ -140,30 +138,30 @@ input  rd_error;
 
       if (wr_done) begin
         b_valid <= 1'b1;
-        b_resp <= wr_error ? RESP_SLVERR : RESP_OKAY;
+        b_resp  <= wr_error ? RESP_SLVERR : RESP_OKAY;
       end else if (s_axil_bready) begin
         b_valid <= 1'b0;
       end
     end
   end
 
-  assign wr_req = aw_full && w_full && !b_valid;
-  assign wr_addr = aw_addr;
-  assign wr_data = w_data;
-  assign wr_strb = w_strb;
+  assign wr_req        = aw_full && w_full && !b_valid;
+  assign wr_addr       = aw_addr;
+  assign wr_data       = w_data;
+  assign wr_strb       = w_strb;
 
   assign s_axil_bvalid = b_valid;
-  assign s_axil_bresp = b_resp;
+  assign s_axil_bresp  = b_resp;
 
   // read channels
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_full <= 1'b0;
-      ar_new <= 1'b0;
+      ar_new  <= 1'b0;
       ar_addr <= {SUR_AXI_ADDR_W{1'b0}};
       r_valid <= 1'b0;
-      r_data <= {SUR_AXI_DATA_W{1'b0}};
-      r_resp <= RESP_OKAY;
+      r_data  <= {SUR_AXI_DATA_W{1'b0}};
+      r_resp  <= RESP_OKAY;
     end else begin
       ar_new <= ar_take;
       if (ar_take) begin
@@ -175,19 +173,19 @@ input  rd_error;
 
       if (rd_done) begin
         r_valid <= 1'b1;
-        r_data <= rd_data;
-        r_resp <= rd_error ? RESP_SLVERR : RESP_OKAY;
+        r_data  <= rd_data;
+        r_resp  <= rd_error ? RESP_SLVERR : RESP_OKAY;
       end else if (s_axil_rready) begin
         r_valid <= 1'b0;
       end
     end
   end
 
-  assign rd_start = ar_new;
-  assign rd_addr = ar_addr;
+  assign rd_start      = ar_new;
+  assign rd_addr       = ar_addr;
 
   assign s_axil_rvalid = r_valid;
-  assign s_axil_rdata = r_data;
-  assign s_axil_rresp = r_resp;
+  assign s_axil_rdata  = r_data;
+  assign s_axil_rresp  = r_resp;
 
 endmodule

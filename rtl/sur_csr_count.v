@@ -20,19 +20,19 @@ module sur_csr_count (
   read_value
 );
 
-`include "sur_defs.vh"
+  `include "sur_defs.vh"
 
-input  clk;
-input  rst_n;
-input  count_valid;
-input  [SUR_REASON_W-1:0] count_reason;
-input  read_start;
-input  [SUR_REASON_W-1:0] read_reason;
-input  clear_start;
-input  [SUR_REASON_W-1:0] clear_reason;
-output room;
-output read_done;
-output [31:0] read_value;
+  input clk;
+  input rst_n;
+  input count_valid;
+  input [SUR_REASON_W-1:0] count_reason;
+  input read_start;
+  input [SUR_REASON_W-1:0] read_reason;
+  input clear_start;
+  input [SUR_REASON_W-1:0] clear_reason;
+  output room;
+  output read_done;
+  output [31:0] read_value;
 
   localparam COUNTERS = 1 << SUR_REASON_W;
   localparam DELTA_W = 8;
@@ -57,7 +57,7 @@ output [31:0] read_value;
   // ---------------------------------------------------------------------------
   // Queue
 
-  reg [ENTRY_W-1:0] entries [0:DEPTH-1];
+  reg [ENTRY_W-1:0] entries[0:DEPTH-1];
   reg [PTR_W-1:0] write_ptr;
   reg [PTR_W-1:0] read_ptr;
   reg [COUNT_W-1:0] fill;
@@ -83,8 +83,8 @@ output [31:0] read_value;
   wire [PTR_W-1:0] write_ptr_2;
 
   assign head = entries[read_ptr];
-  assign head_kind = head[ENTRY_W-1 -: 2];
-  assign head_reason = head[DELTA_W +: SUR_REASON_W];
+  assign head_kind = head[ENTRY_W-1-:2];
+  assign head_reason = head[DELTA_W+:SUR_REASON_W];
   assign head_delta = head[DELTA_W-1:0];
   assign head_valid = (fill != {COUNT_W{1'b0}});
 
@@ -107,28 +107,24 @@ output [31:0] read_value;
   assign slot1 = (read_start && clear_start) ? clear_entry : count_entry;
   assign pushes = {1'b0, read_start} + {1'b0, clear_start} + {1'b0, count_push};
   assign write_ptr_1 = write_ptr + 1'b1;
-  assign write_ptr_2 = write_ptr + {{(PTR_W - 2){1'b0}}, 2'd2};
+  assign write_ptr_2 = write_ptr + {{(PTR_W - 2) {1'b0}}, 2'd2};
 
   always @(posedge clk) begin
-    if (merge)
-      entries[tail_ptr][DELTA_W-1:0] <= tail[DELTA_W-1:0] + DELTA_ONE;
-    if (pushes != 2'd0)
-      entries[write_ptr] <= slot0;
-    if (pushes[1])
-      entries[write_ptr_1] <= slot1;
-    if (pushes == 2'd3)
-      entries[write_ptr_2] <= count_entry;
+    if (merge) entries[tail_ptr][DELTA_W-1:0] <= tail[DELTA_W-1:0] + DELTA_ONE;
+    if (pushes != 2'd0) entries[write_ptr] <= slot0;
+    if (pushes[1]) entries[write_ptr_1] <= slot1;
+    if (pushes == 2'd3) entries[write_ptr_2] <= count_entry;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr <= {PTR_W{1'b0}};
-      read_ptr <= {PTR_W{1'b0}};
-      fill <= {COUNT_W{1'b0}};
+      read_ptr  <= {PTR_W{1'b0}};
+      fill      <= {COUNT_W{1'b0}};
     end else begin
-      write_ptr <= write_ptr + {{(PTR_W - 2){1'b0}}, pushes};
-      read_ptr <= read_ptr + {{(PTR_W - 1){1'b0}}, pop};
-      fill <= fill + {{(COUNT_W - 2){1'b0}}, pushes} - {{(COUNT_W - 1){1'b0}}, pop};
+      write_ptr <= write_ptr + {{(PTR_W - 2) {1'b0}}, pushes};
+      read_ptr  <= read_ptr + {{(PTR_W - 1) {1'b0}}, pop};
+      fill      <= fill + {{(COUNT_W - 2) {1'b0}}, pushes} - {{(COUNT_W - 1) {1'b0}}, pop};
     end
   end
 
@@ -157,28 +153,28 @@ output [31:0] read_value;
   wire do_clear;
 
   assign issue_count = head_valid && head_kind == KIND_COUNT;
-  assign issue_ram = modify_valid && !modify_ram;
-  assign do_read = head_valid && head_kind == KIND_READ && !modify_valid;
-  assign do_clear = head_valid && head_kind == KIND_CLEAR && !modify_valid;
-  assign pop = issue_count || do_read || do_clear;
+  assign issue_ram   = modify_valid && !modify_ram;
+  assign do_read     = head_valid && head_kind == KIND_READ && !modify_valid;
+  assign do_clear    = head_valid && head_kind == KIND_CLEAR && !modify_valid;
+  assign pop         = issue_count || do_read || do_clear;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      modify_valid <= 1'b0;
-      modify_ram <= 1'b0;
+      modify_valid  <= 1'b0;
+      modify_ram    <= 1'b0;
       modify_reason <= {SUR_REASON_W{1'b0}};
-      modify_delta <= {DELTA_W{1'b0}};
-      modify_seen <= 1'b0;
-      read_pending <= 1'b0;
-      read_seen_a <= 1'b0;
-      read_seen_b <= 1'b0;
+      modify_delta  <= {DELTA_W{1'b0}};
+      modify_seen   <= 1'b0;
+      read_pending  <= 1'b0;
+      read_seen_a   <= 1'b0;
+      read_seen_b   <= 1'b0;
     end else begin
       modify_valid <= issue_count;
       if (issue_count) begin
-        modify_ram <= issue_ram;
+        modify_ram    <= issue_ram;
         modify_reason <= head_reason;
-        modify_delta <= head_delta;
-        modify_seen <= issue_ram ? valid_b[head_reason] : valid_a[head_reason];
+        modify_delta  <= head_delta;
+        modify_seen   <= issue_ram ? valid_b[head_reason] : valid_a[head_reason];
       end
 
       read_pending <= do_read;
@@ -195,10 +191,8 @@ output [31:0] read_value;
       valid_a <= {COUNTERS{1'b0}};
       valid_b <= {COUNTERS{1'b0}};
     end else begin
-      if (modify_valid && !modify_ram)
-        valid_a[modify_reason] <= 1'b1;
-      if (modify_valid && modify_ram)
-        valid_b[modify_reason] <= 1'b1;
+      if (modify_valid && !modify_ram) valid_a[modify_reason] <= 1'b1;
+      if (modify_valid && modify_ram) valid_b[modify_reason] <= 1'b1;
       if (do_clear) begin
         valid_a[head_reason] <= 1'b0;
         valid_b[head_reason] <= 1'b0;
@@ -221,44 +215,44 @@ output [31:0] read_value;
   wire en_b;
 
   assign old_half = !modify_seen ? 32'd0 : modify_ram ? rdata_b : rdata_a;
-  assign sum = {1'b0, old_half} + {{(33 - DELTA_W){1'b0}}, modify_delta};
+  assign sum      = {1'b0, old_half} + {{(33 - DELTA_W) {1'b0}}, modify_delta};
   assign new_half = sum[32] ? COUNT_MAX : sum[31:0];
 
-  assign write_a = modify_valid && !modify_ram;
-  assign write_b = modify_valid && modify_ram;
-  assign en_a = write_a || (issue_count && !issue_ram) || do_read;
-  assign en_b = write_b || (issue_count && issue_ram) || do_read;
+  assign write_a  = modify_valid && !modify_ram;
+  assign write_b  = modify_valid && modify_ram;
+  assign en_a     = write_a || (issue_count && !issue_ram) || do_read;
+  assign en_b     = write_b || (issue_count && issue_ram) || do_read;
 
   sur_ram_sp #(
-    .DEPTH(COUNTERS),
-    .WIDTH(32)
+      .DEPTH(COUNTERS),
+      .WIDTH(32)
   ) u_ram_a (
-    .clk(clk),
-    .en(en_a),
-    .we(write_a),
-    .addr(write_a ? modify_reason : head_reason),
-    .wdata(new_half),
-    .rdata(rdata_a)
+      .clk  (clk),
+      .en   (en_a),
+      .we   (write_a),
+      .addr (write_a ? modify_reason : head_reason),
+      .wdata(new_half),
+      .rdata(rdata_a)
   );
 
   sur_ram_sp #(
-    .DEPTH(COUNTERS),
-    .WIDTH(32)
+      .DEPTH(COUNTERS),
+      .WIDTH(32)
   ) u_ram_b (
-    .clk(clk),
-    .en(en_b),
-    .we(write_b),
-    .addr(write_b ? modify_reason : head_reason),
-    .wdata(new_half),
-    .rdata(rdata_b)
+      .clk  (clk),
+      .en   (en_b),
+      .we   (write_b),
+      .addr (write_b ? modify_reason : head_reason),
+      .wdata(new_half),
+      .rdata(rdata_b)
   );
 
   // software read result
   wire [32:0] total;
 
-  assign total = {1'b0, read_seen_a ? rdata_a : 32'd0} + {1'b0, read_seen_b ? rdata_b : 32'd0};
+  assign total      = {1'b0, read_seen_a ? rdata_a : 32'd0} + {1'b0, read_seen_b ? rdata_b : 32'd0};
 
-  assign read_done = read_pending;
+  assign read_done  = read_pending;
   assign read_value = total[32] ? COUNT_MAX : total[31:0];
 
 endmodule

@@ -33,32 +33,32 @@ module sur_csr_ecc (
   ntc_data
 );
 
-`include "sur_defs.vh"
+  `include "sur_defs.vh"
 
-input  clk;
-input  rst_n;
-input  [3:0] in_valid;
-input  [3:0] in_double;
-input  [4*SUR_TID_W-1:0] in_table;
-input  [4*16-1:0] in_addr;
-input  in_drop;
-input  [SUR_STAMP_W-1:0] stamp;
-input  clear_info;
-input  clear_singles;
-input  clear_doubles;
-input  clear_drops;
-output err_valid;
-output err_double;
-output [SUR_TID_W-1:0] err_table;
-output [15:0] err_addr;
-output [31:0] singles;
-output [31:0] doubles;
-output [31:0] drops;
-output saw_single;
-output saw_double;
-output saw_drop;
-output ntc_valid;
-output [127:0] ntc_data;
+  input clk;
+  input rst_n;
+  input [3:0] in_valid;
+  input [3:0] in_double;
+  input [4*SUR_TID_W-1:0] in_table;
+  input [4*16-1:0] in_addr;
+  input in_drop;
+  input [SUR_STAMP_W-1:0] stamp;
+  input clear_info;
+  input clear_singles;
+  input clear_doubles;
+  input clear_drops;
+  output err_valid;
+  output err_double;
+  output [SUR_TID_W-1:0] err_table;
+  output [15:0] err_addr;
+  output [31:0] singles;
+  output [31:0] doubles;
+  output [31:0] drops;
+  output saw_single;
+  output saw_double;
+  output saw_drop;
+  output ntc_valid;
+  output [127:0] ntc_data;
 
   localparam SOURCES = 4;
   localparam ENTRY_W = 1 + SUR_TID_W + 16;
@@ -82,17 +82,17 @@ output [127:0] ntc_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      report_valid <= 4'd0;
+      report_valid  <= 4'd0;
       report_double <= 4'd0;
-      report_table <= {4*SUR_TID_W{1'b0}};
-      report_addr <= {4*16{1'b0}};
-      notice_drop <= 1'b0;
+      report_table  <= {4 * SUR_TID_W{1'b0}};
+      report_addr   <= {4 * 16{1'b0}};
+      notice_drop   <= 1'b0;
     end else begin
-      report_valid <= in_valid;
+      report_valid  <= in_valid;
       report_double <= in_double;
-      report_table <= in_table;
-      report_addr <= in_addr;
-      notice_drop <= in_drop;
+      report_table  <= in_table;
+      report_addr   <= in_addr;
+      notice_drop   <= in_drop;
     end
   end
 
@@ -117,7 +117,7 @@ output [127:0] ntc_data;
 
   assign is_single = report_valid & ~report_double;
   assign is_double = report_valid & report_double;
-  assign lost = report_valid & ~admit;
+  assign lost      = report_valid & ~admit;
 
   function [2:0] ones;
     input [SOURCES-1:0] flags;
@@ -132,8 +132,7 @@ output [127:0] ntc_data;
     integer index;
     begin
       ones_below = 3'd0;
-      for (index = 0; index < limit; index = index + 1)
-        ones_below = ones_below + {2'b00, flags[index]};
+      for (index = 0; index < limit; index = index + 1) ones_below = ones_below + {2'b00, flags[index]};
     end
   endfunction
 
@@ -144,18 +143,15 @@ output [127:0] ntc_data;
     reg [32:0] total;
     begin
       total = {1'b0, value} + {30'd0, step};
-      if (clear)
-        counter_next = {29'd0, step};
-      else if (total[32])
-        counter_next = COUNT_MAX;
-      else
-        counter_next = total[31:0];
+      if (clear) counter_next = {29'd0, step};
+      else if (total[32]) counter_next = COUNT_MAX;
+      else counter_next = total[31:0];
     end
   endfunction
 
   assign single_count = ones(is_single);
   assign double_count = ones(is_double);
-  assign drop_count = ones(lost) + {2'b00, notice_drop};
+  assign drop_count   = ones(lost) + {2'b00, notice_drop};
 
   // lowest source first
   reg first_double;
@@ -165,61 +161,61 @@ output [127:0] ntc_data;
 
   always @* begin
     first_double = 1'b0;
-    first_table = {SUR_TID_W{1'b0}};
-    first_addr = 16'd0;
+    first_table  = {SUR_TID_W{1'b0}};
+    first_addr   = 16'd0;
     for (source = SOURCES - 1; source >= 0; source = source - 1) begin
       if (report_valid[source]) begin
         first_double = report_double[source];
-        first_table = report_table[source*SUR_TID_W +: SUR_TID_W];
-        first_addr = report_addr[source*16 +: 16];
+        first_table  = report_table[source*SUR_TID_W+:SUR_TID_W];
+        first_addr   = report_addr[source*16+:16];
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      singles_q <= 32'd0;
-      doubles_q <= 32'd0;
-      drops_q <= 32'd0;
-      err_valid_q <= 1'b0;
+      singles_q    <= 32'd0;
+      doubles_q    <= 32'd0;
+      drops_q      <= 32'd0;
+      err_valid_q  <= 1'b0;
       err_double_q <= 1'b0;
-      err_table_q <= {SUR_TID_W{1'b0}};
-      err_addr_q <= 16'd0;
+      err_table_q  <= {SUR_TID_W{1'b0}};
+      err_addr_q   <= 16'd0;
     end else begin
       singles_q <= counter_next(singles_q, single_count, clear_singles);
       doubles_q <= counter_next(doubles_q, double_count, clear_doubles);
-      drops_q <= counter_next(drops_q, drop_count, clear_drops);
+      drops_q   <= counter_next(drops_q, drop_count, clear_drops);
 
       // A clear in the cycle of a new error still captures that error.
       if ((!err_valid_q || clear_info) && report_valid != 4'd0) begin
-        err_valid_q <= 1'b1;
+        err_valid_q  <= 1'b1;
         err_double_q <= first_double;
-        err_table_q <= first_table;
-        err_addr_q <= first_addr;
+        err_table_q  <= first_table;
+        err_addr_q   <= first_addr;
       end else if (clear_info) begin
-        err_valid_q <= 1'b0;
+        err_valid_q  <= 1'b0;
         err_double_q <= 1'b0;
-        err_table_q <= {SUR_TID_W{1'b0}};
-        err_addr_q <= 16'd0;
+        err_table_q  <= {SUR_TID_W{1'b0}};
+        err_addr_q   <= 16'd0;
       end
     end
   end
 
-  assign err_valid = err_valid_q;
+  assign err_valid  = err_valid_q;
   assign err_double = err_double_q;
-  assign err_table = err_table_q;
-  assign err_addr = err_addr_q;
-  assign singles = singles_q;
-  assign doubles = doubles_q;
-  assign drops = drops_q;
+  assign err_table  = err_table_q;
+  assign err_addr   = err_addr_q;
+  assign singles    = singles_q;
+  assign doubles    = doubles_q;
+  assign drops      = drops_q;
   assign saw_single = (is_single != 4'd0);
   assign saw_double = (is_double != 4'd0);
-  assign saw_drop = (drop_count != 3'd0);
+  assign saw_drop   = (drop_count != 3'd0);
 
   // ---------------------------------------------------------------------------
   // Notice queue
 
-  reg [ENTRY_W-1:0] entries [0:DEPTH-1];
+  reg [ENTRY_W-1:0] entries[0:DEPTH-1];
   reg [PTR_W-1:0] write_ptr;
   reg [PTR_W-1:0] read_ptr;
   reg [FILL_W-1:0] fill;
@@ -246,21 +242,23 @@ output [127:0] ntc_data;
   always @(posedge clk) begin
     for (slot = 0; slot < SOURCES; slot = slot + 1) begin
       if (admit_flags[slot])
-        entries[write_ptr + {2'b00, ones_below(admit_flags, slot)}]
-          <= {report_double[slot], report_table[slot*SUR_TID_W +: SUR_TID_W],
-              report_addr[slot*16 +: 16]};
+        entries[write_ptr+{2'b00, ones_below(
+            admit_flags, slot
+        )}] <= {
+          report_double[slot], report_table[slot*SUR_TID_W+:SUR_TID_W], report_addr[slot*16+:16]
+        };
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr <= {PTR_W{1'b0}};
-      read_ptr <= {PTR_W{1'b0}};
-      fill <= {FILL_W{1'b0}};
+      read_ptr  <= {PTR_W{1'b0}};
+      fill      <= {FILL_W{1'b0}};
     end else begin
       write_ptr <= write_ptr + {2'b00, placed};
-      read_ptr <= read_ptr + {{(PTR_W - 1){1'b0}}, pop};
-      fill <= fill + {3'b000, placed} - {{(FILL_W - 1){1'b0}}, pop};
+      read_ptr  <= read_ptr + {{(PTR_W - 1) {1'b0}}, pop};
+      fill      <= fill + {3'b000, placed} - {{(FILL_W - 1) {1'b0}}, pop};
     end
   end
 
@@ -272,29 +270,28 @@ output [127:0] ntc_data;
   wire head_double;
   wire [127:0] beat;
 
-  assign head = entries[read_ptr];
-  assign head_double = head[ENTRY_W-1];
+  assign head                   = entries[read_ptr];
+  assign head_double            = head[ENTRY_W-1];
 
-  assign beat[SUR_R_KIND +: 8] = head_double ? SUR_RJ_ALARM : SUR_RJ_NOTICE;
-  assign beat[SUR_R_REASON +: 8] = head_double ? SUR_RSN_ECC_DOUBLE : SUR_RSN_ECC_SINGLE;
-  assign beat[SUR_R_SESSION +: 8] = 8'd0;
-  assign beat[SUR_R_MSG +: 8] = 8'd0;
-  assign beat[SUR_R_STAMP +: 32] = stamp;
-  assign beat[SUR_R_TOKEN +: 32] = 32'd0;
-  assign beat[SUR_R_DETAIL +: 32] = {12'd0, head[ENTRY_W-2:0]};
+  assign beat[SUR_R_KIND+:8]    = head_double ? SUR_RJ_ALARM : SUR_RJ_NOTICE;
+  assign beat[SUR_R_REASON+:8]  = head_double ? SUR_RSN_ECC_DOUBLE : SUR_RSN_ECC_SINGLE;
+  assign beat[SUR_R_SESSION+:8] = 8'd0;
+  assign beat[SUR_R_MSG+:8]     = 8'd0;
+  assign beat[SUR_R_STAMP+:32]  = stamp;
+  assign beat[SUR_R_TOKEN+:32]  = 32'd0;
+  assign beat[SUR_R_DETAIL+:32] = {12'd0, head[ENTRY_W-2:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ntc_valid_q <= 1'b0;
-      ntc_data_q <= 128'd0;
+      ntc_data_q  <= 128'd0;
     end else begin
       ntc_valid_q <= pop;
-      if (pop)
-        ntc_data_q <= beat;
+      if (pop) ntc_data_q <= beat;
     end
   end
 
   assign ntc_valid = ntc_valid_q;
-  assign ntc_data = ntc_data_q;
+  assign ntc_data  = ntc_data_q;
 
 endmodule

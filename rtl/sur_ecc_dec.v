@@ -34,26 +34,25 @@ module sur_ecc_dec (
   output double;
   /* verilator lint_on SYMRSVDWORD */
 
-`include "sur_ecc_hsiao.vh"
+  `include "sur_ecc_hsiao.vh"
 
   function one_hot;
     input [7:0] value;
     integer shift;
     begin
       one_hot = 1'b0;
-      for (shift = 0; shift < 8; shift = shift + 1)
-        one_hot = one_hot | (value == (8'h01 << shift));
+      for (shift = 0; shift < 8; shift = shift + 1) one_hot = one_hot | (value == (8'h01 << shift));
     end
   endfunction
 
   wire [CHECK_W-1:0] check_expected;
-  wire [DATA_W-1:0] flip;
+  wire [ DATA_W-1:0] flip;
 
   sur_ecc_enc #(
-    .DATA_W(DATA_W)
+      .DATA_W(DATA_W)
   ) u_enc (
-    .data(data),
-    .check(check_expected)
+      .data (data),
+      .check(check_expected)
   );
 
   assign syndrome = check_expected ^ check;
@@ -70,21 +69,21 @@ module sur_ecc_dec (
       wire data_error;
       wire check_error;
 
-      assign lane_syndrome = syndrome[8 * lane +: 8];
+      assign lane_syndrome = syndrome[8*lane+:8];
 
       for (position = 0; position < VALID; position = position + 1) begin : bits
-        assign flip[BASE + position] = (lane_syndrome == SUR_ECC_COLUMNS[8 * position +: 8]);
+        assign flip[BASE+position] = (lane_syndrome == SUR_ECC_COLUMNS[8*position+:8]);
       end
 
-      assign data_error = |flip[BASE +: VALID];
-      assign check_error = one_hot(lane_syndrome);
+      assign data_error        = |flip[BASE+:VALID];
+      assign check_error       = one_hot(lane_syndrome);
       assign lane_single[lane] = data_error | check_error;
       assign lane_double[lane] = (lane_syndrome != 8'h00) & ~data_error & ~check_error;
     end
   endgenerate
 
   assign data_fixed = data ^ flip;
-  assign single = |lane_single;
-  assign double = |lane_double;
+  assign single     = |lane_single;
+  assign double     = |lane_double;
 
 endmodule

@@ -13,7 +13,7 @@ module sur_ecc_enc (
   input [DATA_W-1:0] data;
   output [CHECK_W-1:0] check;
 
-`include "sur_ecc_hsiao.vh"
+  `include "sur_ecc_hsiao.vh"
 
   // data bits covered by one check bit
   function [63:0] row_mask;
@@ -21,8 +21,7 @@ module sur_ecc_enc (
     integer column;
     begin
       row_mask = 64'd0;
-      for (column = 0; column < 64; column = column + 1)
-        row_mask[column] = SUR_ECC_COLUMNS[8 * column + check_bit];
+      for (column = 0; column < 64; column = column + 1) row_mask[column] = SUR_ECC_COLUMNS[8*column+check_bit];
     end
   endfunction
 
@@ -33,7 +32,7 @@ module sur_ecc_enc (
 
   generate
     if (PADDED_W > DATA_W) begin : pad
-      assign data_padded = {{(PADDED_W - DATA_W){1'b0}}, data};
+      assign data_padded = {{(PADDED_W - DATA_W) {1'b0}}, data};
     end else begin : no_pad
       assign data_padded = data;
     end
@@ -41,7 +40,7 @@ module sur_ecc_enc (
     for (lane = 0; lane < LANES; lane = lane + 1) begin : lanes
       for (row = 0; row < 8; row = row + 1) begin : rows
         localparam [63:0] MASK = row_mask(row);
-        assign check[8 * lane + row] = ^(data_padded[64 * lane +: 64] & MASK);
+        assign check[8*lane+row] = ^(data_padded[64*lane+:64] & MASK);
       end
     end
   endgenerate

@@ -49,58 +49,58 @@ module sur_evt (
   evt_ntc_data
 );
 
-`include "sur_defs.vh"
+  `include "sur_defs.vh"
 
-input  clk;
-input  rst_n;
-input  [63:0] time_ns;
-input  s_evt_tvalid;
-output s_evt_tready;
-input  [255:0] s_evt_tdata;
-input  s_evt_tlast;
-input  [0:0] s_evt_tuser;
-input  ing_valid_c2;
-input  [SUR_OP_W-1:0] ing_kind_c2;
-input  [SUR_REASON_W-1:0] ing_reason_c2;
-input  [SUR_SESSION_W-1:0] ing_session_c2;
-input  [SUR_DESC_KEEP_W-1:0] ing_desc_c2;
-/* verilator lint_off UNUSEDSIGNAL */
-// The fixed hold lead below already covers the orders in c0 and c1.
-input  ing_busy;
-/* verilator lint_on UNUSEDSIGNAL */
-input  csr_ctl_req;
-input  [SUR_OP_W-1:0] csr_ctl_kind;
-input  [SUR_TID_W-1:0] csr_ctl_table;
-input  csr_ctl_write;
-input  [SUR_CTL_ADDR_W-1:0] csr_ctl_addr;
-input  [SUR_CTL_DATA_W-1:0] csr_ctl_data;
-input  tbl_stall;
-input  tbl_init_done;
-output op_valid_p0;
-output [SUR_OP_W-1:0] op_kind_p0;
-output [SUR_REASON_W-1:0] op_reason_p0;
-output [SUR_SESSION_W-1:0] op_session_p0;
-output [SUR_DESC_KEEP_W-1:0] op_desc_p0;
-output [SUR_TIME_W-1:0] op_time_p0;
-output [SUR_STAMP_W-1:0] op_stamp_p0;
-output ctl_valid_p0;
-output [SUR_TID_W-1:0] ctl_table_p0;
-output ctl_write_p0;
-output [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
-output [SUR_CTL_DATA_W-1:0] ctl_data_p0;
-output evt_ctl_ack;
-output evt_order_hold;
-output evt_init_done;
-output [SUR_STAMP_W-1:0] evt_stamp;
-output evt_ntc_valid;
-output [127:0] evt_ntc_data;
+  input clk;
+  input rst_n;
+  input [63:0] time_ns;
+  input s_evt_tvalid;
+  output s_evt_tready;
+  input [255:0] s_evt_tdata;
+  input s_evt_tlast;
+  input [0:0] s_evt_tuser;
+  input ing_valid_c2;
+  input [SUR_OP_W-1:0] ing_kind_c2;
+  input [SUR_REASON_W-1:0] ing_reason_c2;
+  input [SUR_SESSION_W-1:0] ing_session_c2;
+  input [SUR_DESC_KEEP_W-1:0] ing_desc_c2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The fixed hold lead below already covers the orders in c0 and c1.
+  input ing_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input csr_ctl_req;
+  input [SUR_OP_W-1:0] csr_ctl_kind;
+  input [SUR_TID_W-1:0] csr_ctl_table;
+  input csr_ctl_write;
+  input [SUR_CTL_ADDR_W-1:0] csr_ctl_addr;
+  input [SUR_CTL_DATA_W-1:0] csr_ctl_data;
+  input tbl_stall;
+  input tbl_init_done;
+  output op_valid_p0;
+  output [SUR_OP_W-1:0] op_kind_p0;
+  output [SUR_REASON_W-1:0] op_reason_p0;
+  output [SUR_SESSION_W-1:0] op_session_p0;
+  output [SUR_DESC_KEEP_W-1:0] op_desc_p0;
+  output [SUR_TIME_W-1:0] op_time_p0;
+  output [SUR_STAMP_W-1:0] op_stamp_p0;
+  output ctl_valid_p0;
+  output [SUR_TID_W-1:0] ctl_table_p0;
+  output ctl_write_p0;
+  output [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
+  output [SUR_CTL_DATA_W-1:0] ctl_data_p0;
+  output evt_ctl_ack;
+  output evt_order_hold;
+  output evt_init_done;
+  output [SUR_STAMP_W-1:0] evt_stamp;
+  output evt_ntc_valid;
+  output [127:0] evt_ntc_data;
 
-  localparam BEAT_W    = 256;
-  localparam QUEUE_W   = BEAT_W + 2;
-  localparam QUEUE_CW  = $clog2(SUR_EVT_QUEUE + 1);
-  localparam HIGH_W    = SUR_DESC_KEEP_W - BEAT_W;
-  localparam COUNT_W   = SUR_STAMP_W / 2;
-  localparam WAIT_W    = $clog2(SUR_CTL_STARVE + 1);
+  localparam BEAT_W = 256;
+  localparam QUEUE_W = BEAT_W + 2;
+  localparam QUEUE_CW = $clog2(SUR_EVT_QUEUE + 1);
+  localparam HIGH_W = SUR_DESC_KEEP_W - BEAT_W;
+  localparam COUNT_W = SUR_STAMP_W / 2;
+  localparam WAIT_W = $clog2(SUR_CTL_STARVE + 1);
 
   // The event port stays closed until the event reconciler is in place.
   localparam EVENT_PORT_ON = 1'b0;
@@ -110,19 +110,19 @@ output [127:0] evt_ntc_data;
   localparam HOLD_WAIT = SUR_CTL_STARVE - SUR_LAUNCH_CYCLE - 1;
 
   localparam [WAIT_W-1:0] WAIT_STARVE = SUR_CTL_STARVE;
-  localparam [WAIT_W-1:0] WAIT_HOLD   = HOLD_WAIT;
-  localparam [QUEUE_CW:0] EVENT_MARK  = SUR_EVT_MARK;
+  localparam [WAIT_W-1:0] WAIT_HOLD = HOLD_WAIT;
+  localparam [QUEUE_CW:0] EVENT_MARK = SUR_EVT_MARK;
 
   // ---------------------------------------------------------------------------
   // Init, stall and hold
   // ---------------------------------------------------------------------------
 
-  reg init_done;
-  reg stall;
-  reg order_hold;
+  reg                 init_done;
+  reg                 stall;
+  reg                 order_hold;
 
   wire [QUEUE_CW-1:0] queue_count;
-  wire [QUEUE_CW:0]   backlog;
+  wire [  QUEUE_CW:0] backlog;
   wire                ctl_hold;
 
   always @(posedge clk or negedge rst_n) begin
@@ -154,18 +154,18 @@ output [127:0] evt_ntc_data;
   assign queue_push   = s_evt_tvalid && s_evt_tready;
 
   sur_fifo #(
-    .WIDTH (QUEUE_W),
-    .DEPTH (SUR_EVT_QUEUE)
+      .WIDTH(QUEUE_W),
+      .DEPTH(SUR_EVT_QUEUE)
   ) u_queue (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push      (queue_push),
-    .push_data ({s_evt_tuser, s_evt_tlast, s_evt_tdata}),
-    .pop       (queue_pop),
-    .pop_data  (queue_head),
-    .empty     (queue_empty),
-    .full      (queue_full),
-    .count     (queue_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (queue_push),
+      .push_data({s_evt_tuser, s_evt_tlast, s_evt_tdata}),
+      .pop      (queue_pop),
+      .pop_data (queue_head),
+      .empty    (queue_empty),
+      .full     (queue_full),
+      .count    (queue_count)
   );
 
   // operation kind of an event beat, a replace ack launching first as its close
@@ -175,7 +175,7 @@ output [127:0] evt_ntc_data;
       if (entry[QUEUE_W-1] || !entry[BEAT_W]) begin
         event_kind = SUR_OP_EV_BAD;
       end else begin
-        case (entry[SUR_E_TYPE +: 8])
+        case (entry[SUR_E_TYPE+:8])
           SUR_EV_ACK:          event_kind = SUR_OP_EV_ACK;
           SUR_EV_FILL:         event_kind = SUR_OP_EV_FILL;
           SUR_EV_CANCEL_ACK:   event_kind = SUR_OP_EV_CANCEL_ACK;
@@ -191,12 +191,12 @@ output [127:0] evt_ntc_data;
     end
   endfunction
 
-  reg                staged;
-  reg [BEAT_W-1:0]   staged_beat;
-  reg [SUR_OP_W-1:0] staged_kind;
+  reg                 staged;
+  reg  [  BEAT_W-1:0] staged_beat;
+  reg  [SUR_OP_W-1:0] staged_kind;
 
-  wire launch_event;
-  wire staged_leaves;
+  wire                launch_event;
+  wire                staged_leaves;
 
   // the close half of a replace ack keeps the beat for its second launch
   assign staged_leaves = launch_event && (staged_kind != SUR_OP_EV_REPL_CLOSE);
@@ -236,12 +236,9 @@ output [127:0] evt_ntc_data;
   assign ctl_hold     = ctl_pending && !launch_ctl && (ctl_wait >= WAIT_HOLD);
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n)
-      ctl_wait <= {WAIT_W{1'b0}};
-    else if (!ctl_pending || launch_ctl)
-      ctl_wait <= {WAIT_W{1'b0}};
-    else if (ctl_wait != WAIT_STARVE)
-      ctl_wait <= ctl_wait + 1'b1;
+    if (!rst_n) ctl_wait <= {WAIT_W{1'b0}};
+    else if (!ctl_pending || launch_ctl) ctl_wait <= {WAIT_W{1'b0}};
+    else if (ctl_wait != WAIT_STARVE) ctl_wait <= ctl_wait + 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -260,8 +257,7 @@ output [127:0] evt_ntc_data;
   // it like an event, to keep the write buffer's reserve for late writes.
   assign event_ready  = staged && init_done && !stall;
   assign launch_event = event_ready && !ing_valid_c2 && (!ctl_starving || share);
-  assign launch_ctl   = ctl_pending && !ing_valid_c2 && (ctl_side || !stall) &&
-                        (ctl_starving || !event_ready || share);
+  assign launch_ctl   = ctl_pending && !ing_valid_c2 && (ctl_side || !stall) && (ctl_starving || !event_ready || share);
 
   // ---------------------------------------------------------------------------
   // State stamp
@@ -278,10 +274,8 @@ output [127:0] evt_ntc_data;
       ctl_count   <= {COUNT_W{1'b0}};
       event_count <= {COUNT_W{1'b0}};
     end else begin
-      if (launch_ctl)
-        ctl_count <= ctl_count_next;
-      if (launch_event)
-        event_count <= event_count + 1'b1;
+      if (launch_ctl) ctl_count <= ctl_count_next;
+      if (launch_event) event_count <= event_count + 1'b1;
     end
   end
 
@@ -295,30 +289,30 @@ output [127:0] evt_ntc_data;
 
   assign launch_slot_ctl = launch_ctl && !ctl_side;
 
-  assign op_valid_p0   = ing_valid_c2 || launch_event || launch_slot_ctl;
+  assign op_valid_p0 = ing_valid_c2 || launch_event || launch_slot_ctl;
   assign op_kind_p0    = ing_valid_c2    ? ing_kind_c2 :
                          launch_event    ? staged_kind :
                          launch_slot_ctl ? csr_ctl_kind : SUR_OP_NONE;
-  assign op_reason_p0  = ing_valid_c2 ? ing_reason_c2 : SUR_RSN_NONE;
+  assign op_reason_p0 = ing_valid_c2 ? ing_reason_c2 : SUR_RSN_NONE;
   assign op_session_p0 = ing_valid_c2 ? ing_session_c2 :
                          launch_event ? staged_beat[SUR_E_SESSION +: SUR_SESSION_W] :
                                         {SUR_SESSION_W{1'b0}};
   assign op_desc_p0    = ing_valid_c2 ? ing_desc_c2 :
                          launch_event ? {{HIGH_W{1'b0}}, staged_beat} : {SUR_DESC_KEEP_W{1'b0}};
-  assign op_time_p0    = time_ns;
+  assign op_time_p0 = time_ns;
 
   // a side-channel operation beside an event counts before it
-  assign op_stamp_p0   = {(launch_event && launch_ctl) ? ctl_count_next : ctl_count, event_count};
+  assign op_stamp_p0 = {(launch_event && launch_ctl) ? ctl_count_next : ctl_count, event_count};
 
-  assign ctl_valid_p0  = launch_ctl && ctl_side;
-  assign ctl_table_p0  = csr_ctl_table;
-  assign ctl_write_p0  = csr_ctl_write;
-  assign ctl_addr_p0   = csr_ctl_addr;
-  assign ctl_data_p0   = csr_ctl_data;
-  assign evt_ctl_ack   = launch_ctl;
+  assign ctl_valid_p0 = launch_ctl && ctl_side;
+  assign ctl_table_p0 = csr_ctl_table;
+  assign ctl_write_p0 = csr_ctl_write;
+  assign ctl_addr_p0 = csr_ctl_addr;
+  assign ctl_data_p0 = csr_ctl_data;
+  assign evt_ctl_ack = launch_ctl;
 
   // alarms and notices come with the event reconciler
   assign evt_ntc_valid = 1'b0;
-  assign evt_ntc_data  = 128'd0;
+  assign evt_ntc_data = 128'd0;
 
 endmodule

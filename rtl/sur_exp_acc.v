@@ -36,7 +36,7 @@ module sur_exp_acc (
 
   parameter ACCOUNTS = 16384;
 
-`include "sur_defs.vh"
+  `include "sur_defs.vh"
 
   localparam AW = $clog2(ACCOUNTS);
   localparam READ_STAGE = SUR_P_FORWARD - 1 - SUR_TBL_RD_LAT;
@@ -45,24 +45,24 @@ module sur_exp_acc (
   localparam FIRST_STAGE = READ_STAGE + 1;
 
   // pipeline record
-  localparam R_VALID   = 0;
+  localparam R_VALID = 0;
   localparam R_RESERVE = 1;
-  localparam R_BUY     = 2;
-  localparam R_SELL    = 3;
+  localparam R_BUY = 2;
+  localparam R_SELL = 3;
   localparam R_ACCOUNT = 4;
-  localparam REC_W     = R_ACCOUNT + AW;
+  localparam REC_W = R_ACCOUNT + AW;
 
   // limits carried from P5 to P9
-  localparam L_BUY     = 0;
-  localparam L_SELL    = L_BUY + SUR_NOTIONAL_W;
-  localparam L_CREDIT  = L_SELL + SUR_NOTIONAL_W;
+  localparam L_BUY = 0;
+  localparam L_SELL = L_BUY + SUR_NOTIONAL_W;
+  localparam L_CREDIT = L_SELL + SUR_NOTIONAL_W;
   localparam L_WORKING = L_CREDIT + SUR_NOTIONAL_W;
-  localparam L_GROUP   = L_WORKING + SUR_COUNT_W;
-  localparam LIM_W     = L_GROUP + SUR_GROUP_W;
+  localparam L_GROUP = L_WORKING + SUR_COUNT_W;
+  localparam LIM_W = L_GROUP + SUR_GROUP_W;
 
   // Limit sums are taken in this many bits, signed. Seven 64-bit terms fit,
   // so no sum can wrap.
-  localparam SUM_W   = SUR_NOTIONAL_W + 4;
+  localparam SUM_W = SUR_NOTIONAL_W + 4;
   localparam DELTA_W = SUR_NOTIONAL_W + 1;
   localparam COUNT_DELTA_W = SUR_COUNT_W + 1;
 
@@ -95,14 +95,14 @@ module sur_exp_acc (
   function signed [SUM_W-1:0] widen;
     input [SUR_NOTIONAL_W-1:0] value;
     begin
-      widen = $signed({{(SUM_W - SUR_NOTIONAL_W){1'b0}}, value});
+      widen = $signed({{(SUM_W - SUR_NOTIONAL_W) {1'b0}}, value});
     end
   endfunction
 
   function signed [SUM_W-1:0] widen_delta;
     input signed [DELTA_W-1:0] value;
     begin
-      widen_delta = {{(SUM_W - DELTA_W){value[DELTA_W-1]}}, value};
+      widen_delta = {{(SUM_W - DELTA_W) {value[DELTA_W-1]}}, value};
     end
   endfunction
 
@@ -118,17 +118,13 @@ module sur_exp_acc (
     input take_group;
     input [SUR_GROUP_W-1:0] group;
     begin
-      apply = record;
-      apply[SUR_EXP_OPEN_BUY +: SUR_NOTIONAL_W] =
-        record[SUR_EXP_OPEN_BUY +: SUR_NOTIONAL_W] + delta_buy;
-      apply[SUR_EXP_OPEN_SELL +: SUR_NOTIONAL_W] =
-        record[SUR_EXP_OPEN_SELL +: SUR_NOTIONAL_W] + delta_sell;
-      apply[SUR_EXP_CREDIT +: SUR_NOTIONAL_W] =
-        record[SUR_EXP_CREDIT +: SUR_NOTIONAL_W] + delta_credit;
-      apply[SUR_EXP_WORKING +: SUR_COUNT_W] =
-        record[SUR_EXP_WORKING +: SUR_COUNT_W] + delta_working;
-      if (take_group && record[SUR_EXP_WORKING +: SUR_COUNT_W] == {SUR_COUNT_W{1'b0}})
-        apply[SUR_EXP_GROUP +: SUR_GROUP_W] = group;
+      apply                                    = record;
+      apply[SUR_EXP_OPEN_BUY+:SUR_NOTIONAL_W]  = record[SUR_EXP_OPEN_BUY+:SUR_NOTIONAL_W] + delta_buy;
+      apply[SUR_EXP_OPEN_SELL+:SUR_NOTIONAL_W] = record[SUR_EXP_OPEN_SELL+:SUR_NOTIONAL_W] + delta_sell;
+      apply[SUR_EXP_CREDIT+:SUR_NOTIONAL_W]    = record[SUR_EXP_CREDIT+:SUR_NOTIONAL_W] + delta_credit;
+      apply[SUR_EXP_WORKING+:SUR_COUNT_W]      = record[SUR_EXP_WORKING+:SUR_COUNT_W] + delta_working;
+      if (take_group && record[SUR_EXP_WORKING+:SUR_COUNT_W] == {SUR_COUNT_W{1'b0}})
+        apply[SUR_EXP_GROUP+:SUR_GROUP_W] = group;
     end
   endfunction
 
@@ -140,115 +136,106 @@ module sur_exp_acc (
     input open_sell;
     input credit;
     begin
-      if (group_move)
-        reason_of = SUR_RSN_GROUP_MOVE;
-      else if (working)
-        reason_of = SUR_RSN_WORKING_LIMIT;
-      else if (open_buy)
-        reason_of = SUR_RSN_OPEN_BUY;
-      else if (open_sell)
-        reason_of = SUR_RSN_OPEN_SELL;
-      else if (credit)
-        reason_of = SUR_RSN_CREDIT;
-      else
-        reason_of = SUR_RSN_NONE;
+      if (group_move) reason_of = SUR_RSN_GROUP_MOVE;
+      else if (working) reason_of = SUR_RSN_WORKING_LIMIT;
+      else if (open_buy) reason_of = SUR_RSN_OPEN_BUY;
+      else if (open_sell) reason_of = SUR_RSN_OPEN_SELL;
+      else if (credit) reason_of = SUR_RSN_CREDIT;
+      else reason_of = SUR_RSN_NONE;
     end
   endfunction
 
-  integer i;
+  integer                                 i;
 
   // table ports
-  wire                       table_rd_valid;
-  wire [SUR_EXP_W-1:0]       table_rd_data;
-  wire                       table_rd_single;
-  wire                       table_rd_double;
-  wire                       table_wr_en;
-  wire [8*((SUR_EXP_W+63)/64)-1:0] unused_scrub_syndrome;
-  wire [8*((SUR_EXP_W+63)/64)-1:0] unused_err_syndrome;
-  wire [AW-1:0]              unused_scrub_addr;
-  wire                       unused_scrub_ack;
-  wire                       unused_scrub_valid;
-  wire                       unused_scrub_single;
-  wire                       unused_scrub_double;
+  wire                                    table_rd_valid;
+  wire        [            SUR_EXP_W-1:0] table_rd_data;
+  wire                                    table_rd_single;
+  wire                                    table_rd_double;
+  wire                                    table_wr_en;
+  wire        [8*((SUR_EXP_W+63)/64)-1:0] unused_scrub_syndrome;
+  wire        [8*((SUR_EXP_W+63)/64)-1:0] unused_err_syndrome;
+  wire        [                   AW-1:0] unused_scrub_addr;
+  wire                                    unused_scrub_ack;
+  wire                                    unused_scrub_valid;
+  wire                                    unused_scrub_single;
+  wire                                    unused_scrub_double;
 
   // pipeline
-  reg  [REC_W-1:0]           rec_q [FIRST_STAGE:SUR_P_COMMIT];
-  reg  [LIM_W-1:0]           lim_q [6:9];
-  reg  [SUR_GROUP_W-1:0]     group_p10_q;
-  reg  [SUR_NOTIONAL_W-1:0]  notional_p10_q;
+  reg         [                REC_W-1:0] rec_q                 [FIRST_STAGE:SUR_P_COMMIT];
+  reg         [                LIM_W-1:0] lim_q                 [                     6:9];
+  reg         [          SUR_GROUP_W-1:0] group_p10_q;
+  reg         [       SUR_NOTIONAL_W-1:0] notional_p10_q;
 
   // write record of the operation at P11 and the writes after it
-  reg                        write_q;
-  reg  [AW-1:0]              write_account_q;
-  reg  [SUR_EXP_W-1:0]       write_record_q;
-  reg                        hist_valid_q [0:HISTORY-1];
-  reg  [AW-1:0]              hist_account_q [0:HISTORY-1];
-  reg  [SUR_EXP_W-1:0]       hist_record_q [0:HISTORY-1];
+  reg                                     write_q;
+  reg         [                   AW-1:0] write_account_q;
+  reg         [            SUR_EXP_W-1:0] write_record_q;
+  reg                                     hist_valid_q          [             0:HISTORY-1];
+  reg         [                   AW-1:0] hist_account_q        [             0:HISTORY-1];
+  reg         [            SUR_EXP_W-1:0] hist_record_q         [             0:HISTORY-1];
 
   // P8
-  wire [REC_W-1:0]           rec8;
-  wire [AW-1:0]              account8;
-  reg  [SUR_EXP_W-1:0]       merged8;
-  reg                        forwarded8;
-  wire                       ahead_match8;
-  wire                       second_match8;
+  wire        [                REC_W-1:0] rec8;
+  wire        [                   AW-1:0] account8;
+  reg         [            SUR_EXP_W-1:0] merged8;
+  reg                                     forwarded8;
+  wire                                    ahead_match8;
+  wire                                    second_match8;
 
   // P9
-  reg  [SUR_EXP_W-1:0]       merged9_q;
-  reg                        double9_q;
-  reg                        single9_q;
-  reg                        ahead_match9_q;
-  reg                        second_match9_q;
-  wire [REC_W-1:0]           rec9;
-  wire [REC_W-1:0]           rec10;
-  wire [LIM_W-1:0]           lim9;
-  wire                       second_write9;
-  wire [SUR_EXP_W-1:0]       base9 [0:1];
-  wire                       ahead_applies9;
-  wire signed [DELTA_W-1:0]  own_buy9;
-  wire signed [DELTA_W-1:0]  own_sell9;
-  wire signed [DELTA_W-1:0]  own_credit9;
-  wire [SUR_COUNT_W-1:0]     own_working9;
-  wire signed [DELTA_W-1:0]  ahead_buy9;
-  wire signed [DELTA_W-1:0]  ahead_sell9;
-  wire signed [DELTA_W-1:0]  ahead_credit9;
-  wire signed [COUNT_DELTA_W-1:0] ahead_working9;
-  wire [SUR_GROUP_W-1:0]     own_group9;
-  wire [SUR_NOTIONAL_W-1:0]  max_buy9;
-  wire [SUR_NOTIONAL_W-1:0]  max_sell9;
-  wire [SUR_NOTIONAL_W-1:0]  credit_limit9;
-  wire [SUR_COUNT_W-1:0]     max_working9;
-  wire                       checks9;
+  reg         [            SUR_EXP_W-1:0] merged9_q;
+  reg                                     double9_q;
+  reg                                     single9_q;
+  reg                                     ahead_match9_q;
+  reg                                     second_match9_q;
+  wire        [                REC_W-1:0] rec9;
+  wire        [                REC_W-1:0] rec10;
+  wire        [                LIM_W-1:0] lim9;
+  wire                                    second_write9;
+  wire        [            SUR_EXP_W-1:0] base9                 [                     0:1];
+  wire                                    ahead_applies9;
+  wire signed [              DELTA_W-1:0] own_buy9;
+  wire signed [              DELTA_W-1:0] own_sell9;
+  wire signed [              DELTA_W-1:0] own_credit9;
+  wire        [          SUR_COUNT_W-1:0] own_working9;
+  wire signed [              DELTA_W-1:0] ahead_buy9;
+  wire signed [              DELTA_W-1:0] ahead_sell9;
+  wire signed [              DELTA_W-1:0] ahead_credit9;
+  wire signed [        COUNT_DELTA_W-1:0] ahead_working9;
+  wire        [          SUR_GROUP_W-1:0] own_group9;
+  wire        [       SUR_NOTIONAL_W-1:0] max_buy9;
+  wire        [       SUR_NOTIONAL_W-1:0] max_sell9;
+  wire        [       SUR_NOTIONAL_W-1:0] credit_limit9;
+  wire        [          SUR_COUNT_W-1:0] max_working9;
+  wire                                    checks9;
 
   // P10
-  reg  [SUR_EXP_W-1:0]       own_record10_q;
-  reg  [SUR_EXP_W-1:0]       chain_record10_q;
-  reg                        double10_q;
-  reg                        single10_q;
-  reg                        ahead_match10_q;
-  wire                       ahead_write10;
+  reg         [            SUR_EXP_W-1:0] own_record10_q;
+  reg         [            SUR_EXP_W-1:0] chain_record10_q;
+  reg                                     double10_q;
+  reg                                     single10_q;
+  reg                                     ahead_match10_q;
+  wire                                    ahead_write10;
 
   // P11
-  reg                        double11_q;
-  reg                        single11_q;
+  reg                                     double11_q;
+  reg                                     single11_q;
 
   // stage records
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (i = FIRST_STAGE; i <= SUR_P_COMMIT; i = i + 1)
-        rec_q[i] <= {REC_W{1'b0}};
+      for (i = FIRST_STAGE; i <= SUR_P_COMMIT; i = i + 1) rec_q[i] <= {REC_W{1'b0}};
     end else begin
       rec_q[FIRST_STAGE] <= {read_account, read_sell, read_buy, read_reserve, read_valid};
-      for (i = FIRST_STAGE + 1; i <= SUR_P_COMMIT; i = i + 1)
-        rec_q[i] <= rec_q[i-1];
+      for (i = FIRST_STAGE + 1; i <= SUR_P_COMMIT; i = i + 1) rec_q[i] <= rec_q[i-1];
     end
   end
 
   always @(posedge clk) begin
     lim_q[6] <= {group_p5, max_working_p5, credit_limit_p5, max_sell_p5, max_buy_p5};
-    for (i = 7; i <= 9; i = i + 1)
-      lim_q[i] <= lim_q[i-1];
-    group_p10_q    <= lim_q[9][L_GROUP +: SUR_GROUP_W];
+    for (i = 7; i <= 9; i = i + 1) lim_q[i] <= lim_q[i-1];
+    group_p10_q    <= lim_q[9][L_GROUP+:SUR_GROUP_W];
     notional_p10_q <= notional_p9;
   end
 
@@ -256,41 +243,41 @@ module sur_exp_acc (
   assign table_wr_en = write_q & commit_p11;
 
   sur_tbl #(
-    .DEPTH(ACCOUNTS),
-    .DATA_W(SUR_EXP_W),
-    .BUF_DEPTH(SUR_TBL_BUF),
-    .LATE_WRITES(SUR_TBL_LATE)
+      .DEPTH      (ACCOUNTS),
+      .DATA_W     (SUR_EXP_W),
+      .BUF_DEPTH  (SUR_TBL_BUF),
+      .LATE_WRITES(SUR_TBL_LATE)
   ) u_table (
-    .clk(clk),
-    .rst_n(rst_n),
-    .rd_en(read_valid),
-    .rd_addr(read_account),
-    .rd_valid(table_rd_valid),
-    .rd_data(table_rd_data),
-    .rd_single(table_rd_single),
-    .rd_double(table_rd_double),
-    .wr_en(table_wr_en),
-    .wr_addr(write_account_q),
-    .wr_data(write_record_q),
-    .scrub_req(1'b0),
-    .scrub_addr({AW{1'b0}}),
-    .scrub_ack(unused_scrub_ack),
-    .scrub_valid(unused_scrub_valid),
-    .scrub_result_addr(unused_scrub_addr),
-    .scrub_single(unused_scrub_single),
-    .scrub_double(unused_scrub_double),
-    .scrub_syndrome(unused_scrub_syndrome),
-    .err_valid(err_valid),
-    .err_addr(err_addr),
-    .err_double(err_double),
-    .err_syndrome(unused_err_syndrome),
-    .stall_req(stall_req),
-    .init_done(init_done)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_en            (read_valid),
+      .rd_addr          (read_account),
+      .rd_valid         (table_rd_valid),
+      .rd_data          (table_rd_data),
+      .rd_single        (table_rd_single),
+      .rd_double        (table_rd_double),
+      .wr_en            (table_wr_en),
+      .wr_addr          (write_account_q),
+      .wr_data          (write_record_q),
+      .scrub_req        (1'b0),
+      .scrub_addr       ({AW{1'b0}}),
+      .scrub_ack        (unused_scrub_ack),
+      .scrub_valid      (unused_scrub_valid),
+      .scrub_result_addr(unused_scrub_addr),
+      .scrub_single     (unused_scrub_single),
+      .scrub_double     (unused_scrub_double),
+      .scrub_syndrome   (unused_scrub_syndrome),
+      .err_valid        (err_valid),
+      .err_addr         (err_addr),
+      .err_double       (err_double),
+      .err_syndrome     (unused_err_syndrome),
+      .stall_req        (stall_req),
+      .init_done        (init_done)
   );
 
   // P8 merge, newest write last
   assign rec8     = rec_q[DATA_STAGE];
-  assign account8 = rec8[R_ACCOUNT +: AW];
+  assign account8 = rec8[R_ACCOUNT+:AW];
 
   always @* begin
     merged8    = table_rd_data;
@@ -307,8 +294,8 @@ module sur_exp_acc (
     end
   end
 
-  assign ahead_match8  = rec_q[9][R_ACCOUNT +: AW] == account8;
-  assign second_match8 = rec_q[10][R_ACCOUNT +: AW] == account8;
+  assign ahead_match8  = rec_q[9][R_ACCOUNT+:AW] == account8;
+  assign second_match8 = rec_q[10][R_ACCOUNT+:AW] == account8;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,110 +319,152 @@ module sur_exp_acc (
   // two ahead, whose commit is known only now. We work out both in full and
   // let vdt_commit_p11 pick at the end, so it does not sit in front of the
   // adders.
-  assign rec9          = rec_q[9];
-  assign rec10         = rec_q[10];
-  assign lim9          = lim_q[9];
-  assign second_write9 = write_q & commit_p11 & second_match9_q;
-  assign base9[0]      = merged9_q;
-  assign base9[1]      = write_record_q;
-  assign double_p9     = double9_q & ~second_write9;
+  assign rec9           = rec_q[9];
+  assign rec10          = rec_q[10];
+  assign lim9           = lim_q[9];
+  assign second_write9  = write_q & commit_p11 & second_match9_q;
+  assign base9[0]       = merged9_q;
+  assign base9[1]       = write_record_q;
+  assign double_p9      = double9_q & ~second_write9;
 
   // own deltas and those of the operation one ahead, if it is on this account
   assign ahead_applies9 = ahead_match9_q & rec10[R_RESERVE];
 
   assign own_buy9       = (rec9[R_RESERVE] & rec9[R_BUY]) ? $signed({1'b0, notional_p9}) : {DELTA_W{1'b0}};
   assign own_sell9      = (rec9[R_RESERVE] & rec9[R_SELL]) ? $signed({1'b0, notional_p9}) : {DELTA_W{1'b0}};
-  assign own_working9   = {{(SUR_COUNT_W - 1){1'b0}}, rec9[R_RESERVE]};
+  assign own_working9   = {{(SUR_COUNT_W - 1) {1'b0}}, rec9[R_RESERVE]};
   assign ahead_buy9     = (ahead_applies9 & rec10[R_BUY]) ? $signed({1'b0, notional_p10_q}) : {DELTA_W{1'b0}};
   assign ahead_sell9    = (ahead_applies9 & rec10[R_SELL]) ? $signed({1'b0, notional_p10_q}) : {DELTA_W{1'b0}};
-  assign ahead_working9 = {{(COUNT_DELTA_W - 1){1'b0}}, ahead_applies9};
+  assign ahead_working9 = {{(COUNT_DELTA_W - 1) {1'b0}}, ahead_applies9};
 
   // Credit use moves only with fills.
-  assign own_credit9   = {DELTA_W{1'b0}};
-  assign ahead_credit9 = {DELTA_W{1'b0}};
+  assign own_credit9    = {DELTA_W{1'b0}};
+  assign ahead_credit9  = {DELTA_W{1'b0}};
 
-  assign own_group9    = lim9[L_GROUP +: SUR_GROUP_W];
-  assign max_buy9      = lim9[L_BUY +: SUR_NOTIONAL_W];
-  assign max_sell9     = lim9[L_SELL +: SUR_NOTIONAL_W];
-  assign credit_limit9 = lim9[L_CREDIT +: SUR_NOTIONAL_W];
-  assign max_working9  = lim9[L_WORKING +: SUR_COUNT_W];
-  assign checks9       = rec9[R_VALID] & rec9[R_RESERVE];
+  assign own_group9     = lim9[L_GROUP+:SUR_GROUP_W];
+  assign max_buy9       = lim9[L_BUY+:SUR_NOTIONAL_W];
+  assign max_sell9      = lim9[L_SELL+:SUR_NOTIONAL_W];
+  assign credit_limit9  = lim9[L_CREDIT+:SUR_NOTIONAL_W];
+  assign max_working9   = lim9[L_WORKING+:SUR_COUNT_W];
+  assign checks9        = rec9[R_VALID] & rec9[R_RESERVE];
 
   genvar b;
   generate
     for (b = 0; b < 2; b = b + 1) begin : gen_base
-      wire [SUR_NOTIONAL_W-1:0] open_buy  = base9[b][SUR_EXP_OPEN_BUY +: SUR_NOTIONAL_W];
-      wire [SUR_NOTIONAL_W-1:0] open_sell = base9[b][SUR_EXP_OPEN_SELL +: SUR_NOTIONAL_W];
-      wire [SUR_NOTIONAL_W-1:0] credit    = base9[b][SUR_EXP_CREDIT +: SUR_NOTIONAL_W];
-      wire [SUR_COUNT_W-1:0]    working   = base9[b][SUR_EXP_WORKING +: SUR_COUNT_W];
-      wire [SUR_GROUP_W-1:0]    group     = base9[b][SUR_EXP_GROUP +: SUR_GROUP_W];
+      wire [SUR_NOTIONAL_W-1:0] open_buy = base9[b][SUR_EXP_OPEN_BUY+:SUR_NOTIONAL_W];
+      wire [SUR_NOTIONAL_W-1:0] open_sell = base9[b][SUR_EXP_OPEN_SELL+:SUR_NOTIONAL_W];
+      wire [SUR_NOTIONAL_W-1:0] credit = base9[b][SUR_EXP_CREDIT+:SUR_NOTIONAL_W];
+      wire [SUR_COUNT_W-1:0] working = base9[b][SUR_EXP_WORKING+:SUR_COUNT_W];
+      wire [SUR_GROUP_W-1:0] group = base9[b][SUR_EXP_GROUP+:SUR_GROUP_W];
 
       wire [COUNT_DELTA_W-1:0] chain_working = {1'b0, working} + ahead_working9;
-      wire [SUR_GROUP_W-1:0] chain_group =
-        (ahead_applies9 && working == {SUR_COUNT_W{1'b0}}) ? group_p10_q : group;
+      wire [SUR_GROUP_W-1:0] chain_group = (ahead_applies9 && working == {SUR_COUNT_W{1'b0}}) ? group_p10_q : group;
 
-      wire own_group_move   = (working != {SUR_COUNT_W{1'b0}}) & (group != own_group9);
+      wire own_group_move = (working != {SUR_COUNT_W{1'b0}}) & (group != own_group9);
       wire chain_group_move = (chain_working != {COUNT_DELTA_W{1'b0}}) & (chain_group != own_group9);
 
       // working + 1 > max, so working >= max
-      wire own_working_fail   = {1'b0, working} >= {1'b0, max_working9};
+      wire own_working_fail = {1'b0, working} >= {1'b0, max_working9};
       wire chain_working_fail = chain_working >= {1'b0, max_working9};
 
       // Each check is the sign of limit - (value + deltas). The operand
       // lists differ only by the deltas of the operation ahead.
-      wire signed [SUM_W-1:0] own_buy_room =
-        widen(max_buy9) - widen(open_buy) - widen_delta(own_buy9);
-      wire signed [SUM_W-1:0] chain_buy_room =
-        widen(max_buy9) - widen(open_buy) - widen_delta(ahead_buy9) - widen_delta(own_buy9);
-      wire signed [SUM_W-1:0] own_sell_room =
-        widen(max_sell9) - widen(open_sell) - widen_delta(own_sell9);
-      wire signed [SUM_W-1:0] chain_sell_room =
-        widen(max_sell9) - widen(open_sell) - widen_delta(ahead_sell9) - widen_delta(own_sell9);
-      wire signed [SUM_W-1:0] own_credit_room =
-        widen(credit_limit9) - widen(credit) - widen(open_buy) - widen(open_sell)
-        - widen(notional_p9) - widen_delta(own_credit9);
-      wire signed [SUM_W-1:0] chain_credit_room =
-        widen(credit_limit9) - widen(credit) - widen(open_buy) - widen(open_sell)
-        - widen(notional_p9) - widen_delta(own_credit9)
-        - widen_delta(ahead_buy9) - widen_delta(ahead_sell9) - widen_delta(ahead_credit9);
+      wire signed [SUM_W-1:0] own_buy_room = widen(max_buy9) - widen(open_buy) - widen_delta(own_buy9);
+      wire signed [SUM_W-1:0] chain_buy_room = widen(
+          max_buy9
+      ) - widen(
+          open_buy
+      ) - widen_delta(
+          ahead_buy9
+      ) - widen_delta(
+          own_buy9
+      );
+      wire signed [SUM_W-1:0] own_sell_room = widen(max_sell9) - widen(open_sell) - widen_delta(own_sell9);
+      wire signed [SUM_W-1:0] chain_sell_room = widen(
+          max_sell9
+      ) - widen(
+          open_sell
+      ) - widen_delta(
+          ahead_sell9
+      ) - widen_delta(
+          own_sell9
+      );
+      wire signed [SUM_W-1:0] own_credit_room = widen(
+          credit_limit9
+      ) - widen(
+          credit
+      ) - widen(
+          open_buy
+      ) - widen(
+          open_sell
+      ) - widen(
+          notional_p9
+      ) - widen_delta(
+          own_credit9
+      );
+      wire signed [SUM_W-1:0] chain_credit_room = widen(
+          credit_limit9
+      ) - widen(
+          credit
+      ) - widen(
+          open_buy
+      ) - widen(
+          open_sell
+      ) - widen(
+          notional_p9
+      ) - widen_delta(
+          own_credit9
+      ) - widen_delta(
+          ahead_buy9
+      ) - widen_delta(
+          ahead_sell9
+      ) - widen_delta(
+          ahead_credit9
+      );
 
-      wire [SUR_REASON_W-1:0] own_reason = checks9
-        ? reason_of(own_group_move,
-                    own_working_fail,
-                    rec9[R_BUY] & own_buy_room[SUM_W-1],
-                    rec9[R_SELL] & own_sell_room[SUM_W-1],
-                    own_credit_room[SUM_W-1])
-        : SUR_RSN_NONE;
-      wire [SUR_REASON_W-1:0] chain_reason = checks9
-        ? reason_of(chain_group_move,
-                    chain_working_fail,
-                    rec9[R_BUY] & chain_buy_room[SUM_W-1],
-                    rec9[R_SELL] & chain_sell_room[SUM_W-1],
-                    chain_credit_room[SUM_W-1])
-        : SUR_RSN_NONE;
+      wire [SUR_REASON_W-1:0] own_reason = checks9 ? reason_of(
+          own_group_move,
+          own_working_fail,
+          rec9[R_BUY] & own_buy_room[SUM_W-1],
+          rec9[R_SELL] & own_sell_room[SUM_W-1],
+          own_credit_room[SUM_W-1]
+      ) : SUR_RSN_NONE;
+      wire [SUR_REASON_W-1:0] chain_reason = checks9 ? reason_of(
+          chain_group_move,
+          chain_working_fail,
+          rec9[R_BUY] & chain_buy_room[SUM_W-1],
+          rec9[R_SELL] & chain_sell_room[SUM_W-1],
+          chain_credit_room[SUM_W-1]
+      ) : SUR_RSN_NONE;
 
       // records after this operation
-      wire [SUR_EXP_W-1:0] own_record = apply(base9[b],
-                                              own_buy9[SUR_NOTIONAL_W-1:0],
-                                              own_sell9[SUR_NOTIONAL_W-1:0],
-                                              own_credit9[SUR_NOTIONAL_W-1:0],
-                                              own_working9,
-                                              rec9[R_RESERVE],
-                                              own_group9);
-      wire [SUR_EXP_W-1:0] chain_base = apply(base9[b],
-                                              ahead_buy9[SUR_NOTIONAL_W-1:0],
-                                              ahead_sell9[SUR_NOTIONAL_W-1:0],
-                                              ahead_credit9[SUR_NOTIONAL_W-1:0],
-                                              ahead_working9[SUR_COUNT_W-1:0],
-                                              ahead_applies9,
-                                              group_p10_q);
-      wire [SUR_EXP_W-1:0] chain_record = apply(chain_base,
-                                                own_buy9[SUR_NOTIONAL_W-1:0],
-                                                own_sell9[SUR_NOTIONAL_W-1:0],
-                                                own_credit9[SUR_NOTIONAL_W-1:0],
-                                                own_working9,
-                                                rec9[R_RESERVE],
-                                                own_group9);
+      wire [SUR_EXP_W-1:0] own_record = apply(
+          base9[b],
+          own_buy9[SUR_NOTIONAL_W-1:0],
+          own_sell9[SUR_NOTIONAL_W-1:0],
+          own_credit9[SUR_NOTIONAL_W-1:0],
+          own_working9,
+          rec9[R_RESERVE],
+          own_group9
+      );
+      wire [SUR_EXP_W-1:0] chain_base = apply(
+          base9[b],
+          ahead_buy9[SUR_NOTIONAL_W-1:0],
+          ahead_sell9[SUR_NOTIONAL_W-1:0],
+          ahead_credit9[SUR_NOTIONAL_W-1:0],
+          ahead_working9[SUR_COUNT_W-1:0],
+          ahead_applies9,
+          group_p10_q
+      );
+      wire [SUR_EXP_W-1:0] chain_record = apply(
+          chain_base,
+          own_buy9[SUR_NOTIONAL_W-1:0],
+          own_sell9[SUR_NOTIONAL_W-1:0],
+          own_credit9[SUR_NOTIONAL_W-1:0],
+          own_working9,
+          rec9[R_RESERVE],
+          own_group9
+      );
     end
   endgenerate
 
@@ -471,7 +500,7 @@ module sur_exp_acc (
       single11_q      <= 1'b0;
     end else begin
       write_q         <= rec10[R_VALID] & rec10[R_RESERVE];
-      write_account_q <= rec10[R_ACCOUNT +: AW];
+      write_account_q <= rec10[R_ACCOUNT+:AW];
       double11_q      <= double10_q & ~ahead_write10;
       single11_q      <= single10_q & ~ahead_write10;
     end
@@ -500,8 +529,7 @@ module sur_exp_acc (
 
   always @(posedge clk) begin
     hist_record_q[0] <= write_record_q;
-    for (i = 1; i < HISTORY; i = i + 1)
-      hist_record_q[i] <= hist_record_q[i-1];
+    for (i = 1; i < HISTORY; i = i + 1) hist_record_q[i] <= hist_record_q[i-1];
   end
 
   assign record_p11 = write_record_q;

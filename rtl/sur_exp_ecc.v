@@ -23,7 +23,7 @@ module sur_exp_ecc (
   parameter DEPTH = 16;
   parameter LATE = 11;
 
-`include "sur_defs.vh"
+  `include "sur_defs.vh"
 
   localparam ADDR_W = 16;
   localparam ENTRY_W = 1 + SUR_TID_W + ADDR_W;
@@ -46,15 +46,15 @@ module sur_exp_ecc (
   integer k;
   genvar g;
 
-  wire [SOURCES-1:0]         empty;
-  wire [SOURCES-1:0]         high;
+  wire [        SOURCES-1:0] empty;
+  wire [        SOURCES-1:0] high;
   wire [SOURCES*ENTRY_W-1:0] head;
-  wire [SOURCES-1:0]         after_last;
-  reg  [SOURCES-1:0]         grant;
-  reg  [ENTRY_W-1:0]         granted;
-  reg  [SOURCES-1:0]         last_q;
+  wire [        SOURCES-1:0] after_last;
+  reg  [        SOURCES-1:0] grant;
+  reg  [        ENTRY_W-1:0] granted;
+  reg  [        SOURCES-1:0] last_q;
   reg                        report_valid_q;
-  reg  [ENTRY_W-1:0]         report_q;
+  reg  [        ENTRY_W-1:0] report_q;
 
   generate
     for (g = 0; g < SOURCES; g = g + 1) begin : gen_queue
@@ -62,19 +62,18 @@ module sur_exp_ecc (
       wire          full;
 
       sur_fifo #(
-        .WIDTH(ENTRY_W),
-        .DEPTH(DEPTH)
+          .WIDTH(ENTRY_W),
+          .DEPTH(DEPTH)
       ) u_queue (
-        .clk(clk),
-        .rst_n(rst_n),
-        .push(source_valid[g]),
-        .push_data({source_double[g], source_table[g*SUR_TID_W +: SUR_TID_W],
-                    source_addr[g*ADDR_W +: ADDR_W]}),
-        .pop(grant[g]),
-        .pop_data(head[g*ENTRY_W +: ENTRY_W]),
-        .empty(empty[g]),
-        .full(full),
-        .count(count)
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (source_valid[g]),
+          .push_data({source_double[g], source_table[g*SUR_TID_W+:SUR_TID_W], source_addr[g*ADDR_W+:ADDR_W]}),
+          .pop      (grant[g]),
+          .pop_data (head[g*ENTRY_W+:ENTRY_W]),
+          .empty    (empty[g]),
+          .full     (full),
+          .count    (count)
       );
 
       assign high[g] = (count >= MARK_COUNT) | full;
@@ -87,28 +86,24 @@ module sur_exp_ecc (
   always @* begin
     grant = {SOURCES{1'b0}};
     for (k = 0; k < SOURCES; k = k + 1) begin
-      if (grant == {SOURCES{1'b0}} && after_last[k] && !empty[k])
-        grant[k] = 1'b1;
+      if (grant == {SOURCES{1'b0}} && after_last[k] && !empty[k]) grant[k] = 1'b1;
     end
     for (k = 0; k < SOURCES; k = k + 1) begin
-      if (grant == {SOURCES{1'b0}} && !empty[k])
-        grant[k] = 1'b1;
+      if (grant == {SOURCES{1'b0}} && !empty[k]) grant[k] = 1'b1;
     end
     granted = {ENTRY_W{1'b0}};
     for (k = 0; k < SOURCES; k = k + 1) begin
-      if (grant[k])
-        granted = granted | head[k*ENTRY_W +: ENTRY_W];
+      if (grant[k]) granted = granted | head[k*ENTRY_W+:ENTRY_W];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_q         <= {1'b1, {(SOURCES - 1){1'b0}}};
+      last_q         <= {1'b1, {(SOURCES - 1) {1'b0}}};
       report_valid_q <= 1'b0;
       report_q       <= {ENTRY_W{1'b0}};
     end else begin
-      if (grant != {SOURCES{1'b0}})
-        last_q <= grant;
+      if (grant != {SOURCES{1'b0}}) last_q <= grant;
       report_valid_q <= |grant;
       report_q       <= granted;
     end
@@ -116,7 +111,7 @@ module sur_exp_ecc (
 
   assign report_valid  = report_valid_q;
   assign report_double = report_q[ENTRY_W-1];
-  assign report_table  = report_q[ADDR_W +: SUR_TID_W];
+  assign report_table  = report_q[ADDR_W+:SUR_TID_W];
   assign report_addr   = report_q[ADDR_W-1:0];
   assign stall_req     = |high;
 

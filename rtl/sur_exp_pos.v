@@ -35,7 +35,7 @@ module sur_exp_pos (
 
   parameter POS_SETS = 16384;
 
-`include "sur_defs.vh"
+  `include "sur_defs.vh"
 
   localparam SET_W = $clog2(POS_SETS);
   localparam KEY_W = SUR_SYM_W + SUR_ACCT_W;
@@ -50,27 +50,27 @@ module sur_exp_pos (
 
   // one way of a set word
   localparam W_VALID = 0;
-  localparam W_KEY   = 1;
-  localparam W_NET   = W_KEY + KEY_W;
-  localparam W_BUY   = W_NET + SUR_POSITION_W;
-  localparam W_SELL  = W_BUY + SUR_POSITION_W;
-  localparam WAY_W   = W_SELL + SUR_POSITION_W;
+  localparam W_KEY = 1;
+  localparam W_NET = W_KEY + KEY_W;
+  localparam W_BUY = W_NET + SUR_POSITION_W;
+  localparam W_SELL = W_BUY + SUR_POSITION_W;
+  localparam WAY_W = W_SELL + SUR_POSITION_W;
   localparam SET_DATA_W = WAYS * WAY_W;
 
   // pipeline record
-  localparam R_VALID   = 0;
+  localparam R_VALID = 0;
   localparam R_RESERVE = 1;
-  localparam R_BUY     = 2;
-  localparam R_SELL    = 3;
-  localparam R_QTY     = 4;
-  localparam R_KEY     = R_QTY + SUR_QTY_W;
-  localparam R_SET0    = R_KEY + KEY_W;
-  localparam R_SET1    = R_SET0 + SET_W;
-  localparam REC_W     = R_SET1 + SET_W;
+  localparam R_BUY = 2;
+  localparam R_SELL = 3;
+  localparam R_QTY = 4;
+  localparam R_KEY = R_QTY + SUR_QTY_W;
+  localparam R_SET0 = R_KEY + KEY_W;
+  localparam R_SET1 = R_SET0 + SET_W;
+  localparam REC_W = R_SET1 + SET_W;
 
   // Position sums are signed and two bits wider than a 64-bit field plus
   // its sign, so -net + open quantity + quantity cannot wrap.
-  localparam SUM_W   = SUR_POSITION_W + 3;
+  localparam SUM_W = SUR_POSITION_W + 3;
   localparam DELTA_W = SUR_POSITION_W;
 
   // Orders leave the net position alone. It moves only with fills.
@@ -114,14 +114,13 @@ module sur_exp_pos (
       count1 = 0;
       for (way = 0; way < WAYS; way = way + 1) begin
         count0 = count0 + taken[way];
-        count1 = count1 + taken[WAYS + way];
+        count1 = count1 + taken[WAYS+way];
       end
-      place[LOC_W-1] = (count1 < count0);
-      free = place[LOC_W-1] ? ~taken[SLOTS-1:WAYS] : ~taken[WAYS-1:0];
+      place[LOC_W-1]      = (count1 < count0);
+      free                = place[LOC_W-1] ? ~taken[SLOTS-1:WAYS] : ~taken[WAYS-1:0];
       place[WAY_BITS-1:0] = {WAY_BITS{1'b0}};
       for (way = WAYS - 1; way >= 0; way = way - 1) begin
-        if (free[way])
-          place[WAY_BITS-1:0] = way[WAY_BITS-1:0];
+        if (free[way]) place[WAY_BITS-1:0] = way[WAY_BITS-1:0];
       end
     end
   endfunction
@@ -129,7 +128,7 @@ module sur_exp_pos (
   function [SLOTS-1:0] slot_of;
     input [LOC_W-1:0] location;
     begin
-      slot_of = {SLOTS{1'b0}};
+      slot_of           = {SLOTS{1'b0}};
       slot_of[location] = 1'b1;
     end
   endfunction
@@ -137,21 +136,21 @@ module sur_exp_pos (
   function signed [SUM_W-1:0] widen;
     input [SUR_POSITION_W-1:0] value;
     begin
-      widen = $signed({{(SUM_W - SUR_POSITION_W){1'b0}}, value});
+      widen = $signed({{(SUM_W - SUR_POSITION_W) {1'b0}}, value});
     end
   endfunction
 
   function signed [SUM_W-1:0] widen_signed;
     input [SUR_POSITION_W-1:0] value;
     begin
-      widen_signed = {{(SUM_W - SUR_POSITION_W){value[SUR_POSITION_W-1]}}, value};
+      widen_signed = {{(SUM_W - SUR_POSITION_W) {value[SUR_POSITION_W-1]}}, value};
     end
   endfunction
 
   function signed [SUM_W-1:0] widen_delta;
     input signed [DELTA_W-1:0] value;
     begin
-      widen_delta = {{(SUM_W - DELTA_W){value[DELTA_W-1]}}, value};
+      widen_delta = {{(SUM_W - DELTA_W) {value[DELTA_W-1]}}, value};
     end
   endfunction
 
@@ -159,18 +158,16 @@ module sur_exp_pos (
   function signed [DELTA_W-1:0] delta_buy_of;
     input [REC_W-1:0] record;
     begin
-      delta_buy_of = (record[R_RESERVE] & record[R_BUY])
-                   ? $signed({{(DELTA_W - SUR_QTY_W){1'b0}}, record[R_QTY +: SUR_QTY_W]})
-                   : {DELTA_W{1'b0}};
+      delta_buy_of = (record[R_RESERVE] & record[R_BUY]) ?
+          $signed({{(DELTA_W - SUR_QTY_W) {1'b0}}, record[R_QTY+:SUR_QTY_W]}) : {DELTA_W{1'b0}};
     end
   endfunction
 
   function signed [DELTA_W-1:0] delta_sell_of;
     input [REC_W-1:0] record;
     begin
-      delta_sell_of = (record[R_RESERVE] & record[R_SELL])
-                    ? $signed({{(DELTA_W - SUR_QTY_W){1'b0}}, record[R_QTY +: SUR_QTY_W]})
-                    : {DELTA_W{1'b0}};
+      delta_sell_of = (record[R_RESERVE] & record[R_SELL]) ?
+          $signed({{(DELTA_W - SUR_QTY_W) {1'b0}}, record[R_QTY+:SUR_QTY_W]}) : {DELTA_W{1'b0}};
     end
   endfunction
 
@@ -182,12 +179,9 @@ module sur_exp_pos (
     input [SUR_POSITION_W-1:0] delta_buy;
     input [SUR_POSITION_W-1:0] delta_sell;
     begin
-      apply[SUR_POS_NET +: SUR_POSITION_W] =
-        record[SUR_POS_NET +: SUR_POSITION_W] + delta_net;
-      apply[SUR_POS_OPEN_BUY +: SUR_POSITION_W] =
-        record[SUR_POS_OPEN_BUY +: SUR_POSITION_W] + delta_buy;
-      apply[SUR_POS_OPEN_SELL +: SUR_POSITION_W] =
-        record[SUR_POS_OPEN_SELL +: SUR_POSITION_W] + delta_sell;
+      apply[SUR_POS_NET+:SUR_POSITION_W]       = record[SUR_POS_NET+:SUR_POSITION_W] + delta_net;
+      apply[SUR_POS_OPEN_BUY+:SUR_POSITION_W]  = record[SUR_POS_OPEN_BUY+:SUR_POSITION_W] + delta_buy;
+      apply[SUR_POS_OPEN_SELL+:SUR_POSITION_W] = record[SUR_POS_OPEN_SELL+:SUR_POSITION_W] + delta_sell;
     end
   endfunction
 
@@ -197,123 +191,120 @@ module sur_exp_pos (
   genvar g;
 
   // table ports, one sur_tbl per sub-table
-  wire [1:0]               table_rd_valid;
-  wire [2*SET_DATA_W-1:0]  table_rd_data;
-  wire [1:0]               table_rd_single;
-  wire [1:0]               table_rd_double;
-  wire [1:0]               table_wr_en;
-  wire [1:0]               table_stall;
-  wire [1:0]               table_init_done;
+  wire        [               1:0] table_rd_valid;
+  wire        [  2*SET_DATA_W-1:0] table_rd_data;
+  wire        [               1:0] table_rd_single;
+  wire        [               1:0] table_rd_double;
+  wire        [               1:0] table_wr_en;
+  wire        [               1:0] table_stall;
+  wire        [               1:0] table_init_done;
 
   // pipeline
-  reg  [REC_W-1:0]          rec_q [FIRST_STAGE:SUR_P_COMMIT];
-  reg  [SUR_POSITION_W-1:0] max_position_q [6:8];
+  reg         [         REC_W-1:0] rec_q              [FIRST_STAGE:SUR_P_COMMIT];
+  reg         [SUR_POSITION_W-1:0] max_position_q     [                     6:8];
 
   // write record of the operation at P11 and the writes after it
-  reg                      write_q;
-  reg                      write_sub_q;
-  reg  [SET_W-1:0]         write_set_q;
-  reg  [WAY_BITS-1:0]      write_way_q;
-  reg  [SET_DATA_W-1:0]    write_data_q;
-  reg  [SUR_POS_W-1:0]     write_record_q;
-  reg                      found11_q;
-  reg                      double11_q;
-  reg                      single11_q;
-  reg                      hist_valid_q [0:HISTORY-1];
-  reg                      hist_sub_q [0:HISTORY-1];
-  reg  [SET_W-1:0]         hist_set_q [0:HISTORY-1];
-  reg  [SET_DATA_W-1:0]    hist_data_q [0:HISTORY-1];
+  reg                              write_q;
+  reg                              write_sub_q;
+  reg         [         SET_W-1:0] write_set_q;
+  reg         [      WAY_BITS-1:0] write_way_q;
+  reg         [    SET_DATA_W-1:0] write_data_q;
+  reg         [     SUR_POS_W-1:0] write_record_q;
+  reg                              found11_q;
+  reg                              double11_q;
+  reg                              single11_q;
+  reg                              hist_valid_q       [             0:HISTORY-1];
+  reg                              hist_sub_q         [             0:HISTORY-1];
+  reg         [         SET_W-1:0] hist_set_q         [             0:HISTORY-1];
+  reg         [    SET_DATA_W-1:0] hist_data_q        [             0:HISTORY-1];
 
   // P8
-  wire [REC_W-1:0]         rec8;
-  wire [REC_W-1:0]         ahead8;
-  wire [KEY_W-1:0]         key8;
-  wire [SET_W-1:0]         set8 [0:1];
-  reg  [SET_DATA_W-1:0]    merged8 [0:1];
-  reg  [1:0]               forwarded8;
-  reg  [SLOTS-1:0]         taken8;
-  reg  [SLOTS-1:0]         match8;
-  reg                      hit8;
-  reg  [LOC_W-1:0]         hit_location8;
-  reg  [SUR_POS_W-1:0]     hit_record8;
-  wire                     ahead_key8;
-  wire signed [DELTA_W-1:0] ahead_net8;
-  wire signed [DELTA_W-1:0] ahead_side8;
-  wire signed [SUM_W-1:0]  own_room8;
-  wire signed [SUM_W-1:0]  chain_room8;
+  wire        [         REC_W-1:0] rec8;
+  wire        [         REC_W-1:0] ahead8;
+  wire        [         KEY_W-1:0] key8;
+  wire        [         SET_W-1:0] set8               [                     0:1];
+  reg         [    SET_DATA_W-1:0] merged8            [                     0:1];
+  reg         [               1:0] forwarded8;
+  reg         [         SLOTS-1:0] taken8;
+  reg         [         SLOTS-1:0] match8;
+  reg                              hit8;
+  reg         [         LOC_W-1:0] hit_location8;
+  reg         [     SUR_POS_W-1:0] hit_record8;
+  wire                             ahead_key8;
+  wire signed [       DELTA_W-1:0] ahead_net8;
+  wire signed [       DELTA_W-1:0] ahead_side8;
+  wire signed [         SUM_W-1:0] own_room8;
+  wire signed [         SUM_W-1:0] chain_room8;
 
   // P9
-  reg  [SET_DATA_W-1:0]    merged9_q [0:1];
-  reg  [1:0]               double9_q;
-  reg  [1:0]               single9_q;
-  reg  [SLOTS-1:0]         taken9_q;
-  reg                      hit9_q;
-  reg  [LOC_W-1:0]         hit_location9_q;
-  reg  [SUR_POS_W-1:0]     hit_record9_q;
-  reg                      ahead_key9_q;
-  reg                      second_key9_q;
-  reg  [1:0]               ahead_set9_q;
-  reg  signed [SUM_W-1:0]  own_room9_q;
-  reg  signed [SUM_W-1:0]  chain_room9_q;
-  wire [REC_W-1:0]         rec9;
-  wire [REC_W-1:0]         rec10;
-  wire [SET_W-1:0]         set9 [0:1];
-  wire [1:0]               second_set9;
-  wire                     second_key9;
-  wire [SET_DATA_W-1:0]    merged9 [0:1];
-  wire [SLOTS-1:0]         taken9;
-  wire                     hit9;
-  wire [LOC_W-1:0]         hit_location9;
-  wire [SUR_POS_W-1:0]     hit_record9;
-  wire [SUR_POS_W-1:0]     base_record9;
-  wire [LOC_W-1:0]         ahead_location9;
-  wire                     ahead_set9;
-  wire                     ahead_key9;
-  wire [SLOTS-1:0]         chain_taken9;
-  wire                     chain_hit9;
-  wire [LOC_W-1:0]         own_location9;
-  wire [LOC_W-1:0]         chain_location9;
-  wire                     own_full9;
-  wire                     chain_full9;
-  wire signed [SUM_W-1:0]  exposure9;
-  wire                     own_position9;
-  wire                     chain_position9;
-  wire signed [DELTA_W-1:0] own_delta_buy9;
-  wire signed [DELTA_W-1:0] own_delta_sell9;
-  wire signed [DELTA_W-1:0] ahead_delta_buy9;
-  wire signed [DELTA_W-1:0] ahead_delta_sell9;
-  wire [SUR_POS_W-1:0]     own_record9;
-  wire [SUR_POS_W-1:0]     chain_base9;
-  wire [SUR_POS_W-1:0]     chain_record9;
+  reg         [    SET_DATA_W-1:0] merged9_q          [                     0:1];
+  reg         [               1:0] double9_q;
+  reg         [               1:0] single9_q;
+  reg         [         SLOTS-1:0] taken9_q;
+  reg                              hit9_q;
+  reg         [         LOC_W-1:0] hit_location9_q;
+  reg         [     SUR_POS_W-1:0] hit_record9_q;
+  reg                              ahead_key9_q;
+  reg                              second_key9_q;
+  reg         [               1:0] ahead_set9_q;
+  reg signed  [         SUM_W-1:0] own_room9_q;
+  reg signed  [         SUM_W-1:0] chain_room9_q;
+  wire        [         REC_W-1:0] rec9;
+  wire        [         REC_W-1:0] rec10;
+  wire        [         SET_W-1:0] set9               [                     0:1];
+  wire        [               1:0] second_set9;
+  wire                             second_key9;
+  wire        [    SET_DATA_W-1:0] merged9            [                     0:1];
+  wire        [         SLOTS-1:0] taken9;
+  wire                             hit9;
+  wire        [         LOC_W-1:0] hit_location9;
+  wire        [     SUR_POS_W-1:0] hit_record9;
+  wire        [     SUR_POS_W-1:0] base_record9;
+  wire        [         LOC_W-1:0] ahead_location9;
+  wire                             ahead_set9;
+  wire                             ahead_key9;
+  wire        [         SLOTS-1:0] chain_taken9;
+  wire                             chain_hit9;
+  wire        [         LOC_W-1:0] own_location9;
+  wire        [         LOC_W-1:0] chain_location9;
+  wire                             own_full9;
+  wire                             chain_full9;
+  wire signed [         SUM_W-1:0] exposure9;
+  wire                             own_position9;
+  wire                             chain_position9;
+  wire signed [       DELTA_W-1:0] own_delta_buy9;
+  wire signed [       DELTA_W-1:0] own_delta_sell9;
+  wire signed [       DELTA_W-1:0] ahead_delta_buy9;
+  wire signed [       DELTA_W-1:0] ahead_delta_sell9;
+  wire        [     SUR_POS_W-1:0] own_record9;
+  wire        [     SUR_POS_W-1:0] chain_base9;
+  wire        [     SUR_POS_W-1:0] chain_record9;
 
   // P10
-  reg  [SET_DATA_W-1:0]    merged10_q [0:1];
-  reg  [LOC_W-1:0]         own_location10_q;
-  reg  [LOC_W-1:0]         chain_location10_q;
-  reg  [SUR_POS_W-1:0]     own_record10_q;
-  reg  [SUR_POS_W-1:0]     chain_record10_q;
-  reg                      own_found10_q;
-  reg                      chain_found10_q;
-  reg  [1:0]               double10_q;
-  reg  [1:0]               single10_q;
-  wire [1:0]               ahead_write10;
-  wire [LOC_W-1:0]         location10;
-  wire [SET_W-1:0]         set10;
-  wire [SUR_POS_W-1:0]     record10;
-  wire                     ahead_set10;
-  wire [SET_DATA_W-1:0]    base_data10;
-  reg  [SET_DATA_W-1:0]    write_data10;
+  reg         [    SET_DATA_W-1:0] merged10_q         [                     0:1];
+  reg         [         LOC_W-1:0] own_location10_q;
+  reg         [         LOC_W-1:0] chain_location10_q;
+  reg         [     SUR_POS_W-1:0] own_record10_q;
+  reg         [     SUR_POS_W-1:0] chain_record10_q;
+  reg                              own_found10_q;
+  reg                              chain_found10_q;
+  reg         [               1:0] double10_q;
+  reg         [               1:0] single10_q;
+  wire        [               1:0] ahead_write10;
+  wire        [         LOC_W-1:0] location10;
+  wire        [         SET_W-1:0] set10;
+  wire        [     SUR_POS_W-1:0] record10;
+  wire                             ahead_set10;
+  wire        [    SET_DATA_W-1:0] base_data10;
+  reg         [    SET_DATA_W-1:0] write_data10;
 
   // stage records
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (i = FIRST_STAGE; i <= SUR_P_COMMIT; i = i + 1)
-        rec_q[i] <= {REC_W{1'b0}};
+      for (i = FIRST_STAGE; i <= SUR_P_COMMIT; i = i + 1) rec_q[i] <= {REC_W{1'b0}};
     end else begin
-      rec_q[FIRST_STAGE] <= {read_set1, read_set0, read_key, read_qty, read_sell, read_buy,
-                             read_reserve, read_valid};
-      for (i = FIRST_STAGE + 1; i <= SUR_P_COMMIT; i = i + 1)
-        rec_q[i] <= rec_q[i-1];
+      rec_q[FIRST_STAGE] <= {read_set1, read_set0, read_key, read_qty, read_sell, read_buy, read_reserve, read_valid};
+      for (i = FIRST_STAGE + 1; i <= SUR_P_COMMIT; i = i + 1) rec_q[i] <= rec_q[i-1];
     end
   end
 
@@ -338,36 +329,36 @@ module sur_exp_pos (
       assign table_wr_en[g] = write_q & commit_p11 & (write_sub_q == SUB);
 
       sur_tbl #(
-        .DEPTH(POS_SETS),
-        .DATA_W(SET_DATA_W),
-        .BUF_DEPTH(SUR_TBL_BUF),
-        .LATE_WRITES(SUR_TBL_LATE)
+          .DEPTH      (POS_SETS),
+          .DATA_W     (SET_DATA_W),
+          .BUF_DEPTH  (SUR_TBL_BUF),
+          .LATE_WRITES(SUR_TBL_LATE)
       ) u_table (
-        .clk(clk),
-        .rst_n(rst_n),
-        .rd_en(read_valid),
-        .rd_addr(SUB ? read_set1 : read_set0),
-        .rd_valid(table_rd_valid[g]),
-        .rd_data(table_rd_data[g*SET_DATA_W +: SET_DATA_W]),
-        .rd_single(table_rd_single[g]),
-        .rd_double(table_rd_double[g]),
-        .wr_en(table_wr_en[g]),
-        .wr_addr(write_set_q),
-        .wr_data(write_data_q),
-        .scrub_req(1'b0),
-        .scrub_addr({SET_W{1'b0}}),
-        .scrub_ack(unused_scrub_ack),
-        .scrub_valid(unused_scrub_valid),
-        .scrub_result_addr(unused_scrub_addr),
-        .scrub_single(unused_scrub_single),
-        .scrub_double(unused_scrub_double),
-        .scrub_syndrome(unused_scrub_syndrome),
-        .err_valid(err_valid[g]),
-        .err_addr(err_addr[g*SET_W +: SET_W]),
-        .err_double(err_double[g]),
-        .err_syndrome(unused_err_syndrome),
-        .stall_req(table_stall[g]),
-        .init_done(table_init_done[g])
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .rd_en            (read_valid),
+          .rd_addr          (SUB ? read_set1 : read_set0),
+          .rd_valid         (table_rd_valid[g]),
+          .rd_data          (table_rd_data[g*SET_DATA_W+:SET_DATA_W]),
+          .rd_single        (table_rd_single[g]),
+          .rd_double        (table_rd_double[g]),
+          .wr_en            (table_wr_en[g]),
+          .wr_addr          (write_set_q),
+          .wr_data          (write_data_q),
+          .scrub_req        (1'b0),
+          .scrub_addr       ({SET_W{1'b0}}),
+          .scrub_ack        (unused_scrub_ack),
+          .scrub_valid      (unused_scrub_valid),
+          .scrub_result_addr(unused_scrub_addr),
+          .scrub_single     (unused_scrub_single),
+          .scrub_double     (unused_scrub_double),
+          .scrub_syndrome   (unused_scrub_syndrome),
+          .err_valid        (err_valid[g]),
+          .err_addr         (err_addr[g*SET_W+:SET_W]),
+          .err_double       (err_double[g]),
+          .err_syndrome     (unused_err_syndrome),
+          .stall_req        (table_stall[g]),
+          .init_done        (table_init_done[g])
       );
     end
   endgenerate
@@ -376,15 +367,15 @@ module sur_exp_pos (
   assign init_done = &table_init_done;
 
   // P8 merge of the sets written by operations ahead, newest last
-  assign rec8    = rec_q[DATA_STAGE];
-  assign ahead8  = rec_q[9];
-  assign key8    = rec8[R_KEY +: KEY_W];
-  assign set8[0] = rec8[R_SET0 +: SET_W];
-  assign set8[1] = rec8[R_SET1 +: SET_W];
+  assign rec8      = rec_q[DATA_STAGE];
+  assign ahead8    = rec_q[9];
+  assign key8      = rec8[R_KEY+:KEY_W];
+  assign set8[0]   = rec8[R_SET0+:SET_W];
+  assign set8[1]   = rec8[R_SET1+:SET_W];
 
   always @* begin
     for (s = 0; s < 2; s = s + 1) begin
-      merged8[s]    = table_rd_data[s*SET_DATA_W +: SET_DATA_W];
+      merged8[s]    = table_rd_data[s*SET_DATA_W+:SET_DATA_W];
       forwarded8[s] = 1'b0;
       for (i = HISTORY - 1; i >= 0; i = i - 1) begin
         if (hist_valid_q[i] && hist_sub_q[i] == s[0] && hist_set_q[i] == set8[s]) begin
@@ -406,17 +397,16 @@ module sur_exp_pos (
     hit_record8   = {SUR_POS_W{1'b0}};
     for (s = 0; s < 2; s = s + 1) begin
       for (w = 0; w < WAYS; w = w + 1) begin
-        taken8[s*WAYS + w] = merged8[s][w*WAY_W + W_VALID];
-        match8[s*WAYS + w] = merged8[s][w*WAY_W + W_VALID]
-                           & (merged8[s][w*WAY_W + W_KEY +: KEY_W] == key8);
+        taken8[s*WAYS+w] = merged8[s][w*WAY_W+W_VALID];
+        match8[s*WAYS+w] = merged8[s][w*WAY_W+W_VALID] & (merged8[s][w*WAY_W+W_KEY+:KEY_W] == key8);
       end
     end
     for (s = 1; s >= 0; s = s - 1) begin
       for (w = WAYS - 1; w >= 0; w = w - 1) begin
-        if (match8[s*WAYS + w]) begin
+        if (match8[s*WAYS+w]) begin
           hit8          = 1'b1;
           hit_location8 = {s[0], w[WAY_BITS-1:0]};
-          hit_record8   = merged8[s][w*WAY_W + W_NET +: SUR_POS_W];
+          hit_record8   = merged8[s][w*WAY_W+W_NET+:SUR_POS_W];
         end
       end
     end
@@ -424,14 +414,17 @@ module sur_exp_pos (
 
   // Room under the position limit, less the quantity of the operation one
   // ahead when it adds to the same key on the same side.
-  assign ahead_key8  = ahead8[R_RESERVE] & (ahead8[R_KEY +: KEY_W] == key8);
-  assign ahead_net8  = ORDER_NET;
-  assign ahead_side8 = ahead_key8 ? (rec8[R_BUY] ? delta_buy_of(ahead8) : delta_sell_of(ahead8))
-                                  : {DELTA_W{1'b0}};
-  assign own_room8 = widen_signed(max_position_q[8])
-                   - $signed({{(SUM_W - SUR_QTY_W){1'b0}}, rec8[R_QTY +: SUR_QTY_W]});
-  assign chain_room8 = own_room8 - widen_delta(ahead_side8)
-                     - (rec8[R_BUY] ? widen_delta(ahead_net8) : -widen_delta(ahead_net8));
+  assign ahead_key8 = ahead8[R_RESERVE] & (ahead8[R_KEY+:KEY_W] == key8);
+  assign ahead_net8 = ORDER_NET;
+  assign ahead_side8 = ahead_key8 ? (rec8[R_BUY] ? delta_buy_of(ahead8) : delta_sell_of(ahead8)) : {DELTA_W{1'b0}};
+  assign own_room8 = widen_signed(max_position_q[8]) - $signed({{(SUM_W - SUR_QTY_W) {1'b0}}, rec8[R_QTY+:SUR_QTY_W]});
+  assign chain_room8 = own_room8 - widen_delta(
+      ahead_side8
+  ) - (rec8[R_BUY] ? widen_delta(
+      ahead_net8
+  ) : -widen_delta(
+      ahead_net8
+  ));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -450,9 +443,9 @@ module sur_exp_pos (
       hit9_q          <= hit8;
       hit_location9_q <= hit_location8;
       ahead_key9_q    <= ahead_key8;
-      second_key9_q   <= rec_q[10][R_KEY +: KEY_W] == key8;
-      ahead_set9_q[0] <= ahead8[R_SET0 +: SET_W] == set8[0];
-      ahead_set9_q[1] <= ahead8[R_SET1 +: SET_W] == set8[1];
+      second_key9_q   <= rec_q[10][R_KEY+:KEY_W] == key8;
+      ahead_set9_q[0] <= ahead8[R_SET0+:SET_W] == set8[0];
+      ahead_set9_q[1] <= ahead8[R_SET1+:SET_W] == set8[1];
     end
   end
 
@@ -465,45 +458,49 @@ module sur_exp_pos (
   end
 
   // P9: the set written by the operation two ahead
-  assign rec9    = rec_q[9];
-  assign rec10   = rec_q[10];
-  assign set9[0] = rec9[R_SET0 +: SET_W];
-  assign set9[1] = rec9[R_SET1 +: SET_W];
+  assign rec9 = rec_q[9];
+  assign rec10 = rec_q[10];
+  assign set9[0] = rec9[R_SET0+:SET_W];
+  assign set9[1] = rec9[R_SET1+:SET_W];
 
   assign second_set9[0] = write_q & commit_p11 & ~write_sub_q & (write_set_q == set9[0]);
   assign second_set9[1] = write_q & commit_p11 & write_sub_q & (write_set_q == set9[1]);
-  assign second_key9    = write_q & commit_p11 & second_key9_q;
+  assign second_key9 = write_q & commit_p11 & second_key9_q;
 
   assign merged9[0] = second_set9[0] ? write_data_q : merged9_q[0];
   assign merged9[1] = second_set9[1] ? write_data_q : merged9_q[1];
-  assign taken9     = taken9_q | (|second_set9 ? slot_of({write_sub_q, write_way_q}) : {SLOTS{1'b0}});
-  assign hit9          = second_key9 | hit9_q;
+  assign taken9 = taken9_q | (|second_set9 ? slot_of({write_sub_q, write_way_q}) : {SLOTS{1'b0}});
+  assign hit9 = second_key9 | hit9_q;
   assign hit_location9 = second_key9 ? {write_sub_q, write_way_q} : hit_location9_q;
-  assign hit_record9   = second_key9 ? write_record_q : hit_record9_q;
-  assign base_record9  = hit9 ? hit_record9 : {SUR_POS_W{1'b0}};
-  assign double_p9     = |(double9_q & ~second_set9);
+  assign hit_record9 = second_key9 ? write_record_q : hit_record9_q;
+  assign base_record9 = hit9 ? hit_record9 : {SUR_POS_W{1'b0}};
+  assign double_p9 = |(double9_q & ~second_set9);
 
   // The operation one ahead has its final location only now, picked by the
   // commit of the one two ahead. A way it claims in our set is taken in the
   // chained state, and with the same key we find the key where it put it.
   assign ahead_location9 = commit_p11 ? chain_location10_q : own_location10_q;
-  assign ahead_set9      = rec10[R_RESERVE] & ahead_set9_q[ahead_location9[LOC_W-1]];
-  assign ahead_key9      = ahead_key9_q;
-  assign chain_taken9    = taken9 | (ahead_set9 ? slot_of(ahead_location9) : {SLOTS{1'b0}});
-  assign chain_hit9      = hit9 | ahead_key9;
+  assign ahead_set9 = rec10[R_RESERVE] & ahead_set9_q[ahead_location9[LOC_W-1]];
+  assign ahead_key9 = ahead_key9_q;
+  assign chain_taken9 = taken9 | (ahead_set9 ? slot_of(ahead_location9) : {SLOTS{1'b0}});
+  assign chain_hit9 = hit9 | ahead_key9;
 
-  assign own_location9   = hit9 ? hit_location9 : place(taken9);
+  assign own_location9 = hit9 ? hit_location9 : place(taken9);
   assign chain_location9 = hit9 ? hit_location9 : (ahead_key9 ? ahead_location9 : place(chain_taken9));
-  assign own_full9       = ~hit9 & (&taken9);
-  assign chain_full9     = ~chain_hit9 & (&chain_taken9);
+  assign own_full9 = ~hit9 & (&taken9);
+  assign chain_full9 = ~chain_hit9 & (&chain_taken9);
 
   // buy: net + open buy + qty > max; sell: -net + open sell + qty > max
-  assign exposure9 = rec9[R_BUY]
-    ? widen_signed(base_record9[SUR_POS_NET +: SUR_POSITION_W])
-      + widen(base_record9[SUR_POS_OPEN_BUY +: SUR_POSITION_W])
-    : widen(base_record9[SUR_POS_OPEN_SELL +: SUR_POSITION_W])
-      - widen_signed(base_record9[SUR_POS_NET +: SUR_POSITION_W]);
-  assign own_position9   = own_room9_q < exposure9;
+  assign exposure9 = rec9[R_BUY] ? widen_signed(
+      base_record9[SUR_POS_NET+:SUR_POSITION_W]
+  ) + widen(
+      base_record9[SUR_POS_OPEN_BUY+:SUR_POSITION_W]
+  ) : widen(
+      base_record9[SUR_POS_OPEN_SELL+:SUR_POSITION_W]
+  ) - widen_signed(
+      base_record9[SUR_POS_NET+:SUR_POSITION_W]
+  );
+  assign own_position9 = own_room9_q < exposure9;
   assign chain_position9 = chain_room9_q < exposure9;
 
   wire checks9 = rec9[R_VALID] & rec9[R_RESERVE];
@@ -518,24 +515,14 @@ module sur_exp_pos (
                          : SUR_RSN_NONE;
 
   // records after this operation, for both states
-  assign own_delta_buy9    = delta_buy_of(rec9);
-  assign own_delta_sell9   = delta_sell_of(rec9);
-  assign ahead_delta_buy9  = delta_buy_of(rec10);
+  assign own_delta_buy9 = delta_buy_of(rec9);
+  assign own_delta_sell9 = delta_sell_of(rec9);
+  assign ahead_delta_buy9 = delta_buy_of(rec10);
   assign ahead_delta_sell9 = delta_sell_of(rec10);
 
-  assign own_record9 = apply(base_record9,
-                             ORDER_NET,
-                             own_delta_buy9,
-                             own_delta_sell9);
-  assign chain_base9 = apply(base_record9,
-                             ORDER_NET,
-                             ahead_delta_buy9,
-                             ahead_delta_sell9);
-  assign chain_record9 = !ahead_key9 ? own_record9
-                       : apply(chain_base9,
-                               ORDER_NET,
-                               own_delta_buy9,
-                               own_delta_sell9);
+  assign own_record9 = apply(base_record9, ORDER_NET, own_delta_buy9, own_delta_sell9);
+  assign chain_base9 = apply(base_record9, ORDER_NET, ahead_delta_buy9, ahead_delta_sell9);
+  assign chain_record9 = !ahead_key9 ? own_record9 : apply(chain_base9, ORDER_NET, own_delta_buy9, own_delta_sell9);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -564,26 +551,25 @@ module sur_exp_pos (
 
   // P10: pick the state by the commit of the operation ahead, then write our
   // way into the newest copy of its set
-  assign location10  = commit_p11 ? chain_location10_q : own_location10_q;
-  assign record10    = commit_p11 ? chain_record10_q : own_record10_q;
-  assign set10       = location10[LOC_W-1] ? rec10[R_SET1 +: SET_W] : rec10[R_SET0 +: SET_W];
-  assign ahead_set10 = commit_p11 & write_q & (write_sub_q == location10[LOC_W-1])
-                     & (write_set_q == set10);
-  assign base_data10 = ahead_set10 ? write_data_q : merged10_q[location10[LOC_W-1]];
+  assign location10       = commit_p11 ? chain_location10_q : own_location10_q;
+  assign record10         = commit_p11 ? chain_record10_q : own_record10_q;
+  assign set10            = location10[LOC_W-1] ? rec10[R_SET1+:SET_W] : rec10[R_SET0+:SET_W];
+  assign ahead_set10      = commit_p11 & write_q & (write_sub_q == location10[LOC_W-1]) & (write_set_q == set10);
+  assign base_data10      = ahead_set10 ? write_data_q : merged10_q[location10[LOC_W-1]];
 
   // a control read reports no error on a set that operation has just rewritten
-  assign ahead_write10[0] = commit_p11 & write_q & ~write_sub_q & (write_set_q == rec10[R_SET0 +: SET_W]);
-  assign ahead_write10[1] = commit_p11 & write_q & write_sub_q & (write_set_q == rec10[R_SET1 +: SET_W]);
+  assign ahead_write10[0] = commit_p11 & write_q & ~write_sub_q & (write_set_q == rec10[R_SET0+:SET_W]);
+  assign ahead_write10[1] = commit_p11 & write_q & write_sub_q & (write_set_q == rec10[R_SET1+:SET_W]);
 
   always @* begin
     write_data10 = base_data10;
     for (w = 0; w < WAYS; w = w + 1) begin
       if (location10[WAY_BITS-1:0] == w[WAY_BITS-1:0]) begin
-        write_data10[w*WAY_W + W_VALID]                 = 1'b1;
-        write_data10[w*WAY_W + W_KEY +: KEY_W]          = rec10[R_KEY +: KEY_W];
-        write_data10[w*WAY_W + W_NET +: SUR_POSITION_W]  = record10[SUR_POS_NET +: SUR_POSITION_W];
-        write_data10[w*WAY_W + W_BUY +: SUR_POSITION_W]  = record10[SUR_POS_OPEN_BUY +: SUR_POSITION_W];
-        write_data10[w*WAY_W + W_SELL +: SUR_POSITION_W] = record10[SUR_POS_OPEN_SELL +: SUR_POSITION_W];
+        write_data10[w*WAY_W+W_VALID]                = 1'b1;
+        write_data10[w*WAY_W+W_KEY+:KEY_W]           = rec10[R_KEY+:KEY_W];
+        write_data10[w*WAY_W+W_NET+:SUR_POSITION_W]  = record10[SUR_POS_NET+:SUR_POSITION_W];
+        write_data10[w*WAY_W+W_BUY+:SUR_POSITION_W]  = record10[SUR_POS_OPEN_BUY+:SUR_POSITION_W];
+        write_data10[w*WAY_W+W_SELL+:SUR_POSITION_W] = record10[SUR_POS_OPEN_SELL+:SUR_POSITION_W];
       end
     end
   end
@@ -635,8 +621,7 @@ module sur_exp_pos (
 
   always @(posedge clk) begin
     hist_data_q[0] <= write_data_q;
-    for (i = 1; i < HISTORY; i = i + 1)
-      hist_data_q[i] <= hist_data_q[i-1];
+    for (i = 1; i < HISTORY; i = i + 1) hist_data_q[i] <= hist_data_q[i-1];
   end
 
   assign found_p11  = found11_q;

@@ -42,17 +42,14 @@ module sur_fifo (
 
   // occupancy
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n)
-      count_q <= {CW{1'b0}};
-    else if (push && !pop)
-      count_q <= count_q + COUNT_ONE;
-    else if (pop && !push)
-      count_q <= count_q - COUNT_ONE;
+    if (!rst_n) count_q <= {CW{1'b0}};
+    else if (push && !pop) count_q <= count_q + COUNT_ONE;
+    else if (pop && !push) count_q <= count_q - COUNT_ONE;
   end
 
   assign count = count_q;
   assign empty = (count_q == {CW{1'b0}});
-  assign full = (count_q == COUNT_FULL);
+  assign full  = (count_q == COUNT_FULL);
 
   generate
     if (USE_FLOPS) begin : flops
@@ -61,24 +58,21 @@ module sur_fifo (
       localparam [PW-1:0] LAST = LAST_WORD[PW-1:0];
       localparam [PW-1:0] POINTER_ONE = 1;
 
-      reg [WIDTH-1:0] memory [0:DEPTH-1];
+      reg [WIDTH-1:0] memory[0:DEPTH-1];
       reg [PW-1:0] write_pointer;
       reg [PW-1:0] read_pointer;
 
       always @(posedge clk) begin
-        if (push)
-          memory[write_pointer] <= push_data;
+        if (push) memory[write_pointer] <= push_data;
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           write_pointer <= {PW{1'b0}};
-          read_pointer <= {PW{1'b0}};
+          read_pointer  <= {PW{1'b0}};
         end else begin
-          if (push)
-            write_pointer <= (write_pointer == LAST) ? {PW{1'b0}} : write_pointer + POINTER_ONE;
-          if (pop)
-            read_pointer <= (read_pointer == LAST) ? {PW{1'b0}} : read_pointer + POINTER_ONE;
+          if (push) write_pointer <= (write_pointer == LAST) ? {PW{1'b0}} : write_pointer + POINTER_ONE;
+          if (pop) read_pointer <= (read_pointer == LAST) ? {PW{1'b0}} : read_pointer + POINTER_ONE;
         end
       end
 
@@ -110,63 +104,55 @@ module sur_fifo (
       wire [WIDTH-1:0] first_data;
 
       // buffer and RAM control
-      assign buffer_kept = buffer_count - {1'b0, pop};
-      assign buffer_room = (buffer_kept == 2'd0) || (buffer_kept == 2'd1 && !read_pending);
-      assign bypass = push && (ram_count == {CW{1'b0}}) && buffer_room;
-      assign ram_write = push && !bypass;
-      assign ram_read = (ram_count != {CW{1'b0}}) && buffer_room;
+      assign buffer_kept  = buffer_count - {1'b0, pop};
+      assign buffer_room  = (buffer_kept == 2'd0) || (buffer_kept == 2'd1 && !read_pending);
+      assign bypass       = push && (ram_count == {CW{1'b0}}) && buffer_room;
+      assign ram_write    = push && !bypass;
+      assign ram_read     = (ram_count != {CW{1'b0}}) && buffer_room;
 
       // words entering the buffer, the one read last cycle ahead of a push
-      assign first_valid = read_pending || bypass;
+      assign first_valid  = read_pending || bypass;
       assign second_valid = read_pending && bypass;
-      assign first_data = read_pending ? ram_rdata : push_data;
+      assign first_data   = read_pending ? ram_rdata : push_data;
 
       always @(posedge clk) begin
         if (buffer_kept == 2'd0) begin
-          if (first_valid)
-            buffer_head <= first_data;
-          if (second_valid)
-            buffer_next <= push_data;
+          if (first_valid) buffer_head <= first_data;
+          if (second_valid) buffer_next <= push_data;
         end else begin
-          if (pop)
-            buffer_head <= buffer_next;
-          if (first_valid)
-            buffer_next <= first_data;
+          if (pop) buffer_head <= buffer_next;
+          if (first_valid) buffer_next <= first_data;
         end
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           write_pointer <= {PW{1'b0}};
-          read_pointer <= {PW{1'b0}};
-          ram_count <= {CW{1'b0}};
-          read_pending <= 1'b0;
-          buffer_count <= 2'd0;
+          read_pointer  <= {PW{1'b0}};
+          ram_count     <= {CW{1'b0}};
+          read_pending  <= 1'b0;
+          buffer_count  <= 2'd0;
         end else begin
-          if (ram_write)
-            write_pointer <= (write_pointer == LAST) ? {PW{1'b0}} : write_pointer + POINTER_ONE;
-          if (ram_read)
-            read_pointer <= (read_pointer == LAST) ? {PW{1'b0}} : read_pointer + POINTER_ONE;
-          if (ram_write && !ram_read)
-            ram_count <= ram_count + COUNT_ONE;
-          else if (ram_read && !ram_write)
-            ram_count <= ram_count - COUNT_ONE;
+          if (ram_write) write_pointer <= (write_pointer == LAST) ? {PW{1'b0}} : write_pointer + POINTER_ONE;
+          if (ram_read) read_pointer <= (read_pointer == LAST) ? {PW{1'b0}} : read_pointer + POINTER_ONE;
+          if (ram_write && !ram_read) ram_count <= ram_count + COUNT_ONE;
+          else if (ram_read && !ram_write) ram_count <= ram_count - COUNT_ONE;
           read_pending <= ram_read;
           buffer_count <= buffer_kept + {1'b0, first_valid} + {1'b0, second_valid};
         end
       end
 
       sur_ram_1r1w #(
-        .DEPTH(RAM_DEPTH),
-        .WIDTH(WIDTH)
+          .DEPTH(RAM_DEPTH),
+          .WIDTH(WIDTH)
       ) u_ram (
-        .clk(clk),
-        .wen(ram_write),
-        .waddr(write_pointer),
-        .wdata(push_data),
-        .ren(ram_read),
-        .raddr(read_pointer),
-        .rdata(ram_rdata)
+          .clk  (clk),
+          .wen  (ram_write),
+          .waddr(write_pointer),
+          .wdata(push_data),
+          .ren  (ram_read),
+          .raddr(read_pointer),
+          .rdata(ram_rdata)
       );
 
       assign pop_data = buffer_head;

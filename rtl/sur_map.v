@@ -7,9 +7,9 @@
 // launch order. Control operations on the account table run at P0, on the limit
 // and group tables at P2, and on the lock bits through the same P6 to P11 path.
 module sur_map #(
-  parameter ACCOUNTS = 16384,
-  parameter GROUPS = 4096,
-  parameter LIMITS = 4096
+    parameter ACCOUNTS = 16384,
+    parameter GROUPS   = 4096,
+    parameter LIMITS   = 4096
 ) (
   clk,
   rst_n,
@@ -45,40 +45,40 @@ module sur_map #(
   map_ecc_addr
 );
 
-`include "sur_defs.vh"
+  `include "sur_defs.vh"
 
-input  clk;
-input  rst_n;
-input  op_valid_p0;
-input  [SUR_OP_W-1:0] op_kind_p0;
-input  [SUR_SESSION_W-1:0] op_session_p0;
-input  [SUR_DESC_KEEP_W-1:0] op_desc_p0;
-input  ctl_valid_p0;
-input  [SUR_TID_W-1:0] ctl_table_p0;
-input  ctl_write_p0;
-input  [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
-input  [SUR_CTL_DATA_W-1:0] ctl_data_p0;
-input  csr_global_kill;
-input  [SUR_SESSIONS-1:0] csr_session_kill;
-input  ari_dbe_p10;
-input  wot_dbe_p10;
-input  exp_dbe_p10;
-input  vdt_commit_p11;
-output [SUR_GROUP_W-1:0] map_group_p5;
-output [SUR_POLICY_W-1:0] map_policy_p5;
-output [SUR_LIM_W-1:0] map_limits_p5;
-output map_fail_p10;
-output [SUR_REASON_W-1:0] map_reason_p10;
-output map_dbe_p10;
-output map_stall;
-output map_init_done;
-output map_ctl_done;
-output [SUR_CTL_DATA_W-1:0] map_ctl_rdata;
-output [3:0] map_ctl_status;
-output map_ecc_valid;
-output map_ecc_double;
-output [SUR_TID_W-1:0] map_ecc_table;
-output [15:0] map_ecc_addr;
+  input clk;
+  input rst_n;
+  input op_valid_p0;
+  input [SUR_OP_W-1:0] op_kind_p0;
+  input [SUR_SESSION_W-1:0] op_session_p0;
+  input [SUR_DESC_KEEP_W-1:0] op_desc_p0;
+  input ctl_valid_p0;
+  input [SUR_TID_W-1:0] ctl_table_p0;
+  input ctl_write_p0;
+  input [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
+  input [SUR_CTL_DATA_W-1:0] ctl_data_p0;
+  input csr_global_kill;
+  input [SUR_SESSIONS-1:0] csr_session_kill;
+  input ari_dbe_p10;
+  input wot_dbe_p10;
+  input exp_dbe_p10;
+  input vdt_commit_p11;
+  output [SUR_GROUP_W-1:0] map_group_p5;
+  output [SUR_POLICY_W-1:0] map_policy_p5;
+  output [SUR_LIM_W-1:0] map_limits_p5;
+  output map_fail_p10;
+  output [SUR_REASON_W-1:0] map_reason_p10;
+  output map_dbe_p10;
+  output map_stall;
+  output map_init_done;
+  output map_ctl_done;
+  output [SUR_CTL_DATA_W-1:0] map_ctl_rdata;
+  output [3:0] map_ctl_status;
+  output map_ecc_valid;
+  output map_ecc_double;
+  output [SUR_TID_W-1:0] map_ecc_table;
+  output [15:0] map_ecc_addr;
 
   localparam KEY_W = SUR_CTL_ADDR_W;
   localparam ACC_AW = (ACCOUNTS > 1) ? $clog2(ACCOUNTS) : 1;
@@ -138,7 +138,7 @@ output [15:0] map_ecc_addr;
   reg [4:1] ctl_in_range_at;
   reg [9:1] kill_global_at;
   reg [9:1] kill_session_at;
-  reg [KEY_W-1:0] key_at [1:10];
+  reg [KEY_W-1:0] key_at[1:10];
   reg [SUR_LIM_W-1:0] ctl_data_p1;
   reg [SUR_LIM_W-1:0] ctl_data_p2;
 
@@ -163,9 +163,9 @@ output [15:0] map_ecc_addr;
   wire group_single_p4;
   wire group_double_p4;
   wire group_init_done;
-  reg [KEY_W-1:0] limit_addr_at [3:4];
-  reg [KEY_W-1:0] group_addr_at [3:4];
-  reg [SUR_GROUP_W-1:0] group_index_at [3:4];
+  reg [KEY_W-1:0] limit_addr_at[3:4];
+  reg [KEY_W-1:0] group_addr_at[3:4];
+  reg [SUR_GROUP_W-1:0] group_index_at[3:4];
 
   // check flags
   reg [9:3] ecc_at;
@@ -180,8 +180,8 @@ output [15:0] map_ecc_addr;
   // lock path
   wire [10:1] lock_use_at;
   wire [10:9] lock_counts_at;
-  wire [LOCK_AW-1:0] lock_word_at [6:10];
-  wire [LOCK_BIT_W-1:0] lock_bit_at [9:10];
+  wire [LOCK_AW-1:0] lock_word_at[6:10];
+  wire [LOCK_BIT_W-1:0] lock_bit_at[9:10];
   wire lock_write_en;
   reg lock_write_always_q;
   reg lock_write_commit_q;
@@ -269,12 +269,9 @@ output [15:0] map_ecc_addr;
     input read_single;
     input read_double;
     begin
-      if (hit)
-        lock_view = {1'b1, 1'b0, 1'b0, write_word};
-      else if (held[VIEW_HAVE] || !merge)
-        lock_view = held;
-      else
-        lock_view = {1'b1, read_double, read_single, read_word};
+      if (hit) lock_view = {1'b1, 1'b0, 1'b0, write_word};
+      else if (held[VIEW_HAVE] || !merge) lock_view = held;
+      else lock_view = {1'b1, read_double, read_single, read_word};
     end
   endfunction
 
@@ -288,45 +285,44 @@ output [15:0] map_ecc_addr;
   assign ctl_limit_p0 = ctl_valid_p0 & (ctl_table_p0 == SUR_TID_LIMIT);
   assign ctl_group_p0 = ctl_valid_p0 & (ctl_table_p0 == SUR_TID_GROUP);
 
-  assign key_p0 = order_p0 ? op_desc_p0[SUR_D_ACCOUNT +: SUR_ACCT_FIELD_W] : ctl_addr_p0;
+  assign key_p0 = order_p0 ? op_desc_p0[SUR_D_ACCOUNT+:SUR_ACCT_FIELD_W] : ctl_addr_p0;
   assign key_known_p0 = ({1'b0, key_p0} < ACCOUNT_END);
   assign ctl_in_range_p0 = (ctl_account_p0 & ({1'b0, ctl_addr_p0} < ACCOUNT_END))
                          | (ctl_limit_p0 & ({1'b0, ctl_addr_p0} < LIMIT_END))
                          | (ctl_group_p0 & ({1'b0, ctl_addr_p0} < GROUP_END));
   assign account_access_p0 = (order_p0 | ctl_account_p0) & key_known_p0;
 
-  assign unused_desc = {op_desc_p0[SUR_DESC_KEEP_W-1:SUR_D_ACCOUNT+SUR_ACCT_FIELD_W],
-                        op_desc_p0[SUR_D_ACCOUNT-1:0]};
+  assign unused_desc = {op_desc_p0[SUR_DESC_KEEP_W-1:SUR_D_ACCOUNT+SUR_ACCT_FIELD_W], op_desc_p0[SUR_D_ACCOUNT-1:0]};
   assign unused_ctl_data = ctl_data_p0[SUR_CTL_DATA_W-1:SUR_LIM_W];
 
   // stage flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      order_at <= 10'd0;
+      order_at          <= 10'd0;
       new_or_replace_at <= 10'd0;
-      lock_clear_at <= 10'd0;
-      lock_read_at <= 10'd0;
-      key_known_at <= 10'd0;
-      ctl_account_at <= 2'd0;
-      ctl_limit_at <= 4'd0;
-      ctl_group_at <= 4'd0;
-      ctl_write_at <= 4'd0;
-      ctl_in_range_at <= 4'd0;
-      kill_global_at <= 9'd0;
-      kill_session_at <= 9'd0;
+      lock_clear_at     <= 10'd0;
+      lock_read_at      <= 10'd0;
+      key_known_at      <= 10'd0;
+      ctl_account_at    <= 2'd0;
+      ctl_limit_at      <= 4'd0;
+      ctl_group_at      <= 4'd0;
+      ctl_write_at      <= 4'd0;
+      ctl_in_range_at   <= 4'd0;
+      kill_global_at    <= 9'd0;
+      kill_session_at   <= 9'd0;
     end else begin
-      order_at <= {order_at[9:1], order_p0};
+      order_at          <= {order_at[9:1], order_p0};
       new_or_replace_at <= {new_or_replace_at[9:1], new_or_replace_p0};
-      lock_clear_at <= {lock_clear_at[9:1], lock_clear_p0};
-      lock_read_at <= {lock_read_at[9:1], lock_read_p0};
-      key_known_at <= {key_known_at[9:1], key_known_p0};
-      ctl_account_at <= {ctl_account_at[1], ctl_account_p0};
-      ctl_limit_at <= {ctl_limit_at[3:1], ctl_limit_p0};
-      ctl_group_at <= {ctl_group_at[3:1], ctl_group_p0};
-      ctl_write_at <= {ctl_write_at[3:1], ctl_write_p0};
-      ctl_in_range_at <= {ctl_in_range_at[3:1], ctl_in_range_p0};
-      kill_global_at <= {kill_global_at[8:1], csr_global_kill};
-      kill_session_at <= {kill_session_at[8:1], csr_session_kill[op_session_p0]};
+      lock_clear_at     <= {lock_clear_at[9:1], lock_clear_p0};
+      lock_read_at      <= {lock_read_at[9:1], lock_read_p0};
+      key_known_at      <= {key_known_at[9:1], key_known_p0};
+      ctl_account_at    <= {ctl_account_at[1], ctl_account_p0};
+      ctl_limit_at      <= {ctl_limit_at[3:1], ctl_limit_p0};
+      ctl_group_at      <= {ctl_group_at[3:1], ctl_group_p0};
+      ctl_write_at      <= {ctl_write_at[3:1], ctl_write_p0};
+      ctl_in_range_at   <= {ctl_in_range_at[3:1], ctl_in_range_p0};
+      kill_global_at    <= {kill_global_at[8:1], csr_global_kill};
+      kill_session_at   <= {kill_session_at[8:1], csr_session_kill[op_session_p0]};
     end
   end
 
@@ -334,27 +330,26 @@ output [15:0] map_ecc_addr;
 
   always @(posedge clk) begin
     key_at[1] <= key_p0;
-    for (stage = 2; stage <= 10; stage = stage + 1)
-      key_at[stage] <= key_at[stage-1];
+    for (stage = 2; stage <= 10; stage = stage + 1) key_at[stage] <= key_at[stage-1];
     ctl_data_p1 <= ctl_data_p0[SUR_LIM_W-1:0];
     ctl_data_p2 <= ctl_data_p1;
   end
 
   // account table, P0
   sur_rec_ram #(
-    .DEPTH(ACCOUNTS),
-    .DATA_W(SUR_ACC_W)
+      .DEPTH (ACCOUNTS),
+      .DATA_W(SUR_ACC_W)
   ) u_account (
-    .clk(clk),
-    .rst_n(rst_n),
-    .en(account_access_p0),
-    .we(ctl_account_p0 & ctl_write_p0),
-    .addr(key_p0[ACC_AW-1:0]),
-    .wdata(ctl_data_p0[SUR_ACC_W-1:0]),
-    .rd_data(account_record_p2),
-    .rd_single(account_single_p2),
-    .rd_double(account_double_p2),
-    .init_done(account_init_done)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (account_access_p0),
+      .we       (ctl_account_p0 & ctl_write_p0),
+      .addr     (key_p0[ACC_AW-1:0]),
+      .wdata    (ctl_data_p0[SUR_ACC_W-1:0]),
+      .rd_data  (account_record_p2),
+      .rd_single(account_single_p2),
+      .rd_double(account_double_p2),
+      .init_done(account_init_done)
   );
 
   assign account_valid_p2 = account_record_p2[SUR_ACC_VALID];
@@ -362,84 +357,80 @@ output [15:0] map_ecc_addr;
 
   // Limit and group tables, P2. The record names them even when its valid
   // flag is clear, so a new or replace uses them whenever it was read whole.
-  assign limit_access_p2 = (new_or_replace_at[2] & account_clean_p2)
-                         | (ctl_limit_at[2] & ctl_in_range_at[2]);
-  assign group_access_p2 = (new_or_replace_at[2] & account_clean_p2)
-                         | (ctl_group_at[2] & ctl_in_range_at[2]);
-  assign limit_addr_p2 = ctl_limit_at[2] ? key_at[2][LIM_AW-1:0]
-                                         : account_record_p2[SUR_ACC_LIMIT +: LIM_AW];
-  assign group_addr_p2 = ctl_group_at[2] ? key_at[2][GRP_AW-1:0]
-                                         : account_record_p2[SUR_ACC_GROUP +: GRP_AW];
+  assign limit_access_p2  = (new_or_replace_at[2] & account_clean_p2) | (ctl_limit_at[2] & ctl_in_range_at[2]);
+  assign group_access_p2  = (new_or_replace_at[2] & account_clean_p2) | (ctl_group_at[2] & ctl_in_range_at[2]);
+  assign limit_addr_p2    = ctl_limit_at[2] ? key_at[2][LIM_AW-1:0] : account_record_p2[SUR_ACC_LIMIT+:LIM_AW];
+  assign group_addr_p2    = ctl_group_at[2] ? key_at[2][GRP_AW-1:0] : account_record_p2[SUR_ACC_GROUP+:GRP_AW];
 
   sur_rec_ram #(
-    .DEPTH(LIMITS),
-    .DATA_W(SUR_LIM_W)
+      .DEPTH (LIMITS),
+      .DATA_W(SUR_LIM_W)
   ) u_limit (
-    .clk(clk),
-    .rst_n(rst_n),
-    .en(limit_access_p2),
-    .we(ctl_limit_at[2] & ctl_write_at[2]),
-    .addr(limit_addr_p2),
-    .wdata(ctl_data_p2),
-    .rd_data(limit_record_p4),
-    .rd_single(limit_single_p4),
-    .rd_double(limit_double_p4),
-    .init_done(limit_init_done)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (limit_access_p2),
+      .we       (ctl_limit_at[2] & ctl_write_at[2]),
+      .addr     (limit_addr_p2),
+      .wdata    (ctl_data_p2),
+      .rd_data  (limit_record_p4),
+      .rd_single(limit_single_p4),
+      .rd_double(limit_double_p4),
+      .init_done(limit_init_done)
   );
 
   sur_rec_ram #(
-    .DEPTH(GROUPS),
-    .DATA_W(SUR_GRP_W)
+      .DEPTH (GROUPS),
+      .DATA_W(SUR_GRP_W)
   ) u_group (
-    .clk(clk),
-    .rst_n(rst_n),
-    .en(group_access_p2),
-    .we(ctl_group_at[2] & ctl_write_at[2]),
-    .addr(group_addr_p2),
-    .wdata(ctl_data_p2[SUR_GRP_W-1:0]),
-    .rd_data(group_record_p4),
-    .rd_single(group_single_p4),
-    .rd_double(group_double_p4),
-    .init_done(group_init_done)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (group_access_p2),
+      .we       (ctl_group_at[2] & ctl_write_at[2]),
+      .addr     (group_addr_p2),
+      .wdata    (ctl_data_p2[SUR_GRP_W-1:0]),
+      .rd_data  (group_record_p4),
+      .rd_single(group_single_p4),
+      .rd_double(group_double_p4),
+      .init_done(group_init_done)
   );
 
   always @(posedge clk) begin
-    limit_addr_at[3] <= {{(KEY_W - LIM_AW){1'b0}}, limit_addr_p2};
-    limit_addr_at[4] <= limit_addr_at[3];
-    group_addr_at[3] <= {{(KEY_W - GRP_AW){1'b0}}, group_addr_p2};
-    group_addr_at[4] <= group_addr_at[3];
-    group_index_at[3] <= account_record_p2[SUR_ACC_GROUP +: SUR_GROUP_W];
+    limit_addr_at[3]  <= {{(KEY_W - LIM_AW) {1'b0}}, limit_addr_p2};
+    limit_addr_at[4]  <= limit_addr_at[3];
+    group_addr_at[3]  <= {{(KEY_W - GRP_AW) {1'b0}}, group_addr_p2};
+    group_addr_at[4]  <= group_addr_at[3];
+    group_index_at[3] <= account_record_p2[SUR_ACC_GROUP+:SUR_GROUP_W];
     group_index_at[4] <= group_index_at[3];
   end
 
   // check flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ecc_at <= 7'd0;
-      unknown_at <= 7'd0;
+      ecc_at          <= 7'd0;
+      unknown_at      <= 7'd0;
       kill_account_at <= 7'd0;
     end else begin
-      ecc_at[3] <= order_at[2] & account_double_p2;
-      unknown_at[3] <= order_at[2] & ~(key_known_at[2] & account_valid_p2);
-      kill_account_at[3] <= new_or_replace_at[2] & account_record_p2[SUR_ACC_KILL];
-      ecc_at[4] <= ecc_at[3];
-      unknown_at[4] <= unknown_at[3];
-      kill_account_at[4] <= kill_account_at[3];
-      ecc_at[5] <= ecc_at[4] | (order_at[4] & (limit_double_p4 | group_double_p4));
-      unknown_at[9:5] <= unknown_at[8:4];
+      ecc_at[3]            <= order_at[2] & account_double_p2;
+      unknown_at[3]        <= order_at[2] & ~(key_known_at[2] & account_valid_p2);
+      kill_account_at[3]   <= new_or_replace_at[2] & account_record_p2[SUR_ACC_KILL];
+      ecc_at[4]            <= ecc_at[3];
+      unknown_at[4]        <= unknown_at[3];
+      kill_account_at[4]   <= kill_account_at[3];
+      ecc_at[5]            <= ecc_at[4] | (order_at[4] & (limit_double_p4 | group_double_p4));
+      unknown_at[9:5]      <= unknown_at[8:4];
       kill_account_at[9:5] <= kill_account_at[8:4];
-      ecc_at[9:6] <= ecc_at[8:5];
+      ecc_at[9:6]          <= ecc_at[8:5];
     end
   end
 
   // records for the exposure and wash units at P5
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_p5 <= {SUR_GROUP_W{1'b0}};
+      group_p5  <= {SUR_GROUP_W{1'b0}};
       policy_p5 <= {SUR_POLICY_W{1'b0}};
     end else begin
-      group_p5 <= group_index_at[4];
-      policy_p5 <= group_record_p4[SUR_GRP_POLICY +: SUR_POLICY_W];
+      group_p5  <= group_index_at[4];
+      policy_p5 <= group_record_p4[SUR_GRP_POLICY+:SUR_POLICY_W];
     end
   end
 
@@ -456,45 +447,45 @@ output [15:0] map_ecc_addr;
     end
   endgenerate
 
-  assign lock_bit_at[9] = key_at[9][LOCK_BIT_W-1:0];
+  assign lock_bit_at[9]  = key_at[9][LOCK_BIT_W-1:0];
   assign lock_bit_at[10] = key_at[10][LOCK_BIT_W-1:0];
   // A cancel reads its lock word only to be able to lock the account. It does
   // not use the word, so an error there neither rejects it nor is reported.
-  assign lock_use_at = (order_at | lock_clear_at | lock_read_at) & key_known_at;
-  assign lock_counts_at = lock_use_at[10:9] & ~(order_at[10:9] & ~new_or_replace_at[10:9]);
-  assign lock_write_en = lock_write_always_q | (lock_write_commit_q & vdt_commit_p11);
+  assign lock_use_at     = (order_at | lock_clear_at | lock_read_at) & key_known_at;
+  assign lock_counts_at  = lock_use_at[10:9] & ~(order_at[10:9] & ~new_or_replace_at[10:9]);
+  assign lock_write_en   = lock_write_always_q | (lock_write_commit_q & vdt_commit_p11);
 
   sur_tbl #(
-    .DEPTH(LOCK_WORDS),
-    .DATA_W(LOCK_BITS),
-    .BUF_DEPTH(SUR_TBL_BUF),
-    .LATE_WRITES(SUR_TBL_LATE)
+      .DEPTH      (LOCK_WORDS),
+      .DATA_W     (LOCK_BITS),
+      .BUF_DEPTH  (SUR_TBL_BUF),
+      .LATE_WRITES(SUR_TBL_LATE)
   ) u_lock (
-    .clk(clk),
-    .rst_n(rst_n),
-    .rd_en(lock_use_at[LOCK_READ_STAGE]),
-    .rd_addr(lock_word_at[LOCK_READ_STAGE]),
-    .rd_valid(unused_lock_rd_valid),
-    .rd_data(lock_rd_data),
-    .rd_single(lock_rd_single),
-    .rd_double(lock_rd_double),
-    .wr_en(lock_write_en),
-    .wr_addr(lock_write_addr_q),
-    .wr_data(lock_write_data_q),
-    .scrub_req(1'b0),
-    .scrub_addr({LOCK_AW{1'b0}}),
-    .scrub_ack(unused_scrub_ack),
-    .scrub_valid(unused_scrub_valid),
-    .scrub_result_addr(unused_scrub_addr),
-    .scrub_single(unused_scrub_single),
-    .scrub_double(unused_scrub_double),
-    .scrub_syndrome(unused_scrub_syndrome),
-    .err_valid(unused_err_valid),
-    .err_addr(unused_err_addr),
-    .err_double(unused_err_double),
-    .err_syndrome(unused_err_syndrome),
-    .stall_req(lock_stall),
-    .init_done(lock_init_done)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_en            (lock_use_at[LOCK_READ_STAGE]),
+      .rd_addr          (lock_word_at[LOCK_READ_STAGE]),
+      .rd_valid         (unused_lock_rd_valid),
+      .rd_data          (lock_rd_data),
+      .rd_single        (lock_rd_single),
+      .rd_double        (lock_rd_double),
+      .wr_en            (lock_write_en),
+      .wr_addr          (lock_write_addr_q),
+      .wr_data          (lock_write_data_q),
+      .scrub_req        (1'b0),
+      .scrub_addr       ({LOCK_AW{1'b0}}),
+      .scrub_ack        (unused_scrub_ack),
+      .scrub_valid      (unused_scrub_valid),
+      .scrub_result_addr(unused_scrub_addr),
+      .scrub_single     (unused_scrub_single),
+      .scrub_double     (unused_scrub_double),
+      .scrub_syndrome   (unused_scrub_syndrome),
+      .err_valid        (unused_err_valid),
+      .err_addr         (unused_err_addr),
+      .err_double       (unused_err_double),
+      .err_syndrome     (unused_err_syndrome),
+      .stall_req        (lock_stall),
+      .init_done        (lock_init_done)
   );
 
   // Every stage from the read to P10 watches the write at P11, because the
@@ -509,26 +500,66 @@ output [15:0] map_ecc_addr;
     end
   endfunction
 
-  assign view_p6 = lock_view(lock_hit(lock_use_at[6], lock_word_at[6], lock_write_en, lock_write_addr_q),
-                             LOCK_DATA_STAGE == 6, {VIEW_W{1'b0}}, lock_write_data_q,
-                             lock_rd_data, lock_rd_single, lock_rd_double);
-  assign view_p7 = lock_view(lock_hit(lock_use_at[7], lock_word_at[7], lock_write_en, lock_write_addr_q),
-                             LOCK_DATA_STAGE == 7, view_at7, lock_write_data_q,
-                             lock_rd_data, lock_rd_single, lock_rd_double);
-  assign view_p8 = lock_view(lock_hit(lock_use_at[8], lock_word_at[8], lock_write_en, lock_write_addr_q),
-                             LOCK_DATA_STAGE == 8, view_at8, lock_write_data_q,
-                             lock_rd_data, lock_rd_single, lock_rd_double);
-  assign view_p9 = lock_view(lock_hit(lock_use_at[9], lock_word_at[9], lock_write_en, lock_write_addr_q),
-                             LOCK_DATA_STAGE == 9, view_at9, lock_write_data_q,
-                             lock_rd_data, lock_rd_single, lock_rd_double);
-  assign view_p10 = lock_view(lock_hit(lock_use_at[10], lock_word_at[10], lock_write_en, lock_write_addr_q),
-                              LOCK_DATA_STAGE == 10, view_at10, lock_write_data_q,
-                              lock_rd_data, lock_rd_single, lock_rd_double);
+  assign view_p6 = lock_view(
+      lock_hit(
+          lock_use_at[6], lock_word_at[6], lock_write_en, lock_write_addr_q
+      ),
+      LOCK_DATA_STAGE == 6,
+      {VIEW_W{1'b0}},
+      lock_write_data_q,
+      lock_rd_data,
+      lock_rd_single,
+      lock_rd_double
+  );
+  assign view_p7 = lock_view(
+      lock_hit(
+          lock_use_at[7], lock_word_at[7], lock_write_en, lock_write_addr_q
+      ),
+      LOCK_DATA_STAGE == 7,
+      view_at7,
+      lock_write_data_q,
+      lock_rd_data,
+      lock_rd_single,
+      lock_rd_double
+  );
+  assign view_p8 = lock_view(
+      lock_hit(
+          lock_use_at[8], lock_word_at[8], lock_write_en, lock_write_addr_q
+      ),
+      LOCK_DATA_STAGE == 8,
+      view_at8,
+      lock_write_data_q,
+      lock_rd_data,
+      lock_rd_single,
+      lock_rd_double
+  );
+  assign view_p9 = lock_view(
+      lock_hit(
+          lock_use_at[9], lock_word_at[9], lock_write_en, lock_write_addr_q
+      ),
+      LOCK_DATA_STAGE == 9,
+      view_at9,
+      lock_write_data_q,
+      lock_rd_data,
+      lock_rd_single,
+      lock_rd_double
+  );
+  assign view_p10 = lock_view(
+      lock_hit(
+          lock_use_at[10], lock_word_at[10], lock_write_en, lock_write_addr_q
+      ),
+      LOCK_DATA_STAGE == 10,
+      view_at10,
+      lock_write_data_q,
+      lock_rd_data,
+      lock_rd_single,
+      lock_rd_double
+  );
 
   always @(posedge clk) begin
-    view_at7 <= view_p6;
-    view_at8 <= view_p7;
-    view_at9 <= view_p8;
+    view_at7  <= view_p6;
+    view_at8  <= view_p7;
+    view_at9  <= view_p8;
     view_at10 <= view_p9;
   end
 
@@ -538,8 +569,7 @@ output [15:0] map_ecc_addr;
   // commits because control slot operations always do.
   assign dbe_any_p10 = map_dbe_q | ari_dbe_p10 | wot_dbe_p10 | exp_dbe_p10;
   assign ahead_writes = lock_use_at[10] & ((order_at[10] & dbe_any_p10) | lock_clear_at[10]);
-  assign ahead_same_word = ahead_writes & lock_use_at[9]
-                         & (lock_word_at[10] == lock_word_at[9]);
+  assign ahead_same_word = ahead_writes & lock_use_at[9] & (lock_word_at[10] == lock_word_at[9]);
   assign ahead_same_bit = (lock_bit_at[10] == lock_bit_at[9]);
   assign ahead_double = view_p10[VIEW_DOUBLE];
   assign lock_word_p9 = view_p9[LOCK_BITS-1:0];
@@ -555,39 +585,33 @@ output [15:0] map_ecc_addr;
   always @* begin
     reason_p9 = SUR_RSN_NONE;
     if (order_at[9]) begin
-      if (ecc_p9)
-        reason_p9 = SUR_RSN_ECC;
-      else if (unknown_at[9])
-        reason_p9 = SUR_RSN_ACCOUNT_UNKNOWN;
+      if (ecc_p9) reason_p9 = SUR_RSN_ECC;
+      else if (unknown_at[9]) reason_p9 = SUR_RSN_ACCOUNT_UNKNOWN;
       else if (new_or_replace_at[9]) begin
-        if (lock_use_at[9] & locked_p9)
-          reason_p9 = SUR_RSN_ACCOUNT_LOCKED;
-        else if (kill_global_at[9])
-          reason_p9 = SUR_RSN_KILL_GLOBAL;
-        else if (kill_session_at[9])
-          reason_p9 = SUR_RSN_KILL_SESSION;
-        else if (kill_account_at[9])
-          reason_p9 = SUR_RSN_KILL_ACCOUNT;
+        if (lock_use_at[9] & locked_p9) reason_p9 = SUR_RSN_ACCOUNT_LOCKED;
+        else if (kill_global_at[9]) reason_p9 = SUR_RSN_KILL_GLOBAL;
+        else if (kill_session_at[9]) reason_p9 = SUR_RSN_KILL_SESSION;
+        else if (kill_account_at[9]) reason_p9 = SUR_RSN_KILL_ACCOUNT;
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      map_fail_q <= 1'b0;
+      map_fail_q   <= 1'b0;
       map_reason_q <= SUR_RSN_NONE;
-      map_dbe_q <= 1'b0;
-      locked_at10 <= 1'b0;
+      map_dbe_q    <= 1'b0;
+      locked_at10  <= 1'b0;
     end else begin
-      map_fail_q <= (reason_p9 != SUR_RSN_NONE);
+      map_fail_q   <= (reason_p9 != SUR_RSN_NONE);
       map_reason_q <= reason_p9;
-      map_dbe_q <= order_at[9] & ecc_p9;
-      locked_at10 <= locked_p9 | lock_double_p9;
+      map_dbe_q    <= order_at[9] & ecc_p9;
+      locked_at10  <= locked_p9 | lock_double_p9;
     end
   end
 
   // lock write at P11
-  assign lock_mask_p10 = {{(LOCK_BITS - 1){1'b0}}, 1'b1} << lock_bit_at[10];
+  assign lock_mask_p10 = {{(LOCK_BITS - 1) {1'b0}}, 1'b1} << lock_bit_at[10];
   assign lock_word_p10 = view_p10[LOCK_BITS-1:0];
   assign lock_double_p10 = view_p10[VIEW_DOUBLE];
   assign lock_single_p10 = view_p10[VIEW_SINGLE];
@@ -614,32 +638,31 @@ output [15:0] map_ecc_addr;
   // write ahead of it, so a word rewritten in flight reports nothing.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_report_q <= 1'b0;
+      lock_report_q        <= 1'b0;
       lock_report_double_q <= 1'b0;
-      lock_report_addr_q <= {LOCK_AW{1'b0}};
+      lock_report_addr_q   <= {LOCK_AW{1'b0}};
     end else begin
-      lock_report_q <= lock_counts_at[10] & (lock_single_p10 | lock_double_p10);
+      lock_report_q        <= lock_counts_at[10] & (lock_single_p10 | lock_double_p10);
       lock_report_double_q <= lock_double_p10;
-      lock_report_addr_q <= lock_word_at[10];
+      lock_report_addr_q   <= lock_word_at[10];
     end
   end
 
   // control results
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctl_done_q <= 1'b0;
-      ctl_rdata_q <= {SUR_LIM_W{1'b0}};
+      ctl_done_q   <= 1'b0;
+      ctl_rdata_q  <= {SUR_LIM_W{1'b0}};
       ctl_status_q <= 4'd0;
     end else begin
-      ctl_done_q <= ctl_account_at[2] | ctl_limit_at[4] | ctl_group_at[4]
-                  | lock_clear_at[10] | lock_read_at[10];
+      ctl_done_q <= ctl_account_at[2] | ctl_limit_at[4] | ctl_group_at[4] | lock_clear_at[10] | lock_read_at[10];
       if (ctl_account_at[2]) begin
         ctl_rdata_q <= (ctl_write_at[2] | ~ctl_in_range_at[2])
                      ? {SUR_LIM_W{1'b0}}
                      : {{(SUR_LIM_W - SUR_ACC_W){1'b0}}, account_record_p2};
         ctl_status_q <= {~ctl_in_range_at[2], 1'b0, account_single_p2, account_double_p2};
       end else if (ctl_limit_at[4]) begin
-        ctl_rdata_q <= (ctl_write_at[4] | ~ctl_in_range_at[4]) ? {SUR_LIM_W{1'b0}} : limit_record_p4;
+        ctl_rdata_q  <= (ctl_write_at[4] | ~ctl_in_range_at[4]) ? {SUR_LIM_W{1'b0}} : limit_record_p4;
         ctl_status_q <= {~ctl_in_range_at[4], 1'b0, limit_single_p4, limit_double_p4};
       end else if (ctl_group_at[4]) begin
         ctl_rdata_q <= (ctl_write_at[4] | ~ctl_in_range_at[4])
@@ -647,53 +670,58 @@ output [15:0] map_ecc_addr;
                      : {{(SUR_LIM_W - SUR_GRP_W){1'b0}}, group_record_p4};
         ctl_status_q <= {~ctl_in_range_at[4], 1'b0, group_single_p4, group_double_p4};
       end else begin
-        ctl_rdata_q <= {{(SUR_LIM_W - 1){1'b0}}, lock_read_at[10] & key_known_at[10] & locked_at10};
-        ctl_status_q <= {~key_known_at[10], 1'b0, key_known_at[10] & lock_single_p10,
-                         key_known_at[10] & lock_double_p10};
+        ctl_rdata_q <= {{(SUR_LIM_W - 1) {1'b0}}, lock_read_at[10] & key_known_at[10] & locked_at10};
+        ctl_status_q <= {
+          ~key_known_at[10], 1'b0, key_known_at[10] & lock_single_p10, key_known_at[10] & lock_double_p10
+        };
       end
     end
   end
 
   // ECC reports
-  assign report_push = {lock_report_q,
-                        group_single_p4 | group_double_p4,
-                        limit_single_p4 | limit_double_p4,
-                        account_single_p2 | account_double_p2};
-  assign report_data = {{lock_report_double_q, SUR_TID_LOCK, {(16 - LOCK_AW){1'b0}}, lock_report_addr_q},
-                        {group_double_p4, SUR_TID_GROUP, group_addr_at[4]},
-                        {limit_double_p4, SUR_TID_LIMIT, limit_addr_at[4]},
-                        {account_double_p2, SUR_TID_ACCOUNT, key_at[2]}};
+  assign report_push = {
+    lock_report_q,
+    group_single_p4 | group_double_p4,
+    limit_single_p4 | limit_double_p4,
+    account_single_p2 | account_double_p2
+  };
+  assign report_data = {
+    {lock_report_double_q, SUR_TID_LOCK, {(16 - LOCK_AW) {1'b0}}, lock_report_addr_q},
+    {group_double_p4, SUR_TID_GROUP, group_addr_at[4]},
+    {limit_double_p4, SUR_TID_LIMIT, limit_addr_at[4]},
+    {account_double_p2, SUR_TID_ACCOUNT, key_at[2]}
+  };
 
   sur_map_errq #(
-    .SOURCES(4),
-    .ENTRY_W(REPORT_W),
-    .DEPTH(REPORT_DEPTH),
-    .STALL_LEVEL(REPORT_STALL)
+      .SOURCES    (4),
+      .ENTRY_W    (REPORT_W),
+      .DEPTH      (REPORT_DEPTH),
+      .STALL_LEVEL(REPORT_STALL)
   ) u_reports (
-    .clk(clk),
-    .rst_n(rst_n),
-    .push(report_push),
-    .push_data(report_data),
-    .out_valid(report_valid),
-    .out_data(report_out),
-    .stall(report_stall)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (report_push),
+      .push_data(report_data),
+      .out_valid(report_valid),
+      .out_data (report_out),
+      .stall    (report_stall)
   );
 
   // outputs
-  assign map_group_p5 = group_p5;
-  assign map_policy_p5 = policy_p5;
-  assign map_limits_p5 = limits_p5;
-  assign map_fail_p10 = map_fail_q;
+  assign map_group_p5   = group_p5;
+  assign map_policy_p5  = policy_p5;
+  assign map_limits_p5  = limits_p5;
+  assign map_fail_p10   = map_fail_q;
   assign map_reason_p10 = map_reason_q;
-  assign map_dbe_p10 = map_dbe_q;
-  assign map_stall = lock_stall | report_stall;
-  assign map_init_done = account_init_done & limit_init_done & group_init_done & lock_init_done;
-  assign map_ctl_done = ctl_done_q;
-  assign map_ctl_rdata = {{(SUR_CTL_DATA_W - SUR_LIM_W){1'b0}}, ctl_rdata_q};
+  assign map_dbe_p10    = map_dbe_q;
+  assign map_stall      = lock_stall | report_stall;
+  assign map_init_done  = account_init_done & limit_init_done & group_init_done & lock_init_done;
+  assign map_ctl_done   = ctl_done_q;
+  assign map_ctl_rdata  = {{(SUR_CTL_DATA_W - SUR_LIM_W) {1'b0}}, ctl_rdata_q};
   assign map_ctl_status = ctl_status_q;
-  assign map_ecc_valid = report_valid;
+  assign map_ecc_valid  = report_valid;
   assign map_ecc_double = report_out[REPORT_W-1];
-  assign map_ecc_table = report_out[16 +: SUR_TID_W];
-  assign map_ecc_addr = report_out[15:0];
+  assign map_ecc_table  = report_out[16+:SUR_TID_W];
+  assign map_ecc_addr   = report_out[15:0];
 
 endmodule

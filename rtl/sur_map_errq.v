@@ -32,7 +32,7 @@ module sur_map_errq (
   output [ENTRY_W-1:0] out_data;
   output stall;
 
-  reg [ENTRY_W-1:0] entries [0:DEPTH-1];
+  reg [ENTRY_W-1:0] entries[0:DEPTH-1];
   reg [PTR_W-1:0] write_ptr;
   reg [PTR_W-1:0] read_ptr;
   reg [COUNT_W-1:0] count;
@@ -51,14 +51,13 @@ module sur_map_errq (
     begin
       ones_below = {SOURCE_COUNT_W{1'b0}};
       for (index = 0; index < limit; index = index + 1)
-        ones_below = ones_below + {{(SOURCE_COUNT_W - 1){1'b0}}, flags[index]};
+      ones_below = ones_below + {{(SOURCE_COUNT_W - 1) {1'b0}}, flags[index]};
     end
   endfunction
 
-  assign pop = (count != {COUNT_W{1'b0}});
-  assign pushes = ones_below(push, SOURCES);
-  assign count_next = count + {{(COUNT_W - SOURCE_COUNT_W){1'b0}}, pushes}
-                    - {{(COUNT_W - 1){1'b0}}, pop};
+  assign pop        = (count != {COUNT_W{1'b0}});
+  assign pushes     = ones_below(push, SOURCES);
+  assign count_next = count + {{(COUNT_W - SOURCE_COUNT_W) {1'b0}}, pushes} - {{(COUNT_W - 1) {1'b0}}, pop};
 
   // storage
   integer source;
@@ -66,25 +65,26 @@ module sur_map_errq (
   always @(posedge clk) begin
     for (source = 0; source < SOURCES; source = source + 1) begin
       if (push[source])
-        entries[write_ptr + {{(PTR_W - SOURCE_COUNT_W){1'b0}}, ones_below(push, source)}]
-          <= push_data[source*ENTRY_W +: ENTRY_W];
+        entries[write_ptr+{{(PTR_W-SOURCE_COUNT_W) {1'b0}}, ones_below(
+            push, source
+        )}] <= push_data[source*ENTRY_W+:ENTRY_W];
     end
   end
 
   // pointers and output
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_ptr <= {PTR_W{1'b0}};
-      read_ptr <= {PTR_W{1'b0}};
-      count <= {COUNT_W{1'b0}};
+      write_ptr   <= {PTR_W{1'b0}};
+      read_ptr    <= {PTR_W{1'b0}};
+      count       <= {COUNT_W{1'b0}};
       out_valid_q <= 1'b0;
-      stall_q <= 1'b0;
+      stall_q     <= 1'b0;
     end else begin
-      write_ptr <= write_ptr + {{(PTR_W - SOURCE_COUNT_W){1'b0}}, pushes};
-      read_ptr <= read_ptr + {{(PTR_W - 1){1'b0}}, pop};
-      count <= count_next;
+      write_ptr   <= write_ptr + {{(PTR_W - SOURCE_COUNT_W) {1'b0}}, pushes};
+      read_ptr    <= read_ptr + {{(PTR_W - 1) {1'b0}}, pop};
+      count       <= count_next;
       out_valid_q <= pop;
-      stall_q <= (count_next >= STALL_COUNT);
+      stall_q     <= (count_next >= STALL_COUNT);
     end
   end
 
@@ -93,7 +93,7 @@ module sur_map_errq (
   end
 
   assign out_valid = out_valid_q;
-  assign out_data = out_data_q;
-  assign stall = stall_q;
+  assign out_data  = out_data_q;
+  assign stall     = stall_q;
 
 endmodule

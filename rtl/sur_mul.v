@@ -46,8 +46,7 @@ module sur_mul (
     integer count;
     begin
       count = TERMS;
-      for (step = 0; step < levels; step = step + 1)
-        count = 2 * (count / 3) + (count % 3);
+      for (step = 0; step < levels; step = step + 1) count = 2 * (count / 3) + (count % 3);
       terms_after = count;
     end
   endfunction
@@ -57,9 +56,9 @@ module sur_mul (
     integer count;
     begin
       level_count = 0;
-      count = start;
+      count       = start;
       while (count > 2) begin
-        count = 2 * (count / 3) + (count % 3);
+        count       = 2 * (count / 3) + (count % 3);
         level_count = level_count + 1;
       end
     end
@@ -82,8 +81,8 @@ module sur_mul (
   wire [SEGMENTS-1:0] carry_in;
   wire [P_W-1:0] total;
 
-  assign a_ext = {{(A_EXT_W - A_W){a[A_W-1]}}, a};
-  assign b_ext = {{(B_EXT_W - B_W){b[B_W-1]}}, b};
+  assign a_ext = {{(A_EXT_W - A_W) {a[A_W-1]}}, a};
+  assign b_ext = {{(B_EXT_W - B_W) {b[B_W-1]}}, b};
 
   genvar i;
   genvar j;
@@ -100,21 +99,21 @@ module sur_mul (
         wire signed [PARTIAL_W-1:0] partial;
 
         if (i == A_CHUNKS - 1) begin : a_top
-          assign a_part = a_ext[CHUNK*i +: CHUNK+1];
+          assign a_part = a_ext[CHUNK*i+:CHUNK+1];
         end else begin : a_low
-          assign a_part = {1'b0, a_ext[CHUNK*i +: CHUNK]};
+          assign a_part = {1'b0, a_ext[CHUNK*i+:CHUNK]};
         end
 
         if (j == B_CHUNKS - 1) begin : b_top
-          assign b_part = b_ext[CHUNK*j +: CHUNK+1];
+          assign b_part = b_ext[CHUNK*j+:CHUNK+1];
         end else begin : b_low
-          assign b_part = {1'b0, b_ext[CHUNK*j +: CHUNK]};
+          assign b_part = {1'b0, b_ext[CHUNK*j+:CHUNK]};
         end
 
         assign partial = a_part * b_part;
 
         always @(posedge clk) begin
-          partial_q[PARTIAL_W*(i*B_CHUNKS+j) +: PARTIAL_W] <= partial;
+          partial_q[PARTIAL_W*(i*B_CHUNKS+j)+:PARTIAL_W] <= partial;
         end
       end
     end
@@ -136,21 +135,21 @@ module sur_mul (
         wire [P_W-1:0] extended;
         /* verilator lint_on UNUSEDSIGNAL */
 
-        assign partial = partial_q[PARTIAL_W*INDEX +: PARTIAL_W];
-        assign extended = {{(P_W - PARTIAL_W){partial[PARTIAL_W-1]}}, partial};
+        assign partial  = partial_q[PARTIAL_W*INDEX+:PARTIAL_W];
+        assign extended = {{(P_W - PARTIAL_W) {partial[PARTIAL_W-1]}}, partial};
 
         if (SHIFT == 0) begin : unshifted
-          assign terms[P_W*INDEX +: P_W] = extended;
+          assign terms[P_W*INDEX+:P_W] = extended;
         end else if (SHIFT < P_W) begin : shifted
-          assign terms[P_W*INDEX +: P_W] = {extended[P_W-SHIFT-1:0], {SHIFT{1'b0}}};
+          assign terms[P_W*INDEX+:P_W] = {extended[P_W-SHIFT-1:0], {SHIFT{1'b0}}};
         end else begin : beyond
-          assign terms[P_W*INDEX +: P_W] = {P_W{1'b0}};
+          assign terms[P_W*INDEX+:P_W] = {P_W{1'b0}};
         end
       end
     end
   endgenerate
 
-  assign terms[P_W*PARTIALS +: P_W] = addend_q;
+  assign terms[P_W*PARTIALS+:P_W] = addend_q;
 
   // carry-save tree
   generate
@@ -174,24 +173,23 @@ module sur_mul (
           wire [P_W-1:0] z;
           wire [P_W-2:0] majority;
 
-          assign x = previous[P_W*(3*group) +: P_W];
-          assign y = previous[P_W*(3*group+1) +: P_W];
-          assign z = previous[P_W*(3*group+2) +: P_W];
-          assign majority = (x[P_W-2:0] & y[P_W-2:0]) | (x[P_W-2:0] & z[P_W-2:0])
-                          | (y[P_W-2:0] & z[P_W-2:0]);
-          assign vectors[P_W*(2*group) +: P_W] = x ^ y ^ z;
-          assign vectors[P_W*(2*group+1) +: P_W] = {majority, 1'b0};
+          assign x = previous[P_W*(3*group)+:P_W];
+          assign y = previous[P_W*(3*group+1)+:P_W];
+          assign z = previous[P_W*(3*group+2)+:P_W];
+          assign majority = (x[P_W-2:0] & y[P_W-2:0]) | (x[P_W-2:0] & z[P_W-2:0]) | (y[P_W-2:0] & z[P_W-2:0]);
+          assign vectors[P_W*(2*group)+:P_W] = x ^ y ^ z;
+          assign vectors[P_W*(2*group+1)+:P_W] = {majority, 1'b0};
         end
 
         if (REST > 0) begin : pass
-          assign vectors[P_W*(2*GROUPS) +: P_W*REST] = previous[P_W*(3*GROUPS) +: P_W*REST];
+          assign vectors[P_W*(2*GROUPS)+:P_W*REST] = previous[P_W*(3*GROUPS)+:P_W*REST];
         end
       end
     end
   endgenerate
 
-  assign tree_sum = stage[LEVELS].vectors[0 +: P_W];
-  assign tree_carry = stage[LEVELS].vectors[P_W +: P_W];
+  assign tree_sum   = stage[LEVELS].vectors[0+:P_W];
+  assign tree_carry = stage[LEVELS].vectors[P_W+:P_W];
 
   // segment adds
   generate
@@ -202,15 +200,15 @@ module sur_mul (
       if (segment < SEGMENTS - 1) begin : carried
         wire [WIDTH:0] sum;
 
-        assign sum = {1'b0, tree_sum[BASE +: WIDTH]} + {1'b0, tree_carry[BASE +: WIDTH]};
+        assign sum = {1'b0, tree_sum[BASE+:WIDTH]} + {1'b0, tree_carry[BASE+:WIDTH]};
 
         always @(posedge clk) begin
-          segment_q[BASE +: WIDTH] <= sum[WIDTH-1:0];
-          carry_out_q[segment] <= sum[WIDTH];
+          segment_q[BASE+:WIDTH] <= sum[WIDTH-1:0];
+          carry_out_q[segment]   <= sum[WIDTH];
         end
       end else begin : top
         always @(posedge clk) begin
-          segment_q[BASE +: WIDTH] <= tree_sum[BASE +: WIDTH] + tree_carry[BASE +: WIDTH];
+          segment_q[BASE+:WIDTH] <= tree_sum[BASE+:WIDTH] + tree_carry[BASE+:WIDTH];
         end
       end
 
@@ -218,11 +216,10 @@ module sur_mul (
       if (segment == 0) begin : first
         assign carry_in[segment] = 1'b0;
       end else begin : later
-        assign carry_in[segment] = carry_out_q[segment-1]
-                                 | (&segment_q[BASE-SEGMENT +: SEGMENT] & carry_in[segment-1]);
+        assign carry_in[segment] = carry_out_q[segment-1] | (&segment_q[BASE-SEGMENT+:SEGMENT] & carry_in[segment-1]);
       end
 
-      assign total[BASE +: WIDTH] = segment_q[BASE +: WIDTH] + {{(WIDTH - 1){1'b0}}, carry_in[segment]};
+      assign total[BASE+:WIDTH] = segment_q[BASE+:WIDTH] + {{(WIDTH - 1) {1'b0}}, carry_in[segment]};
     end
   endgenerate
 

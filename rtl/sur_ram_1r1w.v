@@ -39,7 +39,7 @@ module sur_ram_1r1w (
       case (kind)
         KIND_64X64: kind_depth = 64;
         KIND_32X46: kind_depth = 32;
-        default: kind_depth = 128;
+        default:    kind_depth = 128;
       endcase
     end
   endfunction
@@ -47,10 +47,8 @@ module sur_ram_1r1w (
   function integer kind_width;
     input integer kind;
     begin
-      if (kind == KIND_32X46)
-        kind_width = 46;
-      else
-        kind_width = 64;
+      if (kind == KIND_32X46) kind_width = 46;
+      else kind_width = 64;
     end
   endfunction
 
@@ -61,7 +59,7 @@ module sur_ram_1r1w (
       case (kind)
         KIND_64X64: kind_area = 396;
         KIND_32X46: kind_area = 210;
-        default: kind_area = 465;
+        default:    kind_area = 465;
       endcase
     end
   endfunction
@@ -69,9 +67,8 @@ module sur_ram_1r1w (
   function integer tiled_area;
     input integer kind;
     begin
-      tiled_area = ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind))
-                 * ((WIDTH + kind_width(kind) - 1) / kind_width(kind))
-                 * kind_area(kind);
+      tiled_area = ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind)) *
+          ((WIDTH + kind_width(kind) - 1) / kind_width(kind)) * kind_area(kind);
     end
   endfunction
 
@@ -80,9 +77,7 @@ module sur_ram_1r1w (
     integer kind;
     begin
       best_kind = KIND_128X64;
-      for (kind = 0; kind < kinds; kind = kind + 1)
-        if (tiled_area(kind) < tiled_area(best_kind))
-          best_kind = kind;
+      for (kind = 0; kind < kinds; kind = kind + 1) if (tiled_area(kind) < tiled_area(best_kind)) best_kind = kind;
     end
   endfunction
 
@@ -115,22 +110,22 @@ module sur_ram_1r1w (
       for (row = 0; row < ROWS; row = row + 1) begin : row_ids
         localparam [AW-MACRO_AW-1:0] ROW_ID = row;
         assign write_row_hit[row] = (waddr[AW-1:MACRO_AW] == ROW_ID);
-        assign read_row_hit[row] = (raddr[AW-1:MACRO_AW] == ROW_ID);
+        assign read_row_hit[row]  = (raddr[AW-1:MACRO_AW] == ROW_ID);
       end
     end else if (AW < MACRO_AW) begin : extend
-      assign macro_waddr = {{(MACRO_AW - AW){1'b0}}, waddr};
-      assign macro_raddr = {{(MACRO_AW - AW){1'b0}}, raddr};
+      assign macro_waddr   = {{(MACRO_AW - AW) {1'b0}}, waddr};
+      assign macro_raddr   = {{(MACRO_AW - AW) {1'b0}}, raddr};
       assign write_row_hit = 1'b1;
-      assign read_row_hit = 1'b1;
+      assign read_row_hit  = 1'b1;
     end else begin : exact
-      assign macro_waddr = waddr;
-      assign macro_raddr = raddr;
+      assign macro_waddr   = waddr;
+      assign macro_raddr   = raddr;
       assign write_row_hit = 1'b1;
-      assign read_row_hit = 1'b1;
+      assign read_row_hit  = 1'b1;
     end
 
     if (PADDED_W > WIDTH) begin : pad
-      assign wdata_padded = {{(PADDED_W - WIDTH){1'b0}}, wdata};
+      assign wdata_padded = {{(PADDED_W - WIDTH) {1'b0}}, wdata};
     end else begin : no_pad
       assign wdata_padded = wdata;
     end
@@ -144,46 +139,46 @@ module sur_ram_1r1w (
       wire [PADDED_W-1:0] row_padded;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign macro_wen = wen & write_row_hit[row];
-      assign macro_ren = ren & read_row_hit[row];
-      assign row_rdata[WIDTH*row +: WIDTH] = row_padded[WIDTH-1:0];
+      assign macro_wen                   = wen & write_row_hit[row];
+      assign macro_ren                   = ren & read_row_hit[row];
+      assign row_rdata[WIDTH*row+:WIDTH] = row_padded[WIDTH-1:0];
 
       for (column = 0; column < COLUMNS; column = column + 1) begin : columns
         if (KIND == KIND_64X64) begin : macro
           fakeregfile_64x64 u_macro (
-            .rclk(clk),
-            .wclk(clk),
-            .ren_in(macro_ren),
-            .wen_in(macro_wen),
-            .raddr_in(macro_raddr),
-            .waddr_in(macro_waddr),
-            .wdata_in(wdata_padded[MACRO_WIDTH*column +: MACRO_WIDTH]),
-            .wmask_in(write_mask[MACRO_WIDTH*column +: MACRO_WIDTH]),
-            .rdata_out(row_padded[MACRO_WIDTH*column +: MACRO_WIDTH])
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (macro_ren),
+              .wen_in   (macro_wen),
+              .raddr_in (macro_raddr),
+              .waddr_in (macro_waddr),
+              .wdata_in (wdata_padded[MACRO_WIDTH*column+:MACRO_WIDTH]),
+              .wmask_in (write_mask[MACRO_WIDTH*column+:MACRO_WIDTH]),
+              .rdata_out(row_padded[MACRO_WIDTH*column+:MACRO_WIDTH])
           );
         end else if (KIND == KIND_32X46) begin : macro
           fakeregfile_32x46 u_macro (
-            .rclk(clk),
-            .wclk(clk),
-            .ren_in(macro_ren),
-            .wen_in(macro_wen),
-            .raddr_in(macro_raddr),
-            .waddr_in(macro_waddr),
-            .wdata_in(wdata_padded[MACRO_WIDTH*column +: MACRO_WIDTH]),
-            .wmask_in(write_mask[MACRO_WIDTH*column +: MACRO_WIDTH]),
-            .rdata_out(row_padded[MACRO_WIDTH*column +: MACRO_WIDTH])
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (macro_ren),
+              .wen_in   (macro_wen),
+              .raddr_in (macro_raddr),
+              .waddr_in (macro_waddr),
+              .wdata_in (wdata_padded[MACRO_WIDTH*column+:MACRO_WIDTH]),
+              .wmask_in (write_mask[MACRO_WIDTH*column+:MACRO_WIDTH]),
+              .rdata_out(row_padded[MACRO_WIDTH*column+:MACRO_WIDTH])
           );
         end else begin : macro
           fakeregfile_128x64 u_macro (
-            .rclk(clk),
-            .wclk(clk),
-            .ren_in(macro_ren),
-            .wen_in(macro_wen),
-            .raddr_in(macro_raddr),
-            .waddr_in(macro_waddr),
-            .wdata_in(wdata_padded[MACRO_WIDTH*column +: MACRO_WIDTH]),
-            .wmask_in(write_mask[MACRO_WIDTH*column +: MACRO_WIDTH]),
-            .rdata_out(row_padded[MACRO_WIDTH*column +: MACRO_WIDTH])
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (macro_ren),
+              .wen_in   (macro_wen),
+              .raddr_in (macro_raddr),
+              .waddr_in (macro_waddr),
+              .wdata_in (wdata_padded[MACRO_WIDTH*column+:MACRO_WIDTH]),
+              .wmask_in (write_mask[MACRO_WIDTH*column+:MACRO_WIDTH]),
+              .rdata_out(row_padded[MACRO_WIDTH*column+:MACRO_WIDTH])
           );
         end
       end
@@ -196,15 +191,13 @@ module sur_ram_1r1w (
       integer row_index;
 
       always @(posedge clk) begin
-        if (ren)
-          row_select <= read_row_hit;
+        if (ren) row_select <= read_row_hit;
       end
 
       always @* begin
         rdata_merged = {WIDTH{1'b0}};
         for (row_index = 0; row_index < ROWS; row_index = row_index + 1)
-          rdata_merged = rdata_merged
-                       | (row_rdata[WIDTH*row_index +: WIDTH] & {WIDTH{row_select[row_index]}});
+        rdata_merged = rdata_merged | (row_rdata[WIDTH*row_index+:WIDTH] & {WIDTH{row_select[row_index]}});
       end
 
       assign rdata = rdata_merged;

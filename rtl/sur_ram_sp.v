@@ -39,10 +39,8 @@ module sur_ram_sp (
   function integer kind_depth;
     input integer kind;
     begin
-      if (kind == KIND_2048X39)
-        kind_depth = 2048;
-      else
-        kind_depth = 256;
+      if (kind == KIND_2048X39) kind_depth = 2048;
+      else kind_depth = 256;
     end
   endfunction
 
@@ -51,10 +49,10 @@ module sur_ram_sp (
     begin
       case (kind)
         KIND_2048X39: kind_width = 39;
-        KIND_256X32: kind_width = 32;
-        KIND_256X64: kind_width = 64;
+        KIND_256X32:  kind_width = 32;
+        KIND_256X64:  kind_width = 64;
         KIND_256X128: kind_width = 128;
-        default: kind_width = 256;
+        default:      kind_width = 256;
       endcase
     end
   endfunction
@@ -67,10 +65,10 @@ module sur_ram_sp (
     begin
       case (kind)
         KIND_2048X39: kind_area = 4151;
-        KIND_256X32: kind_area = 569;
-        KIND_256X64: kind_area = 953;
+        KIND_256X32:  kind_area = 569;
+        KIND_256X64:  kind_area = 953;
         KIND_256X128: kind_area = 1823;
-        default: kind_area = 3278;
+        default:      kind_area = 3278;
       endcase
     end
   endfunction
@@ -78,9 +76,8 @@ module sur_ram_sp (
   function integer tiled_area;
     input integer kind;
     begin
-      tiled_area = ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind))
-                 * ((WIDTH + kind_width(kind) - 1) / kind_width(kind))
-                 * kind_area(kind);
+      tiled_area = ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind)) *
+          ((WIDTH + kind_width(kind) - 1) / kind_width(kind)) * kind_area(kind);
     end
   endfunction
 
@@ -89,9 +86,7 @@ module sur_ram_sp (
     integer kind;
     begin
       best_kind = KIND_256X256;
-      for (kind = 0; kind < kinds; kind = kind + 1)
-        if (tiled_area(kind) < tiled_area(best_kind))
-          best_kind = kind;
+      for (kind = 0; kind < kinds; kind = kind + 1) if (tiled_area(kind) < tiled_area(best_kind)) best_kind = kind;
     end
   endfunction
 
@@ -112,9 +107,9 @@ module sur_ram_sp (
   localparam MACRO_BW = $clog2(MACRO_WIDTH);
 
   integer inject_total;
-  integer inject_address [0:INJECT_SLOTS-1];
-  integer inject_bit_a [0:INJECT_SLOTS-1];
-  integer inject_bit_b [0:INJECT_SLOTS-1];
+  integer inject_address[0:INJECT_SLOTS-1];
+  integer inject_bit_a  [0:INJECT_SLOTS-1];
+  integer inject_bit_b  [0:INJECT_SLOTS-1];
 
   initial inject_total = 0;
 
@@ -124,18 +119,17 @@ module sur_ram_sp (
     input integer bit_b;
     reg [INJECT_SLOT_W-1:0] slot;
     begin
-      if (address < 0 || address >= DEPTH || bit_a < 0 || bit_a >= WIDTH
-          || bit_b >= WIDTH || bit_b == bit_a) begin
+      if (address < 0 || address >= DEPTH || bit_a < 0 || bit_a >= WIDTH || bit_b >= WIDTH || bit_b == bit_a) begin
         // A bad call is a testbench fault, so the run stops here.
-        $display("ERROR: %m: inject(%0d, %0d, %0d) is outside the %0d x %0d array", address,
-                 bit_a, bit_b, DEPTH, WIDTH);
+        $display("ERROR: %m: inject(%0d, %0d, %0d) is outside the %0d x %0d array", address, bit_a, bit_b, DEPTH,
+                 WIDTH);
         $finish;
       end else begin
-        slot = inject_total[INJECT_SLOT_W-1:0];
+        slot                 = inject_total[INJECT_SLOT_W-1:0];
         inject_address[slot] = address;
-        inject_bit_a[slot] = bit_a;
-        inject_bit_b[slot] = bit_b;
-        inject_total = inject_total + 1;
+        inject_bit_a[slot]   = bit_a;
+        inject_bit_b[slot]   = bit_b;
+        inject_total         = inject_total + 1;
       end
     end
   endtask
@@ -146,15 +140,13 @@ module sur_ram_sp (
 
   generate
     if (USE_FLOPS) begin : flops
-      reg [WIDTH-1:0] memory [0:DEPTH-1];
+      reg [WIDTH-1:0] memory  [0:DEPTH-1];
       reg [WIDTH-1:0] rdata_q;
 
       always @(posedge clk) begin
         if (en) begin
-          if (we)
-            memory[addr] <= wdata;
-          else
-            rdata_q <= memory[addr];
+          if (we) memory[addr] <= wdata;
+          else rdata_q <= memory[addr];
         end
       end
 
@@ -168,12 +160,10 @@ module sur_ram_sp (
 
       always @(inject_total) begin
         while (inject_seen < inject_total) begin
-          slot = inject_seen[INJECT_SLOT_W-1:0];
-          memory[inject_address[slot]][inject_bit_a[slot]] =
-            ~memory[inject_address[slot]][inject_bit_a[slot]];
+          slot                                             = inject_seen[INJECT_SLOT_W-1:0];
+          memory[inject_address[slot]][inject_bit_a[slot]] = ~memory[inject_address[slot]][inject_bit_a[slot]];
           if (inject_bit_b[slot] >= 0)
-            memory[inject_address[slot]][inject_bit_b[slot]] =
-              ~memory[inject_address[slot]][inject_bit_b[slot]];
+            memory[inject_address[slot]][inject_bit_b[slot]] = ~memory[inject_address[slot]][inject_bit_b[slot]];
           inject_seen = inject_seen + 1;
         end
       end
@@ -192,15 +182,15 @@ module sur_ram_sp (
           assign row_hit[row] = (addr[AW-1:MACRO_AW] == ROW_ID);
         end
       end else if (AW < MACRO_AW) begin : extend
-        assign macro_addr = {{(MACRO_AW - AW){1'b0}}, addr};
-        assign row_hit = 1'b1;
+        assign macro_addr = {{(MACRO_AW - AW) {1'b0}}, addr};
+        assign row_hit    = 1'b1;
       end else begin : exact
         assign macro_addr = addr;
-        assign row_hit = 1'b1;
+        assign row_hit    = 1'b1;
       end
 
       if (PADDED_W > WIDTH) begin : pad
-        assign wdata_padded = {{(PADDED_W - WIDTH){1'b0}}, wdata};
+        assign wdata_padded = {{(PADDED_W - WIDTH) {1'b0}}, wdata};
       end else begin : no_pad
         assign wdata_padded = wdata;
       end
@@ -213,54 +203,54 @@ module sur_ram_sp (
         wire [PADDED_W-1:0] row_padded;
         /* verilator lint_on UNUSEDSIGNAL */
 
-        assign macro_ce = en & row_hit[row];
-        assign row_rdata[WIDTH*row +: WIDTH] = row_padded[WIDTH-1:0];
+        assign macro_ce                    = en & row_hit[row];
+        assign row_rdata[WIDTH*row+:WIDTH] = row_padded[WIDTH-1:0];
 
         for (column = 0; column < COLUMNS; column = column + 1) begin : columns
           if (KIND == KIND_2048X39) begin : macro
             fakeram7_2048x39 u_macro (
-              .clk(clk),
-              .ce_in(macro_ce),
-              .we_in(we),
-              .addr_in(macro_addr),
-              .wd_in(wdata_padded[MACRO_WIDTH*column +: MACRO_WIDTH]),
-              .rd_out(row_padded[MACRO_WIDTH*column +: MACRO_WIDTH])
+                .clk    (clk),
+                .ce_in  (macro_ce),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata_padded[MACRO_WIDTH*column+:MACRO_WIDTH]),
+                .rd_out (row_padded[MACRO_WIDTH*column+:MACRO_WIDTH])
             );
           end else if (KIND == KIND_256X32) begin : macro
             fakeram7_256x32 u_macro (
-              .clk(clk),
-              .ce_in(macro_ce),
-              .we_in(we),
-              .addr_in(macro_addr),
-              .wd_in(wdata_padded[MACRO_WIDTH*column +: MACRO_WIDTH]),
-              .rd_out(row_padded[MACRO_WIDTH*column +: MACRO_WIDTH])
+                .clk    (clk),
+                .ce_in  (macro_ce),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata_padded[MACRO_WIDTH*column+:MACRO_WIDTH]),
+                .rd_out (row_padded[MACRO_WIDTH*column+:MACRO_WIDTH])
             );
           end else if (KIND == KIND_256X64) begin : macro
             fakeram_256x64 u_macro (
-              .clk(clk),
-              .ce_in(macro_ce),
-              .we_in(we),
-              .addr_in(macro_addr),
-              .wd_in(wdata_padded[MACRO_WIDTH*column +: MACRO_WIDTH]),
-              .rd_out(row_padded[MACRO_WIDTH*column +: MACRO_WIDTH])
+                .clk    (clk),
+                .ce_in  (macro_ce),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata_padded[MACRO_WIDTH*column+:MACRO_WIDTH]),
+                .rd_out (row_padded[MACRO_WIDTH*column+:MACRO_WIDTH])
             );
           end else if (KIND == KIND_256X128) begin : macro
             fakeram_256x128 u_macro (
-              .clk(clk),
-              .ce_in(macro_ce),
-              .we_in(we),
-              .addr_in(macro_addr),
-              .wd_in(wdata_padded[MACRO_WIDTH*column +: MACRO_WIDTH]),
-              .rd_out(row_padded[MACRO_WIDTH*column +: MACRO_WIDTH])
+                .clk    (clk),
+                .ce_in  (macro_ce),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata_padded[MACRO_WIDTH*column+:MACRO_WIDTH]),
+                .rd_out (row_padded[MACRO_WIDTH*column+:MACRO_WIDTH])
             );
           end else begin : macro
             fakeram7_256x256 u_macro (
-              .clk(clk),
-              .ce_in(macro_ce),
-              .we_in(we),
-              .addr_in(macro_addr),
-              .wd_in(wdata_padded[MACRO_WIDTH*column +: MACRO_WIDTH]),
-              .rd_out(row_padded[MACRO_WIDTH*column +: MACRO_WIDTH])
+                .clk    (clk),
+                .ce_in  (macro_ce),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata_padded[MACRO_WIDTH*column+:MACRO_WIDTH]),
+                .rd_out (row_padded[MACRO_WIDTH*column+:MACRO_WIDTH])
             );
           end
 
@@ -282,7 +272,7 @@ module sur_ram_sp (
               word = $unsigned(inject_address[slot]);
               if ((word >> MACRO_AW) == row) begin
                 flip_address = word[MACRO_AW-1:0];
-                offset = inject_bit_a[slot] - FIRST_BIT;
+                offset       = inject_bit_a[slot] - FIRST_BIT;
                 if (offset >= 0 && offset < MACRO_WIDTH) begin
                   flip_bit = offset[MACRO_BW-1:0];
                   macro.u_macro.flip(flip_address, flip_bit);
@@ -307,15 +297,13 @@ module sur_ram_sp (
         integer row_index;
 
         always @(posedge clk) begin
-          if (en && !we)
-            row_select <= row_hit;
+          if (en && !we) row_select <= row_hit;
         end
 
         always @* begin
           rdata_merged = {WIDTH{1'b0}};
           for (row_index = 0; row_index < ROWS; row_index = row_index + 1)
-            rdata_merged = rdata_merged
-                         | (row_rdata[WIDTH*row_index +: WIDTH] & {WIDTH{row_select[row_index]}});
+          rdata_merged = rdata_merged | (row_rdata[WIDTH*row_index+:WIDTH] & {WIDTH{row_select[row_index]}});
         end
 
         assign rdata = rdata_merged;

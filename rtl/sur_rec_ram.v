@@ -69,13 +69,11 @@ module sur_rec_ram (
   // init sweep
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      init_row <= {ROW_W{1'b0}};
+      init_row    <= {ROW_W{1'b0}};
       init_done_q <= 1'b0;
     end else if (!init_done_q) begin
-      if (init_row == LAST_ROW)
-        init_done_q <= 1'b1;
-      else
-        init_row <= init_row + 1'b1;
+      if (init_row == LAST_ROW) init_done_q <= 1'b1;
+      else init_row <= init_row + 1'b1;
     end
   end
 
@@ -83,10 +81,10 @@ module sur_rec_ram (
 
   // Zero data has zero check bits, so the sweep writes plain zeros.
   sur_ecc_enc #(
-    .DATA_W(DATA_W)
+      .DATA_W(DATA_W)
   ) u_enc (
-    .data(wdata),
-    .check(wcheck)
+      .data (wdata),
+      .check(wcheck)
   );
 
   assign word = init_done_q ? {wcheck, wdata} : {WORD_W{1'b0}};
@@ -95,7 +93,7 @@ module sur_rec_ram (
 
   generate
     if (BANK_W == 0) begin : one_bank
-      assign row = init_done_q ? addr[ROW_W-1:0] : init_row;
+      assign row      = init_done_q ? addr[ROW_W-1:0] : init_row;
       assign bank_hit = 1'b1;
     end else begin : split
       assign row = init_done_q ? addr[AW-1:BANK_W] : init_row;
@@ -106,15 +104,15 @@ module sur_rec_ram (
 
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : gen_bank
       sur_ram_sp #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(WORD_W)
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(WORD_W)
       ) ram (
-        .clk(clk),
-        .en(~init_done_q | (access & bank_hit[bank])),
-        .we(~init_done_q | we),
-        .addr(row),
-        .wdata(word),
-        .rdata(bank_rdata[bank*WORD_W +: WORD_W])
+          .clk  (clk),
+          .en   (~init_done_q | (access & bank_hit[bank])),
+          .we   (~init_done_q | we),
+          .addr (row),
+          .wdata(word),
+          .rdata(bank_rdata[bank*WORD_W+:WORD_W])
       );
     end
   endgenerate
@@ -137,12 +135,12 @@ module sur_rec_ram (
     input integer bit_a;
     input integer bit_b;
     begin
-      inject_bank  = address & (BANKS - 1);
-      inject_row   = address >> BANK_W;
-      inject_bit_a = bit_a;
-      inject_bit_b = bit_b;
+      inject_bank    = address & (BANKS - 1);
+      inject_row     = address >> BANK_W;
+      inject_bit_a   = bit_a;
+      inject_bit_b   = bit_b;
       inject_pending = 1'b1;
-      -> inject_now;
+      ->inject_now;
       wait (!inject_pending);
     end
   endtask
@@ -162,10 +160,10 @@ module sur_rec_ram (
   // read select
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_q <= 1'b0;
+      read_q      <= 1'b0;
       read_bank_q <= {BANKS{1'b0}};
     end else begin
-      read_q <= access & ~we;
+      read_q      <= access & ~we;
       read_bank_q <= bank_hit;
     end
   end
@@ -177,23 +175,23 @@ module sur_rec_ram (
     begin
       bank_mux = {WORD_W{1'b0}};
       for (index = 0; index < BANKS; index = index + 1)
-        bank_mux = bank_mux | (words[index*WORD_W +: WORD_W] & {WORD_W{hit[index]}});
+      bank_mux = bank_mux | (words[index*WORD_W+:WORD_W] & {WORD_W{hit[index]}});
     end
   endfunction
 
   assign read_word = bank_mux(bank_rdata, read_bank_q);
 
   sur_ecc_dec #(
-    .DATA_W(DATA_W)
+      .DATA_W(DATA_W)
   ) u_dec (
-    .data(read_word[DATA_W-1:0]),
-    .check(read_word[WORD_W-1:DATA_W]),
-    .data_fixed(fixed),
-    .syndrome(unused_syndrome),
-    .lane_single(unused_lanes[0 +: LANES]),
-    .lane_double(unused_lanes[LANES +: LANES]),
-    .single(single),
-    .double(double)
+      .data       (read_word[DATA_W-1:0]),
+      .check      (read_word[WORD_W-1:DATA_W]),
+      .data_fixed (fixed),
+      .syndrome   (unused_syndrome),
+      .lane_single(unused_lanes[0+:LANES]),
+      .lane_double(unused_lanes[LANES+:LANES]),
+      .single     (single),
+      .double     (double)
   );
 
   // decoded output
@@ -211,7 +209,7 @@ module sur_rec_ram (
     rd_data_q <= fixed & {DATA_W{read_q}};
   end
 
-  assign rd_data = rd_data_q;
+  assign rd_data   = rd_data_q;
   assign rd_single = rd_single_q;
   assign rd_double = rd_double_q;
   assign init_done = init_done_q;

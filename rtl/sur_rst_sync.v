@@ -1,7 +1,7 @@
 // Reset synchronizer: asynchronous assert, release after two clock edges
 module sur_rst_sync (
-  input clk,
-  input rst_n,
+  input  clk,
+  input  rst_n,
   output rst_n_sync
 );
 
@@ -14,10 +14,10 @@ module sur_rst_sync (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_stage <= 1'b0;
+      first_stage  <= 1'b0;
       second_stage <= 1'b0;
     end else begin
-      first_stage <= 1'b1;
+      first_stage  <= 1'b1;
       second_stage <= first_stage;
     end
   end

@@ -79,14 +79,14 @@ module sur_tbl (
   output stall_req;
   output init_done;
 
-  localparam BANKS      = 4;
-  localparam BANK_W     = 2;
-  localparam ROW_W      = AW - BANK_W;
+  localparam BANKS = 4;
+  localparam BANK_W = 2;
+  localparam ROW_W = AW - BANK_W;
   localparam BANK_DEPTH = (DEPTH + BANKS - 1) / BANKS;
-  localparam SLICES     = (AW + 1) / 2;
-  localparam CHECK_W    = 8 * LANES;
-  localparam WORD_W     = DATA_W + CHECK_W;
-  localparam LAST       = BANK_DEPTH - 1;
+  localparam SLICES = (AW + 1) / 2;
+  localparam CHECK_W = 8 * LANES;
+  localparam WORD_W = DATA_W + CHECK_W;
+  localparam LAST = BANK_DEPTH - 1;
   localparam [ROW_W-1:0] LAST_ROW = LAST[ROW_W-1:0];
 
   // At most one write is parked per cycle, so the buffer holds exactly
@@ -94,20 +94,20 @@ module sur_tbl (
   // keep a bank from draining, so we leave room for LATE_WRITES writes after
   // that cycle plus the one in it, whichever way the caller counts it.
   localparam STALL_MARGIN = 1;
-  localparam STALL_LEVEL  = BUF_DEPTH - LATE_WRITES - STALL_MARGIN;
+  localparam STALL_LEVEL = BUF_DEPTH - LATE_WRITES - STALL_MARGIN;
 
   // XOR fold of the 2-bit address slices. The row is the address above the
   // low slice, so the low slice is recovered from bank and row.
   function [BANK_W-1:0] bank_of;
     input [AW-1:0] address;
-    reg   [2*SLICES-1:0] padded;
+    reg [2*SLICES-1:0] padded;
     integer s;
     begin
-      padded             = {2*SLICES{1'b0}};
-      padded[AW-1:0]     = address;
-      bank_of            = {BANK_W{1'b0}};
+      padded         = {2 * SLICES{1'b0}};
+      padded[AW-1:0] = address;
+      bank_of        = {BANK_W{1'b0}};
       for (s = 0; s < SLICES; s = s + 1) begin
-        bank_of = bank_of ^ padded[2*s +: 2];
+        bank_of = bank_of ^ padded[2*s+:2];
       end
     end
   endfunction
@@ -121,25 +121,25 @@ module sur_tbl (
   endfunction
 
   // init sweep
-  reg  [ROW_W-1:0]        init_row;
+  reg  [       ROW_W-1:0] init_row;
   reg                     init_done_q;
   wire                    init_active;
-  wire [CHECK_W-1:0]      init_check;
-  wire [WORD_W-1:0]       init_word;
+  wire [     CHECK_W-1:0] init_check;
+  wire [      WORD_W-1:0] init_word;
 
   // request stage
   wire                    rd_go;
   wire                    wr_go;
-  wire [BANK_W-1:0]       rd_bank;
-  wire [BANK_W-1:0]       wr_bank;
-  wire [BANK_W-1:0]       scrub_bank;
-  wire [ROW_W-1:0]        rd_row;
-  wire [ROW_W-1:0]        wr_row;
-  wire [ROW_W-1:0]        scrub_row;
-  wire [CHECK_W-1:0]      wr_check;
-  wire [WORD_W-1:0]       wr_word;
+  wire [      BANK_W-1:0] rd_bank;
+  wire [      BANK_W-1:0] wr_bank;
+  wire [      BANK_W-1:0] scrub_bank;
+  wire [       ROW_W-1:0] rd_row;
+  wire [       ROW_W-1:0] wr_row;
+  wire [       ROW_W-1:0] scrub_row;
+  wire [     CHECK_W-1:0] wr_check;
+  wire [      WORD_W-1:0] wr_word;
   wire                    rd_hit;
-  wire [WORD_W-1:0]       rd_hit_word;
+  wire [      WORD_W-1:0] rd_hit_word;
   wire                    wr_hit;
   wire                    wr_collide;
   wire                    wr_park;
@@ -149,51 +149,51 @@ module sur_tbl (
   wire                    stall;
 
   // bank use in the request cycle
-  wire [BANKS-1:0]        bank_read;
-  wire [BANKS-1:0]        bank_write;
-  wire [BANKS-1:0]        drain_ready;
-  wire [BANKS-1:0]        bank_drain;
-  wire [BANKS-1:0]        bank_writeback;
-  wire [BANKS-1:0]        bank_idle;
-  wire [BANKS-1:0]        bank_scrub;
-  wire [BANKS*ROW_W-1:0]  drain_row;
+  wire [       BANKS-1:0] bank_read;
+  wire [       BANKS-1:0] bank_write;
+  wire [       BANKS-1:0] drain_ready;
+  wire [       BANKS-1:0] bank_drain;
+  wire [       BANKS-1:0] bank_writeback;
+  wire [       BANKS-1:0] bank_idle;
+  wire [       BANKS-1:0] bank_scrub;
+  wire [ BANKS*ROW_W-1:0] drain_row;
   wire [BANKS*WORD_W-1:0] drain_word;
   wire [BANKS*WORD_W-1:0] bank_rdata;
 
   // scrub write-back and reports
   wire                    wb_valid;
-  wire [ROW_W-1:0]        wb_row;
-  wire [BANK_W-1:0]       wb_bank;
-  wire [WORD_W-1:0]       wb_word;
+  wire [       ROW_W-1:0] wb_row;
+  wire [      BANK_W-1:0] wb_bank;
+  wire [      WORD_W-1:0] wb_word;
   wire                    report_valid;
-  wire [AW-1:0]           report_addr;
+  wire [          AW-1:0] report_addr;
   wire                    report_double;
-  wire [CHECK_W-1:0]      report_syndrome;
+  wire [     CHECK_W-1:0] report_syndrome;
   wire                    report_grant;
 
   // read pipeline
   reg                     rd1_valid;
   reg                     rd1_hit;
-  reg  [BANK_W-1:0]       rd1_bank;
-  reg  [AW-1:0]           rd1_addr;
-  reg  [WORD_W-1:0]       rd1_hit_word;
-  wire [WORD_W-1:0]       rd1_word;
-  wire [DATA_W-1:0]       rd1_fixed;
-  wire [CHECK_W-1:0]      rd1_syndrome;
+  reg  [      BANK_W-1:0] rd1_bank;
+  reg  [          AW-1:0] rd1_addr;
+  reg  [      WORD_W-1:0] rd1_hit_word;
+  wire [      WORD_W-1:0] rd1_word;
+  wire [      DATA_W-1:0] rd1_fixed;
+  wire [     CHECK_W-1:0] rd1_syndrome;
   wire                    rd1_single;
   wire                    rd1_double;
-  wire [2*LANES-1:0]      unused_lane_flags;
+  wire [     2*LANES-1:0] unused_lane_flags;
   wire                    rd1_error;
 
   // outputs
   reg                     rd_valid_q;
-  reg  [DATA_W-1:0]       rd_data_q;
+  reg  [      DATA_W-1:0] rd_data_q;
   reg                     rd_single_q;
   reg                     rd_double_q;
   reg                     err_valid_q;
-  reg  [AW-1:0]           err_addr_q;
+  reg  [          AW-1:0] err_addr_q;
   reg                     err_double_q;
-  reg  [CHECK_W-1:0]      err_syndrome_q;
+  reg  [     CHECK_W-1:0] err_syndrome_q;
 
   // init sweep
   always @(posedge clk or negedge rst_n) begin
@@ -212,13 +212,13 @@ module sur_tbl (
   assign init_active = ~init_done_q;
 
   sur_ecc_enc #(
-    .DATA_W(DATA_W)
+      .DATA_W(DATA_W)
   ) init_encoder (
-    .data({DATA_W{1'b0}}),
-    .check(init_check)
+      .data ({DATA_W{1'b0}}),
+      .check(init_check)
   );
 
-  assign init_word = {init_check, {DATA_W{1'b0}}};
+  assign init_word  = {init_check, {DATA_W{1'b0}}};
 
   // request decode
   assign rd_go      = rd_en & init_done_q;
@@ -231,43 +231,43 @@ module sur_tbl (
   assign scrub_row  = scrub_addr[AW-1:BANK_W];
 
   sur_ecc_enc #(
-    .DATA_W(DATA_W)
+      .DATA_W(DATA_W)
   ) write_encoder (
-    .data(wr_data),
-    .check(wr_check)
+      .data (wr_data),
+      .check(wr_check)
   );
 
   assign wr_word = {wr_check, wr_data};
 
   // write buffer
   sur_tbl_wbuf #(
-    .AW(AW),
-    .WORD_W(WORD_W),
-    .BUF_DEPTH(BUF_DEPTH),
-    .STALL_LEVEL(STALL_LEVEL),
-    .BANKS(BANKS),
-    .BANK_W(BANK_W)
+      .AW         (AW),
+      .WORD_W     (WORD_W),
+      .BUF_DEPTH  (BUF_DEPTH),
+      .STALL_LEVEL(STALL_LEVEL),
+      .BANKS      (BANKS),
+      .BANK_W     (BANK_W)
   ) wbuf (
-    .clk(clk),
-    .rst_n(rst_n),
-    .rd_lookup(rd_go),
-    .rd_addr(rd_addr),
-    .rd_hit(rd_hit),
-    .rd_word(rd_hit_word),
-    .wr_lookup(wr_go),
-    .wr_addr(wr_addr),
-    .wr_bank(wr_bank),
-    .wr_word(wr_word),
-    .wr_hit(wr_hit),
-    .wr_park(wr_park),
-    .scrub_lookup(scrub_req & init_done_q),
-    .scrub_addr(scrub_addr),
-    .scrub_hit(scrub_hit),
-    .drain_ready(drain_ready),
-    .drain_grant(bank_drain),
-    .drain_row(drain_row),
-    .drain_word(drain_word),
-    .stall(stall)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_lookup   (rd_go),
+      .rd_addr     (rd_addr),
+      .rd_hit      (rd_hit),
+      .rd_word     (rd_hit_word),
+      .wr_lookup   (wr_go),
+      .wr_addr     (wr_addr),
+      .wr_bank     (wr_bank),
+      .wr_word     (wr_word),
+      .wr_hit      (wr_hit),
+      .wr_park     (wr_park),
+      .scrub_lookup(scrub_req & init_done_q),
+      .scrub_addr  (scrub_addr),
+      .scrub_hit   (scrub_hit),
+      .drain_ready (drain_ready),
+      .drain_grant (bank_drain),
+      .drain_row   (drain_row),
+      .drain_word  (drain_word),
+      .stall       (stall)
   );
 
   // Bank arbitration in priority order: the read, the direct write, one
@@ -278,8 +278,7 @@ module sur_tbl (
   assign wr_park        = wr_go & ~wr_hit & wr_collide;
   assign bank_write     = {BANKS{wr_go & ~wr_hit & ~wr_collide}} & bank_select(wr_bank);
   assign bank_drain     = drain_ready & ~bank_read & ~bank_write;
-  assign bank_writeback = {BANKS{wb_valid}} & bank_select(wb_bank)
-                        & ~bank_read & ~bank_write & ~drain_ready;
+  assign bank_writeback = {BANKS{wb_valid}} & bank_select(wb_bank) & ~bank_read & ~bank_write & ~drain_ready;
   assign bank_idle      = ~(bank_read | bank_write | bank_drain | bank_writeback);
 
   assign scrub_take     = scrub_req & init_done_q & scrub_room & (scrub_hit | bank_idle[scrub_bank]);
@@ -291,12 +290,11 @@ module sur_tbl (
     for (g = 0; g < BANKS; g = g + 1) begin : gen_bank
       wire              enable;
       wire              write;
-      wire [ROW_W-1:0]  row;
+      wire [ ROW_W-1:0] row;
       wire [WORD_W-1:0] word;
 
-      assign enable = init_active | bank_read[g] | bank_write[g] | bank_drain[g]
-                    | bank_writeback[g] | bank_scrub[g];
-      assign write  = init_active | bank_write[g] | bank_drain[g] | bank_writeback[g];
+      assign enable = init_active | bank_read[g] | bank_write[g] | bank_drain[g] | bank_writeback[g] | bank_scrub[g];
+      assign write = init_active | bank_write[g] | bank_drain[g] | bank_writeback[g];
 
       // sources are one-hot per bank
       assign row  = ({ROW_W{init_active}} & init_row)
@@ -311,15 +309,15 @@ module sur_tbl (
                   | ({WORD_W{bank_writeback[g]}} & wb_word);
 
       sur_ram_sp #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(WORD_W)
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(WORD_W)
       ) ram (
-        .clk(clk),
-        .en(enable),
-        .we(write),
-        .addr(row),
-        .wdata(word),
-        .rdata(bank_rdata[g*WORD_W +: WORD_W])
+          .clk  (clk),
+          .en   (enable),
+          .we   (write),
+          .addr (row),
+          .wdata(word),
+          .rdata(bank_rdata[g*WORD_W+:WORD_W])
       );
     end
   endgenerate
@@ -329,12 +327,12 @@ module sur_tbl (
   // logical address in whichever bank holds it. A word parked in the write
   // buffer is not touched. The task returns once the bank has queued the flip,
   // so calls may follow one another in one time step.
-  integer    inject_bank;
-  integer    inject_row;
-  integer    inject_bit_a;
-  integer    inject_bit_b;
-  event      inject_now;
-  reg        inject_pending;
+  integer inject_bank;
+  integer inject_row;
+  integer inject_bit_a;
+  integer inject_bit_b;
+  event   inject_now;
+  reg     inject_pending;
 
   initial inject_pending = 1'b0;
 
@@ -343,12 +341,12 @@ module sur_tbl (
     input integer bit_a;
     input integer bit_b;
     begin
-      inject_bank  = {30'd0, bank_of(address[AW-1:0])};
-      inject_row   = address >> BANK_W;
-      inject_bit_a = bit_a;
-      inject_bit_b = bit_b;
+      inject_bank    = {30'd0, bank_of(address[AW-1:0])};
+      inject_row     = address >> BANK_W;
+      inject_bit_a   = bit_a;
+      inject_bit_b   = bit_b;
       inject_pending = 1'b1;
-      -> inject_now;
+      ->inject_now;
       wait (!inject_pending);
     end
   endtask
@@ -387,19 +385,19 @@ module sur_tbl (
   end
 
   // read stage 2: bank mux, buffer merge and decode
-  assign rd1_word = rd1_hit ? rd1_hit_word : bank_rdata[rd1_bank*WORD_W +: WORD_W];
+  assign rd1_word = rd1_hit ? rd1_hit_word : bank_rdata[rd1_bank*WORD_W+:WORD_W];
 
   sur_ecc_dec #(
-    .DATA_W(DATA_W)
+      .DATA_W(DATA_W)
   ) read_decoder (
-    .data(rd1_word[DATA_W-1:0]),
-    .check(rd1_word[WORD_W-1:DATA_W]),
-    .data_fixed(rd1_fixed),
-    .syndrome(rd1_syndrome),
-    .lane_single(unused_lane_flags[0 +: LANES]),
-    .lane_double(unused_lane_flags[LANES +: LANES]),
-    .single(rd1_single),
-    .double(rd1_double)
+      .data       (rd1_word[DATA_W-1:0]),
+      .check      (rd1_word[WORD_W-1:DATA_W]),
+      .data_fixed (rd1_fixed),
+      .syndrome   (rd1_syndrome),
+      .lane_single(unused_lane_flags[0+:LANES]),
+      .lane_double(unused_lane_flags[LANES+:LANES]),
+      .single     (rd1_single),
+      .double     (rd1_double)
   );
 
   // Every error leaves a nonzero syndrome, so the report port is claimed from
@@ -425,37 +423,37 @@ module sur_tbl (
 
   // scrub
   sur_tbl_scrub #(
-    .AW(AW),
-    .DATA_W(DATA_W),
-    .CHECK_W(CHECK_W),
-    .BANKS(BANKS),
-    .BANK_W(BANK_W)
+      .AW     (AW),
+      .DATA_W (DATA_W),
+      .CHECK_W(CHECK_W),
+      .BANKS  (BANKS),
+      .BANK_W (BANK_W)
   ) scrub (
-    .clk(clk),
-    .rst_n(rst_n),
-    .take(scrub_take),
-    .take_hit(scrub_hit),
-    .take_addr(scrub_addr),
-    .take_bank(scrub_bank),
-    .room(scrub_room),
-    .wr_go(wr_go),
-    .wr_addr(wr_addr),
-    .bank_rdata(bank_rdata),
-    .result_valid(scrub_valid),
-    .result_addr(scrub_result_addr),
-    .result_single(scrub_single),
-    .result_double(scrub_double),
-    .result_syndrome(scrub_syndrome),
-    .wb_valid(wb_valid),
-    .wb_row(wb_row),
-    .wb_bank(wb_bank),
-    .wb_word(wb_word),
-    .wb_grant(|bank_writeback),
-    .report_valid(report_valid),
-    .report_addr(report_addr),
-    .report_double(report_double),
-    .report_syndrome(report_syndrome),
-    .report_grant(report_grant)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .take           (scrub_take),
+      .take_hit       (scrub_hit),
+      .take_addr      (scrub_addr),
+      .take_bank      (scrub_bank),
+      .room           (scrub_room),
+      .wr_go          (wr_go),
+      .wr_addr        (wr_addr),
+      .bank_rdata     (bank_rdata),
+      .result_valid   (scrub_valid),
+      .result_addr    (scrub_result_addr),
+      .result_single  (scrub_single),
+      .result_double  (scrub_double),
+      .result_syndrome(scrub_syndrome),
+      .wb_valid       (wb_valid),
+      .wb_row         (wb_row),
+      .wb_bank        (wb_bank),
+      .wb_word        (wb_word),
+      .wb_grant       (|bank_writeback),
+      .report_valid   (report_valid),
+      .report_addr    (report_addr),
+      .report_double  (report_double),
+      .report_syndrome(report_syndrome),
+      .report_grant   (report_grant)
   );
 
   // Error reports. An operation read takes the port, and scrub errors wait in

@@ -8,101 +8,101 @@
 // with the scrub address, and a match drops the write-back so that a stale word
 // never reaches the bank.
 module sur_tbl_scrub #(
-  parameter AW      = 14,
-  parameter DATA_W  = 128,
-  parameter CHECK_W = 16,
-  parameter BANKS   = 4,
-  parameter BANK_W  = 2
+    parameter AW      = 14,
+    parameter DATA_W  = 128,
+    parameter CHECK_W = 16,
+    parameter BANKS   = 4,
+    parameter BANK_W  = 2
 ) (
-  input                              clk,
-  input                              rst_n,
+  input clk,
+  input rst_n,
 
   // scrub read taken by the table
-  input                              take,
-  input                              take_hit,
-  input  [AW-1:0]                    take_addr,
-  input  [BANK_W-1:0]                take_bank,
-  output                             room,
+  input               take,
+  input               take_hit,
+  input  [    AW-1:0] take_addr,
+  input  [BANK_W-1:0] take_bank,
+  output              room,
 
   // writes issued by the table port
-  input                              wr_go,
-  input  [AW-1:0]                    wr_addr,
+  input          wr_go,
+  input [AW-1:0] wr_addr,
 
   // bank read data, one cycle after the read
-  input  [BANKS*(DATA_W+CHECK_W)-1:0] bank_rdata,
+  input [BANKS*(DATA_W+CHECK_W)-1:0] bank_rdata,
 
   // result of every scrub
-  output reg                         result_valid,
-  output reg [AW-1:0]                result_addr,
-  output reg                         result_single,
-  output reg                         result_double,
-  output reg [CHECK_W-1:0]           result_syndrome,
+  output reg               result_valid,
+  output reg [     AW-1:0] result_addr,
+  output reg               result_single,
+  output reg               result_double,
+  output reg [CHECK_W-1:0] result_syndrome,
 
   // write-back of a corrected word
-  output                             wb_valid,
-  output [AW-BANK_W-1:0]             wb_row,
-  output [BANK_W-1:0]                wb_bank,
-  output [DATA_W+CHECK_W-1:0]        wb_word,
-  input                              wb_grant,
+  output                      wb_valid,
+  output [     AW-BANK_W-1:0] wb_row,
+  output [        BANK_W-1:0] wb_bank,
+  output [DATA_W+CHECK_W-1:0] wb_word,
+  input                       wb_grant,
 
   // error report
-  output                             report_valid,
-  output [AW-1:0]                    report_addr,
-  output                             report_double,
-  output [CHECK_W-1:0]               report_syndrome,
-  input                              report_grant
+  output               report_valid,
+  output [     AW-1:0] report_addr,
+  output               report_double,
+  output [CHECK_W-1:0] report_syndrome,
+  input                report_grant
 );
 
-  localparam WORD_W  = DATA_W + CHECK_W;
-  localparam LANES   = CHECK_W / 8;
-  localparam QUEUE   = 4;
-  localparam PTR_W   = 2;
+  localparam WORD_W = DATA_W + CHECK_W;
+  localparam LANES = CHECK_W / 8;
+  localparam QUEUE = 4;
+  localparam PTR_W = 2;
   localparam COUNT_W = 3;
   localparam [COUNT_W-1:0] QUEUE_LAST = QUEUE - 1;
 
   // stage 1: bank read in flight
-  reg                  s1_valid;
-  reg                  s1_hit;
-  reg  [AW-1:0]        s1_addr;
-  reg  [BANK_W-1:0]    s1_bank;
+  reg                         s1_valid;
+  reg                         s1_hit;
+  reg     [           AW-1:0] s1_addr;
+  reg     [       BANK_W-1:0] s1_bank;
 
   // stage 2: decode
-  reg                  s2_valid;
-  reg                  s2_hit;
-  reg                  s2_keep;
-  reg  [AW-1:0]        s2_addr;
-  reg  [BANK_W-1:0]    s2_bank;
-  reg  [WORD_W-1:0]    s2_word;
+  reg                         s2_valid;
+  reg                         s2_hit;
+  reg                         s2_keep;
+  reg     [           AW-1:0] s2_addr;
+  reg     [       BANK_W-1:0] s2_bank;
+  reg     [       WORD_W-1:0] s2_word;
 
   // error queue
-  reg  [QUEUE-1:0]         queue_valid;
-  reg  [QUEUE-1:0]         queue_report;
-  reg  [QUEUE-1:0]         queue_writeback;
-  reg  [QUEUE-1:0]         queue_double;
-  reg  [QUEUE*AW-1:0]      queue_addr;
-  reg  [QUEUE*BANK_W-1:0]  queue_bank;
-  reg  [QUEUE*DATA_W-1:0]  queue_data;
-  reg  [QUEUE*CHECK_W-1:0] queue_syndrome;
-  reg  [PTR_W-1:0]         head;
-  reg  [PTR_W-1:0]         tail;
-  reg  [COUNT_W-1:0]       count;
+  reg     [        QUEUE-1:0] queue_valid;
+  reg     [        QUEUE-1:0] queue_report;
+  reg     [        QUEUE-1:0] queue_writeback;
+  reg     [        QUEUE-1:0] queue_double;
+  reg     [     QUEUE*AW-1:0] queue_addr;
+  reg     [ QUEUE*BANK_W-1:0] queue_bank;
+  reg     [ QUEUE*DATA_W-1:0] queue_data;
+  reg     [QUEUE*CHECK_W-1:0] queue_syndrome;
+  reg     [        PTR_W-1:0] head;
+  reg     [        PTR_W-1:0] tail;
+  reg     [      COUNT_W-1:0] count;
 
-  wire [DATA_W-1:0]    s2_fixed;
-  wire [CHECK_W-1:0]   s2_syndrome;
-  wire                 s2_single;
-  wire                 s2_double;
-  wire [2*LANES-1:0]   unused_lane_flags;
-  wire                 s2_error;
-  wire                 s2_writeback;
-  wire                 s1_keep;
-  wire                 s2_keep_next;
-  reg  [QUEUE-1:0]     queue_overwritten;
-  wire                 head_overwritten;
-  wire                 head_done;
-  wire [CHECK_W-1:0]   wb_check;
-  wire [COUNT_W-1:0]   in_flight;
+  wire    [       DATA_W-1:0] s2_fixed;
+  wire    [      CHECK_W-1:0] s2_syndrome;
+  wire                        s2_single;
+  wire                        s2_double;
+  wire    [      2*LANES-1:0] unused_lane_flags;
+  wire                        s2_error;
+  wire                        s2_writeback;
+  wire                        s1_keep;
+  wire                        s2_keep_next;
+  reg     [        QUEUE-1:0] queue_overwritten;
+  wire                        head_overwritten;
+  wire                        head_done;
+  wire    [      CHECK_W-1:0] wb_check;
+  wire    [      COUNT_W-1:0] in_flight;
 
-  integer i;
+  integer                     i;
 
   // Write-back rights. A write to the word in the cycle of the scrub read
   // cannot occur, because the read needs the bank free of direct writes and a
@@ -113,7 +113,7 @@ module sur_tbl_scrub #(
 
   always @* begin
     for (i = 0; i < QUEUE; i = i + 1) begin
-      queue_overwritten[i] = wr_go & (wr_addr == queue_addr[i*AW +: AW]);
+      queue_overwritten[i] = wr_go & (wr_addr == queue_addr[i*AW+:AW]);
     end
   end
 
@@ -143,21 +143,21 @@ module sur_tbl_scrub #(
   end
 
   always @(posedge clk) begin
-    s2_word <= bank_rdata[s1_bank*WORD_W +: WORD_W];
+    s2_word <= bank_rdata[s1_bank*WORD_W+:WORD_W];
   end
 
   // decode
   sur_ecc_dec #(
-    .DATA_W(DATA_W)
+      .DATA_W(DATA_W)
   ) scrub_decoder (
-    .data(s2_word[DATA_W-1:0]),
-    .check(s2_word[WORD_W-1:DATA_W]),
-    .data_fixed(s2_fixed),
-    .syndrome(s2_syndrome),
-    .lane_single(unused_lane_flags[0 +: LANES]),
-    .lane_double(unused_lane_flags[LANES +: LANES]),
-    .single(s2_single),
-    .double(s2_double)
+      .data       (s2_word[DATA_W-1:0]),
+      .check      (s2_word[WORD_W-1:DATA_W]),
+      .data_fixed (s2_fixed),
+      .syndrome   (s2_syndrome),
+      .lane_single(unused_lane_flags[0+:LANES]),
+      .lane_double(unused_lane_flags[LANES+:LANES]),
+      .single     (s2_single),
+      .double     (s2_double)
   );
 
   // A buffer hit never read the bank, so it is reported clean.
@@ -182,29 +182,29 @@ module sur_tbl_scrub #(
 
   // queue head
   assign head_overwritten = queue_overwritten[head];
-  assign report_valid     = queue_valid[head] & queue_report[head];
-  assign report_addr      = queue_addr[head*AW +: AW];
-  assign report_double    = queue_double[head];
-  assign report_syndrome  = queue_syndrome[head*CHECK_W +: CHECK_W];
-  assign wb_valid         = queue_valid[head] & queue_writeback[head] & ~head_overwritten;
-  assign wb_row           = queue_addr[head*AW+BANK_W +: AW-BANK_W];
-  assign wb_bank          = queue_bank[head*BANK_W +: BANK_W];
+  assign report_valid = queue_valid[head] & queue_report[head];
+  assign report_addr = queue_addr[head*AW+:AW];
+  assign report_double = queue_double[head];
+  assign report_syndrome = queue_syndrome[head*CHECK_W+:CHECK_W];
+  assign wb_valid = queue_valid[head] & queue_writeback[head] & ~head_overwritten;
+  assign wb_row = queue_addr[head*AW+BANK_W+:AW-BANK_W];
+  assign wb_bank = queue_bank[head*BANK_W+:BANK_W];
   assign head_done        = queue_valid[head]
                           & (~queue_report[head] | report_grant)
                           & (~queue_writeback[head] | wb_grant | head_overwritten);
 
   sur_ecc_enc #(
-    .DATA_W(DATA_W)
+      .DATA_W(DATA_W)
   ) writeback_encoder (
-    .data(queue_data[head*DATA_W +: DATA_W]),
-    .check(wb_check)
+      .data (queue_data[head*DATA_W+:DATA_W]),
+      .check(wb_check)
   );
 
-  assign wb_word = {wb_check, queue_data[head*DATA_W +: DATA_W]};
+  assign wb_word   = {wb_check, queue_data[head*DATA_W+:DATA_W]};
 
   // Every scrub in flight may still push, so a new one is taken only while
   // the queue has room for all of them.
-  assign in_flight = {{(COUNT_W-1){1'b0}}, s1_valid} + {{(COUNT_W-1){1'b0}}, s2_valid};
+  assign in_flight = {{(COUNT_W - 1) {1'b0}}, s1_valid} + {{(COUNT_W - 1) {1'b0}}, s2_valid};
   assign room      = (count + in_flight) <= QUEUE_LAST;
 
   always @(posedge clk or negedge rst_n) begin
@@ -213,9 +213,9 @@ module sur_tbl_scrub #(
       queue_report    <= {QUEUE{1'b0}};
       queue_writeback <= {QUEUE{1'b0}};
       queue_double    <= {QUEUE{1'b0}};
-      queue_addr      <= {QUEUE*AW{1'b0}};
-      queue_bank      <= {QUEUE*BANK_W{1'b0}};
-      queue_syndrome  <= {QUEUE*CHECK_W{1'b0}};
+      queue_addr      <= {QUEUE * AW{1'b0}};
+      queue_bank      <= {QUEUE * BANK_W{1'b0}};
+      queue_syndrome  <= {QUEUE * CHECK_W{1'b0}};
       head            <= {PTR_W{1'b0}};
       tail            <= {PTR_W{1'b0}};
       count           <= {COUNT_W{1'b0}};
@@ -230,22 +230,22 @@ module sur_tbl_scrub #(
         head                  <= head + 1'b1;
       end
       if (s2_error) begin
-        queue_valid[tail]                       <= 1'b1;
-        queue_report[tail]                      <= 1'b1;
-        queue_writeback[tail]                   <= s2_writeback;
-        queue_double[tail]                      <= s2_double;
-        queue_addr[tail*AW +: AW]               <= s2_addr;
-        queue_bank[tail*BANK_W +: BANK_W]       <= s2_bank;
-        queue_syndrome[tail*CHECK_W +: CHECK_W] <= s2_syndrome;
-        tail                                    <= tail + 1'b1;
+        queue_valid[tail]                     <= 1'b1;
+        queue_report[tail]                    <= 1'b1;
+        queue_writeback[tail]                 <= s2_writeback;
+        queue_double[tail]                    <= s2_double;
+        queue_addr[tail*AW+:AW]               <= s2_addr;
+        queue_bank[tail*BANK_W+:BANK_W]       <= s2_bank;
+        queue_syndrome[tail*CHECK_W+:CHECK_W] <= s2_syndrome;
+        tail                                  <= tail + 1'b1;
       end
-      count <= count + {{(COUNT_W-1){1'b0}}, s2_error} - {{(COUNT_W-1){1'b0}}, head_done};
+      count <= count + {{(COUNT_W - 1) {1'b0}}, s2_error} - {{(COUNT_W - 1) {1'b0}}, head_done};
     end
   end
 
   always @(posedge clk) begin
     if (s2_error) begin
-      queue_data[tail*DATA_W +: DATA_W] <= s2_fixed;
+      queue_data[tail*DATA_W+:DATA_W] <= s2_fixed;
     end
   end
 

@@ -48,54 +48,54 @@ module sur_vdt (
   m_rej_tlast
 );
 
-`include "sur_defs.vh"
+  `include "sur_defs.vh"
 
-input  clk;
-input  rst_n;
-input  op_valid_p0;
-input  [SUR_OP_W-1:0] op_kind_p0;
-input  [SUR_REASON_W-1:0] op_reason_p0;
-input  [SUR_SESSION_W-1:0] op_session_p0;
-/* verilator lint_off UNUSEDSIGNAL */
-// only the fields that go into a beat are kept
-input  [SUR_DESC_KEEP_W-1:0] op_desc_p0;
-/* verilator lint_on UNUSEDSIGNAL */
-input  [SUR_STAMP_W-1:0] op_stamp_p0;
-input  ing_valid_c2;
-input  ing_busy;
-input  map_fail_p10;
-input  [SUR_REASON_W-1:0] map_reason_p10;
-input  ari_fail_p10;
-input  [SUR_REASON_W-1:0] ari_reason_p10;
-input  wot_fail_p10;
-input  [SUR_REASON_W-1:0] wot_reason_p10;
-input  exp_fail_p10;
-input  [SUR_REASON_W-1:0] exp_reason_p10;
-input  [SUR_TOKEN_W-1:0] wot_token_p11;
-input  [SUR_TOKEN_W-1:0] wot_orig_token_p11;
-input  csr_ntc_valid;
-input  [127:0] csr_ntc_data;
-input  evt_ntc_valid;
-input  [127:0] evt_ntc_data;
-output vdt_commit_p11;
-output vdt_credit_ok;
-output vdt_count_valid;
-output [SUR_REASON_W-1:0] vdt_count_reason;
-output vdt_ntc_drop;
-output m_egr_tvalid;
-input  m_egr_tready;
-output [255:0] m_egr_tdata;
-output m_egr_tlast;
-output [3:0] m_egr_tdest;
-output [31:0] m_egr_tuser;
-output m_rej_tvalid;
-input  m_rej_tready;
-output [127:0] m_rej_tdata;
-output m_rej_tlast;
+  input clk;
+  input rst_n;
+  input op_valid_p0;
+  input [SUR_OP_W-1:0] op_kind_p0;
+  input [SUR_REASON_W-1:0] op_reason_p0;
+  input [SUR_SESSION_W-1:0] op_session_p0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the fields that go into a beat are kept
+  input [SUR_DESC_KEEP_W-1:0] op_desc_p0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [SUR_STAMP_W-1:0] op_stamp_p0;
+  input ing_valid_c2;
+  input ing_busy;
+  input map_fail_p10;
+  input [SUR_REASON_W-1:0] map_reason_p10;
+  input ari_fail_p10;
+  input [SUR_REASON_W-1:0] ari_reason_p10;
+  input wot_fail_p10;
+  input [SUR_REASON_W-1:0] wot_reason_p10;
+  input exp_fail_p10;
+  input [SUR_REASON_W-1:0] exp_reason_p10;
+  input [SUR_TOKEN_W-1:0] wot_token_p11;
+  input [SUR_TOKEN_W-1:0] wot_orig_token_p11;
+  input csr_ntc_valid;
+  input [127:0] csr_ntc_data;
+  input evt_ntc_valid;
+  input [127:0] evt_ntc_data;
+  output vdt_commit_p11;
+  output vdt_credit_ok;
+  output vdt_count_valid;
+  output [SUR_REASON_W-1:0] vdt_count_reason;
+  output vdt_ntc_drop;
+  output m_egr_tvalid;
+  input m_egr_tready;
+  output [255:0] m_egr_tdata;
+  output m_egr_tlast;
+  output [3:0] m_egr_tdest;
+  output [31:0] m_egr_tuser;
+  output m_rej_tvalid;
+  input m_rej_tready;
+  output [127:0] m_rej_tdata;
+  output m_rej_tlast;
 
   // queue depths, each above the most orders that can be in flight from c0 to P21
-  localparam EGR_QUEUE     = 32;
-  localparam REJ_QUEUE     = 32;
+  localparam EGR_QUEUE = 32;
+  localparam REJ_QUEUE = 32;
   localparam CONTEXT_QUEUE = 32;
 
   // Credit is registered, so it keeps room for a packet that completes in the
@@ -104,13 +104,13 @@ output m_rej_tlast;
 
   localparam EGR_BEAT_W = 256;
   localparam REJ_BEAT_W = 128;
-  localparam EGR_W      = EGR_BEAT_W + SUR_SESSION_W + SUR_STAMP_W;
-  localparam EGR_CW     = $clog2(EGR_QUEUE + 1);
-  localparam REJ_CW     = $clog2(REJ_QUEUE + 1);
-  localparam NTC_CW     = $clog2(SUR_NOTICE_QUEUE + 1);
-  localparam FLIGHT_W   = 6;
-  localparam SUM_W      = FLIGHT_W + 2;
-  localparam DROP_W     = 4;
+  localparam EGR_W = EGR_BEAT_W + SUR_SESSION_W + SUR_STAMP_W;
+  localparam EGR_CW = $clog2(EGR_QUEUE + 1);
+  localparam REJ_CW = $clog2(REJ_QUEUE + 1);
+  localparam NTC_CW = $clog2(SUR_NOTICE_QUEUE + 1);
+  localparam FLIGHT_W = 6;
+  localparam SUM_W = FLIGHT_W + 2;
+  localparam DROP_W = 4;
 
   localparam P_RESULT = SUR_P_COMMIT + 1;
   localparam P_OUTPUT = SUR_P_VERDICT - 1;
@@ -119,26 +119,26 @@ output m_rej_tlast;
   localparam [SUM_W-1:0] REJ_LIMIT = REJ_QUEUE - CREDIT_MARGIN;
 
   // context fields
-  localparam C_KIND    = 0;
-  localparam C_REASON  = C_KIND + SUR_OP_W;
+  localparam C_KIND = 0;
+  localparam C_REASON = C_KIND + SUR_OP_W;
   localparam C_SESSION = C_REASON + SUR_REASON_W;
-  localparam C_STAMP   = C_SESSION + SUR_SESSION_W;
-  localparam C_MSG     = C_STAMP + SUR_STAMP_W;
-  localparam C_SIDE    = C_MSG + 8;
-  localparam C_TYPE    = C_SIDE + 8;
+  localparam C_STAMP = C_SESSION + SUR_SESSION_W;
+  localparam C_MSG = C_STAMP + SUR_STAMP_W;
+  localparam C_SIDE = C_MSG + 8;
+  localparam C_TYPE = C_SIDE + 8;
   localparam C_ACCOUNT = C_TYPE + 8;
-  localparam C_SYMBOL  = C_ACCOUNT + SUR_ACCT_FIELD_W;
-  localparam C_PRICE   = C_SYMBOL + SUR_SYM_FIELD_W;
-  localparam C_QTY     = C_PRICE + SUR_PRICE_W;
+  localparam C_SYMBOL = C_ACCOUNT + SUR_ACCT_FIELD_W;
+  localparam C_PRICE = C_SYMBOL + SUR_SYM_FIELD_W;
+  localparam C_QTY = C_PRICE + SUR_PRICE_W;
   localparam C_CLORDID = C_QTY + SUR_QTY_W;
   localparam CONTEXT_W = C_CLORDID + SUR_CLORDID_W;
 
   // result fields, from P11 to the output
-  localparam R_ACCEPT  = 0;
-  localparam R_REASON  = 1;
-  localparam R_TOKEN   = R_REASON + SUR_REASON_W;
-  localparam R_ORIG    = R_TOKEN + SUR_TOKEN_W;
-  localparam RESULT_W  = R_ORIG + SUR_TOKEN_W;
+  localparam R_ACCEPT = 0;
+  localparam R_REASON = 1;
+  localparam R_TOKEN = R_REASON + SUR_REASON_W;
+  localparam R_ORIG = R_TOKEN + SUR_TOKEN_W;
+  localparam RESULT_W = R_ORIG + SUR_TOKEN_W;
 
   // ---------------------------------------------------------------------------
   // P0: operation class and order context
@@ -152,60 +152,61 @@ output m_rej_tlast;
   assign is_order = op_valid_p0 && (op_kind_p0 == SUR_OP_NEW || op_kind_p0 == SUR_OP_CANCEL ||
                                     op_kind_p0 == SUR_OP_REPLACE || op_kind_p0 == SUR_OP_BAD);
   assign is_clean = is_order && (op_kind_p0 != SUR_OP_BAD) && (op_reason_p0 == SUR_RSN_NONE);
-  assign is_ctl   = op_valid_p0 && (op_kind_p0 >= SUR_OP_CTL_LOCK_CLEAR) &&
-                    (op_kind_p0 <= SUR_OP_CTL_ORDER_READ);
+  assign is_ctl = op_valid_p0 && (op_kind_p0 >= SUR_OP_CTL_LOCK_CLEAR) && (op_kind_p0 <= SUR_OP_CTL_ORDER_READ);
   assign is_event = op_valid_p0 && (op_kind_p0 >= SUR_OP_EV_ACK) && (op_kind_p0 <= SUR_OP_EV_REF_PRICE);
 
-  wire [CONTEXT_W-1:0] context_in;
-  wire [CONTEXT_W-1:0] order_info;
-  wire                 context_pop;
+  wire [              CONTEXT_W-1:0] context_in;
+  wire [              CONTEXT_W-1:0] order_info;
+  wire                               context_pop;
 
   // queue status that only the bound checker reads
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                 context_empty;
-  wire                 context_full;
+  wire                               context_empty;
+  wire                               context_full;
   wire [$clog2(CONTEXT_QUEUE+1)-1:0] context_count;
-  wire                 egr_full;
-  wire                 rej_full;
-  wire [NTC_CW-1:0]    ntc_count;
+  wire                               egr_full;
+  wire                               rej_full;
+  wire [                 NTC_CW-1:0] ntc_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign context_in = {op_desc_p0[SUR_D_CLORDID +: SUR_CLORDID_W],
-                       op_desc_p0[SUR_D_QTY +: SUR_QTY_W],
-                       op_desc_p0[SUR_D_PRICE +: SUR_PRICE_W],
-                       op_desc_p0[SUR_D_SYMBOL +: SUR_SYM_FIELD_W],
-                       op_desc_p0[SUR_D_ACCOUNT +: SUR_ACCT_FIELD_W],
-                       op_desc_p0[SUR_D_ORD_TYPE +: 8],
-                       op_desc_p0[SUR_D_SIDE +: 8],
-                       op_desc_p0[SUR_D_MSG +: 8],
-                       op_stamp_p0,
-                       op_session_p0,
-                       op_reason_p0,
-                       op_kind_p0};
+  assign context_in = {
+    op_desc_p0[SUR_D_CLORDID+:SUR_CLORDID_W],
+    op_desc_p0[SUR_D_QTY+:SUR_QTY_W],
+    op_desc_p0[SUR_D_PRICE+:SUR_PRICE_W],
+    op_desc_p0[SUR_D_SYMBOL+:SUR_SYM_FIELD_W],
+    op_desc_p0[SUR_D_ACCOUNT+:SUR_ACCT_FIELD_W],
+    op_desc_p0[SUR_D_ORD_TYPE+:8],
+    op_desc_p0[SUR_D_SIDE+:8],
+    op_desc_p0[SUR_D_MSG+:8],
+    op_stamp_p0,
+    op_session_p0,
+    op_reason_p0,
+    op_kind_p0
+  };
 
   sur_fifo #(
-    .WIDTH (CONTEXT_W),
-    .DEPTH (CONTEXT_QUEUE)
+      .WIDTH(CONTEXT_W),
+      .DEPTH(CONTEXT_QUEUE)
   ) u_context (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push      (is_order),
-    .push_data (context_in),
-    .pop       (context_pop),
-    .pop_data  (order_info),
-    .empty     (context_empty),
-    .full      (context_full),
-    .count     (context_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (is_order),
+      .push_data(context_in),
+      .pop      (context_pop),
+      .pop_data (order_info),
+      .empty    (context_empty),
+      .full     (context_full),
+      .count    (context_count)
   );
 
   // ---------------------------------------------------------------------------
   // Stage markers, P1 to the output stage
   // ---------------------------------------------------------------------------
 
-  reg [P_OUTPUT:1]      verdict_at;
-  reg [SUR_P_DECIDE:1]  clean_at;
-  reg [SUR_P_DECIDE:1]  ctl_at;
-  reg [SUR_P_DECIDE:1]  event_at;
+  reg [    P_OUTPUT:1] verdict_at;
+  reg [SUR_P_DECIDE:1] clean_at;
+  reg [SUR_P_DECIDE:1] ctl_at;
+  reg [SUR_P_DECIDE:1] event_at;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,12 +267,9 @@ output m_rej_tlast;
     input [SUR_REASON_W-1:0] first;
     input [SUR_REASON_W-1:0] second;
     begin
-      if (first == SUR_RSN_NONE)
-        lower = second;
-      else if (second == SUR_RSN_NONE || first < second)
-        lower = first;
-      else
-        lower = second;
+      if (first == SUR_RSN_NONE) lower = second;
+      else if (second == SUR_RSN_NONE || first < second) lower = first;
+      else lower = second;
     end
   endfunction
 
@@ -281,42 +279,40 @@ output m_rej_tlast;
 
   // results ride from P12 to the output stage, the oldest at the top
   localparam RESULT_STAGES = P_OUTPUT - P_RESULT + 1;
-  localparam LINE_W        = RESULT_STAGES * RESULT_W;
+  localparam LINE_W = RESULT_STAGES * RESULT_W;
 
   reg [LINE_W-1:0] result_line;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n)
-      result_line <= {LINE_W{1'b0}};
-    else
-      result_line <= {result_line[LINE_W-RESULT_W-1:0], wot_orig_token_p11, wot_token_p11, unit_reason, accept_p11};
+    if (!rst_n) result_line <= {LINE_W{1'b0}};
+    else result_line <= {result_line[LINE_W-RESULT_W-1:0], wot_orig_token_p11, wot_token_p11, unit_reason, accept_p11};
   end
 
   // ---------------------------------------------------------------------------
   // P21: beat formatting
   // ---------------------------------------------------------------------------
 
-  wire [RESULT_W-1:0]      result;
+  wire [     RESULT_W-1:0] result;
   wire                     verdict;
   wire                     accepted;
-  wire [SUR_OP_W-1:0]      kind;
-  wire [SUR_REASON_W-1:0]  reason;
+  wire [     SUR_OP_W-1:0] kind;
+  wire [ SUR_REASON_W-1:0] reason;
   wire [SUR_SESSION_W-1:0] session;
-  wire [SUR_STAMP_W-1:0]   stamp;
+  wire [  SUR_STAMP_W-1:0] stamp;
   wire                     entry;
   wire                     priced;
 
-  assign result      = result_line[LINE_W-1 -: RESULT_W];
-  assign verdict     = verdict_at[P_OUTPUT];
+  assign result = result_line[LINE_W-1-:RESULT_W];
+  assign verdict = verdict_at[P_OUTPUT];
   assign context_pop = verdict;
-  assign accepted    = result[R_ACCEPT];
-  assign kind        = order_info[C_KIND +: SUR_OP_W];
-  assign session     = order_info[C_SESSION +: SUR_SESSION_W];
-  assign stamp       = order_info[C_STAMP +: SUR_STAMP_W];
+  assign accepted = result[R_ACCEPT];
+  assign kind = order_info[C_KIND+:SUR_OP_W];
+  assign session = order_info[C_SESSION+:SUR_SESSION_W];
+  assign stamp = order_info[C_STAMP+:SUR_STAMP_W];
   assign reason      = (order_info[C_REASON +: SUR_REASON_W] != SUR_RSN_NONE) ? order_info[C_REASON +: SUR_REASON_W] :
                        accepted ? SUR_RSN_NONE : result[R_REASON +: SUR_REASON_W];
-  assign entry       = (kind == SUR_OP_NEW) || (kind == SUR_OP_REPLACE);
-  assign priced      = entry && (order_info[C_TYPE +: 8] == SUR_ORD_LIMIT);
+  assign entry = (kind == SUR_OP_NEW) || (kind == SUR_OP_REPLACE);
+  assign priced = entry && (order_info[C_TYPE+:8] == SUR_ORD_LIMIT);
 
   reg [7:0] egress_msg;
 
@@ -333,27 +329,27 @@ output m_rej_tlast;
 
   always @* begin
     egress_beat = {EGR_BEAT_W{1'b0}};
-    egress_beat[SUR_G_MSG +: 8]       = egress_msg;
-    egress_beat[SUR_G_SIDE +: 8]      = order_info[C_SIDE +: 8];
-    egress_beat[SUR_G_ORD_TYPE +: 8]  = entry ? order_info[C_TYPE +: 8] : 8'd0;
-    egress_beat[SUR_G_TOKEN +: SUR_TOKEN_W] = result[R_TOKEN +: SUR_TOKEN_W];
+    egress_beat[SUR_G_MSG+:8] = egress_msg;
+    egress_beat[SUR_G_SIDE+:8] = order_info[C_SIDE+:8];
+    egress_beat[SUR_G_ORD_TYPE+:8] = entry ? order_info[C_TYPE+:8] : 8'd0;
+    egress_beat[SUR_G_TOKEN+:SUR_TOKEN_W] = result[R_TOKEN+:SUR_TOKEN_W];
     egress_beat[SUR_G_ORIG_TOKEN +: SUR_TOKEN_W] =
       (kind == SUR_OP_REPLACE) ? result[R_ORIG +: SUR_TOKEN_W] : {SUR_TOKEN_W{1'b0}};
-    egress_beat[SUR_G_ACCOUNT +: SUR_ACCT_FIELD_W] = order_info[C_ACCOUNT +: SUR_ACCT_FIELD_W];
-    egress_beat[SUR_G_SYMBOL +: SUR_SYM_FIELD_W]   = order_info[C_SYMBOL +: SUR_SYM_FIELD_W];
-    egress_beat[SUR_G_PRICE +: SUR_PRICE_W] = priced ? order_info[C_PRICE +: SUR_PRICE_W] : {SUR_PRICE_W{1'b0}};
-    egress_beat[SUR_G_QTY +: SUR_QTY_W]     = entry ? order_info[C_QTY +: SUR_QTY_W] : {SUR_QTY_W{1'b0}};
-    egress_beat[SUR_G_CLORDID_LO +: 32]     = order_info[C_CLORDID +: 32];
+    egress_beat[SUR_G_ACCOUNT+:SUR_ACCT_FIELD_W] = order_info[C_ACCOUNT+:SUR_ACCT_FIELD_W];
+    egress_beat[SUR_G_SYMBOL+:SUR_SYM_FIELD_W] = order_info[C_SYMBOL+:SUR_SYM_FIELD_W];
+    egress_beat[SUR_G_PRICE+:SUR_PRICE_W] = priced ? order_info[C_PRICE+:SUR_PRICE_W] : {SUR_PRICE_W{1'b0}};
+    egress_beat[SUR_G_QTY+:SUR_QTY_W] = entry ? order_info[C_QTY+:SUR_QTY_W] : {SUR_QTY_W{1'b0}};
+    egress_beat[SUR_G_CLORDID_LO+:32] = order_info[C_CLORDID+:32];
   end
 
   always @* begin
-    reject_beat = {REJ_BEAT_W{1'b0}};
-    reject_beat[SUR_R_KIND +: 8]    = SUR_RJ_REJECT;
-    reject_beat[SUR_R_REASON +: 8]  = reason;
-    reject_beat[SUR_R_SESSION +: 8] = {{(8 - SUR_SESSION_W){1'b0}}, session};
-    reject_beat[SUR_R_MSG +: 8]     = order_info[C_MSG +: 8];
-    reject_beat[SUR_R_STAMP +: SUR_STAMP_W] = stamp;
-    reject_beat[SUR_R_CLORDID +: SUR_CLORDID_W] = order_info[C_CLORDID +: SUR_CLORDID_W];
+    reject_beat                               = {REJ_BEAT_W{1'b0}};
+    reject_beat[SUR_R_KIND+:8]                = SUR_RJ_REJECT;
+    reject_beat[SUR_R_REASON+:8]              = reason;
+    reject_beat[SUR_R_SESSION+:8]             = {{(8 - SUR_SESSION_W) {1'b0}}, session};
+    reject_beat[SUR_R_MSG+:8]                 = order_info[C_MSG+:8];
+    reject_beat[SUR_R_STAMP+:SUR_STAMP_W]     = stamp;
+    reject_beat[SUR_R_CLORDID+:SUR_CLORDID_W] = order_info[C_CLORDID+:SUR_CLORDID_W];
   end
 
   reg                    count_valid;
@@ -376,17 +372,17 @@ output m_rej_tlast;
   // Egress stream
   // ---------------------------------------------------------------------------
 
-  wire               egr_beat_valid;
-  wire [EGR_W-1:0]   egr_beat;
-  wire               egr_load;
-  wire               egr_from_queue;
-  wire               egr_bypass;
-  wire               egr_push;
-  wire [EGR_W-1:0]   egr_head;
-  wire               egr_empty;
-  wire [EGR_CW-1:0]  egr_count;
-  reg                egr_valid;
-  reg  [EGR_W-1:0]   egr_out;
+  wire              egr_beat_valid;
+  wire [ EGR_W-1:0] egr_beat;
+  wire              egr_load;
+  wire              egr_from_queue;
+  wire              egr_bypass;
+  wire              egr_push;
+  wire [ EGR_W-1:0] egr_head;
+  wire              egr_empty;
+  wire [EGR_CW-1:0] egr_count;
+  reg               egr_valid;
+  reg  [ EGR_W-1:0] egr_out;
 
   assign egr_beat_valid = verdict && accepted;
   assign egr_beat       = {stamp, session, egress_beat};
@@ -396,18 +392,18 @@ output m_rej_tlast;
   assign egr_push       = egr_beat_valid && !egr_bypass;
 
   sur_fifo #(
-    .WIDTH (EGR_W),
-    .DEPTH (EGR_QUEUE)
+      .WIDTH(EGR_W),
+      .DEPTH(EGR_QUEUE)
   ) u_egress (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push      (egr_push),
-    .push_data (egr_beat),
-    .pop       (egr_from_queue),
-    .pop_data  (egr_head),
-    .empty     (egr_empty),
-    .full      (egr_full),
-    .count     (egr_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (egr_push),
+      .push_data(egr_beat),
+      .pop      (egr_from_queue),
+      .pop_data (egr_head),
+      .empty    (egr_empty),
+      .full     (egr_full),
+      .count    (egr_count)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -416,17 +412,15 @@ output m_rej_tlast;
       egr_out   <= {EGR_W{1'b0}};
     end else if (egr_load) begin
       egr_valid <= egr_from_queue || egr_bypass;
-      if (egr_from_queue)
-        egr_out <= egr_head;
-      else if (egr_bypass)
-        egr_out <= egr_beat;
+      if (egr_from_queue) egr_out <= egr_head;
+      else if (egr_bypass) egr_out <= egr_beat;
     end
   end
 
   assign m_egr_tvalid = egr_valid;
   assign m_egr_tdata  = egr_out[EGR_BEAT_W-1:0];
-  assign m_egr_tdest  = egr_out[EGR_BEAT_W +: SUR_SESSION_W];
-  assign m_egr_tuser  = egr_out[EGR_BEAT_W + SUR_SESSION_W +: SUR_STAMP_W];
+  assign m_egr_tdest  = egr_out[EGR_BEAT_W+:SUR_SESSION_W];
+  assign m_egr_tuser  = egr_out[EGR_BEAT_W+SUR_SESSION_W+:SUR_STAMP_W];
   assign m_egr_tlast  = 1'b1;
 
   // ---------------------------------------------------------------------------
@@ -435,8 +429,8 @@ output m_rej_tlast;
 
   // Two notices can arrive in one cycle and the queue takes one, so the one
   // that loses waits a cycle in the hold register. The held notice goes first.
-  reg         held;
-  reg [127:0] held_data;
+  reg          held;
+  reg  [127:0] held_data;
 
   wire         ntc_push_valid;
   wire [127:0] ntc_push_data;
@@ -465,35 +459,34 @@ output m_rej_tlast;
       held_data <= csr_ntc_data;
     end else begin
       held <= event_waits;
-      if (event_waits)
-        held_data <= evt_ntc_data;
+      if (event_waits) held_data <= evt_ntc_data;
     end
   end
 
   sur_fifo #(
-    .WIDTH (128),
-    .DEPTH (SUR_NOTICE_QUEUE)
+      .WIDTH(128),
+      .DEPTH(SUR_NOTICE_QUEUE)
   ) u_notice (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push      (ntc_push),
-    .push_data (ntc_push_data),
-    .pop       (ntc_pop),
-    .pop_data  (ntc_head),
-    .empty     (ntc_empty),
-    .full      (ntc_full),
-    .count     (ntc_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (ntc_push),
+      .push_data(ntc_push_data),
+      .pop      (ntc_pop),
+      .pop_data (ntc_head),
+      .empty    (ntc_empty),
+      .full     (ntc_full),
+      .count    (ntc_count)
   );
 
   // Two drops can happen in one cycle and the counter takes one pulse a
   // cycle, so the rest wait here. It saturates only under a notice storm.
-  localparam [DROP_W:0]   DROPS_MAX  = {1'b0, {DROP_W{1'b1}}};
+  localparam [DROP_W:0] DROPS_MAX = {1'b0, {DROP_W{1'b1}}};
   localparam [DROP_W-1:0] DROPS_FULL = {DROP_W{1'b1}};
 
-  reg [DROP_W-1:0] drops;
-  reg              drop_pulse;
+  reg  [DROP_W-1:0] drops;
+  reg               drop_pulse;
 
-  wire [DROP_W:0]   drops_total;
+  wire [  DROP_W:0] drops_total;
   wire [DROP_W-1:0] drops_left;
 
   assign drops_total = {1'b0, drops} + {{DROP_W{1'b0}}, event_lost} + {{DROP_W{1'b0}}, queue_lost};
@@ -504,9 +497,8 @@ output m_rej_tlast;
       drops      <= {DROP_W{1'b0}};
       drop_pulse <= 1'b0;
     end else begin
-      drop_pulse <= (drops_total != {(DROP_W + 1){1'b0}});
-      if (drops_total != {(DROP_W + 1){1'b0}})
-        drops <= drops_left;
+      drop_pulse <= (drops_total != {(DROP_W + 1) {1'b0}});
+      if (drops_total != {(DROP_W + 1) {1'b0}}) drops <= drops_left;
     end
   end
 
@@ -529,7 +521,7 @@ output m_rej_tlast;
   wire                  ntc_send;
   wire [REJ_BEAT_W-1:0] rej_head;
   wire                  rej_empty;
-  wire [REJ_CW-1:0]     rej_count;
+  wire [    REJ_CW-1:0] rej_count;
   reg                   rej_valid;
   reg  [REJ_BEAT_W-1:0] rej_out;
 
@@ -555,18 +547,18 @@ output m_rej_tlast;
   end
 
   sur_fifo #(
-    .WIDTH (REJ_BEAT_W),
-    .DEPTH (REJ_QUEUE)
+      .WIDTH(REJ_BEAT_W),
+      .DEPTH(REJ_QUEUE)
   ) u_reject (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push      (rej_push),
-    .push_data (reject_beat),
-    .pop       (rej_from_queue),
-    .pop_data  (rej_head),
-    .empty     (rej_empty),
-    .full      (rej_full),
-    .count     (rej_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (rej_push),
+      .push_data(reject_beat),
+      .pop      (rej_from_queue),
+      .pop_data (rej_head),
+      .empty    (rej_empty),
+      .full     (rej_full),
+      .count    (rej_count)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -575,12 +567,9 @@ output m_rej_tlast;
       rej_out   <= {REJ_BEAT_W{1'b0}};
     end else if (rej_load) begin
       rej_valid <= rej_from_queue || rej_bypass || ntc_send;
-      if (rej_from_queue)
-        rej_out <= rej_head;
-      else if (rej_bypass)
-        rej_out <= reject_beat;
-      else if (ntc_send)
-        rej_out <= notice_next;
+      if (rej_from_queue) rej_out <= rej_head;
+      else if (rej_bypass) rej_out <= reject_beat;
+      else if (ntc_send) rej_out <= notice_next;
     end
   end
 
@@ -596,28 +585,23 @@ output m_rej_tlast;
   reg  [FLIGHT_W-1:0] flight;
   reg                 credit;
 
-  wire [SUM_W-1:0]    ahead;
-  wire [SUM_W-1:0]    egr_need;
-  wire [SUM_W-1:0]    rej_need;
+  wire [   SUM_W-1:0] ahead;
+  wire [   SUM_W-1:0] egr_need;
+  wire [   SUM_W-1:0] rej_need;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n)
-      flight <= {FLIGHT_W{1'b0}};
-    else if (ing_valid_c2 && !verdict)
-      flight <= flight + 1'b1;
-    else if (verdict && !ing_valid_c2)
-      flight <= flight - 1'b1;
+    if (!rst_n) flight <= {FLIGHT_W{1'b0}};
+    else if (ing_valid_c2 && !verdict) flight <= flight + 1'b1;
+    else if (verdict && !ing_valid_c2) flight <= flight - 1'b1;
   end
 
-  assign ahead    = {2'b00, flight} + {{(SUM_W - 1){1'b0}}, ing_valid_c2} + {{(SUM_W - 1){1'b0}}, ing_busy};
-  assign egr_need = ahead + {{(SUM_W - EGR_CW){1'b0}}, egr_count};
-  assign rej_need = ahead + {{(SUM_W - REJ_CW){1'b0}}, rej_count};
+  assign ahead    = {2'b00, flight} + {{(SUM_W - 1) {1'b0}}, ing_valid_c2} + {{(SUM_W - 1) {1'b0}}, ing_busy};
+  assign egr_need = ahead + {{(SUM_W - EGR_CW) {1'b0}}, egr_count};
+  assign rej_need = ahead + {{(SUM_W - REJ_CW) {1'b0}}, rej_count};
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n)
-      credit <= 1'b0;
-    else
-      credit <= (egr_need <= EGR_LIMIT) && (rej_need <= REJ_LIMIT);
+    if (!rst_n) credit <= 1'b0;
+    else credit <= (egr_need <= EGR_LIMIT) && (rej_need <= REJ_LIMIT);
   end
 
   assign vdt_credit_ok = credit;

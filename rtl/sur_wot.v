@@ -8,8 +8,8 @@
 // earlier operations. Cancels and replaces mark their target in a narrow
 // pending table, which keeps every operation at one write per table.
 module sur_wot #(
-  parameter ORDERS = 32768,
-  parameter INDEX_SETS = 8192
+    parameter ORDERS     = 32768,
+    parameter INDEX_SETS = 8192
 ) (
   clk,
   rst_n,
@@ -37,85 +37,85 @@ module sur_wot #(
   wot_ecc_addr
 );
 
-`include "sur_defs.vh"
+  `include "sur_defs.vh"
 
-input  clk;
-input  rst_n;
-input  op_valid_p0;
-input  [SUR_OP_W-1:0] op_kind_p0;
-input  [SUR_SESSION_W-1:0] op_session_p0;
-// only the fields an order or event keys on are used
-/* verilator lint_off UNUSEDSIGNAL */
-input  [SUR_DESC_KEEP_W-1:0] op_desc_p0;
-/* verilator lint_on UNUSEDSIGNAL */
-input  [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
-input  [SUR_NOTIONAL_W-1:0] ari_notional_p9;
-input  [SUR_PRICE_W-1:0] ari_price_p9;
-input  vdt_commit_p11;
-output [SUR_TOKEN_W-1:0] wot_token_p11;
-output [SUR_TOKEN_W-1:0] wot_orig_token_p11;
-output wot_fail_p10;
-output [SUR_REASON_W-1:0] wot_reason_p10;
-output wot_dbe_p10;
-output wot_stall;
-output wot_init_done;
-output wot_ctl_done;
-output [SUR_CTL_DATA_W-1:0] wot_ctl_rdata;
-output [3:0] wot_ctl_status;
-output wot_ecc_valid;
-output wot_ecc_double;
-output [SUR_TID_W-1:0] wot_ecc_table;
-output [15:0] wot_ecc_addr;
+  input clk;
+  input rst_n;
+  input op_valid_p0;
+  input [SUR_OP_W-1:0] op_kind_p0;
+  input [SUR_SESSION_W-1:0] op_session_p0;
+  // only the fields an order or event keys on are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [SUR_DESC_KEEP_W-1:0] op_desc_p0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
+  input [SUR_NOTIONAL_W-1:0] ari_notional_p9;
+  input [SUR_PRICE_W-1:0] ari_price_p9;
+  input vdt_commit_p11;
+  output [SUR_TOKEN_W-1:0] wot_token_p11;
+  output [SUR_TOKEN_W-1:0] wot_orig_token_p11;
+  output wot_fail_p10;
+  output [SUR_REASON_W-1:0] wot_reason_p10;
+  output wot_dbe_p10;
+  output wot_stall;
+  output wot_init_done;
+  output wot_ctl_done;
+  output [SUR_CTL_DATA_W-1:0] wot_ctl_rdata;
+  output [3:0] wot_ctl_status;
+  output wot_ecc_valid;
+  output wot_ecc_double;
+  output [SUR_TID_W-1:0] wot_ecc_table;
+  output [15:0] wot_ecc_addr;
 
   // Stages that carry table data follow from the table latency, so the
   // record read lands on P3 with the two-cycle tables.
-  localparam TBL_LAT     = SUR_TBL_RD_LAT;
-  localparam ST_A_DATA   = SUR_P_RD_INDEX_A + TBL_LAT;
-  localparam ST_B_DATA   = SUR_P_RD_INDEX_B + TBL_LAT;
+  localparam TBL_LAT = SUR_TBL_RD_LAT;
+  localparam ST_A_DATA = SUR_P_RD_INDEX_A + TBL_LAT;
+  localparam ST_B_DATA = SUR_P_RD_INDEX_B + TBL_LAT;
   localparam ST_REC_READ = ST_A_DATA + 1;
   localparam ST_REC_DATA = ST_REC_READ + TBL_LAT;
-  localparam ST_CHECK    = SUR_P_DECIDE - 1;
-  localparam ST_DECIDE   = SUR_P_DECIDE;
-  localparam ST_LAST     = SUR_P_COMMIT;
+  localparam ST_CHECK = SUR_P_DECIDE - 1;
+  localparam ST_DECIDE = SUR_P_DECIDE;
+  localparam ST_LAST = SUR_P_COMMIT;
 
-  localparam SET_W     = $clog2(INDEX_SETS);
+  localparam SET_W = $clog2(INDEX_SETS);
   localparam HANDLE_AW = $clog2(ORDERS);
-  localparam FREE_W    = $clog2(ORDERS + 1);
-  localparam WAYS      = SUR_INDEX_WAYS;
-  localparam KEY_W     = SUR_SESSION_W + SUR_CLORDID_W;
+  localparam FREE_W = $clog2(ORDERS + 1);
+  localparam WAYS = SUR_INDEX_WAYS;
+  localparam KEY_W = SUR_SESSION_W + SUR_CLORDID_W;
   localparam ERR_SOURCES = 2 * WAYS + 2;
 
-  localparam [31:0]           ORDERS_WORD  = ORDERS;
+  localparam [31:0] ORDERS_WORD = ORDERS;
   localparam [SUR_HANDLE_W:0] ORDERS_LIMIT = ORDERS_WORD[SUR_HANDLE_W:0];
-  localparam [FREE_W-1:0]     FREE_ONE     = 1;
+  localparam [FREE_W-1:0] FREE_ONE = 1;
 
   // index word
-  localparam IDX_VALID  = 0;
-  localparam IDX_KEY    = 1;
+  localparam IDX_VALID = 0;
+  localparam IDX_KEY = 1;
   localparam IDX_HANDLE = IDX_KEY + KEY_W;
-  localparam IDX_W      = IDX_HANDLE + SUR_HANDLE_W;
+  localparam IDX_W = IDX_HANDLE + SUR_HANDLE_W;
 
   // pending word: a cancel or replace sent for the order
-  localparam PEND_VALID   = 0;
+  localparam PEND_VALID = 0;
   localparam PEND_REPLACE = 1;
-  localparam PEND_LINK    = 2;
-  localparam PEND_W       = PEND_LINK + SUR_HANDLE_W;
+  localparam PEND_LINK = 2;
+  localparam PEND_W = PEND_LINK + SUR_HANDLE_W;
 
   // record INDEX_WAY field: way in bits 1:0, sub-table in bit 2
   localparam WAY_SUB = 2;
 
   // operation fields carried unchanged down the pipeline
-  localparam OP_KEY_A   = 0;
-  localparam OP_KEY_B   = OP_KEY_A + KEY_W;
-  localparam OP_SET0    = OP_KEY_B + KEY_W;
-  localparam OP_SET1    = OP_SET0 + SET_W;
+  localparam OP_KEY_A = 0;
+  localparam OP_KEY_B = OP_KEY_A + KEY_W;
+  localparam OP_SET0 = OP_KEY_B + KEY_W;
+  localparam OP_SET1 = OP_SET0 + SET_W;
   localparam OP_ACCOUNT = OP_SET1 + SET_W;
-  localparam OP_SYMBOL  = OP_ACCOUNT + SUR_ACCT_FIELD_W;
-  localparam OP_SELL    = OP_SYMBOL + SUR_SYM_FIELD_W;
-  localparam OP_MARKET  = OP_SELL + 1;
-  localparam OP_QTY     = OP_MARKET + 1;
-  localparam OP_GEN     = OP_QTY + SUR_QTY_W;
-  localparam OP_W       = OP_GEN + SUR_GEN_W;
+  localparam OP_SYMBOL = OP_ACCOUNT + SUR_ACCT_FIELD_W;
+  localparam OP_SELL = OP_SYMBOL + SUR_SYM_FIELD_W;
+  localparam OP_MARKET = OP_SELL + 1;
+  localparam OP_QTY = OP_MARKET + 1;
+  localparam OP_GEN = OP_QTY + SUR_QTY_W;
+  localparam OP_W = OP_GEN + SUR_GEN_W;
 
   localparam STAGES = ST_LAST + 1;
 
@@ -134,26 +134,18 @@ output [15:0] wot_ecc_addr;
     reg is_target;
     reg is_insert;
     begin
-      is_new    = (kind == SUR_OP_NEW);
-      is_target = (kind == SUR_OP_CANCEL) || (kind == SUR_OP_REPLACE);
-      is_insert = is_new || (kind == SUR_OP_REPLACE);
+      is_new       = (kind == SUR_OP_NEW);
+      is_target    = (kind == SUR_OP_CANCEL) || (kind == SUR_OP_REPLACE);
+      is_insert    = is_new || (kind == SUR_OP_REPLACE);
       order_reason = SUR_RSN_NONE;
-      if (!is_new && !is_target)
-        order_reason = SUR_RSN_NONE;
-      else if (dbe)
-        order_reason = SUR_RSN_ECC;
-      else if (is_target && !target_live)
-        order_reason = SUR_RSN_UNKNOWN_ORDER;
-      else if (is_target && mismatch)
-        order_reason = SUR_RSN_ORDER_MISMATCH;
-      else if (is_target && closing)
-        order_reason = SUR_RSN_ORDER_CLOSING;
-      else if ((is_new && found_a) || (!is_new && found_b))
-        order_reason = SUR_RSN_DUPLICATE_ID;
-      else if (is_insert && full)
-        order_reason = SUR_RSN_INDEX_FULL;
-      else if (is_insert && !free)
-        order_reason = SUR_RSN_ORDERS_FULL;
+      if (!is_new && !is_target) order_reason = SUR_RSN_NONE;
+      else if (dbe) order_reason = SUR_RSN_ECC;
+      else if (is_target && !target_live) order_reason = SUR_RSN_UNKNOWN_ORDER;
+      else if (is_target && mismatch) order_reason = SUR_RSN_ORDER_MISMATCH;
+      else if (is_target && closing) order_reason = SUR_RSN_ORDER_CLOSING;
+      else if ((is_new && found_a) || (!is_new && found_b)) order_reason = SUR_RSN_DUPLICATE_ID;
+      else if (is_insert && full) order_reason = SUR_RSN_INDEX_FULL;
+      else if (is_insert && !free) order_reason = SUR_RSN_ORDERS_FULL;
     end
   endfunction
 
@@ -174,8 +166,7 @@ output [15:0] wot_ecc_addr;
     begin
       lowest_free = 2'd0;
       for (w = WAYS - 1; w >= 0; w = w - 1) begin
-        if (!taken[w])
-          lowest_free = w[1:0];
+        if (!taken[w]) lowest_free = w[1:0];
       end
     end
   endfunction
@@ -187,149 +178,149 @@ output [15:0] wot_ecc_addr;
   endfunction
 
   // launch decode
-  wire                    p0_new;
-  wire                    p0_cancel;
-  wire                    p0_replace;
-  wire                    p0_order;
-  wire                    p0_close;
-  wire                    p0_read;
-  wire [KEY_W-1:0]        p0_client_key;
-  wire [KEY_W-1:0]        p0_orig_key;
-  wire [KEY_W-1:0]        p0_key_a;
-  wire [SET_W-1:0]        p0_a_set0;
-  wire [SET_W-1:0]        p0_a_set1;
-  wire [SET_W-1:0]        p0_b_set0;
-  wire [SET_W-1:0]        p0_b_set1;
-  wire [SET_W-1:0]        p0_orig_set0;
-  wire [SET_W-1:0]        p0_orig_set1;
-  wire [SUR_TOKEN_W-1:0]  p0_token;
-  wire [SUR_HANDLE_W-1:0] p0_fixed_handle;
-  wire                    p0_fixed_ok;
-  wire [OP_W-1:0]         p0_op;
+  wire                            p0_new;
+  wire                            p0_cancel;
+  wire                            p0_replace;
+  wire                            p0_order;
+  wire                            p0_close;
+  wire                            p0_read;
+  wire [               KEY_W-1:0] p0_client_key;
+  wire [               KEY_W-1:0] p0_orig_key;
+  wire [               KEY_W-1:0] p0_key_a;
+  wire [               SET_W-1:0] p0_a_set0;
+  wire [               SET_W-1:0] p0_a_set1;
+  wire [               SET_W-1:0] p0_b_set0;
+  wire [               SET_W-1:0] p0_b_set1;
+  wire [               SET_W-1:0] p0_orig_set0;
+  wire [               SET_W-1:0] p0_orig_set1;
+  wire [         SUR_TOKEN_W-1:0] p0_token;
+  wire [        SUR_HANDLE_W-1:0] p0_fixed_handle;
+  wire                            p0_fixed_ok;
+  wire [                OP_W-1:0] p0_op;
 
   // stage registers, stage k at slice k-1
-  reg  [ST_LAST-1:0]               st_valid;
-  reg  [ST_LAST*SUR_OP_W-1:0]      st_kind;
-  reg  [ST_LAST*OP_W-1:0]          st_op;
-  reg  [ST_LAST-1:0]               st_a_found;
-  reg  [ST_LAST*SUR_HANDLE_W-1:0]  st_a_handle;
-  reg  [ST_LAST-1:0]               st_a_override;
-  reg  [ST_LAST-1:0]               st_b_found;
-  reg  [ST_LAST-1:0]               st_b_override;
-  reg  [ST_LAST*2*WAYS-1:0]        st_taken;
-  reg  [ST_LAST*2*WAYS-1:0]        st_taken_override;
-  reg  [ST_LAST*SUR_ORD_W-1:0]     st_rec;
-  reg  [ST_LAST-1:0]               st_rec_override;
-  reg  [ST_LAST*PEND_W-1:0]        st_pend;
-  reg  [ST_LAST-1:0]               st_pend_override;
-  reg  [ST_LAST-1:0]               st_rec_read;
-  reg  [ST_LAST-1:0]               st_dbe;
-  reg  [ST_LAST-1:0]               st_sbe;
+  reg  [             ST_LAST-1:0] st_valid;
+  reg  [    ST_LAST*SUR_OP_W-1:0] st_kind;
+  reg  [        ST_LAST*OP_W-1:0] st_op;
+  reg  [             ST_LAST-1:0] st_a_found;
+  reg  [ST_LAST*SUR_HANDLE_W-1:0] st_a_handle;
+  reg  [             ST_LAST-1:0] st_a_override;
+  reg  [             ST_LAST-1:0] st_b_found;
+  reg  [             ST_LAST-1:0] st_b_override;
+  reg  [      ST_LAST*2*WAYS-1:0] st_taken;
+  reg  [      ST_LAST*2*WAYS-1:0] st_taken_override;
+  reg  [   ST_LAST*SUR_ORD_W-1:0] st_rec;
+  reg  [             ST_LAST-1:0] st_rec_override;
+  reg  [      ST_LAST*PEND_W-1:0] st_pend;
+  reg  [             ST_LAST-1:0] st_pend_override;
+  reg  [             ST_LAST-1:0] st_rec_read;
+  reg  [             ST_LAST-1:0] st_dbe;
+  reg  [             ST_LAST-1:0] st_sbe;
 
   // every stage, stage 0 from the launch bus
-  wire [STAGES-1:0]                cur_valid;
-  wire [STAGES*SUR_OP_W-1:0]       cur_kind;
-  wire [STAGES*OP_W-1:0]           cur_op;
-  wire [STAGES-1:0]                cur_a_found;
-  wire [STAGES*SUR_HANDLE_W-1:0]   cur_a_handle;
+  wire [              STAGES-1:0] cur_valid;
+  wire [     STAGES*SUR_OP_W-1:0] cur_kind;
+  wire [         STAGES*OP_W-1:0] cur_op;
+  wire [              STAGES-1:0] cur_a_found;
+  wire [ STAGES*SUR_HANDLE_W-1:0] cur_a_handle;
   // the commit stage uses only part of the view, synthesis drops the rest
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [STAGES-1:0]                cur_a_override;
-  wire [STAGES-1:0]                cur_b_found;
-  wire [STAGES-1:0]                cur_b_override;
-  wire [STAGES*2*WAYS-1:0]         cur_taken;
-  wire [STAGES*2*WAYS-1:0]         cur_taken_override;
-  wire [STAGES*SUR_ORD_W-1:0]      cur_rec;
-  wire [STAGES-1:0]                cur_rec_override;
-  wire [STAGES*PEND_W-1:0]         cur_pend;
-  wire [STAGES-1:0]                cur_pend_override;
-  wire [STAGES-1:0]                cur_rec_read;
-  wire [STAGES-1:0]                cur_dbe;
-  wire [STAGES-1:0]                cur_sbe;
+  wire [              STAGES-1:0] cur_a_override;
+  wire [              STAGES-1:0] cur_b_found;
+  wire [              STAGES-1:0] cur_b_override;
+  wire [       STAGES*2*WAYS-1:0] cur_taken;
+  wire [       STAGES*2*WAYS-1:0] cur_taken_override;
+  wire [    STAGES*SUR_ORD_W-1:0] cur_rec;
+  wire [              STAGES-1:0] cur_rec_override;
+  wire [       STAGES*PEND_W-1:0] cur_pend;
+  wire [              STAGES-1:0] cur_pend_override;
+  wire [              STAGES-1:0] cur_rec_read;
+  wire [              STAGES-1:0] cur_dbe;
+  wire [              STAGES-1:0] cur_sbe;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // next values, written into stage k+1
-  wire [ST_LAST-1:0]               nxt_a_found;
-  wire [ST_LAST*SUR_HANDLE_W-1:0]  nxt_a_handle;
-  wire [ST_LAST-1:0]               nxt_a_override;
-  wire [ST_LAST-1:0]               nxt_b_found;
-  wire [ST_LAST-1:0]               nxt_b_override;
-  wire [ST_LAST*2*WAYS-1:0]        nxt_taken;
-  wire [ST_LAST*2*WAYS-1:0]        nxt_taken_override;
-  wire [ST_LAST*SUR_ORD_W-1:0]     nxt_rec;
-  wire [ST_LAST-1:0]               nxt_rec_override;
-  wire [ST_LAST*PEND_W-1:0]        nxt_pend;
-  wire [ST_LAST-1:0]               nxt_pend_override;
-  wire [ST_LAST-1:0]               nxt_rec_read;
-  wire [ST_LAST-1:0]               nxt_dbe;
-  wire [ST_LAST-1:0]               nxt_sbe;
+  wire [             ST_LAST-1:0] nxt_a_found;
+  wire [ST_LAST*SUR_HANDLE_W-1:0] nxt_a_handle;
+  wire [             ST_LAST-1:0] nxt_a_override;
+  wire [             ST_LAST-1:0] nxt_b_found;
+  wire [             ST_LAST-1:0] nxt_b_override;
+  wire [      ST_LAST*2*WAYS-1:0] nxt_taken;
+  wire [      ST_LAST*2*WAYS-1:0] nxt_taken_override;
+  wire [   ST_LAST*SUR_ORD_W-1:0] nxt_rec;
+  wire [             ST_LAST-1:0] nxt_rec_override;
+  wire [      ST_LAST*PEND_W-1:0] nxt_pend;
+  wire [             ST_LAST-1:0] nxt_pend_override;
+  wire [             ST_LAST-1:0] nxt_rec_read;
+  wire [             ST_LAST-1:0] nxt_dbe;
+  wire [             ST_LAST-1:0] nxt_sbe;
 
   // index reads
-  wire                      idx_rd_en;
-  wire [SET_W-1:0]          idx_rd_set0;
-  wire [SET_W-1:0]          idx_rd_set1;
-  wire [2*WAYS*IDX_W-1:0]   idx_rd_word;
-  wire [2*WAYS-1:0]         idx_rd_double;
-  wire [2*WAYS-1:0]         idx_way_valid;
-  wire [2*WAYS-1:0]         idx_hit_a;
-  wire [2*WAYS-1:0]         idx_hit_b;
-  reg  [SUR_HANDLE_W-1:0]   idx_handle_a;
-  wire                      idx_found_a;
-  wire                      idx_found_b;
-  wire [2*WAYS-1:0]         idx_err_valid;
-  wire [2*WAYS-1:0]         idx_err_double;
-  wire [2*WAYS*16-1:0]      idx_err_addr;
-  wire                      idx_stall;
-  wire                      idx_init_done;
+  wire                            idx_rd_en;
+  wire [               SET_W-1:0] idx_rd_set0;
+  wire [               SET_W-1:0] idx_rd_set1;
+  wire [        2*WAYS*IDX_W-1:0] idx_rd_word;
+  wire [              2*WAYS-1:0] idx_rd_double;
+  wire [              2*WAYS-1:0] idx_way_valid;
+  wire [              2*WAYS-1:0] idx_hit_a;
+  wire [              2*WAYS-1:0] idx_hit_b;
+  reg  [        SUR_HANDLE_W-1:0] idx_handle_a;
+  wire                            idx_found_a;
+  wire                            idx_found_b;
+  wire [              2*WAYS-1:0] idx_err_valid;
+  wire [              2*WAYS-1:0] idx_err_double;
+  wire [           2*WAYS*16-1:0] idx_err_addr;
+  wire                            idx_stall;
+  wire                            idx_init_done;
 
   // record and pending reads
-  wire                      rec_rd_en;
-  wire [HANDLE_AW-1:0]      rec_rd_addr;
-  wire [SUR_ORD_W-1:0]      rec_rd_data;
-  wire                      rec_rd_single;
-  wire                      rec_rd_double;
-  wire [PEND_W-1:0]         pend_rd_data;
-  wire                      pend_rd_single;
-  wire                      pend_rd_double;
-  wire                      rec_err_valid;
-  wire [HANDLE_AW-1:0]      rec_err_addr;
-  wire                      rec_err_double;
-  wire                      pend_err_valid;
-  wire [HANDLE_AW-1:0]      pend_err_addr;
-  wire                      pend_err_double;
-  wire                      rec_stall;
-  wire                      rec_init_done;
-  wire                      pend_stall;
-  wire                      pend_init_done;
+  wire                            rec_rd_en;
+  wire [           HANDLE_AW-1:0] rec_rd_addr;
+  wire [           SUR_ORD_W-1:0] rec_rd_data;
+  wire                            rec_rd_single;
+  wire                            rec_rd_double;
+  wire [              PEND_W-1:0] pend_rd_data;
+  wire                            pend_rd_single;
+  wire                            pend_rd_double;
+  wire                            rec_err_valid;
+  wire [           HANDLE_AW-1:0] rec_err_addr;
+  wire                            rec_err_double;
+  wire                            pend_err_valid;
+  wire [           HANDLE_AW-1:0] pend_err_addr;
+  wire                            pend_err_double;
+  wire                            rec_stall;
+  wire                            rec_init_done;
+  wire                            pend_stall;
+  wire                            pend_init_done;
 
   // commit bus at P11
-  wire                      bus_commit;
-  wire                      bus_idx_we;
-  wire                      bus_idx_insert;
-  wire                      bus_idx_sub;
-  wire [1:0]                bus_idx_way;
-  wire [SET_W-1:0]          bus_idx_set;
-  wire [KEY_W-1:0]          bus_idx_key;
-  wire [SUR_HANDLE_W-1:0]   bus_idx_handle;
-  wire [IDX_W-1:0]          bus_idx_word;
-  wire                      bus_rec_we;
-  wire [SUR_HANDLE_W-1:0]   bus_rec_handle;
-  reg  [SUR_ORD_W-1:0]      bus_rec_data;
-  wire                      bus_pend_we;
-  wire [SUR_HANDLE_W-1:0]   bus_pend_handle;
-  wire [PEND_W-1:0]         bus_pend_data;
-  wire                      bus_take;
-  wire                      bus_give;
-  wire [SUR_TOKEN_W-1:0]    bus_give_token;
+  wire                            bus_commit;
+  wire                            bus_idx_we;
+  wire                            bus_idx_insert;
+  wire                            bus_idx_sub;
+  wire [                     1:0] bus_idx_way;
+  wire [               SET_W-1:0] bus_idx_set;
+  wire [               KEY_W-1:0] bus_idx_key;
+  wire [        SUR_HANDLE_W-1:0] bus_idx_handle;
+  wire [               IDX_W-1:0] bus_idx_word;
+  wire                            bus_rec_we;
+  wire [        SUR_HANDLE_W-1:0] bus_rec_handle;
+  reg  [           SUR_ORD_W-1:0] bus_rec_data;
+  wire                            bus_pend_we;
+  wire [        SUR_HANDLE_W-1:0] bus_pend_handle;
+  wire [              PEND_W-1:0] bus_pend_data;
+  wire                            bus_take;
+  wire                            bus_give;
+  wire [         SUR_TOKEN_W-1:0] bus_give_token;
 
   // allocator, the spare is checked by the bound assertions only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                      spare_valid;
+  wire                            spare_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [SUR_TOKEN_W-1:0]    spare_token;
-  wire [SUR_HANDLE_W-1:0]   spare_handle;
-  wire [SUR_GEN_W-1:0]      spare_gen;
-  wire [FREE_W-1:0]         free_count;
+  wire [         SUR_TOKEN_W-1:0] spare_token;
+  wire [        SUR_HANDLE_W-1:0] spare_handle;
+  wire [           SUR_GEN_W-1:0] spare_gen;
+  wire [              FREE_W-1:0] free_count;
 
   genvar k;
   genvar g;
@@ -338,19 +329,19 @@ output [15:0] wot_ecc_addr;
   // launch
   // ---------------------------------------------------------------------
 
-  assign p0_new     = (op_kind_p0 == SUR_OP_NEW);
-  assign p0_cancel  = (op_kind_p0 == SUR_OP_CANCEL);
+  assign p0_new = (op_kind_p0 == SUR_OP_NEW);
+  assign p0_cancel = (op_kind_p0 == SUR_OP_CANCEL);
   assign p0_replace = (op_kind_p0 == SUR_OP_REPLACE);
-  assign p0_order   = p0_new | p0_cancel | p0_replace;
-  assign p0_close   = is_close_kind(op_kind_p0);
-  assign p0_read    = (op_kind_p0 == SUR_OP_CTL_ORDER_READ);
+  assign p0_order = p0_new | p0_cancel | p0_replace;
+  assign p0_close = is_close_kind(op_kind_p0);
+  assign p0_read = (op_kind_p0 == SUR_OP_CTL_ORDER_READ);
 
-  assign p0_client_key = {op_session_p0, op_desc_p0[SUR_D_CLORDID +: SUR_CLORDID_W]};
-  assign p0_orig_key   = {op_session_p0, op_desc_p0[SUR_D_ORIG_ID +: SUR_CLORDID_W]};
-  assign p0_key_a      = p0_new ? p0_client_key : p0_orig_key;
+  assign p0_client_key = {op_session_p0, op_desc_p0[SUR_D_CLORDID+:SUR_CLORDID_W]};
+  assign p0_orig_key = {op_session_p0, op_desc_p0[SUR_D_ORIG_ID+:SUR_CLORDID_W]};
+  assign p0_key_a = p0_new ? p0_client_key : p0_orig_key;
 
   // events name their order by token, control reads by handle
-  assign p0_token        = op_desc_p0[SUR_E_TOKEN +: SUR_TOKEN_W];
+  assign p0_token = op_desc_p0[SUR_E_TOKEN+:SUR_TOKEN_W];
   assign p0_fixed_handle = p0_read ? ctl_addr_p0[SUR_HANDLE_W-1:0] : p0_token[SUR_HANDLE_W-1:0];
   assign p0_fixed_ok     = p0_read ? ({1'b0, ctl_addr_p0} < {1'b0, ORDERS_LIMIT})
                                    : ({1'b0, p0_token[SUR_HANDLE_W-1:0]} < ORDERS_LIMIT);
@@ -358,21 +349,21 @@ output [15:0] wot_ecc_addr;
   // Both keys are hashed and the kind picks among the sets, which keeps the
   // kind decode out of the hash ahead of the index read.
   sur_wot_hash #(
-    .KEY_W(KEY_W),
-    .SET_W(SET_W)
+      .KEY_W(KEY_W),
+      .SET_W(SET_W)
   ) u_hash_client (
-    .key(p0_client_key),
-    .set0(p0_b_set0),
-    .set1(p0_b_set1)
+      .key (p0_client_key),
+      .set0(p0_b_set0),
+      .set1(p0_b_set1)
   );
 
   sur_wot_hash #(
-    .KEY_W(KEY_W),
-    .SET_W(SET_W)
+      .KEY_W(KEY_W),
+      .SET_W(SET_W)
   ) u_hash_orig (
-    .key(p0_orig_key),
-    .set0(p0_orig_set0),
-    .set1(p0_orig_set1)
+      .key (p0_orig_key),
+      .set0(p0_orig_set0),
+      .set1(p0_orig_set1)
   );
 
   assign p0_a_set0 = p0_new ? p0_b_set0 : p0_orig_set0;
@@ -380,79 +371,76 @@ output [15:0] wot_ecc_addr;
 
   // the insert buckets are those of the client order ID, key A of a new order
   // and key B of a replace
-  assign p0_op[OP_KEY_A +: KEY_W]              = p0_key_a;
-  assign p0_op[OP_KEY_B +: KEY_W]              = p0_client_key;
-  assign p0_op[OP_SET0 +: SET_W]               = p0_b_set0;
-  assign p0_op[OP_SET1 +: SET_W]               = p0_b_set1;
-  assign p0_op[OP_ACCOUNT +: SUR_ACCT_FIELD_W] = op_desc_p0[SUR_D_ACCOUNT +: SUR_ACCT_FIELD_W];
-  assign p0_op[OP_SYMBOL +: SUR_SYM_FIELD_W]   = op_desc_p0[SUR_D_SYMBOL +: SUR_SYM_FIELD_W];
-  assign p0_op[OP_SELL]                        = (op_desc_p0[SUR_D_SIDE +: 8] == SUR_SIDE_SELL);
-  assign p0_op[OP_MARKET]                      = (op_desc_p0[SUR_D_ORD_TYPE +: 8] == SUR_ORD_MARKET);
-  assign p0_op[OP_QTY +: SUR_QTY_W]            = op_desc_p0[SUR_D_QTY +: SUR_QTY_W];
-  assign p0_op[OP_GEN +: SUR_GEN_W]            = p0_token[SUR_HANDLE_W +: SUR_GEN_W];
+  assign p0_op[OP_KEY_A+:KEY_W] = p0_key_a;
+  assign p0_op[OP_KEY_B+:KEY_W] = p0_client_key;
+  assign p0_op[OP_SET0+:SET_W] = p0_b_set0;
+  assign p0_op[OP_SET1+:SET_W] = p0_b_set1;
+  assign p0_op[OP_ACCOUNT+:SUR_ACCT_FIELD_W] = op_desc_p0[SUR_D_ACCOUNT+:SUR_ACCT_FIELD_W];
+  assign p0_op[OP_SYMBOL+:SUR_SYM_FIELD_W] = op_desc_p0[SUR_D_SYMBOL+:SUR_SYM_FIELD_W];
+  assign p0_op[OP_SELL] = (op_desc_p0[SUR_D_SIDE+:8] == SUR_SIDE_SELL);
+  assign p0_op[OP_MARKET] = (op_desc_p0[SUR_D_ORD_TYPE+:8] == SUR_ORD_MARKET);
+  assign p0_op[OP_QTY+:SUR_QTY_W] = op_desc_p0[SUR_D_QTY+:SUR_QTY_W];
+  assign p0_op[OP_GEN+:SUR_GEN_W] = p0_token[SUR_HANDLE_W+:SUR_GEN_W];
 
-  assign cur_valid          = {st_valid, op_valid_p0};
-  assign cur_kind           = {st_kind, op_kind_p0};
-  assign cur_op             = {st_op, p0_op};
-  assign cur_a_found        = {st_a_found, ~p0_order & (p0_close | p0_read) & p0_fixed_ok};
-  assign cur_a_handle       = {st_a_handle, p0_order ? {SUR_HANDLE_W{1'b0}} : p0_fixed_handle};
-  assign cur_a_override     = {st_a_override, 1'b0};
-  assign cur_b_found        = {st_b_found, 1'b0};
-  assign cur_b_override     = {st_b_override, 1'b0};
-  assign cur_taken          = {st_taken, {2*WAYS{1'b0}}};
-  assign cur_taken_override = {st_taken_override, {2*WAYS{1'b0}}};
-  assign cur_rec            = {st_rec, {SUR_ORD_W{1'b0}}};
-  assign cur_rec_override   = {st_rec_override, 1'b0};
-  assign cur_pend           = {st_pend, {PEND_W{1'b0}}};
-  assign cur_pend_override  = {st_pend_override, 1'b0};
-  assign cur_rec_read       = {st_rec_read, 1'b0};
-  assign cur_dbe            = {st_dbe, 1'b0};
-  assign cur_sbe            = {st_sbe, 1'b0};
+  assign cur_valid = {st_valid, op_valid_p0};
+  assign cur_kind = {st_kind, op_kind_p0};
+  assign cur_op = {st_op, p0_op};
+  assign cur_a_found = {st_a_found, ~p0_order & (p0_close | p0_read) & p0_fixed_ok};
+  assign cur_a_handle = {st_a_handle, p0_order ? {SUR_HANDLE_W{1'b0}} : p0_fixed_handle};
+  assign cur_a_override = {st_a_override, 1'b0};
+  assign cur_b_found = {st_b_found, 1'b0};
+  assign cur_b_override = {st_b_override, 1'b0};
+  assign cur_taken = {st_taken, {2 * WAYS{1'b0}}};
+  assign cur_taken_override = {st_taken_override, {2 * WAYS{1'b0}}};
+  assign cur_rec = {st_rec, {SUR_ORD_W{1'b0}}};
+  assign cur_rec_override = {st_rec_override, 1'b0};
+  assign cur_pend = {st_pend, {PEND_W{1'b0}}};
+  assign cur_pend_override = {st_pend_override, 1'b0};
+  assign cur_rec_read = {st_rec_read, 1'b0};
+  assign cur_dbe = {st_dbe, 1'b0};
+  assign cur_sbe = {st_sbe, 1'b0};
 
   // ---------------------------------------------------------------------
   // index: key A at P0, key B at P1 (replace)
   // ---------------------------------------------------------------------
 
   // Orders are at least two cycles apart, so the two reads never meet.
-  assign idx_rd_en   = (op_valid_p0 & p0_order)
-                     | (cur_valid[1] & (cur_kind[SUR_OP_W +: SUR_OP_W] == SUR_OP_REPLACE));
+  assign idx_rd_en = (op_valid_p0 & p0_order) | (cur_valid[1] & (cur_kind[SUR_OP_W+:SUR_OP_W] == SUR_OP_REPLACE));
   assign idx_rd_set0 = cur_valid[1] & (cur_kind[SUR_OP_W +: SUR_OP_W] == SUR_OP_REPLACE)
                      ? cur_op[OP_W + OP_SET0 +: SET_W] : p0_a_set0;
   assign idx_rd_set1 = cur_valid[1] & (cur_kind[SUR_OP_W +: SUR_OP_W] == SUR_OP_REPLACE)
                      ? cur_op[OP_W + OP_SET1 +: SET_W] : p0_a_set1;
 
   sur_wot_index #(
-    .INDEX_SETS(INDEX_SETS),
-    .WORD_W(IDX_W)
+      .INDEX_SETS(INDEX_SETS),
+      .WORD_W    (IDX_W)
   ) u_index (
-    .clk(clk),
-    .rst_n(rst_n),
-    .rd_en(idx_rd_en),
-    .rd_set0(idx_rd_set0),
-    .rd_set1(idx_rd_set1),
-    .rd_word(idx_rd_word),
-    .rd_double(idx_rd_double),
-    .wr_en(bus_idx_we),
-    .wr_sub(bus_idx_sub),
-    .wr_way(bus_idx_way),
-    .wr_set(bus_idx_set),
-    .wr_word(bus_idx_word),
-    .err_valid(idx_err_valid),
-    .err_double(idx_err_double),
-    .err_addr(idx_err_addr),
-    .stall_req(idx_stall),
-    .init_done(idx_init_done)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_en     (idx_rd_en),
+      .rd_set0   (idx_rd_set0),
+      .rd_set1   (idx_rd_set1),
+      .rd_word   (idx_rd_word),
+      .rd_double (idx_rd_double),
+      .wr_en     (bus_idx_we),
+      .wr_sub    (bus_idx_sub),
+      .wr_way    (bus_idx_way),
+      .wr_set    (bus_idx_set),
+      .wr_word   (bus_idx_word),
+      .err_valid (idx_err_valid),
+      .err_double(idx_err_double),
+      .err_addr  (idx_err_addr),
+      .stall_req (idx_stall),
+      .init_done (idx_init_done)
   );
 
   // way compare against the operation whose read returns now
   generate
     for (g = 0; g < 2 * WAYS; g = g + 1) begin : gen_way
-      wire [IDX_W-1:0] word = idx_rd_word[g*IDX_W +: IDX_W];
+      wire [IDX_W-1:0] word = idx_rd_word[g*IDX_W+:IDX_W];
       assign idx_way_valid[g] = word[IDX_VALID];
-      assign idx_hit_a[g] = word[IDX_VALID]
-                          & (word[IDX_KEY +: KEY_W] == cur_op[ST_A_DATA*OP_W + OP_KEY_A +: KEY_W]);
-      assign idx_hit_b[g] = word[IDX_VALID]
-                          & (word[IDX_KEY +: KEY_W] == cur_op[ST_B_DATA*OP_W + OP_KEY_B +: KEY_W]);
+      assign idx_hit_a[g]     = word[IDX_VALID] & (word[IDX_KEY+:KEY_W] == cur_op[ST_A_DATA*OP_W+OP_KEY_A+:KEY_W]);
+      assign idx_hit_b[g]     = word[IDX_VALID] & (word[IDX_KEY+:KEY_W] == cur_op[ST_B_DATA*OP_W+OP_KEY_B+:KEY_W]);
     end
   endgenerate
 
@@ -476,38 +464,38 @@ output [15:0] wot_ecc_addr;
 
   assign rec_rd_en   = cur_valid[ST_REC_READ] & cur_a_found[ST_REC_READ]
                      & (cur_kind[ST_REC_READ*SUR_OP_W +: SUR_OP_W] != SUR_OP_NEW);
-  assign rec_rd_addr = cur_a_handle[ST_REC_READ*SUR_HANDLE_W +: HANDLE_AW];
+  assign rec_rd_addr = cur_a_handle[ST_REC_READ*SUR_HANDLE_W+:HANDLE_AW];
 
   sur_wot_store #(
-    .ORDERS(ORDERS),
-    .PEND_W(PEND_W)
+      .ORDERS(ORDERS),
+      .PEND_W(PEND_W)
   ) u_store (
-    .clk(clk),
-    .rst_n(rst_n),
-    .rd_en(rec_rd_en),
-    .rd_addr(rec_rd_addr),
-    .rec_rd_data(rec_rd_data),
-    .rec_rd_single(rec_rd_single),
-    .rec_rd_double(rec_rd_double),
-    .pend_rd_data(pend_rd_data),
-    .pend_rd_single(pend_rd_single),
-    .pend_rd_double(pend_rd_double),
-    .rec_wr_en(bus_rec_we),
-    .rec_wr_addr(bus_rec_handle[HANDLE_AW-1:0]),
-    .rec_wr_data(bus_rec_data),
-    .pend_wr_en(bus_pend_we),
-    .pend_wr_addr(bus_pend_handle[HANDLE_AW-1:0]),
-    .pend_wr_data(bus_pend_data),
-    .rec_err_valid(rec_err_valid),
-    .rec_err_addr(rec_err_addr),
-    .rec_err_double(rec_err_double),
-    .pend_err_valid(pend_err_valid),
-    .pend_err_addr(pend_err_addr),
-    .pend_err_double(pend_err_double),
-    .rec_stall(rec_stall),
-    .rec_init_done(rec_init_done),
-    .pend_stall(pend_stall),
-    .pend_init_done(pend_init_done)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd_en          (rec_rd_en),
+      .rd_addr        (rec_rd_addr),
+      .rec_rd_data    (rec_rd_data),
+      .rec_rd_single  (rec_rd_single),
+      .rec_rd_double  (rec_rd_double),
+      .pend_rd_data   (pend_rd_data),
+      .pend_rd_single (pend_rd_single),
+      .pend_rd_double (pend_rd_double),
+      .rec_wr_en      (bus_rec_we),
+      .rec_wr_addr    (bus_rec_handle[HANDLE_AW-1:0]),
+      .rec_wr_data    (bus_rec_data),
+      .pend_wr_en     (bus_pend_we),
+      .pend_wr_addr   (bus_pend_handle[HANDLE_AW-1:0]),
+      .pend_wr_data   (bus_pend_data),
+      .rec_err_valid  (rec_err_valid),
+      .rec_err_addr   (rec_err_addr),
+      .rec_err_double (rec_err_double),
+      .pend_err_valid (pend_err_valid),
+      .pend_err_addr  (pend_err_addr),
+      .pend_err_double(pend_err_double),
+      .rec_stall      (rec_stall),
+      .rec_init_done  (rec_init_done),
+      .pend_stall     (pend_stall),
+      .pend_init_done (pend_init_done)
   );
 
   // ---------------------------------------------------------------------
@@ -516,44 +504,40 @@ output [15:0] wot_ecc_addr;
 
   generate
     for (k = 0; k < ST_LAST; k = k + 1) begin : gen_stage
-      wire [SUR_OP_W-1:0]     kind = cur_kind[k*SUR_OP_W +: SUR_OP_W];
-      wire                    is_new = cur_valid[k] & (kind == SUR_OP_NEW);
-      wire                    is_replace = cur_valid[k] & (kind == SUR_OP_REPLACE);
-      wire                    is_order = cur_valid[k] & ((kind == SUR_OP_NEW) | (kind == SUR_OP_CANCEL)
-                                                         | (kind == SUR_OP_REPLACE));
-      wire                    a_data = (k == ST_A_DATA) & is_order;
-      wire                    b_data = (k == ST_B_DATA) & is_replace;
-      wire                    taken_data = ((k == ST_A_DATA) & is_new) | b_data;
-      wire                    rec_data = (k == ST_REC_DATA) & cur_rec_read[k];
-      wire                    rec_issue = (k == ST_REC_READ) & rec_rd_en;
-      wire [2*WAYS-1:0]       in_taken_override = cur_taken_override[k*2*WAYS +: 2*WAYS];
-      wire                    a_override = cur_a_override[k];
-      wire                    b_override = cur_b_override[k];
-      wire                    mrg_a_found;
+      wire [SUR_OP_W-1:0] kind = cur_kind[k*SUR_OP_W+:SUR_OP_W];
+      wire is_new = cur_valid[k] & (kind == SUR_OP_NEW);
+      wire is_replace = cur_valid[k] & (kind == SUR_OP_REPLACE);
+      wire is_order = cur_valid[k] & ((kind == SUR_OP_NEW) | (kind == SUR_OP_CANCEL) | (kind == SUR_OP_REPLACE));
+      wire a_data = (k == ST_A_DATA) & is_order;
+      wire b_data = (k == ST_B_DATA) & is_replace;
+      wire taken_data = ((k == ST_A_DATA) & is_new) | b_data;
+      wire rec_data = (k == ST_REC_DATA) & cur_rec_read[k];
+      wire rec_issue = (k == ST_REC_READ) & rec_rd_en;
+      wire [2*WAYS-1:0] in_taken_override = cur_taken_override[k*2*WAYS+:2*WAYS];
+      wire a_override = cur_a_override[k];
+      wire b_override = cur_b_override[k];
+      wire mrg_a_found;
       wire [SUR_HANDLE_W-1:0] mrg_a_handle;
-      wire                    mrg_b_found;
-      wire [2*WAYS-1:0]       mrg_taken;
-      wire                    mrg_rec_override;
-      wire                    mrg_pend_override;
-      wire [SUR_ORD_W-1:0]    mrg_rec;
-      wire [PEND_W-1:0]       mrg_pend;
+      wire mrg_b_found;
+      wire [2*WAYS-1:0] mrg_taken;
+      wire mrg_rec_override;
+      wire mrg_pend_override;
+      wire [SUR_ORD_W-1:0] mrg_rec;
+      wire [PEND_W-1:0] mrg_pend;
 
-      assign mrg_a_found  = (a_data & ~a_override) ? idx_found_a : cur_a_found[k];
-      assign mrg_a_handle = (a_data & ~a_override) ? idx_handle_a
-                                                   : cur_a_handle[k*SUR_HANDLE_W +: SUR_HANDLE_W];
-      assign mrg_b_found  = (b_data & ~b_override) ? idx_found_b : cur_b_found[k];
+      assign mrg_a_found = (a_data & ~a_override) ? idx_found_a : cur_a_found[k];
+      assign mrg_a_handle = (a_data & ~a_override) ? idx_handle_a : cur_a_handle[k*SUR_HANDLE_W+:SUR_HANDLE_W];
+      assign mrg_b_found = (b_data & ~b_override) ? idx_found_b : cur_b_found[k];
       assign mrg_taken    = taken_data ? ((in_taken_override & cur_taken[k*2*WAYS +: 2*WAYS])
                                           | (~in_taken_override & idx_way_valid))
                                        : cur_taken[k*2*WAYS +: 2*WAYS];
 
       // Writes before the record read are in the table, so the read stage
       // drops whatever the handle matched earlier.
-      assign mrg_rec_override  = (k == ST_REC_READ) ? 1'b0 : cur_rec_override[k];
+      assign mrg_rec_override = (k == ST_REC_READ) ? 1'b0 : cur_rec_override[k];
       assign mrg_pend_override = (k == ST_REC_READ) ? 1'b0 : cur_pend_override[k];
-      assign mrg_rec  = (rec_data & ~cur_rec_override[k]) ? rec_rd_data
-                                                          : cur_rec[k*SUR_ORD_W +: SUR_ORD_W];
-      assign mrg_pend = (rec_data & ~cur_pend_override[k]) ? pend_rd_data
-                                                           : cur_pend[k*PEND_W +: PEND_W];
+      assign mrg_rec = (rec_data & ~cur_rec_override[k]) ? rec_rd_data : cur_rec[k*SUR_ORD_W+:SUR_ORD_W];
+      assign mrg_pend = (rec_data & ~cur_pend_override[k]) ? pend_rd_data : cur_pend[k*PEND_W+:PEND_W];
 
       assign nxt_rec_read[k] = (k == ST_REC_READ) ? rec_issue : cur_rec_read[k];
       assign nxt_dbe[k] = cur_dbe[k] | (a_data & (|idx_rd_double)) | (b_data & (|idx_rd_double))
@@ -561,52 +545,52 @@ output [15:0] wot_ecc_addr;
       assign nxt_sbe[k] = cur_sbe[k] | (rec_data & (rec_rd_single | pend_rd_single));
 
       sur_wot_snoop #(
-        .SET_W(SET_W),
-        .KEY_W(KEY_W),
-        .PEND_W(PEND_W)
+          .SET_W (SET_W),
+          .KEY_W (KEY_W),
+          .PEND_W(PEND_W)
       ) u_snoop (
-        .track_a(is_order),
-        .track_b(is_replace),
-        .track_bucket(is_new | is_replace),
-        .key_a(cur_op[k*OP_W + OP_KEY_A +: KEY_W]),
-        .key_b(cur_op[k*OP_W + OP_KEY_B +: KEY_W]),
-        .set0(cur_op[k*OP_W + OP_SET0 +: SET_W]),
-        .set1(cur_op[k*OP_W + OP_SET1 +: SET_W]),
-        .bus_idx_we(bus_idx_we),
-        .bus_idx_insert(bus_idx_insert),
-        .bus_idx_sub(bus_idx_sub),
-        .bus_idx_way(bus_idx_way),
-        .bus_idx_set(bus_idx_set),
-        .bus_idx_key(bus_idx_key),
-        .bus_idx_handle(bus_idx_handle),
-        .bus_rec_we(bus_rec_we),
-        .bus_rec_handle(bus_rec_handle),
-        .bus_rec_data(bus_rec_data),
-        .bus_pend_we(bus_pend_we),
-        .bus_pend_handle(bus_pend_handle),
-        .bus_pend_data(bus_pend_data),
-        .in_a_found(mrg_a_found),
-        .in_a_handle(mrg_a_handle),
-        .in_a_override(a_override),
-        .in_b_found(mrg_b_found),
-        .in_b_override(b_override),
-        .in_taken(mrg_taken),
-        .in_taken_override(in_taken_override),
-        .in_rec(mrg_rec),
-        .in_rec_override(mrg_rec_override),
-        .in_pend(mrg_pend),
-        .in_pend_override(mrg_pend_override),
-        .out_a_found(nxt_a_found[k]),
-        .out_a_handle(nxt_a_handle[k*SUR_HANDLE_W +: SUR_HANDLE_W]),
-        .out_a_override(nxt_a_override[k]),
-        .out_b_found(nxt_b_found[k]),
-        .out_b_override(nxt_b_override[k]),
-        .out_taken(nxt_taken[k*2*WAYS +: 2*WAYS]),
-        .out_taken_override(nxt_taken_override[k*2*WAYS +: 2*WAYS]),
-        .out_rec(nxt_rec[k*SUR_ORD_W +: SUR_ORD_W]),
-        .out_rec_override(nxt_rec_override[k]),
-        .out_pend(nxt_pend[k*PEND_W +: PEND_W]),
-        .out_pend_override(nxt_pend_override[k])
+          .track_a           (is_order),
+          .track_b           (is_replace),
+          .track_bucket      (is_new | is_replace),
+          .key_a             (cur_op[k*OP_W+OP_KEY_A+:KEY_W]),
+          .key_b             (cur_op[k*OP_W+OP_KEY_B+:KEY_W]),
+          .set0              (cur_op[k*OP_W+OP_SET0+:SET_W]),
+          .set1              (cur_op[k*OP_W+OP_SET1+:SET_W]),
+          .bus_idx_we        (bus_idx_we),
+          .bus_idx_insert    (bus_idx_insert),
+          .bus_idx_sub       (bus_idx_sub),
+          .bus_idx_way       (bus_idx_way),
+          .bus_idx_set       (bus_idx_set),
+          .bus_idx_key       (bus_idx_key),
+          .bus_idx_handle    (bus_idx_handle),
+          .bus_rec_we        (bus_rec_we),
+          .bus_rec_handle    (bus_rec_handle),
+          .bus_rec_data      (bus_rec_data),
+          .bus_pend_we       (bus_pend_we),
+          .bus_pend_handle   (bus_pend_handle),
+          .bus_pend_data     (bus_pend_data),
+          .in_a_found        (mrg_a_found),
+          .in_a_handle       (mrg_a_handle),
+          .in_a_override     (a_override),
+          .in_b_found        (mrg_b_found),
+          .in_b_override     (b_override),
+          .in_taken          (mrg_taken),
+          .in_taken_override (in_taken_override),
+          .in_rec            (mrg_rec),
+          .in_rec_override   (mrg_rec_override),
+          .in_pend           (mrg_pend),
+          .in_pend_override  (mrg_pend_override),
+          .out_a_found       (nxt_a_found[k]),
+          .out_a_handle      (nxt_a_handle[k*SUR_HANDLE_W+:SUR_HANDLE_W]),
+          .out_a_override    (nxt_a_override[k]),
+          .out_b_found       (nxt_b_found[k]),
+          .out_b_override    (nxt_b_override[k]),
+          .out_taken         (nxt_taken[k*2*WAYS+:2*WAYS]),
+          .out_taken_override(nxt_taken_override[k*2*WAYS+:2*WAYS]),
+          .out_rec           (nxt_rec[k*SUR_ORD_W+:SUR_ORD_W]),
+          .out_rec_override  (nxt_rec_override[k]),
+          .out_pend          (nxt_pend[k*PEND_W+:PEND_W]),
+          .out_pend_override (nxt_pend_override[k])
       );
     end
   endgenerate
@@ -614,7 +598,7 @@ output [15:0] wot_ecc_addr;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       st_valid <= {ST_LAST{1'b0}};
-      st_kind  <= {ST_LAST*SUR_OP_W{1'b0}};
+      st_kind  <= {ST_LAST * SUR_OP_W{1'b0}};
     end else begin
       st_valid <= cur_valid[ST_LAST-1:0];
       st_kind  <= cur_kind[ST_LAST*SUR_OP_W-1:0];
@@ -645,30 +629,29 @@ output [15:0] wot_ecc_addr;
 
   localparam D = ST_DECIDE;
 
-  wire [SUR_OP_W-1:0]     d_kind = cur_kind[D*SUR_OP_W +: SUR_OP_W];
-  wire [SET_W-1:0]        d_set0 = cur_op[D*OP_W + OP_SET0 +: SET_W];
-  wire [SET_W-1:0]        d_set1 = cur_op[D*OP_W + OP_SET1 +: SET_W];
-  wire [SUR_GEN_W-1:0]    d_token_gen = cur_op[D*OP_W + OP_GEN +: SUR_GEN_W];
-  wire                    d_new = cur_valid[D] & (d_kind == SUR_OP_NEW);
-  wire                    d_cancel = cur_valid[D] & (d_kind == SUR_OP_CANCEL);
-  wire                    d_replace = cur_valid[D] & (d_kind == SUR_OP_REPLACE);
-  wire                    d_close_kind = cur_valid[D] & is_close_kind(d_kind);
-  wire [SUR_ORD_W-1:0]    d_rec = nxt_rec[D*SUR_ORD_W +: SUR_ORD_W];
-  wire [2*WAYS-1:0]       d_taken = nxt_taken[D*2*WAYS +: 2*WAYS];
-  wire [2:0]              d_count0 = ways_taken(d_taken[WAYS-1:0]);
-  wire [2:0]              d_count1 = ways_taken(d_taken[2*WAYS-1:WAYS]);
-  wire                    d_place_sub = (d_count1 < d_count0);
-  wire [1:0]              d_place_way = d_place_sub ? lowest_free(d_taken[2*WAYS-1:WAYS])
-                                                    : lowest_free(d_taken[WAYS-1:0]);
-  wire [SET_W-1:0]        d_place_set = d_place_sub ? d_set1 : d_set0;
-  wire                    d_close;
-  wire [KEY_W-1:0]        d_close_key = {d_rec[SUR_ORD_SESSION +: SUR_SESSION_W], d_rec[SUR_ORD_CLORDID +: SUR_CLORDID_W]};
-  wire                    d_close_sub = d_rec[SUR_ORD_INDEX_WAY + WAY_SUB];
-  wire [1:0]              d_close_way = d_rec[SUR_ORD_INDEX_WAY +: 2];
-  wire [SET_W-1:0]        d_close_set0;
-  wire [SET_W-1:0]        d_close_set1;
-  wire [SET_W-1:0]        d_close_set = d_close_sub ? d_close_set1 : d_close_set0;
-  wire                    d_pass;
+  wire [ SUR_OP_W-1:0] d_kind = cur_kind[D*SUR_OP_W+:SUR_OP_W];
+  wire [    SET_W-1:0] d_set0 = cur_op[D*OP_W+OP_SET0+:SET_W];
+  wire [    SET_W-1:0] d_set1 = cur_op[D*OP_W+OP_SET1+:SET_W];
+  wire [SUR_GEN_W-1:0] d_token_gen = cur_op[D*OP_W+OP_GEN+:SUR_GEN_W];
+  wire                 d_new = cur_valid[D] & (d_kind == SUR_OP_NEW);
+  wire                 d_cancel = cur_valid[D] & (d_kind == SUR_OP_CANCEL);
+  wire                 d_replace = cur_valid[D] & (d_kind == SUR_OP_REPLACE);
+  wire                 d_close_kind = cur_valid[D] & is_close_kind(d_kind);
+  wire [SUR_ORD_W-1:0] d_rec = nxt_rec[D*SUR_ORD_W+:SUR_ORD_W];
+  wire [   2*WAYS-1:0] d_taken = nxt_taken[D*2*WAYS+:2*WAYS];
+  wire [          2:0] d_count0 = ways_taken(d_taken[WAYS-1:0]);
+  wire [          2:0] d_count1 = ways_taken(d_taken[2*WAYS-1:WAYS]);
+  wire                 d_place_sub = (d_count1 < d_count0);
+  wire [          1:0] d_place_way = d_place_sub ? lowest_free(d_taken[2*WAYS-1:WAYS]) : lowest_free(d_taken[WAYS-1:0]);
+  wire [    SET_W-1:0] d_place_set = d_place_sub ? d_set1 : d_set0;
+  wire                 d_close;
+  wire [    KEY_W-1:0] d_close_key = {d_rec[SUR_ORD_SESSION+:SUR_SESSION_W], d_rec[SUR_ORD_CLORDID+:SUR_CLORDID_W]};
+  wire                 d_close_sub = d_rec[SUR_ORD_INDEX_WAY+WAY_SUB];
+  wire [          1:0] d_close_way = d_rec[SUR_ORD_INDEX_WAY+:2];
+  wire [    SET_W-1:0] d_close_set0;
+  wire [    SET_W-1:0] d_close_set1;
+  wire [    SET_W-1:0] d_close_set = d_close_sub ? d_close_set1 : d_close_set0;
+  wire                 d_pass;
 
   // a close applies to the live order of the token's generation only
   assign d_close = d_close_kind & nxt_a_found[D] & ~cur_dbe[D]
@@ -676,12 +659,12 @@ output [15:0] wot_ecc_addr;
                  & (d_rec[SUR_ORD_GEN +: SUR_GEN_W] == d_token_gen);
 
   sur_wot_hash #(
-    .KEY_W(KEY_W),
-    .SET_W(SET_W)
+      .KEY_W(KEY_W),
+      .SET_W(SET_W)
   ) u_hash_close (
-    .key(d_close_key),
-    .set0(d_close_set0),
-    .set1(d_close_set1)
+      .key (d_close_key),
+      .set0(d_close_set0),
+      .set1(d_close_set1)
   );
 
   // ---------------------------------------------------------------------
@@ -690,24 +673,24 @@ output [15:0] wot_ecc_addr;
 
   localparam C = ST_CHECK;
 
-  wire [SUR_OP_W-1:0]  c_kind = cur_kind[C*SUR_OP_W +: SUR_OP_W];
-  wire [OP_W-1:0]      c_op = cur_op[C*OP_W +: OP_W];
-  wire [SUR_ORD_W-1:0] c_rec = nxt_rec[C*SUR_ORD_W +: SUR_ORD_W];
-  wire [PEND_W-1:0]    c_pend = nxt_pend[C*PEND_W +: PEND_W];
-  wire [2*WAYS-1:0]    c_taken = nxt_taken[C*2*WAYS +: 2*WAYS];
-  wire                 c_found_a = nxt_a_found[C];
-  wire                 c_found_b = nxt_b_found[C];
-  wire                 c_live = (c_rec[SUR_ORD_STATE +: SUR_STATE_W] != SUR_ST_FREE);
-  wire                 c_mismatch;
-  wire                 c_closing;
-  wire                 c_free;
-  wire                 c_close_a;
-  wire                 c_close_b;
-  wire [2*WAYS-1:0]    c_close_taken;
-  wire [2*WAYS-1:0]    c_taken_after;
-  reg  [SUR_REASON_W-1:0] reason_as_is_q;
-  reg  [SUR_REASON_W-1:0] reason_closed_q;
-  reg  [SUR_PRICE_W-1:0] order_price;
+  wire [      SUR_OP_W-1:0] c_kind = cur_kind[C*SUR_OP_W+:SUR_OP_W];
+  wire [          OP_W-1:0] c_op = cur_op[C*OP_W+:OP_W];
+  wire [     SUR_ORD_W-1:0] c_rec = nxt_rec[C*SUR_ORD_W+:SUR_ORD_W];
+  wire [        PEND_W-1:0] c_pend = nxt_pend[C*PEND_W+:PEND_W];
+  wire [        2*WAYS-1:0] c_taken = nxt_taken[C*2*WAYS+:2*WAYS];
+  wire                      c_found_a = nxt_a_found[C];
+  wire                      c_found_b = nxt_b_found[C];
+  wire                      c_live = (c_rec[SUR_ORD_STATE+:SUR_STATE_W] != SUR_ST_FREE);
+  wire                      c_mismatch;
+  wire                      c_closing;
+  wire                      c_free;
+  wire                      c_close_a;
+  wire                      c_close_b;
+  wire [        2*WAYS-1:0] c_close_taken;
+  wire [        2*WAYS-1:0] c_taken_after;
+  reg  [  SUR_REASON_W-1:0] reason_as_is_q;
+  reg  [  SUR_REASON_W-1:0] reason_closed_q;
+  reg  [   SUR_PRICE_W-1:0] order_price;
   reg  [SUR_NOTIONAL_W-1:0] order_notional;
 
   assign c_mismatch = (c_rec[SUR_ORD_ACCOUNT +: SUR_ACCT_FIELD_W] != c_op[OP_ACCOUNT +: SUR_ACCT_FIELD_W])
@@ -723,15 +706,15 @@ output [15:0] wot_ecc_addr;
 
   // The operation at P10 is never an order when this one is, so only a
   // close there can change the result. We check both ways and pick at P10.
-  assign c_close_a = d_close & (d_close_key == c_op[OP_KEY_A +: KEY_W]);
-  assign c_close_b = d_close & (d_close_key == c_op[OP_KEY_B +: KEY_W]);
+  assign c_close_a = d_close & (d_close_key == c_op[OP_KEY_A+:KEY_W]);
+  assign c_close_b = d_close & (d_close_key == c_op[OP_KEY_B+:KEY_W]);
 
   generate
     for (g = 0; g < 2 * WAYS; g = g + 1) begin : gen_close_way
-      localparam       WAY = g % WAYS;
-      localparam       SUB = g / WAYS;
+      localparam WAY = g % WAYS;
+      localparam SUB = g / WAYS;
       localparam [1:0] WAY_CODE = WAY[1:0];
-      wire [SET_W-1:0] bucket = (SUB == 0) ? c_op[OP_SET0 +: SET_W] : c_op[OP_SET1 +: SET_W];
+      wire [SET_W-1:0] bucket = (SUB == 0) ? c_op[OP_SET0+:SET_W] : c_op[OP_SET1+:SET_W];
       assign c_close_taken[g] = d_close & (d_close_sub == (SUB != 0)) & (d_close_way == WAY_CODE)
                               & (d_close_set == bucket);
     end
@@ -744,13 +727,28 @@ output [15:0] wot_ecc_addr;
       reason_as_is_q  <= SUR_RSN_NONE;
       reason_closed_q <= SUR_RSN_NONE;
     end else begin
-      reason_as_is_q  <= order_reason(c_kind & {SUR_OP_W{cur_valid[C]}}, nxt_dbe[C], c_found_a,
-                                      c_found_a & c_live, c_mismatch, c_closing,
-                                      c_found_b, &c_taken, c_free);
-      reason_closed_q <= order_reason(c_kind & {SUR_OP_W{cur_valid[C]}}, nxt_dbe[C],
-                                      c_found_a & ~c_close_a, c_found_a & ~c_close_a & c_live,
-                                      c_mismatch, c_closing, c_found_b & ~c_close_b,
-                                      &c_taken_after, c_free | d_close);
+      reason_as_is_q <= order_reason(
+          c_kind & {SUR_OP_W{cur_valid[C]}},
+          nxt_dbe[C],
+          c_found_a,
+          c_found_a & c_live,
+          c_mismatch,
+          c_closing,
+          c_found_b,
+          &c_taken,
+          c_free
+      );
+      reason_closed_q <= order_reason(
+          c_kind & {SUR_OP_W{cur_valid[C]}},
+          nxt_dbe[C],
+          c_found_a & ~c_close_a,
+          c_found_a & ~c_close_a & c_live,
+          c_mismatch,
+          c_closing,
+          c_found_b & ~c_close_b,
+          &c_taken_after,
+          c_free | d_close
+      );
     end
   end
 
@@ -768,16 +766,16 @@ output [15:0] wot_ecc_addr;
   // P10 results and P11 write intents
   // ---------------------------------------------------------------------
 
-  reg                   wr_idx;
-  reg                   wr_idx_sub;
-  reg  [1:0]            wr_idx_way;
-  reg  [SET_W-1:0]      wr_idx_set;
-  reg                   wr_rec;
-  reg                   wr_pend;
-  reg                   wr_close;
-  reg                   wr_alloc;
-  reg  [SUR_GEN_W-1:0]  wr_next_gen;
-  wire                  y_closed;
+  reg                  wr_idx;
+  reg                  wr_idx_sub;
+  reg  [          1:0] wr_idx_way;
+  reg  [    SET_W-1:0] wr_idx_set;
+  reg                  wr_rec;
+  reg                  wr_pend;
+  reg                  wr_close;
+  reg                  wr_alloc;
+  reg  [SUR_GEN_W-1:0] wr_next_gen;
+  wire                 y_closed;
 
   // The operation one ahead commits in this cycle, and only a close there
   // can change what this one finds.
@@ -807,7 +805,7 @@ output [15:0] wot_ecc_addr;
       wr_idx_sub  <= d_close ? d_close_sub : d_place_sub;
       wr_idx_way  <= d_close ? d_close_way : d_place_way;
       wr_idx_set  <= d_close ? d_close_set : d_place_set;
-      wr_next_gen <= d_rec[SUR_ORD_GEN +: SUR_GEN_W] + {{(SUR_GEN_W-1){1'b0}}, 1'b1};
+      wr_next_gen <= d_rec[SUR_ORD_GEN+:SUR_GEN_W] + {{(SUR_GEN_W - 1) {1'b0}}, 1'b1};
     end
   end
 
@@ -817,82 +815,81 @@ output [15:0] wot_ecc_addr;
 
   localparam L = ST_LAST;
 
-  wire [SUR_OP_W-1:0]     l_kind = cur_kind[L*SUR_OP_W +: SUR_OP_W];
-  wire [OP_W-1:0]         l_op = cur_op[L*OP_W +: OP_W];
+  wire [    SUR_OP_W-1:0] l_kind = cur_kind[L*SUR_OP_W+:SUR_OP_W];
+  wire [        OP_W-1:0] l_op = cur_op[L*OP_W+:OP_W];
   wire                    l_new = cur_valid[L] & (l_kind == SUR_OP_NEW);
   wire                    l_replace = cur_valid[L] & (l_kind == SUR_OP_REPLACE);
   wire                    l_read = cur_valid[L] & (l_kind == SUR_OP_CTL_ORDER_READ);
-  wire [SUR_ORD_W-1:0]    l_rec = cur_rec[L*SUR_ORD_W +: SUR_ORD_W];
-  wire [PEND_W-1:0]       l_pend = cur_pend[L*PEND_W +: PEND_W];
-  wire [SUR_HANDLE_W-1:0] l_handle = cur_a_handle[L*SUR_HANDLE_W +: SUR_HANDLE_W];
-  wire [KEY_W-1:0]        l_new_key = l_new ? l_op[OP_KEY_A +: KEY_W] : l_op[OP_KEY_B +: KEY_W];
-  wire [SUR_TOKEN_W-1:0]  l_target_token = {l_rec[SUR_ORD_GEN +: SUR_GEN_W], l_handle};
-  reg  [SUR_ORD_W-1:0]    l_soft_rec;
+  wire [   SUR_ORD_W-1:0] l_rec = cur_rec[L*SUR_ORD_W+:SUR_ORD_W];
+  wire [      PEND_W-1:0] l_pend = cur_pend[L*PEND_W+:PEND_W];
+  wire [SUR_HANDLE_W-1:0] l_handle = cur_a_handle[L*SUR_HANDLE_W+:SUR_HANDLE_W];
+  wire [       KEY_W-1:0] l_new_key = l_new ? l_op[OP_KEY_A+:KEY_W] : l_op[OP_KEY_B+:KEY_W];
+  wire [ SUR_TOKEN_W-1:0] l_target_token = {l_rec[SUR_ORD_GEN+:SUR_GEN_W], l_handle};
+  reg  [   SUR_ORD_W-1:0] l_soft_rec;
 
   assign spare_handle = spare_token[SUR_HANDLE_W-1:0];
-  assign spare_gen    = spare_token[SUR_HANDLE_W +: SUR_GEN_W];
+  assign spare_gen = spare_token[SUR_HANDLE_W+:SUR_GEN_W];
 
-  assign bus_commit      = cur_valid[L] & vdt_commit_p11;
-  assign bus_idx_we      = bus_commit & wr_idx;
-  assign bus_idx_insert  = wr_alloc;
-  assign bus_idx_sub     = wr_idx_sub;
-  assign bus_idx_way     = wr_idx_way;
-  assign bus_idx_set     = wr_idx_set;
+  assign bus_commit = cur_valid[L] & vdt_commit_p11;
+  assign bus_idx_we = bus_commit & wr_idx;
+  assign bus_idx_insert = wr_alloc;
+  assign bus_idx_sub = wr_idx_sub;
+  assign bus_idx_way = wr_idx_way;
+  assign bus_idx_set = wr_idx_set;
   assign bus_idx_key     = wr_alloc ? l_new_key : {l_rec[SUR_ORD_SESSION +: SUR_SESSION_W], l_rec[SUR_ORD_CLORDID +: SUR_CLORDID_W]};
-  assign bus_idx_handle  = wr_alloc ? spare_handle : l_handle;
-  assign bus_idx_word    = wr_alloc ? {spare_handle, l_new_key, 1'b1} : {IDX_W{1'b0}};
+  assign bus_idx_handle = wr_alloc ? spare_handle : l_handle;
+  assign bus_idx_word = wr_alloc ? {spare_handle, l_new_key, 1'b1} : {IDX_W{1'b0}};
 
-  assign bus_rec_we      = bus_commit & wr_rec;
-  assign bus_rec_handle  = wr_alloc ? spare_handle : l_handle;
+  assign bus_rec_we = bus_commit & wr_rec;
+  assign bus_rec_handle = wr_alloc ? spare_handle : l_handle;
 
   // new record of a new order or a replacement, or the freed record, which
   // keeps its last fields as software saw them
   always @* begin
     bus_rec_data = {SUR_ORD_W{1'b0}};
     if (wr_alloc) begin
-      bus_rec_data[SUR_ORD_STATE +: SUR_STATE_W]         = SUR_ST_SENT;
-      bus_rec_data[SUR_ORD_GEN +: SUR_GEN_W]             = spare_gen;
-      bus_rec_data[SUR_ORD_SESSION +: SUR_SESSION_W]     = l_new_key[SUR_CLORDID_W +: SUR_SESSION_W];
-      bus_rec_data[SUR_ORD_SIDE]                         = l_op[OP_SELL];
-      bus_rec_data[SUR_ORD_IS_MARKET]                    = l_op[OP_MARKET];
-      bus_rec_data[SUR_ORD_REPLACEMENT]                  = l_replace;
-      bus_rec_data[SUR_ORD_ACCOUNT +: SUR_ACCT_FIELD_W]  = l_op[OP_ACCOUNT +: SUR_ACCT_FIELD_W];
-      bus_rec_data[SUR_ORD_SYMBOL +: SUR_SYM_FIELD_W]    = l_op[OP_SYMBOL +: SUR_SYM_FIELD_W];
-      bus_rec_data[SUR_ORD_LINK +: SUR_HANDLE_W]         = l_replace ? l_handle : {SUR_HANDLE_W{1'b0}};
-      bus_rec_data[SUR_ORD_INDEX_WAY +: 2]               = wr_idx_way;
-      bus_rec_data[SUR_ORD_INDEX_WAY + WAY_SUB]          = wr_idx_sub;
-      bus_rec_data[SUR_ORD_QTY +: SUR_QTY_W]             = l_op[OP_QTY +: SUR_QTY_W];
-      bus_rec_data[SUR_ORD_LEAVES +: SUR_QTY_W]          = l_op[OP_QTY +: SUR_QTY_W];
-      bus_rec_data[SUR_ORD_PRICE +: SUR_PRICE_W]         = order_price;
-      bus_rec_data[SUR_ORD_RESERVED +: SUR_NOTIONAL_W]   = order_notional;
-      bus_rec_data[SUR_ORD_CLORDID +: SUR_CLORDID_W]     = l_new_key[SUR_CLORDID_W-1:0];
+      bus_rec_data[SUR_ORD_STATE+:SUR_STATE_W]        = SUR_ST_SENT;
+      bus_rec_data[SUR_ORD_GEN+:SUR_GEN_W]            = spare_gen;
+      bus_rec_data[SUR_ORD_SESSION+:SUR_SESSION_W]    = l_new_key[SUR_CLORDID_W+:SUR_SESSION_W];
+      bus_rec_data[SUR_ORD_SIDE]                      = l_op[OP_SELL];
+      bus_rec_data[SUR_ORD_IS_MARKET]                 = l_op[OP_MARKET];
+      bus_rec_data[SUR_ORD_REPLACEMENT]               = l_replace;
+      bus_rec_data[SUR_ORD_ACCOUNT+:SUR_ACCT_FIELD_W] = l_op[OP_ACCOUNT+:SUR_ACCT_FIELD_W];
+      bus_rec_data[SUR_ORD_SYMBOL+:SUR_SYM_FIELD_W]   = l_op[OP_SYMBOL+:SUR_SYM_FIELD_W];
+      bus_rec_data[SUR_ORD_LINK+:SUR_HANDLE_W]        = l_replace ? l_handle : {SUR_HANDLE_W{1'b0}};
+      bus_rec_data[SUR_ORD_INDEX_WAY+:2]              = wr_idx_way;
+      bus_rec_data[SUR_ORD_INDEX_WAY+WAY_SUB]         = wr_idx_sub;
+      bus_rec_data[SUR_ORD_QTY+:SUR_QTY_W]            = l_op[OP_QTY+:SUR_QTY_W];
+      bus_rec_data[SUR_ORD_LEAVES+:SUR_QTY_W]         = l_op[OP_QTY+:SUR_QTY_W];
+      bus_rec_data[SUR_ORD_PRICE+:SUR_PRICE_W]        = order_price;
+      bus_rec_data[SUR_ORD_RESERVED+:SUR_NOTIONAL_W]  = order_notional;
+      bus_rec_data[SUR_ORD_CLORDID+:SUR_CLORDID_W]    = l_new_key[SUR_CLORDID_W-1:0];
     end else begin
-      bus_rec_data = l_soft_rec;
-      bus_rec_data[SUR_ORD_STATE +: SUR_STATE_W]         = SUR_ST_FREE;
-      bus_rec_data[SUR_ORD_GEN +: SUR_GEN_W]             = wr_next_gen;
+      bus_rec_data                             = l_soft_rec;
+      bus_rec_data[SUR_ORD_STATE+:SUR_STATE_W] = SUR_ST_FREE;
+      bus_rec_data[SUR_ORD_GEN+:SUR_GEN_W]     = wr_next_gen;
     end
   end
 
-  assign bus_pend_we     = bus_commit & wr_pend;
+  assign bus_pend_we = bus_commit & wr_pend;
   assign bus_pend_handle = l_handle;
-  assign bus_pend_data   = wr_close ? {PEND_W{1'b0}}
-                                    : {l_replace ? spare_handle : {SUR_HANDLE_W{1'b0}}, l_replace, 1'b1};
+  assign bus_pend_data = wr_close ? {PEND_W{1'b0}} : {l_replace ? spare_handle : {SUR_HANDLE_W{1'b0}}, l_replace, 1'b1};
 
-  assign bus_take       = bus_commit & wr_alloc;
-  assign bus_give       = bus_commit & wr_close;
+  assign bus_take = bus_commit & wr_alloc;
+  assign bus_give = bus_commit & wr_close;
   assign bus_give_token = {wr_next_gen, l_handle};
 
   sur_wot_alloc #(
-    .ORDERS(ORDERS)
+      .ORDERS(ORDERS)
   ) u_alloc (
-    .clk(clk),
-    .rst_n(rst_n),
-    .take(bus_take),
-    .give(bus_give),
-    .give_token(bus_give_token),
-    .spare_valid(spare_valid),
-    .spare_token(spare_token),
-    .free_count(free_count)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .take       (bus_take),
+      .give       (bus_give),
+      .give_token (bus_give_token),
+      .spare_valid(spare_valid),
+      .spare_token(spare_token),
+      .free_count (free_count)
   );
 
   assign wot_token_p11      = (l_new | l_replace) ? spare_token : l_target_token;
@@ -902,50 +899,48 @@ output [15:0] wot_ecc_addr;
   always @* begin
     l_soft_rec = l_rec;
     if (l_pend[PEND_VALID]) begin
-      l_soft_rec[SUR_ORD_STATE +: SUR_STATE_W] = l_pend[PEND_REPLACE] ? SUR_ST_REPLACE_SENT
-                                                                      : SUR_ST_CANCEL_SENT;
-      if (l_pend[PEND_REPLACE])
-        l_soft_rec[SUR_ORD_LINK +: SUR_HANDLE_W] = l_pend[PEND_LINK +: SUR_HANDLE_W];
+      l_soft_rec[SUR_ORD_STATE+:SUR_STATE_W] = l_pend[PEND_REPLACE] ? SUR_ST_REPLACE_SENT : SUR_ST_CANCEL_SENT;
+      if (l_pend[PEND_REPLACE]) l_soft_rec[SUR_ORD_LINK+:SUR_HANDLE_W] = l_pend[PEND_LINK+:SUR_HANDLE_W];
     end
   end
 
   assign wot_ctl_done   = l_read;
-  assign wot_ctl_rdata  = {{(SUR_CTL_DATA_W-SUR_ORD_W){1'b0}}, l_soft_rec};
+  assign wot_ctl_rdata  = {{(SUR_CTL_DATA_W - SUR_ORD_W) {1'b0}}, l_soft_rec};
   assign wot_ctl_status = {~cur_a_found[L], 1'b0, cur_sbe[L], cur_dbe[L]};
 
   // ---------------------------------------------------------------------
   // ECC reports, stall and init
   // ---------------------------------------------------------------------
 
-  wire [ERR_SOURCES-1:0]           err_valid;
-  wire [ERR_SOURCES-1:0]           err_double;
+  wire [          ERR_SOURCES-1:0] err_valid;
+  wire [          ERR_SOURCES-1:0] err_double;
   wire [ERR_SOURCES*SUR_TID_W-1:0] err_table;
-  wire [ERR_SOURCES*16-1:0]        err_addr;
-  wire [15:0]                      rec_err_addr_wide;
-  wire [15:0]                      pend_err_addr_wide;
+  wire [       ERR_SOURCES*16-1:0] err_addr;
+  wire [                     15:0] rec_err_addr_wide;
+  wire [                     15:0] pend_err_addr_wide;
 
   // a pending word is part of its order record and reports as one
-  assign rec_err_addr_wide  = {{(16-HANDLE_AW){1'b0}}, rec_err_addr};
-  assign pend_err_addr_wide = {{(16-HANDLE_AW){1'b0}}, pend_err_addr};
+  assign rec_err_addr_wide  = {{(16 - HANDLE_AW) {1'b0}}, rec_err_addr};
+  assign pend_err_addr_wide = {{(16 - HANDLE_AW) {1'b0}}, pend_err_addr};
 
-  assign err_valid  = {pend_err_valid, rec_err_valid, idx_err_valid};
-  assign err_double = {pend_err_double, rec_err_double, idx_err_double};
-  assign err_table  = {SUR_TID_ORDER, SUR_TID_ORDER, {2*WAYS{SUR_TID_INDEX}}};
-  assign err_addr   = {pend_err_addr_wide, rec_err_addr_wide, idx_err_addr};
+  assign err_valid          = {pend_err_valid, rec_err_valid, idx_err_valid};
+  assign err_double         = {pend_err_double, rec_err_double, idx_err_double};
+  assign err_table          = {SUR_TID_ORDER, SUR_TID_ORDER, {2 * WAYS{SUR_TID_INDEX}}};
+  assign err_addr           = {pend_err_addr_wide, rec_err_addr_wide, idx_err_addr};
 
   sur_wot_errq #(
-    .SOURCES(ERR_SOURCES)
+      .SOURCES(ERR_SOURCES)
   ) u_errq (
-    .clk(clk),
-    .rst_n(rst_n),
-    .src_valid(err_valid),
-    .src_double(err_double),
-    .src_table(err_table),
-    .src_addr(err_addr),
-    .ecc_valid(wot_ecc_valid),
-    .ecc_double(wot_ecc_double),
-    .ecc_table(wot_ecc_table),
-    .ecc_addr(wot_ecc_addr)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .src_valid (err_valid),
+      .src_double(err_double),
+      .src_table (err_table),
+      .src_addr  (err_addr),
+      .ecc_valid (wot_ecc_valid),
+      .ecc_double(wot_ecc_double),
+      .ecc_table (wot_ecc_table),
+      .ecc_addr  (wot_ecc_addr)
   );
 
   assign wot_stall     = idx_stall | rec_stall | pend_stall;

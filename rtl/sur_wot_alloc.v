@@ -15,7 +15,7 @@ module sur_wot_alloc (
   free_count
 );
 
-`include "sur_defs.vh"
+  `include "sur_defs.vh"
 
   parameter ORDERS = 32768;
 
@@ -24,38 +24,38 @@ module sur_wot_alloc (
   localparam [CW-1:0] ORDERS_COUNT = ORDERS_WORD[CW-1:0];
   localparam [CW-1:0] COUNT_ONE = 1;
 
-  input                    clk;
-  input                    rst_n;
-  input                    take;
-  input                    give;
-  input  [SUR_TOKEN_W-1:0] give_token;
-  output                   spare_valid;
+  input clk;
+  input rst_n;
+  input take;
+  input give;
+  input [SUR_TOKEN_W-1:0] give_token;
+  output spare_valid;
   output [SUR_TOKEN_W-1:0] spare_token;
-  output [CW-1:0]          free_count;
+  output [CW-1:0] free_count;
 
-  reg  [CW-1:0]          fresh_next;
-  reg                    spare_valid_q;
-  reg  [SUR_TOKEN_W-1:0] spare_token_q;
-  reg  [CW-1:0]          free_count_q;
+  reg  [             CW-1:0] fresh_next;
+  reg                        spare_valid_q;
+  reg  [    SUR_TOKEN_W-1:0] spare_token_q;
+  reg  [             CW-1:0] free_count_q;
 
-  wire                   spare_open;
-  wire                   fresh_left;
-  wire                   from_fresh;
-  wire                   from_queue;
-  wire                   from_give;
-  wire                   queue_push;
-  wire                   queue_empty;
-  wire [SUR_TOKEN_W-1:0] queue_head;
+  wire                       spare_open;
+  wire                       fresh_left;
+  wire                       from_fresh;
+  wire                       from_queue;
+  wire                       from_give;
+  wire                       queue_push;
+  wire                       queue_empty;
+  wire [    SUR_TOKEN_W-1:0] queue_head;
   // the counter widened to a handle, upper bits always zero
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SUR_HANDLE_W+CW-1:0] fresh_wide;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [SUR_HANDLE_W-1:0] fresh_handle;
+  wire [   SUR_HANDLE_W-1:0] fresh_handle;
 
   // queue level and room are implied by the free count
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   queue_full;
-  wire [CW-1:0]          queue_count;
+  wire                       queue_full;
+  wire [             CW-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // refill order: counter, then queue, then a handle freed this cycle
@@ -102,18 +102,18 @@ module sur_wot_alloc (
   end
 
   sur_fifo #(
-    .WIDTH(SUR_TOKEN_W),
-    .DEPTH(ORDERS)
+      .WIDTH(SUR_TOKEN_W),
+      .DEPTH(ORDERS)
   ) u_recycle (
-    .clk(clk),
-    .rst_n(rst_n),
-    .push(queue_push),
-    .push_data(give_token),
-    .pop(from_queue),
-    .pop_data(queue_head),
-    .empty(queue_empty),
-    .full(queue_full),
-    .count(queue_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (queue_push),
+      .push_data(give_token),
+      .pop      (from_queue),
+      .pop_data (queue_head),
+      .empty    (queue_empty),
+      .full     (queue_full),
+      .count    (queue_count)
   );
 
   assign spare_valid = spare_valid_q;

@@ -17,37 +17,37 @@ module sur_wot_errq (
   ecc_addr
 );
 
-`include "sur_defs.vh"
+  `include "sur_defs.vh"
 
   parameter SOURCES = 10;
 
-  input                           clk;
-  input                           rst_n;
-  input  [SOURCES-1:0]            src_valid;
-  input  [SOURCES-1:0]            src_double;
-  input  [SOURCES*SUR_TID_W-1:0]  src_table;
-  input  [SOURCES*16-1:0]         src_addr;
-  output                          ecc_valid;
-  output                          ecc_double;
-  output [SUR_TID_W-1:0]          ecc_table;
-  output [15:0]                   ecc_addr;
+  input clk;
+  input rst_n;
+  input [SOURCES-1:0] src_valid;
+  input [SOURCES-1:0] src_double;
+  input [SOURCES*SUR_TID_W-1:0] src_table;
+  input [SOURCES*16-1:0] src_addr;
+  output ecc_valid;
+  output ecc_double;
+  output [SUR_TID_W-1:0] ecc_table;
+  output [15:0] ecc_addr;
 
-  reg  [SOURCES-1:0]           slot_valid;
-  reg  [SOURCES-1:0]           slot_double;
-  reg  [SOURCES*SUR_TID_W-1:0] slot_table;
-  reg  [SOURCES*16-1:0]        slot_addr;
-  reg  [SOURCES-1:0]           grant;
-  reg                          ecc_valid_q;
-  reg                          ecc_double_q;
-  reg  [SUR_TID_W-1:0]         ecc_table_q;
-  reg  [15:0]                  ecc_addr_q;
-  reg  [SUR_TID_W-1:0]         grant_table;
-  reg  [15:0]                  grant_addr;
-  wire [SOURCES-1:0]           waiting_double;
-  wire [SOURCES-1:0]           keep;
-  wire [SOURCES-1:0]           take;
+  reg     [          SOURCES-1:0] slot_valid;
+  reg     [          SOURCES-1:0] slot_double;
+  reg     [SOURCES*SUR_TID_W-1:0] slot_table;
+  reg     [       SOURCES*16-1:0] slot_addr;
+  reg     [          SOURCES-1:0] grant;
+  reg                             ecc_valid_q;
+  reg                             ecc_double_q;
+  reg     [        SUR_TID_W-1:0] ecc_table_q;
+  reg     [                 15:0] ecc_addr_q;
+  reg     [        SUR_TID_W-1:0] grant_table;
+  reg     [                 15:0] grant_addr;
+  wire    [          SOURCES-1:0] waiting_double;
+  wire    [          SOURCES-1:0] keep;
+  wire    [          SOURCES-1:0] take;
 
-  integer s;
+  integer                         s;
 
   // grant: lowest waiting double, else lowest waiting single
   assign waiting_double = slot_valid & slot_double;
@@ -56,7 +56,7 @@ module sur_wot_errq (
     grant = {SOURCES{1'b0}};
     for (s = SOURCES - 1; s >= 0; s = s - 1) begin
       if (slot_valid[s] && (slot_double[s] || waiting_double == {SOURCES{1'b0}})) begin
-        grant = {SOURCES{1'b0}};
+        grant    = {SOURCES{1'b0}};
         grant[s] = 1'b1;
       end
     end
@@ -67,8 +67,8 @@ module sur_wot_errq (
     grant_addr  = 16'd0;
     for (s = 0; s < SOURCES; s = s + 1) begin
       if (grant[s]) begin
-        grant_table = slot_table[s*SUR_TID_W +: SUR_TID_W];
-        grant_addr  = slot_addr[s*16 +: 16];
+        grant_table = slot_table[s*SUR_TID_W+:SUR_TID_W];
+        grant_addr  = slot_addr[s*16+:16];
       end
     end
   end
@@ -90,8 +90,8 @@ module sur_wot_errq (
   always @(posedge clk) begin
     for (s = 0; s < SOURCES; s = s + 1) begin
       if (take[s]) begin
-        slot_table[s*SUR_TID_W +: SUR_TID_W] <= src_table[s*SUR_TID_W +: SUR_TID_W];
-        slot_addr[s*16 +: 16] <= src_addr[s*16 +: 16];
+        slot_table[s*SUR_TID_W+:SUR_TID_W] <= src_table[s*SUR_TID_W+:SUR_TID_W];
+        slot_addr[s*16+:16]                <= src_addr[s*16+:16];
       end
     end
   end

@@ -19,7 +19,7 @@ module sur_wot_index (
   init_done
 );
 
-`include "sur_defs.vh"
+  `include "sur_defs.vh"
 
   parameter INDEX_SETS = 8192;
   parameter WORD_W = 84;
@@ -29,23 +29,23 @@ module sur_wot_index (
   localparam TABLES = 2 * WAYS;
   localparam ADDR_SET_W = 13;
 
-  input                      clk;
-  input                      rst_n;
-  input                      rd_en;
-  input  [SET_W-1:0]         rd_set0;
-  input  [SET_W-1:0]         rd_set1;
+  input clk;
+  input rst_n;
+  input rd_en;
+  input [SET_W-1:0] rd_set0;
+  input [SET_W-1:0] rd_set1;
   output [TABLES*WORD_W-1:0] rd_word;
-  output [TABLES-1:0]        rd_double;
-  input                      wr_en;
-  input                      wr_sub;
-  input  [1:0]               wr_way;
-  input  [SET_W-1:0]         wr_set;
-  input  [WORD_W-1:0]        wr_word;
-  output [TABLES-1:0]        err_valid;
-  output [TABLES-1:0]        err_double;
-  output [TABLES*16-1:0]     err_addr;
-  output                     stall_req;
-  output                     init_done;
+  output [TABLES-1:0] rd_double;
+  input wr_en;
+  input wr_sub;
+  input [1:0] wr_way;
+  input [SET_W-1:0] wr_set;
+  input [WORD_W-1:0] wr_word;
+  output [TABLES-1:0] err_valid;
+  output [TABLES-1:0] err_double;
+  output [TABLES*16-1:0] err_addr;
+  output stall_req;
+  output init_done;
 
   wire [TABLES-1:0] table_stall;
   wire [TABLES-1:0] table_init_done;
@@ -58,19 +58,19 @@ module sur_wot_index (
       localparam [0:0] SUB_CODE = SUB[0];
       localparam [1:0] WAY_CODE = WAY[1:0];
 
-      wire [SET_W-1:0] read_set;
-      wire             write_here;
-      wire [SET_W-1:0] error_set;
+      wire [             SET_W-1:0] read_set;
+      wire                          write_here;
+      wire [             SET_W-1:0] error_set;
 
       // read status, scrub results and syndromes are not used by the index
       /* verilator lint_off UNUSEDSIGNAL */
-      wire             unused_rd_valid;
-      wire             unused_rd_single;
-      wire             unused_scrub_ack;
-      wire             unused_scrub_valid;
-      wire [SET_W-1:0] unused_scrub_addr;
-      wire             unused_scrub_single;
-      wire             unused_scrub_double;
+      wire                          unused_rd_valid;
+      wire                          unused_rd_single;
+      wire                          unused_scrub_ack;
+      wire                          unused_scrub_valid;
+      wire [             SET_W-1:0] unused_scrub_addr;
+      wire                          unused_scrub_single;
+      wire                          unused_scrub_double;
       wire [8*((WORD_W+63)/64)-1:0] unused_scrub_syndrome;
       wire [8*((WORD_W+63)/64)-1:0] unused_err_syndrome;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -79,43 +79,43 @@ module sur_wot_index (
       assign write_here = wr_en & (wr_sub == SUB_CODE) & (wr_way == WAY_CODE);
 
       sur_tbl #(
-        .DEPTH(INDEX_SETS),
-        .DATA_W(WORD_W),
-        .BUF_DEPTH(SUR_TBL_BUF),
-        .LATE_WRITES(SUR_TBL_LATE)
+          .DEPTH      (INDEX_SETS),
+          .DATA_W     (WORD_W),
+          .BUF_DEPTH  (SUR_TBL_BUF),
+          .LATE_WRITES(SUR_TBL_LATE)
       ) u_tbl (
-        .clk(clk),
-        .rst_n(rst_n),
-        .rd_en(rd_en),
-        .rd_addr(read_set),
-        .rd_valid(unused_rd_valid),
-        .rd_data(rd_word[g*WORD_W +: WORD_W]),
-        .rd_single(unused_rd_single),
-        .rd_double(rd_double[g]),
-        .wr_en(write_here),
-        .wr_addr(wr_set),
-        .wr_data(wr_word),
-        .scrub_req(1'b0),
-        .scrub_addr({SET_W{1'b0}}),
-        .scrub_ack(unused_scrub_ack),
-        .scrub_valid(unused_scrub_valid),
-        .scrub_result_addr(unused_scrub_addr),
-        .scrub_single(unused_scrub_single),
-        .scrub_double(unused_scrub_double),
-        .scrub_syndrome(unused_scrub_syndrome),
-        .err_valid(err_valid[g]),
-        .err_addr(error_set),
-        .err_double(err_double[g]),
-        .err_syndrome(unused_err_syndrome),
-        .stall_req(table_stall[g]),
-        .init_done(table_init_done[g])
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .rd_en            (rd_en),
+          .rd_addr          (read_set),
+          .rd_valid         (unused_rd_valid),
+          .rd_data          (rd_word[g*WORD_W+:WORD_W]),
+          .rd_single        (unused_rd_single),
+          .rd_double        (rd_double[g]),
+          .wr_en            (write_here),
+          .wr_addr          (wr_set),
+          .wr_data          (wr_word),
+          .scrub_req        (1'b0),
+          .scrub_addr       ({SET_W{1'b0}}),
+          .scrub_ack        (unused_scrub_ack),
+          .scrub_valid      (unused_scrub_valid),
+          .scrub_result_addr(unused_scrub_addr),
+          .scrub_single     (unused_scrub_single),
+          .scrub_double     (unused_scrub_double),
+          .scrub_syndrome   (unused_scrub_syndrome),
+          .err_valid        (err_valid[g]),
+          .err_addr         (error_set),
+          .err_double       (err_double[g]),
+          .err_syndrome     (unused_err_syndrome),
+          .stall_req        (table_stall[g]),
+          .init_done        (table_init_done[g])
       );
 
       // reported address: sub-table in bit 15, set from bit 0
       if (SET_W < ADDR_SET_W) begin : gen_pad
-        assign err_addr[g*16 +: 16] = {SUB_CODE, 2'b00, {(ADDR_SET_W-SET_W){1'b0}}, error_set};
+        assign err_addr[g*16+:16] = {SUB_CODE, 2'b00, {(ADDR_SET_W - SET_W) {1'b0}}, error_set};
       end else begin : gen_full
-        assign err_addr[g*16 +: 16] = {SUB_CODE, 2'b00, error_set};
+        assign err_addr[g*16+:16] = {SUB_CODE, 2'b00, error_set};
       end
     end
   endgenerate

@@ -28,7 +28,7 @@ module sur_wot_store (
   pend_init_done
 );
 
-`include "sur_defs.vh"
+  `include "sur_defs.vh"
 
   parameter ORDERS = 32768;
   parameter PEND_W = 17;
@@ -37,47 +37,47 @@ module sur_wot_store (
   localparam REC_CHECK_W = 8 * ((SUR_ORD_W + 63) / 64);
   localparam PEND_CHECK_W = 8 * ((PEND_W + 63) / 64);
 
-  input                  clk;
-  input                  rst_n;
-  input                  rd_en;
-  input  [AW-1:0]        rd_addr;
+  input clk;
+  input rst_n;
+  input rd_en;
+  input [AW-1:0] rd_addr;
   output [SUR_ORD_W-1:0] rec_rd_data;
-  output                 rec_rd_single;
-  output                 rec_rd_double;
-  output [PEND_W-1:0]    pend_rd_data;
-  output                 pend_rd_single;
-  output                 pend_rd_double;
-  input                  rec_wr_en;
-  input  [AW-1:0]        rec_wr_addr;
-  input  [SUR_ORD_W-1:0] rec_wr_data;
-  input                  pend_wr_en;
-  input  [AW-1:0]        pend_wr_addr;
-  input  [PEND_W-1:0]    pend_wr_data;
-  output                 rec_err_valid;
-  output [AW-1:0]        rec_err_addr;
-  output                 rec_err_double;
-  output                 pend_err_valid;
-  output [AW-1:0]        pend_err_addr;
-  output                 pend_err_double;
-  output                 rec_stall;
-  output                 rec_init_done;
-  output                 pend_stall;
-  output                 pend_init_done;
+  output rec_rd_single;
+  output rec_rd_double;
+  output [PEND_W-1:0] pend_rd_data;
+  output pend_rd_single;
+  output pend_rd_double;
+  input rec_wr_en;
+  input [AW-1:0] rec_wr_addr;
+  input [SUR_ORD_W-1:0] rec_wr_data;
+  input pend_wr_en;
+  input [AW-1:0] pend_wr_addr;
+  input [PEND_W-1:0] pend_wr_data;
+  output rec_err_valid;
+  output [AW-1:0] rec_err_addr;
+  output rec_err_double;
+  output pend_err_valid;
+  output [AW-1:0] pend_err_addr;
+  output pend_err_double;
+  output rec_stall;
+  output rec_init_done;
+  output pend_stall;
+  output pend_init_done;
 
   // read status, scrub results and syndromes are not used here
   /* verilator lint_off UNUSEDSIGNAL */
   wire                    rec_rd_valid;
   wire                    rec_scrub_ack;
   wire                    rec_scrub_valid;
-  wire [AW-1:0]           rec_scrub_addr;
+  wire [          AW-1:0] rec_scrub_addr;
   wire                    rec_scrub_single;
   wire                    rec_scrub_double;
-  wire [REC_CHECK_W-1:0]  rec_scrub_syndrome;
-  wire [REC_CHECK_W-1:0]  rec_err_syndrome;
+  wire [ REC_CHECK_W-1:0] rec_scrub_syndrome;
+  wire [ REC_CHECK_W-1:0] rec_err_syndrome;
   wire                    pend_rd_valid;
   wire                    pend_scrub_ack;
   wire                    pend_scrub_valid;
-  wire [AW-1:0]           pend_scrub_addr;
+  wire [          AW-1:0] pend_scrub_addr;
   wire                    pend_scrub_single;
   wire                    pend_scrub_double;
   wire [PEND_CHECK_W-1:0] pend_scrub_syndrome;
@@ -85,69 +85,69 @@ module sur_wot_store (
   /* verilator lint_on UNUSEDSIGNAL */
 
   sur_tbl #(
-    .DEPTH(ORDERS),
-    .DATA_W(SUR_ORD_W),
-    .BUF_DEPTH(SUR_TBL_BUF),
-    .LATE_WRITES(SUR_TBL_LATE)
+      .DEPTH      (ORDERS),
+      .DATA_W     (SUR_ORD_W),
+      .BUF_DEPTH  (SUR_TBL_BUF),
+      .LATE_WRITES(SUR_TBL_LATE)
   ) u_rec (
-    .clk(clk),
-    .rst_n(rst_n),
-    .rd_en(rd_en),
-    .rd_addr(rd_addr),
-    .rd_valid(rec_rd_valid),
-    .rd_data(rec_rd_data),
-    .rd_single(rec_rd_single),
-    .rd_double(rec_rd_double),
-    .wr_en(rec_wr_en),
-    .wr_addr(rec_wr_addr),
-    .wr_data(rec_wr_data),
-    .scrub_req(1'b0),
-    .scrub_addr({AW{1'b0}}),
-    .scrub_ack(rec_scrub_ack),
-    .scrub_valid(rec_scrub_valid),
-    .scrub_result_addr(rec_scrub_addr),
-    .scrub_single(rec_scrub_single),
-    .scrub_double(rec_scrub_double),
-    .scrub_syndrome(rec_scrub_syndrome),
-    .err_valid(rec_err_valid),
-    .err_addr(rec_err_addr),
-    .err_double(rec_err_double),
-    .err_syndrome(rec_err_syndrome),
-    .stall_req(rec_stall),
-    .init_done(rec_init_done)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_en            (rd_en),
+      .rd_addr          (rd_addr),
+      .rd_valid         (rec_rd_valid),
+      .rd_data          (rec_rd_data),
+      .rd_single        (rec_rd_single),
+      .rd_double        (rec_rd_double),
+      .wr_en            (rec_wr_en),
+      .wr_addr          (rec_wr_addr),
+      .wr_data          (rec_wr_data),
+      .scrub_req        (1'b0),
+      .scrub_addr       ({AW{1'b0}}),
+      .scrub_ack        (rec_scrub_ack),
+      .scrub_valid      (rec_scrub_valid),
+      .scrub_result_addr(rec_scrub_addr),
+      .scrub_single     (rec_scrub_single),
+      .scrub_double     (rec_scrub_double),
+      .scrub_syndrome   (rec_scrub_syndrome),
+      .err_valid        (rec_err_valid),
+      .err_addr         (rec_err_addr),
+      .err_double       (rec_err_double),
+      .err_syndrome     (rec_err_syndrome),
+      .stall_req        (rec_stall),
+      .init_done        (rec_init_done)
   );
 
   sur_tbl #(
-    .DEPTH(ORDERS),
-    .DATA_W(PEND_W),
-    .BUF_DEPTH(SUR_TBL_BUF),
-    .LATE_WRITES(SUR_TBL_LATE)
+      .DEPTH      (ORDERS),
+      .DATA_W     (PEND_W),
+      .BUF_DEPTH  (SUR_TBL_BUF),
+      .LATE_WRITES(SUR_TBL_LATE)
   ) u_pend (
-    .clk(clk),
-    .rst_n(rst_n),
-    .rd_en(rd_en),
-    .rd_addr(rd_addr),
-    .rd_valid(pend_rd_valid),
-    .rd_data(pend_rd_data),
-    .rd_single(pend_rd_single),
-    .rd_double(pend_rd_double),
-    .wr_en(pend_wr_en),
-    .wr_addr(pend_wr_addr),
-    .wr_data(pend_wr_data),
-    .scrub_req(1'b0),
-    .scrub_addr({AW{1'b0}}),
-    .scrub_ack(pend_scrub_ack),
-    .scrub_valid(pend_scrub_valid),
-    .scrub_result_addr(pend_scrub_addr),
-    .scrub_single(pend_scrub_single),
-    .scrub_double(pend_scrub_double),
-    .scrub_syndrome(pend_scrub_syndrome),
-    .err_valid(pend_err_valid),
-    .err_addr(pend_err_addr),
-    .err_double(pend_err_double),
-    .err_syndrome(pend_err_syndrome),
-    .stall_req(pend_stall),
-    .init_done(pend_init_done)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_en            (rd_en),
+      .rd_addr          (rd_addr),
+      .rd_valid         (pend_rd_valid),
+      .rd_data          (pend_rd_data),
+      .rd_single        (pend_rd_single),
+      .rd_double        (pend_rd_double),
+      .wr_en            (pend_wr_en),
+      .wr_addr          (pend_wr_addr),
+      .wr_data          (pend_wr_data),
+      .scrub_req        (1'b0),
+      .scrub_addr       ({AW{1'b0}}),
+      .scrub_ack        (pend_scrub_ack),
+      .scrub_valid      (pend_scrub_valid),
+      .scrub_result_addr(pend_scrub_addr),
+      .scrub_single     (pend_scrub_single),
+      .scrub_double     (pend_scrub_double),
+      .scrub_syndrome   (pend_scrub_syndrome),
+      .err_valid        (pend_err_valid),
+      .err_addr         (pend_err_addr),
+      .err_double       (pend_err_double),
+      .err_syndrome     (pend_err_syndrome),
+      .stall_req        (pend_stall),
+      .init_done        (pend_init_done)
   );
 
 endmodule
