@@ -378,6 +378,53 @@ cycle. A report it cannot take is counted in ``NOTICE_DROPS``. The queue sends o
 queue of ``sur_vdt``. A single-bit report that ``sur_wot`` replaces, or that meets a waiting double of the same
 source, is lost without a count. That takes repeated errors from one source.
 
+Wash matcher interface
+----------------------
+
+``sur_wsh`` owns the wash store and the WASH_LOC words, and it decides the wash reasons and the gate cancels of
+every new order and replacement. It reads the launch bus like every unit and takes the following from its
+neighbours. Every signal is named for the stage at which it is valid.
+
+=========================  ===  ===========  ===================================================================
+Port                       Dir  Width        Meaning
+=========================  ===  ===========  ===================================================================
+``op_*_p0``                in                The launch bus. An event's handle is in its token field, or in
+                                             token 2 for ``SUR_OP_EV_REPL_SET``.
+``ctl_addr_p0``,           in   16, 512      Address and selection of a WASH read (``SUR_OP_CTL_WASH_READ``).
+``ctl_data_p0``
+``map_group_p3``           in   12           Group of the account record, from a register.
+``map_group_known_p3``     in   1            The account is below ``ACCOUNTS`` and its record was read without a
+                                             double-bit error, so the wash key is known and its words are used.
+``map_policy_p5``          in   2            Policy of that group.
+``wot_token_p11``          in   32           Token of the new order or replacement committing at P11.
+``wot_close_p10``          in   1            The event at P10 closes its order if it commits.
+``wot_unmark_p10``         in   1            The event at P10 clears its order's cancel-pending mark if it commits.
+``vdt_commit_p11``         in   1            The operation at P11 commits.
+``vdt_mark_p11``           in   1            The order at P11 is rejected with a reason that sends gate cancels.
+``wsh_fail_p10``,          out  1, 8         The lowest wash reason (0x2E to 0x32), or ``ECC`` for a double-bit
+``wsh_reason_p10``                           error in a word the order uses, from registers.
+``wsh_dbe_p10``            out  1            A double-bit error in a word the operation uses.
+``wsh_cancel_p10``         out  1            Gate cancels go out if ``wsh_reason_p10`` is the final reason.
+``wsh_cancel_mask_p11``    out  16           The crossing slots that get a gate cancel, valid with
+                                             ``vdt_mark_p11``.
+``wsh_cancel_slots_p11``   out  16 x 36      Token and session of each slot (``SUR_GC_*``), slot *i* at
+                                             ``[36i +: 36]``.
+``wsh_stall``              out  1            A write buffer asks for a stall.
+``wsh_init_done``          out  1            The init sweep of the unit's tables has ended.
+``wsh_ctl_*``              out  1, 512, 4    Done, data and status ``{bad, not found, single, double}`` of a
+                                             WASH read, at P11.
+``wsh_ecc_*``              out  1, 1, 4, 16  One ECC report a cycle, table ``WASH`` or ``WASH_LOC``.
+=========================  ===  ===========  ===================================================================
+
+``sur_map`` gives the group at P3 and locks the account of an order whose ``wsh_dbe_p10`` is set, like those of
+the other units. ``sur_vdt`` takes ``wsh_fail_p10`` and ``wsh_reason_p10`` into the verdict like any unit, and
+registers ``vdt_mark_p11`` when the order is clean, no other unit failed it and ``wsh_cancel_p10`` is set. With
+``vdt_mark_p11`` it keeps the mask and the slots in its gate-cancel queue, one entry per order, and sends one
+GATE_CANCEL beat per slot from the cycle in which the order's verdict reaches c24, in the cycles that verdicts
+leave free. The credit counts that queue like the egress queue, so the 16 cancels of every order in flight always
+find room. ``sur_csr`` accepts WASH reads, refuses WASH writes, and takes a fifth ECC report port. The event
+reconciler will drive ``wot_close_p10`` and ``wot_unmark_p10``. Until it is built they are tied low at the top.
+
 Not built yet
 -------------
 

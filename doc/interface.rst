@@ -881,14 +881,30 @@ alarm or notice is dropped, ``NOTICE_DROPS`` counts it and
 Wash matching
 =============
 
-The wash matcher is not built yet; this section specifies it.
-
 The gate keeps, for every group and symbol, the prices of the group's live orders,
 and it never forwards an order that would cross a live order of its own group on
 the opposite side. The wash store has 2 x 4,096 sets x 8 ways (32,768 group and
 symbol pairs with slack), placed by two-choice hashing. Each entry has 16 slots per
 side, and each slot holds a live order's token, session, price, a market flag and
 a cancel-pending mark. The group is the account record's group at launch.
+
+Every live order keeps the place of its slot (sub-table, set and way of its entry)
+in a WASH_LOC word at its handle, written when the order takes the slot. A close
+reads that word to find the slot, so events need neither the group nor the entry's
+key.
+
+.. table:: Wash slot (102 bits)
+
+   ========  ===========  ============================================================
+   Bits      Field        Content
+   ========  ===========  ============================================================
+   [0]       valid        The slot holds a live order.
+   [1]       pending      A gate cancel was sent for the order.
+   [2]       market       The order is a market order.
+   [6:3]     session      The order's session.
+   [38:7]    token        The order's token.
+   [101:39]  price        The descriptor's limit price, 0 for a market order.
+   ========  ===========  ============================================================
 
 Every accepted new order and every accepted replacement takes a slot on its side
 of the entry of (group, symbol), creating the entry when absent. A closed order
@@ -1026,6 +1042,7 @@ any lane failed.
    10  WASH      sub-table in bit 15, set in bits [11:0]
    11  BUCKET    account (account token bucket and repeat fingerprint)
    12  EXECID    set
+   13  WASH_LOC  handle
    ==  ========  =================================================================
 
 Words an operation uses
@@ -1044,15 +1061,16 @@ record is live with a matching generation (for the words after it).
    ================  ====================================================================
    NEW               ACCOUNT, LOCK word, LIMIT and GROUP named by the account record,
                      SYMBOL, both INDEX buckets of the new key, EXPOSURE, both POSITION
-                     sets, BUCKET, both WASH sets
+                     sets, BUCKET, both WASH sets (every way's key) and the WASH entry of
+                     the order's group and symbol when it exists
    REPLACE           As NEW, plus both INDEX buckets of the original key and the target's
                      ORDER record
    CANCEL            ACCOUNT, both INDEX buckets of the original key, the target's ORDER
                      record
    Failed packet     none
    Execution report  The ORDER record of its token, then EXPOSURE of the record's
-                     account, both POSITION sets of the record's account and symbol, both
-                     WASH sets of the exposure's working group and the symbol, and the
+                     account, both POSITION sets of the record's account and symbol, the
+                     WASH_LOC word of the handle and the WASH entry it names, and the
                      EXECID set (not for the second REPLACE_ACK operation).
                      REPLACE_REJECT also uses the original's ORDER record.
    REF_PRICE         SYMBOL
@@ -1426,6 +1444,9 @@ always executes with the values it captured.
                                ``NOT_FOUND`` and zero data when the pair has no entry.
    ORDER     7   yes   no      handle. For a ``FREE`` record only the state and
                                generation are meaningful.
+   WASH      10  yes   no      sub-table in bit 15, set in bits [11:0]. ``TBL_DATA[0]``
+                               selects the way in bits [2:0], the side in bit 3 (0
+                               buy, 1 sell) and the slot in bits [7:4].
    ========  ==  ====  ======  ==========================================================
 
 Atomic limit update
@@ -1498,6 +1519,9 @@ bit 0. Unlisted bits read as zero and are ignored on write.
    ORDER     [255:192]  price            Limit price, or the market bound *B*.
    ORDER     [319:256]  reservation      Reserved notional, leaves times price.
    ORDER     [383:320]  client order ID  Client order ID.
+   WASH      [25:0]     key              ``{group[11:0], symbol[13:0]}`` of the entry.
+   WASH      [26]       entry valid      The way holds an entry.
+   WASH      [133:32]   slot             The selected slot, as in `Wash matching`_.
    ========  =========  ===============  ==================================================
 
 Reset

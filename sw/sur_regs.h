@@ -61,5 +61,6 @@
 #define SUR_TID_EXPOSURE  5u
 #define SUR_TID_POSITION  6u
 #define SUR_TID_ORDER     7u
+#define SUR_TID_WASH      10u
 
 #endif

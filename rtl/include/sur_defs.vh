@@ -68,6 +68,7 @@ localparam SUR_P_RD_LIMIT = 2;
 localparam SUR_P_RD_GROUP = 2;
 localparam SUR_P_RD_RECORD = 3;
 localparam SUR_P_RD_WASH_TAG = 3;
+localparam SUR_P_RD_WASH_SLOT = 6;
 localparam SUR_P_RD_LATE = 6;
 localparam SUR_P_FORWARD = 9;
 localparam SUR_P_DECIDE = 10;
@@ -343,3 +344,33 @@ localparam SUR_ORD_PRICE = 192;
 localparam SUR_ORD_RESERVED = 256;
 localparam SUR_ORD_CLORDID = 320;
 localparam SUR_ORD_W = 384;
+
+// Wash store key and the place of an order's slot
+localparam SUR_WASH_KEY_W = SUR_GROUP_W + SUR_SYM_W;
+localparam SUR_WASH_SET_W = 12;
+localparam SUR_WASH_WAY_W = 3;
+localparam SUR_WASH_SLOT_W = 4;
+localparam SUR_WASH_LOC_W = 1 + SUR_WASH_SET_W + SUR_WASH_WAY_W;
+
+// Wash slot, 16 per side of an entry. Prices are positive, so 63 bits hold them.
+localparam SUR_WS_VALID = 0;
+localparam SUR_WS_PENDING = 1;
+localparam SUR_WS_MARKET = 2;
+localparam SUR_WS_SESSION = 3;
+localparam SUR_WS_TOKEN = 7;
+localparam SUR_WS_PRICE = 39;
+localparam SUR_WS_PRICE_W = 63;
+localparam SUR_WS_W = 102;
+
+// WASH table read: selection in TBL_DATA, result layout
+localparam SUR_WR_SEL_WAY = 0;
+localparam SUR_WR_SEL_SIDE = 3;
+localparam SUR_WR_SEL_SLOT = 4;
+localparam SUR_WR_KEY = 0;
+localparam SUR_WR_VALID = 26;
+localparam SUR_WR_SLOT = 32;
+
+// Gate cancel of one crossing slot, as the wash matcher hands it to the verdict unit
+localparam SUR_GC_TOKEN = 0;
+localparam SUR_GC_SESSION = 32;
+localparam SUR_GC_W = 36;
