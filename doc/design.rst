@@ -425,6 +425,41 @@ leave free. The credit counts that queue like the egress queue, so the 16 cancel
 find room. ``sur_csr`` accepts WASH reads, refuses WASH writes, and takes a fifth ECC report port. The event
 reconciler will drive ``wot_close_p10`` and ``wot_unmark_p10``. Until it is built they are tied low at the top.
 
+Throttle interface
+------------------
+
+``sur_thr`` owns the session and account token buckets, the repeat fingerprints and the kill switches. The account
+bucket and fingerprint share one BUCKET word per account (``SUR_BK_*``), read at P6 and written at P11 like the other
+late tables. The session buckets and the refill counter are flops.
+
+=========================  ===  ===========  ===================================================================
+Port                       Dir  Width        Meaning
+=========================  ===  ===========  ===================================================================
+``op_*_p0``                in                The launch bus, with ``op_time_p0`` for the repeat window.
+``time_ns``                in   64           Time of every cycle, for the refill counter.
+``evt_init_done``          in   1            The init sweep has ended. The refill starts at its rising edge.
+``csr_global_kill``,       in   1, 16        Kill switches.
+``csr_session_kill``
+``csr_thr_interval``,      in   32, 1        ``THR_INTERVAL`` and a pulse in the cycle it is written.
+``csr_thr_interval_we``
+``csr_thr_sess``,          in   32, 32       Bucket depths, 0 is off.
+``csr_thr_acct``
+``csr_repeat_ns``          in   64           ``REPEAT_NS``.
+``map_account_kill_p3``    in   1            Kill flag of the account record, from a register.
+``vdt_commit_p11``         in   1            The operation at P11 commits.
+``vdt_reason_p11``         in   8            Final reason of the order at P11, from a register. Tokens are
+                                             taken by this reason, so a token taken stays taken when a later
+                                             check rejects the order.
+``thr_fail_p10``,          out  1, 8         The lowest of the kill, throttle and repeat reasons, or ``ECC`` for
+``thr_reason_p10``                           a double-bit error in the BUCKET word, from registers.
+``thr_dbe_p10``            out  1            A double-bit error in the BUCKET word of an order.
+``thr_stall``,             out  1, 1         Write-buffer stall request and end of the init sweep.
+``thr_init_done``
+``thr_ecc_*``              out  1, 1, 4, 16  One ECC report a cycle, table ``BUCKET``.
+=========================  ===  ===========  ===================================================================
+
+Until ``sur_thr`` is wired in, ``sur_map`` keeps the kill switches. They move to ``sur_thr`` with the wiring.
+
 Not built yet
 -------------
 

@@ -374,3 +374,14 @@ localparam SUR_WR_SLOT = 32;
 localparam SUR_GC_TOKEN = 0;
 localparam SUR_GC_SESSION = 32;
 localparam SUR_GC_W = 36;
+
+// Account bucket word: token bucket and repeat fingerprint of one account
+localparam SUR_BK_DEFICIT = 0;
+localparam SUR_BK_MARK = 32;
+localparam SUR_BK_SYMBOL = 64;
+localparam SUR_BK_SIDE = 78;
+localparam SUR_BK_QTY = 79;
+localparam SUR_BK_PRICE = 111;
+localparam SUR_BK_TIME = 175;
+localparam SUR_BK_W = 239;
+localparam SUR_BUCKET_W = 32;
