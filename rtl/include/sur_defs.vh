@@ -98,6 +98,7 @@ localparam [SUR_OP_W-1:0] SUR_OP_CTL_LOCK_READ = 5'd25;
 localparam [SUR_OP_W-1:0] SUR_OP_CTL_EXP_READ = 5'd26;
 localparam [SUR_OP_W-1:0] SUR_OP_CTL_POS_READ = 5'd27;
 localparam [SUR_OP_W-1:0] SUR_OP_CTL_ORDER_READ = 5'd28;
+localparam [SUR_OP_W-1:0] SUR_OP_CTL_WASH_READ = 5'd29;
 
 // Descriptor message types, sides, order types
 localparam [7:0] SUR_MSG_NEW = 8'd1;
@@ -276,6 +277,7 @@ localparam [SUR_TID_W-1:0] SUR_TID_FREE = 4'd9;
 localparam [SUR_TID_W-1:0] SUR_TID_WASH = 4'd10;
 localparam [SUR_TID_W-1:0] SUR_TID_BUCKET = 4'd11;
 localparam [SUR_TID_W-1:0] SUR_TID_EXECID = 4'd12;
+localparam [SUR_TID_W-1:0] SUR_TID_WASH_LOC = 4'd13;
 
 // Control operations: data bus and address widths
 localparam SUR_CTL_DATA_W = 512;
