@@ -1,11 +1,13 @@
 // Verdict merge, c24 alignment, egress and reject formatting
 //
-// We take the unit results at P10, register the commit for P11 and keep the
-// order's own fields in a context queue from P0. At P21 the beat is formatted
-// and loaded into the output register of its stream, or queued behind earlier
-// beats when the stream is stalled, so it is on the port in exactly c24 while
-// both outputs are ready. Ingress credit is granted only while each queue has
-// room for every order in flight, so no verdict ever finds its queue full.
+// We take the unit results at P10, register the commit and the final reason
+// for P11 and keep the order's own fields in a context queue from P0. At P21
+// the beat is formatted and loaded into the output register of its stream, or
+// queued behind earlier beats when the stream is stalled, so it is on the port
+// in exactly c24 while both outputs are ready. Gate cancels take the egress
+// register only in cycles that no verdict claims. Ingress credit is granted
+// only while each queue has room for every order in flight, so no verdict and
+// no gate cancel ever finds its queue full.
 module sur_vdt (
   clk,
   rst_n,
@@ -25,13 +27,22 @@ module sur_vdt (
   wot_reason_p10,
   exp_fail_p10,
   exp_reason_p10,
+  wsh_fail_p10,
+  wsh_reason_p10,
+  wsh_cancel_p10,
+  thr_fail_p10,
+  thr_reason_p10,
   wot_token_p11,
   wot_orig_token_p11,
+  wsh_cancel_mask_p11,
+  wsh_cancel_slots_p11,
   csr_ntc_valid,
   csr_ntc_data,
   evt_ntc_valid,
   evt_ntc_data,
   vdt_commit_p11,
+  vdt_mark_p11,
+  vdt_reason_p11,
   vdt_credit_ok,
   vdt_count_valid,
   vdt_count_reason,
@@ -71,13 +82,22 @@ module sur_vdt (
   input [SUR_REASON_W-1:0] wot_reason_p10;
   input exp_fail_p10;
   input [SUR_REASON_W-1:0] exp_reason_p10;
+  input wsh_fail_p10;
+  input [SUR_REASON_W-1:0] wsh_reason_p10;
+  input wsh_cancel_p10;
+  input thr_fail_p10;
+  input [SUR_REASON_W-1:0] thr_reason_p10;
   input [SUR_TOKEN_W-1:0] wot_token_p11;
   input [SUR_TOKEN_W-1:0] wot_orig_token_p11;
+  input [SUR_WASH_SLOTS-1:0] wsh_cancel_mask_p11;
+  input [SUR_WASH_SLOTS*SUR_GC_W-1:0] wsh_cancel_slots_p11;
   input csr_ntc_valid;
   input [127:0] csr_ntc_data;
   input evt_ntc_valid;
   input [127:0] evt_ntc_data;
   output vdt_commit_p11;
+  output vdt_mark_p11;
+  output [SUR_REASON_W-1:0] vdt_reason_p11;
   output vdt_credit_ok;
   output vdt_count_valid;
   output [SUR_REASON_W-1:0] vdt_count_reason;
@@ -96,6 +116,7 @@ module sur_vdt (
   // queue depths, each above the most orders that can be in flight from c0 to P21
   localparam EGR_QUEUE = 32;
   localparam REJ_QUEUE = 32;
+  localparam CANCEL_QUEUE = 32;
   localparam CONTEXT_QUEUE = 32;
 
   // Credit is registered, so it keeps room for a packet that completes in the
@@ -107,6 +128,7 @@ module sur_vdt (
   localparam EGR_W = EGR_BEAT_W + SUR_SESSION_W + SUR_STAMP_W;
   localparam EGR_CW = $clog2(EGR_QUEUE + 1);
   localparam REJ_CW = $clog2(REJ_QUEUE + 1);
+  localparam CANCEL_CW = $clog2(CANCEL_QUEUE + 1);
   localparam NTC_CW = $clog2(SUR_NOTICE_QUEUE + 1);
   localparam FLIGHT_W = 6;
   localparam SUM_W = FLIGHT_W + 2;
@@ -117,11 +139,11 @@ module sur_vdt (
 
   localparam [SUM_W-1:0] EGR_LIMIT = EGR_QUEUE - CREDIT_MARGIN;
   localparam [SUM_W-1:0] REJ_LIMIT = REJ_QUEUE - CREDIT_MARGIN;
+  localparam [SUM_W-1:0] CANCEL_LIMIT = CANCEL_QUEUE - CREDIT_MARGIN;
 
   // context fields
   localparam C_KIND = 0;
-  localparam C_REASON = C_KIND + SUR_OP_W;
-  localparam C_SESSION = C_REASON + SUR_REASON_W;
+  localparam C_SESSION = C_KIND + SUR_OP_W;
   localparam C_STAMP = C_SESSION + SUR_SESSION_W;
   localparam C_MSG = C_STAMP + SUR_STAMP_W;
   localparam C_SIDE = C_MSG + 8;
@@ -138,7 +160,8 @@ module sur_vdt (
   localparam R_REASON = 1;
   localparam R_TOKEN = R_REASON + SUR_REASON_W;
   localparam R_ORIG = R_TOKEN + SUR_TOKEN_W;
-  localparam RESULT_W = R_ORIG + SUR_TOKEN_W;
+  localparam R_CANCEL = R_ORIG + SUR_TOKEN_W;
+  localparam RESULT_W = R_CANCEL + 1;
 
   // ---------------------------------------------------------------------------
   // P0: operation class and order context
@@ -146,12 +169,14 @@ module sur_vdt (
 
   wire is_order;
   wire is_clean;
+  wire is_entry;
   wire is_ctl;
   wire is_event;
 
   assign is_order = op_valid_p0 && (op_kind_p0 == SUR_OP_NEW || op_kind_p0 == SUR_OP_CANCEL ||
                                     op_kind_p0 == SUR_OP_REPLACE || op_kind_p0 == SUR_OP_BAD);
   assign is_clean = is_order && (op_kind_p0 != SUR_OP_BAD) && (op_reason_p0 == SUR_RSN_NONE);
+  assign is_entry = is_clean && (op_kind_p0 == SUR_OP_NEW || op_kind_p0 == SUR_OP_REPLACE);
   assign is_ctl = op_valid_p0 && (op_kind_p0 >= SUR_OP_CTL_LOCK_CLEAR) && (op_kind_p0 <= SUR_OP_CTL_ORDER_READ);
   assign is_event = op_valid_p0 && (op_kind_p0 >= SUR_OP_EV_ACK) && (op_kind_p0 <= SUR_OP_EV_REF_PRICE);
 
@@ -180,7 +205,6 @@ module sur_vdt (
     op_desc_p0[SUR_D_MSG+:8],
     op_stamp_p0,
     op_session_p0,
-    op_reason_p0,
     op_kind_p0
   };
 
@@ -205,6 +229,7 @@ module sur_vdt (
 
   reg [    P_OUTPUT:1] verdict_at;
   reg [SUR_P_DECIDE:1] clean_at;
+  reg [SUR_P_DECIDE:1] entry_at;
   reg [SUR_P_DECIDE:1] ctl_at;
   reg [SUR_P_DECIDE:1] event_at;
 
@@ -212,57 +237,33 @@ module sur_vdt (
     if (!rst_n) begin
       verdict_at <= {P_OUTPUT{1'b0}};
       clean_at   <= {SUR_P_DECIDE{1'b0}};
+      entry_at   <= {SUR_P_DECIDE{1'b0}};
       ctl_at     <= {SUR_P_DECIDE{1'b0}};
       event_at   <= {SUR_P_DECIDE{1'b0}};
     end else begin
       verdict_at <= {verdict_at[P_OUTPUT-1:1], is_order};
       clean_at   <= {clean_at[SUR_P_DECIDE-1:1], is_clean};
+      entry_at   <= {entry_at[SUR_P_DECIDE-1:1], is_entry};
       ctl_at     <= {ctl_at[SUR_P_DECIDE-1:1], is_ctl};
       event_at   <= {event_at[SUR_P_DECIDE-1:1], is_event};
     end
+  end
+
+  // sanitizer reason of each stage, the one at P10 on top
+  localparam SCREEN_W = SUR_P_DECIDE * SUR_REASON_W;
+
+  reg [SCREEN_W-1:0] screen_line;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) screen_line <= {SCREEN_W{1'b0}};
+    else screen_line <= {screen_line[SCREEN_W-SUR_REASON_W-1:0], op_reason_p0};
   end
 
   // ---------------------------------------------------------------------------
   // P10: decision, P11: commit and reason
   // ---------------------------------------------------------------------------
 
-  wire unit_fail;
-  wire commit;
-  wire accept;
-
-  // exp_fail_p10 arrives late in the cycle, so it only meets the last gate
-  assign unit_fail = map_fail_p10 || ari_fail_p10 || wot_fail_p10 || exp_fail_p10;
-  assign commit    = ctl_at[SUR_P_DECIDE] || ((clean_at[SUR_P_DECIDE] || event_at[SUR_P_DECIDE]) && !unit_fail);
-  assign accept    = clean_at[SUR_P_DECIDE] && !unit_fail;
-
-  reg                    commit_p11;
-  reg                    accept_p11;
-  reg [SUR_REASON_W-1:0] map_reason_p11;
-  reg [SUR_REASON_W-1:0] ari_reason_p11;
-  reg [SUR_REASON_W-1:0] wot_reason_p11;
-  reg [SUR_REASON_W-1:0] exp_reason_p11;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      commit_p11     <= 1'b0;
-      accept_p11     <= 1'b0;
-      map_reason_p11 <= SUR_RSN_NONE;
-      ari_reason_p11 <= SUR_RSN_NONE;
-      wot_reason_p11 <= SUR_RSN_NONE;
-      exp_reason_p11 <= SUR_RSN_NONE;
-    end else begin
-      commit_p11     <= commit;
-      accept_p11     <= accept;
-      map_reason_p11 <= map_reason_p10;
-      ari_reason_p11 <= ari_reason_p10;
-      wot_reason_p11 <= wot_reason_p10;
-      exp_reason_p11 <= exp_reason_p10;
-    end
-  end
-
-  assign vdt_commit_p11 = commit_p11;
-
-  // lowest nonzero code among the units
+  // lowest nonzero code of two
   function [SUR_REASON_W-1:0] lower;
     input [SUR_REASON_W-1:0] first;
     input [SUR_REASON_W-1:0] second;
@@ -273,9 +274,61 @@ module sur_vdt (
     end
   endfunction
 
-  wire [SUR_REASON_W-1:0] unit_reason;
+  wire                    other_fail;
+  wire                    unit_fail;
+  wire                    commit;
+  wire                    accept;
+  wire                    mark;
+  wire [SUR_REASON_W-1:0] screen_reason;
+  wire [SUR_REASON_W-1:0] table_reason;
+  wire [SUR_REASON_W-1:0] late_reason;
+  wire [SUR_REASON_W-1:0] early_reason;
+  wire [SUR_REASON_W-1:0] final_reason;
 
-  assign unit_reason = lower(lower(map_reason_p11, ari_reason_p11), lower(wot_reason_p11, exp_reason_p11));
+  // exp_fail_p10 arrives late in the cycle, so it only meets the last gate
+  assign other_fail    = map_fail_p10 || ari_fail_p10 || wot_fail_p10 || thr_fail_p10;
+  assign unit_fail     = other_fail || wsh_fail_p10 || exp_fail_p10;
+  assign commit        = ctl_at[SUR_P_DECIDE] || ((clean_at[SUR_P_DECIDE] || event_at[SUR_P_DECIDE]) && !unit_fail);
+  assign accept        = clean_at[SUR_P_DECIDE] && !unit_fail;
+
+  // The wash reasons are the highest codes, so an order that no other unit
+  // failed ends with the reason of sur_wsh and sends its gate cancels.
+  assign mark          = entry_at[SUR_P_DECIDE] && wsh_cancel_p10 && !other_fail && !exp_fail_p10;
+
+  // the sanitizer reason wins over every unit reason, exp_reason_p10 goes last
+  assign screen_reason = lower(screen_line[SCREEN_W-1-:SUR_REASON_W], map_reason_p10);
+  assign table_reason  = lower(ari_reason_p10, wot_reason_p10);
+  assign late_reason   = lower(wsh_reason_p10, thr_reason_p10);
+  assign early_reason  = lower(screen_reason, lower(table_reason, late_reason));
+  assign final_reason  = (verdict_at[SUR_P_DECIDE] && !accept) ? lower(early_reason, exp_reason_p10) : SUR_RSN_NONE;
+
+  reg                    commit_p11;
+  reg                    accept_p11;
+  reg                    mark_p11;
+  reg [SUR_REASON_W-1:0] reason_p11;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_p11 <= 1'b0;
+      accept_p11 <= 1'b0;
+      mark_p11   <= 1'b0;
+      reason_p11 <= SUR_RSN_NONE;
+    end else begin
+      commit_p11 <= commit;
+      accept_p11 <= accept;
+      mark_p11   <= mark;
+      reason_p11 <= final_reason;
+    end
+  end
+
+  assign vdt_commit_p11 = commit_p11;
+  assign vdt_mark_p11   = mark_p11;
+  assign vdt_reason_p11 = reason_p11;
+
+  // an order with no crossing slot left has nothing to send
+  wire cancel_push_p11;
+
+  assign cancel_push_p11 = mark_p11 && (wsh_cancel_mask_p11 != {SUR_WASH_SLOTS{1'b0}});
 
   // results ride from P12 to the output stage, the oldest at the top
   localparam RESULT_STAGES = P_OUTPUT - P_RESULT + 1;
@@ -285,7 +338,10 @@ module sur_vdt (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) result_line <= {LINE_W{1'b0}};
-    else result_line <= {result_line[LINE_W-RESULT_W-1:0], wot_orig_token_p11, wot_token_p11, unit_reason, accept_p11};
+    else
+      result_line <= {
+        result_line[LINE_W-RESULT_W-1:0], cancel_push_p11, wot_orig_token_p11, wot_token_p11, reason_p11, accept_p11
+      };
   end
 
   // ---------------------------------------------------------------------------
@@ -302,17 +358,16 @@ module sur_vdt (
   wire                     entry;
   wire                     priced;
 
-  assign result = result_line[LINE_W-1-:RESULT_W];
-  assign verdict = verdict_at[P_OUTPUT];
+  assign result      = result_line[LINE_W-1-:RESULT_W];
+  assign verdict     = verdict_at[P_OUTPUT];
   assign context_pop = verdict;
-  assign accepted = result[R_ACCEPT];
-  assign kind = order_info[C_KIND+:SUR_OP_W];
-  assign session = order_info[C_SESSION+:SUR_SESSION_W];
-  assign stamp = order_info[C_STAMP+:SUR_STAMP_W];
-  assign reason      = (order_info[C_REASON +: SUR_REASON_W] != SUR_RSN_NONE) ? order_info[C_REASON +: SUR_REASON_W] :
-                       accepted ? SUR_RSN_NONE : result[R_REASON +: SUR_REASON_W];
-  assign entry = (kind == SUR_OP_NEW) || (kind == SUR_OP_REPLACE);
-  assign priced = entry && (order_info[C_TYPE+:8] == SUR_ORD_LIMIT);
+  assign accepted    = result[R_ACCEPT];
+  assign kind        = order_info[C_KIND+:SUR_OP_W];
+  assign session     = order_info[C_SESSION+:SUR_SESSION_W];
+  assign stamp       = order_info[C_STAMP+:SUR_STAMP_W];
+  assign reason      = result[R_REASON+:SUR_REASON_W];
+  assign entry       = (kind == SUR_OP_NEW) || (kind == SUR_OP_REPLACE);
+  assign priced      = entry && (order_info[C_TYPE+:8] == SUR_ORD_LIMIT);
 
   reg [7:0] egress_msg;
 
@@ -369,6 +424,50 @@ module sur_vdt (
   assign vdt_count_reason = count_reason;
 
   // ---------------------------------------------------------------------------
+  // Gate cancels
+  // ---------------------------------------------------------------------------
+
+  wire                     cancel_order_push;
+  wire                     cancel_send;
+  wire                     cancel_valid;
+  wire [   EGR_BEAT_W-1:0] cancel_fields;
+  wire [SUR_SESSION_W-1:0] cancel_dest;
+  wire [  SUR_STAMP_W-1:0] cancel_stamp;
+  wire [        EGR_W-1:0] cancel_beat;
+  wire [    CANCEL_CW-1:0] cancel_count;
+
+  // queue status that only the bound checker reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                     cancel_full;
+  wire                     cancel_order_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cancel_order_push = verdict && result[R_CANCEL];
+  assign cancel_beat       = {cancel_stamp, cancel_dest, cancel_fields};
+
+  sur_vdt_cancel #(
+      .DEPTH(CANCEL_QUEUE)
+  ) u_cancel (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slot_push   (cancel_push_p11),
+      .slot_mask   (wsh_cancel_mask_p11),
+      .slot_data   (wsh_cancel_slots_p11),
+      .order_push  (cancel_order_push),
+      .order_buy   (order_info[C_SIDE+:8] == SUR_SIDE_BUY),
+      .order_symbol(order_info[C_SYMBOL+:SUR_SYM_FIELD_W]),
+      .order_stamp (stamp),
+      .send        (cancel_send),
+      .cancel_valid(cancel_valid),
+      .cancel_beat (cancel_fields),
+      .cancel_dest (cancel_dest),
+      .cancel_stamp(cancel_stamp),
+      .slot_count  (cancel_count),
+      .slot_full   (cancel_full),
+      .order_full  (cancel_order_full)
+  );
+
+  // ---------------------------------------------------------------------------
   // Egress stream
   // ---------------------------------------------------------------------------
 
@@ -384,12 +483,14 @@ module sur_vdt (
   reg               egr_valid;
   reg  [ EGR_W-1:0] egr_out;
 
+  // a gate cancel goes out only in a cycle that no verdict can use
   assign egr_beat_valid = verdict && accepted;
   assign egr_beat       = {stamp, session, egress_beat};
   assign egr_load       = !egr_valid || m_egr_tready;
   assign egr_from_queue = egr_load && !egr_empty;
   assign egr_bypass     = egr_load && egr_empty && egr_beat_valid;
   assign egr_push       = egr_beat_valid && !egr_bypass;
+  assign cancel_send    = egr_load && egr_empty && !egr_beat_valid && cancel_valid;
 
   sur_fifo #(
       .WIDTH(EGR_W),
@@ -411,9 +512,10 @@ module sur_vdt (
       egr_valid <= 1'b0;
       egr_out   <= {EGR_W{1'b0}};
     end else if (egr_load) begin
-      egr_valid <= egr_from_queue || egr_bypass;
+      egr_valid <= egr_from_queue || egr_bypass || cancel_send;
       if (egr_from_queue) egr_out <= egr_head;
       else if (egr_bypass) egr_out <= egr_beat;
+      else if (cancel_send) egr_out <= cancel_beat;
     end
   end
 
@@ -581,13 +683,19 @@ module sur_vdt (
   // Credits
   // ---------------------------------------------------------------------------
 
-  // orders launched and not yet at the output stage
+  // orders launched and not yet at the output stage, and not yet at P11
   reg  [FLIGHT_W-1:0] flight;
+  reg  [FLIGHT_W-1:0] deciding;
   reg                 credit;
 
+  wire                committed;
+  wire [   SUM_W-1:0] coming;
   wire [   SUM_W-1:0] ahead;
   wire [   SUM_W-1:0] egr_need;
   wire [   SUM_W-1:0] rej_need;
+  wire [   SUM_W-1:0] cancel_need;
+
+  assign committed = verdict_at[SUR_P_COMMIT];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) flight <= {FLIGHT_W{1'b0}};
@@ -595,13 +703,23 @@ module sur_vdt (
     else if (verdict && !ing_valid_c2) flight <= flight - 1'b1;
   end
 
-  assign ahead    = {2'b00, flight} + {{(SUM_W - 1) {1'b0}}, ing_valid_c2} + {{(SUM_W - 1) {1'b0}}, ing_busy};
-  assign egr_need = ahead + {{(SUM_W - EGR_CW) {1'b0}}, egr_count};
-  assign rej_need = ahead + {{(SUM_W - REJ_CW) {1'b0}}, rej_count};
+  // The gate-cancel queue takes its entry at P11, so it counts the orders
+  // before P11 only and leaves the rest to the queue count.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) deciding <= {FLIGHT_W{1'b0}};
+    else if (ing_valid_c2 && !committed) deciding <= deciding + 1'b1;
+    else if (committed && !ing_valid_c2) deciding <= deciding - 1'b1;
+  end
+
+  assign coming      = {{(SUM_W - 1) {1'b0}}, ing_valid_c2} + {{(SUM_W - 1) {1'b0}}, ing_busy};
+  assign ahead       = {2'b00, flight} + coming;
+  assign egr_need    = ahead + {{(SUM_W - EGR_CW) {1'b0}}, egr_count};
+  assign rej_need    = ahead + {{(SUM_W - REJ_CW) {1'b0}}, rej_count};
+  assign cancel_need = {2'b00, deciding} + coming + {{(SUM_W - CANCEL_CW) {1'b0}}, cancel_count};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) credit <= 1'b0;
-    else credit <= (egr_need <= EGR_LIMIT) && (rej_need <= REJ_LIMIT);
+    else credit <= (egr_need <= EGR_LIMIT) && (rej_need <= REJ_LIMIT) && (cancel_need <= CANCEL_LIMIT);
   end
 
   assign vdt_credit_ok = credit;

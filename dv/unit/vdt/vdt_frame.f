@@ -5,6 +5,7 @@ rtl/sur_ing.v
 rtl/sur_ram_1r1w.v
 rtl/sur_fifo.v
 rtl/sur_evt.v
+rtl/sur_vdt_cancel.v
 rtl/sur_vdt.v
 -f dv/models/models.f
 dv/checkers/sur_ing_chk.sv
