@@ -32,5 +32,6 @@ rtl/sur_vdt.v
 rtl/sur_csr_axil.v
 rtl/sur_csr_count.v
 rtl/sur_csr_ecc.v
+rtl/sur_csr_cmd.v
 rtl/sur_csr.v
 rtl/sur_top.v

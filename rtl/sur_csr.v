@@ -1,11 +1,9 @@
 // Control and status registers
 //
 // Software reaches the registers through the AXI4-Lite slave in sur_csr_axil.
-// A write of TBL_CMD raises a table command towards the arbiter in sur_evt,
-// holds it until the arbiter takes it, and keeps TBL_STATUS.BUSY until the
-// unit that owns the table reports the command done. ECC reports and their
-// notices are handled in sur_csr_ecc, and the verdict counters in
-// sur_csr_count.
+// This module decodes the accesses and keeps the plain registers. Table
+// commands live in sur_csr_cmd, ECC reports and their notices in sur_csr_ecc,
+// and the verdict counters in sur_csr_count.
 module sur_csr (
   clk,
   rst_n,
@@ -182,13 +180,6 @@ module sur_csr (
   localparam [9:0] B_TBL_DATA = SUR_REG_TBL_DATA[15:6];
   localparam [5:0] B_REASON_COUNT = SUR_REG_REASON_COUNT[15:10];
 
-  // Address limits of the table commands at full size
-  localparam [16:0] ACCOUNT_DEPTH = SUR_ACCOUNTS;
-  localparam [16:0] LIMIT_DEPTH = SUR_LIMITS;
-  localparam [16:0] GROUP_DEPTH = SUR_GROUPS;
-  localparam [16:0] SYMBOL_DEPTH = SUR_SYMBOLS;
-  localparam [16:0] ORDER_DEPTH = SUR_ORDERS;
-
   // ---------------------------------------------------------------------------
   // AXI4-Lite slave
 
@@ -257,17 +248,16 @@ module sur_csr (
   reg [SUR_SESSION_W-1:0] seq_session;
   reg [SUR_SEQ_W-1:0] seq_value;
 
-  reg [SUR_TID_W-1:0] tbl_table;
-  reg tbl_write;
-  reg [15:0] tbl_addr;
-  reg [SUR_CTL_DATA_W-1:0] tbl_data;
-  reg tbl_busy;
-  reg tbl_req;
-  reg [SUR_OP_W-1:0] tbl_kind;
-  reg tbl_double;
-  reg tbl_single;
-  reg tbl_not_found;
-  reg tbl_bad;
+  wire [SUR_TID_W-1:0] tbl_table;
+  wire tbl_write;
+  wire [15:0] tbl_addr;
+  wire [SUR_CTL_DATA_W-1:0] tbl_data;
+  wire tbl_busy;
+  wire tbl_req;
+  wire tbl_double;
+  wire tbl_single;
+  wire tbl_not_found;
+  wire tbl_bad;
 
   // ---------------------------------------------------------------------------
   // Write decode
@@ -402,135 +392,42 @@ module sur_csr (
   // ---------------------------------------------------------------------------
   // Table commands
 
-  wire [SUR_TID_W-1:0] cmd_table;
-  wire cmd_write;
-  wire [16:0] cmd_addr;
-  reg cmd_bad;
-  reg [SUR_OP_W-1:0] cmd_kind;
-
-  assign cmd_table = wr_data[SUR_TBL_CMD_TABLE+:SUR_TID_W];
-  assign cmd_write = wr_data[SUR_TBL_CMD_WRITE];
-  assign cmd_addr  = {1'b0, tbl_addr};
-
-  // Unknown tables, writes of read-only tables and addresses past the
-  // full-size depth are refused here. The owning unit checks the depth of a
-  // reduced build and answers with its bad-command bit.
-  always @* begin
-    cmd_kind = SUR_OP_NONE;
-    cmd_bad  = 1'b0;
-    case (cmd_table)
-      SUR_TID_ACCOUNT: cmd_bad = (cmd_addr >= ACCOUNT_DEPTH);
-      SUR_TID_LIMIT:   cmd_bad = (cmd_addr >= LIMIT_DEPTH);
-      SUR_TID_GROUP:   cmd_bad = (cmd_addr >= GROUP_DEPTH);
-      SUR_TID_SYMBOL:  cmd_bad = (cmd_addr >= SYMBOL_DEPTH);
-      SUR_TID_LOCK: begin
-        cmd_kind = cmd_write ? SUR_OP_CTL_LOCK_CLEAR : SUR_OP_CTL_LOCK_READ;
-        cmd_bad  = (cmd_addr >= ACCOUNT_DEPTH);
-      end
-      SUR_TID_EXPOSURE: begin
-        cmd_kind = SUR_OP_CTL_EXP_READ;
-        cmd_bad  = cmd_write || (cmd_addr >= ACCOUNT_DEPTH);
-      end
-      SUR_TID_POSITION: begin
-        cmd_kind = SUR_OP_CTL_POS_READ;
-        cmd_bad  = cmd_write || (cmd_addr >= ACCOUNT_DEPTH);
-      end
-      SUR_TID_ORDER: begin
-        cmd_kind = SUR_OP_CTL_ORDER_READ;
-        cmd_bad  = cmd_write || (cmd_addr >= ORDER_DEPTH);
-      end
-      default:         cmd_bad = 1'b1;
-    endcase
-  end
-
-  // completion from the owner of the table
-  reg owner_done;
-  reg [SUR_CTL_DATA_W-1:0] owner_rdata;
-  reg [3:0] owner_status;
-
-  always @* begin
-    case (tbl_table)
-      SUR_TID_SYMBOL: begin
-        owner_done   = ari_ctl_done;
-        owner_rdata  = ari_ctl_rdata;
-        owner_status = ari_ctl_status;
-      end
-      SUR_TID_EXPOSURE, SUR_TID_POSITION: begin
-        owner_done   = exp_ctl_done;
-        owner_rdata  = exp_ctl_rdata;
-        owner_status = exp_ctl_status;
-      end
-      SUR_TID_ORDER: begin
-        owner_done   = wot_ctl_done;
-        owner_rdata  = wot_ctl_rdata;
-        owner_status = wot_ctl_status;
-      end
-      default: begin
-        owner_done   = map_ctl_done;
-        owner_rdata  = map_ctl_rdata;
-        owner_status = map_ctl_status;
-      end
-    endcase
-  end
-
-  wire tbl_finish;
-
-  assign tbl_finish = tbl_busy && !tbl_req && owner_done;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_table     <= {SUR_TID_W{1'b0}};
-      tbl_write     <= 1'b0;
-      tbl_addr      <= 16'd0;
-      tbl_busy      <= 1'b0;
-      tbl_req       <= 1'b0;
-      tbl_kind      <= SUR_OP_NONE;
-      tbl_double    <= 1'b0;
-      tbl_single    <= 1'b0;
-      tbl_not_found <= 1'b0;
-      tbl_bad       <= 1'b0;
-    end else begin
-      if (wr_tbl_cmd) begin
-        tbl_table     <= cmd_table;
-        tbl_write     <= cmd_write;
-        tbl_kind      <= cmd_kind;
-        tbl_busy      <= !cmd_bad;
-        tbl_req       <= !cmd_bad;
-        tbl_double    <= 1'b0;
-        tbl_single    <= 1'b0;
-        tbl_not_found <= 1'b0;
-        tbl_bad       <= cmd_bad;
-      end else begin
-        if (tbl_req && evt_ctl_ack) tbl_req <= 1'b0;
-        if (tbl_finish) begin
-          tbl_busy      <= 1'b0;
-          tbl_double    <= owner_status[0];
-          tbl_single    <= owner_status[1];
-          tbl_not_found <= owner_status[2];
-          tbl_bad       <= owner_status[3];
-        end
-      end
-
-      if (wr_tbl_addr) tbl_addr <= wr_data[15:0];
-    end
-  end
-
-  // table data
-  integer word_index;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_data <= {SUR_CTL_DATA_W{1'b0}};
-    end else if (tbl_finish && !tbl_write) begin
-      tbl_data <= owner_rdata;
-    end else if (wr_tbl_data) begin
-      for (word_index = 0; word_index < SUR_TBL_DATA_WORDS; word_index = word_index + 1)
-      if (wr_addr[5:2] == word_index[3:0]) tbl_data[32*word_index+:32] <= wr_data;
-    end
-  end
+  sur_csr_cmd u_cmd (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cmd_start       (wr_tbl_cmd),
+      .cmd_word        (wr_data),
+      .addr_write      (wr_tbl_addr),
+      .data_write      (wr_tbl_data),
+      .data_index      (wr_addr[5:2]),
+      .write_data      (wr_data),
+      .evt_ctl_ack     (evt_ctl_ack),
+      .map_ctl_done    (map_ctl_done),
+      .map_ctl_rdata   (map_ctl_rdata),
+      .map_ctl_status  (map_ctl_status),
+      .ari_ctl_done    (ari_ctl_done),
+      .ari_ctl_rdata   (ari_ctl_rdata),
+      .ari_ctl_status  (ari_ctl_status),
+      .wot_ctl_done    (wot_ctl_done),
+      .wot_ctl_rdata   (wot_ctl_rdata),
+      .wot_ctl_status  (wot_ctl_status),
+      .exp_ctl_done    (exp_ctl_done),
+      .exp_ctl_rdata   (exp_ctl_rdata),
+      .exp_ctl_status  (exp_ctl_status),
+      .busy            (tbl_busy),
+      .request         (tbl_req),
+      .kind            (csr_ctl_kind),
+      .table_id        (tbl_table),
+      .write           (tbl_write),
+      .address         (tbl_addr),
+      .data            (tbl_data),
+      .status_double   (tbl_double),
+      .status_single   (tbl_single),
+      .status_not_found(tbl_not_found),
+      .status_bad      (tbl_bad)
+  );
 
   assign csr_ctl_req   = tbl_req;
-  assign csr_ctl_kind  = tbl_kind;
   assign csr_ctl_table = tbl_table;
   assign csr_ctl_write = tbl_write;
   assign csr_ctl_addr  = tbl_addr;

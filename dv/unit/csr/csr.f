@@ -3,6 +3,7 @@
 rtl/sur_ram_sp.v
 rtl/sur_csr_axil.v
 rtl/sur_csr_ecc.v
+rtl/sur_csr_cmd.v
 rtl/sur_csr_count.v
 rtl/sur_csr.v
 dv/checkers/sur_csr_chk.sv
