@@ -1,0 +1,1564 @@
+// Unit testbench of the wash-trade matcher
+
+`ifndef WSH_WASH_SETS
+`define WSH_WASH_SETS 16
+`endif
+`ifndef WSH_ORDERS
+`define WSH_ORDERS 256
+`endif
+`ifndef WSH_SYMBOLS
+`define WSH_SYMBOLS 64
+`endif
+
+module tb_sur_wsh;
+
+`include "sur_defs.vh"
+
+  localparam WASH_SETS  = `WSH_WASH_SETS;
+  localparam ORDERS     = `WSH_ORDERS;
+  localparam SYMBOLS    = `WSH_SYMBOLS;
+  localparam SET_W      = $clog2(WASH_SETS);
+  localparam WAYS       = SUR_WASH_WAYS;
+  localparam SLOTS      = SUR_WASH_SLOTS;
+  localparam KEY_W      = SUR_WASH_KEY_W;
+  localparam DEPTH      = 12;
+  localparam MAX_ERRORS = 10;
+
+  localparam [SUR_TID_W-1:0] TID_WASH     = SUR_TID_WASH;
+  localparam [SUR_TID_W-1:0] TID_WASH_LOC = SUR_TID_WASH_LOC;
+
+  // ---------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------
+
+  reg                          clk;
+  reg                          rst_n;
+  reg                          op_valid_p0;
+  reg  [SUR_OP_W-1:0]          op_kind_p0;
+  reg  [SUR_REASON_W-1:0]      op_reason_p0;
+  reg  [SUR_SESSION_W-1:0]     op_session_p0;
+  reg  [SUR_DESC_KEEP_W-1:0]   op_desc_p0;
+  reg  [SUR_CTL_ADDR_W-1:0]    ctl_addr_p0;
+  reg  [SUR_CTL_DATA_W-1:0]    ctl_data_p0;
+  reg  [SUR_GROUP_W-1:0]       map_group_p3;
+  reg                          map_group_known_p3;
+  reg  [SUR_POLICY_W-1:0]      map_policy_p5;
+  reg  [SUR_TOKEN_W-1:0]       wot_token_p11;
+  reg                          wot_close_p10;
+  reg                          wot_unmark_p10;
+  reg                          vdt_commit_p11;
+  reg                          vdt_mark_p11;
+  wire                         wsh_fail_p10;
+  wire [SUR_REASON_W-1:0]      wsh_reason_p10;
+  wire                         wsh_dbe_p10;
+  wire                         wsh_cancel_p10;
+  wire [SLOTS-1:0]             wsh_cancel_mask_p11;
+  wire [SLOTS*SUR_GC_W-1:0]    wsh_cancel_slots_p11;
+  wire                         wsh_stall;
+  wire                         wsh_init_done;
+  wire                         wsh_ctl_done;
+  wire [SUR_CTL_DATA_W-1:0]    wsh_ctl_rdata;
+  wire [3:0]                   wsh_ctl_status;
+  wire                         wsh_ecc_valid;
+  wire                         wsh_ecc_double;
+  wire [SUR_TID_W-1:0]         wsh_ecc_table;
+  wire [15:0]                  wsh_ecc_addr;
+
+  sur_wsh #(
+    .SYMBOLS(SYMBOLS),
+    .ORDERS(ORDERS),
+    .WASH_SETS(WASH_SETS)
+  ) dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .op_valid_p0(op_valid_p0),
+    .op_kind_p0(op_kind_p0),
+    .op_session_p0(op_session_p0),
+    .op_desc_p0(op_desc_p0),
+    .ctl_addr_p0(ctl_addr_p0),
+    .ctl_data_p0(ctl_data_p0),
+    .map_group_p3(map_group_p3),
+    .map_group_known_p3(map_group_known_p3),
+    .map_policy_p5(map_policy_p5),
+    .wot_token_p11(wot_token_p11),
+    .wot_close_p10(wot_close_p10),
+    .wot_unmark_p10(wot_unmark_p10),
+    .vdt_commit_p11(vdt_commit_p11),
+    .vdt_mark_p11(vdt_mark_p11),
+    .wsh_fail_p10(wsh_fail_p10),
+    .wsh_reason_p10(wsh_reason_p10),
+    .wsh_dbe_p10(wsh_dbe_p10),
+    .wsh_cancel_p10(wsh_cancel_p10),
+    .wsh_cancel_mask_p11(wsh_cancel_mask_p11),
+    .wsh_cancel_slots_p11(wsh_cancel_slots_p11),
+    .wsh_stall(wsh_stall),
+    .wsh_init_done(wsh_init_done),
+    .wsh_ctl_done(wsh_ctl_done),
+    .wsh_ctl_rdata(wsh_ctl_rdata),
+    .wsh_ctl_status(wsh_ctl_status),
+    .wsh_ecc_valid(wsh_ecc_valid),
+    .wsh_ecc_double(wsh_ecc_double),
+    .wsh_ecc_table(wsh_ecc_table),
+    .wsh_ecc_addr(wsh_ecc_addr)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  int launched;
+  int max_cycles = 2000000;
+
+  mem_watchdog #(
+    .STALL_CYCLES(20000),
+    .MAX_CYCLES(4000000)
+  ) u_watchdog (
+    .clk(clk),
+    .progress(launched)
+  );
+
+  // ---------------------------------------------------------------------
+  // operations and what the unit must show for them
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    bit [SUR_OP_W-1:0] kind;
+    bit [3:0]          session;
+    bit                sell;
+    bit                market;
+    bit [63:0]         price;
+    bit [15:0]         symbol;
+    bit [11:0]         group;
+    bit                known;
+    bit [1:0]          policy;
+    bit                other_fail;
+    // events: the close or mark clear aims at the order launched as target
+    // when target is 0 or more, else at token
+    int                target;
+    int                decoy;
+    bit [31:0]         token;
+    bit [31:0]         token2;
+    bit                close;
+    bit                unmark;
+    bit                apply;
+    bit                force_flags;
+    // WASH reads
+    bit [15:0]         ctl_addr;
+    bit [2:0]          read_way;
+    bit                read_sell;
+    bit [3:0]          read_slot;
+  } op_t;
+
+  typedef struct {
+    bit                     order;
+    bit                     event_op;
+    bit                     read;
+    bit                     fail;
+    bit [7:0]               reason;
+    bit                     dbe;
+    bit                     cancel;
+    bit                     commit;
+    bit                     mark;
+    bit [SLOTS-1:0]         mask;
+    bit [SLOTS*SUR_GC_W-1:0] slots;
+    bit [31:0]              token;
+    bit                     close;
+    bit                     unmark;
+    bit [3:0]               status;
+    bit                     entry_valid;
+    bit [KEY_W-1:0]         key;
+    bit [SUR_WS_W-1:0]      slot_word;
+    op_t                    op;
+  } expect_t;
+
+  expect_t expects[$];
+  int      stage[DEPTH];
+  int      errors;
+  int      cycle;
+  int      last_order_cycle;
+  int      order_count;
+  int      reason_seen[256];
+  int      mark_count;
+  int      close_count;
+  bit      in_reset;
+
+  // ---------------------------------------------------------------------
+  // reference model of the wash store, from the specification
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    bit        valid;
+    bit        pending;
+    bit        market;
+    bit [3:0]  session;
+    bit [31:0] token;
+    bit [62:0] price;
+  } slot_t;
+
+  typedef struct {
+    bit             valid;
+    bit [KEY_W-1:0] key;
+  } tag_t;
+
+  typedef struct {
+    bit       sub;
+    bit [11:0] set;
+    bit [2:0] way;
+  } loc_t;
+
+  tag_t  tags[2][WASH_SETS][WAYS];
+  slot_t slots[2][WASH_SETS][WAYS][2][SLOTS];
+  loc_t  locs[ORDERS];
+
+  // injected errors by word: 0 none, 1 single, 2 double
+  int tag_error[2][WASH_SETS][WAYS];
+  int payload_error[2][WASH_SETS][WAYS];
+  int loc_error[ORDERS];
+
+  // ECC reports, expected and seen, by {double, table, address}
+  int reports_expected[bit [20:0]];
+  int reports_seen[bit [20:0]];
+
+  // the working-order side the testbench plays: live tokens and handles
+  bit        live[ORDERS];
+  bit [31:0] live_token[ORDERS];
+  bit [16:0] generation[ORDERS];
+  int        fresh_next;
+  int        recycle[$];
+  int        live_count;
+  bit [31:0] op_token[int];
+
+  function automatic int hash_set(bit [KEY_W-1:0] key, int sub);
+    int value = 0;
+    for (int b = 0; b < KEY_W; b++) begin
+      if (key[b])
+        value ^= 1 << (((b % SET_W) + (sub ? (b / SET_W) : 0)) % SET_W);
+    end
+    return value;
+  endfunction
+
+  function automatic bit [KEY_W-1:0] wash_key(bit [11:0] group, bit [15:0] symbol);
+    return {group, symbol[SUR_SYM_W-1:0]};
+  endfunction
+
+  function automatic int taken(int sub, int set);
+    int count = 0;
+    for (int way = 0; way < WAYS; way++)
+      if (tags[sub][set][way].valid)
+        count++;
+    return count;
+  endfunction
+
+  function automatic bit find_entry(bit [KEY_W-1:0] key, output loc_t loc);
+    for (int sub = 0; sub < 2; sub++) begin
+      int set = hash_set(key, sub);
+      for (int way = 0; way < WAYS; way++) begin
+        if (tags[sub][set][way].valid && tags[sub][set][way].key == key) begin
+          loc = '{sub: sub, set: set, way: way};
+          return 1;
+        end
+      end
+    end
+    loc = '{default: 0};
+    return 0;
+  endfunction
+
+  function automatic bit [SUR_WS_W-1:0] slot_bits(slot_t s);
+    bit [SUR_WS_W-1:0] word = '0;
+    word[SUR_WS_VALID]                    = s.valid;
+    word[SUR_WS_PENDING]                  = s.pending;
+    word[SUR_WS_MARKET]                   = s.market;
+    word[SUR_WS_SESSION+:SUR_SESSION_W]   = s.session;
+    word[SUR_WS_TOKEN+:SUR_TOKEN_W]       = s.token;
+    word[SUR_WS_PRICE+:SUR_WS_PRICE_W]    = s.price;
+    return word;
+  endfunction
+
+  function automatic void note_read(bit [3:0] table_id, int address, int kind, inout bit single,
+                                    inout bit double);
+    if (kind != 0)
+      reports_expected[{kind == 2, table_id, address[15:0]}]++;
+    if (kind == 1)
+      single = 1;
+    if (kind == 2)
+      double = 1;
+  endfunction
+
+  function automatic bit crosses(bit sell, bit market, bit [62:0] price, slot_t resting);
+    if (!resting.valid)
+      return 0;
+    if (market || resting.market)
+      return 1;
+    return sell ? (resting.price >= price) : (resting.price <= price);
+  endfunction
+
+  function automatic int free_handle();
+    if (fresh_next < ORDERS)
+      return fresh_next;
+    if (recycle.size() > 0)
+      return recycle[0];
+    return -1;
+  endfunction
+
+  function automatic bit [31:0] take_handle();
+    int handle;
+    if (fresh_next < ORDERS) begin
+      handle = fresh_next;
+      fresh_next++;
+    end else begin
+      handle = recycle.pop_front();
+    end
+    live[handle] = 1;
+    live_token[handle] = {generation[handle], handle[14:0]};
+    live_count++;
+    return live_token[handle];
+  endfunction
+
+  function automatic void give_handle(int handle);
+    if (!live[handle])
+      return;
+    live[handle] = 0;
+    generation[handle]++;
+    live_count--;
+    recycle.push_back(handle);
+  endfunction
+
+  function automatic void model_reset();
+    for (int sub = 0; sub < 2; sub++)
+      for (int set = 0; set < WASH_SETS; set++)
+        for (int way = 0; way < WAYS; way++) begin
+          tags[sub][set][way] = '{default: 0};
+          tag_error[sub][set][way] = 0;
+          payload_error[sub][set][way] = 0;
+          for (int side = 0; side < 2; side++)
+            for (int slot = 0; slot < SLOTS; slot++)
+              slots[sub][set][way][side][slot] = '{default: 0};
+        end
+    for (int h = 0; h < ORDERS; h++) begin
+      locs[h] = '{default: 0};
+      loc_error[h] = 0;
+      live[h] = 0;
+      generation[h] = 0;
+    end
+    fresh_next = 0;
+    recycle.delete();
+    live_count = 0;
+    op_token.delete();
+    reports_expected.delete();
+    reports_seen.delete();
+  endfunction
+
+  // new orders and replacements
+  function automatic expect_t model_order(int id, op_t op);
+    expect_t        e = '{default: 0};
+    bit [KEY_W-1:0] key = wash_key(op.group, op.symbol);
+    bit [62:0]      price = op.market ? 63'd0 : op.price[62:0];
+    bit             single = 0;
+    bit             double = 0;
+    bit             found;
+    loc_t           loc;
+    int             own = op.sell;
+    int             other = !op.sell;
+    bit [SLOTS-1:0] crossing = '0;
+    bit             any_pending = 0;
+    int             handle;
+
+    e.order = 1;
+    e.op = op;
+    if (op.known && op.symbol < SYMBOLS) begin
+      for (int sub = 0; sub < 2; sub++) begin
+        int set = hash_set(key, sub);
+        for (int way = 0; way < WAYS; way++)
+          note_read(TID_WASH, {sub[0], 3'd0, set[11:0]}, tag_error[sub][set][way], single, double);
+      end
+      found = find_entry(key, loc);
+      if (found)
+        note_read(TID_WASH, {loc.sub, 3'd0, loc.set}, payload_error[loc.sub][loc.set][loc.way], single,
+                  double);
+
+      if (double) begin
+        e.fail = 1;
+        e.reason = SUR_RSN_ECC;
+        e.dbe = 1;
+      end else begin
+        bit side_full = found;
+        if (found) begin
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            slot_t resting = slots[loc.sub][loc.set][loc.way][other][slot];
+            if (!slots[loc.sub][loc.set][loc.way][own][slot].valid)
+              side_full = 0;
+            if (crosses(op.sell, op.market, price, resting)) begin
+              crossing[slot] = 1;
+              if (resting.pending)
+                any_pending = 1;
+            end
+          end
+        end
+        if (!found && taken(0, hash_set(key, 0)) == WAYS && taken(1, hash_set(key, 1)) == WAYS)
+          e.reason = SUR_RSN_WASH_SET_FULL;
+        else if (side_full)
+          e.reason = SUR_RSN_WASH_SIDE_FULL;
+        else if (any_pending)
+          e.reason = SUR_RSN_WASH_PENDING;
+        else if (crossing != 0)
+          e.reason = (op.policy == SUR_POLICY_CANCEL_OLD) ? SUR_RSN_WASH_RETRY : SUR_RSN_WASH_CROSS;
+        e.fail = (e.reason != 0);
+        e.cancel = (e.reason == SUR_RSN_WASH_RETRY)
+                || (e.reason == SUR_RSN_WASH_CROSS && op.policy == SUR_POLICY_BOTH);
+      end
+    end
+
+    // the working-order side refuses the order when no handle is free
+    handle = free_handle();
+    if (handle < 0)
+      op.other_fail = 1;
+    e.op = op;
+    e.commit = !e.fail && !op.other_fail;
+    e.mark = e.cancel && !op.other_fail;
+
+    if (e.commit && op.known && op.symbol < SYMBOLS) begin
+      int free_slot = -1;
+      e.token = take_handle();
+      op_token[id] = e.token;
+      if (!found) begin
+        int set0 = hash_set(key, 0);
+        int set1 = hash_set(key, 1);
+        loc.sub = (taken(1, set1) < taken(0, set0)) ? 1 : 0;
+        loc.set = loc.sub ? set1 : set0;
+        for (int way = WAYS - 1; way >= 0; way--)
+          if (!tags[loc.sub][loc.set][way].valid)
+            loc.way = way;
+        tags[loc.sub][loc.set][loc.way] = '{valid: 1, key: key};
+        tag_error[loc.sub][loc.set][loc.way] = 0;
+        for (int side = 0; side < 2; side++)
+          for (int slot = 0; slot < SLOTS; slot++)
+            slots[loc.sub][loc.set][loc.way][side][slot] = '{default: 0};
+      end
+      for (int slot = SLOTS - 1; slot >= 0; slot--)
+        if (!slots[loc.sub][loc.set][loc.way][own][slot].valid)
+          free_slot = slot;
+      slots[loc.sub][loc.set][loc.way][own][free_slot] =
+          '{valid: 1, pending: 0, market: op.market, session: op.session, token: e.token, price: price};
+      payload_error[loc.sub][loc.set][loc.way] = 0;
+      locs[e.token[14:0]] = loc;
+      loc_error[e.token[14:0]] = 0;
+    end else if (e.commit) begin
+      e.token = take_handle();
+      op_token[id] = e.token;
+    end
+
+    if (e.mark) begin
+      e.mask = crossing;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (crossing[slot]) begin
+          slot_t resting = slots[loc.sub][loc.set][loc.way][other][slot];
+          e.slots[slot*SUR_GC_W+SUR_GC_TOKEN+:SUR_TOKEN_W] = resting.token;
+          e.slots[slot*SUR_GC_W+SUR_GC_SESSION+:SUR_SESSION_W] = resting.session;
+          slots[loc.sub][loc.set][loc.way][other][slot].pending = 1;
+        end
+      end
+      payload_error[loc.sub][loc.set][loc.way] = 0;
+    end
+    return e;
+  endfunction
+
+  function automatic bit is_event(bit [SUR_OP_W-1:0] kind);
+    return kind >= SUR_OP_EV_ACK && kind <= SUR_OP_EV_BAD;
+  endfunction
+
+  // closes and mark clears
+  function automatic expect_t model_event(int id, op_t op);
+    expect_t   e = '{default: 0};
+    bit [31:0] token;
+    int        handle;
+    bit        single = 0;
+    bit        double = 0;
+
+    e.event_op = 1;
+    if (op.target >= 0) begin
+      if (op_token.exists(op.target)) begin
+        token = op_token[op.target];
+      end else begin
+        token = 32'hFFFF_FFFF;
+        op.close = 0;
+        op.unmark = 0;
+      end
+    end else begin
+      token = (op.kind == SUR_OP_EV_REPL_SET) ? op.token2 : op.token;
+    end
+    handle = token[14:0];
+
+    // without a forced flag, the working-order side raises a flag only for a
+    // live order of matching generation
+    if (!op.force_flags && (handle >= ORDERS || !live[handle] || live_token[handle] != token)) begin
+      op.close = 0;
+      op.unmark = 0;
+    end
+    if (handle >= ORDERS) begin
+      op.close = 0;
+      op.unmark = 0;
+    end
+    if (op.kind == SUR_OP_EV_REPL_SET) begin
+      op.token2 = token;
+      if (op.decoy >= 0 && op_token.exists(op.decoy))
+        op.token = op_token[op.decoy];
+      else if (op.target >= 0)
+        op.token = $urandom;
+    end else begin
+      op.token = token;
+    end
+    e.op = op;
+    e.close = op.close;
+    e.unmark = op.unmark;
+
+    if (op.close || op.unmark) begin
+      note_read(TID_WASH_LOC, handle, loc_error[handle], single, double);
+      if (!double) begin
+        loc_t loc = locs[handle];
+        note_read(TID_WASH, {loc.sub, 3'd0, loc.set}, payload_error[loc.sub][loc.set][loc.way], single,
+                  double);
+      end
+    end
+    e.dbe = double;
+    e.commit = op.apply && !double;
+
+    if (e.commit && (op.close || op.unmark)) begin
+      loc_t loc = locs[handle];
+      bit   any_left = 0;
+      for (int side = 0; side < 2; side++) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          slot_t s = slots[loc.sub][loc.set][loc.way][side][slot];
+          if (s.valid && s.token[14:0] == handle[14:0]) begin
+            if (op.close)
+              slots[loc.sub][loc.set][loc.way][side][slot].valid = 0;
+            else
+              slots[loc.sub][loc.set][loc.way][side][slot].pending = 0;
+            payload_error[loc.sub][loc.set][loc.way] = 0;
+            if (op.close && tags[loc.sub][loc.set][loc.way].valid) begin
+              for (int s2 = 0; s2 < 2; s2++)
+                for (int k = 0; k < SLOTS; k++)
+                  if (slots[loc.sub][loc.set][loc.way][s2][k].valid)
+                    any_left = 1;
+              if (!any_left) begin
+                tags[loc.sub][loc.set][loc.way].valid = 0;
+                tag_error[loc.sub][loc.set][loc.way] = 0;
+              end
+            end
+          end
+        end
+      end
+      if (op.close) begin
+        close_count++;
+        if (live[handle] && live_token[handle] == token)
+          give_handle(handle);
+      end
+    end
+    return e;
+  endfunction
+
+  // WASH table reads
+  function automatic expect_t model_read(op_t op);
+    expect_t e = '{default: 0};
+    int      sub = op.ctl_addr[15];
+    int      set = op.ctl_addr[11:0];
+    bit      single = 0;
+    bit      double = 0;
+    e.read = 1;
+    e.op = op;
+    e.commit = 1;
+    if (set >= WASH_SETS) begin
+      e.status = 4'b1000;
+      return e;
+    end
+    note_read(TID_WASH, op.ctl_addr, tag_error[sub][set][op.read_way], single, double);
+    note_read(TID_WASH, op.ctl_addr, payload_error[sub][set][op.read_way], single, double);
+    e.status = {2'b00, single, double};
+    e.entry_valid = tags[sub][set][op.read_way].valid;
+    e.key = tags[sub][set][op.read_way].key;
+    e.slot_word = slot_bits(slots[sub][set][op.read_way][op.read_sell][op.read_slot]);
+    return e;
+  endfunction
+
+  function automatic expect_t model(int id, op_t op);
+    expect_t e = '{default: 0};
+    e.op = op;
+    case (op.kind)
+      SUR_OP_NEW, SUR_OP_REPLACE: e = model_order(id, op);
+      SUR_OP_CANCEL: e.commit = !op.other_fail;
+      SUR_OP_CTL_WASH_READ: e = model_read(op);
+      default: begin
+        if (is_event(op.kind))
+          e = model_event(id, op);
+      end
+    endcase
+    return e;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // stimulus
+  // ---------------------------------------------------------------------
+
+  op_t directed[$];
+  int  random_left;
+
+  task automatic error(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+    if (errors >= MAX_ERRORS)
+      $fatal(1, "too many errors");
+  endtask
+
+  function automatic op_t blank();
+    op_t op = '{default: 0};
+    op.kind = SUR_OP_NONE;
+    op.target = -1;
+    op.decoy = -1;
+    op.known = 1;
+    op.apply = 1;
+    return op;
+  endfunction
+
+  function automatic op_t make_order(bit [11:0] group, bit [15:0] symbol, bit sell, int ticks,
+                                     bit [1:0] policy);
+    op_t op = blank();
+    op.kind = SUR_OP_NEW;
+    op.session = $urandom % SUR_SESSIONS;
+    op.group = group;
+    op.symbol = symbol;
+    op.sell = sell;
+    op.market = (ticks == 0);
+    op.price = (ticks == 0) ? 64'd0 : 64'd10000 * ticks;
+    op.policy = policy;
+    return op;
+  endfunction
+
+  function automatic op_t make_event(bit [SUR_OP_W-1:0] kind, int target, bit close, bit unmark);
+    op_t op = blank();
+    op.kind = kind;
+    op.session = $urandom % SUR_SESSIONS;
+    op.target = target;
+    op.close = close;
+    op.unmark = unmark;
+    return op;
+  endfunction
+
+  function automatic op_t make_close(int target);
+    return make_event(SUR_OP_EV_CANCEL_ACK, target, 1, 0);
+  endfunction
+
+  function automatic op_t make_unmark(int target);
+    return make_event(SUR_OP_EV_CANCEL_REJ, target, 0, 1);
+  endfunction
+
+  function automatic op_t make_read(int sub, int set, int way, bit sell, int slot);
+    op_t op = blank();
+    op.kind = SUR_OP_CTL_WASH_READ;
+    op.ctl_addr = {sub[0], 3'd0, set[11:0]};
+    op.read_way = way;
+    op.read_sell = sell;
+    op.read_slot = slot;
+    return op;
+  endfunction
+
+  // every slot of both sides of the entry of a key, and its tag
+  task automatic read_entry(bit [11:0] group, bit [15:0] symbol);
+    loc_t loc;
+    wait_idle();
+    if (!find_entry(wash_key(group, symbol), loc))
+      return;
+    for (int side = 0; side < 2; side++)
+      for (int slot = 0; slot < SLOTS; slot++)
+        push(make_read(loc.sub, loc.set, loc.way, side, slot));
+  endtask
+
+  // Directed operations get the index they will have in launch order, so
+  // that events can name the order they act on.
+  int pushed;
+
+  function automatic int push(op_t op);
+    directed.push_back(op);
+    pushed++;
+    return launched + directed.size() - 1;
+  endfunction
+
+  task automatic wait_idle();
+    wait (directed.size() == 0 && random_left == 0);
+    repeat (16) @(posedge clk);
+  endtask
+
+  // Waits for the pipeline to drain, then compares the ECC reports.
+  task automatic settle();
+    wait_idle();
+    repeat (40) @(posedge clk);
+    check_reports();
+  endtask
+
+  task automatic check_reports();
+    foreach (reports_expected[k])
+      if (!reports_seen.exists(k) || reports_seen[k] != reports_expected[k])
+        error($sformatf("ECC report table %0d address %04h double %0d: %0d expected, %0d seen", k[19:16],
+                        k[15:0], k[20], reports_expected[k], reports_seen.exists(k) ? reports_seen[k] : 0));
+    foreach (reports_seen[k])
+      if (!reports_expected.exists(k))
+        error($sformatf("ECC report table %0d address %04h double %0d: %0d seen, none expected", k[19:16],
+                        k[15:0], k[20], reports_seen[k]));
+  endtask
+
+  // random mix knobs
+  int        groups = 2;
+  int        symbols = 2;
+  int        group_base = 0;
+  int        symbol_base = 0;
+  int        price_low = 990;
+  int        price_span = 20;
+  int        order_weight = 50;
+  int        market_weight = 8;
+  int        other_fail_weight = 10;
+  int        close_weight = 25;
+  int        unmark_weight = 10;
+  int        read_weight = 10;
+  bit [1:0]  group_policy[4096];
+  bit [3:0]  group_session[4096];
+
+  function automatic op_t random_order();
+    int  group = group_base + $urandom % groups;
+    int  symbol = symbol_base + $urandom % symbols;
+    bit  sell = $urandom % 2;
+    int  ticks = ($urandom % 100 < market_weight) ? 0
+               : price_low + $urandom % price_span + (sell ? price_span / 4 : 0);
+    op_t op = make_order(group, symbol, sell, ticks, group_policy[group]);
+    op.kind = ($urandom % 4 == 0) ? SUR_OP_REPLACE : SUR_OP_NEW;
+    op.other_fail = ($urandom % 100 < other_fail_weight);
+    if ($urandom % 200 == 0) begin
+      op.known = 0;
+      op.other_fail = 1;
+    end
+    if ($urandom % 200 == 0 && SYMBOLS < 16384)
+      op.symbol = SYMBOLS + $urandom % 4;
+    if (op.symbol >= SYMBOLS)
+      op.other_fail = 1;
+    if ($urandom % 100 == 0)
+      group_policy[group] = $urandom;
+    return op;
+  endfunction
+
+  function automatic int pick_live();
+    int start;
+    if (live_count == 0)
+      return -1;
+    start = $urandom % ORDERS;
+    for (int i = 0; i < ORDERS; i++)
+      if (live[(start + i) % ORDERS])
+        return (start + i) % ORDERS;
+    return -1;
+  endfunction
+
+  function automatic op_t random_event();
+    op_t op = blank();
+    int  handle = pick_live();
+    int  roll = $urandom % 100;
+    op.session = $urandom % SUR_SESSIONS;
+    if (handle < 0 || roll >= close_weight + unmark_weight + 30) begin
+      case ($urandom % 4)
+        0: op.kind = SUR_OP_EV_REF_PRICE;
+        1: op.kind = SUR_OP_EV_BAD;
+        2: op.kind = SUR_OP_BAD;
+        default: op.kind = SUR_OP_CANCEL;
+      endcase
+      op.token = $urandom;
+      return op;
+    end
+    op.token = live_token[handle];
+    if (roll < close_weight) begin
+      case ($urandom % 6)
+        0: op.kind = SUR_OP_EV_CANCEL_ACK;
+        1: op.kind = SUR_OP_EV_FILL;
+        2: op.kind = SUR_OP_EV_EXCH_REJECT;
+        3: op.kind = SUR_OP_EV_UNSOL_CANCEL;
+        4: op.kind = SUR_OP_EV_REPL_CLOSE;
+        default: op.kind = SUR_OP_EV_REPL_SET;
+      endcase
+      op.close = 1;
+      if (op.kind == SUR_OP_EV_REPL_SET) begin
+        int other = pick_live();
+        op.token2 = op.token;
+        op.token = (other >= 0) ? live_token[other] : $urandom;
+      end
+    end else if (roll < close_weight + unmark_weight) begin
+      op.kind = SUR_OP_EV_CANCEL_REJ;
+      op.unmark = 1;
+    end else begin
+      op.kind = ($urandom % 2) ? SUR_OP_EV_ACK : SUR_OP_EV_FILL;
+    end
+    op.apply = ($urandom % 100 < 92);
+    return op;
+  endfunction
+
+  function automatic op_t random_read();
+    int set = $urandom % WASH_SETS;
+    if (WASH_SETS < 4096 && $urandom % 20 == 0)
+      set = WASH_SETS + $urandom % (4096 - WASH_SETS);
+    return make_read($urandom % 2, set, $urandom % WAYS, $urandom % 2, $urandom % SLOTS);
+  endfunction
+
+  function automatic op_t random_op(bit order_allowed);
+    int  roll = $urandom % 100;
+    op_t op;
+    if (order_allowed && roll < order_weight)
+      return random_order();
+    if ($urandom % 100 < read_weight)
+      return random_read();
+    if ($urandom % 8 == 0)
+      return blank();
+    op = random_event();
+    if (is_order_kind(op.kind) && !order_allowed)
+      op.kind = SUR_OP_EV_REF_PRICE;
+    return op;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // launch bus, neighbours and checks, one cycle at a time
+  // ---------------------------------------------------------------------
+
+  task automatic drive_launch(op_t op);
+    bit [SUR_DESC_KEEP_W-1:0] desc = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                                      $urandom, $urandom, $urandom, $urandom};
+    bit [SUR_CTL_DATA_W-1:0]  data = '0;
+    if (op.kind == SUR_OP_NEW || op.kind == SUR_OP_REPLACE || op.kind == SUR_OP_CANCEL) begin
+      desc[SUR_D_MSG+:8] = (op.kind == SUR_OP_NEW) ? SUR_MSG_NEW
+                         : (op.kind == SUR_OP_CANCEL) ? SUR_MSG_CANCEL : SUR_MSG_REPLACE;
+      desc[SUR_D_SIDE+:8] = op.sell ? SUR_SIDE_SELL : SUR_SIDE_BUY;
+      desc[SUR_D_ORD_TYPE+:8] = op.market ? SUR_ORD_MARKET : SUR_ORD_LIMIT;
+      desc[SUR_D_SYMBOL+:16] = op.symbol;
+      desc[SUR_D_QTY+:32] = 100;
+      desc[SUR_D_PRICE+:64] = op.market ? 64'd0 : op.price;
+    end else if (is_event(op.kind)) begin
+      desc[SUR_E_TYPE+:8] = $urandom % 10;
+      desc[SUR_E_SESSION+:8] = op.session;
+      desc[SUR_E_TOKEN+:32] = op.token;
+      if (op.kind == SUR_OP_EV_REPL_SET)
+        desc[SUR_E_TOKEN2+:32] = op.token2;
+    end
+    data[SUR_WR_SEL_WAY+:3] = op.read_way;
+    data[SUR_WR_SEL_SIDE] = op.read_sell;
+    data[SUR_WR_SEL_SLOT+:4] = op.read_slot;
+    op_valid_p0 <= (op.kind != SUR_OP_NONE);
+    op_kind_p0 <= op.kind;
+    op_reason_p0 <= (op.kind == SUR_OP_BAD) ? SUR_RSN_CRC : SUR_RSN_NONE;
+    op_session_p0 <= op.session;
+    op_desc_p0 <= desc;
+    ctl_addr_p0 <= (op.kind == SUR_OP_CTL_WASH_READ) ? op.ctl_addr : 16'($urandom);
+    ctl_data_p0 <= (op.kind == SUR_OP_CTL_WASH_READ) ? data : {16{$urandom}};
+  endtask
+
+  function automatic bit is_wash_order(bit [SUR_OP_W-1:0] kind);
+    return kind == SUR_OP_NEW || kind == SUR_OP_REPLACE;
+  endfunction
+
+  function automatic bit is_order_kind(bit [SUR_OP_W-1:0] kind);
+    return kind == SUR_OP_NEW || kind == SUR_OP_REPLACE || kind == SUR_OP_CANCEL || kind == SUR_OP_BAD;
+  endfunction
+
+  task automatic check_p10(int id);
+    expect_t e = expects[id];
+    string   what = $sformatf("op %0d kind %0d", id, e.op.kind);
+    if (e.order) begin
+      if (wsh_fail_p10 !== e.fail || (e.fail && wsh_reason_p10 !== e.reason))
+        error($sformatf("%s: fail %0b reason %02h, expected %0b %02h", what, wsh_fail_p10, wsh_reason_p10,
+                        e.fail, e.reason));
+      if (wsh_dbe_p10 !== e.dbe)
+        error($sformatf("%s: dbe %0b, expected %0b", what, wsh_dbe_p10, e.dbe));
+      if (wsh_cancel_p10 !== e.cancel)
+        error($sformatf("%s: cancel %0b, expected %0b", what, wsh_cancel_p10, e.cancel));
+      reason_seen[e.reason]++;
+      order_count++;
+    end else if (e.event_op) begin
+      if (wsh_dbe_p10 !== e.dbe)
+        error($sformatf("%s: dbe %0b, expected %0b", what, wsh_dbe_p10, e.dbe));
+      if (wsh_cancel_p10 !== 1'b0)
+        error($sformatf("%s: cancel on an event", what));
+    end else if (!e.read) begin
+      if (wsh_fail_p10 !== 1'b0 || wsh_dbe_p10 !== 1'b0 || wsh_cancel_p10 !== 1'b0)
+        error($sformatf("%s: fail %0b dbe %0b cancel %0b on an operation without wash check", what,
+                        wsh_fail_p10, wsh_dbe_p10, wsh_cancel_p10));
+    end
+  endtask
+
+  task automatic check_p11(int id, bit marked);
+    expect_t e = expects[id];
+    string   what = $sformatf("op %0d kind %0d", id, e.op.kind);
+    if (wsh_ctl_done !== e.read)
+      error($sformatf("%s: ctl_done %0b, expected %0b", what, wsh_ctl_done, e.read));
+    if (e.read) begin
+      bit [SUR_CTL_DATA_W-1:0] data = wsh_ctl_rdata;
+      if (wsh_ctl_status !== e.status)
+        error($sformatf("%s: WASH read %04h status %04b, expected %04b", what, e.op.ctl_addr, wsh_ctl_status,
+                        e.status));
+      if (!e.status[3] && !e.status[0]) begin
+        if (data[SUR_WR_VALID] !== e.entry_valid)
+          error($sformatf("%s: WASH read %04h way %0d entry valid %0b, expected %0b", what, e.op.ctl_addr,
+                          e.op.read_way, data[SUR_WR_VALID], e.entry_valid));
+        if (e.entry_valid && data[SUR_WR_KEY+:KEY_W] !== e.key)
+          error($sformatf("%s: WASH read %04h way %0d key %07h, expected %07h", what, e.op.ctl_addr,
+                          e.op.read_way, data[SUR_WR_KEY+:KEY_W], e.key));
+        if (e.entry_valid && data[SUR_WR_SLOT+SUR_WS_VALID] !== e.slot_word[SUR_WS_VALID])
+          error($sformatf("%s: WASH read %04h way %0d side %0d slot %0d valid %0b, expected %0b", what,
+                          e.op.ctl_addr, e.op.read_way, e.op.read_sell, e.op.read_slot,
+                          data[SUR_WR_SLOT+SUR_WS_VALID], e.slot_word[SUR_WS_VALID]));
+        else if (e.entry_valid && e.slot_word[SUR_WS_VALID] && data[SUR_WR_SLOT+:SUR_WS_W] !== e.slot_word)
+          error($sformatf("%s: WASH read %04h way %0d side %0d slot %0d: %h, expected %h", what,
+                          e.op.ctl_addr, e.op.read_way, e.op.read_sell, e.op.read_slot,
+                          data[SUR_WR_SLOT+:SUR_WS_W], e.slot_word));
+        if (data[SUR_WR_SLOT-1:SUR_WR_VALID+1] !== '0 || data[SUR_CTL_DATA_W-1:SUR_WR_SLOT+SUR_WS_W] !== '0)
+          error($sformatf("%s: WASH read %04h: unused bits not zero", what, e.op.ctl_addr));
+      end
+    end
+    if (marked) begin
+      if (wsh_cancel_mask_p11 !== e.mask)
+        error($sformatf("%s: cancel mask %04h, expected %04h", what, wsh_cancel_mask_p11, e.mask));
+      for (int slot = 0; slot < SLOTS; slot++)
+        if (e.mask[slot] && wsh_cancel_slots_p11[slot*SUR_GC_W+:SUR_GC_W] !== e.slots[slot*SUR_GC_W+:SUR_GC_W])
+          error($sformatf("%s: gate cancel slot %0d %h, expected %h", what, slot,
+                          wsh_cancel_slots_p11[slot*SUR_GC_W+:SUR_GC_W], e.slots[slot*SUR_GC_W+:SUR_GC_W]));
+    end
+  endtask
+
+  bit mark_driven;
+
+  function automatic bit launch_allowed();
+    return !in_reset && wsh_init_done && !wsh_stall;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!in_reset && rst_n) begin
+      bit    next_mark;
+      op_t   op;
+      int    id;
+      bit    have;
+      cycle++;
+
+      // checks of the cycle that ends here
+      if (stage[10] >= 0)
+        check_p10(stage[10]);
+      else if (wsh_fail_p10 !== 1'b0 || wsh_cancel_p10 !== 1'b0)
+        error("fail or cancel at P10 without an operation");
+      if (stage[11] >= 0)
+        check_p11(stage[11], mark_driven);
+      else if (wsh_ctl_done !== 1'b0)
+        error("ctl_done without an operation at P11");
+      if (wsh_ecc_valid === 1'b1)
+        reports_seen[{wsh_ecc_double, wsh_ecc_table, wsh_ecc_addr}]++;
+
+      // the verdict unit registers the mark from the cancel flag
+      next_mark = 0;
+      if (stage[10] >= 0 && expects[stage[10]].order)
+        next_mark = wsh_cancel_p10 && !expects[stage[10]].op.other_fail;
+
+      for (int s = DEPTH - 1; s > 0; s--)
+        stage[s] = stage[s-1];
+      stage[0] = -1;
+
+      // launch
+      have = 0;
+      if (launch_allowed()) begin
+        bit order_allowed;
+        order_allowed = (cycle - last_order_cycle >= 2);
+        if (directed.size() > 0) begin
+          if (!is_order_kind(directed[0].kind) || order_allowed) begin
+            op = directed.pop_front();
+            have = 1;
+          end
+        end else if (random_left > 0) begin
+          op = random_op(order_allowed);
+          random_left--;
+          have = 1;
+        end
+      end
+      if (have) begin
+        id = expects.size();
+        if (is_order_kind(op.kind))
+          last_order_cycle = cycle;
+        expects.push_back(model(id, op));
+        stage[0] = id;
+        launched++;
+        drive_launch(expects[id].op);
+      end else begin
+        drive_launch(blank());
+      end
+
+      // neighbours: group at P3, policy at P5, event flags at P10, commit at P11
+      if (stage[3] >= 0 && expects[stage[3]].order) begin
+        map_group_p3 <= expects[stage[3]].op.group;
+        map_group_known_p3 <= expects[stage[3]].op.known;
+      end else begin
+        map_group_p3 <= $urandom;
+        map_group_known_p3 <= $urandom;
+      end
+      if (stage[5] >= 0 && expects[stage[5]].order)
+        map_policy_p5 <= expects[stage[5]].op.policy;
+      else
+        map_policy_p5 <= $urandom;
+      wot_close_p10 <= (stage[10] >= 0) && expects[stage[10]].close;
+      wot_unmark_p10 <= (stage[10] >= 0) && expects[stage[10]].unmark;
+      vdt_commit_p11 <= (stage[11] >= 0) && expects[stage[11]].commit;
+      vdt_mark_p11 <= next_mark;
+      mark_driven = next_mark;
+      if (next_mark)
+        mark_count++;
+      if (stage[11] >= 0 && expects[stage[11]].commit && expects[stage[11]].order)
+        wot_token_p11 <= expects[stage[11]].token;
+      else
+        wot_token_p11 <= $urandom;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // reset and error injection
+  // ---------------------------------------------------------------------
+
+  task automatic clear_pipeline();
+    for (int s = 0; s < DEPTH; s++)
+      stage[s] = -1;
+    mark_driven = 0;
+    op_valid_p0 <= 1'b0;
+    op_kind_p0 <= SUR_OP_NONE;
+    wot_close_p10 <= 1'b0;
+    wot_unmark_p10 <= 1'b0;
+    vdt_commit_p11 <= 1'b0;
+    vdt_mark_p11 <= 1'b0;
+  endtask
+
+  task automatic do_reset(int low_cycles);
+    in_reset = 1;
+    #1 rst_n = 1'b0;
+    clear_pipeline();
+    repeat (low_cycles) @(posedge clk);
+    model_reset();
+    #1 rst_n = 1'b1;
+    wait (wsh_init_done === 1'b1);
+    @(posedge clk);
+    in_reset = 0;
+  endtask
+
+`include "wsh_mem_paths.svh"
+
+  // ---------------------------------------------------------------------
+  // keys chosen for their sets
+  // ---------------------------------------------------------------------
+
+  // A key whose candidate sets are set0 and, when set1 is 0 or more, set1.
+  // Groups and symbols already used are skipped.
+  bit used_key[bit [KEY_W-1:0]];
+
+  function automatic bit [KEY_W-1:0] key_in_sets(int set0, int set1);
+    for (int tries = 0; tries < 4000000; tries++) begin
+      bit [11:0]      group = $urandom;
+      bit [15:0]      symbol = $urandom % SYMBOLS;
+      bit [KEY_W-1:0] key = wash_key(group, symbol);
+      if (used_key.exists(key))
+        continue;
+      if (hash_set(key, 0) == set0 && (set1 < 0 || hash_set(key, 1) == set1)) begin
+        used_key[key] = 1;
+        return key;
+      end
+    end
+    $fatal(1, "no key found for sets %0d and %0d", set0, set1);
+  endfunction
+
+  function automatic op_t order_on_key(bit [KEY_W-1:0] key, bit sell, int ticks, bit [1:0] policy);
+    return make_order(key[KEY_W-1:SUR_SYM_W], key[SUR_SYM_W-1:0], sell, ticks, policy);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // scenarios
+  // ---------------------------------------------------------------------
+
+  // 16 prices on each side of one entry, then the 17th, then a crossing
+  // order while the side is full, then room again after a close
+  task automatic scenario_side_full();
+    int buys[SLOTS];
+    int sells[SLOTS];
+    for (int i = 0; i < SLOTS; i++)
+      buys[i] = push(make_order(12'd9, 16'd7, 0, 900 + i, SUR_POLICY_CANCEL_OLD));
+    void'(push(make_order(12'd9, 16'd7, 0, 950, SUR_POLICY_CANCEL_OLD)));
+    for (int i = 0; i < SLOTS; i++)
+      sells[i] = push(make_order(12'd9, 16'd7, 1, 1000 + i, SUR_POLICY_CANCEL_OLD));
+    void'(push(make_order(12'd9, 16'd7, 1, 1100, SUR_POLICY_CANCEL_OLD)));
+    void'(push(make_order(12'd9, 16'd7, 1, 800, SUR_POLICY_CANCEL_OLD)));
+    void'(push(make_order(12'd9, 16'd7, 0, 0, SUR_POLICY_BOTH)));
+    read_entry(12'd9, 16'd7);
+    void'(push(make_close(buys[5])));
+    void'(push(make_order(12'd9, 16'd7, 0, 950, SUR_POLICY_CANCEL_OLD)));
+    void'(push(make_order(12'd9, 16'd7, 0, 951, SUR_POLICY_CANCEL_OLD)));
+    void'(push(make_close(sells[0])));
+    void'(push(make_close(sells[15])));
+    void'(push(make_order(12'd9, 16'd7, 1, 1200, SUR_POLICY_CANCEL_OLD)));
+    void'(push(make_order(12'd9, 16'd7, 1, 1201, SUR_POLICY_CANCEL_OLD)));
+    void'(push(make_order(12'd9, 16'd7, 1, 1202, SUR_POLICY_CANCEL_OLD)));
+    read_entry(12'd9, 16'd7);
+    settle();
+  endtask
+
+  // both candidate sets of many keys fill up, keys that share one set only
+  // go to their other set, and a removed entry makes room again
+  task automatic scenario_set_full();
+    int             set0 = $urandom % WASH_SETS;
+    int             set1 = $urandom % WASH_SETS;
+    bit [KEY_W-1:0] keys[$];
+    int             first_order[$];
+    for (int i = 0; i < 2 * WAYS; i++)
+      keys.push_back(key_in_sets(set0, set1));
+    foreach (keys[i])
+      first_order.push_back(push(order_on_key(keys[i], i % 2, 1000, SUR_POLICY_REJECT_NEW)));
+    // both sets full: a new key fails, existing keys still take slots
+    void'(push(order_on_key(key_in_sets(set0, set1), 0, 1000, SUR_POLICY_REJECT_NEW)));
+    void'(push(order_on_key(keys[3], 1, 1100, SUR_POLICY_REJECT_NEW)));
+    void'(push(order_on_key(keys[4], 0, 900, SUR_POLICY_REJECT_NEW)));
+    // a key sharing set0 only
+    for (int i = 0; i < 4; i++)
+      void'(push(order_on_key(key_in_sets(set0, -1), i % 2, 1000, SUR_POLICY_REJECT_NEW)));
+    for (int way = 0; way < WAYS; way++) begin
+      void'(push(make_read(0, set0, way, 0, 0)));
+      void'(push(make_read(1, set1, way, 1, 0)));
+    end
+    settle();
+    // remove the entry of key 5 (one order) and place a new key
+    void'(push(make_close(first_order[5])));
+    void'(push(order_on_key(key_in_sets(set0, set1), 1, 1000, SUR_POLICY_REJECT_NEW)));
+    void'(push(order_on_key(key_in_sets(set0, set1), 1, 1000, SUR_POLICY_REJECT_NEW)));
+    for (int way = 0; way < WAYS; way++) begin
+      void'(push(make_read(0, set0, way, 0, 0)));
+      void'(push(make_read(1, set1, way, 0, 0)));
+    end
+    settle();
+    // many keys on few sets, one operation per cycle
+    groups = 4;
+    symbols = 4;
+    random_left = 3000;
+    settle();
+  endtask
+
+  // one group and symbol, an order every other cycle, events between
+  task automatic scenario_same_key();
+    groups = 1;
+    symbols = 1;
+    group_base = 5;
+    symbol_base = 3;
+    order_weight = 100;
+    close_weight = 45;
+    unmark_weight = 20;
+    read_weight = 8;
+    market_weight = 5;
+    for (int g = 0; g < 4096; g++)
+      group_policy[g] = SUR_POLICY_CANCEL_OLD;
+    random_left = 6000;
+    settle();
+    group_policy[5] = SUR_POLICY_BOTH;
+    random_left = 3000;
+    settle();
+    group_policy[5] = SUR_POLICY_REJECT_NEW;
+    random_left = 3000;
+    settle();
+  endtask
+
+  // crossing exactly at equal prices, both ways
+  task automatic scenario_equal_price();
+    for (int policy = 0; policy < 4; policy++) begin
+      bit [11:0] group = 100 + policy;
+      int        buy = push(make_order(group, 16'd1, 0, 1000, policy));
+      void'(push(make_order(group, 16'd1, 1, 1001, policy)));
+      void'(push(make_order(group, 16'd1, 1, 1000, policy)));
+      void'(push(make_order(group, 16'd1, 1, 999, policy)));
+      void'(push(make_order(group, 16'd2, 1, 1000, policy)));
+      void'(push(make_order(group + 50, 16'd1, 1, 1000, policy)));
+      settle();
+      void'(push(make_close(buy)));
+      void'(push(make_order(group, 16'd1, 1, 1000, policy)));
+      void'(push(make_order(group, 16'd1, 0, 1000, policy)));
+      void'(push(make_order(group, 16'd1, 0, 999, policy)));
+      void'(push(make_order(group, 16'd1, 0, 1001, policy)));
+      read_entry(group, 16'd1);
+      settle();
+    end
+  endtask
+
+  // market orders crossing resting limits, and resting market orders
+  task automatic scenario_market();
+    for (int policy = 0; policy < 3; policy++) begin
+      bit [11:0] group = 200 + policy;
+      int        sell_low = push(make_order(group, 16'd4, 1, 100, policy));
+      int        sell_high = push(make_order(group, 16'd4, 1, 100000, policy));
+      int        market_buy;
+      void'(push(make_order(group, 16'd4, 0, 0, policy)));
+      void'(push(make_close(sell_low)));
+      void'(push(make_close(sell_high)));
+      market_buy = push(make_order(group, 16'd4, 0, 0, policy));
+      void'(push(make_order(group, 16'd4, 1, 1, policy)));
+      void'(push(make_order(group, 16'd4, 1, 1000000, policy)));
+      void'(push(make_order(group, 16'd4, 1, 0, policy)));
+      void'(push(make_order(group, 16'd4, 0, 0, policy)));
+      read_entry(group, 16'd4);
+      settle();
+      void'(push(make_close(market_buy)));
+      void'(push(make_unmark(market_buy)));
+      void'(push(make_order(group, 16'd4, 1, 0, policy)));
+      void'(push(make_order(group, 16'd4, 0, 5, policy)));
+      read_entry(group, 16'd4);
+      settle();
+    end
+  endtask
+
+  // every policy and value 3, with and without another unit failing
+  task automatic scenario_policy();
+    for (int policy = 0; policy < 4; policy++) begin
+      for (int other = 0; other < 2; other++) begin
+        bit [11:0] group = 300 + policy * 2 + other;
+        op_t       probe;
+        for (int i = 0; i < 5; i++)
+          void'(push(make_order(group, 16'd9, 1, 1000 + i * 10, policy)));
+        void'(push(make_order(group, 16'd9, 0, 900, policy)));
+        probe = make_order(group, 16'd9, 0, 1025, policy);
+        probe.other_fail = other;
+        void'(push(probe));
+        probe = make_order(group, 16'd9, 0, 1030, policy);
+        void'(push(probe));
+        read_entry(group, 16'd9);
+        settle();
+      end
+    end
+  endtask
+
+  // pending marks: no new cancels while a crossing slot is marked, also
+  // for the crossing slots that are not marked, and a rejected gate cancel
+  // clears the mark
+  task automatic scenario_pending();
+    bit [11:0] group = 400;
+    int        sells[4];
+    for (int i = 0; i < 4; i++)
+      sells[i] = push(make_order(group, 16'd2, 1, 1000 + i * 10, SUR_POLICY_CANCEL_OLD));
+    void'(push(make_order(group, 16'd2, 0, 1005, SUR_POLICY_CANCEL_OLD)));
+    void'(push(make_order(group, 16'd2, 0, 1005, SUR_POLICY_CANCEL_OLD)));
+    void'(push(make_order(group, 16'd2, 0, 1035, SUR_POLICY_CANCEL_OLD)));
+    void'(push(make_order(group, 16'd2, 0, 0, SUR_POLICY_BOTH)));
+    void'(push(make_order(group, 16'd2, 0, 999, SUR_POLICY_CANCEL_OLD)));
+    read_entry(group, 16'd2);
+    void'(push(make_unmark(sells[0])));
+    void'(push(make_order(group, 16'd2, 0, 1005, SUR_POLICY_CANCEL_OLD)));
+    void'(push(make_order(group, 16'd2, 0, 1025, SUR_POLICY_BOTH)));
+    void'(push(make_close(sells[0])));
+    void'(push(make_order(group, 16'd2, 0, 1005, SUR_POLICY_CANCEL_OLD)));
+    void'(push(make_unmark(sells[1])));
+    void'(push(make_unmark(sells[2])));
+    void'(push(make_order(group, 16'd2, 0, 1025, SUR_POLICY_REJECT_NEW)));
+    void'(push(make_order(group, 16'd2, 0, 1025, SUR_POLICY_BOTH)));
+    read_entry(group, 16'd2);
+    settle();
+    // two crossing orders in consecutive order slots see each other's marks
+    for (int gap = 2; gap <= 12; gap++) begin
+      bit [11:0] g = 410 + gap;
+      int        sell = push(make_order(g, 16'd2, 1, 1000, SUR_POLICY_CANCEL_OLD));
+      void'(push(make_order(g, 16'd2, 0, 1000, SUR_POLICY_CANCEL_OLD)));
+      for (int i = 2; i < gap; i++)
+        void'(push(blank()));
+      void'(push(make_order(g, 16'd2, 0, 1000, SUR_POLICY_CANCEL_OLD)));
+      for (int i = 0; i < gap; i++)
+        void'(push(blank()));
+      void'(push(make_unmark(sell)));
+      void'(push(make_order(g, 16'd2, 0, 1000, SUR_POLICY_CANCEL_OLD)));
+      settle();
+    end
+  endtask
+
+  // closes only free the slot that still holds the handle, closes and mark
+  // clears right ahead of an order, several in flight
+  task automatic scenario_close();
+    bit [11:0] group = 500;
+    int        a;
+    int        b;
+    int        c;
+    op_t       again;
+    a = push(make_order(group, 16'd6, 1, 1000, SUR_POLICY_REJECT_NEW));
+    b = push(make_order(group, 16'd6, 1, 1010, SUR_POLICY_REJECT_NEW));
+    void'(push(make_close(a)));
+    c = push(make_order(group, 16'd6, 1, 1020, SUR_POLICY_REJECT_NEW));
+    read_entry(group, 16'd6);
+    again = make_close(a);
+    again.force_flags = 1;
+    void'(push(again));
+    again = make_unmark(a);
+    again.force_flags = 1;
+    void'(push(again));
+    read_entry(group, 16'd6);
+    settle();
+    // the entry of a closed order is removed and another key takes its way
+    a = push(make_order(group, 16'd8, 0, 1000, SUR_POLICY_REJECT_NEW));
+    void'(push(make_close(a)));
+    settle();
+    begin
+      loc_t loc = locs[op_token[a][14:0]];
+      bit [KEY_W-1:0] other = key_in_sets(loc.set, -1);
+      void'(push(order_on_key(other, 0, 1000, SUR_POLICY_REJECT_NEW)));
+      again = make_close(a);
+      again.force_flags = 1;
+      void'(push(again));
+      for (int way = 0; way < WAYS; way++)
+        void'(push(make_read(loc.sub, loc.set, way, 0, 0)));
+    end
+    settle();
+    // R3: an event one cycle ahead of an order, at every distance
+    for (int distance = 1; distance <= 12; distance++) begin
+      bit [11:0] g = 520 + distance;
+      int        sell = push(make_order(g, 16'd6, 1, 1000, SUR_POLICY_CANCEL_OLD));
+      int        marked;
+      settle();
+      for (int i = 0; i < distance - 1; i++)
+        void'(push(blank()));
+      void'(push(make_close(sell)));
+      void'(push(make_order(g, 16'd6, 0, 1000, SUR_POLICY_CANCEL_OLD)));
+      settle();
+      marked = push(make_order(g, 16'd6, 1, 1000, SUR_POLICY_CANCEL_OLD));
+      void'(push(make_order(g, 16'd6, 0, 1000, SUR_POLICY_CANCEL_OLD)));
+      settle();
+      void'(push(make_order(g, 16'd6, 0, 1000, SUR_POLICY_CANCEL_OLD)));
+      void'(push(make_unmark(marked)));
+      void'(push(make_order(g, 16'd6, 0, 1000, SUR_POLICY_CANCEL_OLD)));
+      settle();
+    end
+    // several closes in flight, one per cycle, between orders
+    begin
+      bit [11:0] g = 560;
+      int        resting[$];
+      for (int i = 0; i < 12; i++)
+        resting.push_back(push(make_order(g, 16'd6, i % 2, (i % 2) ? 1100 + i : 900 + i,
+                                          SUR_POLICY_CANCEL_OLD)));
+      settle();
+      for (int i = 0; i < 12; i += 2) begin
+        void'(push(make_close(resting[i])));
+        void'(push(make_order(g, 16'd6, 1, 950 - i, SUR_POLICY_CANCEL_OLD)));
+        void'(push(make_close(resting[i+1])));
+      end
+      read_entry(g, 16'd6);
+      settle();
+    end
+    // a replace ack closes the replacement named by token 2
+    begin
+      bit [11:0] g = 570;
+      int        x = push(make_order(g, 16'd6, 1, 1000, SUR_POLICY_REJECT_NEW));
+      int        y = push(make_order(g, 16'd6, 1, 1001, SUR_POLICY_REJECT_NEW));
+      op_t       ack = make_event(SUR_OP_EV_REPL_SET, y, 1, 0);
+      ack.decoy = x;
+      void'(push(ack));
+      void'(push(make_order(g, 16'd6, 0, 1001, SUR_POLICY_REJECT_NEW)));
+      void'(push(make_order(g, 16'd6, 0, 1000, SUR_POLICY_REJECT_NEW)));
+      read_entry(g, 16'd6);
+      settle();
+    end
+  endtask
+
+  // entries are removed with their last slot and made again
+  task automatic scenario_entry();
+    for (int round = 0; round < 6; round++) begin
+      bit [11:0] group = 600 + round;
+      int        orders[$];
+      for (int i = 0; i < 3 + round; i++)
+        orders.push_back(push(make_order(group, 16'd5, i % 2, (i % 2) ? 2000 + i : 1000 - i,
+                                         SUR_POLICY_CANCEL_OLD)));
+      read_entry(group, 16'd5);
+      foreach (orders[i])
+        void'(push(make_close(orders[i])));
+      void'(push(make_order(group, 16'd5, 0, 1000, SUR_POLICY_CANCEL_OLD)));
+      void'(push(make_order(group, 16'd5, 1, 1000, SUR_POLICY_CANCEL_OLD)));
+      read_entry(group, 16'd5);
+      settle();
+    end
+  endtask
+
+  // single and double errors in every word kind
+  task automatic inject_word(int kind, int sub, int set, int way, int handle, int bit_a, int bit_b);
+    case (kind)
+      0: inject_tag(sub, set, way, bit_a, bit_b);
+      1: inject_payload(sub, set, way, bit_a, bit_b);
+      default: inject_loc(handle, bit_a, bit_b);
+    endcase
+  endtask
+
+  task automatic scenario_ecc();
+    for (int round = 0; round < 30; round++) begin
+      bit [11:0]      group = 700 + round;
+      bit [KEY_W-1:0] key = wash_key(group, 16'd3);
+      int             resting = push(make_order(group, 16'd3, 1, 1000, SUR_POLICY_CANCEL_OLD));
+      int             kind = round % 3;
+      int             double = (round / 3) % 2;
+      loc_t           loc;
+      int             handle;
+      int             sub;
+      int             set;
+      int             way;
+      int             width;
+      int             bit_a;
+      int             bit_b;
+      void'(push(make_order(group, 16'd3, 1, 1010, SUR_POLICY_CANCEL_OLD)));
+      settle();
+      if (!find_entry(key, loc))
+        $fatal(1, "ecc: no entry");
+      handle = op_token[resting][14:0];
+      if (kind == 0) begin
+        sub = $urandom % 2;
+        set = hash_set(key, sub);
+        way = $urandom % WAYS;
+        width = tag_word_bits();
+      end else begin
+        sub = loc.sub;
+        set = loc.set;
+        way = loc.way;
+        width = (kind == 1) ? payload_word_bits() : loc_word_bits();
+      end
+      bit_a = $urandom % width;
+      bit_b = -1;
+      if (double)
+        do bit_b = $urandom % width; while (bit_b == bit_a);
+      inject_word(kind, sub, set, way, handle, bit_a, bit_b);
+      case (kind)
+        0: tag_error[sub][set][way] = double ? 2 : 1;
+        1: payload_error[sub][set][way] = double ? 2 : 1;
+        default: loc_error[handle] = double ? 2 : 1;
+      endcase
+
+      // a rejected order, a read, two orders and a close, far apart
+      begin
+        op_t probe = make_order(group, 16'd3, 0, 990, SUR_POLICY_CANCEL_OLD);
+        probe.other_fail = 1;
+        void'(push(probe));
+        repeat (12) void'(push(blank()));
+      end
+      void'(push(make_read(sub, set, way, 1, 0)));
+      repeat (12) void'(push(blank()));
+      void'(push(make_order(group, 16'd3, 0, 995, SUR_POLICY_CANCEL_OLD)));
+      repeat (12) void'(push(blank()));
+      void'(push(make_order(group, 16'd3, 0, 1005, SUR_POLICY_CANCEL_OLD)));
+      repeat (12) void'(push(blank()));
+      void'(push(make_close(resting)));
+      repeat (12) void'(push(blank()));
+      settle();
+
+      // a double stays until the word is written again, so flip it back
+      begin
+        bit restore = 0;
+        case (kind)
+          0: restore = (tag_error[sub][set][way] == 2);
+          1: restore = (payload_error[sub][set][way] == 2);
+          default: restore = (loc_error[handle] == 2);
+        endcase
+        if (restore) begin
+          inject_word(kind, sub, set, way, handle, bit_a, bit_b);
+          case (kind)
+            0: tag_error[sub][set][way] = 0;
+            1: payload_error[sub][set][way] = 0;
+            default: loc_error[handle] = 0;
+          endcase
+        end
+      end
+      void'(push(make_read(sub, set, way, 1, 0)));
+      settle();
+    end
+  endtask
+
+  // reset in the middle of traffic, then traffic again
+  task automatic scenario_reset();
+    groups = 3;
+    symbols = 2;
+    for (int round = 0; round < 4; round++) begin
+      int left = 50 + $urandom % 100;
+      random_left = 400 + $urandom % 300;
+      wait (random_left < left);
+      random_left = 0;
+      @(negedge clk);
+      do_reset(3 + round);
+      random_left = 500;
+      settle();
+    end
+  endtask
+
+  // random mix
+  task automatic scenario_random(int count);
+    random_left = count;
+    settle();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // main
+  // ---------------------------------------------------------------------
+
+  string scenario;
+  int    count;
+
+  initial begin
+    rst_n = 1'b0;
+    in_reset = 1;
+    op_valid_p0 = 0;
+    op_kind_p0 = SUR_OP_NONE;
+    op_reason_p0 = 0;
+    op_session_p0 = 0;
+    op_desc_p0 = '0;
+    ctl_addr_p0 = 0;
+    ctl_data_p0 = '0;
+    map_group_p3 = 0;
+    map_group_known_p3 = 0;
+    map_policy_p5 = 0;
+    wot_token_p11 = 0;
+    wot_close_p10 = 0;
+    wot_unmark_p10 = 0;
+    vdt_commit_p11 = 0;
+    vdt_mark_p11 = 0;
+    last_order_cycle = -10;
+    for (int g = 0; g < 4096; g++)
+      group_policy[g] = $urandom % 4;
+    for (int s = 0; s < DEPTH; s++)
+      stage[s] = -1;
+    if (!$value$plusargs("scenario=%s", scenario))
+      scenario = "random";
+    if (!$value$plusargs("count=%d", count))
+      count = 5000;
+    model_reset();
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    wait (wsh_init_done === 1'b1);
+    @(posedge clk);
+    in_reset = 0;
+
+    case (scenario)
+      "side_full":   scenario_side_full();
+      "set_full":    scenario_set_full();
+      "same_key":    scenario_same_key();
+      "equal_price": scenario_equal_price();
+      "market":      scenario_market();
+      "policy":      scenario_policy();
+      "pending":     scenario_pending();
+      "close":       scenario_close();
+      "entry":       scenario_entry();
+      "ecc":         scenario_ecc();
+      "reset":       scenario_reset();
+      "random":      scenario_random(count);
+      "spread": begin
+        groups = 300;
+        symbols = 200;
+        scenario_random(count);
+      end
+      default:       $fatal(1, "unknown scenario %s", scenario);
+    endcase
+    settle();
+
+    $display("scenario %s: %0d operations, %0d orders, %0d marks, %0d closes, %0d cycles", scenario, launched,
+             order_count, mark_count, close_count, cycle);
+    foreach (reason_seen[r])
+      if (reason_seen[r] != 0)
+        $display("  reason %02h: %0d", r, reason_seen[r]);
+    if (errors == 0)
+      $display("TEST PASSED");
+    else
+      $error("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
