@@ -44,6 +44,9 @@ module sur_csr (
   exp_ctl_done,
   exp_ctl_rdata,
   exp_ctl_status,
+  wsh_ctl_done,
+  wsh_ctl_rdata,
+  wsh_ctl_status,
   map_ecc_valid,
   map_ecc_double,
   map_ecc_table,
@@ -60,9 +63,22 @@ module sur_csr (
   exp_ecc_double,
   exp_ecc_table,
   exp_ecc_addr,
+  wsh_ecc_valid,
+  wsh_ecc_double,
+  wsh_ecc_table,
+  wsh_ecc_addr,
+  thr_ecc_valid,
+  thr_ecc_double,
+  thr_ecc_table,
+  thr_ecc_addr,
   csr_global_kill,
   csr_session_kill,
   csr_stale_ns,
+  csr_repeat_ns,
+  csr_thr_interval,
+  csr_thr_interval_we,
+  csr_thr_sess,
+  csr_thr_acct,
   csr_seq_we,
   csr_seq_session,
   csr_seq_value,
@@ -118,6 +134,9 @@ module sur_csr (
   input exp_ctl_done;
   input [SUR_CTL_DATA_W-1:0] exp_ctl_rdata;
   input [3:0] exp_ctl_status;
+  input wsh_ctl_done;
+  input [SUR_CTL_DATA_W-1:0] wsh_ctl_rdata;
+  input [3:0] wsh_ctl_status;
   input map_ecc_valid;
   input map_ecc_double;
   input [SUR_TID_W-1:0] map_ecc_table;
@@ -134,9 +153,22 @@ module sur_csr (
   input exp_ecc_double;
   input [SUR_TID_W-1:0] exp_ecc_table;
   input [15:0] exp_ecc_addr;
+  input wsh_ecc_valid;
+  input wsh_ecc_double;
+  input [SUR_TID_W-1:0] wsh_ecc_table;
+  input [15:0] wsh_ecc_addr;
+  input thr_ecc_valid;
+  input thr_ecc_double;
+  input [SUR_TID_W-1:0] thr_ecc_table;
+  input [15:0] thr_ecc_addr;
   output csr_global_kill;
   output [SUR_SESSIONS-1:0] csr_session_kill;
   output [SUR_TIME_W-1:0] csr_stale_ns;
+  output [SUR_TIME_W-1:0] csr_repeat_ns;
+  output [31:0] csr_thr_interval;
+  output csr_thr_interval_we;
+  output [31:0] csr_thr_sess;
+  output [31:0] csr_thr_acct;
   output csr_seq_we;
   output [SUR_SESSION_W-1:0] csr_seq_session;
   output [SUR_SEQ_W-1:0] csr_seq_value;
@@ -242,6 +274,7 @@ module sur_csr (
   reg [63:0] stale_ns;
   reg [63:0] repeat_ns;
   reg [31:0] thr_interval;
+  reg thr_interval_we;
   reg [31:0] thr_sess;
   reg [31:0] thr_acct;
   reg seq_we;
@@ -339,20 +372,21 @@ module sur_csr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_kill    <= 1'b0;
-      ctrl_scrub   <= 1'b0;
-      session_kill <= {SUR_SESSIONS{1'b0}};
-      irq_status   <= {IRQ_W{1'b0}};
-      irq_enable   <= {IRQ_W{1'b0}};
-      irq_q        <= 1'b0;
-      stale_ns     <= STALE_NS_RESET;
-      repeat_ns    <= 64'd0;
-      thr_interval <= 32'd0;
-      thr_sess     <= 32'd0;
-      thr_acct     <= 32'd0;
-      seq_we       <= 1'b0;
-      seq_session  <= {SUR_SESSION_W{1'b0}};
-      seq_value    <= {SUR_SEQ_W{1'b0}};
+      ctrl_kill       <= 1'b0;
+      ctrl_scrub      <= 1'b0;
+      session_kill    <= {SUR_SESSIONS{1'b0}};
+      irq_status      <= {IRQ_W{1'b0}};
+      irq_enable      <= {IRQ_W{1'b0}};
+      irq_q           <= 1'b0;
+      stale_ns        <= STALE_NS_RESET;
+      repeat_ns       <= 64'd0;
+      thr_interval    <= 32'd0;
+      thr_interval_we <= 1'b0;
+      thr_sess        <= 32'd0;
+      thr_acct        <= 32'd0;
+      seq_we          <= 1'b0;
+      seq_session     <= {SUR_SESSION_W{1'b0}};
+      seq_value       <= {SUR_SEQ_W{1'b0}};
     end else begin
       if (wr_ctrl) begin
         ctrl_kill  <= wr_data[SUR_CTRL_GLOBAL_KILL];
@@ -370,6 +404,7 @@ module sur_csr (
       if (wr_apply && wr_word == W_REPEAT_NS_LO) repeat_ns[31:0] <= wr_data;
       if (wr_apply && wr_word == W_REPEAT_NS_HI) repeat_ns[63:32] <= wr_data;
       if (wr_apply && wr_word == W_THR_INTERVAL) thr_interval <= wr_data;
+      thr_interval_we <= wr_apply && wr_word == W_THR_INTERVAL;
       if (wr_apply && wr_word == W_THR_SESS) thr_sess <= wr_data;
       if (wr_apply && wr_word == W_THR_ACCT) thr_acct <= wr_data;
 
@@ -381,13 +416,18 @@ module sur_csr (
     end
   end
 
-  assign irq              = irq_q;
-  assign csr_global_kill  = ctrl_kill;
-  assign csr_session_kill = session_kill;
-  assign csr_stale_ns     = stale_ns;
-  assign csr_seq_we       = seq_we;
-  assign csr_seq_session  = seq_session;
-  assign csr_seq_value    = seq_value;
+  assign irq                 = irq_q;
+  assign csr_global_kill     = ctrl_kill;
+  assign csr_session_kill    = session_kill;
+  assign csr_stale_ns        = stale_ns;
+  assign csr_repeat_ns       = repeat_ns;
+  assign csr_thr_interval    = thr_interval;
+  assign csr_thr_interval_we = thr_interval_we;
+  assign csr_thr_sess        = thr_sess;
+  assign csr_thr_acct        = thr_acct;
+  assign csr_seq_we          = seq_we;
+  assign csr_seq_session     = seq_session;
+  assign csr_seq_value       = seq_value;
 
   // ---------------------------------------------------------------------------
   // Table commands
@@ -414,6 +454,9 @@ module sur_csr (
       .exp_ctl_done    (exp_ctl_done),
       .exp_ctl_rdata   (exp_ctl_rdata),
       .exp_ctl_status  (exp_ctl_status),
+      .wsh_ctl_done    (wsh_ctl_done),
+      .wsh_ctl_rdata   (wsh_ctl_rdata),
+      .wsh_ctl_status  (wsh_ctl_status),
       .busy            (tbl_busy),
       .request         (tbl_req),
       .kind            (csr_ctl_kind),
@@ -447,10 +490,10 @@ module sur_csr (
   sur_csr_ecc u_ecc (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     ({exp_ecc_valid, wot_ecc_valid, ari_ecc_valid, map_ecc_valid}),
-      .in_double    ({exp_ecc_double, wot_ecc_double, ari_ecc_double, map_ecc_double}),
-      .in_table     ({exp_ecc_table, wot_ecc_table, ari_ecc_table, map_ecc_table}),
-      .in_addr      ({exp_ecc_addr, wot_ecc_addr, ari_ecc_addr, map_ecc_addr}),
+      .in_valid     ({thr_ecc_valid, wsh_ecc_valid, exp_ecc_valid, wot_ecc_valid, ari_ecc_valid, map_ecc_valid}),
+      .in_double    ({thr_ecc_double, wsh_ecc_double, exp_ecc_double, wot_ecc_double, ari_ecc_double, map_ecc_double}),
+      .in_table     ({thr_ecc_table, wsh_ecc_table, exp_ecc_table, wot_ecc_table, ari_ecc_table, map_ecc_table}),
+      .in_addr      ({thr_ecc_addr, wsh_ecc_addr, exp_ecc_addr, wot_ecc_addr, ari_ecc_addr, map_ecc_addr}),
       .in_drop      (vdt_ntc_drop),
       .stamp        (evt_stamp),
       .clear_info   (wr_err_info),

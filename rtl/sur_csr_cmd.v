@@ -27,6 +27,9 @@ module sur_csr_cmd (
   exp_ctl_done,
   exp_ctl_rdata,
   exp_ctl_status,
+  wsh_ctl_done,
+  wsh_ctl_rdata,
+  wsh_ctl_status,
   busy,
   request,
   kind,
@@ -64,6 +67,9 @@ module sur_csr_cmd (
   input exp_ctl_done;
   input [SUR_CTL_DATA_W-1:0] exp_ctl_rdata;
   input [3:0] exp_ctl_status;
+  input wsh_ctl_done;
+  input [SUR_CTL_DATA_W-1:0] wsh_ctl_rdata;
+  input [3:0] wsh_ctl_status;
   output busy;
   output request;
   output [SUR_OP_W-1:0] kind;
@@ -82,6 +88,13 @@ module sur_csr_cmd (
   localparam [16:0] GROUP_DEPTH = SUR_GROUPS;
   localparam [16:0] SYMBOL_DEPTH = SUR_SYMBOLS;
   localparam [16:0] ORDER_DEPTH = SUR_ORDERS;
+
+  // WASH address: sub-table in bit 15, set below, nothing between
+  localparam WASH_SPARE_W = 15 - SUR_WASH_SET_W;
+
+  // The kind of a WASH read is not in the shared definitions yet. It takes the
+  // next free control kind, and sur_wsh decodes the same value.
+  localparam [SUR_OP_W-1:0] WASH_READ_KIND = 5'd29;
 
   reg [SUR_TID_W-1:0] tbl_table;
   reg tbl_write;
@@ -132,6 +145,10 @@ module sur_csr_cmd (
         cmd_kind = SUR_OP_CTL_ORDER_READ;
         cmd_bad  = cmd_write || (cmd_addr >= ORDER_DEPTH);
       end
+      SUR_TID_WASH: begin
+        cmd_kind = WASH_READ_KIND;
+        cmd_bad  = cmd_write || (tbl_addr[SUR_WASH_SET_W+:WASH_SPARE_W] != {WASH_SPARE_W{1'b0}});
+      end
       default:         cmd_bad = 1'b1;
     endcase
   end
@@ -157,6 +174,11 @@ module sur_csr_cmd (
         owner_done   = wot_ctl_done;
         owner_rdata  = wot_ctl_rdata;
         owner_status = wot_ctl_status;
+      end
+      SUR_TID_WASH: begin
+        owner_done   = wsh_ctl_done;
+        owner_rdata  = wsh_ctl_rdata;
+        owner_status = wsh_ctl_status;
       end
       default: begin
         owner_done   = map_ctl_done;

@@ -1,6 +1,6 @@
 // ECC report intake: error counters, first-error capture and notice queue
 //
-// Four units can each report one corrected or detected error per cycle. The
+// Six units can each report one corrected or detected error per cycle. The
 // reports are registered on entry, then counted, captured if first, and each
 // one becomes a notice (single) or an alarm (double) beat towards sur_vdt,
 // which takes one beat per cycle. The beats wait in a queue in which singles
@@ -35,12 +35,14 @@ module sur_csr_ecc (
 
   `include "sur_defs.vh"
 
+  localparam SOURCES = 6;
+
   input clk;
   input rst_n;
-  input [3:0] in_valid;
-  input [3:0] in_double;
-  input [4*SUR_TID_W-1:0] in_table;
-  input [4*16-1:0] in_addr;
+  input [SOURCES-1:0] in_valid;
+  input [SOURCES-1:0] in_double;
+  input [SOURCES*SUR_TID_W-1:0] in_table;
+  input [SOURCES*16-1:0] in_addr;
   input in_drop;
   input [SUR_STAMP_W-1:0] stamp;
   input clear_info;
@@ -60,11 +62,12 @@ module sur_csr_ecc (
   output ntc_valid;
   output [127:0] ntc_data;
 
-  localparam SOURCES = 4;
   localparam ENTRY_W = 1 + SUR_TID_W + 16;
-  localparam DEPTH = 32;
-  localparam PTR_W = 5;
-  localparam FILL_W = 6;
+  // Six sources fill 32 entries in a burst of five cycles, so the queue has
+  // 64 to keep such a burst of doubles whole.
+  localparam DEPTH = 64;
+  localparam PTR_W = 6;
+  localparam FILL_W = 7;
   localparam [FILL_W-1:0] DOUBLE_LEVEL = DEPTH - SOURCES;
   localparam [FILL_W-1:0] SINGLE_LEVEL = DEPTH / 2 - SOURCES;
   localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
@@ -72,20 +75,20 @@ module sur_csr_ecc (
   // ---------------------------------------------------------------------------
   // Input registers
 
-  // The reports arrive late in the cycle from four units, so they are
+  // The reports arrive late in the cycle from six units, so they are
   // registered before they reach the counters.
-  reg [3:0] report_valid;
-  reg [3:0] report_double;
-  reg [4*SUR_TID_W-1:0] report_table;
-  reg [4*16-1:0] report_addr;
+  reg [SOURCES-1:0] report_valid;
+  reg [SOURCES-1:0] report_double;
+  reg [SOURCES*SUR_TID_W-1:0] report_table;
+  reg [SOURCES*16-1:0] report_addr;
   reg notice_drop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      report_valid  <= 4'd0;
-      report_double <= 4'd0;
-      report_table  <= {4 * SUR_TID_W{1'b0}};
-      report_addr   <= {4 * 16{1'b0}};
+      report_valid  <= {SOURCES{1'b0}};
+      report_double <= {SOURCES{1'b0}};
+      report_table  <= {SOURCES * SUR_TID_W{1'b0}};
+      report_addr   <= {SOURCES * 16{1'b0}};
       notice_drop   <= 1'b0;
     end else begin
       report_valid  <= in_valid;
@@ -121,8 +124,10 @@ module sur_csr_ecc (
 
   function [2:0] ones;
     input [SOURCES-1:0] flags;
+    integer index;
     begin
-      ones = {2'b00, flags[0]} + {2'b00, flags[1]} + {2'b00, flags[2]} + {2'b00, flags[3]};
+      ones = 3'd0;
+      for (index = 0; index < SOURCES; index = index + 1) ones = ones + {2'b00, flags[index]};
     end
   endfunction
 
@@ -187,7 +192,7 @@ module sur_csr_ecc (
       drops_q   <= counter_next(drops_q, drop_count, clear_drops);
 
       // A clear in the cycle of a new error still captures that error.
-      if ((!err_valid_q || clear_info) && report_valid != 4'd0) begin
+      if ((!err_valid_q || clear_info) && report_valid != {SOURCES{1'b0}}) begin
         err_valid_q  <= 1'b1;
         err_double_q <= first_double;
         err_table_q  <= first_table;
@@ -208,8 +213,8 @@ module sur_csr_ecc (
   assign singles    = singles_q;
   assign doubles    = doubles_q;
   assign drops      = drops_q;
-  assign saw_single = (is_single != 4'd0);
-  assign saw_double = (is_double != 4'd0);
+  assign saw_single = (is_single != {SOURCES{1'b0}});
+  assign saw_double = (is_double != {SOURCES{1'b0}});
   assign saw_drop   = (drop_count != 3'd0);
 
   // ---------------------------------------------------------------------------
@@ -220,7 +225,7 @@ module sur_csr_ecc (
   reg [PTR_W-1:0] read_ptr;
   reg [FILL_W-1:0] fill;
 
-  // A report is taken while the queue has room for all four of the cycle, so
+  // A report is taken while the queue has room for all six of the cycle, so
   // no source waits on the ones before it. Singles stop at half the depth.
   wire [SOURCES-1:0] admit_flags;
   wire double_room;
@@ -242,7 +247,7 @@ module sur_csr_ecc (
   always @(posedge clk) begin
     for (slot = 0; slot < SOURCES; slot = slot + 1) begin
       if (admit_flags[slot])
-        entries[write_ptr+{2'b00, ones_below(
+        entries[write_ptr+{{(PTR_W-3) {1'b0}}, ones_below(
             admit_flags, slot
         )}] <= {
           report_double[slot], report_table[slot*SUR_TID_W+:SUR_TID_W], report_addr[slot*16+:16]
@@ -256,9 +261,9 @@ module sur_csr_ecc (
       read_ptr  <= {PTR_W{1'b0}};
       fill      <= {FILL_W{1'b0}};
     end else begin
-      write_ptr <= write_ptr + {2'b00, placed};
+      write_ptr <= write_ptr + {{(PTR_W - 3) {1'b0}}, placed};
       read_ptr  <= read_ptr + {{(PTR_W - 1) {1'b0}}, pop};
-      fill      <= fill + {3'b000, placed} - {{(FILL_W - 1) {1'b0}}, pop};
+      fill      <= fill + {{(FILL_W - 3) {1'b0}}, placed} - {{(FILL_W - 1) {1'b0}}, pop};
     end
   end
 

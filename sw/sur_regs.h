@@ -63,4 +63,11 @@
 #define SUR_TID_ORDER     7u
 #define SUR_TID_WASH      10u
 
+/* Further table identifiers, seen only in ERR_INFO and in ECC alarm details */
+#define SUR_TID_INDEX     8u
+#define SUR_TID_FREE      9u
+#define SUR_TID_BUCKET    11u
+#define SUR_TID_EXECID    12u
+#define SUR_TID_WASH_LOC  13u
+
 #endif

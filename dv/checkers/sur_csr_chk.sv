@@ -39,6 +39,9 @@ module sur_csr_chk (
 
 `include "sur_defs.vh"
 
+  // slot kind of a WASH read, as sur_csr_cmd and sur_wsh use it
+  localparam logic [4:0] WASH_READ_KIND = 5'd29;
+
   default clocking @(posedge clk); endclocking
   default disable iff (!rst_n);
 
@@ -133,7 +136,9 @@ module sur_csr_chk (
     || (csr_ctl_table == SUR_TID_LOCK && !csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_LOCK_READ)
     || (csr_ctl_table == SUR_TID_EXPOSURE && !csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_EXP_READ)
     || (csr_ctl_table == SUR_TID_POSITION && !csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_POS_READ)
-    || (csr_ctl_table == SUR_TID_ORDER && !csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_ORDER_READ))
+    || (csr_ctl_table == SUR_TID_ORDER && !csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_ORDER_READ)
+    || (csr_ctl_table == SUR_TID_WASH && !csr_ctl_write && csr_ctl_kind == WASH_READ_KIND
+        && csr_ctl_addr[14:12] == 3'd0))
     else $error("%m: table %0d write %0d launched with kind %0d", csr_ctl_table, csr_ctl_write,
                 csr_ctl_kind);
 
@@ -182,15 +187,15 @@ endmodule
 module sur_csr_ecc_chk (
   input       clk,
   input       rst_n,
-  input [3:0] report_valid,
-  input [3:0] report_double,
-  input [3:0] admit
+  input [5:0] report_valid,
+  input [5:0] report_double,
+  input [5:0] admit
 );
 
   default clocking @(posedge clk); endclocking
   default disable iff (!rst_n);
 
-  a_double_kept: assert property ((report_valid & report_double & ~admit) == 4'd0)
+  a_double_kept: assert property ((report_valid & report_double & ~admit) == 6'd0)
     else $error("%m: a double-bit error alarm was dropped");
 
 endmodule

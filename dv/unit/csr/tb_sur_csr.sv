@@ -5,16 +5,22 @@ module tb_sur_csr;
 `include "sur_regs.vh"
 
   localparam int WATCHDOG_CYCLES = 3000000;
-  localparam int UNITS = 4;
+  localparam int UNITS = 6;
   localparam int MAP = 0;
   localparam int ARI = 1;
   localparam int WOT = 2;
   localparam int EXP = 3;
+  localparam int WSH = 4;
+  localparam int THR = 5;
 
-  // Notice queue of the unit: 32 beats. A report is taken while the queue has
-  // room for four more, and a single only while the queue is below half full.
-  localparam int NOTICE_DOUBLE_LEVEL = 28;
-  localparam int NOTICE_SINGLE_LEVEL = 12;
+  // Notice queue of the unit: 64 beats. A report is taken while the queue has
+  // room for six more, and a single only while the queue is below half full.
+  localparam int NOTICE_DOUBLE_LEVEL = 58;
+  localparam int NOTICE_SINGLE_LEVEL = 26;
+
+  // Slot kind of a WASH read and the table id of WASH_LOC reports
+  localparam logic [4:0] WASH_READ_KIND = 5'd29;
+  localparam logic [3:0] TID_WASH_LOC = 4'd13;
 
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
@@ -65,6 +71,11 @@ module tb_sur_csr;
   wire          csr_global_kill;
   wire  [15:0]  csr_session_kill;
   wire  [63:0]  csr_stale_ns;
+  wire  [63:0]  csr_repeat_ns;
+  wire  [31:0]  csr_thr_interval;
+  wire          csr_thr_interval_we;
+  wire  [31:0]  csr_thr_sess;
+  wire  [31:0]  csr_thr_acct;
   wire          csr_seq_we;
   wire  [3:0]   csr_seq_session;
   wire  [31:0]  csr_seq_value;
@@ -117,6 +128,9 @@ module tb_sur_csr;
     .exp_ctl_done(unit_done[EXP]),
     .exp_ctl_rdata(unit_rdata[EXP]),
     .exp_ctl_status(unit_status[EXP]),
+    .wsh_ctl_done(unit_done[WSH]),
+    .wsh_ctl_rdata(unit_rdata[WSH]),
+    .wsh_ctl_status(unit_status[WSH]),
     .map_ecc_valid(unit_ecc_valid[MAP]),
     .map_ecc_double(unit_ecc_double[MAP]),
     .map_ecc_table(unit_ecc_table[MAP]),
@@ -133,9 +147,22 @@ module tb_sur_csr;
     .exp_ecc_double(unit_ecc_double[EXP]),
     .exp_ecc_table(unit_ecc_table[EXP]),
     .exp_ecc_addr(unit_ecc_addr[EXP]),
+    .wsh_ecc_valid(unit_ecc_valid[WSH]),
+    .wsh_ecc_double(unit_ecc_double[WSH]),
+    .wsh_ecc_table(unit_ecc_table[WSH]),
+    .wsh_ecc_addr(unit_ecc_addr[WSH]),
+    .thr_ecc_valid(unit_ecc_valid[THR]),
+    .thr_ecc_double(unit_ecc_double[THR]),
+    .thr_ecc_table(unit_ecc_table[THR]),
+    .thr_ecc_addr(unit_ecc_addr[THR]),
     .csr_global_kill(csr_global_kill),
     .csr_session_kill(csr_session_kill),
     .csr_stale_ns(csr_stale_ns),
+    .csr_repeat_ns(csr_repeat_ns),
+    .csr_thr_interval(csr_thr_interval),
+    .csr_thr_interval_we(csr_thr_interval_we),
+    .csr_thr_sess(csr_thr_sess),
+    .csr_thr_acct(csr_thr_acct),
     .csr_seq_we(csr_seq_we),
     .csr_seq_session(csr_seq_session),
     .csr_seq_value(csr_seq_value),
@@ -219,6 +246,7 @@ module tb_sur_csr;
       SUR_TID_SYMBOL: return ARI;
       SUR_TID_EXPOSURE, SUR_TID_POSITION: return EXP;
       SUR_TID_ORDER: return WOT;
+      SUR_TID_WASH: return WSH;
       default: return MAP;
     endcase
   endfunction
@@ -229,6 +257,7 @@ module tb_sur_csr;
       SUR_TID_EXPOSURE: return SUR_OP_CTL_EXP_READ;
       SUR_TID_POSITION: return SUR_OP_CTL_POS_READ;
       SUR_TID_ORDER: return SUR_OP_CTL_ORDER_READ;
+      SUR_TID_WASH: return WASH_READ_KIND;
       default: return SUR_OP_NONE;
     endcase
   endfunction
@@ -242,6 +271,7 @@ module tb_sur_csr;
       SUR_TID_GROUP: depth = SUR_GROUPS;
       SUR_TID_EXPOSURE, SUR_TID_POSITION: depth = SUR_ACCOUNTS;
       SUR_TID_ORDER: depth = SUR_ORDERS;
+      SUR_TID_WASH: return write || int'(addr[14:0]) >= SUR_WASH_SETS;
       default: return 1;
     endcase
     if (write && table_id inside {SUR_TID_EXPOSURE, SUR_TID_POSITION, SUR_TID_ORDER})
@@ -349,16 +379,21 @@ module tb_sur_csr;
     logic         count_valid;
     logic [7:0]   count_reason;
     logic         ntc_drop;
-    logic [3:0]   done;
+    logic [UNITS-1:0] done;
     logic [511:0] done_rdata [UNITS];
     logic [3:0]   done_status [UNITS];
-    logic [3:0]   ecc_valid;
-    logic [3:0]   ecc_double;
+    logic [UNITS-1:0] ecc_valid;
+    logic [UNITS-1:0] ecc_double;
     logic [3:0]   ecc_table [UNITS];
     logic [15:0]  ecc_addr [UNITS];
     logic         kill;
     logic [15:0]  session_kill;
     logic [63:0]  stale;
+    logic [63:0]  repeat_ns;
+    logic [31:0]  thr_interval;
+    logic         thr_interval_we;
+    logic [31:0]  thr_sess;
+    logic [31:0]  thr_acct;
     logic         seq_we;
     logic [3:0]   seq_session;
     logic [31:0]  seq_value;
@@ -405,6 +440,11 @@ module tb_sur_csr;
     s.kill = csr_global_kill;
     s.session_kill = csr_session_kill;
     s.stale = csr_stale_ns;
+    s.repeat_ns = csr_repeat_ns;
+    s.thr_interval = csr_thr_interval;
+    s.thr_interval_we = csr_thr_interval_we;
+    s.thr_sess = csr_thr_sess;
+    s.thr_acct = csr_thr_acct;
     s.seq_we = csr_seq_we;
     s.seq_session = csr_seq_session;
     s.seq_value = csr_seq_value;
@@ -449,6 +489,9 @@ module tb_sur_csr;
   logic        read_pending = 0;
   int unsigned read_cycle;
   logic [15:0] read_addr;
+
+  logic        interval_pending = 0;
+  int unsigned interval_cycle;
 
   logic        seq_pending = 0;
   int unsigned seq_cycle;
@@ -529,7 +572,11 @@ module tb_sur_csr;
       SUR_REG_STALE_NS_HI: m_stale[63:32] = w.data;
       SUR_REG_REPEAT_NS_LO: m_repeat[31:0] = w.data;
       SUR_REG_REPEAT_NS_HI: m_repeat[63:32] = w.data;
-      SUR_REG_THR_INTERVAL: m_thr_interval = w.data;
+      SUR_REG_THR_INTERVAL: begin
+        m_thr_interval = w.data;
+        interval_pending = 1;
+        interval_cycle = s.n + 1;
+      end
       SUR_REG_THR_SESS: m_thr_sess = w.data;
       SUR_REG_THR_ACCT: m_thr_acct = w.data;
       SUR_REG_ERR_INFO: begin
@@ -592,6 +639,19 @@ module tb_sur_csr;
       fail($sformatf("csr_stale_ns %0d, model %0d", s.stale, m_stale));
     if (s.irq !== m_irq)
       fail($sformatf("irq %b, model %b", s.irq, m_irq));
+    if (s.repeat_ns !== m_repeat)
+      fail($sformatf("csr_repeat_ns %0d, model %0d", s.repeat_ns, m_repeat));
+    if (s.thr_interval !== m_thr_interval || s.thr_sess !== m_thr_sess || s.thr_acct !== m_thr_acct)
+      fail($sformatf("throttle outputs %0d/%0d/%0d, model %0d/%0d/%0d", s.thr_interval, s.thr_sess,
+                     s.thr_acct, m_thr_interval, m_thr_sess, m_thr_acct));
+
+    if (interval_pending && interval_cycle == s.n) begin
+      interval_pending = 0;
+      if (s.thr_interval_we !== 1'b1)
+        fail("no csr_thr_interval_we pulse after a THR_INTERVAL write");
+    end else if (s.thr_interval_we !== 1'b0) begin
+      fail("csr_thr_interval_we without a THR_INTERVAL write");
+    end
 
     if (seq_pending && seq_cycle == s.n) begin
       seq_pending = 0;
@@ -988,7 +1048,7 @@ module tb_sur_csr;
     end
   end
 
-  // ECC reports: 0 off, 1 sparse, 2 bursts from all four units in one cycle
+  // ECC reports: 0 off, 1 sparse, 2 bursts from all six units in one cycle
   int ecc_mode = 0;
   int burst_left = 0;
   int double_percent = 30;
@@ -998,6 +1058,8 @@ module tb_sur_csr;
       MAP: return 4'($urandom_range(0, 4) == 4 ? SUR_TID_LOCK : $urandom_range(0, 2));
       ARI: return SUR_TID_SYMBOL;
       WOT: return ($urandom_range(0, 1) == 0) ? SUR_TID_ORDER : SUR_TID_INDEX;
+      WSH: return ($urandom_range(0, 1) == 0) ? SUR_TID_WASH : TID_WASH_LOC;
+      THR: return SUR_TID_BUCKET;
       default: return ($urandom_range(0, 1) == 0) ? SUR_TID_EXPOSURE : SUR_TID_POSITION;
     endcase
   endfunction
@@ -1006,15 +1068,15 @@ module tb_sur_csr;
     unit_ecc_valid <= '0;
     vdt_ntc_drop <= 1'b0;
     if (rst_n && ecc_mode != 0) begin
-      automatic logic [3:0] valid = '0;
+      automatic logic [UNITS-1:0] valid = '0;
       if (ecc_mode == 1) begin
         for (int u = 0; u < UNITS; u++)
           valid[u] = ($urandom_range(0, 49) == 0);
       end else if (burst_left > 0) begin
-        valid = ($urandom_range(0, 2) == 0) ? 4'hF : 4'($urandom);
+        valid = ($urandom_range(0, 2) == 0) ? '1 : UNITS'($urandom);
         burst_left--;
       end else if ($urandom_range(0, 39) == 0) begin
-        valid = 4'hF;
+        valid = '1;
         burst_left = $urandom_range(0, 4);
       end
       unit_ecc_valid <= valid;
@@ -1095,9 +1157,12 @@ module tb_sur_csr;
     logic [31:0] data;
     logic [1:0] resp;
     for (int n = 0; n < commands; n++) begin
-      logic [3:0] table_id = ($urandom_range(0, 9) == 0) ? 4'($urandom) : 4'($urandom_range(0, 7));
+      int pick = $urandom_range(0, 19);
+      logic [3:0] table_id = (pick < 2) ? 4'($urandom) : (pick < 5) ? SUR_TID_WASH : 4'($urandom_range(0, 7));
       logic write = $urandom_range(0, 1);
       logic [15:0] addr = ($urandom_range(0, 5) == 0) ? 16'($urandom) : 16'($urandom_range(0, 4095));
+      if (table_id == SUR_TID_WASH && $urandom_range(0, 1) == 0)
+        addr[15] = 1'b1;
       axi_write(SUR_REG_TBL_ADDR, {16'($urandom), addr});
       for (int w = 0; w < 16; w++)
         if ($urandom_range(0, 1) == 0)
@@ -1106,7 +1171,7 @@ module tb_sur_csr;
                 ($urandom_range(0, 9) == 0) ? 4'b0111 : 4'hF);
       while ($urandom_range(0, 2) != 0) begin
         case ($urandom_range(0, 5))
-          0: axi_write(SUR_REG_TBL_CMD, {23'd0, 1'($urandom), 4'd0, 4'($urandom_range(0, 7))});
+          0: axi_write(SUR_REG_TBL_CMD, {23'd0, 1'($urandom), 4'd0, 4'($urandom_range(0, 10))});
           1: axi_write(SUR_REG_TBL_DATA + 16'(4 * $urandom_range(0, 15)), $urandom);
           2: axi_write(SUR_REG_TBL_ADDR, $urandom);
           3: read_only(SUR_REG_STATUS);
@@ -1298,7 +1363,7 @@ module tb_sur_csr;
       for (int n = 0; n < operations / 2; n++) begin
         case ($urandom_range(0, 9))
           0: table_commands(1);
-          1: axi_write(SUR_REG_TBL_CMD, {23'd0, 1'($urandom), 4'd0, 4'($urandom_range(0, 8))},
+          1: axi_write(SUR_REG_TBL_CMD, {23'd0, 1'($urandom), 4'd0, 4'($urandom_range(0, 10))},
                        4'hF, $urandom_range(0, 1));
           2: axi_write(unmapped_regs[$urandom_range(0, unmapped_regs.size() - 1)], $urandom);
           default: begin
