@@ -27,7 +27,12 @@ module sur_map #(
   ari_dbe_p10,
   wot_dbe_p10,
   exp_dbe_p10,
+  wsh_dbe_p10,
+  thr_dbe_p10,
   vdt_commit_p11,
+  map_group_p3,
+  map_group_known_p3,
+  map_account_kill_p3,
   map_group_p5,
   map_policy_p5,
   map_limits_p5,
@@ -63,7 +68,12 @@ module sur_map #(
   input ari_dbe_p10;
   input wot_dbe_p10;
   input exp_dbe_p10;
+  input wsh_dbe_p10;
+  input thr_dbe_p10;
   input vdt_commit_p11;
+  output [SUR_GROUP_W-1:0] map_group_p3;
+  output map_group_known_p3;
+  output map_account_kill_p3;
   output [SUR_GROUP_W-1:0] map_group_p5;
   output [SUR_POLICY_W-1:0] map_policy_p5;
   output [SUR_LIM_W-1:0] map_limits_p5;
@@ -168,6 +178,7 @@ module sur_map #(
   reg [SUR_GROUP_W-1:0] group_index_at[3:4];
 
   // check flags
+  reg group_known_p3;
   reg [9:3] ecc_at;
   reg [9:3] unknown_at;
   reg [9:3] kill_account_at;
@@ -406,10 +417,12 @@ module sur_map #(
   // check flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      group_known_p3  <= 1'b0;
       ecc_at          <= 7'd0;
       unknown_at      <= 7'd0;
       kill_account_at <= 7'd0;
     end else begin
+      group_known_p3       <= order_at[2] & account_clean_p2;
       ecc_at[3]            <= order_at[2] & account_double_p2;
       unknown_at[3]        <= order_at[2] & ~(key_known_at[2] & account_valid_p2);
       kill_account_at[3]   <= new_or_replace_at[2] & account_record_p2[SUR_ACC_KILL];
@@ -422,6 +435,11 @@ module sur_map #(
       ecc_at[9:6]          <= ecc_at[8:5];
     end
   end
+
+  // account fields for the wash and throttle units
+  assign map_group_p3        = group_index_at[3];
+  assign map_group_known_p3  = group_known_p3;
+  assign map_account_kill_p3 = kill_account_at[3];
 
   // records for the exposure and wash units at P5
   always @(posedge clk or negedge rst_n) begin
@@ -567,7 +585,7 @@ module sur_map #(
   // reason is registered. We apply that write here already: an order writes
   // on a double-bit error, known from the P10 flags, and a lock clear always
   // commits because control slot operations always do.
-  assign dbe_any_p10 = map_dbe_q | ari_dbe_p10 | wot_dbe_p10 | exp_dbe_p10;
+  assign dbe_any_p10 = map_dbe_q | ari_dbe_p10 | wot_dbe_p10 | exp_dbe_p10 | wsh_dbe_p10 | thr_dbe_p10;
   assign ahead_writes = lock_use_at[10] & ((order_at[10] & dbe_any_p10) | lock_clear_at[10]);
   assign ahead_same_word = ahead_writes & lock_use_at[9] & (lock_word_at[10] == lock_word_at[9]);
   assign ahead_same_bit = (lock_bit_at[10] == lock_bit_at[9]);

@@ -10,6 +10,8 @@ module sur_map_chk (
   input        map_fail_p10,
   input [7:0]  map_reason_p10,
   input        map_dbe_p10,
+  input        map_group_known_p3,
+  input        map_account_kill_p3,
   input        map_init_done,
   input        map_ctl_done,
   input [3:0]  map_ctl_status,
@@ -72,7 +74,8 @@ module sur_map_chk (
 
   a_report_room:       assert property (report_count_next <= REPORT_DEPTH);
   a_outputs_known:     assert property (!$isunknown({map_fail_p10, map_reason_p10, map_dbe_p10,
-                                                     map_ctl_done, map_ecc_valid, map_init_done}));
+                                                     map_ctl_done, map_ecc_valid, map_init_done,
+                                                     map_group_known_p3, map_account_kill_p3}));
 
 endmodule
 
@@ -87,6 +90,8 @@ bind sur_map sur_map_chk u_chk (
   .map_fail_p10       (map_fail_p10),
   .map_reason_p10     (map_reason_p10),
   .map_dbe_p10        (map_dbe_p10),
+  .map_group_known_p3 (map_group_known_p3),
+  .map_account_kill_p3(map_account_kill_p3),
   .map_init_done      (map_init_done),
   .map_ctl_done       (map_ctl_done),
   .map_ctl_status     (map_ctl_status),

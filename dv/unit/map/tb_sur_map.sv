@@ -32,7 +32,12 @@ module tb_sur_map;
   logic                        ari_dbe_p10 = 1'b0;
   logic                        wot_dbe_p10 = 1'b0;
   logic                        exp_dbe_p10 = 1'b0;
+  logic                        wsh_dbe_p10 = 1'b0;
+  logic                        thr_dbe_p10 = 1'b0;
   logic                        vdt_commit_p11 = 1'b0;
+  wire  [SUR_GROUP_W-1:0]      map_group_p3;
+  wire                         map_group_known_p3;
+  wire                         map_account_kill_p3;
   wire  [SUR_GROUP_W-1:0]      map_group_p5;
   wire  [SUR_POLICY_W-1:0]     map_policy_p5;
   wire  [SUR_LIM_W-1:0]        map_limits_p5;
@@ -70,7 +75,12 @@ module tb_sur_map;
     .ari_dbe_p10(ari_dbe_p10),
     .wot_dbe_p10(wot_dbe_p10),
     .exp_dbe_p10(exp_dbe_p10),
+    .wsh_dbe_p10(wsh_dbe_p10),
+    .thr_dbe_p10(thr_dbe_p10),
     .vdt_commit_p11(vdt_commit_p11),
+    .map_group_p3(map_group_p3),
+    .map_group_known_p3(map_group_known_p3),
+    .map_account_kill_p3(map_account_kill_p3),
     .map_group_p5(map_group_p5),
     .map_policy_p5(map_policy_p5),
     .map_limits_p5(map_limits_p5),
@@ -101,6 +111,8 @@ module tb_sur_map;
     bit                        ari_dbe;     // reported by the other units at P10
     bit                        wot_dbe;
     bit                        exp_dbe;
+    bit                        wsh_dbe;
+    bit                        thr_dbe;
     bit                        accept;      // the other units pass the order
     logic [SUR_TID_W-1:0]      table_id;    // SIDE_CTL
     bit                        write;
@@ -116,6 +128,10 @@ module tb_sur_map;
     bit                        dbe;
     bit                        other_dbe;
     bit                        commit;
+    bit                        account_clean;  // P3: in range, record read without a double
+    logic [SUR_GROUP_W-1:0]    account_group;
+    bit                        kill_known;
+    bit                        kill;
     bit                        group_known;
     logic [SUR_GROUP_W-1:0]    group;
     bit                        policy_known;
@@ -199,6 +215,10 @@ module tb_sur_map;
         end
         // the record names its limit and group even when it is not valid
         clean = in_range && !account_double;
+        e.account_clean = clean;
+        e.account_group = record[SUR_ACC_GROUP +: SUR_GROUP_W];
+        e.kill_known = clean && new_or_replace;
+        e.kill = record[SUR_ACC_KILL];
         if (clean) begin
           e.group_known = new_or_replace;
           e.group = record[SUR_ACC_GROUP +: SUR_GROUP_W];
@@ -243,8 +263,8 @@ module tb_sur_map;
           else if (record[SUR_ACC_KILL])
             e.reason = SUR_RSN_KILL_ACCOUNT;
         end
-        e.commit = (e.reason == 0) && r.accept && !(r.ari_dbe | r.wot_dbe | r.exp_dbe);
-        e.other_dbe = r.ari_dbe | r.wot_dbe | r.exp_dbe;
+        e.other_dbe = r.ari_dbe | r.wot_dbe | r.exp_dbe | r.wsh_dbe | r.thr_dbe;
+        e.commit = (e.reason == 0) && r.accept && !e.other_dbe;
 
         // an order that met a double-bit error anywhere locks its account, accepted or not
         if (in_range && (e.dbe || e.other_dbe)) begin
@@ -340,6 +360,7 @@ module tb_sur_map;
   endfunction
 
   function automatic void check_outputs();
+    expect_t at3 = pending[slot(cycle - 3)];
     expect_t at5 = pending[slot(cycle - 5)];
     expect_t at10 = pending[slot(cycle - 10)];
     bit done_due = 0;
@@ -351,6 +372,15 @@ module tb_sur_map;
       fail($sformatf("dbe %b, want %b", map_dbe_p10, at10.dbe));
     if (at10.used && at10.order)
       reason_seen[at10.reason]++;
+
+    if (at3.used && at3.order) begin
+      if (map_group_known_p3 !== at3.account_clean)
+        fail($sformatf("group known at P3 %b, want %b", map_group_known_p3, at3.account_clean));
+      if (at3.account_clean && map_group_p3 !== at3.account_group)
+        fail($sformatf("group at P3 %0d, want %0d", map_group_p3, at3.account_group));
+      if (at3.kill_known && map_account_kill_p3 !== at3.kill)
+        fail($sformatf("account kill at P3 %b, want %b", map_account_kill_p3, at3.kill));
+    end
 
     if (at5.group_known && map_group_p5 !== at5.group)
       fail($sformatf("group %0d, want %0d", map_group_p5, at5.group));
@@ -458,13 +488,15 @@ module tb_sur_map;
     // other units at P10, the verdict at P11
     at10 = pending[slot(cycle - 10)];
     at11 = pending[slot(cycle - 11)];
-    {ari_dbe_p10, wot_dbe_p10, exp_dbe_p10} = at10.used ? 3'b000 : 3'($urandom);
+    {ari_dbe_p10, wot_dbe_p10, exp_dbe_p10, wsh_dbe_p10, thr_dbe_p10} = at10.used ? 5'b00000 : 5'($urandom);
     if (at10.order) begin
       request_t source = order_source[slot(cycle - 10)];
-      {ari_dbe_p10, wot_dbe_p10, exp_dbe_p10} = {source.ari_dbe, source.wot_dbe, source.exp_dbe};
+      {ari_dbe_p10, wot_dbe_p10, exp_dbe_p10, wsh_dbe_p10, thr_dbe_p10} =
+        {source.ari_dbe, source.wot_dbe, source.exp_dbe, source.wsh_dbe, source.thr_dbe};
     end else if (at10.used && !at10.order) begin
       // events may report errors of their own, which lock nothing here
-      {ari_dbe_p10, wot_dbe_p10, exp_dbe_p10} = 3'($urandom) & {3{$urandom_range(0, 3) == 0}};
+      {ari_dbe_p10, wot_dbe_p10, exp_dbe_p10, wsh_dbe_p10, thr_dbe_p10} =
+        5'($urandom) & {5{$urandom_range(0, 3) == 0}};
     end
     vdt_commit_p11 = at11.used ? at11.commit : 1'($urandom);
     order_source[slot(cycle)] = r;
@@ -638,9 +670,11 @@ module tb_sur_map;
     for (int round = 0; round < 6; round++) begin
       // a double-bit error elsewhere locks the account, accepted or not
       r = order(200, SUR_RSN_NONE);
-      case (round % 3)
+      case (round % 5)
         0: r.wot_dbe = 1;
         1: r.exp_dbe = 1;
+        2: r.wsh_dbe = 1;
+        3: r.thr_dbe = 1;
         default: r.ari_dbe = 1;
       endcase
       step(r);
@@ -847,6 +881,8 @@ module tb_sur_map;
         r.ari_dbe = ($urandom_range(0, 59) == 0);
         r.wot_dbe = ($urandom_range(0, 59) == 0);
         r.exp_dbe = ($urandom_range(0, 59) == 0);
+        r.wsh_dbe = ($urandom_range(0, 59) == 0);
+        r.thr_dbe = ($urandom_range(0, 59) == 0);
       end else if (pick < 560) begin
         int table_pick = $urandom_range(0, 2);
         logic [SUR_TID_W-1:0] table_id = (table_pick == 0) ? SUR_TID_ACCOUNT
