@@ -24,8 +24,12 @@ module tb_sur_wsh;
   localparam DEPTH      = 12;
   localparam MAX_ERRORS = 10;
 
+  // The shared definitions do not name the WASH read kind or the WASH_LOC
+  // table id yet. The kind is the one the register file launches, and the
+  // id is that of the specification (section ECC).
+  localparam [SUR_OP_W-1:0]  OP_WASH_READ = 5'd29;
   localparam [SUR_TID_W-1:0] TID_WASH     = SUR_TID_WASH;
-  localparam [SUR_TID_W-1:0] TID_WASH_LOC = SUR_TID_WASH_LOC;
+  localparam [SUR_TID_W-1:0] TID_WASH_LOC = 4'd13;
 
   // ---------------------------------------------------------------------
   // DUT
@@ -227,6 +231,8 @@ module tb_sur_wsh;
   int        fresh_next;
   int        recycle[$];
   int        live_count;
+  int        live_list[$];
+  int        live_place[ORDERS];
   bit [31:0] op_token[int];
 
   function automatic int hash_set(bit [KEY_W-1:0] key, int sub);
@@ -312,6 +318,8 @@ module tb_sur_wsh;
     live[handle] = 1;
     live_token[handle] = {generation[handle], handle[14:0]};
     live_count++;
+    live_place[handle] = live_list.size();
+    live_list.push_back(handle);
     return live_token[handle];
   endfunction
 
@@ -321,6 +329,9 @@ module tb_sur_wsh;
     live[handle] = 0;
     generation[handle]++;
     live_count--;
+    live_list[live_place[handle]] = live_list[live_list.size()-1];
+    live_place[live_list[live_place[handle]]] = live_place[handle];
+    void'(live_list.pop_back());
     recycle.push_back(handle);
   endfunction
 
@@ -344,6 +355,7 @@ module tb_sur_wsh;
     fresh_next = 0;
     recycle.delete();
     live_count = 0;
+    live_list.delete();
     op_token.delete();
     reports_expected.delete();
     reports_seen.delete();
@@ -586,7 +598,7 @@ module tb_sur_wsh;
     case (op.kind)
       SUR_OP_NEW, SUR_OP_REPLACE: e = model_order(id, op);
       SUR_OP_CANCEL: e.commit = !op.other_fail;
-      SUR_OP_CTL_WASH_READ: e = model_read(op);
+      OP_WASH_READ: e = model_read(op);
       default: begin
         if (is_event(op.kind))
           e = model_event(id, op);
@@ -653,7 +665,7 @@ module tb_sur_wsh;
 
   function automatic op_t make_read(int sub, int set, int way, bit sell, int slot);
     op_t op = blank();
-    op.kind = SUR_OP_CTL_WASH_READ;
+    op.kind = OP_WASH_READ;
     op.ctl_addr = {sub[0], 3'd0, set[11:0]};
     op.read_way = way;
     op.read_sell = sell;
@@ -744,14 +756,9 @@ module tb_sur_wsh;
   endfunction
 
   function automatic int pick_live();
-    int start;
-    if (live_count == 0)
+    if (live_list.size() == 0)
       return -1;
-    start = $urandom % ORDERS;
-    for (int i = 0; i < ORDERS; i++)
-      if (live[(start + i) % ORDERS])
-        return (start + i) % ORDERS;
-    return -1;
+    return live_list[$urandom % live_list.size()];
   endfunction
 
   function automatic op_t random_event();
@@ -848,8 +855,8 @@ module tb_sur_wsh;
     op_reason_p0 <= (op.kind == SUR_OP_BAD) ? SUR_RSN_CRC : SUR_RSN_NONE;
     op_session_p0 <= op.session;
     op_desc_p0 <= desc;
-    ctl_addr_p0 <= (op.kind == SUR_OP_CTL_WASH_READ) ? op.ctl_addr : 16'($urandom);
-    ctl_data_p0 <= (op.kind == SUR_OP_CTL_WASH_READ) ? data : {16{$urandom}};
+    ctl_addr_p0 <= (op.kind == OP_WASH_READ) ? op.ctl_addr : 16'($urandom);
+    ctl_data_p0 <= (op.kind == OP_WASH_READ) ? data : {16{$urandom}};
   endtask
 
   function automatic bit is_wash_order(bit [SUR_OP_W-1:0] kind);
@@ -1066,6 +1073,19 @@ module tb_sur_wsh;
     $fatal(1, "no key found for sets %0d and %0d", set0, set1);
   endfunction
 
+  function automatic bit [KEY_W-1:0] key_in_set_of(int sub, int set);
+    for (int tries = 0; tries < 4000000; tries++) begin
+      bit [11:0]      group = $urandom;
+      bit [15:0]      symbol = $urandom % SYMBOLS;
+      bit [KEY_W-1:0] key = wash_key(group, symbol);
+      if (!used_key.exists(key) && hash_set(key, sub) == set) begin
+        used_key[key] = 1;
+        return key;
+      end
+    end
+    $fatal(1, "no key found for set %0d of sub-table %0d", set, sub);
+  endfunction
+
   function automatic op_t order_on_key(bit [KEY_W-1:0] key, bit sell, int ticks, bit [1:0] policy);
     return make_order(key[KEY_W-1:SUR_SYM_W], key[SUR_SYM_W-1:0], sell, ticks, policy);
   endfunction
@@ -1146,8 +1166,8 @@ module tb_sur_wsh;
     group_base = 5;
     symbol_base = 3;
     order_weight = 100;
-    close_weight = 45;
-    unmark_weight = 20;
+    close_weight = 55;
+    unmark_weight = 25;
     read_weight = 8;
     market_weight = 5;
     for (int g = 0; g < 4096; g++)
@@ -1297,7 +1317,7 @@ module tb_sur_wsh;
     settle();
     begin
       loc_t loc = locs[op_token[a][14:0]];
-      bit [KEY_W-1:0] other = key_in_sets(loc.set, -1);
+      bit [KEY_W-1:0] other = key_in_set_of(loc.sub, loc.set);
       void'(push(order_on_key(other, 0, 1000, SUR_POLICY_REJECT_NEW)));
       again = make_close(a);
       again.force_flags = 1;
