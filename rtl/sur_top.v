@@ -8,61 +8,103 @@ module sur_top #(
     parameter INDEX_SETS = 8192,
     parameter POS_SETS   = 16384
 ) (
-  input        clk,
-  input        rst_n,
-  input [63:0] time_ns,
-
-  // order ingress
-  input          s_ord_tvalid,
-  output         s_ord_tready,
-  input  [255:0] s_ord_tdata,
-  input          s_ord_tlast,
-  input  [  4:0] s_ord_tuser,
-
-  // drop-copy and reference-price events
-  input          s_evt_tvalid,
-  output         s_evt_tready,
-  input  [255:0] s_evt_tdata,
-  input          s_evt_tlast,
-  input  [  0:0] s_evt_tuser,
-
-  // egress to the exchange side
-  output         m_egr_tvalid,
-  input          m_egr_tready,
-  output [255:0] m_egr_tdata,
-  output         m_egr_tlast,
-  output [  3:0] m_egr_tdest,
-  output [ 31:0] m_egr_tuser,
-
-  // rejects, alarms and notices
-  output         m_rej_tvalid,
-  input          m_rej_tready,
-  output [127:0] m_rej_tdata,
-  output         m_rej_tlast,
-
-  // control
-  input         s_axil_awvalid,
-  output        s_axil_awready,
-  input  [15:0] s_axil_awaddr,
-  input         s_axil_wvalid,
-  output        s_axil_wready,
-  input  [31:0] s_axil_wdata,
-  input  [ 3:0] s_axil_wstrb,
-  output        s_axil_bvalid,
-  input         s_axil_bready,
-  output [ 1:0] s_axil_bresp,
-  input         s_axil_arvalid,
-  output        s_axil_arready,
-  input  [15:0] s_axil_araddr,
-  output        s_axil_rvalid,
-  input         s_axil_rready,
-  output [31:0] s_axil_rdata,
-  output [ 1:0] s_axil_rresp,
-
-  output irq
+  clk,
+  rst_n,
+  time_ns,
+  s_ord_tvalid,
+  s_ord_tready,
+  s_ord_tdata,
+  s_ord_tlast,
+  s_ord_tuser,
+  s_evt_tvalid,
+  s_evt_tready,
+  s_evt_tdata,
+  s_evt_tlast,
+  s_evt_tuser,
+  m_egr_tvalid,
+  m_egr_tready,
+  m_egr_tdata,
+  m_egr_tlast,
+  m_egr_tdest,
+  m_egr_tuser,
+  m_rej_tvalid,
+  m_rej_tready,
+  m_rej_tdata,
+  m_rej_tlast,
+  s_axil_awvalid,
+  s_axil_awready,
+  s_axil_awaddr,
+  s_axil_wvalid,
+  s_axil_wready,
+  s_axil_wdata,
+  s_axil_wstrb,
+  s_axil_bvalid,
+  s_axil_bready,
+  s_axil_bresp,
+  s_axil_arvalid,
+  s_axil_arready,
+  s_axil_araddr,
+  s_axil_rvalid,
+  s_axil_rready,
+  s_axil_rdata,
+  s_axil_rresp,
+  irq
 );
 
   `include "sur_defs.vh"
+
+  input clk;
+  input rst_n;
+  input [63:0] time_ns;
+
+  // order ingress
+  input s_ord_tvalid;
+  output s_ord_tready;
+  input [255:0] s_ord_tdata;
+  input s_ord_tlast;
+  input [4:0] s_ord_tuser;
+
+  // drop-copy and reference-price events
+  input s_evt_tvalid;
+  output s_evt_tready;
+  input [255:0] s_evt_tdata;
+  input s_evt_tlast;
+  input [0:0] s_evt_tuser;
+
+  // egress to the exchange side
+  output m_egr_tvalid;
+  input m_egr_tready;
+  output [255:0] m_egr_tdata;
+  output m_egr_tlast;
+  output [3:0] m_egr_tdest;
+  output [31:0] m_egr_tuser;
+
+  // rejects, alarms and notices
+  output m_rej_tvalid;
+  input m_rej_tready;
+  output [127:0] m_rej_tdata;
+  output m_rej_tlast;
+
+  // control
+  input s_axil_awvalid;
+  output s_axil_awready;
+  input [15:0] s_axil_awaddr;
+  input s_axil_wvalid;
+  output s_axil_wready;
+  input [31:0] s_axil_wdata;
+  input [3:0] s_axil_wstrb;
+  output s_axil_bvalid;
+  input s_axil_bready;
+  output [1:0] s_axil_bresp;
+  input s_axil_arvalid;
+  output s_axil_arready;
+  input [15:0] s_axil_araddr;
+  output s_axil_rvalid;
+  input s_axil_rready;
+  output [31:0] s_axil_rdata;
+  output [1:0] s_axil_rresp;
+
+  output irq;
 
   wire                              rst_n_sync;
 
