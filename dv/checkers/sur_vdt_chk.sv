@@ -16,6 +16,13 @@ module sur_vdt_chk (
   input [7:0]   wot_reason_p10,
   input         exp_fail_p10,
   input [7:0]   exp_reason_p10,
+  input         wsh_fail_p10,
+  input [7:0]   wsh_reason_p10,
+  input         wsh_cancel_p10,
+  input         thr_fail_p10,
+  input [7:0]   thr_reason_p10,
+  input         vdt_mark_p11,
+  input [15:0]  wsh_cancel_mask_p11,
   input         m_egr_tvalid,
   input         m_egr_tready,
   input [255:0] m_egr_tdata,
@@ -39,7 +46,12 @@ module sur_vdt_chk (
   input         rej_push,
   input         rej_full,
   input         ntc_push,
-  input         ntc_full
+  input         ntc_full,
+  input [10:1]  entry_at,
+  input         cancel_push_p11,
+  input         cancel_order_push,
+  input         cancel_full,
+  input         cancel_order_full
 );
 
 `include "sur_defs.vh"
@@ -56,12 +68,42 @@ module sur_vdt_chk (
   order_t rejected[$];
   order_t order;
 
+  // gate cancels owed by each marked order, and the cycle of its c24
+  typedef struct {
+    int unsigned owed;
+    longint      c24;
+  } owed_t;
+
+  owed_t  owing[$];
+  owed_t  owes;
+  longint cycle;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       launched.delete();
       accepted.delete();
       rejected.delete();
+      owing.delete();
+      cycle = 0;
     end else begin
+      cycle++;
+      if (cancel_push_p11)
+        owing.push_back('{$countones(wsh_cancel_mask_p11), cycle + SUR_P_VERDICT - SUR_P_COMMIT});
+      if (m_egr_tvalid && m_egr_tready && m_egr_tdata[SUR_G_MSG +: 8] == SUR_EGR_GATE_CANCEL) begin
+        if (owing.size() == 0) begin
+          $error("gate cancel without a marked order");
+        end else begin
+          owes = owing[0];
+          if (cycle <= owes.c24)
+            $error("gate cancel on egress %0d cycles before the c24 of its order", owes.c24 - cycle + 1);
+          owes.owed--;
+          if (owes.owed == 0)
+            void'(owing.pop_front());
+          else
+            owing[0] = owes;
+        end
+      end
+
       if (verdict_at[SUR_P_COMMIT]) begin
         if (launched.size() == 0) begin
           $error("verdict without a launched order");
@@ -76,7 +118,7 @@ module sur_vdt_chk (
       if (is_order)
         launched.push_back('{op_session_p0, op_desc_p0[SUR_D_CLORDID +: 64], op_stamp_p0});
 
-      if (m_egr_tvalid && m_egr_tready) begin
+      if (m_egr_tvalid && m_egr_tready && m_egr_tdata[SUR_G_MSG +: 8] != SUR_EGR_GATE_CANCEL) begin
         if (accepted.size() == 0) begin
           $error("egress beat without an accepted order");
         end else begin
@@ -115,6 +157,13 @@ module sur_vdt_chk (
   a_ari_reason:  assert property (ari_fail_p10 == (ari_reason_p10 != SUR_RSN_NONE));
   a_wot_reason:  assert property (wot_fail_p10 == (wot_reason_p10 != SUR_RSN_NONE));
   a_exp_reason:  assert property (exp_fail_p10 == (exp_reason_p10 != SUR_RSN_NONE));
+  a_wsh_reason:  assert property (wsh_fail_p10 == (wsh_reason_p10 != SUR_RSN_NONE));
+  a_thr_reason:  assert property (thr_fail_p10 == (thr_reason_p10 != SUR_RSN_NONE));
+
+  // cancels come only with a wash reason that can be final
+  a_wsh_cancel:  assert property (entry_at[SUR_P_DECIDE] && wsh_cancel_p10 |->
+                                  wsh_reason_p10 inside {SUR_RSN_WASH_CROSS, SUR_RSN_WASH_RETRY});
+  a_mark_reject: assert property (vdt_mark_p11 |-> !accept_p11);
 
   // one verdict per launched order, formed at P21 and counted at P22
   a_one_verdict: assert property (is_order |-> ##(SUR_P_VERDICT - 1) verdict);
@@ -128,6 +177,8 @@ module sur_vdt_chk (
   a_egr_room:    assert property (egr_push |-> !egr_full);
   a_rej_room:    assert property (rej_push |-> !rej_full);
   a_ntc_room:    assert property (ntc_push |-> !ntc_full);
+  a_cancel_room: assert property (cancel_push_p11 |-> !cancel_full);
+  a_cancel_head: assert property (cancel_order_push |-> !cancel_order_full);
 
 endmodule
 
@@ -148,6 +199,13 @@ bind sur_vdt sur_vdt_chk u_chk (
   .wot_reason_p10  (wot_reason_p10),
   .exp_fail_p10    (exp_fail_p10),
   .exp_reason_p10  (exp_reason_p10),
+  .wsh_fail_p10    (wsh_fail_p10),
+  .wsh_reason_p10  (wsh_reason_p10),
+  .wsh_cancel_p10  (wsh_cancel_p10),
+  .thr_fail_p10    (thr_fail_p10),
+  .thr_reason_p10  (thr_reason_p10),
+  .vdt_mark_p11    (vdt_mark_p11),
+  .wsh_cancel_mask_p11 (wsh_cancel_mask_p11),
   .m_egr_tvalid    (m_egr_tvalid),
   .m_egr_tready    (m_egr_tready),
   .m_egr_tdata     (m_egr_tdata),
@@ -169,5 +227,10 @@ bind sur_vdt sur_vdt_chk u_chk (
   .rej_push        (rej_push),
   .rej_full        (rej_full),
   .ntc_push        (ntc_push),
-  .ntc_full        (ntc_full)
+  .ntc_full        (ntc_full),
+  .entry_at        (entry_at),
+  .cancel_push_p11 (cancel_push_p11),
+  .cancel_order_push (cancel_order_push),
+  .cancel_full     (cancel_full),
+  .cancel_order_full (cancel_order_full)
 );

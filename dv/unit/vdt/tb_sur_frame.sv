@@ -62,6 +62,8 @@ module tb_sur_frame;
   logic                              evt_ntc_valid;
   logic [127:0]                      evt_ntc_data;
   logic                              vdt_commit_p11;
+  logic                              vdt_mark_p11;
+  logic [SUR_REASON_W-1:0]           vdt_reason_p11;
   logic                              vdt_credit_ok;
   logic                              vdt_count_valid;
   logic [SUR_REASON_W-1:0]           vdt_count_reason;
@@ -78,8 +80,15 @@ module tb_sur_frame;
   logic [SUR_REASON_W-1:0]           wot_reason_p10;
   logic                              exp_fail_p10;
   logic [SUR_REASON_W-1:0]           exp_reason_p10;
+  logic                              wsh_fail_p10;
+  logic [SUR_REASON_W-1:0]           wsh_reason_p10;
+  logic                              wsh_cancel_p10;
+  logic                              thr_fail_p10;
+  logic [SUR_REASON_W-1:0]           thr_reason_p10;
   logic [SUR_TOKEN_W-1:0]            wot_token_p11;
   logic [SUR_TOKEN_W-1:0]            wot_orig_token_p11;
+  logic [SUR_WASH_SLOTS-1:0]         wsh_cancel_mask_p11;
+  logic [SUR_WASH_SLOTS*SUR_GC_W-1:0] wsh_cancel_slots_p11;
   logic                              csr_ctl_req;
   logic [SUR_OP_W-1:0]               csr_ctl_kind;
   logic [SUR_TID_W-1:0]              csr_ctl_table;
@@ -176,13 +185,22 @@ module tb_sur_frame;
     .wot_reason_p10     (wot_reason_p10),
     .exp_fail_p10       (exp_fail_p10),
     .exp_reason_p10     (exp_reason_p10),
+    .wsh_fail_p10       (wsh_fail_p10),
+    .wsh_reason_p10     (wsh_reason_p10),
+    .wsh_cancel_p10     (wsh_cancel_p10),
+    .thr_fail_p10       (thr_fail_p10),
+    .thr_reason_p10     (thr_reason_p10),
     .wot_token_p11      (wot_token_p11),
     .wot_orig_token_p11 (wot_orig_token_p11),
+    .wsh_cancel_mask_p11 (wsh_cancel_mask_p11),
+    .wsh_cancel_slots_p11(wsh_cancel_slots_p11),
     .csr_ntc_valid      (csr_ntc_valid),
     .csr_ntc_data       (csr_ntc_data),
     .evt_ntc_valid      (stub_ntc_valid),
     .evt_ntc_data       (stub_ntc_data),
     .vdt_commit_p11     (vdt_commit_p11),
+    .vdt_mark_p11       (vdt_mark_p11),
+    .vdt_reason_p11     (vdt_reason_p11),
     .vdt_credit_ok      (vdt_credit_ok),
     .vdt_count_valid    (vdt_count_valid),
     .vdt_count_reason   (vdt_count_reason),
@@ -226,6 +244,9 @@ module tb_sur_frame;
   int unsigned ctl_percent;
   int unsigned notice_percent;
   int unsigned fail_percent;
+  int unsigned cancel_percent;
+  int unsigned cancel_slots;
+  bit          entries_only;
   bit          strict;
   bit          ready_watch;
   int unsigned ready_drops;
@@ -276,7 +297,7 @@ module tb_sur_frame;
     lot        = $urandom_range(0, 3);
     tick       = $urandom_range(0, 4);
     order_type = $urandom_range(1, 2);
-    desc[SUR_D_MSG +: 8]       = 8'($urandom_range(1, 3));
+    desc[SUR_D_MSG +: 8]       = entries_only ? ($urandom_range(0, 1) ? 8'd1 : 8'd3) : 8'($urandom_range(1, 3));
     desc[SUR_D_SIDE +: 8]      = 8'($urandom_range(1, 2));
     desc[SUR_D_ORD_TYPE +: 8]  = 8'(order_type);
     desc[SUR_D_LOT_CODE +: 4]  = 4'(lot);
@@ -426,14 +447,24 @@ module tb_sur_frame;
   // Stub table units: results at P10 and tokens at P11, planned at launch
   // ---------------------------------------------------------------------------
 
+  // stub units, in the order map, arith, wot, exp, wsh, thr
+  localparam int UNITS    = 6;
+  localparam int UNIT_WSH = 4;
+  localparam int UNIT_THR = 5;
+
   typedef struct {
-    bit                      order;
-    bit                      verdict;
-    bit                      commit;
-    bit [3:0]                fails;
-    logic [SUR_REASON_W-1:0] reasons[4];
-    logic [SUR_TOKEN_W-1:0]  token;
-    logic [SUR_TOKEN_W-1:0]  orig_token;
+    bit                                   order;
+    bit                                   verdict;
+    bit                                   commit;
+    bit [UNITS-1:0]                       fails;
+    logic [SUR_REASON_W-1:0]              reasons[UNITS];
+    logic [SUR_TOKEN_W-1:0]               token;
+    logic [SUR_TOKEN_W-1:0]               orig_token;
+    bit                                   cancel;
+    bit                                   mark;
+    logic [SUR_WASH_SLOTS-1:0]            mask;
+    logic [SUR_WASH_SLOTS*SUR_GC_W-1:0]   slots;
+    logic [SUR_REASON_W-1:0]              reason;
   } plan_t;
 
   plan_t plans[int unsigned];
@@ -447,6 +478,25 @@ module tb_sur_frame;
     logic [127:0]            reject;
     logic [SUR_REASON_W-1:0] reason;
   } expect_t;
+
+  // gate cancels owed by one order, with the slots not yet seen on egress
+  typedef struct {
+    int unsigned                        c0;
+    logic [SUR_WASH_SLOTS-1:0]          left;
+    logic [SUR_WASH_SLOTS*SUR_GC_W-1:0] slots;
+    logic [7:0]                         side;
+    logic [15:0]                        symbol;
+    logic [31:0]                        stamp;
+  } cancel_t;
+
+  cancel_t     cancel_expected[$];
+  bit          egress_load_at[int unsigned];
+  int unsigned last_cancel_load;
+  int unsigned cancels_out;
+  int unsigned cancels_first;
+  int unsigned cancels_behind;
+  int unsigned marks;
+  int unsigned orders_launched;
 
   expect_t     egr_expected[$];
   expect_t     rej_expected[$];
@@ -462,7 +512,7 @@ module tb_sur_frame;
   function automatic logic [SUR_REASON_W-1:0] lowest(plan_t plan);
     logic [SUR_REASON_W-1:0] reason;
     reason = '0;
-    for (int unit = 0; unit < 4; unit++)
+    for (int unit = 0; unit < UNITS; unit++)
       if (plan.fails[unit] && (reason == 0 || plan.reasons[unit] < reason))
         reason = plan.reasons[unit];
     return reason;
@@ -492,7 +542,7 @@ module tb_sur_frame;
     item.egress[255:224] = op_desc_p0[223:192];
     item.dest  = op_session_p0;
     item.stamp = op_stamp_p0;
-    reason = (op_reason_p0 != 0) ? op_reason_p0 : plan.commit ? 8'd0 : lowest(plan);
+    reason = plan.reason;
     item.reason = reason;
     item.reject = {op_desc_p0[255:192], op_stamp_p0, op_desc_p0[7:0], 4'd0, op_session_p0, reason,
                    SUR_RJ_REJECT};
@@ -506,6 +556,10 @@ module tb_sur_frame;
     bit      is_event;
     int unsigned waited;
     bit      clean;
+    bit      entry;
+    cancel_t gate;
+    int      slot;
+    logic [255:0] gate_beat;
     event_op_t event_op;
 
     if (rst_n) begin
@@ -609,16 +663,47 @@ module tb_sur_frame;
       plan.order   = is_order;
       plan.verdict = is_order;
       clean = is_order && op_kind_p0 != SUR_OP_BAD;
+      entry = clean && op_reason_p0 == 0 && op_kind_p0 inside {SUR_OP_NEW, SUR_OP_REPLACE};
       if ((clean || is_event) && $urandom_range(0, 99) < fail_percent) begin
-        for (int unit = 0; unit < 4; unit++) begin
+        for (int unit = 0; unit < UNITS; unit++) begin
           plan.fails[unit]   = 1'($urandom_range(0, 1));
-          plan.reasons[unit] = 8'($urandom_range(SUR_RSN_ECC, SUR_RSN_WASH_RETRY));
+          plan.reasons[unit] = 8'($urandom_range(SUR_RSN_ECC, SUR_RSN_POSITION_FULL));
         end
         if (plan.fails == 0)
-          plan.fails[$urandom_range(0, 3)] = 1'b1;
+          plan.fails[$urandom_range(0, UNITS - 1)] = 1'b1;
+        plan.reasons[UNIT_WSH] = ($urandom_range(0, 4) == 0) ? SUR_RSN_ECC :
+                                 8'($urandom_range(SUR_RSN_WASH_SET_FULL, SUR_RSN_WASH_RETRY));
+        plan.reasons[UNIT_THR] = ($urandom_range(0, 4) == 0) ? SUR_RSN_ECC :
+                                 8'($urandom_range(SUR_RSN_THROTTLE_SESS, SUR_RSN_REPEAT));
       end
+
+      // gate cancels, and a mask and slots that must be ignored when no order is marked
+      for (int index = 0; index < SUR_WASH_SLOTS; index++)
+        plan.slots[SUR_GC_W*index +: SUR_GC_W] = {4'($urandom), 32'($urandom)};
+      plan.mask = 16'($urandom);
+      if (entry && $urandom_range(0, 99) < cancel_percent) begin
+        plan.fails[UNIT_WSH]   = 1'b1;
+        plan.reasons[UNIT_WSH] = $urandom_range(0, 1) ? SUR_RSN_WASH_RETRY : SUR_RSN_WASH_CROSS;
+        plan.cancel            = 1'b1;
+        plan.mask              = '0;
+        if (cancel_slots >= SUR_WASH_SLOTS) begin
+          plan.mask = '1;
+        end else begin
+          repeat ((cancel_slots == 0) ? $urandom_range(1, SUR_WASH_SLOTS) : cancel_slots)
+            plan.mask[$urandom_range(0, SUR_WASH_SLOTS - 1)] = 1'b1;
+        end
+      end else if (entry && plan.fails[UNIT_WSH] &&
+                   plan.reasons[UNIT_WSH] inside {SUR_RSN_WASH_CROSS, SUR_RSN_WASH_RETRY}) begin
+        // the matcher sends cancels without knowing what the other units found
+        plan.cancel = 1'($urandom_range(0, 1));
+        plan.mask   = 16'($urandom_range(1, 16'hFFFF));
+      end else if (!entry && $urandom_range(0, 9) == 0) begin
+        plan.cancel = 1'b1;
+      end
+      plan.mark   = entry && plan.cancel && (plan.fails & ~(UNITS'(1) << UNIT_WSH)) == 0;
       plan.commit = ((clean || (is_event && op_kind_p0 != SUR_OP_EV_BAD)) && plan.fails == 0) ||
                     (op_valid_p0 && op_kind_p0 inside {[SUR_OP_CTL_LOCK_CLEAR:SUR_OP_CTL_ORDER_READ]});
+      plan.reason = !is_order ? 8'd0 : (op_reason_p0 != 0) ? op_reason_p0 : plan.commit ? 8'd0 : lowest(plan);
       plan.token      = $urandom;
       plan.orig_token = $urandom;
       plans[now] = plan;
@@ -634,11 +719,25 @@ module tb_sur_frame;
         end
         if (op_stamp_p0 !== {16'(ctl_launched), 16'(events_launched)})
           fail($sformatf("order stamp %h after %0d control operations", op_stamp_p0, ctl_launched));
-        if (op_kind_p0 != SUR_OP_BAD && plan.fails == 0)
+        if (op_kind_p0 != SUR_OP_BAD && plan.fails == 0) begin
           egr_expected.push_back(item);
-        else
+          egress_load_at[item.c0 + SUR_VERDICT_CYCLE - 1] = 1'b1;
+        end else begin
           rej_expected.push_back(item);
+        end
         count_expected.push_back(item);
+        orders_launched++;
+        if (plan.mark)
+          marks++;
+        if (plan.mark && plan.mask != 0) begin
+          gate.c0     = item.c0;
+          gate.left   = plan.mask;
+          gate.slots  = plan.slots;
+          gate.side   = (op_desc_p0[SUR_D_SIDE +: 8] == SUR_SIDE_BUY) ? SUR_SIDE_SELL : SUR_SIDE_BUY;
+          gate.symbol = op_desc_p0[SUR_D_SYMBOL +: 16];
+          gate.stamp  = op_stamp_p0;
+          cancel_expected.push_back(gate);
+        end
       end
 
       // stub outputs for the operations at P10 and P11, seen in the next cycle
@@ -652,21 +751,34 @@ module tb_sur_frame;
         ari_reason_p10 <= plan.fails[1] ? plan.reasons[1] : 8'd0;
         wot_reason_p10 <= plan.fails[2] ? plan.reasons[2] : 8'd0;
         exp_reason_p10 <= plan.fails[3] ? plan.reasons[3] : 8'd0;
+        wsh_fail_p10   <= plan.fails[UNIT_WSH];
+        wsh_reason_p10 <= plan.fails[UNIT_WSH] ? plan.reasons[UNIT_WSH] : 8'd0;
+        wsh_cancel_p10 <= plan.cancel;
+        thr_fail_p10   <= plan.fails[UNIT_THR];
+        thr_reason_p10 <= plan.fails[UNIT_THR] ? plan.reasons[UNIT_THR] : 8'd0;
       end else begin
-        {map_fail_p10, ari_fail_p10, wot_fail_p10, exp_fail_p10} <= '0;
+        {map_fail_p10, ari_fail_p10, wot_fail_p10, exp_fail_p10, wsh_fail_p10, thr_fail_p10} <= '0;
+        {map_reason_p10, ari_reason_p10, wot_reason_p10, exp_reason_p10, wsh_reason_p10, thr_reason_p10} <= '0;
+        wsh_cancel_p10 <= 1'b0;
       end
       if (plans.exists(now - (SUR_P_COMMIT - 1))) begin
         plan = plans[now - (SUR_P_COMMIT - 1)];
-        wot_token_p11      <= plan.token;
-        wot_orig_token_p11 <= plan.orig_token;
+        wot_token_p11        <= plan.token;
+        wot_orig_token_p11   <= plan.orig_token;
+        wsh_cancel_mask_p11  <= plan.mask;
+        wsh_cancel_slots_p11 <= plan.slots;
       end
       if (plans.exists(now - SUR_P_COMMIT)) begin
         plan = plans[now - SUR_P_COMMIT];
         if (vdt_commit_p11 !== plan.commit)
           fail($sformatf("commit %b, expected %b", vdt_commit_p11, plan.commit));
+        if (vdt_mark_p11 !== plan.mark)
+          fail($sformatf("mark %b, expected %b", vdt_mark_p11, plan.mark));
+        if (vdt_reason_p11 !== plan.reason)
+          fail($sformatf("final reason %h at P11, expected %h", vdt_reason_p11, plan.reason));
         plans.delete(now - SUR_P_COMMIT);
-      end else if (vdt_commit_p11 !== 1'b0) begin
-        fail("commit without an operation");
+      end else if (vdt_commit_p11 !== 1'b0 || vdt_mark_p11 !== 1'b0 || vdt_reason_p11 !== 8'd0) begin
+        fail("commit, mark or reason without an operation");
       end
 
       // reason counter pulses at P22
@@ -682,8 +794,59 @@ module tb_sur_frame;
         end
       end
 
-      // egress
-      if (m_egr_tvalid && m_egr_tready) begin
+      // gate cancels: owed by the oldest order that still owes any, from its c24 on, and
+      // with both outputs ready in exactly the cycles that verdicts leave free
+      if (m_egr_tvalid && m_egr_tready && m_egr_tdata[7:0] == SUR_EGR_GATE_CANCEL) begin
+        if (cancel_expected.size() == 0) begin
+          fail("gate cancel without a marked order");
+        end else begin
+          gate = cancel_expected[0];
+          slot = -1;
+          for (int index = 0; index < SUR_WASH_SLOTS; index++)
+            if (slot < 0 && gate.left[index] &&
+                gate.slots[SUR_GC_W*index + SUR_GC_TOKEN +: 32] === m_egr_tdata[SUR_G_TOKEN +: 32] &&
+                gate.slots[SUR_GC_W*index + SUR_GC_SESSION +: 4] === m_egr_tdest)
+              slot = index;
+          gate_beat = '0;
+          gate_beat[7:0]     = SUR_EGR_GATE_CANCEL;
+          gate_beat[15:8]    = gate.side;
+          gate_beat[63:32]   = m_egr_tdata[63:32];
+          gate_beat[127:112] = gate.symbol;
+          if (slot < 0)
+            fail($sformatf("gate cancel token %h dest %0d not owed by the oldest marked order",
+                           m_egr_tdata[63:32], m_egr_tdest));
+          else if (m_egr_tdata !== gate_beat || m_egr_tuser !== gate.stamp || m_egr_tlast !== 1'b1)
+            fail($sformatf("gate cancel %h user %h, expected %h user %h", m_egr_tdata, m_egr_tuser, gate_beat,
+                           gate.stamp));
+          if (now < gate.c0 + SUR_VERDICT_CYCLE + 1)
+            fail($sformatf("gate cancel on the port at c0 + %0d", now - gate.c0));
+          if (egr_expected.size() > 0 && egr_expected[0].c0 < gate.c0)
+            fail("gate cancel ahead of the verdict of an earlier order");
+          if (strict) begin
+            if (egress_load_at.exists(now - 1))
+              fail("gate cancel in a cycle that a verdict needs");
+            for (int unsigned cycle = (last_cancel_load + 1 > gate.c0 + SUR_VERDICT_CYCLE) ?
+                                      last_cancel_load + 1 : gate.c0 + SUR_VERDICT_CYCLE;
+                 cycle < now - 1; cycle++)
+              if (!egress_load_at.exists(cycle)) begin
+                fail($sformatf("gate cancel waited through the free cycle c0 + %0d", cycle - gate.c0));
+                break;
+              end
+            if (now == gate.c0 + SUR_VERDICT_CYCLE + 1)
+              cancels_first++;
+            else
+              cancels_behind++;
+          end
+          last_cancel_load = now - 1;
+          if (slot >= 0)
+            gate.left[slot] = 1'b0;
+          if (gate.left == 0)
+            void'(cancel_expected.pop_front());
+          else
+            cancel_expected[0] = gate;
+          cancels_out++;
+        end
+      end else if (m_egr_tvalid && m_egr_tready) begin
         if (egr_expected.size() == 0) begin
           fail("egress beat without an accepted order");
         end else begin
@@ -752,15 +915,17 @@ module tb_sur_frame;
     int unsigned start;
     start = now;
     while ((to_generate > 0 || stimulus.size() > 0 || s_ord_tvalid || egr_expected.size() > 0 ||
-            rej_expected.size() > 0 || csr_ctl_req) && now < start + 500_000)
+            rej_expected.size() > 0 || cancel_expected.size() > 0 || csr_ctl_req) && now < start + 500_000)
       @(posedge clk);
     repeat (40) @(posedge clk);
     if (egr_expected.size() > 0 || rej_expected.size() > 0 || count_expected.size() > 0 ||
-        to_generate > 0 || stimulus.size() > 0)
-      fail($sformatf("%s: %0d packets unsent, %0d egress and %0d reject beats missing", name,
-                     to_generate + stimulus.size(), egr_expected.size(), rej_expected.size()));
-    $display("%s: %0d verdicts (%0d accepted, %0d rejected), %0d control operations, %0d starved, longest wait %0d, cycle %0d",
-             name, accepts + rejects, accepts, rejects, ctl_launched, ctl_starved, ctl_longest_wait, now);
+        cancel_expected.size() > 0 || to_generate > 0 || stimulus.size() > 0)
+      fail($sformatf("%s: %0d packets unsent, %0d egress and %0d reject beats missing, %0d orders owe gate cancels",
+                     name, to_generate + stimulus.size(), egr_expected.size(), rej_expected.size(),
+                     cancel_expected.size()));
+    $display("%s: %0d verdicts (%0d accepted, %0d rejected), %0d marked, %0d gate cancels, %0d control operations, %0d starved, longest wait %0d, cycle %0d",
+             name, accepts + rejects, accepts, rejects, marks, cancels_out, ctl_launched, ctl_starved,
+             ctl_longest_wait, now);
   endtask
 
   task automatic quiet();
@@ -773,6 +938,9 @@ module tb_sur_frame;
     ctl_percent       = 0;
     notice_percent    = 0;
     fail_percent      = 0;
+    cancel_percent    = 0;
+    cancel_slots      = 0;
+    entries_only      = 0;
     strict            = 0;
     ready_watch       = 0;
   endtask
@@ -814,8 +982,11 @@ module tb_sur_frame;
     event_percent  = 0;
     {map_fail_p10, ari_fail_p10, wot_fail_p10, exp_fail_p10} = '0;
     {map_reason_p10, ari_reason_p10, wot_reason_p10, exp_reason_p10} = '0;
-    wot_token_p11      = '0;
-    wot_orig_token_p11 = '0;
+    {wsh_fail_p10, wsh_reason_p10, wsh_cancel_p10, thr_fail_p10, thr_reason_p10} = '0;
+    wot_token_p11        = '0;
+    wot_orig_token_p11   = '0;
+    wsh_cancel_mask_p11  = '0;
+    wsh_cancel_slots_p11 = '0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -831,15 +1002,39 @@ module tb_sur_frame;
     drain("init");
 
     // full rate with both outputs ready: every verdict at c0 + 24, ingress never stalls
-    strict       = 1;
-    ready_watch  = 1;
-    fail_percent = 30;
-    bad_percent  = 5;
-    to_generate  = packets / 4;
+    strict         = 1;
+    ready_watch    = 1;
+    fail_percent   = 30;
+    bad_percent    = 5;
+    cancel_percent = 3;
+    cancel_slots   = 1;
+    to_generate    = packets / 4;
     drain("full rate");
     if (ready_drops != 0)
       fail($sformatf("ingress ready dropped in %0d cycles at full rate", ready_drops));
-    ready_watch = 0;
+    ready_watch    = 0;
+    cancel_percent = 0;
+    cancel_slots   = 0;
+
+    // gate cancels of lone orders: the first one on the port at c0 + 25, the rest right behind
+    fail_percent   = 0;
+    gap_percent    = 95;
+    cancel_percent = 60;
+    to_generate    = packets / 40;
+    drain("lone gate cancels");
+    if (cancels_first == 0)
+      fail("no gate cancel left in the cycle after c24");
+
+    // back-to-back orders with cancels between verdicts that go first
+    gap_percent    = 0;
+    fail_percent   = 20;
+    cancel_percent = 40;
+    to_generate    = packets / 8;
+    drain("gate cancels between verdicts");
+    if (cancels_behind == 0)
+      fail("no gate cancel waited behind verdicts");
+    cancel_percent = 0;
+    fail_percent   = 30;
 
     // one-beat packets in every cycle, with control operations that must still launch
     truncated_percent = 100;
@@ -864,8 +1059,51 @@ module tb_sur_frame;
     rej_stall_percent = 40;
     stall_percent     = 5;
     notice_percent    = 50;
+    cancel_percent    = 20;
     to_generate       = packets / 4;
     drain("backpressure");
+    cancel_percent    = 0;
+
+    // Egress held for thousands of cycles while every order sends 16 gate cancels. The
+    // credit must stop ingress before the cancel queue fills, and all leaves in order later.
+    begin
+      int unsigned held_launches;
+      int unsigned held_cycles;
+      gap_percent       = 0;
+      truncated_percent = 0;
+      rej_stall_percent = 0;
+      stall_percent     = 0;
+      notice_percent    = 0;
+      fail_percent      = 0;
+      entries_only      = 1;
+      cancel_percent    = 100;
+      cancel_slots      = SUR_WASH_SLOTS;
+      egr_stall_percent = 100;
+      to_generate       = 400;
+      repeat (1000) @(posedge clk);
+      held_launches = orders_launched;
+      held_cycles   = 0;
+      repeat (5000) begin
+        @(posedge clk);
+        if (!s_ord_tready)
+          held_cycles++;
+      end
+      if (orders_launched != held_launches || held_cycles != 5000)
+        fail($sformatf("ingress took %0d orders and was ready %0d cycles while egress was held",
+                       orders_launched - held_launches, 5000 - held_cycles));
+      if (cancel_expected.size() > 32 || cancel_expected.size() < 24)
+        fail($sformatf("%0d orders owe gate cancels while egress is held", cancel_expected.size()));
+      $display("egress held: %0d orders owe gate cancels, %0d packets waiting", cancel_expected.size(),
+               to_generate + stimulus.size());
+      @(negedge clk);
+      egr_stall_percent = 0;
+      drain("egress held");
+      entries_only      = 0;
+      cancel_percent    = 0;
+      cancel_slots      = 0;
+      fail_percent      = 30;
+      bad_percent       = 5;
+    end
 
     // one-beat packets in every cycle against stalled outputs, credit at its limit
     gap_percent       = 0;
