@@ -304,12 +304,53 @@ register is free or being taken, and into the 32-entry queue otherwise. ``sur_vd
 packet in a 32-entry context queue from P0 to P21. A verdict waits only behind earlier verdicts of its stream, and
 no pipeline stage waits on an output.
 
+``sur_vdt`` merges the results of six units at P10 and registers the final reason of each order for P11, where
+``sur_thr`` takes its tokens by it. The final reason is the lowest of the sanitizer reason and all unit reasons,
+and it is ``NONE`` for an accepted order and for every operation that is not an order. The same reason rides the
+result line to the reject beat and the reason counters. These ports were added for the wash matcher and the
+throttles.
+
+=========================  ===  ===========  ===================================================================
+Port                       Dir  Width        Meaning
+=========================  ===  ===========  ===================================================================
+``wsh_fail_p10``,          in   1, 8         Fail flag and lowest reason of ``sur_wsh``.
+``wsh_reason_p10``
+``wsh_cancel_p10``         in   1            ``sur_wsh`` sends gate cancels if its reason is final.
+``thr_fail_p10``,          in   1, 8         Fail flag and lowest reason of ``sur_thr``.
+``thr_reason_p10``
+``wsh_cancel_mask_p11``    in   16           Crossing slots that get a gate cancel, read with ``vdt_mark_p11``.
+``wsh_cancel_slots_p11``   in   16 x 36      Token and session of each slot (``SUR_GC_*``).
+``vdt_mark_p11``           out  1            The order at P11 sends gate cancels, from a register.
+``vdt_reason_p11``         out  8            Final reason of the order at P11, from a register.
+=========================  ===  ===========  ===================================================================
+
+An order is marked when it is a clean new order or replacement, no unit other than ``sur_wsh`` failed it and
+``wsh_cancel_p10`` is set. The wash codes are the highest, so the final reason of a marked order is the one of
+``sur_wsh``. At P11 its mask and slots go into the gate-cancel queue (``sur_vdt_cancel``), one entry per order, and
+a flag rides the result line. At P21 the order's side, symbol and stamp follow into a second queue of the same
+depth, and both queues are popped together with the entry's last cancel. An order with an empty mask takes no
+entry. The head entry is eligible from the cycle after its P21 push, which is c24 of the order, so its first
+cancel is on the port at c25 at the earliest. A cancel enters the egress output register only in a cycle in which
+the egress queue is empty and no accepted verdict is at P21, so verdicts always go first. The cancels of one entry
+leave lowest slot first, one in each cycle that verdicts leave free.
+
+For example, take both outputs ready, an order marked with three crossing slots whose last beat was taken in cycle
+100, and two accepted orders taken in cycles 102 and 104. The marked order's reject is on its port in cycle 124 and
+its cancels in cycles 125, 127 and 129, because the two verdicts are on the egress port in cycles 126 and 128.
+
+The slot queue is 32 x 592 bits in register-file macros behind ``sur_fifo``, and the order queue 32 x 49 bits in
+flops. The context queue no longer carries the sanitizer reason (32 x 257), because that reason rides a shift line
+of its own to P10.
+
 The ingress credit counts the packets launched and not yet at P21, plus one at c2 and one more while a packet is
 being assembled or is in c0 or c1. It is granted while that count plus the entries of the egress queue, and that
-count plus the entries of the reject queue, are each at most 31. The credit is a register, and the one entry left
-over covers the packet that completes in the cycle after it is computed. Each packet holds an entry in both queues,
-because its stream is known only at P10. With both outputs ready, about a dozen packets are in flight and the
-credit stays granted.
+count plus the entries of the reject queue, are each at most 31. The gate-cancel queue takes its entry at P11, so
+its own count is of the packets not yet at P11, again plus those two, and that count plus its entries must also be
+at most 31. The credit is a register, and the one entry left over covers the packet that completes in the cycle
+after it is computed. Each packet holds an entry in every queue, because its stream and its cancels are known only
+at P10. With both outputs ready, about a dozen packets are in flight and the credit stays granted while the
+cancels leave as fast as they come. Egress carries at most one beat a cycle, so a stream in which every order sends
+16 cancels is held by the credit to one order every 16 cycles.
 
 Alarms and notices wait in the 64-entry notice queue, and a one-entry hold register takes the one that loses when
 two arrive in a cycle. A notice enters the reject output register only in a cycle with no reject beat and an empty
