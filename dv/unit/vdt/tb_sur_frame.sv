@@ -557,6 +557,7 @@ module tb_sur_frame;
     int unsigned waited;
     bit      clean;
     bit      entry;
+    int unsigned cancel_odds;
     cancel_t gate;
     int      slot;
     logic [255:0] gate_beat;
@@ -681,7 +682,8 @@ module tb_sur_frame;
       for (int index = 0; index < SUR_WASH_SLOTS; index++)
         plan.slots[SUR_GC_W*index +: SUR_GC_W] = {4'($urandom), 32'($urandom)};
       plan.mask = 16'($urandom);
-      if (entry && $urandom_range(0, 99) < cancel_percent) begin
+      cancel_odds = (ready_watch || cancel_mix < cancel_percent) ? cancel_percent : cancel_mix;
+      if (entry && $urandom_range(0, 99) < cancel_odds) begin
         plan.fails[UNIT_WSH]   = 1'b1;
         plan.reasons[UNIT_WSH] = $urandom_range(0, 1) ? SUR_RSN_WASH_RETRY : SUR_RSN_WASH_CROSS;
         plan.cancel            = 1'b1;
@@ -946,10 +948,14 @@ module tb_sur_frame;
   endtask
 
   int unsigned packets;
+  int unsigned cancel_mix;
 
   initial begin
     if (!$value$plusargs("packets=%d", packets))
       packets = 20_000;
+    // gate cancels in every phase but the one that watches ingress ready
+    if (!$value$plusargs("cancel_mix=%d", cancel_mix))
+      cancel_mix = 0;
     for (int session = 0; session < SUR_SESSIONS; session++)
       planned_seq[session] = 1;
     quiet();
