@@ -241,6 +241,7 @@ class sur_sink;
   int               stall_min;
   int               stall_max;
   int               stall_left;
+  bit               hold;
 
   function new(virtual sur_tb_if vif, bit egress);
     this.vif    = vif;
@@ -251,6 +252,7 @@ class sur_sink;
     stall_min   = 20;
     stall_max   = 400;
     stall_left  = 0;
+    hold        = 1'b0;
   endfunction
 
   function void drive(bit ready);
@@ -264,6 +266,10 @@ class sur_sink;
     drive(1'b1);
     forever begin
       @(posedge vif.clk);
+      if (hold) begin
+        drive(1'b0);
+        continue;
+      end
       case (mode)
         ALWAYS: drive(1'b1);
         RANDOM: drive($urandom_range(99) < ready_pct);

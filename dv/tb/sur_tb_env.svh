@@ -285,9 +285,12 @@ class sur_env;
       SUR_TID_EXPOSURE: words = 7;
       SUR_TID_POSITION: words = 6;
       SUR_TID_ORDER:    words = 12;
+      SUR_TID_WASH:     words = 5;
       default:          words = 16;
     endcase
-    axil.table_cmd(table_id, 1'b0, addr, data, table_id == SUR_TID_POSITION ? 1 : 0, words, cmd);
+    // POSITION takes the symbol and WASH the way, side and slot in TBL_DATA[0]
+    axil.table_cmd(table_id, 1'b0, addr, data, table_id == SUR_TID_POSITION || table_id == SUR_TID_WASH ? 1 : 0,
+                   words, cmd);
   endtask
 
   task put_account(sur_account_info info);

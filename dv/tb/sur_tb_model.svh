@@ -53,6 +53,7 @@ class sur_position_rec;
 endclass
 
 class sur_wash_entry;
+  bit [25:0] key;
   bit        sub;
   int        set;
   int        way;
@@ -118,6 +119,11 @@ class sur_model;
   bit [3:0]           index_ways[int];
   sur_wash_entry      wash[bit [25:0]];
   bit [7:0]           wash_ways[int];
+  bit [25:0]          wash_at[int];
+  bit [25:0]          wash_loc_key[int];
+  int                 wash_loc_slot[int];
+  bit [31:0]          execid_filter[int];
+  int                 execid_next[int];
 
   // injected memory errors: 1 single, 2 double, by {table, address}
   int fault[int];
@@ -176,6 +182,11 @@ class sur_model;
     index_ways.delete();
     wash.delete();
     wash_ways.delete();
+    wash_at.delete();
+    wash_loc_key.delete();
+    wash_loc_slot.delete();
+    execid_filter.delete();
+    execid_next.delete();
     fault.delete();
   endfunction
 
@@ -254,6 +265,10 @@ class sur_model;
   function bit [3:0] pos_ways_of(int sub, int set);
     int slot = sub * cfg.pos_sets + set;
     return pos_ways.exists(slot) ? pos_ways[slot] : '0;
+  endfunction
+
+  function int wash_place(int sub, int set, int way);
+    return (sub * SUR_WASH_SETS + set) * SUR_WASH_WAYS + way;
   endfunction
 
   function bit [7:0] wash_ways_of(int sub, int set);
@@ -777,9 +792,11 @@ class sur_model;
           went.slot_handle[side_base + slot]  = handle;
           went.slot_token[side_base + slot]   = token_of(handle);
           went.slot_session[side_base + slot] = session;
-          went.slot_price[side_base + slot]   = bound[63:0];
+          went.slot_price[side_base + slot]   = market ? 64'd0 : price;
           went.slot_market[side_base + slot]  = market;
           went.slot_pending[side_base + slot] = 1'b0;
+          wash_loc_key[handle]  = wkey;
+          wash_loc_slot[handle] = side_base + slot;
           break;
         end
 
@@ -854,9 +871,11 @@ class sur_model;
     went.sub = sur_popcount({8'd0, ways[1]}) < sur_popcount({8'd0, ways[0]});
     went.set = sets[went.sub];
     went.way = sur_lowest_zero({8'hFF, ways[went.sub]});
+    went.key = key;
     ways[went.sub][went.way] = 1'b1;
     wash_ways[went.sub * SUR_WASH_SETS + went.set] = ways[went.sub];
     wash[key] = went;
+    wash_at[wash_place(went.sub, went.set, went.way)] = key;
     rewrite(SUR_TID_WASH, 16'(went.sub << 15 | went.set));
     return went;
   endfunction
@@ -945,10 +964,8 @@ class sur_model;
       return report_beat(SUR_RJ_ALARM, SUR_RSN_EV_GARBAGE, session[3:0], kind, stamp,
                          data[SUR_E_TOKEN +: 32], '0);
     end
-    if (kind != SUR_EV_REF_PRICE) begin
-      model_error("execution reports are not modelled");
-      return '0;
-    end
+    if (kind != SUR_EV_REF_PRICE)
+      return process_report(data, stamp);
     if (fault_at(SUR_TID_SYMBOL, symbol) != 0)
       model_error("memory errors in the symbol table during reference price events are not modelled");
     begin
@@ -960,6 +977,158 @@ class sur_model;
     sym_ref_lo[symbol] = launch_lo;
     sym_ref_hi[symbol] = launch_hi;
     return '0;
+  endfunction
+
+  // Execution reports: acks and the reports that cancel. Fills and replace answers are not modelled.
+  function bit [127:0] process_report(bit [255:0] data, bit [31:0] stamp);
+    bit [7:0]     kind;
+    bit [31:0]    token;
+    int           handle;
+    bit [31:0]    leaves;
+    bit [31:0]    exec_id;
+    bit [31:0]    expect_leaves;
+    bit           closes;
+    sur_order_rec rec;
+
+    kind    = data[SUR_E_TYPE +: 8];
+    token   = data[SUR_E_TOKEN +: 32];
+    handle  = token[14:0];
+    leaves  = data[SUR_E_LEAVES +: 32];
+    exec_id = data[SUR_E_EXEC_ID +: 32];
+    closes  = kind == SUR_EV_CANCEL_ACK || kind == SUR_EV_UNSOL_CANCEL || kind == SUR_EV_EXCH_REJECT;
+    if (!closes && kind != SUR_EV_ACK && kind != SUR_EV_CANCEL_REJ) begin
+      model_error($sformatf("execution reports of type %0d are not modelled", kind));
+      return '0;
+    end
+    if (fault.size() != 0)
+      model_error("memory errors during execution reports are not modelled");
+
+    if (handle >= cfg.orders || !ord.exists(handle) || ord[handle].state == SUR_ST_FREE)
+      return event_alarm(data, stamp, SUR_RSN_EV_UNKNOWN, '0);
+    rec = ord[handle];
+    if (rec.gen != token[31:15])
+      return event_alarm(data, stamp, SUR_RSN_EV_STALE, token_of(handle));
+    if (rec.session != data[SUR_E_SESSION +: 4] || data[SUR_E_CLORDID_LO +: 32] != rec.clordid[31:0])
+      return event_alarm(data, stamp, SUR_RSN_EV_MISMATCH, rec.clordid[31:0]);
+    expect_leaves = closes ? 32'd0 : rec.leaves;
+    if (leaves != expect_leaves)
+      return event_alarm(data, stamp, SUR_RSN_EV_LEAVES, rec.leaves);
+    if (exec_id == rec.exec_id || execid_seen(exec_id))
+      return event_alarm(data, stamp, SUR_RSN_EV_DUP_EXEC, exec_id);
+    if ((rec.state == SUR_ST_SENT && rec.replacement && kind != SUR_EV_CANCEL_REJ) ||
+        (kind == SUR_EV_ACK && rec.state == SUR_ST_WORKING))
+      return event_alarm(data, stamp, SUR_RSN_EV_STATE, {28'd0, rec.replacement, rec.state});
+
+    rec.exec_id = exec_id;
+    execid_insert(exec_id);
+    rewrite(SUR_TID_ORDER, handle);
+    case (kind)
+      SUR_EV_ACK:
+        if (rec.state == SUR_ST_SENT)
+          rec.state = SUR_ST_WORKING;
+      SUR_EV_CANCEL_REJ:
+        if (data[SUR_E_SYMBOL]) begin
+          if (wash_loc_key.exists(handle) && wash.exists(wash_loc_key[handle]) &&
+              wash[wash_loc_key[handle]].slot_valid[wash_loc_slot[handle]] &&
+              wash[wash_loc_key[handle]].slot_handle[wash_loc_slot[handle]] == handle)
+            wash[wash_loc_key[handle]].slot_pending[wash_loc_slot[handle]] = 1'b0;
+        end else if (rec.state == SUR_ST_CANCEL_SENT) begin
+          rec.state = SUR_ST_WORKING;
+        end
+      default: close_order(handle);
+    endcase
+    return '0;
+  endfunction
+
+  function bit [127:0] event_alarm(bit [255:0] data, bit [31:0] stamp, bit [7:0] code, bit [31:0] detail);
+    irq_status[SUR_IRQ_ALARM] = 1'b1;
+    return report_beat(SUR_RJ_ALARM, code, data[SUR_E_SESSION +: 4], data[SUR_E_TYPE +: 8], stamp,
+                       data[SUR_E_TOKEN +: 32], detail);
+  endfunction
+
+  function bit execid_seen(bit [31:0] exec_id);
+    int set = sur_fold(exec_id, 32, 11);
+    for (int way = 0; way < 4; way++)
+      if (execid_filter.exists(4 * set + way) && execid_filter[4 * set + way] == exec_id)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void execid_insert(bit [31:0] exec_id);
+    int set = sur_fold(exec_id, 32, 11);
+    int way = execid_next.exists(set) ? execid_next[set] : 0;
+    execid_filter[4 * set + way] = exec_id;
+    execid_next[set] = (way + 1) % 4;
+  endfunction
+
+  // Releases everything a live order holds and frees its handle
+  function void close_order(int handle);
+    sur_order_rec  rec;
+    sur_exposure_t exp_rec;
+    bit [27:0]     pkey;
+    bit [67:0]     ikey;
+    rec     = ord[handle];
+    exp_rec = exposure_of(rec.account);
+    if (rec.sell)
+      exp_rec.open_sell = exp_rec.open_sell - rec.reservation;
+    else
+      exp_rec.open_buy = exp_rec.open_buy - rec.reservation;
+    exp_rec.working = exp_rec.working - 1;
+    expo[rec.account] = exp_rec;
+    rewrite(SUR_TID_EXPOSURE, rec.account);
+    pkey = pos_key(rec.account, rec.symbol);
+    if (pos.exists(pkey)) begin
+      if (rec.sell)
+        pos[pkey].open_sell = pos[pkey].open_sell - rec.leaves;
+      else
+        pos[pkey].open_buy = pos[pkey].open_buy - rec.leaves;
+    end
+    ikey = index_key(rec.session, rec.clordid);
+    if (index_map.exists(ikey) && index_map[ikey] == handle) begin
+      int       set  = index_set(ikey, rec.index_sub);
+      bit [3:0] ways = index_ways_of(rec.index_sub, set);
+      ways[rec.index_way] = 1'b0;
+      index_ways[rec.index_sub * cfg.index_sets + set] = ways;
+      index_map.delete(ikey);
+    end
+    free_wash_slot(handle);
+    rec.reservation = '0;
+    rec.state       = SUR_ST_FREE;
+    gen[handle]     = gen_of(handle) + 17'd1;
+    rec.gen         = gen[handle];
+    free_list.push_back(handle);
+  endfunction
+
+  // A slot is freed only while it still holds the handle, and an entry with no slot left goes
+  function void free_wash_slot(int handle);
+    bit [25:0]     key;
+    int            index;
+    bit            any;
+    sur_wash_entry went;
+    if (!wash_loc_key.exists(handle))
+      return;
+    key   = wash_loc_key[handle];
+    index = wash_loc_slot[handle];
+    wash_loc_key.delete(handle);
+    wash_loc_slot.delete(handle);
+    if (!wash.exists(key))
+      return;
+    went = wash[key];
+    if (!went.slot_valid[index] || went.slot_handle[index] != handle)
+      return;
+    went.slot_valid[index]   = 1'b0;
+    went.slot_pending[index] = 1'b0;
+    any = 1'b0;
+    for (int i = 0; i < 32; i++)
+      any |= went.slot_valid[i];
+    if (!any) begin
+      bit [7:0] ways = wash_ways_of(went.sub, went.set);
+      ways[went.way] = 1'b0;
+      wash_ways[went.sub * SUR_WASH_SETS + went.set] = ways;
+      wash_at.delete(wash_place(went.sub, went.set, went.way));
+      wash.delete(key);
+    end
+    rewrite(SUR_TID_WASH, 16'(went.sub << 15 | went.set));
   endfunction
 
   // table commands
@@ -976,6 +1145,7 @@ class sur_model;
       SUR_TID_EXPOSURE: return write || address >= SUR_ACCOUNTS;
       SUR_TID_POSITION: return write || address >= SUR_ACCOUNTS;
       SUR_TID_ORDER:    return write || address >= SUR_ORDERS;
+      SUR_TID_WASH:     return write || address[14:12] != 0;
       default:          return 1'b1;
     endcase
   endfunction
@@ -1125,6 +1295,7 @@ class sur_model;
           end
           cmd.read_mask = '1;
         end
+        SUR_TID_WASH: cmd.read_exp = wash_read(address, cmd.data[7:0], cmd.read_mask);
         SUR_TID_ORDER: begin
           if (ord.exists(address)) begin
             cmd.read_exp[SUR_ORD_W-1:0] = ord[address].pack();
@@ -1149,6 +1320,45 @@ class sur_model;
     tbl_status = cmd.status_exp;
     cmd.applied = 1'b1;
     ctl_count++;
+  endfunction
+
+  // WASH read: key and valid of one way, and one slot of one side
+  // A way without an entry and a free slot are compared by their valid bits only, because a
+  // removal need not clear the rest.
+  function bit [511:0] wash_read(bit [15:0] address, bit [7:0] select, output bit [511:0] mask);
+    bit [511:0]    data;
+    int            place;
+    int            index;
+    sur_wash_entry went;
+    data  = '0;
+    mask  = '0;
+    mask[SUR_WR_VALID] = 1'b1;
+    mask[SUR_WR_SLOT + SUR_WS_VALID] = 1'b1;
+    place = wash_place(address[15], address[11:0], select[SUR_WR_SEL_WAY +: 3]);
+    if (!wash_at.exists(place))
+      return data;
+    went  = wash[wash_at[place]];
+    index = (select[SUR_WR_SEL_SIDE] ? 16 : 0) + select[SUR_WR_SEL_SLOT +: 4];
+    mask[SUR_WR_KEY +: 26] = '1;
+    data[SUR_WR_KEY +: 26] = went.key;
+    data[SUR_WR_VALID]     = 1'b1;
+    if (went.slot_valid[index]) begin
+      data[SUR_WR_SLOT +: SUR_WS_W] = wash_slot_word(went, index);
+      mask[SUR_WR_SLOT +: SUR_WS_W] = '1;
+    end
+    return data;
+  endfunction
+
+  function bit [SUR_WS_W-1:0] wash_slot_word(sur_wash_entry went, int index);
+    bit [SUR_WS_W-1:0] word;
+    word = '0;
+    word[SUR_WS_VALID]                  = went.slot_valid[index];
+    word[SUR_WS_PENDING]                = went.slot_pending[index];
+    word[SUR_WS_MARKET]                 = went.slot_market[index];
+    word[SUR_WS_SESSION +: 4]           = went.slot_session[index];
+    word[SUR_WS_TOKEN +: 32]            = went.slot_token[index];
+    word[SUR_WS_PRICE +: SUR_WS_PRICE_W] = went.slot_price[index][SUR_WS_PRICE_W-1:0];
+    return word;
   endfunction
 
   // registers

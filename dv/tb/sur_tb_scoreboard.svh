@@ -8,6 +8,12 @@ class sur_notice_exp;
   bit         stamp_floor;
 endclass
 
+// A gate cancel on egress and the egress transfer before it
+class sur_gate_departure;
+  longint cycle;
+  longint previous;
+endclass
+
 class sur_scoreboard;
   localparam int SLACK = 2;
 
@@ -25,6 +31,13 @@ class sur_scoreboard;
   // expectations not yet met
   sur_notice_exp notices_exp[$];
   sur_cancel_exp cancels_exp[$];
+
+  // forwarded orders by wash key, and the cycle each token left egress
+  bit [31:0]         forwarded[bit [25:0]][$];
+  longint            token_left[bit [31:0]];
+  sur_gate_departure departures[$];
+  longint            last_egr_any;
+  longint            cancel_left[bit [31:0]];
 
   // table commands in launch order, refused ones apart
   sur_cmd        cmds[$];
@@ -70,6 +83,7 @@ class sur_scoreboard;
   int cmds_refused;
   int notices_matched;
   int cancels_matched;
+  int gate_seen;
   int expectations_checked;
 
   // verdict coverage: every reason by message kind, the stream, and commands between packets
@@ -102,7 +116,8 @@ class sur_scoreboard;
   covergroup cg_cmd with function sample(bit [3:0] table_id, bit write, bit [4:0] status);
     cp_table: coverpoint table_id {
       bins tables[] = {[0:7]};
-      bins other    = {[8:15]};
+      bins wash     = {SUR_TID_WASH};
+      bins other    = {8, 9, [11:15]};
     }
     cp_write: coverpoint write;
     cp_status: coverpoint status {
@@ -136,6 +151,11 @@ class sur_scoreboard;
     events.delete();
     notices_exp.delete();
     cancels_exp.delete();
+    forwarded.delete();
+    token_left.delete();
+    departures.delete();
+    cancel_left.delete();
+    last_egr_any = -1;
     cmds.delete();
     refused.delete();
     regwrs.delete();
@@ -205,10 +225,17 @@ class sur_scoreboard;
   endfunction
 
   function void egress_in(sur_egr_obs beat);
-    if (beat.data[SUR_G_MSG +: 8] == SUR_EGR_GATE_CANCEL)
+    if (beat.data[SUR_G_MSG +: 8] == SUR_EGR_GATE_CANCEL) begin
+      sur_gate_departure departure = new();
+      departure.cycle    = beat.cycle;
+      departure.previous = last_egr_any;
+      departures.push_back(departure);
       gate_q.push_back(beat);
-    else
+      gate_seen++;
+    end else begin
       egr_q.push_back(beat);
+    end
+    last_egr_any = beat.cycle;
   endfunction
 
   function void reject_in(sur_rej_obs beat);
@@ -489,6 +516,7 @@ class sur_scoreboard;
     longint unsigned launch_ns;
     int          observed;
     sur_verdict  verdict;
+    bit [11:0]   group;
 
     if (packets.size() == 0)
       return 1'b0;
@@ -559,6 +587,7 @@ class sur_scoreboard;
     launch_ns = time_of(packet.last_cycle + SUR_LAUNCH_CYCLE);
     bring_model_to(ctl, evt, packet, verdict_cycle, launch_ns);
     apply_regwrs(packet, verdict_cycle);
+    group   = model.account_of(packet.beats[0].data[SUR_D_ACCOUNT +: 16])[SUR_ACC_GROUP +: 12];
     verdict = model.process_packet(packet, stamp, launch_ns, observed, packet.last_cycle + SUR_VERDICT_CYCLE);
     if (by_model)
       use_egr = verdict.accept;
@@ -591,6 +620,11 @@ class sur_scoreboard;
         else
           note($sformatf("packet %0d accepted, token 0x%08h", packet.id, beat.data[SUR_G_TOKEN +: 32]));
       end
+      check_gate_order(packet, beat.cycle);
+      if (beat.data[SUR_G_MSG +: 8] == SUR_EGR_NEW || beat.data[SUR_G_MSG +: 8] == SUR_EGR_REPLACE) begin
+        check_no_cross(packet, beat, group);
+        token_left[beat.data[SUR_G_TOKEN +: 32]] = beat.cycle;
+      end
     end else begin
       sur_rej_obs beat = rej_q.pop_front();
       check_latency(1'b0, packet, beat.cycle);
@@ -619,6 +653,62 @@ class sur_scoreboard;
     foreach (verdict.cancels[i])
       cancels_exp.push_back(verdict.cancels[i]);
     return 1'b1;
+  endfunction
+
+  // No forwarded order crosses a live order of its group at its launch. The live orders come from
+  // the forwarded tokens and the model's records, apart from the wash store.
+  function void check_no_cross(sur_packet packet, sur_egr_obs beat, bit [11:0] group);
+    bit [25:0]        key;
+    bit [31:0]        token;
+    bit               sell;
+    bit               market;
+    bit signed [63:0] price;
+    bit [31:0]        kept[$];
+    key    = model.wash_key(group, beat.data[SUR_G_SYMBOL +: 16]);
+    token  = beat.data[SUR_G_TOKEN +: 32];
+    sell   = beat.data[SUR_G_SIDE +: 8] == SUR_SIDE_SELL;
+    market = beat.data[SUR_G_ORD_TYPE +: 8] == SUR_ORD_MARKET;
+    price  = beat.data[SUR_G_PRICE +: 64];
+    if (forwarded.exists(key))
+      foreach (forwarded[key][i]) begin
+        bit [31:0]    other = forwarded[key][i];
+        int           handle = other[14:0];
+        sur_order_rec rec;
+        bit           crosses;
+        if (!model.ord.exists(handle) || model.ord[handle].state == SUR_ST_FREE || model.token_of(handle) != other)
+          continue;
+        kept.push_back(other);
+        if (other == token)
+          continue;
+        rec = model.ord[handle];
+        if (rec.sell == sell)
+          continue;
+        if (market || rec.market)
+          crosses = 1'b1;
+        else if (sell)
+          crosses = $signed(rec.price) >= price;
+        else
+          crosses = $signed(rec.price) <= price;
+        if (crosses)
+          error($sformatf("packet %0d %s forwarded at %0d crosses the live order 0x%08h of group %0d (%s at %0d)",
+                          packet.id, describe(packet), beat.cycle, other, group, rec.sell ? "sell" : "buy",
+                          rec.market ? 0 : $signed(rec.price)));
+      end
+    kept.push_back(token);
+    forwarded[key] = kept;
+  endfunction
+
+  // A gate cancel never takes an egress cycle from a verdict that was already due when the
+  // cancel's turn came, that is after the egress transfer before it.
+  function void check_gate_order(sur_packet packet, longint verdict_cycle);
+    longint due;
+    due = packet.last_cycle + SUR_VERDICT_CYCLE;
+    while (departures.size() > 0 && departures[0].cycle < verdict_cycle) begin
+      if (due + SLACK < departures[0].previous)
+        error($sformatf("gate cancel at %0d left ahead of packet %0d %s, whose verdict was due at %0d and left at %0d",
+                        departures[0].cycle, packet.id, describe(packet), due, verdict_cycle));
+      void'(departures.pop_front());
+    end
   endfunction
 
   function string describe(sur_packet packet);
@@ -707,7 +797,12 @@ class sur_scoreboard;
       if (gate_q[0].cycle < cancels_exp[found].earliest)
         error($sformatf("gate cancel at %0d leaves before c24 (%0d) of the order that caused it", gate_q[0].cycle,
                         cancels_exp[found].earliest));
+      if (!token_left.exists(gate_q[0].data[SUR_G_TOKEN +: 32]) ||
+          token_left[gate_q[0].data[SUR_G_TOKEN +: 32]] >= gate_q[0].cycle)
+        error($sformatf("gate cancel of 0x%08h at %0d leaves before the order it cancels", gate_q[0].data[SUR_G_TOKEN +: 32],
+                        gate_q[0].cycle));
       cancels_exp.delete(found);
+      cancel_left[gate_q[0].data[SUR_G_TOKEN +: 32]] = gate_q[0].cycle;
       void'(gate_q.pop_front());
       cancels_matched++;
     end
