@@ -9,5 +9,6 @@ package sur_tb_pkg;
 `include "sur_tb_agents.svh"
 `include "sur_tb_env.svh"
 `include "sur_tb_tests.svh"
+`include "sur_tb_tests_wash.svh"
 
 endpackage

@@ -103,3 +103,99 @@ top_place_orders_TOP := tb_top
 top_place_orders_C := dv/c/sur_dpi.c
 top_place_orders_ARGS := +test=place_orders
 top_place_orders_SEEDS := 1
+
+# Wash matching
+
+TESTS += top_wash_side
+top_wash_side_FILES := dv/tb/sur_tb.f
+top_wash_side_TOP := tb_top
+top_wash_side_C := dv/c/sur_dpi.c
+top_wash_side_ARGS := +test=wash_side
+top_wash_side_SEEDS := 1
+
+TESTS += top_wash_set_full
+top_wash_set_full_FILES := dv/tb/sur_tb.f
+top_wash_set_full_TOP := tb_top
+top_wash_set_full_C := dv/c/sur_dpi.c
+top_wash_set_full_ARGS := +test=wash_set_full
+top_wash_set_full_SEEDS := 1
+
+TESTS += top_wash_policy
+top_wash_policy_FILES := dv/tb/sur_tb.f
+top_wash_policy_TOP := tb_top
+top_wash_policy_C := dv/c/sur_dpi.c
+top_wash_policy_ARGS := +test=wash_policy
+top_wash_policy_SEEDS := 1
+
+TESTS += top_wash_pending
+top_wash_pending_FILES := dv/tb/sur_tb.f
+top_wash_pending_TOP := tb_top
+top_wash_pending_C := dv/c/sur_dpi.c
+top_wash_pending_ARGS := +test=wash_pending
+top_wash_pending_SEEDS := 1
+
+# S3: the resting order leaves egress ahead of its gate cancel
+TESTS += top_wash_s3
+top_wash_s3_FILES := dv/tb/sur_tb.f
+top_wash_s3_TOP := tb_top
+top_wash_s3_C := dv/c/sur_dpi.c
+top_wash_s3_ARGS := +test=wash_s3
+top_wash_s3_SEEDS := 1
+
+# S5: 32,768 group and symbol pairs at full size
+TESTS += top_wash_s5
+top_wash_s5_FILES := dv/tb/sur_tb.f
+top_wash_s5_TOP := tb_top
+top_wash_s5_C := dv/c/sur_dpi.c
+top_wash_s5_ARGS := +test=wash_s5
+top_wash_s5_SEEDS := 1
+
+TESTS += top_wash_table
+top_wash_table_FILES := dv/tb/sur_tb.f
+top_wash_table_TOP := tb_top
+top_wash_table_C := dv/c/sur_dpi.c
+top_wash_table_ARGS := +test=wash_table
+top_wash_table_SEEDS := 1
+
+TESTS += top_wash_deadlock
+top_wash_deadlock_FILES := dv/tb/sur_tb.f
+top_wash_deadlock_TOP := tb_top
+top_wash_deadlock_C := dv/c/sur_dpi.c
+top_wash_deadlock_ARGS := +test=wash_deadlock
+top_wash_deadlock_SEEDS := 1
+
+TESTS += top_wash_throughput
+top_wash_throughput_FILES := dv/tb/sur_tb.f
+top_wash_throughput_TOP := tb_top
+top_wash_throughput_C := dv/c/sur_dpi.c
+top_wash_throughput_ARGS := +test=wash_throughput
+top_wash_throughput_SEEDS := 1
+
+# S1, R3, R5 and L4 need drop-copy events
+TESTS += top_wash_s1
+top_wash_s1_FILES := dv/tb/sur_tb.f
+top_wash_s1_TOP := tb_top
+top_wash_s1_C := dv/c/sur_dpi.c
+top_wash_s1_ARGS := +test=wash_s1
+top_wash_s1_SEEDS := 1
+
+TESTS += top_wash_r3
+top_wash_r3_FILES := dv/tb/sur_tb.f
+top_wash_r3_TOP := tb_top
+top_wash_r3_C := dv/c/sur_dpi.c
+top_wash_r3_ARGS := +test=wash_r3
+top_wash_r3_SEEDS := 1
+
+TESTS += top_wash_r5
+top_wash_r5_FILES := dv/tb/sur_tb.f
+top_wash_r5_TOP := tb_top
+top_wash_r5_C := dv/c/sur_dpi.c
+top_wash_r5_ARGS := +test=wash_r5
+top_wash_r5_SEEDS := 1
+
+TESTS += top_wash_l4
+top_wash_l4_FILES := dv/tb/sur_tb.f
+top_wash_l4_TOP := tb_top
+top_wash_l4_C := dv/c/sur_dpi.c
+top_wash_l4_ARGS := +test=wash_l4
+top_wash_l4_SEEDS := 1
