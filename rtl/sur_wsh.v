@@ -1,0 +1,1085 @@
+// Wash-trade matcher
+//
+// Every group and symbol pair with live orders has an entry in a two-choice
+// hashed store: the tags (entry valid and key) of both candidate sets are read
+// at P3, and the entry's payload word of 16 buy and 16 sell slots at P6. Events
+// find the payload word through a WASH_LOC word per handle, read at P0. Each
+// stage merges the writes issued at P11 into its view, so the checks at P9 see
+// every earlier operation, and a second set of results with the event at P10
+// applied is picked at P10 by that event's commit.
+module sur_wsh #(
+    parameter SYMBOLS   = 16384,
+    parameter ORDERS    = 32768,
+    parameter WASH_SETS = 4096
+) (
+  clk,
+  rst_n,
+  op_valid_p0,
+  op_kind_p0,
+  op_session_p0,
+  op_desc_p0,
+  ctl_addr_p0,
+  ctl_data_p0,
+  map_group_p3,
+  map_group_known_p3,
+  map_policy_p5,
+  wot_token_p11,
+  wot_close_p10,
+  wot_unmark_p10,
+  vdt_commit_p11,
+  vdt_mark_p11,
+  wsh_fail_p10,
+  wsh_reason_p10,
+  wsh_dbe_p10,
+  wsh_cancel_p10,
+  wsh_cancel_mask_p11,
+  wsh_cancel_slots_p11,
+  wsh_stall,
+  wsh_init_done,
+  wsh_ctl_done,
+  wsh_ctl_rdata,
+  wsh_ctl_status,
+  wsh_ecc_valid,
+  wsh_ecc_double,
+  wsh_ecc_table,
+  wsh_ecc_addr
+);
+
+  `include "sur_defs.vh"
+
+  input clk;
+  input rst_n;
+  input op_valid_p0;
+  input [SUR_OP_W-1:0] op_kind_p0;
+  input [SUR_SESSION_W-1:0] op_session_p0;
+  // only the side, type, symbol, price and token fields are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [SUR_DESC_KEEP_W-1:0] op_desc_p0;
+  input [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
+  input [SUR_CTL_DATA_W-1:0] ctl_data_p0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [SUR_GROUP_W-1:0] map_group_p3;
+  input map_group_known_p3;
+  input [SUR_POLICY_W-1:0] map_policy_p5;
+  input [SUR_TOKEN_W-1:0] wot_token_p11;
+  input wot_close_p10;
+  input wot_unmark_p10;
+  input vdt_commit_p11;
+  input vdt_mark_p11;
+  output wsh_fail_p10;
+  output [SUR_REASON_W-1:0] wsh_reason_p10;
+  output wsh_dbe_p10;
+  output wsh_cancel_p10;
+  output [SUR_WASH_SLOTS-1:0] wsh_cancel_mask_p11;
+  output [SUR_WASH_SLOTS*SUR_GC_W-1:0] wsh_cancel_slots_p11;
+  output wsh_stall;
+  output wsh_init_done;
+  output wsh_ctl_done;
+  output [SUR_CTL_DATA_W-1:0] wsh_ctl_rdata;
+  output [3:0] wsh_ctl_status;
+  output wsh_ecc_valid;
+  output wsh_ecc_double;
+  output [SUR_TID_W-1:0] wsh_ecc_table;
+  output [15:0] wsh_ecc_addr;
+
+  localparam ST_LOC_DATA = SUR_TBL_RD_LAT;
+  localparam ST_TAG_READ = SUR_P_RD_WASH_TAG;
+  localparam ST_TAG_DATA = SUR_P_RD_WASH_TAG + SUR_TBL_RD_LAT;
+  localparam ST_POLICY = 5;
+  localparam ST_PAY_READ = SUR_P_RD_WASH_SLOT;
+  localparam ST_PAY_DATA = SUR_P_RD_WASH_SLOT + SUR_TBL_RD_LAT;
+  localparam ST_CHECK = SUR_P_FORWARD;
+  localparam ST_DECIDE = SUR_P_DECIDE;
+  localparam ST_LAST = SUR_P_COMMIT;
+  localparam STAGES = ST_LAST + 1;
+
+  localparam SET_W = $clog2(WASH_SETS);
+  localparam HANDLE_AW = $clog2(ORDERS);
+  localparam WAYS = SUR_WASH_WAYS;
+  localparam WAY_W = SUR_WASH_WAY_W;
+  localparam TAGS = 2 * WAYS;
+  localparam SIDE_SLOTS = SUR_WASH_SLOTS;
+  localparam SLOTS = 2 * SIDE_SLOTS;
+  localparam WORD_W = SLOTS * SUR_WS_W;
+  localparam KEY_W = SUR_WASH_KEY_W;
+  localparam PAY_AW = SET_W + WAY_W;
+  localparam ADDR_PAD_W = 15 - SET_W;
+  localparam LOC_PAD_W = SUR_WASH_SET_W - SET_W;
+
+  // tag word
+  localparam TAG_VALID = 0;
+  localparam TAG_KEY = 1;
+  localparam TAG_W = TAG_KEY + KEY_W;
+
+  // place of an entry: sub-table, set and way
+  localparam FOC_WAY = 0;
+  localparam FOC_SET = FOC_WAY + WAY_W;
+  localparam FOC_SUB = FOC_SET + SET_W;
+  localparam FOC_W = FOC_SUB + 1;
+
+  // WASH_LOC word
+  localparam LOC_WAY = 0;
+  localparam LOC_SET = LOC_WAY + WAY_W;
+  localparam LOC_SUB = LOC_SET + SUR_WASH_SET_W;
+
+  // operation fields carried down the pipeline
+  localparam OP_ORDER = 0;
+  localparam OP_EVENT = 1;
+  localparam OP_READ = 2;
+  localparam OP_SELL = 3;
+  localparam OP_MARKET = 4;
+  localparam OP_KNOWN = 5;
+  localparam OP_SYM_OK = 6;
+  localparam OP_HANDLE_OK = 7;
+  localparam OP_BAD = 8;
+  localparam OP_CTL_SUB = 9;
+  localparam OP_CTL_SIDE = 10;
+  localparam OP_CTL_WAY = 11;
+  localparam OP_CTL_SLOT = OP_CTL_WAY + WAY_W;
+  localparam OP_SESSION = OP_CTL_SLOT + SUR_WASH_SLOT_W;
+  localparam OP_HANDLE = OP_SESSION + SUR_SESSION_W;
+  localparam OP_SYMBOL = OP_HANDLE + SUR_HANDLE_W;
+  localparam OP_GROUP = OP_SYMBOL + SUR_SYM_W;
+  localparam OP_POLICY = OP_GROUP + SUR_GROUP_W;
+  localparam OP_SET0 = OP_POLICY + SUR_POLICY_W;
+  localparam OP_SET1 = OP_SET0 + SET_W;
+  localparam OP_PRICE = OP_SET1 + SET_W;
+  localparam OP_W = OP_PRICE + SUR_WS_PRICE_W;
+
+  localparam [31:0] SYMBOLS_WORD = SYMBOLS;
+  localparam [31:0] ORDERS_WORD = ORDERS;
+  localparam [31:0] SETS_WORD = WASH_SETS;
+
+  localparam ERR_SOURCES = 4;
+
+  // lowest wash reason of an order on one view of its entry
+  function [SUR_REASON_W-1:0] wash_reason;
+    input applies;
+    input dbe;
+    input found;
+    input [TAGS-1:0] taken;
+    input [SIDE_SLOTS-1:0] own_valid;
+    input [SIDE_SLOTS-1:0] crossing;
+    input [SIDE_SLOTS-1:0] opp_pending;
+    input [SUR_POLICY_W-1:0] policy;
+    begin
+      wash_reason = SUR_RSN_NONE;
+      if (!applies) wash_reason = SUR_RSN_NONE;
+      else if (dbe) wash_reason = SUR_RSN_ECC;
+      else if (!found && (&taken)) wash_reason = SUR_RSN_WASH_SET_FULL;
+      else if (found && (&own_valid)) wash_reason = SUR_RSN_WASH_SIDE_FULL;
+      else if (|(crossing & opp_pending)) wash_reason = SUR_RSN_WASH_PENDING;
+      else if ((|crossing) && (policy != SUR_POLICY_CANCEL_OLD)) wash_reason = SUR_RSN_WASH_CROSS;
+      else if (|crossing) wash_reason = SUR_RSN_WASH_RETRY;
+    end
+  endfunction
+
+  function sends_cancels;
+    input [SUR_REASON_W-1:0] reason;
+    input [SUR_POLICY_W-1:0] policy;
+    sends_cancels = (reason == SUR_RSN_WASH_RETRY) || ((reason == SUR_RSN_WASH_CROSS) && (policy == SUR_POLICY_BOTH));
+  endfunction
+
+  function [SIDE_SLOTS-1:0] lowest_clear16;
+    input [SIDE_SLOTS-1:0] taken;
+    integer i;
+    begin
+      lowest_clear16 = {SIDE_SLOTS{1'b0}};
+      for (i = SIDE_SLOTS - 1; i >= 0; i = i - 1) begin
+        if (!taken[i]) begin
+          lowest_clear16    = {SIDE_SLOTS{1'b0}};
+          lowest_clear16[i] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function [WAY_W-1:0] lowest_free_way;
+    input [WAYS-1:0] taken;
+    integer i;
+    begin
+      lowest_free_way = {WAY_W{1'b0}};
+      for (i = WAYS - 1; i >= 0; i = i - 1) begin
+        if (!taken[i]) lowest_free_way = i[WAY_W-1:0];
+      end
+    end
+  endfunction
+
+  function [WAY_W-1:0] way_of;
+    input [WAYS-1:0] onehot;
+    integer i;
+    begin
+      way_of = {WAY_W{1'b0}};
+      for (i = 0; i < WAYS; i = i + 1) begin
+        if (onehot[i]) way_of = way_of | i[WAY_W-1:0];
+      end
+    end
+  endfunction
+
+  function [3:0] ways_taken;
+    input [WAYS-1:0] taken;
+    integer i;
+    begin
+      ways_taken = 4'd0;
+      for (i = 0; i < WAYS; i = i + 1) begin
+        ways_taken = ways_taken + {3'd0, taken[i]};
+      end
+    end
+  endfunction
+
+  function [SLOTS-1:0] valid_bits;
+    input [WORD_W-1:0] word;
+    integer i;
+    begin
+      valid_bits = {SLOTS{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        valid_bits[i] = word[i*SUR_WS_W+SUR_WS_VALID];
+      end
+    end
+  endfunction
+
+  function [SLOTS-1:0] pending_bits;
+    input [WORD_W-1:0] word;
+    integer i;
+    begin
+      pending_bits = {SLOTS{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        pending_bits[i] = word[i*SUR_WS_W+SUR_WS_PENDING];
+      end
+    end
+  endfunction
+
+  // report address: sub-table in bit 15, set from bit 0
+  function [15:0] wash_addr;
+    input sub;
+    input [SET_W-1:0] set;
+    wash_addr = {sub, {ADDR_PAD_W{1'b0}}, set};
+  endfunction
+
+  // launch decode
+  wire                              p0_order;
+  wire                              p0_event;
+  wire                              p0_read;
+  // the generation of an event's token is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           SUR_TOKEN_W-1:0] p0_token;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                  OP_W-1:0] p0_op;
+
+  // stage registers, stage k at slice k-1
+  reg  [          ST_LAST*OP_W-1:0] st_op;
+  reg  [          ST_LAST*TAGS-1:0] st_taken;
+  reg  [          ST_LAST*TAGS-1:0] st_match;
+  reg  [          ST_LAST*TAGS-1:0] st_tovr;
+  reg  [          ST_LAST*TAGS-1:0] st_tsbe;
+  reg  [          ST_LAST*TAGS-1:0] st_tdbe;
+  reg  [         ST_LAST*KEY_W-1:0] st_rkey;
+  reg  [ST_LAST*SUR_WASH_LOC_W-1:0] st_loc;
+  reg  [               ST_LAST-1:0] st_lovr;
+  reg  [               ST_LAST-1:0] st_lsbe;
+  reg  [               ST_LAST-1:0] st_ldbe;
+  reg  [         ST_LAST*FOC_W-1:0] st_focus;
+  reg  [               ST_LAST-1:0] st_fvalid;
+
+  // every stage, stage 0 from the launch bus; the commit stage uses only part
+  // of the view and synthesis drops the rest
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           STAGES*OP_W-1:0] cur_op;
+  wire [           STAGES*TAGS-1:0] cur_taken;
+  wire [           STAGES*TAGS-1:0] cur_match;
+  wire [           STAGES*TAGS-1:0] cur_tovr;
+  wire [           STAGES*TAGS-1:0] cur_tsbe;
+  wire [           STAGES*TAGS-1:0] cur_tdbe;
+  wire [          STAGES*KEY_W-1:0] cur_rkey;
+  wire [ STAGES*SUR_WASH_LOC_W-1:0] cur_loc;
+  wire [                STAGES-1:0] cur_lovr;
+  wire [                STAGES-1:0] cur_lsbe;
+  wire [                STAGES-1:0] cur_ldbe;
+  wire [          STAGES*FOC_W-1:0] cur_focus;
+  wire [                STAGES-1:0] cur_fvalid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // views after this cycle's commit, written into stage k+1
+  wire [          ST_LAST*OP_W-1:0] nxt_op;
+  wire [          ST_LAST*TAGS-1:0] nxt_taken;
+  wire [          ST_LAST*TAGS-1:0] nxt_match;
+  wire [          ST_LAST*TAGS-1:0] nxt_tovr;
+  wire [          ST_LAST*TAGS-1:0] nxt_tsbe;
+  wire [          ST_LAST*TAGS-1:0] nxt_tdbe;
+  wire [         ST_LAST*KEY_W-1:0] nxt_rkey;
+  wire [ST_LAST*SUR_WASH_LOC_W-1:0] nxt_loc;
+  wire [               ST_LAST-1:0] nxt_lovr;
+  wire [               ST_LAST-1:0] nxt_lsbe;
+  wire [               ST_LAST-1:0] nxt_ldbe;
+  wire [         ST_LAST*FOC_W-1:0] nxt_focus;
+  wire [               ST_LAST-1:0] nxt_fvalid;
+
+  // P3 key and tag reads
+  wire [                 KEY_W-1:0] p3_key;
+  wire [                 SET_W-1:0] p3_hash0;
+  wire [                 SET_W-1:0] p3_hash1;
+  wire                              p3_known;
+  wire                              tag_rd_en;
+  wire [                 SET_W-1:0] tag_rd_set0;
+  wire [                 SET_W-1:0] tag_rd_set1;
+  wire [            TAGS*TAG_W-1:0] tag_rd_word;
+  wire [                  TAGS-1:0] tag_rd_single;
+  wire [                  TAGS-1:0] tag_rd_double;
+  wire [                  TAGS-1:0] tag_rd_valid;
+  wire [                  TAGS-1:0] tag_rd_match;
+  wire                              tag_stall;
+  wire                              tag_init_done;
+
+  // WASH_LOC
+  wire                              loc_rd_en;
+  wire [        SUR_WASH_LOC_W-1:0] loc_rd_data;
+  wire                              loc_rd_single;
+  wire                              loc_rd_double;
+  wire                              loc_stall;
+  wire                              loc_init_done;
+
+  // payload reads at P6, data at P8
+  reg                               pr7_valid;
+  reg                               pr8_valid;
+  reg  [                 FOC_W-1:0] pr7_focus;
+  reg  [                 FOC_W-1:0] pr8_focus;
+  wire [                       1:0] pay_rd_en;
+  wire [              2*WORD_W-1:0] pay_rd_data;
+  wire [                       1:0] pay_rd_single;
+  wire [                       1:0] pay_rd_double;
+  wire [                       3:0] pay_half_single;
+  wire [                       3:0] pay_half_double;
+  wire [                       3:0] pay_stall;
+  wire [                       3:0] pay_init_done;
+
+  // payload views, P9 to P11, and the two writes before the current one
+  reg  [                WORD_W-1:0] pw9;
+  reg  [                WORD_W-1:0] pw10;
+  reg  [                WORD_W-1:0] pw11;
+  reg  [                       2:0] pw_sbe;
+  reg  [                       2:0] pw_dbe;
+  reg                               hist0_valid;
+  reg                               hist1_valid;
+  reg  [                 FOC_W-1:0] hist0_focus;
+  reg  [                 FOC_W-1:0] hist1_focus;
+  reg  [                WORD_W-1:0] hist0_word;
+  reg  [                WORD_W-1:0] hist1_word;
+  wire [                WORD_W-1:0] view8;
+  wire [                WORD_W-1:0] view9;
+  wire [                WORD_W-1:0] view10;
+  wire [                       2:0] view_sbe;
+  wire [                       2:0] view_dbe;
+
+  // P9 checks
+  wire [            SIDE_SLOTS-1:0] m9_own_valid;
+  wire [            SIDE_SLOTS-1:0] m9_opp_valid;
+  wire [            SIDE_SLOTS-1:0] m9_opp_pending;
+  wire [            SIDE_SLOTS-1:0] m9_cross;
+  wire [                 SLOTS-1:0] m9_hold;
+
+  // P10 registers
+  reg  [          SUR_REASON_W-1:0] d10_reason_a;
+  reg  [          SUR_REASON_W-1:0] d10_reason_b;
+  reg                               d10_cancel_a;
+  reg                               d10_cancel_b;
+  reg                               d10_dbe;
+  reg  [            SIDE_SLOTS-1:0] d10_cross;
+  reg  [                 SLOTS-1:0] d10_hold;
+
+  // P11 registers
+  reg  [                 SLOTS-1:0] w11_ins;
+  reg  [                 SLOTS-1:0] w11_mark;
+  reg  [                 SLOTS-1:0] w11_hold;
+  reg                               w11_create;
+  reg                               w11_last;
+  reg                               w11_close;
+  reg                               w11_unmark;
+  reg  [                 FOC_W-1:0] w11_focus;
+
+  // commit bus at P11
+  wire                              bus_tag_we;
+  wire [                 TAG_W-1:0] bus_tag_word;
+  wire                              bus_pay_we;
+  wire [                 FOC_W-1:0] bus_focus;
+  reg  [                WORD_W-1:0] bus_pay_word;
+  wire                              bus_loc_we;
+  wire [          SUR_HANDLE_W-1:0] bus_loc_handle;
+  wire [        SUR_WASH_LOC_W-1:0] bus_loc_word;
+
+  // ECC reports
+  wire [           ERR_SOURCES-1:0] err_valid;
+  wire [           ERR_SOURCES-1:0] err_double;
+  wire [ ERR_SOURCES*SUR_TID_W-1:0] err_table;
+  wire [        ERR_SOURCES*16-1:0] err_addr;
+  wire                              errq_stall;
+
+  genvar k;
+  genvar g;
+
+  // ---------------------------------------------------------------------
+  // launch
+  // ---------------------------------------------------------------------
+
+  assign p0_order = op_valid_p0 & ((op_kind_p0 == SUR_OP_NEW) | (op_kind_p0 == SUR_OP_REPLACE));
+  assign p0_event = op_valid_p0 & (op_kind_p0 >= SUR_OP_EV_ACK) & (op_kind_p0 <= SUR_OP_EV_UNSOL_CANCEL);
+  assign p0_read = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_WASH_READ);
+
+  // the second operation of a replace ack acts on the replacement in token 2
+  assign p0_token = (op_kind_p0 == SUR_OP_EV_REPL_SET) ? op_desc_p0[SUR_E_TOKEN2+:SUR_TOKEN_W]
+                                                       : op_desc_p0[SUR_E_TOKEN+:SUR_TOKEN_W];
+
+  assign p0_op[OP_ORDER] = p0_order;
+  assign p0_op[OP_EVENT] = p0_event;
+  assign p0_op[OP_READ] = p0_read;
+  assign p0_op[OP_SELL] = (op_desc_p0[SUR_D_SIDE+:8] == SUR_SIDE_SELL);
+  assign p0_op[OP_MARKET] = (op_desc_p0[SUR_D_ORD_TYPE+:8] == SUR_ORD_MARKET);
+  assign p0_op[OP_KNOWN] = 1'b0;
+  assign p0_op[OP_SYM_OK] = ({16'd0, op_desc_p0[SUR_D_SYMBOL+:SUR_SYM_FIELD_W]} < SYMBOLS_WORD);
+  assign p0_op[OP_HANDLE_OK] = ({17'd0, p0_token[SUR_HANDLE_W-1:0]} < ORDERS_WORD);
+  assign p0_op[OP_BAD] = ({17'd0, ctl_addr_p0[14:0]} >= SETS_WORD);
+  assign p0_op[OP_CTL_SUB] = ctl_addr_p0[15];
+  assign p0_op[OP_CTL_SIDE] = ctl_data_p0[SUR_WR_SEL_SIDE];
+  assign p0_op[OP_CTL_WAY+:WAY_W] = ctl_data_p0[SUR_WR_SEL_WAY+:WAY_W];
+  assign p0_op[OP_CTL_SLOT+:SUR_WASH_SLOT_W] = ctl_data_p0[SUR_WR_SEL_SLOT+:SUR_WASH_SLOT_W];
+  assign p0_op[OP_SESSION+:SUR_SESSION_W] = op_session_p0;
+  assign p0_op[OP_HANDLE+:SUR_HANDLE_W] = p0_token[SUR_HANDLE_W-1:0];
+  assign p0_op[OP_SYMBOL+:SUR_SYM_W] = op_desc_p0[SUR_D_SYMBOL+:SUR_SYM_W];
+  assign p0_op[OP_GROUP+:SUR_GROUP_W] = {SUR_GROUP_W{1'b0}};
+  assign p0_op[OP_POLICY+:SUR_POLICY_W] = {SUR_POLICY_W{1'b0}};
+  assign p0_op[OP_SET0+:SET_W] = ctl_addr_p0[SET_W-1:0];
+  assign p0_op[OP_SET1+:SET_W] = ctl_addr_p0[SET_W-1:0];
+  assign p0_op[OP_PRICE+:SUR_WS_PRICE_W] = (op_desc_p0[SUR_D_ORD_TYPE+:8] == SUR_ORD_MARKET)
+                                         ? {SUR_WS_PRICE_W{1'b0}} : op_desc_p0[SUR_D_PRICE+:SUR_WS_PRICE_W];
+
+  assign cur_op = {st_op, p0_op};
+  assign cur_taken = {st_taken, {TAGS{1'b0}}};
+  assign cur_match = {st_match, {TAGS{1'b0}}};
+  assign cur_tovr = {st_tovr, {TAGS{1'b0}}};
+  assign cur_tsbe = {st_tsbe, {TAGS{1'b0}}};
+  assign cur_tdbe = {st_tdbe, {TAGS{1'b0}}};
+  assign cur_rkey = {st_rkey, {KEY_W{1'b0}}};
+  assign cur_loc = {st_loc, {SUR_WASH_LOC_W{1'b0}}};
+  assign cur_lovr = {st_lovr, 1'b0};
+  assign cur_lsbe = {st_lsbe, 1'b0};
+  assign cur_ldbe = {st_ldbe, 1'b0};
+  assign cur_focus = {st_focus, {FOC_W{1'b0}}};
+  assign cur_fvalid = {st_fvalid, 1'b0};
+
+  // ---------------------------------------------------------------------
+  // WASH_LOC at P0, by the event's handle
+  // ---------------------------------------------------------------------
+
+  assign loc_rd_en = p0_event & p0_op[OP_HANDLE_OK];
+
+  sur_wsh_loc #(
+      .ORDERS(ORDERS)
+  ) u_loc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rd_en    (loc_rd_en),
+      .rd_addr  (p0_token[HANDLE_AW-1:0]),
+      .rd_data  (loc_rd_data),
+      .rd_single(loc_rd_single),
+      .rd_double(loc_rd_double),
+      .wr_en    (bus_loc_we),
+      .wr_addr  (bus_loc_handle[HANDLE_AW-1:0]),
+      .wr_data  (bus_loc_word),
+      .stall_req(loc_stall),
+      .init_done(loc_init_done)
+  );
+
+  // ---------------------------------------------------------------------
+  // tags at P3: both candidate sets of the key, or the set of a WASH read
+  // ---------------------------------------------------------------------
+
+  assign p3_key   = {map_group_p3, cur_op[ST_TAG_READ*OP_W+OP_SYMBOL+:SUR_SYM_W]};
+  assign p3_known = cur_op[ST_TAG_READ*OP_W+OP_ORDER] & cur_op[ST_TAG_READ*OP_W+OP_SYM_OK] & map_group_known_p3;
+
+  sur_wot_hash #(
+      .KEY_W(KEY_W),
+      .SET_W(SET_W)
+  ) u_hash (
+      .key (p3_key),
+      .set0(p3_hash0),
+      .set1(p3_hash1)
+  );
+
+  assign tag_rd_en   = p3_known | (cur_op[ST_TAG_READ*OP_W+OP_READ] & ~cur_op[ST_TAG_READ*OP_W+OP_BAD]);
+  assign tag_rd_set0 = cur_op[ST_TAG_READ*OP_W+OP_READ] ? cur_op[ST_TAG_READ*OP_W+OP_SET0+:SET_W] : p3_hash0;
+  assign tag_rd_set1 = cur_op[ST_TAG_READ*OP_W+OP_READ] ? cur_op[ST_TAG_READ*OP_W+OP_SET1+:SET_W] : p3_hash1;
+
+  sur_wsh_tags #(
+      .WASH_SETS(WASH_SETS),
+      .WORD_W   (TAG_W)
+  ) u_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rd_en    (tag_rd_en),
+      .rd_set0  (tag_rd_set0),
+      .rd_set1  (tag_rd_set1),
+      .rd_word  (tag_rd_word),
+      .rd_single(tag_rd_single),
+      .rd_double(tag_rd_double),
+      .wr_en    (bus_tag_we),
+      .wr_sub   (bus_focus[FOC_SUB]),
+      .wr_way   (bus_focus[FOC_WAY+:WAY_W]),
+      .wr_set   (bus_focus[FOC_SET+:SET_W]),
+      .wr_word  (bus_tag_word),
+      .stall_req(tag_stall),
+      .init_done(tag_init_done)
+  );
+
+  generate
+    for (g = 0; g < TAGS; g = g + 1) begin : gen_tag_word
+      wire [TAG_W-1:0] word = tag_rd_word[g*TAG_W+:TAG_W];
+      assign tag_rd_valid[g] = word[TAG_VALID];
+      assign tag_rd_match[g] = word[TAG_VALID] & (word[TAG_KEY+:KEY_W] == cur_op[ST_TAG_DATA*OP_W+OP_SYMBOL+:KEY_W]);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------
+  // stages: fields, tag view, WASH_LOC view and the entry's place
+  // ---------------------------------------------------------------------
+
+  generate
+    for (k = 0; k < ST_LAST; k = k + 1) begin : gen_stage
+      wire [OP_W-1:0] op = cur_op[k*OP_W+:OP_W];
+      wire is_read = op[OP_READ] & ~op[OP_BAD];
+      wire known = (k == ST_TAG_READ) ? p3_known : op[OP_KNOWN];
+      wire tag_tracked = (k >= ST_TAG_READ) & ((op[OP_ORDER] & known) | is_read);
+      wire [KEY_W-1:0] key = (k == ST_TAG_READ) ? p3_key : op[OP_SYMBOL+:KEY_W];
+      wire [SET_W-1:0] set0 = (k == ST_TAG_READ) ? tag_rd_set0 : op[OP_SET0+:SET_W];
+      wire [SET_W-1:0] set1 = (k == ST_TAG_READ) ? tag_rd_set1 : op[OP_SET1+:SET_W];
+      wire tag_data = (k == ST_TAG_DATA);
+      wire [TAGS-1:0] in_ovr = cur_tovr[k*TAGS+:TAGS];
+      wire [TAGS-1:0] take_read = {TAGS{tag_data}} & ~in_ovr;
+      wire [TAGS-1:0] base_taken = (take_read & tag_rd_valid) | (~take_read & cur_taken[k*TAGS+:TAGS]);
+      wire [TAGS-1:0] base_match = (take_read & tag_rd_match) | (~take_read & cur_match[k*TAGS+:TAGS]);
+      wire [TAGS-1:0] base_sbe = (take_read & tag_rd_single) | (~take_read & cur_tsbe[k*TAGS+:TAGS]);
+      wire [TAGS-1:0] base_dbe = (take_read & tag_rd_double) | (~take_read & cur_tdbe[k*TAGS+:TAGS]);
+      wire [TAGS-1:0] tag_hit;
+      wire [TAGS-1:0] after_match;
+      wire [3:0] sel = {op[OP_CTL_SUB], op[OP_CTL_WAY+:WAY_W]};
+      wire [KEY_W-1:0] base_rkey;
+      wire [SUR_WASH_LOC_W-1:0] base_loc;
+      wire loc_hit;
+      wire [SUR_WASH_LOC_W-1:0] after_loc;
+      wire after_ldbe;
+      wire [FOC_W-1:0] focus;
+      wire fvalid;
+      wire [OP_W-1:0] next_op;
+
+      for (g = 0; g < TAGS; g = g + 1) begin : gen_hit
+        localparam SUB = g / WAYS;
+        localparam WAY = g % WAYS;
+        localparam [0:0] SUB_CODE = SUB[0];
+        localparam [WAY_W-1:0] WAY_CODE = WAY[WAY_W-1:0];
+        assign tag_hit[g] = bus_tag_we & (bus_focus[FOC_SUB] == SUB_CODE) & (bus_focus[FOC_WAY+:WAY_W] == WAY_CODE)
+                          & (bus_focus[FOC_SET+:SET_W] == ((g < WAYS) ? set0 : set1));
+      end
+
+      assign after_match = (base_match & ~tag_hit)
+                         | (tag_hit & {TAGS{bus_tag_word[TAG_VALID] & (bus_tag_word[TAG_KEY+:KEY_W] == key)}});
+
+      assign nxt_taken[k*TAGS+:TAGS] = {TAGS{tag_tracked}}
+                                     & ((base_taken & ~tag_hit) | (tag_hit & {TAGS{bus_tag_word[TAG_VALID]}}));
+      assign nxt_match[k*TAGS+:TAGS] = {TAGS{tag_tracked}} & after_match;
+      assign nxt_tovr[k*TAGS+:TAGS] = {TAGS{tag_tracked}} & (in_ovr | tag_hit);
+      assign nxt_tsbe[k*TAGS+:TAGS] = {TAGS{tag_tracked}} & base_sbe & ~tag_hit;
+      assign nxt_tdbe[k*TAGS+:TAGS] = {TAGS{tag_tracked}} & base_dbe & ~tag_hit;
+
+      // key of the way a WASH read selects
+      assign base_rkey = (tag_data & ~in_ovr[sel]) ? tag_rd_word[sel*TAG_W+TAG_KEY+:KEY_W] : cur_rkey[k*KEY_W+:KEY_W];
+      assign nxt_rkey[k*KEY_W+:KEY_W] = tag_hit[sel] ? bus_tag_word[TAG_KEY+:KEY_W] : base_rkey;
+
+      // WASH_LOC view, forwarded by handle until the payload read
+      assign base_loc = ((k == ST_LOC_DATA) & ~cur_lovr[k]) ? loc_rd_data : cur_loc[k*SUR_WASH_LOC_W+:SUR_WASH_LOC_W];
+      assign loc_hit = (k <= ST_PAY_READ) & bus_loc_we & (bus_loc_handle == op[OP_HANDLE+:SUR_HANDLE_W]);
+      assign after_loc = loc_hit ? bus_loc_word : base_loc;
+      assign after_ldbe = ~loc_hit & (((k == ST_LOC_DATA) & ~cur_lovr[k]) ? loc_rd_double : cur_ldbe[k]);
+      assign nxt_loc[k*SUR_WASH_LOC_W+:SUR_WASH_LOC_W] = after_loc;
+      assign nxt_lovr[k] = cur_lovr[k] | loc_hit;
+      assign nxt_lsbe[k] = ~loc_hit & (((k == ST_LOC_DATA) & ~cur_lovr[k]) ? loc_rd_single : cur_lsbe[k]);
+      assign nxt_ldbe[k] = after_ldbe;
+
+      // place of the entry after this cycle's commit
+      if (LOC_PAD_W > 0) begin : gen_loc_range
+        wire loc_in_range = (after_loc[LOC_SET+SET_W+:LOC_PAD_W] == {LOC_PAD_W{1'b0}});
+        assign fvalid = (op[OP_ORDER] & known & (|after_match))
+                      | (op[OP_EVENT] & op[OP_HANDLE_OK] & ~after_ldbe & loc_in_range) | is_read;
+      end else begin : gen_loc_full
+        assign fvalid = (op[OP_ORDER] & known & (|after_match)) | (op[OP_EVENT] & op[OP_HANDLE_OK] & ~after_ldbe)
+                      | is_read;
+      end
+
+      assign focus = op[OP_ORDER] ? {|after_match[TAGS-1:WAYS], (|after_match[TAGS-1:WAYS]) ? set1 : set0, way_of(
+          after_match[WAYS-1:0] | after_match[TAGS-1:WAYS]
+      )} : op[OP_EVENT] ? {after_loc[LOC_SUB], after_loc[LOC_SET+:SET_W], after_loc[LOC_WAY+:WAY_W]} :
+          {op[OP_CTL_SUB], op[OP_SET0+:SET_W], op[OP_CTL_WAY+:WAY_W]};
+      assign nxt_focus[k*FOC_W+:FOC_W] = focus;
+      assign nxt_fvalid[k] = fvalid;
+
+      // the group and its policy join the fields at their stages
+      assign next_op[OP_KNOWN-1:0] = op[OP_KNOWN-1:0];
+      assign next_op[OP_KNOWN] = known;
+      assign next_op[OP_GROUP-1:OP_KNOWN+1] = op[OP_GROUP-1:OP_KNOWN+1];
+      assign next_op[OP_GROUP+:SUR_GROUP_W] = (k == ST_TAG_READ) ? map_group_p3 : op[OP_GROUP+:SUR_GROUP_W];
+      assign next_op[OP_POLICY+:SUR_POLICY_W] = (k == ST_POLICY) ? map_policy_p5 : op[OP_POLICY+:SUR_POLICY_W];
+      assign next_op[OP_SET0+:SET_W] = set0;
+      assign next_op[OP_SET1+:SET_W] = set1;
+      assign next_op[OP_PRICE+:SUR_WS_PRICE_W] = op[OP_PRICE+:SUR_WS_PRICE_W];
+      assign nxt_op[k*OP_W+:OP_W] = next_op;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_op     <= {ST_LAST * OP_W{1'b0}};
+      st_taken  <= {ST_LAST * TAGS{1'b0}};
+      st_match  <= {ST_LAST * TAGS{1'b0}};
+      st_tovr   <= {ST_LAST * TAGS{1'b0}};
+      st_tsbe   <= {ST_LAST * TAGS{1'b0}};
+      st_tdbe   <= {ST_LAST * TAGS{1'b0}};
+      st_rkey   <= {ST_LAST * KEY_W{1'b0}};
+      st_loc    <= {ST_LAST * SUR_WASH_LOC_W{1'b0}};
+      st_lovr   <= {ST_LAST{1'b0}};
+      st_lsbe   <= {ST_LAST{1'b0}};
+      st_ldbe   <= {ST_LAST{1'b0}};
+      st_focus  <= {ST_LAST * FOC_W{1'b0}};
+      st_fvalid <= {ST_LAST{1'b0}};
+    end else begin
+      st_op     <= nxt_op;
+      st_taken  <= nxt_taken;
+      st_match  <= nxt_match;
+      st_tovr   <= nxt_tovr;
+      st_tsbe   <= nxt_tsbe;
+      st_tdbe   <= nxt_tdbe;
+      st_rkey   <= nxt_rkey;
+      st_loc    <= nxt_loc;
+      st_lovr   <= nxt_lovr;
+      st_lsbe   <= nxt_lsbe;
+      st_ldbe   <= nxt_ldbe;
+      st_focus  <= nxt_focus;
+      st_fvalid <= nxt_fvalid;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // payload word at P6, from the place registered at P5
+  // ---------------------------------------------------------------------
+
+  wire [FOC_W-1:0] p6_focus = cur_focus[ST_PAY_READ*FOC_W+:FOC_W];
+  wire p6_read = cur_fvalid[ST_PAY_READ];
+
+  assign pay_rd_en[0] = p6_read & ~p6_focus[FOC_SUB];
+  assign pay_rd_en[1] = p6_read & p6_focus[FOC_SUB];
+
+  // Each sub-table keeps its buy and sell halves in two tables, which keeps
+  // the write buffer's word within what the lint and the RAM tiling expect.
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : gen_pay
+      localparam SUB = g / 2;
+      localparam HALF = g % 2;
+      localparam [0:0] SUB_CODE = SUB[0];
+      localparam HALF_W = WORD_W / 2;
+
+      wire                          rd_single_half;
+      wire                          rd_double_half;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire                          unused_rd_valid;
+      wire                          unused_scrub_ack;
+      wire                          unused_scrub_valid;
+      wire [            PAY_AW-1:0] unused_scrub_addr;
+      wire                          unused_scrub_single;
+      wire                          unused_scrub_double;
+      wire [8*((HALF_W+63)/64)-1:0] unused_scrub_syndrome;
+      wire                          unused_err_valid;
+      wire [            PAY_AW-1:0] unused_err_addr;
+      wire                          unused_err_double;
+      wire [8*((HALF_W+63)/64)-1:0] unused_err_syndrome;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      sur_tbl #(
+          .DEPTH      (WASH_SETS * WAYS),
+          .DATA_W     (HALF_W),
+          .BUF_DEPTH  (SUR_TBL_BUF),
+          .LATE_WRITES(SUR_TBL_LATE)
+      ) u_tbl (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .rd_en            (pay_rd_en[SUB]),
+          .rd_addr          (p6_focus[FOC_WAY+:PAY_AW]),
+          .rd_valid         (unused_rd_valid),
+          .rd_data          (pay_rd_data[SUB*WORD_W+HALF*HALF_W+:HALF_W]),
+          .rd_single        (rd_single_half),
+          .rd_double        (rd_double_half),
+          .wr_en            (bus_pay_we & (bus_focus[FOC_SUB] == SUB_CODE)),
+          .wr_addr          (bus_focus[FOC_WAY+:PAY_AW]),
+          .wr_data          (bus_pay_word[HALF*HALF_W+:HALF_W]),
+          .scrub_req        (1'b0),
+          .scrub_addr       ({PAY_AW{1'b0}}),
+          .scrub_ack        (unused_scrub_ack),
+          .scrub_valid      (unused_scrub_valid),
+          .scrub_result_addr(unused_scrub_addr),
+          .scrub_single     (unused_scrub_single),
+          .scrub_double     (unused_scrub_double),
+          .scrub_syndrome   (unused_scrub_syndrome),
+          .err_valid        (unused_err_valid),
+          .err_addr         (unused_err_addr),
+          .err_double       (unused_err_double),
+          .err_syndrome     (unused_err_syndrome),
+          .stall_req        (pay_stall[g]),
+          .init_done        (pay_init_done[g])
+      );
+
+      assign pay_half_single[g] = rd_single_half;
+      assign pay_half_double[g] = rd_double_half;
+    end
+  endgenerate
+
+  // a word is single when a half was corrected and neither failed
+  assign pay_rd_double = {pay_half_double[3] | pay_half_double[2], pay_half_double[1] | pay_half_double[0]};
+  assign pay_rd_single = {pay_half_single[3] | pay_half_single[2], pay_half_single[1] | pay_half_single[0]}
+                       & ~pay_rd_double;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pr7_valid <= 1'b0;
+      pr8_valid <= 1'b0;
+      pr7_focus <= {FOC_W{1'b0}};
+      pr8_focus <= {FOC_W{1'b0}};
+    end else begin
+      pr7_valid <= p6_read;
+      pr8_valid <= pr7_valid;
+      pr7_focus <= p6_focus;
+      pr8_focus <= pr7_focus;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // payload views: P8 merges the read with the writes issued since, P9 and
+  // P10 with the write of the cycle
+  // ---------------------------------------------------------------------
+
+  sur_wsh_view #(
+      .FOC_W (FOC_W),
+      .WORD_W(WORD_W)
+  ) u_view (
+      .read_valid (pr8_valid),
+      .read_focus (pr8_focus),
+      .read_word  (pr8_focus[FOC_SUB] ? pay_rd_data[WORD_W+:WORD_W] : pay_rd_data[0+:WORD_W]),
+      .read_single(pr8_focus[FOC_SUB] ? pay_rd_single[1] : pay_rd_single[0]),
+      .read_double(pr8_focus[FOC_SUB] ? pay_rd_double[1] : pay_rd_double[0]),
+      .hist0_valid(hist0_valid),
+      .hist0_focus(hist0_focus),
+      .hist0_word (hist0_word),
+      .hist1_valid(hist1_valid),
+      .hist1_focus(hist1_focus),
+      .hist1_word (hist1_word),
+      .bus_valid  (bus_pay_we),
+      .bus_focus  (bus_focus),
+      .bus_word   (bus_pay_word),
+      .view9_word (pw9),
+      .view10_word(pw10),
+      .view_sbe   (pw_sbe[1:0]),
+      .view_dbe   (pw_dbe[1:0]),
+      .focus      (nxt_focus[ST_PAY_DATA*FOC_W+:3*FOC_W]),
+      .fvalid     (nxt_fvalid[ST_PAY_DATA+:3]),
+      .out_word8  (view8),
+      .out_word9  (view9),
+      .out_word10 (view10),
+      .out_sbe    (view_sbe),
+      .out_dbe    (view_dbe)
+  );
+
+  always @(posedge clk) begin
+    pw9        <= view8;
+    pw10       <= view9;
+    pw11       <= view10;
+    hist0_word <= bus_pay_word;
+    hist1_word <= hist0_word;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pw_sbe      <= 3'b000;
+      pw_dbe      <= 3'b000;
+      hist0_valid <= 1'b0;
+      hist1_valid <= 1'b0;
+      hist0_focus <= {FOC_W{1'b0}};
+      hist1_focus <= {FOC_W{1'b0}};
+    end else begin
+      pw_sbe      <= view_sbe;
+      pw_dbe      <= view_dbe;
+      hist0_valid <= bus_pay_we;
+      hist1_valid <= hist0_valid;
+      hist0_focus <= bus_focus;
+      hist1_focus <= hist0_focus;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // P9: checks on the merged view, without and with the event at P10
+  // ---------------------------------------------------------------------
+
+  wire [OP_W-1:0] op9 = cur_op[ST_CHECK*OP_W+:OP_W];
+  wire [OP_W-1:0] op10 = cur_op[ST_DECIDE*OP_W+:OP_W];
+  wire [TAGS-1:0] taken9 = nxt_taken[ST_CHECK*TAGS+:TAGS];
+  wire [FOC_W-1:0] focus9 = nxt_focus[ST_CHECK*FOC_W+:FOC_W];
+  wire found9 = nxt_fvalid[ST_CHECK];
+  wire [FOC_W-1:0] focus10 = nxt_focus[ST_DECIDE*FOC_W+:FOC_W];
+  wire found10 = nxt_fvalid[ST_DECIDE];
+  wire applies9 = op9[OP_ORDER] & op9[OP_KNOWN];
+  wire dbe9 = applies9 & ((|nxt_tdbe[ST_CHECK*TAGS+:TAGS]) | (found9 & view_dbe[1]));
+
+  sur_wsh_match u_match (
+      .word       (view9),
+      .sell       (op9[OP_SELL]),
+      .market     (op9[OP_MARKET]),
+      .price      (op9[OP_PRICE+:SUR_WS_PRICE_W]),
+      .handle     (op9[OP_HANDLE+:SUR_HANDLE_W]),
+      .own_valid  (m9_own_valid),
+      .opp_valid  (m9_opp_valid),
+      .opp_pending(m9_opp_pending),
+      .crossing   (m9_cross),
+      .hold       (m9_hold)
+  );
+
+  // the event at P10: its slot, and whether freeing it empties the entry
+  wire [SLOTS-1:0] valid10 = valid_bits(view10);
+  wire [SLOTS-1:0] pending10 = pending_bits(view10);
+  wire [SLOTS-1:0] hold10 = d10_hold & valid10;
+  wire last10 = (|hold10) & ~(|(valid10 & ~hold10));
+  wire event10 = op10[OP_EVENT] & found10;
+  wire same9 = event10 & found9 & (focus10 == focus9);
+  wire close9 = same9 & wot_close_p10;
+  wire clear9 = same9 & (wot_close_p10 | wot_unmark_p10);
+  wire remove9 = event10 & wot_close_p10 & last10;
+  wire [SIDE_SLOTS-1:0] hold_own = op9[OP_SELL] ? hold10[SLOTS-1:SIDE_SLOTS] : hold10[SIDE_SLOTS-1:0];
+  wire [SIDE_SLOTS-1:0] hold_opp = op9[OP_SELL] ? hold10[SIDE_SLOTS-1:0] : hold10[SLOTS-1:SIDE_SLOTS];
+  wire [SIDE_SLOTS-1:0] own_valid_b = m9_own_valid & ~({SIDE_SLOTS{close9}} & hold_own);
+  wire [SIDE_SLOTS-1:0] opp_valid_b = m9_opp_valid & ~({SIDE_SLOTS{close9}} & hold_opp);
+  wire [SIDE_SLOTS-1:0] opp_pending_b = m9_opp_pending & ~({SIDE_SLOTS{clear9}} & hold_opp);
+  wire [SIDE_SLOTS-1:0] cross_b = m9_cross & opp_valid_b;
+  wire found9_b = found9 & ~(remove9 & same9);
+  wire [TAGS-1:0] freed9;
+
+  generate
+    for (g = 0; g < TAGS; g = g + 1) begin : gen_freed
+      localparam SUB = g / WAYS;
+      localparam WAY = g % WAYS;
+      localparam [0:0] SUB_CODE = SUB[0];
+      localparam [WAY_W-1:0] WAY_CODE = WAY[WAY_W-1:0];
+      assign freed9[g] = remove9 & (focus10[FOC_SUB] == SUB_CODE) & (focus10[FOC_WAY+:WAY_W] == WAY_CODE)
+                       & (focus10[FOC_SET+:SET_W] == ((g < WAYS) ? op9[OP_SET0+:SET_W] : op9[OP_SET1+:SET_W]));
+    end
+  endgenerate
+
+  wire [SUR_REASON_W-1:0] reason9_a = wash_reason(
+      applies9, dbe9, found9, taken9, m9_own_valid, m9_cross, m9_opp_pending, op9[OP_POLICY+:SUR_POLICY_W]
+  );
+  wire [SUR_REASON_W-1:0] reason9_b = wash_reason(
+      applies9, dbe9, found9_b, taken9 & ~freed9, own_valid_b, cross_b, opp_pending_b, op9[OP_POLICY+:SUR_POLICY_W]
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d10_reason_a <= SUR_RSN_NONE;
+      d10_reason_b <= SUR_RSN_NONE;
+      d10_cancel_a <= 1'b0;
+      d10_cancel_b <= 1'b0;
+      d10_dbe      <= 1'b0;
+      d10_cross    <= {SIDE_SLOTS{1'b0}};
+      d10_hold     <= {SLOTS{1'b0}};
+    end else begin
+      d10_reason_a <= reason9_a;
+      d10_reason_b <= reason9_b;
+      d10_cancel_a <= sends_cancels(reason9_a, op9[OP_POLICY+:SUR_POLICY_W]);
+      d10_cancel_b <= sends_cancels(reason9_b, op9[OP_POLICY+:SUR_POLICY_W]);
+      d10_dbe      <= dbe9;
+      d10_cross    <= {SIDE_SLOTS{applies9}} & m9_cross;
+      d10_hold     <= {SLOTS{op9[OP_EVENT] & found9}} & m9_hold;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // P10: decision, and the writes of P11 on the view after the commit ahead
+  // ---------------------------------------------------------------------
+
+  wire applies10 = op10[OP_ORDER] & op10[OP_KNOWN];
+  wire used10 = op10[OP_EVENT] & (wot_close_p10 | wot_unmark_p10);
+  wire event_dbe10 = used10 & ((op10[OP_HANDLE_OK] & cur_ldbe[ST_DECIDE]) | (cur_fvalid[ST_DECIDE] & pw_dbe[1]));
+
+  assign wsh_reason_p10 = vdt_commit_p11 ? d10_reason_b : d10_reason_a;
+  assign wsh_fail_p10   = vdt_commit_p11 ? (d10_reason_b != SUR_RSN_NONE) : (d10_reason_a != SUR_RSN_NONE);
+  assign wsh_cancel_p10 = vdt_commit_p11 ? d10_cancel_b : d10_cancel_a;
+  assign wsh_dbe_p10    = (applies10 & d10_dbe) | event_dbe10;
+
+  wire [TAGS-1:0] taken10 = nxt_taken[ST_DECIDE*TAGS+:TAGS];
+  wire [SIDE_SLOTS-1:0] own10 = op10[OP_SELL] ? valid10[SLOTS-1:SIDE_SLOTS] : valid10[SIDE_SLOTS-1:0];
+  wire [SIDE_SLOTS-1:0] opp_free10 = op10[OP_SELL] ? (valid10[SIDE_SLOTS-1:0] & ~pending10[SIDE_SLOTS-1:0])
+                                                   : (valid10[SLOTS-1:SIDE_SLOTS] & ~pending10[SLOTS-1:SIDE_SLOTS]);
+  wire [SIDE_SLOTS-1:0] ins10 = lowest_clear16(own10);
+  wire [SIDE_SLOTS-1:0] mark10 = d10_cross & opp_free10;
+  wire create_sub10 = (ways_taken(taken10[TAGS-1:WAYS]) < ways_taken(taken10[WAYS-1:0]));
+  wire [FOC_W-1:0] create_focus10 = {
+    create_sub10,
+    create_sub10 ? op10[OP_SET1+:SET_W] : op10[OP_SET0+:SET_W],
+    lowest_free_way(create_sub10 ? taken10[TAGS-1:WAYS] : taken10[WAYS-1:0])
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w11_ins    <= {SLOTS{1'b0}};
+      w11_mark   <= {SLOTS{1'b0}};
+      w11_hold   <= {SLOTS{1'b0}};
+      w11_create <= 1'b0;
+      w11_last   <= 1'b0;
+      w11_close  <= 1'b0;
+      w11_unmark <= 1'b0;
+      w11_focus  <= {FOC_W{1'b0}};
+    end else begin
+      w11_ins    <= {SLOTS{applies10}} & (op10[OP_SELL] ? {ins10, {SIDE_SLOTS{1'b0}}} : {{SIDE_SLOTS{1'b0}}, ins10});
+      w11_mark   <= {SLOTS{applies10}} & (op10[OP_SELL] ? {{SIDE_SLOTS{1'b0}}, mark10} : {mark10, {SIDE_SLOTS{1'b0}}});
+      w11_hold   <= {SLOTS{event10}} & hold10;
+      w11_create <= applies10 & ~found10;
+      w11_last   <= last10;
+      w11_close  <= op10[OP_EVENT] & wot_close_p10;
+      w11_unmark <= op10[OP_EVENT] & wot_unmark_p10;
+      w11_focus  <= (applies10 & ~found10) ? create_focus10 : focus10;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // P11: commit
+  // ---------------------------------------------------------------------
+
+  wire [OP_W-1:0] op11 = cur_op[ST_LAST*OP_W+:OP_W];
+  wire insert11 = vdt_commit_p11 & op11[OP_ORDER] & op11[OP_KNOWN];
+  wire mark11 = vdt_mark_p11 & op11[OP_ORDER] & op11[OP_KNOWN];
+  wire free11 = vdt_commit_p11 & w11_close;
+  wire unmark11 = vdt_commit_p11 & w11_unmark;
+  wire [SLOTS-1:0] pending11 = pending_bits(pw11);
+  wire [SUR_WS_W-1:0] new_slot11;
+
+  assign new_slot11[SUR_WS_VALID]                  = 1'b1;
+  assign new_slot11[SUR_WS_PENDING]                = 1'b0;
+  assign new_slot11[SUR_WS_MARKET]                 = op11[OP_MARKET];
+  assign new_slot11[SUR_WS_SESSION+:SUR_SESSION_W] = op11[OP_SESSION+:SUR_SESSION_W];
+  assign new_slot11[SUR_WS_TOKEN+:SUR_TOKEN_W]     = wot_token_p11;
+  assign new_slot11[SUR_WS_PRICE+:SUR_WS_PRICE_W]  = op11[OP_PRICE+:SUR_WS_PRICE_W];
+
+  integer slot_index;
+
+  always @* begin
+    bus_pay_word = pw11;
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+      if (insert11 && w11_ins[slot_index]) begin
+        bus_pay_word[slot_index*SUR_WS_W+:SUR_WS_W] = new_slot11;
+      end else begin
+        bus_pay_word[slot_index*SUR_WS_W+SUR_WS_VALID] = pw11[slot_index*SUR_WS_W+SUR_WS_VALID]
+                                                       & ~(free11 & w11_hold[slot_index]);
+        bus_pay_word[slot_index*SUR_WS_W+SUR_WS_PENDING] = (pw11[slot_index*SUR_WS_W+SUR_WS_PENDING]
+                                                          | (mark11 & w11_mark[slot_index]))
+                                                         & ~(unmark11 & w11_hold[slot_index]);
+      end
+    end
+  end
+
+  assign bus_pay_we = insert11 | (mark11 & (|w11_mark)) | (free11 & (|w11_hold))
+                    | (unmark11 & (|(w11_hold & pending11)));
+  assign bus_focus = w11_focus;
+  assign bus_tag_we = (insert11 & w11_create) | (free11 & (|w11_hold) & w11_last);
+  assign bus_tag_word = {TAG_W{insert11}} & {op11[OP_SYMBOL+:KEY_W], 1'b1};
+  assign bus_loc_we = insert11;
+  assign bus_loc_handle = wot_token_p11[SUR_HANDLE_W-1:0];
+  assign bus_loc_word = {w11_focus[FOC_SUB], {LOC_PAD_W{1'b0}}, w11_focus[FOC_SET+:SET_W], w11_focus[FOC_WAY+:WAY_W]};
+
+  // gate cancels of the crossing slots on the opposite side
+  generate
+    for (g = 0; g < SIDE_SLOTS; g = g + 1) begin : gen_cancel
+      localparam BUY_SLOT = g;
+      localparam SELL_SLOT = SIDE_SLOTS + g;
+      // a gate cancel carries only the session and token
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SUR_WS_W-1:0] slot = op11[OP_SELL] ? pw11[BUY_SLOT*SUR_WS_W+:SUR_WS_W] : pw11[SELL_SLOT*SUR_WS_W+:SUR_WS_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign wsh_cancel_mask_p11[g] = op11[OP_SELL] ? w11_mark[BUY_SLOT] : w11_mark[SELL_SLOT];
+      assign wsh_cancel_slots_p11[g*SUR_GC_W+SUR_GC_TOKEN+:SUR_TOKEN_W] = slot[SUR_WS_TOKEN+:SUR_TOKEN_W];
+      assign wsh_cancel_slots_p11[g*SUR_GC_W+SUR_GC_SESSION+:SUR_SESSION_W] = slot[SUR_WS_SESSION+:SUR_SESSION_W];
+    end
+  endgenerate
+
+  // WASH read answer
+  wire [3:0] sel11 = {op11[OP_CTL_SUB], op11[OP_CTL_WAY+:WAY_W]};
+  wire [4:0] slot_sel11 = {op11[OP_CTL_SIDE], op11[OP_CTL_SLOT+:SUR_WASH_SLOT_W]};
+  wire read11 = op11[OP_READ] & ~op11[OP_BAD];
+  wire read_dbe11 = cur_tdbe[ST_LAST*TAGS+sel11] | pw_dbe[2];
+  wire read_sbe11 = (cur_tsbe[ST_LAST*TAGS+sel11] | pw_sbe[2]) & ~read_dbe11;
+
+  assign wsh_ctl_done = op11[OP_READ];
+  assign wsh_ctl_rdata = {SUR_CTL_DATA_W{read11}} & {
+    {(SUR_CTL_DATA_W - SUR_WR_SLOT - SUR_WS_W) {1'b0}},
+    pw11[slot_sel11*SUR_WS_W+:SUR_WS_W],
+    {(SUR_WR_SLOT - SUR_WR_VALID - 1) {1'b0}},
+    cur_taken[ST_LAST*TAGS+sel11],
+    cur_rkey[ST_LAST*KEY_W+:KEY_W]
+  };
+  assign wsh_ctl_status = {op11[OP_BAD], 1'b0, read11 & read_sbe11, read11 & read_dbe11};
+
+  // ---------------------------------------------------------------------
+  // ECC reports at P10, of the words the operation uses
+  // ---------------------------------------------------------------------
+
+  wire [TAGS-1:0] tsbe10 = cur_tsbe[ST_DECIDE*TAGS+:TAGS];
+  wire [TAGS-1:0] tdbe10 = cur_tdbe[ST_DECIDE*TAGS+:TAGS];
+  wire [3:0] sel10 = {op10[OP_CTL_SUB], op10[OP_CTL_WAY+:WAY_W]};
+  wire read10 = op10[OP_READ] & ~op10[OP_BAD];
+  wire [FOC_W-1:0] rfocus10 = cur_focus[ST_DECIDE*FOC_W+:FOC_W];
+  wire pay_used10 = ((applies10 | read10) & cur_fvalid[ST_DECIDE]) | (used10 & cur_fvalid[ST_DECIDE]);
+
+  assign err_valid[0] = (applies10 & (|(tsbe10[WAYS-1:0] | tdbe10[WAYS-1:0]))) | (read10 & (tsbe10[sel10] | tdbe10[sel10]));
+  assign err_double[0] = (applies10 & (|tdbe10[WAYS-1:0])) | (read10 & tdbe10[sel10]);
+  assign err_table[0+:SUR_TID_W] = SUR_TID_WASH;
+  assign err_addr[0+:16] = read10 ? wash_addr(
+      op10[OP_CTL_SUB], op10[OP_SET0+:SET_W]
+  ) : wash_addr(
+      1'b0, op10[OP_SET0+:SET_W]
+  );
+
+  assign err_valid[1] = applies10 & (|(tsbe10[TAGS-1:WAYS] | tdbe10[TAGS-1:WAYS]));
+  assign err_double[1] = applies10 & (|tdbe10[TAGS-1:WAYS]);
+  assign err_table[SUR_TID_W+:SUR_TID_W] = SUR_TID_WASH;
+  assign err_addr[16+:16] = wash_addr(1'b1, op10[OP_SET1+:SET_W]);
+
+  assign err_valid[2] = pay_used10 & (pw_sbe[1] | pw_dbe[1]);
+  assign err_double[2] = pay_used10 & pw_dbe[1];
+  assign err_table[2*SUR_TID_W+:SUR_TID_W] = SUR_TID_WASH;
+  assign err_addr[32+:16] = wash_addr(rfocus10[FOC_SUB], rfocus10[FOC_SET+:SET_W]);
+
+  assign err_valid[3] = used10 & op10[OP_HANDLE_OK] & (cur_lsbe[ST_DECIDE] | cur_ldbe[ST_DECIDE]);
+  assign err_double[3] = used10 & op10[OP_HANDLE_OK] & cur_ldbe[ST_DECIDE];
+  assign err_table[3*SUR_TID_W+:SUR_TID_W] = SUR_TID_WASH_LOC;
+  assign err_addr[48+:16] = {1'b0, op10[OP_HANDLE+:SUR_HANDLE_W]};
+
+  sur_wsh_errq #(
+      .SOURCES(ERR_SOURCES)
+  ) u_errq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .src_valid (err_valid),
+      .src_double(err_double),
+      .src_table (err_table),
+      .src_addr  (err_addr),
+      .stall_req (errq_stall),
+      .ecc_valid (wsh_ecc_valid),
+      .ecc_double(wsh_ecc_double),
+      .ecc_table (wsh_ecc_table),
+      .ecc_addr  (wsh_ecc_addr)
+  );
+
+  assign wsh_stall     = tag_stall | loc_stall | (|pay_stall) | errq_stall;
+  assign wsh_init_done = tag_init_done & loc_init_done & (&pay_init_done);
+
+endmodule

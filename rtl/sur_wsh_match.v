@@ -1,0 +1,66 @@
+// Slot compare of one wash entry against an order and against an event's handle
+module sur_wsh_match (
+  word,
+  sell,
+  market,
+  price,
+  handle,
+  own_valid,
+  opp_valid,
+  opp_pending,
+  crossing,
+  hold
+);
+
+  `include "sur_defs.vh"
+
+  localparam SIDE_SLOTS = SUR_WASH_SLOTS;
+  localparam SLOTS = 2 * SIDE_SLOTS;
+
+  input [SLOTS*SUR_WS_W-1:0] word;
+  input sell;
+  input market;
+  input [SUR_WS_PRICE_W-1:0] price;
+  input [SUR_HANDLE_W-1:0] handle;
+  output [SIDE_SLOTS-1:0] own_valid;
+  output [SIDE_SLOTS-1:0] opp_valid;
+  output [SIDE_SLOTS-1:0] opp_pending;
+  output [SIDE_SLOTS-1:0] crossing;
+  output [SLOTS-1:0] hold;
+
+  wire [SLOTS-1:0] valid;
+  wire [SLOTS-1:0] pending;
+  wire [SLOTS-1:0] slot_market;
+  wire [SLOTS-1:0] price_ok;
+
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : gen_slot
+      wire [SUR_WS_W-1:0] slot = word[g*SUR_WS_W+:SUR_WS_W];
+      wire [SUR_WS_PRICE_W-1:0] slot_price = slot[SUR_WS_PRICE+:SUR_WS_PRICE_W];
+      // only the token's handle bits name the order
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SUR_TOKEN_W-1:0] slot_token = slot[SUR_WS_TOKEN+:SUR_TOKEN_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign valid[g]       = slot[SUR_WS_VALID];
+      assign pending[g]     = slot[SUR_WS_PENDING];
+      assign slot_market[g] = slot[SUR_WS_MARKET];
+      // a resting buy crosses at or above the price, a resting sell at or below
+      if (g < SIDE_SLOTS) begin : gen_buy
+        assign price_ok[g] = (slot_price >= price);
+      end else begin : gen_sell
+        assign price_ok[g] = (slot_price <= price);
+      end
+      assign hold[g] = slot[SUR_WS_VALID] & (slot_token[SUR_HANDLE_W-1:0] == handle);
+    end
+  endgenerate
+
+  assign own_valid = sell ? valid[SLOTS-1:SIDE_SLOTS] : valid[SIDE_SLOTS-1:0];
+  assign opp_valid = sell ? valid[SIDE_SLOTS-1:0] : valid[SLOTS-1:SIDE_SLOTS];
+  assign opp_pending = sell ? pending[SIDE_SLOTS-1:0] : pending[SLOTS-1:SIDE_SLOTS];
+  assign crossing = opp_valid & ({SIDE_SLOTS{market}}
+                            | (sell ? slot_market[SIDE_SLOTS-1:0] : slot_market[SLOTS-1:SIDE_SLOTS])
+                            | (sell ? price_ok[SIDE_SLOTS-1:0] : price_ok[SLOTS-1:SIDE_SLOTS]));
+
+endmodule

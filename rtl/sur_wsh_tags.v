@@ -1,0 +1,116 @@
+// Wash store tags: two sub-tables of eight ways, each way a table of its own
+module sur_wsh_tags (
+  clk,
+  rst_n,
+  rd_en,
+  rd_set0,
+  rd_set1,
+  rd_word,
+  rd_single,
+  rd_double,
+  wr_en,
+  wr_sub,
+  wr_way,
+  wr_set,
+  wr_word,
+  stall_req,
+  init_done
+);
+
+  `include "sur_defs.vh"
+
+  parameter WASH_SETS = 4096;
+  parameter WORD_W = 27;
+
+  localparam SET_W = $clog2(WASH_SETS);
+  localparam WAYS = SUR_WASH_WAYS;
+  localparam TABLES = 2 * WAYS;
+
+  input clk;
+  input rst_n;
+  input rd_en;
+  input [SET_W-1:0] rd_set0;
+  input [SET_W-1:0] rd_set1;
+  output [TABLES*WORD_W-1:0] rd_word;
+  output [TABLES-1:0] rd_single;
+  output [TABLES-1:0] rd_double;
+  input wr_en;
+  input wr_sub;
+  input [SUR_WASH_WAY_W-1:0] wr_way;
+  input [SET_W-1:0] wr_set;
+  input [WORD_W-1:0] wr_word;
+  output stall_req;
+  output init_done;
+
+  wire [TABLES-1:0] table_stall;
+  wire [TABLES-1:0] table_init_done;
+
+  genvar g;
+  generate
+    for (g = 0; g < TABLES; g = g + 1) begin : gen_way
+      localparam SUB = g / WAYS;
+      localparam WAY = g % WAYS;
+      localparam [0:0] SUB_CODE = SUB[0];
+      localparam [SUR_WASH_WAY_W-1:0] WAY_CODE = WAY[SUR_WASH_WAY_W-1:0];
+
+      wire [             SET_W-1:0] read_set;
+      wire                          write_here;
+
+      // The unit reports its own findings from the read flags, only for the
+      // words an operation uses, so the table's report port is left open.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire                          unused_rd_valid;
+      wire                          unused_scrub_ack;
+      wire                          unused_scrub_valid;
+      wire [             SET_W-1:0] unused_scrub_addr;
+      wire                          unused_scrub_single;
+      wire                          unused_scrub_double;
+      wire [8*((WORD_W+63)/64)-1:0] unused_scrub_syndrome;
+      wire                          unused_err_valid;
+      wire [             SET_W-1:0] unused_err_addr;
+      wire                          unused_err_double;
+      wire [8*((WORD_W+63)/64)-1:0] unused_err_syndrome;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign read_set   = (SUB == 0) ? rd_set0 : rd_set1;
+      assign write_here = wr_en & (wr_sub == SUB_CODE) & (wr_way == WAY_CODE);
+
+      sur_tbl #(
+          .DEPTH      (WASH_SETS),
+          .DATA_W     (WORD_W),
+          .BUF_DEPTH  (SUR_TBL_BUF),
+          .LATE_WRITES(SUR_TBL_LATE)
+      ) u_tbl (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .rd_en            (rd_en),
+          .rd_addr          (read_set),
+          .rd_valid         (unused_rd_valid),
+          .rd_data          (rd_word[g*WORD_W+:WORD_W]),
+          .rd_single        (rd_single[g]),
+          .rd_double        (rd_double[g]),
+          .wr_en            (write_here),
+          .wr_addr          (wr_set),
+          .wr_data          (wr_word),
+          .scrub_req        (1'b0),
+          .scrub_addr       ({SET_W{1'b0}}),
+          .scrub_ack        (unused_scrub_ack),
+          .scrub_valid      (unused_scrub_valid),
+          .scrub_result_addr(unused_scrub_addr),
+          .scrub_single     (unused_scrub_single),
+          .scrub_double     (unused_scrub_double),
+          .scrub_syndrome   (unused_scrub_syndrome),
+          .err_valid        (unused_err_valid),
+          .err_addr         (unused_err_addr),
+          .err_double       (unused_err_double),
+          .err_syndrome     (unused_err_syndrome),
+          .stall_req        (table_stall[g]),
+          .init_done        (table_init_done[g])
+      );
+    end
+  endgenerate
+
+  assign stall_req = |table_stall;
+  assign init_done = &table_init_done;
+
+endmodule
