@@ -249,6 +249,19 @@ module sur_wsh #(
     end
   endfunction
 
+  // slots that hold the order of a handle
+  function [SLOTS-1:0] handle_bits;
+    input [WORD_W-1:0] word;
+    input [SUR_HANDLE_W-1:0] handle;
+    integer i;
+    begin
+      handle_bits = {SLOTS{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        handle_bits[i] = (word[i*SUR_WS_W+SUR_WS_TOKEN+:SUR_HANDLE_W] == handle);
+      end
+    end
+  endfunction
+
   // report address: sub-table in bit 15, set from bit 0
   function [15:0] wash_addr;
     input sub;
@@ -375,7 +388,6 @@ module sur_wsh #(
   wire [            SIDE_SLOTS-1:0] m9_opp_valid;
   wire [            SIDE_SLOTS-1:0] m9_opp_pending;
   wire [            SIDE_SLOTS-1:0] m9_cross;
-  wire [                 SLOTS-1:0] m9_hold;
 
   // P10 registers
   reg  [          SUR_REASON_W-1:0] d10_reason_a;
@@ -384,7 +396,6 @@ module sur_wsh #(
   reg                               d10_cancel_b;
   reg                               d10_dbe;
   reg  [            SIDE_SLOTS-1:0] d10_cross;
-  reg  [                 SLOTS-1:0] d10_hold;
 
   // P11 registers
   reg  [                 SLOTS-1:0] w11_ins;
@@ -592,9 +603,9 @@ module sur_wsh #(
       assign base_rkey = (tag_data & ~in_ovr[sel]) ? tag_rd_word[sel*TAG_W+TAG_KEY+:KEY_W] : cur_rkey[k*KEY_W+:KEY_W];
       assign nxt_rkey[k*KEY_W+:KEY_W] = tag_hit[sel] ? bus_tag_word[TAG_KEY+:KEY_W] : base_rkey;
 
-      // WASH_LOC view, forwarded by handle until the payload read
+      // WASH_LOC view, forwarded by handle
       assign base_loc = ((k == ST_LOC_DATA) & ~cur_lovr[k]) ? loc_rd_data : cur_loc[k*SUR_WASH_LOC_W+:SUR_WASH_LOC_W];
-      assign loc_hit = (k <= ST_PAY_READ) & bus_loc_we & (bus_loc_handle == op[OP_HANDLE+:SUR_HANDLE_W]);
+      assign loc_hit = bus_loc_we & (bus_loc_handle == op[OP_HANDLE+:SUR_HANDLE_W]);
       assign after_loc = loc_hit ? bus_loc_word : base_loc;
       assign after_ldbe = ~loc_hit & (((k == ST_LOC_DATA) & ~cur_lovr[k]) ? loc_rd_double : cur_ldbe[k]);
       assign nxt_loc[k*SUR_WASH_LOC_W+:SUR_WASH_LOC_W] = after_loc;
@@ -838,18 +849,18 @@ module sur_wsh #(
       .sell       (op9[OP_SELL]),
       .market     (op9[OP_MARKET]),
       .price      (op9[OP_PRICE+:SUR_WS_PRICE_W]),
-      .handle     (op9[OP_HANDLE+:SUR_HANDLE_W]),
       .own_valid  (m9_own_valid),
       .opp_valid  (m9_opp_valid),
       .opp_pending(m9_opp_pending),
-      .crossing   (m9_cross),
-      .hold       (m9_hold)
+      .crossing   (m9_cross)
   );
 
-  // the event at P10: its slot, and whether freeing it empties the entry
+  // The event at P10: its slot, and whether freeing it empties the entry. The
+  // slot is looked up on the view after the commit at P11, so an event right
+  // behind the order it closes finds the order's slot.
   wire [SLOTS-1:0] valid10 = valid_bits(view10);
   wire [SLOTS-1:0] pending10 = pending_bits(view10);
-  wire [SLOTS-1:0] hold10 = d10_hold & valid10;
+  wire [SLOTS-1:0] hold10 = valid10 & handle_bits(view10, op10[OP_HANDLE+:SUR_HANDLE_W]);
   wire last10 = (|hold10) & ~(|(valid10 & ~hold10));
   wire event10 = op10[OP_EVENT] & found10;
   wire same9 = event10 & found9 & (focus10 == focus9);
@@ -891,7 +902,6 @@ module sur_wsh #(
       d10_cancel_b <= 1'b0;
       d10_dbe      <= 1'b0;
       d10_cross    <= {SIDE_SLOTS{1'b0}};
-      d10_hold     <= {SLOTS{1'b0}};
     end else begin
       d10_reason_a <= reason9_a;
       d10_reason_b <= reason9_b;
@@ -899,7 +909,6 @@ module sur_wsh #(
       d10_cancel_b <= sends_cancels(reason9_b, op9[OP_POLICY+:SUR_POLICY_W]);
       d10_dbe      <= dbe9;
       d10_cross    <= {SIDE_SLOTS{applies9}} & m9_cross;
-      d10_hold     <= {SLOTS{op9[OP_EVENT] & found9}} & m9_hold;
     end
   end
 

@@ -1,15 +1,13 @@
-// Slot compare of one wash entry against an order and against an event's handle
+// Slot compare of one wash entry against an order
 module sur_wsh_match (
   word,
   sell,
   market,
   price,
-  handle,
   own_valid,
   opp_valid,
   opp_pending,
-  crossing,
-  hold
+  crossing
 );
 
   `include "sur_defs.vh"
@@ -21,12 +19,10 @@ module sur_wsh_match (
   input sell;
   input market;
   input [SUR_WS_PRICE_W-1:0] price;
-  input [SUR_HANDLE_W-1:0] handle;
   output [SIDE_SLOTS-1:0] own_valid;
   output [SIDE_SLOTS-1:0] opp_valid;
   output [SIDE_SLOTS-1:0] opp_pending;
   output [SIDE_SLOTS-1:0] crossing;
-  output [SLOTS-1:0] hold;
 
   wire [SLOTS-1:0] valid;
   wire [SLOTS-1:0] pending;
@@ -36,12 +32,11 @@ module sur_wsh_match (
   genvar g;
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : gen_slot
-      wire [SUR_WS_W-1:0] slot = word[g*SUR_WS_W+:SUR_WS_W];
-      wire [SUR_WS_PRICE_W-1:0] slot_price = slot[SUR_WS_PRICE+:SUR_WS_PRICE_W];
-      // only the token's handle bits name the order
+      // session and token take no part in the compare
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [SUR_TOKEN_W-1:0] slot_token = slot[SUR_WS_TOKEN+:SUR_TOKEN_W];
+      wire [SUR_WS_W-1:0] slot = word[g*SUR_WS_W+:SUR_WS_W];
       /* verilator lint_on UNUSEDSIGNAL */
+      wire [SUR_WS_PRICE_W-1:0] slot_price = slot[SUR_WS_PRICE+:SUR_WS_PRICE_W];
 
       assign valid[g]       = slot[SUR_WS_VALID];
       assign pending[g]     = slot[SUR_WS_PENDING];
@@ -52,7 +47,6 @@ module sur_wsh_match (
       end else begin : gen_sell
         assign price_ok[g] = (slot_price <= price);
       end
-      assign hold[g] = slot[SUR_WS_VALID] & (slot_token[SUR_HANDLE_W-1:0] == handle);
     end
   endgenerate
 

@@ -1,0 +1,116 @@
+// Assertions of the wash matcher
+
+module sur_wsh_chk (
+  input        clk,
+  input        rst_n,
+  input        op_valid_p0,
+  input  [4:0] op_kind_p0,
+  input        wsh_init_done,
+  input        wsh_fail_p10,
+  input  [7:0] wsh_reason_p10,
+  input        wsh_cancel_p10,
+  input        wsh_ctl_done,
+  input  [3:0] wsh_ctl_status,
+  input        bus_tag_we,
+  input        bus_pay_we,
+  input        bus_loc_we,
+  input        insert11,
+  input        mark11,
+  input        free11,
+  input [31:0] w11_ins,
+  input [31:0] w11_mark,
+  input [31:0] w11_hold,
+  input [31:0] pending11
+);
+
+  localparam [4:0] OP_NEW     = 5'd1;
+  localparam [4:0] OP_REPLACE = 5'd3;
+
+  wire order_p0 = op_valid_p0 && (op_kind_p0 == OP_NEW || op_kind_p0 == OP_REPLACE);
+
+  // launch rules the unit relies on
+  a_order_spacing: assume property (@(posedge clk) disable iff (!rst_n)
+    order_p0 |=> !order_p0);
+
+  a_launch_after_init: assume property (@(posedge clk) disable iff (!rst_n)
+    op_valid_p0 |-> wsh_init_done);
+
+  // reasons
+  a_fail_reason: assert property (@(posedge clk) disable iff (!rst_n)
+    wsh_fail_p10 == (wsh_reason_p10 != 8'h00));
+
+  a_reason_range: assert property (@(posedge clk) disable iff (!rst_n)
+    wsh_fail_p10 |-> (wsh_reason_p10 == 8'h10) || (wsh_reason_p10 >= 8'h2E && wsh_reason_p10 <= 8'h32));
+
+  a_cancel_reason: assert property (@(posedge clk) disable iff (!rst_n)
+    wsh_cancel_p10 |-> (wsh_reason_p10 == 8'h31) || (wsh_reason_p10 == 8'h32));
+
+  // commit
+  a_writes_after_init: assert property (@(posedge clk) disable iff (!rst_n)
+    (bus_tag_we || bus_pay_we || bus_loc_we) |-> wsh_init_done);
+
+  a_commit_or_mark: assert property (@(posedge clk) disable iff (!rst_n)
+    !(insert11 && mark11));
+
+  a_one_slot: assert property (@(posedge clk) disable iff (!rst_n)
+    insert11 |-> $onehot(w11_ins));
+
+  a_loc_with_insert: assert property (@(posedge clk) disable iff (!rst_n)
+    bus_loc_we |-> insert11 && bus_pay_we);
+
+  a_mark_unmarked: assert property (@(posedge clk) disable iff (!rst_n)
+    (w11_mark & pending11) == 32'd0);
+
+  a_one_close: assert property (@(posedge clk) disable iff (!rst_n)
+    free11 |-> $onehot0(w11_hold));
+
+  a_read_status: assert property (@(posedge clk) disable iff (!rst_n)
+    wsh_ctl_done && wsh_ctl_status[3] |-> wsh_ctl_status[1:0] == 2'b00);
+
+endmodule
+
+module sur_wsh_errq_chk #(
+  parameter SOURCES = 4
+) (
+  input               clk,
+  input               rst_n,
+  input [SOURCES-1:0] src_valid,
+  input [SOURCES-1:0] accept
+);
+
+  a_no_drop: assert property (@(posedge clk) disable iff (!rst_n)
+    accept == src_valid);
+
+endmodule
+
+bind sur_wsh sur_wsh_chk u_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .op_valid_p0(op_valid_p0),
+  .op_kind_p0(op_kind_p0),
+  .wsh_init_done(wsh_init_done),
+  .wsh_fail_p10(wsh_fail_p10),
+  .wsh_reason_p10(wsh_reason_p10),
+  .wsh_cancel_p10(wsh_cancel_p10),
+  .wsh_ctl_done(wsh_ctl_done),
+  .wsh_ctl_status(wsh_ctl_status),
+  .bus_tag_we(bus_tag_we),
+  .bus_pay_we(bus_pay_we),
+  .bus_loc_we(bus_loc_we),
+  .insert11(insert11),
+  .mark11(mark11),
+  .free11(free11),
+  .w11_ins(w11_ins),
+  .w11_mark(w11_mark),
+  .w11_hold(w11_hold),
+  .pending11(pending11)
+);
+
+bind sur_wsh_errq sur_wsh_errq_chk #(
+  .SOURCES(SOURCES)
+) u_errq_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .src_valid(src_valid),
+  .accept(accept)
+);
