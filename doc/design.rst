@@ -466,6 +466,140 @@ leave free. The credit counts that queue like the egress queue, so the 16 cancel
 find room. ``sur_csr`` accepts WASH reads, refuses WASH writes, and takes a fifth ECC report port. The event
 reconciler will drive ``wot_close_p10`` and ``wot_unmark_p10``. Until it is built they are tied low at the top.
 
+Wash store
+~~~~~~~~~~
+
+The wash store keeps one entry per group and symbol pair with live orders, keyed by ``{group[11:0],
+symbol[13:0]}``. It has two sub-tables of ``WASH_SETS`` sets and eight ways, and a key has one candidate set in
+each, ``fold`` in sub-table 0 and ``rfold`` in sub-table 1 (``sur_wot_hash`` with a 26-bit key and W =
+log2(``WASH_SETS``)). Group 9 and symbol 7 land in sets 0x023 and 0x04F at full size. The entry is split into a
+tag and a payload word, in these tables.
+
+==========  =================================  ==========  =================  ======  =====
+Table       Organisation                       Depth       Word               Read    Write
+==========  =================================  ==========  =================  ======  =====
+Tags        16 sur_tbl, one per sub-table      4,096       entry valid, key   P3      P11
+            and way (``u_tags.gen_way[i]``,                (27 + 8)
+            *i* = 8 x sub-table + way)
+Payload     4 sur_tbl, one per sub-table and   32,768      16 slots of one    P6      P11
+            side (``gen_pay[2 x sub + side]``),            side (1,632 + 208)
+            address ``{set, way}``
+WASH_LOC    sur_tbl by handle (``u_loc``)      ``ORDERS``  ``{sub-table,      P0      P11
+                                                           set, way}`` (16+8)
+==========  =================================  ==========  =================  ======  =====
+
+The payload of an entry is 32 slots of ``SUR_WS_W`` bits, buy slots 0 to 15 and sell slots 16 to 31 in the unit's
+view. It is stored in two tables per sub-table, one per side, because a single 3,264-bit word would make a write
+buffer wider than the lint and the RAM tiling expect. Both halves are read and written together, and a word counts
+as double when either half failed. All tables sweep to zero after reset, the payload tables in 8,192 cycles.
+
+A tag can be written without a read, because each way has its own table. An entry is created by writing its tag
+and removed by writing a zero tag into that way, and the payload word is written in the same cycle.
+
+Wash pipeline
+~~~~~~~~~~~~~
+
+An operation works on one entry, which we call its place ``{sub-table, set, way}``. A new order or replacement
+whose key is known (``map_group_known_p3`` and a symbol below ``SYMBOLS``) hashes ``map_group_p3`` with its symbol
+at P3 and reads both candidate sets in all 16 tag tables. At P5 it compares the eight keys of each set with its
+own, which gives the taken ways and the matching way, if any. The place of an event is in the WASH_LOC word of its
+handle, read at P0 and ready at P2, and a WASH read takes its place from ``ctl_addr_p0`` and the selection. The
+place is registered at P5, and the payload word is read at P6 from that register and arrives at P8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work in ``sur_wsh``
+   * - P0
+     - Events read WASH_LOC by handle (token 2 for ``SUR_OP_EV_REPL_SET``).
+   * - P3
+     - Orders with a known key and WASH reads read the tags of both sets.
+   * - P5
+     - Key compare. The place is registered, and the policy joins the fields.
+   * - P6
+     - Payload read at the registered place.
+   * - P8
+     - The payload arrives and is merged with the writes issued since the read.
+   * - P9
+     - Crossing compare of the order with the 16 opposing slots, the two results for P10, and the slot of an
+       event's handle.
+   * - P10
+     - The result is picked by ``vdt_commit_p11``. The slot to take, the way to create, the slots to mark and the
+       slot to free are worked out on the view after the commit at P11, and registered.
+   * - P11
+     - Commit. The payload word, the tag and the WASH_LOC word are written, and the WASH read answers.
+
+Forwarding
+~~~~~~~~~~
+
+Every write of the unit is issued at P11 and covers a whole word, so forwarding is a replacement and never a merge
+of fields. We forward by the following keys.
+
+- Tags, by sub-table and set. From P3 on, a tag write to a way of one of the operation's two sets replaces that
+  way's taken and match bits, and before the read data arrives it marks the way as overridden so that the late
+  data is ignored for it. The matching way, and so the place, follows these updates, which makes a key created
+  or removed by an earlier operation visible, and keeps two keys off one way (case 5 of section Requests that
+  meet).
+- WASH_LOC, by handle, from P0 to P6.
+- Payload, by place. At P8 the read is replaced by the newest of three writes that hit the operation's current
+  place: the two issued at P11 while the read was in flight (a two-entry history) and the one issued in the same
+  cycle. At P9 and at P10 the registered view is replaced by the write of the cycle. A read issued to a place that
+  the operation no longer has is dropped, and an operation with no place sees an empty word.
+
+Payload hits compare places, not keys. An event knows only the place, and a place changes hands only by a
+removal followed by a creation, both of which are writes that the stages see. A hit also clears the error flags of
+the view, because the word the operation now uses was written, not read.
+
+At P9 the view includes every operation up to the one at P11. The operation at P10 is not yet decided, and it is
+never an order when an order is at P9. It can be an event that closes a slot, removes the entry or clears a mark.
+For an order at P9, ``sur_wsh`` therefore computes two reasons, one on the view and one with the effect of the
+event at P10 applied as ``wot_close_p10`` and ``wot_unmark_p10`` say, including the way it frees when it removes
+an entry. Both are registered with their cancel flags, and P10 picks one by ``vdt_commit_p11``, as ``sur_wot`` and
+``sur_exp`` do. The writes themselves (the slot to take, the way to create, the slots to mark) are worked out at
+P10 on the view after the commit at P11 and registered, so the table inputs at P11 come from registers through a
+slot-wide mux.
+
+As an example, take a resting sell at 10.00 of group 3, an event E that closes it and a buy B at 10.05 of the same
+group, launched in the next cycle. At B's P9, E is at P10 with its slot found, and B registers ``WASH_CROSS`` as
+the result without E and no reason as the result with E. E commits, so B takes the second, and at P10 B places its
+buy in the entry that E leaves. If E was the last slot, E removes the entry and B creates it again in the set that
+is then less loaded.
+
+Marks written by an order at P11 are seen by the order two cycles behind it at P9 through the payload write (case 8
+of section Requests that meet).
+
+Slot rules
+~~~~~~~~~~
+
+A buy crosses a valid sell slot with a price at or below its own, a sell a valid buy slot at or above. A market
+order crosses every opposing slot, and a market slot, stored with price 0, crosses every order of the other side.
+An order takes the lowest free slot of its side, and a new entry goes into the candidate set with fewer taken ways
+(sub-table 0 on a tie), in its lowest free way. A close frees the slot whose token carries the closing handle and
+leaves the entry alone when no slot does, so a stale WASH_LOC word is harmless. When the freed slot was the last
+valid slot of both sides the entry is removed. An unmark clears the pending bit of that slot only.
+
+ECC reports
+~~~~~~~~~~~
+
+The unit reports from the read flags of the tables, and only for the words an operation uses, at P10. A finding is
+one report for each of these.
+
+==================  ===========================================  =====================  ===================
+Word                Used by                                      Table, address         Flag
+==================  ===========================================  =====================  ===================
+Tags of sub-table   an order with a known key (both sets), a     WASH, ``{s, set}``     any way of the set
+*s*                 WASH read (the selected way)
+Payload word        an order whose entry exists, a WASH read,    WASH, ``{s, set}``     either side half
+                    an event with close or unmark
+WASH_LOC word       an event with close or unmark                WASH_LOC, handle
+==================  ===========================================  =====================  ===================
+
+An event whose WASH_LOC word has a double-bit error does not use a payload word. The findings of one operation go
+into a 32-entry queue in the order of the table above, and one report leaves per cycle. The queue asks for a stall
+at four entries, so the operations in flight when the stall takes effect still find room, and no report is dropped.
+
 Throttle interface
 ------------------
 
@@ -509,8 +643,6 @@ These parts of the interface specification are not in the RTL.
 - The event reconciler (section Events). ``s_evt_tready`` is held low by ``EVENT_PORT_ON`` in ``sur_evt``. The
   event queue, the staged head that launches a replace ack twice, the arbiter path and the close path of
   ``sur_wot`` exist, but nothing checks or applies events, no alarm is raised and ``IRQ_STATUS.ALARM`` stays clear.
-- The wash matcher (section Wash matching). There is no wash store and no gate cancel, the credits reserve no
-  gate-cancel entries, and the group policy that ``sur_map`` reads goes nowhere. Codes 0x2E to 0x32 are not produced.
 - The throttles and the repeated-order window (section Throttles and kill switches). The ``THR_*`` and ``REPEAT_NS``
   registers are stored and unused, and codes 0x1D to 0x1F are not produced. The kill switches are built.
 - The scrubber (section Scrub). No unit drives a scrub port, ``CTRL.SCRUB_EN`` drives nothing, and ``sur_rec_ram``
