@@ -250,13 +250,13 @@ module sur_vdt (
   end
 
   // sanitizer reason of each stage, the one at P10 on top
-  localparam SCREEN_W = SUR_P_DECIDE * SUR_REASON_W;
+  localparam SANITIZER_W = SUR_P_DECIDE * SUR_REASON_W;
 
-  reg [SCREEN_W-1:0] screen_line;
+  reg [SANITIZER_W-1:0] sanitizer_line;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) screen_line <= {SCREEN_W{1'b0}};
-    else screen_line <= {screen_line[SCREEN_W-SUR_REASON_W-1:0], op_reason_p0};
+    if (!rst_n) sanitizer_line <= {SANITIZER_W{1'b0}};
+    else sanitizer_line <= {sanitizer_line[SANITIZER_W-SUR_REASON_W-1:0], op_reason_p0};
   end
 
   // ---------------------------------------------------------------------------
@@ -279,28 +279,28 @@ module sur_vdt (
   wire                    commit;
   wire                    accept;
   wire                    mark;
-  wire [SUR_REASON_W-1:0] screen_reason;
+  wire [SUR_REASON_W-1:0] front_reason;
   wire [SUR_REASON_W-1:0] table_reason;
   wire [SUR_REASON_W-1:0] late_reason;
   wire [SUR_REASON_W-1:0] early_reason;
   wire [SUR_REASON_W-1:0] final_reason;
 
   // exp_fail_p10 arrives late in the cycle, so it only meets the last gate
-  assign other_fail    = map_fail_p10 || ari_fail_p10 || wot_fail_p10 || thr_fail_p10;
-  assign unit_fail     = other_fail || wsh_fail_p10 || exp_fail_p10;
-  assign commit        = ctl_at[SUR_P_DECIDE] || ((clean_at[SUR_P_DECIDE] || event_at[SUR_P_DECIDE]) && !unit_fail);
-  assign accept        = clean_at[SUR_P_DECIDE] && !unit_fail;
+  assign other_fail   = map_fail_p10 || ari_fail_p10 || wot_fail_p10 || thr_fail_p10;
+  assign unit_fail    = other_fail || wsh_fail_p10 || exp_fail_p10;
+  assign commit       = ctl_at[SUR_P_DECIDE] || ((clean_at[SUR_P_DECIDE] || event_at[SUR_P_DECIDE]) && !unit_fail);
+  assign accept       = clean_at[SUR_P_DECIDE] && !unit_fail;
 
   // The wash reasons are the highest codes, so an order that no other unit
   // failed ends with the reason of sur_wsh and sends its gate cancels.
-  assign mark          = entry_at[SUR_P_DECIDE] && wsh_cancel_p10 && !other_fail && !exp_fail_p10;
+  assign mark         = entry_at[SUR_P_DECIDE] && wsh_cancel_p10 && !other_fail && !exp_fail_p10;
 
   // the sanitizer reason wins over every unit reason, exp_reason_p10 goes last
-  assign screen_reason = lower(screen_line[SCREEN_W-1-:SUR_REASON_W], map_reason_p10);
-  assign table_reason  = lower(ari_reason_p10, wot_reason_p10);
-  assign late_reason   = lower(wsh_reason_p10, thr_reason_p10);
-  assign early_reason  = lower(screen_reason, lower(table_reason, late_reason));
-  assign final_reason  = (verdict_at[SUR_P_DECIDE] && !accept) ? lower(early_reason, exp_reason_p10) : SUR_RSN_NONE;
+  assign front_reason = lower(sanitizer_line[SANITIZER_W-1-:SUR_REASON_W], map_reason_p10);
+  assign table_reason = lower(ari_reason_p10, wot_reason_p10);
+  assign late_reason  = lower(wsh_reason_p10, thr_reason_p10);
+  assign early_reason = lower(front_reason, lower(table_reason, late_reason));
+  assign final_reason = (verdict_at[SUR_P_DECIDE] && !accept) ? lower(early_reason, exp_reason_p10) : SUR_RSN_NONE;
 
   reg                    commit_p11;
   reg                    accept_p11;
