@@ -229,9 +229,16 @@ module tb_sur_frame;
   bit          tbl_stall_seen;
   bit          evt_order_hold_next;
 
+  localparam int ERROR_LIMIT = 100;
+
+  // a broken design can fail on every beat, so the run stops early
   function automatic void fail(string message);
     errors++;
     $error("cycle %0d: %s", now, message);
+    if (errors >= ERROR_LIMIT) begin
+      $display("TEST FAILED: stopped after %0d errors", errors);
+      $finish;
+    end
   endfunction
 
   // knobs of the current phase
