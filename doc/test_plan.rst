@@ -22,18 +22,22 @@ Testbench
                                collars, market bound, the exact 96-bit notional, limit
                                checks, exposures, positions and the working-order index
                                with two-choice placement, handles, generations and
-                               tokens, the wash store, ECC faults, table commands and
-                               the registers.
+                               tokens, the wash store with its slots, crossing rules,
+                               policies and cancel-pending marks, acks and the reports
+                               that cancel or close an order, ECC faults, table
+                               commands and the registers.
    ``sur_tb_scoreboard.svh``   Pairs each packet with its verdict, replays table
                                commands and register writes in stamp order, checks
                                every egress and reject beat, the latency, the stamp
-                               bounds, alarms and notices, and table read-backs.
+                               bounds, gate cancels, alarms and notices, and table
+                               read-backs.
    ``sur_tb_agents.svh``       Monitor, order and event drivers, output sinks with
                                random and long stalls, and the AXI4-Lite agent with
                                random valid and ready timing.
    ``sur_tb_env.svh``          Sixteen session engines, table loading, reset, the
                                watchdog and the end-of-run checks.
    ``sur_tb_tests.svh``        The tests and the random traffic generator.
+   ``sur_tb_tests_wash.svh``   The wash-matching tests.
    ``sur_top_chk.sv``          Assertions bound onto the ports: payloads held while
                                valid waits, AXI4-Lite handshakes, nothing active in
                                reset, no stream transfer before the init sweep ends,
@@ -89,6 +93,24 @@ as follows.
 - Egress order equals ingress order within a session: verdicts are matched in launch
   order, so any reordering shows up as a mismatch of the beat's session and client
   order ID.
+- No forwarded order crosses, at its launch, a live order of its group on the other
+  side. The scoreboard keeps the tokens it has seen forwarded for each group and
+  symbol, and for every NEW or REPLACE on egress it looks up the live ones among them
+  in the model's order records (a cancel-pending order is still live). This check does
+  not use the model's wash store.
+
+Gate cancels
+------------
+
+A ``WASH_RETRY`` or ``WASH_CROSS`` verdict that the model gives with cancels queues the
+expected GATE_CANCEL beats, with the resting order's side, token, symbol and session
+and the stamp of the order that caused them. Gate cancels on egress are matched in
+the launch order of their causing orders, and in any order among the cancels of one
+order. Each must leave no earlier than c24 of its causing order and after the NEW or
+REPLACE beat of the order it cancels. A gate cancel must also not take an egress cycle
+from a verdict: when a verdict leaves after a gate cancel, it must not have been due
+more than two cycles before the egress transfer that preceded the cancel. At the end
+of the run every expected cancel must have left and no other may have.
 
 While a sink has never dropped ``tready``, every verdict must leave exactly 24 cycles
 after the last beat of its packet. A backpressured stream may delay its verdicts, but
@@ -156,6 +178,59 @@ Tests
                                commands, a reset in mid-traffic and short resets in the sweep.
    ``top_event_port``          A garbage event waiting through reset and a reference price
                                after the sweep.
+   ``top_wash_side``           ``WASH_SIDE_FULL`` for the 17th working price on a side, from
+                               either account of the group, for a market order, a
+                               replacement and an order that would also cross. A full side
+                               sends no cancel, and a cancel-pending slot counts as taken.
+                               Another group and another symbol are not affected.
+   ``top_wash_set_full``       At full size, 48 keys built so that each has one of two sets
+                               of sub-table 0 and one of three of sub-table 1, sent back to
+                               back. The expected placement is worked out in the test from
+                               the two-choice rule, so the last eight get
+                               ``WASH_SET_FULL``, and an existing entry still takes orders.
+   ``top_wash_policy``         The crossing rules at equal and nearby prices, market orders
+                               crossing and crossed, the own account and another account of
+                               the group, another group, and replaces. ``REJECT_NEW``, value
+                               3, ``CANCEL_OLD`` with ``WASH_RETRY`` and ``BOTH`` with
+                               ``WASH_CROSS``, each with the number of gate cancels.
+   ``top_wash_pending``        Crossing orders in consecutive slots (meeting case 8): a
+                               ``WASH_PENDING`` right behind the order that marked the
+                               slots, a new order crossed in the next slot, and no cancel
+                               for an unmarked crossing slot while another is marked.
+   ``top_wash_s3``             48 resting orders, each crossed by an order in the next
+                               slot under ``CANCEL_OLD``, half of them with egress ready
+                               30 % of the time. Every resting order leaves egress before
+                               its gate cancel.
+   ``top_wash_s5``             4,096 groups with one order in each of 8 symbols at full
+                               size: 32,768 group and symbol pairs, all forwarded, then
+                               ``ORDERS_FULL`` for one more.
+   ``top_wash_table``          WASH reads through ``TBL_CMD``: the key word of the
+                               specification's example (group 9, symbol 7 in set 0x023),
+                               every slot of several entries with a market slot and a
+                               pending slot checked field by field, empty ways of both
+                               sub-tables, and a write and an address beyond the depth
+                               refused.
+   ``top_wash_deadlock``       Egress held for 40,000 cycles (``+hold=N``) while orders
+                               that cancel 16 and 8 resting orders are in flight and table
+                               commands keep launching, each within 300 cycles. After the
+                               release every verdict and all 96 gate cancels leave in order.
+   ``top_wash_throughput``     2,000 orders back to back on one account and symbol under
+                               ``CANCEL_OLD``, with crossing orders among them. Requires no
+                               stall and a latency of exactly 24 cycles, and reaches
+                               ``WASH_RETRY``, ``WASH_PENDING`` and ``WASH_SIDE_FULL``.
+   ``top_wash_s1``             The S1 sequence with drop-copy events: ack, ``WASH_RETRY``
+                               and one gate cancel, ``WASH_PENDING`` on a resend, cancel
+                               ack, and the resend forwarded.
+   ``top_wash_r3``             A cancel ack followed by a crossing order 0 to 11 cycles
+                               later, and on a full side by a new order, each decided by
+                               the stamp. At least one crossing order must pass.
+   ``top_wash_r5``             A gate cancel and a client cancel of one order, the first
+                               answer closes it, a new order takes the slot, and the
+                               second answer (an alarm) leaves that slot alone.
+   ``top_wash_l4``             A rejected gate cancel clears the mark, so a later crossing
+                               order gets ``WASH_RETRY`` and a new cancel. A rejected client
+                               cancel leaves the mark, so the next one gets
+                               ``WASH_PENDING``.
    ``top_ecc``                 Every single-bit error of one word of each table read back by
                                a table command, 32 double-bit errors per word, single-bit
                                errors in the index found by cancels, and double-bit errors
@@ -175,14 +250,18 @@ Design-review cases
    ====  ===========================================================================
    R1    ``top_review``: cancels and duplicates at every distance from 2 to 24 slots.
    R2    ``top_full``: keys sharing both index buckets and positions sharing both
-         sets, sent back to back, with the ways read back.
-   R3    Not covered: the wash matcher is not built.
-   R4    Not covered: execution reports are neither built nor modelled.
-   R5    Not covered: the wash matcher is not built.
+         sets, sent back to back, with the ways read back. ``top_wash_set_full``:
+         wash keys sharing candidate sets, back to back, at full size.
+   R3    ``top_wash_r3``: a cancel ack one slot ahead of a crossing order and of a
+         new order on a full side. Needs the event reconciler.
+   R4    Not covered: fills and replace answers are neither built nor modelled.
+   R5    ``top_wash_r5``: the answer to the second cancel of a closed order leaves
+         the slot of the order that took its place. Needs the event reconciler.
    L1    ``top_limit_inflight``: limit commands launch at full order rate.
    L2    Not covered: the scrub is not built.
    L3    ``top_reasons``: an account with a working order moved to another group.
-   L4    Not covered: the wash matcher is not built.
+   L4    ``top_wash_l4``: a rejected gate cancel clears the mark and a rejected
+         client cancel does not. Needs the event reconciler.
    L5    ``top_ecc``: a double-bit error in a lock word, then lock clears.
    L6    ``top_sanitizer``, ``top_random``: packets of three to five beats.
    B1    ``exp_place_full``: 65,536 positions with random keys at full size, none
@@ -192,6 +271,13 @@ Design-review cases
          reduced sizes.
    B3    ``top_long`` and ``top_throughput``: no ingress stall.
    B5    ``top_limit_inflight``: no stall while limits change at full load.
+   S1    ``top_wash_s1``: ``WASH_RETRY`` with one gate cancel, ``WASH_PENDING`` on a
+         resend, and the resend forwarded after the cancel ack. Needs the event
+         reconciler. ``top_wash_policy`` covers the reject and the cancels alone.
+   S3    ``top_wash_s3``: the resting order two cycles ahead of the order that
+         cancels it, with and without backpressure. The scoreboard checks the same
+         order for every gate cancel of every test.
+   S5    ``top_wash_s5``: 32,768 group and symbol pairs at full size, none refused.
    ====  ===========================================================================
 
 Planned tests
@@ -205,17 +291,10 @@ directed test when that unit lands.
    ====  ===========================================================================
    Case  Test
    ====  ===========================================================================
-   S1    Cancel-resting policy: a buy at 101 against a working sell at 100 of its group
-         is rejected with ``WASH_RETRY`` while one gate cancel leaves; a resend while the
-         cancel is pending gets ``WASH_PENDING``; after the cancel ack a resend passes.
-   S3    A resting sell launched two cycles before the crossing buy: the gate cancel
-         leaves egress no earlier than the c24 of the buy, after the sell's own beat.
    S4    A fill of 40 on a 100-lot order in the slot before a replace to 100 at 11:
          the replacement reserves 100 x 11, and the replace ack with leaves 60
          releases 40 x 11. (``top_review`` already checks the reservation at the
          replace.)
-   S5    4,096 groups each placing one order in 8 symbols at full size: 32,768
-         distinct group-and-symbol pairs, none rejected for a full wash set.
    M1    Protocol model case 1: a gate cancel and a client cancel of one order both
          in flight, each rejected in turn, with the gate flag telling them apart.
    M2    Protocol model case 2: a close followed by a new order with the same key at
@@ -237,7 +316,7 @@ The scoreboard samples two covergroups and prints their coverage at the end.
    Packet length     1, 2, 3, and 4 or more beats
    Commands between  None, one, or more table commands launched between two
    packets           consecutive packets
-   Table command     Each table with read and write, and tables 8 to 15
+   Table command     Each table with read and write, WASH, and the other tables
    Command status    Done, single, double, not found, refused
    ================  ==========================================================
 
@@ -250,7 +329,7 @@ Running
 
 ``make test TESTS=top_random`` runs one test, and ``make test TESTS=top_long`` the long
 one. The seed is the simulator's. Useful plusargs are ``+orders=N``, ``+ready`` (no
-backpressure), ``+corrupt_pct=N``, ``+max_errors=N`` and ``+verbose``. The reduced
+backpressure), ``+corrupt_pct=N``, ``+cross_pct=N``, ``+max_errors=N`` and ``+verbose``. The reduced
 sizes are parameters of ``tb_top`` given with ``-G`` (``-GORDERS=64``). A random start
 state is a test variant: ``top_random_start_RANDOM_START := sur_top`` makes the run
 script start every register of ``sur_top`` at a random value drawn from the seed.
@@ -264,12 +343,20 @@ must lie in one SECDED lane. ``+ecc_bit_step=N`` thins the single-bit sweep.
 Limits of the model
 ===================
 
-The model covers what the specification says is built, the wash store, garbage events
-and reference prices. It does not model execution reports, the token buckets, the
-repeat window or the scrub, and it fails a test that turns any of them on. Errors in the free list are not injected,
-because the cycle in which the free list is read is not visible. With a double-bit error
-in a position set, ``NOT_FOUND`` of a POSITION read is not checked, because it depends on
-the stored word. Because no order ever
-closes, the random flow keeps at most 15 requests per group, symbol and side, and puts
-all orders of a symbol on one side, so that the wash matcher never has to act.
-``+cross_pct=N`` lets orders cross once the matcher is built.
+The model covers what the specification says is built, the wash store, garbage events,
+reference prices, and the execution reports that the wash tests need: ACK, CANCEL_ACK,
+UNSOL_CANCEL, EXCH_REJECT and CANCEL_REJECT with their checks and the execution-ID
+filter. It does not model fills, replace acks and rejects, the token buckets, the
+repeat window or the scrub, and it fails a test that uses any of them. Memory errors
+met by execution reports are not modelled either. Errors in the free list are not
+injected, because the cycle in which the free list is read is not visible. With a
+double-bit error in a position set, ``NOT_FOUND`` of a POSITION read is not checked,
+because it depends on the stored word. A free slot or a way without an entry is
+compared by its valid bit only, because the specification does not say that a removal
+clears the rest.
+
+Because no order closes in the random flow, it keeps at most 15 requests per group,
+symbol and side. Each symbol takes orders on one side, except that 5 % of new orders
+(``+cross_pct=N``) take the other side, and the groups cycle through the four policy
+values, so the random tests meet ``WASH_CROSS``, ``WASH_RETRY``, ``WASH_PENDING`` and
+gate cancels under backpressure.
