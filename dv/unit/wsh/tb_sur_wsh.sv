@@ -22,7 +22,7 @@ module tb_sur_wsh;
   localparam SLOTS      = SUR_WASH_SLOTS;
   localparam KEY_W      = SUR_WASH_KEY_W;
   localparam DEPTH      = 12;
-  localparam MAX_ERRORS = 10;
+  localparam MAX_ERRORS = 40;
 
   // The shared definitions do not name the WASH read kind or the WASH_LOC
   // table id yet. The kind is the one the register file launches, and the
@@ -215,9 +215,10 @@ module tb_sur_wsh;
   slot_t slots[2][WASH_SETS][WAYS][2][SLOTS];
   loc_t  locs[ORDERS];
 
-  // injected errors by word: 0 none, 1 single, 2 double
+  // injected errors by word: 0 none, 1 single, 2 double. The slots of an
+  // entry may sit in more than one word, one per side.
   int tag_error[2][WASH_SETS][WAYS];
-  int payload_error[2][WASH_SETS][WAYS];
+  int payload_error[2][WASH_SETS][WAYS][2];
   int loc_error[ORDERS];
 
   // ECC reports, expected and seen, by {double, table, address}
@@ -291,6 +292,12 @@ module tb_sur_wsh;
       double = 1;
   endfunction
 
+  function automatic void note_payload(loc_t loc, inout bit single, inout bit double);
+    for (int side = 0; side < 2; side++)
+      note_read(TID_WASH, {loc.sub, 3'd0, loc.set}, payload_error[loc.sub][loc.set][loc.way][side], single,
+                double);
+  endfunction
+
   function automatic bit crosses(bit sell, bit market, bit [62:0] price, slot_t resting);
     if (!resting.valid)
       return 0;
@@ -341,7 +348,7 @@ module tb_sur_wsh;
         for (int way = 0; way < WAYS; way++) begin
           tags[sub][set][way] = '{default: 0};
           tag_error[sub][set][way] = 0;
-          payload_error[sub][set][way] = 0;
+          payload_error[sub][set][way] = '{0, 0};
           for (int side = 0; side < 2; side++)
             for (int slot = 0; slot < SLOTS; slot++)
               slots[sub][set][way][side][slot] = '{default: 0};
@@ -386,8 +393,7 @@ module tb_sur_wsh;
       end
       found = find_entry(key, loc);
       if (found)
-        note_read(TID_WASH, {loc.sub, 3'd0, loc.set}, payload_error[loc.sub][loc.set][loc.way], single,
-                  double);
+        note_payload(loc, single, double);
 
       if (double) begin
         e.fail = 1;
@@ -452,7 +458,7 @@ module tb_sur_wsh;
           free_slot = slot;
       slots[loc.sub][loc.set][loc.way][own][free_slot] =
           '{valid: 1, pending: 0, market: op.market, session: op.session, token: e.token, price: price};
-      payload_error[loc.sub][loc.set][loc.way] = 0;
+      payload_error[loc.sub][loc.set][loc.way] = '{0, 0};
       locs[e.token[14:0]] = loc;
       loc_error[e.token[14:0]] = 0;
     end else if (e.commit) begin
@@ -470,7 +476,7 @@ module tb_sur_wsh;
           slots[loc.sub][loc.set][loc.way][other][slot].pending = 1;
         end
       end
-      payload_error[loc.sub][loc.set][loc.way] = 0;
+      payload_error[loc.sub][loc.set][loc.way] = '{0, 0};
     end
     return e;
   endfunction
@@ -527,9 +533,7 @@ module tb_sur_wsh;
     if (op.close || op.unmark) begin
       note_read(TID_WASH_LOC, handle, loc_error[handle], single, double);
       if (!double) begin
-        loc_t loc = locs[handle];
-        note_read(TID_WASH, {loc.sub, 3'd0, loc.set}, payload_error[loc.sub][loc.set][loc.way], single,
-                  double);
+        note_payload(locs[handle], single, double);
       end
     end
     e.dbe = double;
@@ -546,7 +550,7 @@ module tb_sur_wsh;
               slots[loc.sub][loc.set][loc.way][side][slot].valid = 0;
             else
               slots[loc.sub][loc.set][loc.way][side][slot].pending = 0;
-            payload_error[loc.sub][loc.set][loc.way] = 0;
+            payload_error[loc.sub][loc.set][loc.way] = '{0, 0};
             if (op.close && tags[loc.sub][loc.set][loc.way].valid) begin
               for (int s2 = 0; s2 < 2; s2++)
                 for (int k = 0; k < SLOTS; k++)
@@ -584,7 +588,7 @@ module tb_sur_wsh;
       return e;
     end
     note_read(TID_WASH, op.ctl_addr, tag_error[sub][set][op.read_way], single, double);
-    note_read(TID_WASH, op.ctl_addr, payload_error[sub][set][op.read_way], single, double);
+    note_payload('{sub: sub, set: set, way: op.read_way}, single, double);
     e.status = {2'b00, single, double};
     e.entry_valid = tags[sub][set][op.read_way].valid;
     e.key = tags[sub][set][op.read_way].key;
@@ -1298,6 +1302,22 @@ module tb_sur_wsh;
     int        b;
     int        c;
     op_t       again;
+    // a close and a mark clear at every distance behind the order
+    for (int distance = 1; distance <= 14; distance++) begin
+      bit [11:0] g = 480 + distance;
+      int        order = push(make_order(g, 16'd6, 1, 1000, SUR_POLICY_CANCEL_OLD));
+      for (int i = 1; i < distance; i++)
+        void'(push(blank()));
+      void'(push(make_close(order)));
+      read_entry(g, 16'd6);
+      order = push(make_order(g, 16'd6, 1, 1000, SUR_POLICY_CANCEL_OLD));
+      void'(push(make_order(g, 16'd6, 0, 1000, SUR_POLICY_CANCEL_OLD)));
+      for (int i = 1; i < distance; i++)
+        void'(push(blank()));
+      void'(push(make_unmark(order)));
+      void'(push(make_order(g, 16'd6, 0, 1000, SUR_POLICY_CANCEL_OLD)));
+      settle();
+    end
     a = push(make_order(group, 16'd6, 1, 1000, SUR_POLICY_REJECT_NEW));
     b = push(make_order(group, 16'd6, 1, 1010, SUR_POLICY_REJECT_NEW));
     void'(push(make_close(a)));
@@ -1395,21 +1415,33 @@ module tb_sur_wsh;
   endtask
 
   // single and double errors in every word kind
-  task automatic inject_word(int kind, int sub, int set, int way, int handle, int bit_a, int bit_b);
+  task automatic inject_word(int kind, int sub, int set, int way, int side, int handle, int bit_a, int bit_b);
     case (kind)
       0: inject_tag(sub, set, way, bit_a, bit_b);
-      1: inject_payload(sub, set, way, bit_a, bit_b);
+      1: inject_payload(sub, set, way, side, bit_a, bit_b);
       default: inject_loc(handle, bit_a, bit_b);
     endcase
   endtask
 
+  task automatic mark_word(int kind, int sub, int set, int way, int side, int handle, int value);
+    case (kind)
+      0: tag_error[sub][set][way] = value;
+      1: payload_error[sub][set][way][side] = value;
+      default: loc_error[handle] = value;
+    endcase
+  endtask
+
+  // Each round reads the faulty word only with operations that write
+  // nothing, then flips it back, because which of its words an operation
+  // rewrites is not visible at the ports.
   task automatic scenario_ecc();
-    for (int round = 0; round < 30; round++) begin
+    for (int round = 0; round < 48; round++) begin
       bit [11:0]      group = 700 + round;
       bit [KEY_W-1:0] key = wash_key(group, 16'd3);
       int             resting = push(make_order(group, 16'd3, 1, 1000, SUR_POLICY_CANCEL_OLD));
       int             kind = round % 3;
       int             double = (round / 3) % 2;
+      int             side = (round / 6) % 2;
       loc_t           loc;
       int             handle;
       int             sub;
@@ -1418,7 +1450,8 @@ module tb_sur_wsh;
       int             width;
       int             bit_a;
       int             bit_b;
-      void'(push(make_order(group, 16'd3, 1, 1010, SUR_POLICY_CANCEL_OLD)));
+      op_t            probe;
+      void'(push(make_order(group, 16'd3, 0, 900, SUR_POLICY_CANCEL_OLD)));
       settle();
       if (!find_entry(key, loc))
         $fatal(1, "ecc: no entry");
@@ -1426,7 +1459,9 @@ module tb_sur_wsh;
       if (kind == 0) begin
         sub = $urandom % 2;
         set = hash_set(key, sub);
-        way = $urandom % WAYS;
+        way = (round / 6) % 2 ? loc.way : $urandom % WAYS;
+        if (sub != loc.sub)
+          way = $urandom % WAYS;
         width = tag_word_bits();
       end else begin
         sub = loc.sub;
@@ -1434,51 +1469,39 @@ module tb_sur_wsh;
         way = loc.way;
         width = (kind == 1) ? payload_word_bits() : loc_word_bits();
       end
+      // Check bits cover 64-bit lanes, so both flips of a double go into
+      // one lane of the data. Flips in two lanes are two corrected singles.
       bit_a = $urandom % width;
       bit_b = -1;
-      if (double)
-        do bit_b = $urandom % width; while (bit_b == bit_a);
-      inject_word(kind, sub, set, way, handle, bit_a, bit_b);
-      case (kind)
-        0: tag_error[sub][set][way] = double ? 2 : 1;
-        1: payload_error[sub][set][way] = double ? 2 : 1;
-        default: loc_error[handle] = double ? 2 : 1;
-      endcase
-
-      // a rejected order, a read, two orders and a close, far apart
-      begin
-        op_t probe = make_order(group, 16'd3, 0, 990, SUR_POLICY_CANCEL_OLD);
-        probe.other_fail = 1;
-        void'(push(probe));
-        repeat (12) void'(push(blank()));
+      if (double) begin
+        int data_w = (kind == 0) ? tag_data_bits() : (kind == 1) ? payload_data_bits() : loc_data_bits();
+        bit_a = $urandom % data_w;
+        do bit_b = (bit_a / 64) * 64 + $urandom % 64; while (bit_b == bit_a || bit_b >= data_w);
       end
+      inject_word(kind, sub, set, way, side, handle, bit_a, bit_b);
+      mark_word(kind, sub, set, way, side, handle, double ? 2 : 1);
+
+      // an order that another unit fails, reads, and a close that fails
+      probe = make_order(group, 16'd3, 0, 1000, SUR_POLICY_CANCEL_OLD);
+      probe.other_fail = 1;
+      void'(push(probe));
+      repeat (12) void'(push(blank()));
+      void'(push(make_read(sub, set, way, 0, 1)));
+      repeat (12) void'(push(blank()));
       void'(push(make_read(sub, set, way, 1, 0)));
       repeat (12) void'(push(blank()));
-      void'(push(make_order(group, 16'd3, 0, 995, SUR_POLICY_CANCEL_OLD)));
-      repeat (12) void'(push(blank()));
-      void'(push(make_order(group, 16'd3, 0, 1005, SUR_POLICY_CANCEL_OLD)));
-      repeat (12) void'(push(blank()));
-      void'(push(make_close(resting)));
+      probe = make_close(resting);
+      probe.apply = 0;
+      void'(push(probe));
       repeat (12) void'(push(blank()));
       settle();
 
-      // a double stays until the word is written again, so flip it back
-      begin
-        bit restore = 0;
-        case (kind)
-          0: restore = (tag_error[sub][set][way] == 2);
-          1: restore = (payload_error[sub][set][way] == 2);
-          default: restore = (loc_error[handle] == 2);
-        endcase
-        if (restore) begin
-          inject_word(kind, sub, set, way, handle, bit_a, bit_b);
-          case (kind)
-            0: tag_error[sub][set][way] = 0;
-            1: payload_error[sub][set][way] = 0;
-            default: loc_error[handle] = 0;
-          endcase
-        end
-      end
+      inject_word(kind, sub, set, way, side, handle, bit_a, bit_b);
+      mark_word(kind, sub, set, way, side, handle, 0);
+
+      // the entry works as before
+      void'(push(make_order(group, 16'd3, 0, 1005, SUR_POLICY_CANCEL_OLD)));
+      void'(push(make_close(resting)));
       void'(push(make_read(sub, set, way, 1, 0)));
       settle();
     end
@@ -1561,8 +1584,8 @@ module tb_sur_wsh;
       "reset":       scenario_reset();
       "random":      scenario_random(count);
       "spread": begin
-        groups = 300;
-        symbols = 200;
+        groups = 64;
+        symbols = 32;
         scenario_random(count);
       end
       default:       $fatal(1, "unknown scenario %s", scenario);

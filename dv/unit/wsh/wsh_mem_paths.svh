@@ -1,6 +1,6 @@
 // Tables of the unit under test for error injection
 
-  // tag tables, one per sub-table and way
+  // one tag table per sub-table and way, addressed by set
   task automatic inject_tag(int sub, int set, int way, int bit_a, int bit_b);
     case (sub * WAYS + way)
       0:  dut.u_tags.gen_way[0].u_tbl.inject(set, bit_a, bit_b);
@@ -26,20 +26,37 @@
     return dut.u_tags.gen_way[0].u_tbl.WORD_W;
   endfunction
 
-  // payload words, one per sub-table, set and way
-  task automatic inject_payload(int sub, int set, int way, int bit_a, int bit_b);
-    dut.u_payload.inject((sub * WASH_SETS + set) * WAYS + way, bit_a, bit_b);
+  function automatic int tag_data_bits();
+    return dut.u_tags.gen_way[0].u_tbl.DATA_W;
+  endfunction
+
+  // slots in one table per sub-table and side, addressed by set and way
+  task automatic inject_payload(int sub, int set, int way, int side, int bit_a, int bit_b);
+    case (sub * 2 + side)
+      0: dut.gen_pay[0].u_tbl.inject(set * WAYS + way, bit_a, bit_b);
+      1: dut.gen_pay[1].u_tbl.inject(set * WAYS + way, bit_a, bit_b);
+      2: dut.gen_pay[2].u_tbl.inject(set * WAYS + way, bit_a, bit_b);
+      default: dut.gen_pay[3].u_tbl.inject(set * WAYS + way, bit_a, bit_b);
+    endcase
   endtask
 
   function automatic int payload_word_bits();
-    return dut.u_payload.WORD_W;
+    return dut.gen_pay[0].u_tbl.WORD_W;
+  endfunction
+
+  function automatic int payload_data_bits();
+    return dut.gen_pay[0].u_tbl.DATA_W;
   endfunction
 
   // WASH_LOC words by handle
   task automatic inject_loc(int handle, int bit_a, int bit_b);
-    dut.u_loc.inject(handle, bit_a, bit_b);
+    dut.u_loc.u_tbl.inject(handle, bit_a, bit_b);
   endtask
 
   function automatic int loc_word_bits();
-    return dut.u_loc.WORD_W;
+    return dut.u_loc.u_tbl.WORD_W;
+  endfunction
+
+  function automatic int loc_data_bits();
+    return dut.u_loc.u_tbl.DATA_W;
   endfunction

@@ -1,0 +1,94 @@
+# sur_wsh unit tests
+
+TESTS += wsh_side_full
+wsh_side_full_FILES := dv/unit/wsh/wsh.f
+wsh_side_full_TOP := tb_sur_wsh
+wsh_side_full_C :=
+wsh_side_full_ARGS := +scenario=side_full
+wsh_side_full_SEEDS := 1
+
+TESTS += wsh_set_full
+wsh_set_full_FILES := dv/unit/wsh/wsh.f
+wsh_set_full_TOP := tb_sur_wsh
+wsh_set_full_C :=
+wsh_set_full_ARGS := +scenario=set_full
+wsh_set_full_SEEDS := 1
+
+TESTS += wsh_same_key
+wsh_same_key_FILES := dv/unit/wsh/wsh.f
+wsh_same_key_TOP := tb_sur_wsh
+wsh_same_key_C :=
+wsh_same_key_ARGS := +scenario=same_key
+wsh_same_key_SEEDS := 1
+
+TESTS += wsh_equal_price
+wsh_equal_price_FILES := dv/unit/wsh/wsh.f
+wsh_equal_price_TOP := tb_sur_wsh
+wsh_equal_price_C :=
+wsh_equal_price_ARGS := +scenario=equal_price
+wsh_equal_price_SEEDS := 1
+
+TESTS += wsh_market
+wsh_market_FILES := dv/unit/wsh/wsh.f
+wsh_market_TOP := tb_sur_wsh
+wsh_market_C :=
+wsh_market_ARGS := +scenario=market
+wsh_market_SEEDS := 1
+
+TESTS += wsh_policy
+wsh_policy_FILES := dv/unit/wsh/wsh.f
+wsh_policy_TOP := tb_sur_wsh
+wsh_policy_C :=
+wsh_policy_ARGS := +scenario=policy
+wsh_policy_SEEDS := 1
+
+TESTS += wsh_pending
+wsh_pending_FILES := dv/unit/wsh/wsh.f
+wsh_pending_TOP := tb_sur_wsh
+wsh_pending_C :=
+wsh_pending_ARGS := +scenario=pending
+wsh_pending_SEEDS := 1
+
+TESTS += wsh_close
+wsh_close_FILES := dv/unit/wsh/wsh.f
+wsh_close_TOP := tb_sur_wsh
+wsh_close_C :=
+wsh_close_ARGS := +scenario=close
+wsh_close_SEEDS := 1
+
+TESTS += wsh_entry
+wsh_entry_FILES := dv/unit/wsh/wsh.f
+wsh_entry_TOP := tb_sur_wsh
+wsh_entry_C :=
+wsh_entry_ARGS := +scenario=entry
+wsh_entry_SEEDS := 1
+
+TESTS += wsh_ecc
+wsh_ecc_FILES := dv/unit/wsh/wsh.f
+wsh_ecc_TOP := tb_sur_wsh
+wsh_ecc_C :=
+wsh_ecc_ARGS := +scenario=ecc
+wsh_ecc_SEEDS := 1
+
+TESTS += wsh_reset
+wsh_reset_FILES := dv/unit/wsh/wsh.f
+wsh_reset_TOP := tb_sur_wsh
+wsh_reset_C :=
+wsh_reset_ARGS := +scenario=reset
+wsh_reset_SEEDS := 1
+
+# random mix on 16 sets for hazards
+TESTS += wsh_random
+wsh_random_FILES := dv/unit/wsh/wsh.f
+wsh_random_TOP := tb_sur_wsh
+wsh_random_C :=
+wsh_random_ARGS := +scenario=random +count=8000
+wsh_random_SEEDS := 1 2 3
+
+# full-size tables, many groups and symbols
+TESTS += wsh_full_size
+wsh_full_size_FILES := dv/unit/wsh/wsh_full.f
+wsh_full_size_TOP := tb_sur_wsh
+wsh_full_size_C :=
+wsh_full_size_ARGS := +scenario=spread +count=8000
+wsh_full_size_SEEDS := 1
