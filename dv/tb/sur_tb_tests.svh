@@ -643,7 +643,7 @@ class sur_traffic;
   bit        running;
   int        pair_count[bit [25:0]];
   int        corrupt_seen[8];
-  int        control_seen[10];
+  int        control_seen[11];
   bit        spare_replacements;
 
   function new(sur_env env, sur_test owner);
@@ -653,7 +653,7 @@ class sur_traffic;
     cancel_pct  = 10;
     replace_pct = 10;
     market_pct  = 8;
-    cross_pct   = 0;
+    cross_pct   = 5;
     control     = 1'b1;
     control_gap = 400;
     void'($value$plusargs("corrupt_pct=%d", corrupt_pct));
@@ -681,8 +681,9 @@ class sur_traffic;
   task setup(int accounts, int groups, int limits, int symbols);
     int ids[int];
     env.axil.max_delay = 0;
+    // every wash policy and value 3, so that crossing orders send gate cancels too
     for (int g = 1; g <= groups; g++)
-      env.put_group(g, SUR_POLICY_REJECT_NEW);
+      env.put_group(g, g % 4);
     for (int l = 1; l <= limits; l++) begin
       env.put_limit(random_limit(l));
       limit_ids.push_back(l);
@@ -922,7 +923,7 @@ class sur_traffic;
       repeat ($urandom_range(control_gap, control_gap / 4)) @(posedge env.vif.clk);
       if (!running)
         break;
-      op = $urandom_range(9);
+      op = $urandom_range(10);
       control_seen[op]++;
       case (op)
         0, 1: env.put_limit(random_limit(limit_ids[$urandom_range(limit_ids.size() - 1)]));
@@ -942,7 +943,20 @@ class sur_traffic;
                           symbol_ids[$urandom_range(symbol_ids.size() - 1)]);
         7: env.table_read(SUR_TID_ORDER, $urandom_range(env.model.accepted > 0 ? env.model.accepted : 1), cmd);
         8: env.table_read(SUR_TID_LOCK, account_ids[$urandom_range(account_ids.size() - 1)], cmd);
-        default: env.table_read(SUR_TID_SYMBOL, symbol_ids[$urandom_range(symbol_ids.size() - 1)], cmd);
+        9: env.table_read(SUR_TID_SYMBOL, symbol_ids[$urandom_range(symbol_ids.size() - 1)], cmd);
+        default: begin
+          bit [25:0]     key;
+          sur_wash_entry went;
+          key = env.model.wash_key(group_of(account_ids[$urandom_range(account_ids.size() - 1)]),
+                                   symbol_ids[$urandom_range(symbol_ids.size() - 1)]);
+          if (env.model.wash.exists(key)) begin
+            went = env.model.wash[key];
+            env.table_read(SUR_TID_WASH, 16'(went.sub << 15 | went.set), cmd, 8'(went.way | $urandom_range(31) << 3));
+          end else begin
+            env.table_read(SUR_TID_WASH, 16'($urandom_range(1) << 15 | $urandom_range(4095)), cmd,
+                           8'($urandom_range(255)));
+          end
+        end
       endcase
     end
   endtask
@@ -951,9 +965,9 @@ class sur_traffic;
     $display("corrupted packets by kind (flip, truncated, truncated+good, too long, CRC, field, tuser, sequence): %0d %0d %0d %0d %0d %0d %0d %0d",
              corrupt_seen[0], corrupt_seen[1], corrupt_seen[2], corrupt_seen[3], corrupt_seen[4], corrupt_seen[5],
              corrupt_seen[6], corrupt_seen[7]);
-    $display("table commands during traffic (limit, account, symbol, exposure, position, order, lock, symbol read): %0d %0d %0d %0d %0d %0d %0d %0d",
+    $display("table commands during traffic (limit, account, symbol, exposure, position, order, lock, symbol read, wash read): %0d %0d %0d %0d %0d %0d %0d %0d %0d",
              control_seen[0] + control_seen[1], control_seen[2], control_seen[3], control_seen[4] + control_seen[5],
-             control_seen[6], control_seen[7], control_seen[8], control_seen[9]);
+             control_seen[6], control_seen[7], control_seen[8], control_seen[9], control_seen[10]);
   endfunction
 endclass
 
@@ -1025,6 +1039,7 @@ class sur_test_throughput extends sur_test;
   task body();
     longint first;
     longint span;
+    int     forwarded;
     env.reset();
     env.wait_init();
     env.put_group(1, SUR_POLICY_REJECT_NEW);
@@ -1051,6 +1066,14 @@ class sur_test_throughput extends sur_test;
       error($sformatf("ingress stalled in %0d cycles while both outputs were ready", env.mon.stalled));
     if (env.sb.latency_min != SUR_VERDICT_CYCLE || env.sb.latency_max != SUR_VERDICT_CYCLE)
       error($sformatf("verdict latency from %0d to %0d cycles", env.sb.latency_min, env.sb.latency_max));
+    // every order is a buy of one group, so each symbol takes 16 and rejects the rest as WASH_SIDE_FULL
+    forwarded = 0;
+    for (int s = 0; s < symbols; s++)
+      forwarded += (orders - s + symbols - 1) / symbols < 16 ? (orders - s + symbols - 1) / symbols : 16;
+    if (env.sb.reason_seen[SUR_RSN_NONE] != forwarded ||
+        env.sb.reason_seen[SUR_RSN_WASH_SIDE_FULL] != orders - forwarded)
+      error($sformatf("%0d forwarded and %0d WASH_SIDE_FULL, expected %0d and %0d", env.sb.reason_seen[SUR_RSN_NONE],
+                      env.sb.reason_seen[SUR_RSN_WASH_SIDE_FULL], forwarded, orders - forwarded));
     env.check_exposures();
     read_position(1, 100);
     env.check_registers();
