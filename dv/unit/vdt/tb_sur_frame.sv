@@ -253,6 +253,7 @@ module tb_sur_frame;
   int unsigned fail_percent;
   int unsigned cancel_percent;
   int unsigned cancel_slots;
+  int unsigned cancel_mix;
   bit          entries_only;
   bit          strict;
   bit          ready_watch;
@@ -955,7 +956,6 @@ module tb_sur_frame;
   endtask
 
   int unsigned packets;
-  int unsigned cancel_mix;
 
   initial begin
     if (!$value$plusargs("packets=%d", packets))
