@@ -152,59 +152,6 @@ module sur_wsh #(
 
   localparam ERR_SOURCES = 4;
 
-  // lowest wash reason of an order on one view of its entry
-  function [SUR_REASON_W-1:0] wash_reason;
-    input applies;
-    input dbe;
-    input found;
-    input [TAGS-1:0] taken;
-    input [SIDE_SLOTS-1:0] own_valid;
-    input [SIDE_SLOTS-1:0] crossing;
-    input [SIDE_SLOTS-1:0] opp_pending;
-    input [SUR_POLICY_W-1:0] policy;
-    begin
-      wash_reason = SUR_RSN_NONE;
-      if (!applies) wash_reason = SUR_RSN_NONE;
-      else if (dbe) wash_reason = SUR_RSN_ECC;
-      else if (!found && (&taken)) wash_reason = SUR_RSN_WASH_SET_FULL;
-      else if (found && (&own_valid)) wash_reason = SUR_RSN_WASH_SIDE_FULL;
-      else if (|(crossing & opp_pending)) wash_reason = SUR_RSN_WASH_PENDING;
-      else if ((|crossing) && (policy != SUR_POLICY_CANCEL_OLD)) wash_reason = SUR_RSN_WASH_CROSS;
-      else if (|crossing) wash_reason = SUR_RSN_WASH_RETRY;
-    end
-  endfunction
-
-  function sends_cancels;
-    input [SUR_REASON_W-1:0] reason;
-    input [SUR_POLICY_W-1:0] policy;
-    sends_cancels = (reason == SUR_RSN_WASH_RETRY) || ((reason == SUR_RSN_WASH_CROSS) && (policy == SUR_POLICY_BOTH));
-  endfunction
-
-  function [SIDE_SLOTS-1:0] lowest_clear16;
-    input [SIDE_SLOTS-1:0] taken;
-    integer i;
-    begin
-      lowest_clear16 = {SIDE_SLOTS{1'b0}};
-      for (i = SIDE_SLOTS - 1; i >= 0; i = i - 1) begin
-        if (!taken[i]) begin
-          lowest_clear16    = {SIDE_SLOTS{1'b0}};
-          lowest_clear16[i] = 1'b1;
-        end
-      end
-    end
-  endfunction
-
-  function [WAY_W-1:0] lowest_free_way;
-    input [WAYS-1:0] taken;
-    integer i;
-    begin
-      lowest_free_way = {WAY_W{1'b0}};
-      for (i = WAYS - 1; i >= 0; i = i - 1) begin
-        if (!taken[i]) lowest_free_way = i[WAY_W-1:0];
-      end
-    end
-  endfunction
-
   function [WAY_W-1:0] way_of;
     input [WAYS-1:0] onehot;
     integer i;
@@ -212,52 +159,6 @@ module sur_wsh #(
       way_of = {WAY_W{1'b0}};
       for (i = 0; i < WAYS; i = i + 1) begin
         if (onehot[i]) way_of = way_of | i[WAY_W-1:0];
-      end
-    end
-  endfunction
-
-  function [3:0] ways_taken;
-    input [WAYS-1:0] taken;
-    integer i;
-    begin
-      ways_taken = 4'd0;
-      for (i = 0; i < WAYS; i = i + 1) begin
-        ways_taken = ways_taken + {3'd0, taken[i]};
-      end
-    end
-  endfunction
-
-  function [SLOTS-1:0] valid_bits;
-    input [WORD_W-1:0] word;
-    integer i;
-    begin
-      valid_bits = {SLOTS{1'b0}};
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        valid_bits[i] = word[i*SUR_WS_W+SUR_WS_VALID];
-      end
-    end
-  endfunction
-
-  function [SLOTS-1:0] pending_bits;
-    input [WORD_W-1:0] word;
-    integer i;
-    begin
-      pending_bits = {SLOTS{1'b0}};
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        pending_bits[i] = word[i*SUR_WS_W+SUR_WS_PENDING];
-      end
-    end
-  endfunction
-
-  // slots that hold the order of a handle
-  function [SLOTS-1:0] handle_bits;
-    input [WORD_W-1:0] word;
-    input [SUR_HANDLE_W-1:0] handle;
-    integer i;
-    begin
-      handle_bits = {SLOTS{1'b0}};
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        handle_bits[i] = (word[i*SUR_WS_W+SUR_WS_TOKEN+:SUR_HANDLE_W] == handle);
       end
     end
   endfunction
@@ -383,36 +284,15 @@ module sur_wsh #(
   wire [                       2:0] view_sbe;
   wire [                       2:0] view_dbe;
 
-  // P9 checks
-  wire [            SIDE_SLOTS-1:0] m9_own_valid;
-  wire [            SIDE_SLOTS-1:0] m9_opp_valid;
-  wire [            SIDE_SLOTS-1:0] m9_opp_pending;
-  wire [            SIDE_SLOTS-1:0] m9_cross;
 
-  // P10 registers
-  reg  [          SUR_REASON_W-1:0] d10_reason_a;
-  reg  [          SUR_REASON_W-1:0] d10_reason_b;
-  reg                               d10_cancel_a;
-  reg                               d10_cancel_b;
-  reg                               d10_dbe;
-  reg  [            SIDE_SLOTS-1:0] d10_cross;
 
-  // P11 registers
-  reg  [                 SLOTS-1:0] w11_ins;
-  reg  [                 SLOTS-1:0] w11_mark;
-  reg  [                 SLOTS-1:0] w11_hold;
-  reg                               w11_create;
-  reg                               w11_last;
-  reg                               w11_close;
-  reg                               w11_unmark;
-  reg  [                 FOC_W-1:0] w11_focus;
 
   // commit bus at P11
   wire                              bus_tag_we;
   wire [                 TAG_W-1:0] bus_tag_word;
   wire                              bus_pay_we;
   wire [                 FOC_W-1:0] bus_focus;
-  reg  [                WORD_W-1:0] bus_pay_word;
+  wire [                WORD_W-1:0] bus_pay_word;
   wire                              bus_loc_we;
   wire [          SUR_HANDLE_W-1:0] bus_loc_handle;
   wire [        SUR_WASH_LOC_W-1:0] bus_loc_word;
@@ -831,194 +711,75 @@ module sur_wsh #(
   end
 
   // ---------------------------------------------------------------------
-  // P9: checks on the merged view, without and with the event at P10
+  // P9 to P11: decision and commit
   // ---------------------------------------------------------------------
 
   wire [OP_W-1:0] op9 = cur_op[ST_CHECK*OP_W+:OP_W];
   wire [OP_W-1:0] op10 = cur_op[ST_DECIDE*OP_W+:OP_W];
-  wire [TAGS-1:0] taken9 = nxt_taken[ST_CHECK*TAGS+:TAGS];
-  wire [FOC_W-1:0] focus9 = nxt_focus[ST_CHECK*FOC_W+:FOC_W];
-  wire found9 = nxt_fvalid[ST_CHECK];
-  wire [FOC_W-1:0] focus10 = nxt_focus[ST_DECIDE*FOC_W+:FOC_W];
-  wire found10 = nxt_fvalid[ST_DECIDE];
+  wire [OP_W-1:0] op11 = cur_op[ST_LAST*OP_W+:OP_W];
   wire applies9 = op9[OP_ORDER] & op9[OP_KNOWN];
-  wire dbe9 = applies9 & ((|nxt_tdbe[ST_CHECK*TAGS+:TAGS]) | (found9 & view_dbe[1]));
-
-  sur_wsh_match u_match (
-      .word       (view9),
-      .sell       (op9[OP_SELL]),
-      .market     (op9[OP_MARKET]),
-      .price      (op9[OP_PRICE+:SUR_WS_PRICE_W]),
-      .own_valid  (m9_own_valid),
-      .opp_valid  (m9_opp_valid),
-      .opp_pending(m9_opp_pending),
-      .crossing   (m9_cross)
-  );
-
-  // The event at P10: its slot, and whether freeing it empties the entry. The
-  // slot is looked up on the view after the commit at P11, so an event right
-  // behind the order it closes finds the order's slot.
-  wire [SLOTS-1:0] valid10 = valid_bits(view10);
-  wire [SLOTS-1:0] pending10 = pending_bits(view10);
-  wire [SLOTS-1:0] hold10 = valid10 & handle_bits(view10, op10[OP_HANDLE+:SUR_HANDLE_W]);
-  wire last10 = (|hold10) & ~(|(valid10 & ~hold10));
-  wire event10 = op10[OP_EVENT] & found10;
-  wire same9 = event10 & found9 & (focus10 == focus9);
-  wire close9 = same9 & wot_close_p10;
-  wire clear9 = same9 & (wot_close_p10 | wot_unmark_p10);
-  wire remove9 = event10 & wot_close_p10 & last10;
-  wire [SIDE_SLOTS-1:0] hold_own = op9[OP_SELL] ? hold10[SLOTS-1:SIDE_SLOTS] : hold10[SIDE_SLOTS-1:0];
-  wire [SIDE_SLOTS-1:0] hold_opp = op9[OP_SELL] ? hold10[SIDE_SLOTS-1:0] : hold10[SLOTS-1:SIDE_SLOTS];
-  wire [SIDE_SLOTS-1:0] own_valid_b = m9_own_valid & ~({SIDE_SLOTS{close9}} & hold_own);
-  wire [SIDE_SLOTS-1:0] opp_valid_b = m9_opp_valid & ~({SIDE_SLOTS{close9}} & hold_opp);
-  wire [SIDE_SLOTS-1:0] opp_pending_b = m9_opp_pending & ~({SIDE_SLOTS{clear9}} & hold_opp);
-  wire [SIDE_SLOTS-1:0] cross_b = m9_cross & opp_valid_b;
-  wire found9_b = found9 & ~(remove9 & same9);
-  wire [TAGS-1:0] freed9;
-
-  generate
-    for (g = 0; g < TAGS; g = g + 1) begin : gen_freed
-      localparam SUB = g / WAYS;
-      localparam WAY = g % WAYS;
-      localparam [0:0] SUB_CODE = SUB[0];
-      localparam [WAY_W-1:0] WAY_CODE = WAY[WAY_W-1:0];
-      assign freed9[g] = remove9 & (focus10[FOC_SUB] == SUB_CODE) & (focus10[FOC_WAY+:WAY_W] == WAY_CODE)
-                       & (focus10[FOC_SET+:SET_W] == ((g < WAYS) ? op9[OP_SET0+:SET_W] : op9[OP_SET1+:SET_W]));
-    end
-  endgenerate
-
-  wire [SUR_REASON_W-1:0] reason9_a = wash_reason(
-      applies9, dbe9, found9, taken9, m9_own_valid, m9_cross, m9_opp_pending, op9[OP_POLICY+:SUR_POLICY_W]
-  );
-  wire [SUR_REASON_W-1:0] reason9_b = wash_reason(
-      applies9, dbe9, found9_b, taken9 & ~freed9, own_valid_b, cross_b, opp_pending_b, op9[OP_POLICY+:SUR_POLICY_W]
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      d10_reason_a <= SUR_RSN_NONE;
-      d10_reason_b <= SUR_RSN_NONE;
-      d10_cancel_a <= 1'b0;
-      d10_cancel_b <= 1'b0;
-      d10_dbe      <= 1'b0;
-      d10_cross    <= {SIDE_SLOTS{1'b0}};
-    end else begin
-      d10_reason_a <= reason9_a;
-      d10_reason_b <= reason9_b;
-      d10_cancel_a <= sends_cancels(reason9_a, op9[OP_POLICY+:SUR_POLICY_W]);
-      d10_cancel_b <= sends_cancels(reason9_b, op9[OP_POLICY+:SUR_POLICY_W]);
-      d10_dbe      <= dbe9;
-      d10_cross    <= {SIDE_SLOTS{applies9}} & m9_cross;
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // P10: decision, and the writes of P11 on the view after the commit ahead
-  // ---------------------------------------------------------------------
-
+  wire found9 = nxt_fvalid[ST_CHECK];
   wire applies10 = op10[OP_ORDER] & op10[OP_KNOWN];
   wire used10 = op10[OP_EVENT] & (wot_close_p10 | wot_unmark_p10);
   wire event_dbe10 = used10 & ((op10[OP_HANDLE_OK] & cur_ldbe[ST_DECIDE]) | (cur_fvalid[ST_DECIDE] & pw_dbe[1]));
+  wire order_dbe10;
 
-  assign wsh_reason_p10 = vdt_commit_p11 ? d10_reason_b : d10_reason_a;
-  assign wsh_fail_p10   = vdt_commit_p11 ? (d10_reason_b != SUR_RSN_NONE) : (d10_reason_a != SUR_RSN_NONE);
-  assign wsh_cancel_p10 = vdt_commit_p11 ? d10_cancel_b : d10_cancel_a;
-  assign wsh_dbe_p10    = (applies10 & d10_dbe) | event_dbe10;
+  sur_wsh_decide #(
+      .WASH_SETS(WASH_SETS)
+  ) u_decide (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .check_order         (applies9),
+      .check_sell          (op9[OP_SELL]),
+      .check_market        (op9[OP_MARKET]),
+      .check_price         (op9[OP_PRICE+:SUR_WS_PRICE_W]),
+      .check_policy        (op9[OP_POLICY+:SUR_POLICY_W]),
+      .check_dbe           (applies9 & ((|nxt_tdbe[ST_CHECK*TAGS+:TAGS]) | (found9 & view_dbe[1]))),
+      .check_found         (found9),
+      .check_focus         (nxt_focus[ST_CHECK*FOC_W+:FOC_W]),
+      .check_set0          (op9[OP_SET0+:SET_W]),
+      .check_set1          (op9[OP_SET1+:SET_W]),
+      .check_taken         (nxt_taken[ST_CHECK*TAGS+:TAGS]),
+      .check_word          (view9),
+      .decide_order        (applies10),
+      .decide_event        (op10[OP_EVENT]),
+      .decide_sell         (op10[OP_SELL]),
+      .decide_handle       (op10[OP_HANDLE+:SUR_HANDLE_W]),
+      .decide_found        (nxt_fvalid[ST_DECIDE]),
+      .decide_focus        (nxt_focus[ST_DECIDE*FOC_W+:FOC_W]),
+      .decide_set0         (op10[OP_SET0+:SET_W]),
+      .decide_set1         (op10[OP_SET1+:SET_W]),
+      .decide_taken        (nxt_taken[ST_DECIDE*TAGS+:TAGS]),
+      .decide_word         (view10),
+      .commit_order        (op11[OP_ORDER] & op11[OP_KNOWN]),
+      .commit_sell         (op11[OP_SELL]),
+      .commit_market       (op11[OP_MARKET]),
+      .commit_session      (op11[OP_SESSION+:SUR_SESSION_W]),
+      .commit_price        (op11[OP_PRICE+:SUR_WS_PRICE_W]),
+      .commit_key          (op11[OP_SYMBOL+:KEY_W]),
+      .commit_word         (pw11),
+      .wot_token_p11       (wot_token_p11),
+      .wot_close_p10       (wot_close_p10),
+      .wot_unmark_p10      (wot_unmark_p10),
+      .vdt_commit_p11      (vdt_commit_p11),
+      .vdt_mark_p11        (vdt_mark_p11),
+      .wsh_fail_p10        (wsh_fail_p10),
+      .wsh_reason_p10      (wsh_reason_p10),
+      .wsh_cancel_p10      (wsh_cancel_p10),
+      .order_dbe_p10       (order_dbe10),
+      .wsh_cancel_mask_p11 (wsh_cancel_mask_p11),
+      .wsh_cancel_slots_p11(wsh_cancel_slots_p11),
+      .bus_tag_we          (bus_tag_we),
+      .bus_tag_word        (bus_tag_word),
+      .bus_pay_we          (bus_pay_we),
+      .bus_pay_word        (bus_pay_word),
+      .bus_focus           (bus_focus),
+      .bus_loc_we          (bus_loc_we),
+      .bus_loc_handle      (bus_loc_handle),
+      .bus_loc_word        (bus_loc_word)
+  );
 
-  wire [TAGS-1:0] taken10 = nxt_taken[ST_DECIDE*TAGS+:TAGS];
-  wire [SIDE_SLOTS-1:0] own10 = op10[OP_SELL] ? valid10[SLOTS-1:SIDE_SLOTS] : valid10[SIDE_SLOTS-1:0];
-  wire [SIDE_SLOTS-1:0] opp_free10 = op10[OP_SELL] ? (valid10[SIDE_SLOTS-1:0] & ~pending10[SIDE_SLOTS-1:0])
-                                                   : (valid10[SLOTS-1:SIDE_SLOTS] & ~pending10[SLOTS-1:SIDE_SLOTS]);
-  wire [SIDE_SLOTS-1:0] ins10 = lowest_clear16(own10);
-  wire [SIDE_SLOTS-1:0] mark10 = d10_cross & opp_free10;
-  wire create_sub10 = (ways_taken(taken10[TAGS-1:WAYS]) < ways_taken(taken10[WAYS-1:0]));
-  wire [FOC_W-1:0] create_focus10 = {
-    create_sub10,
-    create_sub10 ? op10[OP_SET1+:SET_W] : op10[OP_SET0+:SET_W],
-    lowest_free_way(create_sub10 ? taken10[TAGS-1:WAYS] : taken10[WAYS-1:0])
-  };
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w11_ins    <= {SLOTS{1'b0}};
-      w11_mark   <= {SLOTS{1'b0}};
-      w11_hold   <= {SLOTS{1'b0}};
-      w11_create <= 1'b0;
-      w11_last   <= 1'b0;
-      w11_close  <= 1'b0;
-      w11_unmark <= 1'b0;
-      w11_focus  <= {FOC_W{1'b0}};
-    end else begin
-      w11_ins    <= {SLOTS{applies10}} & (op10[OP_SELL] ? {ins10, {SIDE_SLOTS{1'b0}}} : {{SIDE_SLOTS{1'b0}}, ins10});
-      w11_mark   <= {SLOTS{applies10}} & (op10[OP_SELL] ? {{SIDE_SLOTS{1'b0}}, mark10} : {mark10, {SIDE_SLOTS{1'b0}}});
-      w11_hold   <= {SLOTS{event10}} & hold10;
-      w11_create <= applies10 & ~found10;
-      w11_last   <= last10;
-      w11_close  <= op10[OP_EVENT] & wot_close_p10;
-      w11_unmark <= op10[OP_EVENT] & wot_unmark_p10;
-      w11_focus  <= (applies10 & ~found10) ? create_focus10 : focus10;
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // P11: commit
-  // ---------------------------------------------------------------------
-
-  wire [OP_W-1:0] op11 = cur_op[ST_LAST*OP_W+:OP_W];
-  wire insert11 = vdt_commit_p11 & op11[OP_ORDER] & op11[OP_KNOWN];
-  wire mark11 = vdt_mark_p11 & op11[OP_ORDER] & op11[OP_KNOWN];
-  wire free11 = vdt_commit_p11 & w11_close;
-  wire unmark11 = vdt_commit_p11 & w11_unmark;
-  wire [SLOTS-1:0] pending11 = pending_bits(pw11);
-  wire [SUR_WS_W-1:0] new_slot11;
-
-  assign new_slot11[SUR_WS_VALID]                  = 1'b1;
-  assign new_slot11[SUR_WS_PENDING]                = 1'b0;
-  assign new_slot11[SUR_WS_MARKET]                 = op11[OP_MARKET];
-  assign new_slot11[SUR_WS_SESSION+:SUR_SESSION_W] = op11[OP_SESSION+:SUR_SESSION_W];
-  assign new_slot11[SUR_WS_TOKEN+:SUR_TOKEN_W]     = wot_token_p11;
-  assign new_slot11[SUR_WS_PRICE+:SUR_WS_PRICE_W]  = op11[OP_PRICE+:SUR_WS_PRICE_W];
-
-  integer slot_index;
-
-  always @* begin
-    bus_pay_word = pw11;
-    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
-      if (insert11 && w11_ins[slot_index]) begin
-        bus_pay_word[slot_index*SUR_WS_W+:SUR_WS_W] = new_slot11;
-      end else begin
-        bus_pay_word[slot_index*SUR_WS_W+SUR_WS_VALID] = pw11[slot_index*SUR_WS_W+SUR_WS_VALID]
-                                                       & ~(free11 & w11_hold[slot_index]);
-        bus_pay_word[slot_index*SUR_WS_W+SUR_WS_PENDING] = (pw11[slot_index*SUR_WS_W+SUR_WS_PENDING]
-                                                          | (mark11 & w11_mark[slot_index]))
-                                                         & ~(unmark11 & w11_hold[slot_index]);
-      end
-    end
-  end
-
-  assign bus_pay_we = insert11 | (mark11 & (|w11_mark)) | (free11 & (|w11_hold))
-                    | (unmark11 & (|(w11_hold & pending11)));
-  assign bus_focus = w11_focus;
-  assign bus_tag_we = (insert11 & w11_create) | (free11 & (|w11_hold) & w11_last);
-  assign bus_tag_word = {TAG_W{insert11}} & {op11[OP_SYMBOL+:KEY_W], 1'b1};
-  assign bus_loc_we = insert11;
-  assign bus_loc_handle = wot_token_p11[SUR_HANDLE_W-1:0];
-  assign bus_loc_word = {w11_focus[FOC_SUB], {LOC_PAD_W{1'b0}}, w11_focus[FOC_SET+:SET_W], w11_focus[FOC_WAY+:WAY_W]};
-
-  // gate cancels of the crossing slots on the opposite side
-  generate
-    for (g = 0; g < SIDE_SLOTS; g = g + 1) begin : gen_cancel
-      localparam BUY_SLOT = g;
-      localparam SELL_SLOT = SIDE_SLOTS + g;
-      // a gate cancel carries only the session and token
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [SUR_WS_W-1:0] slot = op11[OP_SELL] ? pw11[BUY_SLOT*SUR_WS_W+:SUR_WS_W] : pw11[SELL_SLOT*SUR_WS_W+:SUR_WS_W];
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign wsh_cancel_mask_p11[g] = op11[OP_SELL] ? w11_mark[BUY_SLOT] : w11_mark[SELL_SLOT];
-      assign wsh_cancel_slots_p11[g*SUR_GC_W+SUR_GC_TOKEN+:SUR_TOKEN_W] = slot[SUR_WS_TOKEN+:SUR_TOKEN_W];
-      assign wsh_cancel_slots_p11[g*SUR_GC_W+SUR_GC_SESSION+:SUR_SESSION_W] = slot[SUR_WS_SESSION+:SUR_SESSION_W];
-    end
-  endgenerate
+  assign wsh_dbe_p10 = order_dbe10 | event_dbe10;
 
   // WASH read answer
   wire [3:0] sel11 = {op11[OP_CTL_SUB], op11[OP_CTL_WAY+:WAY_W]};

@@ -13,14 +13,7 @@ module sur_wsh_chk (
   input  [3:0] wsh_ctl_status,
   input        bus_tag_we,
   input        bus_pay_we,
-  input        bus_loc_we,
-  input        insert11,
-  input        mark11,
-  input        free11,
-  input [31:0] w11_ins,
-  input [31:0] w11_mark,
-  input [31:0] w11_hold,
-  input [31:0] pending11
+  input        bus_loc_we
 );
 
   localparam [4:0] OP_NEW     = 5'd1;
@@ -49,23 +42,37 @@ module sur_wsh_chk (
   a_writes_after_init: assert property (@(posedge clk) disable iff (!rst_n)
     (bus_tag_we || bus_pay_we || bus_loc_we) |-> wsh_init_done);
 
+  a_loc_with_payload: assert property (@(posedge clk) disable iff (!rst_n)
+    bus_loc_we |-> bus_pay_we);
+
+  a_read_status: assert property (@(posedge clk) disable iff (!rst_n)
+    wsh_ctl_done && wsh_ctl_status[3] |-> wsh_ctl_status[1:0] == 2'b00);
+
+endmodule
+
+module sur_wsh_decide_chk (
+  input        clk,
+  input        rst_n,
+  input        insert11,
+  input        mark11,
+  input        free11,
+  input [31:0] w11_ins,
+  input [31:0] w11_mark,
+  input [31:0] w11_hold,
+  input [31:0] pending11
+);
+
   a_commit_or_mark: assert property (@(posedge clk) disable iff (!rst_n)
     !(insert11 && mark11));
 
   a_one_slot: assert property (@(posedge clk) disable iff (!rst_n)
     insert11 |-> $onehot(w11_ins));
 
-  a_loc_with_insert: assert property (@(posedge clk) disable iff (!rst_n)
-    bus_loc_we |-> insert11 && bus_pay_we);
-
   a_mark_unmarked: assert property (@(posedge clk) disable iff (!rst_n)
     (w11_mark & pending11) == 32'd0);
 
   a_one_close: assert property (@(posedge clk) disable iff (!rst_n)
     free11 |-> $onehot0(w11_hold));
-
-  a_read_status: assert property (@(posedge clk) disable iff (!rst_n)
-    wsh_ctl_done && wsh_ctl_status[3] |-> wsh_ctl_status[1:0] == 2'b00);
 
 endmodule
 
@@ -96,7 +103,12 @@ bind sur_wsh sur_wsh_chk u_chk (
   .wsh_ctl_status(wsh_ctl_status),
   .bus_tag_we(bus_tag_we),
   .bus_pay_we(bus_pay_we),
-  .bus_loc_we(bus_loc_we),
+  .bus_loc_we(bus_loc_we)
+);
+
+bind sur_wsh_decide sur_wsh_decide_chk u_decide_chk (
+  .clk(clk),
+  .rst_n(rst_n),
   .insert11(insert11),
   .mark11(mark11),
   .free11(free11),

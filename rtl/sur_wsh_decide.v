@@ -1,0 +1,436 @@
+// Decision and commit of the wash matcher, P9 to P11
+//
+// At P9 an order's reason is worked out twice on its merged view: as it is,
+// and with the close or unmark of the event at P10 applied. P10 picks one by
+// that event's commit and works out the slot to take, the way to create, the
+// slots to mark and the slot to free on the view after the commit at P11. P11
+// builds the words and issues every write of the operation.
+module sur_wsh_decide (
+  clk,
+  rst_n,
+  check_order,
+  check_sell,
+  check_market,
+  check_price,
+  check_policy,
+  check_dbe,
+  check_found,
+  check_focus,
+  check_set0,
+  check_set1,
+  check_taken,
+  check_word,
+  decide_order,
+  decide_event,
+  decide_sell,
+  decide_handle,
+  decide_found,
+  decide_focus,
+  decide_set0,
+  decide_set1,
+  decide_taken,
+  decide_word,
+  commit_order,
+  commit_sell,
+  commit_market,
+  commit_session,
+  commit_price,
+  commit_key,
+  commit_word,
+  wot_token_p11,
+  wot_close_p10,
+  wot_unmark_p10,
+  vdt_commit_p11,
+  vdt_mark_p11,
+  wsh_fail_p10,
+  wsh_reason_p10,
+  wsh_cancel_p10,
+  order_dbe_p10,
+  wsh_cancel_mask_p11,
+  wsh_cancel_slots_p11,
+  bus_tag_we,
+  bus_tag_word,
+  bus_pay_we,
+  bus_pay_word,
+  bus_focus,
+  bus_loc_we,
+  bus_loc_handle,
+  bus_loc_word
+);
+
+  `include "sur_defs.vh"
+
+  parameter WASH_SETS = 4096;
+
+  localparam SET_W = $clog2(WASH_SETS);
+  localparam WAYS = SUR_WASH_WAYS;
+  localparam WAY_W = SUR_WASH_WAY_W;
+  localparam TAGS = 2 * WAYS;
+  localparam SIDE_SLOTS = SUR_WASH_SLOTS;
+  localparam SLOTS = 2 * SIDE_SLOTS;
+  localparam WORD_W = SLOTS * SUR_WS_W;
+  localparam KEY_W = SUR_WASH_KEY_W;
+  localparam LOC_PAD_W = SUR_WASH_SET_W - SET_W;
+
+  // tag word
+  localparam TAG_W = 1 + KEY_W;
+
+  // place of an entry: sub-table, set and way
+  localparam FOC_WAY = 0;
+  localparam FOC_SET = FOC_WAY + WAY_W;
+  localparam FOC_SUB = FOC_SET + SET_W;
+  localparam FOC_W = FOC_SUB + 1;
+
+  input clk;
+  input rst_n;
+  input check_order;
+  input check_sell;
+  input check_market;
+  input [SUR_WS_PRICE_W-1:0] check_price;
+  input [SUR_POLICY_W-1:0] check_policy;
+  input check_dbe;
+  input check_found;
+  input [FOC_W-1:0] check_focus;
+  input [SET_W-1:0] check_set0;
+  input [SET_W-1:0] check_set1;
+  input [TAGS-1:0] check_taken;
+  input [WORD_W-1:0] check_word;
+  input decide_order;
+  input decide_event;
+  input decide_sell;
+  input [SUR_HANDLE_W-1:0] decide_handle;
+  input decide_found;
+  input [FOC_W-1:0] decide_focus;
+  input [SET_W-1:0] decide_set0;
+  input [SET_W-1:0] decide_set1;
+  input [TAGS-1:0] decide_taken;
+  input [WORD_W-1:0] decide_word;
+  input commit_order;
+  input commit_sell;
+  input commit_market;
+  input [SUR_SESSION_W-1:0] commit_session;
+  input [SUR_WS_PRICE_W-1:0] commit_price;
+  input [KEY_W-1:0] commit_key;
+  input [WORD_W-1:0] commit_word;
+  input [SUR_TOKEN_W-1:0] wot_token_p11;
+  input wot_close_p10;
+  input wot_unmark_p10;
+  input vdt_commit_p11;
+  input vdt_mark_p11;
+  output wsh_fail_p10;
+  output [SUR_REASON_W-1:0] wsh_reason_p10;
+  output wsh_cancel_p10;
+  output order_dbe_p10;
+  output [SIDE_SLOTS-1:0] wsh_cancel_mask_p11;
+  output [SIDE_SLOTS*SUR_GC_W-1:0] wsh_cancel_slots_p11;
+  output bus_tag_we;
+  output [TAG_W-1:0] bus_tag_word;
+  output bus_pay_we;
+  output [WORD_W-1:0] bus_pay_word;
+  output [FOC_W-1:0] bus_focus;
+  output bus_loc_we;
+  output [SUR_HANDLE_W-1:0] bus_loc_handle;
+  output [SUR_WASH_LOC_W-1:0] bus_loc_word;
+
+  // lowest wash reason of an order on one view of its entry
+  function [SUR_REASON_W-1:0] wash_reason;
+    input applies;
+    input dbe;
+    input found;
+    input [TAGS-1:0] taken;
+    input [SIDE_SLOTS-1:0] own_valid;
+    input [SIDE_SLOTS-1:0] crossing;
+    input [SIDE_SLOTS-1:0] opp_pending;
+    input [SUR_POLICY_W-1:0] policy;
+    begin
+      wash_reason = SUR_RSN_NONE;
+      if (!applies) wash_reason = SUR_RSN_NONE;
+      else if (dbe) wash_reason = SUR_RSN_ECC;
+      else if (!found && (&taken)) wash_reason = SUR_RSN_WASH_SET_FULL;
+      else if (found && (&own_valid)) wash_reason = SUR_RSN_WASH_SIDE_FULL;
+      else if (|(crossing & opp_pending)) wash_reason = SUR_RSN_WASH_PENDING;
+      else if ((|crossing) && (policy != SUR_POLICY_CANCEL_OLD)) wash_reason = SUR_RSN_WASH_CROSS;
+      else if (|crossing) wash_reason = SUR_RSN_WASH_RETRY;
+    end
+  endfunction
+
+  function sends_cancels;
+    input [SUR_REASON_W-1:0] reason;
+    input [SUR_POLICY_W-1:0] policy;
+    sends_cancels = (reason == SUR_RSN_WASH_RETRY) || ((reason == SUR_RSN_WASH_CROSS) && (policy == SUR_POLICY_BOTH));
+  endfunction
+
+  function [SIDE_SLOTS-1:0] lowest_clear16;
+    input [SIDE_SLOTS-1:0] taken;
+    integer i;
+    begin
+      lowest_clear16 = {SIDE_SLOTS{1'b0}};
+      for (i = SIDE_SLOTS - 1; i >= 0; i = i - 1) begin
+        if (!taken[i]) begin
+          lowest_clear16    = {SIDE_SLOTS{1'b0}};
+          lowest_clear16[i] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function [WAY_W-1:0] lowest_free_way;
+    input [WAYS-1:0] taken;
+    integer i;
+    begin
+      lowest_free_way = {WAY_W{1'b0}};
+      for (i = WAYS - 1; i >= 0; i = i - 1) begin
+        if (!taken[i]) lowest_free_way = i[WAY_W-1:0];
+      end
+    end
+  endfunction
+
+  function [3:0] ways_taken;
+    input [WAYS-1:0] taken;
+    integer i;
+    begin
+      ways_taken = 4'd0;
+      for (i = 0; i < WAYS; i = i + 1) begin
+        ways_taken = ways_taken + {3'd0, taken[i]};
+      end
+    end
+  endfunction
+
+  function [SLOTS-1:0] valid_bits;
+    input [WORD_W-1:0] word;
+    integer i;
+    begin
+      valid_bits = {SLOTS{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        valid_bits[i] = word[i*SUR_WS_W+SUR_WS_VALID];
+      end
+    end
+  endfunction
+
+  function [SLOTS-1:0] pending_bits;
+    input [WORD_W-1:0] word;
+    integer i;
+    begin
+      pending_bits = {SLOTS{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        pending_bits[i] = word[i*SUR_WS_W+SUR_WS_PENDING];
+      end
+    end
+  endfunction
+
+  // slots that hold the order of a handle
+  function [SLOTS-1:0] handle_bits;
+    input [WORD_W-1:0] word;
+    input [SUR_HANDLE_W-1:0] handle;
+    integer i;
+    begin
+      handle_bits = {SLOTS{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        handle_bits[i] = (word[i*SUR_WS_W+SUR_WS_TOKEN+:SUR_HANDLE_W] == handle);
+      end
+    end
+  endfunction
+
+  // P9 checks
+  wire [  SIDE_SLOTS-1:0] m9_own_valid;
+  wire [  SIDE_SLOTS-1:0] m9_opp_valid;
+  wire [  SIDE_SLOTS-1:0] m9_opp_pending;
+  wire [  SIDE_SLOTS-1:0] m9_cross;
+
+  // P10 registers
+  reg  [SUR_REASON_W-1:0] d10_reason_a;
+  reg  [SUR_REASON_W-1:0] d10_reason_b;
+  reg                     d10_cancel_a;
+  reg                     d10_cancel_b;
+  reg                     d10_dbe;
+  reg  [  SIDE_SLOTS-1:0] d10_cross;
+
+  // P11 registers
+  reg  [       SLOTS-1:0] w11_ins;
+  reg  [       SLOTS-1:0] w11_mark;
+  reg  [       SLOTS-1:0] w11_hold;
+  reg                     w11_create;
+  reg                     w11_last;
+  reg                     w11_close;
+  reg                     w11_unmark;
+  reg  [       FOC_W-1:0] w11_focus;
+  reg  [      WORD_W-1:0] bus_pay_word;
+
+  genvar g;
+
+  // ---------------------------------------------------------------------
+  // P9: checks on the merged view, without and with the event at P10
+  // ---------------------------------------------------------------------
+
+  sur_wsh_match u_match (
+      .word       (check_word),
+      .sell       (check_sell),
+      .market     (check_market),
+      .price      (check_price),
+      .own_valid  (m9_own_valid),
+      .opp_valid  (m9_opp_valid),
+      .opp_pending(m9_opp_pending),
+      .crossing   (m9_cross)
+  );
+
+  // The event at P10: its slot, and whether freeing it empties the entry. The
+  // slot is looked up on the view after the commit at P11, so an event right
+  // behind the order it closes finds the order's slot.
+  wire [SLOTS-1:0] valid10 = valid_bits(decide_word);
+  wire [SLOTS-1:0] pending10 = pending_bits(decide_word);
+  wire [SLOTS-1:0] hold10 = valid10 & handle_bits(decide_word, decide_handle);
+  wire last10 = (|hold10) & ~(|(valid10 & ~hold10));
+  wire event10 = decide_event & decide_found;
+  wire same9 = event10 & check_found & (decide_focus == check_focus);
+  wire close9 = same9 & wot_close_p10;
+  wire clear9 = same9 & (wot_close_p10 | wot_unmark_p10);
+  wire remove9 = event10 & wot_close_p10 & last10;
+  wire [SIDE_SLOTS-1:0] hold_own = check_sell ? hold10[SLOTS-1:SIDE_SLOTS] : hold10[SIDE_SLOTS-1:0];
+  wire [SIDE_SLOTS-1:0] hold_opp = check_sell ? hold10[SIDE_SLOTS-1:0] : hold10[SLOTS-1:SIDE_SLOTS];
+  wire [SIDE_SLOTS-1:0] own_valid_b = m9_own_valid & ~({SIDE_SLOTS{close9}} & hold_own);
+  wire [SIDE_SLOTS-1:0] opp_valid_b = m9_opp_valid & ~({SIDE_SLOTS{close9}} & hold_opp);
+  wire [SIDE_SLOTS-1:0] opp_pending_b = m9_opp_pending & ~({SIDE_SLOTS{clear9}} & hold_opp);
+  wire [SIDE_SLOTS-1:0] cross_b = m9_cross & opp_valid_b;
+  wire found9_b = check_found & ~(remove9 & same9);
+  wire [TAGS-1:0] freed9;
+
+  generate
+    for (g = 0; g < TAGS; g = g + 1) begin : gen_freed
+      localparam SUB = g / WAYS;
+      localparam WAY = g % WAYS;
+      localparam [0:0] SUB_CODE = SUB[0];
+      localparam [WAY_W-1:0] WAY_CODE = WAY[WAY_W-1:0];
+      assign freed9[g] = remove9 & (decide_focus[FOC_SUB] == SUB_CODE) & (decide_focus[FOC_WAY+:WAY_W] == WAY_CODE)
+                       & (decide_focus[FOC_SET+:SET_W] == ((g < WAYS) ? check_set0 : check_set1));
+    end
+  endgenerate
+
+  wire [SUR_REASON_W-1:0] reason9_a = wash_reason(
+      check_order, check_dbe, check_found, check_taken, m9_own_valid, m9_cross, m9_opp_pending, check_policy
+  );
+  wire [SUR_REASON_W-1:0] reason9_b = wash_reason(
+      check_order, check_dbe, found9_b, check_taken & ~freed9, own_valid_b, cross_b, opp_pending_b, check_policy
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d10_reason_a <= SUR_RSN_NONE;
+      d10_reason_b <= SUR_RSN_NONE;
+      d10_cancel_a <= 1'b0;
+      d10_cancel_b <= 1'b0;
+      d10_dbe      <= 1'b0;
+      d10_cross    <= {SIDE_SLOTS{1'b0}};
+    end else begin
+      d10_reason_a <= reason9_a;
+      d10_reason_b <= reason9_b;
+      d10_cancel_a <= sends_cancels(reason9_a, check_policy);
+      d10_cancel_b <= sends_cancels(reason9_b, check_policy);
+      d10_dbe      <= check_dbe;
+      d10_cross    <= {SIDE_SLOTS{check_order}} & m9_cross;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // P10: decision, and the writes of P11 on the view after the commit ahead
+  // ---------------------------------------------------------------------
+
+
+  assign wsh_reason_p10 = vdt_commit_p11 ? d10_reason_b : d10_reason_a;
+  assign wsh_fail_p10   = vdt_commit_p11 ? (d10_reason_b != SUR_RSN_NONE) : (d10_reason_a != SUR_RSN_NONE);
+  assign wsh_cancel_p10 = vdt_commit_p11 ? d10_cancel_b : d10_cancel_a;
+  assign order_dbe_p10  = decide_order & d10_dbe;
+
+  wire [SIDE_SLOTS-1:0] own10 = decide_sell ? valid10[SLOTS-1:SIDE_SLOTS] : valid10[SIDE_SLOTS-1:0];
+  wire [SIDE_SLOTS-1:0] opp_free10 = decide_sell ? (valid10[SIDE_SLOTS-1:0] & ~pending10[SIDE_SLOTS-1:0])
+                                                   : (valid10[SLOTS-1:SIDE_SLOTS] & ~pending10[SLOTS-1:SIDE_SLOTS]);
+  wire [SIDE_SLOTS-1:0] ins10 = lowest_clear16(own10);
+  wire [SIDE_SLOTS-1:0] mark10 = d10_cross & opp_free10;
+  wire create_sub10 = (ways_taken(decide_taken[TAGS-1:WAYS]) < ways_taken(decide_taken[WAYS-1:0]));
+  wire [FOC_W-1:0] create_focus10 = {
+    create_sub10,
+    create_sub10 ? decide_set1 : decide_set0,
+    lowest_free_way(create_sub10 ? decide_taken[TAGS-1:WAYS] : decide_taken[WAYS-1:0])
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w11_ins    <= {SLOTS{1'b0}};
+      w11_mark   <= {SLOTS{1'b0}};
+      w11_hold   <= {SLOTS{1'b0}};
+      w11_create <= 1'b0;
+      w11_last   <= 1'b0;
+      w11_close  <= 1'b0;
+      w11_unmark <= 1'b0;
+      w11_focus  <= {FOC_W{1'b0}};
+    end else begin
+      w11_ins    <= {SLOTS{decide_order}} & (decide_sell ? {ins10, {SIDE_SLOTS{1'b0}}} : {{SIDE_SLOTS{1'b0}}, ins10});
+      w11_mark   <= {SLOTS{decide_order}} & (decide_sell ? {{SIDE_SLOTS{1'b0}}, mark10} : {mark10, {SIDE_SLOTS{1'b0}}});
+      w11_hold   <= {SLOTS{event10}} & hold10;
+      w11_create <= decide_order & ~decide_found;
+      w11_last   <= last10;
+      w11_close  <= decide_event & wot_close_p10;
+      w11_unmark <= decide_event & wot_unmark_p10;
+      w11_focus  <= (decide_order & ~decide_found) ? create_focus10 : decide_focus;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // P11: commit
+  // ---------------------------------------------------------------------
+
+  wire insert11 = vdt_commit_p11 & commit_order;
+  wire mark11 = vdt_mark_p11 & commit_order;
+  wire free11 = vdt_commit_p11 & w11_close;
+  wire unmark11 = vdt_commit_p11 & w11_unmark;
+  wire [SLOTS-1:0] pending11 = pending_bits(commit_word);
+  wire [SUR_WS_W-1:0] new_slot11;
+
+  assign new_slot11[SUR_WS_VALID]                  = 1'b1;
+  assign new_slot11[SUR_WS_PENDING]                = 1'b0;
+  assign new_slot11[SUR_WS_MARKET]                 = commit_market;
+  assign new_slot11[SUR_WS_SESSION+:SUR_SESSION_W] = commit_session;
+  assign new_slot11[SUR_WS_TOKEN+:SUR_TOKEN_W]     = wot_token_p11;
+  assign new_slot11[SUR_WS_PRICE+:SUR_WS_PRICE_W]  = commit_price;
+
+  integer slot_index;
+
+  always @* begin
+    bus_pay_word = commit_word;
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+      if (insert11 && w11_ins[slot_index]) begin
+        bus_pay_word[slot_index*SUR_WS_W+:SUR_WS_W] = new_slot11;
+      end else begin
+        bus_pay_word[slot_index*SUR_WS_W+SUR_WS_VALID] = commit_word[slot_index*SUR_WS_W+SUR_WS_VALID]
+                                                       & ~(free11 & w11_hold[slot_index]);
+        bus_pay_word[slot_index*SUR_WS_W+SUR_WS_PENDING] = (commit_word[slot_index*SUR_WS_W+SUR_WS_PENDING]
+                                                          | (mark11 & w11_mark[slot_index]))
+                                                         & ~(unmark11 & w11_hold[slot_index]);
+      end
+    end
+  end
+
+  assign bus_pay_we = insert11 | (mark11 & (|w11_mark)) | (free11 & (|w11_hold))
+                    | (unmark11 & (|(w11_hold & pending11)));
+  assign bus_focus = w11_focus;
+  assign bus_tag_we = (insert11 & w11_create) | (free11 & (|w11_hold) & w11_last);
+  assign bus_tag_word = {TAG_W{insert11}} & {commit_key, 1'b1};
+  assign bus_loc_we = insert11;
+  assign bus_loc_handle = wot_token_p11[SUR_HANDLE_W-1:0];
+  assign bus_loc_word = {w11_focus[FOC_SUB], {LOC_PAD_W{1'b0}}, w11_focus[FOC_SET+:SET_W], w11_focus[FOC_WAY+:WAY_W]};
+
+  // gate cancels of the crossing slots on the opposite side
+  generate
+    for (g = 0; g < SIDE_SLOTS; g = g + 1) begin : gen_cancel
+      localparam BUY_SLOT = g;
+      localparam SELL_SLOT = SIDE_SLOTS + g;
+      // a gate cancel carries only the session and token
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SUR_WS_W-1:0] slot = commit_sell ? commit_word[BUY_SLOT*SUR_WS_W+:SUR_WS_W] : commit_word[SELL_SLOT*SUR_WS_W+:SUR_WS_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign wsh_cancel_mask_p11[g] = commit_sell ? w11_mark[BUY_SLOT] : w11_mark[SELL_SLOT];
+      assign wsh_cancel_slots_p11[g*SUR_GC_W+SUR_GC_TOKEN+:SUR_TOKEN_W] = slot[SUR_WS_TOKEN+:SUR_TOKEN_W];
+      assign wsh_cancel_slots_p11[g*SUR_GC_W+SUR_GC_SESSION+:SUR_SESSION_W] = slot[SUR_WS_SESSION+:SUR_SESSION_W];
+    end
+  endgenerate
+
+endmodule
