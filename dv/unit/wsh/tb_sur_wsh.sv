@@ -24,12 +24,8 @@ module tb_sur_wsh;
   localparam DEPTH      = 12;
   localparam MAX_ERRORS = 40;
 
-  // The shared definitions do not name the WASH read kind or the WASH_LOC
-  // table id yet. The kind is the one the register file launches, and the
-  // id is that of the specification (section ECC).
-  localparam [SUR_OP_W-1:0]  OP_WASH_READ = 5'd29;
   localparam [SUR_TID_W-1:0] TID_WASH     = SUR_TID_WASH;
-  localparam [SUR_TID_W-1:0] TID_WASH_LOC = 4'd13;
+  localparam [SUR_TID_W-1:0] TID_WASH_LOC = SUR_TID_WASH_LOC;
 
   // ---------------------------------------------------------------------
   // DUT
@@ -602,7 +598,7 @@ module tb_sur_wsh;
     case (op.kind)
       SUR_OP_NEW, SUR_OP_REPLACE: e = model_order(id, op);
       SUR_OP_CANCEL: e.commit = !op.other_fail;
-      OP_WASH_READ: e = model_read(op);
+      SUR_OP_CTL_WASH_READ: e = model_read(op);
       default: begin
         if (is_event(op.kind))
           e = model_event(id, op);
@@ -669,7 +665,7 @@ module tb_sur_wsh;
 
   function automatic op_t make_read(int sub, int set, int way, bit sell, int slot);
     op_t op = blank();
-    op.kind = OP_WASH_READ;
+    op.kind = SUR_OP_CTL_WASH_READ;
     op.ctl_addr = {sub[0], 3'd0, set[11:0]};
     op.read_way = way;
     op.read_sell = sell;
@@ -859,8 +855,8 @@ module tb_sur_wsh;
     op_reason_p0 <= (op.kind == SUR_OP_BAD) ? SUR_RSN_CRC : SUR_RSN_NONE;
     op_session_p0 <= op.session;
     op_desc_p0 <= desc;
-    ctl_addr_p0 <= (op.kind == OP_WASH_READ) ? op.ctl_addr : 16'($urandom);
-    ctl_data_p0 <= (op.kind == OP_WASH_READ) ? data : {16{$urandom}};
+    ctl_addr_p0 <= (op.kind == SUR_OP_CTL_WASH_READ) ? op.ctl_addr : 16'($urandom);
+    ctl_data_p0 <= (op.kind == SUR_OP_CTL_WASH_READ) ? data : {16{$urandom}};
   endtask
 
   function automatic bit is_wash_order(bit [SUR_OP_W-1:0] kind);
@@ -1156,10 +1152,15 @@ module tb_sur_wsh;
       void'(push(make_read(1, set1, way, 0, 0)));
     end
     settle();
-    // many keys on few sets, one operation per cycle
+    // as many keys as ways, one operation per cycle
     groups = 4;
     symbols = 4;
     random_left = 3000;
+    settle();
+    groups = 64;
+    symbols = 16;
+    close_weight = 20;
+    random_left = 6000;
     settle();
   endtask
 
@@ -1484,6 +1485,11 @@ module tb_sur_wsh;
       // an order that another unit fails, reads, and a close that fails
       probe = make_order(group, 16'd3, 0, 1000, SUR_POLICY_CANCEL_OLD);
       probe.other_fail = 1;
+      void'(push(probe));
+      repeat (12) void'(push(blank()));
+
+      // an account without a known group uses no wash word
+      probe.known = 0;
       void'(push(probe));
       repeat (12) void'(push(blank()));
       void'(push(make_read(sub, set, way, 0, 1)));
