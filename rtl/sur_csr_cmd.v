@@ -92,10 +92,6 @@ module sur_csr_cmd (
   // WASH address: sub-table in bit 15, set below, nothing between
   localparam WASH_SPARE_W = 15 - SUR_WASH_SET_W;
 
-  // The kind of a WASH read is not in the shared definitions yet. It takes the
-  // next free control kind, and sur_wsh decodes the same value.
-  localparam [SUR_OP_W-1:0] WASH_READ_KIND = 5'd29;
-
   reg [SUR_TID_W-1:0] tbl_table;
   reg tbl_write;
   reg [15:0] tbl_addr;
@@ -146,7 +142,7 @@ module sur_csr_cmd (
         cmd_bad  = cmd_write || (cmd_addr >= ORDER_DEPTH);
       end
       SUR_TID_WASH: begin
-        cmd_kind = WASH_READ_KIND;
+        cmd_kind = SUR_OP_CTL_WASH_READ;
         cmd_bad  = cmd_write || (tbl_addr[SUR_WASH_SET_W+:WASH_SPARE_W] != {WASH_SPARE_W{1'b0}});
       end
       default:         cmd_bad = 1'b1;

@@ -39,9 +39,6 @@ module sur_csr_chk (
 
 `include "sur_defs.vh"
 
-  // slot kind of a WASH read, as sur_csr_cmd and sur_wsh use it
-  localparam logic [4:0] WASH_READ_KIND = 5'd29;
-
   default clocking @(posedge clk); endclocking
   default disable iff (!rst_n);
 
@@ -137,7 +134,7 @@ module sur_csr_chk (
     || (csr_ctl_table == SUR_TID_EXPOSURE && !csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_EXP_READ)
     || (csr_ctl_table == SUR_TID_POSITION && !csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_POS_READ)
     || (csr_ctl_table == SUR_TID_ORDER && !csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_ORDER_READ)
-    || (csr_ctl_table == SUR_TID_WASH && !csr_ctl_write && csr_ctl_kind == WASH_READ_KIND
+    || (csr_ctl_table == SUR_TID_WASH && !csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_WASH_READ
         && csr_ctl_addr[14:12] == 3'd0))
     else $error("%m: table %0d write %0d launched with kind %0d", csr_ctl_table, csr_ctl_write,
                 csr_ctl_kind);

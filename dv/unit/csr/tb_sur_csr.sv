@@ -18,10 +18,6 @@ module tb_sur_csr;
   localparam int NOTICE_DOUBLE_LEVEL = 58;
   localparam int NOTICE_SINGLE_LEVEL = 26;
 
-  // Slot kind of a WASH read and the table id of WASH_LOC reports
-  localparam logic [4:0] WASH_READ_KIND = 5'd29;
-  localparam logic [3:0] TID_WASH_LOC = 4'd13;
-
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
@@ -257,7 +253,7 @@ module tb_sur_csr;
       SUR_TID_EXPOSURE: return SUR_OP_CTL_EXP_READ;
       SUR_TID_POSITION: return SUR_OP_CTL_POS_READ;
       SUR_TID_ORDER: return SUR_OP_CTL_ORDER_READ;
-      SUR_TID_WASH: return WASH_READ_KIND;
+      SUR_TID_WASH: return SUR_OP_CTL_WASH_READ;
       default: return SUR_OP_NONE;
     endcase
   endfunction
@@ -1058,7 +1054,7 @@ module tb_sur_csr;
       MAP: return 4'($urandom_range(0, 4) == 4 ? SUR_TID_LOCK : $urandom_range(0, 2));
       ARI: return SUR_TID_SYMBOL;
       WOT: return ($urandom_range(0, 1) == 0) ? SUR_TID_ORDER : SUR_TID_INDEX;
-      WSH: return ($urandom_range(0, 1) == 0) ? SUR_TID_WASH : TID_WASH_LOC;
+      WSH: return ($urandom_range(0, 1) == 0) ? SUR_TID_WASH : SUR_TID_WASH_LOC;
       THR: return SUR_TID_BUCKET;
       default: return ($urandom_range(0, 1) == 0) ? SUR_TID_EXPOSURE : SUR_TID_POSITION;
     endcase
