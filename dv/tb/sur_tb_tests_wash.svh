@@ -519,6 +519,7 @@ class sur_test_wash_s5 extends sur_wash_test;
     sur_limit_info limit;
     sur_cmd        cmd;
     longint        started;
+    bit            used[bit [67:0]];
 
     env.reset();
     env.wait_init();
@@ -541,14 +542,20 @@ class sur_test_wash_s5 extends sur_wash_test;
     env.wait_quiet();
     $display("[%0d] %0d accounts in %0d groups and 8 symbols loaded", env.vif.cycle, groups, groups);
 
+    // random IDs, because the sessions' own ID sequences fill index buckets at this load
     started = longint'(env.vif.cycle);
     for (int g = 0; g < groups; g++)
       foreach (symbols[s]) begin
-        int index = 8 * g + s;
+        int              index = 8 * g + s;
+        sur_order_fields fields;
         while (env.drv.queued > 32)
           @(posedge env.vif.clk);
-        expect_order(env.order(index % 16, g, symbols[s], index % 3 == 0, 100, 100_000_000), SUR_RSN_NONE,
-                     "one order per group and symbol");
+        fields = env.order(index % 16, g, symbols[s], index % 3 == 0, 100, 100_000_000);
+        do
+          fields.clordid = {$urandom, $urandom};
+        while (used.exists(env.model.index_key(fields.session, fields.clordid)));
+        used[env.model.index_key(fields.session, fields.clordid)] = 1'b1;
+        expect_order(fields, SUR_RSN_NONE, "one order per group and symbol");
       end
     env.wait_quiet(400000);
     $display("[%0d] %0d orders in %0d cycles, %0d wash entries", env.vif.cycle, 8 * groups,

@@ -142,13 +142,14 @@ top_wash_s3_C := dv/c/sur_dpi.c
 top_wash_s3_ARGS := +test=wash_s3
 top_wash_s3_SEEDS := 1
 
-# S5: 32,768 group and symbol pairs at full size
+# S5: 32,768 group and symbol pairs at full size, about four minutes
 TESTS += top_wash_s5
 top_wash_s5_FILES := dv/tb/sur_tb.f
 top_wash_s5_TOP := tb_top
 top_wash_s5_C := dv/c/sur_dpi.c
 top_wash_s5_ARGS := +test=wash_s5
 top_wash_s5_SEEDS := 1
+top_wash_s5_TIMEOUT := 1200
 
 TESTS += top_wash_table
 top_wash_table_FILES := dv/tb/sur_tb.f
