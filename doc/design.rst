@@ -506,6 +506,11 @@ own, which gives the taken ways and the matching way, if any. The place of an ev
 handle, read at P0 and ready at P2, and a WASH read takes its place from ``ctl_addr_p0`` and the selection. The
 place is registered at P5, and the payload word is read at P6 from that register and arrives at P8.
 
+The tag read address is the only table input that is not a register or a small mux of registers. It is the hash
+of ``map_group_p3`` and the symbol, a two-level XOR of 12-bit chunks, like the index hash that ``sur_wot`` puts in
+front of its reads at P0. Registering it would move the tag data to P6 and leave no cycle to find the way before
+the payload read.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 90
