@@ -281,6 +281,7 @@ module sur_vdt (
   wire                    mark;
   wire [SUR_REASON_W-1:0] front_reason;
   wire [SUR_REASON_W-1:0] table_reason;
+  wire [SUR_REASON_W-1:0] gate_reason;
   wire [SUR_REASON_W-1:0] late_reason;
   wire [SUR_REASON_W-1:0] early_reason;
   wire [SUR_REASON_W-1:0] final_reason;
@@ -295,12 +296,13 @@ module sur_vdt (
   // failed ends with the reason of sur_wsh and sends its gate cancels.
   assign mark         = entry_at[SUR_P_DECIDE] && wsh_cancel_p10 && !other_fail && !exp_fail_p10;
 
-  // the sanitizer reason wins over every unit reason, exp_reason_p10 goes last
+  // lowest of seven reasons in three levels
   assign front_reason = lower(sanitizer_line[SANITIZER_W-1-:SUR_REASON_W], map_reason_p10);
   assign table_reason = lower(ari_reason_p10, wot_reason_p10);
-  assign late_reason  = lower(wsh_reason_p10, thr_reason_p10);
-  assign early_reason = lower(front_reason, lower(table_reason, late_reason));
-  assign final_reason = (verdict_at[SUR_P_DECIDE] && !accept) ? lower(early_reason, exp_reason_p10) : SUR_RSN_NONE;
+  assign gate_reason  = lower(wsh_reason_p10, thr_reason_p10);
+  assign early_reason = lower(front_reason, table_reason);
+  assign late_reason  = lower(gate_reason, exp_reason_p10);
+  assign final_reason = (verdict_at[SUR_P_DECIDE] && !accept) ? lower(early_reason, late_reason) : SUR_RSN_NONE;
 
   reg                    commit_p11;
   reg                    accept_p11;
