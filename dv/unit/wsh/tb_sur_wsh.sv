@@ -181,6 +181,7 @@ module tb_sur_wsh;
   int      reason_seen[256];
   int      mark_count;
   int      close_count;
+  int      stall_cycles;
   bit      in_reset;
 
   // ---------------------------------------------------------------------
@@ -956,6 +957,8 @@ module tb_sur_wsh;
         error("ctl_done without an operation at P11");
       if (wsh_ecc_valid === 1'b1)
         reports_seen[{wsh_ecc_double, wsh_ecc_table, wsh_ecc_addr}]++;
+      if (wsh_stall === 1'b1)
+        stall_cycles++;
 
       // the verdict unit registers the mark from the cancel flag
       next_mark = 0;
@@ -1513,6 +1516,50 @@ module tb_sur_wsh;
     end
   endtask
 
+  // Closes of orders whose slots share one bank of a slot table, one per
+  // cycle, so that every close reads and writes that bank and the write
+  // buffer fills up to its stall mark.
+  function automatic int bank_of(int address);
+    int bank = 0;
+    for (int shift = 0; shift < 32; shift += 2)
+      bank ^= (address >> shift) & 3;
+    return bank;
+  endfunction
+
+  task automatic scenario_stall();
+    int placed[$];
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 2 * WAYS * WASH_SETS && live_count < ORDERS - 8; i++) begin
+        bit [KEY_W-1:0] key = key_in_set_of(0, $urandom % WASH_SETS);
+        placed.push_back(push(order_on_key(key, i % 2, (i % 2) ? 2000 : 1000, SUR_POLICY_REJECT_NEW)));
+        wait (directed.size() < 4);
+      end
+      settle();
+      for (int sub = 0; sub < 2; sub++) begin
+        for (int bank = 0; bank < 4; bank++) begin
+          int chosen[$];
+          foreach (placed[i]) begin
+            if (op_token.exists(placed[i])) begin
+              bit [31:0] token = op_token[placed[i]];
+              loc_t      loc = locs[token[14:0]];
+              if (live[token[14:0]] && live_token[token[14:0]] == token && loc.sub == sub
+                  && bank_of(loc.set * WAYS + loc.way) == bank)
+                chosen.push_back(placed[i]);
+            end
+          end
+          foreach (chosen[i])
+            void'(push(make_close(chosen[i])));
+          settle();
+        end
+      end
+      placed.delete();
+    end
+    groups = 8;
+    symbols = 8;
+    random_left = 2000;
+    settle();
+  endtask
+
   // reset in the middle of traffic, then traffic again
   task automatic scenario_reset();
     groups = 3;
@@ -1588,6 +1635,7 @@ module tb_sur_wsh;
       "entry":       scenario_entry();
       "ecc":         scenario_ecc();
       "reset":       scenario_reset();
+      "stall":       scenario_stall();
       "random":      scenario_random(count);
       "spread": begin
         groups = 64;
@@ -1598,8 +1646,8 @@ module tb_sur_wsh;
     endcase
     settle();
 
-    $display("scenario %s: %0d operations, %0d orders, %0d marks, %0d closes, %0d cycles", scenario, launched,
-             order_count, mark_count, close_count, cycle);
+    $display("scenario %s: %0d operations, %0d orders, %0d marks, %0d closes, %0d cycles, %0d stalled", scenario,
+             launched, order_count, mark_count, close_count, cycle, stall_cycles);
     foreach (reason_seen[r])
       if (reason_seen[r] != 0)
         $display("  reason %02h: %0d", r, reason_seen[r]);

@@ -77,6 +77,13 @@ wsh_reset_C :=
 wsh_reset_ARGS := +scenario=reset
 wsh_reset_SEEDS := 1
 
+TESTS += wsh_stall
+wsh_stall_FILES := dv/unit/wsh/wsh.f
+wsh_stall_TOP := tb_sur_wsh
+wsh_stall_C :=
+wsh_stall_ARGS := +scenario=stall
+wsh_stall_SEEDS := 1
+
 # random mix on 16 sets for hazards
 TESTS += wsh_random
 wsh_random_FILES := dv/unit/wsh/wsh.f
