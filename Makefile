@@ -17,7 +17,7 @@ LAYOUT_PARAMS := syn/layout_params.f
 KNOWN_ISSUES  := doc/known_issues.rst
 SDC           := syn/sur_top.sdc
 ASAP7_PLATFORM ?= $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7
-SYNTH_UNITS   := sur_ing sur_evt sur_map sur_arith sur_wot sur_exp sur_vdt sur_csr sur_tbl
+SYNTH_UNITS   := sur_ing sur_evt sur_map sur_arith sur_wot sur_exp sur_wsh sur_vdt sur_csr sur_tbl
 BUILD         := build
 
 JOBS    ?= 4

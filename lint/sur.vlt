@@ -6,14 +6,6 @@
 // instances below the top.
 lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "*"
 
-// The wash matcher is driven from zero at the top until its unit tests pass,
-// so the account fields it takes from sur_map and the gate-cancel mark go
-// nowhere yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sur_top.v" -match "*'map_policy_p5'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sur_top.v" -match "*'map_group_p3'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sur_top.v" -match "*'map_group_known_p3'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sur_top.v" -match "*'vdt_mark_p11'*"
-
 // The throttle unit is built apart and not wired in yet. These are its inputs:
 // the throttle registers, the account kill flag and the final reason.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sur_top.v" -match "*'map_account_kill_p3'*"

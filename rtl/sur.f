@@ -28,6 +28,7 @@ rtl/sur_exp_ecc.v
 rtl/sur_exp_acc.v
 rtl/sur_exp_pos.v
 rtl/sur_exp.v
+-f rtl/sur_wsh.f
 rtl/sur_vdt_cancel.v
 rtl/sur_vdt.v
 rtl/sur_csr_axil.v

@@ -6,7 +6,8 @@ module sur_top #(
     parameter SYMBOLS    = 16384,
     parameter ORDERS     = 32768,
     parameter INDEX_SETS = 8192,
-    parameter POS_SETS   = 16384
+    parameter POS_SETS   = 16384,
+    parameter WASH_SETS  = 4096
 ) (
   clk,
   rst_n,
@@ -251,31 +252,14 @@ module sur_top #(
   wire tbl_stall = map_stall | wot_stall | exp_stall | wsh_stall;
   wire tbl_init_done = map_init_done & ari_init_done & wot_init_done & exp_init_done & wsh_init_done;
 
-  // wash matcher results, driven from zero until the unit is in
-  assign wsh_fail_p10         = 1'b0;
-  assign wsh_reason_p10       = SUR_RSN_NONE;
-  assign wsh_dbe_p10          = 1'b0;
-  assign wsh_cancel_p10       = 1'b0;
-  assign wsh_cancel_mask_p11  = {SUR_WASH_SLOTS{1'b0}};
-  assign wsh_cancel_slots_p11 = {SUR_WASH_SLOTS * SUR_GC_W{1'b0}};
-  assign wsh_stall            = 1'b0;
-  assign wsh_init_done        = 1'b1;
-  assign wsh_ctl_done         = 1'b0;
-  assign wsh_ctl_rdata        = {SUR_CTL_DATA_W{1'b0}};
-  assign wsh_ctl_status       = 4'd0;
-  assign wsh_ecc_valid        = 1'b0;
-  assign wsh_ecc_double       = 1'b0;
-  assign wsh_ecc_table        = SUR_TID_WASH;
-  assign wsh_ecc_addr         = 16'd0;
-
   // The throttle unit is not in this build, so it passes every order.
-  assign thr_fail_p10         = 1'b0;
-  assign thr_reason_p10       = SUR_RSN_NONE;
-  assign thr_dbe_p10          = 1'b0;
-  assign thr_ecc_valid        = 1'b0;
-  assign thr_ecc_double       = 1'b0;
-  assign thr_ecc_table        = SUR_TID_BUCKET;
-  assign thr_ecc_addr         = 16'd0;
+  assign thr_fail_p10   = 1'b0;
+  assign thr_reason_p10 = SUR_RSN_NONE;
+  assign thr_dbe_p10    = 1'b0;
+  assign thr_ecc_valid  = 1'b0;
+  assign thr_ecc_double = 1'b0;
+  assign thr_ecc_table  = SUR_TID_BUCKET;
+  assign thr_ecc_addr   = 16'd0;
 
   sur_rst_sync u_rst_sync (
       .clk       (clk),
@@ -480,6 +464,45 @@ module sur_top #(
       .exp_ecc_double (exp_ecc_double),
       .exp_ecc_table  (exp_ecc_table),
       .exp_ecc_addr   (exp_ecc_addr)
+  );
+
+  // The event reconciler will drive the close and unmark inputs.
+  sur_wsh #(
+      .SYMBOLS  (SYMBOLS),
+      .ORDERS   (ORDERS),
+      .WASH_SETS(WASH_SETS)
+  ) u_wsh (
+      .clk                 (clk),
+      .rst_n               (rst_n_sync),
+      .op_valid_p0         (op_valid_p0),
+      .op_kind_p0          (op_kind_p0),
+      .op_session_p0       (op_session_p0),
+      .op_desc_p0          (op_desc_p0),
+      .ctl_addr_p0         (ctl_addr_p0),
+      .ctl_data_p0         (ctl_data_p0),
+      .map_group_p3        (map_group_p3),
+      .map_group_known_p3  (map_group_known_p3),
+      .map_policy_p5       (map_policy_p5),
+      .wot_token_p11       (wot_token_p11),
+      .wot_close_p10       (1'b0),
+      .wot_unmark_p10      (1'b0),
+      .vdt_commit_p11      (vdt_commit_p11),
+      .vdt_mark_p11        (vdt_mark_p11),
+      .wsh_fail_p10        (wsh_fail_p10),
+      .wsh_reason_p10      (wsh_reason_p10),
+      .wsh_dbe_p10         (wsh_dbe_p10),
+      .wsh_cancel_p10      (wsh_cancel_p10),
+      .wsh_cancel_mask_p11 (wsh_cancel_mask_p11),
+      .wsh_cancel_slots_p11(wsh_cancel_slots_p11),
+      .wsh_stall           (wsh_stall),
+      .wsh_init_done       (wsh_init_done),
+      .wsh_ctl_done        (wsh_ctl_done),
+      .wsh_ctl_rdata       (wsh_ctl_rdata),
+      .wsh_ctl_status      (wsh_ctl_status),
+      .wsh_ecc_valid       (wsh_ecc_valid),
+      .wsh_ecc_double      (wsh_ecc_double),
+      .wsh_ecc_table       (wsh_ecc_table),
+      .wsh_ecc_addr        (wsh_ecc_addr)
   );
 
   sur_vdt u_vdt (

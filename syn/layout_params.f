@@ -6,3 +6,4 @@
 -GORDERS=2048
 -GINDEX_SETS=512
 -GPOS_SETS=1024
+-GWASH_SETS=256
