@@ -1148,6 +1148,38 @@ module tb_sur_csr;
     end
   endtask
 
+  // Every table id, read and write, at the last address of its full-size
+  // depth and the first one past it
+  task automatic table_edges();
+    int depth [16];
+    depth = '{default: 0};
+    depth[SUR_TID_ACCOUNT] = SUR_ACCOUNTS;
+    depth[SUR_TID_LIMIT] = SUR_LIMITS;
+    depth[SUR_TID_GROUP] = SUR_GROUPS;
+    depth[SUR_TID_SYMBOL] = SUR_SYMBOLS;
+    depth[SUR_TID_LOCK] = SUR_ACCOUNTS;
+    depth[SUR_TID_EXPOSURE] = SUR_ACCOUNTS;
+    depth[SUR_TID_POSITION] = SUR_ACCOUNTS;
+    depth[SUR_TID_ORDER] = SUR_ORDERS;
+    depth[SUR_TID_WASH] = SUR_WASH_SETS;
+    for (int table_id = 0; table_id < 16; table_id++) begin
+      for (int pick = 0; pick < 6; pick++) begin
+        logic [15:0] addr;
+        case (pick % 3)
+          0: addr = 16'(depth[table_id] - 1);
+          1: addr = 16'(depth[table_id]);
+          default: addr = 16'hFFFF;
+        endcase
+        if (table_id == SUR_TID_WASH && pick >= 3)
+          addr[15] = 1'b1;
+        axi_write(SUR_REG_TBL_ADDR, {16'd0, addr});
+        axi_write(SUR_REG_TBL_CMD, {23'd0, 1'(pick < 3), 4'd0, 4'(table_id)});
+        wait_command();
+        read_only(SUR_REG_TBL_STATUS);
+      end
+    end
+  endtask
+
   // Table commands against the stubs, with writes while busy
   task automatic table_commands(int commands);
     logic [31:0] data;
@@ -1411,6 +1443,7 @@ module tb_sur_csr;
     reset_values();
     if (scenario == "directed") begin
       access_types();
+      table_edges();
       table_commands(300);
       reason_counters();
       ecc_reports();
