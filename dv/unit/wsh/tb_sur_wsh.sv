@@ -1560,6 +1560,30 @@ module tb_sur_wsh;
     settle();
   endtask
 
+  // The example of the specification: group 9 and symbol 7 go to set 0x023
+  // of sub-table 0 or 0x04F of sub-table 1. A second key with the same two
+  // sets finds one way taken in sub-table 0 and goes to sub-table 1.
+  task automatic placement_example();
+    bit [KEY_W-1:0] first = wash_key(12'd9, 16'd7);
+    bit [KEY_W-1:0] second = '0;
+    if (hash_set(first, 0) != 'h023 || hash_set(first, 1) != 'h04F)
+      $fatal(1, "model hash: group 9 symbol 7 gives %03h and %03h", hash_set(first, 0), hash_set(first, 1));
+    for (int middle = 0; middle < 4096; middle++) begin
+      bit [KEY_W-1:0] key = {2'b00, middle[11:0], middle[11:0] ^ 12'h023};
+      if (key != first && hash_set(key, 0) == 'h023 && hash_set(key, 1) == 'h04F)
+        second = key;
+    end
+    void'(push(order_on_key(first, 0, 1000, SUR_POLICY_REJECT_NEW)));
+    void'(push(order_on_key(second, 1, 1000, SUR_POLICY_REJECT_NEW)));
+    void'(push(order_on_key(second, 0, 1000, SUR_POLICY_REJECT_NEW)));
+    void'(push(order_on_key(first, 1, 900, SUR_POLICY_REJECT_NEW)));
+    for (int way = 0; way < 2; way++) begin
+      void'(push(make_read(0, 'h023, way, 0, 0)));
+      void'(push(make_read(1, 'h04F, way, 1, 0)));
+    end
+    settle();
+  endtask
+
   // reset in the middle of traffic, then traffic again
   task automatic scenario_reset();
     groups = 3;
@@ -1638,6 +1662,8 @@ module tb_sur_wsh;
       "stall":       scenario_stall();
       "random":      scenario_random(count);
       "spread": begin
+        if (WASH_SETS == 4096)
+          placement_example();
         groups = 64;
         symbols = 32;
         scenario_random(count);
