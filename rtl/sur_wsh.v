@@ -718,7 +718,6 @@ module sur_wsh #(
   wire [OP_W-1:0] op10 = cur_op[ST_DECIDE*OP_W+:OP_W];
   wire [OP_W-1:0] op11 = cur_op[ST_LAST*OP_W+:OP_W];
   wire applies9 = op9[OP_ORDER] & op9[OP_KNOWN];
-  wire found9 = nxt_fvalid[ST_CHECK];
   wire applies10 = op10[OP_ORDER] & op10[OP_KNOWN];
   wire used10 = op10[OP_EVENT] & (wot_close_p10 | wot_unmark_p10);
   wire event_dbe10 = used10 & ((op10[OP_HANDLE_OK] & cur_ldbe[ST_DECIDE]) | (cur_fvalid[ST_DECIDE] & pw_dbe[1]));
@@ -734,23 +733,26 @@ module sur_wsh #(
       .check_market        (op9[OP_MARKET]),
       .check_price         (op9[OP_PRICE+:SUR_WS_PRICE_W]),
       .check_policy        (op9[OP_POLICY+:SUR_POLICY_W]),
-      .check_dbe           (applies9 & ((|nxt_tdbe[ST_CHECK*TAGS+:TAGS]) | (found9 & view_dbe[1]))),
-      .check_found         (found9),
-      .check_focus         (nxt_focus[ST_CHECK*FOC_W+:FOC_W]),
+      .check_tag_dbe       (|nxt_tdbe[ST_CHECK*TAGS+:TAGS]),
+      .check_pay_dbe       (pw_dbe[0]),
+      .check_found         (cur_fvalid[ST_CHECK]),
+      .check_focus         (cur_focus[ST_CHECK*FOC_W+:FOC_W]),
+      .check_key           (op9[OP_SYMBOL+:KEY_W]),
       .check_set0          (op9[OP_SET0+:SET_W]),
       .check_set1          (op9[OP_SET1+:SET_W]),
       .check_taken         (nxt_taken[ST_CHECK*TAGS+:TAGS]),
-      .check_word          (view9),
+      .check_word          (pw9),
       .decide_order        (applies10),
       .decide_event        (op10[OP_EVENT]),
       .decide_sell         (op10[OP_SELL]),
       .decide_handle       (op10[OP_HANDLE+:SUR_HANDLE_W]),
-      .decide_found        (nxt_fvalid[ST_DECIDE]),
-      .decide_focus        (nxt_focus[ST_DECIDE*FOC_W+:FOC_W]),
+      .decide_found        (cur_fvalid[ST_DECIDE]),
+      .decide_focus        (cur_focus[ST_DECIDE*FOC_W+:FOC_W]),
+      .decide_key          (op10[OP_SYMBOL+:KEY_W]),
       .decide_set0         (op10[OP_SET0+:SET_W]),
       .decide_set1         (op10[OP_SET1+:SET_W]),
       .decide_taken        (nxt_taken[ST_DECIDE*TAGS+:TAGS]),
-      .decide_word         (view10),
+      .decide_word         (pw10),
       .commit_order        (op11[OP_ORDER] & op11[OP_KNOWN]),
       .commit_sell         (op11[OP_SELL]),
       .commit_market       (op11[OP_MARKET]),

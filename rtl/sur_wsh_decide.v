@@ -4,7 +4,9 @@
 // and with the close or unmark of the event at P10 applied. P10 picks one by
 // that event's commit and works out the slot to take, the way to create, the
 // slots to mark and the slot to free on the view after the commit at P11. P11
-// builds the words and issues every write of the operation.
+// builds the words and issues every write of the operation. The commit at
+// P11 enters P9 and P10 only as slot masks applied after the compares, which
+// keeps vdt_commit_p11 off the comparators.
 module sur_wsh_decide (
   clk,
   rst_n,
@@ -13,9 +15,11 @@ module sur_wsh_decide (
   check_market,
   check_price,
   check_policy,
-  check_dbe,
+  check_tag_dbe,
+  check_pay_dbe,
   check_found,
   check_focus,
+  check_key,
   check_set0,
   check_set1,
   check_taken,
@@ -26,6 +30,7 @@ module sur_wsh_decide (
   decide_handle,
   decide_found,
   decide_focus,
+  decide_key,
   decide_set0,
   decide_set1,
   decide_taken,
@@ -88,9 +93,11 @@ module sur_wsh_decide (
   input check_market;
   input [SUR_WS_PRICE_W-1:0] check_price;
   input [SUR_POLICY_W-1:0] check_policy;
-  input check_dbe;
+  input check_tag_dbe;
+  input check_pay_dbe;
   input check_found;
   input [FOC_W-1:0] check_focus;
+  input [KEY_W-1:0] check_key;
   input [SET_W-1:0] check_set0;
   input [SET_W-1:0] check_set1;
   input [TAGS-1:0] check_taken;
@@ -101,6 +108,7 @@ module sur_wsh_decide (
   input [SUR_HANDLE_W-1:0] decide_handle;
   input decide_found;
   input [FOC_W-1:0] decide_focus;
+  input [KEY_W-1:0] decide_key;
   input [SET_W-1:0] decide_set0;
   input [SET_W-1:0] decide_set1;
   input [TAGS-1:0] decide_taken;
@@ -232,10 +240,7 @@ module sur_wsh_decide (
   endfunction
 
   // P9 checks
-  wire [  SIDE_SLOTS-1:0] m9_own_valid;
-  wire [  SIDE_SLOTS-1:0] m9_opp_valid;
-  wire [  SIDE_SLOTS-1:0] m9_opp_pending;
-  wire [  SIDE_SLOTS-1:0] m9_cross;
+  wire [  SIDE_SLOTS-1:0] m9_cond;
 
   // P10 registers
   reg  [SUR_REASON_W-1:0] d10_reason_a;
@@ -259,39 +264,86 @@ module sur_wsh_decide (
   genvar g;
 
   // ---------------------------------------------------------------------
-  // P9: checks on the merged view, without and with the event at P10
+  // the write at P11 as seen by the stages behind it
   // ---------------------------------------------------------------------
 
+  wire insert11 = vdt_commit_p11 & commit_order;
+  wire mark11 = vdt_mark_p11 & commit_order;
+  wire free11 = vdt_commit_p11 & w11_close;
+  wire unmark11 = vdt_commit_p11 & w11_unmark;
+  wire remove11 = free11 & (|w11_hold) & w11_last;
+  wire [SLOTS-1:0] valid11 = valid_bits(commit_word);
+  wire [SLOTS-1:0] pending11 = pending_bits(commit_word);
+
+  // A write at the place a stage had, or the creation of its key, replaces
+  // its view. The place and key compares are on registers only.
+  wire hit9_place = check_found & (w11_focus == check_focus);
+  wire hit9_create = commit_order & w11_create & check_order & (commit_key == check_key);
+  wire hit9 = bus_pay_we & (hit9_place | hit9_create);
+  wire hit10_place = decide_found & (w11_focus == decide_focus);
+  wire hit10_create = commit_order & w11_create & decide_order & (commit_key == decide_key);
+  wire hit10_loc = commit_order & decide_event & (wot_token_p11[SUR_HANDLE_W-1:0] == decide_handle);
+  wire hit10 = bus_pay_we & (hit10_place | hit10_create | hit10_loc);
+
+  // slot bits after the write
+  wire [SLOTS-1:0] ins_on = {SLOTS{insert11}} & w11_ins;
+  wire [SLOTS-1:0] bus_valid = (valid11 & ~({SLOTS{free11}} & w11_hold)) | ins_on;
+  wire [SLOTS-1:0] bus_pending = (pending11 | ({SLOTS{mark11}} & w11_mark)) & ~({SLOTS{unmark11}} & w11_hold) & ~ins_on;
+
+  // ---------------------------------------------------------------------
+  // P9: checks, without and with the event at P10
+  // ---------------------------------------------------------------------
+
+  // The order at P11 and the order at P9 saw the same earlier writes, so on a
+  // hit the register view differs from the written word only in the bits the
+  // write changes, and the compares of the register view still hold.
   sur_wsh_match u_match (
-      .word       (check_word),
-      .sell       (check_sell),
-      .market     (check_market),
-      .price      (check_price),
-      .own_valid  (m9_own_valid),
-      .opp_valid  (m9_opp_valid),
-      .opp_pending(m9_opp_pending),
-      .crossing   (m9_cross)
+      .word    (check_word),
+      .sell    (check_sell),
+      .market  (check_market),
+      .price   (check_price),
+      .crossing(m9_cond)
   );
+
+  wire new_opposing = (commit_sell != check_sell);
+  wire new_cond = check_market | commit_market | (check_sell ? (commit_price >= check_price) : (commit_price <= check_price));
+  wire [SLOTS-1:0] valid9 = hit9 ? bus_valid : valid_bits(check_word);
+  wire [SLOTS-1:0] pending9 = hit9 ? bus_pending : pending_bits(check_word);
+  wire [SIDE_SLOTS-1:0] ins_opp9 = check_sell ? ins_on[SIDE_SLOTS-1:0] : ins_on[SLOTS-1:SIDE_SLOTS];
+  wire [SIDE_SLOTS-1:0] cond9 = ({SIDE_SLOTS{hit9 & new_opposing}} & ins_opp9 & {SIDE_SLOTS{new_cond}})
+                              | (~({SIDE_SLOTS{hit9 & new_opposing}} & ins_opp9) & m9_cond);
+  wire [SIDE_SLOTS-1:0] own_valid9 = check_sell ? valid9[SLOTS-1:SIDE_SLOTS] : valid9[SIDE_SLOTS-1:0];
+  wire [SIDE_SLOTS-1:0] opp_valid9 = check_sell ? valid9[SIDE_SLOTS-1:0] : valid9[SLOTS-1:SIDE_SLOTS];
+  wire [SIDE_SLOTS-1:0] opp_pending9 = check_sell ? pending9[SIDE_SLOTS-1:0] : pending9[SLOTS-1:SIDE_SLOTS];
+  wire [SIDE_SLOTS-1:0] cross9 = cond9 & opp_valid9;
+  wire found9 = check_order & ((check_found & ~(remove11 & hit9_place)) | (insert11 & hit9_create));
+  wire [FOC_W-1:0] focus9 = (insert11 & hit9_create) ? w11_focus : check_focus;
+  wire dbe9 = check_order & (check_tag_dbe | (found9 & check_pay_dbe & ~hit9));
 
   // The event at P10: its slot, and whether freeing it empties the entry. The
   // slot is looked up on the view after the commit at P11, so an event right
   // behind the order it closes finds the order's slot.
-  wire [SLOTS-1:0] valid10 = valid_bits(decide_word);
-  wire [SLOTS-1:0] pending10 = pending_bits(decide_word);
-  wire [SLOTS-1:0] hold10 = valid10 & handle_bits(decide_word, decide_handle);
+  wire [SLOTS-1:0] bus_holds = (~ins_on & handle_bits(
+      commit_word, decide_handle
+  )) | (ins_on & {SLOTS{wot_token_p11[SUR_HANDLE_W-1:0] == decide_handle}});
+  wire [SLOTS-1:0] valid10 = hit10 ? bus_valid : valid_bits(decide_word);
+  wire [SLOTS-1:0] pending10 = hit10 ? bus_pending : pending_bits(decide_word);
+  wire [SLOTS-1:0] hold10 = valid10 & (hit10 ? bus_holds : handle_bits(decide_word, decide_handle));
   wire last10 = (|hold10) & ~(|(valid10 & ~hold10));
-  wire event10 = decide_event & decide_found;
-  wire same9 = event10 & check_found & (decide_focus == check_focus);
+  wire event10 = decide_event & (decide_found | (insert11 & hit10_loc));
+  wire found10 = decide_order & ((decide_found & ~(remove11 & hit10_place)) | (insert11 & hit10_create));
+  wire [FOC_W-1:0] focus10 = (insert11 & (hit10_create | hit10_loc)) ? w11_focus : decide_focus;
+  wire same9 = event10 & found9 & (focus10 == focus9);
   wire close9 = same9 & wot_close_p10;
   wire clear9 = same9 & (wot_close_p10 | wot_unmark_p10);
   wire remove9 = event10 & wot_close_p10 & last10;
   wire [SIDE_SLOTS-1:0] hold_own = check_sell ? hold10[SLOTS-1:SIDE_SLOTS] : hold10[SIDE_SLOTS-1:0];
   wire [SIDE_SLOTS-1:0] hold_opp = check_sell ? hold10[SIDE_SLOTS-1:0] : hold10[SLOTS-1:SIDE_SLOTS];
-  wire [SIDE_SLOTS-1:0] own_valid_b = m9_own_valid & ~({SIDE_SLOTS{close9}} & hold_own);
-  wire [SIDE_SLOTS-1:0] opp_valid_b = m9_opp_valid & ~({SIDE_SLOTS{close9}} & hold_opp);
-  wire [SIDE_SLOTS-1:0] opp_pending_b = m9_opp_pending & ~({SIDE_SLOTS{clear9}} & hold_opp);
-  wire [SIDE_SLOTS-1:0] cross_b = m9_cross & opp_valid_b;
-  wire found9_b = check_found & ~(remove9 & same9);
+  wire [SIDE_SLOTS-1:0] own_valid_b = own_valid9 & ~({SIDE_SLOTS{close9}} & hold_own);
+  wire [SIDE_SLOTS-1:0] opp_valid_b = opp_valid9 & ~({SIDE_SLOTS{close9}} & hold_opp);
+  wire [SIDE_SLOTS-1:0] opp_pending_b = opp_pending9 & ~({SIDE_SLOTS{clear9}} & hold_opp);
+  wire [SIDE_SLOTS-1:0] cross_b = cross9 & opp_valid_b;
+  wire found9_b = found9 & ~(remove9 & same9);
   wire [TAGS-1:0] freed9;
 
   generate
@@ -300,16 +352,16 @@ module sur_wsh_decide (
       localparam WAY = g % WAYS;
       localparam [0:0] SUB_CODE = SUB[0];
       localparam [WAY_W-1:0] WAY_CODE = WAY[WAY_W-1:0];
-      assign freed9[g] = remove9 & (decide_focus[FOC_SUB] == SUB_CODE) & (decide_focus[FOC_WAY+:WAY_W] == WAY_CODE)
-                       & (decide_focus[FOC_SET+:SET_W] == ((g < WAYS) ? check_set0 : check_set1));
+      assign freed9[g] = remove9 & (focus10[FOC_SUB] == SUB_CODE) & (focus10[FOC_WAY+:WAY_W] == WAY_CODE)
+                       & (focus10[FOC_SET+:SET_W] == ((g < WAYS) ? check_set0 : check_set1));
     end
   endgenerate
 
   wire [SUR_REASON_W-1:0] reason9_a = wash_reason(
-      check_order, check_dbe, check_found, check_taken, m9_own_valid, m9_cross, m9_opp_pending, check_policy
+      check_order, dbe9, found9, check_taken, own_valid9, cross9, opp_pending9, check_policy
   );
   wire [SUR_REASON_W-1:0] reason9_b = wash_reason(
-      check_order, check_dbe, found9_b, check_taken & ~freed9, own_valid_b, cross_b, opp_pending_b, check_policy
+      check_order, dbe9, found9_b, check_taken & ~freed9, own_valid_b, cross_b, opp_pending_b, check_policy
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -325,8 +377,8 @@ module sur_wsh_decide (
       d10_reason_b <= reason9_b;
       d10_cancel_a <= sends_cancels(reason9_a, check_policy);
       d10_cancel_b <= sends_cancels(reason9_b, check_policy);
-      d10_dbe      <= check_dbe;
-      d10_cross    <= {SIDE_SLOTS{check_order}} & m9_cross;
+      d10_dbe      <= dbe9;
+      d10_cross    <= {SIDE_SLOTS{check_order}} & cross9;
     end
   end
 
@@ -366,11 +418,11 @@ module sur_wsh_decide (
       w11_ins    <= {SLOTS{decide_order}} & (decide_sell ? {ins10, {SIDE_SLOTS{1'b0}}} : {{SIDE_SLOTS{1'b0}}, ins10});
       w11_mark   <= {SLOTS{decide_order}} & (decide_sell ? {{SIDE_SLOTS{1'b0}}, mark10} : {mark10, {SIDE_SLOTS{1'b0}}});
       w11_hold   <= {SLOTS{event10}} & hold10;
-      w11_create <= decide_order & ~decide_found;
+      w11_create <= decide_order & ~found10;
       w11_last   <= last10;
       w11_close  <= decide_event & wot_close_p10;
       w11_unmark <= decide_event & wot_unmark_p10;
-      w11_focus  <= (decide_order & ~decide_found) ? create_focus10 : decide_focus;
+      w11_focus  <= (decide_order & ~found10) ? create_focus10 : focus10;
     end
   end
 
@@ -378,11 +430,6 @@ module sur_wsh_decide (
   // P11: commit
   // ---------------------------------------------------------------------
 
-  wire insert11 = vdt_commit_p11 & commit_order;
-  wire mark11 = vdt_mark_p11 & commit_order;
-  wire free11 = vdt_commit_p11 & w11_close;
-  wire unmark11 = vdt_commit_p11 & w11_unmark;
-  wire [SLOTS-1:0] pending11 = pending_bits(commit_word);
   wire [SUR_WS_W-1:0] new_slot11;
 
   assign new_slot11[SUR_WS_VALID]                  = 1'b1;
@@ -412,7 +459,7 @@ module sur_wsh_decide (
   assign bus_pay_we = insert11 | (mark11 & (|w11_mark)) | (free11 & (|w11_hold))
                     | (unmark11 & (|(w11_hold & pending11)));
   assign bus_focus = w11_focus;
-  assign bus_tag_we = (insert11 & w11_create) | (free11 & (|w11_hold) & w11_last);
+  assign bus_tag_we = (insert11 & w11_create) | remove11;
   assign bus_tag_word = {TAG_W{insert11}} & {commit_key, 1'b1};
   assign bus_loc_we = insert11;
   assign bus_loc_handle = wot_token_p11[SUR_HANDLE_W-1:0];

@@ -1,12 +1,9 @@
-// Slot compare of one wash entry against an order
+// Price and market compare of the opposing slots of one wash entry with an order
 module sur_wsh_match (
   word,
   sell,
   market,
   price,
-  own_valid,
-  opp_valid,
-  opp_pending,
   crossing
 );
 
@@ -19,27 +16,19 @@ module sur_wsh_match (
   input sell;
   input market;
   input [SUR_WS_PRICE_W-1:0] price;
-  output [SIDE_SLOTS-1:0] own_valid;
-  output [SIDE_SLOTS-1:0] opp_valid;
-  output [SIDE_SLOTS-1:0] opp_pending;
   output [SIDE_SLOTS-1:0] crossing;
 
-  wire [SLOTS-1:0] valid;
-  wire [SLOTS-1:0] pending;
   wire [SLOTS-1:0] slot_market;
   wire [SLOTS-1:0] price_ok;
 
   genvar g;
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : gen_slot
-      // session and token take no part in the compare
+      // only the price and the market flag take part in the compare
       /* verilator lint_off UNUSEDSIGNAL */
       wire [SUR_WS_W-1:0] slot = word[g*SUR_WS_W+:SUR_WS_W];
       /* verilator lint_on UNUSEDSIGNAL */
       wire [SUR_WS_PRICE_W-1:0] slot_price = slot[SUR_WS_PRICE+:SUR_WS_PRICE_W];
-
-      assign valid[g]       = slot[SUR_WS_VALID];
-      assign pending[g]     = slot[SUR_WS_PENDING];
       assign slot_market[g] = slot[SUR_WS_MARKET];
       // a resting buy crosses at or above the price, a resting sell at or below
       if (g < SIDE_SLOTS) begin : gen_buy
@@ -50,10 +39,7 @@ module sur_wsh_match (
     end
   endgenerate
 
-  assign own_valid = sell ? valid[SLOTS-1:SIDE_SLOTS] : valid[SIDE_SLOTS-1:0];
-  assign opp_valid = sell ? valid[SIDE_SLOTS-1:0] : valid[SLOTS-1:SIDE_SLOTS];
-  assign opp_pending = sell ? pending[SIDE_SLOTS-1:0] : pending[SLOTS-1:SIDE_SLOTS];
-  assign crossing = opp_valid & ({SIDE_SLOTS{market}}
+  assign crossing = ({SIDE_SLOTS{market}}
                             | (sell ? slot_market[SIDE_SLOTS-1:0] : slot_market[SLOTS-1:SIDE_SLOTS])
                             | (sell ? price_ok[SIDE_SLOTS-1:0] : price_ok[SLOTS-1:SIDE_SLOTS]));
 
