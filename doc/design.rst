@@ -553,6 +553,15 @@ of fields. We forward by the following keys.
   cycle. At P9 and at P10 the registered view is replaced by the write of the cycle. A read issued to a place that
   the operation no longer has is dropped, and an operation with no place sees an empty word.
 
+The checks at P9 and the writes worked out at P10 do not wait for that replacement. ``vdt_commit_p11`` arrives late
+in the cycle, and a 3,264-bit mux in front of the price compares would put it on the longest path of the unit. We
+use the fact that the operation at P11 and the operation at P9 or P10 saw the same earlier writes. When the write
+hits, the register view differs from the written word only in the valid and pending bits that the write changes
+and in the slot that it inserts. The compares therefore run on the register view, one more compare covers the new
+slot, and the commit selects slot masks after them. The hit itself is found from registers: the place of the write
+against the stage's place, the key of a creating order against the stage's key, and for an event the handle of an
+inserting order against its own.
+
 Payload hits compare places, not keys. An event knows only the place, and a place changes hands only by a
 removal followed by a creation, both of which are writes that the stages see. A hit also clears the error flags of
 the view, because the word the operation now uses was written, not read.
