@@ -4,7 +4,7 @@
 // bits of the word at the address that ECC reports name, and `SUR_MEM_BITS_T,
 // the stored width of that word (data from bit 0, check bits above). The index
 // and positions take the sub-table from address bit 15; an index error is
-// injected into way 0 of the set.
+// injected into way 0 of the set, and so is a wash error, in the key of that way.
 
 `define SUR_MEM_INJECT_ACCOUNT(a, x, y) tb_top.u_dut.u_map.u_account.inject(a, x, y)
 `define SUR_MEM_BITS_ACCOUNT            tb_top.u_dut.u_map.u_account.WORD_W
@@ -28,3 +28,9 @@
   if ((a) & 16'h8000) tb_top.u_dut.u_wot.u_index.gen_way[4].u_tbl.inject((a) & 16'h7FFF, x, y); \
   else tb_top.u_dut.u_wot.u_index.gen_way[0].u_tbl.inject((a) & 16'h7FFF, x, y)
 `define SUR_MEM_BITS_INDEX              tb_top.u_dut.u_wot.u_index.gen_way[0].u_tbl.WORD_W
+`define SUR_MEM_INJECT_WASH(a, x, y) \
+  if ((a) & 16'h8000) tb_top.u_dut.u_wsh.u_tags.gen_way[8].u_tbl.inject((a) & 16'h7FFF, x, y); \
+  else tb_top.u_dut.u_wsh.u_tags.gen_way[0].u_tbl.inject((a) & 16'h7FFF, x, y)
+`define SUR_MEM_BITS_WASH               tb_top.u_dut.u_wsh.u_tags.gen_way[0].u_tbl.WORD_W
+`define SUR_MEM_INJECT_WASH_LOC(a, x, y) tb_top.u_dut.u_wsh.u_loc.u_tbl.inject(a, x, y)
+`define SUR_MEM_BITS_WASH_LOC           tb_top.u_dut.u_wsh.u_loc.u_tbl.WORD_W

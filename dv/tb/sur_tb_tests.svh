@@ -1712,6 +1712,30 @@ class sur_test_ecc extends sur_test;
     env.wait_quiet();
     read_word(SUR_TID_ORDER, 16'd1, b, 200);
     env.clear_lock(b);
+
+    // the wash store: errors in the key of way 0 of an entry's set, found by orders on that entry
+    env.simple_symbol(202, 0, 0, 100_000_000, 1000);
+    expect_order(env.order(5, b, 202, 1'b1, 100, 101_000_000), SUR_RSN_NONE, "entry of group 4 and symbol 202");
+    env.wait_quiet();
+    env.mem_bits(SUR_TID_WASH, bits);
+    if (bits == 0) begin
+      error("sur_mem_paths.svh names no RAM instance of the wash store");
+    end else begin
+      sur_wash_entry went = env.model.wash[env.model.wash_key(4, 202)];
+      bit [15:0]     word = 16'(went.sub << 15 | went.set);
+      for (int bit_index = 0; bit_index < bits; bit_index += (bits + 7) / 8) begin
+        flip(SUR_TID_WASH, word, bit_index, -1, ok);
+        expect_order(env.order(5, b, 202, 1'b0, 100, 99_000_000), SUR_RSN_NONE, "order over a wash single-bit error");
+        env.wait_quiet();
+        flip(SUR_TID_WASH, word, bit_index, -1, ok);
+      end
+      flip(SUR_TID_WASH, word, 2, 3, ok);
+      expect_order(env.order(5, b, 202, 1'b0, 100, 99_000_000), SUR_RSN_ECC, "double-bit error in the wash store");
+      env.wait_quiet();
+      flip(SUR_TID_WASH, word, 2, 3, ok);
+      env.clear_lock(b);
+      expect_order(env.order(5, b, 202, 1'b0, 100, 99_000_000), SUR_RSN_NONE, "wash word restored, lock cleared");
+    end
     env.check_registers();
   endtask
 endclass

@@ -189,6 +189,18 @@ module tb_top #(
             `SUR_MEM_INJECT_INDEX(req.address, req.bit_a, req.bit_b);
           end
         end
+        SUR_TID_WASH: begin
+          req.bits = `SUR_MEM_BITS_WASH;
+          if (!req.query) begin
+            `SUR_MEM_INJECT_WASH(req.address, req.bit_a, req.bit_b);
+          end
+        end
+        SUR_TID_WASH_LOC: begin
+          req.bits = `SUR_MEM_BITS_WASH_LOC;
+          if (!req.query) begin
+            `SUR_MEM_INJECT_WASH_LOC(req.address, req.bit_a, req.bit_b);
+          end
+        end
         default: req.ok = 1'b0;
       endcase
 `endif
