@@ -38,6 +38,7 @@ class sur_scoreboard;
   sur_gate_departure departures[$];
   longint            last_egr_any;
   longint            cancel_left[bit [31:0]];
+  bit                gate_cycles[longint];
 
   // table commands in launch order, refused ones apart
   sur_cmd        cmds[$];
@@ -155,6 +156,7 @@ class sur_scoreboard;
     token_left.delete();
     departures.delete();
     cancel_left.delete();
+    gate_cycles.delete();
     last_egr_any = -1;
     cmds.delete();
     refused.delete();
@@ -211,6 +213,12 @@ class sur_scoreboard;
     return egress ? egr_ready_hist[index] : rej_ready_hist[index];
   endfunction
 
+  // A cycle in which the sink was ready and no gate cancel took the egress transfer. A gate cancel
+  // already on the port when a verdict fell due still leaves first.
+  function bit verdict_slot(bit egress, longint cycle);
+    return ready_at(egress, cycle) && !(egress && gate_cycles.exists(cycle));
+  endfunction
+
   // inputs from the monitor and the agents
 
   function void packet_in(sur_packet packet);
@@ -231,6 +239,7 @@ class sur_scoreboard;
       departure.previous = last_egr_any;
       departures.push_back(departure);
       gate_q.push_back(beat);
+      gate_cycles[beat.cycle] = 1'b1;
       gate_seen++;
     end else begin
       egr_q.push_back(beat);
@@ -497,7 +506,7 @@ class sur_scoreboard;
     if (last + 1 > start)
       start = last + 1;
     for (longint cycle = start; cycle <= now - SLACK; cycle++)
-      if (ready_at(egress, cycle))
+      if (verdict_slot(egress, cycle))
         return 1'b1;
     return 1'b0;
   endfunction
@@ -742,7 +751,7 @@ class sur_scoreboard;
     expected = (egress ? last_egr_cycle : last_rej_cycle) + 1;
     if (expected < earliest)
       expected = earliest;
-    while (expected < cycle && !ready_at(egress, expected))
+    while (expected < cycle && !verdict_slot(egress, expected))
       expected++;
     if (cycle < earliest || cycle > expected + SLACK)
       error($sformatf("packet %0d verdict on %s at %0d, last beat at %0d; with the sink's ready it was due at %0d",
