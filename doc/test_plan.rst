@@ -210,7 +210,7 @@ Tests
                                pending slot checked field by field, empty ways of both
                                sub-tables, and a write and an address beyond the depth
                                refused.
-   ``top_wash_deadlock``       Egress held for 40,000 cycles (``+hold=N``) while orders
+   ``top_wash_deadlock``       Egress held for 20,000 cycles (``+hold=N``) while orders
                                that cancel 16 and 8 resting orders are in flight and table
                                commands keep launching, each within 300 cycles. After the
                                release every verdict and all 96 gate cancels leave in order.

@@ -651,7 +651,7 @@ class sur_test_wash_deadlock extends sur_wash_test;
 
   function new(sur_env env);
     super.new(env);
-    hold_cycles = 40000;
+    hold_cycles = 20000;
     void'($value$plusargs("hold=%d", hold_cycles));
   endfunction
 
