@@ -528,11 +528,10 @@ the payload read.
    * - P8
      - The payload arrives and is merged with the writes issued since the read.
    * - P9
-     - Crossing compare of the order with the 16 opposing slots, the two results for P10, and the slot of an
-       event's handle.
+     - Crossing compare of the order with the 16 opposing slots, and the two results for P10.
    * - P10
      - The result is picked by ``vdt_commit_p11``. The slot to take, the way to create, the slots to mark and the
-       slot to free are worked out on the view after the commit at P11, and registered.
+       slot that holds an event's handle are worked out on the view after the commit at P11, and registered.
    * - P11
      - Commit. The payload word, the tag and the WASH_LOC word are written, and the WASH read answers.
 
