@@ -186,7 +186,7 @@ Tests
    ``top_wash_set_full``       At full size, 48 keys built so that each has one of two sets
                                of sub-table 0 and one of three of sub-table 1, sent back to
                                back. The expected placement is worked out in the test from
-                               the two-choice rule, so the last eight get
+                               the two-choice rule, so eight of them get
                                ``WASH_SET_FULL``, and an existing entry still takes orders.
    ``top_wash_policy``         The crossing rules at equal and nearby prices, market orders
                                crossing and crossed, the own account and another account of
@@ -203,7 +203,8 @@ Tests
                                its gate cancel.
    ``top_wash_s5``             4,096 groups with one order in each of 8 symbols at full
                                size: 32,768 group and symbol pairs, all forwarded, then
-                               ``ORDERS_FULL`` for one more.
+                               ``ORDERS_FULL`` for one more. About six minutes, most of it
+                               loading 4,096 accounts.
    ``top_wash_table``          WASH reads through ``TBL_CMD``: the key word of the
                                specification's example (group 9, symbol 7 in set 0x023),
                                every slot of several entries with a market slot and a
