@@ -294,7 +294,7 @@ module sur_wsh_decide (
   // P9: checks, without and with the event at P10
   // ---------------------------------------------------------------------
 
-  // The order at P11 and the order at P9 saw the same earlier writes, so on a
+  // The operation at P11 and the order at P9 saw the same earlier writes, so on a
   // hit the register view differs from the written word only in the bits the
   // write changes, and the compares of the register view still hold.
   sur_wsh_match u_match (
