@@ -50,8 +50,13 @@ virtual class sur_wash_test extends sur_test;
 
   // Gate cancels seen on egress since the last call, against the count the rules give
   task expect_gates(int count, string what);
+    int waited = 0;
     env.wait_quiet();
-    env.wait_cycles(64);
+    // cancels trail the verdicts by up to one egress cycle each
+    while (waited < 64 || (env.sb.cancels_exp.size() > 0 && waited < 4000)) begin
+      @(posedge env.vif.clk);
+      waited++;
+    end
     if (env.sb.gate_seen - gates_mark != count)
       error($sformatf("%s: %0d gate cancels on egress, expected %0d", what, env.sb.gate_seen - gates_mark, count));
     gates_mark = env.sb.gate_seen;
