@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/sur_thr.v

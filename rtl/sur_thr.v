@@ -1,0 +1,518 @@
+// Throttles, repeated orders and kill switches
+//
+// sur_thr decides the kill, throttle and repeat reasons of every new order and
+// replace. The refill counter and the session buckets are flops, and each
+// account keeps its bucket and the fingerprint of its last accepted order in
+// one BUCKET word of a sur_tbl, read at P6 and written at P11. Orders are at
+// least two cycles apart, so at P9 only the order two ahead can still change
+// the state an order sees. We work out the checks with and without its write
+// and pick by its final reason, which is a register at P11.
+module sur_thr #(
+    parameter ACCOUNTS = 16384
+) (
+  clk,
+  rst_n,
+  op_valid_p0,
+  op_kind_p0,
+  op_session_p0,
+  op_desc_p0,
+  op_time_p0,
+  time_ns,
+  evt_init_done,
+  csr_global_kill,
+  csr_session_kill,
+  csr_thr_interval,
+  csr_thr_interval_we,
+  csr_thr_sess,
+  csr_thr_acct,
+  csr_repeat_ns,
+  map_account_kill_p3,
+  vdt_commit_p11,
+  vdt_reason_p11,
+  thr_fail_p10,
+  thr_reason_p10,
+  thr_dbe_p10,
+  thr_stall,
+  thr_init_done,
+  thr_ecc_valid,
+  thr_ecc_double,
+  thr_ecc_table,
+  thr_ecc_addr
+);
+
+  `include "sur_defs.vh"
+
+  input clk;
+  input rst_n;
+  input op_valid_p0;
+  input [SUR_OP_W-1:0] op_kind_p0;
+  input [SUR_SESSION_W-1:0] op_session_p0;
+  // Of the descriptor we use side, order type, account, symbol, quantity and
+  // price.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [SUR_DESC_KEEP_W-1:0] op_desc_p0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [SUR_TIME_W-1:0] op_time_p0;
+  input [SUR_TIME_W-1:0] time_ns;
+  input evt_init_done;
+  input csr_global_kill;
+  input [SUR_SESSIONS-1:0] csr_session_kill;
+  input [SUR_BUCKET_W-1:0] csr_thr_interval;
+  input csr_thr_interval_we;
+  input [SUR_BUCKET_W-1:0] csr_thr_sess;
+  input [SUR_BUCKET_W-1:0] csr_thr_acct;
+  input [SUR_TIME_W-1:0] csr_repeat_ns;
+  input map_account_kill_p3;
+  input vdt_commit_p11;
+  input [SUR_REASON_W-1:0] vdt_reason_p11;
+  output thr_fail_p10;
+  output [SUR_REASON_W-1:0] thr_reason_p10;
+  output thr_dbe_p10;
+  output thr_stall;
+  output thr_init_done;
+  output thr_ecc_valid;
+  output thr_ecc_double;
+  output [SUR_TID_W-1:0] thr_ecc_table;
+  output [15:0] thr_ecc_addr;
+
+  localparam AW = $clog2(ACCOUNTS);
+  localparam READ_STAGE = SUR_P_RD_LATE;
+  localparam DATA_STAGE = SUR_P_RD_LATE + SUR_TBL_RD_LAT;
+  localparam CHECK_STAGE = SUR_P_FORWARD;
+  localparam HISTORY = SUR_TBL_RD_LAT;
+  localparam [SUR_ACCT_FIELD_W:0] ACCOUNT_LIMIT = ACCOUNTS[SUR_ACCT_FIELD_W:0];
+  localparam CHECK_W = 8 * ((SUR_BK_W + 63) / 64);
+
+  // BUCKET word: the bucket {mark, deficit} below the fingerprint {time, key}
+  localparam BUCKET_PART_W = SUR_BK_SYMBOL;
+  localparam KEY_W = SUR_BK_TIME - SUR_BK_SYMBOL;
+  localparam PRINT_W = SUR_BK_W - SUR_BK_SYMBOL;
+  localparam KEY_QTY = SUR_BK_QTY - SUR_BK_SYMBOL;
+  localparam CW = SUR_BUCKET_W;
+
+  // stage record from P0 to P11
+  localparam R_ORDER = 0;
+  localparam R_ACCOUNT_OK = 1;
+  localparam R_KILL_GLOBAL = 2;
+  localparam R_KILL_SESSION = 3;
+  localparam R_SESSION = 4;
+  localparam R_ACCOUNT = R_SESSION + SUR_SESSION_W;
+  localparam R_COUNT = R_ACCOUNT + AW;
+  localparam R_TIME = R_COUNT + CW;
+  localparam R_KEY = R_TIME + SUR_TIME_W;
+  localparam REC_W = R_KEY + KEY_W;
+
+  // Deficit after the refill since the mark, and whether a token is left:
+  // {token, deficit}
+  function [CW:0] level_of;
+    input [BUCKET_PART_W-1:0] bucket;
+    input [CW-1:0] count;
+    input [CW-1:0] depth;
+    reg [CW-1:0] gained;
+    reg [CW-1:0] deficit;
+    begin
+      gained = count - bucket[SUR_BK_MARK+:CW];
+      if (bucket[SUR_BK_DEFICIT+:CW] > gained) deficit = bucket[SUR_BK_DEFICIT+:CW] - gained;
+      else deficit = {CW{1'b0}};
+      level_of = {deficit < depth, deficit};
+    end
+  endfunction
+
+  // An empty fingerprint has quantity 0 and never matches.
+  function repeats;
+    input [PRINT_W-1:0] print;
+    input [KEY_W-1:0] key;
+    input [SUR_TIME_W-1:0] launch;
+    input [SUR_TIME_W-1:0] window;
+    reg [SUR_TIME_W-1:0] age;
+    begin
+      age     = launch - print[KEY_W+:SUR_TIME_W];
+      repeats = (print[KEY_QTY+:SUR_QTY_W] != {SUR_QTY_W{1'b0}}) & (print[KEY_W-1:0] == key) & (age < window);
+    end
+  endfunction
+
+  integer                        i;
+
+  // P0 decode
+  wire                           order_p0;
+  wire    [SUR_ACCT_FIELD_W-1:0] account_field_p0;
+  wire                           account_ok_p0;
+  wire                           market_p0;
+  wire    [           KEY_W-1:0] key_p0;
+
+  // refill counter
+  reg                            running_q;
+  reg     [              CW-1:0] count_q;
+  reg     [      SUR_TIME_W-1:0] next_q;
+  wire    [      SUR_TIME_W-1:0] interval;
+  wire    [      SUR_TIME_W-1:0] overdue;
+  wire                           init_rise;
+  wire                           refill;
+
+  // pipeline
+  reg     [           REC_W-1:0] rec_q                 [  1:SUR_P_COMMIT];
+  reg     [       CHECK_STAGE:4] kill_account_q;
+
+  // session buckets
+  reg     [   BUCKET_PART_W-1:0] session_q             [0:SUR_SESSIONS-1];
+
+  // table ports
+  wire                           table_rd_en;
+  wire                           table_rd_valid;
+  wire    [        SUR_BK_W-1:0] table_rd_data;
+  wire                           unused_rd_single;
+  wire                           table_rd_double;
+  wire                           table_wr_en;
+  wire    [              AW-1:0] table_wr_addr;
+  wire    [        SUR_BK_W-1:0] table_wr_data;
+  wire                           table_err_valid;
+  wire    [              AW-1:0] table_err_addr;
+  wire                           table_err_double;
+  wire    [         CHECK_W-1:0] unused_err_syndrome;
+  wire                           unused_scrub_ack;
+  wire                           unused_scrub_valid;
+  wire    [              AW-1:0] unused_scrub_addr;
+  wire                           unused_scrub_single;
+  wire                           unused_scrub_double;
+  wire    [         CHECK_W-1:0] unused_scrub_syndrome;
+
+  // writes after the read, for the P8 merge
+  reg                            hist_valid_q          [     0:HISTORY-1];
+  reg     [              AW-1:0] hist_account_q        [     0:HISTORY-1];
+  reg     [        SUR_BK_W-1:0] hist_word_q           [     0:HISTORY-1];
+
+  // P8
+  wire    [           REC_W-1:0] rec8;
+  reg     [        SUR_BK_W-1:0] merged8;
+  reg                            forwarded8;
+
+  // P9
+  reg     [        SUR_BK_W-1:0] merged9_q;
+  reg                            double9_q;
+  wire    [           REC_W-1:0] rec9;
+  wire    [           REC_W-1:0] rec11;
+  wire                           order9;
+  wire    [              CW-1:0] count9;
+  wire                           session_on9;
+  wire                           account_on9;
+  wire                           session_ahead9;
+  wire                           account_ahead9;
+  wire    [   BUCKET_PART_W-1:0] taken_bucket11;
+  wire    [                CW:0] own_session9;
+  wire    [                CW:0] chain_session9;
+  wire    [                CW:0] session_level9;
+  wire    [   BUCKET_PART_W-1:0] account_bucket9;
+  wire    [         PRINT_W-1:0] account_print9;
+  wire    [                CW:0] merged_level9;
+  wire    [                CW:0] base_level9;
+  wire    [                CW:0] taken_level9;
+  wire                           merged_repeat9;
+  wire                           base_repeat9;
+  wire                           taken_repeat9;
+  wire    [                CW:0] account_level9;
+  wire                           repeat9;
+  wire                           double9;
+  reg     [    SUR_REASON_W-1:0] reason9;
+
+  // P10
+  reg                            fail10_q;
+  reg     [    SUR_REASON_W-1:0] reason10_q;
+  reg                            double10_q;
+  reg                            session_on10_q;
+  reg                            account_on10_q;
+  reg     [              CW-1:0] session_deficit10_q;
+  reg     [              CW-1:0] account_deficit10_q;
+  reg     [        SUR_BK_W-1:0] base10_q;
+
+  // P11
+  reg                            session_on11_q;
+  reg                            account_on11_q;
+  reg     [              CW-1:0] session_deficit11_q;
+  reg     [              CW-1:0] account_deficit11_q;
+  reg     [        SUR_BK_W-1:0] base11_q;
+  wire                           order11;
+  wire                           account_ok11;
+  wire    [   SUR_SESSION_W-1:0] session11;
+  wire    [              CW-1:0] count11;
+  wire    [         PRINT_W-1:0] print11;
+  wire                           session_take11;
+  wire                           account_take11;
+  wire                           print_take11;
+
+  // P0 decode
+  assign order_p0 = op_valid_p0 & ((op_kind_p0 == SUR_OP_NEW) | (op_kind_p0 == SUR_OP_REPLACE));
+  assign account_field_p0 = op_desc_p0[SUR_D_ACCOUNT+:SUR_ACCT_FIELD_W];
+  assign account_ok_p0 = {1'b0, account_field_p0} < ACCOUNT_LIMIT;
+  assign market_p0 = op_desc_p0[SUR_D_ORD_TYPE+:8] == SUR_ORD_MARKET;
+  assign key_p0 = {
+    market_p0 ? {SUR_PRICE_W{1'b0}} : op_desc_p0[SUR_D_PRICE+:SUR_PRICE_W],
+    op_desc_p0[SUR_D_QTY+:SUR_QTY_W],
+    op_desc_p0[SUR_D_SIDE+:8] == SUR_SIDE_SELL,
+    op_desc_p0[SUR_D_SYMBOL+:SUR_SYM_W]
+  };
+
+  // Refill counter. Setting N in a cycle leaves no refill due in it, since
+  // time_ns - N is then minus the interval.
+  assign interval = {{(SUR_TIME_W - CW) {1'b0}}, csr_thr_interval};
+  assign overdue = time_ns - next_q;
+  assign init_rise = evt_init_done & ~running_q;
+  assign refill = running_q & (csr_thr_interval != {CW{1'b0}}) & ~overdue[SUR_TIME_W-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      count_q   <= {CW{1'b0}};
+      next_q    <= {SUR_TIME_W{1'b0}};
+    end else begin
+      running_q <= evt_init_done;
+      if (init_rise) begin
+        count_q <= {CW{1'b0}};
+        next_q  <= time_ns + interval;
+      end else if (csr_thr_interval_we) begin
+        next_q <= time_ns + interval;
+      end else if (refill) begin
+        count_q <= count_q + 1'b1;
+        next_q  <= next_q + interval;
+      end
+    end
+  end
+
+  // stage records
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 1; i <= SUR_P_COMMIT; i = i + 1) rec_q[i] <= {REC_W{1'b0}};
+      kill_account_q <= {(CHECK_STAGE - 3) {1'b0}};
+    end else begin
+      rec_q[1] <= {
+        key_p0,
+        op_time_p0,
+        count_q,
+        account_field_p0[AW-1:0],
+        op_session_p0,
+        csr_session_kill[op_session_p0],
+        csr_global_kill,
+        account_ok_p0,
+        order_p0
+      };
+      for (i = 2; i <= SUR_P_COMMIT; i = i + 1) rec_q[i] <= rec_q[i-1];
+      kill_account_q <= {kill_account_q[CHECK_STAGE-1:4], map_account_kill_p3};
+    end
+  end
+
+  // BUCKET table
+  assign table_rd_en = rec_q[READ_STAGE][R_ORDER] & rec_q[READ_STAGE][R_ACCOUNT_OK];
+
+  sur_tbl #(
+      .DEPTH      (ACCOUNTS),
+      .DATA_W     (SUR_BK_W),
+      .BUF_DEPTH  (SUR_TBL_BUF),
+      .LATE_WRITES(SUR_TBL_LATE)
+  ) u_table (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_en            (table_rd_en),
+      .rd_addr          (rec_q[READ_STAGE][R_ACCOUNT+:AW]),
+      .rd_valid         (table_rd_valid),
+      .rd_data          (table_rd_data),
+      .rd_single        (unused_rd_single),
+      .rd_double        (table_rd_double),
+      .wr_en            (table_wr_en),
+      .wr_addr          (table_wr_addr),
+      .wr_data          (table_wr_data),
+      .scrub_req        (1'b0),
+      .scrub_addr       ({AW{1'b0}}),
+      .scrub_ack        (unused_scrub_ack),
+      .scrub_valid      (unused_scrub_valid),
+      .scrub_result_addr(unused_scrub_addr),
+      .scrub_single     (unused_scrub_single),
+      .scrub_double     (unused_scrub_double),
+      .scrub_syndrome   (unused_scrub_syndrome),
+      .err_valid        (table_err_valid),
+      .err_addr         (table_err_addr),
+      .err_double       (table_err_double),
+      .err_syndrome     (unused_err_syndrome),
+      .stall_req        (thr_stall),
+      .init_done        (thr_init_done)
+  );
+
+  // P8 merge, newest write last
+  assign rec8 = rec_q[DATA_STAGE];
+
+  always @* begin
+    merged8    = table_rd_data;
+    forwarded8 = 1'b0;
+    for (i = HISTORY - 1; i >= 0; i = i - 1) begin
+      if (hist_valid_q[i] && hist_account_q[i] == rec8[R_ACCOUNT+:AW]) begin
+        merged8    = hist_word_q[i];
+        forwarded8 = 1'b1;
+      end
+    end
+    if (table_wr_en && table_wr_addr == rec8[R_ACCOUNT+:AW]) begin
+      merged8    = table_wr_data;
+      forwarded8 = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merged9_q <= {SUR_BK_W{1'b0}};
+      double9_q <= 1'b0;
+    end else begin
+      merged9_q <= merged8;
+      double9_q <= rec8[R_ORDER] & rec8[R_ACCOUNT_OK] & table_rd_valid & table_rd_double & ~forwarded8;
+    end
+  end
+
+  // P9. The order two ahead is at P11 and its final reason is known, so we
+  // evaluate the state with and without its write and pick at the end.
+  assign rec9 = rec_q[CHECK_STAGE];
+  assign rec11 = rec_q[SUR_P_COMMIT];
+  assign order9 = rec9[R_ORDER];
+  assign count9 = rec9[R_COUNT+:CW];
+  assign session_on9 = csr_thr_sess != {CW{1'b0}};
+  assign account_on9 = csr_thr_acct != {CW{1'b0}};
+
+  assign session_ahead9 = session_take11 & (session11 == rec9[R_SESSION+:SUR_SESSION_W]);
+  assign account_ahead9 = table_wr_en & (table_wr_addr == rec9[R_ACCOUNT+:AW]);
+  assign taken_bucket11 = {count11, account_deficit11_q + 1'b1};
+
+  assign own_session9 = level_of(session_q[rec9[R_SESSION+:SUR_SESSION_W]], count9, csr_thr_sess);
+  assign chain_session9 = level_of({count11, session_deficit11_q + 1'b1}, count9, csr_thr_sess);
+  assign session_level9 = session_ahead9 ? chain_session9 : own_session9;
+
+  // The word as the order two ahead leaves it: its new bucket or fingerprint
+  // where it takes them, its own base elsewhere, or our merged read when it
+  // does not write this account.
+  assign merged_level9 = level_of(merged9_q[BUCKET_PART_W-1:0], count9, csr_thr_acct);
+  assign base_level9 = level_of(base11_q[BUCKET_PART_W-1:0], count9, csr_thr_acct);
+  assign taken_level9 = level_of(taken_bucket11, count9, csr_thr_acct);
+  assign merged_repeat9 = repeats(
+      merged9_q[SUR_BK_W-1:BUCKET_PART_W], rec9[R_KEY+:KEY_W], rec9[R_TIME+:SUR_TIME_W], csr_repeat_ns
+  );
+  assign base_repeat9 = repeats(
+      base11_q[SUR_BK_W-1:BUCKET_PART_W], rec9[R_KEY+:KEY_W], rec9[R_TIME+:SUR_TIME_W], csr_repeat_ns
+  );
+  assign taken_repeat9 = repeats(print11, rec9[R_KEY+:KEY_W], rec9[R_TIME+:SUR_TIME_W], csr_repeat_ns);
+
+  assign account_level9 = !account_ahead9 ? merged_level9 : account_take11 ? taken_level9 : base_level9;
+  assign repeat9 = !account_ahead9 ? merged_repeat9 : print_take11 ? taken_repeat9 : base_repeat9;
+  assign account_bucket9 = !account_ahead9 ? merged9_q[BUCKET_PART_W-1:0]
+                         : account_take11 ? taken_bucket11
+                         : base11_q[BUCKET_PART_W-1:0];
+  assign account_print9 = !account_ahead9 ? merged9_q[SUR_BK_W-1:BUCKET_PART_W]
+                        : print_take11 ? print11
+                        : base11_q[SUR_BK_W-1:BUCKET_PART_W];
+  assign double9 = double9_q & ~account_ahead9;
+
+  always @* begin
+    reason9 = SUR_RSN_NONE;
+    if (order9) begin
+      if (double9) reason9 = SUR_RSN_ECC;
+      else if (rec9[R_KILL_GLOBAL]) reason9 = SUR_RSN_KILL_GLOBAL;
+      else if (rec9[R_KILL_SESSION]) reason9 = SUR_RSN_KILL_SESSION;
+      else if (kill_account_q[CHECK_STAGE]) reason9 = SUR_RSN_KILL_ACCOUNT;
+      else if (session_on9 & ~session_level9[CW]) reason9 = SUR_RSN_THROTTLE_SESS;
+      else if (rec9[R_ACCOUNT_OK] & account_on9 & ~account_level9[CW]) reason9 = SUR_RSN_THROTTLE_ACCT;
+      else if (rec9[R_ACCOUNT_OK] & repeat9) reason9 = SUR_RSN_REPEAT;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail10_q            <= 1'b0;
+      reason10_q          <= SUR_RSN_NONE;
+      double10_q          <= 1'b0;
+      session_on10_q      <= 1'b0;
+      account_on10_q      <= 1'b0;
+      session_deficit10_q <= {CW{1'b0}};
+      account_deficit10_q <= {CW{1'b0}};
+      base10_q            <= {SUR_BK_W{1'b0}};
+    end else begin
+      fail10_q            <= reason9 != SUR_RSN_NONE;
+      reason10_q          <= reason9;
+      double10_q          <= order9 & double9;
+      session_on10_q      <= session_on9;
+      account_on10_q      <= account_on9;
+      session_deficit10_q <= session_level9[CW-1:0];
+      account_deficit10_q <= account_level9[CW-1:0];
+      base10_q            <= {account_print9, account_bucket9};
+    end
+  end
+
+  assign thr_fail_p10   = fail10_q;
+  assign thr_reason_p10 = reason10_q;
+  assign thr_dbe_p10    = double10_q;
+
+  // P11 carries the deficits of P10, and the tokens are taken by the final
+  // reason. An order with no token failed at or below THROTTLE_ACCT, so it
+  // takes none.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      session_on11_q      <= 1'b0;
+      account_on11_q      <= 1'b0;
+      session_deficit11_q <= {CW{1'b0}};
+      account_deficit11_q <= {CW{1'b0}};
+      base11_q            <= {SUR_BK_W{1'b0}};
+    end else begin
+      session_on11_q      <= session_on10_q;
+      account_on11_q      <= account_on10_q;
+      session_deficit11_q <= session_deficit10_q;
+      account_deficit11_q <= account_deficit10_q;
+      base11_q            <= base10_q;
+    end
+  end
+
+  assign order11 = rec11[R_ORDER];
+  assign account_ok11 = rec11[R_ACCOUNT_OK];
+  assign session11 = rec11[R_SESSION+:SUR_SESSION_W];
+  assign count11 = rec11[R_COUNT+:CW];
+  assign print11 = {rec11[R_TIME+:SUR_TIME_W], rec11[R_KEY+:KEY_W]};
+
+  assign session_take11 = order11 & session_on11_q
+                        & ((vdt_reason_p11 == SUR_RSN_NONE) | (vdt_reason_p11 > SUR_RSN_THROTTLE_SESS));
+  assign account_take11 = order11 & account_ok11 & account_on11_q
+                        & ((vdt_reason_p11 == SUR_RSN_NONE) | (vdt_reason_p11 > SUR_RSN_THROTTLE_ACCT));
+  assign print_take11 = order11 & account_ok11 & vdt_commit_p11;
+
+  assign table_wr_en = account_take11 | print_take11;
+  assign table_wr_addr = rec11[R_ACCOUNT+:AW];
+  assign table_wr_data = {
+    print_take11 ? print11 : base11_q[SUR_BK_W-1:BUCKET_PART_W],
+    account_take11 ? taken_bucket11 : base11_q[BUCKET_PART_W-1:0]
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < SUR_SESSIONS; i = i + 1) session_q[i] <= {BUCKET_PART_W{1'b0}};
+    end else if (session_take11) begin
+      session_q[session11] <= {count11, session_deficit11_q + 1'b1};
+    end
+  end
+
+  // P11 write history for the P8 merge
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < HISTORY; i = i + 1) begin
+        hist_valid_q[i]   <= 1'b0;
+        hist_account_q[i] <= {AW{1'b0}};
+        hist_word_q[i]    <= {SUR_BK_W{1'b0}};
+      end
+    end else begin
+      hist_valid_q[0]   <= table_wr_en;
+      hist_account_q[0] <= table_wr_addr;
+      hist_word_q[0]    <= table_wr_data;
+      for (i = 1; i < HISTORY; i = i + 1) begin
+        hist_valid_q[i]   <= hist_valid_q[i-1];
+        hist_account_q[i] <= hist_account_q[i-1];
+        hist_word_q[i]    <= hist_word_q[i-1];
+      end
+    end
+  end
+
+  // ECC reports come one a cycle from the table.
+  assign thr_ecc_valid  = table_err_valid;
+  assign thr_ecc_double = table_err_double;
+  assign thr_ecc_table  = SUR_TID_BUCKET;
+  assign thr_ecc_addr   = {{(16 - AW) {1'b0}}, table_err_addr};
+
+endmodule
