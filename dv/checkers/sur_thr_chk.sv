@@ -1,0 +1,99 @@
+// Assertions bound into sur_thr
+
+module sur_thr_chk (
+  input        clk,
+  input        rst_n,
+  input        op_valid_p0,
+  input        order_p0,
+  input        order_p1,
+  input        order_p10,
+  input        read_p8,
+  input        table_rd_valid,
+  input        table_wr_en,
+  input        write_allowed_p11,
+  input        thr_fail_p10,
+  input [7:0]  thr_reason_p10,
+  input        thr_dbe_p10,
+  input        thr_stall,
+  input        thr_init_done,
+  input        thr_ecc_valid,
+  input        thr_ecc_double,
+  input [3:0]  thr_ecc_table,
+  input        init_rise,
+  input [31:0] count_q
+);
+
+`include "sur_defs.vh"
+
+  function automatic bit thr_reason(input [7:0] reason);
+    return reason inside {SUR_RSN_ECC, SUR_RSN_KILL_GLOBAL, SUR_RSN_KILL_SESSION, SUR_RSN_KILL_ACCOUNT,
+                          SUR_RSN_THROTTLE_SESS, SUR_RSN_THROTTLE_ACCT, SUR_RSN_REPEAT};
+  endfunction
+
+  // decision outputs
+  a_fail_reason: assert property (@(posedge clk) disable iff (!rst_n)
+    thr_fail_p10 == (thr_reason_p10 != SUR_RSN_NONE));
+
+  a_fail_order: assert property (@(posedge clk) disable iff (!rst_n)
+    thr_fail_p10 |-> order_p10);
+
+  a_reason_code: assert property (@(posedge clk) disable iff (!rst_n)
+    thr_fail_p10 |-> thr_reason(thr_reason_p10));
+
+  a_dbe_reason: assert property (@(posedge clk) disable iff (!rst_n)
+    thr_dbe_p10 |-> (order_p10 && thr_reason_p10 == SUR_RSN_ECC));
+
+  a_reason_dbe: assert property (@(posedge clk) disable iff (!rst_n)
+    (order_p10 && thr_reason_p10 == SUR_RSN_ECC) |-> thr_dbe_p10);
+
+  a_known: assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown({thr_fail_p10, thr_reason_p10, thr_dbe_p10, thr_stall, thr_init_done, thr_ecc_valid}));
+
+  // The forwarding covers one order every other cycle and no more.
+  a_order_spacing: assert property (@(posedge clk) disable iff (!rst_n)
+    !(order_p0 && order_p1));
+
+  a_launch_init: assert property (@(posedge clk) disable iff (!rst_n)
+    op_valid_p0 |-> thr_init_done);
+
+  // table reads return at P8, and only orders write
+  a_read_latency: assert property (@(posedge clk) disable iff (!rst_n)
+    table_rd_valid == read_p8);
+
+  a_write_order: assert property (@(posedge clk) disable iff (!rst_n)
+    table_wr_en |-> write_allowed_p11);
+
+  a_ecc_table: assert property (@(posedge clk) disable iff (!rst_n)
+    thr_ecc_valid |-> (thr_ecc_table == SUR_TID_BUCKET && !$isunknown(thr_ecc_double)));
+
+  // at most one refill a cycle
+  a_refill_step: assert property (@(posedge clk) disable iff (!rst_n)
+    !init_rise |=> (count_q == $past(count_q) || count_q == $past(count_q) + 32'd1));
+
+  a_refill_start: assert property (@(posedge clk) disable iff (!rst_n)
+    init_rise |=> count_q == 32'd0);
+
+endmodule
+
+bind sur_thr sur_thr_chk u_thr_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .op_valid_p0(op_valid_p0),
+  .order_p0(order_p0),
+  .order_p1(rec_q[1][R_ORDER]),
+  .order_p10(rec_q[10][R_ORDER]),
+  .read_p8(rec8[R_ORDER] & rec8[R_ACCOUNT_OK]),
+  .table_rd_valid(table_rd_valid),
+  .table_wr_en(table_wr_en),
+  .write_allowed_p11(order11 & account_ok11),
+  .thr_fail_p10(thr_fail_p10),
+  .thr_reason_p10(thr_reason_p10),
+  .thr_dbe_p10(thr_dbe_p10),
+  .thr_stall(thr_stall),
+  .thr_init_done(thr_init_done),
+  .thr_ecc_valid(thr_ecc_valid),
+  .thr_ecc_double(thr_ecc_double),
+  .thr_ecc_table(thr_ecc_table),
+  .init_rise(init_rise),
+  .count_q(count_q)
+);
