@@ -460,6 +460,77 @@ Port                       Dir  Width        Meaning
 
 Until ``sur_thr`` is wired in, ``sur_map`` keeps the kill switches. They move to ``sur_thr`` with the wiring.
 
+The unit takes ``op_valid_p0``, ``op_kind_p0``, ``op_session_p0``, ``op_desc_p0`` and ``op_time_p0`` of the launch
+bus. ``csr_thr_interval_we`` must be high in a cycle in which ``csr_thr_interval`` already shows the written value,
+because the unit sets the next refill time from both in that cycle.
+
+Refill counter
+~~~~~~~~~~~~~~
+
+The refill counter *R* and the next refill time *N* are registers. When ``evt_init_done`` rises, *R* is cleared and
+*N* is loaded with ``time_ns + THR_INTERVAL``, and a ``THR_INTERVAL`` write loads *N* the same way. In every other
+cycle after the sweep, *R* counts up and *N* moves on by the interval when the interval is not 0 and bit 63 of
+``time_ns - N`` is clear. A cycle that loads *N* does not refill, since ``time_ns - N`` is then minus the interval.
+An order takes the value of *R* in its launch cycle and carries it down the pipeline, so it sees the refill of its
+launch and no later one.
+
+Buckets and fingerprints
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bucket is a deficit *D* and a mark *S* of 32 bits each. The session buckets are 16 pairs of flops. The account
+bucket sits in the low 64 bits of the account's BUCKET word, and the fingerprint of the account's last accepted order
+(symbol, sell flag, quantity, price and launch time) in the 175 bits above it. The price of a market order is stored
+as 0. The BUCKET table is a ``sur_tbl`` of ``ACCOUNTS`` words of 239 data and 32 check bits, and an order reads the
+word of its account at P6 when the account is below ``ACCOUNTS``.
+
+At P9 the unit works out ``D' = max(0, D - (R - S))`` for the order's session and account and checks ``D'`` against
+``THR_SESS`` and ``THR_ACCT`` as they are in that cycle. The repeat check compares the 111 key bits with the
+fingerprint, requires a nonzero stored quantity and compares ``(T - t) mod 2^64`` with ``REPEAT_NS``, where *T* is
+the order's ``op_time_p0``. The lowest failing reason is registered for P10. The kill switches take
+``CTRL.GLOBAL_KILL`` and the session's ``SESSION_KILL`` bit at P0, and the account's kill flag at P3.
+
+==================  =====  ===================================================================
+Step                Stage  Work
+==================  =====  ===================================================================
+Launch              P0     Decode, sample *R*, the kill switches and the repeat key.
+Read                P6     Read the BUCKET word of the account.
+Merge               P8     Replace the read word with any BUCKET write issued since the read.
+Check               P9     Bucket levels and repeat, with and without the order two ahead.
+Result              P10    ``thr_fail_p10``, ``thr_reason_p10`` and ``thr_dbe_p10`` from registers.
+Commit              P11    Take the tokens, update the fingerprint, write the word.
+==================  =====  ===================================================================
+
+At P11 ``vdt_reason_p11`` decides the tokens. The session token is taken when the session bucket is on and that
+reason is NONE or above ``THROTTLE_SESS``, and the account token in the same way above ``THROTTLE_ACCT``. A taken
+token stores ``D = D' + 1`` and ``S = R``. The fingerprint is replaced when ``vdt_commit_p11`` is set. The BUCKET word
+is written when either changes, and otherwise left alone, so that an order rejected with ``ECC`` does not rewrite a
+word with a double-bit error. The write data is a two-way mux per half between registers.
+
+Forwarding
+~~~~~~~~~~
+
+Only orders write BUCKET and the session buckets, and orders are at least two cycles apart. At P8 the read word is
+replaced by a write to the same account issued at P11 in the two cycles since the read or in this one, the newest
+winning. At P9 the order two ahead is at P11, and its write is not in the read. Its final reason is a register by
+then, so we compute three versions of the account checks (the merged read, the word that order read, and the word
+with its new bucket or fingerprint) and two of the session check (the flops, and the bucket that order takes), and
+pick by the take and commit flags of P11. At P10 the operation one ahead is never an order, so nothing is left to
+merge. A hit clears the double-bit flag of the read, because the write replaces the whole word.
+
+As an example, take ``THR_ACCT`` = 1 and two orders A and B of one account launched two cycles apart, with *R*
+unchanged. Both read a full bucket at P6. When B is at P9, A is at P11 with a final reason of NONE and takes the token
+(``D = 1``). B picks the version with A's new bucket, finds ``D' = 1``, which is not below 1, and fails
+``THROTTLE_ACCT``.
+
+ECC
+~~~
+
+The table reports every read with a nonzero syndrome on its error port, and the unit passes it on as ``thr_ecc_*``
+with table ``BUCKET`` and the account as address. There is one source, so a report is never queued or dropped. A
+double-bit error in the word an order reads is reported as ``ECC`` with ``thr_dbe_p10`` set, unless a later write
+to the account was merged in. Then no token is taken and no write is issued, so the error stays in the word until an
+order rewrites it or the gate is reset.
+
 Not built yet
 -------------
 
@@ -470,8 +541,6 @@ These parts of the interface specification are not in the RTL.
   ``sur_wot`` exist, but nothing checks or applies events, no alarm is raised and ``IRQ_STATUS.ALARM`` stays clear.
 - The wash matcher (section Wash matching). There is no wash store and no gate cancel, the credits reserve no
   gate-cancel entries, and the group policy that ``sur_map`` reads goes nowhere. Codes 0x2E to 0x32 are not produced.
-- The throttles and the repeated-order window (section Throttles and kill switches). The ``THR_*`` and ``REPEAT_NS``
-  registers are stored and unused, and codes 0x1D to 0x1F are not produced. The kill switches are built.
 - The scrubber (section Scrub). No unit drives a scrub port, ``CTRL.SCRUB_EN`` drives nothing, and ``sur_rec_ram``
   has no scrub path at all.
 - Check bits on the free list (section Words an operation uses). The recycle queue stores plain tokens.
