@@ -1,0 +1,1275 @@
+// Throttle unit test: kill switches, token buckets and repeated orders against a serial model
+
+`ifndef THR_ACCOUNTS
+`define THR_ACCOUNTS 64
+`endif
+
+// instance of the BUCKET table inside sur_thr, for error injection
+`ifndef THR_BUCKET_TABLE
+`define THR_BUCKET_TABLE dut.u_table
+`endif
+
+module tb_sur_thr;
+
+`include "sur_defs.vh"
+
+  localparam int ACCOUNTS    = `THR_ACCOUNTS;
+  localparam int SYMBOLS     = 1 << SUR_SYM_W;
+  localparam int READ_STAGE  = SUR_P_RD_LATE;
+  localparam int LAST_STAGE  = SUR_P_COMMIT;
+  localparam int MAX_CYCLES  = 3_000_000;
+  localparam int MAX_ERRORS  = 20;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+
+  logic                        clk;
+  logic                        rst_n;
+  logic                        op_valid_p0;
+  logic [SUR_OP_W-1:0]         op_kind_p0;
+  logic [SUR_SESSION_W-1:0]    op_session_p0;
+  logic [SUR_DESC_KEEP_W-1:0]  op_desc_p0;
+  logic [SUR_TIME_W-1:0]       op_time_p0;
+  logic [SUR_TIME_W-1:0]       time_ns;
+  logic                        evt_init_done;
+  logic                        csr_global_kill;
+  logic [SUR_SESSIONS-1:0]     csr_session_kill;
+  logic [31:0]                 csr_thr_interval;
+  logic                        csr_thr_interval_we;
+  logic [31:0]                 csr_thr_sess;
+  logic [31:0]                 csr_thr_acct;
+  logic [63:0]                 csr_repeat_ns;
+  logic                        map_account_kill_p3;
+  logic                        vdt_commit_p11;
+  logic [SUR_REASON_W-1:0]     vdt_reason_p11;
+  logic                        thr_fail_p10;
+  logic [SUR_REASON_W-1:0]     thr_reason_p10;
+  logic                        thr_dbe_p10;
+  logic                        thr_stall;
+  logic                        thr_init_done;
+  logic                        thr_ecc_valid;
+  logic                        thr_ecc_double;
+  logic [SUR_TID_W-1:0]        thr_ecc_table;
+  logic [15:0]                 thr_ecc_addr;
+
+  sur_thr #(
+    .ACCOUNTS (ACCOUNTS)
+  ) dut (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .op_valid_p0         (op_valid_p0),
+    .op_kind_p0          (op_kind_p0),
+    .op_session_p0       (op_session_p0),
+    .op_desc_p0          (op_desc_p0),
+    .op_time_p0          (op_time_p0),
+    .time_ns             (time_ns),
+    .evt_init_done       (evt_init_done),
+    .csr_global_kill     (csr_global_kill),
+    .csr_session_kill    (csr_session_kill),
+    .csr_thr_interval    (csr_thr_interval),
+    .csr_thr_interval_we (csr_thr_interval_we),
+    .csr_thr_sess        (csr_thr_sess),
+    .csr_thr_acct        (csr_thr_acct),
+    .csr_repeat_ns       (csr_repeat_ns),
+    .map_account_kill_p3 (map_account_kill_p3),
+    .vdt_commit_p11      (vdt_commit_p11),
+    .vdt_reason_p11      (vdt_reason_p11),
+    .thr_fail_p10        (thr_fail_p10),
+    .thr_reason_p10      (thr_reason_p10),
+    .thr_dbe_p10         (thr_dbe_p10),
+    .thr_stall           (thr_stall),
+    .thr_init_done       (thr_init_done),
+    .thr_ecc_valid       (thr_ecc_valid),
+    .thr_ecc_double      (thr_ecc_double),
+    .thr_ecc_table       (thr_ecc_table),
+    .thr_ecc_addr        (thr_ecc_addr)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int progress;
+
+  mem_watchdog #(
+    .STALL_CYCLES (50000),
+    .MAX_CYCLES   (MAX_CYCLES)
+  ) u_watchdog (
+    .clk      (clk),
+    .progress (progress)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Operations
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [SUR_OP_W-1:0] kind;
+    logic [3:0]          session;
+    logic [15:0]         account;
+    logic [15:0]         symbol;
+    logic [7:0]          side;
+    bit                  market;
+    logic [31:0]         qty;
+    logic [63:0]         price;
+    bit                  account_kill;
+    logic [7:0]          other;
+    bit                  fixed_time;
+    logic [63:0]         time_value;
+    // filled in on the way down the pipeline
+    logic [63:0]         launch_time;
+    logic [31:0]         refills;
+    bit [1:0]            seen_global;
+    bit [1:0]            seen_session;
+    logic [7:0]          final_reason;
+    bit                  commit;
+  } op_t;
+
+  op_t ops [$];
+  int  pending [$];
+  int  stage [0:LAST_STAGE+1];
+  bit  stall_history [$];
+  int  stall_lag;
+  bit  hold;
+  bit  in_reset;
+  int  cycle;
+  int  errors;
+  int  launched;
+  int  orders;
+  int  stall_cycles;
+  int  reason_count [256];
+  int  final_count [256];
+  bit  trace;
+  int  taken_by_rejected;
+  int  cancels_under_kill;
+  int  interval_writes;
+  int  resets;
+  int  wraps;
+  int  singles_seen;
+  int  doubles_seen;
+
+  // ---------------------------------------------------------------------------
+  // Registers as sur_csr drives them
+  // ---------------------------------------------------------------------------
+
+  bit          reg_global_kill;
+  logic [15:0] reg_session_kill;
+  logic [31:0] reg_interval;
+  bit          reg_interval_write;
+  logic [31:0] reg_sess_depth;
+  logic [31:0] reg_acct_depth;
+  logic [63:0] reg_repeat_ns;
+  bit          account_kill [ACCOUNTS];
+
+  // time of the cycle: 0 follows the clock, 1 wanders, 2 also jumps and steps back
+  int          time_mode;
+  logic [63:0] now;
+  int          time_slot;
+
+  // init done as sur_evt registers it, some cycles after the unit's own
+  int          done_cycles;
+  int          done_delay;
+
+  // ---------------------------------------------------------------------------
+  // Model, written from the throttle rules
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [31:0] deficit;
+    logic [31:0] mark;
+  } bucket_t;
+
+  typedef struct {
+    logic [15:0] symbol;
+    logic [7:0]  side;
+    logic [31:0] qty;
+    logic [63:0] price;
+    logic [63:0] time_value;
+  } print_t;
+
+  bucket_t     m_session [SUR_SESSIONS];
+  bucket_t     m_account [ACCOUNTS];
+  print_t      m_print [ACCOUNTS];
+  logic [31:0] m_refills;
+  logic [63:0] m_next;
+  bit          m_started;
+  bit          m_done_before;
+  int          m_refill_total;
+
+  // BUCKET words holding an injected error: 0 clean, 1 single, 2 double
+  int          bad_word [ACCOUNTS];
+
+  // expected and seen ECC reports, {double, table, address}
+  int          ecc_expected [$];
+  int          ecc_seen [$];
+
+  function automatic bit is_order(logic [SUR_OP_W-1:0] kind);
+    return kind == SUR_OP_NEW || kind == SUR_OP_REPLACE;
+  endfunction
+
+  function automatic bit is_packet(logic [SUR_OP_W-1:0] kind);
+    return kind == SUR_OP_NEW || kind == SUR_OP_REPLACE || kind == SUR_OP_CANCEL;
+  endfunction
+
+  function automatic bit known(op_t op);
+    return op.account < ACCOUNTS;
+  endfunction
+
+  function automatic logic [31:0] deficit_now(bucket_t b, logic [31:0] refills);
+    logic [31:0] gained;
+    gained = refills - b.mark;
+    return b.deficit > gained ? b.deficit - gained : 32'd0;
+  endfunction
+
+  function automatic bit has_token(bucket_t b, logic [31:0] refills, logic [31:0] depth);
+    return deficit_now(b, refills) < depth;
+  endfunction
+
+  function automatic bucket_t take(bucket_t b, logic [31:0] refills);
+    bucket_t result;
+    result.deficit = deficit_now(b, refills) + 1;
+    result.mark    = refills;
+    return result;
+  endfunction
+
+  function automatic bit repeats(op_t op);
+    print_t p;
+    p = m_print[op.account];
+    if (reg_repeat_ns == 0)
+      return 1'b0;
+    return p.symbol == op.symbol && p.side == op.side && p.qty == op.qty && p.price == op.price
+        && (op.launch_time - p.time_value) < reg_repeat_ns;
+  endfunction
+
+  // the unit's own reason with the given kill switches
+  function automatic logic [7:0] own_reason(op_t op, bit global_kill, bit session_kill);
+    if (!is_order(op.kind))
+      return SUR_RSN_NONE;
+    if (known(op) && bad_word[op.account] == 2)
+      return SUR_RSN_ECC;
+    if (global_kill)
+      return SUR_RSN_KILL_GLOBAL;
+    if (session_kill)
+      return SUR_RSN_KILL_SESSION;
+    if (op.account_kill)
+      return SUR_RSN_KILL_ACCOUNT;
+    if (reg_sess_depth != 0 && !has_token(m_session[op.session], op.refills, reg_sess_depth))
+      return SUR_RSN_THROTTLE_SESS;
+    if (!known(op))
+      return SUR_RSN_NONE;
+    if (reg_acct_depth != 0 && !has_token(m_account[op.account], op.refills, reg_acct_depth))
+      return SUR_RSN_THROTTLE_ACCT;
+    if (repeats(op))
+      return SUR_RSN_REPEAT;
+    return SUR_RSN_NONE;
+  endfunction
+
+  // Every reason the unit may give. The kill switches may be taken at any
+  // stage up to the decision. Past the session bucket, an order of an
+  // unknown account or symbol is rejected by another unit with a lower code,
+  // so its own reason there is not checked.
+  function automatic void allowed_reasons(op_t op, ref logic [7:0] allowed [$]);
+    logic [7:0] reason;
+    allowed.delete();
+    for (int g = 0; g < 2; g++)
+      for (int s = 0; s < 2; s++)
+        if (op.seen_global[g] && op.seen_session[s]) begin
+          reason = own_reason(op, g[0], s[0]);
+          allowed.push_back(reason);
+          if (is_order(op.kind) && reason != SUR_RSN_ECC && (reason == SUR_RSN_NONE || reason > SUR_RSN_THROTTLE_SESS)) begin
+            if (!known(op)) begin
+              allowed.push_back(SUR_RSN_NONE);
+              allowed.push_back(SUR_RSN_THROTTLE_ACCT);
+              allowed.push_back(SUR_RSN_REPEAT);
+            end else if (op.symbol >= SYMBOLS && (reason == SUR_RSN_NONE || reason == SUR_RSN_REPEAT)) begin
+              allowed.push_back(SUR_RSN_NONE);
+              allowed.push_back(SUR_RSN_REPEAT);
+            end
+          end
+        end
+  endfunction
+
+  // commit of the order at P11 by its final reason
+  function automatic bit apply(op_t op);
+    bit wrote;
+    wrote = 1'b0;
+    if (!is_order(op.kind))
+      return 1'b0;
+    if (reg_sess_depth != 0
+        && (op.final_reason == SUR_RSN_NONE || op.final_reason > SUR_RSN_THROTTLE_SESS)) begin
+      m_session[op.session] = take(m_session[op.session], op.refills);
+      if (op.final_reason != SUR_RSN_NONE)
+        taken_by_rejected++;
+    end
+    if (!known(op))
+      return 1'b0;
+    if (reg_acct_depth != 0
+        && (op.final_reason == SUR_RSN_NONE || op.final_reason > SUR_RSN_THROTTLE_ACCT)) begin
+      m_account[op.account] = take(m_account[op.account], op.refills);
+      wrote = 1'b1;
+    end
+    if (op.final_reason == SUR_RSN_NONE) begin
+      m_print[op.account].symbol     = op.symbol;
+      m_print[op.account].side       = op.side;
+      m_print[op.account].qty        = op.qty;
+      m_print[op.account].price      = op.price;
+      m_print[op.account].time_value = op.launch_time;
+      wrote = 1'b1;
+    end
+    return wrote;
+  endfunction
+
+  // refill counter at the clock edge that ends the cycle
+  function automatic void refill_edge(logic [63:0] time_value, logic [31:0] interval, bit written,
+                                      bit done);
+    bit due;
+    if (done && !m_done_before) begin
+      m_refills = 0;
+      m_next = time_value + interval;
+      m_started = 1'b1;
+      m_done_before = done;
+      return;
+    end
+    m_done_before = done;
+    if (!m_started)
+      return;
+    // A write sets N in its own cycle, and the refill compares against that N,
+    // so the write cycle never refills.
+    if (written) begin
+      m_next = time_value + interval;
+      return;
+    end
+    due = interval != 0 && !((time_value - m_next) >> 63);
+    if (due) begin
+      m_refills++;
+      m_refill_total++;
+      m_next = m_next + interval;
+    end
+  endfunction
+
+  function automatic void model_reset();
+    foreach (m_session[s])
+      m_session[s] = '{deficit: 0, mark: 0};
+    foreach (m_account[a]) begin
+      m_account[a] = '{deficit: 0, mark: 0};
+      m_print[a] = '{symbol: 0, side: 0, qty: 0, price: 0, time_value: 0};
+      bad_word[a] = 0;
+    end
+    m_refills = 0;
+    m_next = 0;
+    m_started = 1'b0;
+    m_done_before = 1'b0;
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+    if (errors >= MAX_ERRORS)
+      $fatal(1, "%0d errors, stopping", errors);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pipeline driver, playing sur_evt, sur_map, sur_csr and sur_vdt
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [SUR_DESC_KEEP_W-1:0] descriptor_of(op_t op);
+    logic [SUR_DESC_KEEP_W-1:0] desc;
+    for (int w = 0; w < SUR_DESC_KEEP_W / 32; w++)
+      desc[w*32 +: 32] = $urandom;
+    if (!is_packet(op.kind))
+      return desc;
+    desc[SUR_D_MSG +: 8]      = op.kind == SUR_OP_CANCEL ? SUR_MSG_CANCEL
+                              : op.kind == SUR_OP_REPLACE ? SUR_MSG_REPLACE : SUR_MSG_NEW;
+    desc[SUR_D_SIDE +: 8]     = op.side;
+    desc[SUR_D_ORD_TYPE +: 8] = op.market ? SUR_ORD_MARKET : SUR_ORD_LIMIT;
+    desc[SUR_D_ACCOUNT +: 16] = op.account;
+    desc[SUR_D_SYMBOL +: 16]  = op.symbol;
+    desc[SUR_D_QTY +: 32]     = op.qty;
+    desc[SUR_D_PRICE +: 64]   = op.price;
+    return desc;
+  endfunction
+
+  task automatic drive_idle_launch();
+    op_valid_p0   = 1'b0;
+    op_kind_p0    = SUR_OP_NONE;
+    op_session_p0 = $urandom;
+    op_desc_p0    = {SUR_DESC_KEEP_W{1'bx}};
+    op_time_p0    = {$urandom, $urandom};
+  endtask
+
+  task automatic drive_launch(int id);
+    if (id < 0) begin
+      drive_idle_launch();
+      return;
+    end
+    ops[id].launch_time = ops[id].fixed_time ? ops[id].time_value : now;
+    ops[id].refills     = m_refills;
+    op_valid_p0   = 1'b1;
+    op_kind_p0    = ops[id].kind;
+    op_session_p0 = ops[id].session;
+    op_desc_p0    = descriptor_of(ops[id]);
+    op_time_p0    = ops[id].launch_time;
+  endtask
+
+  function automatic logic [63:0] time_step();
+    time_slot++;
+    case (time_mode)
+      0: return time_slot % 8 == 0 ? 64'd4 : 64'd3;
+      1: return $urandom_range(0, 12);
+      default: begin
+        if ($urandom_range(0, 199) == 0)
+          return -64'($urandom_range(1, 200));
+        if ($urandom_range(0, 99) == 0)
+          return $urandom_range(100, 3000);
+        return $urandom_range(2, 5);
+      end
+    endcase
+  endfunction
+
+  function automatic int report_of(bit double, logic [3:0] table_id, int address);
+    return (int'(double) << 24) | (int'(table_id) << 16) | address;
+  endfunction
+
+  // the BUCKET read of an order, with the writes issued in earlier cycles
+  function automatic void note_read(int id);
+    if (id < 0 || !is_order(ops[id].kind) || !known(ops[id]))
+      return;
+    if (bad_word[ops[id].account] != 0)
+      ecc_expected.push_back(report_of(bad_word[ops[id].account] == 2, SUR_TID_BUCKET,
+                                       ops[id].account));
+  endfunction
+
+  function automatic void check_decision(int id);
+    logic [7:0] allowed [$];
+    logic [7:0] seen;
+    logic [7:0] own;
+    bit         match;
+    if (id < 0 || !is_order(ops[id].kind)) begin
+      if (thr_fail_p10 !== 1'b0 || thr_dbe_p10 !== 1'b0)
+        fail($sformatf("fail %b dbe %b without an order at P10 (op %0d)", thr_fail_p10,
+                       thr_dbe_p10, id));
+      if (id >= 0 && ops[id].kind == SUR_OP_CANCEL
+          && (reg_global_kill || reg_session_kill[ops[id].session] || ops[id].account_kill))
+        cancels_under_kill++;
+      if (id >= 0) begin
+        ops[id].final_reason = ops[id].other;
+        ops[id].commit = ops[id].kind == SUR_OP_CANCEL ? ops[id].other == SUR_RSN_NONE
+                       : ops[id].kind == SUR_OP_BAD ? 1'b0 : ops[id].kind >= SUR_OP_CTL_LOCK_CLEAR || $urandom_range(0, 1);
+      end
+      return;
+    end
+    allowed_reasons(ops[id], allowed);
+    seen = thr_fail_p10 === 1'b1 ? thr_reason_p10 : SUR_RSN_NONE;
+    match = 1'b0;
+    foreach (allowed[i])
+      if (allowed[i] == seen)
+        match = 1'b1;
+    if (thr_fail_p10 === 1'b1 && thr_reason_p10 == SUR_RSN_NONE)
+      match = 1'b0;
+    if (thr_fail_p10 !== 1'b1 && thr_fail_p10 !== 1'b0)
+      match = 1'b0;
+    own = match ? seen : allowed[0];
+    if (!match)
+      fail($sformatf("op %0d kind %0d session %0d account %0d symbol %0d qty %0d: fail %b reason %02h, expected %p (refills %0d, session deficit %0d mark %0d, account deficit %0d mark %0d)",
+                     id, ops[id].kind, ops[id].session, ops[id].account, ops[id].symbol,
+                     ops[id].qty, thr_fail_p10, thr_reason_p10, allowed, ops[id].refills,
+                     m_session[ops[id].session].deficit, m_session[ops[id].session].mark,
+                     known(ops[id]) ? m_account[ops[id].account].deficit : 0,
+                     known(ops[id]) ? m_account[ops[id].account].mark : 0));
+    if (thr_dbe_p10 !== (own == SUR_RSN_ECC))
+      fail($sformatf("op %0d account %0d: dbe %b, expected %b", id, ops[id].account, thr_dbe_p10,
+                     own == SUR_RSN_ECC));
+    reason_count[own]++;
+    ops[id].final_reason = own != SUR_RSN_NONE && (ops[id].other == SUR_RSN_NONE || own < ops[id].other)
+                         ? own : ops[id].other;
+    ops[id].commit = ops[id].final_reason == SUR_RSN_NONE;
+    final_count[ops[id].final_reason]++;
+  endfunction
+
+  // one cycle, at the falling edge
+  task automatic step();
+    int          id;
+    bit          wrote;
+    logic [63:0] time_value;
+    for (int k = LAST_STAGE + 1; k > 0; k--)
+      stage[k] = stage[k-1];
+    stage[0] = -1;
+    if (!stall_history[0] && !hold && evt_init_done && pending.size() > 0) begin
+      id = pending.pop_front();
+      stage[0] = id;
+      if (id >= 0)
+        launched++;
+    end
+    void'(stall_history.pop_front());
+    stall_history.push_back(thr_stall === 1'b1);
+    if (thr_stall === 1'b1)
+      stall_cycles++;
+
+    // time, registers and init done of this cycle
+    time_value = now + time_step();
+    if (time_mode != 2 && time_value < now)
+      wraps++;
+    now = time_value;
+    time_ns = now;
+    done_cycles = thr_init_done === 1'b1 ? done_cycles + 1 : 0;
+    evt_init_done = done_cycles > done_delay;
+    csr_global_kill     = reg_global_kill;
+    csr_session_kill    = reg_session_kill;
+    csr_thr_interval    = reg_interval;
+    csr_thr_interval_we = reg_interval_write;
+    reg_interval_write  = 1'b0;
+    csr_thr_sess        = reg_sess_depth;
+    csr_thr_acct        = reg_acct_depth;
+    csr_repeat_ns       = reg_repeat_ns;
+
+    drive_launch(stage[0]);
+    for (int k = 0; k < SUR_P_DECIDE; k++)
+      if (stage[k] >= 0) begin
+        ops[stage[k]].seen_global[reg_global_kill] = 1'b1;
+        ops[stage[k]].seen_session[reg_session_kill[ops[stage[k]].session]] = 1'b1;
+      end
+
+    id = stage[3];
+    map_account_kill_p3 = id >= 0 ? ops[id].account_kill : 1'($urandom);
+
+    id = stage[LAST_STAGE];
+    if (id >= 0) begin
+      vdt_commit_p11 = ops[id].commit;
+      vdt_reason_p11 = ops[id].final_reason;
+    end else begin
+      vdt_commit_p11 = 1'b0;
+      vdt_reason_p11 = $urandom;
+    end
+
+    note_read(stage[READ_STAGE]);
+    if (id >= 0) begin
+      wrote = apply(ops[id]);
+      if (wrote)
+        bad_word[ops[id].account] = 0;
+    end
+
+    #1;
+    check_decision(stage[SUR_P_DECIDE]);
+    if (thr_ecc_valid === 1'b1) begin
+      ecc_seen.push_back(report_of(thr_ecc_double, thr_ecc_table, thr_ecc_addr));
+      if (thr_ecc_double === 1'b1)
+        doubles_seen++;
+      else
+        singles_seen++;
+    end
+    else if (thr_ecc_valid !== 1'b0)
+      fail("thr_ecc_valid unknown");
+    if (trace)
+      $display("trace cycle %0d time %0d interval %0d we %b refills %0d next %0d launch %0d",
+               cycle, now, csr_thr_interval, csr_thr_interval_we, m_refills, m_next, stage[0]);
+    refill_edge(now, csr_thr_interval, csr_thr_interval_we, evt_init_done);
+    cycle++;
+    progress++;
+  endtask
+
+  function automatic bit pipeline_empty();
+    for (int k = 0; k <= LAST_STAGE + 1; k++)
+      if (stage[k] >= 0)
+        return 1'b0;
+    return pending.size() == 0;
+  endfunction
+
+  task automatic drain();
+    while (!pipeline_empty())
+      @(posedge clk);
+    repeat (SUR_TBL_BUF + 8)
+      @(posedge clk);
+  endtask
+
+  task automatic wait_room();
+    while (pending.size() > 4)
+      @(posedge clk);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count)
+      @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int sessions;
+    int accounts;
+    int symbols;
+    int cancel_pct;
+    int replace_pct;
+    int filler_pct;
+    int lower_pct;
+    int higher_pct;
+    int unknown_pct;
+    int account_kill_pct;
+    int gap_max;
+    int qty_values;
+    int price_values;
+  } mix_t;
+
+  mix_t mix;
+
+  function automatic void default_mix();
+    mix.sessions = SUR_SESSIONS;
+    mix.accounts = ACCOUNTS;
+    mix.symbols = 4;
+    mix.cancel_pct = 10;
+    mix.replace_pct = 15;
+    mix.filler_pct = 20;
+    mix.lower_pct = 10;
+    mix.higher_pct = 20;
+    mix.unknown_pct = 2;
+    mix.account_kill_pct = 0;
+    mix.gap_max = 6;
+    mix.qty_values = 4;
+    mix.price_values = 4;
+  endfunction
+
+  // reasons of the other units: lower than the unit's, or higher
+  function automatic logic [7:0] other_reason(op_t op);
+    logic [7:0] lower [$] = '{8'h10, 8'h11, 8'h12, 8'h16, 8'h17, 8'h18, 8'h19, 8'h1A, 8'h1B, 8'h1C};
+    int roll;
+    if (!known(op))
+      return $urandom_range(0, 3) == 0 ? SUR_RSN_ECC : SUR_RSN_ACCOUNT_UNKNOWN;
+    if (op.symbol >= SYMBOLS && op.kind != SUR_OP_CANCEL)
+      return $urandom_range(0, 3) == 0 ? SUR_RSN_ACCOUNT_LOCKED : SUR_RSN_SYMBOL_UNKNOWN;
+    roll = $urandom_range(0, 99);
+    if (roll < mix.lower_pct)
+      return lower[$urandom_range(0, lower.size() - 1)];
+    if (roll < mix.lower_pct + mix.higher_pct)
+      return $urandom_range(SUR_RSN_REF_MISSING, SUR_RSN_WASH_RETRY);
+    return SUR_RSN_NONE;
+  endfunction
+
+  function automatic op_t new_op(logic [SUR_OP_W-1:0] kind);
+    op_t op;
+    op.kind         = kind;
+    op.session      = $urandom_range(0, mix.sessions - 1);
+    op.account      = $urandom_range(0, mix.accounts - 1);
+    op.symbol       = $urandom_range(0, mix.symbols - 1);
+    op.side         = $urandom_range(0, 1) ? SUR_SIDE_BUY : SUR_SIDE_SELL;
+    op.market       = $urandom_range(0, 4) == 0;
+    op.qty          = 100 * $urandom_range(1, mix.qty_values);
+    op.price        = op.market ? 64'd0 : 64'd1_000_000 * $urandom_range(1, mix.price_values);
+    op.account_kill = 1'b0;
+    op.fixed_time   = 1'b0;
+    op.time_value   = 0;
+    op.launch_time  = 'x;
+    op.refills      = 'x;
+    op.seen_global  = 2'b00;
+    op.seen_session = 2'b00;
+    op.final_reason = 'x;
+    op.commit       = 1'b0;
+    if ($urandom_range(0, 99) < mix.unknown_pct)
+      op.account = $urandom_range(ACCOUNTS, 16'hFFFF);
+    if ($urandom_range(0, 99) < mix.unknown_pct)
+      op.symbol = $urandom_range(SYMBOLS, 16'hFFFF);
+    if (known(op))
+      op.account_kill = account_kill[op.account];
+    op.other = other_reason(op);
+    return op;
+  endfunction
+
+  function automatic op_t filler_op();
+    logic [SUR_OP_W-1:0] kinds [$] = '{SUR_OP_BAD, SUR_OP_EV_ACK, SUR_OP_EV_FILL, SUR_OP_EV_CANCEL_ACK,
+                                      SUR_OP_EV_REPL_CLOSE, SUR_OP_EV_REPL_SET, SUR_OP_EV_REF_PRICE,
+                                      SUR_OP_CTL_LOCK_CLEAR, SUR_OP_CTL_EXP_READ, SUR_OP_CTL_ORDER_READ};
+    op_t op;
+    op = new_op(kinds[$urandom_range(0, kinds.size() - 1)]);
+    op.other = $urandom_range(0, 8'h32);
+    return op;
+  endfunction
+
+  task automatic push_op(op_t op);
+    ops.push_back(op);
+    pending.push_back(ops.size() - 1);
+    if (is_order(op.kind))
+      orders++;
+  endtask
+
+  task automatic push_idle();
+    pending.push_back(-1);
+  endtask
+
+  // Orders are at least two cycles apart. The cycle after one carries
+  // nothing or an operation that is not a packet.
+  task automatic push_gap();
+    int gap;
+    gap = $urandom_range(1, mix.gap_max);
+    for (int g = 0; g < gap; g++)
+      if ($urandom_range(0, 99) < mix.filler_pct)
+        push_op(filler_op());
+      else
+        push_idle();
+  endtask
+
+  function automatic logic [SUR_OP_W-1:0] random_kind();
+    int roll;
+    roll = $urandom_range(0, 99);
+    if (roll < mix.cancel_pct)
+      return SUR_OP_CANCEL;
+    if (roll < mix.cancel_pct + mix.replace_pct)
+      return SUR_OP_REPLACE;
+    return SUR_OP_NEW;
+  endfunction
+
+  task automatic push_order(op_t op);
+    wait_room();
+    push_op(op);
+    push_gap();
+  endtask
+
+  task automatic run_orders(int count);
+    for (int i = 0; i < count; i++)
+      push_order(new_op(random_kind()));
+  endtask
+
+  task automatic write_interval(logic [31:0] value);
+    @(negedge clk);
+    reg_interval = value;
+    reg_interval_write = 1'b1;
+    interval_writes++;
+  endtask
+
+  // depths and REPEAT_NS change only with no order in flight
+  task automatic set_quiet(logic [31:0] sess_depth, logic [31:0] acct_depth, logic [63:0] repeat_ns);
+    drain();
+    reg_sess_depth = sess_depth;
+    reg_acct_depth = acct_depth;
+    reg_repeat_ns = repeat_ns;
+    wait_cycles(2);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  // session buckets alone, exhausted and refilled
+  task automatic run_session(int count);
+    mix.accounts = 8;
+    mix.sessions = 4;
+    write_interval(60);
+    set_quiet(3, 0, 0);
+    for (int round = 0; round < 4; round++) begin
+      run_orders(count / 8);
+      // a burst on one session empties its bucket
+      for (int i = 0; i < 8; i++) begin
+        op_t op;
+        op = new_op(SUR_OP_NEW);
+        op.session = round;
+        push_order(op);
+      end
+      run_orders(count / 8);
+      set_quiet(round + 1, 0, 0);
+    end
+  endtask
+
+  // account buckets alone, exhausted and refilled
+  task automatic run_account(int count);
+    mix.accounts = 6;
+    write_interval(45);
+    set_quiet(0, 2, 0);
+    for (int round = 0; round < 4; round++) begin
+      run_orders(count / 8);
+      for (int i = 0; i < 8; i++) begin
+        op_t op;
+        op = new_op(SUR_OP_NEW);
+        op.account = round;
+        op.account_kill = account_kill[round];
+        op.other = other_reason(op);
+        push_order(op);
+      end
+      run_orders(count / 8);
+      set_quiet(0, round + 1, 0);
+    end
+  endtask
+
+  // both buckets, with many lower and higher reasons from the other units
+  task automatic run_final_reason(int count);
+    mix.accounts = 5;
+    mix.sessions = 3;
+    mix.lower_pct = 30;
+    mix.higher_pct = 40;
+    write_interval(40);
+    set_quiet(3, 2, 0);
+    run_orders(count);
+  endtask
+
+  // cancels in every state of the buckets and switches
+  task automatic run_cancels(int count);
+    mix.accounts = 4;
+    mix.sessions = 2;
+    mix.cancel_pct = 50;
+    mix.account_kill_pct = 20;
+    write_interval(200);
+    set_quiet(1, 1, 1000);
+    for (int i = 0; i < count; i++) begin
+      if ($urandom_range(0, 19) == 0)
+        reg_global_kill = !reg_global_kill;
+      if ($urandom_range(0, 19) == 0)
+        reg_session_kill[$urandom_range(0, 1)] ^= 1'b1;
+      if ($urandom_range(0, 19) == 0)
+        account_kill[$urandom_range(0, 3)] ^= 1'b1;
+      push_order(new_op(random_kind()));
+    end
+  endtask
+
+  // repeated orders around the window, with launch times that hit its edge
+  task automatic run_repeat(int count);
+    op_t op;
+    op_t first;
+    logic [63:0] window;
+    mix.accounts = 4;
+    mix.symbols = 2;
+    mix.qty_values = 2;
+    mix.price_values = 2;
+    mix.lower_pct = 5;
+    mix.higher_pct = 10;
+    set_quiet(0, 0, 80);
+    run_orders(count / 4);
+    set_quiet(0, 0, 64'd1 << 40);
+    run_orders(count / 4);
+    set_quiet(0, 0, 30);
+    run_orders(count / 4);
+    // the edge of the window: t + REPEAT_NS - 1 repeats, t + REPEAT_NS does not
+    for (int round = 0; round < 20; round++) begin
+      window = $urandom_range(1, 5000);
+      if (round == 0)
+        window = 1;
+      set_quiet(0, 0, window);
+      first = new_op(SUR_OP_NEW);
+      first.account = $urandom_range(0, mix.accounts - 1);
+      first.symbol = $urandom_range(0, mix.symbols - 1);
+      first.qty = 100 * (10 + round);
+      first.other = SUR_RSN_NONE;
+      first.account_kill = 1'b0;
+      push_order(first);
+      drain();
+      if (m_print[first.account].qty != first.qty) begin
+        fail($sformatf("round %0d: first order not accepted by the model", round));
+        continue;
+      end
+      for (int k = 0; k < 6; k++) begin
+        op = first;
+        op.kind = k % 2 ? SUR_OP_REPLACE : SUR_OP_NEW;
+        op.session = $urandom_range(0, SUR_SESSIONS - 1);
+        op.fixed_time = 1'b1;
+        op.other = SUR_RSN_NONE;
+        case (k)
+          0: op.time_value = m_print[first.account].time_value;
+          1: op.time_value = m_print[first.account].time_value + window - 1;
+          2: op.time_value = m_print[first.account].time_value - 1;
+          3: op.time_value = m_print[first.account].time_value + window;
+          4: op.time_value = m_print[first.account].time_value + 1;
+          default: begin
+            op.qty = op.qty + 100;
+            op.time_value = m_print[first.account].time_value + 1;
+          end
+        endcase
+        push_order(op);
+      end
+    end
+    set_quiet(0, 0, 0);
+    run_orders(count / 8);
+  endtask
+
+  // the three kill switches set and cleared under traffic
+  task automatic run_kill(int count);
+    mix.accounts = 8;
+    mix.sessions = 4;
+    write_interval(80);
+    set_quiet(4, 3, 500);
+    for (int i = 0; i < count; i++) begin
+      case ($urandom_range(0, 29))
+        0: reg_global_kill = !reg_global_kill;
+        1, 2: reg_session_kill[$urandom_range(0, 3)] ^= 1'b1;
+        3, 4: account_kill[$urandom_range(0, 7)] ^= 1'b1;
+        default: ;
+      endcase
+      push_order(new_op(random_kind()));
+    end
+    reg_global_kill = 1'b0;
+    reg_session_kill = '0;
+    foreach (account_kill[a])
+      account_kill[a] = 1'b0;
+    run_orders(count / 8);
+  endtask
+
+  // THR_INTERVAL written under traffic, stopped with 0, and time jumps
+  task automatic run_interval(int count);
+    mix.accounts = 6;
+    mix.sessions = 3;
+    time_mode = 2;
+    set_quiet(2, 2, 0);
+    for (int i = 0; i < count; i++) begin
+      if ($urandom_range(0, 24) == 0)
+        case ($urandom_range(0, 4))
+          0: write_interval(0);
+          1: write_interval(reg_interval);
+          2: write_interval($urandom_range(1, 8));
+          default: write_interval($urandom_range(10, 300));
+        endcase
+      push_order(new_op(random_kind()));
+    end
+  endtask
+
+  // depth 0 turns a bucket off, and a depth below the deficit
+  task automatic run_depth(int count);
+    mix.accounts = 4;
+    mix.sessions = 2;
+    write_interval(150);
+    for (int round = 0; round < 12; round++) begin
+      case (round % 4)
+        0: set_quiet(0, 0, 0);
+        1: set_quiet($urandom_range(1, 4), 0, 0);
+        2: set_quiet(0, $urandom_range(1, 4), 0);
+        default: set_quiet($urandom_range(1, 6), $urandom_range(1, 6), 0);
+      endcase
+      run_orders(count / 12);
+    end
+  endtask
+
+  // every order on one account and session, two cycles apart
+  task automatic run_one_account(int count);
+    op_t op;
+    mix.accounts = 1;
+    mix.sessions = 1;
+    mix.symbols = 1;
+    mix.qty_values = 2;
+    mix.price_values = 1;
+    mix.filler_pct = 0;
+    mix.unknown_pct = 0;
+    mix.cancel_pct = 5;
+    write_interval(7);
+    set_quiet(3, 2, 20);
+    for (int i = 0; i < count; i++) begin
+      if (i % 500 == 250)
+        set_quiet($urandom_range(1, 4), $urandom_range(1, 4), $urandom_range(0, 60));
+      wait_room();
+      op = new_op(random_kind());
+      push_op(op);
+      if ($urandom_range(0, 9) == 0)
+        push_gap();
+      else
+        push_idle();
+    end
+  endtask
+
+  // two flips in one 64-bit lane make a double error
+  task automatic pick_bits(int data_w, output int bit_a, output int bit_b);
+    int lane;
+    int lane_w;
+    lane = $urandom_range(0, (data_w + 63) / 64 - 1);
+    lane_w = (lane * 64 + 64 <= data_w) ? 64 : data_w - lane * 64;
+    bit_a = lane * 64 + $urandom_range(0, lane_w - 1);
+    do
+      bit_b = lane * 64 + $urandom_range(0, lane_w - 1);
+    while (bit_b == bit_a);
+  endtask
+
+  task automatic inject_bucket(int account, bit double);
+    int bit_a;
+    int bit_b;
+    pick_bits(SUR_BK_W, bit_a, bit_b);
+    if (!double)
+      bit_b = -1;
+    `THR_BUCKET_TABLE.inject(account, bit_a, bit_b);
+    bad_word[account] = double ? 2 : 1;
+  endtask
+
+  // single and double errors in BUCKET words, then orders that use them
+  task automatic run_ecc(int rounds);
+    op_t op;
+    int account;
+    mix.accounts = ACCOUNTS;
+    write_interval(90);
+    set_quiet(4, 2, 200);
+    run_orders(100);
+    for (int r = 0; r < rounds; r++) begin
+      drain();
+      hold = 1'b1;
+      // a second flip in a word that already holds one could make a double
+      // that the model does not know of, so only clean words are hit
+      do
+        account = $urandom_range(0, ACCOUNTS - 1);
+      while (bad_word[account] != 0);
+      inject_bucket(account, r % 3 == 2);
+      @(posedge clk);
+      hold = 1'b0;
+      for (int i = 0; i < 10; i++) begin
+        op = new_op(random_kind());
+        if ($urandom_range(0, 3) != 0) begin
+          op.account = account;
+          op.account_kill = account_kill[account];
+          op.other = other_reason(op);
+        end
+        push_order(op);
+      end
+    end
+  endtask
+
+  // reset with orders in flight, then traffic again
+  task automatic run_reset(int count);
+    mix.accounts = 6;
+    mix.sessions = 4;
+    for (int round = 0; round < 5; round++) begin
+      write_interval($urandom_range(20, 120));
+      set_quiet($urandom_range(1, 3), $urandom_range(1, 3), $urandom_range(0, 400));
+      run_orders(count / 5);
+      wait_cycles($urandom_range(0, 12));
+      apply_reset();
+    end
+    write_interval(50);
+    set_quiet(2, 2, 100);
+    run_orders(count / 5);
+  endtask
+
+  // time and the window across the wrap of time_ns
+  task automatic run_wrap(int count);
+    mix.accounts = 4;
+    mix.sessions = 2;
+    mix.symbols = 1;
+    mix.qty_values = 2;
+    mix.price_values = 1;
+    drain();
+    now = 64'hFFFF_FFFF_FFFF_FFFF - 64'd2000;
+    write_interval(25);
+    set_quiet(2, 2, 300);
+    run_orders(count);
+  endtask
+
+  task automatic run_random(int count);
+    write_interval($urandom_range(20, 100));
+    set_quiet($urandom_range(1, 5), $urandom_range(1, 4), $urandom_range(50, 800));
+    mix.accounts = 12;
+    mix.sessions = 6;
+    mix.qty_values = 2;
+    mix.price_values = 2;
+    time_mode = 1;
+    for (int i = 0; i < count; i++) begin
+      case ($urandom_range(0, 99))
+        0: reg_global_kill = $urandom_range(0, 3) == 0;
+        1: reg_session_kill[$urandom_range(0, 5)] = $urandom_range(0, 2) == 0;
+        2: account_kill[$urandom_range(0, 11)] = $urandom_range(0, 2) == 0;
+        3: write_interval($urandom_range(0, 4) == 0 ? 0 : $urandom_range(5, 150));
+        4: if (i % 7 == 0)
+             set_quiet($urandom_range(0, 5), $urandom_range(0, 4), $urandom_range(0, 800));
+        default: ;
+      endcase
+      push_order(new_op(random_kind()));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset and the final checks
+  // ---------------------------------------------------------------------------
+
+  task automatic apply_reset();
+    @(negedge clk);
+    in_reset = 1'b1;
+    rst_n = 1'b0;
+    resets++;
+    pending.delete();
+    foreach (stage[k])
+      stage[k] = -1;
+    stall_history.delete();
+    for (int k = 0; k <= stall_lag; k++)
+      stall_history.push_back(1'b0);
+    model_reset();
+    ecc_expected.delete();
+    ecc_seen.delete();
+    done_cycles = 0;
+    evt_init_done = 1'b0;
+    drive_idle_launch();
+    vdt_commit_p11 = 1'b0;
+    reg_interval_write = 1'b0;
+    csr_thr_interval_we = 1'b0;
+    repeat ($urandom_range(1, 4))
+      @(negedge clk);
+    rst_n = 1'b1;
+    in_reset = 1'b0;
+    while (evt_init_done !== 1'b1)
+      @(posedge clk);
+  endtask
+
+  // a scenario that did not reach what it is for fails
+  function automatic void require(bit condition, string what);
+    if (!condition)
+      fail($sformatf("scenario did not reach: %s", what));
+  endfunction
+
+  function automatic void check_reach(string scenario);
+    require(final_count[SUR_RSN_NONE] > 0, "accepted orders");
+    case (scenario)
+      "session": require(final_count[SUR_RSN_THROTTLE_SESS] > 0 && m_refill_total > 0,
+                         "empty session buckets and refills");
+      "account": require(final_count[SUR_RSN_THROTTLE_ACCT] > 0 && m_refill_total > 0,
+                         "empty account buckets and refills");
+      "final_reason": require(taken_by_rejected > 0 && final_count[SUR_RSN_THROTTLE_SESS] > 0
+                              && final_count[SUR_RSN_THROTTLE_ACCT] > 0,
+                              "tokens taken by rejected orders, both buckets empty");
+      "cancels": require(cancels_under_kill > 0, "cancels under a kill switch");
+      "repeat": require(final_count[SUR_RSN_REPEAT] > 0, "repeated orders");
+      "kill": require(reason_count[SUR_RSN_KILL_GLOBAL] > 0 && reason_count[SUR_RSN_KILL_SESSION] > 0
+                      && reason_count[SUR_RSN_KILL_ACCOUNT] > 0, "all three kill switches");
+      "interval": require(interval_writes > 10 && m_refill_total > 0
+                          && final_count[SUR_RSN_THROTTLE_SESS] > 0, "interval writes under traffic");
+      "depth": require(final_count[SUR_RSN_THROTTLE_SESS] > 0 && final_count[SUR_RSN_THROTTLE_ACCT] > 0,
+                       "both buckets empty");
+      "one_account": require(final_count[SUR_RSN_THROTTLE_SESS] > 0
+                             && final_count[SUR_RSN_THROTTLE_ACCT] > 0
+                             && final_count[SUR_RSN_REPEAT] > 0, "throttles and repeats on one account");
+      "ecc": require(reason_count[SUR_RSN_ECC] > 0 && singles_seen > 0 && doubles_seen > 0,
+                     "single and double errors");
+      "reset": require(resets > 0 && final_count[SUR_RSN_THROTTLE_SESS] > 0, "resets under traffic");
+      "wrap": require(wraps > 0 && m_refill_total > 0 && final_count[SUR_RSN_REPEAT] > 0,
+                      "time wrap with refills and repeats");
+      "random": require(final_count[SUR_RSN_THROTTLE_SESS] > 0 && final_count[SUR_RSN_THROTTLE_ACCT] > 0
+                        && final_count[SUR_RSN_REPEAT] > 0 && reason_count[SUR_RSN_KILL_GLOBAL] > 0,
+                        "every reason of the unit");
+      default: ;
+    endcase
+  endfunction
+
+  task automatic check_reports();
+    ecc_expected.sort();
+    ecc_seen.sort();
+    if (ecc_expected.size() != ecc_seen.size())
+      fail($sformatf("%0d ECC reports, expected %0d", ecc_seen.size(), ecc_expected.size()));
+    else
+      foreach (ecc_expected[i])
+        if (ecc_expected[i] != ecc_seen[i])
+          fail($sformatf("ECC report %07h, expected %07h", ecc_seen[i], ecc_expected[i]));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && !in_reset)
+        step();
+    end
+  end
+
+  initial begin
+    string scenario;
+    int count;
+    errors = 0;
+    cycle = 0;
+    launched = 0;
+    orders = 0;
+    stall_cycles = 0;
+    progress = 0;
+    hold = 1'b0;
+    in_reset = 1'b0;
+    time_mode = 0;
+    time_slot = 0;
+    now = {$urandom, $urandom} >> 2;
+    done_cycles = 0;
+    done_delay = $urandom_range(1, 6);
+    if (!$value$plusargs("stall_lag=%d", stall_lag))
+      stall_lag = SUR_TBL_LATE - SUR_P_COMMIT;
+    for (int k = 0; k <= stall_lag; k++)
+      stall_history.push_back(1'b0);
+    foreach (stage[k])
+      stage[k] = -1;
+    foreach (reason_count[r]) begin
+      reason_count[r] = 0;
+      final_count[r] = 0;
+    end
+    foreach (account_kill[a])
+      account_kill[a] = 1'b0;
+    model_reset();
+    m_refill_total = 0;
+    taken_by_rejected = 0;
+    cancels_under_kill = 0;
+    interval_writes = 0;
+    resets = 0;
+    wraps = 0;
+    singles_seen = 0;
+    doubles_seen = 0;
+    default_mix();
+
+    reg_global_kill = 1'b0;
+    reg_session_kill = '0;
+    reg_interval = 32'd0;
+    reg_interval_write = 1'b0;
+    reg_sess_depth = 32'd0;
+    reg_acct_depth = 32'd0;
+    reg_repeat_ns = 64'd0;
+    drive_idle_launch();
+    time_ns = now;
+    evt_init_done = 1'b0;
+    csr_global_kill = 1'b0;
+    csr_session_kill = '0;
+    csr_thr_interval = 32'd0;
+    csr_thr_interval_we = 1'b0;
+    csr_thr_sess = 32'd0;
+    csr_thr_acct = 32'd0;
+    csr_repeat_ns = 64'd0;
+    map_account_kill_p3 = 1'b0;
+    vdt_commit_p11 = 1'b0;
+    vdt_reason_p11 = SUR_RSN_NONE;
+
+    trace = $test$plusargs("trace");
+    if (!$value$plusargs("scenario=%s", scenario))
+      scenario = "random";
+    if (!$value$plusargs("count=%d", count))
+      count = 3000;
+
+    rst_n = 1'b0;
+    repeat (5)
+      @(posedge clk);
+    rst_n = 1'b1;
+    while (evt_init_done !== 1'b1)
+      @(posedge clk);
+    $display("init done after %0d cycles", cycle);
+
+    case (scenario)
+      "session": run_session(count);
+      "account": run_account(count);
+      "final_reason": run_final_reason(count);
+      "cancels": run_cancels(count);
+      "repeat": run_repeat(count);
+      "kill": run_kill(count);
+      "interval": run_interval(count);
+      "depth": run_depth(count);
+      "one_account": run_one_account(count);
+      "ecc": run_ecc(count);
+      "reset": run_reset(count);
+      "wrap": run_wrap(count);
+      "random": run_random(count);
+      default: fail($sformatf("unknown scenario %s", scenario));
+    endcase
+    drain();
+    check_reports();
+    check_reach(scenario);
+
+    $display("scenario %s: %0d operations, %0d orders, %0d refills, %0d stall cycles, %0d ECC reports",
+             scenario, launched, orders, m_refill_total, stall_cycles, ecc_seen.size());
+    $display("unit reasons: none %0d, ecc %0d, kill global %0d, session %0d, account %0d, throttle session %0d, account %0d, repeat %0d",
+             reason_count[0], reason_count[SUR_RSN_ECC], reason_count[SUR_RSN_KILL_GLOBAL],
+             reason_count[SUR_RSN_KILL_SESSION], reason_count[SUR_RSN_KILL_ACCOUNT],
+             reason_count[SUR_RSN_THROTTLE_SESS], reason_count[SUR_RSN_THROTTLE_ACCT],
+             reason_count[SUR_RSN_REPEAT]);
+    $display("final reasons: accepted %0d, throttle session %0d, account %0d, repeat %0d",
+             final_count[0], final_count[SUR_RSN_THROTTLE_SESS], final_count[SUR_RSN_THROTTLE_ACCT],
+             final_count[SUR_RSN_REPEAT]);
+    $display("session tokens taken by rejected orders %0d, cancels under a kill switch %0d, interval writes %0d, resets %0d, time wraps %0d, reports single %0d double %0d",
+             taken_by_rejected, cancels_under_kill, interval_writes, resets, wraps, singles_seen,
+             doubles_seen);
+    if (errors == 0)
+      $display("TEST PASSED");
+    else
+      $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

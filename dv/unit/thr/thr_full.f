@@ -1,0 +1,2 @@
++define+THR_ACCOUNTS=16384
+-f dv/unit/thr/thr.f
