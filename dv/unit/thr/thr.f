@@ -11,5 +11,6 @@ rtl/sur_tbl.v
 -f rtl/sur_thr.f
 dv/checkers/sur_tbl_chk.sv
 dv/checkers/sur_fifo_chk.sv
+dv/checkers/sur_thr_chk.sv
 dv/unit/mem/mem_watchdog.sv
 dv/unit/thr/tb_sur_thr.sv
