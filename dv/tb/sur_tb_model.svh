@@ -75,6 +75,7 @@ typedef struct packed {
 
 class sur_model;
   sur_cfg cfg;
+  sur_thr_model thr;
 
   // registers
   bit [1:0]  ctrl;
@@ -129,6 +130,7 @@ class sur_model;
 
   function new(sur_cfg cfg);
     this.cfg = cfg;
+    thr = new();
     reset();
   endfunction
 
@@ -177,6 +179,7 @@ class sur_model;
     wash.delete();
     wash_ways.delete();
     fault.delete();
+    thr.reset();
   endfunction
 
   function void model_error(string text);
@@ -502,9 +505,6 @@ class sur_model;
     wkey       = wash_key(agroup, symbol);
     went       = wash.exists(wkey) ? wash[wkey] : null;
 
-    if (thr_sess != 0 || thr_acct != 0 || repeat_ns != 0)
-      model_error("throttles and the repeat window are not modelled; keep THR_SESS, THR_ACCT and REPEAT_NS at 0");
-
     // words used and their memory errors
     double_found = 1'b0;
     if (fault.size() != 0) begin
@@ -606,6 +606,12 @@ class sur_model;
       return SUR_RSN_DUPLICATE_ID;
     if (exp_rec.working != 0 && exp_rec.wgroup != agroup)
       return SUR_RSN_GROUP_MOVE;
+    thr.check(session, account, desc, verdict_cycle - SUR_P_VERDICT, launch_ns, thr_sess, thr_acct, repeat_ns,
+              observed_reason);
+    if (thr.wrote)
+      rewrite(SUR_TID_BUCKET, account);
+    if (thr.reason != SUR_RSN_NONE)
+      return thr.reason;
     if (!srec[SUR_SYM_REF_VALID] || $signed(srec[SUR_SYM_REF_PRICE +: 64]) <= 0)
       return SUR_RSN_REF_MISSING;
     stale = stale_state(symbol, launch_ns);
@@ -782,6 +788,9 @@ class sur_model;
           went.slot_pending[side_base + slot] = 1'b0;
           break;
         end
+
+      thr.accept(account, desc, launch_ns);
+      rewrite(SUR_TID_BUCKET, account);
 
       if (is_replace) begin
         trec.state = SUR_ST_REPLACE_SENT;

@@ -4,10 +4,12 @@ package sur_tb_pkg;
 `include "sur_defs.vh"
 `include "sur_regs.vh"
 `include "sur_tb_types.svh"
+`include "sur_tb_thr_model.svh"
 `include "sur_tb_model.svh"
 `include "sur_tb_scoreboard.svh"
 `include "sur_tb_agents.svh"
 `include "sur_tb_env.svh"
 `include "sur_tb_tests.svh"
+`include "sur_tb_tests_thr.svh"
 
 endpackage

@@ -171,6 +171,7 @@ class sur_scoreboard;
       hist_base = cycle;
     now = cycle;
     time_at.push_back(time_ns);
+    model.thr.sample_cycle(cycle, time_ns);
     egr_ready_hist.push_back(egr_ready);
     rej_ready_hist.push_back(rej_ready);
   endfunction
@@ -270,6 +271,8 @@ class sur_scoreboard;
   function void reg_written(sur_regwr wr);
     bit [15:0] offset;
     offset = {wr.addr[15:2], 2'b00};
+    if (offset == SUR_REG_THR_INTERVAL && wr.strb == 4'hF)
+      model.thr.interval_written(wr.data, wr.aw_cycle, wr.w_cycle, wr.b_cycle);
     if (offset == SUR_REG_CTRL || offset == SUR_REG_SESSION_KILL ||
         (offset >= SUR_REG_STALE_NS_LO && offset <= SUR_REG_THR_ACCT) ||
         (offset >= SUR_REG_SEQ_EXPECT && offset < SUR_REG_SEQ_EXPECT + 64))
