@@ -1914,6 +1914,6 @@ function automatic sur_test sur_make_test(string name, sur_env env);
       sur_test_place_orders test = new(env);
       return test;
     end
-    default: return null;
+    default: return sur_make_thr_test(name, env);
   endcase
 endfunction

@@ -103,3 +103,39 @@ top_place_orders_TOP := tb_top
 top_place_orders_C := dv/c/sur_dpi.c
 top_place_orders_ARGS := +test=place_orders
 top_place_orders_SEEDS := 1
+
+# Throttles, the repeat window and the kill switches. All but top_thr_kill need sur_thr in sur_top.
+TESTS += top_thr_session
+top_thr_session_FILES := dv/tb/sur_tb.f
+top_thr_session_TOP := tb_top
+top_thr_session_C := dv/c/sur_dpi.c
+top_thr_session_ARGS := +test=thr_session
+top_thr_session_SEEDS := 1
+
+TESTS += top_thr_account
+top_thr_account_FILES := dv/tb/sur_tb.f
+top_thr_account_TOP := tb_top
+top_thr_account_C := dv/c/sur_dpi.c
+top_thr_account_ARGS := +test=thr_account
+top_thr_account_SEEDS := 1
+
+TESTS += top_thr_repeat
+top_thr_repeat_FILES := dv/tb/sur_tb.f
+top_thr_repeat_TOP := tb_top
+top_thr_repeat_C := dv/c/sur_dpi.c
+top_thr_repeat_ARGS := +test=thr_repeat
+top_thr_repeat_SEEDS := 1
+
+TESTS += top_thr_kill
+top_thr_kill_FILES := dv/tb/sur_tb.f
+top_thr_kill_TOP := tb_top
+top_thr_kill_C := dv/c/sur_dpi.c
+top_thr_kill_ARGS := +test=thr_kill
+top_thr_kill_SEEDS := 1
+
+TESTS += top_thr_interval
+top_thr_interval_FILES := dv/tb/sur_tb.f
+top_thr_interval_TOP := tb_top
+top_thr_interval_C := dv/c/sur_dpi.c
+top_thr_interval_ARGS := +test=thr_interval
+top_thr_interval_SEEDS := 1
