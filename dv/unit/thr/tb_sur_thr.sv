@@ -118,6 +118,7 @@ module tb_sur_thr;
     logic [63:0]         time_value;
     // filled in on the way down the pipeline
     logic [63:0]         launch_time;
+    int                  launch_cycle;
     logic [31:0]         refills;
     bit [1:0]            seen_global;
     bit [1:0]            seen_session;
@@ -140,6 +141,13 @@ module tb_sur_thr;
   int  reason_count [256];
   int  final_count [256];
   bit  trace;
+
+  // the throttle class of the top-level model, run beside the unit with exact write cycles
+  sur_thr_cross_pkg::sur_thr_model class_model;
+  bit           cross_on;
+  bit           cross_done_before;
+  int           cross_checks;
+  int           cross_window;
   int  taken_by_rejected;
   int  cancels_under_kill;
   int  interval_writes;
@@ -403,6 +411,7 @@ module tb_sur_thr;
       return;
     end
     ops[id].launch_time = ops[id].fixed_time ? ops[id].time_value : now;
+    ops[id].launch_cycle = cycle;
     ops[id].refills     = m_refills;
     op_valid_p0   = 1'b1;
     op_kind_p0    = ops[id].kind;
@@ -484,6 +493,28 @@ module tb_sur_thr;
                          ? own : ops[id].other;
     ops[id].commit = ops[id].final_reason == SUR_RSN_NONE;
     final_count[ops[id].final_reason]++;
+    if (cross_on)
+      cross_check(id, own);
+  endfunction
+
+  // An order that no reason below THROTTLE_SESS stops reaches the class, which must give the
+  // unit's own reason and leave the same buckets.
+  function automatic void cross_check(int id, logic [7:0] own);
+    bit [511:0] desc;
+    op_t        op;
+    op = ops[id];
+    if (!known(op) || op.symbol >= SYMBOLS || own == SUR_RSN_ECC || (own >= SUR_RSN_KILL_GLOBAL && own <= SUR_RSN_KILL_ACCOUNT)
+        || (op.other != SUR_RSN_NONE && op.other < SUR_RSN_THROTTLE_SESS))
+      return;
+    desc = '0;
+    desc[SUR_DESC_KEEP_W-1:0] = descriptor_of(op);
+    class_model.check(op.session, op.account, desc, op.launch_cycle, op.launch_time, reg_sess_depth, reg_acct_depth,
+                reg_repeat_ns, op.final_reason);
+    cross_checks++;
+    if (class_model.reason != own)
+      fail($sformatf("op %0d: the top-level throttle class gives %02h, the unit %02h", id, class_model.reason, own));
+    if (op.final_reason == SUR_RSN_NONE)
+      class_model.accept(op.account, desc, op.launch_time);
   endfunction
 
   // one cycle, at the falling edge
@@ -521,6 +552,17 @@ module tb_sur_thr;
     csr_thr_sess        = reg_sess_depth;
     csr_thr_acct        = reg_acct_depth;
     csr_repeat_ns       = reg_repeat_ns;
+
+    if (cross_on) begin
+      class_model.sample_cycle(cycle, now);
+      // with +cross_window the class is told only a window around the write cycle, as at the top
+      if (csr_thr_interval_we && cross_window > 0)
+        class_model.interval_written(csr_thr_interval, cycle - $urandom_range(0, cross_window),
+                                     cycle - $urandom_range(0, cross_window), cycle + $urandom_range(0, cross_window) - 2);
+      else if (csr_thr_interval_we || (evt_init_done && !cross_done_before))
+        class_model.interval_written(csr_thr_interval, cycle, cycle, cycle - 2);
+      cross_done_before = evt_init_done;
+    end
 
     drive_launch(stage[0]);
     for (int k = 0; k < SUR_P_DECIDE; k++)
@@ -1080,6 +1122,8 @@ module tb_sur_thr;
     for (int k = 0; k <= stall_lag; k++)
       stall_history.push_back(1'b0);
     model_reset();
+    class_model.reset();
+    cross_done_before = 1'b0;
     ecc_expected.delete();
     ecc_seen.delete();
     done_cycles = 0;
@@ -1187,6 +1231,9 @@ module tb_sur_thr;
     foreach (account_kill[a])
       account_kill[a] = 1'b0;
     model_reset();
+    class_model = new();
+    cross_done_before = 1'b0;
+    cross_checks = 0;
     m_refill_total = 0;
     taken_by_rejected = 0;
     cancels_under_kill = 0;
@@ -1219,6 +1266,9 @@ module tb_sur_thr;
     vdt_reason_p11 = SUR_RSN_NONE;
 
     trace = $test$plusargs("trace");
+    cross_on = $test$plusargs("cross");
+    if (!$value$plusargs("cross_window=%d", cross_window))
+      cross_window = 0;
     if (!$value$plusargs("scenario=%s", scenario))
       scenario = "random";
     if (!$value$plusargs("count=%d", count))
@@ -1251,6 +1301,11 @@ module tb_sur_thr;
     drain();
     check_reports();
     check_reach(scenario);
+    if (cross_on) begin
+      if (cross_checks == 0 || class_model.error_count != 0)
+        fail($sformatf("top-level throttle class: %0d orders checked, %0d errors", cross_checks, class_model.error_count));
+      class_model.report();
+    end
 
     $display("scenario %s: %0d operations, %0d orders, %0d refills, %0d stall cycles, %0d ECC reports",
              scenario, launched, orders, m_refill_total, stall_cycles, ecc_seen.size());

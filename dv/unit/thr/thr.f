@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/tb
 -f dv/models/models.f
 rtl/sur_ram_sp.v
 rtl/sur_ram_1r1w.v
@@ -13,4 +14,5 @@ dv/checkers/sur_tbl_chk.sv
 dv/checkers/sur_fifo_chk.sv
 dv/checkers/sur_thr_chk.sv
 dv/unit/mem/mem_watchdog.sv
+dv/unit/thr/thr_cross_pkg.sv
 dv/unit/thr/tb_sur_thr.sv
