@@ -198,6 +198,7 @@ class sur_test_thr_repeat extends sur_thr_test;
     sur_order_fields last;
     sur_order_fields fields;
     sur_order_fields market;
+    sur_order_fields previous[int];
 
     setup();
     env.write_reg(SUR_REG_REPEAT_NS_LO, 32'd20_000);
@@ -268,10 +269,14 @@ class sur_test_thr_repeat extends sur_thr_test;
     env.write_reg(SUR_REG_THR_INTERVAL, 32'd300);
     env.write_reg(SUR_REG_THR_SESS, 32'd4);
     env.write_reg(SUR_REG_THR_ACCT, 32'd3);
-    rotation = 0;
     for (int i = 0; i < 300; i++) begin
-      fields = env.order($urandom_range(3), $urandom_range(4, 1), 100 + $urandom_range(1), 1'b0,
-                         100 * $urandom_range(1, 2), 100_000_000);
+      int account = $urandom_range(4, 1);
+      int session = $urandom_range(3);
+      if (previous.exists(account) && $urandom_range(1) == 0)
+        fields = same_as(previous[account], session);
+      else
+        fields = fresh(session, account, 100 * $urandom_range(1, 2));
+      previous[account] = fields;
       env.send(fields, -1, "", $urandom_range(3) == 0 ? $urandom_range(300) : 0);
     end
     finish_thr(1, 20);
