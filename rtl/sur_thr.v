@@ -89,6 +89,7 @@ module sur_thr #(
   localparam PRINT_W = SUR_BK_W - SUR_BK_SYMBOL;
   localparam KEY_QTY = SUR_BK_QTY - SUR_BK_SYMBOL;
   localparam CW = SUR_BUCKET_W;
+  localparam TAKE_CASES = 8;
 
   // stage record from P0 to P11
   localparam R_ORDER = 0;
@@ -131,113 +132,138 @@ module sur_thr #(
     end
   endfunction
 
-  integer                        i;
+  function [SUR_REASON_W-1:0] reason_of;
+    input order;
+    input double;
+    input kill_global;
+    input kill_session;
+    input kill_account;
+    input session_empty;
+    input account_empty;
+    input repeated;
+    begin
+      if (!order) reason_of = SUR_RSN_NONE;
+      else if (double) reason_of = SUR_RSN_ECC;
+      else if (kill_global) reason_of = SUR_RSN_KILL_GLOBAL;
+      else if (kill_session) reason_of = SUR_RSN_KILL_SESSION;
+      else if (kill_account) reason_of = SUR_RSN_KILL_ACCOUNT;
+      else if (session_empty) reason_of = SUR_RSN_THROTTLE_SESS;
+      else if (account_empty) reason_of = SUR_RSN_THROTTLE_ACCT;
+      else if (repeated) reason_of = SUR_RSN_REPEAT;
+      else reason_of = SUR_RSN_NONE;
+    end
+  endfunction
+
+  integer                               i;
 
   // P0 decode
-  wire                           order_p0;
-  wire    [SUR_ACCT_FIELD_W-1:0] account_field_p0;
-  wire                           account_ok_p0;
-  wire                           market_p0;
-  wire    [           KEY_W-1:0] key_p0;
+  wire                                  order_p0;
+  wire    [       SUR_ACCT_FIELD_W-1:0] account_field_p0;
+  wire                                  account_ok_p0;
+  wire                                  market_p0;
+  wire    [                  KEY_W-1:0] key_p0;
 
   // refill counter
-  reg                            running_q;
-  reg     [              CW-1:0] count_q;
-  reg     [      SUR_TIME_W-1:0] next_q;
-  wire    [      SUR_TIME_W-1:0] interval;
-  wire    [      SUR_TIME_W-1:0] overdue;
-  wire                           init_rise;
-  wire                           refill;
+  reg                                   running_q;
+  reg     [                     CW-1:0] count_q;
+  reg     [             SUR_TIME_W-1:0] next_q;
+  wire    [             SUR_TIME_W-1:0] interval;
+  wire    [             SUR_TIME_W-1:0] overdue;
+  wire                                  init_rise;
+  wire                                  refill;
 
   // pipeline
-  reg     [           REC_W-1:0] rec_q                 [  1:SUR_P_COMMIT];
-  reg     [       CHECK_STAGE:4] kill_account_q;
+  reg     [                  REC_W-1:0] rec_q                 [  1:SUR_P_COMMIT];
+  reg     [              CHECK_STAGE:4] kill_account_q;
 
   // session buckets
-  reg     [   BUCKET_PART_W-1:0] session_q             [0:SUR_SESSIONS-1];
+  reg     [          BUCKET_PART_W-1:0] session_q             [0:SUR_SESSIONS-1];
 
   // table ports
-  wire                           table_rd_en;
-  wire                           table_rd_valid;
-  wire    [        SUR_BK_W-1:0] table_rd_data;
-  wire                           unused_rd_single;
-  wire                           table_rd_double;
-  wire                           table_wr_en;
-  wire    [              AW-1:0] table_wr_addr;
-  wire    [        SUR_BK_W-1:0] table_wr_data;
-  wire                           table_err_valid;
-  wire    [              AW-1:0] table_err_addr;
-  wire                           table_err_double;
-  wire    [         CHECK_W-1:0] unused_err_syndrome;
-  wire                           unused_scrub_ack;
-  wire                           unused_scrub_valid;
-  wire    [              AW-1:0] unused_scrub_addr;
-  wire                           unused_scrub_single;
-  wire                           unused_scrub_double;
-  wire    [         CHECK_W-1:0] unused_scrub_syndrome;
+  wire                                  table_rd_en;
+  wire                                  table_rd_valid;
+  wire    [               SUR_BK_W-1:0] table_rd_data;
+  wire                                  unused_rd_single;
+  wire                                  table_rd_double;
+  wire                                  table_wr_en;
+  wire    [                     AW-1:0] table_wr_addr;
+  wire    [               SUR_BK_W-1:0] table_wr_data;
+  wire                                  table_err_valid;
+  wire    [                     AW-1:0] table_err_addr;
+  wire                                  table_err_double;
+  wire    [                CHECK_W-1:0] unused_err_syndrome;
+  wire                                  unused_scrub_ack;
+  wire                                  unused_scrub_valid;
+  wire    [                     AW-1:0] unused_scrub_addr;
+  wire                                  unused_scrub_single;
+  wire                                  unused_scrub_double;
+  wire    [                CHECK_W-1:0] unused_scrub_syndrome;
 
   // writes after the read, for the P8 merge
-  reg                            hist_valid_q          [     0:HISTORY-1];
-  reg     [              AW-1:0] hist_account_q        [     0:HISTORY-1];
-  reg     [        SUR_BK_W-1:0] hist_word_q           [     0:HISTORY-1];
+  reg                                   hist_valid_q          [     0:HISTORY-1];
+  reg     [                     AW-1:0] hist_account_q        [     0:HISTORY-1];
+  reg     [               SUR_BK_W-1:0] hist_word_q           [     0:HISTORY-1];
 
   // P8
-  wire    [           REC_W-1:0] rec8;
-  reg     [        SUR_BK_W-1:0] merged8;
-  reg                            forwarded8;
+  wire    [                  REC_W-1:0] rec8;
+  reg     [               SUR_BK_W-1:0] merged8;
+  reg                                   forwarded8;
 
   // P9
-  reg     [        SUR_BK_W-1:0] merged9_q;
-  reg                            double9_q;
-  wire    [           REC_W-1:0] rec9;
-  wire    [           REC_W-1:0] rec11;
-  wire                           order9;
-  wire    [              CW-1:0] count9;
-  wire                           session_on9;
-  wire                           account_on9;
-  wire                           session_ahead9;
-  wire                           account_ahead9;
-  wire    [   BUCKET_PART_W-1:0] taken_bucket11;
-  wire    [                CW:0] own_session9;
-  wire    [                CW:0] chain_session9;
-  wire    [                CW:0] session_level9;
-  wire    [   BUCKET_PART_W-1:0] account_bucket9;
-  wire    [         PRINT_W-1:0] account_print9;
-  wire    [                CW:0] merged_level9;
-  wire    [                CW:0] base_level9;
-  wire    [                CW:0] taken_level9;
-  wire                           merged_repeat9;
-  wire                           base_repeat9;
-  wire                           taken_repeat9;
-  wire    [                CW:0] account_level9;
-  wire                           repeat9;
-  wire                           double9;
-  reg     [    SUR_REASON_W-1:0] reason9;
+  reg     [               SUR_BK_W-1:0] merged9_q;
+  reg                                   double9_q;
+  reg                                   session_match9_q;
+  reg                                   account_match9_q;
+  wire    [                  REC_W-1:0] rec9;
+  wire                                  order9;
+  wire    [                     CW-1:0] count9;
+  wire                                  session_on9;
+  wire                                  account_on9;
+  wire                                  session_ahead9;
+  wire                                  account_ahead9;
+  wire    [          BUCKET_PART_W-1:0] taken_bucket11;
+  wire    [                       CW:0] own_session9;
+  wire    [                       CW:0] chain_session9;
+  wire    [                     CW-1:0] session_deficit9;
+  wire    [          BUCKET_PART_W-1:0] account_bucket9;
+  wire    [                PRINT_W-1:0] account_print9;
+  wire    [                       CW:0] merged_level9;
+  wire    [                       CW:0] base_level9;
+  wire    [                       CW:0] taken_level9;
+  wire                                  merged_repeat9;
+  wire                                  base_repeat9;
+  wire                                  taken_repeat9;
+  wire    [                     CW-1:0] account_deficit9;
+  wire                                  double9;
+  wire    [TAKE_CASES*SUR_REASON_W-1:0] reason_case9;
+  wire    [             TAKE_CASES-1:0] fail_case9;
+  wire    [                        2:0] take_case9;
+  wire    [           SUR_REASON_W-1:0] reason9;
+  wire                                  fail9;
 
   // P10
-  reg                            fail10_q;
-  reg     [    SUR_REASON_W-1:0] reason10_q;
-  reg                            double10_q;
-  reg                            session_on10_q;
-  reg                            account_on10_q;
-  reg     [              CW-1:0] session_deficit10_q;
-  reg     [              CW-1:0] account_deficit10_q;
-  reg     [        SUR_BK_W-1:0] base10_q;
+  reg                                   fail10_q;
+  reg     [           SUR_REASON_W-1:0] reason10_q;
+  reg                                   double10_q;
+  reg                                   session_on10_q;
+  reg                                   account_on10_q;
+  reg     [                     CW-1:0] session_deficit10_q;
+  reg     [                     CW-1:0] account_deficit10_q;
+  reg     [               SUR_BK_W-1:0] base10_q;
 
   // P11
-  reg                            session_on11_q;
-  reg                            account_on11_q;
-  reg     [              CW-1:0] session_deficit11_q;
-  reg     [              CW-1:0] account_deficit11_q;
-  reg     [        SUR_BK_W-1:0] base11_q;
-  wire                           order11;
-  wire                           account_ok11;
-  wire    [   SUR_SESSION_W-1:0] session11;
-  wire    [              CW-1:0] count11;
-  wire    [         PRINT_W-1:0] print11;
-  wire                           session_take11;
-  wire                           account_take11;
-  wire                           print_take11;
+  reg                                   session_ready11_q;
+  reg                                   account_ready11_q;
+  reg                                   print_ready11_q;
+  reg     [                     CW-1:0] session_deficit11_q;
+  reg     [                     CW-1:0] account_deficit11_q;
+  reg     [               SUR_BK_W-1:0] base11_q;
+  wire    [          SUR_SESSION_W-1:0] session11;
+  wire    [                     CW-1:0] count11;
+  wire    [                PRINT_W-1:0] print11;
+  wire                                  session_take11;
+  wire                                  account_take11;
+  wire                                  print_take11;
 
   // P0 decode
   assign order_p0 = op_valid_p0 & ((op_kind_p0 == SUR_OP_NEW) | (op_kind_p0 == SUR_OP_REPLACE));
@@ -355,30 +381,34 @@ module sur_thr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      merged9_q <= {SUR_BK_W{1'b0}};
-      double9_q <= 1'b0;
+      merged9_q        <= {SUR_BK_W{1'b0}};
+      double9_q        <= 1'b0;
+      session_match9_q <= 1'b0;
+      account_match9_q <= 1'b0;
     end else begin
       merged9_q <= merged8;
       double9_q <= rec8[R_ORDER] & rec8[R_ACCOUNT_OK] & table_rd_valid & table_rd_double & ~forwarded8;
+      session_match9_q <= rec_q[10][R_ORDER] & (rec_q[10][R_SESSION+:SUR_SESSION_W] == rec8[R_SESSION+:SUR_SESSION_W]);
+      account_match9_q <= rec_q[10][R_ORDER] & rec_q[10][R_ACCOUNT_OK]
+                        & (rec_q[10][R_ACCOUNT+:AW] == rec8[R_ACCOUNT+:AW]);
     end
   end
 
   // P9. The order two ahead is at P11 and its final reason is known, so we
   // evaluate the state with and without its write and pick at the end.
   assign rec9 = rec_q[CHECK_STAGE];
-  assign rec11 = rec_q[SUR_P_COMMIT];
   assign order9 = rec9[R_ORDER];
   assign count9 = rec9[R_COUNT+:CW];
   assign session_on9 = csr_thr_sess != {CW{1'b0}};
   assign account_on9 = csr_thr_acct != {CW{1'b0}};
 
-  assign session_ahead9 = session_take11 & (session11 == rec9[R_SESSION+:SUR_SESSION_W]);
-  assign account_ahead9 = table_wr_en & (table_wr_addr == rec9[R_ACCOUNT+:AW]);
+  assign session_ahead9 = session_match9_q & session_take11;
+  assign account_ahead9 = account_match9_q & table_wr_en;
   assign taken_bucket11 = {count11, account_deficit11_q + 1'b1};
 
   assign own_session9 = level_of(session_q[rec9[R_SESSION+:SUR_SESSION_W]], count9, csr_thr_sess);
   assign chain_session9 = level_of({count11, session_deficit11_q + 1'b1}, count9, csr_thr_sess);
-  assign session_level9 = session_ahead9 ? chain_session9 : own_session9;
+  assign session_deficit9 = session_ahead9 ? chain_session9[CW-1:0] : own_session9[CW-1:0];
 
   // The word as the order two ahead leaves it: its new bucket or fingerprint
   // where it takes them, its own base elsewhere, or our merged read when it
@@ -394,8 +424,9 @@ module sur_thr #(
   );
   assign taken_repeat9 = repeats(print11, rec9[R_KEY+:KEY_W], rec9[R_TIME+:SUR_TIME_W], csr_repeat_ns);
 
-  assign account_level9 = !account_ahead9 ? merged_level9 : account_take11 ? taken_level9 : base_level9;
-  assign repeat9 = !account_ahead9 ? merged_repeat9 : print_take11 ? taken_repeat9 : base_repeat9;
+  assign account_deficit9 = !account_ahead9 ? merged_level9[CW-1:0]
+                          : account_take11 ? taken_level9[CW-1:0]
+                          : base_level9[CW-1:0];
   assign account_bucket9 = !account_ahead9 ? merged9_q[BUCKET_PART_W-1:0]
                          : account_take11 ? taken_bucket11
                          : base11_q[BUCKET_PART_W-1:0];
@@ -404,18 +435,38 @@ module sur_thr #(
                         : base11_q[SUR_BK_W-1:BUCKET_PART_W];
   assign double9 = double9_q & ~account_ahead9;
 
-  always @* begin
-    reason9 = SUR_RSN_NONE;
-    if (order9) begin
-      if (double9) reason9 = SUR_RSN_ECC;
-      else if (rec9[R_KILL_GLOBAL]) reason9 = SUR_RSN_KILL_GLOBAL;
-      else if (rec9[R_KILL_SESSION]) reason9 = SUR_RSN_KILL_SESSION;
-      else if (kill_account_q[CHECK_STAGE]) reason9 = SUR_RSN_KILL_ACCOUNT;
-      else if (session_on9 & ~session_level9[CW]) reason9 = SUR_RSN_THROTTLE_SESS;
-      else if (rec9[R_ACCOUNT_OK] & account_on9 & ~account_level9[CW]) reason9 = SUR_RSN_THROTTLE_ACCT;
-      else if (rec9[R_ACCOUNT_OK] & repeat9) reason9 = SUR_RSN_REPEAT;
+  // One reason for each outcome {session, account, fingerprint} of the order
+  // two ahead, picked by its takes. The final-reason compare then sits in
+  // front of a mux only.
+  genvar v;
+  generate
+    for (v = 0; v < TAKE_CASES; v = v + 1) begin : gen_case
+      wire session_ahead = session_match9_q & (((v / 4) % 2) == 1);
+      wire account_ahead = account_match9_q & ((v % 4) != 0);
+      wire session_token = session_ahead ? chain_session9[CW] : own_session9[CW];
+      wire              account_token = !account_ahead ? merged_level9[CW]
+                                      : (((v / 2) % 2) == 1) ? taken_level9[CW] : base_level9[CW];
+      wire repeated = !account_ahead ? merged_repeat9 : ((v % 2) == 1) ? taken_repeat9 : base_repeat9;
+      wire [SUR_REASON_W-1:0] reason;
+
+      assign reason = reason_of(
+          order9,
+          double9_q & ~account_ahead,
+          rec9[R_KILL_GLOBAL],
+          rec9[R_KILL_SESSION],
+          kill_account_q[CHECK_STAGE],
+          session_on9 & ~session_token,
+          rec9[R_ACCOUNT_OK] & account_on9 & ~account_token,
+          rec9[R_ACCOUNT_OK] & repeated
+      );
+      assign reason_case9[v*SUR_REASON_W+:SUR_REASON_W] = reason;
+      assign fail_case9[v] = reason != SUR_RSN_NONE;
     end
-  end
+  endgenerate
+
+  assign take_case9 = {session_take11, account_take11, print_take11};
+  assign reason9    = reason_case9[take_case9*SUR_REASON_W+:SUR_REASON_W];
+  assign fail9      = fail_case9[take_case9];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -428,13 +479,13 @@ module sur_thr #(
       account_deficit10_q <= {CW{1'b0}};
       base10_q            <= {SUR_BK_W{1'b0}};
     end else begin
-      fail10_q            <= reason9 != SUR_RSN_NONE;
+      fail10_q            <= fail9;
       reason10_q          <= reason9;
       double10_q          <= order9 & double9;
       session_on10_q      <= session_on9;
       account_on10_q      <= account_on9;
-      session_deficit10_q <= session_level9[CW-1:0];
-      account_deficit10_q <= account_level9[CW-1:0];
+      session_deficit10_q <= session_deficit9;
+      account_deficit10_q <= account_deficit9;
       base10_q            <= {account_print9, account_bucket9};
     end
   end
@@ -448,34 +499,36 @@ module sur_thr #(
   // takes none.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      session_on11_q      <= 1'b0;
-      account_on11_q      <= 1'b0;
+      session_ready11_q   <= 1'b0;
+      account_ready11_q   <= 1'b0;
+      print_ready11_q     <= 1'b0;
       session_deficit11_q <= {CW{1'b0}};
       account_deficit11_q <= {CW{1'b0}};
       base11_q            <= {SUR_BK_W{1'b0}};
     end else begin
-      session_on11_q      <= session_on10_q;
-      account_on11_q      <= account_on10_q;
+      session_ready11_q   <= rec_q[10][R_ORDER] & session_on10_q;
+      account_ready11_q   <= rec_q[10][R_ORDER] & rec_q[10][R_ACCOUNT_OK] & account_on10_q;
+      print_ready11_q     <= rec_q[10][R_ORDER] & rec_q[10][R_ACCOUNT_OK];
       session_deficit11_q <= session_deficit10_q;
       account_deficit11_q <= account_deficit10_q;
       base11_q            <= base10_q;
     end
   end
 
-  assign order11 = rec11[R_ORDER];
-  assign account_ok11 = rec11[R_ACCOUNT_OK];
-  assign session11 = rec11[R_SESSION+:SUR_SESSION_W];
-  assign count11 = rec11[R_COUNT+:CW];
-  assign print11 = {rec11[R_TIME+:SUR_TIME_W], rec11[R_KEY+:KEY_W]};
+  assign session11 = rec_q[SUR_P_COMMIT][R_SESSION+:SUR_SESSION_W];
+  assign count11 = rec_q[SUR_P_COMMIT][R_COUNT+:CW];
+  assign print11 = {rec_q[SUR_P_COMMIT][R_TIME+:SUR_TIME_W], rec_q[SUR_P_COMMIT][R_KEY+:KEY_W]};
 
-  assign session_take11 = order11 & session_on11_q
+  // The table's enables come from these flags and one compare on the final
+  // reason, which keeps the bank enables a few gates from registers.
+  assign session_take11 = session_ready11_q
                         & ((vdt_reason_p11 == SUR_RSN_NONE) | (vdt_reason_p11 > SUR_RSN_THROTTLE_SESS));
-  assign account_take11 = order11 & account_ok11 & account_on11_q
+  assign account_take11 = account_ready11_q
                         & ((vdt_reason_p11 == SUR_RSN_NONE) | (vdt_reason_p11 > SUR_RSN_THROTTLE_ACCT));
-  assign print_take11 = order11 & account_ok11 & vdt_commit_p11;
+  assign print_take11 = print_ready11_q & vdt_commit_p11;
 
   assign table_wr_en = account_take11 | print_take11;
-  assign table_wr_addr = rec11[R_ACCOUNT+:AW];
+  assign table_wr_addr = rec_q[SUR_P_COMMIT][R_ACCOUNT+:AW];
   assign table_wr_data = {
     print_take11 ? print11 : base11_q[SUR_BK_W-1:BUCKET_PART_W],
     account_take11 ? taken_bucket11 : base11_q[BUCKET_PART_W-1:0]

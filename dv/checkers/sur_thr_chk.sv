@@ -85,7 +85,7 @@ bind sur_thr sur_thr_chk u_thr_chk (
   .read_p8(rec8[R_ORDER] & rec8[R_ACCOUNT_OK]),
   .table_rd_valid(table_rd_valid),
   .table_wr_en(table_wr_en),
-  .write_allowed_p11(order11 & account_ok11),
+  .write_allowed_p11(rec_q[11][R_ORDER] & rec_q[11][R_ACCOUNT_OK]),
   .thr_fail_p10(thr_fail_p10),
   .thr_reason_p10(thr_reason_p10),
   .thr_dbe_p10(thr_dbe_p10),
