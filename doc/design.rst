@@ -513,8 +513,10 @@ Only orders write BUCKET and the session buckets, and orders are at least two cy
 replaced by a write to the same account issued at P11 in the two cycles since the read or in this one, the newest
 winning. At P9 the order two ahead is at P11, and its write is not in the read. Its final reason is a register by
 then, so we compute three versions of the account checks (the merged read, the word that order read, and the word
-with its new bucket or fingerprint) and two of the session check (the flops, and the bucket that order takes), and
-pick by the take and commit flags of P11. At P10 the operation one ahead is never an order, so nothing is left to
+with its new bucket or fingerprint) and two of the session check (the flops, and the bucket that order takes). The
+reason is formed for each of the eight outcomes of its session take, account take and commit, and the take flags of
+P11 pick one, so the compare on ``vdt_reason_p11`` sits in front of a mux only. Whether that order uses the same
+session or account is compared a cycle earlier and registered. At P10 the operation one ahead is never an order, so nothing is left to
 merge. A hit clears the double-bit flag of the read, because the write replaces the whole word.
 
 As an example, take ``THR_ACCT`` = 1 and two orders A and B of one account launched two cycles apart, with *R*
