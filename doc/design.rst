@@ -477,11 +477,11 @@ launch and no later one.
 Buckets and fingerprints
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A bucket is a deficit *D* and a mark *S* of 32 bits each. The session buckets are 16 pairs of flops. The account
-bucket sits in the low 64 bits of the account's BUCKET word, and the fingerprint of the account's last accepted order
-(symbol, sell flag, quantity, price and launch time) in the 175 bits above it. The price of a market order is stored
-as 0. The BUCKET table is a ``sur_tbl`` of ``ACCOUNTS`` words of 239 data and 32 check bits, and an order reads the
-word of its account at P6 when the account is below ``ACCOUNTS``.
+A bucket is a deficit *D* and a mark *S* of 32 bits each. The session buckets are 16 pairs of flops. The account bucket
+sits in the low 64 bits of the account's BUCKET word, and the fingerprint of the account's last accepted order (the low
+14 bits of the symbol, a sell flag, quantity, price and launch time) in the 175 bits above it. The price of a market
+order is stored as 0. The BUCKET table is a ``sur_tbl`` of ``ACCOUNTS`` words of 239 data and 32 check bits, and an
+order reads the word of its account at P6 when the account is below ``ACCOUNTS``.
 
 At P9 the unit works out ``D' = max(0, D - (R - S))`` for the order's session and account and checks ``D'`` against
 ``THR_SESS`` and ``THR_ACCT`` as they are in that cycle. The repeat check compares the 111 key bits with the
@@ -511,13 +511,13 @@ Forwarding
 
 Only orders write BUCKET and the session buckets, and orders are at least two cycles apart. At P8 the read word is
 replaced by a write to the same account issued at P11 in the two cycles since the read or in this one, the newest
-winning. At P9 the order two ahead is at P11, and its write is not in the read. Its final reason is a register by
-then, so we compute three versions of the account checks (the merged read, the word that order read, and the word
-with its new bucket or fingerprint) and two of the session check (the flops, and the bucket that order takes). The
-reason is formed for each of the eight outcomes of its session take, account take and commit, and the take flags of
-P11 pick one, so the compare on ``vdt_reason_p11`` sits in front of a mux only. Whether that order uses the same
-session or account is compared a cycle earlier and registered. At P10 the operation one ahead is never an order, so nothing is left to
-merge. A hit clears the double-bit flag of the read, because the write replaces the whole word.
+winning. At P9 the order two ahead is at P11, and its write is not in the read. Its final reason is a register by then,
+so we compute three versions of the account checks (the merged read, the word that order read, and the word with its new
+bucket or fingerprint) and two of the session check (the flops, and the bucket that order takes). The reason is formed
+for each of the eight outcomes of its session take, account take and commit, and the take flags of P11 pick one, so the
+compare on ``vdt_reason_p11`` sits in front of a mux only. Whether that order uses the same session or account is
+compared a cycle earlier and registered. At P10 the operation one ahead is never an order, so nothing is left to merge.
+A hit clears the double-bit flag of the read, because the write replaces the whole word.
 
 As an example, take ``THR_ACCT`` = 1 and two orders A and B of one account launched two cycles apart, with *R*
 unchanged. Both read a full bucket at P6. When B is at P9, A is at P11 with a final reason of NONE and takes the token
