@@ -1961,6 +1961,10 @@ function automatic sur_test sur_make_test(string name, sur_env env);
       sur_test_place_orders test = new(env);
       return test;
     end
-    default: return sur_make_test_wash(name, env);
+    default: begin
+      sur_test test = sur_make_test_wash(name, env);
+      if (test == null) test = sur_make_thr_test(name, env);
+      return test;
+    end
   endcase
 endfunction
