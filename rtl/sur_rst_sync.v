@@ -1,9 +1,13 @@
 // Reset synchronizer: asynchronous assert, release after two clock edges
 module sur_rst_sync (
-  input  clk,
-  input  rst_n,
-  output rst_n_sync
+  clk,
+  rst_n,
+  rst_n_sync
 );
+
+  input clk;
+  input rst_n;
+  output rst_n_sync;
 
   reg first_stage;
   // Bound checkers sample the synchronized reset in their disable iff

@@ -14,44 +14,70 @@ module sur_tbl_scrub #(
     parameter BANKS   = 4,
     parameter BANK_W  = 2
 ) (
-  input clk,
-  input rst_n,
+  clk,
+  rst_n,
+  take,
+  take_hit,
+  take_addr,
+  take_bank,
+  room,
+  wr_go,
+  wr_addr,
+  bank_rdata,
+  result_valid,
+  result_addr,
+  result_single,
+  result_double,
+  result_syndrome,
+  wb_valid,
+  wb_row,
+  wb_bank,
+  wb_word,
+  wb_grant,
+  report_valid,
+  report_addr,
+  report_double,
+  report_syndrome,
+  report_grant
+);
+
+  input clk;
+  input rst_n;
 
   // scrub read taken by the table
-  input               take,
-  input               take_hit,
-  input  [    AW-1:0] take_addr,
-  input  [BANK_W-1:0] take_bank,
-  output              room,
+  input take;
+  input take_hit;
+  input [AW-1:0] take_addr;
+  input [BANK_W-1:0] take_bank;
+  output room;
 
   // writes issued by the table port
-  input          wr_go,
-  input [AW-1:0] wr_addr,
+  input wr_go;
+  input [AW-1:0] wr_addr;
 
   // bank read data, one cycle after the read
-  input [BANKS*(DATA_W+CHECK_W)-1:0] bank_rdata,
+  input [BANKS*(DATA_W+CHECK_W)-1:0] bank_rdata;
 
   // result of every scrub
-  output reg               result_valid,
-  output reg [     AW-1:0] result_addr,
-  output reg               result_single,
-  output reg               result_double,
-  output reg [CHECK_W-1:0] result_syndrome,
+  output reg result_valid;
+  output reg [AW-1:0] result_addr;
+  output reg result_single;
+  output reg result_double;
+  output reg [CHECK_W-1:0] result_syndrome;
 
   // write-back of a corrected word
-  output                      wb_valid,
-  output [     AW-BANK_W-1:0] wb_row,
-  output [        BANK_W-1:0] wb_bank,
-  output [DATA_W+CHECK_W-1:0] wb_word,
-  input                       wb_grant,
+  output wb_valid;
+  output [AW-BANK_W-1:0] wb_row;
+  output [BANK_W-1:0] wb_bank;
+  output [DATA_W+CHECK_W-1:0] wb_word;
+  input wb_grant;
 
   // error report
-  output               report_valid,
-  output [     AW-1:0] report_addr,
-  output               report_double,
-  output [CHECK_W-1:0] report_syndrome,
-  input                report_grant
-);
+  output report_valid;
+  output [AW-1:0] report_addr;
+  output report_double;
+  output [CHECK_W-1:0] report_syndrome;
+  input report_grant;
 
   localparam WORD_W = DATA_W + CHECK_W;
   localparam LANES = CHECK_W / 8;

@@ -15,36 +15,57 @@ module sur_tbl_wbuf #(
     parameter BANKS       = 4,
     parameter BANK_W      = 2
 ) (
-  input clk,
-  input rst_n,
+  clk,
+  rst_n,
+  rd_lookup,
+  rd_addr,
+  rd_hit,
+  rd_word,
+  wr_lookup,
+  wr_addr,
+  wr_bank,
+  wr_word,
+  wr_hit,
+  wr_park,
+  scrub_lookup,
+  scrub_addr,
+  scrub_hit,
+  drain_ready,
+  drain_grant,
+  drain_row,
+  drain_word,
+  stall
+);
+
+  input clk;
+  input rst_n;
 
   // read lookup
-  input               rd_lookup,
-  input  [    AW-1:0] rd_addr,
-  output              rd_hit,
-  output [WORD_W-1:0] rd_word,
+  input rd_lookup;
+  input [AW-1:0] rd_addr;
+  output rd_hit;
+  output [WORD_W-1:0] rd_word;
 
   // write lookup and update
-  input               wr_lookup,
-  input  [    AW-1:0] wr_addr,
-  input  [BANK_W-1:0] wr_bank,
-  input  [WORD_W-1:0] wr_word,
-  output              wr_hit,
-  input               wr_park,
+  input wr_lookup;
+  input [AW-1:0] wr_addr;
+  input [BANK_W-1:0] wr_bank;
+  input [WORD_W-1:0] wr_word;
+  output wr_hit;
+  input wr_park;
 
   // scrub lookup
-  input           scrub_lookup,
-  input  [AW-1:0] scrub_addr,
-  output          scrub_hit,
+  input scrub_lookup;
+  input [AW-1:0] scrub_addr;
+  output scrub_hit;
 
   // drain
-  output [            BANKS-1:0] drain_ready,
-  input  [            BANKS-1:0] drain_grant,
-  output [BANKS*(AW-BANK_W)-1:0] drain_row,
-  output [     BANKS*WORD_W-1:0] drain_word,
+  output [BANKS-1:0] drain_ready;
+  input [BANKS-1:0] drain_grant;
+  output [BANKS*(AW-BANK_W)-1:0] drain_row;
+  output [BANKS*WORD_W-1:0] drain_word;
 
-  output stall
-);
+  output stall;
 
   localparam ROW_W = AW - BANK_W;
   localparam COUNT_W = $clog2(BUF_DEPTH + 1);
