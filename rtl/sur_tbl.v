@@ -7,7 +7,9 @@
 // banks. Reads return corrected data two cycles after the request, with the
 // bank access and buffer lookup in the first cycle and the merge and decode in
 // the second. Scrub reads use idle banks, and after reset an init sweep writes
-// every word to zero.
+// every word to zero. A write is registered on entry and looked up in the
+// next cycle, which keeps the caller's logic off the bank pins, and a read
+// that meets a write still in that register takes its word.
 module sur_tbl (
   clk,
   rst_n,
@@ -92,8 +94,9 @@ module sur_tbl (
   // At most one write is parked per cycle, so the buffer holds exactly
   // STALL_LEVEL entries in the cycle that stall_req first shows. Reads can
   // keep a bank from draining, so we leave room for LATE_WRITES writes after
-  // that cycle plus the one in it, whichever way the caller counts it.
-  localparam STALL_MARGIN = 1;
+  // that cycle plus the one in it, whichever way the caller counts it, and
+  // the one in the entry register.
+  localparam STALL_MARGIN = 2;
   localparam STALL_LEVEL = BUF_DEPTH - LATE_WRITES - STALL_MARGIN;
 
   // XOR fold of the 2-bit address slices. The row is the address above the
@@ -138,6 +141,12 @@ module sur_tbl (
   wire [       ROW_W-1:0] scrub_row;
   wire [     CHECK_W-1:0] wr_check;
   wire [      WORD_W-1:0] wr_word;
+  reg                     wr1_valid;
+  reg  [          AW-1:0] wr1_addr;
+  reg  [      WORD_W-1:0] wr1_word;
+  wire                    rd_pending;
+  wire                    buf_rd_hit;
+  wire [      WORD_W-1:0] buf_rd_word;
   wire                    rd_hit;
   wire [      WORD_W-1:0] rd_hit_word;
   wire                    wr_hit;
@@ -222,12 +231,12 @@ module sur_tbl (
 
   // request decode
   assign rd_go      = rd_en & init_done_q;
-  assign wr_go      = wr_en & init_done_q;
+  assign wr_go      = wr1_valid;
   assign rd_bank    = bank_of(rd_addr);
-  assign wr_bank    = bank_of(wr_addr);
+  assign wr_bank    = bank_of(wr1_addr);
   assign scrub_bank = bank_of(scrub_addr);
   assign rd_row     = rd_addr[AW-1:BANK_W];
-  assign wr_row     = wr_addr[AW-1:BANK_W];
+  assign wr_row     = wr1_addr[AW-1:BANK_W];
   assign scrub_row  = scrub_addr[AW-1:BANK_W];
 
   sur_ecc_enc #(
@@ -237,7 +246,27 @@ module sur_tbl (
       .check(wr_check)
   );
 
-  assign wr_word = {wr_check, wr_data};
+  // write entry register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr1_valid <= 1'b0;
+      wr1_addr  <= {AW{1'b0}};
+    end else begin
+      wr1_valid <= wr_en & init_done_q;
+      wr1_addr  <= wr_addr;
+    end
+  end
+
+  always @(posedge clk) begin
+    wr1_word <= {wr_check, wr_data};
+  end
+
+  assign wr_word     = wr1_word;
+
+  // the registered write is newer than any buffer entry
+  assign rd_pending  = wr1_valid & (rd_addr == wr1_addr);
+  assign rd_hit      = buf_rd_hit | rd_pending;
+  assign rd_hit_word = rd_pending ? wr1_word : buf_rd_word;
 
   // write buffer
   sur_tbl_wbuf #(
@@ -252,10 +281,10 @@ module sur_tbl (
       .rst_n       (rst_n),
       .rd_lookup   (rd_go),
       .rd_addr     (rd_addr),
-      .rd_hit      (rd_hit),
-      .rd_word     (rd_hit_word),
+      .rd_hit      (buf_rd_hit),
+      .rd_word     (buf_rd_word),
       .wr_lookup   (wr_go),
-      .wr_addr     (wr_addr),
+      .wr_addr     (wr1_addr),
       .wr_bank     (wr_bank),
       .wr_word     (wr_word),
       .wr_hit      (wr_hit),
@@ -437,7 +466,7 @@ module sur_tbl (
       .take_bank      (scrub_bank),
       .room           (scrub_room),
       .wr_go          (wr_go),
-      .wr_addr        (wr_addr),
+      .wr_addr        (wr1_addr),
       .bank_rdata     (bank_rdata),
       .result_valid   (scrub_valid),
       .result_addr    (scrub_result_addr),

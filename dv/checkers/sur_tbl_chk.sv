@@ -37,6 +37,8 @@ module sur_tbl_chk #(
   input [3:0]                  bank_writeback,
   input [3:0]                  bank_scrub,
   input                        wr_park,
+  input                        write_issued,
+  input [AW-1:0]               write_issued_addr,
   input [1:0]                  wb_bank,
   input [AW-3:0]               wb_row,
   input [DATA_W+8*LANES-1:0]   wb_word,
@@ -162,7 +164,7 @@ module sur_tbl_chk #(
   a_ack_with_req:     assert property (scrub_ack |-> scrub_req);
 
   // the scrub write-back drop rule relies on this
-  a_no_write_on_scrub_read: assert property (|bank_scrub |-> !(wr_en && wr_addr == scrub_addr));
+  a_no_write_on_scrub_read: assert property (|bank_scrub |-> !(write_issued && write_issued_addr == scrub_addr));
 
   // a read that hits the buffer leaves its bank to drains
   a_hit_skips_bank:  assert property (read_go && read_hit |-> bank_read == 4'b0000);
@@ -250,6 +252,8 @@ bind sur_tbl sur_tbl_chk #(
   .bank_writeback(bank_writeback),
   .bank_scrub(bank_scrub),
   .wr_park(wr_park),
+  .write_issued(wr_go),
+  .write_issued_addr(wr1_addr),
   .wb_bank(wb_bank),
   .wb_row(wb_row),
   .wb_word(wb_word),
