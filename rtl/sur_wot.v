@@ -87,7 +87,6 @@ module sur_wot #(
 
   localparam [31:0] ORDERS_WORD = ORDERS;
   localparam [SUR_HANDLE_W:0] ORDERS_LIMIT = ORDERS_WORD[SUR_HANDLE_W:0];
-  localparam [FREE_W-1:0] FREE_ONE = 1;
 
   // index word
   localparam IDX_VALID = 0;
@@ -95,14 +94,8 @@ module sur_wot #(
   localparam IDX_HANDLE = IDX_KEY + KEY_W;
   localparam IDX_W = IDX_HANDLE + SUR_HANDLE_W;
 
-  // pending word: a cancel or replace sent for the order
-  localparam PEND_VALID = 0;
-  localparam PEND_REPLACE = 1;
-  localparam PEND_LINK = 2;
-  localparam PEND_W = PEND_LINK + SUR_HANDLE_W;
-
-  // record INDEX_WAY field: way in bits 1:0, sub-table in bit 2
-  localparam WAY_SUB = 2;
+  // pending word: valid, replace, then the link handle
+  localparam PEND_W = 2 + SUR_HANDLE_W;
 
   // operation fields carried unchanged down the pipeline
   localparam OP_KEY_A = 0;
@@ -118,58 +111,6 @@ module sur_wot #(
   localparam OP_W = OP_GEN + SUR_GEN_W;
 
   localparam STAGES = ST_LAST + 1;
-
-  // lowest reason among the checks that apply to the kind
-  function [SUR_REASON_W-1:0] order_reason;
-    input [SUR_OP_W-1:0] kind;
-    input dbe;
-    input found_a;
-    input target_live;
-    input mismatch;
-    input closing;
-    input found_b;
-    input full;
-    input free;
-    reg is_new;
-    reg is_target;
-    reg is_insert;
-    begin
-      is_new       = (kind == SUR_OP_NEW);
-      is_target    = (kind == SUR_OP_CANCEL) || (kind == SUR_OP_REPLACE);
-      is_insert    = is_new || (kind == SUR_OP_REPLACE);
-      order_reason = SUR_RSN_NONE;
-      if (!is_new && !is_target) order_reason = SUR_RSN_NONE;
-      else if (dbe) order_reason = SUR_RSN_ECC;
-      else if (is_target && !target_live) order_reason = SUR_RSN_UNKNOWN_ORDER;
-      else if (is_target && mismatch) order_reason = SUR_RSN_ORDER_MISMATCH;
-      else if (is_target && closing) order_reason = SUR_RSN_ORDER_CLOSING;
-      else if ((is_new && found_a) || (!is_new && found_b)) order_reason = SUR_RSN_DUPLICATE_ID;
-      else if (is_insert && full) order_reason = SUR_RSN_INDEX_FULL;
-      else if (is_insert && !free) order_reason = SUR_RSN_ORDERS_FULL;
-    end
-  endfunction
-
-  function [2:0] ways_taken;
-    input [WAYS-1:0] taken;
-    integer w;
-    begin
-      ways_taken = 3'd0;
-      for (w = 0; w < WAYS; w = w + 1) begin
-        ways_taken = ways_taken + {2'b00, taken[w]};
-      end
-    end
-  endfunction
-
-  function [1:0] lowest_free;
-    input [WAYS-1:0] taken;
-    integer w;
-    begin
-      lowest_free = 2'd0;
-      for (w = WAYS - 1; w >= 0; w = w - 1) begin
-        if (!taken[w]) lowest_free = w[1:0];
-      end
-    end
-  endfunction
 
   function is_close_kind;
     input [SUR_OP_W-1:0] kind;
@@ -294,7 +235,6 @@ module sur_wot #(
   wire                            pend_init_done;
 
   // commit bus at P11
-  wire                            bus_commit;
   wire                            bus_idx_we;
   wire                            bus_idx_insert;
   wire                            bus_idx_sub;
@@ -305,7 +245,7 @@ module sur_wot #(
   wire [               IDX_W-1:0] bus_idx_word;
   wire                            bus_rec_we;
   wire [        SUR_HANDLE_W-1:0] bus_rec_handle;
-  reg  [           SUR_ORD_W-1:0] bus_rec_data;
+  wire [           SUR_ORD_W-1:0] bus_rec_data;
   wire                            bus_pend_we;
   wire [        SUR_HANDLE_W-1:0] bus_pend_handle;
   wire [              PEND_W-1:0] bus_pend_data;
@@ -318,8 +258,6 @@ module sur_wot #(
   wire                            spare_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [         SUR_TOKEN_W-1:0] spare_token;
-  wire [        SUR_HANDLE_W-1:0] spare_handle;
-  wire [           SUR_GEN_W-1:0] spare_gen;
   wire [              FREE_W-1:0] free_count;
 
   genvar k;
@@ -624,260 +562,106 @@ module sur_wot #(
   end
 
   // ---------------------------------------------------------------------
-  // P10: the operation at P10 as it will write at P11
+  // checks at P9, decision at P10, commit at P11
   // ---------------------------------------------------------------------
 
+  localparam C = ST_CHECK;
   localparam D = ST_DECIDE;
+  localparam L = ST_LAST;
 
+  wire [ SUR_OP_W-1:0] c_kind = cur_kind[C*SUR_OP_W+:SUR_OP_W];
+  wire [     OP_W-1:0] c_op = cur_op[C*OP_W+:OP_W];
+  wire [SUR_ORD_W-1:0] c_rec = nxt_rec[C*SUR_ORD_W+:SUR_ORD_W];
+  wire                 c_found_a = nxt_a_found[C];
+  wire                 c_live = (c_rec[SUR_ORD_STATE+:SUR_STATE_W] != SUR_ST_FREE);
   wire [ SUR_OP_W-1:0] d_kind = cur_kind[D*SUR_OP_W+:SUR_OP_W];
   wire [    SET_W-1:0] d_set0 = cur_op[D*OP_W+OP_SET0+:SET_W];
   wire [    SET_W-1:0] d_set1 = cur_op[D*OP_W+OP_SET1+:SET_W];
   wire [SUR_GEN_W-1:0] d_token_gen = cur_op[D*OP_W+OP_GEN+:SUR_GEN_W];
-  wire                 d_new = cur_valid[D] & (d_kind == SUR_OP_NEW);
-  wire                 d_cancel = cur_valid[D] & (d_kind == SUR_OP_CANCEL);
-  wire                 d_replace = cur_valid[D] & (d_kind == SUR_OP_REPLACE);
-  wire                 d_close_kind = cur_valid[D] & is_close_kind(d_kind);
-  wire [SUR_ORD_W-1:0] d_rec = nxt_rec[D*SUR_ORD_W+:SUR_ORD_W];
-  wire [   2*WAYS-1:0] d_taken = nxt_taken[D*2*WAYS+:2*WAYS];
-  wire [          2:0] d_count0 = ways_taken(d_taken[WAYS-1:0]);
-  wire [          2:0] d_count1 = ways_taken(d_taken[2*WAYS-1:WAYS]);
-  wire                 d_place_sub = (d_count1 < d_count0);
-  wire [          1:0] d_place_way = d_place_sub ? lowest_free(d_taken[2*WAYS-1:WAYS]) : lowest_free(d_taken[WAYS-1:0]);
-  wire [    SET_W-1:0] d_place_set = d_place_sub ? d_set1 : d_set0;
-  wire                 d_close;
-  wire [    KEY_W-1:0] d_close_key = {d_rec[SUR_ORD_SESSION+:SUR_SESSION_W], d_rec[SUR_ORD_CLORDID+:SUR_CLORDID_W]};
-  wire                 d_close_sub = d_rec[SUR_ORD_INDEX_WAY+WAY_SUB];
-  wire [          1:0] d_close_way = d_rec[SUR_ORD_INDEX_WAY+:2];
-  wire [    SET_W-1:0] d_close_set0;
-  wire [    SET_W-1:0] d_close_set1;
-  wire [    SET_W-1:0] d_close_set = d_close_sub ? d_close_set1 : d_close_set0;
-  wire                 d_pass;
+  wire [ SUR_OP_W-1:0] l_kind = cur_kind[L*SUR_OP_W+:SUR_OP_W];
+  wire [     OP_W-1:0] l_op = cur_op[L*OP_W+:OP_W];
 
-  // a close applies to the live order of the token's generation only
-  assign d_close = d_close_kind & nxt_a_found[D] & ~cur_dbe[D]
-                 & (d_rec[SUR_ORD_STATE +: SUR_STATE_W] != SUR_ST_FREE)
-                 & (d_rec[SUR_ORD_GEN +: SUR_GEN_W] == d_token_gen);
-
-  sur_wot_hash #(
-      .KEY_W(KEY_W),
-      .SET_W(SET_W)
-  ) u_hash_close (
-      .key (d_close_key),
-      .set0(d_close_set0),
-      .set1(d_close_set1)
+  sur_wot_commit #(
+      .ORDERS(ORDERS),
+      .SET_W (SET_W),
+      .KEY_W (KEY_W),
+      .PEND_W(PEND_W)
+  ) u_commit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .c_valid           (cur_valid[C]),
+      .c_kind            (c_kind),
+      .c_key_a           (c_op[OP_KEY_A+:KEY_W]),
+      .c_key_b           (c_op[OP_KEY_B+:KEY_W]),
+      .c_set0            (c_op[OP_SET0+:SET_W]),
+      .c_set1            (c_op[OP_SET1+:SET_W]),
+      .c_account         (c_op[OP_ACCOUNT+:SUR_ACCT_FIELD_W]),
+      .c_symbol          (c_op[OP_SYMBOL+:SUR_SYM_FIELD_W]),
+      .c_sell            (c_op[OP_SELL]),
+      .c_market          (c_op[OP_MARKET]),
+      .c_rec             (c_rec),
+      .c_pend            (nxt_pend[C*PEND_W+:PEND_W]),
+      .c_taken           (nxt_taken[C*2*WAYS+:2*WAYS]),
+      .c_found_a         (c_found_a),
+      .c_found_b         (nxt_b_found[C]),
+      .c_live            (c_live),
+      .c_dbe             (nxt_dbe[C]),
+      .ari_notional_p9   (ari_notional_p9),
+      .ari_price_p9      (ari_price_p9),
+      .d_valid           (cur_valid[D]),
+      .d_kind            (d_kind),
+      .d_close_kind      (is_close_kind(d_kind)),
+      .d_set0            (d_set0),
+      .d_set1            (d_set1),
+      .d_token_gen       (d_token_gen),
+      .d_rec             (nxt_rec[D*SUR_ORD_W+:SUR_ORD_W]),
+      .d_taken           (nxt_taken[D*2*WAYS+:2*WAYS]),
+      .d_found_a         (nxt_a_found[D]),
+      .d_dbe             (cur_dbe[D]),
+      .l_valid           (cur_valid[L]),
+      .l_kind            (l_kind),
+      .l_key_a           (l_op[OP_KEY_A+:KEY_W]),
+      .l_key_b           (l_op[OP_KEY_B+:KEY_W]),
+      .l_account         (l_op[OP_ACCOUNT+:SUR_ACCT_FIELD_W]),
+      .l_symbol          (l_op[OP_SYMBOL+:SUR_SYM_FIELD_W]),
+      .l_sell            (l_op[OP_SELL]),
+      .l_market          (l_op[OP_MARKET]),
+      .l_qty             (l_op[OP_QTY+:SUR_QTY_W]),
+      .l_rec             (cur_rec[L*SUR_ORD_W+:SUR_ORD_W]),
+      .l_pend            (cur_pend[L*PEND_W+:PEND_W]),
+      .l_handle          (cur_a_handle[L*SUR_HANDLE_W+:SUR_HANDLE_W]),
+      .l_found           (cur_a_found[L]),
+      .l_sbe             (cur_sbe[L]),
+      .l_dbe             (cur_dbe[L]),
+      .vdt_commit_p11    (vdt_commit_p11),
+      .spare_token       (spare_token),
+      .free_count        (free_count),
+      .bus_idx_we        (bus_idx_we),
+      .bus_idx_insert    (bus_idx_insert),
+      .bus_idx_sub       (bus_idx_sub),
+      .bus_idx_way       (bus_idx_way),
+      .bus_idx_set       (bus_idx_set),
+      .bus_idx_key       (bus_idx_key),
+      .bus_idx_handle    (bus_idx_handle),
+      .bus_idx_word      (bus_idx_word),
+      .bus_rec_we        (bus_rec_we),
+      .bus_rec_handle    (bus_rec_handle),
+      .bus_rec_data      (bus_rec_data),
+      .bus_pend_we       (bus_pend_we),
+      .bus_pend_handle   (bus_pend_handle),
+      .bus_pend_data     (bus_pend_data),
+      .bus_take          (bus_take),
+      .bus_give          (bus_give),
+      .bus_give_token    (bus_give_token),
+      .wot_token_p11     (wot_token_p11),
+      .wot_orig_token_p11(wot_orig_token_p11),
+      .wot_fail_p10      (wot_fail_p10),
+      .wot_reason_p10    (wot_reason_p10),
+      .wot_dbe_p10       (wot_dbe_p10),
+      .wot_ctl_done      (wot_ctl_done),
+      .wot_ctl_rdata     (wot_ctl_rdata),
+      .wot_ctl_status    (wot_ctl_status)
   );
-
-  // ---------------------------------------------------------------------
-  // P9: checks, once as is and once with the close at P10 applied
-  // ---------------------------------------------------------------------
-
-  localparam C = ST_CHECK;
-
-  wire [      SUR_OP_W-1:0] c_kind = cur_kind[C*SUR_OP_W+:SUR_OP_W];
-  wire [          OP_W-1:0] c_op = cur_op[C*OP_W+:OP_W];
-  wire [     SUR_ORD_W-1:0] c_rec = nxt_rec[C*SUR_ORD_W+:SUR_ORD_W];
-  wire [        PEND_W-1:0] c_pend = nxt_pend[C*PEND_W+:PEND_W];
-  wire [        2*WAYS-1:0] c_taken = nxt_taken[C*2*WAYS+:2*WAYS];
-  wire                      c_found_a = nxt_a_found[C];
-  wire                      c_found_b = nxt_b_found[C];
-  wire                      c_live = (c_rec[SUR_ORD_STATE+:SUR_STATE_W] != SUR_ST_FREE);
-  wire                      c_mismatch;
-  wire                      c_closing;
-  wire                      c_free;
-  wire                      c_close_a;
-  wire                      c_close_b;
-  wire [        2*WAYS-1:0] c_close_taken;
-  wire [        2*WAYS-1:0] c_taken_after;
-  reg  [  SUR_REASON_W-1:0] reason_as_is_q;
-  reg  [  SUR_REASON_W-1:0] reason_closed_q;
-  reg  [   SUR_PRICE_W-1:0] order_price;
-  reg  [SUR_NOTIONAL_W-1:0] order_notional;
-
-  assign c_mismatch = (c_rec[SUR_ORD_ACCOUNT +: SUR_ACCT_FIELD_W] != c_op[OP_ACCOUNT +: SUR_ACCT_FIELD_W])
-                    | (c_rec[SUR_ORD_SYMBOL +: SUR_SYM_FIELD_W] != c_op[OP_SYMBOL +: SUR_SYM_FIELD_W])
-                    | (c_rec[SUR_ORD_SIDE] != c_op[OP_SELL])
-                    | ((c_kind == SUR_OP_REPLACE) & (c_rec[SUR_ORD_IS_MARKET] != c_op[OP_MARKET]));
-
-  // A replacement stays closing until its replace ack clears the flag.
-  assign c_closing = c_pend[PEND_VALID] | c_rec[SUR_ORD_REPLACEMENT];
-
-  // handles left after the commit at P11 in this cycle
-  assign c_free = bus_give | (free_count > FREE_ONE) | ((free_count == FREE_ONE) & ~bus_take);
-
-  // The operation at P10 is never an order when this one is, so only a
-  // close there can change the result. We check both ways and pick at P10.
-  assign c_close_a = d_close & (d_close_key == c_op[OP_KEY_A+:KEY_W]);
-  assign c_close_b = d_close & (d_close_key == c_op[OP_KEY_B+:KEY_W]);
-
-  generate
-    for (g = 0; g < 2 * WAYS; g = g + 1) begin : gen_close_way
-      localparam WAY = g % WAYS;
-      localparam SUB = g / WAYS;
-      localparam [1:0] WAY_CODE = WAY[1:0];
-      wire [SET_W-1:0] bucket = (SUB == 0) ? c_op[OP_SET0+:SET_W] : c_op[OP_SET1+:SET_W];
-      assign c_close_taken[g] = d_close & (d_close_sub == (SUB != 0)) & (d_close_way == WAY_CODE)
-                              & (d_close_set == bucket);
-    end
-  endgenerate
-
-  assign c_taken_after = c_taken & ~c_close_taken;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reason_as_is_q  <= SUR_RSN_NONE;
-      reason_closed_q <= SUR_RSN_NONE;
-    end else begin
-      reason_as_is_q <= order_reason(
-          c_kind & {SUR_OP_W{cur_valid[C]}},
-          nxt_dbe[C],
-          c_found_a,
-          c_found_a & c_live,
-          c_mismatch,
-          c_closing,
-          c_found_b,
-          &c_taken,
-          c_free
-      );
-      reason_closed_q <= order_reason(
-          c_kind & {SUR_OP_W{cur_valid[C]}},
-          nxt_dbe[C],
-          c_found_a & ~c_close_a,
-          c_found_a & ~c_close_a & c_live,
-          c_mismatch,
-          c_closing,
-          c_found_b & ~c_close_b,
-          &c_taken_after,
-          c_free | d_close
-      );
-    end
-  end
-
-  // Price and notional of a new order or replacement, held for its commit.
-  // One register serves P10 and P11 because orders launch at least two
-  // cycles apart, so the next one reaches P9 only as this one commits.
-  always @(posedge clk) begin
-    if (cur_valid[C] & ((c_kind == SUR_OP_NEW) | (c_kind == SUR_OP_REPLACE))) begin
-      order_price    <= ari_price_p9;
-      order_notional <= ari_notional_p9;
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // P10 results and P11 write intents
-  // ---------------------------------------------------------------------
-
-  reg                  wr_idx;
-  reg                  wr_idx_sub;
-  reg  [          1:0] wr_idx_way;
-  reg  [    SET_W-1:0] wr_idx_set;
-  reg                  wr_rec;
-  reg                  wr_pend;
-  reg                  wr_close;
-  reg                  wr_alloc;
-  reg  [SUR_GEN_W-1:0] wr_next_gen;
-  wire                 y_closed;
-
-  // The operation one ahead commits in this cycle, and only a close there
-  // can change what this one finds.
-  assign y_closed       = st_valid[ST_LAST-1] & wr_close & vdt_commit_p11;
-  assign wot_reason_p10 = y_closed ? reason_closed_q : reason_as_is_q;
-  assign wot_fail_p10   = (wot_reason_p10 != SUR_RSN_NONE);
-  assign wot_dbe_p10    = cur_valid[D] & cur_dbe[D];
-  assign d_pass         = ~wot_fail_p10;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_idx      <= 1'b0;
-      wr_idx_sub  <= 1'b0;
-      wr_idx_way  <= 2'd0;
-      wr_idx_set  <= {SET_W{1'b0}};
-      wr_rec      <= 1'b0;
-      wr_pend     <= 1'b0;
-      wr_close    <= 1'b0;
-      wr_alloc    <= 1'b0;
-      wr_next_gen <= {SUR_GEN_W{1'b0}};
-    end else begin
-      wr_alloc    <= (d_new | d_replace) & d_pass;
-      wr_close    <= d_close;
-      wr_idx      <= ((d_new | d_replace) & d_pass) | d_close;
-      wr_rec      <= ((d_new | d_replace) & d_pass) | d_close;
-      wr_pend     <= ((d_cancel | d_replace) & d_pass) | d_close;
-      wr_idx_sub  <= d_close ? d_close_sub : d_place_sub;
-      wr_idx_way  <= d_close ? d_close_way : d_place_way;
-      wr_idx_set  <= d_close ? d_close_set : d_place_set;
-      wr_next_gen <= d_rec[SUR_ORD_GEN+:SUR_GEN_W] + {{(SUR_GEN_W - 1) {1'b0}}, 1'b1};
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // P11: commit
-  // ---------------------------------------------------------------------
-
-  localparam L = ST_LAST;
-
-  wire [    SUR_OP_W-1:0] l_kind = cur_kind[L*SUR_OP_W+:SUR_OP_W];
-  wire [        OP_W-1:0] l_op = cur_op[L*OP_W+:OP_W];
-  wire                    l_new = cur_valid[L] & (l_kind == SUR_OP_NEW);
-  wire                    l_replace = cur_valid[L] & (l_kind == SUR_OP_REPLACE);
-  wire                    l_read = cur_valid[L] & (l_kind == SUR_OP_CTL_ORDER_READ);
-  wire [   SUR_ORD_W-1:0] l_rec = cur_rec[L*SUR_ORD_W+:SUR_ORD_W];
-  wire [      PEND_W-1:0] l_pend = cur_pend[L*PEND_W+:PEND_W];
-  wire [SUR_HANDLE_W-1:0] l_handle = cur_a_handle[L*SUR_HANDLE_W+:SUR_HANDLE_W];
-  wire [       KEY_W-1:0] l_new_key = l_new ? l_op[OP_KEY_A+:KEY_W] : l_op[OP_KEY_B+:KEY_W];
-  wire [ SUR_TOKEN_W-1:0] l_target_token = {l_rec[SUR_ORD_GEN+:SUR_GEN_W], l_handle};
-  reg  [   SUR_ORD_W-1:0] l_soft_rec;
-
-  assign spare_handle = spare_token[SUR_HANDLE_W-1:0];
-  assign spare_gen = spare_token[SUR_HANDLE_W+:SUR_GEN_W];
-
-  assign bus_commit = cur_valid[L] & vdt_commit_p11;
-  assign bus_idx_we = bus_commit & wr_idx;
-  assign bus_idx_insert = wr_alloc;
-  assign bus_idx_sub = wr_idx_sub;
-  assign bus_idx_way = wr_idx_way;
-  assign bus_idx_set = wr_idx_set;
-  assign bus_idx_key     = wr_alloc ? l_new_key : {l_rec[SUR_ORD_SESSION +: SUR_SESSION_W], l_rec[SUR_ORD_CLORDID +: SUR_CLORDID_W]};
-  assign bus_idx_handle = wr_alloc ? spare_handle : l_handle;
-  assign bus_idx_word = wr_alloc ? {spare_handle, l_new_key, 1'b1} : {IDX_W{1'b0}};
-
-  assign bus_rec_we = bus_commit & wr_rec;
-  assign bus_rec_handle = wr_alloc ? spare_handle : l_handle;
-
-  // new record of a new order or a replacement, or the freed record, which
-  // keeps its last fields as software saw them
-  always @* begin
-    bus_rec_data = {SUR_ORD_W{1'b0}};
-    if (wr_alloc) begin
-      bus_rec_data[SUR_ORD_STATE+:SUR_STATE_W]        = SUR_ST_SENT;
-      bus_rec_data[SUR_ORD_GEN+:SUR_GEN_W]            = spare_gen;
-      bus_rec_data[SUR_ORD_SESSION+:SUR_SESSION_W]    = l_new_key[SUR_CLORDID_W+:SUR_SESSION_W];
-      bus_rec_data[SUR_ORD_SIDE]                      = l_op[OP_SELL];
-      bus_rec_data[SUR_ORD_IS_MARKET]                 = l_op[OP_MARKET];
-      bus_rec_data[SUR_ORD_REPLACEMENT]               = l_replace;
-      bus_rec_data[SUR_ORD_ACCOUNT+:SUR_ACCT_FIELD_W] = l_op[OP_ACCOUNT+:SUR_ACCT_FIELD_W];
-      bus_rec_data[SUR_ORD_SYMBOL+:SUR_SYM_FIELD_W]   = l_op[OP_SYMBOL+:SUR_SYM_FIELD_W];
-      bus_rec_data[SUR_ORD_LINK+:SUR_HANDLE_W]        = l_replace ? l_handle : {SUR_HANDLE_W{1'b0}};
-      bus_rec_data[SUR_ORD_INDEX_WAY+:2]              = wr_idx_way;
-      bus_rec_data[SUR_ORD_INDEX_WAY+WAY_SUB]         = wr_idx_sub;
-      bus_rec_data[SUR_ORD_QTY+:SUR_QTY_W]            = l_op[OP_QTY+:SUR_QTY_W];
-      bus_rec_data[SUR_ORD_LEAVES+:SUR_QTY_W]         = l_op[OP_QTY+:SUR_QTY_W];
-      bus_rec_data[SUR_ORD_PRICE+:SUR_PRICE_W]        = order_price;
-      bus_rec_data[SUR_ORD_RESERVED+:SUR_NOTIONAL_W]  = order_notional;
-      bus_rec_data[SUR_ORD_CLORDID+:SUR_CLORDID_W]    = l_new_key[SUR_CLORDID_W-1:0];
-    end else begin
-      bus_rec_data                             = l_soft_rec;
-      bus_rec_data[SUR_ORD_STATE+:SUR_STATE_W] = SUR_ST_FREE;
-      bus_rec_data[SUR_ORD_GEN+:SUR_GEN_W]     = wr_next_gen;
-    end
-  end
-
-  assign bus_pend_we = bus_commit & wr_pend;
-  assign bus_pend_handle = l_handle;
-  assign bus_pend_data = wr_close ? {PEND_W{1'b0}} : {l_replace ? spare_handle : {SUR_HANDLE_W{1'b0}}, l_replace, 1'b1};
-
-  assign bus_take = bus_commit & wr_alloc;
-  assign bus_give = bus_commit & wr_close;
-  assign bus_give_token = {wr_next_gen, l_handle};
 
   sur_wot_alloc #(
       .ORDERS(ORDERS)
@@ -891,22 +675,6 @@ module sur_wot #(
       .spare_token(spare_token),
       .free_count (free_count)
   );
-
-  assign wot_token_p11      = (l_new | l_replace) ? spare_token : l_target_token;
-  assign wot_orig_token_p11 = l_replace ? l_target_token : {SUR_TOKEN_W{1'b0}};
-
-  // order read: the record as software sees it, with the pending state
-  always @* begin
-    l_soft_rec = l_rec;
-    if (l_pend[PEND_VALID]) begin
-      l_soft_rec[SUR_ORD_STATE+:SUR_STATE_W] = l_pend[PEND_REPLACE] ? SUR_ST_REPLACE_SENT : SUR_ST_CANCEL_SENT;
-      if (l_pend[PEND_REPLACE]) l_soft_rec[SUR_ORD_LINK+:SUR_HANDLE_W] = l_pend[PEND_LINK+:SUR_HANDLE_W];
-    end
-  end
-
-  assign wot_ctl_done   = l_read;
-  assign wot_ctl_rdata  = {{(SUR_CTL_DATA_W - SUR_ORD_W) {1'b0}}, l_soft_rec};
-  assign wot_ctl_status = {~cur_a_found[L], 1'b0, cur_sbe[L], cur_dbe[L]};
 
   // ---------------------------------------------------------------------
   // ECC reports, stall and init

@@ -14,6 +14,7 @@ rtl/sur_wot_index.v
 rtl/sur_wot_store.v
 rtl/sur_wot_alloc.v
 rtl/sur_wot_errq.v
+rtl/sur_wot_commit.v
 rtl/sur_wot.v
 dv/checkers/sur_tbl_chk.sv
 dv/checkers/sur_fifo_chk.sv
