@@ -55,35 +55,34 @@ combines them.
      - P2
      - The account record arrives. ``sur_map`` flags an unknown or killed account and reads the limit and group
        records it names. ``sur_arith`` checks the symbol record and its reference, subtracts the reference time
-       and price, and starts the market bound on its first multiplier. ``sur_wot`` compares key A with the eight
-       ways, which gives found and handle, and for a new order the taken ways.
+       and price, and starts the market bound on its first multiplier.
    * - c5
      - P3
-     - ``sur_arith`` compares the reference age and starts the collar product. ``sur_wot`` compares key B (the
-       duplicate check and taken ways of a replace) and reads the order record and pending word of the handle.
+     - ``sur_arith`` compares the reference age and starts the collar product. ``sur_wot`` compares key A with
+       the eight ways, which gives found and handle, and for a new order the taken ways.
    * - c6
      - P4
      - The limit and group records arrive in ``sur_map``. ``sur_arith`` clamps the market bound and registers
-       the price or bound that the notional uses.
+       the price or bound that the notional uses. ``sur_wot`` compares key B (the duplicate check and taken ways
+       of a replace) and reads the order record and pending word of the handle.
    * - c7
      - P5
      - ``sur_map`` hands the group, policy and limits to the other units. ``sur_arith`` starts the notional
-       product and compares the quantity limit. The order record and pending word arrive in ``sur_wot``.
+       product and compares the quantity limit. ``sur_exp`` reads the exposure record and both position sets.
    * - c8
      - P6
-     - ``sur_map`` reads the lock word, ``sur_arith`` compares the collar, and ``sur_exp`` reads the exposure
-       record and both position sets.
+     - ``sur_map`` reads the lock word and ``sur_arith`` compares the collar.
    * - c9
      - P7
-     - The reads of P6 are in the banks.
+     - The order record and pending word arrive in ``sur_wot``.
    * - c10
      - P8
-     - The lock word, the exposure record and the position sets arrive and are merged with the writes made since
-       their read. ``sur_exp`` finds the position key or the free ways and the room under the position limit.
-       ``sur_arith`` has the product and checks the notional range and limit.
+     - The exposure record and the position sets arrive and are merged with the writes made since their read.
+       ``sur_exp`` finds the position key or the free ways and the room under the position limit. ``sur_arith``
+       has the product and checks the notional range and limit.
    * - c11
      - P9
-     - Each unit finds its lowest reason. ``sur_map`` applies the lock write of the operation at P10.
+     - The lock word arrives. Each unit finds its lowest reason. ``sur_map`` applies the lock write of the operation at P10.
        ``sur_arith`` passes on the notional and the price it used. ``sur_wot`` and ``sur_exp`` work out their
        checks with and without the operation at P10.
    * - c12
@@ -117,7 +116,8 @@ three register-file kinds by the same rule, and ``sur_fifo`` uses it above 4,096
 buffer in front.
 
 A table word carries eight Hsiao check bits per 64-bit lane of data, in all tables but the free list. Two table
-wrappers sit on ``sur_ram_sp``, and both return read data two cycles after the request. ``sur_rec_ram`` is a
+wrappers sit on ``sur_ram_sp``. ``sur_rec_ram`` returns read data two cycles after the request and ``sur_tbl``
+three. ``sur_rec_ram`` is a
 one-port table for tables that are read and written at the same stage. It is split into two or four banks on the low
 address bits only when the depth exceeds 8,192 rows (``ROW_LIMIT``), which keeps its init sweep at 8,192 cycles or
 less. ``sur_tbl`` builds one read and one write per cycle out of four banks and serves the tables written at P11.
@@ -134,11 +134,11 @@ LIMIT       sur_map        4,096       368 + 48   sur_rec_ram, 1 bank          P
 GROUP       sur_map        4,096       2 + 8      sur_rec_ram, 1 bank          P2      P2     2 fakeram7_2048x39
 SYMBOL      sur_arith      16,384      154 + 24   sur_rec_ram, 2 banks         P0      P0     40 fakeram7_2048x39
 LOCK        sur_map        256         64 + 8     sur_tbl, 64 accounts a word  P6      P11    12 fakeram7_256x32
-EXPOSURE    sur_exp        16,384      220 + 32   sur_tbl                      P6      P11    64 fakeram7_256x256
-POSITION    sur_exp        2 x 16,384  884 + 112  2 sur_tbl, 4 ways a word     P6      P11    512 fakeram7_256x256
+EXPOSURE    sur_exp        16,384      220 + 32   sur_tbl                      P5      P11    64 fakeram7_256x256
+POSITION    sur_exp        2 x 16,384  884 + 112  2 sur_tbl, 4 ways a word     P5      P11    512 fakeram7_256x256
 INDEX       sur_wot        8 x 8,192   84 + 16    8 sur_tbl, 1 way a table     P0, P1  P11    96 fakeram7_2048x39
-ORDER       sur_wot        32,768      384 + 48   sur_tbl                      P3      P11    192 fakeram7_2048x39
-Pending     sur_wot        32,768      17 + 8     sur_tbl                      P3      P11    16 fakeram7_2048x39
+ORDER       sur_wot        32,768      384 + 48   sur_tbl                      P4      P11    192 fakeram7_2048x39
+Pending     sur_wot        32,768      17 + 8     sur_tbl                      P4      P11    16 fakeram7_2048x39
 Free list   sur_wot_alloc  32,768      32         sur_fifo, no check bits              P11    256 fakeregfile_128x64
 ==========  =============  ==========  =========  ===========================  ======  =====  ========================
 
@@ -175,8 +175,12 @@ first cycle. A hit takes the buffered word and leaves the bank free to drain. An
 its drain and the bank holds the word from the next cycle, so a read returns all writes issued in earlier cycles. It
 does not return a write issued in its own cycle, and the units cover that case themselves.
 
-Read data comes two cycles after the request (``SUR_TBL_RD_LAT``). The first cycle is the macro access and the
-buffer lookup. The second holds the bank mux, the buffer merge and the SECDED decode into the output register.
+Read data comes three cycles after the request (``SUR_TBL_RD_LAT``). The first cycle is the buffer lookup and the
+bank grant, which go into registers in front of the macros, so that every macro pin is driven by a flop. Each row of
+macros has its own enable, write and address registers, which keeps a flop at a dozen loads or fewer. The second
+cycle is the macro access, and the third holds the bank mux, the buffer merge and the SECDED decode into the output
+register. Every bank access moves by the same cycle, so the order of reads, writes and drains at a bank is that of
+their grants.
 
 When the occupancy that the buffer will have in the next cycle reaches 17 entries, the table raises its stall
 request from a register. That is 32 less 14 entries for the late writes (``SUR_TBL_LATE``) and one more for the
@@ -186,10 +190,10 @@ most once per table each, and the 14 entries take those writes. A stall does not
 only on operations that have not launched. The interface specification (section Write-buffer stall) gives the mark
 as 18, and the RTL stalls one entry earlier.
 
-Each ``sur_tbl`` carries a scrub port and pipeline. A scrub read takes an idle bank (or a buffer hit) and runs three
-stages through a decoder of its own. Words with an error wait in a four-entry queue until their report has left and,
+Each ``sur_tbl`` carries a scrub port and pipeline. A scrub read takes an idle bank (or a buffer hit) and runs four
+stages, one more than a read, through a decoder of its own. Words with an error wait in a four-entry queue until their report has left and,
 for a single-bit error, until the corrected word has been written into an idle bank. A write-back is dropped when
-any write to its address was issued from the cycle of the scrub read on, and a double-bit word is not written back.
+any write to its address was granted from the cycle after the scrub grant on, and a double-bit word is not written back.
 All instances tie ``scrub_req`` low today.
 
 Forwarding
@@ -205,10 +209,10 @@ decision. The third column counts those operations.
 Table              Read    Ahead       Forwarded in
 =================  ======  ==========  =========================================================
 INDEX              P0, P1  11 ahead    ``sur_wot_snoop`` at P0 to P10, inserts and removals, by key and bucket
-ORDER, pending     P3      8 ahead     ``sur_wot_snoop`` at P3 to P10, by handle
+ORDER, pending     P4      7 ahead     ``sur_wot_snoop`` at P4 to P10, by handle
 LOCK               P6      5 ahead     ``sur_map`` lock view at P6 to P10, by word
-EXPOSURE           P6      5 ahead     ``sur_exp_acc`` at P8 to P10, by account
-POSITION           P6      5 ahead     ``sur_exp_pos`` at P8 to P10, by sub-table and set
+EXPOSURE           P5      6 ahead     ``sur_exp_acc`` at P8 to P10, by account
+POSITION           P5      6 ahead     ``sur_exp_pos`` at P8 to P10, by sub-table and set
 =================  ======  ==========  =========================================================
 
 Working-order table
@@ -221,7 +225,7 @@ and applies the commit at P11 on top. An index write whose key equals key A sets
 index write into one of the two insert buckets of the operation, matched on sub-table and set, claims or frees that
 way. A record or pending write at the handle the operation holds replaces its copy, and an insert of key A brings
 its fresh record and an empty pending word. Each hit sets an override flag, so that table data read before the
-write does not replace the newer value when it arrives. At P3, where the record is read, the record overrides are
+write does not replace the newer value when it arrives. At P4, where the record is read, the record overrides are
 cleared, since the table holds all earlier writes by then.
 
 A cancel or replace does not rewrite its target's 384-bit record. It sets the target's pending word instead (valid,
@@ -236,8 +240,8 @@ committed. The handle check at P9 counts the take or give at P11 of the same cyc
 token in a spare register, filled from a counter of fresh handles first and from the recycle queue after.
 
 As an example, take a new order N and a cancel C of it launched six cycles later, with N's c0 as cycle 0. N launches
-at cycle 2 and C at cycle 8. C reads key A at cycle 8, finds no entry at cycle 10 and issues no record read at cycle
-11. N commits at cycle 13, when C is at P5. C's snoop sees N's insert with its key A, takes N's handle, copies N's
+at cycle 2 and C at cycle 8. C reads key A at cycle 8, finds no entry at cycle 11 and issues no record read at cycle
+12. N commits at cycle 13, when C is at P5. C's snoop sees N's insert with its key A, takes N's handle, copies N's
 new record and clears its pending word. At cycle 17 C is at P9 and finds a live ``SENT`` target whose fields match,
 that has no pending mark and that is not an unconfirmed replacement. It commits at cycle 19 by writing the pending word at N's handle, and its CANCEL beat
 carries N's token.
@@ -252,8 +256,8 @@ also take way 2 and overwrite A's entry.
 Exposure and positions
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``sur_exp`` reads the exposure record and both position sets at P6. At P8 the read data is merged with the two
-writes issued at P11 while the read was in flight, kept in a two-entry history, and with the write issued in this
+``sur_exp`` reads the exposure record and both position sets at P5. At P8 the read data is merged with the three
+writes issued at P11 while the read was in flight, kept in a three-entry history, and with the write issued in this
 cycle, the newest winning. At P9 the operation two ahead is at P11, its write is final and its commit is known, so
 the base of the checks is either the merged read or that write when it hit the same account or set. The operation
 one ahead is at P10 and not yet decided. Each check is worked out on the base without it and on the base with its
@@ -268,7 +272,7 @@ apart, so the two versions agree. They will differ once fills and closes launch.
 Locks
 ~~~~~
 
-``sur_map`` reads the lock word at P6, and the data arrives at P8. Each stage from P6 to P10 compares its word with
+``sur_map`` reads the lock word at P6, and the data arrives at P9. Each stage from P6 to P10 compares its word with
 the lock write at P11. A hit replaces the stage's view with the written word and clears its error flags, and read
 data that lands after a hit is ignored. The operation at P10 writes its word in the next cycle, after the P9 reason
 is registered, so ``sur_map`` applies that write at P9 from what it will be. An order writes when any unit found a
@@ -292,9 +296,9 @@ Budget
 ------
 
 Of the 24 cycles, c0 and c1 sanitize, P0 to P11 read, check, decide and commit, P21 formats the beat and P22 is the
-port. The nine stages P12 to P20 carry only the result line and are spare. A table read takes two cycles and each
-of the three multipliers three. The late tables are read at P6 so that their data arrives at P8, one stage before
-the checks at P9 (``SUR_P_FORWARD``).
+port. The nine stages P12 to P20 carry only the result line and are spare. A ``sur_tbl`` read takes three cycles, as
+does each of the three multipliers. The exposure and position tables are read at P5 so that their data arrives at
+P8, one stage before the checks at P9 (``SUR_P_FORWARD``). The lock word is read at P6 and arrives at P9.
 
 Output queues and credits
 -------------------------

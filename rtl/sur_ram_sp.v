@@ -4,7 +4,10 @@
 // of ASAP7 fakeram macro, the kind that covers the array in the least placed
 // area. The upper address bits pick a row of macros, and the row of the last
 // read, held in a register, steers the read data. Read data appears in the
-// cycle after a read and is undefined after a write.
+// cycle after a read and is undefined after a write. With REG_PINS the enable,
+// write, address and write data are registered first, with an enable, write
+// and address register for each row of macros, so every macro pin is driven
+// by a flop and read data appears two cycles after the read.
 module sur_ram_sp (
   clk,
   en,
@@ -16,6 +19,7 @@ module sur_ram_sp (
 
   parameter DEPTH = 256;
   parameter WIDTH = 64;
+  parameter REG_PINS = 0;
 
   localparam AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam FLOP_BITS = 4096;
@@ -140,13 +144,42 @@ module sur_ram_sp (
 
   generate
     if (USE_FLOPS) begin : flops
-      reg [WIDTH-1:0] memory  [0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_q;
+      reg  [WIDTH-1:0] memory       [0:DEPTH-1];
+      reg  [WIDTH-1:0] rdata_q;
+      wire             access_en;
+      wire             access_we;
+      wire [   AW-1:0] access_addr;
+      wire [WIDTH-1:0] access_wdata;
+
+      if (REG_PINS) begin : pins
+        reg             en_q;
+        reg             we_q;
+        reg [   AW-1:0] addr_q;
+        reg [WIDTH-1:0] wdata_q;
+
+        // Taken every cycle, so reset leaves them defined after one edge.
+        always @(posedge clk) begin
+          en_q    <= en;
+          we_q    <= we;
+          addr_q  <= addr;
+          wdata_q <= wdata;
+        end
+
+        assign access_en    = en_q;
+        assign access_we    = we_q;
+        assign access_addr  = addr_q;
+        assign access_wdata = wdata_q;
+      end else begin : direct
+        assign access_en    = en;
+        assign access_we    = we;
+        assign access_addr  = addr;
+        assign access_wdata = wdata;
+      end
 
       always @(posedge clk) begin
-        if (en) begin
-          if (we) memory[addr] <= wdata;
-          else rdata_q <= memory[addr];
+        if (access_en) begin
+          if (access_we) memory[access_addr] <= access_wdata;
+          else rdata_q <= memory[access_addr];
         end
       end
 
@@ -195,15 +228,61 @@ module sur_ram_sp (
         assign wdata_padded = wdata;
       end
 
+      // macro pins
+      wire [         ROWS-1:0] access_ce;
+      wire [         ROWS-1:0] access_we;
+      wire [ROWS*MACRO_AW-1:0] access_addr;
+      wire [     PADDED_W-1:0] access_wdata;
+
+      if (REG_PINS) begin : pins
+        reg [         ROWS-1:0] ce_q;
+        reg [         ROWS-1:0] we_q;
+        reg [ROWS*MACRO_AW-1:0] addr_q;
+        reg [     PADDED_W-1:0] wdata_q;
+
+        // One register of each pin per row keeps the loads of a flop to the
+        // macros of one row. A row's write and address registers load only
+        // with its enable, which keeps the copies apart in synthesis. The
+        // enables are taken every cycle, so reset leaves them defined after
+        // one edge.
+        for (row = 0; row < ROWS; row = row + 1) begin : row_pins
+          always @(posedge clk) begin
+            ce_q[row] <= en & row_hit[row];
+            if (en & row_hit[row]) begin
+              we_q[row]                      <= we;
+              addr_q[MACRO_AW*row+:MACRO_AW] <= macro_addr;
+            end
+          end
+        end
+
+        always @(posedge clk) begin
+          wdata_q <= wdata_padded;
+        end
+
+        assign access_ce    = ce_q;
+        assign access_we    = we_q;
+        assign access_addr  = addr_q;
+        assign access_wdata = wdata_q;
+      end else begin : direct
+        assign access_ce    = {ROWS{en}} & row_hit;
+        assign access_we    = {ROWS{we}};
+        assign access_addr  = {ROWS{macro_addr}};
+        assign access_wdata = wdata_padded;
+      end
+
       // macro array
       for (row = 0; row < ROWS; row = row + 1) begin : rows
-        wire macro_ce;
+        wire                macro_ce;
+        wire                macro_we;
+        wire [MACRO_AW-1:0] macro_row_addr;
         // The padding bits of the last column are written as zeros and never read.
         /* verilator lint_off UNUSEDSIGNAL */
         wire [PADDED_W-1:0] row_padded;
         /* verilator lint_on UNUSEDSIGNAL */
 
-        assign macro_ce                    = en & row_hit[row];
+        assign macro_ce                    = access_ce[row];
+        assign macro_we                    = access_we[row];
+        assign macro_row_addr              = access_addr[MACRO_AW*row+:MACRO_AW];
         assign row_rdata[WIDTH*row+:WIDTH] = row_padded[WIDTH-1:0];
 
         for (column = 0; column < COLUMNS; column = column + 1) begin : columns
@@ -211,45 +290,45 @@ module sur_ram_sp (
             fakeram7_2048x39 u_macro (
                 .clk    (clk),
                 .ce_in  (macro_ce),
-                .we_in  (we),
-                .addr_in(macro_addr),
-                .wd_in  (wdata_padded[MACRO_WIDTH*column+:MACRO_WIDTH]),
+                .we_in  (macro_we),
+                .addr_in(macro_row_addr),
+                .wd_in  (access_wdata[MACRO_WIDTH*column+:MACRO_WIDTH]),
                 .rd_out (row_padded[MACRO_WIDTH*column+:MACRO_WIDTH])
             );
           end else if (KIND == KIND_256X32) begin : macro
             fakeram7_256x32 u_macro (
                 .clk    (clk),
                 .ce_in  (macro_ce),
-                .we_in  (we),
-                .addr_in(macro_addr),
-                .wd_in  (wdata_padded[MACRO_WIDTH*column+:MACRO_WIDTH]),
+                .we_in  (macro_we),
+                .addr_in(macro_row_addr),
+                .wd_in  (access_wdata[MACRO_WIDTH*column+:MACRO_WIDTH]),
                 .rd_out (row_padded[MACRO_WIDTH*column+:MACRO_WIDTH])
             );
           end else if (KIND == KIND_256X64) begin : macro
             fakeram_256x64 u_macro (
                 .clk    (clk),
                 .ce_in  (macro_ce),
-                .we_in  (we),
-                .addr_in(macro_addr),
-                .wd_in  (wdata_padded[MACRO_WIDTH*column+:MACRO_WIDTH]),
+                .we_in  (macro_we),
+                .addr_in(macro_row_addr),
+                .wd_in  (access_wdata[MACRO_WIDTH*column+:MACRO_WIDTH]),
                 .rd_out (row_padded[MACRO_WIDTH*column+:MACRO_WIDTH])
             );
           end else if (KIND == KIND_256X128) begin : macro
             fakeram_256x128 u_macro (
                 .clk    (clk),
                 .ce_in  (macro_ce),
-                .we_in  (we),
-                .addr_in(macro_addr),
-                .wd_in  (wdata_padded[MACRO_WIDTH*column+:MACRO_WIDTH]),
+                .we_in  (macro_we),
+                .addr_in(macro_row_addr),
+                .wd_in  (access_wdata[MACRO_WIDTH*column+:MACRO_WIDTH]),
                 .rd_out (row_padded[MACRO_WIDTH*column+:MACRO_WIDTH])
             );
           end else begin : macro
             fakeram7_256x256 u_macro (
                 .clk    (clk),
                 .ce_in  (macro_ce),
-                .we_in  (we),
-                .addr_in(macro_addr),
-                .wd_in  (wdata_padded[MACRO_WIDTH*column+:MACRO_WIDTH]),
+                .we_in  (macro_we),
+                .addr_in(macro_row_addr),
+                .wd_in  (access_wdata[MACRO_WIDTH*column+:MACRO_WIDTH]),
                 .rd_out (row_padded[MACRO_WIDTH*column+:MACRO_WIDTH])
             );
           end
@@ -292,12 +371,31 @@ module sur_ram_sp (
 
       // read row select
       if (ROWS > 1) begin : select
-        reg [ROWS-1:0] row_select;
-        reg [WIDTH-1:0] rdata_merged;
-        integer row_index;
+        reg     [ ROWS-1:0] row_select;
+        reg     [WIDTH-1:0] rdata_merged;
+        integer             row_index;
+
+        wire                row_read;
+        wire    [ ROWS-1:0] row_read_hit;
+
+        if (REG_PINS) begin : select_delayed
+          reg            read_q;
+          reg [ROWS-1:0] row_q;
+
+          always @(posedge clk) begin
+            read_q <= en & ~we;
+            row_q  <= row_hit;
+          end
+
+          assign row_read     = read_q;
+          assign row_read_hit = row_q;
+        end else begin : select_direct
+          assign row_read     = en & ~we;
+          assign row_read_hit = row_hit;
+        end
 
         always @(posedge clk) begin
-          if (en && !we) row_select <= row_hit;
+          if (row_read) row_select <= row_read_hit;
         end
 
         always @* begin

@@ -4,12 +4,11 @@
 // land in different banks three times out of four on random keys. A write that
 // loses its bank to the read, or whose address is already parked, goes into a
 // coalescing write buffer that reads are merged with and that drains into idle
-// banks. Reads return corrected data two cycles after the request, with the
-// bank access and buffer lookup in the first cycle and the merge and decode in
-// the second. Scrub reads use idle banks, and after reset an init sweep writes
-// every word to zero. A write is registered on entry and looked up in the
-// next cycle, which keeps the caller's logic off the bank pins, and a read
-// that meets a write still in that register takes its word.
+// banks. The bank ports are registered, so every bank access happens one
+// cycle after it is granted. Reads return corrected data three cycles after
+// the request, with the buffer lookup and bank grant in the first cycle, the
+// bank access in the second and the merge and decode in the third. Scrub reads
+// use idle banks, and after reset an init sweep writes every word to zero.
 module sur_tbl (
   clk,
   rst_n,
@@ -94,9 +93,8 @@ module sur_tbl (
   // At most one write is parked per cycle, so the buffer holds exactly
   // STALL_LEVEL entries in the cycle that stall_req first shows. Reads can
   // keep a bank from draining, so we leave room for LATE_WRITES writes after
-  // that cycle plus the one in it, whichever way the caller counts it, and
-  // the one in the entry register.
-  localparam STALL_MARGIN = 2;
+  // that cycle plus the one in it, whichever way the caller counts it.
+  localparam STALL_MARGIN = 1;
   localparam STALL_LEVEL = BUF_DEPTH - LATE_WRITES - STALL_MARGIN;
 
   // XOR fold of the 2-bit address slices. The row is the address above the
@@ -141,12 +139,6 @@ module sur_tbl (
   wire [       ROW_W-1:0] scrub_row;
   wire [     CHECK_W-1:0] wr_check;
   wire [      WORD_W-1:0] wr_word;
-  reg                     wr1_valid;
-  reg  [          AW-1:0] wr1_addr;
-  reg  [      WORD_W-1:0] wr1_word;
-  wire                    rd_pending;
-  wire                    buf_rd_hit;
-  wire [      WORD_W-1:0] buf_rd_word;
   wire                    rd_hit;
   wire [      WORD_W-1:0] rd_hit_word;
   wire                    wr_hit;
@@ -181,6 +173,11 @@ module sur_tbl (
   wire                    report_grant;
 
   // read pipeline
+  reg                     rd0_valid;
+  reg                     rd0_hit;
+  reg  [      BANK_W-1:0] rd0_bank;
+  reg  [          AW-1:0] rd0_addr;
+  reg  [      WORD_W-1:0] rd0_hit_word;
   reg                     rd1_valid;
   reg                     rd1_hit;
   reg  [      BANK_W-1:0] rd1_bank;
@@ -231,12 +228,12 @@ module sur_tbl (
 
   // request decode
   assign rd_go      = rd_en & init_done_q;
-  assign wr_go      = wr1_valid;
+  assign wr_go      = wr_en & init_done_q;
   assign rd_bank    = bank_of(rd_addr);
-  assign wr_bank    = bank_of(wr1_addr);
+  assign wr_bank    = bank_of(wr_addr);
   assign scrub_bank = bank_of(scrub_addr);
   assign rd_row     = rd_addr[AW-1:BANK_W];
-  assign wr_row     = wr1_addr[AW-1:BANK_W];
+  assign wr_row     = wr_addr[AW-1:BANK_W];
   assign scrub_row  = scrub_addr[AW-1:BANK_W];
 
   sur_ecc_enc #(
@@ -246,27 +243,7 @@ module sur_tbl (
       .check(wr_check)
   );
 
-  // write entry register
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr1_valid <= 1'b0;
-      wr1_addr  <= {AW{1'b0}};
-    end else begin
-      wr1_valid <= wr_en & init_done_q;
-      wr1_addr  <= wr_addr;
-    end
-  end
-
-  always @(posedge clk) begin
-    wr1_word <= {wr_check, wr_data};
-  end
-
-  assign wr_word     = wr1_word;
-
-  // the registered write is newer than any buffer entry
-  assign rd_pending  = wr1_valid & (rd_addr == wr1_addr);
-  assign rd_hit      = buf_rd_hit | rd_pending;
-  assign rd_hit_word = rd_pending ? wr1_word : buf_rd_word;
+  assign wr_word = {wr_check, wr_data};
 
   // write buffer
   sur_tbl_wbuf #(
@@ -281,10 +258,10 @@ module sur_tbl (
       .rst_n       (rst_n),
       .rd_lookup   (rd_go),
       .rd_addr     (rd_addr),
-      .rd_hit      (buf_rd_hit),
-      .rd_word     (buf_rd_word),
+      .rd_hit      (rd_hit),
+      .rd_word     (rd_hit_word),
       .wr_lookup   (wr_go),
-      .wr_addr     (wr1_addr),
+      .wr_addr     (wr_addr),
       .wr_bank     (wr_bank),
       .wr_word     (wr_word),
       .wr_hit      (wr_hit),
@@ -338,8 +315,9 @@ module sur_tbl (
                   | ({WORD_W{bank_writeback[g]}} & wb_word);
 
       sur_ram_sp #(
-          .DEPTH(BANK_DEPTH),
-          .WIDTH(WORD_W)
+          .DEPTH   (BANK_DEPTH),
+          .WIDTH   (WORD_W),
+          .REG_PINS(1)
       ) ram (
           .clk  (clk),
           .en   (enable),
@@ -392,25 +370,35 @@ module sur_tbl (
   endgenerate
 `endif
 
-  // Read stage 1: bank read and buffer lookup. An entry still hits in the
-  // cycle of its drain and its word is in the bank from the next cycle on, so
-  // a read finds every earlier write in the buffer or in the bank.
+  // Read stages 0 and 1: bank grant with the buffer lookup, then the bank
+  // access. An entry still hits in the cycle of its drain and its word is in
+  // the bank from the next access on, so a read finds every earlier write in
+  // the buffer or in the bank.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rd0_valid <= 1'b0;
+      rd0_hit   <= 1'b0;
+      rd0_bank  <= {BANK_W{1'b0}};
+      rd0_addr  <= {AW{1'b0}};
       rd1_valid <= 1'b0;
       rd1_hit   <= 1'b0;
       rd1_bank  <= {BANK_W{1'b0}};
       rd1_addr  <= {AW{1'b0}};
     end else begin
-      rd1_valid <= rd_go;
-      rd1_hit   <= rd_hit;
-      rd1_bank  <= rd_bank;
-      rd1_addr  <= rd_addr;
+      rd0_valid <= rd_go;
+      rd0_hit   <= rd_hit;
+      rd0_bank  <= rd_bank;
+      rd0_addr  <= rd_addr;
+      rd1_valid <= rd0_valid;
+      rd1_hit   <= rd0_hit;
+      rd1_bank  <= rd0_bank;
+      rd1_addr  <= rd0_addr;
     end
   end
 
   always @(posedge clk) begin
-    rd1_hit_word <= rd_hit_word;
+    rd0_hit_word <= rd_hit_word;
+    rd1_hit_word <= rd0_hit_word;
   end
 
   // read stage 2: bank mux, buffer merge and decode
@@ -466,7 +454,7 @@ module sur_tbl (
       .take_bank      (scrub_bank),
       .room           (scrub_room),
       .wr_go          (wr_go),
-      .wr_addr        (wr1_addr),
+      .wr_addr        (wr_addr),
       .bank_rdata     (bank_rdata),
       .result_valid   (scrub_valid),
       .result_addr    (scrub_result_addr),

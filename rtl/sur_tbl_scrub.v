@@ -1,7 +1,8 @@
 // Scrub pipeline and write-back queue of sur_tbl
 //
-// A scrub taken by the table runs through three stages (bank read, bank mux,
-// decode) with its own decoder, one cycle longer than a read. Words that show
+// A scrub taken by the table runs through four stages (bank access, bank
+// read data, bank mux, decode) with its own decoder, one cycle longer than a
+// read. Words that show
 // an error wait in a short queue until the error report has left and, for a
 // single-bit error, until the corrected word has been written back into an
 // idle bank. Every write issued from the cycle of the scrub read on is compared
@@ -55,7 +56,7 @@ module sur_tbl_scrub #(
   input wr_go;
   input [AW-1:0] wr_addr;
 
-  // bank read data, one cycle after the read
+  // bank read data, two cycles after the grant
   input [BANKS*(DATA_W+CHECK_W)-1:0] bank_rdata;
 
   // result of every scrub
@@ -86,8 +87,15 @@ module sur_tbl_scrub #(
   localparam COUNT_W = 3;
   localparam [COUNT_W-1:0] QUEUE_LAST = QUEUE - 1;
 
-  // stage 1: bank read in flight
+  // stage 0: bank access
+  reg                         s0_valid;
+  reg                         s0_hit;
+  reg     [           AW-1:0] s0_addr;
+  reg     [       BANK_W-1:0] s0_bank;
+
+  // stage 1: bank read data
   reg                         s1_valid;
+  reg                         s1_keep;
   reg                         s1_hit;
   reg     [           AW-1:0] s1_addr;
   reg     [       BANK_W-1:0] s1_bank;
@@ -120,7 +128,8 @@ module sur_tbl_scrub #(
   wire    [      2*LANES-1:0] unused_lane_flags;
   wire                        s2_error;
   wire                        s2_writeback;
-  wire                        s1_keep;
+  wire                        s0_keep;
+  wire                        s1_keep_next;
   wire                        s2_keep_next;
   reg     [        QUEUE-1:0] queue_overwritten;
   wire                        head_overwritten;
@@ -130,11 +139,12 @@ module sur_tbl_scrub #(
 
   integer                     i;
 
-  // Write-back rights. A write to the word in the cycle of the scrub read
+  // Write-back rights. A write to the word in the cycle of the scrub grant
   // cannot occur, because the read needs the bank free of direct writes and a
   // parked write needs a read in the same bank, so the compare starts a cycle
   // later.
-  assign s1_keep      = ~(wr_go & (wr_addr == s1_addr));
+  assign s0_keep      = ~(wr_go & (wr_addr == s0_addr));
+  assign s1_keep_next = s1_keep & ~(wr_go & (wr_addr == s1_addr));
   assign s2_keep_next = s2_keep & ~(wr_go & (wr_addr == s2_addr));
 
   always @* begin
@@ -146,7 +156,12 @@ module sur_tbl_scrub #(
   // stage registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      s0_valid <= 1'b0;
+      s0_hit   <= 1'b0;
+      s0_addr  <= {AW{1'b0}};
+      s0_bank  <= {BANK_W{1'b0}};
       s1_valid <= 1'b0;
+      s1_keep  <= 1'b0;
       s1_hit   <= 1'b0;
       s1_addr  <= {AW{1'b0}};
       s1_bank  <= {BANK_W{1'b0}};
@@ -156,13 +171,18 @@ module sur_tbl_scrub #(
       s2_addr  <= {AW{1'b0}};
       s2_bank  <= {BANK_W{1'b0}};
     end else begin
-      s1_valid <= take;
-      s1_hit   <= take_hit;
-      s1_addr  <= take_addr;
-      s1_bank  <= take_bank;
+      s0_valid <= take;
+      s0_hit   <= take_hit;
+      s0_addr  <= take_addr;
+      s0_bank  <= take_bank;
+      s1_valid <= s0_valid;
+      s1_keep  <= s0_keep;
+      s1_hit   <= s0_hit;
+      s1_addr  <= s0_addr;
+      s1_bank  <= s0_bank;
       s2_valid <= s1_valid;
       s2_hit   <= s1_hit;
-      s2_keep  <= s1_keep;
+      s2_keep  <= s1_keep_next;
       s2_addr  <= s1_addr;
       s2_bank  <= s1_bank;
     end
@@ -226,12 +246,13 @@ module sur_tbl_scrub #(
       .check(wb_check)
   );
 
-  assign wb_word   = {wb_check, queue_data[head*DATA_W+:DATA_W]};
+  assign wb_word = {wb_check, queue_data[head*DATA_W+:DATA_W]};
 
   // Every scrub in flight may still push, so a new one is taken only while
   // the queue has room for all of them.
-  assign in_flight = {{(COUNT_W - 1) {1'b0}}, s1_valid} + {{(COUNT_W - 1) {1'b0}}, s2_valid};
-  assign room      = (count + in_flight) <= QUEUE_LAST;
+  assign in_flight = {{(COUNT_W - 1) {1'b0}}, s0_valid} + {{(COUNT_W - 1) {1'b0}}, s1_valid}
+                   + {{(COUNT_W - 1) {1'b0}}, s2_valid};
+  assign room = (count + in_flight) <= QUEUE_LAST;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

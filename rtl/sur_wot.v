@@ -3,7 +3,7 @@
 // Orders find their target through a two-choice hashed index on session and
 // client order ID, and each order lives in a record addressed by its handle.
 // An operation reads the index at P0 (and P1 for a replace) and its record at
-// P3, then applies every write committed at P11 on top of what it read until
+// P4, then applies every write committed at P11 on top of what it read until
 // its own commit, so its checks at P10 see exactly the state left by all
 // earlier operations. Cancels and replaces mark their target in a narrow
 // pending table, which keeps every operation at one write per table.
@@ -68,7 +68,7 @@ module sur_wot #(
   output [15:0] wot_ecc_addr;
 
   // Stages that carry table data follow from the table latency, so the
-  // record read lands on P3 with the two-cycle tables.
+  // record read lands on P4 with the three-cycle tables.
   localparam TBL_LAT = SUR_TBL_RD_LAT;
   localparam ST_A_DATA = SUR_P_RD_INDEX_A + TBL_LAT;
   localparam ST_B_DATA = SUR_P_RD_INDEX_B + TBL_LAT;
@@ -397,7 +397,7 @@ module sur_wot #(
   assign idx_found_b = |idx_hit_b;
 
   // ---------------------------------------------------------------------
-  // records and pending words at P3
+  // records and pending words at P4
   // ---------------------------------------------------------------------
 
   assign rec_rd_en   = cur_valid[ST_REC_READ] & cur_a_found[ST_REC_READ]

@@ -37,8 +37,6 @@ module sur_tbl_chk #(
   input [3:0]                  bank_writeback,
   input [3:0]                  bank_scrub,
   input                        wr_park,
-  input                        write_issued,
-  input [AW-1:0]               write_issued_addr,
   input [1:0]                  wb_bank,
   input [AW-3:0]               wb_row,
   input [DATA_W+8*LANES-1:0]   wb_word,
@@ -57,7 +55,7 @@ module sur_tbl_chk #(
 `include "sur_defs.vh"
 
   localparam SLICES        = (AW + 1) / 2;
-  localparam SCRUB_LATENCY = 3;
+  localparam SCRUB_LATENCY = SUR_TBL_RD_LAT + 1;
   localparam WORD_W        = DATA_W + 8 * LANES;
 
   // reference fold, written apart from the table's own
@@ -164,7 +162,7 @@ module sur_tbl_chk #(
   a_ack_with_req:     assert property (scrub_ack |-> scrub_req);
 
   // the scrub write-back drop rule relies on this
-  a_no_write_on_scrub_read: assert property (|bank_scrub |-> !(write_issued && write_issued_addr == scrub_addr));
+  a_no_write_on_scrub_read: assert property (|bank_scrub |-> !(wr_en && wr_addr == scrub_addr));
 
   // a read that hits the buffer leaves its bank to drains
   a_hit_skips_bank:  assert property (read_go && read_hit |-> bank_read == 4'b0000);
@@ -252,8 +250,6 @@ bind sur_tbl sur_tbl_chk #(
   .bank_writeback(bank_writeback),
   .bank_scrub(bank_scrub),
   .wr_park(wr_park),
-  .write_issued(wr_go),
-  .write_issued_addr(wr1_addr),
   .wb_bank(wb_bank),
   .wb_row(wb_row),
   .wb_word(wb_word),

@@ -73,7 +73,7 @@ localparam SUR_P_RD_LATE = 6;
 localparam SUR_P_FORWARD = 9;
 localparam SUR_P_DECIDE = 10;
 localparam SUR_P_COMMIT = 11;
-localparam SUR_TBL_RD_LAT = 2;
+localparam SUR_TBL_RD_LAT = 3;
 localparam SUR_RAM_RD_LAT = 1;
 
 // Operation kinds on the slot pipeline

@@ -93,7 +93,7 @@ module tb_sur_tbl;
       if (dut.rd_go && |(dut.wbuf.rd_match & dut.wbuf.drained)) tif.raw_drain_same++;
       if (dut.rd_go && drained_before) tif.raw_drain_before++;
       last_write         <= dut.wr_go;
-      last_write_addr    <= dut.wr1_addr;
+      last_write_addr    <= dut.wr_addr;
       last_direct        <= |dut.bank_write;
       last_parked        <= dut.wr_park;
       last_coalesced     <= dut.wr_go && dut.wr_hit;

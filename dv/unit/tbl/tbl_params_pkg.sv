@@ -22,5 +22,5 @@ package tbl_params_pkg;
 
   // cycles from request to result
   localparam int READ_LATENCY  = SUR_TBL_RD_LAT;
-  localparam int SCRUB_LATENCY = 3;
+  localparam int SCRUB_LATENCY = SUR_TBL_RD_LAT + 1;
 endpackage
