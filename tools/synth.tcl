@@ -111,15 +111,5 @@ if {[llength $macro_ends] > 0} {
   close [open $out/macro_endpoints.txt w]
 }
 
-# Clocks take one line each, then their worst endpoint.
-set clocks_file $out/clocks.txt
-file delete $clocks_file
-foreach clock [all_clocks] {
-  set channel [open $clocks_file a]
-  puts $channel "clock [get_name $clock] period [get_property $clock period]"
-  close $channel
-  report_checks -path_count 1 -format end -to $clock >> $clocks_file
-}
-
 report_cell_usage > $out/cells.txt
 write_netlist $out/netlist.v
