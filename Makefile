@@ -55,6 +55,12 @@ versions:
 clean:
 	rm -rf $(BUILD)
 
+# Tools run in a tree of links to the repository under build/, so that
+# whatever they leave in their working folder stays there.
+TREE    := $(BUILD)/tree
+in_tree  = mkdir -p $(TREE) && for entry in $(filter-out $(BUILD),$(wildcard *)); do \
+             ln -sfn $(CURDIR)/$$entry $(TREE)/$$entry; done && cd $(TREE) &&
+
 # Report a check as one line; on failure show the start of its log.
 # $(call run_check,label,log,command)
 define run_check
@@ -145,12 +151,12 @@ elab: elab-full elab-layout
 
 elab-full:
 	@missing=$$( $(full_sources) ) || { echo "FAIL  elab $(TOP)  ($$missing)"; exit 1; }
-	@$(ELAB_RUN) --top $(TOP) --files $(RTL_LIST) --models $(MODEL_LIST) --out $(BUILD)/elab/full
+	@$(in_tree) $(ELAB_RUN) --top $(TOP) --files $(RTL_LIST) --models $(MODEL_LIST) --out $(CURDIR)/$(BUILD)/elab/full
 
 elab-layout:
 	@missing=$$( $(layout_sources) ) || { echo "FAIL  elab $(TOP) layout size  ($$missing)"; exit 1; }
-	@$(ELAB_RUN) --top $(TOP) --files $(RTL_LIST) --models $(MODEL_LIST) --params $(LAYOUT_PARAMS) \
-	  --out $(BUILD)/elab/layout
+	@$(in_tree) $(ELAB_RUN) --top $(TOP) --files $(RTL_LIST) --models $(MODEL_LIST) --params $(LAYOUT_PARAMS) \
+	  --out $(CURDIR)/$(BUILD)/elab/layout
 
 # Mutants
 
@@ -162,6 +168,6 @@ mutants: $(MANIFEST)
 
 synth:
 	@$(call require_file,$(RTL_LIST)) && $(call require_file,$(LAYOUT_PARAMS)) && $(call require_file,$(SDC))
-	@$(SYNTH_RUN) --top $(TOP) --files $(RTL_LIST) --sdc $(SDC) --platform $(ASAP7_PLATFORM) \
-	  --out $(BUILD)/synth --run full:$(TOP) --run layout:$(TOP):$(LAYOUT_PARAMS) \
+	@$(in_tree) $(SYNTH_RUN) --files $(RTL_LIST) --sdc $(SDC) --platform $(ASAP7_PLATFORM) \
+	  --out $(CURDIR)/$(BUILD)/synth --run full:$(TOP) --run layout:$(TOP):$(LAYOUT_PARAMS) \
 	  $(foreach unit,$(SYNTH_UNITS),--run $(unit):$(unit))

@@ -2,7 +2,7 @@
 # Include from the top Makefile, or run alone with `make -f model/model.mk model`.
 
 MODEL_DIR     := model
-MODEL_OUT     := build/model
+MODEL_OUT     := $(or $(BUILD),build)/model
 MODEL_LIMIT   ?= 300
 MODEL_THREADS ?= 2
 MODEL_CC      ?= cc
