@@ -39,7 +39,7 @@ $(addprefix model-,$(MODEL_RUNS)): model-%:
 	  || { echo "FAIL  model $*  (rumur, $(MODEL_OUT)/$*.log)"; exit 1; }
 	@$(MODEL_CC) -std=c11 -O2 -mcx16 -pthread -o $(MODEL_OUT)/$* $(MODEL_OUT)/$*.c >> $(MODEL_OUT)/$*.log 2>&1 \
 	  || { echo "FAIL  model $*  (compile, $(MODEL_OUT)/$*.log)"; exit 1; }
-	@status=0; timeout $(MODEL_LIMIT) $(MODEL_OUT)/$* > $(MODEL_OUT)/$*.log 2>&1 || status=$$?; \
+	@status=0; (cd $(MODEL_OUT) && timeout $(MODEL_LIMIT) ./$* > $*.log 2>&1) || status=$$?; \
 	states=$$(sed -n -E 's/^[[:space:]]*([0-9]+) states,.*/\1/p' $(MODEL_OUT)/$*.log | tail -n 1); \
 	if [ $$status -eq 0 ]; then \
 	  echo "ok    model $*  ($$states states)"; \
