@@ -35,11 +35,33 @@ Timing
 ------
 
 ``make synth`` meets the 3,125 ps clock at the slow corner on the synthesis tool's own estimate of the layout, at
-full size, at the reduced layout size and for every unit alone. Timed as written, with an ideal clock and no
-buffers added, the full-size netlist misses by about 1,080 ps at SRAM macro pins: the write address and enable of
-the order records in ``sur_wot`` (from the handle allocator through ``sur_wot_store`` into the table's write
-lookup, then a 48-load enable net) and the position tables' write set in ``sur_exp``. Layout, which buffers those
-nets, has not been run, so whether these paths close is not known.
+full size (+131 ps), at the reduced layout size (+161 ps) and for every unit alone (+10 ps or more, ``sur_wot``
+the closest). These figures were measured at commit ``bb960d1``. Other units are added to the design in parallel,
+so the full-size figure is that of the design as of that commit.
+
+Every macro pin of a ``sur_tbl`` table is driven by a flop, with one enable, write and address register per row of
+macros. Timed as written, with an ideal clock and no buffers added, the two paths that used to miss at macro pins
+are the write address and enable of the order records in ``sur_wot`` (from the handle allocator through
+``sur_wot_store`` into the table's write lookup, then a 48-load enable net) and the position tables' write set in
+``sur_exp``. Their slack, and the latest macro pin of each run, is as follows.
+
+=================================  ============  ===========  ==========
+Figure                             Run           Before (ps)  After (ps)
+=================================  ============  ===========  ==========
+Order-record write in ``sur_wot``  ``sur_wot``   -1,408       +2,480
+Position write set in ``sur_exp``  ``sur_exp``   -1,144       +2,372
+Order-record write in ``sur_wot``  ``full``      -1,080       > +2,372
+Position write set in ``sur_exp``  ``full``      -954         +2,372
+Latest macro pin                   ``sur_wot``   -1,408       +1,056
+Latest macro pin                   ``sur_exp``   -1,144       +2,372
+Latest macro pin                   ``full``      -1,080       +775
+=================================  ============  ===========  ==========
+
+The latest macro pins are now outside ``sur_tbl``: the free-list register file of ``sur_wot`` and, at full size,
+the symbol table of ``sur_arith`` behind ``sur_rec_ram``. The figures of the two paths after the change come from
+runs of the same flow on the same logic with the macro endpoint report widened to 30,000 endpoints, because the
+standard report of 400 endpoints no longer reaches them. Layout, which buffers the remaining wide nets, has not been
+run.
 
 Checks not run
 --------------

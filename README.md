@@ -56,7 +56,7 @@ The event reconciler, the wash-trade matcher, the throttles and the background s
 | Single-bit and double-bit SRAM errors | every single corrected, every double detected | every bit of one word of each table corrected, 32 double-bit errors per word detected | `make test TESTS=top_ecc` |
 | Init sweep after reset | | 8,196 cycles at full size | `make test TESTS=top_sanitizer` (log) |
 | Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
-| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met: +122 ps at full size (1.02 M cells, 981 macros, 3.0 mm2), +39 ps at the reduced size, +37 ps or more for every unit alone; layout not run, see `doc/known_issues.rst` | `make synth` |
+| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met: +131 ps at full size (1.07 M cells, 981 macros, 3.0 mm2), +161 ps at the reduced size, +10 ps or more for every unit alone; unbuffered, the latest macro pin has +775 ps at full size (was -1,080 ps); measured on this branch at `bb960d1`, layout not run, see `doc/known_issues.rst` | `make synth` |
 
 ## Documents
 
