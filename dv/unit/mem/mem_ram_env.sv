@@ -6,7 +6,8 @@ module mem_ram_env #(
   parameter int INJECTIONS = 60,
   parameter int SWEEP_LIMIT = 2048,
   // -1 for flops, else the macro kind code of sur_ram_sp
-  parameter int EXPECTED_KIND = -1
+  parameter int EXPECTED_KIND = -1,
+  parameter int REG_PINS = 0
 ) (
   input logic clk,
   output logic done,
@@ -24,7 +25,8 @@ module mem_ram_env #(
 
   sur_ram_sp #(
     .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
+    .WIDTH(WIDTH),
+    .REG_PINS(REG_PINS)
   ) dut (
     .clk(clk),
     .en(en),
@@ -71,7 +73,9 @@ module mem_ram_env #(
   endfunction
 
   // One clock: drive right after a falling edge, let the rising edge act, and
-  // check a read at the next falling edge.
+  // check a read at the next falling edge. Registered pins take one idle clock
+  // more, with another address and word on the port, so that the access is
+  // done before the check or the next injection.
   task automatic cycle(input bit op_en, input bit op_we, input int address,
                        input logic [WIDTH-1:0] data);
     logic [WIDTH-1:0] expected;
@@ -91,6 +95,11 @@ module mem_ram_env #(
     @(negedge clk);
     en = 1'b0;
     we = 1'b0;
+    if (REG_PINS != 0) begin
+      addr = AW'($urandom_range(DEPTH - 1));
+      wdata = random_word();
+      @(negedge clk);
+    end
     if (op_en && !op_we && known) begin
       reads_checked++;
       if (rdata !== expected) begin

@@ -18,6 +18,12 @@ mem_ram_flop_TOP := tb_mem_ram_flop
 mem_ram_flop_C :=
 mem_ram_flop_SEEDS := 1 2 3
 
+TESTS += mem_ram_pins
+mem_ram_pins_FILES := dv/unit/mem/mem_ram_pins.f
+mem_ram_pins_TOP := tb_mem_ram_pins
+mem_ram_pins_C :=
+mem_ram_pins_SEEDS := 1 2 3
+
 TESTS += mem_ram_tiled
 mem_ram_tiled_FILES := dv/unit/mem/mem_ram_tiled.f
 mem_ram_tiled_TOP := tb_mem_ram_tiled
