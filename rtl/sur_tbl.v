@@ -4,10 +4,11 @@
 // land in different banks three times out of four on random keys. A write that
 // loses its bank to the read, or whose address is already parked, goes into a
 // coalescing write buffer that reads are merged with and that drains into idle
-// banks. Reads return corrected data two cycles after the request, with the
-// bank access and buffer lookup in the first cycle and the merge and decode in
-// the second. Scrub reads use idle banks, and after reset an init sweep writes
-// every word to zero.
+// banks. The bank ports are registered, so every bank access happens one
+// cycle after it is granted. Reads return corrected data three cycles after
+// the request, with the buffer lookup and bank grant in the first cycle, the
+// bank access in the second and the merge and decode in the third. Scrub reads
+// use idle banks, and after reset an init sweep writes every word to zero.
 module sur_tbl (
   clk,
   rst_n,
@@ -172,6 +173,11 @@ module sur_tbl (
   wire                    report_grant;
 
   // read pipeline
+  reg                     rd0_valid;
+  reg                     rd0_hit;
+  reg  [      BANK_W-1:0] rd0_bank;
+  reg  [          AW-1:0] rd0_addr;
+  reg  [      WORD_W-1:0] rd0_hit_word;
   reg                     rd1_valid;
   reg                     rd1_hit;
   reg  [      BANK_W-1:0] rd1_bank;
@@ -309,8 +315,9 @@ module sur_tbl (
                   | ({WORD_W{bank_writeback[g]}} & wb_word);
 
       sur_ram_sp #(
-          .DEPTH(BANK_DEPTH),
-          .WIDTH(WORD_W)
+          .DEPTH   (BANK_DEPTH),
+          .WIDTH   (WORD_W),
+          .REG_PINS(1)
       ) ram (
           .clk  (clk),
           .en   (enable),
@@ -363,25 +370,35 @@ module sur_tbl (
   endgenerate
 `endif
 
-  // Read stage 1: bank read and buffer lookup. An entry still hits in the
-  // cycle of its drain and its word is in the bank from the next cycle on, so
-  // a read finds every earlier write in the buffer or in the bank.
+  // Read stages 0 and 1: bank grant with the buffer lookup, then the bank
+  // access. An entry still hits in the cycle of its drain and its word is in
+  // the bank from the next access on, so a read finds every earlier write in
+  // the buffer or in the bank.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rd0_valid <= 1'b0;
+      rd0_hit   <= 1'b0;
+      rd0_bank  <= {BANK_W{1'b0}};
+      rd0_addr  <= {AW{1'b0}};
       rd1_valid <= 1'b0;
       rd1_hit   <= 1'b0;
       rd1_bank  <= {BANK_W{1'b0}};
       rd1_addr  <= {AW{1'b0}};
     end else begin
-      rd1_valid <= rd_go;
-      rd1_hit   <= rd_hit;
-      rd1_bank  <= rd_bank;
-      rd1_addr  <= rd_addr;
+      rd0_valid <= rd_go;
+      rd0_hit   <= rd_hit;
+      rd0_bank  <= rd_bank;
+      rd0_addr  <= rd_addr;
+      rd1_valid <= rd0_valid;
+      rd1_hit   <= rd0_hit;
+      rd1_bank  <= rd0_bank;
+      rd1_addr  <= rd0_addr;
     end
   end
 
   always @(posedge clk) begin
-    rd1_hit_word <= rd_hit_word;
+    rd0_hit_word <= rd_hit_word;
+    rd1_hit_word <= rd0_hit_word;
   end
 
   // read stage 2: bank mux, buffer merge and decode

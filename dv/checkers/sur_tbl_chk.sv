@@ -55,7 +55,7 @@ module sur_tbl_chk #(
 `include "sur_defs.vh"
 
   localparam SLICES        = (AW + 1) / 2;
-  localparam SCRUB_LATENCY = 3;
+  localparam SCRUB_LATENCY = SUR_TBL_RD_LAT + 1;
   localparam WORD_W        = DATA_W + 8 * LANES;
 
   // reference fold, written apart from the table's own
