@@ -29,7 +29,14 @@ rtl/sur_exp_ecc.v
 rtl/sur_exp_acc.v
 rtl/sur_exp_pos.v
 rtl/sur_exp.v
--f rtl/sur_wsh.f
+rtl/sur_thr.v
+rtl/sur_wsh_tags.v
+rtl/sur_wsh_loc.v
+rtl/sur_wsh_view.v
+rtl/sur_wsh_match.v
+rtl/sur_wsh_decide.v
+rtl/sur_wsh_errq.v
+rtl/sur_wsh.v
 rtl/sur_vdt_cancel.v
 rtl/sur_vdt.v
 rtl/sur_csr_axil.v

@@ -1,4 +1,4 @@
-// Account mapper: account, limit and group records, account locks, kill switches
+// Account mapper: account, limit and group records, account locks
 //
 // An order reads its account record at P0 and, for a new or replace with a
 // known account, the limit and group records it names at P2. The lock word of
@@ -15,15 +15,12 @@ module sur_map #(
   rst_n,
   op_valid_p0,
   op_kind_p0,
-  op_session_p0,
   op_desc_p0,
   ctl_valid_p0,
   ctl_table_p0,
   ctl_write_p0,
   ctl_addr_p0,
   ctl_data_p0,
-  csr_global_kill,
-  csr_session_kill,
   ari_dbe_p10,
   wot_dbe_p10,
   exp_dbe_p10,
@@ -56,15 +53,12 @@ module sur_map #(
   input rst_n;
   input op_valid_p0;
   input [SUR_OP_W-1:0] op_kind_p0;
-  input [SUR_SESSION_W-1:0] op_session_p0;
   input [SUR_DESC_KEEP_W-1:0] op_desc_p0;
   input ctl_valid_p0;
   input [SUR_TID_W-1:0] ctl_table_p0;
   input ctl_write_p0;
   input [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
   input [SUR_CTL_DATA_W-1:0] ctl_data_p0;
-  input csr_global_kill;
-  input [SUR_SESSIONS-1:0] csr_session_kill;
   input ari_dbe_p10;
   input wot_dbe_p10;
   input exp_dbe_p10;
@@ -146,8 +140,6 @@ module sur_map #(
   reg [4:1] ctl_group_at;
   reg [4:1] ctl_write_at;
   reg [4:1] ctl_in_range_at;
-  reg [9:1] kill_global_at;
-  reg [9:1] kill_session_at;
   reg [KEY_W-1:0] key_at[1:10];
   reg [SUR_LIM_W-1:0] ctl_data_p1;
   reg [SUR_LIM_W-1:0] ctl_data_p2;
@@ -181,7 +173,7 @@ module sur_map #(
   reg group_known_p3;
   reg [9:3] ecc_at;
   reg [9:3] unknown_at;
-  reg [9:3] kill_account_at;
+  reg kill_account_p3;
 
   // P5 outputs
   reg [SUR_GROUP_W-1:0] group_p5;
@@ -319,8 +311,6 @@ module sur_map #(
       ctl_group_at      <= 4'd0;
       ctl_write_at      <= 4'd0;
       ctl_in_range_at   <= 4'd0;
-      kill_global_at    <= 9'd0;
-      kill_session_at   <= 9'd0;
     end else begin
       order_at          <= {order_at[9:1], order_p0};
       new_or_replace_at <= {new_or_replace_at[9:1], new_or_replace_p0};
@@ -332,8 +322,6 @@ module sur_map #(
       ctl_group_at      <= {ctl_group_at[3:1], ctl_group_p0};
       ctl_write_at      <= {ctl_write_at[3:1], ctl_write_p0};
       ctl_in_range_at   <= {ctl_in_range_at[3:1], ctl_in_range_p0};
-      kill_global_at    <= {kill_global_at[8:1], csr_global_kill};
-      kill_session_at   <= {kill_session_at[8:1], csr_session_kill[op_session_p0]};
     end
   end
 
@@ -420,26 +408,24 @@ module sur_map #(
       group_known_p3  <= 1'b0;
       ecc_at          <= 7'd0;
       unknown_at      <= 7'd0;
-      kill_account_at <= 7'd0;
+      kill_account_p3 <= 1'b0;
     end else begin
-      group_known_p3       <= order_at[2] & account_clean_p2;
-      ecc_at[3]            <= order_at[2] & account_double_p2;
-      unknown_at[3]        <= order_at[2] & ~(key_known_at[2] & account_valid_p2);
-      kill_account_at[3]   <= new_or_replace_at[2] & account_record_p2[SUR_ACC_KILL];
-      ecc_at[4]            <= ecc_at[3];
-      unknown_at[4]        <= unknown_at[3];
-      kill_account_at[4]   <= kill_account_at[3];
-      ecc_at[5]            <= ecc_at[4] | (order_at[4] & (limit_double_p4 | group_double_p4));
-      unknown_at[9:5]      <= unknown_at[8:4];
-      kill_account_at[9:5] <= kill_account_at[8:4];
-      ecc_at[9:6]          <= ecc_at[8:5];
+      group_known_p3  <= order_at[2] & account_clean_p2;
+      ecc_at[3]       <= order_at[2] & account_double_p2;
+      unknown_at[3]   <= order_at[2] & ~(key_known_at[2] & account_valid_p2);
+      kill_account_p3 <= new_or_replace_at[2] & account_record_p2[SUR_ACC_KILL];
+      ecc_at[4]       <= ecc_at[3];
+      unknown_at[4]   <= unknown_at[3];
+      ecc_at[5]       <= ecc_at[4] | (order_at[4] & (limit_double_p4 | group_double_p4));
+      unknown_at[9:5] <= unknown_at[8:4];
+      ecc_at[9:6]     <= ecc_at[8:5];
     end
   end
 
   // account fields for the wash and throttle units
   assign map_group_p3        = group_index_at[3];
   assign map_group_known_p3  = group_known_p3;
-  assign map_account_kill_p3 = kill_account_at[3];
+  assign map_account_kill_p3 = kill_account_p3;
 
   // records for the exposure and wash units at P5
   always @(posedge clk or negedge rst_n) begin
@@ -607,9 +593,6 @@ module sur_map #(
       else if (unknown_at[9]) reason_p9 = SUR_RSN_ACCOUNT_UNKNOWN;
       else if (new_or_replace_at[9]) begin
         if (lock_use_at[9] & locked_p9) reason_p9 = SUR_RSN_ACCOUNT_LOCKED;
-        else if (kill_global_at[9]) reason_p9 = SUR_RSN_KILL_GLOBAL;
-        else if (kill_session_at[9]) reason_p9 = SUR_RSN_KILL_SESSION;
-        else if (kill_account_at[9]) reason_p9 = SUR_RSN_KILL_ACCOUNT;
       end
     end
   end

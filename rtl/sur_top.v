@@ -179,6 +179,8 @@ module sur_top #(
   wire thr_fail_p10;
   wire [SUR_REASON_W-1:0] thr_reason_p10;
   wire thr_dbe_p10;
+  wire thr_stall;
+  wire thr_init_done;
   wire vdt_commit_p11;
   wire vdt_mark_p11;
   wire [SUR_REASON_W-1:0] vdt_reason_p11;
@@ -249,17 +251,10 @@ module sur_top #(
   wire csr_ntc_valid;
   wire [127:0] csr_ntc_data;
 
-  wire tbl_stall = map_stall | wot_stall | exp_stall | wsh_stall;
-  wire tbl_init_done = map_init_done & ari_init_done & wot_init_done & exp_init_done & wsh_init_done;
+  wire tbl_stall = map_stall | wot_stall | exp_stall | wsh_stall | thr_stall;
+  wire tbl_init_done = map_init_done & ari_init_done & wot_init_done & exp_init_done & wsh_init_done & thr_init_done;
 
   // The throttle unit is not in this build, so it passes every order.
-  assign thr_fail_p10   = 1'b0;
-  assign thr_reason_p10 = SUR_RSN_NONE;
-  assign thr_dbe_p10    = 1'b0;
-  assign thr_ecc_valid  = 1'b0;
-  assign thr_ecc_double = 1'b0;
-  assign thr_ecc_table  = SUR_TID_BUCKET;
-  assign thr_ecc_addr   = 16'd0;
 
   sur_rst_sync u_rst_sync (
       .clk       (clk),
@@ -341,15 +336,12 @@ module sur_top #(
       .rst_n              (rst_n_sync),
       .op_valid_p0        (op_valid_p0),
       .op_kind_p0         (op_kind_p0),
-      .op_session_p0      (op_session_p0),
       .op_desc_p0         (op_desc_p0),
       .ctl_valid_p0       (ctl_valid_p0),
       .ctl_table_p0       (ctl_table_p0),
       .ctl_write_p0       (ctl_write_p0),
       .ctl_addr_p0        (ctl_addr_p0),
       .ctl_data_p0        (ctl_data_p0),
-      .csr_global_kill    (csr_global_kill),
-      .csr_session_kill   (csr_session_kill),
       .ari_dbe_p10        (ari_dbe_p10),
       .wot_dbe_p10        (wot_dbe_p10),
       .exp_dbe_p10        (exp_dbe_p10),
@@ -503,6 +495,39 @@ module sur_top #(
       .wsh_ecc_double      (wsh_ecc_double),
       .wsh_ecc_table       (wsh_ecc_table),
       .wsh_ecc_addr        (wsh_ecc_addr)
+  );
+
+  sur_thr #(
+      .ACCOUNTS(ACCOUNTS)
+  ) u_thr (
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .op_valid_p0        (op_valid_p0),
+      .op_kind_p0         (op_kind_p0),
+      .op_session_p0      (op_session_p0),
+      .op_desc_p0         (op_desc_p0),
+      .op_time_p0         (op_time_p0),
+      .time_ns            (time_ns),
+      .evt_init_done      (evt_init_done),
+      .csr_global_kill    (csr_global_kill),
+      .csr_session_kill   (csr_session_kill),
+      .csr_thr_interval   (csr_thr_interval),
+      .csr_thr_interval_we(csr_thr_interval_we),
+      .csr_thr_sess       (csr_thr_sess),
+      .csr_thr_acct       (csr_thr_acct),
+      .csr_repeat_ns      (csr_repeat_ns),
+      .map_account_kill_p3(map_account_kill_p3),
+      .vdt_commit_p11     (vdt_commit_p11),
+      .vdt_reason_p11     (vdt_reason_p11),
+      .thr_fail_p10       (thr_fail_p10),
+      .thr_reason_p10     (thr_reason_p10),
+      .thr_dbe_p10        (thr_dbe_p10),
+      .thr_stall          (thr_stall),
+      .thr_init_done      (thr_init_done),
+      .thr_ecc_valid      (thr_ecc_valid),
+      .thr_ecc_double     (thr_ecc_double),
+      .thr_ecc_table      (thr_ecc_table),
+      .thr_ecc_addr       (thr_ecc_addr)
   );
 
   sur_vdt u_vdt (

@@ -52,9 +52,7 @@ module sur_map_chk (
   // results at P10
   a_fail_rule:         assert property (map_fail_p10 == (map_reason_p10 != SUR_RSN_NONE));
   a_reason_set:        assert property (map_reason_p10 inside {SUR_RSN_NONE, SUR_RSN_ECC,
-                                          SUR_RSN_ACCOUNT_UNKNOWN, SUR_RSN_ACCOUNT_LOCKED,
-                                          SUR_RSN_KILL_GLOBAL, SUR_RSN_KILL_SESSION,
-                                          SUR_RSN_KILL_ACCOUNT});
+                                          SUR_RSN_ACCOUNT_UNKNOWN, SUR_RSN_ACCOUNT_LOCKED});
   a_reason_cause:      assert property (map_fail_p10 |-> $past(order_p0, 10));
   a_dbe_is_ecc:        assert property (map_dbe_p10 |-> map_reason_p10 == SUR_RSN_ECC);
 

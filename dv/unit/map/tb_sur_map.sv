@@ -27,8 +27,6 @@ module tb_sur_map;
   logic                        ctl_write_p0 = 1'b0;
   logic [SUR_CTL_ADDR_W-1:0]   ctl_addr_p0 = '0;
   logic [SUR_CTL_DATA_W-1:0]   ctl_data_p0 = '0;
-  logic                        csr_global_kill = 1'b0;
-  logic [SUR_SESSIONS-1:0]     csr_session_kill = '0;
   logic                        ari_dbe_p10 = 1'b0;
   logic                        wot_dbe_p10 = 1'b0;
   logic                        exp_dbe_p10 = 1'b0;
@@ -63,15 +61,12 @@ module tb_sur_map;
     .rst_n(rst_n),
     .op_valid_p0(op_valid_p0),
     .op_kind_p0(op_kind_p0),
-    .op_session_p0(op_session_p0),
     .op_desc_p0(op_desc_p0),
     .ctl_valid_p0(ctl_valid_p0),
     .ctl_table_p0(ctl_table_p0),
     .ctl_write_p0(ctl_write_p0),
     .ctl_addr_p0(ctl_addr_p0),
     .ctl_data_p0(ctl_data_p0),
-    .csr_global_kill(csr_global_kill),
-    .csr_session_kill(csr_session_kill),
     .ari_dbe_p10(ari_dbe_p10),
     .wot_dbe_p10(wot_dbe_p10),
     .exp_dbe_p10(exp_dbe_p10),
@@ -165,8 +160,6 @@ module tb_sur_map;
   int                   reason_seen [256];
   int                   ctl_busy_until = 0;
   bit                   stall_seen [RING];
-  bit                   global_kill_setting = 0;
-  logic [15:0]          session_kill_setting = '0;
 
   function automatic logic [SUR_ACC_W-1:0] make_account(bit valid, bit kill, int group, int limit);
     logic [SUR_ACC_W-1:0] record = '0;
@@ -256,12 +249,6 @@ module tb_sur_map;
         else if (new_or_replace) begin
           if (locked)
             e.reason = SUR_RSN_ACCOUNT_LOCKED;
-          else if (global_kill_setting)
-            e.reason = SUR_RSN_KILL_GLOBAL;
-          else if (session_kill_setting[r.session])
-            e.reason = SUR_RSN_KILL_SESSION;
-          else if (record[SUR_ACC_KILL])
-            e.reason = SUR_RSN_KILL_ACCOUNT;
         end
         e.other_dbe = r.ari_dbe | r.wot_dbe | r.exp_dbe | r.wsh_dbe | r.thr_dbe;
         e.commit = (e.reason == 0) && r.accept && !e.other_dbe;
@@ -462,8 +449,6 @@ module tb_sur_map;
       check_outputs();
     stall_seen[slot(cycle)] = (map_stall === 1'b1);
     apply_inject();
-    csr_global_kill = global_kill_setting;
-    csr_session_kill = session_kill_setting;
 
     op_valid_p0 = (r.what inside {ORDER, LOCK_CLEAR, LOCK_READ, OTHER})
                 || (r.what == SIDE_CTL && r.kind != SUR_OP_NONE);
@@ -789,6 +774,8 @@ module tb_sur_map;
     idle_cycles(12);
   endtask
 
+  // The kill switches are decided by the throttle unit. The mapper only
+  // passes the account's kill flag on at P3, and its orders pass here.
   task automatic kill_switches();
     step(side(SUR_TID_ACCOUNT, 1, 400, SUR_LIM_W'(make_account(1, 0, 3, 3))));
     step(side(SUR_TID_ACCOUNT, 1, 401, SUR_LIM_W'(make_account(1, 1, 3, 3))));
@@ -796,33 +783,10 @@ module tb_sur_map;
     step(lock_op(LOCK_CLEAR, 400));
     step(lock_op(LOCK_CLEAR, 401));
     step(order(400, SUR_RSN_NONE));
-    step(order(401, SUR_RSN_KILL_ACCOUNT));
+    step(order(401, SUR_RSN_NONE));
+    step(order(401, SUR_RSN_NONE, SUR_OP_REPLACE));
     step(order(401, SUR_RSN_NONE, SUR_OP_CANCEL));
     step(order(402, SUR_RSN_ACCOUNT_UNKNOWN, SUR_OP_CANCEL));
-    session_kill_setting = 16'h0020;
-    begin
-      request_t r = order(400, SUR_RSN_KILL_SESSION);
-      r.session = 5;
-      step(r);
-      r.kind = SUR_OP_CANCEL;
-      r.want = SUR_RSN_NONE;
-      step(r);
-      r = order(401, SUR_RSN_KILL_SESSION);
-      r.session = 5;
-      step(r);
-      r.session = 6;
-      r.want = SUR_RSN_KILL_ACCOUNT;
-      step(r);
-    end
-    global_kill_setting = 1;
-    step(order(400, SUR_RSN_KILL_GLOBAL));
-    step(order(401, SUR_RSN_KILL_GLOBAL, SUR_OP_REPLACE));
-    step(order(400, SUR_RSN_NONE, SUR_OP_CANCEL));
-    // a kill switch flips between two launches
-    global_kill_setting = 0;
-    step(order(400, -1));
-    session_kill_setting = 16'h0000;
-    step(order(400, -1));
     idle_cycles(12);
   endtask
 
@@ -917,14 +881,9 @@ module tb_sur_map;
           default: inject(SUR_TID_LOCK, $urandom_range(0, LOCK_WORDS - 1), two);
         endcase
         continue;
-      end else if (pick < 766) begin
-        global_kill_setting = ($urandom_range(0, 3) == 0);
-        session_kill_setting = 16'($urandom) & 16'($urandom);
       end
       step(r);
     end
-    global_kill_setting = 0;
-    session_kill_setting = '0;
     idle_cycles(30);
   endtask
 
