@@ -673,36 +673,38 @@ class sur_scoreboard;
     bit               market;
     bit signed [63:0] price;
     bit [31:0]        kept[$];
+    bit [31:0]        seen[$];
     key    = model.wash_key(group, beat.data[SUR_G_SYMBOL +: 16]);
     token  = beat.data[SUR_G_TOKEN +: 32];
     sell   = beat.data[SUR_G_SIDE +: 8] == SUR_SIDE_SELL;
     market = beat.data[SUR_G_ORD_TYPE +: 8] == SUR_ORD_MARKET;
     price  = beat.data[SUR_G_PRICE +: 64];
     if (forwarded.exists(key))
-      foreach (forwarded[key][i]) begin
-        bit [31:0]    other = forwarded[key][i];
-        int           handle = other[14:0];
-        sur_order_rec rec;
-        bit           crosses;
-        if (!model.ord.exists(handle) || model.ord[handle].state == SUR_ST_FREE || model.token_of(handle) != other)
-          continue;
-        kept.push_back(other);
-        if (other == token)
-          continue;
-        rec = model.ord[handle];
-        if (rec.sell == sell)
-          continue;
-        if (market || rec.market)
-          crosses = 1'b1;
-        else if (sell)
-          crosses = $signed(rec.price) >= price;
-        else
-          crosses = $signed(rec.price) <= price;
-        if (crosses)
-          error($sformatf("packet %0d %s forwarded at %0d crosses the live order 0x%08h of group %0d (%s at %0d)",
-                          packet.id, describe(packet), beat.cycle, other, group, rec.sell ? "sell" : "buy",
-                          rec.market ? 0 : $signed(rec.price)));
-      end
+      seen = forwarded[key];
+    foreach (seen[i]) begin
+      bit [31:0]    other = seen[i];
+      int           handle = other[14:0];
+      sur_order_rec rec;
+      bit           crosses;
+      if (!model.ord.exists(handle) || model.ord[handle].state == SUR_ST_FREE || model.token_of(handle) != other)
+        continue;
+      kept.push_back(other);
+      if (other == token)
+        continue;
+      rec = model.ord[handle];
+      if (rec.sell == sell)
+        continue;
+      if (market || rec.market)
+        crosses = 1'b1;
+      else if (sell)
+        crosses = $signed(rec.price) >= price;
+      else
+        crosses = $signed(rec.price) <= price;
+      if (crosses)
+        error($sformatf("packet %0d %s forwarded at %0d crosses the live order 0x%08h of group %0d (%s at %0d)",
+                        packet.id, describe(packet), beat.cycle, other, group, rec.sell ? "sell" : "buy",
+                        rec.market ? 0 : $signed(rec.price)));
+    end
     kept.push_back(token);
     forwarded[key] = kept;
   endfunction
