@@ -621,8 +621,8 @@ Throttle interface
 ------------------
 
 ``sur_thr`` owns the session and account token buckets, the repeat fingerprints and the kill switches. The account
-bucket and fingerprint share one BUCKET word per account (``SUR_BK_*``), read at P6 and written at P11 like the other
-late tables. The session buckets and the refill counter are flops.
+bucket and fingerprint share one BUCKET word per account (``SUR_BK_*``), read at P5 and written at P11 like the
+exposure and position tables. The session buckets and the refill counter are flops.
 
 =========================  ===  ===========  ===================================================================
 Port                       Dir  Width        Meaning
@@ -673,7 +673,7 @@ A bucket is a deficit *D* and a mark *S* of 32 bits each. The session buckets ar
 sits in the low 64 bits of the account's BUCKET word, and the fingerprint of the account's last accepted order (the low
 14 bits of the symbol, a sell flag, quantity, price and launch time) in the 175 bits above it. The price of a market
 order is stored as 0. The BUCKET table is a ``sur_tbl`` of ``ACCOUNTS`` words of 239 data and 32 check bits, and an
-order reads the word of its account at P6 when the account is below ``ACCOUNTS``.
+order reads the word of its account at P5 when the account is below ``ACCOUNTS``, and the data arrives at P8.
 
 At P9 the unit works out ``D' = max(0, D - (R - S))`` for the order's session and account and checks ``D'`` against
 ``THR_SESS`` and ``THR_ACCT`` as they are in that cycle. The repeat check compares the 111 key bits with the
@@ -685,7 +685,7 @@ the order's ``op_time_p0``. The lowest failing reason is registered for P10. The
 Step                Stage  Work
 ==================  =====  ===================================================================
 Launch              P0     Decode, sample *R*, the kill switches and the repeat key.
-Read                P6     Read the BUCKET word of the account.
+Read                P5     Read the BUCKET word of the account.
 Merge               P8     Replace the read word with any BUCKET write issued since the read.
 Check               P9     Bucket levels and repeat, with and without the order two ahead.
 Result              P10    ``thr_fail_p10``, ``thr_reason_p10`` and ``thr_dbe_p10`` from registers.
@@ -701,18 +701,19 @@ word with a double-bit error. The write data is a two-way mux per half between r
 Forwarding
 ~~~~~~~~~~
 
-Only orders write BUCKET and the session buckets, and orders are at least two cycles apart. At P8 the read word is
-replaced by a write to the same account issued at P11 in the two cycles since the read or in this one, the newest
-winning. At P9 the order two ahead is at P11, and its write is not in the read. Its final reason is a register by then,
-so we compute three versions of the account checks (the merged read, the word that order read, and the word with its new
-bucket or fingerprint) and two of the session check (the flops, and the bucket that order takes). The reason is formed
-for each of the eight outcomes of its session take, account take and commit, and the take flags of P11 pick one, so the
-compare on ``vdt_reason_p11`` sits in front of a mux only. Whether that order uses the same session or account is
-compared a cycle earlier and registered. At P10 the operation one ahead is never an order, so nothing is left to merge.
-A hit clears the double-bit flag of the read, because the write replaces the whole word.
+Only orders write BUCKET and the session buckets, and orders are at least two cycles apart. The table returns the
+writes issued before the read cycle, so the unit keeps the last three P11 writes in a history of flops. At P8 the read
+word is replaced by a write to the same account from that history or issued in this cycle, the newest winning. At P9
+the order two ahead is at P11, and its write is not in the read. Its final reason is a register by then, so we compute
+three versions of the account checks (the merged read, the word that order read, and the word with its new bucket or
+fingerprint) and two of the session check (the flops, and the bucket that order takes). The reason is formed for each
+of the eight outcomes of its session take, account take and commit, and the take flags of P11 pick one, so the compare
+on ``vdt_reason_p11`` sits in front of a mux only. Whether that order uses the same session or account is compared a
+cycle earlier and registered. At P10 the operation one ahead is never an order, so nothing is left to merge. A hit
+clears the double-bit flag of the read, because the write replaces the whole word.
 
 As an example, take ``THR_ACCT`` = 1 and two orders A and B of one account launched two cycles apart, with *R*
-unchanged. Both read a full bucket at P6. When B is at P9, A is at P11 with a final reason of NONE and takes the token
+unchanged. Both read a full bucket at P5. When B is at P9, A is at P11 with a final reason of NONE and takes the token
 (``D = 1``). B picks the version with A's new bucket, finds ``D' = 1``, which is not below 1, and fails
 ``THROTTLE_ACCT``.
 

@@ -3,7 +3,7 @@
 // sur_thr decides the kill, throttle and repeat reasons of every new order and
 // replace. The refill counter and the session buckets are flops, and each
 // account keeps its bucket and the fingerprint of its last accepted order in
-// one BUCKET word of a sur_tbl, read at P6 and written at P11. Orders are at
+// one BUCKET word of a sur_tbl, read at P5 and written at P11. Orders are at
 // least two cycles apart, so at P9 only the order two ahead can still change
 // the state an order sees. We work out the checks with and without its write
 // and pick by its final reason, which is a register at P11.
@@ -76,8 +76,8 @@ module sur_thr #(
   output [15:0] thr_ecc_addr;
 
   localparam AW = $clog2(ACCOUNTS);
-  localparam READ_STAGE = SUR_P_RD_LATE;
-  localparam DATA_STAGE = SUR_P_RD_LATE + SUR_TBL_RD_LAT;
+  localparam READ_STAGE = SUR_P_FORWARD - 1 - SUR_TBL_RD_LAT;
+  localparam DATA_STAGE = SUR_P_FORWARD - 1;
   localparam CHECK_STAGE = SUR_P_FORWARD;
   localparam HISTORY = SUR_TBL_RD_LAT;
   localparam [SUR_ACCT_FIELD_W:0] ACCOUNT_LIMIT = ACCOUNTS[SUR_ACCT_FIELD_W:0];

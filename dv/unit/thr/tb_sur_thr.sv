@@ -15,7 +15,7 @@ module tb_sur_thr;
 
   localparam int ACCOUNTS    = `THR_ACCOUNTS;
   localparam int SYMBOLS     = 1 << SUR_SYM_W;
-  localparam int READ_STAGE  = SUR_P_RD_LATE;
+  localparam int READ_STAGE  = SUR_P_FORWARD - 1 - SUR_TBL_RD_LAT;
   localparam int LAST_STAGE  = SUR_P_COMMIT;
   localparam int MAX_CYCLES  = 3_000_000;
   localparam int MAX_ERRORS  = 20;
