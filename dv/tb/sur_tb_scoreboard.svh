@@ -220,6 +220,18 @@ class sur_scoreboard;
     return ready_at(egress, cycle) && !(egress && gate_cycles.exists(cycle));
   endfunction
 
+  // A gate cancel that took the output register in a free cycle stays on the port until the sink
+  // takes it, so the next verdict can only start after the last egress transfer of either kind.
+  function longint last_transfer_before(bit egress, longint cycle);
+    longint last;
+    longint gate;
+    last = egress ? last_egr_cycle : last_rej_cycle;
+    gate = cycle;
+    if (egress && gate_cycles.prev(gate) && gate > last)
+      last = gate;
+    return last;
+  endfunction
+
   // inputs from the monitor and the agents
 
   function void packet_in(sur_packet packet);
@@ -504,7 +516,7 @@ class sur_scoreboard;
   function bit stream_passed(bit egress, sur_packet packet);
     longint start;
     longint last;
-    last  = egress ? last_egr_cycle : last_rej_cycle;
+    last  = last_transfer_before(egress, now + 1);
     start = packet.last_cycle + SUR_VERDICT_CYCLE;
     if (last + 1 > start)
       start = last + 1;
@@ -753,7 +765,7 @@ class sur_scoreboard;
       return;
     end
     earliest = packet.last_cycle + SUR_VERDICT_CYCLE;
-    expected = (egress ? last_egr_cycle : last_rej_cycle) + 1;
+    expected = last_transfer_before(egress, cycle) + 1;
     if (expected < earliest)
       expected = earliest;
     while (expected < cycle && !verdict_slot(egress, expected))
