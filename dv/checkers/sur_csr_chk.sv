@@ -45,7 +45,10 @@ module sur_csr_chk (
   // ---------------------------------------------------------------------------
   // Reset
 
-  a_quiet_in_reset: assert property (disable iff (1'b0) !rst_n |->
+  // Sampled at the falling edge. A reset that is low from time zero gives the
+  // simulator no negedge, so the registers hold their start values until the
+  // first rising edge runs the reset branch, where silicon clears them at once.
+  a_quiet_in_reset: assert property (@(negedge clk) disable iff (1'b0) !rst_n |->
     !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid
     && !irq && !csr_ctl_req && !csr_ntc_valid && !csr_seq_we)
     else $error("%m: an output is active in reset");

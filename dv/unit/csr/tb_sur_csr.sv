@@ -25,7 +25,12 @@ module tb_sur_csr;
   // DUT
 
   logic clk = 1'b0;
-  logic rst_n = 1'b1;
+
+  // With +reset_at_start the reset is low from time zero, as the output of the
+  // reset synchronizer can be under a random start. The simulator then sees no
+  // falling edge of the reset, and the registers keep their drawn values until
+  // the first clock edge.
+  logic rst_n = !$test$plusargs("reset_at_start");
 
   always #5 clk = ~clk;
 
