@@ -34,3 +34,5 @@
 `define SUR_MEM_BITS_WASH               tb_top.u_dut.u_wsh.u_tags.gen_way[0].u_tbl.WORD_W
 `define SUR_MEM_INJECT_WASH_LOC(a, x, y) tb_top.u_dut.u_wsh.u_loc.u_tbl.inject(a, x, y)
 `define SUR_MEM_BITS_WASH_LOC           tb_top.u_dut.u_wsh.u_loc.u_tbl.WORD_W
+`define SUR_MEM_INJECT_BUCKET(a, x, y)  tb_top.u_dut.u_thr.u_table.inject(a, x, y)
+`define SUR_MEM_BITS_BUCKET             tb_top.u_dut.u_thr.u_table.WORD_W

@@ -1736,6 +1736,30 @@ class sur_test_ecc extends sur_test;
       env.clear_lock(b);
       expect_order(env.order(5, b, 202, 1'b0, 100, 99_000_000), SUR_RSN_NONE, "wash word restored, lock cleared");
     end
+
+    // the account bucket: no table command reads it, so orders of account B find the errors. An
+    // order that takes a token writes the word with fresh check bits, so we flip a bit back only
+    // while the model still holds it.
+    env.mem_bits(SUR_TID_BUCKET, bits);
+    if (bits == 0) begin
+      error("sur_mem_paths.svh names no RAM instance of the bucket table");
+    end else begin
+      for (int bit_index = 0; bit_index < bits; bit_index += (bits + 7) / 8) begin
+        flip(SUR_TID_BUCKET, 16'(b), bit_index, -1, ok);
+        expect_order(env.order(6, b, 200, 1'b0, 100, 100_000_000), SUR_RSN_NONE, "order over a bucket single-bit error");
+        env.wait_quiet();
+        if (env.model.fault_at(SUR_TID_BUCKET, 16'(b)) != 0)
+          flip(SUR_TID_BUCKET, 16'(b), bit_index, -1, ok);
+      end
+      flip(SUR_TID_BUCKET, 16'(b), 2, 3, ok);
+      expect_order(env.order(6, b, 200, 1'b0, 100, 100_000_000), SUR_RSN_ECC, "double-bit error in the bucket");
+      expect_order(env.order(6, b, 200, 1'b0, 100, 100_000_000), SUR_RSN_ECC, "the bucket error stays");
+      env.wait_quiet();
+      if (env.model.fault_at(SUR_TID_BUCKET, 16'(b)) != 0)
+        flip(SUR_TID_BUCKET, 16'(b), 2, 3, ok);
+      env.clear_lock(b);
+      expect_order(env.order(6, b, 200, 1'b0, 100, 100_000_000), SUR_RSN_NONE, "bucket restored, lock cleared");
+    end
     env.check_registers();
   endtask
 endclass

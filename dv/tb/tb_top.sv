@@ -201,6 +201,14 @@ module tb_top #(
             `SUR_MEM_INJECT_WASH_LOC(req.address, req.bit_a, req.bit_b);
           end
         end
+`ifdef SUR_MEM_INJECT_BUCKET
+        SUR_TID_BUCKET: begin
+          req.bits = `SUR_MEM_BITS_BUCKET;
+          if (!req.query) begin
+            `SUR_MEM_INJECT_BUCKET(req.address, req.bit_a, req.bit_b);
+          end
+        end
+`endif
         default: req.ok = 1'b0;
       endcase
 `endif
