@@ -413,6 +413,7 @@ module tb_sur_frame;
   int unsigned ctl_launched;
   int unsigned ctl_longest_wait;
   int unsigned ctl_starved;
+  int unsigned wash_reads;
   int unsigned ctl_stalled;
   bit          ctl_acked;
   int unsigned notices_sent;
@@ -429,6 +430,11 @@ module tb_sur_frame;
         end else begin
           csr_ctl_kind  <= 5'($urandom_range(SUR_OP_CTL_LOCK_CLEAR, SUR_OP_CTL_ORDER_READ));
           csr_ctl_table <= 4'($urandom_range(SUR_TID_LOCK, SUR_TID_ORDER));
+          // one slot command in six is a WASH read
+          if ($urandom_range(0, 5) == 0) begin
+            csr_ctl_kind  <= SUR_OP_CTL_WASH_READ;
+            csr_ctl_table <= SUR_TID_WASH;
+          end
         end
         csr_ctl_write <= 1'($urandom_range(0, 1));
         csr_ctl_addr  <= 16'($urandom);
@@ -592,7 +598,7 @@ module tb_sur_frame;
       is_order = op_valid_p0 && (op_kind_p0 inside {SUR_OP_NEW, SUR_OP_CANCEL, SUR_OP_REPLACE, SUR_OP_BAD});
       is_event = op_valid_p0 && (op_kind_p0 inside {[SUR_OP_EV_ACK:SUR_OP_EV_BAD]});
       if (op_valid_p0 && !is_order && !is_event &&
-          !(op_kind_p0 inside {[SUR_OP_CTL_LOCK_CLEAR:SUR_OP_CTL_ORDER_READ]}))
+          !(op_kind_p0 inside {[SUR_OP_CTL_LOCK_CLEAR:SUR_OP_CTL_WASH_READ]}))
         fail($sformatf("unexpected kind %0d on the launch bus", op_kind_p0));
 
       // events, oldest first, each with the stamp of what launched before it
@@ -712,7 +718,9 @@ module tb_sur_frame;
       end
       plan.mark   = entry && plan.cancel && (plan.fails & ~(UNITS'(1) << UNIT_WSH)) == 0;
       plan.commit = ((clean || (is_event && op_kind_p0 != SUR_OP_EV_BAD)) && plan.fails == 0) ||
-                    (op_valid_p0 && op_kind_p0 inside {[SUR_OP_CTL_LOCK_CLEAR:SUR_OP_CTL_ORDER_READ]});
+                    (op_valid_p0 && op_kind_p0 inside {[SUR_OP_CTL_LOCK_CLEAR:SUR_OP_CTL_WASH_READ]});
+      if (op_valid_p0 && op_kind_p0 == SUR_OP_CTL_WASH_READ)
+        wash_reads++;
       plan.reason = !is_order ? 8'd0 : (op_reason_p0 != 0) ? op_reason_p0 : plan.commit ? 8'd0 : lowest(plan);
       plan.token      = $urandom;
       plan.orig_token = $urandom;
@@ -1063,6 +1071,8 @@ module tb_sur_frame;
     notice_percent = 20;
     to_generate    = packets / 8;
     drain("control and notices");
+    if (wash_reads == 0)
+      fail("no WASH read was launched");
 
     // stalls on both outputs and at the tables
     strict            = 0;
