@@ -964,9 +964,6 @@ the forwarded order does not cross.
 Throttles and kill switches
 ===========================
 
-The token buckets and the repeated-order window are not built yet; this section
-specifies them.
-
 Token buckets
 -------------
 
@@ -980,7 +977,8 @@ At the end of the init sweep *R* is 0, and then and at every write of
 that cycle. In every cycle in which ``THR_INTERVAL`` is not 0 and
 ``(time_ns - N) mod 2^64`` is below 2^63, *R* grows by one (wrapping) and *N* by
 ``THR_INTERVAL``. At most one refill happens per cycle, so with an interval above
-4 ns and a clock that follows real time *R* counts whole intervals exactly.
+4 ns and a clock that follows real time *R* counts whole intervals exactly. The
+cycle in which *N* is set, at the end of the sweep or by a write, does not refill.
 ``THR_INTERVAL`` = 0 stops the refill.
 
 Each bucket stores a deficit *D* and a refill mark *S*, both zero after reset, so
@@ -1164,9 +1162,12 @@ Order ingress
 ``tready`` may drop between the two beats of a packet, and c0 is still the cycle
 in which the last beat is accepted. With both outputs ready and no event or
 table-command traffic, ``s_ord_tready`` never drops in a stream of back-to-back
-two-beat packets, whatever the accounts, symbols and keys. With events in every
-other slot, a run of 100,000 orders is taken without a stall while egress is
-ready.
+two-beat packets, whatever the accounts, symbols and keys, as long as the orders
+send no gate cancels. With events in every other slot, a run of 100,000 orders is
+taken without a stall while egress is ready. Gate cancels leave only in egress
+cycles that verdicts leave free, one per cycle, so a stream in which most orders
+send cancels is held by the gate-cancel credit (see `Output credits`_). As an
+example, orders that each send 16 cancels are admitted about one every 16 cycles.
 
 Output credits
 --------------
