@@ -499,8 +499,64 @@ class sur_axil_agent;
     wait_cmd(cmd);
   endtask
 
+  // Table writes of one table with the next record and address written while the command before
+  // is still busy. The gate holds those writes until that command has launched, and a command
+  // works on what it captured at its TBL_CMD write, so only TBL_CMD waits for BUSY to clear.
+  task table_write_burst(bit [3:0] table_id, bit [15:0] addrs[$], bit [511:0] records[$], int words);
+    sur_cmd   cmd;
+    sur_cmd   previous;
+    sur_regwr wr;
+    lock.get();
+    foreach (addrs[i]) begin
+      cmd          = new();
+      cmd.table_id = table_id;
+      cmd.write    = 1'b1;
+      cmd.addr     = addrs[i];
+      cmd.data     = records[i];
+      cmd.words    = 0;
+      for (int w = 0; w < words; w++) begin
+        wr = new();
+        write_raw(SUR_REG_TBL_DATA + 16'(4 * w), records[i][32 * w +: 32], 4'hF, wr);
+        if (wr.resp != 2'b00)
+          sb.error($sformatf("TBL_DATA[%0d] write answered %0d", w, wr.resp));
+      end
+      wr = new();
+      write_raw(SUR_REG_TBL_ADDR, {16'd0, addrs[i]}, 4'hF, wr);
+      model.reg_write(SUR_REG_TBL_ADDR, {16'd0, addrs[i]}, 4'hF);
+
+      if (previous != null) begin
+        poll_cmd(previous);
+        previous.done = 1'b1;
+        sb.cmd_finished(previous);
+      end
+
+      sb.cmd_issued(cmd);
+      wr = new();
+      write_raw(SUR_REG_TBL_CMD, {23'd0, 1'b1, 4'd0, table_id}, 4'hF, wr);
+      model.tbl_cmd_write({23'd0, 1'b1, 4'd0, table_id});
+      cmd.aw_cycle = wr.aw_cycle;
+      cmd.w_cycle  = wr.w_cycle;
+      if (wr.resp != 2'b00)
+        sb.error($sformatf("TBL_CMD write answered %0d", wr.resp));
+      previous = cmd;
+    end
+    if (previous != null) begin
+      poll_cmd(previous);
+      previous.done = 1'b1;
+      sb.cmd_finished(previous);
+    end
+    lock.put();
+  endtask
+
   // Polls BUSY with the agent locked, reads the record back and hands the command to the scoreboard
   task wait_cmd(sur_cmd cmd);
+    poll_cmd(cmd);
+    lock.put();
+    cmd.done = 1'b1;
+    sb.cmd_finished(cmd);
+  endtask
+
+  task poll_cmd(sur_cmd cmd);
     bit [31:0] status;
     bit [31:0] word;
     bit [1:0]  resp;
@@ -543,9 +599,6 @@ class sur_axil_agent;
       end
       cmd.read_seen = 1'b1;
     end
-    lock.put();
-    cmd.done = 1'b1;
-    sb.cmd_finished(cmd);
   endtask
 
   // A second TBL_CMD write while the first command is busy answers SLVERR and is ignored.

@@ -525,6 +525,8 @@ class sur_test_wash_s5 extends sur_wash_test;
     sur_cmd        cmd;
     longint        started;
     bit            used[bit [67:0]];
+    bit [15:0]     addrs[$];
+    bit [511:0]    records[$];
 
     env.reset();
     env.wait_init();
@@ -533,6 +535,8 @@ class sur_test_wash_s5 extends sur_wash_test;
     limit = new();
     limit.id = 1;
     env.put_limit(limit);
+    // one account per group, loaded back to back
+    env.axil.poll_gap = 0;
     for (int g = 0; g < groups; g++) begin
       sur_account_info info = new();
       info.id    = g;
@@ -540,8 +544,12 @@ class sur_test_wash_s5 extends sur_wash_test;
       info.limit = 1;
       info.valid = 1'b1;
       info.kill  = 1'b0;
-      env.put_account(info);
+      env.accounts[g] = info;
+      addrs.push_back(16'(g));
+      records.push_back(info.record());
     end
+    env.axil.table_write_burst(SUR_TID_ACCOUNT, addrs, records, 1);
+    env.axil.poll_gap = 2;
     foreach (symbols[s])
       env.simple_symbol(symbols[s], 0, 0, 100_000_000, 1000);
     env.wait_quiet();
