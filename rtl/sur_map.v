@@ -27,8 +27,8 @@ module sur_map #(
   wsh_dbe_p10,
   thr_dbe_p10,
   vdt_commit_p11,
-  map_group_p3,
-  map_group_known_p3,
+  map_group_p2,
+  map_group_known_p2,
   map_account_kill_p3,
   map_group_p5,
   map_policy_p5,
@@ -65,8 +65,8 @@ module sur_map #(
   input wsh_dbe_p10;
   input thr_dbe_p10;
   input vdt_commit_p11;
-  output [SUR_GROUP_W-1:0] map_group_p3;
-  output map_group_known_p3;
+  output [SUR_GROUP_W-1:0] map_group_p2;
+  output map_group_known_p2;
   output map_account_kill_p3;
   output [SUR_GROUP_W-1:0] map_group_p5;
   output [SUR_POLICY_W-1:0] map_policy_p5;
@@ -170,7 +170,6 @@ module sur_map #(
   reg [SUR_GROUP_W-1:0] group_index_at[3:4];
 
   // check flags
-  reg group_known_p3;
   reg [9:3] ecc_at;
   reg [9:3] unknown_at;
   reg kill_account_p3;
@@ -405,12 +404,10 @@ module sur_map #(
   // check flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_known_p3  <= 1'b0;
       ecc_at          <= 7'd0;
       unknown_at      <= 7'd0;
       kill_account_p3 <= 1'b0;
     end else begin
-      group_known_p3  <= order_at[2] & account_clean_p2;
       ecc_at[3]       <= order_at[2] & account_double_p2;
       unknown_at[3]   <= order_at[2] & ~(key_known_at[2] & account_valid_p2);
       kill_account_p3 <= new_or_replace_at[2] & account_record_p2[SUR_ACC_KILL];
@@ -423,8 +420,8 @@ module sur_map #(
   end
 
   // account fields for the wash and throttle units
-  assign map_group_p3        = group_index_at[3];
-  assign map_group_known_p3  = group_known_p3;
+  assign map_group_p2        = account_record_p2[SUR_ACC_GROUP+:SUR_GROUP_W];
+  assign map_group_known_p2  = order_at[2] & account_clean_p2;
   assign map_account_kill_p3 = kill_account_p3;
 
   // records for the exposure and wash units at P5

@@ -10,7 +10,7 @@ module sur_map_chk (
   input        map_fail_p10,
   input [7:0]  map_reason_p10,
   input        map_dbe_p10,
-  input        map_group_known_p3,
+  input        map_group_known_p2,
   input        map_account_kill_p3,
   input        map_init_done,
   input        map_ctl_done,
@@ -73,7 +73,7 @@ module sur_map_chk (
   a_report_room:       assert property (report_count_next <= REPORT_DEPTH);
   a_outputs_known:     assert property (!$isunknown({map_fail_p10, map_reason_p10, map_dbe_p10,
                                                      map_ctl_done, map_ecc_valid, map_init_done,
-                                                     map_group_known_p3, map_account_kill_p3}));
+                                                     map_group_known_p2, map_account_kill_p3}));
 
 endmodule
 
@@ -88,7 +88,7 @@ bind sur_map sur_map_chk u_chk (
   .map_fail_p10       (map_fail_p10),
   .map_reason_p10     (map_reason_p10),
   .map_dbe_p10        (map_dbe_p10),
-  .map_group_known_p3 (map_group_known_p3),
+  .map_group_known_p2 (map_group_known_p2),
   .map_account_kill_p3(map_account_kill_p3),
   .map_init_done      (map_init_done),
   .map_ctl_done       (map_ctl_done),

@@ -33,8 +33,8 @@ module tb_sur_map;
   logic                        wsh_dbe_p10 = 1'b0;
   logic                        thr_dbe_p10 = 1'b0;
   logic                        vdt_commit_p11 = 1'b0;
-  wire  [SUR_GROUP_W-1:0]      map_group_p3;
-  wire                         map_group_known_p3;
+  wire  [SUR_GROUP_W-1:0]      map_group_p2;
+  wire                         map_group_known_p2;
   wire                         map_account_kill_p3;
   wire  [SUR_GROUP_W-1:0]      map_group_p5;
   wire  [SUR_POLICY_W-1:0]     map_policy_p5;
@@ -73,8 +73,8 @@ module tb_sur_map;
     .wsh_dbe_p10(wsh_dbe_p10),
     .thr_dbe_p10(thr_dbe_p10),
     .vdt_commit_p11(vdt_commit_p11),
-    .map_group_p3(map_group_p3),
-    .map_group_known_p3(map_group_known_p3),
+    .map_group_p2(map_group_p2),
+    .map_group_known_p2(map_group_known_p2),
     .map_account_kill_p3(map_account_kill_p3),
     .map_group_p5(map_group_p5),
     .map_policy_p5(map_policy_p5),
@@ -123,7 +123,7 @@ module tb_sur_map;
     bit                        dbe;
     bit                        other_dbe;
     bit                        commit;
-    bit                        account_clean;  // P3: in range, record read without a double
+    bit                        account_clean;  // P2: in range, record read without a double
     logic [SUR_GROUP_W-1:0]    account_group;
     bit                        kill_known;
     bit                        kill;
@@ -347,6 +347,7 @@ module tb_sur_map;
   endfunction
 
   function automatic void check_outputs();
+    expect_t at2 = pending[slot(cycle - 2)];
     expect_t at3 = pending[slot(cycle - 3)];
     expect_t at5 = pending[slot(cycle - 5)];
     expect_t at10 = pending[slot(cycle - 10)];
@@ -360,11 +361,14 @@ module tb_sur_map;
     if (at10.used && at10.order)
       reason_seen[at10.reason]++;
 
+    if (at2.used && at2.order) begin
+      if (map_group_known_p2 !== at2.account_clean)
+        fail($sformatf("group known at P2 %b, want %b", map_group_known_p2, at2.account_clean));
+      if (at2.account_clean && map_group_p2 !== at2.account_group)
+        fail($sformatf("group at P2 %0d, want %0d", map_group_p2, at2.account_group));
+    end
+
     if (at3.used && at3.order) begin
-      if (map_group_known_p3 !== at3.account_clean)
-        fail($sformatf("group known at P3 %b, want %b", map_group_known_p3, at3.account_clean));
-      if (at3.account_clean && map_group_p3 !== at3.account_group)
-        fail($sformatf("group at P3 %0d, want %0d", map_group_p3, at3.account_group));
       if (at3.kill_known && map_account_kill_p3 !== at3.kill)
         fail($sformatf("account kill at P3 %b, want %b", map_account_kill_p3, at3.kill));
     end
