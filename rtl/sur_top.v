@@ -139,8 +139,8 @@ module sur_top #(
   wire [127:0] evt_ntc_data;
 
   // unit results
-  wire [SUR_GROUP_W-1:0] map_group_p3;
-  wire map_group_known_p3;
+  wire [SUR_GROUP_W-1:0] map_group_p2;
+  wire map_group_known_p2;
   wire map_account_kill_p3;
   wire [SUR_GROUP_W-1:0] map_group_p5;
   wire [SUR_POLICY_W-1:0] map_policy_p5;
@@ -348,8 +348,8 @@ module sur_top #(
       .wsh_dbe_p10        (wsh_dbe_p10),
       .thr_dbe_p10        (thr_dbe_p10),
       .vdt_commit_p11     (vdt_commit_p11),
-      .map_group_p3       (map_group_p3),
-      .map_group_known_p3 (map_group_known_p3),
+      .map_group_p2       (map_group_p2),
+      .map_group_known_p2 (map_group_known_p2),
       .map_account_kill_p3(map_account_kill_p3),
       .map_group_p5       (map_group_p5),
       .map_policy_p5      (map_policy_p5),
@@ -472,8 +472,8 @@ module sur_top #(
       .op_desc_p0          (op_desc_p0),
       .ctl_addr_p0         (ctl_addr_p0),
       .ctl_data_p0         (ctl_data_p0),
-      .map_group_p3        (map_group_p3),
-      .map_group_known_p3  (map_group_known_p3),
+      .map_group_p2        (map_group_p2),
+      .map_group_known_p2  (map_group_known_p2),
       .map_policy_p5       (map_policy_p5),
       .wot_token_p11       (wot_token_p11),
       .wot_close_p10       (1'b0),

@@ -2,7 +2,7 @@
 //
 // Every group and symbol pair with live orders has an entry in a two-choice
 // hashed store: the tags (entry valid and key) of both candidate sets are read
-// at P3, and the entry's payload word of 16 buy and 16 sell slots at P6. Events
+// at P2, and the entry's payload word of 16 buy and 16 sell slots at P5. Events
 // find the payload word through a WASH_LOC word per handle, read at P0. Each
 // stage merges the writes issued at P11 into its view, so the checks at P9 see
 // every earlier operation, and a second set of results with the event at P10
@@ -20,8 +20,8 @@ module sur_wsh #(
   op_desc_p0,
   ctl_addr_p0,
   ctl_data_p0,
-  map_group_p3,
-  map_group_known_p3,
+  map_group_p2,
+  map_group_known_p2,
   map_policy_p5,
   wot_token_p11,
   wot_close_p10,
@@ -58,8 +58,8 @@ module sur_wsh #(
   input [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
   input [SUR_CTL_DATA_W-1:0] ctl_data_p0;
   /* verilator lint_on UNUSEDSIGNAL */
-  input [SUR_GROUP_W-1:0] map_group_p3;
-  input map_group_known_p3;
+  input [SUR_GROUP_W-1:0] map_group_p2;
+  input map_group_known_p2;
   input [SUR_POLICY_W-1:0] map_policy_p5;
   input [SUR_TOKEN_W-1:0] wot_token_p11;
   input wot_close_p10;
@@ -228,11 +228,11 @@ module sur_wsh #(
   wire [         ST_LAST*FOC_W-1:0] nxt_focus;
   wire [               ST_LAST-1:0] nxt_fvalid;
 
-  // P3 key and tag reads
-  wire [                 KEY_W-1:0] p3_key;
-  wire [                 SET_W-1:0] p3_hash0;
-  wire [                 SET_W-1:0] p3_hash1;
-  wire                              p3_known;
+  // P2 key and tag reads
+  wire [                 KEY_W-1:0] p2_key;
+  wire [                 SET_W-1:0] p2_hash0;
+  wire [                 SET_W-1:0] p2_hash1;
+  wire                              p2_known;
   wire                              tag_rd_en;
   wire [                 SET_W-1:0] tag_rd_set0;
   wire [                 SET_W-1:0] tag_rd_set1;
@@ -252,9 +252,13 @@ module sur_wsh #(
   wire                              loc_stall;
   wire                              loc_init_done;
 
-  // payload reads at P6, data at P8
+  // payload reads at P5, data at P8
+  wire [                 FOC_W-1:0] p5_focus;
+  wire                              p5_read;
+  reg                               pr6_valid;
   reg                               pr7_valid;
   reg                               pr8_valid;
+  reg  [                 FOC_W-1:0] pr6_focus;
   reg  [                 FOC_W-1:0] pr7_focus;
   reg  [                 FOC_W-1:0] pr8_focus;
   wire [                       1:0] pay_rd_en;
@@ -266,7 +270,7 @@ module sur_wsh #(
   wire [                       3:0] pay_stall;
   wire [                       3:0] pay_init_done;
 
-  // payload views, P9 to P11, and the two writes before the current one
+  // payload views, P9 to P11, and the three writes before the current one
   reg  [                WORD_W-1:0] pw9;
   reg  [                WORD_W-1:0] pw10;
   reg  [                WORD_W-1:0] pw11;
@@ -274,10 +278,13 @@ module sur_wsh #(
   reg  [                       2:0] pw_dbe;
   reg                               hist0_valid;
   reg                               hist1_valid;
+  reg                               hist2_valid;
   reg  [                 FOC_W-1:0] hist0_focus;
   reg  [                 FOC_W-1:0] hist1_focus;
+  reg  [                 FOC_W-1:0] hist2_focus;
   reg  [                WORD_W-1:0] hist0_word;
   reg  [                WORD_W-1:0] hist1_word;
+  reg  [                WORD_W-1:0] hist2_word;
   wire [                WORD_W-1:0] view8;
   wire [                WORD_W-1:0] view9;
   wire [                WORD_W-1:0] view10;
@@ -380,24 +387,24 @@ module sur_wsh #(
   );
 
   // ---------------------------------------------------------------------
-  // tags at P3: both candidate sets of the key, or the set of a WASH read
+  // tags at P2: both candidate sets of the key, or the set of a WASH read
   // ---------------------------------------------------------------------
 
-  assign p3_key   = {map_group_p3, cur_op[ST_TAG_READ*OP_W+OP_SYMBOL+:SUR_SYM_W]};
-  assign p3_known = cur_op[ST_TAG_READ*OP_W+OP_ORDER] & cur_op[ST_TAG_READ*OP_W+OP_SYM_OK] & map_group_known_p3;
+  assign p2_key   = {map_group_p2, cur_op[ST_TAG_READ*OP_W+OP_SYMBOL+:SUR_SYM_W]};
+  assign p2_known = cur_op[ST_TAG_READ*OP_W+OP_ORDER] & cur_op[ST_TAG_READ*OP_W+OP_SYM_OK] & map_group_known_p2;
 
   sur_wot_hash #(
       .KEY_W(KEY_W),
       .SET_W(SET_W)
   ) u_hash (
-      .key (p3_key),
-      .set0(p3_hash0),
-      .set1(p3_hash1)
+      .key (p2_key),
+      .set0(p2_hash0),
+      .set1(p2_hash1)
   );
 
-  assign tag_rd_en   = p3_known | (cur_op[ST_TAG_READ*OP_W+OP_READ] & ~cur_op[ST_TAG_READ*OP_W+OP_BAD]);
-  assign tag_rd_set0 = cur_op[ST_TAG_READ*OP_W+OP_READ] ? cur_op[ST_TAG_READ*OP_W+OP_SET0+:SET_W] : p3_hash0;
-  assign tag_rd_set1 = cur_op[ST_TAG_READ*OP_W+OP_READ] ? cur_op[ST_TAG_READ*OP_W+OP_SET1+:SET_W] : p3_hash1;
+  assign tag_rd_en   = p2_known | (cur_op[ST_TAG_READ*OP_W+OP_READ] & ~cur_op[ST_TAG_READ*OP_W+OP_BAD]);
+  assign tag_rd_set0 = cur_op[ST_TAG_READ*OP_W+OP_READ] ? cur_op[ST_TAG_READ*OP_W+OP_SET0+:SET_W] : p2_hash0;
+  assign tag_rd_set1 = cur_op[ST_TAG_READ*OP_W+OP_READ] ? cur_op[ST_TAG_READ*OP_W+OP_SET1+:SET_W] : p2_hash1;
 
   sur_wsh_tags #(
       .WASH_SETS(WASH_SETS),
@@ -436,9 +443,9 @@ module sur_wsh #(
     for (k = 0; k < ST_LAST; k = k + 1) begin : gen_stage
       wire [OP_W-1:0] op = cur_op[k*OP_W+:OP_W];
       wire is_read = op[OP_READ] & ~op[OP_BAD];
-      wire known = (k == ST_TAG_READ) ? p3_known : op[OP_KNOWN];
+      wire known = (k == ST_TAG_READ) ? p2_known : op[OP_KNOWN];
       wire tag_tracked = (k >= ST_TAG_READ) & ((op[OP_ORDER] & known) | is_read);
-      wire [KEY_W-1:0] key = (k == ST_TAG_READ) ? p3_key : op[OP_SYMBOL+:KEY_W];
+      wire [KEY_W-1:0] key = (k == ST_TAG_READ) ? p2_key : op[OP_SYMBOL+:KEY_W];
       wire [SET_W-1:0] set0 = (k == ST_TAG_READ) ? tag_rd_set0 : op[OP_SET0+:SET_W];
       wire [SET_W-1:0] set1 = (k == ST_TAG_READ) ? tag_rd_set1 : op[OP_SET1+:SET_W];
       wire tag_data = (k == ST_TAG_DATA);
@@ -514,7 +521,7 @@ module sur_wsh #(
       assign next_op[OP_KNOWN-1:0] = op[OP_KNOWN-1:0];
       assign next_op[OP_KNOWN] = known;
       assign next_op[OP_GROUP-1:OP_KNOWN+1] = op[OP_GROUP-1:OP_KNOWN+1];
-      assign next_op[OP_GROUP+:SUR_GROUP_W] = (k == ST_TAG_READ) ? map_group_p3 : op[OP_GROUP+:SUR_GROUP_W];
+      assign next_op[OP_GROUP+:SUR_GROUP_W] = (k == ST_TAG_READ) ? map_group_p2 : op[OP_GROUP+:SUR_GROUP_W];
       assign next_op[OP_POLICY+:SUR_POLICY_W] = (k == ST_POLICY) ? map_policy_p5 : op[OP_POLICY+:SUR_POLICY_W];
       assign next_op[OP_SET0+:SET_W] = set0;
       assign next_op[OP_SET1+:SET_W] = set1;
@@ -556,14 +563,17 @@ module sur_wsh #(
   end
 
   // ---------------------------------------------------------------------
-  // payload word at P6, from the place registered at P5
+  // payload word at P5, at the place found in the same cycle
   // ---------------------------------------------------------------------
 
-  wire [FOC_W-1:0] p6_focus = cur_focus[ST_PAY_READ*FOC_W+:FOC_W];
-  wire p6_read = cur_fvalid[ST_PAY_READ];
+  // The place comes straight from the key compare and the tag forwarding of
+  // P5, not from a register, so that the data still arrives at P8. The table
+  // registers the address after its buffer lookup.
+  assign p5_focus     = nxt_focus[ST_PAY_READ*FOC_W+:FOC_W];
+  assign p5_read      = nxt_fvalid[ST_PAY_READ];
 
-  assign pay_rd_en[0] = p6_read & ~p6_focus[FOC_SUB];
-  assign pay_rd_en[1] = p6_read & p6_focus[FOC_SUB];
+  assign pay_rd_en[0] = p5_read & ~p5_focus[FOC_SUB];
+  assign pay_rd_en[1] = p5_read & p5_focus[FOC_SUB];
 
   // Each sub-table keeps its buy and sell halves in two tables, which keeps
   // the write buffer's word within what the lint and the RAM tiling expect.
@@ -600,7 +610,7 @@ module sur_wsh #(
           .clk              (clk),
           .rst_n            (rst_n),
           .rd_en            (pay_rd_en[SUB]),
-          .rd_addr          (p6_focus[FOC_WAY+:PAY_AW]),
+          .rd_addr          (p5_focus[FOC_WAY+:PAY_AW]),
           .rd_valid         (unused_rd_valid),
           .rd_data          (pay_rd_data[SUB*WORD_W+HALF*HALF_W+:HALF_W]),
           .rd_single        (rd_single_half),
@@ -636,14 +646,18 @@ module sur_wsh #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pr6_valid <= 1'b0;
       pr7_valid <= 1'b0;
       pr8_valid <= 1'b0;
+      pr6_focus <= {FOC_W{1'b0}};
       pr7_focus <= {FOC_W{1'b0}};
       pr8_focus <= {FOC_W{1'b0}};
     end else begin
-      pr7_valid <= p6_read;
+      pr6_valid <= p5_read;
+      pr7_valid <= pr6_valid;
       pr8_valid <= pr7_valid;
-      pr7_focus <= p6_focus;
+      pr6_focus <= p5_focus;
+      pr7_focus <= pr6_focus;
       pr8_focus <= pr7_focus;
     end
   end
@@ -668,6 +682,9 @@ module sur_wsh #(
       .hist1_valid(hist1_valid),
       .hist1_focus(hist1_focus),
       .hist1_word (hist1_word),
+      .hist2_valid(hist2_valid),
+      .hist2_focus(hist2_focus),
+      .hist2_word (hist2_word),
       .bus_valid  (bus_pay_we),
       .bus_focus  (bus_focus),
       .bus_word   (bus_pay_word),
@@ -690,6 +707,7 @@ module sur_wsh #(
     pw11       <= view10;
     hist0_word <= bus_pay_word;
     hist1_word <= hist0_word;
+    hist2_word <= hist1_word;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -698,15 +716,19 @@ module sur_wsh #(
       pw_dbe      <= 3'b000;
       hist0_valid <= 1'b0;
       hist1_valid <= 1'b0;
+      hist2_valid <= 1'b0;
       hist0_focus <= {FOC_W{1'b0}};
       hist1_focus <= {FOC_W{1'b0}};
+      hist2_focus <= {FOC_W{1'b0}};
     end else begin
       pw_sbe      <= view_sbe;
       pw_dbe      <= view_dbe;
       hist0_valid <= bus_pay_we;
       hist1_valid <= hist0_valid;
+      hist2_valid <= hist1_valid;
       hist0_focus <= bus_focus;
       hist1_focus <= hist0_focus;
+      hist2_focus <= hist1_focus;
     end
   end
 

@@ -1,8 +1,8 @@
 // Payload views of the wash matcher at P8, P9 and P10
 //
 // A stage's view is the payload word of the entry its operation works on. At
-// P8 the read that left at P6 is replaced by the newest of the writes issued
-// since (two in history and the one of this cycle) that hit the same place,
+// P8 the read that left at P5 is replaced by the newest of the writes issued
+// since (three in history and the one of this cycle) that hit the same place,
 // and at P9 and P10 the registered view by the write of the cycle. Writes are
 // whole words, so a hit also clears the error flags. A stage with no entry
 // sees an empty word.
@@ -18,6 +18,9 @@ module sur_wsh_view (
   hist1_valid,
   hist1_focus,
   hist1_word,
+  hist2_valid,
+  hist2_focus,
+  hist2_word,
   bus_valid,
   bus_focus,
   bus_word,
@@ -48,6 +51,9 @@ module sur_wsh_view (
   input hist1_valid;
   input [FOC_W-1:0] hist1_focus;
   input [WORD_W-1:0] hist1_word;
+  input hist2_valid;
+  input [FOC_W-1:0] hist2_focus;
+  input [WORD_W-1:0] hist2_word;
   input bus_valid;
   input [FOC_W-1:0] bus_focus;
   input [WORD_W-1:0] bus_word;
@@ -69,15 +75,17 @@ module sur_wsh_view (
 
   // P8
   wire use_read8 = read_valid & (read_focus == focus8);
+  wire hit2_8 = hist2_valid & (hist2_focus == focus8);
   wire hit1_8 = hist1_valid & (hist1_focus == focus8);
   wire hit0_8 = hist0_valid & (hist0_focus == focus8);
   wire bus8 = bus_valid & (bus_focus == focus8);
-  wire any8 = bus8 | hit0_8 | hit1_8;
+  wire any8 = bus8 | hit0_8 | hit1_8 | hit2_8;
 
   assign out_word8 = ~fvalid[0] ? {WORD_W{1'b0}}
                    : bus8 ? bus_word
                    : hit0_8 ? hist0_word
                    : hit1_8 ? hist1_word
+                   : hit2_8 ? hist2_word
                    : use_read8 ? read_word : {WORD_W{1'b0}};
   assign out_sbe[0] = fvalid[0] & ~any8 & use_read8 & read_single;
   assign out_dbe[0] = fvalid[0] & ~any8 & use_read8 & read_double;

@@ -40,8 +40,8 @@ module tb_sur_wsh;
   reg  [SUR_DESC_KEEP_W-1:0]   op_desc_p0;
   reg  [SUR_CTL_ADDR_W-1:0]    ctl_addr_p0;
   reg  [SUR_CTL_DATA_W-1:0]    ctl_data_p0;
-  reg  [SUR_GROUP_W-1:0]       map_group_p3;
-  reg                          map_group_known_p3;
+  reg  [SUR_GROUP_W-1:0]       map_group_p2;
+  reg                          map_group_known_p2;
   reg  [SUR_POLICY_W-1:0]      map_policy_p5;
   reg  [SUR_TOKEN_W-1:0]       wot_token_p11;
   reg                          wot_close_p10;
@@ -77,8 +77,8 @@ module tb_sur_wsh;
     .op_desc_p0(op_desc_p0),
     .ctl_addr_p0(ctl_addr_p0),
     .ctl_data_p0(ctl_data_p0),
-    .map_group_p3(map_group_p3),
-    .map_group_known_p3(map_group_known_p3),
+    .map_group_p2(map_group_p2),
+    .map_group_known_p2(map_group_known_p2),
     .map_policy_p5(map_policy_p5),
     .wot_token_p11(wot_token_p11),
     .wot_close_p10(wot_close_p10),
@@ -997,13 +997,13 @@ module tb_sur_wsh;
         drive_launch(blank());
       end
 
-      // neighbours: group at P3, policy at P5, event flags at P10, commit at P11
-      if (stage[3] >= 0 && expects[stage[3]].order) begin
-        map_group_p3 <= expects[stage[3]].op.group;
-        map_group_known_p3 <= expects[stage[3]].op.known;
+      // neighbours: group at P2, policy at P5, event flags at P10, commit at P11
+      if (stage[2] >= 0 && expects[stage[2]].order) begin
+        map_group_p2 <= expects[stage[2]].op.group;
+        map_group_known_p2 <= expects[stage[2]].op.known;
       end else begin
-        map_group_p3 <= $urandom;
-        map_group_known_p3 <= $urandom;
+        map_group_p2 <= $urandom;
+        map_group_known_p2 <= $urandom;
       end
       if (stage[5] >= 0 && expects[stage[5]].order)
         map_policy_p5 <= expects[stage[5]].op.policy;
@@ -1623,8 +1623,8 @@ module tb_sur_wsh;
     op_desc_p0 = '0;
     ctl_addr_p0 = 0;
     ctl_data_p0 = '0;
-    map_group_p3 = 0;
-    map_group_known_p3 = 0;
+    map_group_p2 = 0;
+    map_group_known_p2 = 0;
     map_policy_p5 = 0;
     wot_token_p11 = 0;
     wot_close_p10 = 0;

@@ -13,5 +13,6 @@ rtl/sur_wot_hash.v
 -f rtl/sur_wsh.f
 dv/checkers/sur_tbl_chk.sv
 dv/checkers/sur_fifo_chk.sv
+dv/checkers/sur_wsh_chk.sv
 dv/unit/mem/mem_watchdog.sv
 dv/unit/wsh/tb_sur_wsh.sv
