@@ -650,7 +650,8 @@ Port                       Dir  Width        Meaning
 ``thr_ecc_*``              out  1, 1, 4, 16  One ECC report a cycle, table ``BUCKET``.
 =========================  ===  ===========  ===================================================================
 
-Until ``sur_thr`` is wired in, ``sur_map`` keeps the kill switches. They move to ``sur_thr`` with the wiring.
+``sur_map`` decides no kill reason. It registers the kill flag of the account record at P3, and ``sur_thr`` ranks
+it with the global and session switches.
 
 The unit takes ``op_valid_p0``, ``op_kind_p0``, ``op_session_p0``, ``op_desc_p0`` and ``op_time_p0`` of the launch
 bus. ``csr_thr_interval_we`` must be high in a cycle in which ``csr_thr_interval`` already shows the written value,
