@@ -437,8 +437,8 @@ Port                       Dir  Width        Meaning
                                              token 2 for ``SUR_OP_EV_REPL_SET``.
 ``ctl_addr_p0``,           in   16, 512      Address and selection of a WASH read (``SUR_OP_CTL_WASH_READ``).
 ``ctl_data_p0``
-``map_group_p3``           in   12           Group of the account record, from a register.
-``map_group_known_p3``     in   1            The account is below ``ACCOUNTS`` and its record was read without a
+``map_group_p2``           in   12           Group of the account record, from a register.
+``map_group_known_p2``     in   1            The account is below ``ACCOUNTS`` and its record was read without a
                                              double-bit error, so the wash key is known and its words are used.
 ``map_policy_p5``          in   2            Policy of that group.
 ``wot_token_p11``          in   32           Token of the new order or replacement committing at P11.
@@ -461,7 +461,7 @@ Port                       Dir  Width        Meaning
 ``wsh_ecc_*``              out  1, 1, 4, 16  One ECC report a cycle, table ``WASH`` or ``WASH_LOC``.
 =========================  ===  ===========  ===================================================================
 
-``sur_map`` gives the group at P3 and locks the account of an order whose ``wsh_dbe_p10`` is set, like those of
+``sur_map`` gives the group at P2 and locks the account of an order whose ``wsh_dbe_p10`` is set, like those of
 the other units. ``sur_vdt`` takes ``wsh_fail_p10`` and ``wsh_reason_p10`` into the verdict like any unit, and
 registers ``vdt_mark_p11`` when the order is clean, no other unit failed it and ``wsh_cancel_p10`` is set. With
 ``vdt_mark_p11`` it keeps the mask and the slots in its gate-cancel queue, one entry per order, and sends one
@@ -482,10 +482,10 @@ tag and a payload word, in these tables.
 ==========  =================================  ==========  =================  ======  =====
 Table       Organisation                       Depth       Word               Read    Write
 ==========  =================================  ==========  =================  ======  =====
-Tags        16 sur_tbl, one per sub-table      4,096       entry valid, key   P3      P11
+Tags        16 sur_tbl, one per sub-table      4,096       entry valid, key   P2      P11
             and way (``u_tags.gen_way[i]``,                (27 + 8)
             *i* = 8 x sub-table + way)
-Payload     4 sur_tbl, one per sub-table and   32,768      16 slots of one    P6      P11
+Payload     4 sur_tbl, one per sub-table and   32,768      16 slots of one    P5      P11
             side (``gen_pay[2 x sub + side]``),            side (1,632 + 208)
             address ``{set, way}``
 WASH_LOC    sur_tbl by handle (``u_loc``)      ``ORDERS``  ``{sub-table,      P0      P11
@@ -504,16 +504,20 @@ Wash pipeline
 ~~~~~~~~~~~~~
 
 An operation works on one entry, which we call its place ``{sub-table, set, way}``. A new order or replacement
-whose key is known (``map_group_known_p3`` and a symbol below ``SYMBOLS``) hashes ``map_group_p3`` with its symbol
-at P3 and reads both candidate sets in all 16 tag tables. At P5 it compares the eight keys of each set with its
-own, which gives the taken ways and the matching way, if any. The place of an event is in the WASH_LOC word of its
-handle, read at P0 and ready at P2, and a WASH read takes its place from ``ctl_addr_p0`` and the selection. The
-place is registered at P5, and the payload word is read at P6 from that register and arrives at P8.
+whose key is known (``map_group_known_p2`` and a symbol below ``SYMBOLS``) hashes ``map_group_p2`` with its symbol
+at P2 and reads both candidate sets in all 16 tag tables. The tag data arrives at P5, where the eight keys of each
+set are compared with the order's own, which gives the taken ways and the matching way, if any. The place of an
+event is in the WASH_LOC word of its handle, read at P0 and ready at P3, and a WASH read takes its place from
+``ctl_addr_p0`` and the selection. The payload word is read at P5 at the place found in that cycle and arrives at
+P8.
 
-The tag read address is the only table input that is not a register or a small mux of registers. It is the hash
-of ``map_group_p3`` and the symbol, a two-level XOR of 12-bit chunks, like the index hash that ``sur_wot`` puts in
-front of its reads at P0. Registering it would move the tag data to P6 and leave no cycle to find the way before
-the payload read.
+Two table inputs are not registers or a small mux of registers. The tag read address is the hash of
+``map_group_p2`` and the symbol, a two-level XOR of 12-bit chunks, like the index hash that ``sur_wot`` puts in
+front of its reads at P0. ``map_group_p2`` comes straight from the output register of the account table. The
+payload read address is the place found at P5, after the key compare and the tag forwarding of that cycle. Both
+feed only the buffer lookup and bank grant of ``sur_tbl``, which are registered in front of the macros, so every
+macro pin is still driven by a flop. Registering either address would move the payload data to P9 and leave no
+cycle for the merge before the checks.
 
 .. list-table::
    :header-rows: 1
@@ -523,12 +527,12 @@ the payload read.
      - Work in ``sur_wsh``
    * - P0
      - Events read WASH_LOC by handle (token 2 for ``SUR_OP_EV_REPL_SET``).
-   * - P3
+   * - P2
      - Orders with a known key and WASH reads read the tags of both sets.
+   * - P3
+     - The WASH_LOC word arrives.
    * - P5
-     - Key compare. The place is registered, and the policy joins the fields.
-   * - P6
-     - Payload read at the registered place.
+     - Key compare and payload read at the place it gives. The policy joins the fields.
    * - P8
      - The payload arrives and is merged with the writes issued since the read.
    * - P9
@@ -545,15 +549,16 @@ Forwarding
 Every write of the unit is issued at P11 and covers a whole word, so forwarding is a replacement and never a merge
 of fields. We forward by the following keys.
 
-- Tags, by sub-table and set. From P3 on, a tag write to a way of one of the operation's two sets replaces that
+- Tags, by sub-table and set. From P2 on, a tag write to a way of one of the operation's two sets replaces that
   way's taken and match bits, and before the read data arrives it marks the way as overridden so that the late
   data is ignored for it. The matching way, and so the place, follows these updates, which makes a key created
   or removed by an earlier operation visible, and keeps two keys off one way (case 5 of section Requests that
   meet).
-- WASH_LOC, by handle, from P0 to P6.
-- Payload, by place. At P8 the read is replaced by the newest of three writes that hit the operation's current
-  place: the two issued at P11 while the read was in flight (a two-entry history) and the one issued in the same
-  cycle. At P9 and at P10 the registered view is replaced by the write of the cycle. A read issued to a place that
+- WASH_LOC, by handle, from P0 on. Like the tags, a write before the data arrives at P3 marks the word as
+  overridden.
+- Payload, by place. At P8 the read is replaced by the newest of four writes that hit the operation's current
+  place: the three issued at P11 while the read was in flight (a three-entry history) and the one issued in the
+  same cycle. At P9 and at P10 the registered view is replaced by the write of the cycle. A read issued to a place that
   the operation no longer has is dropped, and an operation with no place sees an empty word.
 
 The checks at P9 and the writes worked out at P10 do not wait for that replacement. ``vdt_commit_p11`` arrives late
