@@ -1,6 +1,9 @@
 // Assertions of the wash matcher
 
-module sur_wsh_chk (
+module sur_wsh_chk #(
+  parameter SET_W = 12,
+  parameter FOC_W = 16
+) (
   input        clk,
   input        rst_n,
   input        op_valid_p0,
@@ -13,7 +16,12 @@ module sur_wsh_chk (
   input  [3:0] wsh_ctl_status,
   input        bus_tag_we,
   input        bus_pay_we,
-  input        bus_loc_we
+  input        bus_loc_we,
+  input        tag_rd_en,
+  input [SET_W-1:0] tag_rd_set0,
+  input [SET_W-1:0] tag_rd_set1,
+  input [1:0]  pay_rd_en,
+  input [FOC_W-1:0] p5_focus
 );
 
   localparam [4:0] OP_NEW     = 5'd1;
@@ -37,6 +45,17 @@ module sur_wsh_chk (
 
   a_cancel_reason: assert property (@(posedge clk) disable iff (!rst_n)
     wsh_cancel_p10 |-> (wsh_reason_p10 == 8'h31) || (wsh_reason_p10 == 8'h32));
+
+  // The tag and payload read addresses come from logic, not registers, in the
+  // cycle of the read.
+  a_tag_addr_known: assert property (@(posedge clk) disable iff (!rst_n)
+    tag_rd_en |-> !$isunknown({tag_rd_set0, tag_rd_set1}));
+
+  a_pay_addr_known: assert property (@(posedge clk) disable iff (!rst_n)
+    (|pay_rd_en) |-> !$isunknown(p5_focus));
+
+  a_pay_one_sub: assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown(pay_rd_en) && $onehot0(pay_rd_en));
 
   // commit
   a_writes_after_init: assert property (@(posedge clk) disable iff (!rst_n)
@@ -90,7 +109,10 @@ module sur_wsh_errq_chk #(
 
 endmodule
 
-bind sur_wsh sur_wsh_chk u_chk (
+bind sur_wsh sur_wsh_chk #(
+  .SET_W(SET_W),
+  .FOC_W(FOC_W)
+) u_chk (
   .clk(clk),
   .rst_n(rst_n),
   .op_valid_p0(op_valid_p0),
@@ -103,7 +125,12 @@ bind sur_wsh sur_wsh_chk u_chk (
   .wsh_ctl_status(wsh_ctl_status),
   .bus_tag_we(bus_tag_we),
   .bus_pay_we(bus_pay_we),
-  .bus_loc_we(bus_loc_we)
+  .bus_loc_we(bus_loc_we),
+  .tag_rd_en(tag_rd_en),
+  .tag_rd_set0(tag_rd_set0),
+  .tag_rd_set1(tag_rd_set1),
+  .pay_rd_en(pay_rd_en),
+  .p5_focus(p5_focus)
 );
 
 bind sur_wsh_decide sur_wsh_decide_chk u_decide_chk (
