@@ -42,6 +42,9 @@ Testbench
                                valid waits, AXI4-Lite handshakes, nothing active in
                                reset, no stream transfer before the init sweep ends,
                                known outputs.
+   Unit checkers               The assertions of every unit (``dv/checkers``), the
+                               wash matcher and the throttles included, bound in as
+                               in the unit tests.
    ==========================  =========================================================
 
 ``time_ns`` advances by 3 or 4 ns a cycle, 25 ns every eight cycles, from a start near
@@ -115,7 +118,10 @@ of the run every expected cancel must have left and no other may have.
 While a sink has never dropped ``tready``, every verdict must leave exactly 24 cycles
 after the last beat of its packet. A backpressured stream may delay its verdicts, but
 never before c24 and never more than two cycles after the first cycle in which the
-sink was ready and the verdict was due. The reason histogram and the minimum and
+sink was ready and the verdict was due. That cycle is counted from the last egress
+transfer of either kind, because a gate cancel that took the output register in a
+free cycle stays on the port until the sink takes it and so holds back the verdict
+behind it. The reason histogram and the minimum and
 maximum latency are printed at the end of every run, and ``TEST PASSED`` only when
 no check failed.
 
@@ -203,8 +209,10 @@ Tests
                                its gate cancel.
    ``top_wash_s5``             4,096 groups with one order in each of 8 symbols at full
                                size: 32,768 group and symbol pairs, all forwarded, then
-                               ``ORDERS_FULL`` for one more. About six minutes, most of it
-                               loading 4,096 accounts.
+                               ``ORDERS_FULL`` for one more. The accounts are loaded
+                               back to back, each record and address written while the
+                               command before is still busy, and only ``TBL_CMD`` waits
+                               for ``BUSY`` to clear.
    ``top_wash_table``          WASH reads through ``TBL_CMD``: the key word of the
                                specification's example (group 9, symbol 7 in set 0x023),
                                every slot of several entries with a market slot and a
@@ -238,7 +246,10 @@ Tests
                                found by orders: the order fails ``ECC``, the account stays
                                locked until software clears it, and the repaired account
                                passes. Errors in exposure, position and order words stay
-                               until the word is written again.
+                               until the word is written again. BUCKET cannot be read by a
+                               command, so orders find its errors: single-bit errors
+                               pass, and a double-bit error rejects with ``ECC`` until
+                               the bits are restored and the lock is cleared.
    ==========================  ==============================================================
 
 Design-review cases
@@ -338,7 +349,8 @@ script start every register of ``sur_top`` at a random value drawn from the seed
 Error injection uses ``dv/tb/sur_mem_paths.svh``. For each table *T* it defines
 ``SUR_MEM_INJECT_T(address, bit_a, bit_b)``, a statement that calls ``inject()`` on the
 ``sur_ram_sp`` holding the word at that ECC address, and ``SUR_MEM_BITS_T``, the stored
-bits of that word. The double-bit cases flip neighbouring bits below bit 64, so those
+bits of that word. BUCKET and EXPOSURE name the ``sur_tbl`` instance of their unit,
+which has the same call. The double-bit cases flip neighbouring bits below bit 64, so those
 must lie in one SECDED lane. ``+ecc_bit_step=N`` thins the single-bit sweep.
 
 Limits of the model
@@ -347,8 +359,9 @@ Limits of the model
 The model covers what the specification says is built, the wash store, garbage events,
 reference prices, and the execution reports that the wash tests need: ACK, CANCEL_ACK,
 UNSOL_CANCEL, EXCH_REJECT and CANCEL_REJECT with their checks and the execution-ID
-filter. It does not model fills, replace acks and rejects, the token buckets, the
-repeat window or the scrub, and it fails a test that uses any of them. Memory errors
+filter. The throttle model (``sur_tb_thr_model.svh``) adds the token buckets, the
+refill counter and the repeat window. It does not model fills, replace acks and
+rejects or the scrub, and it fails a test that uses any of them. Memory errors
 met by execution reports are not modelled either. Errors in the free list are not
 injected, because the cycle in which the free list is read is not visible. With a
 double-bit error in a position set, ``NOT_FOUND`` of a POSITION read is not checked,
