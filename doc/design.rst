@@ -519,6 +519,10 @@ feed only the buffer lookup and bank grant of ``sur_tbl``, which are registered 
 macro pin is still driven by a flop. Registering either address would move the payload data to P9 and leave no
 cycle for the merge before the checks.
 
+The payload address is the tighter of the two. In the synthesis estimate of ``sur_wsh`` alone at full size, it
+settles 1,332 ps after the clock edge, and the buffer lookup and bank grant behind it end 19 ps before the
+required time. Logic added to the key compare or the tag forwarding at P5 comes straight off that margin.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 90
