@@ -972,14 +972,17 @@ Each session has a token bucket of depth ``THR_SESS`` and each account one of de
 token per ``THR_INTERVAL`` nanoseconds of ``time_ns`` up to its depth.
 
 The refill is counted by one refill counter *R* (32 bits) shared by all buckets.
-At the end of the init sweep *R* is 0, and then and at every write of
-``THR_INTERVAL`` the next refill time *N* is set to ``time_ns + THR_INTERVAL`` of
-that cycle. In every cycle in which ``THR_INTERVAL`` is not 0 and
-``(time_ns - N) mod 2^64`` is below 2^63, *R* grows by one (wrapping) and *N* by
-``THR_INTERVAL``. At most one refill happens per cycle, so with an interval above
-4 ns and a clock that follows real time *R* counts whole intervals exactly. The
-cycle in which *N* is set, at the end of the sweep or by a write, does not refill.
-``THR_INTERVAL`` = 0 stops the refill.
+It sees ``time_ns`` one cycle late: in every cycle the refill uses *P*, the value
+``time_ns`` had in the previous cycle. At the end of the init sweep *R* is 0, and
+then and at every write of ``THR_INTERVAL`` the next refill time *N* is set to
+``P + THR_INTERVAL`` of that cycle. In every cycle in which ``THR_INTERVAL`` is
+not 0 and ``(P - N) mod 2^64`` is below 2^63, *R* grows by one (wrapping) and *N*
+by ``THR_INTERVAL``. A refill therefore happens one cycle after the cycle whose
+``time_ns`` allows it. At most one refill happens per cycle, so with an interval
+above 4 ns and a clock that follows real time *R* counts whole intervals exactly.
+The cycle in which *N* is set, at the end of the sweep or by a write, does not
+refill. ``THR_INTERVAL`` = 0 stops the refill. Only the refill is late: the launch
+time of an operation is still ``time_ns`` of its own launch cycle.
 
 Each bucket stores a deficit *D* and a refill mark *S*, both zero after reset, so
 every bucket starts full. An operation launched when the counter reads *R* sees

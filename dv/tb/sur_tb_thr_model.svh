@@ -74,7 +74,7 @@ class sur_thr_line;
     acct_mark[account]    = refills;
   endfunction
 
-  // the clock edge at the end of a cycle with this time_ns
+  // the clock edge at the end of a cycle, with the time_ns of the cycle before it
   function void edge_at(longint unsigned time_ns);
     bit [63:0] behind = time_ns - next_refill;
     if (interval != 0 && !behind[63]) begin
@@ -83,7 +83,7 @@ class sur_thr_line;
     end
   endfunction
 
-  // a THR_INTERVAL write in this cycle sets N and does not refill
+  // a THR_INTERVAL write in this cycle sets N from the same time_ns and does not refill
   function void write_at(longint unsigned time_ns, bit [31:0] value);
     interval    = value;
     next_refill = time_ns + value;
@@ -100,9 +100,11 @@ endclass
 class sur_thr_model;
   localparam int MAX_LINES = 64;
 
-  // time_ns of the cycles not yet folded into the lines, from cycle time_base on
+  // time_ns of the cycles not yet folded into the lines, from cycle time_base on, and of the cycle
+  // before time_base, which the refill of cycle time_base sees
   longint          time_base;
   longint unsigned times[$];
+  longint unsigned time_before;
   sur_thr_write    writes[$];
   int              writes_seen;
   sur_thr_line     lines[$];
@@ -143,6 +145,7 @@ class sur_thr_model;
     lines.push_back(line);
     times.delete();
     time_base   = -1;
+    time_before = 0;
     writes.delete();
     writes_seen = 0;
     print_symbol.delete();
@@ -195,16 +198,17 @@ class sur_thr_model;
         if (index < writes.size() && writes[index].first <= time_base) begin
           if (time_base < writes[index].last) begin
             sur_thr_line late = line.copy();
-            late.edge_at(time_ns);
+            late.edge_at(time_before);
             add_line(next_lines, late);
           end
-          line.write_at(time_ns, writes[index].value);
+          line.write_at(time_before, writes[index].value);
         end else begin
-          line.edge_at(time_ns);
+          line.edge_at(time_before);
         end
         add_line(next_lines, line);
       end
       lines = next_lines;
+      time_before = time_ns;
       time_base++;
       // writes that every line has taken are dropped
       while (writes.size() > 0) begin

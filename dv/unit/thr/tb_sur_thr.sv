@@ -200,6 +200,7 @@ module tb_sur_thr;
   print_t      m_print [ACCOUNTS];
   logic [31:0] m_refills;
   logic [63:0] m_next;
+  logic [63:0] m_time_before;
   bit          m_started;
   bit          m_done_before;
   int          m_refill_total;
@@ -327,7 +328,8 @@ module tb_sur_thr;
     return wrote;
   endfunction
 
-  // refill counter at the clock edge that ends the cycle
+  // Refill counter at the clock edge that ends the cycle. time_value is the
+  // time_ns of the cycle before, which is what the refill sees.
   function automatic void refill_edge(logic [63:0] time_value, logic [31:0] interval, bit written,
                                       bit done);
     bit due;
@@ -341,8 +343,8 @@ module tb_sur_thr;
     m_done_before = done;
     if (!m_started)
       return;
-    // A write sets N in its own cycle, and the refill compares against that N,
-    // so the write cycle never refills.
+    // A write sets N in its own cycle from the same time value, and the refill
+    // compares against that N, so the write cycle never refills.
     if (written) begin
       m_next = time_value + interval;
       return;
@@ -365,6 +367,7 @@ module tb_sur_thr;
     end
     m_refills = 0;
     m_next = 0;
+    m_time_before = 0;
     m_started = 1'b0;
     m_done_before = 1'b0;
   endfunction
@@ -604,7 +607,8 @@ module tb_sur_thr;
     if (trace)
       $display("trace cycle %0d time %0d interval %0d we %b refills %0d next %0d launch %0d",
                cycle, now, csr_thr_interval, csr_thr_interval_we, m_refills, m_next, stage[0]);
-    refill_edge(now, csr_thr_interval, csr_thr_interval_we, evt_init_done);
+    refill_edge(m_time_before, csr_thr_interval, csr_thr_interval_we, evt_init_done);
+    m_time_before = now;
     cycle++;
     progress++;
   endtask
