@@ -637,7 +637,7 @@ exposure and position tables. The session buckets and the refill counter are flo
 Port                       Dir  Width        Meaning
 =========================  ===  ===========  ===================================================================
 ``op_*_p0``                in                The launch bus, with ``op_time_p0`` for the repeat window.
-``time_ns``                in   64           Time of every cycle, for the refill counter.
+``time_ns``                in   64           Time of every cycle, registered for the refill counter.
 ``evt_init_done``          in   1            The init sweep has ended. The refill starts at its rising edge.
 ``csr_global_kill``,       in   1, 16        Kill switches.
 ``csr_session_kill``
@@ -669,12 +669,15 @@ because the unit sets the next refill time from both in that cycle.
 Refill counter
 ~~~~~~~~~~~~~~
 
-The refill counter *R* and the next refill time *N* are registers. When ``evt_init_done`` rises, *R* is cleared and
-*N* is loaded with ``time_ns + THR_INTERVAL``, and a ``THR_INTERVAL`` write loads *N* the same way. In every other
-cycle after the sweep, *R* counts up and *N* moves on by the interval when the interval is not 0 and bit 63 of
-``time_ns - N`` is clear. A cycle that loads *N* does not refill, since ``time_ns - N`` is then minus the interval.
-An order takes the value of *R* in its launch cycle and carries it down the pipeline, so it sees the refill of its
-launch and no later one.
+The refill counter *R* and the next refill time *N* are registers, and so is ``time_q``, which holds ``time_ns`` of
+the previous cycle. The ``time_ns`` port carries the full input delay of the constraints, and a 64-bit subtract and
+the *N* mux behind it do not fit in what is left of the cycle, so the refill works from ``time_q`` and runs one cycle
+behind the port. When ``evt_init_done`` rises, *R* is cleared and *N* is loaded with ``time_q + THR_INTERVAL``, and
+a ``THR_INTERVAL`` write loads *N* the same way. In every other cycle after the sweep, *R* counts up and *N* moves on
+by the interval when the interval is not 0 and bit 63 of ``time_q - N`` is clear. A cycle that loads *N* does not
+refill, since ``time_q - N`` is then minus the interval. An order takes the value of *R* in its launch cycle and
+carries it down the pipeline, so it sees the refill of its launch and no later one. The repeat window takes the
+order's own ``op_time_p0`` and not ``time_q``.
 
 Buckets and fingerprints
 ~~~~~~~~~~~~~~~~~~~~~~~~

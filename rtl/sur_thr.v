@@ -166,6 +166,7 @@ module sur_thr #(
   // refill counter
   reg                                   running_q;
   reg     [                     CW-1:0] count_q;
+  reg     [             SUR_TIME_W-1:0] time_q;
   reg     [             SUR_TIME_W-1:0] next_q;
   wire    [             SUR_TIME_W-1:0] interval;
   wire    [             SUR_TIME_W-1:0] overdue;
@@ -277,12 +278,22 @@ module sur_thr #(
     op_desc_p0[SUR_D_SYMBOL+:SUR_SYM_W]
   };
 
-  // Refill counter. Setting N in a cycle leaves no refill due in it, since
-  // time_ns - N is then minus the interval.
+  // Refill counter. The time_ns port carries a large input delay, so we
+  // register it first and the refill runs one cycle behind it. Setting N in a
+  // cycle leaves no refill due in it, since time_q - N is then minus the
+  // interval.
   assign interval = {{(SUR_TIME_W - CW) {1'b0}}, csr_thr_interval};
-  assign overdue = time_ns - next_q;
+  assign overdue = time_q - next_q;
   assign init_rise = evt_init_done & ~running_q;
   assign refill = running_q & (csr_thr_interval != {CW{1'b0}}) & ~overdue[SUR_TIME_W-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_q <= {SUR_TIME_W{1'b0}};
+    end else begin
+      time_q <= time_ns;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,9 +304,9 @@ module sur_thr #(
       running_q <= evt_init_done;
       if (init_rise) begin
         count_q <= {CW{1'b0}};
-        next_q  <= time_ns + interval;
+        next_q  <= time_q + interval;
       end else if (csr_thr_interval_we) begin
-        next_q <= time_ns + interval;
+        next_q <= time_q + interval;
       end else if (refill) begin
         count_q <= count_q + 1'b1;
         next_q  <= next_q + interval;
