@@ -11,13 +11,14 @@ before it, and nothing stalls inside the pipeline. This is how the RTL meets the
 specification (section Launch, timing and serial execution). The fields, codes and rules themselves are in that
 specification and are not repeated here.
 
-The work is split across eight units. ``sur_ing`` assembles and sanitizes packets. ``sur_evt`` owns the launch slot,
+The work is split across ten units. ``sur_ing`` assembles and sanitizes packets. ``sur_evt`` owns the launch slot,
 the state stamp and the event queue, and folds all reasons to hold order ingress into one flag. ``sur_map`` owns the
-account, limit and group records, the account locks and the kill switches. ``sur_arith`` owns the symbol records and
-the price arithmetic. ``sur_wot`` owns the working-order index, the order records, the pending marks and the handle
-allocator. ``sur_exp`` owns the exposures and positions. ``sur_vdt`` merges the unit results, puts each verdict on
-its port at c24 and owns the output queues. ``sur_csr`` holds the registers, the table commands, the reason counters
-and the ECC report intake. The stage numbers below are the ``SUR_P_*`` values of ``sur_defs.vh``.
+account, limit and group records and the account locks. ``sur_arith`` owns the symbol records and the price
+arithmetic. ``sur_wot`` owns the working-order index, the order records, the pending marks and the handle allocator.
+``sur_exp`` owns the exposures and positions. ``sur_wsh`` owns the wash store and decides the wash reasons and the
+gate cancels. ``sur_thr`` owns the token buckets, the repeat fingerprints and the kill switches. ``sur_vdt`` merges
+the unit results, puts each verdict on its port at c24, sends the gate cancels and owns the output queues.
+``sur_csr`` holds the registers, the table commands, the reason counters and the ECC report intake. The stage numbers below are the ``SUR_P_*`` values of ``sur_defs.vh``.
 
 Slot pipeline
 -------------
@@ -87,13 +88,14 @@ combines them.
        checks with and without the operation at P10.
    * - c12
      - P10
-     - Decision. ``sur_wot`` and ``sur_exp`` pick their result by ``vdt_commit_p11``, and ``sur_vdt`` registers
-       commit and accept. ``sur_wot`` places the index entry, ``sur_exp`` the position entry, and ``sur_map``
+     - Decision. ``sur_wot``, ``sur_exp`` and ``sur_wsh`` pick their result by ``vdt_commit_p11``, and
+       ``sur_vdt`` registers commit, accept, the final reason and the gate-cancel mark. ``sur_wot`` places the index entry, ``sur_exp`` the position entry, and ``sur_map``
        builds the new lock word.
    * - c13
      - P11
-     - Commit. All table writes of the operation are issued, with the handle taken or given back. ``sur_vdt``
-       registers the lowest reason and the tokens. Slot table commands return their data.
+     - Commit. All table writes of the operation are issued, with the handle taken or given back, and the
+       crossing slots of a cancelling reject are marked. ``sur_vdt`` keeps the tokens and queues the gate cancels.
+       Slot table commands return their data.
    * - c14 to c22
      - P12 to P20
      - The result rides a shift line in ``sur_vdt``. Nothing else happens.
@@ -145,19 +147,21 @@ Free list   sur_wot_alloc  32,768      32         sur_fifo, no check bits       
 An index word holds a valid bit, the 68-bit key and the handle. A position word is one set, four ways of valid bit,
 28-bit key, net position and the two open quantities. The pending word is described under `Working-order table`_.
 
-=================  =============  ============  ======================
-Array              Owner          Entries       Macros
-=================  =============  ============  ======================
-Event queue        sur_evt        64 x 258      5 fakeregfile_64x64
-Context queue      sur_vdt        32 x 265      6 fakeregfile_32x46
-Egress queue       sur_vdt        32 x 292      7 fakeregfile_32x46
-Reject queue       sur_vdt        32 x 128      flops
-Notice queue       sur_vdt        64 x 128      2 fakeregfile_64x64
-Reason counters    sur_csr_count  2 x 256 x 32  2 fakeram7_256x32
-=================  =============  ============  ======================
+==================  =============  ============  ======================
+Array               Owner          Entries       Macros
+==================  =============  ============  ======================
+Event queue         sur_evt        64 x 258      5 fakeregfile_64x64
+Context queue       sur_vdt        32 x 257      6 fakeregfile_32x46
+Egress queue        sur_vdt        32 x 292      7 fakeregfile_32x46
+Gate-cancel slots   sur_vdt        32 x 592      13 fakeregfile_32x46
+Gate-cancel fields  sur_vdt        32 x 49       flops
+Reject queue        sur_vdt        32 x 128      flops
+Notice queue        sur_vdt        64 x 128      2 fakeregfile_64x64
+Reason counters     sur_csr_count  2 x 256 x 32  2 fakeram7_256x32
+==================  =============  ============  ======================
 
-That is 966 SRAM and 276 register-file macros at full size, 1,242 in all. The position sets alone take 512 of them,
-and the free list 256.
+The wash store and the BUCKET table are listed in their units' sections below. ``make synth`` reports the macro
+count of the whole gate.
 
 The banked table, sur_tbl
 -------------------------
@@ -213,6 +217,10 @@ ORDER, pending     P4      7 ahead     ``sur_wot_snoop`` at P4 to P10, by handle
 LOCK               P6      5 ahead     ``sur_map`` lock view at P6 to P10, by word
 EXPOSURE           P5      6 ahead     ``sur_exp_acc`` at P8 to P10, by account
 POSITION           P5      6 ahead     ``sur_exp_pos`` at P8 to P10, by sub-table and set
+WASH tags          P2      9 ahead     ``sur_wsh`` at P5 to P10, by sub-table and set (see `Wash matcher`_)
+WASH payload       P5      6 ahead     ``sur_wsh`` at P8 to P10, by key
+WASH_LOC           P0      11 ahead    ``sur_wsh`` at P3 to P10, by handle
+BUCKET             P5      6 ahead     ``sur_thr`` at P8 and P9, by account
 =================  ======  ==========  =========================================================
 
 Working-order table
@@ -414,17 +422,19 @@ sur_arith   symbol (P2)                            one register
 sur_wot     eight index ways, record, pending      one slot per source, doubles first    a newer report replaces a
                                                                                          waiting single
 sur_exp     exposure, two position sub-tables      16 entries per source, round robin    stall request at 4 entries
+sur_wsh     tags, payload halves, WASH_LOC             32-entry queue                        stall request at 4 entries
+sur_thr     BUCKET                                 none, one source                      never
 ==========  =====================================  ====================================  ===========================
 
-``sur_csr_ecc`` registers the four ports, counts all reports, captures the first one and queues it for a notice
-(single) or alarm (double) beat, which takes the stamp of the cycle it leaves in. Its 32-entry queue takes singles
-while it holds 12 or fewer and doubles while it holds 28 or fewer, which leaves room for the four reports of one
+``sur_csr_ecc`` registers the six ports, counts all reports, captures the first one and queues it for a notice
+(single) or alarm (double) beat, which takes the stamp of the cycle it leaves in. Its 64-entry queue takes singles
+while it holds 26 or fewer and doubles while it holds 58 or fewer, which leaves room for the six reports of one
 cycle. A report it cannot take is counted in ``NOTICE_DROPS``. The queue sends one beat per cycle to the notice
 queue of ``sur_vdt``. A single-bit report that ``sur_wot`` replaces, or that meets a waiting double of the same
 source, is lost without a count. That takes repeated errors from one source.
 
-Wash matcher interface
-----------------------
+Wash matcher
+------------
 
 ``sur_wsh`` owns the wash store and the WASH_LOC words, and it decides the wash reasons and the gate cancels of
 every new order and replacement. It reads the launch bus like every unit and takes the following from its
@@ -626,8 +636,8 @@ An event whose WASH_LOC word has a double-bit error does not use a payload word.
 into a 32-entry queue in the order of the table above, and one report leaves per cycle. The queue asks for a stall
 at four entries, so the operations in flight when the stall takes effect still find room, and no report is dropped.
 
-Throttle interface
-------------------
+Throttles
+---------
 
 ``sur_thr`` owns the session and account token buckets, the repeat fingerprints and the kill switches. The account
 bucket and fingerprint share one BUCKET word per account (``SUR_BK_*``), read at P5 and written at P11 like the
