@@ -496,10 +496,11 @@ Tags        16 sur_tbl, one per sub-table      4,096       entry valid, key   P2
             and way (``u_tags.gen_way[i]``,                (27 + 8)
             *i* = 8 x sub-table + way)
 Payload     4 sur_tbl, one per sub-table and   32,768      16 slots of one    P5      P11
-            side (``gen_pay[2 x sub + side]``),            side (1,632 + 208)
+            side (``gen_pay[2*sub+side]``),                side (1,632 + 208)
             address ``{set, way}``
 WASH_LOC    sur_tbl by handle (``u_loc``)      ``ORDERS``  ``{sub-table,      P0      P11
-                                                           set, way}`` (16+8)
+                                                           set, way}``
+                                                           (16 + 8)
 ==========  =================================  ==========  =================  ======  =====
 
 The payload of an entry is 32 slots of ``SUR_WS_W`` bits, buy slots 0 to 15 and sell slots 16 to 31 in the unit's
