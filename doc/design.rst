@@ -496,8 +496,8 @@ Tags        16 sur_tbl, one per sub-table      4,096       entry valid, key   P2
             and way (``u_tags.gen_way[i]``,                (27 + 8)
             *i* = 8 x sub-table + way)
 Payload     4 sur_tbl, one per sub-table and   32,768      16 slots of one    P5      P11
-            side (``gen_pay[2*sub+side]``),                side (1,632 + 208)
-            address ``{set, way}``
+            side (``gen_pay[2*sub+side]``),                side
+            address ``{set, way}``                         (1,632 + 208)
 WASH_LOC    sur_tbl by handle (``u_loc``)      ``ORDERS``  ``{sub-table,      P0      P11
                                                            set, way}``
                                                            (16 + 8)
