@@ -30,13 +30,15 @@ Ordinary operation
      - High
      - In-flight inserts carry set, way and key. Later operations on the same set mask claimed ways, and the full
        check counts in-flight claims.
-     - ``wot_bucket_pair``, ``exp_set_share``, ``top_full``
+     - ``wot_bucket_pair``, ``exp_set_share``, ``wsh_set_full``, ``wsh_random``, ``top_full``,
+       ``top_wash_set_full``
    * - R3
      - The wash compare at P9 missed the operation one slot ahead, so a buy was rejected against a sell whose cancel
        ack had just been applied. Free-slot counts had the same gap.
      - High
      - Cross and free-slot vectors are corrected at P10 for the operation at P11.
-     - Not built yet (wash matcher)
+     - ``wsh_close`` drives a close and a mark clear one cycle ahead of an order through the unit's event inputs.
+       ``top_wash_r3`` fails until the event reconciler is built (known issues).
    * - R4
      - A fill in the slot after a replace of the same order left the replacement with 100 leaves where the exchange
        had 60, so 440 stayed reserved for ever.
@@ -49,7 +51,8 @@ Ordinary operation
        owner's slot.
      - High
      - Each slot stores its owner's handle and session, and a close frees only a slot that still holds its handle.
-     - Not built yet (wash matcher)
+     - ``wsh_close`` repeats closes of handles whose slots were taken again. ``top_wash_r5`` fails until the event
+       reconciler is built (known issues).
 
 Limits, errors and mode changes
 -------------------------------
@@ -90,7 +93,8 @@ Limits, errors and mode changes
      - High
      - The slot stays, marked cancel-pending, and a later crossing order is rejected. A cancel reject clears the
        mark.
-     - Not built yet (wash matcher)
+     - ``wsh_pending``, ``top_wash_pending`` for the marks and the pending reject. ``top_wash_l4``, which clears
+       the mark by a cancel reject, fails until the event reconciler is built (known issues).
    * - L5
      - A double-bit error in a word of lock bits, followed by any lock write to that word, rewrote it with fresh
        check bits and unlocked an account that software had not cleared.
@@ -167,7 +171,8 @@ Second review
      - High
      - Under this policy too the crossing order is rejected (reason wash retry) while the gate cancels are sent.
        A resubmission passes once the resting orders are closed.
-     - Not built yet (wash matcher). A planned test is in the test plan
+     - ``top_wash_policy`` for the retry reject and its cancels. ``top_wash_s1``, which closes the resting order
+       and resubmits, fails until the event reconciler is built (known issues).
    * - S2
      - A notional of 2^64 (price 2^34 equal to the reference, quantity 2^30) wrapped to zero in a 64-bit compare,
        reserved nothing and passed every limit.
@@ -181,7 +186,7 @@ Second review
      - High
      - A generated cancel becomes eligible only at the c24 point of the order that caused it, and verdicts go
        first, so every target has already left.
-     - Not built yet (wash matcher). A planned test is in the test plan
+     - ``top_wash_s3``, ``vdt_cancel``
    * - S4
      - A replace launched one slot after a fill of 40 on a 100-lot order reserved 100 x 11 at its multiply, which
        starts before the fill is decided, while the serial result is 60 x 11.
@@ -193,4 +198,5 @@ Second review
      - 4,096 groups each placing one order in 8 symbols need 32,768 wash entries, but the store had 8,192.
      - High
      - The wash store has 2 x 4,096 sets x 8 ways, sized for 32K distinct pairs with hashing slack.
-     - Not built yet (wash matcher). A planned test is in the test plan
+     - ``top_wash_s5`` places 32,768 working orders on 32,768 distinct group and symbol pairs at full size,
+       ``wsh_full_size`` the same in the unit
