@@ -33,7 +33,10 @@ Testbench
                                read-backs.
    ``sur_tb_agents.svh``       Monitor, order and event drivers, output sinks with
                                random and long stalls, and the AXI4-Lite agent with
-                               random valid and ready timing.
+                               random valid and ready timing. For bulk loads the agent
+                               writes the next record and address while the command
+                               before is still busy, and only ``TBL_CMD`` waits for
+                               ``BUSY`` to clear.
    ``sur_tb_env.svh``          Sixteen session engines, table loading, reset, the
                                watchdog and the end-of-run checks.
    ``sur_tb_tests.svh``        The tests and the random traffic generator.
@@ -209,10 +212,9 @@ Tests
                                its gate cancel.
    ``top_wash_s5``             4,096 groups with one order in each of 8 symbols at full
                                size: 32,768 group and symbol pairs, all forwarded, then
-                               ``ORDERS_FULL`` for one more. The accounts are loaded
-                               back to back, each record and address written while the
-                               command before is still busy, and only ``TBL_CMD`` waits
-                               for ``BUSY`` to clear.
+                               ``ORDERS_FULL`` for one more. About five minutes, 49,000
+                               cycles of it loading 4,096 accounts at one command every
+                               12 cycles.
    ``top_wash_table``          WASH reads through ``TBL_CMD``: the key word of the
                                specification's example (group 9, symbol 7 in set 0x023),
                                every slot of several entries with a market slot and a

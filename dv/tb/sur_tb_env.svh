@@ -319,6 +319,29 @@ class sur_env;
     table_write(SUR_TID_LOCK, account, '0, 0);
   endtask
 
+  // Many records of one table, written back to back
+  task put_accounts(sur_account_info infos[$]);
+    bit [15:0]  addrs[$];
+    bit [511:0] records[$];
+    foreach (infos[i]) begin
+      accounts[infos[i].id] = infos[i];
+      addrs.push_back(16'(infos[i].id));
+      records.push_back(infos[i].record());
+    end
+    axil.table_write_burst(SUR_TID_ACCOUNT, addrs, records, 1);
+  endtask
+
+  task put_symbols(sur_symbol_info infos[$]);
+    bit [15:0]  addrs[$];
+    bit [511:0] records[$];
+    foreach (infos[i]) begin
+      symbols[infos[i].id] = infos[i];
+      addrs.push_back(16'(infos[i].id));
+      records.push_back(infos[i].record());
+    end
+    axil.table_write_burst(SUR_TID_SYMBOL, addrs, records, 3);
+  endtask
+
   // One account on one limit record and one group, with generous limits
   task simple_account(int account, int group, int limit, sur_limit_info info = null);
     sur_account_info acct = new();

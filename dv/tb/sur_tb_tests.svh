@@ -1814,6 +1814,8 @@ class sur_test_place_orders extends sur_test;
     sur_limit_info   limit;
     sur_cmd          cmd;
     longint          started;
+    sur_account_info account_infos[$];
+    sur_symbol_info  symbol_infos[$];
 
     env.reset();
     env.wait_init();
@@ -1825,24 +1827,40 @@ class sur_test_place_orders extends sur_test;
     limit = new();
     limit.id = 1;
     env.put_limit(limit);
+    env.axil.poll_gap = 0;
     while (account_ids.size() < account_count) begin
-      int id = $urandom_range(env.cfg.accounts - 1);
+      int              id = $urandom_range(env.cfg.accounts - 1);
+      sur_account_info info;
       if (picked.exists(id))
         continue;
       picked[id] = 1;
       account_group[id] = $urandom_range(group_count, 1);
-      env.simple_account(id, account_group[id], 1);
+      info       = new();
+      info.id    = id;
+      info.group = account_group[id];
+      info.limit = 1;
+      info.valid = 1'b1;
+      info.kill  = 1'b0;
+      account_infos.push_back(info);
       account_ids.push_back(id);
     end
+    env.put_accounts(account_infos);
     picked.delete();
     while (symbol_ids.size() < symbol_count) begin
-      int id = $urandom_range(env.cfg.symbols - 1);
+      int             id = $urandom_range(env.cfg.symbols - 1);
+      sur_symbol_info info;
       if (picked.exists(id))
         continue;
       picked[id] = 1;
-      env.simple_symbol(id);
+      info           = new();
+      info.id        = id;
+      info.ref_price = 100_000_000;
+      info.collar    = 1000;
+      symbol_infos.push_back(info);
       symbol_ids.push_back(id);
     end
+    env.put_symbols(symbol_infos);
+    env.axil.poll_gap = 2;
     env.wait_quiet();
     env.axil.max_delay = 3;
     $display("[%0d] %0d accounts in %0d groups and %0d symbols written", env.vif.cycle, account_count, group_count,

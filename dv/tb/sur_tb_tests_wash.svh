@@ -519,14 +519,13 @@ class sur_test_wash_s5 extends sur_wash_test;
   endfunction
 
   task body();
-    int            groups;
-    int            symbols[8] = '{7, 100, 1234, 4095, 4096, 8191, 12000, 16383};
-    sur_limit_info limit;
-    sur_cmd        cmd;
-    longint        started;
-    bit            used[bit [67:0]];
-    bit [15:0]     addrs[$];
-    bit [511:0]    records[$];
+    int              groups;
+    int              symbols[8] = '{7, 100, 1234, 4095, 4096, 8191, 12000, 16383};
+    sur_limit_info   limit;
+    sur_cmd          cmd;
+    longint          started;
+    bit              used[bit [67:0]];
+    sur_account_info infos[$];
 
     env.reset();
     env.wait_init();
@@ -544,11 +543,9 @@ class sur_test_wash_s5 extends sur_wash_test;
       info.limit = 1;
       info.valid = 1'b1;
       info.kill  = 1'b0;
-      env.accounts[g] = info;
-      addrs.push_back(16'(g));
-      records.push_back(info.record());
+      infos.push_back(info);
     end
-    env.axil.table_write_burst(SUR_TID_ACCOUNT, addrs, records, 1);
+    env.put_accounts(infos);
     env.axil.poll_gap = 2;
     foreach (symbols[s])
       env.simple_symbol(symbols[s], 0, 0, 100_000_000, 1000);

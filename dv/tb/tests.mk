@@ -103,6 +103,7 @@ top_place_orders_TOP := tb_top
 top_place_orders_C := dv/c/sur_dpi.c
 top_place_orders_ARGS := +test=place_orders
 top_place_orders_SEEDS := 1
+top_place_orders_TIMEOUT := 1200
 
 # Wash matching
 
@@ -142,7 +143,7 @@ top_wash_s3_C := dv/c/sur_dpi.c
 top_wash_s3_ARGS := +test=wash_s3
 top_wash_s3_SEEDS := 1
 
-# S5: 32,768 group and symbol pairs at full size, about four minutes
+# S5: 32,768 group and symbol pairs at full size, about five minutes
 TESTS += top_wash_s5
 top_wash_s5_FILES := dv/tb/sur_tb.f
 top_wash_s5_TOP := tb_top
