@@ -205,35 +205,62 @@ module sur_thr #(
   reg     [                     AW-1:0] hist_account_q        [     0:HISTORY-1];
   reg     [               SUR_BK_W-1:0] hist_word_q           [     0:HISTORY-1];
 
+  // P7 checks against the write at P11 one cycle later
+  wire    [                     CW-1:0] count7;
+  wire    [                  KEY_W-1:0] key7;
+  wire    [             SUR_TIME_W-1:0] time7;
+  reg     [                       CW:0] write_taken_level8_q;
+  reg     [                       CW:0] write_base_level8_q;
+  reg                                   write_taken_repeat8_q;
+  reg                                   write_base_repeat8_q;
+  reg     [                       CW:0] written_session8_q;
+
   // P8
   wire    [                  REC_W-1:0] rec8;
+  wire    [                     CW-1:0] count8;
+  wire    [                  KEY_W-1:0] key8;
+  wire    [             SUR_TIME_W-1:0] time8;
+  wire    [          SUR_SESSION_W-1:0] session8;
   reg     [               SUR_BK_W-1:0] merged8;
   reg                                   forwarded8;
+  reg     [                       CW:0] merged_level8;
+  reg                                   merged_repeat8;
+  wire    [                       CW:0] read_level8;
+  wire                                  read_repeat8;
+  wire    [                       CW:0] hist_level8           [     0:HISTORY-1];
+  wire                                  hist_repeat8          [     0:HISTORY-1];
+  wire    [                       CW:0] base_level8;
+  wire                                  base_repeat8;
+  wire    [                       CW:0] taken_level8;
+  wire                                  taken_repeat8;
+  wire                                  session_write8;
+  wire    [                       CW:0] stored_session8;
+  wire    [                       CW:0] own_session8;
+  wire    [                       CW:0] chain_session8;
 
   // P9
   reg     [               SUR_BK_W-1:0] merged9_q;
   reg                                   double9_q;
   reg                                   session_match9_q;
   reg                                   account_match9_q;
+  reg     [                       CW:0] merged_level9_q;
+  reg                                   merged_repeat9_q;
+  reg     [                       CW:0] base_level9_q;
+  reg                                   base_repeat9_q;
+  reg     [                       CW:0] taken_level9_q;
+  reg                                   taken_repeat9_q;
+  reg     [                       CW:0] own_session9_q;
+  reg     [                       CW:0] chain_session9_q;
+  reg                                   session_on9_q;
+  reg                                   account_on9_q;
   wire    [                  REC_W-1:0] rec9;
   wire                                  order9;
-  wire    [                     CW-1:0] count9;
-  wire                                  session_on9;
-  wire                                  account_on9;
   wire                                  session_ahead9;
   wire                                  account_ahead9;
   wire    [          BUCKET_PART_W-1:0] taken_bucket11;
-  wire    [                       CW:0] own_session9;
-  wire    [                       CW:0] chain_session9;
   wire    [                     CW-1:0] session_deficit9;
   wire    [          BUCKET_PART_W-1:0] account_bucket9;
   wire    [                PRINT_W-1:0] account_print9;
-  wire    [                       CW:0] merged_level9;
-  wire    [                       CW:0] base_level9;
-  wire    [                       CW:0] taken_level9;
-  wire                                  merged_repeat9;
-  wire                                  base_repeat9;
-  wire                                  taken_repeat9;
   wire    [                     CW-1:0] account_deficit9;
   wire                                  double9;
   wire    [TAKE_CASES*SUR_REASON_W-1:0] reason_case9;
@@ -372,8 +399,36 @@ module sur_thr #(
       .init_done        (thr_init_done)
   );
 
+  // P7. The order at P10 writes at P11 while we merge at P8. We check its
+  // words here, because the merge picks them with the final reason, which
+  // arrives late, and the subtracts must not follow that pick.
+  assign count7 = rec_q[DATA_STAGE-1][R_COUNT+:CW];
+  assign key7   = rec_q[DATA_STAGE-1][R_KEY+:KEY_W];
+  assign time7  = rec_q[DATA_STAGE-1][R_TIME+:SUR_TIME_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_taken_level8_q  <= {(CW + 1) {1'b0}};
+      write_base_level8_q   <= {(CW + 1) {1'b0}};
+      write_taken_repeat8_q <= 1'b0;
+      write_base_repeat8_q  <= 1'b0;
+      written_session8_q    <= {(CW + 1) {1'b0}};
+    end else begin
+      write_taken_level8_q <= level_of({rec_q[10][R_COUNT+:CW], account_deficit10_q + 1'b1}, count7, csr_thr_acct);
+      write_base_level8_q <= level_of(base10_q[BUCKET_PART_W-1:0], count7, csr_thr_acct);
+      write_taken_repeat8_q <= repeats(
+          {rec_q[10][R_TIME+:SUR_TIME_W], rec_q[10][R_KEY+:KEY_W]}, key7, time7, csr_repeat_ns
+      );
+      write_base_repeat8_q <= repeats(base10_q[SUR_BK_W-1:BUCKET_PART_W], key7, time7, csr_repeat_ns);
+      written_session8_q <= level_of({rec_q[10][R_COUNT+:CW], session_deficit10_q + 1'b1}, count7, csr_thr_sess);
+    end
+  end
   // P8 merge, newest write last
-  assign rec8 = rec_q[DATA_STAGE];
+  assign rec8     = rec_q[DATA_STAGE];
+  assign count8   = rec8[R_COUNT+:CW];
+  assign key8     = rec8[R_KEY+:KEY_W];
+  assign time8    = rec8[R_TIME+:SUR_TIME_W];
+  assign session8 = rec8[R_SESSION+:SUR_SESSION_W];
 
   always @* begin
     merged8    = table_rd_data;
@@ -390,18 +445,81 @@ module sur_thr #(
     end
   end
 
+  // P8 bucket levels and fingerprint matches. We check every word the merge
+  // can pick and pick among the results with the same selects, so that P9
+  // only chooses among registered flags. The depths and REPEAT_NS are read a
+  // cycle earlier than at P9, which the register write rules allow.
+  assign read_level8  = level_of(table_rd_data[BUCKET_PART_W-1:0], count8, csr_thr_acct);
+  assign read_repeat8 = repeats(table_rd_data[SUR_BK_W-1:BUCKET_PART_W], key8, time8, csr_repeat_ns);
+
+  genvar h;
+  generate
+    for (h = 0; h < HISTORY; h = h + 1) begin : gen_hist_check
+      assign hist_level8[h]  = level_of(hist_word_q[h][BUCKET_PART_W-1:0], count8, csr_thr_acct);
+      assign hist_repeat8[h] = repeats(hist_word_q[h][SUR_BK_W-1:BUCKET_PART_W], key8, time8, csr_repeat_ns);
+    end
+  endgenerate
+
+
+  always @* begin
+    merged_level8  = read_level8;
+    merged_repeat8 = read_repeat8;
+    for (i = HISTORY - 1; i >= 0; i = i - 1) begin
+      if (hist_valid_q[i] && hist_account_q[i] == rec8[R_ACCOUNT+:AW]) begin
+        merged_level8  = hist_level8[i];
+        merged_repeat8 = hist_repeat8[i];
+      end
+    end
+    if (table_wr_en && table_wr_addr == rec8[R_ACCOUNT+:AW]) begin
+      merged_level8  = account_take11 ? write_taken_level8_q : write_base_level8_q;
+      merged_repeat8 = print_take11 ? write_taken_repeat8_q : write_base_repeat8_q;
+    end
+  end
+
+  // The order two ahead is at P10 now: its base and the bucket it would take
+  assign base_level8 = level_of(base10_q[BUCKET_PART_W-1:0], count8, csr_thr_acct);
+  assign base_repeat8 = repeats(base10_q[SUR_BK_W-1:BUCKET_PART_W], key8, time8, csr_repeat_ns);
+  assign taken_level8 = level_of({rec_q[10][R_COUNT+:CW], account_deficit10_q + 1'b1}, count8, csr_thr_acct);
+  assign taken_repeat8 = repeats({rec_q[10][R_TIME+:SUR_TIME_W], rec_q[10][R_KEY+:KEY_W]}, key8, time8, csr_repeat_ns);
+
+  // Session buckets. The order at P11 can still write our session this cycle.
+  assign session_write8 = session_take11 & (session11 == session8);
+  assign stored_session8 = level_of(session_q[session8], count8, csr_thr_sess);
+  assign own_session8 = session_write8 ? written_session8_q : stored_session8;
+  assign chain_session8 = level_of({rec_q[10][R_COUNT+:CW], session_deficit10_q + 1'b1}, count8, csr_thr_sess);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       merged9_q        <= {SUR_BK_W{1'b0}};
       double9_q        <= 1'b0;
       session_match9_q <= 1'b0;
       account_match9_q <= 1'b0;
+      merged_level9_q  <= {(CW + 1) {1'b0}};
+      merged_repeat9_q <= 1'b0;
+      base_level9_q    <= {(CW + 1) {1'b0}};
+      base_repeat9_q   <= 1'b0;
+      taken_level9_q   <= {(CW + 1) {1'b0}};
+      taken_repeat9_q  <= 1'b0;
+      own_session9_q   <= {(CW + 1) {1'b0}};
+      chain_session9_q <= {(CW + 1) {1'b0}};
+      session_on9_q    <= 1'b0;
+      account_on9_q    <= 1'b0;
     end else begin
       merged9_q <= merged8;
       double9_q <= rec8[R_ORDER] & rec8[R_ACCOUNT_OK] & table_rd_valid & table_rd_double & ~forwarded8;
       session_match9_q <= rec_q[10][R_ORDER] & (rec_q[10][R_SESSION+:SUR_SESSION_W] == rec8[R_SESSION+:SUR_SESSION_W]);
       account_match9_q <= rec_q[10][R_ORDER] & rec_q[10][R_ACCOUNT_OK]
                         & (rec_q[10][R_ACCOUNT+:AW] == rec8[R_ACCOUNT+:AW]);
+      merged_level9_q <= merged_level8;
+      merged_repeat9_q <= merged_repeat8;
+      base_level9_q <= base_level8;
+      base_repeat9_q <= base_repeat8;
+      taken_level9_q <= taken_level8;
+      taken_repeat9_q <= taken_repeat8;
+      own_session9_q <= own_session8;
+      chain_session9_q <= chain_session8;
+      session_on9_q <= csr_thr_sess != {CW{1'b0}};
+      account_on9_q <= csr_thr_acct != {CW{1'b0}};
     end
   end
 
@@ -409,35 +527,19 @@ module sur_thr #(
   // evaluate the state with and without its write and pick at the end.
   assign rec9 = rec_q[CHECK_STAGE];
   assign order9 = rec9[R_ORDER];
-  assign count9 = rec9[R_COUNT+:CW];
-  assign session_on9 = csr_thr_sess != {CW{1'b0}};
-  assign account_on9 = csr_thr_acct != {CW{1'b0}};
 
   assign session_ahead9 = session_match9_q & session_take11;
   assign account_ahead9 = account_match9_q & table_wr_en;
   assign taken_bucket11 = {count11, account_deficit11_q + 1'b1};
 
-  assign own_session9 = level_of(session_q[rec9[R_SESSION+:SUR_SESSION_W]], count9, csr_thr_sess);
-  assign chain_session9 = level_of({count11, session_deficit11_q + 1'b1}, count9, csr_thr_sess);
-  assign session_deficit9 = session_ahead9 ? chain_session9[CW-1:0] : own_session9[CW-1:0];
+  assign session_deficit9 = session_ahead9 ? chain_session9_q[CW-1:0] : own_session9_q[CW-1:0];
 
   // The word as the order two ahead leaves it: its new bucket or fingerprint
   // where it takes them, its own base elsewhere, or our merged read when it
   // does not write this account.
-  assign merged_level9 = level_of(merged9_q[BUCKET_PART_W-1:0], count9, csr_thr_acct);
-  assign base_level9 = level_of(base11_q[BUCKET_PART_W-1:0], count9, csr_thr_acct);
-  assign taken_level9 = level_of(taken_bucket11, count9, csr_thr_acct);
-  assign merged_repeat9 = repeats(
-      merged9_q[SUR_BK_W-1:BUCKET_PART_W], rec9[R_KEY+:KEY_W], rec9[R_TIME+:SUR_TIME_W], csr_repeat_ns
-  );
-  assign base_repeat9 = repeats(
-      base11_q[SUR_BK_W-1:BUCKET_PART_W], rec9[R_KEY+:KEY_W], rec9[R_TIME+:SUR_TIME_W], csr_repeat_ns
-  );
-  assign taken_repeat9 = repeats(print11, rec9[R_KEY+:KEY_W], rec9[R_TIME+:SUR_TIME_W], csr_repeat_ns);
-
-  assign account_deficit9 = !account_ahead9 ? merged_level9[CW-1:0]
-                          : account_take11 ? taken_level9[CW-1:0]
-                          : base_level9[CW-1:0];
+  assign account_deficit9 = !account_ahead9 ? merged_level9_q[CW-1:0]
+                          : account_take11 ? taken_level9_q[CW-1:0]
+                          : base_level9_q[CW-1:0];
   assign account_bucket9 = !account_ahead9 ? merged9_q[BUCKET_PART_W-1:0]
                          : account_take11 ? taken_bucket11
                          : base11_q[BUCKET_PART_W-1:0];
@@ -454,10 +556,10 @@ module sur_thr #(
     for (v = 0; v < TAKE_CASES; v = v + 1) begin : gen_case
       wire session_ahead = session_match9_q & (((v / 4) % 2) == 1);
       wire account_ahead = account_match9_q & ((v % 4) != 0);
-      wire session_token = session_ahead ? chain_session9[CW] : own_session9[CW];
-      wire              account_token = !account_ahead ? merged_level9[CW]
-                                      : (((v / 2) % 2) == 1) ? taken_level9[CW] : base_level9[CW];
-      wire repeated = !account_ahead ? merged_repeat9 : ((v % 2) == 1) ? taken_repeat9 : base_repeat9;
+      wire session_token = session_ahead ? chain_session9_q[CW] : own_session9_q[CW];
+      wire              account_token = !account_ahead ? merged_level9_q[CW]
+                                      : (((v / 2) % 2) == 1) ? taken_level9_q[CW] : base_level9_q[CW];
+      wire repeated = !account_ahead ? merged_repeat9_q : ((v % 2) == 1) ? taken_repeat9_q : base_repeat9_q;
       wire [SUR_REASON_W-1:0] reason;
 
       assign reason = reason_of(
@@ -466,8 +568,8 @@ module sur_thr #(
           rec9[R_KILL_GLOBAL],
           rec9[R_KILL_SESSION],
           kill_account_q[CHECK_STAGE],
-          session_on9 & ~session_token,
-          rec9[R_ACCOUNT_OK] & account_on9 & ~account_token,
+          session_on9_q & ~session_token,
+          rec9[R_ACCOUNT_OK] & account_on9_q & ~account_token,
           rec9[R_ACCOUNT_OK] & repeated
       );
       assign reason_case9[v*SUR_REASON_W+:SUR_REASON_W] = reason;
@@ -493,8 +595,8 @@ module sur_thr #(
       fail10_q            <= fail9;
       reason10_q          <= reason9;
       double10_q          <= order9 & double9;
-      session_on10_q      <= session_on9;
-      account_on10_q      <= account_on9;
+      session_on10_q      <= session_on9_q;
+      account_on10_q      <= account_on9_q;
       session_deficit10_q <= session_deficit9;
       account_deficit10_q <= account_deficit9;
       base10_q            <= {account_print9, account_bucket9};
