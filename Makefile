@@ -17,10 +17,10 @@ LAYOUT_PARAMS := syn/layout_params.f
 KNOWN_ISSUES  := doc/known_issues.rst
 SDC           := syn/sur_top.sdc
 ASAP7_PLATFORM ?= $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7
-SYNTH_UNITS   := sur_ing sur_evt sur_map sur_arith sur_wot sur_exp sur_wsh sur_vdt sur_csr sur_tbl
+SYNTH_UNITS   := sur_ing sur_evt sur_map sur_arith sur_wot sur_exp sur_wsh sur_thr sur_vdt sur_csr sur_tbl
 BUILD         := build
 
-JOBS    ?= 4
+JOBS    ?= $(shell nproc)
 TIMEOUT ?= 600
 
 # Test fragments
@@ -161,6 +161,7 @@ elab-layout:
 # Mutants
 
 mutants: $(MANIFEST)
+	@python3 scripts/mutants_check $(MUTANT_TABLE)
 	@python3 scripts/mutants_run --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" \
 	  --manifest $(MANIFEST) --hook $(SIM_RUN) --jobs $(JOBS) --out $(BUILD)/mutants
 
