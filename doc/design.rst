@@ -699,10 +699,13 @@ sits in the low 64 bits of the account's BUCKET word, and the fingerprint of the
 order is stored as 0. The BUCKET table is a ``sur_tbl`` of ``ACCOUNTS`` words of 239 data and 32 check bits, and an
 order reads the word of its account at P5 when the account is below ``ACCOUNTS``, and the data arrives at P8.
 
-At P9 the unit works out ``D' = max(0, D - (R - S))`` for the order's session and account and checks ``D'`` against
-``THR_SESS`` and ``THR_ACCT`` as they are in that cycle. The repeat check compares the 111 key bits with the
-fingerprint, requires a nonzero stored quantity and compares ``(T - t) mod 2^64`` with ``REPEAT_NS``, where *T* is
-the order's ``op_time_p0``. The lowest failing reason is registered for P10. The kill switches take
+The unit works out ``D' = max(0, D - (R - S))`` for the order's session and account and checks ``D'`` against
+``THR_SESS`` and ``THR_ACCT``. The repeat check compares the 111 key bits with the fingerprint, requires a nonzero
+stored quantity and compares ``(T - t) mod 2^64`` with ``REPEAT_NS``, where *T* is the order's ``op_time_p0``. These
+subtracts and compares are done at P8 for every word the merge can pick (the read, the history words and the words of
+the order two ahead), and at P7 for the word being written in that cycle, so that P9 only selects among one-bit
+results. The depths and ``REPEAT_NS`` are therefore taken a cycle or two before P9, which the register-write rule of
+the specification leaves free for orders in flight. The lowest failing reason is registered for P10. The kill switches take
 ``CTRL.GLOBAL_KILL`` and the session's ``SESSION_KILL`` bit at P0, and the account's kill flag at P3.
 
 ==================  =====  ===================================================================
@@ -710,8 +713,8 @@ Step                Stage  Work
 ==================  =====  ===================================================================
 Launch              P0     Decode, sample *R*, the kill switches and the repeat key.
 Read                P5     Read the BUCKET word of the account.
-Merge               P8     Replace the read word with any BUCKET write issued since the read.
-Check               P9     Bucket levels and repeat, with and without the order two ahead.
+Merge               P8     Bucket levels and repeat for every candidate word, then the merge picks one.
+Check               P9     Select by the outcome of the order two ahead.
 Result              P10    ``thr_fail_p10``, ``thr_reason_p10`` and ``thr_dbe_p10`` from registers.
 Commit              P11    Take the tokens, update the fingerprint, write the word.
 ==================  =====  ===================================================================
