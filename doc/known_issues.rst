@@ -9,9 +9,17 @@ Failing tests
 -------------
 
 - ``top_event_port``: the event reconciler is not built, so ``s_evt_tready`` stays low and no event beat is taken.
-- ``top_throughput``: the wash matcher is not built, so the 17th working buy of one group and symbol is forwarded
-  where the specification rejects it with ``WASH_SIDE_FULL``. The same run measures no ingress stall and a latency
-  of exactly 24 cycles for every verdict.
+- ``top_wash_s1``: the resubmission after the resting order closes needs a cancel ack, and the event reconciler is
+  not built. The test stops at its first event beat, which is not taken within 2,000 cycles.
+- ``top_wash_r3``: the cancel ack one slot ahead of the crossing order needs the event reconciler, which is not
+  built. The test stops at its first event beat.
+- ``top_wash_r5``: the close of an order whose slot was taken again needs the event reconciler, which is not built.
+  The test stops at its first event beat.
+- ``top_wash_l4``: the cancel reject with the gate flag that clears a mark needs the event reconciler, which is not
+  built. The test stops at its first event beat.
+
+The wash rules that these four tests check after the event are covered in the wash matcher's own unit tests, which
+drive its close and mark-clear inputs directly (``wsh_close``, ``wsh_pending``).
 
 Features not built
 ------------------
@@ -19,17 +27,16 @@ Features not built
 - Event reconciler. Event ingress holds ``s_evt_tready`` low, so no ack, fill, cancel ack, replace ack, reject or
   reference-price event is applied. Working orders therefore never close, handles are never recycled, and no event
   alarm is raised (``IRQ_STATUS.ALARM`` is never set). Reference prices are set by SYMBOL table writes only.
-- Wash matcher. No ``WASH_*`` reason is ever given and no gate cancel is generated. The group policy is read and
-  left unused.
-- Throttles and the repeated-order window. ``THROTTLE_SESS``, ``THROTTLE_ACCT`` and ``REPEAT`` are never given, and
-  ``THR_INTERVAL``, ``THR_SESS``, ``THR_ACCT`` and ``REPEAT_NS`` have no effect.
+- Because no order closes, a wash slot stays taken until reset. The close and mark-clear inputs of ``sur_wsh``
+  (``wot_close_p10``, ``wot_unmark_p10``) are tied low at the top, so a cancel-pending mark is never cleared and a
+  group and symbol takes at most 16 working orders per side until reset.
 - Scrub. ``CTRL.SCRUB_EN`` has no effect. The tables' scrub ports exist and are tested in the table's own unit test,
   but nothing drives them.
 - The free list of handles has no check bits.
 - ``sur_wot`` forwards index removals by key and bucket, but no operation removes an index entry until events
   close orders, so that path has not run.
-- The reference model of the top-level testbench does not model execution reports, token buckets, the repeat
-  window or the scrub.
+- The reference model of the top-level testbench models the reports that the wash tests need (ACK, CANCEL_ACK,
+  UNSOL_CANCEL, EXCH_REJECT, CANCEL_REJECT) but not fills, replace acks, reference-price events or the scrub.
 
 Timing
 ------
@@ -71,7 +78,12 @@ Checks not run
   will need to go unit by unit.
 - Formal proofs of the gate's properties are not written. Only the equivalence proofs of mutants run
   (``make mutants-eqy``).
-- The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``.
+- The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``. They model
+  neither the wash store nor the throttles.
+- CI time. ``make lint test elab`` took about 20 minutes on this machine with six parallel runs while other jobs
+  shared it, against the aim of ten. Every top-level test builds the whole gate again (about 30 s each), and the
+  full-size tests ``top_place_orders``, ``top_wash_s5``, ``top_long`` and ``top_random`` take five to twelve minutes
+  each. ``make mutants-eqy`` adds the proof of M031, which needed about 11 minutes of processor time.
 - Line and branch coverage runs outside CI (``make coverage``, about 25 minutes, most of it the C++ build). Its
   one run so far measured 84.6% of Verilator's line and branch points of the RTL (1,008 of 1,191) and 133 of 290
   cover bins, from ``top_sanitizer``, ``top_reasons``, ``top_random`` and ``top_review``. ``top_ecc`` timed out at
@@ -85,8 +97,17 @@ Weaknesses
 - Each unit reports at most one ECC finding per cycle. ``sur_wot`` reads up to ten words in a cycle, so under
   several simultaneous single-bit errors a single-bit report can be lost and ``ECC_SINGLES`` undercounts. Double-bit
   reports are kept ahead of single-bit ones, and a checker assertion flags a lost double.
-- A double-bit error in a word that software cannot rewrite (exposure, positions, index, order records) keeps
-  rejecting every order that uses the word until the next reset, because no scrub or table write repairs it.
+- A double-bit error in a word that software cannot rewrite (exposure, positions, index, order records, wash store,
+  BUCKET) keeps rejecting every order that uses the word until an operation rewrites it or the gate is reset,
+  because no scrub or table write repairs it.
+- Six units now report ECC findings to ``sur_csr_ecc`` on six ports, each holding its reports in its own way (see
+  the design document, ECC reports). One shared report path would serve all of them.
+- Two rows of the mutant table are waived as unobservable, which is the most the requirements allow: M013 and M039
+  (the reset value of ``st_taken`` in ``sur_wsh``, rebuilt in the first cycle after reset before any operation can
+  launch). A k-induction proof of M039 passed its base case at depth 4 and was stopped undecided after 15 minutes,
+  so it is not counted.
+- The full-size order placement and S5 tests load their 4,096 accounts through table commands at about 12 cycles
+  each, which is the floor of one command at a time.
 - ``sur_exp`` reports an ECC error on a word that was rewritten while its read was in flight, although the
   operation uses the forwarded value. The count can then exceed the specification's, which counts errors only in
   words an operation uses.

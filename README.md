@@ -7,23 +7,23 @@ and against the account's working orders, and is forwarded only when every check
 reject with one reason code. Every verdict leaves exactly 24 cycles after the last beat of its descriptor.
 
 ```
-                +------------------------------------------------------------------+
- order ingress  |  sur_ing ----> sur_evt: slot arbiter, launch bus at P0            |
- 256-bit ------>|  sanitizer       |                                               |
-                |       +----------+-----------+-------------+-------------+       |
- event ingress  |       v          v           v             v             |       |
- 256-bit ------>|   sur_map    sur_arith    sur_wot       sur_exp          |       |
- (held off)     |   accounts,  symbols,     index,        exposure,        |       |
-                |   limits,    notional,    order         positions,       |       |
-                |   groups,    collars      records,      decision loop    |       |
-                |   locks                   handles                        |       |
-                |       |          |           |             |             |       |
-                |       +----------+-----+-----+-------------+             |       |
-                |                        v                                 |       |
-                |                     sur_vdt: merge at P10, align to c24 -------------> egress 256-bit
-                |                                                          |  ------> rejects, notices 128-bit
- AXI4-Lite <--->|  sur_csr: registers, table commands, counters, irq  -----+       |
-                +------------------------------------------------------------------+
+                +----------------------------------------------------------------------+
+ order ingress  |  sur_ing ----> sur_evt: slot arbiter, launch bus at P0                |
+ 256-bit ------>|  sanitizer       |                                                   |
+                |     +------------+--------+----------+----------+---------+--------+ |
+ event ingress  |     v            v        v          v          v         v        | |
+ 256-bit ------>|  sur_map     sur_arith  sur_wot    sur_exp    sur_wsh   sur_thr    | |
+ (held off)     |  accounts,   symbols,   index,     exposure,  wash      buckets,   | |
+                |  limits,     notional,  order      positions, store,    repeat     | |
+                |  groups,     collars    records,   decision   16-slot   window,    | |
+                |  locks                  handles    loop       compare   kills      | |
+                |     |            |        |          |          |         |        | |
+                |     +------------+--------+----+-----+----------+---------+        | |
+                |                                v                                   | |
+                |   sur_vdt: merge at P10, align to c24, gate cancels -------------------> egress 256-bit
+                |                                                                    | ----> rejects, notices 128-bit
+ AXI4-Lite <--->|  sur_csr: registers, table commands, counters, irq  ---------------+ |
+                +----------------------------------------------------------------------+
 ```
 
 ## Features
@@ -38,22 +38,28 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
   unknown and closing orders, and table-full rejects.
 - Exposure, credit, working-order count and position per account and account-symbol, reserved on accept, with the
   same key allowed in every cycle.
+- Wash-trade matching against up to 16 opposing working prices per group and symbol in one cycle, in a store of
+  2 x 4,096 sets x 8 ways placed by two-choice hashing, with the policies reject-new, cancel-resting and both,
+  cancel-pending marks, and gate cancels that leave egress only after the verdict of the order that caused them.
+- Session and account token buckets, a repeated-order window and kill switches at global, session and account level.
 - SECDED on every table word, double-bit errors reject the order and lock its account until software clears it.
 - Serial semantics: the result equals executing the operations one at a time in launch order, and every verdict
   carries the state stamp that lets a model replay it.
 
-The event reconciler, the wash-trade matcher, the throttles and the background scrub are specified but not built.
-`doc/known_issues.rst` lists them with everything else that is missing or failing.
+The event reconciler and the background scrub are specified but not built, so drop-copy events are not taken and
+working orders never close. `doc/known_issues.rst` lists them with everything else that is missing or failing.
 
 ## Measured results
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Ingress stalls while both outputs are ready | none | 0 in 201,310 cycles with a beat offered, 100,605 descriptors | `make test TESTS=top_long` |
-| Same, every order on one account and symbol | none | 0 over 2,000 orders back to back | `make test TESTS=top_throughput` (fails on the missing wash matcher, see known issues) |
-| Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,605 verdicts | `make test TESTS=top_long` |
-| 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed (100,605 verdicts, 77,776 rejects) | `make test TESTS=top_long` |
-| Single-bit and double-bit SRAM errors | every single corrected, every double detected | every bit of one word of each table corrected, 32 double-bit errors per word detected | `make test TESTS=top_ecc` |
+| Ingress stalls while both outputs are ready | none | 0 in 201,267 cycles with a beat offered, 100,625 descriptors | `make test TESTS=top_long` |
+| Same, every order on one account and symbol | none | 0 over 2,000 orders back to back, with the wash matcher in the loop (16 accepted, the rest `WASH_SIDE_FULL`) | `make test TESTS=top_throughput` |
+| Same, events in every other slot | none | not measured: the event reconciler is not built | |
+| Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,625 verdicts | `make test TESTS=top_long` |
+| 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed (100,625 verdicts, 77,546 rejects, 263 gate cancels as the model's), with no drop-copy events | `make test TESTS=top_long` |
+| Single-bit and double-bit SRAM errors | every single corrected, every double detected | every bit of one word of each table that a table command reads corrected, 32 double-bit errors per word detected; index, wash key and bucket words through orders | `make test TESTS=top_ecc`, and the units' `*_ecc` tests |
+| Working orders on distinct group and symbol pairs | 32K working orders | 32,768 at full size on 32,768 pairs, none refused | `make test TESTS=top_wash_s5` |
 | Init sweep after reset | | 8,196 cycles at full size | `make test TESTS=top_sanitizer` (log) |
 | Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
 | Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met: +131 ps at full size (1.07 M cells, 981 macros, 3.0 mm2), +161 ps at the reduced size, +10 ps or more for every unit alone; unbuffered, the latest macro pin has +775 ps at full size (was -1,080 ps); measured on this branch at `bb960d1`, layout not run, see `doc/known_issues.rst` | `make synth` |
