@@ -41,10 +41,21 @@ Features not built
 Timing
 ------
 
-``make synth`` meets the 3,125 ps clock at the slow corner on the synthesis tool's own estimate of the layout, at
-full size (+131 ps), at the reduced layout size (+161 ps) and for every unit alone (+10 ps or more, ``sur_wot``
-the closest). These figures were measured at commit ``bb960d1``. Other units are added to the design in parallel,
-so the full-size figure is that of the design as of that commit.
+``make synth`` misses the 3,125 ps clock at the slow corner on the synthesis tool's own estimate of the layout, at
+full size, by 101 ps. The full-size gate, with the wash store and the throttles, has 3.14 million cells, 610,097
+registers and 4,378 macros in 14.0 mm2. The failing path runs inside ``sur_thr`` from the pipeline of the order at P8
+into the bucket level it registers at P9 (``u_thr.rec_q[8]`` to ``u_thr.merged_level9_q``, 31 endpoints within 119 ps
+unrepaired). It is the third form of the throttle unit's critical path. The first full-size run missed by 124 ps from
+the ``time_ns`` port into the refill counter, which now takes ``time_ns`` from a register, and the second by 120 ps
+in the reason logic at P9, whose subtracts and compares now sit at P7 and P8. After these two attempts the best
+figure is the 101 ps miss above. Synthesized alone, ``sur_thr`` meets the clock with +74 ps, so the miss comes from
+the wires of the full chip. The next step is to register the deficit difference of each candidate word one stage
+earlier. Every other path of the full run has +15 ps or more.
+
+The reduced-size run (``syn/layout_params.f``) stopped at its 900 s time-out in the last ``make synth``, so it has no
+figure, and the unit runs of ``sur_wsh``, ``sur_thr``, ``sur_vdt``, ``sur_csr`` and ``sur_tbl`` did not complete in
+that run. In earlier unit runs ``sur_wsh`` alone missed by 24 ps from its ``vdt_commit_p11`` input, which the unit run
+times against an input budget while the full chip drives it from a register, and ``sur_vdt`` alone met with +219 ps.
 
 Every macro pin of a ``sur_tbl`` table is driven by a flop, with one enable, write and address register per row of
 macros. Timed as written, with an ideal clock and no buffers added, the two paths that used to miss at macro pins
@@ -61,21 +72,20 @@ Order-record write in ``sur_wot``  ``full``      -1,080       > +2,372
 Position write set in ``sur_exp``  ``full``      -954         +2,372
 Latest macro pin                   ``sur_wot``   -1,408       +1,056
 Latest macro pin                   ``sur_exp``   -1,144       +2,372
-Latest macro pin                   ``full``      -1,080       +775
+Latest macro pin                   ``full``      -1,080       +639
 =================================  ============  ===========  ==========
 
-The latest macro pins are now outside ``sur_tbl``: the free-list register file of ``sur_wot`` and, at full size,
-the symbol table of ``sur_arith`` behind ``sur_rec_ram``. The figures of the two paths after the change come from
-runs of the same flow on the same logic with the macro endpoint report widened to 30,000 endpoints, because the
-standard report of 400 endpoints no longer reaches them. Layout, which buffers the remaining wide nets, has not been
-run.
+The "before" figures are of the gate without the wash matcher and the throttles. The "after" figures of the two
+paths come from runs of the same flow on the same logic with the macro endpoint report widened to 30,000 endpoints,
+because the standard report of 400 endpoints no longer reaches them, and the full-size latest macro pin is that of
+the last full run, with the wash store. Layout, which buffers the remaining wide nets, has not been run.
 
 Checks not run
 --------------
 
 - Layout (``make pnr``), equivalence checks of netlists and gate-level simulation have no make target yet and were
-  not run. The reduced-size build is still about 930,000 cells, far above what one layout run takes, so layout
-  will need to go unit by unit.
+  not run. The reduced-size build was about 970,000 cells before the wash store joined it, far above what one layout
+  run takes, so layout will need to go unit by unit.
 - Formal proofs of the gate's properties are not written. Only the equivalence proofs of mutants run
   (``make mutants-eqy``).
 - The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``. They model
@@ -106,6 +116,8 @@ Weaknesses
   (the reset value of ``st_taken`` in ``sur_wsh``, rebuilt in the first cycle after reset before any operation can
   launch). A k-induction proof of M039 passed its base case at depth 4 and was stopped undecided after 15 minutes,
   so it is not counted.
+- ``sur_wsh.v`` holds about 735 lines of logic, past the split point of about 600. The unit's decision, view,
+  match, tag and location parts are already modules of their own.
 - The full-size order placement and S5 tests load their 4,096 accounts through table commands at about 12 cycles
   each, which is the floor of one command at a time.
 - ``sur_exp`` reports an ECC error on a word that was rewritten while its read was in flight, although the

@@ -62,7 +62,7 @@ working orders never close. `doc/known_issues.rst` lists them with everything el
 | Working orders on distinct group and symbol pairs | 32K working orders | 32,768 at full size on 32,768 pairs, none refused | `make test TESTS=top_wash_s5` |
 | Init sweep after reset | | 8,196 cycles at full size | `make test TESTS=top_sanitizer` (log) |
 | Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
-| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met: +131 ps at full size (1.07 M cells, 981 macros, 3.0 mm2), +161 ps at the reduced size, +10 ps or more for every unit alone; unbuffered, the latest macro pin has +775 ps at full size (was -1,080 ps); measured on this branch at `bb960d1`, layout not run, see `doc/known_issues.rst` | `make synth` |
+| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | missed by 101 ps at full size, on the bucket-level path of `sur_thr` at P9 (3.14 M cells, 4,378 macros, 14.0 mm2, with the wash store); unbuffered, the latest macro pin has +639 ps; the reduced-size run timed out; layout not run; see `doc/known_issues.rst` | `make synth` |
 
 ## Documents
 
