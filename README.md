@@ -83,11 +83,13 @@ The test command, run by CI, is:
 make lint test elab
 ```
 
-`make lint` runs Verilator -Wall and slang on the full-size build and on the reduced-size layout build
-(`syn/layout_params.f`), and slang on every testbench. `make test` runs every unit and top-level test in the
+`make lint` checks that every RTL file is as the formatter leaves it under `lint/verible_format.flags`, and runs
+Verilator -Wall and slang on the full-size build and on the reduced-size layout build (`syn/layout_params.f`), and
+slang on every testbench. `make test` runs every unit and top-level test in the
 simulator on fixed seeds with assertions on and ends with one line `N passed, N failed`; tests named in
 `doc/known_issues.rst` still run but do not fail it. `make elab` checks the whole design for latches,
 combinational loops and undriven or multiply driven nets. `make mutants` applies the deliberate test bugs of
-`dv/mutants.tsv`, each to a copy of the RTL, and runs the test that must catch it; CI runs it too. `make synth`
+`dv/mutants.tsv`, each to a copy of the RTL, and runs the test that must catch it, and `make mutants-eqy` runs the
+equivalence proofs of the rows that no test can kill; CI runs both. Build output goes under `build/`. `make synth`
 and `make model` run outside CI. `make help` lists the targets. CI (`.ci/run`) installs the Debian packages it
 needs and expects the simulator, synthesis and lint tools of `tools/README.rst` on the machine.
