@@ -90,8 +90,8 @@ Checks not run
   (``make mutants-eqy``).
 - The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``. They model
   neither the wash store nor the throttles.
-- CI time. ``make lint test elab`` took about 20 minutes on this machine with six parallel runs while other jobs
-  shared it, against the aim of ten. Every top-level test builds the whole gate again (about 30 s each), and the
+- CI time. ``.ci/run`` on a clean clone took 32 minutes on this machine with eight cores (lint, test and elab, then
+  the mutants and their proofs), against the aim of ten minutes for lint, test and elab. Every top-level test builds the whole gate again (about 30 s each), and the
   full-size tests ``top_place_orders``, ``top_wash_s5``, ``top_long`` and ``top_random`` take five to twelve minutes
   each. ``make mutants-eqy`` adds the proof of M031, which needed about 11 minutes of processor time.
 - Line and branch coverage runs outside CI (``make coverage``, about 25 minutes, most of it the C++ build). Its
