@@ -874,17 +874,7 @@ module tb_sur_exp;
     end
   endtask
 
-  // two flips in one 64-bit lane make a double error
-  task automatic pick_bits(int data_w, output int bit_a, output int bit_b);
-    int lane;
-    int lane_w;
-    lane = $urandom_range(0, (data_w + 63) / 64 - 1);
-    lane_w = (lane * 64 + 64 <= data_w) ? 64 : data_w - lane * 64;
-    bit_a = lane * 64 + $urandom_range(0, lane_w - 1);
-    do
-      bit_b = lane * 64 + $urandom_range(0, lane_w - 1);
-    while (bit_b == bit_a);
-  endtask
+  `include "ecc_lane_pick.svh"
 
   task automatic inject_exp(int account, bit double);
     int bit_a;

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/mem
 +incdir+dv/tb
 -f dv/models/models.f
 rtl/sur_ram_sp.v
