@@ -753,14 +753,140 @@ double-bit error in the word an order reads is reported as ``ECC`` with ``thr_db
 to the account was merged in. Then no token is taken and no write is issued, so the error stays in the word until an
 order rewrites it or the gate is reset.
 
+Event reconciler
+----------------
+
+An event is one operation in the slot pipeline, like an order, and it reads and writes the same tables at the same
+stages. What differs is where its keys come from. An order brings its account, symbol and key in the descriptor,
+and an execution report brings only a token. The report therefore reads its order record at launch, and the record
+supplies the account and symbol from P4 on, in time for the exposure and position reads at P5.
+
+Ingress and launch
+~~~~~~~~~~~~~~~~~~
+
+``sur_evt`` decides ``EV_GARBAGE`` on each beat as it enters the 64-entry event queue, and a packet of several beats
+takes one entry, the garbage flag set. The queue head is staged, and a REPLACE_ACK or REPLACE_REJECT leaves the
+stage only after its second launch. On the launch bus an event carries its beat in ``op_desc_p0[255:0]``, with one
+change: bits [63:32] hold the token of the order the operation acts on and bits [95:64] the other token of a
+two-operation event, so the second operation has its tokens swapped. ``op_reason_p0`` is ``EV_GARBAGE`` for
+``SUR_OP_EV_BAD`` and ``NONE`` otherwise.
+
+================  =====================  ========================
+Event             Operations             Acts on
+================  =====================  ========================
+ACK               ``EV_ACK``             the order
+FILL              ``EV_FILL``            the order
+CANCEL_ACK        ``EV_CANCEL_ACK``      the order
+REPLACE_ACK       ``EV_REPL_CLOSE``      the original, then
+                  ``EV_REPL_SET``        the replacement
+REPLACE_REJECT    ``EV_REPL_REJECT``     the replacement, then
+                  ``EV_REPL_RESTORE``    the original
+CANCEL_REJECT     ``EV_CANCEL_REJ``      the order
+EXCH_REJECT       ``EV_EXCH_REJECT``     the order
+UNSOL_CANCEL      ``EV_UNSOL_CANCEL``    the order
+REF_PRICE         ``EV_REF_PRICE``       the symbol
+garbage           ``EV_BAD``             nothing
+================  =====================  ========================
+
+The ORDER and pending tables have one read port. Orders read them at P4, so ``sur_evt`` does not launch an event in
+the cycle four cycles after a cancel, a replace or an ORDER read. When orders arrive every other cycle, that cycle
+is an order's own, so the rule costs no event slot at the target rate.
+
+Stages
+~~~~~~
+
+==================  =====  ======================================================================================
+Unit                Stage  Work for an event
+==================  =====  ======================================================================================
+``sur_wot``         P0     Reads the record and pending word of the token's handle, when it is below ``ORDERS``.
+``sur_wot_xid``     P0     Reads the execution-ID set (execution reports of one operation and first operations).
+``sur_wsh``         P0     Reads the WASH_LOC word of the handle.
+``sur_arith``       P0     REF_PRICE writes the reference word of its symbol.
+``sur_wot``         P3     The record arrives and joins the record view, which snoops P11 from P0 on.
+``sur_wot``         P4     Presents account, symbol and side from the view. ``sur_exp`` hashes the position
+                           key, ``sur_map`` takes the account for the lock word.
+``sur_exp``         P5     Reads the exposure record and both position sets, as for an order.
+``sur_wot``         P6     Multiplies the record price by the fill quantity or the new leaves from P6 to P8, for
+                           its own record and for ``sur_exp``. ``sur_exp`` starts the credit product ``q * p`` at
+                           P1.
+``sur_wot``         P9     Checks the report against its view twice, as it stands and with the operation at P10
+                           applied, and presents the effect of each for ``sur_exp``.
+``sur_exp``         P9     Works out both versions of its new records.
+all                 P10    ``vdt_commit_p11`` of the operation ahead picks one version. ``sur_vdt`` decides the
+                           commit and the alarm.
+all                 P11    The writes of an applied event are issued. ``sur_vdt`` queues the alarm beat.
+==================  =====  ======================================================================================
+
+An event's view of its record is final only at P10, while its keys are taken at P4 and the price at P6. The keys and
+the price of a handle change only when an order takes the handle, and such an order must have launched at most
+seven cycles before the event. Its verdict then leaves after the event's beat was accepted, so no exchange can have
+sent the report. When ``sur_wot`` sees a take of its handle from P4 on and the final record carries the report's
+generation, it raises ``EV_UNKNOWN``, as the interface specification allows for this case (section Requests that
+meet).
+
+Ports
+~~~~~
+
+The event ports between units are listed below. A value marked "two versions" is a pair, bit 0 (or the low half) as
+the view stands and bit 1 (or the high half) with the operation at P10 applied, so that a unit can pick by
+``vdt_commit_p11`` one cycle later like every other result.
+
+===========================  ========  ===========  ================================================================
+Port                         From      Width        Meaning
+===========================  ========  ===========  ================================================================
+``wot_ev_valid_p4``          sur_wot   1            An execution report whose handle is below ``ORDERS``. The
+                                                    keys below are valid.
+``wot_ev_account_p4``        sur_wot   16           The record's account.
+``wot_ev_symbol_p4``         sur_wot   16           The record's symbol.
+``wot_ev_sell_p4``           sur_wot   1            The record's side is sell.
+``wot_ev_amount_p9``         sur_wot   64           The record's price times the fill quantity (FILL) or times the
+                                                    new leaves (``EV_REPL_SET``), low 64 bits.
+``wot_ev_close_p9``          sur_wot   2            Two versions. The event closes the order.
+``wot_ev_leaves_p9``         sur_wot   2 x 32       Two versions. The record's leaves before the event.
+``wot_ev_reserved_p9``       sur_wot   2 x 64       Two versions. The record's reservation before the event.
+``wot_fail_p10``             sur_wot   1            The event must not be applied.
+``wot_reason_p10``           sur_wot   8            The event's alarm, including ``EV_OVERFILL`` (applied) and
+                                                    ``ECC_DOUBLE`` for its record, pending word or EXECID set.
+``wot_detail_p10``           sur_wot   32           Detail word of the alarm.
+``wot_used_p10``             sur_wot   1            The record was read without a double-bit error and is live
+                                                    with the token's generation, so the later words are used.
+``wot_dbe_p10``              sur_wot   1            Events: a double-bit error in the EXECID set, used or not.
+``wot_close_p10``            sur_wot   1            The event closes its order if it commits.
+``wot_unmark_p10``           sur_wot   1            A CANCEL_REJECT with the gate flag, clearing the wash mark.
+``exp_dbe_p10``              sur_exp   1            Events: a double-bit error in the exposure or position words.
+``wsh_dbe_p10``              sur_wsh   1            Events: a double-bit error in WASH_LOC or the entry it names.
+``vdt_alarm_valid``          sur_vdt   1            An alarm beat was raised (to ``sur_csr`` for ``IRQ_STATUS``).
+``vdt_alarm_code``           sur_vdt   8            Its code.
+===========================  ========  ===========  ================================================================
+
+``sur_vdt`` commits an event when it is not garbage, ``wot_fail_p10`` is clear, and no double-bit error was found
+in a used word (``wot_used_p10`` with ``exp_dbe_p10`` or ``wsh_dbe_p10``). Its alarm is ``EV_GARBAGE`` for garbage,
+then ``wot_reason_p10`` when that is ``ECC_DOUBLE``, ``EV_UNKNOWN`` or ``EV_STALE``, then ``ECC_DOUBLE`` for a used
+word, then ``wot_reason_p10``. An ``ECC_DOUBLE`` outcome sends no beat of its own, because the error report sends
+one. ``sur_map`` locks the record's account at P11 when ``wot_used_p10`` is set and ``wot_dbe_p10``,
+``exp_dbe_p10`` or ``wsh_dbe_p10`` is set.
+
+``sur_exp`` releases, for a close, the reservation and the leaves from the position's open quantity, and lowers the
+working count. For a FILL that does not close it releases the amount and lowers the open quantity by *q*. A FILL
+also moves the net position by *q* and adds ``q * p`` to credit use, saturating. For ``EV_REPL_SET`` with new leaves
+*L'* above 0 it releases the reservation less the amount and lowers the open quantity by the leaves less *L'*. Every
+other kind leaves exposure and positions alone. The amount is used only where it is below the reservation, so its
+low 64 bits suffice.
+
+Execution-ID filter
+~~~~~~~~~~~~~~~~~~~
+
+``sur_wot_xid`` holds the execution-ID filter, one ``sur_tbl`` of ``SUR_EXECID_SETS`` words (``SUR_XID_*``), each
+set four ways and the next way to replace. An execution report reads the set of ``fold`` of its execution ID at P0
+and merges the P11 writes into its view up to P9, where it presents whether the ID is held, in two versions. The
+operation at P11 inserts its ID when it commits and is a kind that inserts, which writes the ID into the next way
+and moves the pointer on.
+
 Not built yet
 -------------
 
 These parts of the interface specification are not in the RTL.
 
-- The event reconciler (section Events). ``s_evt_tready`` is held low by ``EVENT_PORT_ON`` in ``sur_evt``. The
-  event queue, the staged head that launches a replace ack twice, the arbiter path and the close path of
-  ``sur_wot`` exist, but nothing checks or applies events, no alarm is raised and ``IRQ_STATUS.ALARM`` stays clear.
 - The scrubber (section Scrub). No unit drives a scrub port, ``CTRL.SCRUB_EN`` drives nothing, and ``sur_rec_ram``
   has no scrub path at all.
 - Check bits on the free list (section Words an operation uses). The recycle queue stores plain tokens.

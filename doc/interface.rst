@@ -279,7 +279,10 @@ The launch rule in each cycle is this, in order of precedence.
 #. A table command that has waited ``SUR_CTL_STARVE`` (256) cycles since its
    ``TBL_CMD`` write launches. The gate lowers ``s_ord_tready`` early enough that
    no packet claims this cycle.
-#. The oldest queued event operation launches. A pending read or write of the
+#. The oldest queued event operation launches, unless the packet or table
+   command launched four cycles earlier reads an order record in this cycle (a
+   cancel, a replace or an ORDER read), because events read their record at
+   launch and orders four cycles after it. A pending read or write of the
    ACCOUNT, LIMIT, GROUP or SYMBOL table may launch in the same cycle when the
    event uses none of those four tables (every event except REF_PRICE), so limit
    updates need no slot of their own.
@@ -306,8 +309,8 @@ State stamp
 The state stamp of an operation is ``{control[15:0], events[15:0]}``. *events*
 counts the event operations launched before it, and *control* counts the table
 commands launched before it, both modulo 2^16 and both zero after reset. Every
-event beat counts, including garbage, and a replace ack counts twice because it
-launches as two operations. A table command refused before launch (see `Table
+event beat counts, including garbage, and a replace ack or replace reject counts
+twice because it launches as two operations. A table command refused before launch (see `Table
 commands`_) does not count. An operation's own launch is not included in its stamp. The
 stamp appears on ``m_egr_tuser``, in bits [63:32] of every reject stream beat, and
 ``STAMP`` reads the stamp that the next operation would get.
@@ -678,8 +681,6 @@ keep their last values.
 Events
 ======
 
-The event reconciler is not built yet; this section specifies it.
-
 Every event is one 256-bit beat with ``tlast`` = 1. The exchange side sends an
 execution report for every change of an order (types 1 to 8), and a reference
 price update for a symbol (type 9). Every execution report carries the exchange's
@@ -701,23 +702,25 @@ not fit the gate's record is caught.
                                         when it was the client's. Zero otherwise.
    [63:32]    4-7    token              The order's token. REPLACE_ACK: the original's
                                         token. REPLACE_REJECT: the replacement's token.
-   [95:64]    8-11   token 2, or        REPLACE_ACK: the replacement's token. Other
-                     client order ID    reports: low 32 bits of the order's client order
+   [95:64]    8-11   token 2, or        REPLACE_ACK: the replacement's token.
+                     client order ID    REPLACE_REJECT: the original's token. Other
+                                        reports: low 32 bits of the order's client order
                                         ID.
    [127:96]   12-15  leaves             The exchange's leaves quantity after the event.
                                         REPLACE_ACK: the replacement's leaves.
    [191:128]  16-23  price              FILL: the fill price. REF_PRICE: the reference
                                         price.
-   [223:192]  24-27  fill quantity, or  FILL: the fill quantity. REPLACE_ACK: low 32 bits
-                     new client order   of the replacement's client order ID.
-                     ID
+   [223:192]  24-27  fill quantity, or  FILL: the fill quantity. REPLACE_ACK and
+                     new client order   REPLACE_REJECT: low 32 bits of the replacement's
+                     ID                 client order ID.
    [255:224]  28-31  execution ID       Every execution report. Never 0.
    =========  =====  =================  =================================================
 
 Fields that a type does not use are ignored. Events are applied in the order their
 beats are accepted. A REPLACE_ACK launches as two operations, the first on the
-original and the second on the replacement, and an order may launch between them.
-Every other event is one operation.
+original and the second on the replacement. A REPLACE_REJECT also launches as
+two, the first on the replacement and the second on the original. An order may
+launch between the two operations. Every other event is one operation.
 
 Event checks
 ------------
@@ -743,7 +746,8 @@ failing one is reported.
    the client order ID check fails. Most reports compare bits [95:64] with the low
    32 bits of the record's client order ID. The first REPLACE_ACK operation
    instead compares the handle of token 2 with the original's link, and the
-   second compares bits [223:192] with the replacement's client order ID.
+   second REPLACE_ACK operation and the first REPLACE_REJECT operation compare
+   bits [223:192] with the replacement's client order ID.
 #. ``EV_LEAVES`` (0x44): the event's leaves differ from the leaves the record
    expects (next table).
 #. ``EV_DUP_EXEC`` (0x45): the execution ID equals the record's last execution
@@ -754,6 +758,9 @@ failing one is reported.
 #. ``EV_OVERFILL`` (0x47) is the one alarm that changes tables. A FILL with a fill
    quantity above the record's leaves closes the order and releases exactly its
    leaves, and the whole fill still counts toward the position and credit use.
+
+The second REPLACE_REJECT operation makes none of these checks after
+``EV_GARBAGE`` and raises no alarm of its own (see `Order lifecycle`_).
 
 .. table:: Expected leaves
 
@@ -766,7 +773,7 @@ failing one is reported.
    CANCEL_ACK, UNSOL_CANCEL, EXCH_REJECT         0
    REPLACE_ACK, first operation                  not checked
    REPLACE_ACK, second operation                 at most the replacement's leaves
-   REPLACE_REJECT                                not checked
+   REPLACE_REJECT, first operation               not checked
    ============================================  ================================
 
 Order lifecycle
@@ -802,11 +809,12 @@ a code in capitals is the reject or alarm raised, with no change. The column
    CANCEL_REJECT        EV_UNKNOWN  same      same        same      see below    same
    REPLACE_ACK op 1     EV_UNKNOWN  EV_STATE  EV_STATE    EV_STATE  EV_STATE     close
    REPLACE_ACK op 2     EV_UNKNOWN  EV_STATE  WORKING     EV_STATE  EV_STATE     EV_STATE
-   REPLACE_REJECT       EV_UNKNOWN  EV_STATE  close       EV_STATE  EV_STATE     EV_STATE
+   REPLACE_REJECT op 1  EV_UNKNOWN  EV_STATE  close       EV_STATE  EV_STATE     EV_STATE
    ===================  ==========  ========  ==========  ========  ===========  ============
 
 Operation 1 of a REPLACE_ACK acts on the original and operation 2 on the
-replacement, and REPLACE_REJECT acts on the replacement. A FILL above the leaves
+replacement. Operation 1 of a REPLACE_REJECT acts on the replacement and
+operation 2 on the original. A FILL above the leaves
 also raises ``EV_OVERFILL``. ``EV_STALE`` takes the place of ``EV_UNKNOWN`` when
 the record is live under another generation.
 
@@ -822,9 +830,12 @@ The effects behind the table are these.
   from open buy or open sell, lowers the position's open quantity by ``L - L'``,
   clears the replacement flag and sets the state to ``WORKING``. When *L'* is 0
   it closes the replacement.
-- REPLACE_REJECT closes the replacement. The original (the replacement's link)
-  goes back to ``WORKING`` only when it is still ``REPLACE_SENT`` and its link is
-  this replacement. Otherwise it is left alone.
+- The first REPLACE_REJECT operation closes the replacement. The second sets the
+  original (token 2) to ``WORKING`` only when the first was applied, the original
+  is still ``REPLACE_SENT`` and its link is the replacement's handle. Otherwise
+  it changes nothing, and it never raises an alarm. It does not compare the
+  original's generation, because a ``REPLACE_SENT`` order whose link is a live,
+  unconfirmed replacement can only be that replacement's original.
 - A CANCEL_REJECT answers exactly one of the two cancels an order can have in
   flight, and its gate flag says which. With the flag set it clears the
   cancel-pending mark of the order's wash slot, if the slot is marked, and changes
@@ -838,7 +849,8 @@ The effects behind the table are these.
   record's own valid flag is.
 - Every applied execution report stores its execution ID as the record's last
   execution ID and inserts it into the execution-ID filter. The second
-  REPLACE_ACK operation stores it in the replacement's record only.
+  REPLACE_ACK operation stores it in the replacement's record only, and the
+  second REPLACE_REJECT operation stores it nowhere.
 
 An example of a fill that meets a replace. A buy of 100 at 10.00 is working and
 reserves 1,000,000,000 (100 times 10,000,000). The client replaces it with 100 at
@@ -1071,13 +1083,22 @@ record is live with a matching generation (for the words after it).
    Failed packet     none
    Execution report  The ORDER record of its token, then EXPOSURE of the record's
                      account, both POSITION sets of the record's account and symbol, the
-                     WASH_LOC word of the handle and the WASH entry it names, and the
-                     EXECID set (not for the second REPLACE_ACK operation).
-                     REPLACE_REJECT also uses the original's ORDER record.
-   REF_PRICE         SYMBOL
+                     EXECID set (not for the second operation of a REPLACE_ACK or
+                     REPLACE_REJECT), and for a report that closes its order or
+                     clears a wash mark, the WASH_LOC word of the handle and the WASH
+                     entry it names. The second REPLACE_REJECT operation uses only the
+                     original's ORDER record.
+   REF_PRICE         none. The reference fields of the SYMBOL word are written without
+                     being read.
    Garbage event     none
    Table command     the addressed word (LOCK: its word, POSITION: both sets)
    ================  ====================================================================
+
+An execution report whose handle is below ``ORDERS`` reads the words after its
+record whether the record is live or not, and it counts and reports their errors
+in either case. Those words decide ``ECC_DOUBLE`` only when they are used. The
+account and symbol that name them are those of the record, which a ``FREE``
+record keeps from its last order.
 
 The free list is read ahead of allocation, so no order uses it. A double-bit error
 in a free-list entry drops that entry's handle, which is not allocated again
@@ -1101,7 +1122,9 @@ every finding, a table command's included, raises an ``ECC_DOUBLE`` alarm.
    New, cancel, replace  The order is rejected with ``ECC``, and at its commit the
                          descriptor's account, if below ``ACCOUNTS``, is locked.
    Event                 The event is not applied. The account of its order is locked if
-                         the order record itself was read without a double-bit error.
+                         the order record itself was read without a double-bit error. The
+                         ``ECC_DOUBLE`` alarm of the error report is the event's alarm,
+                         and the event raises no second one.
    Table command         ``TBL_STATUS.DOUBLE`` is set and read data is returned as stored.
                          Nothing is locked.
    Scrub                 The word is never written back and nothing is locked.
@@ -1313,6 +1336,11 @@ accepts every listed outcome.
    24   Scrub and an operation on one       Scrub reads see every earlier write, and a
         address                             scrub write-back is dropped when an operation
                                             wrote the address after the scrub read.
+   25   Execution report accepted before    Free. The report is applied as serial
+        c24 of the packet that created the  execution gives, or it raises ``EV_UNKNOWN``
+        order it names                      and changes nothing. No exchange can name a
+                                            token before the gate has sent it, so only a
+                                            corrupt drop copy meets this case.
    ===  ==================================  ==============================================
 
 

@@ -211,7 +211,9 @@ These do not break a property of the models, but the specification should state 
   retry rule in Wash matching does not describe this path.
 * A REPLACE commits two order records at P11 (the original and the replacement), and a REPLACE_REJECT reads the
   replacement and then, through its link, the original, and writes both. ``sur_tbl`` gives one read and one write
-  per cycle. The plan does not say how these are made, so the pipeline model leaves replaces out. Two record
+  per cycle. The plan does not say how these are made, so the pipeline model leaves replaces out. The
+  specification later split the REPLACE_REJECT into two operations that name both tokens, and a REPLACE writes
+  the original's narrow pending word instead of its record. Two record
   writes per replace would also exceed the late entries of the write buffer (seven orders and five events in
   flight give 19 writes against 14).
 * With the stall registered once between the buffer and the arbiter, at most one order launches after the mark

@@ -70,6 +70,10 @@ localparam SUR_P_RD_RECORD = 3;
 localparam SUR_P_RD_WASH_TAG = 2;
 localparam SUR_P_RD_WASH_SLOT = 5;
 localparam SUR_P_RD_LATE = 6;
+localparam SUR_P_RD_EV_RECORD = 0;
+localparam SUR_P_RD_EXECID = 0;
+localparam SUR_P_EV_KEYS = 4;
+localparam SUR_P_EV_PRICE = 6;
 localparam SUR_P_FORWARD = 9;
 localparam SUR_P_DECIDE = 10;
 localparam SUR_P_COMMIT = 11;
@@ -93,6 +97,7 @@ localparam [SUR_OP_W-1:0] SUR_OP_EV_EXCH_REJECT = 5'd15;
 localparam [SUR_OP_W-1:0] SUR_OP_EV_UNSOL_CANCEL = 5'd16;
 localparam [SUR_OP_W-1:0] SUR_OP_EV_REF_PRICE = 5'd17;
 localparam [SUR_OP_W-1:0] SUR_OP_EV_BAD = 5'd18;
+localparam [SUR_OP_W-1:0] SUR_OP_EV_REPL_RESTORE = 5'd19;
 localparam [SUR_OP_W-1:0] SUR_OP_CTL_LOCK_CLEAR = 5'd24;
 localparam [SUR_OP_W-1:0] SUR_OP_CTL_LOCK_READ = 5'd25;
 localparam [SUR_OP_W-1:0] SUR_OP_CTL_EXP_READ = 5'd26;
@@ -153,6 +158,9 @@ localparam SUR_E_PRICE = 128;
 localparam SUR_E_FILL_QTY = 192;
 localparam SUR_E_NEW_ID_LO = 192;
 localparam SUR_E_EXEC_ID = 224;
+
+// On the launch bus an event operation carries the token of the order it acts
+// on at SUR_E_TOKEN and the other token of a two-operation event at SUR_E_TOKEN2
 
 // Egress beat: bit offsets in the 256-bit beat, tdest is the session
 localparam [7:0] SUR_EGR_NEW = 8'd1;
@@ -387,3 +395,10 @@ localparam SUR_BK_PRICE = 111;
 localparam SUR_BK_TIME = 175;
 localparam SUR_BK_W = 239;
 localparam SUR_BUCKET_W = 32;
+
+// Execution-ID filter set: four ways of valid bit and ID, then the round-robin way
+localparam SUR_XID_VALID = 0;
+localparam SUR_XID_ID = 1;
+localparam SUR_XID_WAY_W = 1 + SUR_EXECID_W;
+localparam SUR_XID_NEXT = SUR_EXECID_WAYS * SUR_XID_WAY_W;
+localparam SUR_XID_W = SUR_XID_NEXT + 2;
