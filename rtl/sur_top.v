@@ -135,8 +135,6 @@ module sur_top #(
   wire evt_init_done;
   wire [SUR_STAMP_W-1:0] evt_stamp;
   wire evt_ctl_ack;
-  wire evt_ntc_valid;
-  wire [127:0] evt_ntc_data;
 
   // unit results
   wire [SUR_GROUP_W-1:0] map_group_p2;
@@ -160,7 +158,19 @@ module sur_top #(
   wire [SUR_TOKEN_W-1:0] wot_orig_token_p11;
   wire wot_fail_p10;
   wire [SUR_REASON_W-1:0] wot_reason_p10;
+  wire [31:0] wot_detail_p10;
+  wire wot_used_p10;
   wire wot_dbe_p10;
+  wire wot_close_p10;
+  wire wot_unmark_p10;
+  wire wot_ev_valid_p4;
+  wire [SUR_ACCT_FIELD_W-1:0] wot_ev_account_p4;
+  wire [SUR_SYM_FIELD_W-1:0] wot_ev_symbol_p4;
+  wire wot_ev_sell_p4;
+  wire [SUR_NOTIONAL_W-1:0] wot_ev_amount_p9;
+  wire [1:0] wot_ev_close_p9;
+  wire [2*SUR_QTY_W-1:0] wot_ev_leaves_p9;
+  wire [2*SUR_NOTIONAL_W-1:0] wot_ev_reserved_p9;
   wire wot_stall;
   wire wot_init_done;
   wire exp_fail_p10;
@@ -188,6 +198,8 @@ module sur_top #(
   wire vdt_count_valid;
   wire vdt_ntc_drop;
   wire [SUR_REASON_W-1:0] vdt_count_reason;
+  wire vdt_alarm_valid;
+  wire [SUR_REASON_W-1:0] vdt_alarm_code;
 
   // control results and ECC reports
   wire map_ctl_done;
@@ -254,8 +266,6 @@ module sur_top #(
   wire tbl_stall = map_stall | wot_stall | exp_stall | wsh_stall | thr_stall;
   wire tbl_init_done = map_init_done & ari_init_done & wot_init_done & exp_init_done & wsh_init_done & thr_init_done;
 
-  // The throttle unit is not in this build, so it passes every order.
-
   sur_rst_sync u_rst_sync (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -284,7 +294,9 @@ module sur_top #(
       .ing_seq_expect (ing_seq_expect)
   );
 
-  sur_evt u_evt (
+  sur_evt #(
+      .SYMBOLS(SYMBOLS)
+  ) u_evt (
       .clk           (clk),
       .rst_n         (rst_n_sync),
       .time_ns       (time_ns),
@@ -322,9 +334,7 @@ module sur_top #(
       .evt_ctl_ack   (evt_ctl_ack),
       .evt_order_hold(evt_order_hold),
       .evt_init_done (evt_init_done),
-      .evt_stamp     (evt_stamp),
-      .evt_ntc_valid (evt_ntc_valid),
-      .evt_ntc_data  (evt_ntc_data)
+      .evt_stamp     (evt_stamp)
   );
 
   sur_map #(
@@ -342,7 +352,10 @@ module sur_top #(
       .ctl_write_p0       (ctl_write_p0),
       .ctl_addr_p0        (ctl_addr_p0),
       .ctl_data_p0        (ctl_data_p0),
+      .wot_ev_valid_p4    (wot_ev_valid_p4),
+      .wot_ev_account_p4  (wot_ev_account_p4),
       .ari_dbe_p10        (ari_dbe_p10),
+      .wot_used_p10       (wot_used_p10),
       .wot_dbe_p10        (wot_dbe_p10),
       .exp_dbe_p10        (exp_dbe_p10),
       .wsh_dbe_p10        (wsh_dbe_p10),
@@ -415,9 +428,21 @@ module sur_top #(
       .vdt_commit_p11    (vdt_commit_p11),
       .wot_token_p11     (wot_token_p11),
       .wot_orig_token_p11(wot_orig_token_p11),
+      .wot_ev_valid_p4   (wot_ev_valid_p4),
+      .wot_ev_account_p4 (wot_ev_account_p4),
+      .wot_ev_symbol_p4  (wot_ev_symbol_p4),
+      .wot_ev_sell_p4    (wot_ev_sell_p4),
+      .wot_ev_amount_p9  (wot_ev_amount_p9),
+      .wot_ev_close_p9   (wot_ev_close_p9),
+      .wot_ev_leaves_p9  (wot_ev_leaves_p9),
+      .wot_ev_reserved_p9(wot_ev_reserved_p9),
       .wot_fail_p10      (wot_fail_p10),
       .wot_reason_p10    (wot_reason_p10),
+      .wot_detail_p10    (wot_detail_p10),
+      .wot_used_p10      (wot_used_p10),
       .wot_dbe_p10       (wot_dbe_p10),
+      .wot_close_p10     (wot_close_p10),
+      .wot_unmark_p10    (wot_unmark_p10),
       .wot_stall         (wot_stall),
       .wot_init_done     (wot_init_done),
       .wot_ctl_done      (wot_ctl_done),
@@ -433,29 +458,37 @@ module sur_top #(
       .ACCOUNTS(ACCOUNTS),
       .POS_SETS(POS_SETS)
   ) u_exp (
-      .clk            (clk),
-      .rst_n          (rst_n_sync),
-      .op_valid_p0    (op_valid_p0),
-      .op_kind_p0     (op_kind_p0),
-      .op_desc_p0     (op_desc_p0),
-      .ctl_addr_p0    (ctl_addr_p0),
-      .ctl_data_p0    (ctl_data_p0),
-      .map_group_p5   (map_group_p5),
-      .map_limits_p5  (map_limits_p5),
-      .ari_notional_p9(ari_notional_p9),
-      .vdt_commit_p11 (vdt_commit_p11),
-      .exp_fail_p10   (exp_fail_p10),
-      .exp_reason_p10 (exp_reason_p10),
-      .exp_dbe_p10    (exp_dbe_p10),
-      .exp_stall      (exp_stall),
-      .exp_init_done  (exp_init_done),
-      .exp_ctl_done   (exp_ctl_done),
-      .exp_ctl_rdata  (exp_ctl_rdata),
-      .exp_ctl_status (exp_ctl_status),
-      .exp_ecc_valid  (exp_ecc_valid),
-      .exp_ecc_double (exp_ecc_double),
-      .exp_ecc_table  (exp_ecc_table),
-      .exp_ecc_addr   (exp_ecc_addr)
+      .clk               (clk),
+      .rst_n             (rst_n_sync),
+      .op_valid_p0       (op_valid_p0),
+      .op_kind_p0        (op_kind_p0),
+      .op_desc_p0        (op_desc_p0),
+      .ctl_addr_p0       (ctl_addr_p0),
+      .ctl_data_p0       (ctl_data_p0),
+      .map_group_p5      (map_group_p5),
+      .map_limits_p5     (map_limits_p5),
+      .ari_notional_p9   (ari_notional_p9),
+      .wot_ev_valid_p4   (wot_ev_valid_p4),
+      .wot_ev_account_p4 (wot_ev_account_p4),
+      .wot_ev_symbol_p4  (wot_ev_symbol_p4),
+      .wot_ev_sell_p4    (wot_ev_sell_p4),
+      .wot_ev_close_p9   (wot_ev_close_p9),
+      .wot_ev_leaves_p9  (wot_ev_leaves_p9),
+      .wot_ev_reserved_p9(wot_ev_reserved_p9),
+      .wot_ev_amount_p9  (wot_ev_amount_p9),
+      .vdt_commit_p11    (vdt_commit_p11),
+      .exp_fail_p10      (exp_fail_p10),
+      .exp_reason_p10    (exp_reason_p10),
+      .exp_dbe_p10       (exp_dbe_p10),
+      .exp_stall         (exp_stall),
+      .exp_init_done     (exp_init_done),
+      .exp_ctl_done      (exp_ctl_done),
+      .exp_ctl_rdata     (exp_ctl_rdata),
+      .exp_ctl_status    (exp_ctl_status),
+      .exp_ecc_valid     (exp_ecc_valid),
+      .exp_ecc_double    (exp_ecc_double),
+      .exp_ecc_table     (exp_ecc_table),
+      .exp_ecc_addr      (exp_ecc_addr)
   );
 
   // The event reconciler will drive the close and unmark inputs.
@@ -476,8 +509,8 @@ module sur_top #(
       .map_group_known_p2  (map_group_known_p2),
       .map_policy_p5       (map_policy_p5),
       .wot_token_p11       (wot_token_p11),
-      .wot_close_p10       (1'b0),
-      .wot_unmark_p10      (1'b0),
+      .wot_close_p10       (wot_close_p10),
+      .wot_unmark_p10      (wot_unmark_p10),
       .vdt_commit_p11      (vdt_commit_p11),
       .vdt_mark_p11        (vdt_mark_p11),
       .wsh_fail_p10        (wsh_fail_p10),
@@ -547,10 +580,14 @@ module sur_top #(
       .ari_reason_p10      (ari_reason_p10),
       .wot_fail_p10        (wot_fail_p10),
       .wot_reason_p10      (wot_reason_p10),
+      .wot_detail_p10      (wot_detail_p10),
+      .wot_used_p10        (wot_used_p10),
       .exp_fail_p10        (exp_fail_p10),
       .exp_reason_p10      (exp_reason_p10),
+      .exp_dbe_p10         (exp_dbe_p10),
       .wsh_fail_p10        (wsh_fail_p10),
       .wsh_reason_p10      (wsh_reason_p10),
+      .wsh_dbe_p10         (wsh_dbe_p10),
       .wsh_cancel_p10      (wsh_cancel_p10),
       .thr_fail_p10        (thr_fail_p10),
       .thr_reason_p10      (thr_reason_p10),
@@ -560,8 +597,6 @@ module sur_top #(
       .wsh_cancel_slots_p11(wsh_cancel_slots_p11),
       .csr_ntc_valid       (csr_ntc_valid),
       .csr_ntc_data        (csr_ntc_data),
-      .evt_ntc_valid       (evt_ntc_valid),
-      .evt_ntc_data        (evt_ntc_data),
       .vdt_commit_p11      (vdt_commit_p11),
       .vdt_mark_p11        (vdt_mark_p11),
       .vdt_reason_p11      (vdt_reason_p11),
@@ -569,6 +604,8 @@ module sur_top #(
       .vdt_count_valid     (vdt_count_valid),
       .vdt_count_reason    (vdt_count_reason),
       .vdt_ntc_drop        (vdt_ntc_drop),
+      .vdt_alarm_valid     (vdt_alarm_valid),
+      .vdt_alarm_code      (vdt_alarm_code),
       .m_egr_tvalid        (m_egr_tvalid),
       .m_egr_tready        (m_egr_tready),
       .m_egr_tdata         (m_egr_tdata),
@@ -609,6 +646,8 @@ module sur_top #(
       .vdt_count_valid    (vdt_count_valid),
       .vdt_count_reason   (vdt_count_reason),
       .vdt_ntc_drop       (vdt_ntc_drop),
+      .vdt_alarm_valid    (vdt_alarm_valid),
+      .vdt_alarm_code     (vdt_alarm_code),
       .map_ctl_done       (map_ctl_done),
       .map_ctl_rdata      (map_ctl_rdata),
       .map_ctl_status     (map_ctl_status),
