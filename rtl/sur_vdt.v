@@ -25,10 +25,14 @@ module sur_vdt (
   ari_reason_p10,
   wot_fail_p10,
   wot_reason_p10,
+  wot_detail_p10,
+  wot_used_p10,
   exp_fail_p10,
   exp_reason_p10,
+  exp_dbe_p10,
   wsh_fail_p10,
   wsh_reason_p10,
+  wsh_dbe_p10,
   wsh_cancel_p10,
   thr_fail_p10,
   thr_reason_p10,
@@ -38,8 +42,6 @@ module sur_vdt (
   wsh_cancel_slots_p11,
   csr_ntc_valid,
   csr_ntc_data,
-  evt_ntc_valid,
-  evt_ntc_data,
   vdt_commit_p11,
   vdt_mark_p11,
   vdt_reason_p11,
@@ -47,6 +49,8 @@ module sur_vdt (
   vdt_count_valid,
   vdt_count_reason,
   vdt_ntc_drop,
+  vdt_alarm_valid,
+  vdt_alarm_code,
   m_egr_tvalid,
   m_egr_tready,
   m_egr_tdata,
@@ -80,10 +84,14 @@ module sur_vdt (
   input [SUR_REASON_W-1:0] ari_reason_p10;
   input wot_fail_p10;
   input [SUR_REASON_W-1:0] wot_reason_p10;
+  input [31:0] wot_detail_p10;
+  input wot_used_p10;
   input exp_fail_p10;
   input [SUR_REASON_W-1:0] exp_reason_p10;
+  input exp_dbe_p10;
   input wsh_fail_p10;
   input [SUR_REASON_W-1:0] wsh_reason_p10;
+  input wsh_dbe_p10;
   input wsh_cancel_p10;
   input thr_fail_p10;
   input [SUR_REASON_W-1:0] thr_reason_p10;
@@ -93,8 +101,6 @@ module sur_vdt (
   input [SUR_WASH_SLOTS*SUR_GC_W-1:0] wsh_cancel_slots_p11;
   input csr_ntc_valid;
   input [127:0] csr_ntc_data;
-  input evt_ntc_valid;
-  input [127:0] evt_ntc_data;
   output vdt_commit_p11;
   output vdt_mark_p11;
   output [SUR_REASON_W-1:0] vdt_reason_p11;
@@ -102,6 +108,8 @@ module sur_vdt (
   output vdt_count_valid;
   output [SUR_REASON_W-1:0] vdt_count_reason;
   output vdt_ntc_drop;
+  output vdt_alarm_valid;
+  output [SUR_REASON_W-1:0] vdt_alarm_code;
   output m_egr_tvalid;
   input m_egr_tready;
   output [255:0] m_egr_tdata;
@@ -172,13 +180,15 @@ module sur_vdt (
   wire is_entry;
   wire is_ctl;
   wire is_event;
+  wire is_garbage;
 
   assign is_order = op_valid_p0 && (op_kind_p0 == SUR_OP_NEW || op_kind_p0 == SUR_OP_CANCEL ||
                                     op_kind_p0 == SUR_OP_REPLACE || op_kind_p0 == SUR_OP_BAD);
   assign is_clean = is_order && (op_kind_p0 != SUR_OP_BAD) && (op_reason_p0 == SUR_RSN_NONE);
   assign is_entry = is_clean && (op_kind_p0 == SUR_OP_NEW || op_kind_p0 == SUR_OP_REPLACE);
   assign is_ctl = op_valid_p0 && (op_kind_p0 >= SUR_OP_CTL_LOCK_CLEAR) && (op_kind_p0 <= SUR_OP_CTL_WASH_READ);
-  assign is_event = op_valid_p0 && (op_kind_p0 >= SUR_OP_EV_ACK) && (op_kind_p0 <= SUR_OP_EV_REF_PRICE);
+  assign is_event = op_valid_p0 && (op_kind_p0 >= SUR_OP_EV_ACK) && (op_kind_p0 <= SUR_OP_EV_REPL_RESTORE);
+  assign is_garbage = op_valid_p0 && (op_kind_p0 == SUR_OP_EV_BAD);
 
   wire [              CONTEXT_W-1:0] context_in;
   wire [              CONTEXT_W-1:0] order_info;
@@ -232,6 +242,7 @@ module sur_vdt (
   reg [SUR_P_DECIDE:1] entry_at;
   reg [SUR_P_DECIDE:1] ctl_at;
   reg [SUR_P_DECIDE:1] event_at;
+  reg [SUR_P_DECIDE:1] garbage_at;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,12 +251,14 @@ module sur_vdt (
       entry_at   <= {SUR_P_DECIDE{1'b0}};
       ctl_at     <= {SUR_P_DECIDE{1'b0}};
       event_at   <= {SUR_P_DECIDE{1'b0}};
+      garbage_at <= {SUR_P_DECIDE{1'b0}};
     end else begin
       verdict_at <= {verdict_at[P_OUTPUT-1:1], is_order};
       clean_at   <= {clean_at[SUR_P_DECIDE-1:1], is_clean};
       entry_at   <= {entry_at[SUR_P_DECIDE-1:1], is_entry};
       ctl_at     <= {ctl_at[SUR_P_DECIDE-1:1], is_ctl};
       event_at   <= {event_at[SUR_P_DECIDE-1:1], is_event};
+      garbage_at <= {garbage_at[SUR_P_DECIDE-1:1], is_garbage};
     end
   end
 
@@ -257,6 +270,30 @@ module sur_vdt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) sanitizer_line <= {SANITIZER_W{1'b0}};
     else sanitizer_line <= {sanitizer_line[SANITIZER_W-SUR_REASON_W-1:0], op_reason_p0};
+  end
+
+  // Alarm fields of each event stage, the one at P10 on top. The line is
+  // shorter than a queue and cannot lose step with the stage markers.
+  localparam A_SESSION = 0;
+  localparam A_MSG = A_SESSION + 8;
+  localparam A_STAMP = A_MSG + 8;
+  localparam A_TOKEN = A_STAMP + SUR_STAMP_W;
+  localparam ALARM_FIELDS_W = A_TOKEN + SUR_TOKEN_W;
+  localparam ALARM_LINE_W = SUR_P_DECIDE * ALARM_FIELDS_W;
+
+  reg  [  ALARM_LINE_W-1:0] alarm_line;
+  wire [ALARM_FIELDS_W-1:0] alarm_fields_p0;
+  wire [ALARM_FIELDS_W-1:0] alarm_fields_p10;
+
+  assign alarm_fields_p0 = {
+    op_desc_p0[SUR_E_TOKEN+:SUR_TOKEN_W], op_stamp_p0, op_desc_p0[SUR_E_TYPE+:8], op_desc_p0[SUR_E_SESSION+:8]
+  };
+  assign alarm_fields_p10 = alarm_line[ALARM_LINE_W-1-:ALARM_FIELDS_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) alarm_line <= {ALARM_LINE_W{1'b0}};
+    else
+      alarm_line <= {alarm_line[ALARM_LINE_W-ALARM_FIELDS_W-1:0], is_event ? alarm_fields_p0 : {ALARM_FIELDS_W{1'b0}}};
   end
 
   // ---------------------------------------------------------------------------
@@ -274,6 +311,7 @@ module sur_vdt (
     end
   endfunction
 
+  wire                    event_commit;
   wire                    other_fail;
   wire                    unit_fail;
   wire                    commit;
@@ -289,7 +327,7 @@ module sur_vdt (
   // exp_fail_p10 arrives late in the cycle, so it only meets the last gate
   assign other_fail   = map_fail_p10 || ari_fail_p10 || wot_fail_p10 || thr_fail_p10;
   assign unit_fail    = other_fail || wsh_fail_p10 || exp_fail_p10;
-  assign commit       = ctl_at[SUR_P_DECIDE] || ((clean_at[SUR_P_DECIDE] || event_at[SUR_P_DECIDE]) && !unit_fail);
+  assign commit       = ctl_at[SUR_P_DECIDE] || (clean_at[SUR_P_DECIDE] && !unit_fail) || event_commit;
   assign accept       = clean_at[SUR_P_DECIDE] && !unit_fail;
 
   // The wash reasons are the highest codes, so an order that no other unit
@@ -303,6 +341,57 @@ module sur_vdt (
   assign early_reason = lower(front_reason, table_reason);
   assign late_reason  = lower(gate_reason, exp_reason_p10);
   assign final_reason = (verdict_at[SUR_P_DECIDE] && !accept) ? lower(early_reason, late_reason) : SUR_RSN_NONE;
+
+  // Events: only sur_wot can refuse one, and a double-bit error elsewhere
+  // counts once the record was found live. Other unit results are ignored.
+  wire                    event_used_dbe;
+  wire                    event_early_alarm;
+  wire [SUR_REASON_W-1:0] event_code;
+  wire                    event_beat;
+  wire [           127:0] alarm_beat;
+
+  assign event_used_dbe = wot_used_p10 && (exp_dbe_p10 || wsh_dbe_p10);
+  assign event_commit = event_at[SUR_P_DECIDE] && !garbage_at[SUR_P_DECIDE] && !wot_fail_p10 && !event_used_dbe;
+  assign event_early_alarm = (wot_reason_p10 == SUR_RSN_ECC_DOUBLE) || (wot_reason_p10 == SUR_RSN_EV_UNKNOWN) ||
+                             (wot_reason_p10 == SUR_RSN_EV_STALE);
+
+  assign event_code = garbage_at[SUR_P_DECIDE] ? SUR_RSN_EV_GARBAGE :
+                      event_early_alarm ? wot_reason_p10 :
+                      event_used_dbe ? SUR_RSN_ECC_DOUBLE : wot_reason_p10;
+
+  // the error report of a double-bit error already sends its alarm
+  assign event_beat = event_at[SUR_P_DECIDE] && (event_code != SUR_RSN_NONE) && (event_code != SUR_RSN_ECC_DOUBLE);
+
+  assign alarm_beat = {
+    garbage_at[SUR_P_DECIDE] ? 32'd0 : wot_detail_p10,
+    alarm_fields_p10[A_TOKEN+:SUR_TOKEN_W],
+    alarm_fields_p10[A_STAMP+:SUR_STAMP_W],
+    alarm_fields_p10[A_MSG+:8],
+    alarm_fields_p10[A_SESSION+:8],
+    event_code,
+    SUR_RJ_ALARM
+  };
+
+  reg                    alarm_p11;
+  reg [SUR_REASON_W-1:0] alarm_code_p11;
+  reg [           127:0] alarm_beat_p11;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alarm_p11      <= 1'b0;
+      alarm_code_p11 <= SUR_RSN_NONE;
+    end else begin
+      alarm_p11      <= event_beat;
+      alarm_code_p11 <= event_beat ? event_code : SUR_RSN_NONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (event_beat) alarm_beat_p11 <= alarm_beat;
+  end
+
+  assign vdt_alarm_valid = alarm_p11;
+  assign vdt_alarm_code  = alarm_code_p11;
 
   reg                    commit_p11;
   reg                    accept_p11;
@@ -543,15 +632,15 @@ module sur_vdt (
   wire [127:0] ntc_head;
   wire         ntc_empty;
   wire         ntc_full;
-  wire         event_waits;
-  wire         event_lost;
+  wire         alarm_waits;
+  wire         alarm_lost;
   wire         queue_lost;
 
-  assign ntc_push_valid = held || csr_ntc_valid || evt_ntc_valid;
-  assign ntc_push_data  = held ? held_data : csr_ntc_valid ? csr_ntc_data : evt_ntc_data;
+  assign ntc_push_valid = held || csr_ntc_valid || alarm_p11;
+  assign ntc_push_data  = held ? held_data : csr_ntc_valid ? csr_ntc_data : alarm_beat_p11;
   assign ntc_push       = ntc_push_valid && !ntc_full;
-  assign event_waits    = evt_ntc_valid && (held || csr_ntc_valid);
-  assign event_lost     = event_waits && held && csr_ntc_valid;
+  assign alarm_waits    = alarm_p11 && (held || csr_ntc_valid);
+  assign alarm_lost     = alarm_waits && held && csr_ntc_valid;
   assign queue_lost     = ntc_push_valid && ntc_full;
 
   always @(posedge clk or negedge rst_n) begin
@@ -562,8 +651,8 @@ module sur_vdt (
       // the held notice goes in, the software notice takes its place
       held_data <= csr_ntc_data;
     end else begin
-      held <= event_waits;
-      if (event_waits) held_data <= evt_ntc_data;
+      held <= alarm_waits;
+      if (alarm_waits) held_data <= alarm_beat_p11;
     end
   end
 
@@ -593,7 +682,7 @@ module sur_vdt (
   wire [  DROP_W:0] drops_total;
   wire [DROP_W-1:0] drops_left;
 
-  assign drops_total = {1'b0, drops} + {{DROP_W{1'b0}}, event_lost} + {{DROP_W{1'b0}}, queue_lost};
+  assign drops_total = {1'b0, drops} + {{DROP_W{1'b0}}, alarm_lost} + {{DROP_W{1'b0}}, queue_lost};
   assign drops_left  = (drops_total > DROPS_MAX) ? DROPS_FULL : drops_total[DROP_W-1:0] - 1'b1;
 
   always @(posedge clk or negedge rst_n) begin

@@ -14,6 +14,9 @@ module sur_vdt_chk (
   input [7:0]   ari_reason_p10,
   input         wot_fail_p10,
   input [7:0]   wot_reason_p10,
+  input         wot_used_p10,
+  input         exp_dbe_p10,
+  input         wsh_dbe_p10,
   input         exp_fail_p10,
   input [7:0]   exp_reason_p10,
   input         wsh_fail_p10,
@@ -22,6 +25,9 @@ module sur_vdt_chk (
   input         thr_fail_p10,
   input [7:0]   thr_reason_p10,
   input         vdt_mark_p11,
+  input         vdt_commit_p11,
+  input         vdt_alarm_valid,
+  input [7:0]   vdt_alarm_code,
   input [15:0]  wsh_cancel_mask_p11,
   input         m_egr_tvalid,
   input         m_egr_tready,
@@ -48,6 +54,11 @@ module sur_vdt_chk (
   input         ntc_push,
   input         ntc_full,
   input [10:1]  entry_at,
+  input [10:1]  event_at,
+  input [10:1]  garbage_at,
+  input [10:1]  clean_at,
+  input [10:1]  ctl_at,
+  input         alarm_p11,
   input         cancel_push_p11,
   input         cancel_order_push,
   input         cancel_full,
@@ -155,10 +166,27 @@ module sur_vdt_chk (
   // a unit fails exactly when it reports a reason
   a_map_reason:  assert property (map_fail_p10 == (map_reason_p10 != SUR_RSN_NONE));
   a_ari_reason:  assert property (ari_fail_p10 == (ari_reason_p10 != SUR_RSN_NONE));
-  a_wot_reason:  assert property (wot_fail_p10 == (wot_reason_p10 != SUR_RSN_NONE));
+  a_wot_reason:  assert property (!event_at[SUR_P_DECIDE] |-> wot_fail_p10 == (wot_reason_p10 != SUR_RSN_NONE));
   a_exp_reason:  assert property (exp_fail_p10 == (exp_reason_p10 != SUR_RSN_NONE));
   a_wsh_reason:  assert property (wsh_fail_p10 == (wsh_reason_p10 != SUR_RSN_NONE));
   a_thr_reason:  assert property (thr_fail_p10 == (thr_reason_p10 != SUR_RSN_NONE));
+
+  // an event fails with an alarm, and the one alarm it is applied with is an overfill
+  a_ev_fail:     assert property (event_at[SUR_P_DECIDE] && wot_fail_p10 |-> wot_reason_p10 != SUR_RSN_NONE);
+  a_ev_applied:  assert property (event_at[SUR_P_DECIDE] && !wot_fail_p10 |->
+                                  wot_reason_p10 inside {SUR_RSN_NONE, SUR_RSN_EV_OVERFILL});
+
+  // events: no verdict, a commit only as decided, an alarm beat only from an event
+  a_ev_kind:     assert property (garbage_at[SUR_P_DECIDE] |-> event_at[SUR_P_DECIDE]);
+  a_ev_alone:    assert property (event_at[SUR_P_DECIDE] |-> !verdict_at[SUR_P_DECIDE] &&
+                                  !clean_at[SUR_P_DECIDE] && !ctl_at[SUR_P_DECIDE]);
+  a_ev_commit:   assert property (event_at[SUR_P_DECIDE] |=> vdt_commit_p11 ==
+                                  ($past(!garbage_at[SUR_P_DECIDE] && !wot_fail_p10) &&
+                                   !$past(wot_used_p10 && (exp_dbe_p10 || wsh_dbe_p10))));
+  a_alarm_src:   assert property (alarm_p11 |-> $past(event_at[SUR_P_DECIDE]));
+  a_alarm_code:  assert property (vdt_alarm_valid |->
+                                  vdt_alarm_code inside {[SUR_RSN_EV_GARBAGE:SUR_RSN_EV_OVERFILL]});
+  a_alarm_out:   assert property (vdt_alarm_valid == alarm_p11);
 
   // cancels come only with a wash reason that can be final
   a_wsh_cancel:  assert property (entry_at[SUR_P_DECIDE] && wsh_cancel_p10 |->
@@ -197,6 +225,9 @@ bind sur_vdt sur_vdt_chk u_chk (
   .ari_reason_p10  (ari_reason_p10),
   .wot_fail_p10    (wot_fail_p10),
   .wot_reason_p10  (wot_reason_p10),
+  .wot_used_p10    (wot_used_p10),
+  .exp_dbe_p10     (exp_dbe_p10),
+  .wsh_dbe_p10     (wsh_dbe_p10),
   .exp_fail_p10    (exp_fail_p10),
   .exp_reason_p10  (exp_reason_p10),
   .wsh_fail_p10    (wsh_fail_p10),
@@ -205,6 +236,9 @@ bind sur_vdt sur_vdt_chk u_chk (
   .thr_fail_p10    (thr_fail_p10),
   .thr_reason_p10  (thr_reason_p10),
   .vdt_mark_p11    (vdt_mark_p11),
+  .vdt_commit_p11  (vdt_commit_p11),
+  .vdt_alarm_valid (vdt_alarm_valid),
+  .vdt_alarm_code  (vdt_alarm_code),
   .wsh_cancel_mask_p11 (wsh_cancel_mask_p11),
   .m_egr_tvalid    (m_egr_tvalid),
   .m_egr_tready    (m_egr_tready),
@@ -229,6 +263,11 @@ bind sur_vdt sur_vdt_chk u_chk (
   .ntc_push        (ntc_push),
   .ntc_full        (ntc_full),
   .entry_at        (entry_at),
+  .event_at        (event_at),
+  .garbage_at      (garbage_at),
+  .clean_at        (clean_at),
+  .ctl_at          (ctl_at),
+  .alarm_p11       (alarm_p11),
   .cancel_push_p11 (cancel_push_p11),
   .cancel_order_push (cancel_order_push),
   .cancel_full     (cancel_full),

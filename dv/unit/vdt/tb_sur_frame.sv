@@ -59,8 +59,6 @@ module tb_sur_frame;
   logic                              evt_init_done;
   logic [SUR_STAMP_W-1:0]            evt_stamp;
   logic                              evt_ctl_ack;
-  logic                              evt_ntc_valid;
-  logic [127:0]                      evt_ntc_data;
   logic                              vdt_commit_p11;
   logic                              vdt_mark_p11;
   logic [SUR_REASON_W-1:0]           vdt_reason_p11;
@@ -68,6 +66,8 @@ module tb_sur_frame;
   logic                              vdt_count_valid;
   logic [SUR_REASON_W-1:0]           vdt_count_reason;
   logic                              vdt_ntc_drop;
+  logic                              vdt_alarm_valid;
+  logic [SUR_REASON_W-1:0]           vdt_alarm_code;
 
   // stub units and software
   logic                              tbl_stall;
@@ -78,6 +78,10 @@ module tb_sur_frame;
   logic [SUR_REASON_W-1:0]           ari_reason_p10;
   logic                              wot_fail_p10;
   logic [SUR_REASON_W-1:0]           wot_reason_p10;
+  logic [31:0]                       wot_detail_p10;
+  logic                              wot_used_p10;
+  logic                              exp_dbe_p10;
+  logic                              wsh_dbe_p10;
   logic                              exp_fail_p10;
   logic [SUR_REASON_W-1:0]           exp_reason_p10;
   logic                              wsh_fail_p10;
@@ -97,8 +101,6 @@ module tb_sur_frame;
   logic [SUR_CTL_DATA_W-1:0]         csr_ctl_data;
   logic                              csr_ntc_valid;
   logic [127:0]                      csr_ntc_data;
-  logic                              stub_ntc_valid;
-  logic [127:0]                      stub_ntc_data;
 
   sur_ing u_ing (
     .clk            (clk),
@@ -160,12 +162,9 @@ module tb_sur_frame;
     .evt_ctl_ack    (evt_ctl_ack),
     .evt_order_hold (evt_order_hold),
     .evt_init_done  (evt_init_done),
-    .evt_stamp      (evt_stamp),
-    .evt_ntc_valid  (evt_ntc_valid),
-    .evt_ntc_data   (evt_ntc_data)
+    .evt_stamp      (evt_stamp)
   );
 
-  // the event half sends no notices yet, so the stub drives that input
   sur_vdt u_vdt (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -183,10 +182,14 @@ module tb_sur_frame;
     .ari_reason_p10     (ari_reason_p10),
     .wot_fail_p10       (wot_fail_p10),
     .wot_reason_p10     (wot_reason_p10),
+    .wot_detail_p10     (wot_detail_p10),
+    .wot_used_p10       (wot_used_p10),
     .exp_fail_p10       (exp_fail_p10),
     .exp_reason_p10     (exp_reason_p10),
+    .exp_dbe_p10        (exp_dbe_p10),
     .wsh_fail_p10       (wsh_fail_p10),
     .wsh_reason_p10     (wsh_reason_p10),
+    .wsh_dbe_p10        (wsh_dbe_p10),
     .wsh_cancel_p10     (wsh_cancel_p10),
     .thr_fail_p10       (thr_fail_p10),
     .thr_reason_p10     (thr_reason_p10),
@@ -196,8 +199,6 @@ module tb_sur_frame;
     .wsh_cancel_slots_p11(wsh_cancel_slots_p11),
     .csr_ntc_valid      (csr_ntc_valid),
     .csr_ntc_data       (csr_ntc_data),
-    .evt_ntc_valid      (stub_ntc_valid),
-    .evt_ntc_data       (stub_ntc_data),
     .vdt_commit_p11     (vdt_commit_p11),
     .vdt_mark_p11       (vdt_mark_p11),
     .vdt_reason_p11     (vdt_reason_p11),
@@ -205,6 +206,8 @@ module tb_sur_frame;
     .vdt_count_valid    (vdt_count_valid),
     .vdt_count_reason   (vdt_count_reason),
     .vdt_ntc_drop       (vdt_ntc_drop),
+    .vdt_alarm_valid    (vdt_alarm_valid),
+    .vdt_alarm_code     (vdt_alarm_code),
     .m_egr_tvalid       (m_egr_tvalid),
     .m_egr_tready       (m_egr_tready),
     .m_egr_tdata        (m_egr_tdata),
@@ -419,6 +422,17 @@ module tb_sur_frame;
   int unsigned notices_sent;
   logic [127:0] notices[$];
 
+  // event outcomes: the share of events that raise an alarm or meet a double-bit error
+  int unsigned alarm_percent;
+  int unsigned dbe_percent;
+  int unsigned alarms_by_code[256];
+  int unsigned alarm_beats_out;
+  int unsigned alarms_skipped;
+  int unsigned ecc_outcomes;
+  int unsigned events_applied;
+  bit          alarm_due;
+  logic [127:0] alarm_due_beat;
+
   always @(negedge clk) begin
     if (rst_n) begin
       // software raises the next request at least a cycle after the ack
@@ -443,16 +457,11 @@ module tb_sur_frame;
         ctl_stalled      <= 0;
       end
 
-      csr_ntc_valid  <= 1'b0;
-      stub_ntc_valid <= 1'b0;
+      csr_ntc_valid <= 1'b0;
       if ($urandom_range(0, 999) < notice_percent) begin
         csr_ntc_valid <= 1'b1;
-        csr_ntc_data  <= {32'(notices_sent), {11{8'($urandom)}}, SUR_RJ_ALARM};
+        csr_ntc_data  <= {32'(notices_sent), {11{8'($urandom)}}, SUR_RJ_NOTICE};
         notices_sent++;
-      end
-      if ($urandom_range(0, 999) < notice_percent) begin
-        stub_ntc_valid <= 1'b1;
-        stub_ntc_data  <= {32'(notices_sent + 32'h8000_0000), {11{8'($urandom)}}, SUR_RJ_NOTICE};
       end
     end
   end
@@ -479,6 +488,16 @@ module tb_sur_frame;
     logic [SUR_WASH_SLOTS-1:0]            mask;
     logic [SUR_WASH_SLOTS*SUR_GC_W-1:0]   slots;
     logic [SUR_REASON_W-1:0]              reason;
+    // event outcome: what sur_wot, sur_exp and sur_wsh report, and the alarm expected
+    bit                                   from_event;
+    logic [SUR_REASON_W-1:0]              wot_reason;
+    logic [31:0]                          detail;
+    bit                                   used;
+    bit                                   exp_dbe;
+    bit                                   wsh_dbe;
+    bit                                   alarm;
+    logic [SUR_REASON_W-1:0]              alarm_code;
+    logic [127:0]                         alarm_beat;
   } plan_t;
 
   plan_t plans[int unsigned];
@@ -530,6 +549,70 @@ module tb_sur_frame;
       if (plan.fails[unit] && (reason == 0 || plan.reasons[unit] < reason))
         reason = plan.reasons[unit];
     return reason;
+  endfunction
+
+  // Outcome of the event on the launch bus as the stub units report it, and the
+  // alarm the interface rules give for it (checks in priority order, double-bit
+  // errors before the record checks, and no beat of its own for ECC_DOUBLE).
+  function automatic void plan_event(ref plan_t plan);
+    int unsigned pick;
+    bit          garbage;
+    bit          wot_fail;
+    logic [SUR_REASON_W-1:0] code;
+
+    garbage      = (op_kind_p0 == SUR_OP_EV_BAD);
+    plan.from_event   = 1'b1;
+    plan.detail  = $urandom;
+    plan.used    = 1'($urandom_range(0, 1));
+    plan.exp_dbe = ($urandom_range(0, 99) < dbe_percent);
+    plan.wsh_dbe = ($urandom_range(0, 99) < dbe_percent);
+    wot_fail     = 1'b0;
+    plan.wot_reason = SUR_RSN_NONE;
+    if (garbage) begin
+      plan.used    = 1'b0;
+      plan.exp_dbe = 1'b0;
+      plan.wsh_dbe = 1'b0;
+    end else if ($urandom_range(0, 99) < alarm_percent) begin
+      pick = $urandom_range(0, 9);
+      if (pick < 2) begin
+        // the record is not live under the token
+        plan.used       = 1'b0;
+        plan.wot_reason = pick == 0 ? SUR_RSN_EV_UNKNOWN : SUR_RSN_EV_STALE;
+        wot_fail        = 1'b1;
+      end else if (pick < 7) begin
+        plan.used       = 1'b1;
+        plan.wot_reason = 8'($urandom_range(SUR_RSN_EV_MISMATCH, SUR_RSN_EV_STATE));
+        wot_fail        = 1'b1;
+      end else if (pick < 9) begin
+        plan.used       = 1'b1;
+        plan.wot_reason = SUR_RSN_EV_OVERFILL;
+      end else begin
+        // its record, pending word or execution-ID set
+        plan.wot_reason = SUR_RSN_ECC_DOUBLE;
+        wot_fail        = 1'b1;
+      end
+    end
+
+    // noise from the units that have no say over an event
+    for (int unit = 0; unit < UNITS; unit++)
+      if (unit != 2 && $urandom_range(0, 99) < fail_percent / 3) begin
+        plan.fails[unit]   = 1'b1;
+        plan.reasons[unit] = 8'($urandom_range(SUR_RSN_ECC, SUR_RSN_WASH_RETRY));
+      end
+    plan.fails[2]   = wot_fail;
+    plan.reasons[2] = plan.wot_reason;
+
+    if (garbage)
+      code = SUR_RSN_EV_GARBAGE;
+    else if (plan.wot_reason == SUR_RSN_ECC_DOUBLE || (plan.used && (plan.exp_dbe || plan.wsh_dbe)))
+      code = SUR_RSN_ECC_DOUBLE;
+    else
+      code = plan.wot_reason;
+    plan.commit     = !garbage && !wot_fail && code != SUR_RSN_ECC_DOUBLE;
+    plan.alarm      = code != SUR_RSN_NONE && code != SUR_RSN_ECC_DOUBLE;
+    plan.alarm_code = plan.alarm ? code : SUR_RSN_NONE;
+    plan.alarm_beat = {garbage ? 32'd0 : plan.detail, op_desc_p0[SUR_E_TOKEN +: 32], op_stamp_p0,
+                       op_desc_p0[SUR_E_TYPE +: 8], op_desc_p0[SUR_E_SESSION +: 8], code, SUR_RJ_ALARM};
   endfunction
 
   // expected beats of a launched order, formatted from the interface rules
@@ -596,7 +679,7 @@ module tb_sur_frame;
       if (!events_on && s_evt_tready !== 1'b0)
         fail("the event port is open");
       is_order = op_valid_p0 && (op_kind_p0 inside {SUR_OP_NEW, SUR_OP_CANCEL, SUR_OP_REPLACE, SUR_OP_BAD});
-      is_event = op_valid_p0 && (op_kind_p0 inside {[SUR_OP_EV_ACK:SUR_OP_EV_BAD]});
+      is_event = op_valid_p0 && (op_kind_p0 inside {[SUR_OP_EV_ACK:SUR_OP_EV_REPL_RESTORE]});
       if (op_valid_p0 && !is_order && !is_event &&
           !(op_kind_p0 inside {[SUR_OP_CTL_LOCK_CLEAR:SUR_OP_CTL_WASH_READ]}))
         fail($sformatf("unexpected kind %0d on the launch bus", op_kind_p0));
@@ -679,7 +762,7 @@ module tb_sur_frame;
       plan.verdict = is_order;
       clean = is_order && op_kind_p0 != SUR_OP_BAD;
       entry = clean && op_reason_p0 == 0 && op_kind_p0 inside {SUR_OP_NEW, SUR_OP_REPLACE};
-      if ((clean || is_event) && $urandom_range(0, 99) < fail_percent) begin
+      if (clean && $urandom_range(0, 99) < fail_percent) begin
         for (int unit = 0; unit < UNITS; unit++) begin
           plan.fails[unit]   = 1'($urandom_range(0, 1));
           plan.reasons[unit] = 8'($urandom_range(SUR_RSN_ECC, SUR_RSN_POSITION_FULL));
@@ -717,8 +800,21 @@ module tb_sur_frame;
         plan.cancel = 1'b1;
       end
       plan.mark   = entry && plan.cancel && (plan.fails & ~(UNITS'(1) << UNIT_WSH)) == 0;
-      plan.commit = ((clean || (is_event && op_kind_p0 != SUR_OP_EV_BAD)) && plan.fails == 0) ||
+      plan.commit = (clean && plan.fails == 0) ||
                     (op_valid_p0 && op_kind_p0 inside {[SUR_OP_CTL_LOCK_CLEAR:SUR_OP_CTL_WASH_READ]});
+      if (is_event) begin
+        plan_event(plan);
+        if (plan.commit)
+          events_applied++;
+        if (plan.alarm_code == SUR_RSN_NONE && !plan.commit && op_kind_p0 != SUR_OP_EV_BAD)
+          ecc_outcomes++;
+      end else begin
+        // double-bit flags beside orders and control operations must change nothing here
+        plan.used    = 1'($urandom_range(0, 1));
+        plan.exp_dbe = ($urandom_range(0, 99) < dbe_percent);
+        plan.wsh_dbe = ($urandom_range(0, 99) < dbe_percent);
+        plan.detail  = $urandom;
+      end
       if (op_valid_p0 && op_kind_p0 == SUR_OP_CTL_WASH_READ)
         wash_reads++;
       plan.reason = !is_order ? 8'd0 : (op_reason_p0 != 0) ? op_reason_p0 : plan.commit ? 8'd0 : lowest(plan);
@@ -767,7 +863,11 @@ module tb_sur_frame;
         exp_fail_p10   <= plan.fails[3];
         map_reason_p10 <= plan.fails[0] ? plan.reasons[0] : 8'd0;
         ari_reason_p10 <= plan.fails[1] ? plan.reasons[1] : 8'd0;
-        wot_reason_p10 <= plan.fails[2] ? plan.reasons[2] : 8'd0;
+        wot_reason_p10 <= plan.from_event ? plan.wot_reason : plan.fails[2] ? plan.reasons[2] : 8'd0;
+        wot_detail_p10 <= plan.detail;
+        wot_used_p10   <= plan.used;
+        exp_dbe_p10    <= plan.exp_dbe;
+        wsh_dbe_p10    <= plan.wsh_dbe;
         exp_reason_p10 <= plan.fails[3] ? plan.reasons[3] : 8'd0;
         wsh_fail_p10   <= plan.fails[UNIT_WSH];
         wsh_reason_p10 <= plan.fails[UNIT_WSH] ? plan.reasons[UNIT_WSH] : 8'd0;
@@ -778,6 +878,8 @@ module tb_sur_frame;
         {map_fail_p10, ari_fail_p10, wot_fail_p10, exp_fail_p10, wsh_fail_p10, thr_fail_p10} <= '0;
         {map_reason_p10, ari_reason_p10, wot_reason_p10, exp_reason_p10, wsh_reason_p10, thr_reason_p10} <= '0;
         wsh_cancel_p10 <= 1'b0;
+        {wot_used_p10, exp_dbe_p10, wsh_dbe_p10} <= '0;
+        wot_detail_p10 <= $urandom;
       end
       if (plans.exists(now - (SUR_P_COMMIT - 1))) begin
         plan = plans[now - (SUR_P_COMMIT - 1)];
@@ -794,9 +896,15 @@ module tb_sur_frame;
           fail($sformatf("mark %b, expected %b", vdt_mark_p11, plan.mark));
         if (vdt_reason_p11 !== plan.reason)
           fail($sformatf("final reason %h at P11, expected %h", vdt_reason_p11, plan.reason));
+        if (vdt_alarm_valid !== plan.alarm || vdt_alarm_code !== plan.alarm_code)
+          fail($sformatf("alarm %b code %h at P11, expected %b code %h", vdt_alarm_valid, vdt_alarm_code,
+                         plan.alarm, plan.alarm_code));
+        alarm_due      = plan.alarm;
+        alarm_due_beat = plan.alarm_beat;
         plans.delete(now - SUR_P_COMMIT);
-      end else if (vdt_commit_p11 !== 1'b0 || vdt_mark_p11 !== 1'b0 || vdt_reason_p11 !== 8'd0) begin
-        fail("commit, mark or reason without an operation");
+      end else if (vdt_commit_p11 !== 1'b0 || vdt_mark_p11 !== 1'b0 || vdt_reason_p11 !== 8'd0 ||
+                   vdt_alarm_valid !== 1'b0) begin
+        fail("commit, mark, reason or alarm without an operation");
       end
 
       // reason counter pulses at P22
@@ -897,6 +1005,8 @@ module tb_sur_frame;
         end else begin
           // notices leave in arrival order, some may be dropped
           while (notices.size() > 0 && notices[0] !== m_rej_tdata) begin
+            if (notices[0][7:0] == SUR_RJ_ALARM)
+              alarms_skipped++;
             void'(notices.pop_front());
             notices_skipped++;
           end
@@ -904,6 +1014,10 @@ module tb_sur_frame;
             fail($sformatf("notice %h out of order or unknown", m_rej_tdata));
           else
             void'(notices.pop_front());
+          if (m_rej_tdata[7:0] == SUR_RJ_ALARM && m_rej_tdata[15:8] != 8'h00) begin
+            alarms_by_code[m_rej_tdata[15:8]]++;
+            alarm_beats_out++;
+          end
           notices_out++;
         end
       end
@@ -911,8 +1025,9 @@ module tb_sur_frame;
         drop_pulses++;
       if (csr_ntc_valid)
         notices.push_back(csr_ntc_data);
-      if (stub_ntc_valid)
-        notices.push_back(stub_ntc_data);
+      if (alarm_due)
+        notices.push_back(alarm_due_beat);
+      alarm_due = 1'b0;
       if (ready_watch && evt_init_done && !s_ord_tready)
         ready_drops++;
     end
@@ -961,6 +1076,8 @@ module tb_sur_frame;
     entries_only      = 0;
     strict            = 0;
     ready_watch       = 0;
+    alarm_percent     = 0;
+    dbe_percent       = 0;
   endtask
 
   int unsigned packets;
@@ -997,12 +1114,11 @@ module tb_sur_frame;
     csr_ctl_data   = '0;
     csr_ntc_valid  = 1'b0;
     csr_ntc_data   = '0;
-    stub_ntc_valid = 1'b0;
-    stub_ntc_data  = '0;
     events_on      = 0;
     event_percent  = 0;
     {map_fail_p10, ari_fail_p10, wot_fail_p10, exp_fail_p10} = '0;
     {map_reason_p10, ari_reason_p10, wot_reason_p10, exp_reason_p10} = '0;
+    {wot_detail_p10, wot_used_p10, exp_dbe_p10, wsh_dbe_p10} = '0;
     {wsh_fail_p10, wsh_reason_p10, wsh_cancel_p10, thr_fail_p10, thr_reason_p10} = '0;
     wot_token_p11        = '0;
     wot_orig_token_p11   = '0;
@@ -1029,6 +1145,7 @@ module tb_sur_frame;
     bad_percent    = 5;
     cancel_percent = 3;
     cancel_slots   = 1;
+    dbe_percent    = 10;
     to_generate    = packets / 4;
     drain("full rate");
     if (ready_drops != 0)
@@ -1148,6 +1265,8 @@ module tb_sur_frame;
     stall_percent     = 3;
     ctl_percent       = 50;
     event_percent     = 70;
+    alarm_percent     = 30;
+    dbe_percent       = 10;
     @(negedge clk);
     s_evt_tvalid = 1'b0;
     force u_evt.s_evt_tready = u_evt.init_done && !u_evt.queue_full;
@@ -1157,6 +1276,41 @@ module tb_sur_frame;
     event_percent = 30;
     to_generate   = packets / 4;
     drain("events below the watermark");
+
+    // Events in the free cycles between back-to-back orders, both outputs ready: every
+    // verdict at c0 + 24, ingress never stalls, and gate cancels keep their timing.
+    event_percent = 0;
+    while (events_expected.size() > 0)
+      @(posedge clk);
+    @(negedge clk);
+    stall_percent  = 0;
+    ctl_percent    = 0;
+    strict         = 1;
+    ready_watch    = 1;
+    ready_drops    = 0;
+    cancel_percent = 3;
+    cancel_slots   = 1;
+    alarm_percent  = 50;
+    event_percent  = 35;
+    to_generate    = packets / 4;
+    drain("events at full rate");
+    if (ready_drops != 0)
+      fail($sformatf("ingress ready dropped in %0d cycles with events at full rate", ready_drops));
+    strict         = 0;
+    ready_watch    = 0;
+    cancel_percent = 0;
+    cancel_slots   = 0;
+
+    // every event raises an alarm while the reject stream is held, so alarms drop
+    rej_stall_percent = 97;
+    alarm_percent     = 100;
+    notice_percent    = 100;
+    event_percent     = 60;
+    to_generate       = packets / 16;
+    drain("alarm storm");
+    rej_stall_percent = 0;
+    notice_percent    = 0;
+    alarm_percent     = 30;
     event_percent = 0;
     while (events_expected.size() > 0)
       @(posedge clk);
@@ -1188,6 +1342,17 @@ module tb_sur_frame;
       fail($sformatf("%0d notices lost, %0d drop pulses", notices_skipped + notices.size(), drop_pulses));
     if (drop_pulses == 0)
       fail("no notice was dropped in the storm");
+    $display("alarms: %0d beats out, %0d dropped, %0d ECC_DOUBLE outcomes, %0d events applied", alarm_beats_out,
+             alarms_skipped, ecc_outcomes, events_applied);
+    for (int code = SUR_RSN_EV_GARBAGE; code <= SUR_RSN_EV_OVERFILL; code++)
+      if (alarms_by_code[code] == 0)
+        fail($sformatf("no alarm beat with code %h", code));
+    if (alarms_by_code[SUR_RSN_ECC_DOUBLE] != 0)
+      fail("an event sent an ECC_DOUBLE beat of its own");
+    if (ecc_outcomes == 0)
+      fail("no event met a double-bit error");
+    if (alarms_skipped == 0)
+      fail("no alarm was dropped at a full notice queue");
     if (errors == 0)
       $display("TEST PASSED");
     else
