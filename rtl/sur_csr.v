@@ -32,6 +32,8 @@ module sur_csr (
   vdt_count_valid,
   vdt_count_reason,
   vdt_ntc_drop,
+  vdt_alarm_valid,
+  vdt_alarm_code,
   map_ctl_done,
   map_ctl_rdata,
   map_ctl_status,
@@ -122,6 +124,8 @@ module sur_csr (
   input vdt_count_valid;
   input [SUR_REASON_W-1:0] vdt_count_reason;
   input vdt_ntc_drop;
+  input vdt_alarm_valid;
+  input [SUR_REASON_W-1:0] vdt_alarm_code;
   input map_ctl_done;
   input [SUR_CTL_DATA_W-1:0] map_ctl_rdata;
   input [3:0] map_ctl_status;
@@ -361,13 +365,16 @@ module sur_csr (
   wire saw_single;
   wire saw_double;
   wire saw_drop;
+  wire saw_alarm;
   wire [IRQ_W-1:0] irq_set;
 
-  // sur_evt sends its alarms straight to sur_vdt and nothing tells this unit
-  // about them, so the ALARM cause is never set here.
-  assign irq_set[SUR_IRQ_ECC_DOUBLE]  = saw_double;
-  assign irq_set[SUR_IRQ_ALARM]       = 1'b0;
-  assign irq_set[SUR_IRQ_ECC_SINGLE]  = saw_single;
+  // event alarms, counted even when the notice queue dropped the beat
+  assign saw_alarm = vdt_alarm_valid && (vdt_alarm_code >= SUR_RSN_EV_GARBAGE) &&
+                     (vdt_alarm_code <= SUR_RSN_EV_OVERFILL);
+
+  assign irq_set[SUR_IRQ_ECC_DOUBLE] = saw_double;
+  assign irq_set[SUR_IRQ_ALARM] = saw_alarm;
+  assign irq_set[SUR_IRQ_ECC_SINGLE] = saw_single;
   assign irq_set[SUR_IRQ_NOTICE_DROP] = saw_drop;
 
   always @(posedge clk or negedge rst_n) begin

@@ -30,6 +30,8 @@ module sur_csr_chk (
   input         csr_ntc_valid,
   input  [127:0] csr_ntc_data,
   input         csr_seq_we,
+  input         vdt_alarm_valid,
+  input  [7:0]  vdt_alarm_code,
 
   // internal state of the unit
   input         tbl_busy,
@@ -38,6 +40,7 @@ module sur_csr_chk (
 );
 
 `include "sur_defs.vh"
+`include "sur_regs.vh"
 
   default clocking @(posedge clk); endclocking
   default disable iff (!rst_n);
@@ -156,6 +159,14 @@ module sur_csr_chk (
   a_irq: assert property (1'b1 |=> irq == $past(|(irq_status & irq_enable)))
     else $error("%m: irq does not follow IRQ_STATUS and IRQ_ENABLE");
 
+  // ALARM follows the event alarms 0x40 to 0x47 and nothing else
+  a_alarm_set: assert property (vdt_alarm_valid && vdt_alarm_code inside {[8'h40:8'h47]} |=>
+                                irq_status[SUR_IRQ_ALARM])
+    else $error("%m: an event alarm did not set IRQ_STATUS.ALARM");
+  a_alarm_cause: assert property ($rose(irq_status[SUR_IRQ_ALARM]) |->
+                                  $past(vdt_alarm_valid && vdt_alarm_code inside {[8'h40:8'h47]}))
+    else $error("%m: IRQ_STATUS.ALARM set without an event alarm");
+
 endmodule
 
 // Queue bounds inside the reason counters
@@ -231,6 +242,8 @@ bind sur_csr sur_csr_chk u_sur_csr_chk (
   .csr_ntc_valid(csr_ntc_valid),
   .csr_ntc_data(csr_ntc_data),
   .csr_seq_we(csr_seq_we),
+  .vdt_alarm_valid(vdt_alarm_valid),
+  .vdt_alarm_code(vdt_alarm_code),
   .tbl_busy(tbl_busy),
   .irq_status(irq_status),
   .irq_enable(irq_enable)

@@ -60,6 +60,8 @@ module tb_sur_csr;
   logic         vdt_count_valid = 1'b0;
   logic [7:0]   vdt_count_reason = '0;
   logic         vdt_ntc_drop = 1'b0;
+  logic         vdt_alarm_valid = 1'b0;
+  logic [7:0]   vdt_alarm_code = '0;
 
   logic [UNITS-1:0]   unit_done = '0;
   logic [511:0]       unit_rdata [UNITS];
@@ -117,6 +119,8 @@ module tb_sur_csr;
     .vdt_count_valid(vdt_count_valid),
     .vdt_count_reason(vdt_count_reason),
     .vdt_ntc_drop(vdt_ntc_drop),
+    .vdt_alarm_valid(vdt_alarm_valid),
+    .vdt_alarm_code(vdt_alarm_code),
     .map_ctl_done(unit_done[MAP]),
     .map_ctl_rdata(unit_rdata[MAP]),
     .map_ctl_status(unit_status[MAP]),
@@ -380,6 +384,8 @@ module tb_sur_csr;
     logic         count_valid;
     logic [7:0]   count_reason;
     logic         ntc_drop;
+    logic         alarm_valid;
+    logic [7:0]   alarm_code;
     logic [UNITS-1:0] done;
     logic [511:0] done_rdata [UNITS];
     logic [3:0]   done_status [UNITS];
@@ -429,6 +435,8 @@ module tb_sur_csr;
     s.count_valid = vdt_count_valid;
     s.count_reason = vdt_count_reason;
     s.ntc_drop = vdt_ntc_drop;
+    s.alarm_valid = vdt_alarm_valid;
+    s.alarm_code = vdt_alarm_code;
     s.done = unit_done;
     for (int u = 0; u < UNITS; u++) begin
       s.done_rdata[u] = unit_rdata[u];
@@ -746,6 +754,12 @@ module tb_sur_csr;
     if (lost != 0 || e.ntc_drop)
       m_irq_status[SUR_IRQ_NOTICE_DROP] = 1;
 
+    // event alarms 0x40 to 0x47 raise ALARM in their own cycle, dropped or not
+    if (s.alarm_valid && s.alarm_code >= 8'h40 && s.alarm_code <= 8'h47) begin
+      m_irq_status[SUR_IRQ_ALARM] = 1;
+      alarms_seen++;
+    end
+
     // verdict counts
     if (s.count_valid)
       m_reason[s.count_reason] = saturate_add(m_reason[s.count_reason], 1);
@@ -1049,6 +1063,26 @@ module tb_sur_csr;
     end
   end
 
+  // event alarms from sur_vdt: random in the random scenario, one at a time in the directed one
+  int          alarm_percent = 0;
+  int unsigned alarms_seen = 0;
+  bit          alarm_request = 0;
+  logic [7:0]  alarm_request_code;
+  bit          alarm_request_drop;
+
+  always @(posedge clk) begin
+    vdt_alarm_valid <= 1'b0;
+    vdt_alarm_code  <= 8'($urandom);
+    if (rst_n && alarm_request) begin
+      vdt_alarm_valid <= 1'b1;
+      vdt_alarm_code  <= alarm_request_code;
+      alarm_request   <= 0;
+    end else if (rst_n && $urandom_range(0, 99) < alarm_percent) begin
+      vdt_alarm_valid <= 1'b1;
+      vdt_alarm_code  <= ($urandom_range(0, 3) == 0) ? 8'($urandom) : 8'($urandom_range(8'h3E, 8'h4A));
+    end
+  end
+
   // ECC reports: 0 off, 1 sparse, 2 bursts from all six units in one cycle
   int ecc_mode = 0;
   int burst_left = 0;
@@ -1088,6 +1122,8 @@ module tb_sur_csr;
       end
       vdt_ntc_drop <= ($urandom_range(0, 199) == 0);
     end
+    if (rst_n && alarm_request && alarm_request_drop)
+      vdt_ntc_drop <= 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -1380,11 +1416,58 @@ module tb_sur_csr;
     read_everything();
   endtask
 
+  // One alarm pulse for every code around the event range, alone or dropped at a full
+  // notice queue, with IRQ_STATUS and NOTICE_DROPS read after each and ALARM cleared
+  task automatic event_alarms();
+    logic [31:0] data;
+    logic [31:0] drops;
+    logic [1:0]  resp;
+    axi_write(SUR_REG_IRQ_ENABLE, 32'd1 << SUR_IRQ_ALARM);
+    axi_write(SUR_REG_NOTICE_DROPS, 32'd0);
+    axi_write(SUR_REG_IRQ_STATUS, 32'hF);
+    flush_writes();
+    for (int code = 8'h3E; code <= 8'h4A; code++) begin
+      for (int dropped = 0; dropped < 2; dropped++) begin
+        alarm_request_code = 8'(code);
+        alarm_request_drop = dropped[0];
+        alarm_request = 1;
+        idle(6);
+        axi_read(SUR_REG_IRQ_STATUS, data, resp);
+        if (data[SUR_IRQ_ALARM] !== (code >= 8'h40 && code <= 8'h47))
+          fail($sformatf("IRQ_STATUS.ALARM %b after alarm code %h", data[SUR_IRQ_ALARM], code));
+        if (data[SUR_IRQ_NOTICE_DROP] !== dropped[0])
+          fail($sformatf("IRQ_STATUS.NOTICE_DROP %b after a %s alarm", data[SUR_IRQ_NOTICE_DROP],
+                         dropped ? "dropped" : "queued"));
+        if (irq !== (code >= 8'h40 && code <= 8'h47))
+          fail($sformatf("irq %b after alarm code %h", irq, code));
+        axi_read(SUR_REG_NOTICE_DROPS, drops, resp);
+        if (drops !== dropped)
+          fail($sformatf("NOTICE_DROPS %0d after a %s alarm", drops, dropped ? "dropped" : "queued"));
+        axi_write(SUR_REG_IRQ_STATUS, 32'hF);
+        axi_write(SUR_REG_NOTICE_DROPS, 32'd0);
+        flush_writes();
+        idle(4);
+      end
+    end
+
+    // an alarm in the cycle of the clear stays set
+    for (int n = 0; n < 40; n++) begin
+      alarm_percent = 30;
+      axi_write(SUR_REG_IRQ_STATUS, 32'hF, 4'hF, $urandom_range(0, 1));
+      read_only(SUR_REG_IRQ_STATUS);
+    end
+    alarm_percent = 0;
+    flush_writes();
+    idle(10);
+    read_only(SUR_REG_IRQ_STATUS);
+  endtask
+
   // Everything at once
   task automatic random_traffic(int operations);
     count_mode = 1;
     count_percent = 40;
     ecc_mode = 1;
+    alarm_percent = 2;
     max_gap = 6;
     fork
       for (int n = 0; n < operations; n++) begin
@@ -1412,6 +1495,7 @@ module tb_sur_csr;
     join
     count_mode = 0;
     ecc_mode = 0;
+    alarm_percent = 0;
     flush_writes();
     wait_command();
     idle(40);
@@ -1452,6 +1536,7 @@ module tb_sur_csr;
       table_commands(300);
       reason_counters();
       ecc_reports();
+      event_alarms();
     end else if (scenario == "random") begin
       random_traffic(operations);
     end else begin
@@ -1466,8 +1551,10 @@ module tb_sur_csr;
       fail($sformatf("%0d notices never sent", m_notices.size()));
     $display("reads %0d, writes %0d, commands done %0d, refused %0d", reads_answered,
              writes_answered, commands_done, commands_refused);
-    $display("notices %0d (doubles %0d), notice queue peak %0d, dropped singles %0d",
-             notices_seen, doubles_seen, max_notice_fill, internal_drops);
+    $display("notices %0d (doubles %0d), notice queue peak %0d, dropped singles %0d, event alarms %0d",
+             notices_seen, doubles_seen, max_notice_fill, internal_drops, alarms_seen);
+    if (scenario == "directed" && alarms_seen == 0)
+      fail("no event alarm reached the model");
     if (errors == 0)
       $display("TEST PASSED");
     else
