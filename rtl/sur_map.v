@@ -6,6 +6,8 @@
 // flight is merged into the operations behind it so that they see the locks in
 // launch order. Control operations on the account table run at P0, on the limit
 // and group tables at P2, and on the lock bits through the same P6 to P11 path.
+// An execution report takes its account from sur_wot at P4 and locks it when a
+// word it uses has a double-bit error.
 module sur_map #(
     parameter ACCOUNTS = 16384,
     parameter GROUPS   = 4096,
@@ -21,7 +23,10 @@ module sur_map #(
   ctl_write_p0,
   ctl_addr_p0,
   ctl_data_p0,
+  wot_ev_valid_p4,
+  wot_ev_account_p4,
   ari_dbe_p10,
+  wot_used_p10,
   wot_dbe_p10,
   exp_dbe_p10,
   wsh_dbe_p10,
@@ -59,7 +64,10 @@ module sur_map #(
   input ctl_write_p0;
   input [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
   input [SUR_CTL_DATA_W-1:0] ctl_data_p0;
+  input wot_ev_valid_p4;
+  input [SUR_ACCT_FIELD_W-1:0] wot_ev_account_p4;
   input ari_dbe_p10;
+  input wot_used_p10;
   input wot_dbe_p10;
   input exp_dbe_p10;
   input wsh_dbe_p10;
@@ -118,6 +126,7 @@ module sur_map #(
 
   // launch decode
   wire order_p0;
+  wire event_p0;
   wire new_or_replace_p0;
   wire lock_clear_p0;
   wire lock_read_p0;
@@ -131,6 +140,7 @@ module sur_map #(
 
   // per-stage flags, bit n for the operation at Pn
   reg [10:1] order_at;
+  reg [10:1] event_at;
   reg [10:1] new_or_replace_at;
   reg [10:1] lock_clear_at;
   reg [10:1] lock_read_at;
@@ -141,6 +151,8 @@ module sur_map #(
   reg [4:1] ctl_write_at;
   reg [4:1] ctl_in_range_at;
   reg [KEY_W-1:0] key_at[1:10];
+  wire [KEY_W-1:0] key_p5_next;
+  wire key_known_p5_next;
   reg [SUR_LIM_W-1:0] ctl_data_p1;
   reg [SUR_LIM_W-1:0] ctl_data_p2;
 
@@ -214,6 +226,8 @@ module sur_map #(
 
   // P9 decision inputs
   wire dbe_any_p10;
+  wire event_lock_p10;
+  wire ahead_sets;
   wire ahead_writes;
   wire ahead_same_word;
   wire ahead_same_bit;
@@ -280,6 +294,7 @@ module sur_map #(
   // launch decode
   assign order_p0 = op_valid_p0 & ((op_kind_p0 == SUR_OP_NEW) | (op_kind_p0 == SUR_OP_CANCEL)
                                  | (op_kind_p0 == SUR_OP_REPLACE));
+  assign event_p0 = op_valid_p0 & (op_kind_p0 >= SUR_OP_EV_ACK) & (op_kind_p0 <= SUR_OP_EV_REPL_RESTORE);
   assign new_or_replace_p0 = op_valid_p0 & ((op_kind_p0 == SUR_OP_NEW) | (op_kind_p0 == SUR_OP_REPLACE));
   assign lock_clear_p0 = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_LOCK_CLEAR);
   assign lock_read_p0 = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_LOCK_READ);
@@ -301,6 +316,7 @@ module sur_map #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order_at          <= 10'd0;
+      event_at          <= 10'd0;
       new_or_replace_at <= 10'd0;
       lock_clear_at     <= 10'd0;
       lock_read_at      <= 10'd0;
@@ -312,10 +328,11 @@ module sur_map #(
       ctl_in_range_at   <= 4'd0;
     end else begin
       order_at          <= {order_at[9:1], order_p0};
+      event_at          <= {event_at[9:1], event_p0};
       new_or_replace_at <= {new_or_replace_at[9:1], new_or_replace_p0};
       lock_clear_at     <= {lock_clear_at[9:1], lock_clear_p0};
       lock_read_at      <= {lock_read_at[9:1], lock_read_p0};
-      key_known_at      <= {key_known_at[9:1], key_known_p0};
+      key_known_at      <= {key_known_at[9:5], key_known_p5_next, key_known_at[3:1], key_known_p0};
       ctl_account_at    <= {ctl_account_at[1], ctl_account_p0};
       ctl_limit_at      <= {ctl_limit_at[3:1], ctl_limit_p0};
       ctl_group_at      <= {ctl_group_at[3:1], ctl_group_p0};
@@ -324,11 +341,19 @@ module sur_map #(
     end
   end
 
+  // An event's key up to P4 is whatever the side channel carried, and from P5
+  // on the account of its order record.
+  assign key_p5_next = event_at[4] ? wot_ev_account_p4 : key_at[4];
+  assign key_known_p5_next = event_at[4] ? (wot_ev_valid_p4 & ({1'b0, wot_ev_account_p4} < ACCOUNT_END))
+                                         : key_known_at[4];
+
   integer stage;
 
   always @(posedge clk) begin
     key_at[1] <= key_p0;
-    for (stage = 2; stage <= 10; stage = stage + 1) key_at[stage] <= key_at[stage-1];
+    for (stage = 2; stage <= 4; stage = stage + 1) key_at[stage] <= key_at[stage-1];
+    key_at[5] <= key_p5_next;
+    for (stage = 6; stage <= 10; stage = stage + 1) key_at[stage] <= key_at[stage-1];
     ctl_data_p1 <= ctl_data_p0[SUR_LIM_W-1:0];
     ctl_data_p2 <= ctl_data_p1;
   end
@@ -450,10 +475,11 @@ module sur_map #(
 
   assign lock_bit_at[9]  = key_at[9][LOCK_BIT_W-1:0];
   assign lock_bit_at[10] = key_at[10][LOCK_BIT_W-1:0];
-  // A cancel reads its lock word only to be able to lock the account. It does
-  // not use the word, so an error there neither rejects it nor is reported.
-  assign lock_use_at     = (order_at | lock_clear_at | lock_read_at) & key_known_at;
-  assign lock_counts_at  = lock_use_at[10:9] & ~(order_at[10:9] & ~new_or_replace_at[10:9]);
+  // A cancel or an event reads its lock word only to be able to lock the
+  // account. It does not use the word, so an error there neither rejects it
+  // nor is reported.
+  assign lock_use_at     = (order_at | event_at | lock_clear_at | lock_read_at) & key_known_at;
+  assign lock_counts_at  = lock_use_at[10:9] & ~(order_at[10:9] & ~new_or_replace_at[10:9]) & ~event_at[10:9];
   assign lock_write_en   = lock_write_always_q | (lock_write_commit_q & vdt_commit_p11);
 
   sur_tbl #(
@@ -566,16 +592,19 @@ module sur_map #(
 
   // The operation one ahead writes its lock word in the next cycle, after our
   // reason is registered. We apply that write here already: an order writes
-  // on a double-bit error, known from the P10 flags, and a lock clear always
-  // commits because control slot operations always do.
+  // on a double-bit error, known from the P10 flags, an event on one in a word
+  // it uses whether it commits or not, and a lock clear always commits because
+  // control slot operations always do.
   assign dbe_any_p10 = map_dbe_q | ari_dbe_p10 | wot_dbe_p10 | exp_dbe_p10 | wsh_dbe_p10 | thr_dbe_p10;
-  assign ahead_writes = lock_use_at[10] & ((order_at[10] & dbe_any_p10) | lock_clear_at[10]);
+  assign event_lock_p10 = event_at[10] & wot_used_p10 & (wot_dbe_p10 | exp_dbe_p10 | wsh_dbe_p10);
+  assign ahead_sets = order_at[10] | event_at[10];
+  assign ahead_writes = lock_use_at[10] & ((order_at[10] & dbe_any_p10) | event_lock_p10 | lock_clear_at[10]);
   assign ahead_same_word = ahead_writes & lock_use_at[9] & (lock_word_at[10] == lock_word_at[9]);
   assign ahead_same_bit = (lock_bit_at[10] == lock_bit_at[9]);
   assign ahead_double = view_p10[VIEW_DOUBLE];
   assign lock_word_p9 = view_p9[LOCK_BITS-1:0];
   assign base_bit_p9 = lock_word_p9[lock_bit_at[9]];
-  assign predicted_bit_p9 = order_at[10] ? (ahead_double | ahead_same_bit | base_bit_p9)
+  assign predicted_bit_p9 = ahead_sets ? (ahead_double | ahead_same_bit | base_bit_p9)
                                          : (~ahead_same_bit & (ahead_double | base_bit_p9));
   assign locked_p9 = ahead_same_word ? predicted_bit_p9 : base_bit_p9;
   assign lock_double_p9 = lock_counts_at[9] & view_p9[VIEW_DOUBLE] & ~ahead_same_word;
@@ -613,7 +642,7 @@ module sur_map #(
   assign lock_word_p10 = view_p10[LOCK_BITS-1:0];
   assign lock_double_p10 = view_p10[VIEW_DOUBLE];
   assign lock_single_p10 = view_p10[VIEW_SINGLE];
-  assign lock_new_word_p10 = order_at[10]
+  assign lock_new_word_p10 = ahead_sets
                            ? (lock_double_p10 ? {LOCK_BITS{1'b1}} : (lock_word_p10 | lock_mask_p10))
                            : (lock_double_p10 ? ~lock_mask_p10 : (lock_word_p10 & ~lock_mask_p10));
 
@@ -622,7 +651,7 @@ module sur_map #(
       lock_write_always_q <= 1'b0;
       lock_write_commit_q <= 1'b0;
     end else begin
-      lock_write_always_q <= lock_use_at[10] & order_at[10] & dbe_any_p10;
+      lock_write_always_q <= lock_use_at[10] & ((order_at[10] & dbe_any_p10) | event_lock_p10);
       lock_write_commit_q <= lock_use_at[10] & lock_clear_at[10];
     end
   end

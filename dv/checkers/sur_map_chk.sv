@@ -25,6 +25,9 @@ module sur_map_chk (
   input        lock_data_use,
   input        lock_data_valid,
   input        lock_use_p10,
+  input        event_p10,
+  input        event_lock_p10,
+  input        lock_write_always,
   input        lock_view_have_p10,
   input [5:0]  report_count_next
 );
@@ -55,6 +58,10 @@ module sur_map_chk (
                                           SUR_RSN_ACCOUNT_UNKNOWN, SUR_RSN_ACCOUNT_LOCKED});
   a_reason_cause:      assert property (map_fail_p10 |-> $past(order_p0, 10));
   a_dbe_is_ecc:        assert property (map_dbe_p10 |-> map_reason_p10 == SUR_RSN_ECC);
+
+  // events never fail here, and one that locks writes its word whatever the verdict unit decides
+  a_event_passes:      assert property (event_p10 |-> !map_fail_p10 && !map_dbe_p10);
+  a_event_locks:       assert property (event_lock_p10 && lock_use_p10 |=> lock_write_always);
 
   // The reason of the operation behind a lock clear is registered before the
   // clear reaches P11, on the promise that control slot operations commit.
@@ -101,6 +108,9 @@ bind sur_map sur_map_chk u_chk (
   .lock_data_use      (lock_use_at[LOCK_DATA_STAGE]),
   .lock_data_valid    (unused_lock_rd_valid),
   .lock_use_p10       (lock_use_at[10]),
+  .event_p10          (event_at[10]),
+  .event_lock_p10     (event_lock_p10),
+  .lock_write_always  (lock_write_always_q),
   .lock_view_have_p10 (view_p10[VIEW_HAVE]),
   .report_count_next  (u_reports.count_next)
 );

@@ -27,7 +27,10 @@ module tb_sur_map;
   logic                        ctl_write_p0 = 1'b0;
   logic [SUR_CTL_ADDR_W-1:0]   ctl_addr_p0 = '0;
   logic [SUR_CTL_DATA_W-1:0]   ctl_data_p0 = '0;
+  logic                        wot_ev_valid_p4 = 1'b0;
+  logic [SUR_ACCT_FIELD_W-1:0] wot_ev_account_p4 = '0;
   logic                        ari_dbe_p10 = 1'b0;
+  logic                        wot_used_p10 = 1'b0;
   logic                        wot_dbe_p10 = 1'b0;
   logic                        exp_dbe_p10 = 1'b0;
   logic                        wsh_dbe_p10 = 1'b0;
@@ -67,7 +70,10 @@ module tb_sur_map;
     .ctl_write_p0(ctl_write_p0),
     .ctl_addr_p0(ctl_addr_p0),
     .ctl_data_p0(ctl_data_p0),
+    .wot_ev_valid_p4(wot_ev_valid_p4),
+    .wot_ev_account_p4(wot_ev_account_p4),
     .ari_dbe_p10(ari_dbe_p10),
+    .wot_used_p10(wot_used_p10),
     .wot_dbe_p10(wot_dbe_p10),
     .exp_dbe_p10(exp_dbe_p10),
     .wsh_dbe_p10(wsh_dbe_p10),
@@ -96,7 +102,7 @@ module tb_sur_map;
   // ---------------------------------------------------------------------------
   // Requests and expectations
 
-  typedef enum int {NOTHING, ORDER, SIDE_CTL, LOCK_CLEAR, LOCK_READ, OTHER} what_t;
+  typedef enum int {NOTHING, ORDER, SIDE_CTL, LOCK_CLEAR, LOCK_READ, OTHER, EVENT} what_t;
 
   typedef struct {
     what_t                     what;
@@ -109,6 +115,9 @@ module tb_sur_map;
     bit                        wsh_dbe;
     bit                        thr_dbe;
     bit                        accept;      // the other units pass the order
+    bit                        ev_valid;    // events: the handle is below ORDERS, account is the record's
+    bit                        used;        // events: the record is live under the token
+    bit                        commit;      // events: what the verdict unit decides
     logic [SUR_TID_W-1:0]      table_id;    // SIDE_CTL
     bit                        write;
     int                        addr;
@@ -180,6 +189,12 @@ module tb_sur_map;
   function automatic void expect_report(bit double, logic [3:0] table_id, int addr);
     logic [20:0] key = {double, table_id, addr[15:0]};
     reports_due[key] = reports_due.exists(key) ? reports_due[key] + 1 : 1;
+  endfunction
+
+  int event_locks = 0;
+
+  function automatic bit is_event(request_t r);
+    return (r.what == EVENT || r.what == SIDE_CTL) && r.kind >= SUR_OP_EV_ACK && r.kind <= SUR_OP_EV_REPL_RESTORE;
   endfunction
 
   function automatic expect_t model(request_t r);
@@ -331,6 +346,19 @@ module tb_sur_map;
 
       default: ;
     endcase
+
+    // An execution report locks the account of its record when a word it uses had a
+    // double-bit error, applied or not. It does not use the lock word itself.
+    if (is_event(r)) begin
+      int word = r.account / 64;
+      int position = r.account % 64;
+      e.commit = r.commit;
+      if (r.ev_valid && r.account < ACCOUNTS && r.used && (r.wot_dbe || r.exp_dbe || r.wsh_dbe)) begin
+        lock_word[word] = (lock_bad[word] == 2) ? '1 : (lock_word[word] | (64'd1 << position));
+        lock_bad[word] = 0;
+        event_locks++;
+      end
+    end
     return e;
   endfunction
 
@@ -454,7 +482,7 @@ module tb_sur_map;
     stall_seen[slot(cycle)] = (map_stall === 1'b1);
     apply_inject();
 
-    op_valid_p0 = (r.what inside {ORDER, LOCK_CLEAR, LOCK_READ, OTHER})
+    op_valid_p0 = (r.what inside {ORDER, LOCK_CLEAR, LOCK_READ, OTHER, EVENT})
                 || (r.what == SIDE_CTL && r.kind != SUR_OP_NONE);
     op_kind_p0 = (r.what == LOCK_CLEAR) ? SUR_OP_CTL_LOCK_CLEAR
                : (r.what == LOCK_READ) ? SUR_OP_CTL_LOCK_READ : r.kind;
@@ -474,16 +502,30 @@ module tb_sur_map;
     if (is_control(r))
       ctl_busy_until = cycle + e.ctl_stage + 1;
 
+    // an event's record keys at P4, noise for every other operation
+    begin
+      request_t source = order_source[slot(cycle - 4)];
+      wot_ev_valid_p4 = 1'($urandom);
+      wot_ev_account_p4 = 16'($urandom);
+      if (pending[slot(cycle - 4)].used && is_event(source)) begin
+        wot_ev_valid_p4 = source.ev_valid;
+        wot_ev_account_p4 = source.ev_valid ? source.account[15:0] : 16'($urandom);
+      end
+    end
+
     // other units at P10, the verdict at P11
     at10 = pending[slot(cycle - 10)];
     at11 = pending[slot(cycle - 11)];
     {ari_dbe_p10, wot_dbe_p10, exp_dbe_p10, wsh_dbe_p10, thr_dbe_p10} = at10.used ? 5'b00000 : 5'($urandom);
-    if (at10.order) begin
+    wot_used_p10 = 1'($urandom);
+    if (at10.order || (at10.used && is_event(order_source[slot(cycle - 10)]))) begin
       request_t source = order_source[slot(cycle - 10)];
       {ari_dbe_p10, wot_dbe_p10, exp_dbe_p10, wsh_dbe_p10, thr_dbe_p10} =
         {source.ari_dbe, source.wot_dbe, source.exp_dbe, source.wsh_dbe, source.thr_dbe};
+      if (!at10.order)
+        wot_used_p10 = source.used;
     end else if (at10.used && !at10.order) begin
-      // events may report errors of their own, which lock nothing here
+      // control operations and failed packets may see errors of their own, which lock nothing here
       {ari_dbe_p10, wot_dbe_p10, exp_dbe_p10, wsh_dbe_p10, thr_dbe_p10} =
         5'($urandom) & {5{$urandom_range(0, 3) == 0}};
     end
@@ -514,6 +556,23 @@ module tb_sur_map;
     r.write = write;
     r.addr = addr;
     r.data = data;
+    return r;
+  endfunction
+
+  // An execution report whose record names the account. Double-bit errors in its
+  // record (used clear) or in the words of the arithmetic and throttle units lock nothing.
+  function automatic request_t event_op(int account, bit used, bit wot_dbe = 0, bit exp_dbe = 0,
+                                        bit wsh_dbe = 0, bit commit = 1);
+    request_t r = nothing();
+    r.what = EVENT;
+    r.kind = SUR_OP_EV_FILL;
+    r.account = account;
+    r.ev_valid = 1;
+    r.used = used;
+    r.wot_dbe = wot_dbe;
+    r.exp_dbe = exp_dbe;
+    r.wsh_dbe = wsh_dbe;
+    r.commit = commit;
     return r;
   endfunction
 
@@ -778,6 +837,96 @@ module tb_sur_map;
     idle_cycles(12);
   endtask
 
+  // Execution reports lock the account of their record on a double-bit error in a word
+  // they use, committed or not, and the slot right behind sees the lock.
+  task automatic event_lock_cases();
+    request_t r;
+    for (int n = 0; n < 4; n++)
+      step(side(SUR_TID_ACCOUNT, 1, 704 + n, SUR_LIM_W'(make_account(1, 0, 5, 5))));
+    for (int n = 0; n < 4; n++)
+      step(lock_op(LOCK_CLEAR, 704 + n));
+    idle_cycles(2);
+    for (int round = 0; round < 3; round++) begin
+      // each kind of error, the event failed or applied, then an order right behind
+      step(event_op(704, 1, round == 0, round == 1, round == 2, round[0]));
+      step(order(704, SUR_RSN_ACCOUNT_LOCKED));
+      step(order(705, SUR_RSN_NONE));
+      step(lock_op(LOCK_READ, 704));
+      // the clear takes it away again, and the slot right behind the clear sees that
+      step(lock_op(LOCK_CLEAR, 704));
+      step(order(704, SUR_RSN_NONE));
+      idle_cycles(round);
+    end
+
+    // errors that lock nothing: the record not live, the arithmetic and throttle words
+    step(event_op(704, 0, 1, 1, 1));
+    step(order(704, SUR_RSN_NONE));
+    r = event_op(704, 1);
+    r.ari_dbe = 1;
+    r.thr_dbe = 1;
+    step(r);
+    step(order(704, SUR_RSN_NONE));
+    r = event_op(704, 1, 1);
+    r.ev_valid = 0;
+    r.used = 0;
+    step(r);
+    step(order(704, SUR_RSN_NONE));
+    step(event_op(ACCOUNTS + 5, 1, 0, 1));
+    step(order(704, SUR_RSN_NONE));
+    step(lock_op(LOCK_READ, 704));
+
+    // an order and an event locking two accounts of one word in adjacent slots
+    r = order(705, SUR_RSN_NONE);
+    r.exp_dbe = 1;
+    step(r);
+    step(event_op(706, 1, 0, 0, 1));
+    step(order(705, SUR_RSN_ACCOUNT_LOCKED));
+    step(order(706, SUR_RSN_ACCOUNT_LOCKED, SUR_OP_REPLACE));
+    step(order(707, SUR_RSN_NONE));
+    step(lock_op(LOCK_READ, 705));
+    step(lock_op(LOCK_READ, 706));
+    // an event right behind a clear of its own account, and a clear right behind the event
+    step(lock_op(LOCK_CLEAR, 706));
+    step(event_op(706, 1, 1));
+    step(lock_op(LOCK_CLEAR, 706));
+    step(order(706, SUR_RSN_NONE));
+    step(lock_op(LOCK_CLEAR, 705));
+    step(event_op(705, 1, 0, 0, 1, 0));
+    step(event_op(707, 1, 0, 1, 0, 1));
+    step(order(705, SUR_RSN_ACCOUNT_LOCKED));
+    step(order(707, SUR_RSN_ACCOUNT_LOCKED));
+    step(lock_op(LOCK_CLEAR, 705));
+    step(lock_op(LOCK_CLEAR, 707));
+    step(order(705, SUR_RSN_NONE));
+    step(order(707, SUR_RSN_NONE));
+
+    // an event does not use its lock word: a double-bit error there is not reported, and
+    // a locking event rewrites the word with every bit set
+    for (int locks = 0; locks < 2; locks++) begin
+      inject(SUR_TID_LOCK, 11, 1);
+      step(event_op(704, 1, 0, 0, 0));
+      if (locks) begin
+        step(event_op(704, 1, 1));
+        step(order(705, SUR_RSN_ACCOUNT_LOCKED));
+        step(order(707, SUR_RSN_ACCOUNT_LOCKED));
+      end else begin
+        step(order(705, SUR_RSN_ECC));
+      end
+      for (int n = 0; n < 4; n++)
+        step(lock_op(LOCK_CLEAR, 704 + n));
+      step(order(704, SUR_RSN_NONE));
+    end
+    // a single-bit error is neither reported nor in the way
+    inject(SUR_TID_LOCK, 11, 0);
+    step(event_op(706, 1, 0, 1));
+    step(order(706, SUR_RSN_ACCOUNT_LOCKED));
+    step(lock_op(LOCK_CLEAR, 706));
+    step(order(704, SUR_RSN_NONE));
+    idle_cycles(12);
+    if (event_locks == 0)
+      fail("no event locked an account");
+  endtask
+
   // The kill switches are decided by the throttle unit. The mapper only
   // passes the account's kill flag on at P3, and its orders pass here.
   task automatic kill_switches();
@@ -866,6 +1015,11 @@ module tb_sur_map;
         // a one-stage control operation may share its slot with an event
         if ($urandom_range(0, 1) == 1) begin
           r.kind = SUR_OP_EV_FILL;
+          r.account = $urandom_range(0, ACCOUNTS - 1);
+          r.ev_valid = 1;
+          r.used = 1;
+          r.exp_dbe = ($urandom_range(0, 9) == 0);
+          r.commit = 1;
         end
       end else if (pick < 640) begin
         r = lock_op(LOCK_CLEAR, ($urandom_range(0, 29) == 0) ? $urandom_range(ACCOUNTS, 65535) : account);
@@ -873,8 +1027,19 @@ module tb_sur_map;
         r = lock_op(LOCK_READ, account);
       end else if (pick < 760) begin
         r.what = OTHER;
-        r.kind = ($urandom_range(0, 1) == 0) ? SUR_OP_BAD : SUR_OP_EV_ACK;
+        r.kind = ($urandom_range(0, 1) == 0) ? SUR_OP_BAD : SUR_OP_CTL_EXP_READ;
         r.account = account;
+      end else if (pick >= 762 && pick < 900) begin
+        r = event_op(account, $urandom_range(0, 3) != 0, $urandom_range(0, 19) == 0,
+                     $urandom_range(0, 19) == 0, $urandom_range(0, 19) == 0, $urandom_range(0, 1));
+        r.kind = 5'($urandom_range(SUR_OP_EV_ACK, SUR_OP_EV_REPL_RESTORE));
+        r.ari_dbe = ($urandom_range(0, 9) == 0);
+        r.thr_dbe = ($urandom_range(0, 9) == 0);
+        // garbage and reference prices have no record
+        if (r.kind inside {SUR_OP_EV_BAD, SUR_OP_EV_REF_PRICE} || $urandom_range(0, 19) == 0) begin
+          r.ev_valid = 0;
+          r.used = 0;
+        end
       end else if (pick < 762) begin
         int table_pick = $urandom_range(0, 3);
         int two = $urandom_range(0, 1);
@@ -943,6 +1108,7 @@ module tb_sur_map;
       lock_word_errors();
       record_errors();
       kill_switches();
+      event_lock_cases();
     end else if (scenario == "random") begin
       random_traffic(operations);
     end else if (scenario == "report_burst") begin
