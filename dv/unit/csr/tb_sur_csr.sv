@@ -62,6 +62,7 @@ module tb_sur_csr;
   logic         vdt_ntc_drop = 1'b0;
   logic         vdt_alarm_valid = 1'b0;
   logic [7:0]   vdt_alarm_code = '0;
+  int unsigned  alarms_seen = 0;
 
   logic [UNITS-1:0]   unit_done = '0;
   logic [511:0]       unit_rdata [UNITS];
@@ -1065,7 +1066,6 @@ module tb_sur_csr;
 
   // event alarms from sur_vdt: random in the random scenario, one at a time in the directed one
   int          alarm_percent = 0;
-  int unsigned alarms_seen = 0;
   bit          alarm_request = 0;
   logic [7:0]  alarm_request_code;
   bit          alarm_request_drop;
