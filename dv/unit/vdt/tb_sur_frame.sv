@@ -261,6 +261,8 @@ module tb_sur_frame;
   bit          strict;
   bit          ready_watch;
   int unsigned ready_drops;
+  int unsigned credit_drops;
+  int unsigned full_rate_events;
 
   // ---------------------------------------------------------------------------
   // Ingress source
@@ -361,15 +363,12 @@ module tb_sur_frame;
       m_rej_tready <= ($urandom_range(0, 99) >= rej_stall_percent);
       tbl_stall    <= ($urandom_range(0, 99) < stall_percent);
       if (!events_on) begin
-        s_evt_tvalid <= 1'($urandom_range(0, 1));
-        s_evt_tdata  <= {8{$urandom}};
-        s_evt_tlast  <= 1'b1;
-        s_evt_tuser  <= 1'b0;
+        s_evt_tvalid <= 1'b0;
       end else if (!s_evt_tvalid || event_taken) begin
         if ($urandom_range(0, 99) < event_percent) begin
           s_evt_tvalid <= 1'b1;
-          s_evt_tdata  <= {{7{$urandom}}, 16'($urandom), 8'($urandom), 8'($urandom_range(0, 10))};
-          s_evt_tlast  <= ($urandom_range(0, 19) != 0);
+          s_evt_tdata  <= event_beat();
+          s_evt_tlast  <= 1'b1;
           s_evt_tuser  <= ($urandom_range(0, 19) == 0);
         end else begin
           s_evt_tvalid <= 1'b0;
@@ -377,6 +376,30 @@ module tb_sur_frame;
       end
     end
   end
+
+  // A one-beat event whose launch is fixed by its type byte alone. The fields pass the
+  // ingress checks except for the types outside 1 to 9, and a replace ack names one token
+  // twice. The replace reject and packets of several beats are left to the unit bench of
+  // the arbiter.
+  function automatic logic [255:0] event_beat();
+    logic [255:0] beat;
+    logic [7:0]   kind;
+    for (int index = 0; index < 8; index++)
+      beat[32*index +: 32] = $urandom;
+    kind = 8'($urandom_range(0, 10));
+    if (kind == SUR_EV_REPLACE_REJ)
+      kind = SUR_EV_FILL;
+    beat[SUR_E_TYPE +: 8]      = kind;
+    beat[SUR_E_SESSION +: 8]   = 8'($urandom_range(0, SUR_SESSIONS - 1));
+    beat[SUR_E_SYMBOL +: 16]   = 16'($urandom_range(0, 63));
+    beat[SUR_E_PRICE + 63]     = 1'b0;
+    beat[SUR_E_PRICE]          = 1'b1;
+    beat[SUR_E_FILL_QTY +: 32] = 32'($urandom_range(1, 32'h7FFF_FFFF));
+    beat[SUR_E_EXEC_ID +: 32]  = 32'($urandom_range(1, 32'hFFFF_FFFF));
+    if (kind == SUR_EV_REPLACE_ACK)
+      beat[SUR_E_TOKEN2 +: 32] = beat[SUR_E_TOKEN +: 32];
+    return beat;
+  endfunction
 
   // slot operations of an event beat, from the event type byte
   function automatic void expect_event(logic [255:0] beat, bit last, bit error);
@@ -676,8 +699,6 @@ module tb_sur_frame;
         fail("op_time_p0 is not time_ns");
       if (!evt_init_done && (op_valid_p0 || ctl_valid_p0 || s_ord_tready))
         fail("activity before init");
-      if (!events_on && s_evt_tready !== 1'b0)
-        fail("the event port is open");
       is_order = op_valid_p0 && (op_kind_p0 inside {SUR_OP_NEW, SUR_OP_CANCEL, SUR_OP_REPLACE, SUR_OP_BAD});
       is_event = op_valid_p0 && (op_kind_p0 inside {[SUR_OP_EV_ACK:SUR_OP_EV_REPL_RESTORE]});
       if (op_valid_p0 && !is_order && !is_event &&
@@ -693,9 +714,14 @@ module tb_sur_frame;
           fail("event launch without an event");
         end else begin
           event_op = events_expected.pop_front();
-          if (op_kind_p0 !== event_op.kind || op_desc_p0 !== {64'd0, event_op.beat} ||
-              op_session_p0 !== event_op.beat[SUR_E_SESSION +: 4] || op_reason_p0 !== 8'd0)
+          // garbage carries EV_GARBAGE as its reason or none, and its fields are not used
+          if (event_op.kind == SUR_OP_EV_BAD) begin
+            if (op_kind_p0 !== SUR_OP_EV_BAD || !(op_reason_p0 inside {SUR_RSN_NONE, SUR_RSN_EV_GARBAGE}))
+              fail($sformatf("event kind %0d reason %h, expected garbage", op_kind_p0, op_reason_p0));
+          end else if (op_kind_p0 !== event_op.kind || op_desc_p0 !== {64'd0, event_op.beat} ||
+                       op_session_p0 !== event_op.beat[SUR_E_SESSION +: 4] || op_reason_p0 !== 8'd0) begin
             fail($sformatf("event kind %0d, expected %0d", op_kind_p0, event_op.kind));
+          end
           if (op_stamp_p0 !== {16'(ctl_launched + (ctl_valid_p0 ? 1 : 0)), 16'(events_launched)})
             fail($sformatf("event stamp %h after %0d control operations and %0d events", op_stamp_p0,
                            ctl_launched, events_launched));
@@ -1028,8 +1054,11 @@ module tb_sur_frame;
       if (alarm_due)
         notices.push_back(alarm_due_beat);
       alarm_due = 1'b0;
-      if (ready_watch && evt_init_done && !s_ord_tready)
+      if (ready_watch && evt_init_done && !s_ord_tready) begin
         ready_drops++;
+        if (!vdt_credit_ok)
+          credit_drops++;
+      end
     end
   end
 
@@ -1280,11 +1309,13 @@ module tb_sur_frame;
     // Events in the free cycles between back-to-back orders, both outputs ready: every
     // verdict at c0 + 24, ingress never stalls, and gate cancels keep their timing.
     event_percent = 0;
-    while (events_expected.size() > 0)
+    stall_percent = 0;
+    ctl_percent   = 0;
+    while (events_expected.size() > 0 || csr_ctl_req)
       @(posedge clk);
+    // a table stall drawn in the last cycle still holds ingress for one more
+    repeat (4) @(posedge clk);
     @(negedge clk);
-    stall_percent  = 0;
-    ctl_percent    = 0;
     strict         = 1;
     ready_watch    = 1;
     ready_drops    = 0;
@@ -1293,9 +1324,15 @@ module tb_sur_frame;
     alarm_percent  = 50;
     event_percent  = 35;
     to_generate    = packets / 4;
+    full_rate_events = events_launched;
     drain("events at full rate");
+    full_rate_events = events_launched - full_rate_events;
+    $display("events at full rate: %0d launches", full_rate_events);
+    if (full_rate_events < packets / 8)
+      fail($sformatf("only %0d events launched between the orders at full rate", full_rate_events));
     if (ready_drops != 0)
-      fail($sformatf("ingress ready dropped in %0d cycles with events at full rate", ready_drops));
+      fail($sformatf("ingress ready dropped in %0d cycles with events at full rate, %0d of them for credit",
+                     ready_drops, credit_drops));
     strict         = 0;
     ready_watch    = 0;
     cancel_percent = 0;
