@@ -272,8 +272,8 @@ module sur_vdt (
     else sanitizer_line <= {sanitizer_line[SANITIZER_W-SUR_REASON_W-1:0], op_reason_p0};
   end
 
-  // Alarm fields of each event stage, the one at P10 on top. The line is
-  // shorter than a queue and cannot lose step with the stage markers.
+  // Alarm fields of each event stage, the one at P10 on top. We shift them
+  // rather than queue them, so they cannot lose step with the stage markers.
   localparam A_SESSION = 0;
   localparam A_MSG = A_SESSION + 8;
   localparam A_STAMP = A_MSG + 8;
