@@ -2,11 +2,13 @@
 //
 // Every cycle we launch at most one slot operation. An order takes the cycle
 // fixed by its last beat, a starving control operation comes next, then the
-// oldest queued event, then any other control operation. A control operation on
-// the account, limit, group or symbol table rides the ctl_*_p0 side channel and
-// may share its cycle with an event. We also fold every reason to stop order
-// ingress into evt_order_hold and keep the state stamp counters.
-module sur_evt (
+// oldest queued event, then any other control operation. Event beats are
+// judged for garbage as they enter the queue, and the queue head waits in a
+// stage register until its last operation has launched. We also fold every
+// reason to stop order ingress into evt_order_hold and keep the state stamp.
+module sur_evt #(
+    parameter SYMBOLS = 16384
+) (
   clk,
   rst_n,
   time_ns,
@@ -44,9 +46,7 @@ module sur_evt (
   evt_ctl_ack,
   evt_order_hold,
   evt_init_done,
-  evt_stamp,
-  evt_ntc_valid,
-  evt_ntc_data
+  evt_stamp
 );
 
   `include "sur_defs.vh"
@@ -92,18 +92,17 @@ module sur_evt (
   output evt_order_hold;
   output evt_init_done;
   output [SUR_STAMP_W-1:0] evt_stamp;
-  output evt_ntc_valid;
-  output [127:0] evt_ntc_data;
 
   localparam BEAT_W = 256;
-  localparam QUEUE_W = BEAT_W + 2;
+  localparam QUEUE_W = BEAT_W + 1;
   localparam QUEUE_CW = $clog2(SUR_EVT_QUEUE + 1);
   localparam HIGH_W = SUR_DESC_KEEP_W - BEAT_W;
   localparam COUNT_W = SUR_STAMP_W / 2;
   localparam WAIT_W = $clog2(SUR_CTL_STARVE + 1);
+  localparam SYMBOL_FIELD_W = 16;
 
-  // The event port stays closed until the event reconciler is in place.
-  localparam EVENT_PORT_ON = 1'b0;
+  // An order reads the ORDER table at this stage, an event at its launch.
+  localparam ORDER_READ_LAG = 4;
 
   // A control operation that has waited this long stops order ingress, so that
   // no order is left to launch by the time it starves.
@@ -112,6 +111,8 @@ module sur_evt (
   localparam [WAIT_W-1:0] WAIT_STARVE = SUR_CTL_STARVE;
   localparam [WAIT_W-1:0] WAIT_HOLD = HOLD_WAIT;
   localparam [QUEUE_CW:0] EVENT_MARK = SUR_EVT_MARK;
+  localparam [SYMBOL_FIELD_W:0] SYMBOL_END = SYMBOLS[SYMBOL_FIELD_W:0];
+  localparam [7:0] SESSION_LAST = SUR_SESSIONS - 1;
 
   // ---------------------------------------------------------------------------
   // Init, stall and hold
@@ -141,17 +142,64 @@ module sur_evt (
   assign evt_order_hold = order_hold;
 
   // ---------------------------------------------------------------------------
+  // Garbage check at ingress
+  // ---------------------------------------------------------------------------
+
+  function garbage;
+    input [BEAT_W-1:0] beat;
+    input user;
+    reg [7:0] kind;
+    reg report;
+    reg price_bad;
+    begin
+      kind      = beat[SUR_E_TYPE+:8];
+      report    = (kind >= SUR_EV_ACK) && (kind <= SUR_EV_UNSOL_CANCEL);
+      price_bad = beat[SUR_E_PRICE+SUR_PRICE_W-1] || (beat[SUR_E_PRICE+:SUR_PRICE_W] == {SUR_PRICE_W{1'b0}});
+      garbage   = user || !(report || kind == SUR_EV_REF_PRICE);
+      if (report) begin
+        garbage = garbage || (beat[SUR_E_SESSION+:8] > SESSION_LAST);
+        garbage = garbage || (beat[SUR_E_EXEC_ID+:SUR_EXECID_W] == {SUR_EXECID_W{1'b0}});
+      end
+      if (kind == SUR_EV_FILL) begin
+        garbage = garbage || price_bad || beat[SUR_E_FILL_QTY+SUR_QTY_W-1];
+        garbage = garbage || (beat[SUR_E_FILL_QTY+:SUR_QTY_W] == {SUR_QTY_W{1'b0}});
+      end
+      if (kind == SUR_EV_REF_PRICE) begin
+        garbage = garbage || price_bad || ({1'b0, beat[SUR_E_SYMBOL+:SYMBOL_FIELD_W]} >= SYMBOL_END);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Event queue and the staged head
   // ---------------------------------------------------------------------------
 
+  // A packet of several beats keeps its first beat here and takes one queue
+  // entry, marked garbage, when its last beat arrives.
+  reg                packet_open;
+  reg  [ BEAT_W-1:0] packet_beat;
+
+  wire               beat_taken;
   wire               queue_push;
+  wire [QUEUE_W-1:0] queue_entry;
   wire               queue_pop;
   wire [QUEUE_W-1:0] queue_head;
   wire               queue_empty;
   wire               queue_full;
 
-  assign s_evt_tready = EVENT_PORT_ON && init_done && !queue_full;
-  assign queue_push   = s_evt_tvalid && s_evt_tready;
+  assign s_evt_tready = init_done && !queue_full;
+  assign beat_taken   = s_evt_tvalid && s_evt_tready;
+  assign queue_push   = beat_taken && s_evt_tlast;
+  assign queue_entry  = packet_open ? {1'b1, packet_beat} : {garbage(s_evt_tdata, s_evt_tuser[0]), s_evt_tdata};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) packet_open <= 1'b0;
+    else if (beat_taken) packet_open <= !s_evt_tlast;
+  end
+
+  always @(posedge clk) begin
+    if (beat_taken && !packet_open) packet_beat <= s_evt_tdata;
+  end
 
   sur_fifo #(
       .WIDTH(QUEUE_W),
@@ -160,7 +208,7 @@ module sur_evt (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (queue_push),
-      .push_data({s_evt_tuser, s_evt_tlast, s_evt_tdata}),
+      .push_data(queue_entry),
       .pop      (queue_pop),
       .pop_data (queue_head),
       .empty    (queue_empty),
@@ -168,11 +216,11 @@ module sur_evt (
       .count    (queue_count)
   );
 
-  // operation kind of an event beat, a replace ack launching first as its close
+  // operation kind of a queue entry, a two-operation event launching its first
   function [SUR_OP_W-1:0] event_kind;
     input [QUEUE_W-1:0] entry;
     begin
-      if (entry[QUEUE_W-1] || !entry[BEAT_W]) begin
+      if (entry[BEAT_W]) begin
         event_kind = SUR_OP_EV_BAD;
       end else begin
         case (entry[SUR_E_TYPE+:8])
@@ -191,32 +239,52 @@ module sur_evt (
     end
   endfunction
 
+  // the beat of the second operation, its two tokens swapped
+  function [BEAT_W-1:0] swapped;
+    input [BEAT_W-1:0] beat;
+    begin
+      swapped                            = beat;
+      swapped[SUR_E_TOKEN+:SUR_TOKEN_W]  = beat[SUR_E_TOKEN2+:SUR_TOKEN_W];
+      swapped[SUR_E_TOKEN2+:SUR_TOKEN_W] = beat[SUR_E_TOKEN+:SUR_TOKEN_W];
+    end
+  endfunction
+
   reg                 staged;
   reg  [  BEAT_W-1:0] staged_beat;
   reg  [SUR_OP_W-1:0] staged_kind;
+  reg                 staged_first;
 
   wire                launch_event;
   wire                staged_leaves;
 
-  // the close half of a replace ack keeps the beat for its second launch
-  assign staged_leaves = launch_event && (staged_kind != SUR_OP_EV_REPL_CLOSE);
+  assign staged_leaves = launch_event && !staged_first;
   assign queue_pop     = !queue_empty && (!staged || staged_leaves);
   assign backlog       = {1'b0, queue_count} + {{QUEUE_CW{1'b0}}, staged};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      staged      <= 1'b0;
-      staged_beat <= {BEAT_W{1'b0}};
-      staged_kind <= SUR_OP_NONE;
+      staged       <= 1'b0;
+      staged_kind  <= SUR_OP_NONE;
+      staged_first <= 1'b0;
     end else if (queue_pop) begin
-      staged      <= 1'b1;
-      staged_beat <= queue_head[BEAT_W-1:0];
+      staged <= 1'b1;
       staged_kind <= event_kind(queue_head);
-    end else if (launch_event && staged_kind == SUR_OP_EV_REPL_CLOSE) begin
-      staged_kind <= SUR_OP_EV_REPL_SET;
+      staged_first <= (event_kind(
+          queue_head
+      ) == SUR_OP_EV_REPL_CLOSE) || (event_kind(
+          queue_head
+      ) == SUR_OP_EV_REPL_REJECT);
+    end else if (launch_event && staged_first) begin
+      staged_kind  <= (staged_kind == SUR_OP_EV_REPL_CLOSE) ? SUR_OP_EV_REPL_SET : SUR_OP_EV_REPL_RESTORE;
+      staged_first <= 1'b0;
     end else if (staged_leaves) begin
       staged <= 1'b0;
     end
+  end
+
+  always @(posedge clk) begin
+    if (queue_pop) staged_beat <= queue_head[BEAT_W-1:0];
+    else if (launch_event && staged_first) staged_beat <= swapped(staged_beat);
   end
 
   // ---------------------------------------------------------------------------
@@ -245,19 +313,34 @@ module sur_evt (
   // Arbiter
   // ---------------------------------------------------------------------------
 
-  wire event_ready;
-  wire tables_apart;
-  wire share;
+  reg  [ORDER_READ_LAG:1] order_read_at;
+
+  wire                    launch_slot_ctl;
+  wire                    order_read_p0;
+  wire                    event_ready;
+  wire                    tables_apart;
+  wire                    share;
+
+  // The ORDER table has one read port, which an operation launched four cycles
+  // ago may be using in this cycle.
+  assign order_read_p0 = (ing_valid_c2 && (ing_kind_c2 == SUR_OP_CANCEL || ing_kind_c2 == SUR_OP_REPLACE))
+                       || (launch_slot_ctl && csr_ctl_kind == SUR_OP_CTL_ORDER_READ);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) order_read_at <= {ORDER_READ_LAG{1'b0}};
+    else order_read_at <= {order_read_at[ORDER_READ_LAG-1:1], order_read_p0};
+  end
 
   // Only a reference price event writes one of the side-channel tables.
   assign tables_apart = !(staged_kind == SUR_OP_EV_REF_PRICE && csr_ctl_table == SUR_TID_SYMBOL);
-  assign share        = ctl_side && tables_apart;
+  assign share = ctl_side && tables_apart;
 
   // A slot control operation can write a table at P11, so a table stall holds
   // it like an event, to keep the write buffer's reserve for late writes.
-  assign event_ready  = staged && init_done && !stall;
+  assign event_ready = staged && init_done && !stall && !order_read_at[ORDER_READ_LAG];
   assign launch_event = event_ready && !ing_valid_c2 && (!ctl_starving || share);
-  assign launch_ctl   = ctl_pending && !ing_valid_c2 && (ctl_side || !stall) && (ctl_starving || !event_ready || share);
+  assign launch_ctl = ctl_pending && !ing_valid_c2 && (ctl_side || !stall) && (ctl_starving || !event_ready || share);
+  assign launch_slot_ctl = launch_ctl && !ctl_side;
 
   // ---------------------------------------------------------------------------
   // State stamp
@@ -285,15 +368,12 @@ module sur_evt (
   // Launch bus
   // ---------------------------------------------------------------------------
 
-  wire launch_slot_ctl;
-
-  assign launch_slot_ctl = launch_ctl && !ctl_side;
-
   assign op_valid_p0 = ing_valid_c2 || launch_event || launch_slot_ctl;
   assign op_kind_p0    = ing_valid_c2    ? ing_kind_c2 :
                          launch_event    ? staged_kind :
                          launch_slot_ctl ? csr_ctl_kind : SUR_OP_NONE;
-  assign op_reason_p0 = ing_valid_c2 ? ing_reason_c2 : SUR_RSN_NONE;
+  assign op_reason_p0  = ing_valid_c2 ? ing_reason_c2 :
+                         (launch_event && staged_kind == SUR_OP_EV_BAD) ? SUR_RSN_EV_GARBAGE : SUR_RSN_NONE;
   assign op_session_p0 = ing_valid_c2 ? ing_session_c2 :
                          launch_event ? staged_beat[SUR_E_SESSION +: SUR_SESSION_W] :
                                         {SUR_SESSION_W{1'b0}};
@@ -310,9 +390,5 @@ module sur_evt (
   assign ctl_addr_p0 = csr_ctl_addr;
   assign ctl_data_p0 = csr_ctl_data;
   assign evt_ctl_ack = launch_ctl;
-
-  // alarms and notices come with the event reconciler
-  assign evt_ntc_valid = 1'b0;
-  assign evt_ntc_data = 128'd0;
 
 endmodule
