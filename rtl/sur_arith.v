@@ -1,7 +1,9 @@
 // Price and size checks: symbol record, reference price, collar and notional
 //
-// A new or replace reads its symbol record at P0, which also holds the
-// reference price and the time it was set. From P2 we form the market bound
+// A new or replace reads its symbol record at P0 from two tables at the same
+// address: the static word (valid, lot, tick, collar) and the reference word
+// (valid, price and the time it was set), which a REF_PRICE event writes at
+// its launch without reading it. From P2 we form the market bound
 // ref + ((ref * collar_bp + 8191) >> 13) and the collar compare
 // |price - ref| * 10000 > ref * collar_bp on two small multipliers, and from
 // P5 the notional quantity * price (or quantity * bound) on the 64x32 one.
@@ -35,7 +37,8 @@ module sur_arith #(
   ari_ecc_valid,
   ari_ecc_double,
   ari_ecc_table,
-  ari_ecc_addr
+  ari_ecc_addr,
+  ari_stall
 );
 
   `include "sur_defs.vh"
@@ -66,6 +69,7 @@ module sur_arith #(
   output ari_ecc_double;
   output [SUR_TID_W-1:0] ari_ecc_table;
   output [15:0] ari_ecc_addr;
+  output ari_stall;
 
   localparam KEY_W = SUR_CTL_ADDR_W;
   localparam SYM_AW = (SYMBOLS > 1) ? $clog2(SYMBOLS) : 1;
@@ -84,12 +88,19 @@ module sur_arith #(
   localparam HIGH_W = DIFFERENCE_W - LOW_W;
   localparam PIECES_W = LOW_W + 1 + 2 * HIGH_W;
 
+  // The record splits at the reference valid bit into its two words.
+  localparam STATIC_W = SUR_SYM_REF_VALID;
+  localparam REFERENCE_W = SUR_SYM_REC_W - STATIC_W;
+  localparam REPORT_W = 1 + KEY_W;
+
   // launch decode
   wire new_or_replace_p0;
   wire ctl_symbol_p0;
+  wire reference_p0;
   wire [KEY_W-1:0] key_p0;
   wire key_known_p0;
   wire [SUR_SYM_REC_W-1:0] write_record_p0;
+  wire [REFERENCE_W-1:0] write_reference_p0;
 
   // per-stage flags, bit n for the operation at Pn
   reg [9:1] checked_at;
@@ -105,10 +116,17 @@ module sur_arith #(
   reg [SUR_QTY_W-1:0] quantity_at[1:8];
 
   // symbol record at P2
+  wire [STATIC_W-1:0] static_p2;
+  wire [REFERENCE_W-1:0] reference_p2;
   wire [SUR_SYM_REC_W-1:0] record_p2;
+  wire static_single_p2;
+  wire static_double_p2;
+  wire reference_single_p2;
+  wire reference_double_p2;
   wire record_single_p2;
   wire record_double_p2;
-  wire symbol_init_done;
+  wire static_init_done;
+  wire reference_init_done;
   wire [SUR_PRICE_W-1:0] ref_price_p2;
   wire [SUR_TIME_W-1:0] ref_time_p2;
   wire [SUR_BP_W-1:0] collar_p2;
@@ -159,9 +177,10 @@ module sur_arith #(
   reg ctl_done_q;
   reg [SUR_SYM_REC_W-1:0] ctl_rdata_q;
   reg [3:0] ctl_status_q;
-  reg ecc_valid_q;
-  reg ecc_double_q;
-  reg [KEY_W-1:0] ecc_addr_q;
+  wire [1:0] report_push;
+  wire [2*REPORT_W-1:0] report_data;
+  wire report_valid;
+  wire [REPORT_W-1:0] report;
 
   wire [SUR_DESC_KEEP_W-SUR_D_PRICE-SUR_PRICE_W-1:0] unused_desc_high;
   wire [SUR_D_ORD_TYPE-1:0] unused_desc_low;
@@ -170,19 +189,24 @@ module sur_arith #(
   wire [SUR_LIM_W-SUR_LIM_MAX_NOTIONAL-SUR_NOTIONAL_W-1:0] unused_limits;
 
   // launch decode
-  assign new_or_replace_p0  = op_valid_p0 & ((op_kind_p0 == SUR_OP_NEW) | (op_kind_p0 == SUR_OP_REPLACE));
-  assign ctl_symbol_p0      = ctl_valid_p0 & (ctl_table_p0 == SUR_TID_SYMBOL);
-  assign key_p0             = new_or_replace_p0 ? op_desc_p0[SUR_D_SYMBOL+:SUR_SYM_FIELD_W] : ctl_addr_p0;
-  assign key_known_p0       = ({1'b0, key_p0} < SYMBOL_END);
+  assign new_or_replace_p0 = op_valid_p0 & ((op_kind_p0 == SUR_OP_NEW) | (op_kind_p0 == SUR_OP_REPLACE));
+  assign ctl_symbol_p0 = ctl_valid_p0 & (ctl_table_p0 == SUR_TID_SYMBOL);
+  assign reference_p0 = op_valid_p0 & (op_kind_p0 == SUR_OP_EV_REF_PRICE);
+  assign key_p0             = new_or_replace_p0 ? op_desc_p0[SUR_D_SYMBOL+:SUR_SYM_FIELD_W] :
+                              reference_p0 ? op_desc_p0[SUR_E_SYMBOL+:SUR_SYM_FIELD_W] : ctl_addr_p0;
+  assign key_known_p0 = ({1'b0, key_p0} < SYMBOL_END);
 
-  // A symbol write stamps the record with its own launch time.
-  assign write_record_p0    = {op_time_p0, ctl_data_p0[SUR_SYM_REF_TIME-1:0]};
+  // A symbol write and a reference price both stamp the reference with their
+  // own launch time.
+  assign write_record_p0 = {op_time_p0, ctl_data_p0[SUR_SYM_REF_TIME-1:0]};
+  assign write_reference_p0 = reference_p0 ? {op_time_p0, op_desc_p0[SUR_E_PRICE+:SUR_PRICE_W], 1'b1} :
+                                             write_record_p0[SUR_SYM_REC_W-1:STATIC_W];
 
-  assign unused_desc_high   = op_desc_p0[SUR_DESC_KEEP_W-1:SUR_D_PRICE+SUR_PRICE_W];
-  assign unused_desc_low    = op_desc_p0[SUR_D_ORD_TYPE-1:0];
+  assign unused_desc_high = op_desc_p0[SUR_DESC_KEEP_W-1:SUR_D_PRICE+SUR_PRICE_W];
+  assign unused_desc_low = op_desc_p0[SUR_D_ORD_TYPE-1:0];
   assign unused_desc_middle = op_desc_p0[SUR_D_SYMBOL-1:SUR_D_SEQ];
-  assign unused_ctl_data    = ctl_data_p0[SUR_CTL_DATA_W-1:SUR_SYM_REF_TIME];
-  assign unused_limits      = map_limits_p5[SUR_LIM_W-1:SUR_LIM_MAX_NOTIONAL+SUR_NOTIONAL_W];
+  assign unused_ctl_data = ctl_data_p0[SUR_CTL_DATA_W-1:SUR_SYM_REF_TIME];
+  assign unused_limits = map_limits_p5[SUR_LIM_W-1:SUR_LIM_MAX_NOTIONAL+SUR_NOTIONAL_W];
 
   // stage flags
   always @(posedge clk or negedge rst_n) begin
@@ -220,25 +244,45 @@ module sur_arith #(
     for (stage = 2; stage <= 8; stage = stage + 1) quantity_at[stage] <= quantity_at[stage-1];
   end
 
-  // symbol table, P0
+  // symbol tables, P0
   sur_rec_ram #(
       .DEPTH (SYMBOLS),
-      .DATA_W(SUR_SYM_REC_W)
+      .DATA_W(STATIC_W)
   ) u_symbol (
       .clk      (clk),
       .rst_n    (rst_n),
       .en       ((new_or_replace_p0 | ctl_symbol_p0) & key_known_p0),
       .we       (ctl_symbol_p0 & ctl_write_p0),
       .addr     (key_p0[SYM_AW-1:0]),
-      .wdata    (write_record_p0),
-      .rd_data  (record_p2),
-      .rd_single(record_single_p2),
-      .rd_double(record_double_p2),
-      .init_done(symbol_init_done)
+      .wdata    (write_record_p0[STATIC_W-1:0]),
+      .rd_data  (static_p2),
+      .rd_single(static_single_p2),
+      .rd_double(static_double_p2),
+      .init_done(static_init_done)
   );
 
-  assign ref_price_p2 = record_p2[SUR_SYM_REF_PRICE+:SUR_PRICE_W];
-  assign collar_p2    = record_p2[SUR_SYM_COLLAR+:SUR_BP_W];
+  sur_rec_ram #(
+      .DEPTH (SYMBOLS),
+      .DATA_W(REFERENCE_W)
+  ) u_reference (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       ((new_or_replace_p0 | ctl_symbol_p0 | reference_p0) & key_known_p0),
+      .we       ((ctl_symbol_p0 & ctl_write_p0) | reference_p0),
+      .addr     (key_p0[SYM_AW-1:0]),
+      .wdata    (write_reference_p0),
+      .rd_data  (reference_p2),
+      .rd_single(reference_single_p2),
+      .rd_double(reference_double_p2),
+      .init_done(reference_init_done)
+  );
+
+  assign record_p2        = {reference_p2, static_p2};
+  assign record_single_p2 = (static_single_p2 | reference_single_p2) & ~record_double_p2;
+  assign record_double_p2 = static_double_p2 | reference_double_p2;
+
+  assign ref_price_p2     = record_p2[SUR_SYM_REF_PRICE+:SUR_PRICE_W];
+  assign collar_p2        = record_p2[SUR_SYM_COLLAR+:SUR_BP_W];
 
   // record checks, P2
   always @(posedge clk or negedge rst_n) begin
@@ -444,24 +488,39 @@ module sur_arith #(
     end
   end
 
-  // control results and ECC reports, P2
+  // control results, P2
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_done_q   <= 1'b0;
       ctl_rdata_q  <= {SUR_SYM_REC_W{1'b0}};
       ctl_status_q <= 4'd0;
-      ecc_valid_q  <= 1'b0;
-      ecc_double_q <= 1'b0;
-      ecc_addr_q   <= {KEY_W{1'b0}};
     end else begin
       ctl_done_q   <= ctl_symbol_at[2];
       ctl_rdata_q  <= (ctl_write_at[2] | ~key_known_at[2]) ? {SUR_SYM_REC_W{1'b0}} : record_p2;
       ctl_status_q <= {~key_known_at[2], 1'b0, record_single_p2, record_double_p2};
-      ecc_valid_q  <= record_single_p2 | record_double_p2;
-      ecc_double_q <= record_double_p2;
-      ecc_addr_q   <= key_at[2];
     end
   end
+
+  // ECC reports, one per word in error. Both words of one read can fail, and
+  // the report port takes one per cycle, so the reports queue up and a full
+  // queue stalls the arbiter.
+  assign report_push = {reference_single_p2 | reference_double_p2, static_single_p2 | static_double_p2};
+  assign report_data = {reference_double_p2, key_at[2], static_double_p2, key_at[2]};
+
+  sur_map_errq #(
+      .SOURCES    (2),
+      .ENTRY_W    (REPORT_W),
+      .DEPTH      (16),
+      .STALL_LEVEL(6)
+  ) u_reports (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (report_push),
+      .push_data(report_data),
+      .out_valid(report_valid),
+      .out_data (report),
+      .stall    (ari_stall)
+  );
 
   // outputs
   assign ari_notional_p9 = notional_p9;
@@ -469,13 +528,13 @@ module sur_arith #(
   assign ari_fail_p10    = fail_q;
   assign ari_reason_p10  = reason_q;
   assign ari_dbe_p10     = dbe_q;
-  assign ari_init_done   = symbol_init_done;
+  assign ari_init_done   = static_init_done & reference_init_done;
   assign ari_ctl_done    = ctl_done_q;
   assign ari_ctl_rdata   = {{(SUR_CTL_DATA_W - SUR_SYM_REC_W) {1'b0}}, ctl_rdata_q};
   assign ari_ctl_status  = ctl_status_q;
-  assign ari_ecc_valid   = ecc_valid_q;
-  assign ari_ecc_double  = ecc_double_q;
+  assign ari_ecc_valid   = report_valid;
+  assign ari_ecc_double  = report_valid & report[KEY_W];
   assign ari_ecc_table   = SUR_TID_SYMBOL;
-  assign ari_ecc_addr    = ecc_addr_q;
+  assign ari_ecc_addr    = report[KEY_W-1:0];
 
 endmodule

@@ -1,5 +1,7 @@
 // Assertions bound into sur_arith
-module sur_arith_chk (
+module sur_arith_chk #(
+  parameter int SYMBOLS = 16384
+) (
   input                clk,
   input                rst_n,
   input                op_valid_p0,
@@ -16,23 +18,32 @@ module sur_arith_chk (
   input                ari_ecc_valid,
   input                ari_ecc_double,
   input [3:0]          ari_ecc_table,
-  input [63:0]         ari_price_p9
+  input [63:0]         ari_price_p9,
+  input                ari_stall,
+  input [4:0]          report_count
 );
 
 `include "sur_defs.vh"
 
   logic checked_p0;
   logic symbol_ctl_p0;
+  logic reference_p0;
 
   assign checked_p0 = op_valid_p0 && (op_kind_p0 == SUR_OP_NEW || op_kind_p0 == SUR_OP_REPLACE);
   assign symbol_ctl_p0 = ctl_valid_p0 && ctl_table_p0 == SUR_TID_SYMBOL;
+  assign reference_p0 = op_valid_p0 && op_kind_p0 == SUR_OP_EV_REF_PRICE;
 
   default clocking @(posedge clk); endclocking
   default disable iff (!rst_n);
 
   // the symbol table has one port, taken at P0 by orders and control operations alike
   a_one_symbol_access: assert property (!(checked_p0 && symbol_ctl_p0));
-  a_init_first:        assert property ((checked_p0 || symbol_ctl_p0) |-> ari_init_done);
+  a_init_first:        assert property ((checked_p0 || symbol_ctl_p0 || reference_p0) |-> ari_init_done);
+
+  // a reference price writes its word without reading it, never beside a symbol command
+  a_reference_apart:   assert property (!(reference_p0 && symbol_ctl_p0));
+  a_reference_symbol:  assert property (reference_p0 |-> op_desc_p0[SUR_E_SYMBOL +: 16] < SYMBOLS);
+  a_reference_price:   assert property (reference_p0 |-> $signed(op_desc_p0[SUR_E_PRICE +: 64]) > 0);
 
   // results at P10
   a_fail_rule:         assert property (ari_fail_p10 == (ari_reason_p10 != SUR_RSN_NONE));
@@ -55,13 +66,16 @@ module sur_arith_chk (
                                                          && !(ari_ctl_status[0] && ari_ctl_status[1]));
 
   a_ecc_table:         assert property (ari_ecc_valid |-> ari_ecc_table == SUR_TID_SYMBOL);
+  a_report_room:       assert property (report_count <= 14);
   a_outputs_known:     assert property (!$isunknown({ari_fail_p10, ari_reason_p10, ari_dbe_p10,
                                                      ari_ctl_done, ari_ecc_valid, ari_ecc_double,
-                                                     ari_init_done}));
+                                                     ari_init_done, ari_stall}));
 
 endmodule
 
-bind sur_arith sur_arith_chk u_chk (
+bind sur_arith sur_arith_chk #(
+  .SYMBOLS(SYMBOLS)
+) u_chk (
   .clk            (clk),
   .rst_n          (rst_n),
   .op_valid_p0    (op_valid_p0),
@@ -78,5 +92,7 @@ bind sur_arith sur_arith_chk u_chk (
   .ari_ecc_valid  (ari_ecc_valid),
   .ari_ecc_double (ari_ecc_double),
   .ari_ecc_table  (ari_ecc_table),
-  .ari_price_p9   (ari_price_p9)
+  .ari_price_p9   (ari_price_p9),
+  .ari_stall      (ari_stall),
+  .report_count   (u_reports.count)
 );

@@ -7,7 +7,8 @@ module tb_sur_arith;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int RING = 32;
   localparam int REC_W = SUR_SYM_REC_W;
-  localparam int WORD_W = REC_W + 8 * ((REC_W + 63) / 64);
+  localparam int STATIC_W = SUR_SYM_REF_VALID;
+  localparam int REFERENCE_W = REC_W - STATIC_W;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -41,6 +42,7 @@ module tb_sur_arith;
   wire                         ari_ecc_double;
   wire  [SUR_TID_W-1:0]        ari_ecc_table;
   wire  [15:0]                 ari_ecc_addr;
+  wire                         ari_stall;
 
   sur_arith #(
     .SYMBOLS(SYMBOLS)
@@ -70,7 +72,8 @@ module tb_sur_arith;
     .ari_ecc_valid(ari_ecc_valid),
     .ari_ecc_double(ari_ecc_double),
     .ari_ecc_table(ari_ecc_table),
-    .ari_ecc_addr(ari_ecc_addr)
+    .ari_ecc_addr(ari_ecc_addr),
+    .ari_stall(ari_stall)
   );
 
   // ---------------------------------------------------------------------------
@@ -85,6 +88,7 @@ module tb_sur_arith;
     int                        symbol;
     logic [31:0]               quantity;
     logic [63:0]               price;
+    bit                        reference;   // a REF_PRICE event
     bit                        ctl;
     bit                        ctl_write;
     logic [15:0]               ctl_addr;
@@ -110,16 +114,23 @@ module tb_sur_arith;
     bit                        ctl;
     logic [REC_W-1:0]          ctl_rdata;
     logic [3:0]                ctl_status;
-    bit                        ecc;
-    bit                        ecc_double;
-    logic [15:0]               ecc_addr;
   } expect_t;
+
+  typedef struct {
+    bit                        double;
+    logic [15:0]               addr;
+  } report_t;
 
   // ---------------------------------------------------------------------------
   // Model: the symbol table in launch order, and the checks as specified
 
   logic [REC_W-1:0] model_record [SYMBOLS];
-  int               model_corrupt [SYMBOLS];   // 0 clean, 1 one bit, 2 two bits in a lane
+  // per word, 0 static and 1 reference: 0 clean, 1 one bit, 2 two bits in a lane
+  int               model_corrupt [SYMBOLS][2];
+  report_t          reports [$];
+  int               reports_seen = 0;
+  int               references_seen = 0;
+  int               stall_seen = 0;
   expect_t          pending [RING];
   int               cycle = 0;
   int               errors = 0;
@@ -148,6 +159,13 @@ module tb_sur_arith;
     return ref_price + (scaled >>> 13);
   endfunction
 
+  // one report per word in error, the static word first
+  function automatic void expect_reports(int symbol);
+    for (int word = 0; word < 2; word++)
+      if (model_corrupt[symbol][word] != 0)
+        reports.push_back('{model_corrupt[symbol][word] == 2, symbol[15:0]});
+  endfunction
+
   function automatic expect_t model(request_t r, logic [63:0] now, logic [63:0] stale_ns);
     expect_t e = '{default: '0};
     logic [REC_W-1:0] record = '0;
@@ -174,12 +192,8 @@ module tb_sur_arith;
       if (known) begin
         read = 1;
         record = model_record[r.symbol];
-        double = (model_corrupt[r.symbol] == 2);
-        if (model_corrupt[r.symbol] != 0) begin
-          e.ecc = 1;
-          e.ecc_double = double;
-          e.ecc_addr = r.symbol[15:0];
-        end
+        double = model_corrupt[r.symbol][0] == 2 || model_corrupt[r.symbol][1] == 2;
+        expect_reports(r.symbol);
       end
 
       ref_price = $signed(record[SUR_SYM_REF_PRICE +: 64]);
@@ -234,13 +248,12 @@ module tb_sur_arith;
         e.ctl_status = 4'b1000;
       end else if (!r.ctl_write) begin
         e.ctl_rdata = model_record[r.ctl_addr];
-        if (model_corrupt[r.ctl_addr] != 0) begin
-          e.ecc = 1;
-          e.ecc_double = (model_corrupt[r.ctl_addr] == 2);
-          e.ecc_addr = r.ctl_addr;
-          e.ctl_status = e.ecc_double ? 4'b0001 : 4'b0010;
-          if (e.ecc_double)
-            e.ctl_rdata = 'x;
+        expect_reports(r.ctl_addr);
+        if (model_corrupt[r.ctl_addr][0] == 2 || model_corrupt[r.ctl_addr][1] == 2) begin
+          e.ctl_status = 4'b0001;
+          e.ctl_rdata = 'x;
+        end else if (model_corrupt[r.ctl_addr][0] != 0 || model_corrupt[r.ctl_addr][1] != 0) begin
+          e.ctl_status = 4'b0010;
         end
       end
     end
@@ -292,12 +305,23 @@ module tb_sur_arith;
         fail($sformatf("ctl rdata %h, want %h", ari_ctl_rdata[REC_W-1:0], at3.ctl_rdata));
     end
 
-    if (ari_ecc_valid !== at3.ecc)
-      fail($sformatf("ecc_valid %b, want %b", ari_ecc_valid, at3.ecc));
-    else if (at3.ecc && (ari_ecc_double !== at3.ecc_double || ari_ecc_addr !== at3.ecc_addr
-                         || ari_ecc_table !== SUR_TID_SYMBOL))
-      fail($sformatf("ecc report %b %0d %0d, want %b %0d", ari_ecc_double, ari_ecc_table,
-                     ari_ecc_addr, at3.ecc_double, at3.ecc_addr));
+    // reports leave in order, each a few cycles after its read
+    if (ari_stall === 1'b1)
+      stall_seen++;
+    if (ari_ecc_valid === 1'b1) begin
+      report_t want;
+      reports_seen++;
+      if (reports.size() == 0) begin
+        fail($sformatf("ecc report %b %0d with none expected", ari_ecc_double, ari_ecc_addr));
+      end else begin
+        want = reports.pop_front();
+        if (ari_ecc_double !== want.double || ari_ecc_addr !== want.addr || ari_ecc_table !== SUR_TID_SYMBOL)
+          fail($sformatf("ecc report %b %0d %0d, want %b %0d", ari_ecc_double, ari_ecc_table,
+                         ari_ecc_addr, want.double, want.addr));
+      end
+    end else if (ari_ecc_valid !== 1'b0) begin
+      fail("ecc_valid unknown");
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -313,6 +337,13 @@ module tb_sur_arith;
 
   function automatic logic [SUR_DESC_KEEP_W-1:0] descriptor(request_t r);
     logic [SUR_DESC_KEEP_W-1:0] d = '0;
+    if (r.reference) begin
+      d[255:0] = {8{$urandom}};
+      d[SUR_E_TYPE +: 8] = SUR_EV_REF_PRICE;
+      d[SUR_E_SYMBOL +: 16] = r.symbol[15:0];
+      d[SUR_E_PRICE +: 64] = r.price;
+      return d;
+    end
     d[SUR_D_MSG +: 8] = (r.kind == SUR_OP_CANCEL) ? SUR_MSG_CANCEL
                       : (r.kind == SUR_OP_REPLACE) ? SUR_MSG_REPLACE : SUR_MSG_NEW;
     d[SUR_D_SIDE +: 8] = SUR_SIDE_BUY;
@@ -363,7 +394,17 @@ module tb_sur_arith;
     if (r.ctl && r.ctl_write && r.ctl_addr < SYMBOLS) begin
       model_record[r.ctl_addr] = r.ctl_record;
       model_record[r.ctl_addr][SUR_SYM_REF_TIME +: 64] = now;
-      model_corrupt[r.ctl_addr] = 0;
+      model_corrupt[r.ctl_addr][0] = 0;
+      model_corrupt[r.ctl_addr][1] = 0;
+    end
+
+    // and so does a reference price, on the reference fields alone
+    if (r.op && r.reference) begin
+      references_seen++;
+      model_record[r.symbol][SUR_SYM_REF_VALID] = 1'b1;
+      model_record[r.symbol][SUR_SYM_REF_PRICE +: 64] = r.price;
+      model_record[r.symbol][SUR_SYM_REF_TIME +: 64] = now;
+      model_corrupt[r.symbol][1] = 0;
     end
 
     // limit record from the mapper at P5
@@ -401,30 +442,54 @@ module tb_sur_arith;
     return r;
   endfunction
 
+  function automatic request_t reference(int symbol, logic [63:0] price);
+    request_t r = idle();
+    r.op = 1;
+    r.kind = SUR_OP_EV_REF_PRICE;
+    r.reference = 1;
+    r.symbol = symbol;
+    r.price = price;
+    return r;
+  endfunction
+
+  task automatic read_symbol(int symbol, logic [63:0] now);
+    request_t r = idle();
+    r.ctl = 1;
+    r.ctl_addr = symbol[15:0];
+    step(r, now);
+  endtask
+
   // Two bits in one 64-bit lane of the stored word, or one data bit. The flip
   // is made by the next step, after the previous launch has read the table.
   int inject_symbol = -1;
   bit inject_two;
+  int inject_word;
 
-  task automatic inject(int symbol, bit two);
+  // word 0 is the static word, 1 the reference word, -1 either
+  task automatic inject(int symbol, bit two, int word = -1);
     inject_symbol = symbol;
     inject_two = two;
+    inject_word = (word < 0) ? $urandom_range(0, 1) : word;
   endtask
 
   task automatic apply_inject();
     int lane;
     int bit_a;
     int bit_b;
-    int lanes = (REC_W + 63) / 64;
+    int width = (inject_word == 0) ? STATIC_W : REFERENCE_W;
+    int lanes = (width + 63) / 64;
     int symbol = inject_symbol;
     inject_symbol = -1;
-    if (symbol < 0 || model_corrupt[symbol] != 0)
+    if (symbol < 0 || model_corrupt[symbol][inject_word] != 0)
       return;
     lane = $urandom_range(0, lanes - 1);
-    bit_a = (lane == lanes - 1) ? $urandom_range(64 * lane, REC_W - 1) : $urandom_range(64 * lane, 64 * lane + 63);
-    bit_b = inject_two ? REC_W + 8 * lane + $urandom_range(0, 7) : -1;
-    dut.u_symbol.gen_bank[0].ram.inject(symbol, bit_a, bit_b);
-    model_corrupt[symbol] = inject_two ? 2 : 1;
+    bit_a = (lane == lanes - 1) ? $urandom_range(64 * lane, width - 1) : $urandom_range(64 * lane, 64 * lane + 63);
+    bit_b = inject_two ? width + 8 * lane + $urandom_range(0, 7) : -1;
+    if (inject_word == 0)
+      dut.u_symbol.gen_bank[0].ram.inject(symbol, bit_a, bit_b);
+    else
+      dut.u_reference.gen_bank[0].ram.inject(symbol, bit_a, bit_b);
+    model_corrupt[symbol][inject_word] = inject_two ? 2 : 1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -665,6 +730,82 @@ module tb_sur_arith;
     idle_cycles(12);
   endtask
 
+  task automatic reference_prices();
+    logic [63:0] t = 64'd120_000_000;
+    request_t r;
+    // a reference in the cycle before an order is seen by it
+    write_symbol(56, make_record(1, 4'd0, 4'd0, 16'd100, 0, 64'd0), t);
+    idle_cycles(2);
+    step(order(56, LIMIT, 32'd1, 64'd1_000_000, SUR_RSN_REF_MISSING), t);
+    step(reference(56, 64'd1_000_000), t + 5);
+    step(order(56, LIMIT, 32'd1, 64'd1_000_000, SUR_RSN_NONE), t + 6);
+    step(reference(56, 64'd2_000_000), t + 7);
+    step(order(56, LIMIT, 32'd1, 64'd1_000_000, SUR_RSN_COLLAR), t + 8);
+    step(order(56, MARKET, 32'd10, 64'd0, SUR_RSN_NONE), t + 9);
+    // a table read in the next cycle returns the merged record
+    read_symbol(56, t + 10);
+    step(reference(56, 64'd3_000_000), t + 11);
+    read_symbol(56, t + 12);
+    idle_cycles(2);
+    // a reference refreshes a stale one
+    stale_setting = 64'd1000;
+    write_symbol(57, make_record(1, 4'd1, 4'd1, 16'd100, 1, 64'd500_000), t);
+    idle_cycles(1);
+    step(order(57, LIMIT, 32'd1, 64'd500_000, SUR_RSN_REF_STALE), t + 2000);
+    step(reference(57, 64'd500_000), t + 2000);
+    step(order(57, LIMIT, 32'd1, 64'd500_000, SUR_RSN_NONE), t + 2001);
+    step(order(57, LIMIT, 32'd1, 64'd500_000, SUR_RSN_NONE), t + 3000);
+    step(order(57, LIMIT, 32'd1, 64'd500_000, SUR_RSN_REF_STALE), t + 3001);
+    stale_setting = 64'd1_000_000_000;
+    // a reference on an invalid symbol is kept, and the symbol stays unknown
+    write_symbol(58, make_record(0, 4'd0, 4'd0, 16'd100, 0, 64'd0), t);
+    step(reference(58, 64'd7_000_000), t + 1);
+    step(order(58, LIMIT, 32'd1, 64'd7_000_000, SUR_RSN_SYMBOL_UNKNOWN), t + 2);
+    read_symbol(58, t + 3);
+    // a symbol write replaces the reference, with its own time
+    write_symbol(58, make_record(1, 4'd0, 4'd0, 16'd100, 0, 64'd7_000_000), t + 4);
+    step(order(58, LIMIT, 32'd1, 64'd7_000_000, SUR_RSN_REF_MISSING), t + 5);
+    step(reference(58, 64'd7_000_000), t + 6);
+    read_symbol(58, t + 7);
+    // errors in the reference word, repaired by the next reference
+    write_symbol(59, make_record(1, 4'd0, 4'd0, 16'd100, 1, 64'd900), t);
+    idle_cycles(2);
+    inject(59, 1, 1);
+    step(order(59, LIMIT, 32'd1, 64'd900, SUR_RSN_ECC), t);
+    read_symbol(59, t);
+    step(reference(59, 64'd900), t);
+    step(order(59, LIMIT, 32'd1, 64'd900, SUR_RSN_NONE), t + 1);
+    inject(59, 0, 1);
+    step(order(59, LIMIT, 32'd1, 64'd900, SUR_RSN_NONE), t + 1);
+    // errors in both words: two reports for each read
+    inject(59, 0, 0);
+    step(order(59, LIMIT, 32'd1, 64'd900, SUR_RSN_NONE), t + 1);
+    read_symbol(59, t + 1);
+    inject(59, 1, 0);
+    step(order(59, LIMIT, 32'd1, 64'd900, SUR_RSN_NONE), t + 1);
+    step(reference(59, 64'd900), t + 2);
+    inject(59, 1, 1);
+    step(order(59, LIMIT, 32'd1, 64'd900, SUR_RSN_ECC), t + 3);
+    read_symbol(59, t + 3);
+    write_symbol(59, make_record(1, 4'd0, 4'd0, 16'd100, 1, 64'd900), t + 4);
+    step(order(59, LIMIT, 32'd1, 64'd900, SUR_RSN_NONE), t + 5);
+    // back-to-back reads with both words failing fill the report queue
+    for (int n = 0; n < 4; n++) begin
+      inject(60 + n, 0, 0);
+      idle_cycles(1);
+      inject(60 + n, 0, 1);
+      idle_cycles(1);
+    end
+    for (int n = 0; n < 4; n++) begin
+      r = order(60 + n, LIMIT, 32'd1, 64'd1, -1);
+      step(r, t);
+      read_symbol(60 + n, t);
+    end
+    idle_cycles(30);
+    if (stall_seen == 0)
+      fail("the report queue never asked for a stall");
+  endtask
+
   task automatic random_traffic(int operations);
     logic [63:0] t = 64'd100_000_000;
     for (int symbol = 0; symbol < SYMBOLS; symbol++)
@@ -730,6 +871,8 @@ module tb_sur_arith;
         r.ctl_addr = 16'($urandom_range(0, SYMBOLS - 1));
       end else if (pick < 85) begin
         inject($urandom_range(0, SYMBOLS - 1), $urandom_range(0, 2) == 0);
+      end else if (pick < 93) begin
+        r = reference($urandom_range(0, SYMBOLS - 1), 64'($urandom_range(1, 200)) * 64'd10_000);
       end
       step(r, t);
     end
@@ -757,7 +900,8 @@ module tb_sur_arith;
       pending[n] = '{default: '0};
     for (int n = 0; n < SYMBOLS; n++) begin
       model_record[n] = '0;
-      model_corrupt[n] = 0;
+      model_corrupt[n][0] = 0;
+      model_corrupt[n][1] = 0;
     end
 
     idle_cycles(4);
@@ -774,13 +918,17 @@ module tb_sur_arith;
       record_values();
       record_checks();
       ecc_errors();
+      reference_prices();
     end else if (scenario == "random") begin
       random_traffic(operations);
     end else begin
       fail($sformatf("unknown scenario %s", scenario));
     end
 
-    $display("checked %0d notionals and %0d prices; reasons seen:", notional_checks, price_checks);
+    if (reports.size() != 0)
+      fail($sformatf("%0d ECC reports never came", reports.size()));
+    $display("checked %0d notionals, %0d prices, %0d ECC reports, %0d reference prices; reasons seen:",
+             notional_checks, price_checks, reports_seen, references_seen);
     for (int n = 0; n < 256; n++)
       if (reason_seen[n] != 0)
         $display("  %02h: %0d", n, reason_seen[n]);
