@@ -154,6 +154,7 @@ module sur_top #(
   wire [SUR_REASON_W-1:0] ari_reason_p10;
   wire ari_dbe_p10;
   wire ari_init_done;
+  wire ari_stall;
   wire [SUR_TOKEN_W-1:0] wot_token_p11;
   wire [SUR_TOKEN_W-1:0] wot_orig_token_p11;
   wire wot_fail_p10;
@@ -263,7 +264,7 @@ module sur_top #(
   wire csr_ntc_valid;
   wire [127:0] csr_ntc_data;
 
-  wire tbl_stall = map_stall | wot_stall | exp_stall | wsh_stall | thr_stall;
+  wire tbl_stall = ari_stall | map_stall | wot_stall | exp_stall | wsh_stall | thr_stall;
   wire tbl_init_done = map_init_done & ari_init_done & wot_init_done & exp_init_done & wsh_init_done & thr_init_done;
 
   sur_rst_sync u_rst_sync (
@@ -403,6 +404,7 @@ module sur_top #(
       .ari_reason_p10 (ari_reason_p10),
       .ari_dbe_p10    (ari_dbe_p10),
       .ari_init_done  (ari_init_done),
+      .ari_stall      (ari_stall),
       .ari_ctl_done   (ari_ctl_done),
       .ari_ctl_rdata  (ari_ctl_rdata),
       .ari_ctl_status (ari_ctl_status),

@@ -16,10 +16,14 @@ module vdt_reject_view (
   ari_reason_p10,
   wot_fail_p10,
   wot_reason_p10,
+  wot_detail_p10,
+  wot_used_p10,
   exp_fail_p10,
   exp_reason_p10,
+  exp_dbe_p10,
   wsh_fail_p10,
   wsh_reason_p10,
+  wsh_dbe_p10,
   wsh_cancel_p10,
   thr_fail_p10,
   thr_reason_p10,
@@ -29,8 +33,6 @@ module vdt_reject_view (
   wsh_cancel_slots_p11,
   csr_ntc_valid,
   csr_ntc_data,
-  evt_ntc_valid,
-  evt_ntc_data,
   vdt_commit_p11,
   vdt_mark_p11,
   vdt_reason_p11,
@@ -38,6 +40,8 @@ module vdt_reject_view (
   vdt_count_valid,
   vdt_count_reason,
   vdt_ntc_drop,
+  vdt_alarm_valid,
+  vdt_alarm_code,
   m_egr_tvalid,
   m_egr_tready,
   m_egr_tdata,
@@ -68,10 +72,14 @@ module vdt_reject_view (
   input [SUR_REASON_W-1:0] ari_reason_p10;
   input wot_fail_p10;
   input [SUR_REASON_W-1:0] wot_reason_p10;
+  input [31:0] wot_detail_p10;
+  input wot_used_p10;
   input exp_fail_p10;
   input [SUR_REASON_W-1:0] exp_reason_p10;
+  input exp_dbe_p10;
   input wsh_fail_p10;
   input [SUR_REASON_W-1:0] wsh_reason_p10;
+  input wsh_dbe_p10;
   input wsh_cancel_p10;
   input thr_fail_p10;
   input [SUR_REASON_W-1:0] thr_reason_p10;
@@ -81,8 +89,6 @@ module vdt_reject_view (
   input [SUR_WASH_SLOTS*SUR_GC_W-1:0] wsh_cancel_slots_p11;
   input csr_ntc_valid;
   input [127:0] csr_ntc_data;
-  input evt_ntc_valid;
-  input [127:0] evt_ntc_data;
   output vdt_commit_p11;
   output vdt_mark_p11;
   output [SUR_REASON_W-1:0] vdt_reason_p11;
@@ -90,6 +96,8 @@ module vdt_reject_view (
   output vdt_count_valid;
   output [SUR_REASON_W-1:0] vdt_count_reason;
   output vdt_ntc_drop;
+  output vdt_alarm_valid;
+  output [SUR_REASON_W-1:0] vdt_alarm_code;
   output m_egr_tvalid;
   input m_egr_tready;
   output [255:0] m_egr_tdata;
@@ -120,10 +128,14 @@ module vdt_reject_view (
       .ari_reason_p10(ari_reason_p10),
       .wot_fail_p10(wot_fail_p10),
       .wot_reason_p10(wot_reason_p10),
+      .wot_detail_p10(wot_detail_p10),
+      .wot_used_p10(wot_used_p10),
       .exp_fail_p10(exp_fail_p10),
       .exp_reason_p10(exp_reason_p10),
+      .exp_dbe_p10(exp_dbe_p10),
       .wsh_fail_p10(wsh_fail_p10),
       .wsh_reason_p10(wsh_reason_p10),
+      .wsh_dbe_p10(wsh_dbe_p10),
       .wsh_cancel_p10(wsh_cancel_p10),
       .thr_fail_p10(thr_fail_p10),
       .thr_reason_p10(thr_reason_p10),
@@ -133,8 +145,6 @@ module vdt_reject_view (
       .wsh_cancel_slots_p11(wsh_cancel_slots_p11),
       .csr_ntc_valid(csr_ntc_valid),
       .csr_ntc_data(csr_ntc_data),
-      .evt_ntc_valid(evt_ntc_valid),
-      .evt_ntc_data(evt_ntc_data),
       .vdt_commit_p11(vdt_commit_p11),
       .vdt_mark_p11(vdt_mark_p11),
       .vdt_reason_p11(vdt_reason_p11),
@@ -142,6 +152,8 @@ module vdt_reject_view (
       .vdt_count_valid(vdt_count_valid),
       .vdt_count_reason(vdt_count_reason),
       .vdt_ntc_drop(vdt_ntc_drop),
+      .vdt_alarm_valid(vdt_alarm_valid),
+      .vdt_alarm_code(vdt_alarm_code),
       .m_egr_tvalid(m_egr_tvalid),
       .m_egr_tready(m_egr_tready),
       .m_egr_tdata(m_egr_tdata),
