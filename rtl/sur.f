@@ -23,6 +23,9 @@ rtl/sur_wot_snoop.v
 rtl/sur_wot_store.v
 rtl/sur_wot_alloc.v
 rtl/sur_wot_errq.v
+rtl/sur_wot_xid.v
+rtl/sur_wot_evcheck.v
+rtl/sur_wot_event.v
 rtl/sur_wot_commit.v
 rtl/sur_wot.v
 rtl/sur_exp_ecc.v

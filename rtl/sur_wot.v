@@ -7,6 +7,8 @@
 // its own commit, so its checks at P10 see exactly the state left by all
 // earlier operations. Cancels and replaces mark their target in a narrow
 // pending table, which keeps every operation at one write per table.
+// Execution reports name their record by token and read it at P0, so their
+// keys are known at P4, and they are checked at P9 and applied at P11.
 module sur_wot #(
     parameter ORDERS     = 32768,
     parameter INDEX_SETS = 8192
@@ -23,9 +25,21 @@ module sur_wot #(
   vdt_commit_p11,
   wot_token_p11,
   wot_orig_token_p11,
+  wot_ev_valid_p4,
+  wot_ev_account_p4,
+  wot_ev_symbol_p4,
+  wot_ev_sell_p4,
+  wot_ev_amount_p9,
+  wot_ev_close_p9,
+  wot_ev_leaves_p9,
+  wot_ev_reserved_p9,
   wot_fail_p10,
   wot_reason_p10,
+  wot_detail_p10,
+  wot_used_p10,
   wot_dbe_p10,
+  wot_close_p10,
+  wot_unmark_p10,
   wot_stall,
   wot_init_done,
   wot_ctl_done,
@@ -54,9 +68,21 @@ module sur_wot #(
   input vdt_commit_p11;
   output [SUR_TOKEN_W-1:0] wot_token_p11;
   output [SUR_TOKEN_W-1:0] wot_orig_token_p11;
+  output wot_ev_valid_p4;
+  output [SUR_ACCT_FIELD_W-1:0] wot_ev_account_p4;
+  output [SUR_SYM_FIELD_W-1:0] wot_ev_symbol_p4;
+  output wot_ev_sell_p4;
+  output [SUR_NOTIONAL_W-1:0] wot_ev_amount_p9;
+  output [1:0] wot_ev_close_p9;
+  output [2*SUR_QTY_W-1:0] wot_ev_leaves_p9;
+  output [2*SUR_NOTIONAL_W-1:0] wot_ev_reserved_p9;
   output wot_fail_p10;
   output [SUR_REASON_W-1:0] wot_reason_p10;
+  output [31:0] wot_detail_p10;
+  output wot_used_p10;
   output wot_dbe_p10;
+  output wot_close_p10;
+  output wot_unmark_p10;
   output wot_stall;
   output wot_init_done;
   output wot_ctl_done;
@@ -74,6 +100,10 @@ module sur_wot #(
   localparam ST_B_DATA = SUR_P_RD_INDEX_B + TBL_LAT;
   localparam ST_REC_READ = ST_A_DATA + 1;
   localparam ST_REC_DATA = ST_REC_READ + TBL_LAT;
+  localparam ST_EV_READ = SUR_P_RD_EV_RECORD;
+  localparam ST_EV_DATA = ST_EV_READ + TBL_LAT;
+  localparam ST_EV_KEYS = SUR_P_EV_KEYS;
+  localparam ST_EV_PRICE = SUR_P_EV_PRICE;
   localparam ST_CHECK = SUR_P_DECIDE - 1;
   localparam ST_DECIDE = SUR_P_DECIDE;
   localparam ST_LAST = SUR_P_COMMIT;
@@ -83,7 +113,7 @@ module sur_wot #(
   localparam FREE_W = $clog2(ORDERS + 1);
   localparam WAYS = SUR_INDEX_WAYS;
   localparam KEY_W = SUR_SESSION_W + SUR_CLORDID_W;
-  localparam ERR_SOURCES = 2 * WAYS + 2;
+  localparam ERR_SOURCES = 2 * WAYS + 3;
 
   localparam [31:0] ORDERS_WORD = ORDERS;
   localparam [SUR_HANDLE_W:0] ORDERS_LIMIT = ORDERS_WORD[SUR_HANDLE_W:0];
@@ -108,14 +138,25 @@ module sur_wot #(
   localparam OP_MARKET = OP_SELL + 1;
   localparam OP_QTY = OP_MARKET + 1;
   localparam OP_GEN = OP_QTY + SUR_QTY_W;
-  localparam OP_W = OP_GEN + SUR_GEN_W;
+  localparam OP_EV_SESSION = OP_GEN + SUR_GEN_W;
+  localparam OP_EV_WORD2 = OP_EV_SESSION + 8;
+  localparam OP_EV_LEAVES = OP_EV_WORD2 + 32;
+  localparam OP_EV_QTY = OP_EV_LEAVES + SUR_QTY_W;
+  localparam OP_EV_EXEC = OP_EV_QTY + SUR_QTY_W;
+  localparam OP_EV_GATE = OP_EV_EXEC + SUR_EXECID_W;
+  localparam OP_W = OP_EV_GATE + 1;
 
   localparam STAGES = ST_LAST + 1;
 
-  function is_close_kind;
+  // execution reports, and the second operation of a replace reject
+  function is_report;
     input [SUR_OP_W-1:0] kind;
-    is_close_kind = (kind == SUR_OP_EV_CANCEL_ACK) || (kind == SUR_OP_EV_EXCH_REJECT)
-                 || (kind == SUR_OP_EV_UNSOL_CANCEL) || (kind == SUR_OP_EV_REPL_CLOSE);
+    is_report = (kind >= SUR_OP_EV_ACK) && (kind <= SUR_OP_EV_UNSOL_CANCEL);
+  endfunction
+
+  function reads_record;
+    input [SUR_OP_W-1:0] kind;
+    reads_record = is_report(kind) || (kind == SUR_OP_EV_REPL_RESTORE);
   endfunction
 
   // launch decode
@@ -123,7 +164,7 @@ module sur_wot #(
   wire                            p0_cancel;
   wire                            p0_replace;
   wire                            p0_order;
-  wire                            p0_close;
+  wire                            p0_event;
   wire                            p0_read;
   wire [               KEY_W-1:0] p0_client_key;
   wire [               KEY_W-1:0] p0_orig_key;
@@ -157,6 +198,7 @@ module sur_wot #(
   reg  [             ST_LAST-1:0] st_rec_read;
   reg  [             ST_LAST-1:0] st_dbe;
   reg  [             ST_LAST-1:0] st_sbe;
+  reg  [             ST_LAST-1:0] st_ev_taken;
 
   // every stage, stage 0 from the launch bus
   wire [              STAGES-1:0] cur_valid;
@@ -178,6 +220,7 @@ module sur_wot #(
   wire [              STAGES-1:0] cur_rec_read;
   wire [              STAGES-1:0] cur_dbe;
   wire [              STAGES-1:0] cur_sbe;
+  wire [              STAGES-1:0] cur_ev_taken;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // next values, written into stage k+1
@@ -195,6 +238,7 @@ module sur_wot #(
   wire [             ST_LAST-1:0] nxt_rec_read;
   wire [             ST_LAST-1:0] nxt_dbe;
   wire [             ST_LAST-1:0] nxt_sbe;
+  wire [             ST_LAST-1:0] nxt_ev_taken;
 
   // index reads
   wire                            idx_rd_en;
@@ -253,10 +297,8 @@ module sur_wot #(
   wire                            bus_give;
   wire [         SUR_TOKEN_W-1:0] bus_give_token;
 
-  // allocator, the spare is checked by the bound assertions only
-  /* verilator lint_off UNUSEDSIGNAL */
+  // allocator
   wire                            spare_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [         SUR_TOKEN_W-1:0] spare_token;
   wire [              FREE_W-1:0] free_count;
 
@@ -271,7 +313,7 @@ module sur_wot #(
   assign p0_cancel = (op_kind_p0 == SUR_OP_CANCEL);
   assign p0_replace = (op_kind_p0 == SUR_OP_REPLACE);
   assign p0_order = p0_new | p0_cancel | p0_replace;
-  assign p0_close = is_close_kind(op_kind_p0);
+  assign p0_event = reads_record(op_kind_p0);
   assign p0_read = (op_kind_p0 == SUR_OP_CTL_ORDER_READ);
 
   assign p0_client_key = {op_session_p0, op_desc_p0[SUR_D_CLORDID+:SUR_CLORDID_W]};
@@ -319,11 +361,17 @@ module sur_wot #(
   assign p0_op[OP_MARKET] = (op_desc_p0[SUR_D_ORD_TYPE+:8] == SUR_ORD_MARKET);
   assign p0_op[OP_QTY+:SUR_QTY_W] = op_desc_p0[SUR_D_QTY+:SUR_QTY_W];
   assign p0_op[OP_GEN+:SUR_GEN_W] = p0_token[SUR_HANDLE_W+:SUR_GEN_W];
+  assign p0_op[OP_EV_SESSION+:8] = op_desc_p0[SUR_E_SESSION+:8];
+  assign p0_op[OP_EV_WORD2+:32] = op_desc_p0[SUR_E_TOKEN2+:32];
+  assign p0_op[OP_EV_LEAVES+:SUR_QTY_W] = op_desc_p0[SUR_E_LEAVES+:SUR_QTY_W];
+  assign p0_op[OP_EV_QTY+:SUR_QTY_W] = op_desc_p0[SUR_E_FILL_QTY+:SUR_QTY_W];
+  assign p0_op[OP_EV_EXEC+:SUR_EXECID_W] = op_desc_p0[SUR_E_EXEC_ID+:SUR_EXECID_W];
+  assign p0_op[OP_EV_GATE] = op_desc_p0[SUR_E_SYMBOL];
 
   assign cur_valid = {st_valid, op_valid_p0};
   assign cur_kind = {st_kind, op_kind_p0};
   assign cur_op = {st_op, p0_op};
-  assign cur_a_found = {st_a_found, ~p0_order & (p0_close | p0_read) & p0_fixed_ok};
+  assign cur_a_found = {st_a_found, (p0_event | p0_read) & p0_fixed_ok};
   assign cur_a_handle = {st_a_handle, p0_order ? {SUR_HANDLE_W{1'b0}} : p0_fixed_handle};
   assign cur_a_override = {st_a_override, 1'b0};
   assign cur_b_found = {st_b_found, 1'b0};
@@ -337,6 +385,7 @@ module sur_wot #(
   assign cur_rec_read = {st_rec_read, 1'b0};
   assign cur_dbe = {st_dbe, 1'b0};
   assign cur_sbe = {st_sbe, 1'b0};
+  assign cur_ev_taken = {st_ev_taken, 1'b0};
 
   // ---------------------------------------------------------------------
   // index: key A at P0, key B at P1 (replace)
@@ -397,12 +446,18 @@ module sur_wot #(
   assign idx_found_b = |idx_hit_b;
 
   // ---------------------------------------------------------------------
-  // records and pending words at P4
+  // records and pending words at P4, or at P0 for an event
   // ---------------------------------------------------------------------
 
-  assign rec_rd_en   = cur_valid[ST_REC_READ] & cur_a_found[ST_REC_READ]
-                     & (cur_kind[ST_REC_READ*SUR_OP_W +: SUR_OP_W] != SUR_OP_NEW);
-  assign rec_rd_addr = cur_a_handle[ST_REC_READ*SUR_HANDLE_W+:HANDLE_AW];
+  // The launch rule keeps the two reads apart.
+  wire [SUR_OP_W-1:0] rd_kind = cur_kind[ST_REC_READ*SUR_OP_W+:SUR_OP_W];
+  wire                rd_order = cur_valid[ST_REC_READ] & cur_a_found[ST_REC_READ]
+                               & ((rd_kind == SUR_OP_CANCEL) | (rd_kind == SUR_OP_REPLACE)
+                                  | (rd_kind == SUR_OP_CTL_ORDER_READ));
+  wire rd_event = op_valid_p0 & p0_event & p0_fixed_ok;
+
+  assign rec_rd_en   = rd_order | rd_event;
+  assign rec_rd_addr = rd_event ? p0_fixed_handle[HANDLE_AW-1:0] : cur_a_handle[ST_REC_READ*SUR_HANDLE_W+:HANDLE_AW];
 
   sur_wot_store #(
       .ORDERS(ORDERS),
@@ -446,11 +501,13 @@ module sur_wot #(
       wire is_new = cur_valid[k] & (kind == SUR_OP_NEW);
       wire is_replace = cur_valid[k] & (kind == SUR_OP_REPLACE);
       wire is_order = cur_valid[k] & ((kind == SUR_OP_NEW) | (kind == SUR_OP_CANCEL) | (kind == SUR_OP_REPLACE));
+      wire is_event = cur_valid[k] & reads_record(kind);
       wire a_data = (k == ST_A_DATA) & is_order;
       wire b_data = (k == ST_B_DATA) & is_replace;
       wire taken_data = ((k == ST_A_DATA) & is_new) | b_data;
-      wire rec_data = (k == ST_REC_DATA) & cur_rec_read[k];
-      wire rec_issue = (k == ST_REC_READ) & rec_rd_en;
+      wire rec_data = cur_rec_read[k] & (((k == ST_REC_DATA) & ~is_event) | ((k == ST_EV_DATA) & is_event));
+      wire rec_issue = ((k == ST_REC_READ) & rd_order) | ((k == ST_EV_READ) & rd_event);
+      wire rec_stage = is_event ? (k == ST_EV_READ) : (k == ST_REC_READ);
       wire [2*WAYS-1:0] in_taken_override = cur_taken_override[k*2*WAYS+:2*WAYS];
       wire a_override = cur_a_override[k];
       wire b_override = cur_b_override[k];
@@ -472,12 +529,18 @@ module sur_wot #(
 
       // Writes before the record read are in the table, so the read stage
       // drops whatever the handle matched earlier.
-      assign mrg_rec_override = (k == ST_REC_READ) ? 1'b0 : cur_rec_override[k];
-      assign mrg_pend_override = (k == ST_REC_READ) ? 1'b0 : cur_pend_override[k];
+      assign mrg_rec_override = rec_stage ? 1'b0 : cur_rec_override[k];
+      assign mrg_pend_override = rec_stage ? 1'b0 : cur_pend_override[k];
       assign mrg_rec = (rec_data & ~cur_rec_override[k]) ? rec_rd_data : cur_rec[k*SUR_ORD_W+:SUR_ORD_W];
       assign mrg_pend = (rec_data & ~cur_pend_override[k]) ? pend_rd_data : cur_pend[k*PEND_W+:PEND_W];
 
-      assign nxt_rec_read[k] = (k == ST_REC_READ) ? rec_issue : cur_rec_read[k];
+      assign nxt_rec_read[k] = rec_stage ? rec_issue : cur_rec_read[k];
+
+      // A take of the handle from P4 on comes from an order that launched
+      // after the report, so the report may have to give up (early report).
+      assign nxt_ev_taken[k] = cur_ev_taken[k]
+                             | ((k >= ST_EV_KEYS) & is_event & bus_take
+                                & (bus_rec_handle == cur_a_handle[k*SUR_HANDLE_W+:SUR_HANDLE_W]));
       assign nxt_dbe[k] = cur_dbe[k] | (a_data & (|idx_rd_double)) | (b_data & (|idx_rd_double))
                         | (rec_data & (rec_rd_double | pend_rd_double));
       assign nxt_sbe[k] = cur_sbe[k] | (rec_data & (rec_rd_single | pend_rd_single));
@@ -559,6 +622,7 @@ module sur_wot #(
     st_rec_read       <= nxt_rec_read;
     st_dbe            <= nxt_dbe;
     st_sbe            <= nxt_sbe;
+    st_ev_taken       <= nxt_ev_taken;
   end
 
   // ---------------------------------------------------------------------
@@ -577,9 +641,183 @@ module sur_wot #(
   wire [ SUR_OP_W-1:0] d_kind = cur_kind[D*SUR_OP_W+:SUR_OP_W];
   wire [    SET_W-1:0] d_set0 = cur_op[D*OP_W+OP_SET0+:SET_W];
   wire [    SET_W-1:0] d_set1 = cur_op[D*OP_W+OP_SET1+:SET_W];
-  wire [SUR_GEN_W-1:0] d_token_gen = cur_op[D*OP_W+OP_GEN+:SUR_GEN_W];
   wire [ SUR_OP_W-1:0] l_kind = cur_kind[L*SUR_OP_W+:SUR_OP_W];
   wire [     OP_W-1:0] l_op = cur_op[L*OP_W+:OP_W];
+
+  // event keys at P4
+  localparam K = ST_EV_KEYS;
+  wire [SUR_ORD_W-1:0] k_rec = cur_rec[K*SUR_ORD_W+:SUR_ORD_W];
+
+  assign wot_ev_valid_p4   = cur_valid[K] & is_report(cur_kind[K*SUR_OP_W+:SUR_OP_W]) & cur_a_found[K];
+  assign wot_ev_account_p4 = k_rec[SUR_ORD_ACCOUNT+:SUR_ACCT_FIELD_W];
+  assign wot_ev_symbol_p4  = k_rec[SUR_ORD_SYMBOL+:SUR_SYM_FIELD_W];
+  assign wot_ev_sell_p4    = k_rec[SUR_ORD_SIDE];
+
+  // amount: record price times the fill quantity or the new leaves, P6 to P9
+  localparam M = ST_EV_PRICE;
+  wire [ SUR_OP_W-1:0] m_kind = cur_kind[M*SUR_OP_W+:SUR_OP_W];
+  wire [SUR_QTY_W-1:0] m_qty = cur_op[M*OP_W+OP_EV_QTY+:SUR_QTY_W];
+  wire [SUR_QTY_W-1:0] m_leaves = cur_op[M*OP_W+OP_EV_LEAVES+:SUR_QTY_W];
+  wire [  SUR_QTY_W:0] m_factor;
+
+  assign m_factor = {1'b0, (m_kind == SUR_OP_EV_FILL) ? m_qty : m_leaves};
+
+  sur_mul #(
+      .A_W(SUR_PRICE_W),
+      .B_W(SUR_QTY_W + 1),
+      .P_W(SUR_NOTIONAL_W)
+  ) u_amount (
+      .clk    (clk),
+      .a      (cur_rec[M*SUR_ORD_W+SUR_ORD_PRICE+:SUR_PRICE_W]),
+      .b      (m_factor),
+      .addend ({SUR_NOTIONAL_W{1'b0}}),
+      .product(wot_ev_amount_p9)
+  );
+
+  // ---------------------------------------------------------------------
+  // the writes of the operation at P10, as the view at P9 will see them
+  // ---------------------------------------------------------------------
+
+  wire                    d_event;
+  wire                    d_ev_close;
+  wire                    d_ev_rec_we;
+  wire [   SUR_ORD_W-1:0] d_ev_rec;
+  wire                    d_ev_pend_clear;
+  wire [SUR_REASON_W-1:0] d_ev_reason;
+  wire                    d_ev_fail;
+  wire                    d_ev_dbe;
+  wire [ SUR_TOKEN_W-1:0] d_take_token;
+  wire [SUR_HANDLE_W-1:0] d_take_handle;
+  wire [SUR_HANDLE_W-1:0] d_target;
+  wire [SUR_HANDLE_W-1:0] c_handle;
+  wire                    d_insert;
+  wire                    d_mark;
+  wire                    hit_ev_rec;
+  wire                    hit_ev_pend;
+  wire                    hit_take;
+  wire                    hit_mark;
+  wire [      PEND_W-1:0] c_pend;
+  reg  [   SUR_ORD_W-1:0] a_rec;
+  wire [      PEND_W-1:0] a_pend;
+  wire                    a_taken;
+
+  // An insert at P10 takes the spare, or with an empty free list the handle
+  // given back at P11 in this cycle.
+  assign d_take_token  = spare_valid ? spare_token : bus_give_token;
+  assign d_take_handle = d_take_token[SUR_HANDLE_W-1:0];
+  assign d_target      = nxt_a_handle[D*SUR_HANDLE_W+:SUR_HANDLE_W];
+  assign c_handle      = nxt_a_handle[C*SUR_HANDLE_W+:SUR_HANDLE_W];
+  assign c_pend        = nxt_pend[C*PEND_W+:PEND_W];
+
+  assign d_insert      = cur_valid[D] & ((d_kind == SUR_OP_NEW) | (d_kind == SUR_OP_REPLACE));
+  assign d_mark        = cur_valid[D] & ((d_kind == SUR_OP_CANCEL) | (d_kind == SUR_OP_REPLACE));
+
+  assign hit_ev_rec    = cur_valid[D] & d_event & d_ev_rec_we & (d_target == c_handle);
+  assign hit_ev_pend   = cur_valid[D] & d_event & d_ev_pend_clear & (d_target == c_handle);
+  assign hit_take      = d_insert & (d_take_handle == c_handle);
+  assign hit_mark      = d_mark & (d_target == c_handle);
+
+  // A fresh record matters to a report only by its state and generation.
+  always @* begin
+    a_rec = c_rec;
+    if (hit_ev_rec) begin
+      a_rec = d_ev_rec;
+    end else if (hit_take) begin
+      a_rec[SUR_ORD_STATE+:SUR_STATE_W] = SUR_ST_SENT;
+      a_rec[SUR_ORD_GEN+:SUR_GEN_W]     = d_take_token[SUR_HANDLE_W+:SUR_GEN_W];
+    end
+  end
+
+  assign a_pend = (hit_ev_pend | hit_take) ? {PEND_W{1'b0}}
+                : hit_mark ? {(d_kind == SUR_OP_REPLACE) ? d_take_handle : {SUR_HANDLE_W{1'b0}},
+                              d_kind == SUR_OP_REPLACE, 1'b1}
+                : c_pend;
+  assign a_taken = nxt_ev_taken[C] | hit_take;
+
+  // ---------------------------------------------------------------------
+  // execution reports
+  // ---------------------------------------------------------------------
+
+  wire [ 1:0] xid_hit_p9;
+  wire        xid_dbe_p9;
+  wire        xid_stall;
+  wire        xid_init_done;
+  wire        xid_ecc_valid;
+  wire        xid_ecc_double;
+  wire [15:0] xid_ecc_addr;
+
+  sur_wot_xid #(
+      .SETS(SUR_EXECID_SETS)
+  ) u_xid (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .op_valid_p0   (op_valid_p0),
+      .op_kind_p0    (op_kind_p0),
+      .op_desc_p0    (op_desc_p0),
+      .vdt_commit_p11(vdt_commit_p11),
+      .xid_hit_p9    (xid_hit_p9),
+      .xid_dbe_p9    (xid_dbe_p9),
+      .xid_stall     (xid_stall),
+      .xid_init_done (xid_init_done),
+      .xid_ecc_valid (xid_ecc_valid),
+      .xid_ecc_double(xid_ecc_double),
+      .xid_ecc_addr  (xid_ecc_addr)
+  );
+
+  sur_wot_event #(
+      .PEND_W(PEND_W)
+  ) u_event (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .c_valid       (cur_valid[C]),
+      .c_kind        (c_kind),
+      .c_found       (c_found_a),
+      .c_handle      (c_handle),
+      .c_token_gen   (c_op[OP_GEN+:SUR_GEN_W]),
+      .c_session     (c_op[OP_EV_SESSION+:8]),
+      .c_word2       (c_op[OP_EV_WORD2+:32]),
+      .c_leaves      (c_op[OP_EV_LEAVES+:SUR_QTY_W]),
+      .c_qty         (c_op[OP_EV_QTY+:SUR_QTY_W]),
+      .c_exec_id     (c_op[OP_EV_EXEC+:SUR_EXECID_W]),
+      .c_gate        (c_op[OP_EV_GATE]),
+      .c_amount      (wot_ev_amount_p9),
+      .c_dbe         (nxt_dbe[C]),
+      .xid_hit_p9    (xid_hit_p9),
+      .xid_dbe_p9    (xid_dbe_p9),
+      .c_rec         (c_rec),
+      .c_pend        (c_pend),
+      .c_taken       (nxt_ev_taken[C]),
+      .a_rec         (a_rec),
+      .a_pend        (a_pend),
+      .a_taken       (a_taken),
+      .ev_close_p9   (wot_ev_close_p9),
+      .ev_leaves_p9  (wot_ev_leaves_p9),
+      .ev_reserved_p9(wot_ev_reserved_p9),
+      .l_valid       (cur_valid[L]),
+      .l_kind        (l_kind),
+      .vdt_commit_p11(vdt_commit_p11),
+      .d_event       (d_event),
+      .d_reason      (d_ev_reason),
+      .d_fail        (d_ev_fail),
+      .d_detail      (wot_detail_p10),
+      .d_used        (wot_used_p10),
+      .d_dbe         (d_ev_dbe),
+      .d_close       (d_ev_close),
+      .d_unmark      (wot_unmark_p10),
+      .d_rec_we      (d_ev_rec_we),
+      .d_rec         (d_ev_rec),
+      .d_pend_clear  (d_ev_pend_clear)
+  );
+
+  assign wot_close_p10 = d_ev_close;
+
+  wire [SUR_REASON_W-1:0] order_reason_p10;
+  wire                    order_fail_p10;
+  wire                    order_dbe_p10;
+
+  assign wot_reason_p10 = d_event ? d_ev_reason : order_reason_p10;
+  assign wot_fail_p10   = d_event ? d_ev_fail : order_fail_p10;
+  assign wot_dbe_p10    = d_event ? d_ev_dbe : order_dbe_p10;
 
   sur_wot_commit #(
       .ORDERS(ORDERS),
@@ -600,24 +838,28 @@ module sur_wot #(
       .c_sell            (c_op[OP_SELL]),
       .c_market          (c_op[OP_MARKET]),
       .c_rec             (c_rec),
-      .c_pend            (nxt_pend[C*PEND_W+:PEND_W]),
+      .c_pend            (c_pend),
       .c_taken           (nxt_taken[C*2*WAYS+:2*WAYS]),
       .c_found_a         (c_found_a),
       .c_found_b         (nxt_b_found[C]),
       .c_live            (c_live),
       .c_dbe             (nxt_dbe[C]),
+      .a_rec             (a_rec),
+      .a_pend            (a_pend),
       .ari_notional_p9   (ari_notional_p9),
       .ari_price_p9      (ari_price_p9),
       .d_valid           (cur_valid[D]),
       .d_kind            (d_kind),
-      .d_close_kind      (is_close_kind(d_kind)),
       .d_set0            (d_set0),
       .d_set1            (d_set1),
-      .d_token_gen       (d_token_gen),
       .d_rec             (nxt_rec[D*SUR_ORD_W+:SUR_ORD_W]),
       .d_taken           (nxt_taken[D*2*WAYS+:2*WAYS]),
-      .d_found_a         (nxt_a_found[D]),
       .d_dbe             (cur_dbe[D]),
+      .d_event           (d_event),
+      .d_ev_close        (d_ev_close),
+      .d_ev_rec_we       (d_ev_rec_we),
+      .d_ev_rec          (d_ev_rec),
+      .d_ev_pend_clear   (d_ev_pend_clear),
       .l_valid           (cur_valid[L]),
       .l_kind            (l_kind),
       .l_key_a           (l_op[OP_KEY_A+:KEY_W]),
@@ -655,9 +897,9 @@ module sur_wot #(
       .bus_give_token    (bus_give_token),
       .wot_token_p11     (wot_token_p11),
       .wot_orig_token_p11(wot_orig_token_p11),
-      .wot_fail_p10      (wot_fail_p10),
-      .wot_reason_p10    (wot_reason_p10),
-      .wot_dbe_p10       (wot_dbe_p10),
+      .wot_fail_p10      (order_fail_p10),
+      .wot_reason_p10    (order_reason_p10),
+      .wot_dbe_p10       (order_dbe_p10),
       .wot_ctl_done      (wot_ctl_done),
       .wot_ctl_rdata     (wot_ctl_rdata),
       .wot_ctl_status    (wot_ctl_status)
@@ -691,10 +933,10 @@ module sur_wot #(
   assign rec_err_addr_wide  = {{(16 - HANDLE_AW) {1'b0}}, rec_err_addr};
   assign pend_err_addr_wide = {{(16 - HANDLE_AW) {1'b0}}, pend_err_addr};
 
-  assign err_valid          = {pend_err_valid, rec_err_valid, idx_err_valid};
-  assign err_double         = {pend_err_double, rec_err_double, idx_err_double};
-  assign err_table          = {SUR_TID_ORDER, SUR_TID_ORDER, {2 * WAYS{SUR_TID_INDEX}}};
-  assign err_addr           = {pend_err_addr_wide, rec_err_addr_wide, idx_err_addr};
+  assign err_valid          = {xid_ecc_valid, pend_err_valid, rec_err_valid, idx_err_valid};
+  assign err_double         = {xid_ecc_double, pend_err_double, rec_err_double, idx_err_double};
+  assign err_table          = {SUR_TID_EXECID, SUR_TID_ORDER, SUR_TID_ORDER, {2 * WAYS{SUR_TID_INDEX}}};
+  assign err_addr           = {xid_ecc_addr, pend_err_addr_wide, rec_err_addr_wide, idx_err_addr};
 
   sur_wot_errq #(
       .SOURCES(ERR_SOURCES)
@@ -711,7 +953,7 @@ module sur_wot #(
       .ecc_addr  (wot_ecc_addr)
   );
 
-  assign wot_stall     = idx_stall | rec_stall | pend_stall;
-  assign wot_init_done = idx_init_done & rec_init_done & pend_init_done;
+  assign wot_stall     = idx_stall | rec_stall | pend_stall | xid_stall;
+  assign wot_init_done = idx_init_done & rec_init_done & pend_init_done & xid_init_done;
 
 endmodule

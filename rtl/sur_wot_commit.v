@@ -1,8 +1,8 @@
 // Checks, decision and commit of the working-order table
 //
 // The checks of an order run at P9 twice, once on the state the order has
-// seen and once as if the close now at P10 had committed, and P10 picks
-// between them when that close does commit. P10 also places an insert in the
+// seen and once as if the operation now at P10 had committed, and P10 picks
+// between them by that commit. P10 also places an insert in the
 // emptier of its two buckets and turns the decision into write intents, which
 // the commit bus at P11 carries to the index, the records, the pending words,
 // the handle allocator and every stage's view.
@@ -26,18 +26,22 @@ module sur_wot_commit (
   c_found_b,
   c_live,
   c_dbe,
+  a_rec,
+  a_pend,
   ari_notional_p9,
   ari_price_p9,
   d_valid,
   d_kind,
-  d_close_kind,
   d_set0,
   d_set1,
-  d_token_gen,
   d_rec,
   d_taken,
-  d_found_a,
   d_dbe,
+  d_event,
+  d_ev_close,
+  d_ev_rec_we,
+  d_ev_rec,
+  d_ev_pend_clear,
   l_valid,
   l_kind,
   l_key_a,
@@ -124,20 +128,24 @@ module sur_wot_commit (
   input c_found_b;
   input c_live;
   input c_dbe;
+  input [SUR_ORD_W-1:0] a_rec;
+  input [PEND_W-1:0] a_pend;
   input [SUR_NOTIONAL_W-1:0] ari_notional_p9;
   input [SUR_PRICE_W-1:0] ari_price_p9;
 
   // P10
   input d_valid;
   input [SUR_OP_W-1:0] d_kind;
-  input d_close_kind;
   input [SET_W-1:0] d_set0;
   input [SET_W-1:0] d_set1;
-  input [SUR_GEN_W-1:0] d_token_gen;
   input [SUR_ORD_W-1:0] d_rec;
   input [2*WAYS-1:0] d_taken;
-  input d_found_a;
   input d_dbe;
+  input d_event;
+  input d_ev_close;
+  input d_ev_rec_we;
+  input [SUR_ORD_W-1:0] d_ev_rec;
+  input d_ev_pend_clear;
 
   // P11
   input l_valid;
@@ -265,10 +273,8 @@ module sur_wot_commit (
   wire [SET_W-1:0] d_close_set = d_close_sub ? d_close_set1 : d_close_set0;
   wire             d_pass;
 
-  // a close applies to the live order of the token's generation only
-  assign d_close = d_valid & d_close_kind & d_found_a & ~d_dbe
-                 & (d_rec[SUR_ORD_STATE +: SUR_STATE_W] != SUR_ST_FREE)
-                 & (d_rec[SUR_ORD_GEN +: SUR_GEN_W] == d_token_gen);
+  // the event checks have already qualified the close
+  assign d_close = d_valid & d_event & d_ev_close;
 
   sur_wot_hash #(
       .KEY_W(KEY_W),
@@ -280,11 +286,14 @@ module sur_wot_commit (
   );
 
   // ---------------------------------------------------------------------
-  // P9: checks, once as is and once with the close at P10 applied
+  // P9: checks, once as is and once with the operation at P10 applied
   // ---------------------------------------------------------------------
 
   wire                      c_mismatch;
   wire                      c_closing;
+  wire                      a_mismatch;
+  wire                      a_closing;
+  wire                      a_live;
   wire                      c_free;
   wire                      c_close_a;
   wire                      c_close_b;
@@ -300,14 +309,22 @@ module sur_wot_commit (
                     | (c_rec[SUR_ORD_SIDE] != c_sell)
                     | ((c_kind == SUR_OP_REPLACE) & (c_rec[SUR_ORD_IS_MARKET] != c_market));
 
+  assign a_mismatch = (a_rec[SUR_ORD_ACCOUNT +: SUR_ACCT_FIELD_W] != c_account)
+                    | (a_rec[SUR_ORD_SYMBOL +: SUR_SYM_FIELD_W] != c_symbol)
+                    | (a_rec[SUR_ORD_SIDE] != c_sell)
+                    | ((c_kind == SUR_OP_REPLACE) & (a_rec[SUR_ORD_IS_MARKET] != c_market));
+
   // A replacement stays closing until its replace ack clears the flag.
   assign c_closing = c_pend[PEND_VALID] | c_rec[SUR_ORD_REPLACEMENT];
+  assign a_closing = a_pend[PEND_VALID] | a_rec[SUR_ORD_REPLACEMENT];
+  assign a_live = (a_rec[SUR_ORD_STATE+:SUR_STATE_W] != SUR_ST_FREE);
 
   // handles left after the commit at P11 in this cycle
   assign c_free = bus_give | (free_count > FREE_ONE) | ((free_count == FREE_ONE) & ~bus_take);
 
-  // The operation at P10 is never an order when this one is, so only a
-  // close there can change the result. We check both ways and pick at P10.
+  // The operation at P10 is never an order when this one is. An event there
+  // can rewrite the target's record and pending word, and a close also frees
+  // its key, its way and its handle. We check both ways and pick at P10.
   assign c_close_a = d_close & (d_close_key == c_key_a);
   assign c_close_b = d_close & (d_close_key == c_key_b);
 
@@ -344,9 +361,9 @@ module sur_wot_commit (
           c_kind & {SUR_OP_W{c_valid}},
           c_dbe,
           c_found_a & ~c_close_a,
-          c_found_a & ~c_close_a & c_live,
-          c_mismatch,
-          c_closing,
+          c_found_a & ~c_close_a & a_live,
+          a_mismatch,
+          a_closing,
           c_found_b & ~c_close_b,
           &c_taken_after,
           c_free | d_close
@@ -376,13 +393,14 @@ module sur_wot_commit (
   reg                  wr_pend;
   reg                  wr_close;
   reg                  wr_alloc;
+  reg                  wr_event;
   reg  [SUR_GEN_W-1:0] wr_next_gen;
-  wire                 y_closed;
+  reg  [SUR_ORD_W-1:0] wr_ev_rec;
+  wire                 y_applied;
 
-  // The operation one ahead commits in this cycle, and only a close there
-  // can change what this one finds.
-  assign y_closed       = l_valid & wr_close & vdt_commit_p11;
-  assign wot_reason_p10 = y_closed ? reason_closed_q : reason_as_is_q;
+  // the operation one ahead commits in this cycle
+  assign y_applied      = l_valid & vdt_commit_p11;
+  assign wot_reason_p10 = y_applied ? reason_closed_q : reason_as_is_q;
   assign wot_fail_p10   = (wot_reason_p10 != SUR_RSN_NONE);
   assign wot_dbe_p10    = d_valid & d_dbe;
   assign d_pass         = ~wot_fail_p10;
@@ -397,18 +415,24 @@ module sur_wot_commit (
       wr_pend     <= 1'b0;
       wr_close    <= 1'b0;
       wr_alloc    <= 1'b0;
+      wr_event    <= 1'b0;
       wr_next_gen <= {SUR_GEN_W{1'b0}};
     end else begin
       wr_alloc    <= (d_new | d_replace) & d_pass;
       wr_close    <= d_close;
+      wr_event    <= d_valid & d_event;
       wr_idx      <= ((d_new | d_replace) & d_pass) | d_close;
-      wr_rec      <= ((d_new | d_replace) & d_pass) | d_close;
-      wr_pend     <= ((d_cancel | d_replace) & d_pass) | d_close;
+      wr_rec      <= ((d_new | d_replace) & d_pass) | (d_valid & d_event & d_ev_rec_we);
+      wr_pend     <= ((d_cancel | d_replace) & d_pass) | (d_valid & d_event & d_ev_pend_clear);
       wr_idx_sub  <= d_close ? d_close_sub : d_place_sub;
       wr_idx_way  <= d_close ? d_close_way : d_place_way;
       wr_idx_set  <= d_close ? d_close_set : d_place_set;
       wr_next_gen <= d_rec[SUR_ORD_GEN+:SUR_GEN_W] + {{(SUR_GEN_W - 1) {1'b0}}, 1'b1};
     end
+  end
+
+  always @(posedge clk) begin
+    wr_ev_rec <= d_ev_rec;
   end
 
   // ---------------------------------------------------------------------
@@ -441,8 +465,7 @@ module sur_wot_commit (
   assign bus_rec_we = bus_commit & wr_rec;
   assign bus_rec_handle = wr_alloc ? spare_handle : l_handle;
 
-  // new record of a new order or a replacement, or the freed record, which
-  // keeps its last fields as software saw them
+  // new record of a new order or a replacement, or the record an event leaves
   always @* begin
     bus_rec_data = {SUR_ORD_W{1'b0}};
     if (wr_alloc) begin
@@ -463,15 +486,13 @@ module sur_wot_commit (
       bus_rec_data[SUR_ORD_RESERVED+:SUR_NOTIONAL_W]  = order_notional;
       bus_rec_data[SUR_ORD_CLORDID+:SUR_CLORDID_W]    = l_new_key[SUR_CLORDID_W-1:0];
     end else begin
-      bus_rec_data                             = l_soft_rec;
-      bus_rec_data[SUR_ORD_STATE+:SUR_STATE_W] = SUR_ST_FREE;
-      bus_rec_data[SUR_ORD_GEN+:SUR_GEN_W]     = wr_next_gen;
+      bus_rec_data = wr_ev_rec;
     end
   end
 
   assign bus_pend_we = bus_commit & wr_pend;
   assign bus_pend_handle = l_handle;
-  assign bus_pend_data = wr_close ? {PEND_W{1'b0}} : {l_replace ? spare_handle : {SUR_HANDLE_W{1'b0}}, l_replace, 1'b1};
+  assign bus_pend_data = wr_event ? {PEND_W{1'b0}} : {l_replace ? spare_handle : {SUR_HANDLE_W{1'b0}}, l_replace, 1'b1};
 
   assign bus_take = bus_commit & wr_alloc;
   assign bus_give = bus_commit & wr_close;

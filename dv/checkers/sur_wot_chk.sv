@@ -25,7 +25,13 @@ module sur_wot_chk #(
   input [63:0] ari_price_p9,
   input [383:0] bus_rec_data,
   input        check_target,
-  input        check_replacement
+  input        check_replacement,
+  input        rd_order,
+  input        rd_event,
+  input        d_event,
+  input        wot_used_p10,
+  input        wot_close_p10,
+  input        wot_unmark_p10
 );
 
   localparam [4:0] OP_NEW     = 5'd1;
@@ -76,9 +82,20 @@ module sur_wot_chk #(
   p_replacement_closing: assert property (@(posedge clk) disable iff (!rst_n)
     check_target && check_replacement |=> wot_fail_p10);
 
-  // reason and fail flag agree
+  // reason and fail flag agree, an overfill is applied with its alarm
   p_fail_flag: assert property (@(posedge clk) disable iff (!rst_n)
-    wot_fail_p10 == (wot_reason_p10 != 8'd0));
+    wot_fail_p10 == (wot_reason_p10 != 8'd0 && wot_reason_p10 != 8'h47));
+
+  // the launch rule keeps the record port to one read a cycle
+  p_one_record_read: assert property (@(posedge clk) disable iff (!rst_n)
+    !(rd_order && rd_event));
+
+  // event flags belong to a report that passed
+  p_event_flags: assert property (@(posedge clk) disable iff (!rst_n)
+    (wot_used_p10 || wot_close_p10 || wot_unmark_p10) |-> d_event);
+
+  p_close_passed: assert property (@(posedge clk) disable iff (!rst_n)
+    (wot_close_p10 || wot_unmark_p10) |-> !wot_fail_p10);
 
   p_reason_known: assert property (@(posedge clk) disable iff (!rst_n)
     !$isunknown({wot_fail_p10, wot_reason_p10, wot_ctl_done}));
@@ -131,7 +148,13 @@ bind sur_wot sur_wot_chk #(
   .ari_price_p9(ari_price_p9),
   .bus_rec_data(bus_rec_data),
   .check_target(cur_valid[ST_CHECK] && (c_kind == SUR_OP_CANCEL || c_kind == SUR_OP_REPLACE)),
-  .check_replacement(c_found_a && c_live && c_rec[SUR_ORD_REPLACEMENT])
+  .check_replacement(c_found_a && c_live && c_rec[SUR_ORD_REPLACEMENT] && a_rec[SUR_ORD_REPLACEMENT]),
+  .rd_order(rd_order),
+  .rd_event(rd_event),
+  .d_event(d_event),
+  .wot_used_p10(wot_used_p10),
+  .wot_close_p10(wot_close_p10),
+  .wot_unmark_p10(wot_unmark_p10)
 );
 
 bind sur_wot_errq sur_wot_errq_chk #(

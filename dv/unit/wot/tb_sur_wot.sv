@@ -36,9 +36,21 @@ module tb_sur_wot;
   reg                         vdt_commit_p11;
   wire [SUR_TOKEN_W-1:0]      wot_token_p11;
   wire [SUR_TOKEN_W-1:0]      wot_orig_token_p11;
+  wire                        wot_ev_valid_p4;
+  wire [15:0]                 wot_ev_account_p4;
+  wire [15:0]                 wot_ev_symbol_p4;
+  wire                        wot_ev_sell_p4;
+  wire [63:0]                 wot_ev_amount_p9;
+  wire [1:0]                  wot_ev_close_p9;
+  wire [63:0]                 wot_ev_leaves_p9;
+  wire [127:0]                wot_ev_reserved_p9;
   wire                        wot_fail_p10;
   wire [SUR_REASON_W-1:0]     wot_reason_p10;
+  wire [31:0]                 wot_detail_p10;
+  wire                        wot_used_p10;
   wire                        wot_dbe_p10;
+  wire                        wot_close_p10;
+  wire                        wot_unmark_p10;
   wire                        wot_stall;
   wire                        wot_init_done;
   wire                        wot_ctl_done;
@@ -65,9 +77,21 @@ module tb_sur_wot;
     .vdt_commit_p11(vdt_commit_p11),
     .wot_token_p11(wot_token_p11),
     .wot_orig_token_p11(wot_orig_token_p11),
+    .wot_ev_valid_p4(wot_ev_valid_p4),
+    .wot_ev_account_p4(wot_ev_account_p4),
+    .wot_ev_symbol_p4(wot_ev_symbol_p4),
+    .wot_ev_sell_p4(wot_ev_sell_p4),
+    .wot_ev_amount_p9(wot_ev_amount_p9),
+    .wot_ev_close_p9(wot_ev_close_p9),
+    .wot_ev_leaves_p9(wot_ev_leaves_p9),
+    .wot_ev_reserved_p9(wot_ev_reserved_p9),
     .wot_fail_p10(wot_fail_p10),
     .wot_reason_p10(wot_reason_p10),
+    .wot_detail_p10(wot_detail_p10),
+    .wot_used_p10(wot_used_p10),
     .wot_dbe_p10(wot_dbe_p10),
+    .wot_close_p10(wot_close_p10),
+    .wot_unmark_p10(wot_unmark_p10),
     .wot_stall(wot_stall),
     .wot_init_done(wot_init_done),
     .wot_ctl_done(wot_ctl_done),
@@ -104,6 +128,14 @@ module tb_sur_wot;
     bit [15:0]         ctl_addr;
     bit                other_reject;
     bit                apply;
+    // execution report fields, filled from the model at launch when asked
+    bit [7:0]          ev_session;
+    bit [31:0]         word2;
+    bit [31:0]         ev_leaves;
+    bit [31:0]         ev_qty;
+    bit [31:0]         exec_id;
+    bit                gate;
+    bit                fill_fields;
   } op_t;
 
   typedef struct {
@@ -118,6 +150,18 @@ module tb_sur_wot;
     bit                 read;
     bit [SUR_ORD_W-1:0] read_data;
     bit [3:0]           read_status;
+    bit                 is_event;
+    bit                 early;
+    bit [31:0]          detail;
+    bit                 used;
+    bit                 close;
+    bit                 unmark;
+    bit                 keys;
+    bit [15:0]          account;
+    bit [15:0]          symbol;
+    bit                 sell;
+    bit                 check_amount;
+    bit [63:0]          amount;
   } expect_t;
 
   op_t     ops[$];
@@ -130,6 +174,8 @@ module tb_sur_wot;
   int      accepted;
   int      rejected;
   int      reason_seen[256];
+  int      event_reason_seen[256];
+  int      events_applied;
 
   // random mix state
   bit [63:0] pool[$];
@@ -168,12 +214,24 @@ module tb_sur_wot;
     bit [63:0] price;
     bit [63:0] reserved;
     bit [63:0] client_id;
+    bit [31:0] exec_id;
   } record_t;
 
   entry_t    index_table[2][INDEX_SETS][WAYS];
   record_t   records[ORDERS];
   int        fresh_next;
   bit [31:0] recycle[$];
+
+  // execution-ID filter: sets of four ways, replaced round robin
+  localparam XID_SETS = SUR_EXECID_SETS;
+  localparam XID_W    = $clog2(XID_SETS);
+  bit        xid_valid[XID_SETS][4];
+  bit [31:0] xid_id[XID_SETS][4];
+  bit [1:0]  xid_next[XID_SETS];
+
+  // launch cycle of the last take of each handle, for early reports
+  int        take_cycle[ORDERS];
+  bit        reject_applied;
 
   // fold: XOR of the SET_W-bit chunks from bit 0 up, last chunk zero padded
   function automatic int hash_fold(bit [67:0] key);
@@ -276,6 +334,7 @@ module tb_sur_wot;
     data[SUR_ORD_PRICE +: 64]      = r.price;
     data[SUR_ORD_RESERVED +: 64]   = r.reserved;
     data[SUR_ORD_CLORDID +: 64]    = r.client_id;
+    data[SUR_ORD_EXEC_ID +: 32]    = r.exec_id;
     return data;
   endfunction
 
@@ -335,7 +394,8 @@ module tb_sur_wot;
                          market: market, replacement: 0, account: op.account, symbol: op.symbol,
                          link: 0, sub: sub, way: way, qty: op.qty, leaves: op.qty,
                          price: order_price(op), reserved: order_notional(op),
-                         client_id: op.client_id};
+                         client_id: op.client_id, exec_id: 0};
+          take_cycle[h] = cycle;
           e.check_token = 1;
           e.token = token;
         end
@@ -381,7 +441,8 @@ module tb_sur_wot;
                          market: market, replacement: 1, account: op.account, symbol: op.symbol,
                          link: target, sub: sub, way: way, qty: op.qty, leaves: op.qty,
                          price: order_price(op), reserved: order_notional(op),
-                         client_id: op.client_id};
+                         client_id: op.client_id, exec_id: 0};
+          take_cycle[h] = cycle;
           records[target].state = SUR_ST_REPLACE_SENT;
           records[target].link = h;
           e.check_token = 1;
@@ -406,21 +467,184 @@ module tb_sur_wot;
       end
 
       default: begin
-        e.commit = op.apply;
-        if (is_close(op.kind) && op.apply && op.token[14:0] < ORDERS) begin
-          bit [14:0] h = op.token[14:0];
-          record_t   r = records[h];
-          if (r.state != SUR_ST_FREE && r.gen == op.token[31:15]) begin
-            bit [67:0] key = {r.session, r.client_id};
-            int        set = bucket(key, r.sub);
-            index_table[r.sub][set][r.way] = '{default: 0};
-            records[h].state = SUR_ST_FREE;
-            records[h].gen = r.gen + 1;
-            recycle.push_back({r.gen + 17'd1, h});
-          end
-        end
+        if (is_report(op.kind) || op.kind == SUR_OP_EV_REPL_RESTORE)
+          e = model_event(op);
+        else
+          e.commit = op.apply;
       end
     endcase
+    return e;
+  endfunction
+
+  function automatic bit is_report(bit [SUR_OP_W-1:0] kind);
+    return kind >= SUR_OP_EV_ACK && kind <= SUR_OP_EV_UNSOL_CANCEL;
+  endfunction
+
+  function automatic int xid_set(bit [31:0] id);
+    bit [XID_W*3-1:0] padded = '0;
+    int               set = 0;
+    padded[31:0] = id;
+    for (int c = 0; c * XID_W < 32; c++)
+      set ^= padded[c*XID_W +: XID_W];
+    return set;
+  endfunction
+
+  function automatic bit xid_holds(bit [31:0] id);
+    int set = xid_set(id);
+    for (int w = 0; w < 4; w++) begin
+      if (xid_valid[set][w] && xid_id[set][w] == id)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void xid_insert(bit [31:0] id);
+    int set = xid_set(id);
+    xid_valid[set][xid_next[set]] = 1;
+    xid_id[set][xid_next[set]] = id;
+    xid_next[set]++;
+  endfunction
+
+  function automatic void close_order(bit [14:0] h);
+    record_t   r = records[h];
+    bit [67:0] key = {r.session, r.client_id};
+    int        set = bucket(key, r.sub);
+    index_table[r.sub][set][r.way] = '{default: 0};
+    records[h].state = SUR_ST_FREE;
+    records[h].gen = r.gen + 1;
+    recycle.push_back({r.gen + 17'd1, h});
+  endfunction
+
+  // An execution report against its record, from the event checks, the
+  // expected leaves and the lifecycle tables of the specification.
+  function automatic expect_t model_event(op_t op);
+    expect_t   e = '{default: 0};
+    bit [14:0] h = op.token[14:0];
+    bit [16:0] g = op.token[31:15];
+    record_t   r;
+    bit        restore = (op.kind == SUR_OP_EV_REPL_RESTORE);
+    bit        filter = !restore && op.kind != SUR_OP_EV_REPL_SET;
+    bit        sent_r;
+    bit        over;
+    bit        closes;
+    bit        id_bad;
+    bit        leaves_bad;
+    bit        state_bad;
+    e.is_event = 1;
+    if (h < ORDERS)
+      r = records[h];
+    else
+      r = '{default: 0};
+    sent_r = (r.state == SUR_ST_SENT) && r.replacement;
+    e.keys = is_report(op.kind) && h < ORDERS;
+    e.account = r.account;
+    e.symbol = r.symbol;
+    e.sell = r.sell;
+    // a take launched one to seven cycles ahead commits from P4 on
+    e.early = h < ORDERS && r.state != SUR_ST_FREE && cycle - take_cycle[h] >= 1
+              && cycle - take_cycle[h] <= 7;
+
+    if (restore) begin
+      e.commit = op.apply;
+      if (e.commit && reject_applied && h < ORDERS && r.state == SUR_ST_REPLACE_SENT
+          && r.link == op.word2[14:0])
+        records[h].state = SUR_ST_WORKING;
+      return e;
+    end
+
+    over = op.kind == SUR_OP_EV_FILL && op.ev_qty > r.leaves;
+    case (op.kind)
+      SUR_OP_EV_REPL_CLOSE: id_bad = op.word2[14:0] != r.link;
+      SUR_OP_EV_REPL_SET, SUR_OP_EV_REPL_REJECT: id_bad = op.ev_qty != r.client_id[31:0];
+      default: id_bad = op.word2 != r.client_id[31:0];
+    endcase
+    case (op.kind)
+      SUR_OP_EV_ACK, SUR_OP_EV_CANCEL_REJ: leaves_bad = op.ev_leaves != r.leaves;
+      SUR_OP_EV_FILL: leaves_bad = !over && op.ev_leaves != r.leaves - op.ev_qty;
+      SUR_OP_EV_CANCEL_ACK, SUR_OP_EV_UNSOL_CANCEL, SUR_OP_EV_EXCH_REJECT: leaves_bad = op.ev_leaves != 0;
+      SUR_OP_EV_REPL_SET: leaves_bad = op.ev_leaves > r.leaves;
+      default: leaves_bad = 0;
+    endcase
+    case (op.kind)
+      SUR_OP_EV_ACK: state_bad = sent_r || r.state == SUR_ST_WORKING;
+      SUR_OP_EV_FILL, SUR_OP_EV_CANCEL_ACK, SUR_OP_EV_UNSOL_CANCEL, SUR_OP_EV_EXCH_REJECT: state_bad = sent_r;
+      SUR_OP_EV_REPL_CLOSE: state_bad = r.state != SUR_ST_REPLACE_SENT;
+      SUR_OP_EV_REPL_SET, SUR_OP_EV_REPL_REJECT: state_bad = !sent_r;
+      default: state_bad = 0;
+    endcase
+
+    if (h >= ORDERS || r.state == SUR_ST_FREE || (e.early && r.gen == g))
+      e.reason = SUR_RSN_EV_UNKNOWN;
+    else if (r.gen != g) begin
+      e.reason = SUR_RSN_EV_STALE;
+      e.detail = {r.gen, h};
+    end else if (op.ev_session != {4'd0, r.session} || id_bad) begin
+      e.reason = SUR_RSN_EV_MISMATCH;
+      e.detail = r.client_id[31:0];
+    end else if (leaves_bad) begin
+      e.reason = SUR_RSN_EV_LEAVES;
+      e.detail = r.leaves;
+    end else if (op.exec_id == r.exec_id || (filter && xid_holds(op.exec_id))) begin
+      e.reason = SUR_RSN_EV_DUP_EXEC;
+      e.detail = op.exec_id;
+    end else if (state_bad) begin
+      e.reason = SUR_RSN_EV_STATE;
+      e.detail = {28'd0, r.replacement, r.state};
+    end else if (over) begin
+      e.reason = SUR_RSN_EV_OVERFILL;
+      e.detail = r.leaves;
+    end
+    e.used = h < ORDERS && r.state != SUR_ST_FREE && r.gen == g && !e.early;
+    if (e.used && (op.kind == SUR_OP_EV_FILL || op.kind == SUR_OP_EV_REPL_SET)) begin
+      e.check_amount = 1;
+      e.amount = r.price * ((op.kind == SUR_OP_EV_FILL) ? op.ev_qty : op.ev_leaves);
+    end
+    closes = (op.kind == SUR_OP_EV_FILL && op.ev_qty >= r.leaves) || op.kind == SUR_OP_EV_CANCEL_ACK
+             || op.kind == SUR_OP_EV_UNSOL_CANCEL || op.kind == SUR_OP_EV_EXCH_REJECT
+             || op.kind == SUR_OP_EV_REPL_CLOSE || op.kind == SUR_OP_EV_REPL_REJECT
+             || (op.kind == SUR_OP_EV_REPL_SET && op.ev_leaves == 0);
+    if (e.reason != 0 && e.reason != SUR_RSN_EV_OVERFILL) begin
+      e.commit = 0;
+    end else begin
+      e.close = closes;
+      e.unmark = op.kind == SUR_OP_EV_CANCEL_REJ && op.gate;
+      e.commit = op.apply;
+    end
+    if (op.kind == SUR_OP_EV_REPL_REJECT)
+      reject_applied = e.commit;
+    if (!e.commit)
+      return e;
+
+    if (filter)
+      xid_insert(op.exec_id);
+    if (!(op.kind == SUR_OP_EV_CANCEL_REJ && op.gate))
+      records[h].exec_id = op.exec_id;
+    if (closes) begin
+      if (op.kind == SUR_OP_EV_FILL || op.kind == SUR_OP_EV_REPL_SET) begin
+        records[h].leaves = 0;
+        records[h].reserved = 0;
+      end
+      close_order(h);
+    end else begin
+      case (op.kind)
+        SUR_OP_EV_ACK:
+          if (r.state == SUR_ST_SENT) records[h].state = SUR_ST_WORKING;
+        SUR_OP_EV_FILL: begin
+          records[h].leaves = r.leaves - op.ev_qty;
+          records[h].reserved = r.reserved - r.price * op.ev_qty;
+          if (r.state == SUR_ST_SENT) records[h].state = SUR_ST_WORKING;
+        end
+        SUR_OP_EV_CANCEL_REJ:
+          if (!op.gate && r.state == SUR_ST_CANCEL_SENT) records[h].state = SUR_ST_WORKING;
+        SUR_OP_EV_REPL_SET: begin
+          records[h].leaves = op.ev_leaves;
+          records[h].reserved = r.price * op.ev_leaves;
+          records[h].replacement = 0;
+          records[h].state = SUR_ST_WORKING;
+        end
+        default: ;
+      endcase
+    end
     return e;
   endfunction
 
@@ -460,8 +684,13 @@ module tb_sur_wot;
       desc[SUR_D_CLORDID +: 64] = op.client_id;
       desc[SUR_D_ORIG_ID +: 64] = op.orig_id;
     end else begin
-      desc[SUR_E_TOKEN +: 32]   = op.token;
-      desc[SUR_E_SESSION +: 8]  = op.session;
+      desc[SUR_E_TOKEN +: 32]    = op.token;
+      desc[SUR_E_SESSION +: 8]   = op.ev_session;
+      desc[SUR_E_SYMBOL]         = op.gate;
+      desc[SUR_E_TOKEN2 +: 32]   = op.word2;
+      desc[SUR_E_LEAVES +: 32]   = op.ev_leaves;
+      desc[SUR_E_FILL_QTY +: 32] = op.ev_qty;
+      desc[SUR_E_EXEC_ID +: 32]  = op.exec_id;
     end
     op_valid_p0   <= (op.kind != SUR_OP_NONE);
     op_kind_p0    <= op.kind;
@@ -471,6 +700,11 @@ module tb_sur_wot;
   endtask
 
   int pending_ecc_id;
+
+  // The one record read port: events wait while a read launched four
+  // cycles earlier is at P4, as the launch rule of the gate has it.
+  bit [7:0] reader_hist;
+  bit       event_blocked;
 
   // one operation per cycle from the queue, none when it is empty
   always @(posedge clk) begin
@@ -508,13 +742,19 @@ module tb_sur_wot;
         ops.push_back(random_op());
         random_left--;
       end
-      if (launched < ops.size()) begin
+      event_blocked = reader_hist[3];
+      if (launched < ops.size() && !(event_blocked && reads_at_launch(ops[launched].kind))) begin
         op_t o;
         o = ops[launched];
+        reader_hist = {reader_hist[6:0], reads_at_p4(o.kind)};
         if (is_order(o.kind)) begin
           if (cycle - last_order_cycle < 2)
             error("stimulus: orders closer than two cycles");
           last_order_cycle = cycle;
+        end
+        if (o.fill_fields) begin
+          fill_fields(o);
+          ops[launched] = o;
         end
         force_ecc = ecc_double_at.exists(launched);
         expects.push_back(model(o));
@@ -529,11 +769,20 @@ module tb_sur_wot;
         drive(o);
         launched++;
       end else begin
+        reader_hist = {reader_hist[6:0], 1'b0};
         stage_op[0] = -1;
         drive(blank());
       end
     end
   end
+
+  function automatic bit reads_at_p4(bit [SUR_OP_W-1:0] kind);
+    return kind == SUR_OP_CANCEL || kind == SUR_OP_REPLACE || kind == SUR_OP_CTL_ORDER_READ;
+  endfunction
+
+  function automatic bit reads_at_launch(bit [SUR_OP_W-1:0] kind);
+    return is_report(kind) || kind == SUR_OP_EV_REPL_RESTORE;
+  endfunction
 
   // results, sampled in the middle of the cycle
   always @(negedge clk) begin
@@ -544,10 +793,27 @@ module tb_sur_wot;
         if (wot_reason_p10 !== e.reason)
           error($sformatf("op %0d (%0d): reason %02h, expected %02h", stage_op[10],
                           ops[stage_op[10]].kind, wot_reason_p10, e.reason));
-        if (wot_fail_p10 !== (e.reason != 0))
+        if (wot_fail_p10 !== (e.reason != 0 && e.reason != SUR_RSN_EV_OVERFILL))
           error($sformatf("op %0d: fail flag wrong", stage_op[10]));
+        if (e.is_event) begin
+          if (e.reason != 0 && wot_detail_p10 !== e.detail)
+            error($sformatf("op %0d: detail %08h, expected %08h", stage_op[10], wot_detail_p10, e.detail));
+          if (wot_used_p10 !== e.used)
+            error($sformatf("op %0d: used %0d, expected %0d", stage_op[10], wot_used_p10, e.used));
+          if (wot_close_p10 !== e.close)
+            error($sformatf("op %0d: close %0d, expected %0d", stage_op[10], wot_close_p10, e.close));
+          if (wot_unmark_p10 !== e.unmark)
+            error($sformatf("op %0d: unmark %0d, expected %0d", stage_op[10], wot_unmark_p10, e.unmark));
+        end else if (wot_used_p10 !== 0 || wot_close_p10 !== 0 || wot_unmark_p10 !== 0) begin
+          error($sformatf("op %0d: event flags on an order", stage_op[10]));
+        end
         if (wot_dbe_p10 !== e.dbe)
           error($sformatf("op %0d: dbe %0d, expected %0d", stage_op[10], wot_dbe_p10, e.dbe));
+        if (e.is_event) begin
+          event_reason_seen[e.reason]++;
+          if (e.commit)
+            events_applied++;
+        end
         if (e.order) begin
           reason_seen[e.reason]++;
           if (e.reason == 0 && !ops[stage_op[10]].other_reject)
@@ -558,6 +824,24 @@ module tb_sur_wot;
       end else if (wot_reason_p10 !== 0 || wot_fail_p10 !== 0) begin
         error("reason without an operation");
       end
+
+      if (stage_op[4] >= 0) begin
+        expect_t e;
+        e = expects[stage_op[4]];
+        if (wot_ev_valid_p4 !== e.keys)
+          error($sformatf("op %0d: event keys valid %0d, expected %0d", stage_op[4], wot_ev_valid_p4, e.keys));
+        if (e.keys && !e.early && {wot_ev_account_p4, wot_ev_symbol_p4, wot_ev_sell_p4}
+                                  !== {e.account, e.symbol, e.sell})
+          error($sformatf("op %0d: event keys %0d %0d %0d, expected %0d %0d %0d", stage_op[4],
+                          wot_ev_account_p4, wot_ev_symbol_p4, wot_ev_sell_p4, e.account, e.symbol, e.sell));
+      end else if (wot_ev_valid_p4 !== 0) begin
+        error("event keys without an operation");
+      end
+
+      if (stage_op[9] >= 0 && expects[stage_op[9]].check_amount
+          && wot_ev_amount_p9 !== expects[stage_op[9]].amount)
+        error($sformatf("op %0d: amount %0d, expected %0d", stage_op[9], wot_ev_amount_p9,
+                        expects[stage_op[9]].amount));
 
       if (stage_op[11] >= 0) begin
         expect_t e;
@@ -628,7 +912,45 @@ module tb_sur_wot;
     op.kind = SUR_OP_EV_CANCEL_ACK;
     op.token = token;
     op.apply = 1;
+    op.fill_fields = 1;
     return op;
+  endfunction
+
+  bit [31:0] next_exec;
+
+  // The fields of a report that fits its record, taken from the model at
+  // launch. Stimulus may spoil them afterwards.
+  function automatic void fill_fields(ref op_t op);
+    bit [14:0] h = op.token[14:0];
+    record_t   r;
+    if (h < ORDERS)
+      r = records[h];
+    else
+      r = '{default: 0};
+    next_exec++;
+    op.exec_id = next_exec;
+    op.ev_session = {4'd0, r.session};
+    op.word2 = r.client_id[31:0];
+    case (op.kind)
+      SUR_OP_EV_ACK, SUR_OP_EV_CANCEL_REJ: op.ev_leaves = r.leaves;
+      SUR_OP_EV_FILL: begin
+        op.ev_qty = (r.leaves <= 1 || $urandom % 4 == 0) ? r.leaves + $urandom % 2 : 1 + $urandom % (r.leaves - 1);
+        if (op.ev_qty == 0) op.ev_qty = 1;
+        op.ev_leaves = r.leaves - op.ev_qty;
+      end
+      SUR_OP_EV_REPL_CLOSE: op.word2 = {records[r.link].gen, r.link};
+      SUR_OP_EV_REPL_SET: begin
+        op.word2 = {records[r.link].gen, r.link};
+        op.ev_qty = r.client_id[31:0];
+        op.ev_leaves = ($urandom % 8 == 0) ? 0 : r.leaves - $urandom % (r.leaves + 1) / 2;
+      end
+      SUR_OP_EV_REPL_REJECT: begin
+        op.word2 = {records[r.link].gen, r.link};
+        op.ev_qty = r.client_id[31:0];
+      end
+      SUR_OP_EV_REPL_RESTORE: op.word2 = {records[r.link].gen, r.link};
+      default: op.ev_leaves = 0;
+    endcase
   endfunction
 
   function automatic op_t make_read(int handle);
@@ -873,31 +1195,79 @@ module tb_sur_wot;
         pool[$urandom % pool.size()] = fresh_id();
       order_gap = 0;
     end else if ($urandom % 100 < ((live_count >= ORDERS - 1) ? 45 : (live_count > ORDERS * 3 / 4) ? 10 : 5)) begin
-      // close a live order, or name a stale or unused token
-      bit [14:0] h = have_live ? live : $urandom % (ORDERS + 2);
-      bit [16:0] g = (h < ORDERS) ? records[h].gen : 17'd0;
-      op = make_close({g, h});
-      case ($urandom % 4)
-        0: op.kind = SUR_OP_EV_EXCH_REJECT;
-        1: op.kind = SUR_OP_EV_UNSOL_CANCEL;
-        2: op.kind = SUR_OP_EV_REPL_CLOSE;
-        default: op.kind = SUR_OP_EV_CANCEL_ACK;
-      endcase
-      op.apply = ($urandom % 8 != 0);
-      case ($urandom % 10)
-        0: op.token[31:15] = op.token[31:15] + 1;
-        1: op.token[14:0] = $urandom % (ORDERS + 2);
-        default: ;
-      endcase
-    end else if (pick % 50 < 30) begin
+      op = random_event(have_live, live);
+    end else if (pick % 50 < 25) begin
       op = make_read($urandom % (ORDERS + 2));
-    end else if (pick % 50 < 40) begin
+    end else if (pick % 50 < 35) begin
       op.kind = SUR_OP_BAD;
-    end else begin
-      op.kind = ($urandom % 2) ? SUR_OP_EV_ACK : SUR_OP_EV_REF_PRICE;
+    end else if (pick % 50 < 38) begin
+      op.kind = SUR_OP_EV_REF_PRICE;
       op.token = $urandom;
       op.apply = 1;
+    end else begin
+      op = random_event(have_live, live);
     end
+    return op;
+  endfunction
+
+  // second operation of a replace ack or reject, launched when its turn comes
+  bit  second_waiting;
+  op_t second_op;
+
+  function automatic op_t random_event(bit have_live, bit [14:0] live);
+    op_t       op = blank();
+    bit [14:0] h = (have_live && $urandom % 8 != 0) ? live : $urandom % (ORDERS + 2);
+    record_t   r = (h < ORDERS) ? records[h] : '{default: 0};
+    bit [31:0] recent = next_exec;
+    if (second_waiting && $urandom % 4 != 0) begin
+      second_waiting = 0;
+      op = second_op;
+      fill_fields(op);
+      op.fill_fields = 0;
+      op.apply = ($urandom % 16 != 0);
+      return op;
+    end
+    op.token = {r.gen, h};
+    if (r.state == SUR_ST_REPLACE_SENT && $urandom % 2 == 0 && !second_waiting) begin
+      op.kind = SUR_OP_EV_REPL_CLOSE;
+      second_op = blank();
+      second_op.kind = SUR_OP_EV_REPL_SET;
+      second_op.token = {records[r.link].gen, r.link};
+      second_waiting = 1;
+    end else if (r.state == SUR_ST_SENT && r.replacement && $urandom % 2 == 0 && !second_waiting) begin
+      op.kind = SUR_OP_EV_REPL_REJECT;
+      second_op = blank();
+      second_op.kind = SUR_OP_EV_REPL_RESTORE;
+      second_op.token = {records[r.link].gen, r.link};
+      second_waiting = 1;
+    end else begin
+      case ($urandom % 9)
+        0: op.kind = SUR_OP_EV_ACK;
+        1, 2: op.kind = SUR_OP_EV_FILL;
+        3: op.kind = SUR_OP_EV_CANCEL_ACK;
+        4: op.kind = SUR_OP_EV_UNSOL_CANCEL;
+        5: op.kind = SUR_OP_EV_EXCH_REJECT;
+        6: op.kind = SUR_OP_EV_CANCEL_REJ;
+        7: op.kind = SUR_OP_EV_REPL_CLOSE;
+        default: op.kind = ($urandom % 2) ? SUR_OP_EV_REPL_SET : SUR_OP_EV_REPL_REJECT;
+      endcase
+    end
+    fill_fields(op);
+    op.gate = (op.kind == SUR_OP_EV_CANCEL_REJ) && ($urandom % 3 == 0);
+    op.apply = ($urandom % 8 != 0);
+    case ($urandom % 24)
+      0: op.token[31:15] = op.token[31:15] + 1;
+      1: op.token[14:0] = $urandom % (ORDERS + 2);
+      2: op.ev_session = op.ev_session + 1;
+      3: op.word2 = op.word2 ^ 32'd1;
+      4: op.ev_leaves = op.ev_leaves + 1;
+      5: op.exec_id = (recent > 8) ? recent - $urandom % 8 : op.exec_id;
+      6: op.exec_id = h < ORDERS ? records[h].exec_id : op.exec_id;
+      7: op.ev_qty = op.ev_qty ^ 32'd1;
+      default: ;
+    endcase
+    if (op.exec_id == 0)
+      op.exec_id = 32'hFFFF_FFFF;
     return op;
   endfunction
 
@@ -1090,6 +1460,11 @@ module tb_sur_wot;
     for (int r = 1; r < 256; r++) begin
       if (reason_seen[r] > 0)
         $display("  reason %02h: %0d", r, reason_seen[r]);
+    end
+    $display("  %0d execution reports applied", events_applied);
+    for (int r = 0; r < 256; r++) begin
+      if (event_reason_seen[r] > 0)
+        $display("  event alarm %02h: %0d", r, event_reason_seen[r]);
     end
     if (errors == 0)
       $display("TEST PASSED");

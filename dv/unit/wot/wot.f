@@ -8,12 +8,16 @@ rtl/sur_fifo.v
 rtl/sur_tbl_wbuf.v
 rtl/sur_tbl_scrub.v
 rtl/sur_tbl.v
+rtl/sur_mul.v
 rtl/sur_wot_hash.v
 rtl/sur_wot_snoop.v
 rtl/sur_wot_index.v
 rtl/sur_wot_store.v
 rtl/sur_wot_alloc.v
 rtl/sur_wot_errq.v
+rtl/sur_wot_xid.v
+rtl/sur_wot_evcheck.v
+rtl/sur_wot_event.v
 rtl/sur_wot_commit.v
 rtl/sur_wot.v
 dv/checkers/sur_tbl_chk.sv
