@@ -136,6 +136,7 @@ module tb_sur_wot;
     bit [31:0]         exec_id;
     bit                gate;
     bit                fill_fields;
+    bit                by_key;
   } op_t;
 
   typedef struct {
@@ -921,8 +922,11 @@ module tb_sur_wot;
   // The fields of a report that fits its record, taken from the model at
   // launch. Stimulus may spoil them afterwards.
   function automatic void fill_fields(ref op_t op);
-    bit [14:0] h = op.token[14:0];
+    bit [14:0] h;
     record_t   r;
+    if (op.by_key && lookup({op.session, op.client_id}, h))
+      op.token = {records[h].gen, h};
+    h = op.token[14:0];
     if (h < ORDERS)
       r = records[h];
     else
@@ -1052,8 +1056,13 @@ module tb_sur_wot;
   // close every live order, one per cycle
   task automatic close_live();
     for (int h = 0; h < ORDERS; h++) begin
-      if (records[h].state != SUR_ST_FREE)
-        ops.push_back(make_close({records[h].gen, h[14:0]}));
+      if (records[h].state != SUR_ST_FREE) begin
+        op_t op = make_close({records[h].gen, h[14:0]});
+        // an unconfirmed replacement only closes on its reject
+        if (records[h].state == SUR_ST_SENT && records[h].replacement)
+          op.kind = SUR_OP_EV_REPL_REJECT;
+        ops.push_back(op);
+      end
     end
     settle();
     run_ops();
@@ -1122,6 +1131,64 @@ module tb_sur_wot;
     after(2, make_new(4'd4, fresh_id()));
     for (int h = 0; h < ORDERS; h++)
       after(1, make_read(h));
+    settle();
+  endtask
+
+  // a report on the order of a key, its token and fields found at launch
+  function automatic op_t make_report(bit [SUR_OP_W-1:0] kind, bit [3:0] session, bit [63:0] id);
+    op_t op = blank();
+    op.kind = kind;
+    op.session = session;
+    op.client_id = id;
+    op.token = {17'd0, 15'h7FFF};
+    op.by_key = 1;
+    op.fill_fields = 1;
+    op.apply = 1;
+    return op;
+  endfunction
+
+  // Reports meet orders of their own record at every distance: a report
+  // right behind the new order it names (early reports), a cancel right
+  // behind a report that changes its target, and a report right behind a
+  // cancel or replace of its order.
+  task automatic scenario_event_distance();
+    filler_reads = 0;
+    for (int distance = 1; distance <= 10; distance++) begin
+      bit [63:0] id = fresh_id();
+      bit [63:0] replacement = fresh_id();
+      after(2, make_new(4'd9, id));
+      after(distance, make_report(SUR_OP_EV_ACK, 4'd9, id));
+      settle();
+      after(2, make_replace(4'd9, id, replacement));
+      settle();
+      // replace ack, then a cancel of the replacement at this distance
+      ops.push_back(make_report(SUR_OP_EV_REPL_CLOSE, 4'd9, id));
+      ops.push_back(make_report(SUR_OP_EV_REPL_SET, 4'd9, replacement));
+      after(distance, make_cancel(4'd9, replacement));
+      settle();
+      // a cancel reject puts it back to work, then a replace at this distance
+      ops.push_back(make_report(SUR_OP_EV_CANCEL_REJ, 4'd9, replacement));
+      after(distance, make_replace(4'd9, replacement, fresh_id()));
+      settle();
+      // a fill right behind the replace, then the replace rejected
+      after(2, make_report(SUR_OP_EV_FILL, 4'd9, replacement));
+      settle();
+      close_live();
+    end
+    // a report right behind a cancel and a replace of its order
+    for (int distance = 1; distance <= 10; distance++) begin
+      bit [63:0] id = fresh_id();
+      after(2, make_new(4'd10, id));
+      settle();
+      after(2, make_cancel(4'd10, id));
+      after(distance, make_report(SUR_OP_EV_ACK, 4'd10, id));
+      after(1, make_report(SUR_OP_EV_CANCEL_REJ, 4'd10, id));
+      settle();
+      after(2, make_replace(4'd10, id, fresh_id()));
+      after(distance, make_report(SUR_OP_EV_FILL, 4'd10, id));
+      settle();
+      close_live();
+    end
     settle();
   endtask
 
@@ -1450,6 +1517,7 @@ module tb_sur_wot;
       "index_full":         scenario_index_full();
       "orders_full":        scenario_orders_full();
       "random":             scenario_random(random_count);
+      "event_distance":     scenario_event_distance();
       "ecc":                run_ecc();
       default:              $fatal(1, "unknown scenario %s", scenario);
     endcase

@@ -49,6 +49,13 @@ wot_ecc_C :=
 wot_ecc_ARGS := +scenario=ecc
 wot_ecc_SEEDS := 1
 
+TESTS += wot_event_distance
+wot_event_distance_FILES := dv/unit/wot/wot.f
+wot_event_distance_TOP := tb_sur_wot
+wot_event_distance_C :=
+wot_event_distance_ARGS := +scenario=event_distance
+wot_event_distance_SEEDS := 1
+
 TESTS += wot_random
 wot_random_FILES := dv/unit/wot/wot.f
 wot_random_TOP := tb_sur_wot
