@@ -182,6 +182,9 @@ module tb_sur_wot_evt;
     bit          applied;
     bit          shadow_applied;
     int          launch_cycle;
+    // a fixed fill quantity or replace-ack leaves instead of a random one
+    bit          fixed;
+    bit [31:0]   fixed_value;
   } op_t;
 
   typedef struct {
@@ -259,6 +262,7 @@ module tb_sur_wot_evt;
   int     checks_p9;
   int     checks_v1;
   bit     trace;
+  int     veto_percent;
 
   function automatic void fail(string what);
     errors++;
@@ -643,6 +647,8 @@ module tb_sur_wot_evt;
           quantity = r.leaves > 1 ? $urandom_range(1, r.leaves - 1) : 32'd1;
         else
           quantity = r.leaves + $urandom_range(1, 50);
+        if (op.fixed)
+          quantity = op.fixed_value;
         beat[SUR_E_FILL_QTY +: 32] = quantity;
         leaves = quantity <= r.leaves ? r.leaves - quantity : $urandom_range(0, 9);
       end
@@ -660,6 +666,8 @@ module tb_sur_wot_evt;
         // the original named, its replacement in token 2
         beat[SUR_E_TYPE +: 8] = SUR_EV_REPLACE_ACK;
         leaves = $urandom_range(0, 2) == 0 ? o.leaves : 32'($urandom_range(0, o.leaves));
+        if (op.fixed)
+          leaves = op.fixed_value;
         beat[SUR_E_NEW_ID_LO +: 32] = o.clordid[31:0];
       end
       F_RACK_REPL: begin
@@ -755,7 +763,9 @@ module tb_sur_wot_evt;
     if (op.ref_a < 0 || op.first >= 0)
       return 1'b0;
     h = ops[op.ref_a].token[14:0];
-    return young_handle(h) || young_handle(shadow.rec[h].link);
+    if (op.form == F_RACK_ORIG || op.form == F_RACK_REPL || op.form == F_RREJ_REPL)
+      return young_handle(h) || young_handle(shadow.rec[h].link);
+    return young_handle(h);
   endfunction
 
   // serial outcome at launch, for the beats of later events
@@ -797,7 +807,8 @@ module tb_sur_wot_evt;
     ops[index] = op;
 
     res = evaluate(op, shadow, 1'b0, 32'd0);
-    if (is_order(op.kind) && op.other_reject)
+    // another unit's reject or double-bit error keeps the operation from committing
+    if (op.other_reject)
       res.applies = 1'b0;
     if (op.kind == SUR_OP_EV_BAD)
       res.applies = 1'b0;
@@ -929,7 +940,7 @@ module tb_sur_wot_evt;
       return;
     end
 
-    ops[index].commit = !wot_fail_p10;
+    ops[index].commit = !wot_fail_p10 && !op.other_reject;
     if (op.kind == SUR_OP_EV_REF_PRICE) begin
       if (wot_fail_p10 !== 1'b0 || wot_reason_p10 !== SUR_RSN_NONE)
         fail($sformatf("op %0d REF_PRICE: fail %b reason %02h", index, wot_fail_p10, wot_reason_p10));
@@ -1044,6 +1055,8 @@ module tb_sur_wot_evt;
   bit [63:0] clordid_next;
 
   function automatic int push(op_t op);
+    if (op.kind != SUR_OP_EV_REPL_RESTORE && op.kind != SUR_OP_EV_REPL_SET)
+      op.other_reject = $urandom_range(0, 99) < veto_percent;
     ops.push_back(op);
     plan.push_back(ops.size() - 1);
     return ops.size() - 1;
@@ -1375,6 +1388,47 @@ module tb_sur_wot_evt;
     end
   endtask
 
+  // The worked example of the specification: a buy of 100 at 10.00 replaced
+  // by 100 at 10.05, 40 filled in the slot after the replace, then the ack
+  // at 60 leaves 603,000,000 reserved on the replacement.
+  task automatic run_example(int rounds);
+    int a;
+    int r;
+    int fill;
+    int ack;
+    int h;
+    for (int k = 0; k < rounds; k++) begin
+      a = new_order();
+      ops[a].sell = 1'b0;
+      ops[a].qty = 100;
+      ops[a].price = 64'd10_000_000;
+      settle();
+      void'(event_on(F_ACK, a));
+      settle();
+      r = order_on(SUR_OP_REPLACE, a);
+      ops[r].qty = 100;
+      ops[r].price = 64'd10_050_000;
+      fill = event_on(F_FILL_PART, a);
+      ops[fill].fixed = 1'b1;
+      ops[fill].fixed_value = 40;
+      settle();
+      ack = event_on(F_RACK_ORIG, a);
+      ops[ack].fixed = 1'b1;
+      ops[ack].fixed_value = 60;
+      settle();
+      // the probe shows the reservation at P9
+      void'(event_on(F_CANCEL_REJ, r));
+      drain();
+      h = ops[r].token[14:0];
+      if (m.rec[h].leaves != 60 || m.rec[h].reserved != 64'd603_000_000 || m.rec[h].state != SUR_ST_WORKING)
+        fail($sformatf("example: replacement leaves %0d reserved %0d state %0d, expected 60 603000000 %0d",
+                       m.rec[h].leaves, m.rec[h].reserved, m.rec[h].state, SUR_ST_WORKING));
+      if (m.rec[ops[a].token[14:0]].state != SUR_ST_FREE)
+        fail("example: the original is still live");
+      close_all();
+    end
+  endtask
+
   // handles closed and taken again, old tokens stale or unknown
   task automatic run_recycle(int rounds);
     int old [$];
@@ -1463,6 +1517,8 @@ module tb_sur_wot_evt;
     if (!$value$plusargs("count=%d", count))
       count = 10;
     trace = $test$plusargs("trace");
+    if (!$value$plusargs("veto=%d", veto_percent))
+      veto_percent = 0;
     m = new();
     shadow = new();
     foreach (creator[h])
@@ -1502,6 +1558,7 @@ module tb_sur_wot_evt;
           "recycle": run_recycle(count);
           "event_order": run_event_order(count);
           "cancel_events_order": run_cancel_events_order(count);
+          "example": run_example(count);
           "random": run_random(count);
           default: fail($sformatf("unknown scenario %s", scenario));
         endcase

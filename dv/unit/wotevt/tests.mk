@@ -69,3 +69,25 @@ wotevt_cancel_events_order_TOP := tb_sur_wot_evt
 wotevt_cancel_events_order_C :=
 wotevt_cancel_events_order_ARGS := +scenario=cancel_events_order +count=32
 wotevt_cancel_events_order_SEEDS := 1
+
+TESTS += wotevt_example
+wotevt_example_FILES := dv/unit/wotevt/wotevt.f
+wotevt_example_TOP := tb_sur_wot_evt
+wotevt_example_C :=
+wotevt_example_ARGS := +scenario=example +count=3
+wotevt_example_SEEDS := 1
+
+# operations that another unit keeps from committing
+TESTS += wotevt_random_veto
+wotevt_random_veto_FILES := dv/unit/wotevt/wotevt.f
+wotevt_random_veto_TOP := tb_sur_wot_evt
+wotevt_random_veto_C :=
+wotevt_random_veto_ARGS := +scenario=random +count=2000 +veto=15
+wotevt_random_veto_SEEDS := 1 2
+
+TESTS += wotevt_consecutive_veto
+wotevt_consecutive_veto_FILES := dv/unit/wotevt/wotevt.f
+wotevt_consecutive_veto_TOP := tb_sur_wot_evt
+wotevt_consecutive_veto_C :=
+wotevt_consecutive_veto_ARGS := +scenario=consecutive +count=40 +veto=25
+wotevt_consecutive_veto_SEEDS := 1
