@@ -158,6 +158,7 @@ module tb_sur_wot;
     bit                 close;
     bit                 unmark;
     bit                 keys;
+    bit                 keys_unchecked;
     bit [15:0]          account;
     bit [15:0]          symbol;
     bit                 sell;
@@ -545,6 +546,17 @@ module tb_sur_wot;
     e.early = h < ORDERS && r.state != SUR_ST_FREE && cycle - take_cycle[h] >= 1
               && cycle - take_cycle[h] <= 7;
 
+    // a double-bit error in the record stops the report before any check
+    if (force_ecc) begin
+      e.keys_unchecked = 1;
+      if (!restore)
+        e.reason = SUR_RSN_ECC_DOUBLE;
+      e.commit = restore && op.apply;
+      if (op.kind == SUR_OP_EV_REPL_REJECT)
+        reject_applied = 0;
+      return e;
+    end
+
     if (restore) begin
       e.commit = op.apply;
       if (e.commit && reject_applied && h < ORDERS && r.state == SUR_ST_REPLACE_SENT
@@ -831,7 +843,7 @@ module tb_sur_wot;
         e = expects[stage_op[4]];
         if (wot_ev_valid_p4 !== e.keys)
           error($sformatf("op %0d: event keys valid %0d, expected %0d", stage_op[4], wot_ev_valid_p4, e.keys));
-        if (e.keys && !e.early && {wot_ev_account_p4, wot_ev_symbol_p4, wot_ev_sell_p4}
+        if (e.keys && !e.early && !e.keys_unchecked && {wot_ev_account_p4, wot_ev_symbol_p4, wot_ev_sell_p4}
                                   !== {e.account, e.symbol, e.sell})
           error($sformatf("op %0d: event keys %0d %0d %0d, expected %0d %0d %0d", stage_op[4],
                           wot_ev_account_p4, wot_ev_symbol_p4, wot_ev_sell_p4, e.account, e.symbol, e.sell));
@@ -1394,6 +1406,27 @@ module tb_sur_wot;
     // and the order is still there to cancel
     after(2, make_cancel(4'd6, other));
     settle();
+    run_ops();
+
+    // a double-bit error in the record a report reads stops the report,
+    // and once the word is mended the same report applies
+    begin
+      bit [63:0] third = fresh_id();
+      int        handle_bank2 = bank_of(2, $clog2(ORDERS));
+      after(2, make_new(4'd6, third));
+      settle();
+      run_ops();
+      inject_record(handle_bank2, 0, 9, 60);
+      mark_double();
+      after(2, make_report(SUR_OP_EV_ACK, 4'd6, third));
+      settle();
+      run_ops();
+      expect_report(1, SUR_TID_ORDER, 16'd2);
+      inject_record(handle_bank2, 0, 9, 60);
+      after(2, make_report(SUR_OP_EV_ACK, 4'd6, third));
+      after(2, make_report(SUR_OP_EV_CANCEL_ACK, 4'd6, third));
+      settle();
+    end
   endtask
 
   function automatic int bank_of(int address, int width);
