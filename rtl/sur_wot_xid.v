@@ -161,7 +161,10 @@ module sur_wot_xid #(
   // P9 checks
   wire    [       REC_W-1:0] rec9;
   wire    [       REC_W-1:0] rec10;
-  wire    [   SUR_XID_W-1:0] view9;
+  wire                       held9;
+  wire                       written9;
+  wire                       held_taken9;
+  wire                       written_taken9;
   wire                       hit_base9;
   wire                       hit_taken9;
   wire                       same_set9;
@@ -238,20 +241,26 @@ module sur_wot_xid #(
   end
 
   // P9 hit as the view stands and with the insert of the report at P10
-  assign rec9 = rec_q[CHECK_STAGE];
-  assign rec10 = rec_q[SUR_P_DECIDE];
-  assign view9 = view_now[CHECK_STAGE];
-  assign same_set9 = rec10[R_REPORT] & (rec10[R_SET+:AW] == rec9[R_SET+:AW]);
-  assign hit_base9 = holds(view9, rec9[R_ID+:SUR_EXECID_W]);
-  assign hit_taken9 = same_set9 ? holds(insert(view9, rec10[R_ID+:SUR_EXECID_W]), rec9[R_ID+:SUR_EXECID_W]) : hit_base9;
+  assign rec9           = rec_q[CHECK_STAGE];
+  assign rec10          = rec_q[SUR_P_DECIDE];
+  assign same_set9      = rec10[R_REPORT] & (rec10[R_SET+:AW] == rec9[R_SET+:AW]);
 
-  assign xid_hit_p9 = {hit_taken9 & rec9[R_REPORT], hit_base9 & rec9[R_REPORT]};
-  assign xid_dbe_p9 = dbe_now[CHECK_STAGE] & rec9[R_REPORT];
+  // Both candidate views are registers, so we compare each and let the late
+  // commit at P11 pick the result.
+  assign held9          = holds(view_q[CHECK_STAGE], rec9[R_ID+:SUR_EXECID_W]);
+  assign written9       = holds(written_q, rec9[R_ID+:SUR_EXECID_W]);
+  assign held_taken9    = holds(insert(view_q[CHECK_STAGE], rec10[R_ID+:SUR_EXECID_W]), rec9[R_ID+:SUR_EXECID_W]);
+  assign written_taken9 = holds(insert(written_q, rec10[R_ID+:SUR_EXECID_W]), rec9[R_ID+:SUR_EXECID_W]);
+  assign hit_base9      = write_hits[CHECK_STAGE] ? written9 : held9;
+  assign hit_taken9     = !same_set9 ? hit_base9 : write_hits[CHECK_STAGE] ? written_taken9 : held_taken9;
+
+  assign xid_hit_p9     = {hit_taken9 & rec9[R_REPORT], hit_base9 & rec9[R_REPORT]};
+  assign xid_dbe_p9     = dbe_now[CHECK_STAGE] & rec9[R_REPORT];
 
   // P11 write
-  assign table_wr_en = vdt_commit_p11 & rec_q[SUR_P_COMMIT][R_REPORT];
-  assign table_wr_addr = rec_q[SUR_P_COMMIT][R_SET+:AW];
-  assign table_wr_data = written_q;
+  assign table_wr_en    = vdt_commit_p11 & rec_q[SUR_P_COMMIT][R_REPORT];
+  assign table_wr_addr  = rec_q[SUR_P_COMMIT][R_SET+:AW];
+  assign table_wr_data  = written_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
