@@ -692,47 +692,60 @@ module sur_wot #(
   wire [SUR_HANDLE_W-1:0] c_handle;
   wire                    d_insert;
   wire                    d_mark;
-  wire                    hit_ev_rec;
-  wire                    hit_ev_pend;
+  wire                    hit_target;
   wire                    hit_take;
   wire                    hit_mark;
   wire [      PEND_W-1:0] c_pend;
-  reg  [   SUR_ORD_W-1:0] a_rec;
-  wire [      PEND_W-1:0] a_pend;
-  wire                    a_taken;
+  wire [      PEND_W-1:0] mark_pend;
+  wire [             1:0] d_v_close;
+  wire [             1:0] d_v_rec_we;
+  wire [ 2*SUR_ORD_W-1:0] d_v_rec;
+  wire [             1:0] d_v_pend_clear;
+  wire [ 2*SUR_ORD_W-1:0] a_rec;
+  wire [    2*PEND_W-1:0] a_pend;
+  wire [             1:0] a_taken;
 
   // An insert at P10 takes the spare, or with an empty free list the handle
   // given back at P11 in this cycle.
-  assign d_take_token  = spare_valid ? spare_token : bus_give_token;
+  assign d_take_token = spare_valid ? spare_token : bus_give_token;
   assign d_take_handle = d_take_token[SUR_HANDLE_W-1:0];
-  assign d_target      = nxt_a_handle[D*SUR_HANDLE_W+:SUR_HANDLE_W];
-  assign c_handle      = nxt_a_handle[C*SUR_HANDLE_W+:SUR_HANDLE_W];
-  assign c_pend        = nxt_pend[C*PEND_W+:PEND_W];
+  assign d_target = nxt_a_handle[D*SUR_HANDLE_W+:SUR_HANDLE_W];
+  assign c_handle = nxt_a_handle[C*SUR_HANDLE_W+:SUR_HANDLE_W];
+  assign c_pend = nxt_pend[C*PEND_W+:PEND_W];
 
-  assign d_insert      = cur_valid[D] & ((d_kind == SUR_OP_NEW) | (d_kind == SUR_OP_REPLACE));
-  assign d_mark        = cur_valid[D] & ((d_kind == SUR_OP_CANCEL) | (d_kind == SUR_OP_REPLACE));
+  assign d_insert = cur_valid[D] & ((d_kind == SUR_OP_NEW) | (d_kind == SUR_OP_REPLACE));
+  assign d_mark = cur_valid[D] & ((d_kind == SUR_OP_CANCEL) | (d_kind == SUR_OP_REPLACE));
 
-  assign hit_ev_rec    = cur_valid[D] & d_event & d_ev_rec_we & (d_target == c_handle);
-  assign hit_ev_pend   = cur_valid[D] & d_event & d_ev_pend_clear & (d_target == c_handle);
-  assign hit_take      = d_insert & (d_take_handle == c_handle);
-  assign hit_mark      = d_mark & (d_target == c_handle);
+  assign hit_target = cur_valid[D] & d_event & (d_target == c_handle);
+  assign hit_take = d_insert & (d_take_handle == c_handle);
+  assign hit_mark = d_mark & (d_target == c_handle);
+  assign mark_pend = {
+    (d_kind == SUR_OP_REPLACE) ? d_take_handle : {SUR_HANDLE_W{1'b0}}, d_kind == SUR_OP_REPLACE, 1'b1
+  };
 
-  // A fresh record matters to a report only by its state and generation.
-  always @* begin
-    a_rec = c_rec;
-    if (hit_ev_rec) begin
-      a_rec = d_ev_rec;
-    end else if (hit_take) begin
-      a_rec[SUR_ORD_STATE+:SUR_STATE_W] = SUR_ST_SENT;
-      a_rec[SUR_ORD_GEN+:SUR_GEN_W]     = d_take_token[SUR_HANDLE_W+:SUR_GEN_W];
+  // One applied view per outcome of the commit at P11, which decides what an
+  // event at P10 writes. A fresh record matters to a report only by its
+  // state and generation.
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : gen_applied
+      reg [SUR_ORD_W-1:0] view_rec;
+
+      always @* begin
+        view_rec = c_rec;
+        if (hit_target & d_v_rec_we[g]) begin
+          view_rec = d_v_rec[g*SUR_ORD_W+:SUR_ORD_W];
+        end else if (hit_take) begin
+          view_rec[SUR_ORD_STATE+:SUR_STATE_W] = SUR_ST_SENT;
+          view_rec[SUR_ORD_GEN+:SUR_GEN_W]     = d_take_token[SUR_HANDLE_W+:SUR_GEN_W];
+        end
+      end
+
+      assign a_rec[g*SUR_ORD_W+:SUR_ORD_W] = view_rec;
+      assign a_pend[g*PEND_W+:PEND_W] = ((hit_target & d_v_pend_clear[g]) | hit_take) ? {PEND_W{1'b0}}
+                                      : hit_mark ? mark_pend : c_pend;
+      assign a_taken[g] = nxt_ev_taken[C] | hit_take;
     end
-  end
-
-  assign a_pend = (hit_ev_pend | hit_take) ? {PEND_W{1'b0}}
-                : hit_mark ? {(d_kind == SUR_OP_REPLACE) ? d_take_handle : {SUR_HANDLE_W{1'b0}},
-                              d_kind == SUR_OP_REPLACE, 1'b1}
-                : c_pend;
-  assign a_taken = nxt_ev_taken[C] | hit_take;
+  endgenerate
 
   // ---------------------------------------------------------------------
   // execution reports
@@ -806,7 +819,11 @@ module sur_wot #(
       .d_unmark      (wot_unmark_p10),
       .d_rec_we      (d_ev_rec_we),
       .d_rec         (d_ev_rec),
-      .d_pend_clear  (d_ev_pend_clear)
+      .d_pend_clear  (d_ev_pend_clear),
+      .d_v_close     (d_v_close),
+      .d_v_rec_we    (d_v_rec_we),
+      .d_v_rec       (d_v_rec),
+      .d_v_pend_clear(d_v_pend_clear)
   );
 
   assign wot_close_p10 = d_ev_close;
@@ -857,6 +874,7 @@ module sur_wot #(
       .d_dbe             (cur_dbe[D]),
       .d_event           (d_event),
       .d_ev_close        (d_ev_close),
+      .d_v_close         (d_v_close),
       .d_ev_rec_we       (d_ev_rec_we),
       .d_ev_rec          (d_ev_rec),
       .d_ev_pend_clear   (d_ev_pend_clear),

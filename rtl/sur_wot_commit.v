@@ -39,6 +39,7 @@ module sur_wot_commit (
   d_dbe,
   d_event,
   d_ev_close,
+  d_v_close,
   d_ev_rec_we,
   d_ev_rec,
   d_ev_pend_clear,
@@ -128,8 +129,8 @@ module sur_wot_commit (
   input c_found_b;
   input c_live;
   input c_dbe;
-  input [SUR_ORD_W-1:0] a_rec;
-  input [PEND_W-1:0] a_pend;
+  input [2*SUR_ORD_W-1:0] a_rec;
+  input [2*PEND_W-1:0] a_pend;
   input [SUR_NOTIONAL_W-1:0] ari_notional_p9;
   input [SUR_PRICE_W-1:0] ari_price_p9;
 
@@ -143,6 +144,7 @@ module sur_wot_commit (
   input d_dbe;
   input d_event;
   input d_ev_close;
+  input [1:0] d_v_close;
   input d_ev_rec_we;
   input [SUR_ORD_W-1:0] d_ev_rec;
   input d_ev_pend_clear;
@@ -291,14 +293,11 @@ module sur_wot_commit (
 
   wire                      c_mismatch;
   wire                      c_closing;
-  wire                      a_mismatch;
-  wire                      a_closing;
-  wire                      a_live;
   wire                      c_free;
-  wire                      c_close_a;
-  wire                      c_close_b;
-  wire [        2*WAYS-1:0] c_close_taken;
-  wire [        2*WAYS-1:0] c_taken_after;
+  wire                      key_a_closed;
+  wire                      key_b_closed;
+  wire [        2*WAYS-1:0] way_closed;
+  wire [  SUR_REASON_W-1:0] reason_applied  [0:1];
   reg  [  SUR_REASON_W-1:0] reason_as_is_q;
   reg  [  SUR_REASON_W-1:0] reason_closed_q;
   reg  [   SUR_PRICE_W-1:0] order_price;
@@ -309,24 +308,19 @@ module sur_wot_commit (
                     | (c_rec[SUR_ORD_SIDE] != c_sell)
                     | ((c_kind == SUR_OP_REPLACE) & (c_rec[SUR_ORD_IS_MARKET] != c_market));
 
-  assign a_mismatch = (a_rec[SUR_ORD_ACCOUNT +: SUR_ACCT_FIELD_W] != c_account)
-                    | (a_rec[SUR_ORD_SYMBOL +: SUR_SYM_FIELD_W] != c_symbol)
-                    | (a_rec[SUR_ORD_SIDE] != c_sell)
-                    | ((c_kind == SUR_OP_REPLACE) & (a_rec[SUR_ORD_IS_MARKET] != c_market));
-
   // A replacement stays closing until its replace ack clears the flag.
   assign c_closing = c_pend[PEND_VALID] | c_rec[SUR_ORD_REPLACEMENT];
-  assign a_closing = a_pend[PEND_VALID] | a_rec[SUR_ORD_REPLACEMENT];
-  assign a_live = (a_rec[SUR_ORD_STATE+:SUR_STATE_W] != SUR_ST_FREE);
 
   // handles left after the commit at P11 in this cycle
   assign c_free = bus_give | (free_count > FREE_ONE) | ((free_count == FREE_ONE) & ~bus_take);
 
   // The operation at P10 is never an order when this one is. An event there
   // can rewrite the target's record and pending word, and a close also frees
-  // its key, its way and its handle. We check both ways and pick at P10.
-  assign c_close_a = d_close & (d_close_key == c_key_a);
-  assign c_close_b = d_close & (d_close_key == c_key_b);
+  // its key, its way and its handle. What the event writes hangs on the
+  // commit at P11, so we check the applied view for both outcomes there,
+  // pick one at the end of P9 and pick again at P10.
+  assign key_a_closed = d_valid & d_event & (d_close_key == c_key_a);
+  assign key_b_closed = d_valid & d_event & (d_close_key == c_key_b);
 
   generate
     for (g = 0; g < 2 * WAYS; g = g + 1) begin : gen_close_way
@@ -334,12 +328,34 @@ module sur_wot_commit (
       localparam SUB = g / WAYS;
       localparam [1:0] WAY_CODE = WAY[1:0];
       wire [SET_W-1:0] bucket = (SUB == 0) ? c_set0 : c_set1;
-      assign c_close_taken[g] = d_close & (d_close_sub == (SUB != 0)) & (d_close_way == WAY_CODE)
-                              & (d_close_set == bucket);
+      assign way_closed[g] = d_valid & d_event & (d_close_sub == (SUB != 0)) & (d_close_way == WAY_CODE)
+                           & (d_close_set == bucket);
+    end
+
+    for (g = 0; g < 2; g = g + 1) begin : gen_applied
+      wire [SUR_ORD_W-1:0] rec = a_rec[g*SUR_ORD_W+:SUR_ORD_W];
+      wire [PEND_W-1:0] pend = a_pend[g*PEND_W+:PEND_W];
+      wire closed = d_v_close[g];
+      wire                 mismatch = (rec[SUR_ORD_ACCOUNT +: SUR_ACCT_FIELD_W] != c_account)
+                                    | (rec[SUR_ORD_SYMBOL +: SUR_SYM_FIELD_W] != c_symbol)
+                                    | (rec[SUR_ORD_SIDE] != c_sell)
+                                    | ((c_kind == SUR_OP_REPLACE) & (rec[SUR_ORD_IS_MARKET] != c_market));
+      wire closing = pend[PEND_VALID] | rec[SUR_ORD_REPLACEMENT];
+      wire live = (rec[SUR_ORD_STATE+:SUR_STATE_W] != SUR_ST_FREE);
+
+      assign reason_applied[g] = order_reason(
+          c_kind & {SUR_OP_W{c_valid}},
+          c_dbe,
+          c_found_a & ~(closed & key_a_closed),
+          c_found_a & ~(closed & key_a_closed) & live,
+          mismatch,
+          closing,
+          c_found_b & ~(closed & key_b_closed),
+          &(c_taken & ~({2 * WAYS{closed}} & way_closed)),
+          c_free | (d_valid & d_event & closed)
+      );
     end
   endgenerate
-
-  assign c_taken_after = c_taken & ~c_close_taken;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -357,17 +373,7 @@ module sur_wot_commit (
           &c_taken,
           c_free
       );
-      reason_closed_q <= order_reason(
-          c_kind & {SUR_OP_W{c_valid}},
-          c_dbe,
-          c_found_a & ~c_close_a,
-          c_found_a & ~c_close_a & a_live,
-          a_mismatch,
-          a_closing,
-          c_found_b & ~c_close_b,
-          &c_taken_after,
-          c_free | d_close
-      );
+      reason_closed_q <= (l_valid & vdt_commit_p11) ? reason_applied[1] : reason_applied[0];
     end
   end
 

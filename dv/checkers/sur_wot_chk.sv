@@ -148,7 +148,8 @@ bind sur_wot sur_wot_chk #(
   .ari_price_p9(ari_price_p9),
   .bus_rec_data(bus_rec_data),
   .check_target(cur_valid[ST_CHECK] && (c_kind == SUR_OP_CANCEL || c_kind == SUR_OP_REPLACE)),
-  .check_replacement(c_found_a && c_live && c_rec[SUR_ORD_REPLACEMENT] && a_rec[SUR_ORD_REPLACEMENT]),
+  .check_replacement(c_found_a && c_live && c_rec[SUR_ORD_REPLACEMENT] && a_rec[SUR_ORD_REPLACEMENT]
+                     && a_rec[SUR_ORD_W + SUR_ORD_REPLACEMENT]),
   .rd_order(rd_order),
   .rd_event(rd_event),
   .d_event(d_event),
