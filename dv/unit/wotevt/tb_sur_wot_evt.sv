@@ -185,6 +185,8 @@ module tb_sur_wot_evt;
     // a fixed fill quantity or replace-ack leaves instead of a random one
     bit          fixed;
     bit [31:0]   fixed_value;
+    bit          exec_fixed;
+    bit [31:0]   exec_value;
   } op_t;
 
   typedef struct {
@@ -195,6 +197,7 @@ module tb_sur_wot_evt;
     bit          close;
     bit          unmark;
     bit          used;
+    bit          dbe;
     bit          live;
     int          h;
     int          new_state;
@@ -254,6 +257,17 @@ module tb_sur_wot_evt;
   bit [31:0] exec_next;
   bit [31:0] recent_exec [$];
   int     creator [ORDERS];
+
+  // EXECID sets holding a double-bit error, and the request that the injector
+  // bound into sur_wot_xid serves
+  bit     poisoned [int];
+  int     xid_reports_expected;
+  int     xid_reports_seen;
+  event   xid_inject_now;
+  int     xid_inject_set;
+  int     xid_inject_bit_a;
+  int     xid_inject_bit_b;
+  bit     xid_inject_done;
   int     reason_count [256];
   int     visited [ROWS][6];
   int     restores_applied;
@@ -423,6 +437,7 @@ module tb_sur_wot_evt;
       return res;
     end
 
+    res.dbe = inserts(op.kind) && poisoned.exists(fold(exec_id));
     if (token[14:0] >= ORDERS) begin
       res.reason = SUR_RSN_EV_UNKNOWN;
       res.fail = 1'b1;
@@ -445,6 +460,11 @@ module tb_sur_wot_evt;
     end
     res.live = 1'b1;
     res.used = 1'b1;
+    if (res.dbe) begin
+      res.reason = SUR_RSN_ECC_DOUBLE;
+      res.fail = 1'b1;
+      return res;
+    end
 
     case (op.kind)
       SUR_OP_EV_REPL_CLOSE: mismatch = int'(token2[14:0]) != r.link;
@@ -697,6 +717,8 @@ module tb_sur_wot_evt;
       beat[SUR_E_CLORDID_LO] = ~beat[SUR_E_CLORDID_LO];
     if (op.faults & X_DUP_LAST)
       beat[SUR_E_EXEC_ID +: 32] = r.last_exec != 0 ? r.last_exec : beat[SUR_E_EXEC_ID +: 32];
+    if (op.exec_fixed)
+      beat[SUR_E_EXEC_ID +: 32] = op.exec_value;
     if ((op.faults & X_DUP_RECENT) && recent_exec.size() > 0)
       beat[SUR_E_EXEC_ID +: 32] = recent_exec[$urandom_range(0, recent_exec.size() - 1)];
     if (op.faults & X_HANDLE)
@@ -792,6 +814,8 @@ module tb_sur_wot_evt;
       op_session_p0 = op.beat[SUR_E_SESSION +: SUR_SESSION_W];
       op_desc_p0 = '0;
       op_desc_p0[255:0] = op.beat;
+      if (inserts(op.kind) && poisoned.exists(fold(op.beat[SUR_E_EXEC_ID +: 32])))
+        xid_reports_expected++;
       if (inserts(op.kind)) begin
         recent_exec.push_back(op.beat[SUR_E_EXEC_ID +: 32]);
         if (recent_exec.size() > 6)
@@ -957,7 +981,7 @@ module tb_sur_wot_evt;
 
     reason_count[res.reason]++;
     if (wot_reason_p10 !== res.reason || wot_fail_p10 !== res.fail
-        || (res.reason != SUR_RSN_NONE && wot_detail_p10 !== res.detail))
+        || (res.reason != SUR_RSN_NONE && res.reason != SUR_RSN_ECC_DOUBLE && wot_detail_p10 !== res.detail))
       fail($sformatf("op %0d kind %0d token %08h exec %08h: reason %02h fail %b detail %08h, expected %02h %b %08h",
                      index, op.kind, op.beat[SUR_E_TOKEN +: 32], op.beat[SUR_E_EXEC_ID +: 32], wot_reason_p10,
                      wot_fail_p10, wot_detail_p10, res.reason, res.fail, res.detail));
@@ -966,8 +990,9 @@ module tb_sur_wot_evt;
                      wot_unmark_p10, res.close, res.unmark));
     if (wot_used_p10 !== res.used)
       fail($sformatf("op %0d kind %0d: used %b, expected %b", index, op.kind, wot_used_p10, res.used));
-    if (wot_dbe_p10 !== 1'b0)
-      fail($sformatf("op %0d: dbe %b with no error injected", index, wot_dbe_p10));
+    if (wot_dbe_p10 !== res.dbe)
+      fail($sformatf("op %0d kind %0d exec %08h: dbe %b, expected %b", index, op.kind, op.beat[SUR_E_EXEC_ID +: 32],
+                     wot_dbe_p10, res.dbe));
   endtask
 
   task automatic check_version(int index, int v, res_t res);
@@ -1044,8 +1069,17 @@ module tb_sur_wot_evt;
   endtask
 
   always @(posedge clk) begin
-    if (rst_n)
+    if (rst_n) begin
       stall_q <= wot_stall;
+      if (wot_ecc_valid === 1'b1) begin
+        if (wot_ecc_double === 1'b1 && wot_ecc_table === SUR_TID_EXECID
+            && poisoned.exists(int'(wot_ecc_addr)))
+          xid_reports_seen++;
+        else
+          fail($sformatf("unexpected ECC report: double %b table %0d address %0d", wot_ecc_double, wot_ecc_table,
+                         wot_ecc_addr));
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -1267,8 +1301,9 @@ module tb_sur_wot_evt;
       if (k % 4 == 1)
         // op 1 fails, so the restore must leave the original alone
         void'(event_on(F_RREJ_REPL, r, X_CLORDID));
-      else if (k % 4 == 3 && form == F_RACK_ORIG)
-        void'(event_on(form, n, X_LINK));
+      else if (k % 8 == 4)
+        // op 1 fails on its link, op 2 still confirms the replacement
+        void'(event_on(F_RACK_ORIG, n, X_LINK));
       else begin
         void'(event_on(form, form == F_RACK_ORIG ? n : r, k % 8 == 6 ? X_LEAVES : 0));
         if (k % 3 == 0) begin
@@ -1429,6 +1464,63 @@ module tb_sur_wot_evt;
     end
   endtask
 
+  `include "ecc_lane_pick.svh"
+
+  function automatic bit [31:0] exec_in_set(int set);
+    bit [31:0] id;
+    do begin
+      id = fresh_exec();
+      id[XID_W-1:0] = id[XID_W-1:0] ^ XID_W'(fold(id)) ^ XID_W'(set);
+    end while (id == 32'd0);
+    return id;
+  endfunction
+
+  // a double-bit error in one EXECID set, then reports that read it on live,
+  // stale and replaced orders
+  task automatic run_ecc(int rounds);
+    int a;
+    int b;
+    int r;
+    int set;
+    int e;
+    int forms [3] = '{F_ACK, F_FILL_PART, F_CANCEL_REJ};
+    for (int k = 0; k < rounds; k++) begin
+      a = new_order();
+      b = new_order();
+      settle();
+      void'(event_on(F_ACK, a));
+      void'(event_on(F_ACK, b));
+      r = order_on(SUR_OP_REPLACE, b);
+      settle();
+      drain();
+      do
+        set = $urandom_range(0, XID_SETS - 1);
+      while (poisoned.exists(set));
+      pick_bits(SUR_XID_W, xid_inject_bit_a, xid_inject_bit_b);
+      xid_inject_set = set;
+      xid_inject_done = 1'b0;
+      ->xid_inject_now;
+      wait (xid_inject_done);
+      poisoned[set] = 1'b1;
+      e = event_on(forms[k % 3], a);
+      ops[e].exec_fixed = 1'b1;
+      ops[e].exec_value = exec_in_set(set);
+      e = event_on(F_RACK_ORIG, b);
+      ops[e].exec_fixed = 1'b1;
+      ops[e].exec_value = exec_in_set(set);
+      ops[e + 1].exec_fixed = 1'b1;
+      ops[e + 1].exec_value = ops[e].exec_value;
+      // a token of a closed order reads the set without using it
+      e = event_on(F_ACK, k == 0 ? a : ops.size() - 40 > 0 ? 0 : a, X_STALE);
+      ops[e].exec_fixed = 1'b1;
+      ops[e].exec_value = exec_in_set(set);
+      gap(2);
+      void'(event_on(F_FILL_PART, a));
+      settle();
+      close_all();
+    end
+  endtask
+
   // handles closed and taken again, old tokens stale or unknown
   task automatic run_recycle(int rounds);
     int old [$];
@@ -1559,6 +1651,7 @@ module tb_sur_wot_evt;
           "event_order": run_event_order(count);
           "cancel_events_order": run_cancel_events_order(count);
           "example": run_example(count);
+          "ecc": run_ecc(count);
           "random": run_random(count);
           default: fail($sformatf("unknown scenario %s", scenario));
         endcase
@@ -1586,6 +1679,9 @@ module tb_sur_wot_evt;
       "duplicates": require(reason_count[SUR_RSN_EV_DUP_EXEC] > 0, "duplicate execution IDs");
       "replace": require(restores_applied > 0 && restores_skipped > 0 && between_pairs > 0,
                          "restores applied and skipped, orders between two operations");
+      "ecc": require(reason_count[SUR_RSN_ECC_DOUBLE] > 0 && xid_reports_seen == xid_reports_expected
+                     && xid_reports_seen > 0, $sformatf("double-bit EXECID errors, %0d of %0d reports",
+                                                        xid_reports_seen, xid_reports_expected));
       "recycle": require(reason_count[SUR_RSN_EV_STALE] > 0 && reason_count[SUR_RSN_EV_UNKNOWN] > 0,
                          "stale and unknown tokens");
       default: ;
@@ -1606,3 +1702,14 @@ module tb_sur_wot_evt;
   end
 
 endmodule
+
+// Bound into the filter, so that the testbench needs no instance path inside
+// sur_wot to reach its table.
+module wotevt_xid_inject;
+  always @(tb_sur_wot_evt.xid_inject_now) begin
+    u_table.inject(tb_sur_wot_evt.xid_inject_set, tb_sur_wot_evt.xid_inject_bit_a, tb_sur_wot_evt.xid_inject_bit_b);
+    tb_sur_wot_evt.xid_inject_done = 1'b1;
+  end
+endmodule
+
+bind sur_wot_xid wotevt_xid_inject u_inject ();

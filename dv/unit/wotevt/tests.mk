@@ -91,3 +91,10 @@ wotevt_consecutive_veto_TOP := tb_sur_wot_evt
 wotevt_consecutive_veto_C :=
 wotevt_consecutive_veto_ARGS := +scenario=consecutive +count=40 +veto=25
 wotevt_consecutive_veto_SEEDS := 1
+
+TESTS += wotevt_ecc
+wotevt_ecc_FILES := dv/unit/wotevt/wotevt.f
+wotevt_ecc_TOP := tb_sur_wot_evt
+wotevt_ecc_C :=
+wotevt_ecc_ARGS := +scenario=ecc +count=12
+wotevt_ecc_SEEDS := 1
