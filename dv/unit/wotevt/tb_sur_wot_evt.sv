@@ -915,6 +915,8 @@ module tb_sur_wot_evt;
       check_p9(stage[SUR_P_FORWARD]);
     if (stage[SUR_P_EV_KEYS] >= 0)
       check_p4(stage[SUR_P_EV_KEYS]);
+    else if (wot_ev_valid_p4 !== 1'b0)
+      fail($sformatf("ev_valid %b with nothing at P4", wot_ev_valid_p4));
   endtask
 
   task automatic check_p11(int index);
@@ -1056,6 +1058,8 @@ module tb_sur_wot_evt;
     int   h;
     bit   expected;
     op = ops[index];
+    if (is_order(op.kind) && wot_ev_valid_p4 !== 1'b0)
+      fail($sformatf("op %0d kind %0d: ev_valid %b for an order", index, op.kind, wot_ev_valid_p4));
     if (!is_event(op.kind) || op.kind == SUR_OP_EV_REPL_RESTORE)
       return;
     h = op.beat[SUR_E_TOKEN +: 15];
