@@ -154,6 +154,18 @@ module sur_wot #(
     is_report = (kind >= SUR_OP_EV_ACK) && (kind <= SUR_OP_EV_UNSOL_CANCEL);
   endfunction
 
+  // whether a report closes its order when applied, from the leaves it sees
+  function report_closes;
+    input [SUR_OP_W-1:0] kind;
+    input [SUR_QTY_W-1:0] qty;
+    input [SUR_QTY_W-1:0] leaves;
+    input [SUR_QTY_W-1:0] record_leaves;
+    report_closes = ((kind == SUR_OP_EV_FILL) && (qty >= record_leaves)) || (kind == SUR_OP_EV_CANCEL_ACK)
+                 || (kind == SUR_OP_EV_UNSOL_CANCEL) || (kind == SUR_OP_EV_EXCH_REJECT)
+                 || (kind == SUR_OP_EV_REPL_CLOSE) || (kind == SUR_OP_EV_REPL_REJECT)
+                 || ((kind == SUR_OP_EV_REPL_SET) && (leaves == {SUR_QTY_W{1'b0}}));
+  endfunction
+
   function reads_record;
     input [SUR_OP_W-1:0] kind;
     reads_record = is_report(kind) || (kind == SUR_OP_EV_REPL_RESTORE);
@@ -747,6 +759,32 @@ module sur_wot #(
     end
   endgenerate
 
+  // The close flags for sur_exp must come early in P9, so we work them out
+  // on every record the view can end with and let the commits pick. They
+  // leave the checks out, because sur_exp never uses the flag of a report
+  // that is not applied.
+  wire [SUR_QTY_W-1:0] c_ev_qty = c_op[OP_EV_QTY+:SUR_QTY_W];
+  wire [SUR_QTY_W-1:0] c_ev_leaves = c_op[OP_EV_LEAVES+:SUR_QTY_W];
+  wire c_report = cur_valid[C] & is_report(c_kind);
+  wire bus_hit_c = bus_rec_we & (bus_rec_handle == cur_a_handle[C*SUR_HANDLE_W+:SUR_HANDLE_W]);
+  wire close_held = report_closes(c_kind, c_ev_qty, c_ev_leaves, cur_rec[C*SUR_ORD_W+SUR_ORD_LEAVES+:SUR_QTY_W]);
+  wire close_bus = report_closes(c_kind, c_ev_qty, c_ev_leaves, bus_rec_data[SUR_ORD_LEAVES+:SUR_QTY_W]);
+  wire close_as_is = bus_hit_c ? close_bus : close_held;
+  wire [1:0] close_applied;
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : gen_close_applied
+      wire [SUR_QTY_W-1:0] leaves_written = d_v_rec[g*SUR_ORD_W+SUR_ORD_LEAVES+:SUR_QTY_W];
+      assign close_applied[g] = (hit_target & d_v_rec_we[g]) ? report_closes(
+          c_kind, c_ev_qty, c_ev_leaves, leaves_written
+      ) : close_as_is;
+    end
+  endgenerate
+
+  assign wot_ev_close_p9 = {
+    c_report & ((cur_valid[L] & vdt_commit_p11) ? close_applied[1] : close_applied[0]), c_report & close_as_is
+  };
+
   // ---------------------------------------------------------------------
   // execution reports
   // ---------------------------------------------------------------------
@@ -803,7 +841,6 @@ module sur_wot #(
       .a_rec         (a_rec),
       .a_pend        (a_pend),
       .a_taken       (a_taken),
-      .ev_close_p9   (wot_ev_close_p9),
       .ev_leaves_p9  (wot_ev_leaves_p9),
       .ev_reserved_p9(wot_ev_reserved_p9),
       .l_valid       (cur_valid[L]),

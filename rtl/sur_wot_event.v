@@ -32,7 +32,6 @@ module sur_wot_event (
   a_rec,
   a_pend,
   a_taken,
-  ev_close_p9,
   ev_leaves_p9,
   ev_reserved_p9,
   l_valid,
@@ -85,7 +84,6 @@ module sur_wot_event (
   input [2*SUR_ORD_W-1:0] a_rec;
   input [2*PEND_W-1:0] a_pend;
   input [1:0] a_taken;
-  output [1:0] ev_close_p9;
   output [2*SUR_QTY_W-1:0] ev_leaves_p9;
   output [2*SUR_NOTIONAL_W-1:0] ev_reserved_p9;
 
@@ -225,12 +223,10 @@ module sur_wot_event (
   assign v_fail[1] = pick ? w_fail[1] : w_fail[0];
 
   // what sur_exp needs at P9
-  wire [1:0] w_closes = w_close & ~w_fail;
   wire [SUR_QTY_W-1:0] a_leaves = pick ? a_rec[SUR_ORD_W+SUR_ORD_LEAVES+:SUR_QTY_W] : a_rec[SUR_ORD_LEAVES+:SUR_QTY_W];
   wire [SUR_NOTIONAL_W-1:0] a_reserved = pick ? a_rec[SUR_ORD_W+SUR_ORD_RESERVED+:SUR_NOTIONAL_W]
                                               : a_rec[SUR_ORD_RESERVED+:SUR_NOTIONAL_W];
 
-  assign ev_close_p9    = {c_event & (pick ? w_closes[1] : w_closes[0]), c_event & v_close[0] & ~v_fail[0]};
   assign ev_leaves_p9   = {a_leaves, c_rec[SUR_ORD_LEAVES+:SUR_QTY_W]};
   assign ev_reserved_p9 = {a_reserved, c_rec[SUR_ORD_RESERVED+:SUR_NOTIONAL_W]};
 
