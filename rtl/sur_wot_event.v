@@ -211,8 +211,7 @@ module sur_wot_event (
   assign v_rec[1]        = pick ? w_rec[1] : w_rec[0];
   assign v_pend_clear[1] = pick ? w_pend_clear[1] : w_pend_clear[0];
 
-  // The two checks of the applied view differ only in the record, so the
-  // fail flag and the outputs to sur_exp are picked after them.
+  // fail flags of the two applied copies
   wire [1:0] w_fail;
 
   assign w_fail[0] = (w_reason[0] != SUR_RSN_NONE) & (w_reason[0] != SUR_RSN_EV_OVERFILL);
