@@ -31,7 +31,10 @@ module sur_wot_chk #(
   input        d_event,
   input        wot_used_p10,
   input        wot_close_p10,
-  input        wot_unmark_p10
+  input        wot_unmark_p10,
+  input        c_report,
+  input  [1:0] wot_ev_close_p9,
+  input  [1:0] check_close
 );
 
   localparam [4:0] OP_NEW     = 5'd1;
@@ -94,6 +97,10 @@ module sur_wot_chk #(
   p_event_flags: assert property (@(posedge clk) disable iff (!rst_n)
     (wot_used_p10 || wot_close_p10 || wot_unmark_p10) |-> d_event);
 
+  // the early close flags agree with the full checks of both versions
+  p_close_early: assert property (@(posedge clk) disable iff (!rst_n)
+    c_report |-> wot_ev_close_p9 == check_close);
+
   p_close_passed: assert property (@(posedge clk) disable iff (!rst_n)
     (wot_close_p10 || wot_unmark_p10) |-> !wot_fail_p10);
 
@@ -155,7 +162,10 @@ bind sur_wot sur_wot_chk #(
   .d_event(d_event),
   .wot_used_p10(wot_used_p10),
   .wot_close_p10(wot_close_p10),
-  .wot_unmark_p10(wot_unmark_p10)
+  .wot_unmark_p10(wot_unmark_p10),
+  .c_report(c_report),
+  .wot_ev_close_p9(wot_ev_close_p9),
+  .check_close(u_event.v_close)
 );
 
 bind sur_wot_errq sur_wot_errq_chk #(
