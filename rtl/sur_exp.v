@@ -3,9 +3,10 @@
 // sur_exp keeps the open buy and sell notional, credit use and working orders
 // of every account (sur_exp_acc) and the open quantities and net position of
 // every account and symbol (sur_exp_pos). New orders and replaces are checked
-// against their limits and reserve on commit. The checks of P9 come in two
-// versions, with and without the operation one ahead, so the loop through
-// sur_vdt at P10 is a two-way mux on vdt_commit_p11.
+// against their limits and reserve on commit, and execution reports release
+// and fill from the figures sur_wot hands over at P9. The results of P9 come
+// in two versions, with and without the operation one ahead, so the loop
+// through sur_vdt at P10 is a two-way mux on vdt_commit_p11.
 module sur_exp (
   clk,
   rst_n,
@@ -17,6 +18,14 @@ module sur_exp (
   map_group_p5,
   map_limits_p5,
   ari_notional_p9,
+  wot_ev_valid_p4,
+  wot_ev_account_p4,
+  wot_ev_symbol_p4,
+  wot_ev_sell_p4,
+  wot_ev_close_p9,
+  wot_ev_leaves_p9,
+  wot_ev_reserved_p9,
+  wot_ev_amount_p9,
   vdt_commit_p11,
   exp_fail_p10,
   exp_reason_p10,
@@ -51,6 +60,14 @@ module sur_exp (
   input [SUR_LIM_W-1:0] map_limits_p5;
   /* verilator lint_on UNUSEDSIGNAL */
   input [SUR_NOTIONAL_W-1:0] ari_notional_p9;
+  input wot_ev_valid_p4;
+  input [SUR_ACCT_FIELD_W-1:0] wot_ev_account_p4;
+  input [SUR_SYM_FIELD_W-1:0] wot_ev_symbol_p4;
+  input wot_ev_sell_p4;
+  input [1:0] wot_ev_close_p9;
+  input [2*SUR_QTY_W-1:0] wot_ev_leaves_p9;
+  input [2*SUR_NOTIONAL_W-1:0] wot_ev_reserved_p9;
+  input [SUR_NOTIONAL_W-1:0] wot_ev_amount_p9;
   input vdt_commit_p11;
   output exp_fail_p10;
   output [SUR_REASON_W-1:0] exp_reason_p10;
@@ -87,7 +104,11 @@ module sur_exp (
   localparam T_SYMBOL_OK = 4;
   localparam T_BUY = 5;
   localparam T_SELL = 6;
-  localparam T_QTY = 7;
+  localparam T_REPORT = 7;
+  localparam T_EFFECT = 8;
+  localparam T_FILL = 9;
+  localparam T_SET = 10;
+  localparam T_QTY = 11;
   localparam T_KEY = T_QTY + SUR_QTY_W;
   localparam T_SET0 = T_KEY + KEY_W;
   localparam T_SET1 = T_SET0 + SET_W;
@@ -99,7 +120,8 @@ module sur_exp (
   localparam F_POS_READ = 2;
   localparam F_ACCOUNT_OK = 3;
   localparam F_SYMBOL_OK = 4;
-  localparam FLAG_W = 5;
+  localparam F_REPORT = 5;
+  localparam FLAG_W = 6;
 
   // set in sub-table 0: XOR of the SET_W-bit chunks of the key
   function [SET_W-1:0] fold;
@@ -154,6 +176,24 @@ module sur_exp (
   wire    [           KEY_W-1:0] key_p0;
   wire                           account_ok_p0;
   wire                           symbol_ok_p0;
+  wire                           report_p0;
+  wire                           effect_p0;
+  wire                           fill_p0;
+  wire                           set_p0;
+  wire    [       SUR_QTY_W-1:0] qty_p0;
+
+  // event keys at P4
+  wire    [           TOP_W-1:0] top_p4;
+  wire                           event_p4;
+  wire                           report_p4;
+  wire    [           KEY_W-1:0] event_key_p4;
+  reg     [           TOP_W-1:0] next_p5;
+
+  // credit product of a fill
+  reg     [     SUR_PRICE_W-1:0] price_p1_q;
+  wire    [   SUR_PRODUCT_W-1:0] product_p4;
+  reg     [  SUR_NOTIONAL_W-1:0] credit_q            [                      5:9];
+  reg                            credit_high_q       [                      5:9];
 
   // pipeline
   reg     [           TOP_W-1:0] top_q               [             1:READ_STAGE];
@@ -206,6 +246,14 @@ module sur_exp (
 
   // P0 decode
   assign order_p0 = op_valid_p0 & ((op_kind_p0 == SUR_OP_NEW) | (op_kind_p0 == SUR_OP_REPLACE));
+  assign fill_p0 = op_valid_p0 & (op_kind_p0 == SUR_OP_EV_FILL);
+  assign set_p0 = op_valid_p0 & (op_kind_p0 == SUR_OP_EV_REPL_SET);
+  assign effect_p0 = fill_p0 | set_p0 | (op_valid_p0 & ((op_kind_p0 == SUR_OP_EV_CANCEL_ACK)
+                                                      | (op_kind_p0 == SUR_OP_EV_REPL_CLOSE)
+                                                      | (op_kind_p0 == SUR_OP_EV_REPL_REJECT)
+                                                      | (op_kind_p0 == SUR_OP_EV_EXCH_REJECT)
+                                                      | (op_kind_p0 == SUR_OP_EV_UNSOL_CANCEL)));
+  assign report_p0 = effect_p0 | (op_valid_p0 & ((op_kind_p0 == SUR_OP_EV_ACK) | (op_kind_p0 == SUR_OP_EV_CANCEL_REJ)));
   assign exp_read_p0 = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_EXP_READ);
   assign pos_read_p0 = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_POS_READ);
   assign control_p0 = exp_read_p0 | pos_read_p0;
@@ -218,6 +266,36 @@ module sur_exp (
   assign account_ok_p0 = {1'b0, account_field_p0} < ACCOUNT_LIMIT;
   assign symbol_ok_p0 = symbol_field_p0[SUR_SYM_FIELD_W-1:SUR_SYM_W] == {(SUR_SYM_FIELD_W - SUR_SYM_W) {1'b0}};
 
+  // An event carries the fill quantity, or for the others the new leaves.
+  assign qty_p0 = fill_p0 ? op_desc_p0[SUR_E_FILL_QTY+:SUR_QTY_W]
+                : report_p0 ? op_desc_p0[SUR_E_LEAVES+:SUR_QTY_W]
+                : op_desc_p0[SUR_D_QTY+:SUR_QTY_W];
+
+  // An execution report learns its keys from its record at P4. Its flags
+  // are ANDed with the key valid first, so that nothing from sur_wot reaches
+  // an order's stage record.
+  assign top_p4 = top_q[SUR_P_EV_KEYS];
+  assign event_p4 = top_p4[T_REPORT];
+  assign report_p4 = event_p4 & wot_ev_valid_p4;
+  assign event_key_p4 = {wot_ev_symbol_p4[SUR_SYM_W-1:0], wot_ev_account_p4[SUR_ACCT_W-1:0]};
+
+  always @* begin
+    next_p5 = top_p4;
+    if (event_p4) begin
+      next_p5[T_REPORT]      = report_p4;
+      next_p5[T_EFFECT]      = report_p4 & top_p4[T_EFFECT];
+      next_p5[T_FILL]        = report_p4 & top_p4[T_FILL];
+      next_p5[T_SET]         = report_p4 & top_p4[T_SET];
+      next_p5[T_BUY]         = ~wot_ev_sell_p4;
+      next_p5[T_SELL]        = wot_ev_sell_p4;
+      next_p5[T_ACCOUNT_OK]  = {1'b0, wot_ev_account_p4} < ACCOUNT_LIMIT;
+      next_p5[T_SYMBOL_OK]   = wot_ev_symbol_p4[SUR_SYM_FIELD_W-1:SUR_SYM_W] == {(SUR_SYM_FIELD_W - SUR_SYM_W) {1'b0}};
+      next_p5[T_KEY+:KEY_W]  = event_key_p4;
+      next_p5[T_SET0+:SET_W] = fold(event_key_p4);
+      next_p5[T_SET1+:SET_W] = rfold(event_key_p4);
+    end
+  end
+
   // P0 to the read stage
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,7 +305,11 @@ module sur_exp (
         rfold(key_p0),
         fold(key_p0),
         key_p0,
-        op_desc_p0[SUR_D_QTY+:SUR_QTY_W],
+        qty_p0,
+        set_p0,
+        fill_p0,
+        effect_p0,
+        report_p0,
         side_p0 == SUR_SIDE_SELL,
         side_p0 == SUR_SIDE_BUY,
         symbol_ok_p0,
@@ -236,7 +318,36 @@ module sur_exp (
         exp_read_p0,
         order_p0
       };
-      for (i = 2; i <= READ_STAGE; i = i + 1) top_q[i] <= top_q[i-1];
+      for (i = 2; i < SUR_P_EV_KEYS + 1; i = i + 1) top_q[i] <= top_q[i-1];
+      top_q[SUR_P_EV_KEYS+1] <= next_p5;
+      for (i = SUR_P_EV_KEYS + 2; i <= READ_STAGE; i = i + 1) top_q[i] <= top_q[i-1];
+    end
+  end
+
+  // Credit use of a fill grows by q * p, started at P1 from the beat. The
+  // ingress checks keep both positive, so the signed product is exact.
+  always @(posedge clk) begin
+    price_p1_q <= op_desc_p0[SUR_E_PRICE+:SUR_PRICE_W];
+  end
+
+  sur_mul #(
+      .A_W(SUR_PRICE_W),
+      .B_W(SUR_QTY_W),
+      .P_W(SUR_PRODUCT_W)
+  ) u_credit_mul (
+      .clk    (clk),
+      .a      (price_p1_q),
+      .b      (top_q[1][T_QTY+:SUR_QTY_W]),
+      .addend ({SUR_PRODUCT_W{1'b0}}),
+      .product(product_p4)
+  );
+
+  always @(posedge clk) begin
+    credit_q[5]      <= product_p4[SUR_NOTIONAL_W-1:0];
+    credit_high_q[5] <= |product_p4[SUR_PRODUCT_W-1:SUR_NOTIONAL_W];
+    for (i = 6; i <= 9; i = i + 1) begin
+      credit_q[i]      <= credit_q[i-1];
+      credit_high_q[i] <= credit_high_q[i-1];
     end
   end
 
@@ -248,7 +359,12 @@ module sur_exp (
       for (i = READ_STAGE + 1; i <= SUR_P_COMMIT; i = i + 1) flag_q[i] <= {FLAG_W{1'b0}};
     end else begin
       flag_q[READ_STAGE+1] <= {
-        read_rec[T_SYMBOL_OK], read_rec[T_ACCOUNT_OK], read_rec[T_POS_READ], read_rec[T_EXP_READ], read_rec[T_ORDER]
+        read_rec[T_REPORT],
+        read_rec[T_SYMBOL_OK],
+        read_rec[T_ACCOUNT_OK],
+        read_rec[T_POS_READ],
+        read_rec[T_EXP_READ],
+        read_rec[T_ORDER]
       };
       for (i = READ_STAGE + 2; i <= SUR_P_COMMIT; i = i + 1) flag_q[i] <= flag_q[i-1];
     end
@@ -260,8 +376,11 @@ module sur_exp (
   ) u_acc (
       .clk            (clk),
       .rst_n          (rst_n),
-      .read_valid     ((read_rec[T_ORDER] | read_rec[T_EXP_READ]) & read_rec[T_ACCOUNT_OK]),
+      .read_valid     ((read_rec[T_ORDER] | read_rec[T_EXP_READ] | read_rec[T_REPORT]) & read_rec[T_ACCOUNT_OK]),
       .read_reserve   (read_rec[T_ORDER] & read_rec[T_ACCOUNT_OK]),
+      .read_event     (read_rec[T_EFFECT] & read_rec[T_ACCOUNT_OK]),
+      .read_fill      (read_rec[T_FILL]),
+      .read_set       (read_rec[T_SET]),
       .read_account   (read_rec[T_KEY+:AW]),
       .read_buy       (read_rec[T_BUY]),
       .read_sell      (read_rec[T_SELL]),
@@ -271,6 +390,11 @@ module sur_exp (
       .credit_limit_p5(map_limits_p5[SUR_LIM_CREDIT+:SUR_NOTIONAL_W]),
       .max_working_p5 (map_limits_p5[SUR_LIM_MAX_WORKING+:SUR_COUNT_W]),
       .notional_p9    (ari_notional_p9),
+      .close_p9       (wot_ev_close_p9),
+      .reserved_p9    (wot_ev_reserved_p9),
+      .amount_p9      (wot_ev_amount_p9),
+      .credit_p9      (credit_q[9]),
+      .credit_high_p9 (credit_high_q[9]),
       .commit_p11     (vdt_commit_p11),
       .own_reason_p9  (acc_own_reason_p9),
       .chain_reason_p9(acc_chain_reason_p9),
@@ -289,33 +413,39 @@ module sur_exp (
   sur_exp_pos #(
       .POS_SETS(POS_SETS)
   ) u_pos (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .read_valid     ((read_rec[T_ORDER] | read_rec[T_POS_READ]) & read_rec[T_ACCOUNT_OK] & read_rec[T_SYMBOL_OK]),
-      .read_reserve   (read_rec[T_ORDER] & read_rec[T_ACCOUNT_OK] & read_rec[T_SYMBOL_OK]),
-      .read_key       (read_rec[T_KEY+:KEY_W]),
-      .read_set0      (read_rec[T_SET0+:SET_W]),
-      .read_set1      (read_rec[T_SET1+:SET_W]),
-      .read_buy       (read_rec[T_BUY]),
-      .read_sell      (read_rec[T_SELL]),
-      .read_qty       (read_rec[T_QTY+:SUR_QTY_W]),
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_valid     ((read_rec[T_ORDER] | read_rec[T_POS_READ] | read_rec[T_REPORT]) & read_rec[T_ACCOUNT_OK] & read_rec[T_SYMBOL_OK]),
+      .read_reserve(read_rec[T_ORDER] & read_rec[T_ACCOUNT_OK] & read_rec[T_SYMBOL_OK]),
+      .read_event(read_rec[T_EFFECT] & read_rec[T_ACCOUNT_OK] & read_rec[T_SYMBOL_OK]),
+      .read_fill(read_rec[T_FILL]),
+      .read_set(read_rec[T_SET]),
+      .read_key(read_rec[T_KEY+:KEY_W]),
+      .read_set0(read_rec[T_SET0+:SET_W]),
+      .read_set1(read_rec[T_SET1+:SET_W]),
+      .read_buy(read_rec[T_BUY]),
+      .read_sell(read_rec[T_SELL]),
+      .read_qty(read_rec[T_QTY+:SUR_QTY_W]),
       .max_position_p5(map_limits_p5[SUR_LIM_MAX_POSITION+:SUR_POSITION_W]),
-      .commit_p11     (vdt_commit_p11),
-      .own_reason_p9  (pos_own_reason_p9),
+      .close_p9(wot_ev_close_p9),
+      .leaves_p9(wot_ev_leaves_p9),
+      .commit_p11(vdt_commit_p11),
+      .own_reason_p9(pos_own_reason_p9),
       .chain_reason_p9(pos_chain_reason_p9),
-      .double_p9      (pos_double_p9),
-      .found_p11      (pos_found_p11),
-      .record_p11     (pos_record_p11),
-      .double_p11     (pos_double_p11),
-      .single_p11     (pos_single_p11),
-      .err_valid      (pos_err_valid),
-      .err_addr       (pos_err_addr),
-      .err_double     (pos_err_double),
-      .stall_req      (pos_stall),
-      .init_done      (pos_init_done)
+      .double_p9(pos_double_p9),
+      .found_p11(pos_found_p11),
+      .record_p11(pos_record_p11),
+      .double_p11(pos_double_p11),
+      .single_p11(pos_single_p11),
+      .err_valid(pos_err_valid),
+      .err_addr(pos_err_addr),
+      .err_double(pos_err_double),
+      .stall_req(pos_stall),
+      .init_done(pos_init_done)
   );
 
-  // P9: lowest reason of each state
+  // P9: lowest reason of each state. An event fails nothing here, and its
+  // double-bit errors go to sur_vdt and sur_map on exp_dbe_p10 alone.
   assign flags9 = flag_q[9];
   assign double9 = acc_double_p9 | pos_double_p9;
 
@@ -340,7 +470,7 @@ module sur_exp (
       chain_reason10_q <= chain_reason9;
       own_fail10_q     <= own_reason9 != SUR_RSN_NONE;
       chain_fail10_q   <= chain_reason9 != SUR_RSN_NONE;
-      double10_q       <= flags9[F_ORDER] & double9;
+      double10_q       <= (flags9[F_ORDER] | flags9[F_REPORT]) & double9;
     end
   end
 

@@ -3,14 +3,18 @@
 // Each account has one exposure record (open buy, open sell, credit use,
 // working count and working group) in a sur_tbl. The record read for an
 // operation arrives at P8, where the writes still in flight are merged in. At
-// P9 the write of the operation two ahead may still replace it, and the limits
-// are checked on the states without and with the operation one ahead, so that
-// vdt_commit_p11 only has to pick among finished results.
+// P9 we take the record without and with the operation one ahead, whose
+// result is that operation's own registered record, and work out the checks
+// and the new record on both. Each is done for either commit of the operation
+// two ahead, so vdt_commit_p11 only has to pick among finished results.
 module sur_exp_acc (
   clk,
   rst_n,
   read_valid,
   read_reserve,
+  read_event,
+  read_fill,
+  read_set,
   read_account,
   read_buy,
   read_sell,
@@ -20,6 +24,11 @@ module sur_exp_acc (
   credit_limit_p5,
   max_working_p5,
   notional_p9,
+  close_p9,
+  reserved_p9,
+  amount_p9,
+  credit_p9,
+  credit_high_p9,
   commit_p11,
   own_reason_p9,
   chain_reason_p9,
@@ -47,9 +56,12 @@ module sur_exp_acc (
   // pipeline record
   localparam R_VALID = 0;
   localparam R_RESERVE = 1;
-  localparam R_BUY = 2;
-  localparam R_SELL = 3;
-  localparam R_ACCOUNT = 4;
+  localparam R_EVENT = 2;
+  localparam R_FILL = 3;
+  localparam R_SET = 4;
+  localparam R_BUY = 5;
+  localparam R_SELL = 6;
+  localparam R_ACCOUNT = 7;
   localparam REC_W = R_ACCOUNT + AW;
 
   // limits carried from P5 to P9
@@ -60,16 +72,17 @@ module sur_exp_acc (
   localparam L_GROUP = L_WORKING + SUR_COUNT_W;
   localparam LIM_W = L_GROUP + SUR_GROUP_W;
 
-  // Limit sums are taken in this many bits, signed. Seven 64-bit terms fit,
+  // Limit sums are taken in this many bits, signed. Five 64-bit terms fit,
   // so no sum can wrap.
   localparam SUM_W = SUR_NOTIONAL_W + 4;
-  localparam DELTA_W = SUR_NOTIONAL_W + 1;
-  localparam COUNT_DELTA_W = SUR_COUNT_W + 1;
 
   input clk;
   input rst_n;
   input read_valid;
   input read_reserve;
+  input read_event;
+  input read_fill;
+  input read_set;
   input [AW-1:0] read_account;
   input read_buy;
   input read_sell;
@@ -79,6 +92,11 @@ module sur_exp_acc (
   input [SUR_NOTIONAL_W-1:0] credit_limit_p5;
   input [SUR_COUNT_W-1:0] max_working_p5;
   input [SUR_NOTIONAL_W-1:0] notional_p9;
+  input [1:0] close_p9;
+  input [2*SUR_NOTIONAL_W-1:0] reserved_p9;
+  input [SUR_NOTIONAL_W-1:0] amount_p9;
+  input [SUR_NOTIONAL_W-1:0] credit_p9;
+  input credit_high_p9;
   input commit_p11;
   output [SUR_REASON_W-1:0] own_reason_p9;
   output [SUR_REASON_W-1:0] chain_reason_p9;
@@ -99,29 +117,22 @@ module sur_exp_acc (
     end
   endfunction
 
-  function signed [SUM_W-1:0] widen_delta;
-    input signed [DELTA_W-1:0] value;
-    begin
-      widen_delta = {{(SUM_W - DELTA_W) {value[DELTA_W-1]}}, value};
-    end
-  endfunction
-
-  // Record plus deltas. The deltas are two's complement, so their low bits
-  // are enough once the result is known to fit. The group is taken when the
-  // count was zero.
+  // Record plus deltas, with credit use replaced. The deltas are two's
+  // complement, so their low bits are enough once the result is known to
+  // fit. The group is taken when the count was zero.
   function [SUR_EXP_W-1:0] apply;
     input [SUR_EXP_W-1:0] record;
     input [SUR_NOTIONAL_W-1:0] delta_buy;
     input [SUR_NOTIONAL_W-1:0] delta_sell;
-    input [SUR_NOTIONAL_W-1:0] delta_credit;
     input [SUR_COUNT_W-1:0] delta_working;
     input take_group;
     input [SUR_GROUP_W-1:0] group;
+    input [SUR_NOTIONAL_W-1:0] credit;
     begin
       apply                                    = record;
       apply[SUR_EXP_OPEN_BUY+:SUR_NOTIONAL_W]  = record[SUR_EXP_OPEN_BUY+:SUR_NOTIONAL_W] + delta_buy;
       apply[SUR_EXP_OPEN_SELL+:SUR_NOTIONAL_W] = record[SUR_EXP_OPEN_SELL+:SUR_NOTIONAL_W] + delta_sell;
-      apply[SUR_EXP_CREDIT+:SUR_NOTIONAL_W]    = record[SUR_EXP_CREDIT+:SUR_NOTIONAL_W] + delta_credit;
+      apply[SUR_EXP_CREDIT+:SUR_NOTIONAL_W]    = credit;
       apply[SUR_EXP_WORKING+:SUR_COUNT_W]      = record[SUR_EXP_WORKING+:SUR_COUNT_W] + delta_working;
       if (take_group && record[SUR_EXP_WORKING+:SUR_COUNT_W] == {SUR_COUNT_W{1'b0}})
         apply[SUR_EXP_GROUP+:SUR_GROUP_W] = group;
@@ -145,89 +156,81 @@ module sur_exp_acc (
     end
   endfunction
 
-  integer                                 i;
+  integer                             i;
 
   // table ports
-  wire                                    table_rd_valid;
-  wire        [            SUR_EXP_W-1:0] table_rd_data;
-  wire                                    table_rd_single;
-  wire                                    table_rd_double;
-  wire                                    table_wr_en;
-  wire        [8*((SUR_EXP_W+63)/64)-1:0] unused_scrub_syndrome;
-  wire        [8*((SUR_EXP_W+63)/64)-1:0] unused_err_syndrome;
-  wire        [                   AW-1:0] unused_scrub_addr;
-  wire                                    unused_scrub_ack;
-  wire                                    unused_scrub_valid;
-  wire                                    unused_scrub_single;
-  wire                                    unused_scrub_double;
+  wire                                table_rd_valid;
+  wire    [            SUR_EXP_W-1:0] table_rd_data;
+  wire                                table_rd_single;
+  wire                                table_rd_double;
+  wire                                table_wr_en;
+  wire    [8*((SUR_EXP_W+63)/64)-1:0] unused_scrub_syndrome;
+  wire    [8*((SUR_EXP_W+63)/64)-1:0] unused_err_syndrome;
+  wire    [                   AW-1:0] unused_scrub_addr;
+  wire                                unused_scrub_ack;
+  wire                                unused_scrub_valid;
+  wire                                unused_scrub_single;
+  wire                                unused_scrub_double;
 
   // pipeline
-  reg         [                REC_W-1:0] rec_q                 [FIRST_STAGE:SUR_P_COMMIT];
-  reg         [                LIM_W-1:0] lim_q                 [                     6:9];
-  reg         [          SUR_GROUP_W-1:0] group_p10_q;
-  reg         [       SUR_NOTIONAL_W-1:0] notional_p10_q;
+  reg     [                REC_W-1:0] rec_q                 [FIRST_STAGE:SUR_P_COMMIT];
+  reg     [                LIM_W-1:0] lim_q                 [                     6:9];
 
   // write record of the operation at P11 and the writes after it
-  reg                                     write_q;
-  reg         [                   AW-1:0] write_account_q;
-  reg         [            SUR_EXP_W-1:0] write_record_q;
-  reg                                     hist_valid_q          [             0:HISTORY-1];
-  reg         [                   AW-1:0] hist_account_q        [             0:HISTORY-1];
-  reg         [            SUR_EXP_W-1:0] hist_record_q         [             0:HISTORY-1];
+  reg                                 write_q;
+  reg     [                   AW-1:0] write_account_q;
+  reg     [            SUR_EXP_W-1:0] write_record_q;
+  reg                                 hist_valid_q          [             0:HISTORY-1];
+  reg     [                   AW-1:0] hist_account_q        [             0:HISTORY-1];
+  reg     [            SUR_EXP_W-1:0] hist_record_q         [             0:HISTORY-1];
 
   // P8
-  wire        [                REC_W-1:0] rec8;
-  wire        [                   AW-1:0] account8;
-  reg         [            SUR_EXP_W-1:0] merged8;
-  reg                                     forwarded8;
-  wire                                    ahead_match8;
-  wire                                    second_match8;
+  wire    [                REC_W-1:0] rec8;
+  wire    [                   AW-1:0] account8;
+  reg     [            SUR_EXP_W-1:0] merged8;
+  reg                                 forwarded8;
+  wire                                ahead_match8;
+  wire                                second_match8;
 
   // P9
-  reg         [            SUR_EXP_W-1:0] merged9_q;
-  reg                                     double9_q;
-  reg                                     single9_q;
-  reg                                     ahead_match9_q;
-  reg                                     second_match9_q;
-  wire        [                REC_W-1:0] rec9;
-  wire        [                REC_W-1:0] rec10;
-  wire        [                LIM_W-1:0] lim9;
-  wire                                    second_write9;
-  wire        [            SUR_EXP_W-1:0] base9                 [                     0:1];
-  wire                                    ahead_applies9;
-  wire signed [              DELTA_W-1:0] own_buy9;
-  wire signed [              DELTA_W-1:0] own_sell9;
-  wire signed [              DELTA_W-1:0] own_credit9;
-  wire        [          SUR_COUNT_W-1:0] own_working9;
-  wire signed [              DELTA_W-1:0] ahead_buy9;
-  wire signed [              DELTA_W-1:0] ahead_sell9;
-  wire signed [              DELTA_W-1:0] ahead_credit9;
-  wire signed [        COUNT_DELTA_W-1:0] ahead_working9;
-  wire        [          SUR_GROUP_W-1:0] own_group9;
-  wire        [       SUR_NOTIONAL_W-1:0] max_buy9;
-  wire        [       SUR_NOTIONAL_W-1:0] max_sell9;
-  wire        [       SUR_NOTIONAL_W-1:0] credit_limit9;
-  wire        [          SUR_COUNT_W-1:0] max_working9;
-  wire                                    checks9;
+  reg     [            SUR_EXP_W-1:0] merged9_q;
+  reg                                 double9_q;
+  reg                                 single9_q;
+  reg                                 ahead_match9_q;
+  reg                                 second_match9_q;
+  wire    [                REC_W-1:0] rec9;
+  wire    [                REC_W-1:0] rec10;
+  wire    [                LIM_W-1:0] lim9;
+  wire                                second_write9;
+  wire                                ahead_applies9;
+  wire                                fill9;
+  wire    [          SUR_GROUP_W-1:0] own_group9;
+  wire    [       SUR_NOTIONAL_W-1:0] max_buy9;
+  wire    [       SUR_NOTIONAL_W-1:0] max_sell9;
+  wire    [       SUR_NOTIONAL_W-1:0] credit_limit9;
+  wire    [          SUR_COUNT_W-1:0] max_working9;
+  wire                                checks9;
 
   // P10
-  reg         [            SUR_EXP_W-1:0] own_record10_q;
-  reg         [            SUR_EXP_W-1:0] chain_record10_q;
-  reg                                     double10_q;
-  reg                                     single10_q;
-  reg                                     ahead_match10_q;
-  wire                                    ahead_write10;
+  reg     [            SUR_EXP_W-1:0] own_record10_q;
+  reg     [            SUR_EXP_W-1:0] chain_record10_q;
+  reg                                 double10_q;
+  reg                                 single10_q;
+  reg                                 ahead_match10_q;
+  wire                                ahead_write10;
 
   // P11
-  reg                                     double11_q;
-  reg                                     single11_q;
+  reg                                 double11_q;
+  reg                                 single11_q;
 
   // stage records
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = FIRST_STAGE; i <= SUR_P_COMMIT; i = i + 1) rec_q[i] <= {REC_W{1'b0}};
     end else begin
-      rec_q[FIRST_STAGE] <= {read_account, read_sell, read_buy, read_reserve, read_valid};
+      rec_q[FIRST_STAGE] <= {
+        read_account, read_sell, read_buy, read_set, read_fill, read_event, read_reserve, read_valid
+      };
       for (i = FIRST_STAGE + 1; i <= SUR_P_COMMIT; i = i + 1) rec_q[i] <= rec_q[i-1];
     end
   end
@@ -235,8 +238,6 @@ module sur_exp_acc (
   always @(posedge clk) begin
     lim_q[6] <= {group_p5, max_working_p5, credit_limit_p5, max_sell_p5, max_buy_p5};
     for (i = 7; i <= 9; i = i + 1) lim_q[i] <= lim_q[i-1];
-    group_p10_q    <= lim_q[9][L_GROUP+:SUR_GROUP_W];
-    notional_p10_q <= notional_p9;
   end
 
   // exposure table
@@ -315,31 +316,15 @@ module sur_exp_acc (
     merged9_q <= merged8;
   end
 
-  // P9. The record is either the merged read or the write of the operation
-  // two ahead, whose commit is known only now. We work out both in full and
-  // let vdt_commit_p11 pick at the end, so it does not sit in front of the
-  // adders.
+  // P9. The base is either the merged read or the write of the operation two
+  // ahead, whose commit is known only now. We work out both in full and let
+  // vdt_commit_p11 pick at the end, so it does not sit in front of the adders.
   assign rec9           = rec_q[9];
   assign rec10          = rec_q[10];
   assign lim9           = lim_q[9];
   assign second_write9  = write_q & commit_p11 & second_match9_q;
-  assign base9[0]       = merged9_q;
-  assign base9[1]       = write_record_q;
   assign double_p9      = double9_q & ~second_write9;
-
-  // own deltas and those of the operation one ahead, if it is on this account
-  assign ahead_applies9 = ahead_match9_q & rec10[R_RESERVE];
-
-  assign own_buy9       = (rec9[R_RESERVE] & rec9[R_BUY]) ? $signed({1'b0, notional_p9}) : {DELTA_W{1'b0}};
-  assign own_sell9      = (rec9[R_RESERVE] & rec9[R_SELL]) ? $signed({1'b0, notional_p9}) : {DELTA_W{1'b0}};
-  assign own_working9   = {{(SUR_COUNT_W - 1) {1'b0}}, rec9[R_RESERVE]};
-  assign ahead_buy9     = (ahead_applies9 & rec10[R_BUY]) ? $signed({1'b0, notional_p10_q}) : {DELTA_W{1'b0}};
-  assign ahead_sell9    = (ahead_applies9 & rec10[R_SELL]) ? $signed({1'b0, notional_p10_q}) : {DELTA_W{1'b0}};
-  assign ahead_working9 = {{(COUNT_DELTA_W - 1) {1'b0}}, ahead_applies9};
-
-  // Credit use moves only with fills.
-  assign own_credit9    = {DELTA_W{1'b0}};
-  assign ahead_credit9  = {DELTA_W{1'b0}};
+  assign ahead_applies9 = ahead_match9_q & rec10[R_VALID] & (rec10[R_RESERVE] | rec10[R_EVENT]);
 
   assign own_group9     = lim9[L_GROUP+:SUR_GROUP_W];
   assign max_buy9       = lim9[L_BUY+:SUR_NOTIONAL_W];
@@ -347,133 +332,106 @@ module sur_exp_acc (
   assign credit_limit9  = lim9[L_CREDIT+:SUR_NOTIONAL_W];
   assign max_working9   = lim9[L_WORKING+:SUR_COUNT_W];
   assign checks9        = rec9[R_VALID] & rec9[R_RESERVE];
+  assign fill9          = rec9[R_EVENT] & rec9[R_FILL];
 
-  genvar b;
+  // Deltas of this operation. An event has two versions from sur_wot, the
+  // first for the record without the operation one ahead and the second
+  // with it, which go with our own and chained results.
+  genvar v;
   generate
-    for (b = 0; b < 2; b = b + 1) begin : gen_base
-      wire [SUR_NOTIONAL_W-1:0] open_buy = base9[b][SUR_EXP_OPEN_BUY+:SUR_NOTIONAL_W];
-      wire [SUR_NOTIONAL_W-1:0] open_sell = base9[b][SUR_EXP_OPEN_SELL+:SUR_NOTIONAL_W];
-      wire [SUR_NOTIONAL_W-1:0] credit = base9[b][SUR_EXP_CREDIT+:SUR_NOTIONAL_W];
-      wire [SUR_COUNT_W-1:0] working = base9[b][SUR_EXP_WORKING+:SUR_COUNT_W];
-      wire [SUR_GROUP_W-1:0] group = base9[b][SUR_EXP_GROUP+:SUR_GROUP_W];
-
-      wire [COUNT_DELTA_W-1:0] chain_working = {1'b0, working} + ahead_working9;
-      wire [SUR_GROUP_W-1:0] chain_group = (ahead_applies9 && working == {SUR_COUNT_W{1'b0}}) ? group_p10_q : group;
-
-      wire own_group_move = (working != {SUR_COUNT_W{1'b0}}) & (group != own_group9);
-      wire chain_group_move = (chain_working != {COUNT_DELTA_W{1'b0}}) & (chain_group != own_group9);
-
-      // working + 1 > max, so working >= max
-      wire own_working_fail = {1'b0, working} >= {1'b0, max_working9};
-      wire chain_working_fail = chain_working >= {1'b0, max_working9};
-
-      // Each check is the sign of limit - (value + deltas). The operand
-      // lists differ only by the deltas of the operation ahead.
-      wire signed [SUM_W-1:0] own_buy_room = widen(max_buy9) - widen(open_buy) - widen_delta(own_buy9);
-      wire signed [SUM_W-1:0] chain_buy_room = widen(
-          max_buy9
-      ) - widen(
-          open_buy
-      ) - widen_delta(
-          ahead_buy9
-      ) - widen_delta(
-          own_buy9
-      );
-      wire signed [SUM_W-1:0] own_sell_room = widen(max_sell9) - widen(open_sell) - widen_delta(own_sell9);
-      wire signed [SUM_W-1:0] chain_sell_room = widen(
-          max_sell9
-      ) - widen(
-          open_sell
-      ) - widen_delta(
-          ahead_sell9
-      ) - widen_delta(
-          own_sell9
-      );
-      wire signed [SUM_W-1:0] own_credit_room = widen(
-          credit_limit9
-      ) - widen(
-          credit
-      ) - widen(
-          open_buy
-      ) - widen(
-          open_sell
-      ) - widen(
-          notional_p9
-      ) - widen_delta(
-          own_credit9
-      );
-      wire signed [SUM_W-1:0] chain_credit_room = widen(
-          credit_limit9
-      ) - widen(
-          credit
-      ) - widen(
-          open_buy
-      ) - widen(
-          open_sell
-      ) - widen(
-          notional_p9
-      ) - widen_delta(
-          own_credit9
-      ) - widen_delta(
-          ahead_buy9
-      ) - widen_delta(
-          ahead_sell9
-      ) - widen_delta(
-          ahead_credit9
-      );
-
-      wire [SUR_REASON_W-1:0] own_reason = checks9 ? reason_of(
-          own_group_move,
-          own_working_fail,
-          rec9[R_BUY] & own_buy_room[SUM_W-1],
-          rec9[R_SELL] & own_sell_room[SUM_W-1],
-          own_credit_room[SUM_W-1]
-      ) : SUR_RSN_NONE;
-      wire [SUR_REASON_W-1:0] chain_reason = checks9 ? reason_of(
-          chain_group_move,
-          chain_working_fail,
-          rec9[R_BUY] & chain_buy_room[SUM_W-1],
-          rec9[R_SELL] & chain_sell_room[SUM_W-1],
-          chain_credit_room[SUM_W-1]
-      ) : SUR_RSN_NONE;
-
-      // records after this operation
-      wire [SUR_EXP_W-1:0] own_record = apply(
-          base9[b],
-          own_buy9[SUR_NOTIONAL_W-1:0],
-          own_sell9[SUR_NOTIONAL_W-1:0],
-          own_credit9[SUR_NOTIONAL_W-1:0],
-          own_working9,
-          rec9[R_RESERVE],
-          own_group9
-      );
-      wire [SUR_EXP_W-1:0] chain_base = apply(
-          base9[b],
-          ahead_buy9[SUR_NOTIONAL_W-1:0],
-          ahead_sell9[SUR_NOTIONAL_W-1:0],
-          ahead_credit9[SUR_NOTIONAL_W-1:0],
-          ahead_working9[SUR_COUNT_W-1:0],
-          ahead_applies9,
-          group_p10_q
-      );
-      wire [SUR_EXP_W-1:0] chain_record = apply(
-          chain_base,
-          own_buy9[SUR_NOTIONAL_W-1:0],
-          own_sell9[SUR_NOTIONAL_W-1:0],
-          own_credit9[SUR_NOTIONAL_W-1:0],
-          own_working9,
-          rec9[R_RESERVE],
-          own_group9
-      );
+    for (v = 0; v < 2; v = v + 1) begin : gen_delta
+      wire close = rec9[R_EVENT] & close_p9[v];
+      wire [SUR_NOTIONAL_W-1:0] reserved = reserved_p9[v*SUR_NOTIONAL_W+:SUR_NOTIONAL_W];
+      wire [SUR_NOTIONAL_W-1:0] freed = close ? reserved
+                                        : fill9 ? amount_p9
+                                        : (rec9[R_EVENT] & rec9[R_SET]) ? reserved - amount_p9
+                                        : {SUR_NOTIONAL_W{1'b0}};
+      wire [SUR_NOTIONAL_W-1:0] side = rec9[R_RESERVE] ? notional_p9
+                                     : rec9[R_EVENT] ? {SUR_NOTIONAL_W{1'b0}} - freed
+                                     : {SUR_NOTIONAL_W{1'b0}};
+      wire [SUR_NOTIONAL_W-1:0] buy = rec9[R_BUY] ? side : {SUR_NOTIONAL_W{1'b0}};
+      wire [SUR_NOTIONAL_W-1:0] sell = rec9[R_SELL] ? side : {SUR_NOTIONAL_W{1'b0}};
+      wire [SUR_COUNT_W-1:0] working = rec9[R_RESERVE] ? {{(SUR_COUNT_W - 1) {1'b0}}, 1'b1}
+                                     : close ? {SUR_COUNT_W{1'b1}}
+                                     : {SUR_COUNT_W{1'b0}};
     end
   endgenerate
 
-  assign own_reason_p9   = second_write9 ? gen_base[1].own_reason : gen_base[0].own_reason;
-  assign chain_reason_p9 = second_write9 ? gen_base[1].chain_reason : gen_base[0].chain_reason;
+  // Index b is the commit of the operation two ahead, and index v whether
+  // the operation one ahead is applied. Its record for our b is its own
+  // result picked the same way.
+  genvar b;
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : gen_base
+      wire [SUR_EXP_W-1:0] base;
+      wire [SUR_EXP_W-1:0] ahead = (b == 1) ? chain_record10_q : own_record10_q;
+
+      if (b == 0) begin : gen_read
+        assign base = merged9_q;
+      end else begin : gen_written
+        assign base = (write_q & second_match9_q) ? write_record_q : merged9_q;
+      end
+
+      for (v = 0; v < 2; v = v + 1) begin : gen_version
+        wire [SUR_EXP_W-1:0] start = (v == 1 && ahead_applies9) ? ahead : base;
+        wire [SUR_NOTIONAL_W-1:0] open_buy = start[SUR_EXP_OPEN_BUY+:SUR_NOTIONAL_W];
+        wire [SUR_NOTIONAL_W-1:0] open_sell = start[SUR_EXP_OPEN_SELL+:SUR_NOTIONAL_W];
+        wire [SUR_NOTIONAL_W-1:0] credit = start[SUR_EXP_CREDIT+:SUR_NOTIONAL_W];
+        wire [SUR_COUNT_W-1:0] working = start[SUR_EXP_WORKING+:SUR_COUNT_W];
+        wire [SUR_GROUP_W-1:0] group = start[SUR_EXP_GROUP+:SUR_GROUP_W];
+
+        wire group_move = (working != {SUR_COUNT_W{1'b0}}) & (group != own_group9);
+
+        // working + 1 > max, so working >= max
+        wire working_fail = working >= max_working9;
+
+        // Each check is the sign of limit - (value + notional).
+        wire signed [SUM_W-1:0] buy_room = widen(max_buy9) - widen(open_buy) - widen(notional_p9);
+        wire signed [SUM_W-1:0] sell_room = widen(max_sell9) - widen(open_sell) - widen(notional_p9);
+        wire signed [SUM_W-1:0] credit_room = widen(
+            credit_limit9
+        ) - widen(
+            credit
+        ) - widen(
+            open_buy
+        ) - widen(
+            open_sell
+        ) - widen(
+            notional_p9
+        );
+
+        wire [SUR_REASON_W-1:0] reason = checks9 ? reason_of(
+            group_move,
+            working_fail,
+            rec9[R_BUY] & buy_room[SUM_W-1],
+            rec9[R_SELL] & sell_room[SUM_W-1],
+            credit_room[SUM_W-1]
+        ) : SUR_RSN_NONE;
+
+        // credit use of a fill, saturating
+        wire [SUR_NOTIONAL_W:0] credit_sum = {1'b0, credit} + {1'b0, credit_p9};
+        wire [SUR_NOTIONAL_W-1:0] credit_next = (credit_high_p9 | credit_sum[SUR_NOTIONAL_W]) ?
+            {SUR_NOTIONAL_W{1'b1}} : credit_sum[SUR_NOTIONAL_W-1:0];
+
+        wire [SUR_EXP_W-1:0] record = apply(
+            start,
+            gen_delta[v].buy,
+            gen_delta[v].sell,
+            gen_delta[v].working,
+            rec9[R_RESERVE],
+            own_group9,
+            fill9 ? credit_next : credit
+        );
+      end
+    end
+  endgenerate
+
+  assign own_reason_p9   = commit_p11 ? gen_base[1].gen_version[0].reason : gen_base[0].gen_version[0].reason;
+  assign chain_reason_p9 = commit_p11 ? gen_base[1].gen_version[1].reason : gen_base[0].gen_version[1].reason;
 
   always @(posedge clk) begin
-    own_record10_q   <= second_write9 ? gen_base[1].own_record : gen_base[0].own_record;
-    chain_record10_q <= second_write9 ? gen_base[1].chain_record : gen_base[0].chain_record;
+    own_record10_q   <= commit_p11 ? gen_base[1].gen_version[0].record : gen_base[0].gen_version[0].record;
+    chain_record10_q <= commit_p11 ? gen_base[1].gen_version[1].record : gen_base[0].gen_version[1].record;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -499,7 +457,7 @@ module sur_exp_acc (
       double11_q      <= 1'b0;
       single11_q      <= 1'b0;
     end else begin
-      write_q         <= rec10[R_VALID] & rec10[R_RESERVE];
+      write_q         <= rec10[R_VALID] & (rec10[R_RESERVE] | rec10[R_EVENT]);
       write_account_q <= rec10[R_ACCOUNT+:AW];
       double11_q      <= double10_q & ~ahead_write10;
       single11_q      <= single10_q & ~ahead_write10;

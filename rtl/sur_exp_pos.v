@@ -6,11 +6,15 @@
 // the sets that operations ahead of it wrote, and at P9 finds its key or the way
 // a new key takes, on the merged state and on the state after the operation one
 // ahead. P10 picks one by that operation's commit and builds the set to write.
+// An execution report only changes a key it finds and never claims a way.
 module sur_exp_pos (
   clk,
   rst_n,
   read_valid,
   read_reserve,
+  read_event,
+  read_fill,
+  read_set,
   read_key,
   read_set0,
   read_set1,
@@ -18,6 +22,8 @@ module sur_exp_pos (
   read_sell,
   read_qty,
   max_position_p5,
+  close_p9,
+  leaves_p9,
   commit_p11,
   own_reason_p9,
   chain_reason_p9,
@@ -60,9 +66,12 @@ module sur_exp_pos (
   // pipeline record
   localparam R_VALID = 0;
   localparam R_RESERVE = 1;
-  localparam R_BUY = 2;
-  localparam R_SELL = 3;
-  localparam R_QTY = 4;
+  localparam R_EVENT = 2;
+  localparam R_FILL = 3;
+  localparam R_SET = 4;
+  localparam R_BUY = 5;
+  localparam R_SELL = 6;
+  localparam R_QTY = 7;
   localparam R_KEY = R_QTY + SUR_QTY_W;
   localparam R_SET0 = R_KEY + KEY_W;
   localparam R_SET1 = R_SET0 + SET_W;
@@ -71,15 +80,14 @@ module sur_exp_pos (
   // Position sums are signed and two bits wider than a 64-bit field plus
   // its sign, so -net + open quantity + quantity cannot wrap.
   localparam SUM_W = SUR_POSITION_W + 3;
-  localparam DELTA_W = SUR_POSITION_W;
-
-  // Orders leave the net position alone. It moves only with fills.
-  localparam signed [DELTA_W-1:0] ORDER_NET = {DELTA_W{1'b0}};
 
   input clk;
   input rst_n;
   input read_valid;
   input read_reserve;
+  input read_event;
+  input read_fill;
+  input read_set;
   input [KEY_W-1:0] read_key;
   input [SET_W-1:0] read_set0;
   input [SET_W-1:0] read_set1;
@@ -87,6 +95,8 @@ module sur_exp_pos (
   input read_sell;
   input [SUR_QTY_W-1:0] read_qty;
   input [SUR_POSITION_W-1:0] max_position_p5;
+  input [1:0] close_p9;
+  input [2*SUR_QTY_W-1:0] leaves_p9;
   input commit_p11;
   output [SUR_REASON_W-1:0] own_reason_p9;
   output [SUR_REASON_W-1:0] chain_reason_p9;
@@ -147,27 +157,23 @@ module sur_exp_pos (
     end
   endfunction
 
-  function signed [SUM_W-1:0] widen_delta;
-    input signed [DELTA_W-1:0] value;
+  // buy: net + open buy; sell: -net + open sell
+  function signed [SUM_W-1:0] exposure_of;
+    input [SUR_POS_W-1:0] record;
+    input buy;
     begin
-      widen_delta = {{(SUM_W - DELTA_W) {value[DELTA_W-1]}}, value};
-    end
-  endfunction
-
-  // deltas of an operation: an order adds its quantity on its side
-  function signed [DELTA_W-1:0] delta_buy_of;
-    input [REC_W-1:0] record;
-    begin
-      delta_buy_of = (record[R_RESERVE] & record[R_BUY]) ?
-          $signed({{(DELTA_W - SUR_QTY_W) {1'b0}}, record[R_QTY+:SUR_QTY_W]}) : {DELTA_W{1'b0}};
-    end
-  endfunction
-
-  function signed [DELTA_W-1:0] delta_sell_of;
-    input [REC_W-1:0] record;
-    begin
-      delta_sell_of = (record[R_RESERVE] & record[R_SELL]) ?
-          $signed({{(DELTA_W - SUR_QTY_W) {1'b0}}, record[R_QTY+:SUR_QTY_W]}) : {DELTA_W{1'b0}};
+      if (buy)
+        exposure_of = widen_signed(
+            record[SUR_POS_NET+:SUR_POSITION_W]
+        ) + widen(
+            record[SUR_POS_OPEN_BUY+:SUR_POSITION_W]
+        );
+      else
+        exposure_of = widen(
+            record[SUR_POS_OPEN_SELL+:SUR_POSITION_W]
+        ) - widen_signed(
+            record[SUR_POS_NET+:SUR_POSITION_W]
+        );
     end
   endfunction
 
@@ -231,10 +237,7 @@ module sur_exp_pos (
   reg         [         LOC_W-1:0] hit_location8;
   reg         [     SUR_POS_W-1:0] hit_record8;
   wire                             ahead_key8;
-  wire signed [       DELTA_W-1:0] ahead_net8;
-  wire signed [       DELTA_W-1:0] ahead_side8;
-  wire signed [         SUM_W-1:0] own_room8;
-  wire signed [         SUM_W-1:0] chain_room8;
+  wire signed [         SUM_W-1:0] room8;
 
   // P9
   reg         [    SET_DATA_W-1:0] merged9_q          [                     0:1];
@@ -247,8 +250,7 @@ module sur_exp_pos (
   reg                              ahead_key9_q;
   reg                              second_key9_q;
   reg         [               1:0] ahead_set9_q;
-  reg signed  [         SUM_W-1:0] own_room9_q;
-  reg signed  [         SUM_W-1:0] chain_room9_q;
+  reg signed  [         SUM_W-1:0] room9_q;
   wire        [         REC_W-1:0] rec9;
   wire        [         REC_W-1:0] rec10;
   wire        [         SET_W-1:0] set9               [                     0:1];
@@ -269,15 +271,14 @@ module sur_exp_pos (
   wire        [         LOC_W-1:0] chain_location9;
   wire                             own_full9;
   wire                             chain_full9;
-  wire signed [         SUM_W-1:0] exposure9;
+  wire        [     SUR_POS_W-1:0] ahead_record9;
+  wire                             ahead_found9;
+  wire        [     SUR_POS_W-1:0] chain_start9;
   wire                             own_position9;
   wire                             chain_position9;
-  wire signed [       DELTA_W-1:0] own_delta_buy9;
-  wire signed [       DELTA_W-1:0] own_delta_sell9;
-  wire signed [       DELTA_W-1:0] ahead_delta_buy9;
-  wire signed [       DELTA_W-1:0] ahead_delta_sell9;
+  wire                             fill9;
+  wire        [SUR_POSITION_W-1:0] net_delta9;
   wire        [     SUR_POS_W-1:0] own_record9;
-  wire        [     SUR_POS_W-1:0] chain_base9;
   wire        [     SUR_POS_W-1:0] chain_record9;
 
   // P10
@@ -295,6 +296,7 @@ module sur_exp_pos (
   wire        [         SET_W-1:0] set10;
   wire        [     SUR_POS_W-1:0] record10;
   wire                             ahead_set10;
+  wire                             found10;
   wire        [    SET_DATA_W-1:0] base_data10;
   reg         [    SET_DATA_W-1:0] write_data10;
 
@@ -303,7 +305,19 @@ module sur_exp_pos (
     if (!rst_n) begin
       for (i = FIRST_STAGE; i <= SUR_P_COMMIT; i = i + 1) rec_q[i] <= {REC_W{1'b0}};
     end else begin
-      rec_q[FIRST_STAGE] <= {read_set1, read_set0, read_key, read_qty, read_sell, read_buy, read_reserve, read_valid};
+      rec_q[FIRST_STAGE] <= {
+        read_set1,
+        read_set0,
+        read_key,
+        read_qty,
+        read_sell,
+        read_buy,
+        read_set,
+        read_fill,
+        read_event,
+        read_reserve,
+        read_valid
+      };
       for (i = FIRST_STAGE + 1; i <= SUR_P_COMMIT; i = i + 1) rec_q[i] <= rec_q[i-1];
     end
   end
@@ -412,19 +426,10 @@ module sur_exp_pos (
     end
   end
 
-  // Room under the position limit, less the quantity of the operation one
-  // ahead when it adds to the same key on the same side.
-  assign ahead_key8 = ahead8[R_RESERVE] & (ahead8[R_KEY+:KEY_W] == key8);
-  assign ahead_net8 = ORDER_NET;
-  assign ahead_side8 = ahead_key8 ? (rec8[R_BUY] ? delta_buy_of(ahead8) : delta_sell_of(ahead8)) : {DELTA_W{1'b0}};
-  assign own_room8 = widen_signed(max_position_q[8]) - $signed({{(SUM_W - SUR_QTY_W) {1'b0}}, rec8[R_QTY+:SUR_QTY_W]});
-  assign chain_room8 = own_room8 - widen_delta(
-      ahead_side8
-  ) - (rec8[R_BUY] ? widen_delta(
-      ahead_net8
-  ) : -widen_delta(
-      ahead_net8
-  ));
+  // Room under the position limit. An operation one ahead on the same key
+  // changes the record we check, not the room.
+  assign ahead_key8 = (ahead8[R_RESERVE] | ahead8[R_EVENT]) & (ahead8[R_KEY+:KEY_W] == key8);
+  assign room8      = widen_signed(max_position_q[8]) - $signed({{(SUM_W - SUR_QTY_W) {1'b0}}, rec8[R_QTY+:SUR_QTY_W]});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -453,55 +458,49 @@ module sur_exp_pos (
     merged9_q[0]  <= merged8[0];
     merged9_q[1]  <= merged8[1];
     hit_record9_q <= hit_record8;
-    own_room9_q   <= own_room8;
-    chain_room9_q <= chain_room8;
+    room9_q       <= room8;
   end
 
   // P9: the set written by the operation two ahead
-  assign rec9 = rec_q[9];
-  assign rec10 = rec_q[10];
-  assign set9[0] = rec9[R_SET0+:SET_W];
-  assign set9[1] = rec9[R_SET1+:SET_W];
+  assign rec9            = rec_q[9];
+  assign rec10           = rec_q[10];
+  assign set9[0]         = rec9[R_SET0+:SET_W];
+  assign set9[1]         = rec9[R_SET1+:SET_W];
 
-  assign second_set9[0] = write_q & commit_p11 & ~write_sub_q & (write_set_q == set9[0]);
-  assign second_set9[1] = write_q & commit_p11 & write_sub_q & (write_set_q == set9[1]);
-  assign second_key9 = write_q & commit_p11 & second_key9_q;
+  assign second_set9[0]  = write_q & commit_p11 & ~write_sub_q & (write_set_q == set9[0]);
+  assign second_set9[1]  = write_q & commit_p11 & write_sub_q & (write_set_q == set9[1]);
+  assign second_key9     = write_q & commit_p11 & second_key9_q;
 
-  assign merged9[0] = second_set9[0] ? write_data_q : merged9_q[0];
-  assign merged9[1] = second_set9[1] ? write_data_q : merged9_q[1];
-  assign taken9 = taken9_q | (|second_set9 ? slot_of({write_sub_q, write_way_q}) : {SLOTS{1'b0}});
-  assign hit9 = second_key9 | hit9_q;
-  assign hit_location9 = second_key9 ? {write_sub_q, write_way_q} : hit_location9_q;
-  assign hit_record9 = second_key9 ? write_record_q : hit_record9_q;
-  assign base_record9 = hit9 ? hit_record9 : {SUR_POS_W{1'b0}};
-  assign double_p9 = |(double9_q & ~second_set9);
+  assign merged9[0]      = second_set9[0] ? write_data_q : merged9_q[0];
+  assign merged9[1]      = second_set9[1] ? write_data_q : merged9_q[1];
+  assign taken9          = taken9_q | (|second_set9 ? slot_of({write_sub_q, write_way_q}) : {SLOTS{1'b0}});
+  assign hit9            = second_key9 | hit9_q;
+  assign hit_location9   = second_key9 ? {write_sub_q, write_way_q} : hit_location9_q;
+  assign hit_record9     = second_key9 ? write_record_q : hit_record9_q;
+  assign base_record9    = hit9 ? hit_record9 : {SUR_POS_W{1'b0}};
+  assign double_p9       = |(double9_q & ~second_set9);
 
   // The operation one ahead has its final location only now, picked by the
   // commit of the one two ahead. A way it claims in our set is taken in the
   // chained state, and with the same key we find the key where it put it.
   assign ahead_location9 = commit_p11 ? chain_location10_q : own_location10_q;
-  assign ahead_set9 = rec10[R_RESERVE] & ahead_set9_q[ahead_location9[LOC_W-1]];
-  assign ahead_key9 = ahead_key9_q;
-  assign chain_taken9 = taken9 | (ahead_set9 ? slot_of(ahead_location9) : {SLOTS{1'b0}});
-  assign chain_hit9 = hit9 | ahead_key9;
+  assign ahead_set9      = rec10[R_RESERVE] & ahead_set9_q[ahead_location9[LOC_W-1]];
+  assign ahead_found9    = commit_p11 ? chain_found10_q : own_found10_q;
+  assign ahead_key9      = ahead_key9_q & (rec10[R_RESERVE] | ahead_found9);
+  assign chain_taken9    = taken9 | (ahead_set9 ? slot_of(ahead_location9) : {SLOTS{1'b0}});
+  assign chain_hit9      = hit9 | ahead_key9;
 
-  assign own_location9 = hit9 ? hit_location9 : place(taken9);
+  assign own_location9   = hit9 ? hit_location9 : place(taken9);
   assign chain_location9 = hit9 ? hit_location9 : (ahead_key9 ? ahead_location9 : place(chain_taken9));
-  assign own_full9 = ~hit9 & (&taken9);
-  assign chain_full9 = ~chain_hit9 & (&chain_taken9);
+  assign own_full9       = ~hit9 & (&taken9);
+  assign chain_full9     = ~chain_hit9 & (&chain_taken9);
 
-  // buy: net + open buy + qty > max; sell: -net + open sell + qty > max
-  assign exposure9 = rec9[R_BUY] ? widen_signed(
-      base_record9[SUR_POS_NET+:SUR_POSITION_W]
-  ) + widen(
-      base_record9[SUR_POS_OPEN_BUY+:SUR_POSITION_W]
-  ) : widen(
-      base_record9[SUR_POS_OPEN_SELL+:SUR_POSITION_W]
-  ) - widen_signed(
-      base_record9[SUR_POS_NET+:SUR_POSITION_W]
-  );
-  assign own_position9 = own_room9_q < exposure9;
-  assign chain_position9 = chain_room9_q < exposure9;
+  // With the operation one ahead on our key, its own result is our record.
+  assign ahead_record9   = commit_p11 ? chain_record10_q : own_record10_q;
+  assign chain_start9    = ahead_key9 ? ahead_record9 : base_record9;
+
+  assign own_position9   = room9_q < exposure_of(base_record9, rec9[R_BUY]);
+  assign chain_position9 = room9_q < exposure_of(chain_start9, rec9[R_BUY]);
 
   wire checks9 = rec9[R_VALID] & rec9[R_RESERVE];
 
@@ -514,15 +513,34 @@ module sur_exp_pos (
                          : chain_full9 ? SUR_RSN_POSITION_FULL
                          : SUR_RSN_NONE;
 
-  // records after this operation, for both states
-  assign own_delta_buy9 = delta_buy_of(rec9);
-  assign own_delta_sell9 = delta_sell_of(rec9);
-  assign ahead_delta_buy9 = delta_buy_of(rec10);
-  assign ahead_delta_sell9 = delta_sell_of(rec10);
+  // An order adds its quantity on its side. An event lowers the open
+  // quantity by the leaves when it closes, by the fill quantity or by the
+  // leaves less the new leaves, with the first version of the leaves for our
+  // own result and the second for the chained one. A fill also moves the net.
+  assign fill9 = rec9[R_EVENT] & rec9[R_FILL];
+  assign net_delta9 = !fill9 ? {SUR_POSITION_W{1'b0}}
+                    : rec9[R_BUY] ? {{(SUR_POSITION_W - SUR_QTY_W) {1'b0}}, rec9[R_QTY+:SUR_QTY_W]}
+                    : {SUR_POSITION_W{1'b0}} - {{(SUR_POSITION_W - SUR_QTY_W) {1'b0}}, rec9[R_QTY+:SUR_QTY_W]};
 
-  assign own_record9 = apply(base_record9, ORDER_NET, own_delta_buy9, own_delta_sell9);
-  assign chain_base9 = apply(base_record9, ORDER_NET, ahead_delta_buy9, ahead_delta_sell9);
-  assign chain_record9 = !ahead_key9 ? own_record9 : apply(chain_base9, ORDER_NET, own_delta_buy9, own_delta_sell9);
+  genvar v;
+  generate
+    for (v = 0; v < 2; v = v + 1) begin : gen_delta
+      wire close = rec9[R_EVENT] & close_p9[v];
+      wire [SUR_QTY_W-1:0] leaves = leaves_p9[v*SUR_QTY_W+:SUR_QTY_W];
+      wire [SUR_QTY_W-1:0] open = close ? leaves
+                                : fill9 ? rec9[R_QTY+:SUR_QTY_W]
+                                : (rec9[R_EVENT] & rec9[R_SET]) ? leaves - rec9[R_QTY+:SUR_QTY_W]
+                                : {SUR_QTY_W{1'b0}};
+      wire [SUR_POSITION_W-1:0] side = rec9[R_RESERVE] ? {{(SUR_POSITION_W - SUR_QTY_W) {1'b0}}, rec9[R_QTY+:SUR_QTY_W]}
+                                     : rec9[R_EVENT] ? {SUR_POSITION_W{1'b0}} - {{(SUR_POSITION_W - SUR_QTY_W) {1'b0}}, open}
+                                     : {SUR_POSITION_W{1'b0}};
+      wire [SUR_POSITION_W-1:0] buy = rec9[R_BUY] ? side : {SUR_POSITION_W{1'b0}};
+      wire [SUR_POSITION_W-1:0] sell = rec9[R_SELL] ? side : {SUR_POSITION_W{1'b0}};
+    end
+  endgenerate
+
+  assign own_record9   = apply(base_record9, net_delta9, gen_delta[0].buy, gen_delta[0].sell);
+  assign chain_record9 = apply(chain_start9, net_delta9, gen_delta[1].buy, gen_delta[1].sell);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -553,6 +571,7 @@ module sur_exp_pos (
   // way into the newest copy of its set
   assign location10       = commit_p11 ? chain_location10_q : own_location10_q;
   assign record10         = commit_p11 ? chain_record10_q : own_record10_q;
+  assign found10          = commit_p11 ? chain_found10_q : own_found10_q;
   assign set10            = location10[LOC_W-1] ? rec10[R_SET1+:SET_W] : rec10[R_SET0+:SET_W];
   assign ahead_set10      = commit_p11 & write_q & (write_sub_q == location10[LOC_W-1]) & (write_set_q == set10);
   assign base_data10      = ahead_set10 ? write_data_q : merged10_q[location10[LOC_W-1]];
@@ -584,11 +603,11 @@ module sur_exp_pos (
       double11_q  <= 1'b0;
       single11_q  <= 1'b0;
     end else begin
-      write_q     <= rec10[R_VALID] & rec10[R_RESERVE];
+      write_q     <= rec10[R_VALID] & (rec10[R_RESERVE] | (rec10[R_EVENT] & found10));
       write_sub_q <= location10[LOC_W-1];
       write_set_q <= set10;
       write_way_q <= location10[WAY_BITS-1:0];
-      found11_q   <= commit_p11 ? chain_found10_q : own_found10_q;
+      found11_q   <= found10;
       double11_q  <= |(double10_q & ~ahead_write10);
       single11_q  <= |(single10_q & ~ahead_write10);
     end

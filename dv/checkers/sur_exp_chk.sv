@@ -16,7 +16,8 @@ module sur_exp_chk (
   input              exp_ecc_valid,
   input              exp_ecc_double,
   input [3:0]        exp_ecc_table,
-  input              order_p10
+  input              order_p10,
+  input              report_p10
 );
 
 `include "sur_defs.vh"
@@ -42,8 +43,12 @@ module sur_exp_chk (
   a_fail_order: assert property (@(posedge clk) disable iff (!rst_n)
     exp_fail_p10 |-> order_p10);
 
+  // an execution report fails nothing here and flags its errors on dbe alone
   a_dbe_reason: assert property (@(posedge clk) disable iff (!rst_n)
-    exp_dbe_p10 |-> exp_reason_p10 == SUR_RSN_ECC);
+    (exp_dbe_p10 && order_p10) |-> exp_reason_p10 == SUR_RSN_ECC);
+
+  a_dbe_kind: assert property (@(posedge clk) disable iff (!rst_n)
+    exp_dbe_p10 |-> (order_p10 || report_p10));
 
   a_reason_dbe: assert property (@(posedge clk) disable iff (!rst_n)
     (order_p10 && exp_reason_p10 == SUR_RSN_ECC) |-> exp_dbe_p10);
@@ -125,7 +130,8 @@ bind sur_exp sur_exp_chk u_exp_chk (
   .exp_ecc_valid(exp_ecc_valid),
   .exp_ecc_double(exp_ecc_double),
   .exp_ecc_table(exp_ecc_table),
-  .order_p10(flag_q[10][F_ORDER])
+  .order_p10(flag_q[10][F_ORDER]),
+  .report_p10(flag_q[10][F_REPORT])
 );
 
 bind sur_exp_acc sur_exp_table_chk #(
