@@ -9,6 +9,7 @@ rtl/sur_ecc_dec.v
 rtl/sur_tbl_wbuf.v
 rtl/sur_tbl_scrub.v
 rtl/sur_tbl.v
+rtl/sur_mul.v
 rtl/sur_exp_acc.v
 rtl/sur_exp_pos.v
 rtl/sur_exp_ecc.v

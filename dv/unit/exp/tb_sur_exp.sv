@@ -39,6 +39,14 @@ module tb_sur_exp;
   logic [SUR_GROUP_W-1:0]      map_group_p5;
   logic [SUR_LIM_W-1:0]        map_limits_p5;
   logic [SUR_NOTIONAL_W-1:0]   ari_notional_p9;
+  logic                        wot_ev_valid_p4;
+  logic [15:0]                 wot_ev_account_p4;
+  logic [15:0]                 wot_ev_symbol_p4;
+  logic                        wot_ev_sell_p4;
+  logic [1:0]                  wot_ev_close_p9;
+  logic [63:0]                 wot_ev_leaves_p9;
+  logic [127:0]                wot_ev_reserved_p9;
+  logic [63:0]                 wot_ev_amount_p9;
   logic                        vdt_commit_p11;
   logic                        exp_fail_p10;
   logic [SUR_REASON_W-1:0]     exp_reason_p10;
@@ -67,6 +75,14 @@ module tb_sur_exp;
     .map_group_p5    (map_group_p5),
     .map_limits_p5   (map_limits_p5),
     .ari_notional_p9 (ari_notional_p9),
+    .wot_ev_valid_p4    (wot_ev_valid_p4),
+    .wot_ev_account_p4  (wot_ev_account_p4),
+    .wot_ev_symbol_p4   (wot_ev_symbol_p4),
+    .wot_ev_sell_p4     (wot_ev_sell_p4),
+    .wot_ev_close_p9    (wot_ev_close_p9),
+    .wot_ev_leaves_p9   (wot_ev_leaves_p9),
+    .wot_ev_reserved_p9 (wot_ev_reserved_p9),
+    .wot_ev_amount_p9   (wot_ev_amount_p9),
     .vdt_commit_p11  (vdt_commit_p11),
     .exp_fail_p10    (exp_fail_p10),
     .exp_reason_p10  (exp_reason_p10),
@@ -106,7 +122,27 @@ module tb_sur_exp;
     bit                  commit;
     int                  read_exp;
     int                  read_pos [2];
+    // orders: the limit price of the record; fills: the fill price
+    logic [63:0]         price;
+    // events: the record named by the token, whether sur_wot finds it
+    // below ORDERS, and the new leaves of a replace ack
+    int                  handle;
+    bit                  key_valid;
+    logic [31:0]         leaves;
   } op_t;
+
+  // order records as sur_wot keeps them, one per accepted order
+  typedef struct {
+    logic [15:0] account;
+    logic [15:0] symbol;
+    bit          buy;
+    logic [31:0] leaves;
+    logic [63:0] price;
+    logic [63:0] reserved;
+    bit          live;
+  } record_t;
+
+  record_t records [$];
 
   op_t ops [$];
   int  pending [$];
@@ -139,12 +175,12 @@ module tb_sur_exp;
   position_t    m_pos [int];
   int           m_taken [2][POS_SETS];
 
-  // independent tallies of what was reserved
-  logic [127:0] t_buy [ACCOUNTS];
-  logic [127:0] t_sell [ACCOUNTS];
+  // independent tallies: accepted orders per account, credit use without
+  // saturation and net position by fills
   int           t_orders [ACCOUNTS];
-  logic [127:0] t_qty_buy [int];
-  logic [127:0] t_qty_sell [int];
+  logic [127:0] t_credit [ACCOUNTS];
+  logic signed [127:0] t_net [int];
+  int           event_count [string];
 
   // words holding an injected error: 0 clean, 1 single, 2 double
   int           bad_exp [ACCOUNTS];
@@ -156,6 +192,22 @@ module tb_sur_exp;
 
   function automatic bit is_order(logic [SUR_OP_W-1:0] kind);
     return kind == SUR_OP_NEW || kind == SUR_OP_REPLACE;
+  endfunction
+
+  // execution reports that read exposure and positions
+  function automatic bit is_report(logic [SUR_OP_W-1:0] kind);
+    return kind inside {SUR_OP_EV_ACK, SUR_OP_EV_FILL, SUR_OP_EV_CANCEL_ACK, SUR_OP_EV_REPL_CLOSE,
+                        SUR_OP_EV_REPL_SET, SUR_OP_EV_REPL_REJECT, SUR_OP_EV_CANCEL_REJ,
+                        SUR_OP_EV_EXCH_REJECT, SUR_OP_EV_UNSOL_CANCEL};
+  endfunction
+
+  function automatic bit is_event(logic [SUR_OP_W-1:0] kind);
+    return is_report(kind) || kind inside {SUR_OP_EV_REPL_RESTORE, SUR_OP_EV_REF_PRICE, SUR_OP_EV_BAD};
+  endfunction
+
+  // a report that sur_exp reads for, with its record known
+  function automatic bit reads_record(op_t op);
+    return is_report(op.kind) && op.key_valid;
   endfunction
 
   function automatic bit is_control(logic [SUR_OP_W-1:0] kind);
@@ -244,25 +296,132 @@ module tb_sur_exp;
     return SUR_RSN_NONE;
   endfunction
 
+  // whether a report closes its order, on a given record
+  function automatic bit close_of(record_t r, op_t op);
+    case (op.kind)
+      SUR_OP_EV_FILL: return op.qty >= r.leaves;
+      SUR_OP_EV_REPL_SET: return op.leaves == 0;
+      SUR_OP_EV_CANCEL_ACK, SUR_OP_EV_UNSOL_CANCEL, SUR_OP_EV_EXCH_REJECT, SUR_OP_EV_REPL_CLOSE,
+        SUR_OP_EV_REPL_REJECT: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // the record after a report is applied to it
+  function automatic record_t record_after(record_t r, op_t op);
+    record_t next = r;
+    if (!r.live)
+      return next;
+    if (close_of(r, op)) begin
+      next.live = 1'b0;
+    end else if (op.kind == SUR_OP_EV_FILL) begin
+      next.leaves = r.leaves - op.qty;
+      next.reserved = r.reserved - 64'(op.qty) * r.price;
+    end else if (op.kind == SUR_OP_EV_REPL_SET) begin
+      next.leaves = op.leaves;
+      next.reserved = 64'(op.leaves) * r.price;
+    end
+    return next;
+  endfunction
+
+  // double-bit errors in the words a report reads
+  function automatic bit event_double(op_t op);
+    record_t r;
+    int key;
+    if (!reads_record(op))
+      return 1'b0;
+    r = records[op.handle];
+    if (r.account >= ACCOUNTS)
+      return 1'b0;
+    if (bad_exp[r.account] == 2)
+      return 1'b1;
+    if (r.symbol >= SYMBOLS)
+      return 1'b0;
+    key = key_of(r.account, r.symbol);
+    return bad_pos[0][fold(key)] == 2 || bad_pos[1][rfold(key)] == 2;
+  endfunction
+
+  // effects of a committed report: release, position and credit
+  function automatic void apply_event(op_t op);
+    record_t r;
+    int account;
+    int key;
+    bit close;
+    logic [63:0] freed;
+    logic [63:0] open;
+    logic [127:0] product;
+    logic [64:0] sum;
+    r = records[op.handle];
+    if (!r.live)
+      fail($sformatf("model: event on closed handle %0d committed", op.handle));
+    close = close_of(r, op);
+    event_count[close ? "close" : op.kind == SUR_OP_EV_FILL ? "fill" : op.kind == SUR_OP_EV_REPL_SET ? "set" : "none"]++;
+    if (op.kind == SUR_OP_EV_FILL && op.qty > r.leaves)
+      event_count["overfill"]++;
+    records[op.handle] = record_after(r, op);
+    if (!(close || op.kind inside {SUR_OP_EV_FILL, SUR_OP_EV_REPL_SET}))
+      return;
+    account = r.account;
+    key = key_of(r.account, r.symbol);
+    if (close) begin
+      freed = r.reserved;
+      open = r.leaves;
+      m_working[account]--;
+    end else if (op.kind == SUR_OP_EV_FILL) begin
+      freed = 64'(op.qty) * r.price;
+      open = op.qty;
+    end else begin
+      freed = r.reserved - 64'(op.leaves) * r.price;
+      open = r.leaves - op.leaves;
+    end
+    if (r.buy)
+      m_buy[account] -= freed;
+    else
+      m_sell[account] -= freed;
+    if (op.kind == SUR_OP_EV_FILL) begin
+      product = 128'(op.qty) * 128'(op.price);
+      t_credit[account] += product;
+      sum = 65'(m_credit[account]) + 65'(product[63:0]);
+      m_credit[account] = (product[127:64] != 0 || sum[64]) ? '1 : sum[63:0];
+    end
+    bad_exp[account] = 0;
+    if (!m_pos.exists(key)) begin
+      fail($sformatf("model: event on handle %0d without position %07h", op.handle, key));
+      return;
+    end
+    if (r.buy)
+      m_pos[key].buy -= open;
+    else
+      m_pos[key].sell -= open;
+    if (op.kind == SUR_OP_EV_FILL) begin
+      m_pos[key].net += r.buy ? 64'(op.qty) : -64'(op.qty);
+      t_net[key] += r.buy ? 128'(op.qty) : -128'(op.qty);
+    end
+    bad_pos[m_pos[key].sub][set_of(key, m_pos[key].sub)] = 0;
+  endfunction
+
   // effects of a committed order
   function automatic void apply(op_t op);
     int account;
     int key;
     bit sub;
+    if (is_report(op.kind)) begin
+      apply_event(op);
+      return;
+    end
     if (!is_order(op.kind) || !account_ok(op))
       return;
     account = op.account;
     if (m_working[account] == 0)
       m_group[account] = op.group;
     m_working[account]++;
-    if (op.buy) begin
+    if (op.buy)
       m_buy[account] += op.notional;
-      t_buy[account] += op.notional;
-    end else begin
+    else
       m_sell[account] += op.notional;
-      t_sell[account] += op.notional;
-    end
     t_orders[account]++;
+    records.push_back('{account: op.account, symbol: op.symbol, buy: op.buy, leaves: op.qty,
+                        price: op.price, reserved: op.notional, live: 1'b1});
     bad_exp[account] = 0;
     if (!symbol_ok(op))
       return;
@@ -273,16 +432,12 @@ module tb_sur_exp;
         fail($sformatf("model: order on full key %07h committed", key));
       m_taken[sub][set_of(key, sub)]++;
       m_pos[key] = '{net: 0, buy: 0, sell: 0, sub: sub};
-      t_qty_buy[key] = 0;
-      t_qty_sell[key] = 0;
+      t_net[key] = 0;
     end
-    if (op.buy) begin
+    if (op.buy)
       m_pos[key].buy += op.qty;
-      t_qty_buy[key] += op.qty;
-    end else begin
+    else
       m_pos[key].sell += op.qty;
-      t_qty_sell[key] += op.qty;
-    end
     bad_pos[m_pos[key].sub][set_of(key, m_pos[key].sub)] = 0;
   endfunction
 
@@ -305,8 +460,60 @@ module tb_sur_exp;
     desc[SUR_D_ACCOUNT +: 16] = op.account;
     desc[SUR_D_SYMBOL +: 16] = op.symbol;
     desc[SUR_D_QTY +: 32]    = op.qty;
+    if (is_event(op.kind)) begin
+      desc[SUR_E_LEAVES +: 32]   = op.kind == SUR_OP_EV_FILL ? $urandom : op.leaves;
+      desc[SUR_E_PRICE +: 64]    = op.price;
+      desc[SUR_E_FILL_QTY +: 32] = op.kind == SUR_OP_EV_FILL ? op.qty : $urandom;
+    end
     return desc;
   endfunction
+
+  // sur_wot at P4: the keys of the record named by the token
+  task automatic drive_event_keys(int id);
+    record_t r;
+    if (id < 0 || !is_event(ops[id].kind)) begin
+      wot_ev_valid_p4   = 1'bx;
+      wot_ev_account_p4 = 'x;
+      wot_ev_symbol_p4  = 'x;
+      wot_ev_sell_p4    = 1'bx;
+      return;
+    end
+    if (!ops[id].key_valid) begin
+      wot_ev_valid_p4   = 1'b0;
+      wot_ev_account_p4 = $urandom;
+      wot_ev_symbol_p4  = $urandom;
+      wot_ev_sell_p4    = $urandom;
+      return;
+    end
+    r = records[ops[id].handle];
+    wot_ev_valid_p4   = 1'b1;
+    wot_ev_account_p4 = r.account;
+    wot_ev_symbol_p4  = r.symbol;
+    wot_ev_sell_p4    = !r.buy;
+  endtask
+
+  // sur_wot at P9: close, leaves and reservation as the record stands and
+  // with the operation at P10 applied, and the record price times q or L'
+  task automatic drive_event_p9(int id, int ahead);
+    record_t version [2];
+    if (id < 0 || !reads_record(ops[id])) begin
+      wot_ev_close_p9    = 'x;
+      wot_ev_leaves_p9   = 'x;
+      wot_ev_reserved_p9 = 'x;
+      wot_ev_amount_p9   = 'x;
+      return;
+    end
+    version[0] = records[ops[id].handle];
+    version[1] = version[0];
+    if (ahead >= 0 && reads_record(ops[ahead]) && ops[ahead].handle == ops[id].handle)
+      version[1] = record_after(version[0], ops[ahead]);
+    for (int v = 0; v < 2; v++) begin
+      wot_ev_close_p9[v]            = close_of(version[v], ops[id]);
+      wot_ev_leaves_p9[v*32 +: 32]  = version[v].leaves;
+      wot_ev_reserved_p9[v*64 +: 64] = version[v].reserved;
+    end
+    wot_ev_amount_p9 = version[0].price * 64'(ops[id].kind == SUR_OP_EV_FILL ? ops[id].qty : ops[id].leaves);
+  endtask
 
   task automatic drive_idle_launch();
     op_valid_p0 = 1'b0;
@@ -367,14 +574,31 @@ module tb_sur_exp;
     ops[id].read_exp = 0;
     ops[id].read_pos[0] = 0;
     ops[id].read_pos[1] = 0;
+    // a report reads for the account and symbol of its record
+    if (is_event(op.kind)) begin
+      if (!reads_record(op)) begin
+        if (dut.u_acc.read_valid !== 1'b0 || dut.u_pos.read_valid !== 1'b0)
+          fail($sformatf("op %0d kind %0d: reads without a record", id, op.kind));
+        return;
+      end
+      op.account = records[op.handle].account;
+      op.symbol = records[op.handle].symbol;
+      if (dut.u_acc.read_valid !== account_ok(op)
+          || dut.u_pos.read_valid !== (account_ok(op) && symbol_ok(op)))
+        fail($sformatf("op %0d kind %0d: exposure read %b position read %b", id, op.kind,
+                       dut.u_acc.read_valid, dut.u_pos.read_valid));
+      if (account_ok(op) && dut.u_acc.read_account !== op.account[ACCOUNT_AW-1:0])
+        fail($sformatf("op %0d: exposure read at %0d, expected %0d", id, dut.u_acc.read_account,
+                       op.account));
+    end
     if (!account_ok(op))
       return;
-    if (is_order(op.kind) || op.kind == SUR_OP_CTL_EXP_READ) begin
+    if (is_order(op.kind) || op.kind == SUR_OP_CTL_EXP_READ || is_report(op.kind)) begin
       ops[id].read_exp = bad_exp[op.account];
       if (bad_exp[op.account] != 0)
         ecc_expected.push_back(report_of(bad_exp[op.account] == 2, SUR_TID_EXPOSURE, op.account));
     end
-    if ((is_order(op.kind) || op.kind == SUR_OP_CTL_POS_READ) && symbol_ok(op)) begin
+    if ((is_order(op.kind) || op.kind == SUR_OP_CTL_POS_READ || is_report(op.kind)) && symbol_ok(op)) begin
       key = key_of(op.account, op.symbol);
       if (dut.u_pos.read_valid !== 1'b1 || dut.u_pos.read_set0 !== fold(key)
           || dut.u_pos.read_set1 !== rfold(key))
@@ -394,6 +618,18 @@ module tb_sur_exp;
     if (id < 0) begin
       if (exp_fail_p10 !== 1'b0 || exp_dbe_p10 !== 1'b0)
         fail("fail or dbe without an operation at P10");
+      return;
+    end
+    if (is_event(ops[id].kind)) begin
+      bit double = event_double(ops[id]);
+      if (exp_fail_p10 !== 1'b0 || exp_reason_p10 !== SUR_RSN_NONE || exp_dbe_p10 !== double)
+        fail($sformatf("op %0d event kind %0d handle %0d: fail %b reason %02h dbe %b, expected dbe %b",
+                       id, ops[id].kind, ops[id].handle, exp_fail_p10, exp_reason_p10, exp_dbe_p10, double));
+      // sur_vdt applies a report whose record is live and whose used words
+      // are clean. New leaves above the record's fail EV_LEAVES.
+      ops[id].commit = ops[id].other_ok && reads_record(ops[id]) && records[ops[id].handle].live
+                       && !double
+                       && !(ops[id].kind == SUR_OP_EV_REPL_SET && ops[id].leaves > records[ops[id].handle].leaves);
       return;
     end
     expected = expect_reason(ops[id]);
@@ -495,6 +731,8 @@ module tb_sur_exp;
     note_reads(stage[READ_STAGE]);
     if (stage[LAST_STAGE] >= 0 && ops[stage[LAST_STAGE]].commit)
       apply(ops[stage[LAST_STAGE]]);
+    drive_event_keys(stage[SUR_P_EV_KEYS]);
+    drive_event_p9(stage[SUR_P_FORWARD], stage[SUR_P_DECIDE]);
 
     #1;
     check_decision(stage[SUR_P_DECIDE]);
@@ -540,6 +778,10 @@ module tb_sur_exp;
     op.commit       = 1'b0;
     op.read_exp     = 0;
     op.read_pos     = '{0, 0};
+    op.price        = 10;
+    op.handle       = 0;
+    op.key_valid    = 1'b0;
+    op.leaves       = 0;
     return op;
   endfunction
 
@@ -1067,12 +1309,271 @@ module tb_sur_exp;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Execution reports
+  // ---------------------------------------------------------------------------
+
+  // an order whose reservation is its quantity times its price, as sur_wot
+  // keeps it
+  function automatic op_t priced_order(int account, int symbol, bit wide);
+    op_t op = blank_op();
+    op.kind     = $urandom_range(0, 3) == 0 ? SUR_OP_REPLACE : SUR_OP_NEW;
+    op.account  = account;
+    op.symbol   = symbol;
+    op.buy      = $urandom_range(0, 1);
+    op.qty      = wide ? $urandom_range(1, 1 << 20) : $urandom_range(1, 1000);
+    op.price    = $urandom_range(1, 100000);
+    op.notional = 64'(op.qty) * op.price;
+    return op;
+  endfunction
+
+  // a live record, mostly one of the latest so that reports meet in
+  // consecutive slots; -1 when none is found
+  function automatic int pick_handle(int account);
+    int h;
+    int first;
+    int found [$];
+    if (records.size() == 0)
+      return -1;
+    if (account >= 0) begin
+      foreach (records[r])
+        if (records[r].live && records[r].account == account)
+          found.push_back(r);
+      return found.size() == 0 ? -1 : found[$urandom_range(0, found.size() - 1)];
+    end
+    for (int t = 0; t < 40; t++) begin
+      first = t < 20 ? (records.size() > 6 ? records.size() - 6 : 0) : 0;
+      h = $urandom_range(first, records.size() - 1);
+      if (records[h].live && (account < 0 || records[h].account == account))
+        return h;
+    end
+    return -1;
+  endfunction
+
+  // a report on one record, the kind drawn from the mode's mix
+  function automatic op_t report_on(int handle, string mode);
+    op_t op = blank_op();
+    record_t r = records[handle];
+    int pick = $urandom_range(0, 99);
+    op.handle    = handle;
+    op.key_valid = 1'b1;
+    op.account   = 0;
+    op.symbol    = 0;
+    op.other_ok  = $urandom_range(0, 9) != 0;
+    op.price     = $urandom_range(1, 200000);
+    op.leaves    = $urandom;
+    if (mode == "fill" || mode == "credit")
+      pick = pick < 80 ? 0 : $urandom_range(0, 99);
+    else if (mode == "close")
+      pick = pick < 20 ? 0 : $urandom_range(20, 99);
+    if (pick < 30) begin
+      op.kind = SUR_OP_EV_FILL;
+      case ($urandom_range(0, 3))
+        0, 1: op.qty = r.leaves > 1 ? $urandom_range(1, r.leaves - 1) : 1;
+        2: op.qty = r.leaves;
+        default: op.qty = r.leaves + $urandom_range(1, 1000);
+      endcase
+      if (op.qty == 0 || op.qty[31])
+        op.qty = 1;
+      if (mode == "credit")
+        op.price = $urandom_range(0, 1) ? {2'b00, 30'($urandom), 32'($urandom)}
+                                         : 64'(1) << $urandom_range(40, 56);
+    end else if (pick < 42) begin
+      op.kind   = SUR_OP_EV_REPL_SET;
+      op.leaves = $urandom_range(0, 4) == 0 ? 0 : $urandom_range(0, r.leaves);
+    end else if (pick < 72) begin
+      case ($urandom_range(0, 4))
+        0: op.kind = SUR_OP_EV_CANCEL_ACK;
+        1: op.kind = SUR_OP_EV_UNSOL_CANCEL;
+        2: op.kind = SUR_OP_EV_EXCH_REJECT;
+        3: op.kind = SUR_OP_EV_REPL_CLOSE;
+        default: op.kind = SUR_OP_EV_REPL_REJECT;
+      endcase
+    end else begin
+      case ($urandom_range(0, 5))
+        0: op.kind = SUR_OP_EV_ACK;
+        1: op.kind = SUR_OP_EV_CANCEL_REJ;
+        2: op.kind = SUR_OP_EV_REPL_RESTORE;
+        3: op.kind = SUR_OP_EV_REF_PRICE;
+        4: op.kind = SUR_OP_EV_BAD;
+        default: begin
+          // a token at ORDERS or above: no record, nothing read
+          op.kind = SUR_OP_EV_FILL;
+          op.qty = 1;
+          op.key_valid = 1'b0;
+        end
+      endcase
+      // sur_wot may flag a replace restore, which uses no exposure words
+      if (op.kind != SUR_OP_EV_REPL_RESTORE && op.kind != SUR_OP_EV_FILL)
+        op.key_valid = op.kind inside {SUR_OP_EV_ACK, SUR_OP_EV_CANCEL_REJ};
+      else if (op.kind == SUR_OP_EV_REPL_RESTORE)
+        op.key_valid = $urandom_range(0, 1);
+    end
+    return op;
+  endfunction
+
+  // Orders and reports back to back over a few accounts and symbols, with
+  // limits put around the serial state, so that every check and every
+  // record hangs on the operations one and two ahead.
+  task automatic run_events(int count, string mode);
+    op_t op;
+    int accounts [3];
+    int symbols [3];
+    int handle;
+    int pick;
+    int width;
+    width = mode == "same_key" ? 1 : 3;
+    foreach (accounts[a])
+      accounts[a] = $urandom_range(0, ACCOUNTS - 1);
+    foreach (symbols[s])
+      symbols[s] = $urandom_range(0, SYMBOLS - 1);
+    for (int i = 0; i < count; i++) begin
+      wait_room();
+      if ($urandom_range(0, 19) == 0)
+        push_idle();
+      pick = $urandom_range(0, 99);
+      handle = pick < 35 ? -1 : pick_handle(-1);
+      if (handle < 0) begin
+        op = priced_order(accounts[$urandom_range(0, width - 1)], symbols[$urandom_range(0, width - 1)],
+                          mode == "credit");
+        op.other_ok = $urandom_range(0, 9) != 0;
+        if ($urandom_range(0, 2) == 0)
+          edge_limits(op);
+        if (pick >= 30 && pick < 35)
+          op.kind = pick < 32 ? SUR_OP_CTL_EXP_READ : SUR_OP_CTL_POS_READ;
+      end else begin
+        op = report_on(handle, mode);
+      end
+      push_op(op);
+    end
+  endtask
+
+  // An account moved to another group: its orders in the new group fail
+  // until reports have closed every order of the old one, and reports that
+  // do not close leave the move blocked.
+  task automatic run_ev_group_move(int rounds);
+    op_t op;
+    int account;
+    int handle;
+    int pick;
+    logic [11:0] group;
+    account = 21;
+    group = 1;
+    for (int r = 0; r < rounds; r++) begin
+      for (int k = 0; k < 6; k++) begin
+        wait_room();
+        op = priced_order(account, $urandom_range(0, 3), 1'b0);
+        op.group = group;
+        op.kind = SUR_OP_NEW;
+        push_op(op);
+      end
+      drain();
+      group = group + 1;
+      for (int i = 0; i < 400 && !(m_working[account] != 0 && m_group[account] == group); i++) begin
+        wait_room();
+        handle = pick_handle(account);
+        pick = $urandom_range(0, 3);
+        if (handle >= 0 && pick == 0) begin
+          op = report_on(handle, "close");
+          op.kind = SUR_OP_EV_CANCEL_ACK;
+          op.other_ok = 1'b1;
+        end else if (handle >= 0 && pick == 1) begin
+          // reports that leave the order working
+          op = report_on(handle, "close");
+          op.other_ok = 1'b1;
+          case ($urandom_range(0, 2))
+            0: op.kind = SUR_OP_EV_ACK;
+            1: begin
+              op.kind = SUR_OP_EV_FILL;
+              op.qty = records[handle].leaves > 1 ? records[handle].leaves - 1 : 1;
+            end
+            default: begin
+              op.kind = SUR_OP_EV_REPL_SET;
+              op.leaves = records[handle].leaves > 1 ? records[handle].leaves - 1 : 1;
+            end
+          endcase
+        end else begin
+          op = priced_order(account, $urandom_range(0, 3), 1'b0);
+          op.group = group;
+          op.kind = SUR_OP_NEW;
+        end
+        push_op(op);
+      end
+      drain();
+      if (m_group[account] != group || m_working[account] == 0)
+        fail($sformatf("group move to %0d did not complete: group %0d, %0d working", group,
+                       m_group[account], m_working[account]));
+    end
+    if (reason_count[SUR_RSN_GROUP_MOVE] == 0)
+      fail("no order met a group move");
+  endtask
+
+  // Errors in exposure and position words that reports read. Each round
+  // takes a fresh account, since a double-bit error stays until a write
+  // that no operation on the word can make.
+  task automatic run_ev_ecc(int rounds);
+    op_t op;
+    int handle;
+    int account;
+    int symbol;
+    int key;
+    int sub;
+    int tries;
+    for (int r = 0; r < rounds; r++) begin
+      tries = 0;
+      do begin
+        account = $urandom_range(0, ACCOUNTS - 1);
+        symbol = $urandom_range(0, 63);
+        key = key_of(account, symbol);
+        sub = $urandom_range(0, 1);
+        tries++;
+      end while (tries < 10000 && (bad_exp[account] != 0 || bad_pos[0][fold(key)] != 0 || bad_pos[1][rfold(key)] != 0));
+      if (tries == 10000) begin
+        fail($sformatf("ev_ecc: no clean account and sets left after %0d rounds", r));
+        return;
+      end
+      for (int k = 0; k < 4; k++) begin
+        wait_room();
+        op = priced_order(account, k == 0 ? symbol : $urandom_range(0, 63), 1'b0);
+        op.kind = SUR_OP_NEW;
+        push_op(op);
+      end
+      drain();
+      hold = 1'b1;
+      case (r % 4)
+        0: inject_exp(account, 1'b0);
+        1: inject_exp(account, 1'b1);
+        2: inject_pos(sub, set_of(key, sub), 1'b0);
+        default: inject_pos(sub, set_of(key, sub), 1'b1);
+      endcase
+      @(posedge clk);
+      hold = 1'b0;
+      for (int i = 0; i < 12; i++) begin
+        wait_room();
+        handle = pick_handle(account);
+        if (handle >= 0 && $urandom_range(0, 3) != 0) begin
+          op = report_on(handle, "mixed");
+        end else begin
+          op = priced_order(account, $urandom_range(0, 1) ? symbol : $urandom_range(0, 63), 1'b0);
+          op.kind = SUR_OP_NEW;
+        end
+        push_op(op);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // End of test: read back every record and compare with the tallies
   // ---------------------------------------------------------------------------
 
   task automatic read_back();
     op_t op;
     int accounts [$];
+    int key;
+    logic [127:0] r_buy [ACCOUNTS];
+    logic [127:0] r_sell [ACCOUNTS];
+    int r_working [ACCOUNTS];
+    logic [127:0] q_buy [int];
+    logic [127:0] q_sell [int];
     drain();
     if (ACCOUNTS <= 256) begin
       for (int a = 0; a < ACCOUNTS; a++)
@@ -1098,14 +1599,47 @@ module tb_sur_exp;
       push_op(op);
     end
     drain();
+
+    // the sums over the records still live
     for (int a = 0; a < ACCOUNTS; a++) begin
-      if ({64'd0, m_buy[a]} != t_buy[a] || {64'd0, m_sell[a]} != t_sell[a] || m_working[a] != t_orders[a])
-        fail($sformatf("account %0d: reserved %0d/%0d working %0d, orders accepted sum %0d/%0d count %0d",
-                       a, m_buy[a], m_sell[a], m_working[a], t_buy[a], t_sell[a], t_orders[a]));
+      r_buy[a] = 0;
+      r_sell[a] = 0;
+      r_working[a] = 0;
+    end
+    foreach (records[h]) begin
+      if (!records[h].live)
+        continue;
+      key = key_of(records[h].account, records[h].symbol);
+      if (!q_buy.exists(key)) begin
+        q_buy[key] = 0;
+        q_sell[key] = 0;
+      end
+      r_working[records[h].account]++;
+      if (records[h].buy) begin
+        r_buy[records[h].account] += records[h].reserved;
+        q_buy[key] += records[h].leaves;
+      end else begin
+        r_sell[records[h].account] += records[h].reserved;
+        q_sell[key] += records[h].leaves;
+      end
+    end
+    for (int a = 0; a < ACCOUNTS; a++) begin
+      if ({64'd0, m_buy[a]} != r_buy[a] || {64'd0, m_sell[a]} != r_sell[a] || m_working[a] != r_working[a])
+        fail($sformatf("account %0d: reserved %0d/%0d working %0d, live orders reserve %0d/%0d count %0d",
+                       a, m_buy[a], m_sell[a], m_working[a], r_buy[a], r_sell[a], r_working[a]));
+      if (m_credit[a] != (t_credit[a] > 128'(NO_LIMIT) ? NO_LIMIT : t_credit[a][63:0]))
+        fail($sformatf("account %0d: credit use %0d, fills sum to %0d", a, m_credit[a], t_credit[a]));
     end
     foreach (m_pos[key]) begin
-      if ({64'd0, m_pos[key].buy} != t_qty_buy[key] || {64'd0, m_pos[key].sell} != t_qty_sell[key])
-        fail($sformatf("key %07h: open quantities differ from the accepted orders", key));
+      if (!q_buy.exists(key)) begin
+        q_buy[key] = 0;
+        q_sell[key] = 0;
+      end
+      if ({64'd0, m_pos[key].buy} != q_buy[key] || {64'd0, m_pos[key].sell} != q_sell[key])
+        fail($sformatf("key %07h: open quantities %0d/%0d, live orders hold %0d/%0d", key, m_pos[key].buy,
+                       m_pos[key].sell, q_buy[key], q_sell[key]));
+      if (128'(m_pos[key].net) != t_net[key])
+        fail($sformatf("key %07h: net %0d, fills sum to %0d", key, m_pos[key].net, t_net[key]));
     end
   endtask
 
@@ -1157,9 +1691,8 @@ module tb_sur_exp;
       m_credit[a] = 0;
       m_working[a] = 0;
       m_group[a] = 0;
-      t_buy[a] = 0;
-      t_sell[a] = 0;
       t_orders[a] = 0;
+      t_credit[a] = 0;
       bad_exp[a] = 0;
     end
     for (int s = 0; s < POS_SETS; s++) begin
@@ -1204,6 +1737,13 @@ module tb_sur_exp;
       end
       "random": run_random(count);
       "place_full": run_place_full(count);
+      "ev_fill": run_events(count, "fill");
+      "ev_close": run_events(count, "close");
+      "ev_credit": run_events(count, "credit");
+      "ev_same_key": run_events(count, "same_key");
+      "ev_random": run_events(count, "mixed");
+      "ev_group_move": run_ev_group_move(count);
+      "ev_ecc": run_ev_ecc(count);
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
     read_back();
@@ -1215,6 +1755,10 @@ module tb_sur_exp;
              reason_count[SUR_RSN_OPEN_SELL], reason_count[SUR_RSN_CREDIT],
              reason_count[SUR_RSN_POSITION], reason_count[SUR_RSN_POSITION_FULL],
              reason_count[SUR_RSN_ECC]);
+    if (event_count.size() != 0)
+      $display("reports applied: %0d fills, %0d closes (%0d over the leaves), %0d replace sets, %0d without effect",
+               event_count["fill"], event_count["close"], event_count["overfill"], event_count["set"],
+               event_count["none"]);
     if (errors == 0)
       $display("TEST PASSED");
     else

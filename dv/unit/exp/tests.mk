@@ -72,3 +72,53 @@ exp_place_full_TOP := tb_sur_exp
 exp_place_full_C :=
 exp_place_full_ARGS := +scenario=place_full +count=65536
 exp_place_full_SEEDS := 1
+
+# Execution reports against the serial model
+TESTS += exp_ev_fill
+exp_ev_fill_FILES := dv/unit/exp/exp.f
+exp_ev_fill_TOP := tb_sur_exp
+exp_ev_fill_C :=
+exp_ev_fill_ARGS := +scenario=ev_fill +count=4000
+exp_ev_fill_SEEDS := 1
+
+TESTS += exp_ev_close
+exp_ev_close_FILES := dv/unit/exp/exp.f
+exp_ev_close_TOP := tb_sur_exp
+exp_ev_close_C :=
+exp_ev_close_ARGS := +scenario=ev_close +count=4000
+exp_ev_close_SEEDS := 1
+
+TESTS += exp_ev_credit
+exp_ev_credit_FILES := dv/unit/exp/exp.f
+exp_ev_credit_TOP := tb_sur_exp
+exp_ev_credit_C :=
+exp_ev_credit_ARGS := +scenario=ev_credit +count=3000
+exp_ev_credit_SEEDS := 1
+
+TESTS += exp_ev_same_key
+exp_ev_same_key_FILES := dv/unit/exp/exp.f
+exp_ev_same_key_TOP := tb_sur_exp
+exp_ev_same_key_C :=
+exp_ev_same_key_ARGS := +scenario=ev_same_key +count=4000
+exp_ev_same_key_SEEDS := 1
+
+TESTS += exp_ev_random
+exp_ev_random_FILES := dv/unit/exp/exp_sets256.f
+exp_ev_random_TOP := tb_sur_exp
+exp_ev_random_C :=
+exp_ev_random_ARGS := +scenario=ev_random +count=6000
+exp_ev_random_SEEDS := 1 2
+
+TESTS += exp_ev_group_move
+exp_ev_group_move_FILES := dv/unit/exp/exp.f
+exp_ev_group_move_TOP := tb_sur_exp
+exp_ev_group_move_C :=
+exp_ev_group_move_ARGS := +scenario=ev_group_move +count=20
+exp_ev_group_move_SEEDS := 1
+
+TESTS += exp_ev_ecc
+exp_ev_ecc_FILES := dv/unit/exp/exp_sets256.f
+exp_ev_ecc_TOP := tb_sur_exp
+exp_ev_ecc_C :=
+exp_ev_ecc_ARGS := +scenario=ev_ecc +count=60
+exp_ev_ecc_SEEDS := 1
