@@ -705,6 +705,25 @@ module tb_sur_exp;
                      op.account, op.symbol, exp_ctl_rdata[255:0], expected_data[255:0]));
   endfunction
 
+  // operations that meet in consecutive slots, the later one at P9
+  function automatic void count_meeting(int id, int ahead);
+    int account [2];
+    int list [2];
+    if (id < 0 || ahead < 0)
+      return;
+    list = '{id, ahead};
+    foreach (list[k]) begin
+      account[k] = reads_record(ops[list[k]]) ? int'(records[ops[list[k]].handle].account)
+                 : is_order(ops[list[k]].kind) ? int'(ops[list[k]].account) : -1;
+    end
+    if (account[0] < 0 || account[0] != account[1])
+      return;
+    if (reads_record(ops[id]) && reads_record(ops[ahead]))
+      event_count[ops[id].handle == ops[ahead].handle ? "pair_record" : "pair_account"]++;
+    else if (reads_record(ops[id]) || reads_record(ops[ahead]))
+      event_count["pair_order"]++;
+  endfunction
+
   // one cycle, at the falling edge
   task automatic step();
     int id;
@@ -733,6 +752,7 @@ module tb_sur_exp;
       apply(ops[stage[LAST_STAGE]]);
     drive_event_keys(stage[SUR_P_EV_KEYS]);
     drive_event_p9(stage[SUR_P_FORWARD], stage[SUR_P_DECIDE]);
+    count_meeting(stage[SUR_P_FORWARD], stage[SUR_P_DECIDE]);
 
     #1;
     check_decision(stage[SUR_P_DECIDE]);
@@ -1759,6 +1779,11 @@ module tb_sur_exp;
       $display("reports applied: %0d fills, %0d closes (%0d over the leaves), %0d replace sets, %0d without effect",
                event_count["fill"], event_count["close"], event_count["overfill"], event_count["set"],
                event_count["none"]);
+    if (event_count.size() != 0)
+      $display("consecutive slots on one account: %0d report pairs on one record, %0d on other records, %0d order and report",
+               event_count["pair_record"], event_count["pair_account"], event_count["pair_order"]);
+    if (scenario == "ev_same_key" && (event_count["pair_record"] == 0 || event_count["pair_order"] == 0))
+      fail("no reports met on one record, or no order met a report, in consecutive slots");
     if (errors == 0)
       $display("TEST PASSED");
     else

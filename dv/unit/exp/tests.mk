@@ -109,6 +109,13 @@ exp_ev_random_C :=
 exp_ev_random_ARGS := +scenario=ev_random +count=6000
 exp_ev_random_SEEDS := 1 2
 
+TESTS += exp_ev_full_size
+exp_ev_full_size_FILES := dv/unit/exp/exp_full.f
+exp_ev_full_size_TOP := tb_sur_exp
+exp_ev_full_size_C :=
+exp_ev_full_size_ARGS := +scenario=ev_random +count=3000
+exp_ev_full_size_SEEDS := 1
+
 TESTS += exp_ev_group_move
 exp_ev_group_move_FILES := dv/unit/exp/exp.f
 exp_ev_group_move_TOP := tb_sur_exp
