@@ -817,6 +817,10 @@ all                 P10    ``vdt_commit_p11`` of the operation ahead picks one v
 all                 P11    The writes of an applied event are issued. ``sur_vdt`` queues the alarm beat.
 ==================  =====  ======================================================================================
 
+The operation at P10 learns what it writes only from the commit at P11, so ``sur_wot`` keeps the view that an event
+applies in two copies, one for each outcome of that commit, and picks one at the end of P9 after the checks have
+run on both.
+
 An event's view of its record is final only at P10, while its keys are taken at P4 and the price at P6. The keys and
 the price of a handle change only when an order takes the handle, and such an order must have launched at most
 seven cycles before the event. Its verdict then leaves after the event's beat was accepted, so no exchange can have
@@ -841,7 +845,9 @@ Port                         From      Width        Meaning
 ``wot_ev_sell_p4``           sur_wot   1            The record's side is sell.
 ``wot_ev_amount_p9``         sur_wot   64           The record's price times the fill quantity (FILL) or times the
                                                     new leaves (``EV_REPL_SET``), low 64 bits.
-``wot_ev_close_p9``          sur_wot   2            Two versions. The event closes the order.
+``wot_ev_close_p9``          sur_wot   2            Two versions. The event would close the order if applied. The
+                                                    checks are left out for timing, and ``sur_exp`` writes nothing
+                                                    for an event that fails them.
 ``wot_ev_leaves_p9``         sur_wot   2 x 32       Two versions. The record's leaves before the event.
 ``wot_ev_reserved_p9``       sur_wot   2 x 64       Two versions. The record's reservation before the event.
 ``wot_fail_p10``             sur_wot   1            The event must not be applied.

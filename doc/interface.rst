@@ -849,8 +849,10 @@ The effects behind the table are these.
   record's own valid flag is.
 - Every applied execution report stores its execution ID as the record's last
   execution ID and inserts it into the execution-ID filter. The second
-  REPLACE_ACK operation stores it in the replacement's record only, and the
-  second REPLACE_REJECT operation stores it nowhere.
+  REPLACE_ACK operation stores it in the replacement's record only, the second
+  REPLACE_REJECT operation stores it nowhere, and a CANCEL_REJECT with the gate
+  flag inserts it into the filter only, because it changes nothing in the
+  order.
 
 An example of a fill that meets a replace. A buy of 100 at 10.00 is working and
 reserves 1,000,000,000 (100 times 10,000,000). The client replaces it with 100 at
