@@ -53,15 +53,17 @@ module sur_exp_acc (
   localparam HISTORY = SUR_TBL_RD_LAT;
   localparam FIRST_STAGE = READ_STAGE + 1;
 
-  // pipeline record
+  // pipeline record. R_RESERVE marks an operation that reserves or releases,
+  // an accepted order or a report with an effect, and R_ORDER the order.
   localparam R_VALID = 0;
   localparam R_RESERVE = 1;
-  localparam R_EVENT = 2;
-  localparam R_FILL = 3;
-  localparam R_SET = 4;
-  localparam R_BUY = 5;
-  localparam R_SELL = 6;
-  localparam R_ACCOUNT = 7;
+  localparam R_ORDER = 2;
+  localparam R_EVENT = 3;
+  localparam R_FILL = 4;
+  localparam R_SET = 5;
+  localparam R_BUY = 6;
+  localparam R_SELL = 7;
+  localparam R_ACCOUNT = 8;
   localparam REC_W = R_ACCOUNT + AW;
 
   // limits carried from P5 to P9
@@ -117,23 +119,34 @@ module sur_exp_acc (
     end
   endfunction
 
-  // Record plus deltas, with credit use replaced. The deltas are two's
+  // Record plus deltas, with credit use replaced. The open notional of the
+  // side moves by two operands and a carry, so that a release of the
+  // reservation less the amount is one three-input add. The deltas are two's
   // complement, so their low bits are enough once the result is known to
   // fit. The group is taken when the count was zero.
   function [SUR_EXP_W-1:0] apply;
     input [SUR_EXP_W-1:0] record;
-    input [SUR_NOTIONAL_W-1:0] delta_buy;
-    input [SUR_NOTIONAL_W-1:0] delta_sell;
+    input buy;
+    input sell;
+    input [SUR_NOTIONAL_W-1:0] first;
+    input [SUR_NOTIONAL_W-1:0] second;
+    input carry;
     input [SUR_COUNT_W-1:0] delta_working;
     input take_group;
     input [SUR_GROUP_W-1:0] group;
     input [SUR_NOTIONAL_W-1:0] credit;
     begin
-      apply                                    = record;
-      apply[SUR_EXP_OPEN_BUY+:SUR_NOTIONAL_W]  = record[SUR_EXP_OPEN_BUY+:SUR_NOTIONAL_W] + delta_buy;
-      apply[SUR_EXP_OPEN_SELL+:SUR_NOTIONAL_W] = record[SUR_EXP_OPEN_SELL+:SUR_NOTIONAL_W] + delta_sell;
-      apply[SUR_EXP_CREDIT+:SUR_NOTIONAL_W]    = credit;
-      apply[SUR_EXP_WORKING+:SUR_COUNT_W]      = record[SUR_EXP_WORKING+:SUR_COUNT_W] + delta_working;
+      apply = record;
+      if (buy)
+        apply[SUR_EXP_OPEN_BUY+:SUR_NOTIONAL_W] = record[SUR_EXP_OPEN_BUY+:SUR_NOTIONAL_W] + first + second + {
+          {(SUR_NOTIONAL_W - 1) {1'b0}}, carry
+        };
+      if (sell)
+        apply[SUR_EXP_OPEN_SELL+:SUR_NOTIONAL_W] = record[SUR_EXP_OPEN_SELL+:SUR_NOTIONAL_W] + first + second + {
+          {(SUR_NOTIONAL_W - 1) {1'b0}}, carry
+        };
+      apply[SUR_EXP_CREDIT+:SUR_NOTIONAL_W] = credit;
+      apply[SUR_EXP_WORKING+:SUR_COUNT_W]   = record[SUR_EXP_WORKING+:SUR_COUNT_W] + delta_working;
       if (take_group && record[SUR_EXP_WORKING+:SUR_COUNT_W] == {SUR_COUNT_W{1'b0}})
         apply[SUR_EXP_GROUP+:SUR_GROUP_W] = group;
     end
@@ -229,7 +242,15 @@ module sur_exp_acc (
       for (i = FIRST_STAGE; i <= SUR_P_COMMIT; i = i + 1) rec_q[i] <= {REC_W{1'b0}};
     end else begin
       rec_q[FIRST_STAGE] <= {
-        read_account, read_sell, read_buy, read_set, read_fill, read_event, read_reserve, read_valid
+        read_account,
+        read_sell,
+        read_buy,
+        read_set,
+        read_fill,
+        read_event,
+        read_reserve,
+        read_reserve | read_event,
+        read_valid
       };
       for (i = FIRST_STAGE + 1; i <= SUR_P_COMMIT; i = i + 1) rec_q[i] <= rec_q[i-1];
     end
@@ -324,14 +345,14 @@ module sur_exp_acc (
   assign lim9           = lim_q[9];
   assign second_write9  = write_q & commit_p11 & second_match9_q;
   assign double_p9      = double9_q & ~second_write9;
-  assign ahead_applies9 = ahead_match9_q & rec10[R_VALID] & (rec10[R_RESERVE] | rec10[R_EVENT]);
+  assign ahead_applies9 = ahead_match9_q & rec10[R_RESERVE];
 
   assign own_group9     = lim9[L_GROUP+:SUR_GROUP_W];
   assign max_buy9       = lim9[L_BUY+:SUR_NOTIONAL_W];
   assign max_sell9      = lim9[L_SELL+:SUR_NOTIONAL_W];
   assign credit_limit9  = lim9[L_CREDIT+:SUR_NOTIONAL_W];
   assign max_working9   = lim9[L_WORKING+:SUR_COUNT_W];
-  assign checks9        = rec9[R_VALID] & rec9[R_RESERVE];
+  assign checks9        = rec9[R_VALID] & rec9[R_ORDER];
   assign fill9          = rec9[R_EVENT] & rec9[R_FILL];
 
   // Deltas of this operation. An event has two versions from sur_wot, the
@@ -341,17 +362,19 @@ module sur_exp_acc (
   generate
     for (v = 0; v < 2; v = v + 1) begin : gen_delta
       wire close = rec9[R_EVENT] & close_p9[v];
+      wire set = rec9[R_EVENT] & rec9[R_SET] & ~close;
+      wire release_amount = fill9 & ~close;
       wire [SUR_NOTIONAL_W-1:0] reserved = reserved_p9[v*SUR_NOTIONAL_W+:SUR_NOTIONAL_W];
-      wire [SUR_NOTIONAL_W-1:0] freed = close ? reserved
-                                        : fill9 ? amount_p9
-                                        : (rec9[R_EVENT] & rec9[R_SET]) ? reserved - amount_p9
-                                        : {SUR_NOTIONAL_W{1'b0}};
-      wire [SUR_NOTIONAL_W-1:0] side = rec9[R_RESERVE] ? notional_p9
-                                     : rec9[R_EVENT] ? {SUR_NOTIONAL_W{1'b0}} - freed
-                                     : {SUR_NOTIONAL_W{1'b0}};
-      wire [SUR_NOTIONAL_W-1:0] buy = rec9[R_BUY] ? side : {SUR_NOTIONAL_W{1'b0}};
-      wire [SUR_NOTIONAL_W-1:0] sell = rec9[R_SELL] ? side : {SUR_NOTIONAL_W{1'b0}};
-      wire [SUR_COUNT_W-1:0] working = rec9[R_RESERVE] ? {{(SUR_COUNT_W - 1) {1'b0}}, 1'b1}
+
+      // An order adds its notional. A report subtracts the reservation, or
+      // the amount, or the reservation and adds the amount back.
+      wire carry = close | release_amount | set;
+      wire [SUR_NOTIONAL_W-1:0] first = rec9[R_ORDER] ? notional_p9
+                                      : (close | set) ? ~reserved
+                                      : release_amount ? ~amount_p9
+                                      : {SUR_NOTIONAL_W{1'b0}};
+      wire [SUR_NOTIONAL_W-1:0] second = set ? amount_p9 : {SUR_NOTIONAL_W{1'b0}};
+      wire [SUR_COUNT_W-1:0] working = rec9[R_ORDER] ? {{(SUR_COUNT_W - 1) {1'b0}}, 1'b1}
                                      : close ? {SUR_COUNT_W{1'b1}}
                                      : {SUR_COUNT_W{1'b0}};
     end
@@ -415,10 +438,13 @@ module sur_exp_acc (
 
         wire [SUR_EXP_W-1:0] record = apply(
             start,
-            gen_delta[v].buy,
-            gen_delta[v].sell,
+            rec9[R_BUY],
+            rec9[R_SELL],
+            gen_delta[v].first,
+            gen_delta[v].second,
+            gen_delta[v].carry,
             gen_delta[v].working,
-            rec9[R_RESERVE],
+            rec9[R_ORDER],
             own_group9,
             fill9 ? credit_next : credit
         );
@@ -457,7 +483,7 @@ module sur_exp_acc (
       double11_q      <= 1'b0;
       single11_q      <= 1'b0;
     end else begin
-      write_q         <= rec10[R_VALID] & (rec10[R_RESERVE] | rec10[R_EVENT]);
+      write_q         <= rec10[R_VALID] & rec10[R_RESERVE];
       write_account_q <= rec10[R_ACCOUNT+:AW];
       double11_q      <= double10_q & ~ahead_write10;
       single11_q      <= single10_q & ~ahead_write10;

@@ -177,17 +177,28 @@ module sur_exp_pos (
     end
   endfunction
 
-  // position record (net, open buy, open sell) plus the low bits of
-  // two's complement deltas
+  // position record (net, open buy, open sell) plus the low bits of two's
+  // complement deltas, the open quantity of the side moved by two operands
+  // and a carry
   function [SUR_POS_W-1:0] apply;
     input [SUR_POS_W-1:0] record;
     input [SUR_POSITION_W-1:0] delta_net;
-    input [SUR_POSITION_W-1:0] delta_buy;
-    input [SUR_POSITION_W-1:0] delta_sell;
+    input buy;
+    input sell;
+    input [SUR_POSITION_W-1:0] first;
+    input [SUR_POSITION_W-1:0] second;
+    input carry;
     begin
-      apply[SUR_POS_NET+:SUR_POSITION_W]       = record[SUR_POS_NET+:SUR_POSITION_W] + delta_net;
-      apply[SUR_POS_OPEN_BUY+:SUR_POSITION_W]  = record[SUR_POS_OPEN_BUY+:SUR_POSITION_W] + delta_buy;
-      apply[SUR_POS_OPEN_SELL+:SUR_POSITION_W] = record[SUR_POS_OPEN_SELL+:SUR_POSITION_W] + delta_sell;
+      apply                              = record;
+      apply[SUR_POS_NET+:SUR_POSITION_W] = record[SUR_POS_NET+:SUR_POSITION_W] + delta_net;
+      if (buy)
+        apply[SUR_POS_OPEN_BUY+:SUR_POSITION_W] = record[SUR_POS_OPEN_BUY+:SUR_POSITION_W] + first + second + {
+          {(SUR_POSITION_W - 1) {1'b0}}, carry
+        };
+      if (sell)
+        apply[SUR_POS_OPEN_SELL+:SUR_POSITION_W] = record[SUR_POS_OPEN_SELL+:SUR_POSITION_W] + first + second + {
+          {(SUR_POSITION_W - 1) {1'b0}}, carry
+        };
     end
   endfunction
 
@@ -488,7 +499,6 @@ module sur_exp_pos (
   assign ahead_found9    = commit_p11 ? chain_found10_q : own_found10_q;
   assign ahead_key9      = ahead_key9_q & (rec10[R_RESERVE] | ahead_found9);
   assign chain_taken9    = taken9 | (ahead_set9 ? slot_of(ahead_location9) : {SLOTS{1'b0}});
-  assign chain_hit9      = hit9 | ahead_key9;
 
   assign own_location9   = hit9 ? hit_location9 : place(taken9);
   assign chain_location9 = hit9 ? hit_location9 : (ahead_key9 ? ahead_location9 : place(chain_taken9));
@@ -503,6 +513,8 @@ module sur_exp_pos (
   assign chain_position9 = room9_q < exposure_of(chain_start9, rec9[R_BUY]);
 
   wire checks9 = rec9[R_VALID] & rec9[R_RESERVE];
+
+  assign chain_hit9 = hit9 | ahead_key9;
 
   assign own_reason_p9 = !checks9 ? SUR_RSN_NONE
                        : own_position9 ? SUR_RSN_POSITION
@@ -526,21 +538,28 @@ module sur_exp_pos (
   generate
     for (v = 0; v < 2; v = v + 1) begin : gen_delta
       wire close = rec9[R_EVENT] & close_p9[v];
+      wire set = rec9[R_EVENT] & rec9[R_SET] & ~close;
+      wire release_qty = fill9 & ~close;
       wire [SUR_QTY_W-1:0] leaves = leaves_p9[v*SUR_QTY_W+:SUR_QTY_W];
-      wire [SUR_QTY_W-1:0] open = close ? leaves
-                                : fill9 ? rec9[R_QTY+:SUR_QTY_W]
-                                : (rec9[R_EVENT] & rec9[R_SET]) ? leaves - rec9[R_QTY+:SUR_QTY_W]
-                                : {SUR_QTY_W{1'b0}};
-      wire [SUR_POSITION_W-1:0] side = rec9[R_RESERVE] ? {{(SUR_POSITION_W - SUR_QTY_W) {1'b0}}, rec9[R_QTY+:SUR_QTY_W]}
-                                     : rec9[R_EVENT] ? {SUR_POSITION_W{1'b0}} - {{(SUR_POSITION_W - SUR_QTY_W) {1'b0}}, open}
-                                     : {SUR_POSITION_W{1'b0}};
-      wire [SUR_POSITION_W-1:0] buy = rec9[R_BUY] ? side : {SUR_POSITION_W{1'b0}};
-      wire [SUR_POSITION_W-1:0] sell = rec9[R_SELL] ? side : {SUR_POSITION_W{1'b0}};
+      wire [SUR_QTY_W-1:0] qty = rec9[R_QTY+:SUR_QTY_W];
+
+      // Subtracting the leaves and adding the new ones back keeps the
+      // leaves from sur_wot in front of a single three-input add.
+      wire carry = close | release_qty | set;
+      wire [SUR_QTY_W-1:0] taken = (close | set) ? leaves : qty;
+      wire [SUR_POSITION_W-1:0] first = rec9[R_RESERVE] ? {{(SUR_POSITION_W - SUR_QTY_W) {1'b0}}, qty}
+                                      : carry ? {{(SUR_POSITION_W - SUR_QTY_W) {1'b1}}, ~taken}
+                                      : {SUR_POSITION_W{1'b0}};
+      wire [SUR_POSITION_W-1:0] second = set ? {{(SUR_POSITION_W - SUR_QTY_W) {1'b0}}, qty} : {SUR_POSITION_W{1'b0}};
     end
   endgenerate
 
-  assign own_record9   = apply(base_record9, net_delta9, gen_delta[0].buy, gen_delta[0].sell);
-  assign chain_record9 = apply(chain_start9, net_delta9, gen_delta[1].buy, gen_delta[1].sell);
+  assign own_record9 = apply(
+      base_record9, net_delta9, rec9[R_BUY], rec9[R_SELL], gen_delta[0].first, gen_delta[0].second, gen_delta[0].carry
+  );
+  assign chain_record9 = apply(
+      chain_start9, net_delta9, rec9[R_BUY], rec9[R_SELL], gen_delta[1].first, gen_delta[1].second, gen_delta[1].carry
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
