@@ -382,6 +382,8 @@ module tb_sur_exp;
       product = 128'(op.qty) * 128'(op.price);
       t_credit[account] += product;
       sum = 65'(m_credit[account]) + 65'(product[63:0]);
+      if (m_credit[account] != NO_LIMIT && (product[127:64] != 0 || sum[64]))
+        event_count[product[127:64] != 0 ? "saturate_product" : "saturate_sum"]++;
       m_credit[account] = (product[127:64] != 0 || sum[64]) ? '1 : sum[63:0];
     end
     bad_exp[account] = 0;
@@ -1394,9 +1396,10 @@ module tb_sur_exp;
       endcase
       if (op.qty == 0 || op.qty[31])
         op.qty = 1;
+      // in credit mode mostly products that reach 2^64 only in sum
       if (mode == "credit")
-        op.price = $urandom_range(0, 1) ? {2'b00, 30'($urandom), 32'($urandom)}
-                                         : 64'(1) << $urandom_range(40, 56);
+        op.price = $urandom_range(0, 15) == 0 ? {2'b00, 30'($urandom), 32'($urandom)}
+                                               : 64'(1) << $urandom_range(40, 45);
     end else if (pick < 42) begin
       op.kind   = SUR_OP_EV_REPL_SET;
       op.leaves = $urandom_range(0, 4) == 0 ? 0 : $urandom_range(0, r.leaves);
@@ -1436,12 +1439,12 @@ module tb_sur_exp;
   // record hangs on the operations one and two ahead.
   task automatic run_events(int count, string mode);
     op_t op;
-    int accounts [3];
-    int symbols [3];
+    int accounts [12];
+    int symbols [12];
     int handle;
     int pick;
     int width;
-    width = mode == "same_key" ? 1 : 3;
+    width = mode == "same_key" ? 1 : mode == "credit" ? 12 : 3;
     foreach (accounts[a])
       accounts[a] = $urandom_range(0, ACCOUNTS - 1);
     foreach (symbols[s])
@@ -1782,6 +1785,11 @@ module tb_sur_exp;
     if (event_count.size() != 0)
       $display("consecutive slots on one account: %0d report pairs on one record, %0d on other records, %0d order and report",
                event_count["pair_record"], event_count["pair_account"], event_count["pair_order"]);
+    if (event_count.size() != 0)
+      $display("credit use saturated by %0d products of 2^64 or more and %0d sums",
+               event_count["saturate_product"], event_count["saturate_sum"]);
+    if (scenario == "ev_credit" && (event_count["saturate_product"] == 0 || event_count["saturate_sum"] == 0))
+      fail("credit use never saturated by a product alone, or never by a sum");
     if (scenario == "ev_same_key" && (event_count["pair_record"] == 0 || event_count["pair_order"] == 0))
       fail("no reports met on one record, or no order met a report, in consecutive slots");
     if (errors == 0)
