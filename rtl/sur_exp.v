@@ -318,7 +318,7 @@ module sur_exp (
         exp_read_p0,
         order_p0
       };
-      for (i = 2; i < SUR_P_EV_KEYS + 1; i = i + 1) top_q[i] <= top_q[i-1];
+      for (i = 2; i <= SUR_P_EV_KEYS; i = i + 1) top_q[i] <= top_q[i-1];
       top_q[SUR_P_EV_KEYS+1] <= next_p5;
       for (i = SUR_P_EV_KEYS + 2; i <= READ_STAGE; i = i + 1) top_q[i] <= top_q[i-1];
     end
