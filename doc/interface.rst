@@ -255,7 +255,10 @@ memory error. A notice reports a corrected memory error. ``m_rej_tlast`` is 1.
                               queued, which counts at least every operation launched
                               before the one that found the error.
    [127:64]  client order ID  Reject only: bytes 24 to 31 of the packet as received.
-   [95:64]   token            Alarm and notice only: the event's token field, or 0.
+   [95:64]   token            Alarm and notice only: the token of the order the event
+                              operation acts on, or 0. That is the event's token field,
+                              except for the second operation of a REPLACE_ACK or
+                              REPLACE_REJECT, whose alarm carries token 2.
    [127:96]  detail           Alarm and notice only: see `Alarms`_.
    ========  ===============  =============================================================
 
