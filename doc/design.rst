@@ -1,9 +1,9 @@
 Surin-PTR microarchitecture
 ===========================
 
-Each packet and each table command becomes one operation in a single in-order slot pipeline, and at most one
-operation launches per cycle. A packet launches at c2, two cycles after its last beat, and the cycles that no packet
-claims carry table commands or nothing (events do not launch yet, see `Not built yet`_). Each table is read at one
+Each packet, each event and each table command becomes one operation in a single in-order slot pipeline, and at
+most one operation launches per cycle. A packet launches at c2, two cycles after its last beat, and the cycles that
+no packet claims carry events, table commands or nothing (see `Event reconciler`_). Each table is read at one
 fixed stage and written at one fixed later stage, the same for all kinds of operation, and the tables that are read
 and written at different stages are all written at P11. The units merge the writes still in flight between those two
 stages into the operations behind them. An operation therefore decides on the state left by all operations launched
@@ -134,7 +134,8 @@ Table       Owner          Depth       Word       Organisation                 R
 ACCOUNT     sur_map        16,384      26 + 8     sur_rec_ram, 2 banks         P0      P0     8 fakeram7_2048x39
 LIMIT       sur_map        4,096       368 + 48   sur_rec_ram, 1 bank          P2      P2     22 fakeram7_2048x39
 GROUP       sur_map        4,096       2 + 8      sur_rec_ram, 1 bank          P2      P2     2 fakeram7_2048x39
-SYMBOL      sur_arith      16,384      154 + 24   sur_rec_ram, 2 banks         P0      P0     40 fakeram7_2048x39
+SYMBOL      sur_arith      16,384      25 + 8     sur_rec_ram, 2 banks         P0      P0     see ``make synth``
+Reference   sur_arith      16,384      129 + 24   sur_rec_ram, 2 banks         P0      P0     see ``make synth``
 LOCK        sur_map        256         64 + 8     sur_tbl, 64 accounts a word  P6      P11    12 fakeram7_256x32
 EXPOSURE    sur_exp        16,384      220 + 32   sur_tbl                      P5      P11    64 fakeram7_256x256
 POSITION    sur_exp        2 x 16,384  884 + 112  2 sur_tbl, 4 ways a word     P5      P11    512 fakeram7_256x256
@@ -142,6 +143,7 @@ INDEX       sur_wot        8 x 8,192   84 + 16    8 sur_tbl, 1 way a table     P
 ORDER       sur_wot        32,768      384 + 48   sur_tbl                      P4      P11    192 fakeram7_2048x39
 Pending     sur_wot        32,768      17 + 8     sur_tbl                      P4      P11    16 fakeram7_2048x39
 Free list   sur_wot_alloc  32,768      32         sur_fifo, no check bits              P11    256 fakeregfile_128x64
+EXECID      sur_wot_xid    2,048       134 + 24   sur_tbl                      P0      P11    see ``make synth``
 ==========  =============  ==========  =========  ===========================  ======  =====  ========================
 
 An index word holds a valid bit, the 68-bit key and the handle. A position word is one set, four ways of valid bit,
@@ -268,14 +270,17 @@ Exposure and positions
 writes issued at P11 while the read was in flight, kept in a three-entry history, and with the write issued in this
 cycle, the newest winning. At P9 the operation two ahead is at P11, its write is final and its commit is known, so
 the base of the checks is either the merged read or that write when it hit the same account or set. The operation
-one ahead is at P10 and not yet decided. Each check is worked out on the base without it and on the base with its
-deltas, including where a new position key lands and which ways it claims. Both reasons and both resulting records
-are registered, and at P10 ``vdt_commit_p11`` (the commit of that operation, now at P11) picks one. The picked
-record is written at P11.
+one ahead is at P10 and not yet decided. Each check is worked out on the base without it and on the record that
+operation will write if it commits, which is its own registered result picked by the commit at P11, including where
+a new position key lands and which ways it claims. An event ahead brings two results of its own, so every version is
+worked out for both outcomes of the operation two ahead and picked at the end of P9. Both reasons and both resulting
+records are registered, and at P10 ``vdt_commit_p11`` (the commit of the operation now at P11) picks one. The
+picked record is written at P11.
 
 The limit checks are the sign of the limit less the value and the deltas, in 68 bits for exposure and 67 bits for
-positions, so no sum wraps. Today only accepted orders change exposure and positions, and orders are two cycles
-apart, so the two versions agree. They will differ once fills and closes launch.
+positions, so no sum wraps. An event moves each open side by one three-input add (the reservation, the amount, or
+the reservation less the amount, see `Event reconciler`_), and it writes a position only where it finds the key, so
+it never claims a way.
 
 Locks
 ~~~~~
@@ -418,9 +423,10 @@ Unit        Sources                                Holding                      
 ==========  =====================================  ====================================  ===========================
 sur_map     account (P2), limit and group (P4),    32-entry queue, up to four pushes a   stall request at 4 entries
             lock word (P11, from the view)         cycle
-sur_arith   symbol (P2)                            one register
-sur_wot     eight index ways, record, pending      one slot per source, doubles first    a newer report replaces a
-                                                                                         waiting single
+sur_arith   static and reference words of the      16-entry queue (``sur_map_errq``)     stall request at 6 entries
+            symbol (P2)
+sur_wot     eight index ways, record, pending,     one slot per source, doubles first    a newer report replaces a
+            EXECID set                                                                   waiting single
 sur_exp     exposure, two position sub-tables      16 entries per source, round robin    stall request at 4 entries
 sur_wsh     tags, payload halves, WASH_LOC             32-entry queue                        stall request at 4 entries
 sur_thr     BUCKET                                 none, one source                      never
