@@ -37,22 +37,23 @@ Ordinary operation
        ack had just been applied. Free-slot counts had the same gap.
      - High
      - Cross and free-slot vectors are corrected at P10 for the operation at P11.
-     - ``wsh_close`` drives a close and a mark clear one cycle ahead of an order through the unit's event inputs.
-       ``top_wash_r3`` fails until the event reconciler is built (known issues).
+     - ``wsh_close`` drives a close and a mark clear one cycle ahead of an order through the unit's event inputs,
+       and ``top_wash_r3`` puts a cancel ack one slot ahead of the crossing order at the top level.
    * - R4
      - A fill in the slot after a replace of the same order left the replacement with 100 leaves where the exchange
        had 60, so 440 stayed reserved for ever.
      - High
      - Replace acks carry both tokens and the exchange's leaves for the replacement and are applied as two
        operations. Every execution report carries leaves.
-     - Not built yet (event reconciler)
+     - ``top_evt_fill_replace`` (fills before and after the replace, of the original and of the replacement, the
+       specification's example, exposure and positions read back), ``wotevt_fill_replace``
    * - R5
      - After cancel-resting freed a slot that a new order then took, the resting order's cancel ack cleared the new
        owner's slot.
      - High
      - Each slot stores its owner's handle and session, and a close frees only a slot that still holds its handle.
-     - ``wsh_close`` repeats closes of handles whose slots were taken again. ``top_wash_r5`` fails until the event
-       reconciler is built (known issues).
+     - ``wsh_close`` repeats closes of handles whose slots were taken again, and ``top_wash_r5`` does the same
+       through cancel acks at the top level.
 
 Limits, errors and mode changes
 -------------------------------
@@ -86,15 +87,16 @@ Limits, errors and mode changes
      - High
      - The exposure record keeps the working-order count and the group those orders were accepted under. New orders
        and replaces are rejected (group move pending) until the count is zero.
-     - ``exp_group_move``, ``top_reasons``
+     - ``exp_group_move``, ``exp_ev_group_move``, ``top_reasons``, ``top_evt_group_move`` (through fills and
+       cancel acks to the first order under the new group)
    * - L4
      - Cancel-resting removed the resting slot at once. The exchange rejected the gate's cancel, the resting order
        stayed live, and a later buy crossed it unseen.
      - High
      - The slot stays, marked cancel-pending, and a later crossing order is rejected. A cancel reject clears the
        mark.
-     - ``wsh_pending``, ``top_wash_pending`` for the marks and the pending reject. ``top_wash_l4``, which clears
-       the mark by a cancel reject, fails until the event reconciler is built (known issues).
+     - ``wsh_pending``, ``top_wash_pending`` for the marks and the pending reject. ``top_wash_l4`` clears
+       the mark by a cancel reject with the gate flag.
    * - L5
      - A double-bit error in a word of lock bits, followed by any lock write to that word, rewrote it with fresh
        check bits and unlocked an account that software had not cleared.
@@ -130,7 +132,7 @@ Budgets
        read that collided with order reads.
      - High
      - Each index way sits in macros of its own and the record keeps its way, so a removal is a plain write.
-     - Not covered yet: removals come with closes, which need the event reconciler
+     - ``top_evt_recycle`` (thousands of closes and reuses of 64 handles), ``wot_random``, ``wotevt_recycle``
    * - B3
      - A 16-entry write buffer less the 14 writes still in flight after a stall left two usable entries, and two
        streams in one bank stalled ingress at the target rate.
@@ -144,7 +146,8 @@ Budgets
      - High
      - Records keep the last execution ID and every execution report carries leaves, so a repeated or stale report
        on a working order always fails. The filter adds repeats across orders within its window.
-     - Not built yet (event reconciler)
+     - ``top_evt_lifecycle`` (repeats caught by the record and by the filter, in the next cycle),
+       ``xid_consecutive``, ``xid_evict``, ``wotevt_duplicates``
    * - B5
      - At the target load orders and events fill every slot, so a control operation either stalls ingress or grows
        the event backlog.
@@ -171,8 +174,8 @@ Second review
      - High
      - Under this policy too the crossing order is rejected (reason wash retry) while the gate cancels are sent.
        A resubmission passes once the resting orders are closed.
-     - ``top_wash_policy`` for the retry reject and its cancels. ``top_wash_s1``, which closes the resting order
-       and resubmits, fails until the event reconciler is built (known issues).
+     - ``top_wash_policy`` for the retry reject and its cancels. ``top_wash_s1`` closes the resting order
+       by its cancel ack and resubmits.
    * - S2
      - A notional of 2^64 (price 2^34 equal to the reference, quantity 2^30) wrapped to zero in a 64-bit compare,
        reserved nothing and passed every limit.
@@ -193,7 +196,8 @@ Second review
      - High
      - A replacement's leaves are its full new quantity until the replace ack sets the exchange's leaves, so its
        reservation depends only on the descriptor. The ack releases the difference.
-     - ``top_review`` checks the reservation at the replace. The fill that meets it needs the event reconciler and is a planned test.
+     - ``top_review`` checks the reservation at the replace, and ``top_evt_fill_replace`` the fill that meets it
+       with exposure read back exact.
    * - S5
      - 4,096 groups each placing one order in 8 symbols need 32,768 wash entries, but the store had 8,192.
      - High
