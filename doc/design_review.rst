@@ -204,3 +204,43 @@ Second review
      - The wash store has 2 x 4,096 sets x 8 ways, sized for 32K distinct pairs with hashing slack.
      - ``top_wash_s5`` places 32,768 working orders on 32,768 distinct group and symbol pairs at full size,
        ``wsh_full_size`` the same in the unit
+
+Event reconciler
+----------------
+
+The cases below were found while the event reconciler was designed, by working them through the stage plan. They
+have not had a review by someone outside that design, which the known-issues list records.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - An execution report takes its account at P4 and the price for its multiply at P6. A NEW launched four cycles
+       before it takes the report's handle at P11, when the report is at P7, so the report would be applied with the
+       keys and price of the handle's previous order.
+     - High
+     - A take of the report's handle seen from P4 on, with the final record of the report's generation, raises
+       ``EV_UNKNOWN``. Such a report names a token before the gate has sent it, and the specification makes that
+       case free (Requests that meet, row 25).
+     - ``wot_event_distance`` (reports right behind the new order they name), and the reference model fails any
+       top-level test whose stimulus produces the case
+   * - E2
+     - A REPLACE_REJECT as one operation had to read the replacement's record, then the original's through the
+       link, and write both, which the one read port of the order table cannot serve.
+     - High
+     - The reject names both tokens and launches as two operations, the second of which restores the original only
+       when the first was applied.
+     - ``top_evt_lifecycle``, ``wotevt_replace``
+   * - E3
+     - Events read their record at launch and orders four cycles later, so an event launched four cycles after a
+       cancel met that cancel's read on the one port.
+     - High
+     - ``sur_evt`` does not launch an event in that cycle. With orders every other cycle it is the order's own
+       cycle, so no event slot is lost at the target rate.
+     - ``evt_order_read``, the read-port assertion of ``sur_wot``, ``top_evt_random``
