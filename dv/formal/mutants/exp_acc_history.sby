@@ -1,11 +1,15 @@
 # sur_exp_acc at 16 accounts, its table a shared black box
+#
+# The history addresses are equal again three cycles after any state, so depth 5
+# is enough. Bitwuzla closes the induction step, where yices at depth 8 had not
+# finished after fifteen minutes once the accumulators took execution reports.
 
 [options]
 mode prove
-depth 8
+depth 5
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -I @ROOT@/rtl/include --top sur_exp_acc -G ACCOUNTS=16 --blackboxed-module sur_tbl -v @ROOT@/rtl/sur_ecc_enc.v -v @ROOT@/rtl/sur_ecc_dec.v -v @ROOT@/rtl/sur_tbl_wbuf.v -v @ROOT@/rtl/sur_tbl_scrub.v -v @ROOT@/rtl/sur_ram_sp.v @ROOT@/rtl/sur_tbl.v @ROOT@/rtl/sur_exp_acc.v
