@@ -9,9 +9,6 @@ MUTANT_PROOFS := M003:exp_acc_history.sby M005:exp_pos_second_key.sby \
 
 .PHONY: mutants-eqy
 mutants-eqy:
-	@status=0; \
-	for proof in $(MUTANT_PROOFS); do \
-	  $(MUTANT_PROOF_DIR)/prove_mutant $(MUTANT_TABLE) $${proof%%:*} \
-	    $(MUTANT_PROOF_DIR)/$${proof#*:} $(BUILD)/formal/mutants || status=1; \
-	done; \
-	exit $$status
+	@printf '%s\n' $(MUTANT_PROOFS) | xargs -P $(JOBS) -I PROOF sh -c \
+	  'proof=PROOF; $(MUTANT_PROOF_DIR)/prove_mutant $(MUTANT_TABLE) $${proof%%:*} \
+	   $(MUTANT_PROOF_DIR)/$${proof#*:} $(BUILD)/formal/mutants'
