@@ -120,6 +120,7 @@ class sur_env;
   sur_monitor       mon;
   sur_ord_driver    drv;
   sur_evt_driver    edrv;
+  sur_exchange      exch;
   sur_sink          egr_sink;
   sur_sink          rej_sink;
   sur_axil_agent    axil;
@@ -144,6 +145,7 @@ class sur_env;
     mon       = new(vif, sb);
     drv       = new(vif, mon);
     edrv      = new(vif);
+    exch      = new(vif, cfg, edrv);
     egr_sink  = new(vif, 1'b1);
     rej_sink  = new(vif, 1'b0);
     axil      = new(vif, sb, model);
@@ -164,6 +166,7 @@ class sur_env;
       mon.run();
       drv.run();
       edrv.run();
+      exch.run();
       egr_sink.run();
       rej_sink.run();
       watchdog();
@@ -197,6 +200,7 @@ class sur_env;
     mon.sent.delete();
     drv.epoch++;
     edrv.epoch++;
+    exch.clear();
     foreach (sessions[s])
       sessions[s] = new(s);
     accounts.delete();
@@ -519,6 +523,8 @@ class sur_env;
     finished = 1'b1;
     sb.final_check();
     sb.summary();
+    if (exch.reports > 0)
+      exch.summary();
     if (sb.errors == 0 && test_errors == 0)
       $display("TEST PASSED");
     else

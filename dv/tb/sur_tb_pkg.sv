@@ -8,6 +8,7 @@ package sur_tb_pkg;
 `include "sur_tb_model.svh"
 `include "sur_tb_scoreboard.svh"
 `include "sur_tb_agents.svh"
+`include "sur_tb_exch.svh"
 `include "sur_tb_env.svh"
 `include "sur_tb_tests.svh"
 `include "sur_tb_tests_wash.svh"
