@@ -645,6 +645,9 @@ class sur_traffic;
   int        corrupt_seen[8];
   int        control_seen[11];
   bit        spare_replacements;
+  int        hot_pct;
+  int        hot_account;
+  int        hot_symbol;
 
   function new(sur_env env, sur_test owner);
     this.env    = env;
@@ -659,6 +662,9 @@ class sur_traffic;
     void'($value$plusargs("corrupt_pct=%d", corrupt_pct));
     void'($value$plusargs("cross_pct=%d", cross_pct));
     spare_replacements = $test$plusargs("spare_replacements");
+    hot_pct     = 0;
+    hot_account = -1;
+    hot_symbol  = -1;
   endfunction
 
   function longint unsigned range(longint unsigned low, longint unsigned high);
@@ -725,6 +731,14 @@ class sur_traffic;
       symbol_ids.push_back(id);
     end
     env.axil.max_delay = 3;
+
+    // the hot account and symbol: the first that can take orders
+    foreach (account_ids[i])
+      if (hot_account < 0 && env.accounts[account_ids[i]].valid)
+        hot_account = account_ids[i];
+    foreach (symbol_ids[i])
+      if (hot_symbol < 0 && env.symbols[symbol_ids[i]].valid && env.symbols[symbol_ids[i]].ref_valid)
+        hot_symbol = symbol_ids[i];
   endtask
 
   function int group_of(int account);
@@ -754,6 +768,13 @@ class sur_traffic;
     int              tries;
     bit              sell;
 
+    // hot orders go to one account and symbol whatever the wash side holds
+    if (hot_pct > 0 && $urandom_range(99) < hot_pct && hot_account >= 0 && hot_symbol >= 0) begin
+      info = env.symbols[hot_symbol];
+      sell = $urandom_range(99) < cross_pct ? !info.sell_only : info.sell_only;
+      return env.order(session, hot_account, hot_symbol, sell, int'(sur_lot_size(info.lot)) * $urandom_range(30, 1),
+                       random_price(info), $urandom_range(99) < market_pct);
+    end
     account = $urandom_range(99) < 3 ? int'($urandom_range(16'hFFFF)) : account_ids[$urandom_range(account_ids.size() - 1)];
     for (tries = 0; tries < 8; tries++) begin
       symbol = symbol_ids[$urandom_range(symbol_ids.size() - 1)];
@@ -1967,10 +1988,6 @@ function automatic sur_test sur_make_test(string name, sur_env env);
       sur_test_random test = new(env, 1500);
       return test;
     end
-    "long": begin
-      sur_test_random test = new(env, 100000, 1'b1, 1'b1);
-      return test;
-    end
     "throughput": begin
       sur_test_throughput test = new(env, 1);
       return test;
@@ -2006,6 +2023,7 @@ function automatic sur_test sur_make_test(string name, sur_env env);
     default: begin
       sur_test test = sur_make_test_wash(name, env);
       if (test == null) test = sur_make_thr_test(name, env);
+      if (test == null) test = sur_make_evt_test(name, env);
       return test;
     end
   endcase

@@ -410,3 +410,6 @@ function automatic sur_test sur_make_thr_test(string name, sur_env env);
     default: return null;
   endcase
 endfunction
+
+// The event tests follow the others in the package.
+`include "sur_tb_tests_evt.svh"

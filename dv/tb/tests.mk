@@ -87,7 +87,7 @@ top_ecc_C := dv/c/sur_dpi.c
 top_ecc_ARGS := +test=ecc
 top_ecc_SEEDS := 1
 
-# 100,000 descriptors, 5% of them corrupted
+# 100,000 descriptors, 5% of them corrupted, with a noisy drop copy answering in the other slots
 TESTS += top_long
 top_long_FILES := dv/tb/sur_tb.f
 top_long_TOP := tb_top
@@ -237,3 +237,55 @@ top_thr_interval_TOP := tb_top
 top_thr_interval_C := dv/c/sur_dpi.c
 top_thr_interval_ARGS := +test=thr_interval
 top_thr_interval_SEEDS := 1
+
+# Events and the order lifecycle
+TESTS += top_evt_lifecycle
+top_evt_lifecycle_FILES := dv/tb/sur_tb.f
+top_evt_lifecycle_TOP := tb_top
+top_evt_lifecycle_C := dv/c/sur_dpi.c
+top_evt_lifecycle_ARGS := +test=evt_lifecycle -GORDERS=256 -GINDEX_SETS=64 -GPOS_SETS=64
+top_evt_lifecycle_SEEDS := 1
+
+TESTS += top_evt_fill_replace
+top_evt_fill_replace_FILES := dv/tb/sur_tb.f
+top_evt_fill_replace_TOP := tb_top
+top_evt_fill_replace_C := dv/c/sur_dpi.c
+top_evt_fill_replace_ARGS := +test=evt_fill_replace
+top_evt_fill_replace_SEEDS := 1
+
+TESTS += top_evt_group_move
+top_evt_group_move_FILES := dv/tb/sur_tb.f
+top_evt_group_move_TOP := tb_top
+top_evt_group_move_C := dv/c/sur_dpi.c
+top_evt_group_move_ARGS := +test=evt_group_move
+top_evt_group_move_SEEDS := 1
+
+TESTS += top_evt_watermark
+top_evt_watermark_FILES := dv/tb/sur_tb.f
+top_evt_watermark_TOP := tb_top
+top_evt_watermark_C := dv/c/sur_dpi.c
+top_evt_watermark_ARGS := +test=evt_watermark
+top_evt_watermark_SEEDS := 1
+
+# reduced tables, so that handles come round again thousands of times
+TESTS += top_evt_recycle
+top_evt_recycle_FILES := dv/tb/sur_tb.f
+top_evt_recycle_TOP := tb_top
+top_evt_recycle_C := dv/c/sur_dpi.c
+top_evt_recycle_ARGS := +test=evt_recycle -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
+top_evt_recycle_SEEDS := 1
+
+TESTS += top_evt_reset
+top_evt_reset_FILES := dv/tb/sur_tb.f
+top_evt_reset_TOP := tb_top
+top_evt_reset_C := dv/c/sur_dpi.c
+top_evt_reset_ARGS := +test=evt_reset
+top_evt_reset_SEEDS := 1
+
+TESTS += top_evt_random
+top_evt_random_FILES := dv/tb/sur_tb.f
+top_evt_random_TOP := tb_top
+top_evt_random_C := dv/c/sur_dpi.c
+top_evt_random_ARGS := +test=evt_random +orders=20000
+top_evt_random_SEEDS := 1
+top_evt_random_TIMEOUT := 1200
