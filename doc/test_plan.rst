@@ -41,6 +41,11 @@ Testbench
                                watchdog and the end-of-run checks.
    ``sur_tb_tests.svh``        The tests and the random traffic generator.
    ``sur_tb_tests_wash.svh``   The wash-matching tests.
+   ``sur_tb_tests_evt.svh``    The event tests. They keep their own log of alarms, egress
+                               beats and event handshakes at the ports, and check
+                               outcomes worked out by hand (alarm codes and detail words,
+                               order states, exposure and position figures) on top of the
+                               model.
    ``sur_top_chk.sv``          Assertions bound onto the ports: payloads held while
                                valid waits, AXI4-Lite handshakes, nothing active in
                                reset, no stream transfer before the init sweep ends,
@@ -169,8 +174,18 @@ Tests
                                changes and reads of every readable table.
    ``top_random_start``        1,500 packets of the same flow with every register of
                                ``sur_top`` started at a random value (seeds 1 and 7).
-   ``top_long``                100,000 packets with both outputs ready. Requires no ingress
-                               stall. About 75 seconds.
+   ``top_long``                The target run: 100,000 packets from 16 sessions with both
+                               outputs ready, 5 % corrupted, and the exchange agent
+                               answering in the other slots with noise on (garbage beats,
+                               resent reports, answers of closed orders, unknown tokens,
+                               mismatched sessions and IDs). The packets come in four
+                               quarters with no hot pair, 20 % and then 100 % of new
+                               orders on one account and symbol, and 20 % again. Requires
+                               no ingress stall while both outputs are ready and a latency
+                               of exactly 24 cycles, and reads back the exposure of every
+                               account and every position. The log ends with a line
+                               ``RESULT long orders=... events=... stalls_ready=...
+                               latency_min=... latency_max=...``.
    ``top_throughput``          2,000 orders back to back on one account and one symbol.
                                Requires no stall and a latency of exactly 24 cycles.
    ``top_throughput_spread``   The same on one account and 128 symbols, so that no wash side
@@ -187,6 +202,61 @@ Tests
                                commands, a reset in mid-traffic and short resets in the sweep.
    ``top_event_port``          A garbage event waiting through reset and a reference price
                                after the sweep.
+   ``top_evt_lifecycle``       Every cell of both lifecycle tables of the specification,
+                               each on a fresh order brought to its state (``FREE``,
+                               ``SENT``, a ``SENT`` replacement, ``WORKING``,
+                               ``CANCEL_SENT``, ``REPLACE_SENT``), with the alarm and its
+                               detail word and the state read back. Both operations of
+                               ``REPLACE_ACK`` and ``REPLACE_REJECT`` are tested apart,
+                               the one not under test naming handle 0, which is kept
+                               ``FREE``. Then the checks ahead of ``EV_STATE`` in their
+                               priority, duplicate execution IDs (the record, the filter,
+                               and two beats in consecutive cycles), ``EV_OVERFILL``,
+                               every kind of garbage beat, and ``EV_STALE`` once a handle
+                               comes round again. ``ORDERS`` 256, ``INDEX_SETS`` and
+                               ``POS_SETS`` 64.
+   ``top_evt_fill_replace``    The worked example of the specification step by step (buy
+                               100 at 10.00, replace to 10.05, fill 40 of the original,
+                               replace ack at 60, 603,000,000 reserved) with EXPOSURE and
+                               POSITION read back after every event, then fills of the
+                               replacement. A fill of 40 offered 0 to 11 cycles after a
+                               replace is queued, so that it launches on both sides of
+                               the replace (told by the replace's stamp), each ending at
+                               603,000,000. A fill of the whole order on both sides (the
+                               replace fails ``UNKNOWN_ORDER``, or is refused by the
+                               exchange after the original closed). A cancel of the
+                               replacement 0 to 9 cycles after a replace ack, at least
+                               one of them between its two operations (meeting case 6).
+   ``top_evt_group_move``      An account with three working orders moved to another
+                               group: new orders and a replace fail ``GROUP_MOVE`` until
+                               a fill, a cancel ack and two fills bring the working count
+                               to 0, a cancel passes, and the first order under the new
+                               group is forwarded although it crosses a sell of the old
+                               group. It and the next orders are wash-checked against the
+                               new group, with a gate cancel and its ack.
+   ``top_evt_watermark``       Orders back to back with reference prices at one beat a
+                               cycle, so that the event backlog reaches the mark and order
+                               ingress stops until the burst ends, with every verdict at
+                               c24 and every event counted in ``STAMP``. Then egress held
+                               for 12,000 cycles while fills and unsolicited cancels close
+                               twelve orders, read back before the release, and the orders
+                               held at ingress forwarded after it.
+   ``top_evt_recycle``         ``ORDERS`` 64, ``INDEX_SETS`` and ``POS_SETS`` 16. 250 rounds
+                               that open orders up to 60 live and close a random part of
+                               them by fills, cancel acks, unsolicited cancels and
+                               exchange rejects. Every token on egress is checked against
+                               the free list as the specification builds it (fresh
+                               handles first, then in order of freeing, each generation
+                               one higher), and answers of closed orders must raise
+                               ``EV_STALE`` with the live token or ``EV_UNKNOWN``.
+   ``top_evt_reset``           A reset in the middle of orders and events, an event beat
+                               offered through the reset and taken only after the sweep,
+                               and an ID read issued in the first cycle after ``rst_n``
+                               rises. Then normal traffic and the books read back.
+   ``top_evt_random``          20,000 packets with the exchange agent answering in the
+                               other slots with noise on, in the four quarters of
+                               ``top_long`` with 30 % hot orders, then the exposure of
+                               every account and every position read back.
    ``top_wash_side``           ``WASH_SIDE_FULL`` for the 17th working price on a side, from
                                either account of the group, for a market order, a
                                replacement and an order that would also cross. A full side
@@ -268,12 +338,14 @@ Design-review cases
          wash keys sharing candidate sets, back to back, at full size.
    R3    ``top_wash_r3``: a cancel ack one slot ahead of a crossing order and of a
          new order on a full side. Needs the event reconciler.
-   R4    Not covered: fills and replace answers are neither built nor modelled.
+   R4    ``top_evt_fill_replace``: a fill in the slots around a replace of the same
+         order, and the worked example of the specification.
    R5    ``top_wash_r5``: the answer to the second cancel of a closed order leaves
          the slot of the order that took its place. Needs the event reconciler.
    L1    ``top_limit_inflight``: limit commands launch at full order rate.
    L2    Not covered: the scrub is not built.
    L3    ``top_reasons``: an account with a working order moved to another group.
+         ``top_evt_group_move``: the move completed by fills and cancel acks.
    L4    ``top_wash_l4``: a rejected gate cancel clears the mark and a rejected
          client cancel does not. Needs the event reconciler.
    L5    ``top_ecc``: a double-bit error in a lock word, then lock clears.
@@ -283,7 +355,8 @@ Design-review cases
          random IDs, accounts and symbols at full size, all accepted, then one
          more that gets ``ORDERS_FULL``. ``top_full`` for full buckets and sets at
          reduced sizes.
-   B3    ``top_long`` and ``top_throughput``: no ingress stall.
+   B3    ``top_long`` and ``top_throughput``: no ingress stall, in ``top_long``
+         with events in the other slots.
    B5    ``top_limit_inflight``: no stall while limits change at full load.
    S1    ``top_wash_s1``: ``WASH_RETRY`` with one gate cancel, ``WASH_PENDING`` on a
          resend, and the resend forwarded after the cancel ack. Needs the event
@@ -291,7 +364,11 @@ Design-review cases
    S3    ``top_wash_s3``: the resting order two cycles ahead of the order that
          cancels it, with and without backpressure. The scoreboard checks the same
          order for every gate cancel of every test.
+   S4    ``top_evt_fill_replace``: a fill of 40 before and after a replace, and the
+         replace ack at 60 releasing 40 times the new price.
    S5    ``top_wash_s5``: 32,768 group and symbol pairs at full size, none refused.
+   M1    ``top_wash_l4`` and ``top_evt_lifecycle``: cancel rejects with and without
+         the gate flag.
    ====  ===========================================================================
 
 Planned tests
@@ -305,12 +382,6 @@ directed test when that unit lands.
    ====  ===========================================================================
    Case  Test
    ====  ===========================================================================
-   S4    A fill of 40 on a 100-lot order in the slot before a replace to 100 at 11:
-         the replacement reserves 100 x 11, and the replace ack with leaves 60
-         releases 40 x 11. (``top_review`` already checks the reservation at the
-         replace.)
-   M1    Protocol model case 1: a gate cancel and a client cancel of one order both
-         in flight, each rejected in turn, with the gate flag telling them apart.
    M2    Protocol model case 2: a close followed by a new order with the same key at
          every distance from 1 to 12 slots, and the variant with a full bucket.
    ====  ===========================================================================
@@ -343,7 +414,9 @@ Running
 
 ``make test TESTS=top_random`` runs one test, and ``make test TESTS=top_long`` the long
 one. The seed is the simulator's. Useful plusargs are ``+orders=N``, ``+ready`` (no
-backpressure), ``+corrupt_pct=N``, ``+cross_pct=N``, ``+max_errors=N`` and ``+verbose``. The reduced
+backpressure), ``+corrupt_pct=N``, ``+cross_pct=N``, ``+max_errors=N`` and ``+verbose``,
+and for the event tests ``+hot_pct=N`` (share of new orders on the hot account and
+symbol), ``+noise`` and ``+rounds=N`` (``top_evt_recycle``). The reduced
 sizes are parameters of ``tb_top`` given with ``-G`` (``-GORDERS=64``). A random start
 state is a test variant: ``top_random_start_RANDOM_START := sur_top`` makes the run
 script start every register of ``sur_top`` at a random value drawn from the seed.
