@@ -816,8 +816,8 @@ class sur_test_evt_fill_replace extends sur_evt_test;
     end
   endtask
 
-  // An order between the two operations of a replace ack: a cancel of the replacement. The
-  // cancel's stamp tells where it launched against the two operations.
+  // An order between the two operations of a replace ack: a cancel of the replacement queued
+  // 0 to 9 cycles ahead of the ack. Its stamp tells where it launched against the two operations.
   task between(int account, int delay, ref int ahead, ref int amid, ref int behind);
     sur_evt_order    original;
     sur_evt_order    replacement;
@@ -827,22 +827,22 @@ class sur_test_evt_fill_replace extends sur_evt_test;
     working_buy(account, 410, original);
     place(env.replace_of(original.fields, 100, 10_050_000), SUR_RSN_NONE, "replace", replacement);
     first_op = env.model.evt_count;
-    post(replace_ack(original, replacement, 100));
+    cancel   = env.cancel_of(replacement.fields);
+    expect_order(cancel, -1, $sformatf("cancel %0d cycles ahead of the replace ack", delay));
     env.wait_cycles(delay);
-    cancel = env.cancel_of(replacement.fields);
-    expect_order(cancel, -1, $sformatf("cancel %0d cycles after the replace ack", delay));
+    post(replace_ack(original, replacement, 100));
     settle();
     expect_none("replace ack");
     stamp = stamp_of(cancel);
     if (stamp < 0)
-      error($sformatf("no verdict seen for the cancel %0d cycles after the replace ack", delay));
+      error($sformatf("no verdict seen for the cancel %0d cycles ahead of the replace ack", delay));
     else if (stamp[15:0] == 16'(first_op + 1))
       amid++;
     else if (stamp[15:0] == 16'(first_op))
       ahead++;
     else
       behind++;
-    exposure_is(account, 1_005_000_000, 0, 0, 1, $sformatf("cancel %0d cycles after the replace ack", delay));
+    exposure_is(account, 1_005_000_000, 0, 0, 1, $sformatf("cancel %0d cycles ahead of the replace ack", delay));
   endtask
 
   task body();
@@ -961,7 +961,7 @@ class sur_test_evt_watermark extends sur_evt_test;
     int           hold_cycles = 12000;
     env.reset();
     env.wait_init();
-    evt_setup(32, 40, 5);
+    evt_setup(32, 40, 6);
 
     // Orders back to back take every other slot, and reference prices at one beat a cycle get
     // only the others, so the backlog climbs to the mark and holds there until the burst ends.
@@ -991,21 +991,21 @@ class sur_test_evt_watermark extends sur_evt_test;
     if (env.mon.stalled != 0)
       error($sformatf("ingress stalled %0d cycles with no events", env.mon.stalled));
 
-    // working sells of account 43, closed by the exchange while egress is held
+    // working sells of account 44, closed by the exchange while egress is held
     for (int i = 0; i < 12; i++) begin
       sur_evt_order order;
-      place(sell(43, 400 + i, 100, 10_000_000 + 10_000 * i), SUR_RSN_NONE, "sell of account 43", order);
+      place(sell(44, 400 + i, 100, 10_000_000 + 10_000 * i), SUR_RSN_NONE, "sell of account 44", order);
       working.push_back(order);
     end
     foreach (working[i])
       post(report(SUR_EV_ACK, working[i], 100));
     settle();
-    exposure_is(43, 0, -1, 0, 12, "twelve sells");
+    exposure_is(44, 0, -1, 0, 12, "twelve sells");
     env.egr_sink.hold = 1'b1;
     held_from  = longint'(env.vif.cycle);
     beats_held = env.sb.ingress_beats;
     for (int i = 0; i < 200; i++)
-      env.send(buy(44, 416 + i % 16, 1, 9_990_000));
+      env.send(buy(45, 416 + i % 16, 1, 9_990_000));
     credit = 0;
     foreach (working[i]) begin
       env.wait_cycles(hold_cycles / 16);
@@ -1022,7 +1022,7 @@ class sur_test_evt_watermark extends sur_evt_test;
     events_taken();
     env.wait_cycles(64);
     // read while egress is still held, so only the events can have moved it
-    exposure_is(43, -1, 0, credit, 0, "closed while egress is held", -1, 1'b0);
+    exposure_is(44, 0, 0, credit, 0, "closed while egress is held", -1, 1'b0);
     while (longint'(env.vif.cycle) - held_from < hold_cycles)
       env.wait_cycles(100);
     if (env.sb.ingress_beats != beats_then)
@@ -1033,8 +1033,8 @@ class sur_test_evt_watermark extends sur_evt_test;
     env.egr_sink.hold = 1'b0;
     env.wait_quiet();
     expect_none("events during the hold");
-    exposure_is(43, 0, 0, credit, 0, "after the hold");
-    exposure_is(44, 1_998_000_000, 0, 0, 200, "buys held through the hold");
+    exposure_is(44, 0, 0, credit, 0, "after the hold");
+    exposure_is(45, 1_998_000_000, 0, 0, 200, "buys held through the hold");
     read_books();
     env.check_registers();
   endtask
@@ -1206,12 +1206,13 @@ class sur_test_evt_reset extends sur_evt_test;
     super.new(env);
   endfunction
 
-  // orders with reference prices between them and now and then an ACK of a random handle
+  // Orders with reference prices between them, and now and then an ACK of a handle that no order
+  // of the test takes, so that no report names an order before its verdict
   task traffic(int count);
     for (int i = 0; i < count; i++) begin
       env.send(buy(40 + i % 4, 400 + i % 16, 1, 10_000_000));
       if (i % 4 == 3)
-        post(beat(SUR_EV_ACK, 4'(i), 32'(i % 64), 0, 1));
+        post(beat(SUR_EV_ACK, 4'(i), 32'(30000 + i % 64), 0, 1));
       else
         post(ref_price(400 + i % 16, 10_000_000 + 1000 * (i % 7)));
     end
