@@ -212,8 +212,10 @@ Tests
                                ``FREE``. Then the checks ahead of ``EV_STATE`` in their
                                priority, duplicate execution IDs (the record, the filter,
                                and two beats in consecutive cycles), ``EV_OVERFILL``,
-                               every kind of garbage beat, and ``EV_STALE`` once a handle
-                               comes round again. ``ORDERS`` 256, ``INDEX_SETS`` and
+                               every kind of garbage beat, ``ECC_DOUBLE`` from the order
+                               record (nothing locked) and from the exposure (the account
+                               locked until cleared), and ``EV_STALE`` once a handle comes
+                               round again. ``ORDERS`` 256, ``INDEX_SETS`` and
                                ``POS_SETS`` 64.
    ``top_evt_fill_replace``    The worked example of the specification step by step (buy
                                100 at 10.00, replace to 10.05, fill 40 of the original,

@@ -656,6 +656,51 @@ class sur_test_evt_lifecycle extends sur_evt_test;
     expect_none("reference price");
   endtask
 
+  // Flips two bits of one word in the RAM model and tells the model, twice to repair it
+  task double_error(bit [3:0] table_id, bit [15:0] address, output bit ok);
+    int bits;
+    env.wait_quiet();
+    env.inject_mem(table_id, address, 4, 5, ok, bits);
+    if (!ok)
+      error($sformatf("no RAM path for table %0d, so no error can be injected", table_id));
+    else
+      env.model.inject(table_id, address, 2);
+  endtask
+
+  // ECC_DOUBLE as an event's alarm: in its own record nothing is locked, in the exposure of its
+  // account the account is locked until software clears it
+  task ecc_rows();
+    sur_evt_order order;
+    sur_evt_order other;
+    sur_evt_order result;
+    bit           ok;
+
+    make(WORKING_COL, order, other);
+    double_error(SUR_TID_ORDER, 16'(order.handle()), ok);
+    if (!ok)
+      return;
+    deliver(fill(order, 10, 90));
+    expect_one("fill over a double-bit error in its record", SUR_RSN_ECC_DOUBLE,
+               {12'd0, SUR_TID_ORDER, 16'(order.handle())});
+    double_error(SUR_TID_ORDER, 16'(order.handle()), ok);
+    order_leaves(order, 100, "fill not applied");
+    place(buy(11, 400), SUR_RSN_NONE, "account not locked by an error in the record", result);
+
+    place(buy(12, 401), SUR_RSN_NONE, "order of account 12", order);
+    deliver(report(SUR_EV_ACK, order, 100));
+    double_error(SUR_TID_EXPOSURE, 16'd12, ok);
+    deliver(fill(order, 10, 90));
+    expect_one("fill over a double-bit error in the exposure", SUR_RSN_ECC_DOUBLE, {12'd0, SUR_TID_EXPOSURE, 16'd12});
+    double_error(SUR_TID_EXPOSURE, 16'd12, ok);
+    order_leaves(order, 100, "fill not applied");
+    place(buy(12, 402), SUR_RSN_ACCOUNT_LOCKED, "account locked by the event", result);
+    place(env.cancel_of(order.fields), SUR_RSN_NONE, "cancel of a locked account", result);
+    env.clear_lock(12);
+    env.wait_quiet();
+    place(buy(12, 402), SUR_RSN_NONE, "lock cleared", result);
+    exposure_is(12, -1, 0, 0, 2, "account 12 after the error");
+  endtask
+
   // Handles reused at this size: a stale token names a live record of a later generation
   task stale_rows();
     sur_evt_order first;
@@ -712,6 +757,7 @@ class sur_test_evt_lifecycle extends sur_evt_test;
     request_rows();
     check_rows();
     garbage_rows();
+    ecc_rows();
     stale_rows();
     env.wait_quiet();
     read_books();

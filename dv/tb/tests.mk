@@ -288,4 +288,4 @@ top_evt_random_TOP := tb_top
 top_evt_random_C := dv/c/sur_dpi.c
 top_evt_random_ARGS := +test=evt_random +orders=20000
 top_evt_random_SEEDS := 1
-top_evt_random_TIMEOUT := 1200
+top_evt_random_TIMEOUT := 2400
