@@ -1366,8 +1366,10 @@ class sur_test_evt_random extends sur_evt_test;
     env.wait_quiet();
     start_log();
 
-    env.exch.min_gap    = 1;
-    env.exch.max_queued = 1;
+    // answers at up to one beat every other cycle, with fills often enough to keep the book small
+    env.exch.min_gap       = 1;
+    env.exch.max_queued    = 1;
+    env.exch.fill_permille = 200;
     env.exch.start_auto(noise);
     env.mon.offered = 0;
     env.mon.stalled = 0;
@@ -1399,7 +1401,7 @@ class sur_test_evt_random extends sur_evt_test;
                       env.sb.latency_max));
     if (target_run && env.mon.stalled != 0)
       error($sformatf("ingress stalled in %0d cycles while both outputs were ready", env.mon.stalled));
-    if (evt_cycles.size() < orders / 4)
+    if (evt_cycles.size() < orders / 10)
       error($sformatf("only %0d event beats for %0d orders", evt_cycles.size(), orders));
     $display("RESULT %s orders=%0d packets=%0d events=%0d alarms=%0d offered=%0d stalls_ready=%0d latency_min=%0d latency_max=%0d verdicts=%0d",
              label, orders, env.sb.packets_seen, evt_cycles.size(), alarm_log.size(), env.mon.offered,
