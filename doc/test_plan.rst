@@ -433,21 +433,22 @@ must lie in one SECDED lane. ``+ecc_bit_step=N`` thins the single-bit sweep.
 Limits of the model
 ===================
 
-The model covers what the specification says is built, the wash store, garbage events,
-reference prices, and the execution reports that the wash tests need: ACK, CANCEL_ACK,
-UNSOL_CANCEL, EXCH_REJECT and CANCEL_REJECT with their checks and the execution-ID
-filter. The throttle model (``sur_tb_thr_model.svh``) adds the token buckets, the
-refill counter and the repeat window. It does not model fills, replace acks and
-rejects or the scrub, and it fails a test that uses any of them. Memory errors
-met by execution reports are not modelled either. Errors in the free list are not
+The model covers what the specification says is built: the wash store, garbage events,
+reference prices, and every execution report with its checks, alarms and effects, the
+execution-ID filter and the memory errors that reports meet. The throttle model
+(``sur_tb_thr_model.svh``) adds the token buckets, the refill counter and the repeat
+window. It does not model the scrub, or a memory error in a symbol record met by a
+reference price, and it fails a test that meets either. Errors in the free list are not
 injected, because the cycle in which the free list is read is not visible. With a
 double-bit error in a position set, ``NOT_FOUND`` of a POSITION read is not checked,
 because it depends on the stored word. A free slot or a way without an entry is
 compared by its valid bit only, because the specification does not say that a removal
 clears the rest.
 
-Because no order closes in the random flow, it keeps at most 15 requests per group,
-symbol and side. Each symbol takes orders on one side, except that 5 % of new orders
-(``+cross_pct=N``) take the other side, and the groups cycle through the four policy
-values, so the random tests meet ``WASH_CROSS``, ``WASH_RETRY``, ``WASH_PENDING`` and
-gate cancels under backpressure.
+The random flow keeps at most 15 requests per group, symbol and side, counting every
+request it sent, because in ``top_random`` no order closes. With the exchange agent
+closing orders the cap is only conservative, and orders on the hot account and symbol
+ignore it, so the event runs meet ``WASH_SIDE_FULL`` there. Each symbol takes orders on
+one side, except that 5 % of new orders (``+cross_pct=N``) take the other side, and the
+groups cycle through the four policy values, so the random tests meet ``WASH_CROSS``,
+``WASH_RETRY``, ``WASH_PENDING`` and gate cancels under backpressure.
