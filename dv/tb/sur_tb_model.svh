@@ -126,6 +126,12 @@ class sur_model;
   bit [31:0]          execid_filter[int];
   int                 execid_next[int];
 
+  // event operations: the beats the last one raised, and the first half of a replace reject
+  bit [127:0]         event_beats[$];
+  bit                 replace_reject_applied;
+  bit [15:0]          replace_reject_handle;
+  int                 alarms_raised[256];
+
   // injected memory errors: 1 single, 2 double, by {table, address}
   int fault[int];
 
@@ -189,6 +195,9 @@ class sur_model;
     wash_loc_slot.delete();
     execid_filter.delete();
     execid_next.delete();
+    event_beats.delete();
+    replace_reject_applied = 1'b0;
+    replace_reject_handle  = '0;
     fault.delete();
     thr.reset();
   endfunction
@@ -940,7 +949,7 @@ class sur_model;
     return verdict;
   endfunction
 
-  // events: garbage and reference prices only
+  // events
 
   // EV_GARBAGE rule of one single-beat frame
   function bit event_garbage(bit [255:0] data, bit error_seen);
@@ -956,25 +965,33 @@ class sur_model;
            (kind == SUR_EV_FILL && (data[SUR_E_FILL_QTY +: 32] == 0 || data[SUR_E_FILL_QTY + 31] || price <= 0));
   endfunction
 
-  function bit [127:0] process_event(bit [255:0] data, bit garbage, bit [31:0] stamp,
-                                     longint unsigned launch_lo, longint unsigned launch_hi);
+  // Operations of one event frame: a replace ack and a replace reject launch as two
+  function int event_ops(bit [255:0] data, bit garbage);
+    if (garbage)
+      return 1;
+    return data[SUR_E_TYPE +: 8] == SUR_EV_REPLACE_ACK || data[SUR_E_TYPE +: 8] == SUR_EV_REPLACE_REJ ? 2 : 1;
+  endfunction
+
+  // One event operation in launch order. The alarms and memory-error reports it raises are left
+  // in event_beats.
+  function void process_event_op(bit [255:0] data, bit garbage, int op, bit [31:0] stamp,
+                                 longint unsigned launch_lo, longint unsigned launch_hi);
     bit [7:0]  kind;
-    bit [7:0]  session;
     bit [15:0] symbol;
     bit signed [63:0] price;
 
     kind    = data[SUR_E_TYPE +: 8];
-    session = data[SUR_E_SESSION +: 8];
     symbol  = data[SUR_E_SYMBOL +: 16];
     price   = data[SUR_E_PRICE +: 64];
     evt_count++;
     if (garbage) begin
-      irq_status[SUR_IRQ_ALARM] = 1'b1;
-      return report_beat(SUR_RJ_ALARM, SUR_RSN_EV_GARBAGE, session[3:0], kind, stamp,
-                         data[SUR_E_TOKEN +: 32], '0);
+      return_alarm(data, stamp, SUR_RSN_EV_GARBAGE, '0);
+      return;
     end
-    if (kind != SUR_EV_REF_PRICE)
-      return process_report(data, stamp);
+    if (kind != SUR_EV_REF_PRICE) begin
+      process_report_op(data, op, stamp);
+      return;
+    end
     if (fault_at(SUR_TID_SYMBOL, symbol) != 0)
       model_error("memory errors in the symbol table during reference price events are not modelled");
     begin
@@ -985,74 +1002,325 @@ class sur_model;
     end
     sym_ref_lo[symbol] = launch_lo;
     sym_ref_hi[symbol] = launch_hi;
-    return '0;
   endfunction
 
-  // Execution reports: acks and the reports that cancel. Fills and replace answers are not modelled.
-  function bit [127:0] process_report(bit [255:0] data, bit [31:0] stamp);
+  // Memory errors of the words an execution report reads. Returns 1 for a double-bit error.
+  function bit event_reads(bit [3:0] tables[$], bit [15:0] addresses[$], bit [31:0] stamp);
+    bit double_found;
+    int kind;
+    double_found = 1'b0;
+    foreach (tables[i]) begin
+      kind = fault_at(tables[i], addresses[i]);
+      if (kind == 0)
+        continue;
+      capture_error(kind == 2, tables[i], addresses[i]);
+      if (kind == 2) begin
+        double_found = 1'b1;
+        event_beats.push_back(report_beat(SUR_RJ_ALARM, SUR_RSN_ECC_DOUBLE, '0, '0, stamp, '0,
+                                          {12'd0, tables[i], addresses[i]}));
+      end else begin
+        event_beats.push_back(report_beat(SUR_RJ_NOTICE, SUR_RSN_ECC_SINGLE, '0, '0, stamp, '0,
+                                          {12'd0, tables[i], addresses[i]}));
+      end
+    end
+    return double_found;
+  endfunction
+
+  // Does the report close its order or clear a wash mark, if it is applied?
+  function bit report_closes(bit [255:0] data, int op, sur_order_rec rec);
+    bit [7:0] kind = data[SUR_E_TYPE +: 8];
+    case (kind)
+      SUR_EV_FILL:        return data[SUR_E_FILL_QTY +: 32] >= rec.leaves;
+      SUR_EV_CANCEL_ACK, SUR_EV_UNSOL_CANCEL, SUR_EV_EXCH_REJECT: return 1'b1;
+      SUR_EV_CANCEL_REJ:  return data[SUR_E_SYMBOL];
+      SUR_EV_REPLACE_ACK: return op == 1 || data[SUR_E_LEAVES +: 32] == 0;
+      SUR_EV_REPLACE_REJ: return op == 1;
+      default:            return 1'b0;
+    endcase
+  endfunction
+
+  function bit [127:0] event_alarm(bit [255:0] data, bit [31:0] stamp, bit [7:0] code, bit [31:0] detail);
+    bit [127:0] beat;
+    irq_status[SUR_IRQ_ALARM] = 1'b1;
+    beat = report_beat(SUR_RJ_ALARM, code, data[SUR_E_SESSION +: 4], data[SUR_E_TYPE +: 8], stamp,
+                       data[SUR_E_TOKEN +: 32], detail);
+    event_beats.push_back(beat);
+    alarms_raised[code]++;
+    return beat;
+  endfunction
+
+  // Execution reports
+  function void process_report_op(bit [255:0] data, int op, bit [31:0] stamp);
     bit [7:0]     kind;
     bit [31:0]    token;
     int           handle;
     bit [31:0]    leaves;
     bit [31:0]    exec_id;
+    bit [31:0]    fill_qty;
     bit [31:0]    expect_leaves;
-    bit           closes;
+    bit           check_leaves;
+    bit           sent_r;
+    bit           allowed;
+    bit           in_range;
+    bit           live;
     sur_order_rec rec;
+    bit [3:0]     tables[$];
+    bit [15:0]    addresses[$];
+    bit           order_double;
+    bit           after_double;
 
-    kind    = data[SUR_E_TYPE +: 8];
-    token   = data[SUR_E_TOKEN +: 32];
-    handle  = token[14:0];
-    leaves  = data[SUR_E_LEAVES +: 32];
-    exec_id = data[SUR_E_EXEC_ID +: 32];
-    closes  = kind == SUR_EV_CANCEL_ACK || kind == SUR_EV_UNSOL_CANCEL || kind == SUR_EV_EXCH_REJECT;
-    if (!closes && kind != SUR_EV_ACK && kind != SUR_EV_CANCEL_REJ) begin
-      model_error($sformatf("execution reports of type %0d are not modelled", kind));
-      return '0;
+    kind     = data[SUR_E_TYPE +: 8];
+    token    = (kind == SUR_EV_REPLACE_ACK || kind == SUR_EV_REPLACE_REJ) && op == 2 ?
+               data[SUR_E_TOKEN2 +: 32] : data[SUR_E_TOKEN +: 32];
+    handle   = token[14:0];
+    leaves   = data[SUR_E_LEAVES +: 32];
+    exec_id  = data[SUR_E_EXEC_ID +: 32];
+    fill_qty = data[SUR_E_FILL_QTY +: 32];
+    in_range = handle < cfg.orders;
+    rec      = in_range && ord.exists(handle) ? ord[handle] : null;
+    live     = rec != null && rec.state != SUR_ST_FREE;
+
+    // the second operation of a replace reject puts the original back to work
+    if (kind == SUR_EV_REPLACE_REJ && op == 2) begin
+      bit applied = replace_reject_applied;
+      replace_reject_applied = 1'b0;
+      if (!in_range)
+        return;
+      tables.push_back(SUR_TID_ORDER);
+      addresses.push_back(16'(handle));
+      if (event_reads(tables, addresses, stamp))
+        return;
+      if (applied && live && rec.state == SUR_ST_REPLACE_SENT && rec.link == replace_reject_handle) begin
+        rec.state = SUR_ST_WORKING;
+        rewrite(SUR_TID_ORDER, handle);
+      end
+      return;
     end
-    if (fault.size() != 0)
-      model_error("memory errors during execution reports are not modelled");
+    if (kind == SUR_EV_REPLACE_REJ)
+      replace_reject_applied = 1'b0;
 
-    if (handle >= cfg.orders || !ord.exists(handle) || ord[handle].state == SUR_ST_FREE)
-      return event_alarm(data, stamp, SUR_RSN_EV_UNKNOWN, '0);
-    rec = ord[handle];
-    if (rec.gen != token[31:15])
-      return event_alarm(data, stamp, SUR_RSN_EV_STALE, token_of(handle));
-    if (rec.session != data[SUR_E_SESSION +: 4] || data[SUR_E_CLORDID_LO +: 32] != rec.clordid[31:0])
-      return event_alarm(data, stamp, SUR_RSN_EV_MISMATCH, rec.clordid[31:0]);
-    expect_leaves = closes ? 32'd0 : rec.leaves;
-    if (leaves != expect_leaves)
-      return event_alarm(data, stamp, SUR_RSN_EV_LEAVES, rec.leaves);
-    if (exec_id == rec.exec_id || execid_seen(exec_id))
-      return event_alarm(data, stamp, SUR_RSN_EV_DUP_EXEC, exec_id);
-    if ((rec.state == SUR_ST_SENT && rec.replacement && kind != SUR_EV_CANCEL_REJ) ||
-        (kind == SUR_EV_ACK && rec.state == SUR_ST_WORKING))
-      return event_alarm(data, stamp, SUR_RSN_EV_STATE, {28'd0, rec.replacement, rec.state});
+    // words read: the record, then the words named by it
+    if (in_range) begin
+      sur_order_rec named;
+      bit [27:0]    pkey;
+      named = rec;
+      if (named == null)
+        named = new();
+      pkey = pos_key(named.account, named.symbol);
+      tables.push_back(SUR_TID_ORDER);
+      addresses.push_back(16'(handle));
+      order_double = event_reads(tables, addresses, stamp);
+      tables.delete();
+      addresses.delete();
+      tables.push_back(SUR_TID_EXPOSURE);
+      addresses.push_back(named.account);
+      for (int sub = 0; sub < 2; sub++) begin
+        tables.push_back(SUR_TID_POSITION);
+        addresses.push_back(16'(sub << 15 | pos_set(pkey, sub)));
+      end
+      if (op == 1) begin
+        tables.push_back(SUR_TID_EXECID);
+        addresses.push_back(16'(sur_fold(exec_id, 32, 11)));
+      end
+      if (report_closes(data, op, named)) begin
+        tables.push_back(SUR_TID_WASH_LOC);
+        addresses.push_back(16'(handle));
+        if (wash_loc_key.exists(handle) && wash.exists(wash_loc_key[handle])) begin
+          sur_wash_entry went = wash[wash_loc_key[handle]];
+          tables.push_back(SUR_TID_WASH);
+          addresses.push_back(16'(went.sub << 15 | went.set));
+        end
+      end
+      after_double = event_reads(tables, addresses, stamp);
+      if (order_double)
+        return;
+      if (after_double && live && rec.gen == token[31:15]) begin
+        set_lock(rec.account);
+        return;
+      end
+    end
 
+    // checks in their priority
+    if (!live) begin
+      return_alarm(data, stamp, SUR_RSN_EV_UNKNOWN, '0);
+      return;
+    end
+    if (rec.gen != token[31:15]) begin
+      return_alarm(data, stamp, SUR_RSN_EV_STALE, token_of(handle));
+      return;
+    end
+    if (rec.session != data[SUR_E_SESSION +: 4] || !id_matches(data, op, rec)) begin
+      return_alarm(data, stamp, SUR_RSN_EV_MISMATCH, rec.clordid[31:0]);
+      return;
+    end
+
+    check_leaves  = 1'b1;
+    expect_leaves = rec.leaves;
+    case (kind)
+      SUR_EV_FILL: begin
+        check_leaves  = fill_qty <= rec.leaves;
+        expect_leaves = rec.leaves - fill_qty;
+      end
+      SUR_EV_CANCEL_ACK, SUR_EV_UNSOL_CANCEL, SUR_EV_EXCH_REJECT: expect_leaves = '0;
+      SUR_EV_REPLACE_ACK: check_leaves = op == 2;
+      SUR_EV_REPLACE_REJ: check_leaves = 1'b0;
+      default: ;
+    endcase
+    if (check_leaves && (kind == SUR_EV_REPLACE_ACK ? leaves > rec.leaves : leaves != expect_leaves)) begin
+      return_alarm(data, stamp, SUR_RSN_EV_LEAVES, rec.leaves);
+      return;
+    end
+    if (exec_id == rec.exec_id || (!(kind == SUR_EV_REPLACE_ACK && op == 2) && execid_seen(exec_id))) begin
+      return_alarm(data, stamp, SUR_RSN_EV_DUP_EXEC, exec_id);
+      return;
+    end
+
+    sent_r = rec.state == SUR_ST_SENT && rec.replacement;
+    case (kind)
+      SUR_EV_ACK:         allowed = !sent_r && rec.state != SUR_ST_WORKING;
+      SUR_EV_CANCEL_REJ:  allowed = 1'b1;
+      SUR_EV_REPLACE_ACK: allowed = op == 1 ? rec.state == SUR_ST_REPLACE_SENT : sent_r;
+      SUR_EV_REPLACE_REJ: allowed = sent_r;
+      default:            allowed = !sent_r;
+    endcase
+    if (!allowed) begin
+      return_alarm(data, stamp, SUR_RSN_EV_STATE, {28'd0, rec.replacement, rec.state});
+      return;
+    end
+
+    // applied
     rec.exec_id = exec_id;
-    execid_insert(exec_id);
+    if (!(kind == SUR_EV_REPLACE_ACK && op == 2))
+      execid_insert(exec_id);
     rewrite(SUR_TID_ORDER, handle);
     case (kind)
       SUR_EV_ACK:
         if (rec.state == SUR_ST_SENT)
           rec.state = SUR_ST_WORKING;
+      SUR_EV_FILL: begin
+        if (fill_qty > rec.leaves)
+          return_alarm(data, stamp, SUR_RSN_EV_OVERFILL, rec.leaves);
+        apply_fill(handle, fill_qty, data[SUR_E_PRICE +: 64]);
+      end
       SUR_EV_CANCEL_REJ:
-        if (data[SUR_E_SYMBOL]) begin
-          if (wash_loc_key.exists(handle) && wash.exists(wash_loc_key[handle]) &&
-              wash[wash_loc_key[handle]].slot_valid[wash_loc_slot[handle]] &&
-              wash[wash_loc_key[handle]].slot_handle[wash_loc_slot[handle]] == handle)
-            wash[wash_loc_key[handle]].slot_pending[wash_loc_slot[handle]] = 1'b0;
-        end else if (rec.state == SUR_ST_CANCEL_SENT) begin
+        if (data[SUR_E_SYMBOL])
+          clear_wash_mark(handle);
+        else if (rec.state == SUR_ST_CANCEL_SENT)
           rec.state = SUR_ST_WORKING;
-        end
+      SUR_EV_REPLACE_ACK:
+        if (op == 1)
+          close_order(handle);
+        else
+          apply_replace_leaves(handle, leaves);
+      SUR_EV_REPLACE_REJ: begin
+        replace_reject_applied = 1'b1;
+        replace_reject_handle  = 16'(handle);
+        close_order(handle);
+      end
       default: close_order(handle);
     endcase
-    return '0;
   endfunction
 
-  function bit [127:0] event_alarm(bit [255:0] data, bit [31:0] stamp, bit [7:0] code, bit [31:0] detail);
-    irq_status[SUR_IRQ_ALARM] = 1'b1;
-    return report_beat(SUR_RJ_ALARM, code, data[SUR_E_SESSION +: 4], data[SUR_E_TYPE +: 8], stamp,
-                       data[SUR_E_TOKEN +: 32], detail);
+  function void return_alarm(bit [255:0] data, bit [31:0] stamp, bit [7:0] code, bit [31:0] detail);
+    void'(event_alarm(data, stamp, code, detail));
+  endfunction
+
+  // Client order ID check of one operation
+  function bit id_matches(bit [255:0] data, int op, sur_order_rec rec);
+    bit [7:0] kind = data[SUR_E_TYPE +: 8];
+    if (kind == SUR_EV_REPLACE_ACK && op == 1)
+      return {1'b0, data[SUR_E_TOKEN2 +: 15]} == rec.link;
+    if ((kind == SUR_EV_REPLACE_ACK && op == 2) || kind == SUR_EV_REPLACE_REJ)
+      return data[SUR_E_NEW_ID_LO +: 32] == rec.clordid[31:0];
+    return data[SUR_E_CLORDID_LO +: 32] == rec.clordid[31:0];
+  endfunction
+
+  // A fill of qty at price. Above the leaves it releases exactly the leaves, but the whole fill
+  // counts toward the position and credit use.
+  function void apply_fill(int handle, bit [31:0] qty, bit [63:0] price);
+    sur_order_rec  rec;
+    sur_exposure_t exp_rec;
+    bit [27:0]     pkey;
+    bit [31:0]     part;
+    bit [63:0]     freed;
+    bit [127:0]    credit;
+    rec     = ord[handle];
+    part    = qty > rec.leaves ? rec.leaves : qty;
+    freed = 64'(part) * rec.price;
+    exp_rec = exposure_of(rec.account);
+    if (rec.sell)
+      exp_rec.open_sell = exp_rec.open_sell - freed;
+    else
+      exp_rec.open_buy = exp_rec.open_buy - freed;
+    credit = 128'(exp_rec.credit) + 128'(qty) * 128'(price);
+    exp_rec.credit = credit[127:64] != 0 ? 64'hFFFF_FFFF_FFFF_FFFF : credit[63:0];
+    expo[rec.account] = exp_rec;
+    rewrite(SUR_TID_EXPOSURE, rec.account);
+    pkey = pos_key(rec.account, rec.symbol);
+    if (pos.exists(pkey)) begin
+      if (rec.sell) begin
+        pos[pkey].open_sell = pos[pkey].open_sell - part;
+        pos[pkey].net       = pos[pkey].net - $signed(64'(qty));
+      end else begin
+        pos[pkey].open_buy = pos[pkey].open_buy - part;
+        pos[pkey].net      = pos[pkey].net + $signed(64'(qty));
+      end
+      rewrite(SUR_TID_POSITION, 16'(pos[pkey].sub << 15 | pos[pkey].set));
+    end else begin
+      model_error($sformatf("fill of handle %0d without a position entry", handle));
+    end
+    rec.leaves      = rec.leaves - part;
+    rec.reservation = rec.reservation - freed;
+    if (rec.leaves == 0)
+      close_order(handle);
+    else if (rec.state == SUR_ST_SENT)
+      rec.state = SUR_ST_WORKING;
+  endfunction
+
+  // Second replace ack operation: the replacement's leaves become the exchange's figure
+  function void apply_replace_leaves(int handle, bit [31:0] leaves);
+    sur_order_rec  rec;
+    sur_exposure_t exp_rec;
+    bit [27:0]     pkey;
+    bit [31:0]     part;
+    bit [63:0]     freed;
+    rec     = ord[handle];
+    part    = rec.leaves - leaves;
+    freed = 64'(part) * rec.price;
+    exp_rec = exposure_of(rec.account);
+    if (rec.sell)
+      exp_rec.open_sell = exp_rec.open_sell - freed;
+    else
+      exp_rec.open_buy = exp_rec.open_buy - freed;
+    expo[rec.account] = exp_rec;
+    rewrite(SUR_TID_EXPOSURE, rec.account);
+    pkey = pos_key(rec.account, rec.symbol);
+    if (pos.exists(pkey)) begin
+      if (rec.sell)
+        pos[pkey].open_sell = pos[pkey].open_sell - part;
+      else
+        pos[pkey].open_buy = pos[pkey].open_buy - part;
+      rewrite(SUR_TID_POSITION, 16'(pos[pkey].sub << 15 | pos[pkey].set));
+    end
+    rec.leaves      = leaves;
+    rec.reservation = rec.reservation - freed;
+    rec.replacement = 1'b0;
+    rec.state       = SUR_ST_WORKING;
+    if (leaves == 0)
+      close_order(handle);
+  endfunction
+
+  // A gate cancel was rejected: the slot goes back to crossing, if it still holds the order
+  function void clear_wash_mark(int handle);
+    if (wash_loc_key.exists(handle) && wash.exists(wash_loc_key[handle]) &&
+        wash[wash_loc_key[handle]].slot_valid[wash_loc_slot[handle]] &&
+        wash[wash_loc_key[handle]].slot_handle[wash_loc_slot[handle]] == handle) begin
+      sur_wash_entry went = wash[wash_loc_key[handle]];
+      if (went.slot_pending[wash_loc_slot[handle]]) begin
+        went.slot_pending[wash_loc_slot[handle]] = 1'b0;
+        rewrite(SUR_TID_WASH, 16'(went.sub << 15 | went.set));
+      end
+    end
   endfunction
 
   function bit execid_seen(bit [31:0] exec_id);
@@ -1063,13 +1331,14 @@ class sur_model;
     return 1'b0;
   endfunction
 
+  // round robin over the ways of a set, from way 0 after reset
   function void execid_insert(bit [31:0] exec_id);
     int set = sur_fold(exec_id, 32, 11);
     int way = execid_next.exists(set) ? execid_next[set] : 0;
     execid_filter[4 * set + way] = exec_id;
     execid_next[set] = (way + 1) % 4;
+    rewrite(SUR_TID_EXECID, 16'(set));
   endfunction
-
   // Releases everything a live order holds and frees its handle
   function void close_order(int handle);
     sur_order_rec  rec;
@@ -1461,6 +1730,17 @@ class sur_model;
   endfunction
 
   // Reserved notional of the live orders of one account and side, from the records
+  // Leaves of the live orders of one account, symbol and side
+  function bit [63:0] leaves_sum(int account, int symbol, bit sell);
+    bit [63:0] sum;
+    sum = '0;
+    foreach (ord[handle])
+      if (ord[handle].state != SUR_ST_FREE && ord[handle].account == account && ord[handle].symbol == symbol &&
+          ord[handle].sell == sell)
+        sum += ord[handle].leaves;
+    return sum;
+  endfunction
+
   function bit [63:0] reserved_sum(int account, bit sell);
     bit [127:0] sum;
     sum = '0;

@@ -6,6 +6,12 @@ class sur_notice_exp;
   int         packet_id;
   // memory-error reports carry STAMP as queued, at least the stamp of the finder
   bit         stamp_floor;
+  // event alarms leave in the order of their events
+  int         event_seq;
+
+  function new();
+    event_seq = -1;
+  endfunction
 endclass
 
 // A gate cancel on egress and the egress transfer before it
@@ -47,6 +53,12 @@ class sur_scoreboard;
   sur_regwr      regwrs[$];
   int            evt_applied;
   int            evt_ops_accepted;
+  sur_evt_obs    half_event;
+  int            alarm_seq;
+  int            alarm_matched;
+
+  // earliest event beat naming each token not yet forwarded
+  longint        token_named[bit [31:0]];
 
   // per-cycle history, indexed from hist_base
   longint          hist_base;
@@ -164,6 +176,10 @@ class sur_scoreboard;
     cmd_applied      = 0;
     evt_applied      = 0;
     evt_ops_accepted = 0;
+    half_event       = null;
+    alarm_seq        = 0;
+    alarm_matched    = 0;
+    token_named.delete();
     partial_open     = 1'b0;
     last_ctl         = 0;
     last_evt         = 0;
@@ -271,8 +287,32 @@ class sur_scoreboard;
   // is one event, and a replace ack launches as two operations.
   function void event_in(sur_evt_obs beat);
     events.push_back(beat);
-    if (beat.last)
-      evt_ops_accepted += frame_ops();
+    if (beat.last) begin
+      int ops = frame_ops();
+      evt_ops_accepted += ops;
+      if (ops == 2 || (events.size() == 1 || events[events.size() - 2].last) &&
+                      !model.event_garbage(beat.data, beat.error) && beat.data[SUR_E_TYPE +: 8] != SUR_EV_REF_PRICE) begin
+        note_token(beat.data[SUR_E_TOKEN +: 32], beat.cycle);
+        if (ops == 2)
+          note_token(beat.data[SUR_E_TOKEN2 +: 32], beat.cycle);
+      end
+    end
+  endfunction
+
+  // An execution report accepted before c24 of the packet that created its order meets a free
+  // case, which the exchange never causes. A stimulus that does so fails here.
+  function void note_token(bit [31:0] token, longint cycle);
+    if (!token_left.exists(token) && !token_named.exists(token))
+      token_named[token] = cycle;
+  endfunction
+
+  function void check_token_named(sur_packet packet, bit [31:0] token);
+    if (!token_named.exists(token))
+      return;
+    if (token_named[token] < packet.last_cycle + SUR_VERDICT_CYCLE)
+      error($sformatf("stimulus: an event beat at %0d names token 0x%08h before c24 (%0d) of packet %0d %s, which creates it (free case of Requests that meet)",
+                      token_named[token], token, packet.last_cycle + SUR_VERDICT_CYCLE, packet.id, describe(packet)));
+    token_named.delete(token);
   endfunction
 
   function int frame_ops();
@@ -286,9 +326,8 @@ class sur_scoreboard;
       beats++;
       error_seen |= events[i].error;
     end
-    if (beats != 1 || model.event_garbage(events[events.size() - 1].data, error_seen))
-      return 1;
-    return events[events.size() - 1].data[SUR_E_TYPE +: 8] == SUR_EV_REPLACE_ACK ? 2 : 1;
+    return model.event_ops(events[events.size() - 1].data,
+                           beats != 1 || model.event_garbage(events[events.size() - 1].data, error_seen));
   endfunction
 
   function void cmd_issued(sur_cmd cmd);
@@ -386,12 +425,12 @@ class sur_scoreboard;
   function void apply_events(int unsigned evt, sur_packet packet, longint unsigned launch_ns);
     int frames_before;
     while (evt_applied < evt) begin
-      if (events.size() == 0) begin
+      if (events.size() == 0 && half_event == null) begin
         error($sformatf("packet %0d counts %0d event operations but only %0d were sent", packet.id, evt,
                         evt_applied));
         break;
       end
-      if (events[0].cycle > packet.last_cycle)
+      if (half_event == null && events[0].cycle > packet.last_cycle)
         error($sformatf("packet %0d counts an event beat accepted at %0d, after its last beat", packet.id,
                         events[0].cycle));
       apply_event(launch_ns);
@@ -405,12 +444,21 @@ class sur_scoreboard;
                       frames_before));
   endfunction
 
-  // Applies the oldest event frame (the beats up to tlast)
+  // Applies the next event operation: the second half of a replace answer, or the first operation
+  // of the oldest frame (the beats up to tlast)
   function void apply_event(longint unsigned launch_hi);
     sur_evt_obs first;
     bit         error_seen;
     int         beats;
-    bit [127:0] alarm;
+    bit [31:0]  stamp;
+    stamp = {16'(model.ctl_count), 16'(evt_applied)};
+    if (half_event != null) begin
+      model.process_event_op(half_event.data, 1'b0, 2, stamp, time_of(half_event.cycle + 1), launch_hi);
+      half_event = null;
+      evt_applied++;
+      expect_event_beats(stamp);
+      return;
+    end
     first      = events[0];
     error_seen = 1'b0;
     beats      = 0;
@@ -420,21 +468,34 @@ class sur_scoreboard;
       error_seen |= beat.error;
       if (beat.last) begin
         bit garbage = beats != 1 || model.event_garbage(first.data, error_seen);
-        int ops     = garbage ? 1 : (first.data[SUR_E_TYPE +: 8] == SUR_EV_REPLACE_ACK ? 2 : 1);
-        alarm = model.process_event(first.data, garbage, {16'(model.ctl_count), 16'(evt_applied)},
-                                    time_of(beat.cycle + 1), launch_hi);
-        evt_applied += ops;
-        if (alarm != '0) begin
-          sur_notice_exp expect_alarm = new();
-          expect_alarm.beat = alarm;
-          expect_alarm.mask = '1;
-          // the control half of an event's stamp is not resolved between two packets
-          expect_alarm.mask[SUR_R_STAMP + 16 +: 16] = '0;
-          expect_alarm.packet_id = -1;
-          notices_exp.push_back(expect_alarm);
-        end
+        model.process_event_op(first.data, garbage, 1, stamp, time_of(beat.cycle + 1), launch_hi);
+        evt_applied++;
+        if (model.event_ops(first.data, garbage) == 2)
+          half_event = beat;
+        expect_event_beats(stamp);
         break;
       end
+    end
+  endfunction
+
+  // Alarms and memory-error reports of one event operation
+  function void expect_event_beats(bit [31:0] stamp);
+    while (model.event_beats.size() > 0) begin
+      sur_notice_exp expect_beat = new();
+      bit [7:0]      code;
+      expect_beat.beat      = model.event_beats.pop_front();
+      expect_beat.mask      = '1;
+      expect_beat.packet_id = -1;
+      code = expect_beat.beat[SUR_R_REASON +: 8];
+      if (code >= SUR_RSN_EV_GARBAGE && code <= SUR_RSN_EV_OVERFILL) begin
+        // the control half of an event's stamp is not resolved between two packets
+        expect_beat.mask[SUR_R_STAMP + 16 +: 16] = '0;
+        expect_beat.event_seq = alarm_seq++;
+      end else begin
+        expect_beat.mask[SUR_R_STAMP +: 32] = '0;
+        expect_beat.stamp_floor = 1'b1;
+      end
+      notices_exp.push_back(expect_beat);
     end
   endfunction
 
@@ -647,6 +708,7 @@ class sur_scoreboard;
       check_gate_order(packet, beat.cycle);
       if (beat.data[SUR_G_MSG +: 8] == SUR_EGR_NEW || beat.data[SUR_G_MSG +: 8] == SUR_EGR_REPLACE) begin
         check_no_cross(packet, beat, group);
+        check_token_named(packet, beat.data[SUR_G_TOKEN +: 32]);
         token_left[beat.data[SUR_G_TOKEN +: 32]] = beat.cycle;
       end
     end else begin
@@ -797,6 +859,13 @@ class sur_scoreboard;
           error($sformatf("%s stamp 0x%08h is below 0x%08h, the stamp of the operation that found it: %h",
                           sur_reason_name(notice_q[i].data[SUR_R_REASON +: 8]), notice_q[i].data[SUR_R_STAMP +: 32],
                           notices_exp[found].beat[SUR_R_STAMP +: 32], notice_q[i].data));
+        if (notices_exp[found].event_seq >= 0) begin
+          if (notices_exp[found].event_seq != alarm_matched)
+            error($sformatf("%s alarm %h came where the alarm of an earlier event was due (event alarm %0d of the model, %0d expected next)",
+                            sur_reason_name(notice_q[i].data[SUR_R_REASON +: 8]), notice_q[i].data,
+                            notices_exp[found].event_seq, alarm_matched));
+          alarm_matched = notices_exp[found].event_seq + 1;
+        end
         notices_exp.delete(found);
         notice_q.delete(i);
         notices_matched++;
@@ -860,7 +929,7 @@ class sur_scoreboard;
       sur_regwr wr = regwrs.pop_front();
       model.reg_write(wr.addr, wr.data, wr.strb);
     end
-    while (events.size() > 0)
+    while (events.size() > 0 || half_event != null)
       apply_event(time_of(now));
     match_notices();
     match_cancels();

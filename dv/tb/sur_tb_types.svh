@@ -237,6 +237,21 @@ function automatic longint unsigned sur_tick_size(int code);
   endcase
 endfunction
 
+function automatic string sur_event_name(int code);
+  case (code)
+    1: return "ACK";
+    2: return "FILL";
+    3: return "CANCEL_ACK";
+    4: return "REPLACE_ACK";
+    5: return "REPLACE_REJECT";
+    6: return "CANCEL_REJECT";
+    7: return "EXCH_REJECT";
+    8: return "UNSOL_CANCEL";
+    9: return "REF_PRICE";
+    default: return $sformatf("type %0d", code);
+  endcase
+endfunction
+
 function automatic string sur_reason_name(int code);
   case (code)
     8'h00: return "NONE";
