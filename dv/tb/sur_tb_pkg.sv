@@ -10,6 +10,7 @@ package sur_tb_pkg;
 `include "sur_tb_agents.svh"
 `include "sur_tb_exch.svh"
 `include "sur_tb_env.svh"
+`include "sur_tb_exch_check.svh"
 `include "sur_tb_tests.svh"
 `include "sur_tb_tests_wash.svh"
 `include "sur_tb_tests_thr.svh"

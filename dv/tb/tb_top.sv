@@ -102,6 +102,18 @@ module tb_top #(
     sur_test test;
     longint  max_cycles;
     cfg = new(ACCOUNTS, GROUPS, LIMITS, SYMBOLS, ORDERS, INDEX_SETS, POS_SETS);
+    if (cfg.test_name == "model_check") begin
+      sur_model_check check;
+      check = new(cfg);
+      void'(check.run());
+      check.exchange_loop(u_if, 4000, 1'b0);
+      check.exchange_loop(u_if, 2000, 1'b1);
+      if (check.errors == 0)
+        $display("TEST PASSED");
+      else
+        $display("TEST FAILED");
+      $finish;
+    end
     env = new(cfg, u_if);
     env.start();
     test = sur_make_test(cfg.test_name, env);
