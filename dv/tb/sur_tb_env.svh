@@ -512,6 +512,33 @@ class sur_env;
     $display("[%0d] exposure of %0d accounts read back and checked", vif.cycle, reads.size());
   endtask
 
+  // Every position entry the model holds is read back, and the scoreboard compares the data with
+  // the model. The open quantities must also equal the leaves of the live orders.
+  task check_positions();
+    sur_cmd    reads[bit [27:0]];
+    bit [27:0] keys[$];
+    wait_quiet();
+    foreach (model.pos[key])
+      keys.push_back(key);
+    foreach (keys[i]) begin
+      sur_cmd cmd;
+      table_read(SUR_TID_POSITION, 16'(keys[i][13:0]), cmd, 16'(keys[i][27:14]));
+      reads[keys[i]] = cmd;
+    end
+    wait_quiet();
+    foreach (reads[key]) begin
+      int        account   = key[13:0];
+      int        symbol    = key[27:14];
+      bit [63:0] open_buy  = reads[key].read_obs[SUR_POS_OPEN_BUY +: 64];
+      bit [63:0] open_sell = reads[key].read_obs[SUR_POS_OPEN_SELL +: 64];
+      if (open_buy != model.leaves_sum(account, symbol, 1'b0) || open_sell != model.leaves_sum(account, symbol, 1'b1))
+        error($sformatf("position of account %0d, symbol %0d holds open buy %0d, sell %0d; its live orders leave buy %0d, sell %0d",
+                        account, symbol, open_buy, open_sell, model.leaves_sum(account, symbol, 1'b0),
+                        model.leaves_sum(account, symbol, 1'b1)));
+    end
+    $display("[%0d] %0d positions read back and checked", vif.cycle, reads.size());
+  endtask
+
   function void report_throughput(string label);
     $display("%s: %0d cycles with a beat offered, %0d of them stalled while both outputs were ready", label,
              mon.offered, mon.stalled);
