@@ -18,6 +18,8 @@ class sur_order_rec;
   bit [63:0] price;
   bit [63:0] reservation;
   bit [63:0] clordid;
+  // c24 of the packet that created the order
+  longint    created_c24;
 
   function bit [SUR_ORD_W-1:0] pack();
     bit [SUR_ORD_W-1:0] rec;
@@ -130,6 +132,8 @@ class sur_model;
   bit [127:0]         event_beats[$];
   bit                 replace_reject_applied;
   bit [15:0]          replace_reject_handle;
+  longint             event_cycle;
+  int                 early_reports;
   int                 alarms_raised[256];
 
   // injected memory errors: 1 single, 2 double, by {table, address}
@@ -198,6 +202,7 @@ class sur_model;
     event_beats.delete();
     replace_reject_applied = 1'b0;
     replace_reject_handle  = '0;
+    event_cycle            = 0;
     fault.delete();
     thr.reset();
   endfunction
@@ -777,6 +782,7 @@ class sur_model;
       rec.price       = bound[63:0];
       rec.reservation = notional;
       rec.clordid     = clordid;
+      rec.created_c24 = verdict_cycle;
       insert_index(new_key, handle, rec);
       ord[handle] = rec;
       rewrite(SUR_TID_ORDER, handle);
@@ -1148,6 +1154,12 @@ class sur_model;
     if (rec.gen != token[31:15]) begin
       return_alarm(data, stamp, SUR_RSN_EV_STALE, token_of(handle));
       return;
+    end
+    // Free case of Requests that meet (row 25), which no exchange causes: the test must not either.
+    if (event_cycle < rec.created_c24) begin
+      early_reports++;
+      model_error($sformatf("stimulus: the %s accepted at %0d names token 0x%08h, created by a packet whose c24 is %0d",
+                            sur_event_name(kind), event_cycle, token, rec.created_c24));
     end
     if (rec.session != data[SUR_E_SESSION +: 4] || !id_matches(data, op, rec)) begin
       return_alarm(data, stamp, SUR_RSN_EV_MISMATCH, rec.clordid[31:0]);

@@ -57,9 +57,6 @@ class sur_scoreboard;
   int            alarm_seq;
   int            alarm_matched;
 
-  // earliest event beat naming each token not yet forwarded
-  longint        token_named[bit [31:0]];
-
   // per-cycle history, indexed from hist_base
   longint          hist_base;
   longint unsigned time_at[$];
@@ -179,7 +176,6 @@ class sur_scoreboard;
     half_event       = null;
     alarm_seq        = 0;
     alarm_matched    = 0;
-    token_named.delete();
     partial_open     = 1'b0;
     last_ctl         = 0;
     last_evt         = 0;
@@ -287,32 +283,8 @@ class sur_scoreboard;
   // is one event, and a replace ack launches as two operations.
   function void event_in(sur_evt_obs beat);
     events.push_back(beat);
-    if (beat.last) begin
-      int ops = frame_ops();
-      evt_ops_accepted += ops;
-      if (ops == 2 || (events.size() == 1 || events[events.size() - 2].last) &&
-                      !model.event_garbage(beat.data, beat.error) && beat.data[SUR_E_TYPE +: 8] != SUR_EV_REF_PRICE) begin
-        note_token(beat.data[SUR_E_TOKEN +: 32], beat.cycle);
-        if (ops == 2)
-          note_token(beat.data[SUR_E_TOKEN2 +: 32], beat.cycle);
-      end
-    end
-  endfunction
-
-  // An execution report accepted before c24 of the packet that created its order meets a free
-  // case, which the exchange never causes. A stimulus that does so fails here.
-  function void note_token(bit [31:0] token, longint cycle);
-    if (!token_left.exists(token) && !token_named.exists(token))
-      token_named[token] = cycle;
-  endfunction
-
-  function void check_token_named(sur_packet packet, bit [31:0] token);
-    if (!token_named.exists(token))
-      return;
-    if (token_named[token] < packet.last_cycle + SUR_VERDICT_CYCLE)
-      error($sformatf("stimulus: an event beat at %0d names token 0x%08h before c24 (%0d) of packet %0d %s, which creates it (free case of Requests that meet)",
-                      token_named[token], token, packet.last_cycle + SUR_VERDICT_CYCLE, packet.id, describe(packet)));
-    token_named.delete(token);
+    if (beat.last)
+      evt_ops_accepted += frame_ops();
   endfunction
 
   function int frame_ops();
@@ -453,6 +425,7 @@ class sur_scoreboard;
     bit [31:0]  stamp;
     stamp = {16'(model.ctl_count), 16'(evt_applied)};
     if (half_event != null) begin
+      model.event_cycle = half_event.cycle;
       model.process_event_op(half_event.data, 1'b0, 2, stamp, time_of(half_event.cycle + 1), launch_hi);
       half_event = null;
       evt_applied++;
@@ -468,6 +441,7 @@ class sur_scoreboard;
       error_seen |= beat.error;
       if (beat.last) begin
         bit garbage = beats != 1 || model.event_garbage(first.data, error_seen);
+        model.event_cycle = beat.cycle;
         model.process_event_op(first.data, garbage, 1, stamp, time_of(beat.cycle + 1), launch_hi);
         evt_applied++;
         if (model.event_ops(first.data, garbage) == 2)
@@ -708,7 +682,6 @@ class sur_scoreboard;
       check_gate_order(packet, beat.cycle);
       if (beat.data[SUR_G_MSG +: 8] == SUR_EGR_NEW || beat.data[SUR_G_MSG +: 8] == SUR_EGR_REPLACE) begin
         check_no_cross(packet, beat, group);
-        check_token_named(packet, beat.data[SUR_G_TOKEN +: 32]);
         token_left[beat.data[SUR_G_TOKEN +: 32]] = beat.cycle;
       end
     end else begin
