@@ -177,6 +177,8 @@ class sur_model_check;
     frame_error = 1'b0;
     while (sent < requests || exch.requests.size() > 0) begin
       @(posedge vif.clk);
+      if (vif.cycle % 2000 == 0)
+        $display("model check: cycle %0d, %0d requests sent, %0d unanswered", vif.cycle, sent, exch.requests.size());
       if (sent < requests && vif.cycle % 2 == 0) begin
         sur_order_fields fields;
         bit [31:0]       token;
@@ -362,6 +364,10 @@ class sur_model_check;
     event_in(data);
     expect_alarm("gate cancel reject", -1);
     expect_value("state after the gate cancel reject", model.ord[t_other[14:0]].state, SUR_ST_SENT);
+    expect_value("last execution ID after the gate cancel reject", model.ord[t_other[14:0]].exec_id, 0);
+    data[SUR_E_SYMBOL] = 1'b0;
+    event_in(data);
+    expect_alarm("its execution ID again, from the filter", SUR_RSN_EV_DUP_EXEC, data[SUR_E_EXEC_ID +: 32], 1'b1);
     event_in(report(SUR_EV_EXCH_REJECT, t_other, other, 0));
     expect_alarm("exchange reject", -1);
 

@@ -1050,6 +1050,8 @@ class sur_model;
     irq_status[SUR_IRQ_ALARM] = 1'b1;
     beat = report_beat(SUR_RJ_ALARM, code, data[SUR_E_SESSION +: 4], data[SUR_E_TYPE +: 8], stamp,
                        data[SUR_E_TOKEN +: 32], detail);
+    // the whole session byte, which a garbage event may have above 15
+    beat[SUR_R_SESSION +: 8] = data[SUR_E_SESSION +: 8];
     event_beats.push_back(beat);
     alarms_raised[code]++;
     return beat;
@@ -1200,11 +1202,13 @@ class sur_model;
       return;
     end
 
-    // applied
-    rec.exec_id = exec_id;
+    // applied. A gated cancel reject changes nothing in the order, so its ID goes to the filter only.
+    if (!(kind == SUR_EV_CANCEL_REJ && data[SUR_E_SYMBOL])) begin
+      rec.exec_id = exec_id;
+      rewrite(SUR_TID_ORDER, handle);
+    end
     if (!(kind == SUR_EV_REPLACE_ACK && op == 2))
       execid_insert(exec_id);
-    rewrite(SUR_TID_ORDER, handle);
     case (kind)
       SUR_EV_ACK:
         if (rec.state == SUR_ST_SENT)
