@@ -458,6 +458,14 @@ class sur_env;
       end
     end
     repeat (4) @(posedge vif.clk);
+    // A full event queue launches two operations a beat, one a cycle once no packet is in flight.
+    // The automatic exchange must be stopped before, or this waits for the limit.
+    while (longint'(vif.cycle) - sb.last_event_cycle < 2 * SUR_EVT_QUEUE + 16 && waited <= limit) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    if (waited > limit)
+      error($sformatf("event beats still arriving after %0d cycles of waiting for quiet", limit));
     sb.drain();
   endtask
 

@@ -54,6 +54,7 @@ class sur_scoreboard;
   int            evt_applied;
   int            evt_ops_accepted;
   sur_evt_obs    half_event;
+  longint        last_event_cycle;
   int            alarm_seq;
   int            alarm_matched;
 
@@ -174,6 +175,7 @@ class sur_scoreboard;
     evt_applied      = 0;
     evt_ops_accepted = 0;
     half_event       = null;
+    last_event_cycle = -1000;
     alarm_seq        = 0;
     alarm_matched    = 0;
     partial_open     = 1'b0;
@@ -283,6 +285,7 @@ class sur_scoreboard;
   // is one event, and a replace ack launches as two operations.
   function void event_in(sur_evt_obs beat);
     events.push_back(beat);
+    last_event_cycle = beat.cycle;
     if (beat.last)
       evt_ops_accepted += frame_ops();
   endfunction
@@ -360,7 +363,7 @@ class sur_scoreboard;
       if (cmd.aw_cycle > verdict_cycle && cmd.w_cycle > verdict_cycle)
         error($sformatf("packet %0d (verdict at %0d) counts table command %0d written at %0d", packet.id,
                         verdict_cycle, cmd.index, cmd.w_cycle));
-      apply_one_cmd(cmd, launch_ns);
+      apply_one_cmd(cmd, launch_ns, evt);
     end
     if (cmd_applied < cmds.size() && cmds[cmd_applied].busy_clear_cycle >= 0 &&
         cmds[cmd_applied].busy_clear_cycle < packet.first_cycle)
@@ -369,9 +372,14 @@ class sur_scoreboard;
     apply_events(evt, packet, launch_ns);
   endfunction
 
-  function void apply_one_cmd(sur_cmd cmd, longint unsigned launch_hi);
+  function void apply_one_cmd(sur_cmd cmd, longint unsigned launch_hi, int unsigned evt_limit = 32'hFFFF_FFFF);
     longint accepted_cycle;
     accepted_cycle = cmd.aw_cycle > cmd.w_cycle ? cmd.aw_cycle : cmd.w_cycle;
+    // A queued event launches ahead of a pending table command, so events taken a few cycles
+    // before the TBL_CMD write come first. Closer ones are free and stay where the stamps put them.
+    while (evt_applied < evt_limit &&
+           (half_event != null || (events.size() > 0 && events[0].cycle + 4 <= accepted_cycle && frame_complete())))
+      apply_event(launch_hi);
     if (cmd.table_id == SUR_TID_SYMBOL && cmd.write) begin
       cmd.ref_lo = time_of(accepted_cycle + 1);
       cmd.ref_hi = launch_hi;
@@ -396,6 +404,9 @@ class sur_scoreboard;
   // Events before a packet: the stamp says how many operations launched ahead of it.
   function void apply_events(int unsigned evt, sur_packet packet, longint unsigned launch_ns);
     int frames_before;
+    if (evt < evt_applied)
+      error($sformatf("packet %0d counts %0d event operations, but the model had already applied %0d when the gate was quiet",
+                      packet.id, evt, evt_applied));
     while (evt_applied < evt) begin
       if (events.size() == 0 && half_event == null) begin
         error($sformatf("packet %0d counts %0d event operations but only %0d were sent", packet.id, evt,
@@ -471,6 +482,14 @@ class sur_scoreboard;
       end
       notices_exp.push_back(expect_beat);
     end
+  endfunction
+
+  // The oldest event frame has its tlast beat
+  function bit frame_complete();
+    foreach (events[i])
+      if (events[i].last)
+        return 1'b1;
+    return 1'b0;
   endfunction
 
   // Commands whose place in launch order is settled by the packets already decided
@@ -940,8 +959,9 @@ class sur_scoreboard;
       error($sformatf("%0d packets never got a verdict, the first is %0d %s", packets.size(), packets[0].id,
                       describe(packets[0])));
     if (notice_q.size() > 0 || notices_exp.size() > 0)
-      error($sformatf("%0d alarms and notices came unexpected, %0d expected ones never came", notice_q.size(),
-                      notices_exp.size()));
+      error($sformatf("%0d alarms and notices came unexpected, %0d expected ones never came%s", notice_q.size(),
+                      notices_exp.size(), rej_stalled && notice_q.size() == 0 ?
+                      " (the reject stream was held, and the model does not predict notice queue drops)" : ""));
     foreach (notice_q[i])
       if (i < 5 || cfg.verbose)
         error($sformatf("unexpected %s %s on the reject stream: %h",
