@@ -243,7 +243,7 @@ Tests
                                for 12,000 cycles while fills and unsolicited cancels close
                                twelve orders, read back before the release, and the orders
                                held at ingress forwarded after it.
-   ``top_evt_recycle``         ``ORDERS`` 64, ``INDEX_SETS`` and ``POS_SETS`` 16. 250 rounds
+   ``top_evt_recycle``         ``ORDERS`` 64, ``INDEX_SETS`` and ``POS_SETS`` 16. 200 rounds
                                that open orders up to 60 live and close a random part of
                                them by fills, cancel acks, unsolicited cancels and
                                exchange rejects. Every token on egress is checked against

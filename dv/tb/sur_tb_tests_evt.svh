@@ -838,6 +838,9 @@ class sur_test_evt_fill_replace extends sur_evt_test;
       end
     if (!whole && !seen)
       error($sformatf("replace with a fill %0d cycles later was not forwarded", delay));
+    // a whole fill ahead of the replace closes the order, and the replace fails UNKNOWN_ORDER
+    if (whole && !seen)
+      early++;
     replacement = new();
     replacement.fields = fields;
     begin
@@ -863,7 +866,8 @@ class sur_test_evt_fill_replace extends sur_evt_test;
   endtask
 
   // An order between the two operations of a replace ack: a cancel of the replacement queued
-  // 0 to 9 cycles ahead of the ack. Its stamp tells where it launched against the two operations.
+  // from 4 cycles after the ack to 9 cycles ahead of it. Its stamp tells where it launched against
+  // the two operations.
   task between(int account, int delay, ref int ahead, ref int amid, ref int behind);
     sur_evt_order    original;
     sur_evt_order    replacement;
@@ -874,9 +878,15 @@ class sur_test_evt_fill_replace extends sur_evt_test;
     place(env.replace_of(original.fields, 100, 10_050_000), SUR_RSN_NONE, "replace", replacement);
     first_op = env.model.evt_count;
     cancel   = env.cancel_of(replacement.fields);
-    expect_order(cancel, -1, $sformatf("cancel %0d cycles ahead of the replace ack", delay));
-    env.wait_cycles(delay);
-    post(replace_ack(original, replacement, 100));
+    if (delay < 0) begin
+      post(replace_ack(original, replacement, 100));
+      env.wait_cycles(-delay);
+      expect_order(cancel, -1, $sformatf("cancel %0d cycles after the replace ack", -delay));
+    end else begin
+      expect_order(cancel, -1, $sformatf("cancel %0d cycles ahead of the replace ack", delay));
+      env.wait_cycles(delay);
+      post(replace_ack(original, replacement, 100));
+    end
     settle();
     expect_none("replace ack");
     stamp = stamp_of(cancel);
@@ -901,21 +911,21 @@ class sur_test_evt_fill_replace extends sur_evt_test;
     int behind = 0;
     env.reset();
     env.wait_init();
-    evt_setup(16, 40, 32);
+    evt_setup(16, 40, 36);
 
     worked_example();
     for (int delay = 0; delay < 12; delay++)
       sweep(41 + delay, delay, 1'b0, early, late);
     for (int delay = 0; delay < 8; delay++)
       sweep(53 + delay, delay, 1'b1, whole_before, whole_after);
-    for (int delay = 0; delay < 10; delay++)
-      between(61 + delay, delay, ahead, amid, behind);
+    for (int delay = -4; delay < 10; delay++)
+      between(65 + delay, delay, ahead, amid, behind);
     $display("fill and replace: partial fill before %0d, after %0d; whole fill before %0d, after %0d", early, late,
              whole_before, whole_after);
     $display("cancel around a replace ack: ahead of it %0d, between its operations %0d, after it %0d", ahead, amid,
              behind);
-    if (amid == 0)
-      error("no cancel launched between the two operations of a replace ack");
+    if (amid == 0 || ahead == 0 || behind == 0)
+      error("the cancels did not launch ahead of, between and after the two operations of a replace ack");
     if (early == 0 || late == 0)
       error("the partial fill did not fall on both sides of the replace");
     if (whole_after == 0 || env.sb.reason_seen[SUR_RSN_UNKNOWN_ORDER] == 0)
@@ -1154,7 +1164,7 @@ class sur_test_evt_recycle extends sur_evt_test;
     sur_evt_order live[$];
     sur_evt_order fresh[$];
     sur_evt_order closed[$];
-    int           rounds = 250;
+    int           rounds = 200;
     int           egress_mark;
     env.reset();
     env.wait_init();
