@@ -339,17 +339,17 @@ Design-review cases
          sets, sent back to back, with the ways read back. ``top_wash_set_full``:
          wash keys sharing candidate sets, back to back, at full size.
    R3    ``top_wash_r3``: a cancel ack one slot ahead of a crossing order and of a
-         new order on a full side. Needs the event reconciler.
+         new order on a full side.
    R4    ``top_evt_fill_replace``: a fill in the slots around a replace of the same
          order, and the worked example of the specification.
    R5    ``top_wash_r5``: the answer to the second cancel of a closed order leaves
-         the slot of the order that took its place. Needs the event reconciler.
+         the slot of the order that took its place.
    L1    ``top_limit_inflight``: limit commands launch at full order rate.
    L2    Not covered: the scrub is not built.
    L3    ``top_reasons``: an account with a working order moved to another group.
          ``top_evt_group_move``: the move completed by fills and cancel acks.
    L4    ``top_wash_l4``: a rejected gate cancel clears the mark and a rejected
-         client cancel does not. Needs the event reconciler.
+         client cancel does not.
    L5    ``top_ecc``: a double-bit error in a lock word, then lock clears.
    L6    ``top_sanitizer``, ``top_random``: packets of three to five beats.
    B1    ``exp_place_full``: 65,536 positions with random keys at full size, none
@@ -361,8 +361,8 @@ Design-review cases
          with events in the other slots.
    B5    ``top_limit_inflight``: no stall while limits change at full load.
    S1    ``top_wash_s1``: ``WASH_RETRY`` with one gate cancel, ``WASH_PENDING`` on a
-         resend, and the resend forwarded after the cancel ack. Needs the event
-         reconciler. ``top_wash_policy`` covers the reject and the cancels alone.
+         resend, and the resend forwarded after the cancel ack. ``top_wash_policy``
+         covers the reject and the cancels alone.
    S3    ``top_wash_s3``: the resting order two cycles ahead of the order that
          cancels it, with and without backpressure. The scoreboard checks the same
          order for every gate cancel of every test.
