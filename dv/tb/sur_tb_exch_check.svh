@@ -177,8 +177,6 @@ class sur_model_check;
     frame_error = 1'b0;
     while (sent < requests || exch.requests.size() > 0) begin
       @(posedge vif.clk);
-      if (vif.cycle % 2000 == 0)
-        $display("model check: cycle %0d, %0d requests sent, %0d unanswered", vif.cycle, sent, exch.requests.size());
       if (sent < requests && vif.cycle % 2 == 0) begin
         sur_order_fields fields;
         bit [31:0]       token;
@@ -317,6 +315,17 @@ class sur_model_check;
     expect_value("replacement state", model.ord[t_repl[14:0]].state, SUR_ST_WORKING);
     expect_value("replacement leaves", model.ord[t_repl[14:0]].leaves, 60);
     expect_value("original generation", model.token_of(t_orig[14:0]), {17'd1, t_orig[14:0]});
+
+    // the same replace ack again: each operation's alarm carries the token it acts on
+    event_in(replace_answer(SUR_EV_REPLACE_ACK, t_orig, t_repl, replacement, 60));
+    expect_value("alarms of a replace ack sent twice", beats.size(), 2);
+    if (beats.size() == 2) begin
+      expect_value("first alarm", beats[0][SUR_R_REASON +: 8], SUR_RSN_EV_UNKNOWN);
+      expect_value("first alarm's token", beats[0][SUR_R_TOKEN +: 32], t_orig);
+      expect_value("second alarm", beats[1][SUR_R_REASON +: 8], SUR_RSN_EV_STATE);
+      expect_value("second alarm's token", beats[1][SUR_R_TOKEN +: 32], t_repl);
+      expect_value("second alarm's detail", beats[1][SUR_R_DETAIL +: 32], SUR_ST_WORKING);
+    end
 
     // a second replace, rejected: the replacement closes, the original works again
     second   = replace_of(replacement, 50, 10_000_000);

@@ -133,6 +133,7 @@ class sur_model;
   bit                 replace_reject_applied;
   bit [15:0]          replace_reject_handle;
   longint             event_cycle;
+  int                 current_op;
   int                 early_reports;
   int                 alarms_raised[256];
 
@@ -990,6 +991,7 @@ class sur_model;
     symbol  = data[SUR_E_SYMBOL +: 16];
     price   = data[SUR_E_PRICE +: 64];
     evt_count++;
+    current_op = op;
     if (garbage) begin
       return_alarm(data, stamp, SUR_RSN_EV_GARBAGE, '0);
       return;
@@ -1045,11 +1047,14 @@ class sur_model;
     endcase
   endfunction
 
-  function bit [127:0] event_alarm(bit [255:0] data, bit [31:0] stamp, bit [7:0] code, bit [31:0] detail);
+  // The alarm carries the token of the order the operation acts on: token 2 for the second
+  // operation of a replace answer.
+  function bit [127:0] event_alarm(bit [255:0] data, bit [31:0] stamp, bit [7:0] code, bit [31:0] detail,
+                                   int op = 1);
     bit [127:0] beat;
     irq_status[SUR_IRQ_ALARM] = 1'b1;
     beat = report_beat(SUR_RJ_ALARM, code, data[SUR_E_SESSION +: 4], data[SUR_E_TYPE +: 8], stamp,
-                       data[SUR_E_TOKEN +: 32], detail);
+                       op == 2 ? data[SUR_E_TOKEN2 +: 32] : data[SUR_E_TOKEN +: 32], detail);
     // the whole session byte, which a garbage event may have above 15
     beat[SUR_R_SESSION +: 8] = data[SUR_E_SESSION +: 8];
     event_beats.push_back(beat);
@@ -1077,6 +1082,7 @@ class sur_model;
     bit           order_double;
     bit           after_double;
 
+    current_op = op;
     kind     = data[SUR_E_TYPE +: 8];
     token    = (kind == SUR_EV_REPLACE_ACK || kind == SUR_EV_REPLACE_REJ) && op == 2 ?
                data[SUR_E_TOKEN2 +: 32] : data[SUR_E_TOKEN +: 32];
@@ -1238,7 +1244,7 @@ class sur_model;
   endfunction
 
   function void return_alarm(bit [255:0] data, bit [31:0] stamp, bit [7:0] code, bit [31:0] detail);
-    void'(event_alarm(data, stamp, code, detail));
+    void'(event_alarm(data, stamp, code, detail, current_op));
   endfunction
 
   // Client order ID check of one operation

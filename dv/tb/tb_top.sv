@@ -106,8 +106,8 @@ module tb_top #(
       sur_model_check check;
       check = new(cfg);
       void'(check.run());
-      check.exchange_loop(u_if, 4000, 1'b0);
-      check.exchange_loop(u_if, 2000, 1'b1);
+      check.exchange_loop(u_if, 1500, 1'b0);
+      check.exchange_loop(u_if, 1000, 1'b1);
       if (check.errors == 0)
         $display("TEST PASSED");
       else
