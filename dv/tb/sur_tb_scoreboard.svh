@@ -438,9 +438,9 @@ class sur_scoreboard;
     if (half_event != null) begin
       model.event_cycle = half_event.cycle;
       model.process_event_op(half_event.data, 1'b0, 2, stamp, time_of(half_event.cycle + 1), launch_hi);
-      half_event = null;
       evt_applied++;
-      expect_event_beats(stamp);
+      expect_event_beats(stamp, half_event.data, 2);
+      half_event = null;
       return;
     end
     first      = events[0];
@@ -457,14 +457,19 @@ class sur_scoreboard;
         evt_applied++;
         if (model.event_ops(first.data, garbage) == 2)
           half_event = beat;
-        expect_event_beats(stamp);
+        expect_event_beats(stamp, first.data, 1);
         break;
       end
     end
   endfunction
 
   // Alarms and memory-error reports of one event operation
-  function void expect_event_beats(bit [31:0] stamp);
+  function void expect_event_beats(bit [31:0] stamp, bit [255:0] data = '0, int op = 1);
+    if (cfg.verbose)
+      note($sformatf("event operation %0d: %s op %0d, token 0x%08h, token 2 0x%08h, leaves %0d, fill %0d, %0d beats raised",
+                     stamp[15:0], sur_event_name(data[SUR_E_TYPE +: 8]), op, data[SUR_E_TOKEN +: 32],
+                     data[SUR_E_TOKEN2 +: 32], data[SUR_E_LEAVES +: 32], data[SUR_E_FILL_QTY +: 32],
+                     model.event_beats.size()));
     while (model.event_beats.size() > 0) begin
       sur_notice_exp expect_beat = new();
       bit [7:0]      code;
@@ -876,8 +881,15 @@ class sur_scoreboard;
           break;
         end
       if (found < 0) begin
-        error($sformatf("gate cancel %h to session %0d does not match the cancels of packet %0d", gate_q[0].data,
-                        gate_q[0].dest, cancels_exp[0].packet_id));
+        string        expected = "";
+        bit [31:0]    token    = gate_q[0].data[SUR_G_TOKEN +: 32];
+        int           handle   = token[14:0];
+        for (int j = 0; j < cancels_exp.size() && cancels_exp[j].packet_id == cancels_exp[0].packet_id; j++)
+          expected = {expected, $sformatf(" 0x%08h/%0d", cancels_exp[j].data[SUR_G_TOKEN +: 32], cancels_exp[j].dest)};
+        error($sformatf("gate cancel %h to session %0d does not match the cancels of packet %0d (model: token/session%s); model record of handle %0d: %s",
+                        gate_q[0].data, gate_q[0].dest, cancels_exp[0].packet_id, expected, handle,
+                        model.ord.exists(handle) ? $sformatf("state %0d, token 0x%08h, leaves %0d", model.ord[handle].state,
+                                                             model.token_of(handle), model.ord[handle].leaves) : "none"));
         void'(gate_q.pop_front());
         continue;
       end
