@@ -120,6 +120,7 @@ class sur_env;
   sur_monitor       mon;
   sur_ord_driver    drv;
   sur_evt_driver    edrv;
+  sur_exchange      exch;
   sur_sink          egr_sink;
   sur_sink          rej_sink;
   sur_axil_agent    axil;
@@ -144,6 +145,7 @@ class sur_env;
     mon       = new(vif, sb);
     drv       = new(vif, mon);
     edrv      = new(vif);
+    exch      = new(vif, cfg, edrv);
     egr_sink  = new(vif, 1'b1);
     rej_sink  = new(vif, 1'b0);
     axil      = new(vif, sb, model);
@@ -164,6 +166,7 @@ class sur_env;
       mon.run();
       drv.run();
       edrv.run();
+      exch.run();
       egr_sink.run();
       rej_sink.run();
       watchdog();
@@ -197,6 +200,7 @@ class sur_env;
     mon.sent.delete();
     drv.epoch++;
     edrv.epoch++;
+    exch.clear();
     foreach (sessions[s])
       sessions[s] = new(s);
     accounts.delete();
@@ -454,6 +458,14 @@ class sur_env;
       end
     end
     repeat (4) @(posedge vif.clk);
+    // A full event queue launches two operations a beat, one a cycle once no packet is in flight.
+    // The automatic exchange must be stopped before, or this waits for the limit.
+    while (longint'(vif.cycle) - sb.last_event_cycle < 2 * SUR_EVT_QUEUE + 16 && waited <= limit) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    if (waited > limit)
+      error($sformatf("event beats still arriving after %0d cycles of waiting for quiet", limit));
     sb.drain();
   endtask
 
@@ -508,6 +520,33 @@ class sur_env;
     $display("[%0d] exposure of %0d accounts read back and checked", vif.cycle, reads.size());
   endtask
 
+  // Every position entry the model holds is read back, and the scoreboard compares the data with
+  // the model. The open quantities must also equal the leaves of the live orders.
+  task check_positions();
+    sur_cmd    reads[bit [27:0]];
+    bit [27:0] keys[$];
+    wait_quiet();
+    foreach (model.pos[key])
+      keys.push_back(key);
+    foreach (keys[i]) begin
+      sur_cmd cmd;
+      table_read(SUR_TID_POSITION, 16'(keys[i][13:0]), cmd, 16'(keys[i][27:14]));
+      reads[keys[i]] = cmd;
+    end
+    wait_quiet();
+    foreach (reads[key]) begin
+      int        account   = key[13:0];
+      int        symbol    = key[27:14];
+      bit [63:0] open_buy  = reads[key].read_obs[SUR_POS_OPEN_BUY +: 64];
+      bit [63:0] open_sell = reads[key].read_obs[SUR_POS_OPEN_SELL +: 64];
+      if (open_buy != model.leaves_sum(account, symbol, 1'b0) || open_sell != model.leaves_sum(account, symbol, 1'b1))
+        error($sformatf("position of account %0d, symbol %0d holds open buy %0d, sell %0d; its live orders leave buy %0d, sell %0d",
+                        account, symbol, open_buy, open_sell, model.leaves_sum(account, symbol, 1'b0),
+                        model.leaves_sum(account, symbol, 1'b1)));
+    end
+    $display("[%0d] %0d positions read back and checked", vif.cycle, reads.size());
+  endtask
+
   function void report_throughput(string label);
     $display("%s: %0d cycles with a beat offered, %0d of them stalled while both outputs were ready", label,
              mon.offered, mon.stalled);
@@ -519,6 +558,8 @@ class sur_env;
     finished = 1'b1;
     sb.final_check();
     sb.summary();
+    if (exch.reports > 0)
+      exch.summary();
     if (sb.errors == 0 && test_errors == 0)
       $display("TEST PASSED");
     else

@@ -6,6 +6,12 @@ class sur_notice_exp;
   int         packet_id;
   // memory-error reports carry STAMP as queued, at least the stamp of the finder
   bit         stamp_floor;
+  // event alarms leave in the order of their events
+  int         event_seq;
+
+  function new();
+    event_seq = -1;
+  endfunction
 endclass
 
 // A gate cancel on egress and the egress transfer before it
@@ -47,6 +53,10 @@ class sur_scoreboard;
   sur_regwr      regwrs[$];
   int            evt_applied;
   int            evt_ops_accepted;
+  sur_evt_obs    half_event;
+  longint        last_event_cycle;
+  int            alarm_seq;
+  int            alarm_matched;
 
   // per-cycle history, indexed from hist_base
   longint          hist_base;
@@ -164,6 +174,10 @@ class sur_scoreboard;
     cmd_applied      = 0;
     evt_applied      = 0;
     evt_ops_accepted = 0;
+    half_event       = null;
+    last_event_cycle = -1000;
+    alarm_seq        = 0;
+    alarm_matched    = 0;
     partial_open     = 1'b0;
     last_ctl         = 0;
     last_evt         = 0;
@@ -271,6 +285,7 @@ class sur_scoreboard;
   // is one event, and a replace ack launches as two operations.
   function void event_in(sur_evt_obs beat);
     events.push_back(beat);
+    last_event_cycle = beat.cycle;
     if (beat.last)
       evt_ops_accepted += frame_ops();
   endfunction
@@ -286,9 +301,8 @@ class sur_scoreboard;
       beats++;
       error_seen |= events[i].error;
     end
-    if (beats != 1 || model.event_garbage(events[events.size() - 1].data, error_seen))
-      return 1;
-    return events[events.size() - 1].data[SUR_E_TYPE +: 8] == SUR_EV_REPLACE_ACK ? 2 : 1;
+    return model.event_ops(events[events.size() - 1].data,
+                           beats != 1 || model.event_garbage(events[events.size() - 1].data, error_seen));
   endfunction
 
   function void cmd_issued(sur_cmd cmd);
@@ -349,7 +363,7 @@ class sur_scoreboard;
       if (cmd.aw_cycle > verdict_cycle && cmd.w_cycle > verdict_cycle)
         error($sformatf("packet %0d (verdict at %0d) counts table command %0d written at %0d", packet.id,
                         verdict_cycle, cmd.index, cmd.w_cycle));
-      apply_one_cmd(cmd, launch_ns);
+      apply_one_cmd(cmd, launch_ns, evt);
     end
     if (cmd_applied < cmds.size() && cmds[cmd_applied].busy_clear_cycle >= 0 &&
         cmds[cmd_applied].busy_clear_cycle < packet.first_cycle)
@@ -358,9 +372,14 @@ class sur_scoreboard;
     apply_events(evt, packet, launch_ns);
   endfunction
 
-  function void apply_one_cmd(sur_cmd cmd, longint unsigned launch_hi);
+  function void apply_one_cmd(sur_cmd cmd, longint unsigned launch_hi, int unsigned evt_limit = 32'hFFFF_FFFF);
     longint accepted_cycle;
     accepted_cycle = cmd.aw_cycle > cmd.w_cycle ? cmd.aw_cycle : cmd.w_cycle;
+    // A queued event launches ahead of a pending table command, so events taken a few cycles
+    // before the TBL_CMD write come first. Closer ones are free and stay where the stamps put them.
+    while (evt_applied < evt_limit &&
+           (half_event != null || (events.size() > 0 && events[0].cycle + 4 <= accepted_cycle && frame_complete())))
+      apply_event(launch_hi);
     if (cmd.table_id == SUR_TID_SYMBOL && cmd.write) begin
       cmd.ref_lo = time_of(accepted_cycle + 1);
       cmd.ref_hi = launch_hi;
@@ -385,13 +404,16 @@ class sur_scoreboard;
   // Events before a packet: the stamp says how many operations launched ahead of it.
   function void apply_events(int unsigned evt, sur_packet packet, longint unsigned launch_ns);
     int frames_before;
+    if (evt < evt_applied)
+      error($sformatf("packet %0d counts %0d event operations, but the model had already applied %0d when the gate was quiet",
+                      packet.id, evt, evt_applied));
     while (evt_applied < evt) begin
-      if (events.size() == 0) begin
+      if (events.size() == 0 && half_event == null) begin
         error($sformatf("packet %0d counts %0d event operations but only %0d were sent", packet.id, evt,
                         evt_applied));
         break;
       end
-      if (events[0].cycle > packet.last_cycle)
+      if (half_event == null && events[0].cycle > packet.last_cycle)
         error($sformatf("packet %0d counts an event beat accepted at %0d, after its last beat", packet.id,
                         events[0].cycle));
       apply_event(launch_ns);
@@ -405,12 +427,22 @@ class sur_scoreboard;
                       frames_before));
   endfunction
 
-  // Applies the oldest event frame (the beats up to tlast)
+  // Applies the next event operation: the second half of a replace answer, or the first operation
+  // of the oldest frame (the beats up to tlast)
   function void apply_event(longint unsigned launch_hi);
     sur_evt_obs first;
     bit         error_seen;
     int         beats;
-    bit [127:0] alarm;
+    bit [31:0]  stamp;
+    stamp = {16'(model.ctl_count), 16'(evt_applied)};
+    if (half_event != null) begin
+      model.event_cycle = half_event.cycle;
+      model.process_event_op(half_event.data, 1'b0, 2, stamp, time_of(half_event.cycle + 1), launch_hi);
+      evt_applied++;
+      expect_event_beats(stamp, half_event.data, 2);
+      half_event = null;
+      return;
+    end
     first      = events[0];
     error_seen = 1'b0;
     beats      = 0;
@@ -420,22 +452,49 @@ class sur_scoreboard;
       error_seen |= beat.error;
       if (beat.last) begin
         bit garbage = beats != 1 || model.event_garbage(first.data, error_seen);
-        int ops     = garbage ? 1 : (first.data[SUR_E_TYPE +: 8] == SUR_EV_REPLACE_ACK ? 2 : 1);
-        alarm = model.process_event(first.data, garbage, {16'(model.ctl_count), 16'(evt_applied)},
-                                    time_of(beat.cycle + 1), launch_hi);
-        evt_applied += ops;
-        if (alarm != '0) begin
-          sur_notice_exp expect_alarm = new();
-          expect_alarm.beat = alarm;
-          expect_alarm.mask = '1;
-          // the control half of an event's stamp is not resolved between two packets
-          expect_alarm.mask[SUR_R_STAMP + 16 +: 16] = '0;
-          expect_alarm.packet_id = -1;
-          notices_exp.push_back(expect_alarm);
-        end
+        model.event_cycle = beat.cycle;
+        model.process_event_op(first.data, garbage, 1, stamp, time_of(beat.cycle + 1), launch_hi);
+        evt_applied++;
+        if (model.event_ops(first.data, garbage) == 2)
+          half_event = beat;
+        expect_event_beats(stamp, first.data, 1);
         break;
       end
     end
+  endfunction
+
+  // Alarms and memory-error reports of one event operation
+  function void expect_event_beats(bit [31:0] stamp, bit [255:0] data = '0, int op = 1);
+    if (cfg.verbose)
+      note($sformatf("event operation %0d: %s op %0d, token 0x%08h, token 2 0x%08h, leaves %0d, fill %0d, %0d beats raised",
+                     stamp[15:0], sur_event_name(data[SUR_E_TYPE +: 8]), op, data[SUR_E_TOKEN +: 32],
+                     data[SUR_E_TOKEN2 +: 32], data[SUR_E_LEAVES +: 32], data[SUR_E_FILL_QTY +: 32],
+                     model.event_beats.size()));
+    while (model.event_beats.size() > 0) begin
+      sur_notice_exp expect_beat = new();
+      bit [7:0]      code;
+      expect_beat.beat      = model.event_beats.pop_front();
+      expect_beat.mask      = '1;
+      expect_beat.packet_id = -1;
+      code = expect_beat.beat[SUR_R_REASON +: 8];
+      if (code >= SUR_RSN_EV_GARBAGE && code <= SUR_RSN_EV_OVERFILL) begin
+        // the control half of an event's stamp is not resolved between two packets
+        expect_beat.mask[SUR_R_STAMP + 16 +: 16] = '0;
+        expect_beat.event_seq = alarm_seq++;
+      end else begin
+        expect_beat.mask[SUR_R_STAMP +: 32] = '0;
+        expect_beat.stamp_floor = 1'b1;
+      end
+      notices_exp.push_back(expect_beat);
+    end
+  endfunction
+
+  // The oldest event frame has its tlast beat
+  function bit frame_complete();
+    foreach (events[i])
+      if (events[i].last)
+        return 1'b1;
+    return 1'b0;
   endfunction
 
   // Commands whose place in launch order is settled by the packets already decided
@@ -797,6 +856,13 @@ class sur_scoreboard;
           error($sformatf("%s stamp 0x%08h is below 0x%08h, the stamp of the operation that found it: %h",
                           sur_reason_name(notice_q[i].data[SUR_R_REASON +: 8]), notice_q[i].data[SUR_R_STAMP +: 32],
                           notices_exp[found].beat[SUR_R_STAMP +: 32], notice_q[i].data));
+        if (notices_exp[found].event_seq >= 0) begin
+          if (notices_exp[found].event_seq != alarm_matched)
+            error($sformatf("%s alarm %h came where the alarm of an earlier event was due (event alarm %0d of the model, %0d expected next)",
+                            sur_reason_name(notice_q[i].data[SUR_R_REASON +: 8]), notice_q[i].data,
+                            notices_exp[found].event_seq, alarm_matched));
+          alarm_matched = notices_exp[found].event_seq + 1;
+        end
         notices_exp.delete(found);
         notice_q.delete(i);
         notices_matched++;
@@ -815,8 +881,15 @@ class sur_scoreboard;
           break;
         end
       if (found < 0) begin
-        error($sformatf("gate cancel %h to session %0d does not match the cancels of packet %0d", gate_q[0].data,
-                        gate_q[0].dest, cancels_exp[0].packet_id));
+        string        expected = "";
+        bit [31:0]    token    = gate_q[0].data[SUR_G_TOKEN +: 32];
+        int           handle   = token[14:0];
+        for (int j = 0; j < cancels_exp.size() && cancels_exp[j].packet_id == cancels_exp[0].packet_id; j++)
+          expected = {expected, $sformatf(" 0x%08h/%0d", cancels_exp[j].data[SUR_G_TOKEN +: 32], cancels_exp[j].dest)};
+        error($sformatf("gate cancel %h to session %0d does not match the cancels of packet %0d (model: token/session%s); model record of handle %0d: %s",
+                        gate_q[0].data, gate_q[0].dest, cancels_exp[0].packet_id, expected, handle,
+                        model.ord.exists(handle) ? $sformatf("state %0d, token 0x%08h, leaves %0d", model.ord[handle].state,
+                                                             model.token_of(handle), model.ord[handle].leaves) : "none"));
         void'(gate_q.pop_front());
         continue;
       end
@@ -860,7 +933,7 @@ class sur_scoreboard;
       sur_regwr wr = regwrs.pop_front();
       model.reg_write(wr.addr, wr.data, wr.strb);
     end
-    while (events.size() > 0)
+    while (events.size() > 0 || half_event != null)
       apply_event(time_of(now));
     match_notices();
     match_cancels();
@@ -898,8 +971,9 @@ class sur_scoreboard;
       error($sformatf("%0d packets never got a verdict, the first is %0d %s", packets.size(), packets[0].id,
                       describe(packets[0])));
     if (notice_q.size() > 0 || notices_exp.size() > 0)
-      error($sformatf("%0d alarms and notices came unexpected, %0d expected ones never came", notice_q.size(),
-                      notices_exp.size()));
+      error($sformatf("%0d alarms and notices came unexpected, %0d expected ones never came%s", notice_q.size(),
+                      notices_exp.size(), rej_stalled && notice_q.size() == 0 ?
+                      " (the reject stream was held, and the model does not predict notice queue drops)" : ""));
     foreach (notice_q[i])
       if (i < 5 || cfg.verbose)
         error($sformatf("unexpected %s %s on the reject stream: %h",
