@@ -323,8 +323,7 @@ module sur_wsh #(
   assign p0_read = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_WASH_READ);
 
   // the second operation of a replace ack acts on the replacement in token 2
-  assign p0_token = (op_kind_p0 == SUR_OP_EV_REPL_SET) ? op_desc_p0[SUR_E_TOKEN2+:SUR_TOKEN_W]
-                                                       : op_desc_p0[SUR_E_TOKEN+:SUR_TOKEN_W];
+  assign p0_token = op_desc_p0[SUR_E_TOKEN+:SUR_TOKEN_W];
 
   assign p0_op[OP_ORDER] = p0_order;
   assign p0_op[OP_EVENT] = p0_event;

@@ -963,7 +963,7 @@ class sur_test_evt_group_move extends sur_evt_test;
       place(buy(40, 406 + i, 100, 10_000_000), SUR_RSN_NONE, "buy under group 3", orders[i]);
       deliver(report(SUR_EV_ACK, orders[i], 100));
     end
-    exposure_is(40, 3_000_000_000, 0, 0, 3, "three working orders", 3);
+    exposure_is(40, 64'd3_000_000_000, 0, 0, 3, "three working orders", 3);
 
     info = env.accounts[40];
     info.group = 2;

@@ -289,3 +289,11 @@ top_evt_random_C := dv/c/sur_dpi.c
 top_evt_random_ARGS := +test=evt_random +orders=20000
 top_evt_random_SEEDS := 1
 top_evt_random_TIMEOUT := 2400
+
+# the reference model alone against the specification's worked examples and the exchange agent
+TESTS += top_model_check
+top_model_check_FILES := dv/tb/sur_tb.f
+top_model_check_TOP := tb_top
+top_model_check_C := dv/c/sur_dpi.c
+top_model_check_ARGS := +test=model_check -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
+top_model_check_SEEDS := 1

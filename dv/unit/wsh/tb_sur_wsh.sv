@@ -844,9 +844,13 @@ module tb_sur_wsh;
     end else if (is_event(op.kind)) begin
       desc[SUR_E_TYPE+:8] = $urandom % 10;
       desc[SUR_E_SESSION+:8] = op.session;
+      // the launch bus carries the token an operation acts on first, so the
+      // second operation of a replace ack has its two tokens swapped
       desc[SUR_E_TOKEN+:32] = op.token;
-      if (op.kind == SUR_OP_EV_REPL_SET)
-        desc[SUR_E_TOKEN2+:32] = op.token2;
+      if (op.kind == SUR_OP_EV_REPL_SET) begin
+        desc[SUR_E_TOKEN+:32]  = op.token2;
+        desc[SUR_E_TOKEN2+:32] = op.token;
+      end
     end
     data[SUR_WR_SEL_WAY+:3] = op.read_way;
     data[SUR_WR_SEL_SIDE] = op.read_sell;
