@@ -328,9 +328,11 @@ first.
 - Every table command whose ``BUSY`` cleared before cycle *f* is counted in *C*.
   No table command whose ``TBL_CMD`` write was accepted after the packet's verdict
   left is counted.
-- Every event beat accepted before c0 is counted in *E* (both operations of a
-  replace ack), except at most the ``SUR_EVT_MARK`` (32) most recently accepted of
-  them. No event beat accepted after c0 is counted.
+- Every event whose last beat was accepted before c0 is counted in *E* (both
+  operations of a replace ack or replace reject), except at most the
+  ``SUR_EVT_MARK`` (32) most recently accepted of them. No event whose last beat
+  was accepted after c0 is counted. A garbage packet of several beats is one
+  event, accepted with its last beat.
 
 The relative order of events and table commands between two packets is not
 visible. It matters only for the cases listed in `Requests that meet`_.
