@@ -8,54 +8,47 @@ known failure and does not fail the run, and it leaves this list when it passes.
 Failing tests
 -------------
 
-- ``top_event_port``: the event reconciler is not built, so ``s_evt_tready`` stays low and no event beat is taken.
-- ``top_wash_s1``: the resubmission after the resting order closes needs a cancel ack, and the event reconciler is
-  not built. The test stops at its first event beat, which is not taken within 2,000 cycles.
-- ``top_wash_r3``: the cancel ack one slot ahead of the crossing order needs the event reconciler, which is not
-  built. The test stops at its first event beat.
-- ``top_wash_r5``: the close of an order whose slot was taken again needs the event reconciler, which is not built.
-  The test stops at its first event beat.
-- ``top_wash_l4``: the cancel reject with the gate flag that clears a mark needs the event reconciler, which is not
-  built. The test stops at its first event beat.
-
-The wash rules that these four tests check after the event are covered in the wash matcher's own unit tests, which
-drive its close and mark-clear inputs directly (``wsh_close``, ``wsh_pending``).
+None at present.
 
 Features not built
 ------------------
 
-- Event reconciler. Event ingress holds ``s_evt_tready`` low, so no ack, fill, cancel ack, replace ack, reject or
-  reference-price event is applied. Working orders therefore never close, handles are never recycled, and no event
-  alarm is raised (``IRQ_STATUS.ALARM`` is never set). Reference prices are set by SYMBOL table writes only.
-- Because no order closes, a wash slot stays taken until reset. The close and mark-clear inputs of ``sur_wsh``
-  (``wot_close_p10``, ``wot_unmark_p10``) are tied low at the top, so a cancel-pending mark is never cleared and a
-  group and symbol takes at most 16 working orders per side until reset.
 - Scrub. ``CTRL.SCRUB_EN`` has no effect. The tables' scrub ports exist and are tested in the table's own unit test,
-  but nothing drives them.
+  but nothing drives them, and ``sur_rec_ram`` has no scrub path at all.
 - The free list of handles has no check bits.
-- ``sur_wot`` forwards index removals by key and bucket, but no operation removes an index entry until events
-  close orders, so that path has not run.
-- The reference model of the top-level testbench models the reports that the wash tests need (ACK, CANCEL_ACK,
-  UNSOL_CANCEL, EXCH_REJECT, CANCEL_REJECT) but not fills, replace acks, reference-price events or the scrub.
+- Recovery from a double-bit error without a reset (see Weaknesses).
+- ``REASON_COUNT`` counts verdicts only. Alarms and notices have no counters of their own beyond ``ECC_SINGLES``,
+  ``ECC_DOUBLES`` and ``NOTICE_DROPS``.
+- The reference model of the top-level testbench does not model the scrub, and it does not predict drops at a full
+  notice queue. It expects ``NOTICE_DROPS`` to stay 0, so a test that holds the reject stream while many alarms are
+  raised fails with a message that says so.
+
+Tests not written
+-----------------
+
+- Planned test M2 of the test plan (a close followed by a new order with the same key at every distance from 1 to 12
+  slots) has no directed test. ``wot_random`` mixes closes and new orders two cycles apart, but not on one key at
+  every distance.
 
 Timing
 ------
 
 ``make synth`` misses the 3,125 ps clock at the slow corner on the synthesis tool's own estimate of the layout, at
-full size, by 101 ps. The full-size gate, with the wash store and the throttles, has 3.14 million cells, 610,097
-registers and 4,378 macros in 14.0 mm2. The failing path runs inside ``sur_thr`` from the pipeline of the order at P8
-into the bucket level it registers at P9 (``u_thr.rec_q[8]`` to ``u_thr.merged_level9_q``, 31 endpoints within 119 ps
-unrepaired). It is the third form of the throttle unit's critical path. The first full-size run missed by 124 ps from
-the ``time_ns`` port into the refill counter, which now takes ``time_ns`` from a register, and the second by 120 ps
-in the reason logic at P9, whose subtracts and compares now sit at P7 and P8. After these two attempts the best
-figure is the 101 ps miss above. Synthesized alone, ``sur_thr`` meets the clock with +74 ps, so the miss comes from
-the wires of the full chip. The next step is to register the deficit difference of each candidate word one stage
-earlier. Every other path of the full run has +15 ps or more.
+full size, by 106 ps. That is the run ``full`` at the commit that brought the event reconciler in, with 3.25 million
+cells, 627,498 registers and 4,695 macros in 14.1 mm2. The failing path runs inside ``sur_thr`` from the order two
+ahead at P10 into the repeat-window flag that P8 registers (``u_thr.base10_q[175]`` to
+``u_thr.write_base_repeat8_q``), and the next two paths of the run are also in ``sur_thr`` (+80 and +92 ps). The
+throttle unit had two attempts at its critical path before, from -124 ps and from -120 ps, and its best full-size
+figure was a 101 ps miss on the neighbouring bucket-level path. The event reconciler's own paths have +65 ps or more
+(``sur_wot``, from the allocator into the applied event record). Synthesized alone, ``sur_thr`` met the clock with
++74 ps, so the miss comes from the wires of the full chip. The next step is to register the deficit difference and
+the repeat compare of each candidate word one stage earlier.
 
-The reduced-size run (``syn/layout_params.f``) stopped at its 900 s time-out in the last ``make synth``, so it has no
-figure, and the unit runs of ``sur_wsh``, ``sur_thr``, ``sur_vdt``, ``sur_csr`` and ``sur_tbl`` did not complete in
-that run. In earlier unit runs ``sur_wsh`` alone missed by 24 ps from its ``vdt_commit_p11`` input, which the unit run
-times against an input budget while the full chip drives it from a register, and ``sur_vdt`` alone met with +219 ps.
+In the unit runs after the event reconciler landed, ``sur_evt`` met with +186 ps, ``sur_map`` +42 ps, ``sur_arith``
++209 ps, ``sur_wot`` +103 ps and ``sur_exp`` +30 ps, and ``sur_wsh`` alone missed by 24 ps from its
+``vdt_commit_p11`` input, which the unit run times against an input budget while the full chip drives it from a
+register. The other unit runs and the reduced-size run (``syn/layout_params.f``) did not finish within the 900 s
+limit of ``make synth`` on a machine that was busy with other runs, so they have no figure at this commit.
 
 Every macro pin of a ``sur_tbl`` table is driven by a flop, with one enable, write and address register per row of
 macros. Timed as written, with an ideal clock and no buffers added, the two paths that used to miss at macro pins
@@ -72,13 +65,13 @@ Order-record write in ``sur_wot``  ``full``      -1,080       > +2,372
 Position write set in ``sur_exp``  ``full``      -954         +2,372
 Latest macro pin                   ``sur_wot``   -1,408       +1,056
 Latest macro pin                   ``sur_exp``   -1,144       +2,372
-Latest macro pin                   ``full``      -1,080       +639
+Latest macro pin                   ``full``      -1,080       +691
 =================================  ============  ===========  ==========
 
 The "before" figures are of the gate without the wash matcher and the throttles. The "after" figures of the two
 paths come from runs of the same flow on the same logic with the macro endpoint report widened to 30,000 endpoints,
 because the standard report of 400 endpoints no longer reaches them, and the full-size latest macro pin is that of
-the last full run, with the wash store. Layout, which buffers the remaining wide nets, has not been run.
+the last full run, with the event reconciler. Layout, which buffers the remaining wide nets, has not been run.
 
 Checks not run
 --------------
@@ -116,6 +109,14 @@ Weaknesses
   (the reset value of ``st_taken`` in ``sur_wsh``, rebuilt in the first cycle after reset before any operation can
   launch). A k-induction proof of M039 passed its base case at depth 4 and was stopped undecided after 15 minutes,
   so it is not counted.
+- ``sur_vdt`` takes alarms and notices into its notice queue through a one-entry hold register. When a held beat,
+  a notice of ``sur_csr_ecc`` and an event alarm meet in one cycle, one of them is dropped and counted in
+  ``NOTICE_DROPS`` although the queue is not full. It takes such a meeting in two cycles running, which needs a
+  burst of memory errors during a burst of alarms. A queue with two pushes a cycle would remove it.
+- ``sur_wot.v`` holds about 1,000 lines, most of them the wiring of its stages and of the event path, which lives in
+  ``sur_wot_event`` and ``sur_wot_evcheck``. The view that events apply was kept in ``sur_wot`` itself.
+- The changes that the event reconciler made to the plan (design review, section Event reconciler) were found and
+  checked by the team that designed it. They have not had a review by someone outside that design.
 - ``sur_wsh.v`` holds about 735 lines of logic, past the split point of about 600. The unit's decision, view,
   match, tag and location parts are already modules of their own.
 - The full-size order placement and S5 tests load their 4,096 accounts through table commands at about 12 cycles

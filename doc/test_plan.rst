@@ -259,6 +259,10 @@ Tests
                                other slots with noise on, in the four quarters of
                                ``top_long`` with 30 % hot orders, then the exposure of
                                every account and every position read back.
+   ``top_model_check``         The reference model alone, without the gate's results: the
+                               specification's worked examples, then the exchange agent
+                               with and without noise against the model, where no alarm
+                               may come from clean traffic.
    ``top_wash_side``           ``WASH_SIDE_FULL`` for the 17th working price on a side, from
                                either account of the group, for a market order, a
                                replacement and an order that would also cross. A full side
@@ -376,8 +380,7 @@ Design-review cases
 Planned tests
 -------------
 
-These cases have a rule in the interface specification but need a unit that is not built yet. Each becomes a
-directed test when that unit lands.
+These cases have a rule in the interface specification and the units to run them, but no directed test yet.
 
 .. table:: Planned directed tests
 

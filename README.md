@@ -8,20 +8,23 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 
 ```
                 +----------------------------------------------------------------------+
- order ingress  |  sur_ing ----> sur_evt: slot arbiter, launch bus at P0                |
- 256-bit ------>|  sanitizer       |                                                   |
-                |     +------------+--------+----------+----------+---------+--------+ |
- event ingress  |     v            v        v          v          v         v        | |
- 256-bit ------>|  sur_map     sur_arith  sur_wot    sur_exp    sur_wsh   sur_thr    | |
- (held off)     |  accounts,   symbols,   index,     exposure,  wash      buckets,   | |
+ order ingress  |  sur_ing ----> sur_evt: slot arbiter, event queue, launch at P0      |
+ 256-bit ------>|  sanitizer       ^   |                                               |
+ event ingress  |                  |   |                                               |
+ 256-bit ------>|------------------+   |                                               |
+ (drop copy,    |     +------------+---+----+----------+----------+---------+--------+ |
+  prices)       |     v            v        v          v          v         v        | |
+                |  sur_map     sur_arith  sur_wot    sur_exp    sur_wsh   sur_thr    | |
+                |  accounts,   symbols,   index,     exposure,  wash      buckets,   | |
                 |  limits,     notional,  order      positions, store,    repeat     | |
-                |  groups,     collars    records,   decision   16-slot   window,    | |
-                |  locks                  handles    loop       compare   kills      | |
+                |  groups,     collars,   records,   decision   16-slot   window,    | |
+                |  locks       reference  handles,   loop       compare   kills      | |
+                |              prices     event checks                               | |
                 |     |            |        |          |          |         |        | |
                 |     +------------+--------+----+-----+----------+---------+        | |
                 |                                v                                   | |
                 |   sur_vdt: merge at P10, align to c24, gate cancels -------------------> egress 256-bit
-                |                                                                    | ----> rejects, notices 128-bit
+                |                                                                    | ----> rejects, alarms, notices 128-bit
  AXI4-Lite <--->|  sur_csr: registers, table commands, counters, irq  ---------------+ |
                 +----------------------------------------------------------------------+
 ```
@@ -41,13 +44,19 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 - Wash-trade matching against up to 16 opposing working prices per group and symbol in one cycle, in a store of
   2 x 4,096 sets x 8 ways placed by two-choice hashing, with the policies reject-new, cancel-resting and both,
   cancel-pending marks, and gate cancels that leave egress only after the verdict of the order that caused them.
+- Drop-copy events applied through the same pipeline as orders: acks, partial, full and excess fills, cancel acks,
+  replace acks and rejects as two operations, cancel rejects for client and gate cancels, exchange rejects,
+  unsolicited cancels and reference prices. Every report is checked against its order record (token and generation,
+  session, client order ID, leaves, execution ID in the record and in a 2,048 x 4 filter, order state), and one that
+  fails raises an alarm and changes nothing. Closed orders release exactly their reservation and return their
+  handle with a new generation.
 - Session and account token buckets, a repeated-order window and kill switches at global, session and account level.
 - SECDED on every table word, double-bit errors reject the order and lock its account until software clears it.
 - Serial semantics: the result equals executing the operations one at a time in launch order, and every verdict
   carries the state stamp that lets a model replay it.
 
-The event reconciler and the background scrub are specified but not built, so drop-copy events are not taken and
-working orders never close. `doc/known_issues.rst` lists them with everything else that is missing or failing.
+The background scrub is specified but not built. `doc/known_issues.rst` lists it with everything else that is
+missing or failing.
 
 ## Measured results
 
@@ -62,7 +71,7 @@ working orders never close. `doc/known_issues.rst` lists them with everything el
 | Working orders on distinct group and symbol pairs | 32K working orders | 32,768 at full size on 32,768 pairs, none refused | `make test TESTS=top_wash_s5` |
 | Init sweep after reset | | 8,196 cycles at full size | `make test TESTS=top_sanitizer` (log) |
 | Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
-| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | missed by 101 ps at full size, on the bucket-level path of `sur_thr` at P9 (3.14 M cells, 4,378 macros, 14.0 mm2, with the wash store); unbuffered, the latest macro pin has +639 ps; the reduced-size run timed out; layout not run; see `doc/known_issues.rst` | `make synth` |
+| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | missed by 106 ps at full size, on the repeat-window path of `sur_thr` at P8 (3.25 M cells, 4,695 macros, 14.1 mm2, with the event reconciler); unbuffered, the latest macro pin has +691 ps; the reduced-size run and the unit runs of `make synth` were not repeated after the event reconciler landed; layout not run; see `doc/known_issues.rst` | `make synth` (run `full`) |
 
 ## Documents
 
