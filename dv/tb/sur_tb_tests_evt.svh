@@ -1391,10 +1391,14 @@ class sur_test_evt_random extends sur_evt_test;
       traffic.control = quarter == 0;
       traffic.run(quarter < 3 ? orders / 4 : orders - 3 * (orders / 4));
     end
-    env.wait_quiet(2000000);
+    // The automatic exchange never falls quiet, so once the last packet is in it answers what is left,
+    // stops, and then the gate drains.
+    while (env.drv.queued > 0)
+      @(posedge env.vif.clk);
+    repeat (SUR_VERDICT_CYCLE + 8) @(posedge env.vif.clk);
     cycles = longint'(env.vif.cycle) - started;
-    env.exch.stop_auto();
     env.exch.settle();
+    env.exch.stop_auto();
     env.wait_quiet();
     settle();
 
