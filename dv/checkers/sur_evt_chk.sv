@@ -105,8 +105,10 @@ module sur_evt_chk (
   a_mark_hold:     assert property (backlog >= SUR_EVT_MARK |=> evt_order_hold);
 
   // The internal reset must close the port, a beat offered in the cycle after
-  // it ends included, so this one is not disabled by reset.
-  a_ready_reset:   assert property (disable iff (1'b0) !rst_n |-> !s_evt_tready);
+  // it ends included, so this one is not disabled by reset. It samples on the
+  // falling edge because a random start can leave the synchronized reset low
+  // without an edge, and then the flops clear only at the first rising edge.
+  a_ready_reset:   assert property (@(negedge clk) disable iff (1'b0) !rst_n |-> !s_evt_tready);
 
   // event launches
   a_event_stall:   assert property (launch_event |-> !stall);
