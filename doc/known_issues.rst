@@ -23,6 +23,15 @@ Features not built
   notice queue. It expects ``NOTICE_DROPS`` to stay 0, so a test that holds the reject stream while many alarms are
   raised fails with a message that says so.
 
+Targets measured in part
+------------------------
+
+- Events in every other slot. ``top_long`` runs its 100,000 orders with the exchange model sending a beat in at most
+  every other cycle, and it sent 60,671 beats in 201,253 cycles, about three in every ten cycles, so not every slot
+  that the orders leave free carries an event. The gate held no ingress stall in that run. A full-rate stream of
+  orders with an event in every free slot has been run only at unit level, in ``vdt_frame`` (about 3,800 events
+  between back-to-back orders, every verdict at c24), and as the burst of ``top_evt_watermark``.
+
 Tests not written
 -----------------
 
@@ -83,10 +92,12 @@ Checks not run
   (``make mutants-eqy``).
 - The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``. They model
   neither the wash store nor the throttles.
-- CI time. ``.ci/run`` on a clean clone took 32 minutes on this machine with eight cores (lint, test and elab, then
-  the mutants and their proofs), against the aim of ten minutes for lint, test and elab. Every top-level test builds the whole gate again (about 30 s each), and the
-  full-size tests ``top_place_orders``, ``top_wash_s5``, ``top_long`` and ``top_random`` take five to twelve minutes
-  each. ``make mutants-eqy`` adds the proof of M031, which needed about 11 minutes of processor time.
+- CI time. On a clean clone, ``make lint test elab`` took 19 minutes on this machine with eight cores, against the
+  aim of ten minutes, and ``make mutants`` about four more. Every top-level test builds the whole gate again (about
+  30 s each), and the full-size tests ``top_long`` (12 minutes, most of it reading back 17,113 positions one table
+  command at a time), ``top_place_orders``, ``top_model_check`` and ``top_random`` take five to twelve minutes each.
+  ``make mutants-eqy`` now runs its proofs side by side, and the proof of M031 is the longest of them at about 16
+  minutes of processor time.
 - Line and branch coverage runs outside CI (``make coverage``, about 25 minutes, most of it the C++ build). Its
   one run so far measured 84.6% of Verilator's line and branch points of the RTL (1,008 of 1,191) and 133 of 290
   cover bins, from ``top_sanitizer``, ``top_reasons``, ``top_random`` and ``top_review``. ``top_ecc`` timed out at

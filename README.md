@@ -62,16 +62,16 @@ missing or failing.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Ingress stalls while both outputs are ready | none | 0 in 201,267 cycles with a beat offered, 100,625 descriptors | `make test TESTS=top_long` |
+| Ingress stalls while both outputs are ready | none | 0 in 201,220 cycles with a beat offered, 100,635 descriptors, with 60,671 drop-copy beats taken in the same run | `make test TESTS=top_long` |
 | Same, every order on one account and symbol | none | 0 over 2,000 orders back to back, with the wash matcher in the loop (16 accepted, the rest `WASH_SIDE_FULL`) | `make test TESTS=top_throughput` |
-| Same, events in every other slot | none | not measured: the event reconciler is not built | |
-| Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,625 verdicts | `make test TESTS=top_long` |
-| 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed (100,625 verdicts, 77,546 rejects, 263 gate cancels as the model's), with no drop-copy events | `make test TESTS=top_long` |
+| Same, events in every other slot | none | 0 stalls in `top_long`, whose exchange model sends a beat in at most every other cycle (60,671 beats over 201,253 cycles, up to 100% of the orders of a quarter on one account and symbol); `top_evt_watermark` fills the 32-beat mark and stops ingress as specified | `make test TESTS="top_long top_evt_watermark"` |
+| Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,635 verdicts | `make test TESTS=top_long` |
+| 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed: 100,635 verdicts (69,664 rejects), 13,926 alarms and 360 gate cancels as the model's, under a noisy drop copy (13,894 garbage, repeated, stale or unknown reports among 60,671); exposure of every account and 17,113 positions read back exact | `make test TESTS=top_long` |
 | Single-bit and double-bit SRAM errors | every single corrected, every double detected | every bit of one word of each table that a table command reads corrected, 32 double-bit errors per word detected; index, wash key and bucket words through orders | `make test TESTS=top_ecc`, and the units' `*_ecc` tests |
 | Working orders on distinct group and symbol pairs | 32K working orders | 32,768 at full size on 32,768 pairs, none refused | `make test TESTS=top_wash_s5` |
 | Init sweep after reset | | 8,196 cycles at full size | `make test TESTS=top_sanitizer` (log) |
 | Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
-| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | missed by 106 ps at full size, on the repeat-window path of `sur_thr` at P8 (3.25 M cells, 4,695 macros, 14.1 mm2, with the event reconciler); unbuffered, the latest macro pin has +691 ps; the reduced-size run and the unit runs of `make synth` were not repeated after the event reconciler landed; layout not run; see `doc/known_issues.rst` | `make synth` (run `full`) |
+| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | missed by 106 ps at full size, on the repeat-window path of `sur_thr` at P8 (3.25 M cells, 4,695 macros, 14.1 mm2, with the event reconciler); unbuffered, the latest macro pin has +691 ps; the reduced-size run and some unit runs of `make synth` did not finish after the event reconciler landed; layout not run; see `doc/known_issues.rst` | `make synth` (run `full`) |
 
 ## Documents
 
