@@ -101,8 +101,8 @@ module sur_evt #(
   localparam WAIT_W = $clog2(SUR_CTL_STARVE + 1);
   localparam SYMBOL_FIELD_W = 16;
 
-  // An order reads the ORDER table at this stage, an event at its launch.
-  localparam ORDER_READ_LAG = 4;
+  // An order reads the ORDER table this many cycles after an event would.
+  localparam ORDER_READ_LAG = SUR_P_RD_RECORD - SUR_P_RD_EV_RECORD;
 
   // A control operation that has waited this long stops order ingress, so that
   // no order is left to launch by the time it starves.
@@ -254,8 +254,11 @@ module sur_evt #(
   reg  [SUR_OP_W-1:0] staged_kind;
   reg                 staged_first;
 
+  wire [SUR_OP_W-1:0] head_kind;
   wire                launch_event;
   wire                staged_leaves;
+
+  assign head_kind     = event_kind(queue_head);
 
   assign staged_leaves = launch_event && !staged_first;
   assign queue_pop     = !queue_empty && (!staged || staged_leaves);
@@ -267,13 +270,9 @@ module sur_evt #(
       staged_kind  <= SUR_OP_NONE;
       staged_first <= 1'b0;
     end else if (queue_pop) begin
-      staged <= 1'b1;
-      staged_kind <= event_kind(queue_head);
-      staged_first <= (event_kind(
-          queue_head
-      ) == SUR_OP_EV_REPL_CLOSE) || (event_kind(
-          queue_head
-      ) == SUR_OP_EV_REPL_REJECT);
+      staged       <= 1'b1;
+      staged_kind  <= head_kind;
+      staged_first <= (head_kind == SUR_OP_EV_REPL_CLOSE) || (head_kind == SUR_OP_EV_REPL_REJECT);
     end else if (launch_event && staged_first) begin
       staged_kind  <= (staged_kind == SUR_OP_EV_REPL_CLOSE) ? SUR_OP_EV_REPL_SET : SUR_OP_EV_REPL_RESTORE;
       staged_first <= 1'b0;

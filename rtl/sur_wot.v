@@ -98,7 +98,7 @@ module sur_wot #(
   localparam TBL_LAT = SUR_TBL_RD_LAT;
   localparam ST_A_DATA = SUR_P_RD_INDEX_A + TBL_LAT;
   localparam ST_B_DATA = SUR_P_RD_INDEX_B + TBL_LAT;
-  localparam ST_REC_READ = ST_A_DATA + 1;
+  localparam ST_REC_READ = SUR_P_RD_RECORD;
   localparam ST_REC_DATA = ST_REC_READ + TBL_LAT;
   localparam ST_EV_READ = SUR_P_RD_EV_RECORD;
   localparam ST_EV_DATA = ST_EV_READ + TBL_LAT;
@@ -154,17 +154,7 @@ module sur_wot #(
     is_report = (kind >= SUR_OP_EV_ACK) && (kind <= SUR_OP_EV_UNSOL_CANCEL);
   endfunction
 
-  // whether a report closes its order when applied, from the leaves it sees
-  function report_closes;
-    input [SUR_OP_W-1:0] kind;
-    input [SUR_QTY_W-1:0] qty;
-    input [SUR_QTY_W-1:0] leaves;
-    input [SUR_QTY_W-1:0] record_leaves;
-    report_closes = ((kind == SUR_OP_EV_FILL) && (qty >= record_leaves)) || (kind == SUR_OP_EV_CANCEL_ACK)
-                 || (kind == SUR_OP_EV_UNSOL_CANCEL) || (kind == SUR_OP_EV_EXCH_REJECT)
-                 || (kind == SUR_OP_EV_REPL_CLOSE) || (kind == SUR_OP_EV_REPL_REJECT)
-                 || ((kind == SUR_OP_EV_REPL_SET) && (leaves == {SUR_QTY_W{1'b0}}));
-  endfunction
+  `include "sur_report_close.vh"
 
   function reads_record;
     input [SUR_OP_W-1:0] kind;

@@ -32,6 +32,7 @@ module sur_wot_evcheck (
 );
 
   `include "sur_defs.vh"
+  `include "sur_report_close.vh"
 
   parameter PEND_W = 17;
 
@@ -116,8 +117,7 @@ module sur_wot_evcheck (
                    | (is_repl_close & (state != SUR_ST_REPLACE_SENT))
                    | ((is_repl_set | is_repl_reject) & ~sent_r);
 
-  assign closing = (is_fill & (qty >= rec_leaves)) | is_end | is_repl_close | is_repl_reject
-                 | (is_repl_set & (leaves == {SUR_QTY_W{1'b0}}));
+  assign closing = report_closes(kind, qty, leaves, rec_leaves);
 
   always @* begin
     reason = SUR_RSN_NONE;

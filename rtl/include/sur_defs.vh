@@ -58,6 +58,7 @@ localparam SUR_CTL_STARVE = 256;
 
 // Slot pipeline: c0 is the cycle of the last ingress beat, P0 is c2
 localparam SUR_LAUNCH_CYCLE = 2;
+localparam SUR_TBL_RD_LAT = 3;
 localparam SUR_VERDICT_CYCLE = 24;
 localparam SUR_P_VERDICT = SUR_VERDICT_CYCLE - SUR_LAUNCH_CYCLE;
 localparam SUR_P_RD_ACCOUNT = 0;
@@ -66,7 +67,7 @@ localparam SUR_P_RD_INDEX_A = 0;
 localparam SUR_P_RD_INDEX_B = 1;
 localparam SUR_P_RD_LIMIT = 2;
 localparam SUR_P_RD_GROUP = 2;
-localparam SUR_P_RD_RECORD = 3;
+localparam SUR_P_RD_RECORD = SUR_P_RD_INDEX_A + SUR_TBL_RD_LAT + 1;
 localparam SUR_P_RD_WASH_TAG = 2;
 localparam SUR_P_RD_WASH_SLOT = 5;
 localparam SUR_P_RD_LATE = 6;
@@ -77,7 +78,6 @@ localparam SUR_P_EV_PRICE = 6;
 localparam SUR_P_FORWARD = 9;
 localparam SUR_P_DECIDE = 10;
 localparam SUR_P_COMMIT = 11;
-localparam SUR_TBL_RD_LAT = 3;
 localparam SUR_RAM_RD_LAT = 1;
 
 // Operation kinds on the slot pipeline
