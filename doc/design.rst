@@ -415,29 +415,94 @@ handles from a counter before it reads the recycle queue. ``sur_evt`` registers 
 ECC reports
 -----------
 
-A ``sur_tbl`` reports an operation read with a nonzero syndrome from its second read cycle, and scrub errors wait
-for a cycle without one. Each unit has one report port into ``sur_csr_ecc`` and collects its sources as below.
+A ``sur_tbl`` reports an operation read with a nonzero syndrome from its second read cycle on its ``err_*`` port,
+and a scrub finding on the same port with ``err_scrub`` set in a cycle without an operation report. A
+``sur_rec_ram`` gives operation findings on its read flags and scrub findings on ``scrub_err_*``. Each unit
+decides which operation findings count (the words an operation uses, see the interface specification, section
+Words an operation uses) and puts every finding of a cycle into one ``sur_ecc_q``, which sends one report per
+cycle on the unit's ``*_ecc_*`` port to ``sur_csr_ecc``. A report is ``SUR_ER_W`` bits: the double flag, the table
+id and the 16-bit address of the specification (``SUR_ER_*``).
 
-==========  =====================================  ====================================  ===========================
-Unit        Sources                                Holding                               When it fills
-==========  =====================================  ====================================  ===========================
-sur_map     account (P2), limit and group (P4),    32-entry queue, up to four pushes a   stall request at 4 entries
-            lock word (P11, from the view)         cycle
-sur_arith   static and reference words of the      16-entry queue (``sur_map_errq``)     stall request at 6 entries
-            symbol (P2)
-sur_wot     eight index ways, record, pending,     one slot per source, doubles first    a newer report replaces a
-            EXECID set                                                                   waiting single
-sur_exp     exposure, two position sub-tables      16 entries per source, round robin    stall request at 4 entries
-sur_wsh     tags, payload halves, WASH_LOC             32-entry queue                        stall request at 4 entries
-sur_thr     BUCKET                                 none, one source                      never
-==========  =====================================  ====================================  ===========================
+``sur_ecc_q`` takes all operation findings of a cycle at once, in source order, and never refuses one. It raises
+``stall`` from a register when it holds ``STALL_LEVEL`` operation findings, ``sur_evt`` ORs it into the table
+stall, and the operations already launched find room because ``DEPTH`` holds ``STALL_LEVEL`` plus every finding
+that ``SUR_TBL_LATE`` more operations can bring. Scrub findings never count towards that mark. The queue raises
+``scrub_hold`` once ``SCRUB_LEVEL`` scrub findings wait, and every table of the unit then keeps its scrub findings
+back and takes no new scrub reads, so the scrub never stalls an operation. ``DEPTH`` also holds ``SCRUB_LEVEL``
+plus the scrub findings of the two cycles that the hold needs to act. A finding that finds no room pulses
+``lost``, which a checker flags, so a lost count is a failure and not a silent undercount.
 
-``sur_csr_ecc`` registers the six ports, counts all reports, captures the first one and queues it for a notice
-(single) or alarm (double) beat, which takes the stamp of the cycle it leaves in. Its 64-entry queue takes singles
-while it holds 26 or fewer and doubles while it holds 58 or fewer, which leaves room for the six reports of one
-cycle. A report it cannot take is counted in ``NOTICE_DROPS``. The queue sends one beat per cycle to the notice
-queue of ``sur_vdt``. A single-bit report that ``sur_wot`` replaces, or that meets a waiting double of the same
-source, is lost without a count. That takes repeated errors from one source.
+``sur_csr_ecc`` registers the six ports, counts every report in ``ECC_SINGLES`` or ``ECC_DOUBLES``, sets the
+interrupt bits, captures the first one in ``ERR_INFO`` and ``ERR_ADDR``, and queues it for a notice (single) or
+alarm (double) beat, which takes the stamp of the cycle it leaves in. Its 64-entry queue takes singles while it
+holds 26 or fewer and doubles while it holds 58 or fewer, which leaves room for the six reports of one cycle. A
+beat it cannot take is counted in ``NOTICE_DROPS``, after its report was counted. The queue sends one beat per
+cycle to the notice queue of ``sur_vdt``.
+
+Scrub
+-----
+
+``CTRL.SCRUB_EN`` reaches every unit as ``csr_scrub_en``. Every ``sur_tbl`` and ``sur_rec_ram`` walks its own
+addresses from 0 upwards and round again while it is set and its unit's ``scrub_hold`` is low, and pulses
+``scrub_lap`` when it takes its last address.
+
+- ``sur_tbl`` offers the walk address to its scrub port, which takes an idle bank or a write-buffer hit and runs the
+  scrub pipeline of `The banked table, sur_tbl`_. A corrected word is written back into an idle bank unless a write
+  to its address was granted after the scrub read, and a double-bit word is never written back.
+- ``sur_rec_ram`` reads the walk address in a cycle without an access, decodes it two cycles later, and writes a
+  corrected word back in a later cycle without an access unless a write to its address came after the scrub read.
+  It holds one finding and walks no further until the finding has left.
+- The free list in ``sur_wot_alloc`` keeps eight check bits with each entry and walks the entries it holds, in
+  cycles in which the allocator does not read or write the list.
+
+Each unit pulses its ``*_scrub_lap`` output when every one of its tables has pulsed ``scrub_lap`` since the unit's
+previous pulse, and ``sur_csr`` counts a pass in ``SCRUB_PASSES`` when all six units have pulsed since the previous
+pass.
+
+Slot table writes
+-----------------
+
+The table writes that recover a word (interface specification, section Recovery) launch as slot operations of
+kinds ``SUR_OP_CTL_EXP_WRITE``, ``SUR_OP_CTL_POS_WRITE``, ``SUR_OP_CTL_ORDER_RETIRE`` and ``SUR_OP_CTL_CLEAR``
+(with ``ctl_table_p0`` naming INDEX, WASH, BUCKET or EXECID). ``sur_csr`` holds ``TBL_ADDR`` and ``TBL_DATA`` from
+the ``TBL_CMD`` write until the command is done, so ``ctl_table_p0``, ``ctl_addr_p0`` and ``ctl_data_p0`` hold
+still from the launch to the done, and a unit takes them at whatever stage it needs without a pipeline of its own.
+Each command reads at the stage at which orders read that table, sees the writes ahead of it through the same
+forwarding, and writes at P11 through the table's write port, so the operations behind it see the new word
+through the same forwarding as any write.
+
+===================  =========  =================================================================================
+Command              Owner      Action at P11
+===================  =========  =================================================================================
+EXPOSURE write       sur_exp    writes the record from ``ctl_data_p0``
+POSITION write       sur_exp    writes the pair's way, or the lowest free way, or the whole set when it reads with
+                                a double-bit error; ``NOT_FOUND`` when the pair has no way and the set none free
+ORDER retire         sur_wot,   sur_wot removes the index entry of the key in ``ctl_data_p0`` if it names the
+                     sur_wsh    handle, writes the record ``FREE`` with the generation in ``ctl_data_p0`` plus one
+                                and clears the pending word, and never gives the handle back to the allocator;
+                                sur_wsh frees the handle's slot through its WASH_LOC word as a close does and
+                                writes that word to zero
+INDEX clear          sur_wot    empties the ways of the bucket that read with a double-bit error
+EXECID clear         sur_wot    empties the set
+WASH clear           sur_wsh    empties the selected way, or every way when the tag word reads with a double-bit
+                                error
+BUCKET clear         sur_thr    writes the account's word to its reset value
+===================  =========  =================================================================================
+
+The owner answers on its ``*_ctl_done`` and ``*_ctl_status`` outputs, and ``sur_thr`` gains that port for BUCKET.
+
+Ports added for the scrub and the table writes:
+
+=======================================  ======  ==============================================================
+Port                                     Units   Meaning
+=======================================  ======  ==============================================================
+``csr_scrub_en``                         all     ``CTRL.SCRUB_EN``, from a register of ``sur_csr``
+``map_scrub_lap`` ... ``thr_scrub_lap``  out     every table of the unit has finished a walk since the last pulse
+``ctl_table_p0``                         in      also to ``sur_wot``, ``sur_wsh`` and ``sur_thr``
+``ctl_addr_p0``                          in      also to ``sur_thr``
+``ctl_data_p0``                          in      also to ``sur_wot``
+``thr_ctl_done``, ``thr_ctl_status``     out     ``sur_thr`` to ``sur_csr``, as for the other owners
+=======================================  ======  ==============================================================
 
 Wash matcher
 ------------
@@ -899,6 +964,5 @@ Not built yet
 
 These parts of the interface specification are not in the RTL.
 
-- The scrubber (section Scrub). No unit drives a scrub port, ``CTRL.SCRUB_EN`` drives nothing, and ``sur_rec_ram``
-  has no scrub path at all.
-- Check bits on the free list (section Words an operation uses). The recycle queue stores plain tokens.
+- The scrub walk of ``sur_rec_ram``, the free list's check bits and walk, the unit wiring of the scrub, the
+  single report queue in each unit and the slot table writes are described above and are being built.

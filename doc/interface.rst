@@ -1098,8 +1098,15 @@ record is live with a matching generation (for the words after it).
    REF_PRICE         none. The reference fields of the SYMBOL word are written without
                      being read.
    Garbage event     none
-   Table command     the addressed word (LOCK: its word, POSITION: both sets)
+   Table command     the addressed word (LOCK: its word, POSITION: both sets, INDEX:
+                     the four ways of the bucket, WASH: the set's tag word and the
+                     named way's payload word). BUCKET and EXECID writes use none.
    ================  ====================================================================
+
+A word is counted when an operation reads it, also when a write of an operation
+ahead replaces it before the decision (see the design's forwarding). The finding
+is then counted and reported as usual, but a double-bit error in it decides
+nothing, because the operation decides on the value that was written.
 
 An execution report whose handle is below ``ORDERS`` reads the words after its
 record whether the record is live or not, and it counts and reports their errors
@@ -1107,9 +1114,13 @@ in either case. Those words decide ``ECC_DOUBLE`` only when they are used. The
 account and symbol that name them are those of the record, which a ``FREE``
 record keeps from its last order.
 
-The free list is read ahead of allocation, so no order uses it. A double-bit error
-in a free-list entry drops that entry's handle, which is not allocated again
-until the next reset, and raises an ``ECC_DOUBLE`` alarm. No order is affected.
+The free list holds each freed handle with eight check bits. It is read ahead of
+allocation, so no order uses it, and a finding counts when the entry is read
+ahead, with the entry's place in the list (0 to ``ORDERS``-1) as the address. A
+single-bit error is corrected and the handle is allocated as usual. A double-bit
+error drops that entry's handle, which is not allocated again until the next
+reset, and raises an ``ECC_DOUBLE`` alarm. No order is affected, and
+``ORDERS_FULL`` comes one handle earlier.
 
 Effect of an error
 ------------------
@@ -1133,7 +1144,7 @@ every finding, a table command's included, raises an ``ECC_DOUBLE`` alarm.
                          ``ECC_DOUBLE`` alarm of the error report is the event's alarm,
                          and the event raises no second one.
    Table command         ``TBL_STATUS.DOUBLE`` is set and read data is returned as stored.
-                         Nothing is locked.
+                         Nothing is locked. A write acts as `Recovery`_ says.
    Scrub                 The word is never written back and nothing is locked.
    ====================  ==================================================================
 
@@ -1161,20 +1172,92 @@ reports ``TBL_STATUS.DOUBLE``. A LOCK read of such a word returns 1 (locked). No
 software write can therefore unlock an account that software did not clear
 itself.
 
-Double-bit errors in ACCOUNT, LIMIT, GROUP and SYMBOL are repaired by writing the
-record. In the other tables a double-bit error stays until an operation rewrites
-the word or the gate is reset, and every order that uses the word is rejected in
-the meantime.
+Recovery
+--------
+
+A double-bit error stays in its word until the word is written. Until then every
+order that uses the word is rejected with ``ECC``, and every event that uses it
+raises ``ECC_DOUBLE`` and is not applied, but no other word is affected, so the
+rest of the gate trades on. Clearing the lock of the account does not let it
+trade while the word is bad. Software restores or retires each kind of word with a
+table write (see `Table commands`_), after which the next order on the account is
+checked as usual.
+
+.. table:: Table writes that recover a word
+
+   ==========  =====================================================================
+   Table       Write
+   ==========  =====================================================================
+   ACCOUNT,    Writes the record.
+   LIMIT,
+   GROUP,
+   SYMBOL
+   LOCK        See `Locks`_.
+   EXPOSURE    Writes the record from ``TBL_DATA``. Software gives the open buy and
+               sell, the credit use, the working count and the working group.
+   POSITION    Writes the pair's entry. When the set reads with a double-bit error,
+               the set is rewritten with the pair in way 0 and the other ways empty,
+               and software writes the other pairs of that set again.
+   ORDER       Retires the handle (below).
+   INDEX       Empties the ways of the bucket that read with a double-bit error and
+               keeps the others.
+   WASH        Empties the named way. When the set's tag word reads with a
+               double-bit error, every way of the set is emptied.
+   BUCKET      Writes the account's word to its reset value: a full bucket and a
+               zero repeat fingerprint.
+   EXECID      Empties the set and sets its round-robin pointer to way 0.
+   ==========  =====================================================================
+
+An ORDER write retires the handle in ``TBL_ADDR``, whatever its record holds.
+``TBL_DATA`` gives, in the ORDER layout, the session and client order ID of the
+order that software last knew on the handle. The write removes the INDEX entry of
+that session and client order ID if it names the handle, writes the record
+``FREE`` with the generation in ``TBL_DATA`` plus one and every other field zero,
+clears the handle's pending marks, and frees the handle's wash slot as a close
+does when its WASH_LOC word reads without a double-bit error. The WASH_LOC word is
+then written to zero. The handle is not allocated again until the next reset.
+The exposure, working count and position that the order held are left as they
+are, and software corrects them with EXPOSURE and POSITION writes. An event for a
+retired handle finds a ``FREE`` record (``EV_UNKNOWN`` or ``EV_STALE``), and a
+cancel or replace of its client order ID fails ``UNKNOWN_ORDER``.
+
+An emptied INDEX way or WASH way loses what it held: the orders in an emptied
+INDEX way can no longer be cancelled or replaced through the gate (their events
+still apply), and the slots of an emptied WASH way no longer take part in wash
+matching. Software retires or cancels those orders as it sees fit.
 
 Scrub
 -----
 
-With ``CTRL.SCRUB_EN`` set, the scrubber walks every address of every table in
-increasing order, one table after the other, and reads only through banks and
-cycles that no operation uses. Scrub reads see every write issued before them,
-including those still in a write buffer. The scrub rate depends on traffic and is
-not specified. Scrub does not launch in the slot pipeline and does not count in the
-stamp.
+With ``CTRL.SCRUB_EN`` set, every table walks its own addresses from 0 upwards
+and starts again at 0 after its last one, all tables at once, and reads only
+through banks and cycles that no operation uses. The free list walks the entries
+it holds. Scrub reads see every write issued before them, including those still
+in a write buffer. Clearing ``SCRUB_EN`` stops each walk where it is, and setting
+it again resumes it there. A pass ends when every table has walked all of its
+addresses since the previous pass ended, and ``SCRUB_PASSES`` counts passes. The
+scrub rate depends on traffic and is not specified. Scrub does not launch in the
+slot pipeline and does not count in the stamp.
+
+A scrub read with a single-bit error writes the corrected word back through an
+idle bank, unless an operation wrote the same address after the scrub read, and
+a double-bit word is never written back. Its finding is counted, captured and
+reported like any other, and it locks nothing. The scrub never holds an order or
+an event: a scrub finding enters its unit's report queue (see `Reports`_) only
+when the queue stays below its mark with it, and the walk of that table waits
+until then.
+
+Reports
+-------
+
+Each unit collects the findings of its words in one report queue that takes all
+of the findings of one cycle, and sends one report per cycle to the counters.
+Every finding is counted in ``ECC_SINGLES`` or ``ECC_DOUBLES`` and none is lost.
+When a queue fills past its mark, order ingress and the launch of events and
+table commands stop until it drains (see `Order ingress`_), as for a write-buffer
+stall; the operations already launched still find room. Only the notice or alarm
+beat of a finding can be dropped, at a full notice queue, and ``NOTICE_DROPS``
+counts it.
 
 Flow control
 ============
@@ -1186,7 +1269,8 @@ Order ingress
 
 - the init sweep has ended,
 - the event backlog is below ``SUR_EVT_MARK`` (32 beats),
-- no table asks for a write-buffer stall,
+- no table asks for a write-buffer stall, and no unit's ECC report queue is past
+  its mark (see `Reports`_),
 - no table command is starving (waiting ``SUR_CTL_STARVE`` cycles),
 - the egress, reject and gate-cancel queues have room for every order in flight
   plus one (output credits), and
@@ -1390,6 +1474,7 @@ values.
    0x004C  ECC_DOUBLES      RO, WC  0           Double-bit errors.
    0x0050  NOTICE_DROPS     RO, WC  0           Alarms and notices dropped at a full notice
                                                 queue.
+   0x0054  SCRUB_PASSES     RO, WC  0           Scrub passes ended (see `Scrub`_).
    0x0060  STAMP            RO      0           Bits [31:16] table commands and bits [15:0]
                                                 event operations launched so far, each
                                                 modulo 2^16.
@@ -1402,7 +1487,8 @@ values.
    0x0140  TBL_DATA[w]      RW      0           Record bits [32w+31:32w], at 0x0140 + 4w,
                                                 *w* = 0 to 15.
    0x0400  REASON_COUNT[r]  RO, WC  0           Order verdicts with reason *r* (0 counts
-                                                accepted orders), at 0x0400 + 4r, *r* = 0
+                                                accepted orders), or alarms and notices
+                                                with code *r*, at 0x0400 + 4r, *r* = 0
                                                 to 255.
    ======  ===============  ======  ==========  ===========================================
 
@@ -1434,9 +1520,13 @@ values.
    ==========  =====  ===========  ========================================================
 
 RO is read only, RW read and write, W1C cleared by writing 1, and WC cleared by any
-write. ``ECC_SINGLES``, ``ECC_DOUBLES``, ``NOTICE_DROPS`` and ``REASON_COUNT`` are
-32-bit counters that saturate at 2^32-1. ``REASON_COUNT`` counts one verdict per
-packet, and counts no alarm, notice or gate cancel. ``ERR_INFO``
+write. ``ECC_SINGLES``, ``ECC_DOUBLES``, ``NOTICE_DROPS``, ``SCRUB_PASSES`` and
+``REASON_COUNT`` are 32-bit counters that saturate at 2^32-1. ``REASON_COUNT[r]``
+for a reason code counts one verdict per packet, and no gate cancel. For an event
+alarm code (0x40 to 0x47) it counts the alarms raised with that code, a dropped
+alarm included. ``REASON_COUNT[0x48]`` and ``REASON_COUNT[0x49]`` are the counters
+``ECC_SINGLES`` and ``ECC_DOUBLES`` under a second address: they read the same value,
+and a write to either address clears it. The other codes read 0. ``ERR_INFO``
 keeps the first error, single or double, until it is cleared.
 
 Table commands
@@ -1456,13 +1546,13 @@ Software reads and writes the tables through ``TBL_CMD``, ``TBL_ADDR`` and
    and write-buffer stalls, ``BUSY`` clears within 300 cycles of the ``TBL_CMD``
    write.
 
-A command that names another table, writes a read-only table or gives an address
-beyond the table's full-size depth sets ``BAD_CMD``, does nothing and does not
-launch. In a reduced-size configuration, an address within the full-size depth but
+A command that names another table, writes a read-only table, reads a write-only
+table or gives an address beyond the table's full-size depth sets ``BAD_CMD``, does
+nothing and does not launch. In a reduced-size configuration, an address within the full-size depth but
 beyond the configured one launches, changes nothing and ends with ``BAD_CMD``.
-While a command waits to launch, a write to ``TBL_ADDR`` or ``TBL_DATA`` is held
-(its write response comes later) until the command has launched, so a command
-always executes with the values it captured.
+While a command is busy, a write to ``TBL_ADDR`` or ``TBL_DATA`` is held (its
+write response comes later) until ``BUSY`` clears, so a command always executes
+with the values it captured.
 
 .. table:: Table commands
 
@@ -1478,14 +1568,30 @@ always executes with the values it captured.
                                cycle. Data bits [153:90] are ignored.
    LOCK      4   yes   clears  account. A read returns the lock bit in bit 0. A write
                                clears the lock and ignores the data.
-   EXPOSURE  5   yes   no      account
-   POSITION  6   yes   no      account, with the symbol in ``TBL_DATA[0]`` bits [15:0].
-                               ``NOT_FOUND`` and zero data when the pair has no entry.
-   ORDER     7   yes   no      handle. For a ``FREE`` record only the state and
-                               generation are meaningful.
-   WASH      10  yes   no      sub-table in bit 15, set in bits [11:0]. ``TBL_DATA[0]``
+   EXPOSURE  5   yes   yes     account. A write replaces the record.
+   POSITION  6   yes   yes     account. A read takes the symbol in ``TBL_DATA[0]``
+                               bits [15:0] and gives ``NOT_FOUND`` and zero data when
+                               the pair has no entry. A write takes the symbol in
+                               ``TBL_DATA[15]`` bits [15:0] and the record from bit 0,
+                               replaces the pair's entry or creates it in the lowest
+                               free way of the set, and gives ``NOT_FOUND`` and writes
+                               nothing when the pair has no entry and the set no free
+                               way (see `Recovery`_ for a set with a double-bit
+                               error).
+   ORDER     7   yes   retire  handle. For a ``FREE`` record a read gives only the state
+                               and generation. A write retires the handle (see
+                               `Recovery`_).
+   INDEX     8   no    empty   sub-table in bit 15, set in bits [12:0]. A write empties
+                               the ways of the bucket that read with a double-bit
+                               error.
+   WASH      10  yes   empty   sub-table in bit 15, set in bits [11:0]. ``TBL_DATA[0]``
                                selects the way in bits [2:0], the side in bit 3 (0
-                               buy, 1 sell) and the slot in bits [7:4].
+                               buy, 1 sell) and the slot in bits [7:4]. A write
+                               empties the selected way, or the whole set when its
+                               tag word reads with a double-bit error.
+   BUCKET    11  no    reset   account. A write sets the word to its reset value and
+                               ignores the data.
+   EXECID    12  no    empty   set. A write empties the set and ignores the data.
    ========  ==  ====  ======  ==========================================================
 
 Atomic limit update
@@ -1496,8 +1602,8 @@ operation, at the stage where orders read that table. Every order launched befor
 the command sees the old record in full, and every order launched after it sees
 the new one in full. A new limit set therefore takes effect between two orders,
 and no order ever sees half of it. These commands usually share a cycle with an
-event, so they cost no order slot. LOCK, EXPOSURE, POSITION and ORDER commands
-take a slot of their own.
+event, so they cost no order slot. The commands on the other tables take a slot
+of their own.
 
 Table data layouts
 ------------------

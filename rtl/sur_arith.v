@@ -245,36 +245,56 @@ module sur_arith #(
   end
 
   // symbol tables, P0
+  wire unused_u_symbol_scrub_lap;
+  wire unused_u_symbol_scrub_err_valid;
+  wire [$clog2(SYMBOLS)-1:0] unused_u_symbol_scrub_err_addr;
+  wire unused_u_symbol_scrub_err_double;
   sur_rec_ram #(
       .DEPTH (SYMBOLS),
       .DATA_W(STATIC_W)
   ) u_symbol (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .en       ((new_or_replace_p0 | ctl_symbol_p0) & key_known_p0),
-      .we       (ctl_symbol_p0 & ctl_write_p0),
-      .addr     (key_p0[SYM_AW-1:0]),
-      .wdata    (write_record_p0[STATIC_W-1:0]),
-      .rd_data  (static_p2),
-      .rd_single(static_single_p2),
-      .rd_double(static_double_p2),
-      .init_done(static_init_done)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .en              ((new_or_replace_p0 | ctl_symbol_p0) & key_known_p0),
+      .we              (ctl_symbol_p0 & ctl_write_p0),
+      .addr            (key_p0[SYM_AW-1:0]),
+      .wdata           (write_record_p0[STATIC_W-1:0]),
+      .rd_data         (static_p2),
+      .rd_single       (static_single_p2),
+      .rd_double       (static_double_p2),
+      .scrub_en        (1'b0),
+      .scrub_hold      (1'b0),
+      .scrub_lap       (unused_u_symbol_scrub_lap),
+      .scrub_err_valid (unused_u_symbol_scrub_err_valid),
+      .scrub_err_addr  (unused_u_symbol_scrub_err_addr),
+      .scrub_err_double(unused_u_symbol_scrub_err_double),
+      .init_done       (static_init_done)
   );
 
+  wire unused_u_reference_scrub_lap;
+  wire unused_u_reference_scrub_err_valid;
+  wire [$clog2(SYMBOLS)-1:0] unused_u_reference_scrub_err_addr;
+  wire unused_u_reference_scrub_err_double;
   sur_rec_ram #(
       .DEPTH (SYMBOLS),
       .DATA_W(REFERENCE_W)
   ) u_reference (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .en       ((new_or_replace_p0 | ctl_symbol_p0 | reference_p0) & key_known_p0),
-      .we       ((ctl_symbol_p0 & ctl_write_p0) | reference_p0),
-      .addr     (key_p0[SYM_AW-1:0]),
-      .wdata    (write_reference_p0),
-      .rd_data  (reference_p2),
-      .rd_single(reference_single_p2),
-      .rd_double(reference_double_p2),
-      .init_done(reference_init_done)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .en              ((new_or_replace_p0 | ctl_symbol_p0 | reference_p0) & key_known_p0),
+      .we              ((ctl_symbol_p0 & ctl_write_p0) | reference_p0),
+      .addr            (key_p0[SYM_AW-1:0]),
+      .wdata           (write_reference_p0),
+      .rd_data         (reference_p2),
+      .rd_single       (reference_single_p2),
+      .rd_double       (reference_double_p2),
+      .scrub_en        (1'b0),
+      .scrub_hold      (1'b0),
+      .scrub_lap       (unused_u_reference_scrub_lap),
+      .scrub_err_valid (unused_u_reference_scrub_err_valid),
+      .scrub_err_addr  (unused_u_reference_scrub_err_addr),
+      .scrub_err_double(unused_u_reference_scrub_err_double),
+      .init_done       (reference_init_done)
   );
 
   assign record_p2        = {reference_p2, static_p2};

@@ -180,7 +180,8 @@ module sur_exp_acc (
   wire    [8*((SUR_EXP_W+63)/64)-1:0] unused_scrub_syndrome;
   wire    [8*((SUR_EXP_W+63)/64)-1:0] unused_err_syndrome;
   wire    [                   AW-1:0] unused_scrub_addr;
-  wire                                unused_scrub_ack;
+  wire                                unused_scrub_lap;
+  wire                                unused_err_scrub;
   wire                                unused_scrub_valid;
   wire                                unused_scrub_single;
   wire                                unused_scrub_double;
@@ -281,9 +282,9 @@ module sur_exp_acc (
       .wr_en            (table_wr_en),
       .wr_addr          (write_account_q),
       .wr_data          (write_record_q),
-      .scrub_req        (1'b0),
-      .scrub_addr       ({AW{1'b0}}),
-      .scrub_ack        (unused_scrub_ack),
+      .scrub_en         (1'b0),
+      .scrub_hold       (1'b0),
+      .scrub_lap        (unused_scrub_lap),
       .scrub_valid      (unused_scrub_valid),
       .scrub_result_addr(unused_scrub_addr),
       .scrub_single     (unused_scrub_single),
@@ -293,6 +294,7 @@ module sur_exp_acc (
       .err_addr         (err_addr),
       .err_double       (err_double),
       .err_syndrome     (unused_err_syndrome),
+      .err_scrub        (unused_err_scrub),
       .stall_req        (stall_req),
       .init_done        (init_done)
   );

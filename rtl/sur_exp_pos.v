@@ -346,7 +346,8 @@ module sur_exp_pos (
       wire [8*((SET_DATA_W+63)/64)-1:0] unused_scrub_syndrome;
       wire [8*((SET_DATA_W+63)/64)-1:0] unused_err_syndrome;
       wire [SET_W-1:0] unused_scrub_addr;
-      wire unused_scrub_ack;
+      wire unused_scrub_lap;
+      wire unused_err_scrub;
       wire unused_scrub_valid;
       wire unused_scrub_single;
       wire unused_scrub_double;
@@ -370,9 +371,9 @@ module sur_exp_pos (
           .wr_en            (table_wr_en[g]),
           .wr_addr          (write_set_q),
           .wr_data          (write_data_q),
-          .scrub_req        (1'b0),
-          .scrub_addr       ({SET_W{1'b0}}),
-          .scrub_ack        (unused_scrub_ack),
+          .scrub_en         (1'b0),
+          .scrub_hold       (1'b0),
+          .scrub_lap        (unused_scrub_lap),
           .scrub_valid      (unused_scrub_valid),
           .scrub_result_addr(unused_scrub_addr),
           .scrub_single     (unused_scrub_single),
@@ -382,6 +383,7 @@ module sur_exp_pos (
           .err_addr         (err_addr[g*SET_W+:SET_W]),
           .err_double       (err_double[g]),
           .err_syndrome     (unused_err_syndrome),
+          .err_scrub        (unused_err_scrub),
           .stall_req        (table_stall[g]),
           .init_done        (table_init_done[g])
       );

@@ -264,7 +264,8 @@ module sur_map #(
   wire report_stall;
 
   // scrub outputs of the lock table, unused until the scrubber exists
-  wire unused_scrub_ack;
+  wire unused_scrub_lap;
+  wire unused_err_scrub;
   wire unused_scrub_valid;
   wire [LOCK_AW-1:0] unused_scrub_addr;
   wire unused_scrub_single;
@@ -359,20 +360,30 @@ module sur_map #(
   end
 
   // account table, P0
+  wire unused_u_account_scrub_lap;
+  wire unused_u_account_scrub_err_valid;
+  wire [$clog2(ACCOUNTS)-1:0] unused_u_account_scrub_err_addr;
+  wire unused_u_account_scrub_err_double;
   sur_rec_ram #(
       .DEPTH (ACCOUNTS),
       .DATA_W(SUR_ACC_W)
   ) u_account (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .en       (account_access_p0),
-      .we       (ctl_account_p0 & ctl_write_p0),
-      .addr     (key_p0[ACC_AW-1:0]),
-      .wdata    (ctl_data_p0[SUR_ACC_W-1:0]),
-      .rd_data  (account_record_p2),
-      .rd_single(account_single_p2),
-      .rd_double(account_double_p2),
-      .init_done(account_init_done)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .en              (account_access_p0),
+      .we              (ctl_account_p0 & ctl_write_p0),
+      .addr            (key_p0[ACC_AW-1:0]),
+      .wdata           (ctl_data_p0[SUR_ACC_W-1:0]),
+      .rd_data         (account_record_p2),
+      .rd_single       (account_single_p2),
+      .rd_double       (account_double_p2),
+      .scrub_en        (1'b0),
+      .scrub_hold      (1'b0),
+      .scrub_lap       (unused_u_account_scrub_lap),
+      .scrub_err_valid (unused_u_account_scrub_err_valid),
+      .scrub_err_addr  (unused_u_account_scrub_err_addr),
+      .scrub_err_double(unused_u_account_scrub_err_double),
+      .init_done       (account_init_done)
   );
 
   assign account_valid_p2 = account_record_p2[SUR_ACC_VALID];
@@ -385,36 +396,56 @@ module sur_map #(
   assign limit_addr_p2    = ctl_limit_at[2] ? key_at[2][LIM_AW-1:0] : account_record_p2[SUR_ACC_LIMIT+:LIM_AW];
   assign group_addr_p2    = ctl_group_at[2] ? key_at[2][GRP_AW-1:0] : account_record_p2[SUR_ACC_GROUP+:GRP_AW];
 
+  wire unused_u_limit_scrub_lap;
+  wire unused_u_limit_scrub_err_valid;
+  wire [$clog2(LIMITS)-1:0] unused_u_limit_scrub_err_addr;
+  wire unused_u_limit_scrub_err_double;
   sur_rec_ram #(
       .DEPTH (LIMITS),
       .DATA_W(SUR_LIM_W)
   ) u_limit (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .en       (limit_access_p2),
-      .we       (ctl_limit_at[2] & ctl_write_at[2]),
-      .addr     (limit_addr_p2),
-      .wdata    (ctl_data_p2),
-      .rd_data  (limit_record_p4),
-      .rd_single(limit_single_p4),
-      .rd_double(limit_double_p4),
-      .init_done(limit_init_done)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .en              (limit_access_p2),
+      .we              (ctl_limit_at[2] & ctl_write_at[2]),
+      .addr            (limit_addr_p2),
+      .wdata           (ctl_data_p2),
+      .rd_data         (limit_record_p4),
+      .rd_single       (limit_single_p4),
+      .rd_double       (limit_double_p4),
+      .scrub_en        (1'b0),
+      .scrub_hold      (1'b0),
+      .scrub_lap       (unused_u_limit_scrub_lap),
+      .scrub_err_valid (unused_u_limit_scrub_err_valid),
+      .scrub_err_addr  (unused_u_limit_scrub_err_addr),
+      .scrub_err_double(unused_u_limit_scrub_err_double),
+      .init_done       (limit_init_done)
   );
 
+  wire unused_u_group_scrub_lap;
+  wire unused_u_group_scrub_err_valid;
+  wire [$clog2(GROUPS)-1:0] unused_u_group_scrub_err_addr;
+  wire unused_u_group_scrub_err_double;
   sur_rec_ram #(
       .DEPTH (GROUPS),
       .DATA_W(SUR_GRP_W)
   ) u_group (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .en       (group_access_p2),
-      .we       (ctl_group_at[2] & ctl_write_at[2]),
-      .addr     (group_addr_p2),
-      .wdata    (ctl_data_p2[SUR_GRP_W-1:0]),
-      .rd_data  (group_record_p4),
-      .rd_single(group_single_p4),
-      .rd_double(group_double_p4),
-      .init_done(group_init_done)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .en              (group_access_p2),
+      .we              (ctl_group_at[2] & ctl_write_at[2]),
+      .addr            (group_addr_p2),
+      .wdata           (ctl_data_p2[SUR_GRP_W-1:0]),
+      .rd_data         (group_record_p4),
+      .rd_single       (group_single_p4),
+      .rd_double       (group_double_p4),
+      .scrub_en        (1'b0),
+      .scrub_hold      (1'b0),
+      .scrub_lap       (unused_u_group_scrub_lap),
+      .scrub_err_valid (unused_u_group_scrub_err_valid),
+      .scrub_err_addr  (unused_u_group_scrub_err_addr),
+      .scrub_err_double(unused_u_group_scrub_err_double),
+      .init_done       (group_init_done)
   );
 
   always @(posedge clk) begin
@@ -499,9 +530,9 @@ module sur_map #(
       .wr_en            (lock_write_en),
       .wr_addr          (lock_write_addr_q),
       .wr_data          (lock_write_data_q),
-      .scrub_req        (1'b0),
-      .scrub_addr       ({LOCK_AW{1'b0}}),
-      .scrub_ack        (unused_scrub_ack),
+      .scrub_en         (1'b0),
+      .scrub_hold       (1'b0),
+      .scrub_lap        (unused_scrub_lap),
       .scrub_valid      (unused_scrub_valid),
       .scrub_result_addr(unused_scrub_addr),
       .scrub_single     (unused_scrub_single),
@@ -511,6 +542,7 @@ module sur_map #(
       .err_addr         (unused_err_addr),
       .err_double       (unused_err_double),
       .err_syndrome     (unused_err_syndrome),
+      .err_scrub        (unused_err_scrub),
       .stall_req        (lock_stall),
       .init_done        (lock_init_done)
   );

@@ -15,6 +15,12 @@ module sur_rec_ram (
   rd_data,
   rd_single,
   rd_double,
+  scrub_en,
+  scrub_hold,
+  scrub_lap,
+  scrub_err_valid,
+  scrub_err_addr,
+  scrub_err_double,
   init_done
 );
 
@@ -42,6 +48,15 @@ module sur_rec_ram (
   output [DATA_W-1:0] rd_data;
   output rd_single;
   output rd_double;
+  // scrub walk through the cycles without an access: scrub_hold keeps scrub
+  // reports and new scrub reads back, scrub_lap pulses when the walk has taken
+  // its last address, and each scrub finding shows for one cycle
+  input scrub_en;
+  input scrub_hold;
+  output scrub_lap;
+  output scrub_err_valid;
+  output [AW-1:0] scrub_err_addr;
+  output scrub_err_double;
   output init_done;
 
   reg [ROW_W-1:0] init_row;
@@ -213,5 +228,12 @@ module sur_rec_ram (
   assign rd_single = rd_single_q;
   assign rd_double = rd_double_q;
   assign init_done = init_done_q;
+
+  // The scrub walk is not built yet.
+  wire unused_scrub = scrub_en | scrub_hold;
+  assign scrub_lap        = 1'b0;
+  assign scrub_err_valid  = 1'b0;
+  assign scrub_err_addr   = {AW{1'b0}};
+  assign scrub_err_double = 1'b0;
 
 endmodule

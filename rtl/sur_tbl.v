@@ -7,8 +7,9 @@
 // banks. The bank ports are registered, so every bank access happens one
 // cycle after it is granted. Reads return corrected data three cycles after
 // the request, with the buffer lookup and bank grant in the first cycle, the
-// bank access in the second and the merge and decode in the third. Scrub reads
-// use idle banks, and after reset an init sweep writes every word to zero.
+// bank access in the second and the merge and decode in the third. With
+// scrub_en the table walks its own addresses through idle banks, and after
+// reset an init sweep writes every word to zero.
 module sur_tbl (
   clk,
   rst_n,
@@ -21,9 +22,9 @@ module sur_tbl (
   wr_en,
   wr_addr,
   wr_data,
-  scrub_req,
-  scrub_addr,
-  scrub_ack,
+  scrub_en,
+  scrub_hold,
+  scrub_lap,
   scrub_valid,
   scrub_result_addr,
   scrub_single,
@@ -33,6 +34,7 @@ module sur_tbl (
   err_addr,
   err_double,
   err_syndrome,
+  err_scrub,
   stall_req,
   init_done
 );
@@ -61,21 +63,25 @@ module sur_tbl (
   input [AW-1:0] wr_addr;
   input [DATA_W-1:0] wr_data;
 
-  // scrub port
-  input scrub_req;
-  input [AW-1:0] scrub_addr;
-  output scrub_ack;
+  // scrub walk: scrub_hold keeps scrub reports and new scrub reads back while
+  // the unit's report queue holds its share of scrub findings, and scrub_lap
+  // pulses when the walk has taken its last address
+  input scrub_en;
+  input scrub_hold;
+  output scrub_lap;
+  // result of every scrub read
   output scrub_valid;
   output [AW-1:0] scrub_result_addr;
   output scrub_single;
   output scrub_double;
   output [8*LANES-1:0] scrub_syndrome;
 
-  // error reports
+  // error reports, of operation reads and (err_scrub) of scrub reads
   output err_valid;
   output [AW-1:0] err_addr;
   output err_double;
   output [8*LANES-1:0] err_syndrome;
+  output err_scrub;
 
   output stall_req;
   output init_done;
@@ -144,6 +150,9 @@ module sur_tbl (
   wire                    wr_hit;
   wire                    wr_collide;
   wire                    wr_park;
+  wire                    scrub_req;
+  reg  [          AW-1:0] scrub_addr;
+  reg                     scrub_lap_q;
   wire                    scrub_hit;
   wire                    scrub_room;
   wire                    scrub_take;
@@ -197,6 +206,7 @@ module sur_tbl (
   reg                     rd_single_q;
   reg                     rd_double_q;
   reg                     err_valid_q;
+  reg                     err_scrub_q;
   reg  [          AW-1:0] err_addr_q;
   reg                     err_double_q;
   reg  [     CHECK_W-1:0] err_syndrome_q;
@@ -224,7 +234,23 @@ module sur_tbl (
       .check(init_check)
   );
 
-  assign init_word  = {init_check, {DATA_W{1'b0}}};
+  assign init_word = {init_check, {DATA_W{1'b0}}};
+
+  // scrub walk, from address 0 up and round again
+  localparam [31:0] LAST_WORD = DEPTH - 1;
+  localparam [AW-1:0] LAST_ADDR = LAST_WORD[AW-1:0];
+
+  assign scrub_req = scrub_en & ~scrub_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_addr  <= {AW{1'b0}};
+      scrub_lap_q <= 1'b0;
+    end else begin
+      scrub_lap_q <= scrub_take & (scrub_addr == LAST_ADDR);
+      if (scrub_take) scrub_addr <= (scrub_addr == LAST_ADDR) ? {AW{1'b0}} : scrub_addr + 1'b1;
+    end
+  end
 
   // request decode
   assign rd_go      = rd_en & init_done_q;
@@ -474,17 +500,19 @@ module sur_tbl (
   );
 
   // Error reports. An operation read takes the port, and scrub errors wait in
-  // the scrub queue for a cycle without one.
-  assign report_grant = report_valid & ~rd1_error;
+  // the scrub queue for a cycle without one and without scrub_hold.
+  assign report_grant = report_valid & ~rd1_error & ~scrub_hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid_q    <= 1'b0;
+      err_scrub_q    <= 1'b0;
       err_addr_q     <= {AW{1'b0}};
       err_double_q   <= 1'b0;
       err_syndrome_q <= {CHECK_W{1'b0}};
     end else begin
-      err_valid_q    <= rd1_error | report_valid;
+      err_valid_q    <= rd1_error | report_grant;
+      err_scrub_q    <= report_grant;
       err_addr_q     <= rd1_error ? rd1_addr : report_addr;
       err_double_q   <= rd1_error ? rd1_double : report_double;
       err_syndrome_q <= rd1_error ? rd1_syndrome : report_syndrome;
@@ -499,7 +527,8 @@ module sur_tbl (
   assign err_addr     = err_addr_q;
   assign err_double   = err_double_q;
   assign err_syndrome = err_syndrome_q;
-  assign scrub_ack    = scrub_take;
+  assign err_scrub    = err_scrub_q;
+  assign scrub_lap    = scrub_lap_q;
   assign stall_req    = stall;
   assign init_done    = init_done_q;
 

@@ -193,7 +193,8 @@ module sur_thr #(
   wire    [                     AW-1:0] table_err_addr;
   wire                                  table_err_double;
   wire    [                CHECK_W-1:0] unused_err_syndrome;
-  wire                                  unused_scrub_ack;
+  wire                                  unused_scrub_lap;
+  wire                                  unused_err_scrub;
   wire                                  unused_scrub_valid;
   wire    [                     AW-1:0] unused_scrub_addr;
   wire                                  unused_scrub_single;
@@ -383,9 +384,9 @@ module sur_thr #(
       .wr_en            (table_wr_en),
       .wr_addr          (table_wr_addr),
       .wr_data          (table_wr_data),
-      .scrub_req        (1'b0),
-      .scrub_addr       ({AW{1'b0}}),
-      .scrub_ack        (unused_scrub_ack),
+      .scrub_en         (1'b0),
+      .scrub_hold       (1'b0),
+      .scrub_lap        (unused_scrub_lap),
       .scrub_valid      (unused_scrub_valid),
       .scrub_result_addr(unused_scrub_addr),
       .scrub_single     (unused_scrub_single),
@@ -395,6 +396,7 @@ module sur_thr #(
       .err_addr         (table_err_addr),
       .err_double       (table_err_double),
       .err_syndrome     (unused_err_syndrome),
+      .err_scrub        (unused_err_scrub),
       .stall_req        (thr_stall),
       .init_done        (thr_init_done)
   );

@@ -186,7 +186,7 @@ module sur_vdt (
                                     op_kind_p0 == SUR_OP_REPLACE || op_kind_p0 == SUR_OP_BAD);
   assign is_clean = is_order && (op_kind_p0 != SUR_OP_BAD) && (op_reason_p0 == SUR_RSN_NONE);
   assign is_entry = is_clean && (op_kind_p0 == SUR_OP_NEW || op_kind_p0 == SUR_OP_REPLACE);
-  assign is_ctl = op_valid_p0 && (op_kind_p0 >= SUR_OP_CTL_LOCK_CLEAR) && (op_kind_p0 <= SUR_OP_CTL_WASH_READ);
+  assign is_ctl = op_valid_p0 && (op_kind_p0 >= SUR_OP_CTL_FIRST) && (op_kind_p0 <= SUR_OP_CTL_LAST);
   assign is_event = op_valid_p0 && (op_kind_p0 >= SUR_OP_EV_ACK) && (op_kind_p0 <= SUR_OP_EV_REPL_RESTORE);
   assign is_garbage = op_valid_p0 && (op_kind_p0 == SUR_OP_EV_BAD);
 

@@ -66,7 +66,8 @@ module sur_wot_index (
       /* verilator lint_off UNUSEDSIGNAL */
       wire                          unused_rd_valid;
       wire                          unused_rd_single;
-      wire                          unused_scrub_ack;
+      wire                          unused_scrub_lap;
+      wire                          unused_err_scrub;
       wire                          unused_scrub_valid;
       wire [             SET_W-1:0] unused_scrub_addr;
       wire                          unused_scrub_single;
@@ -95,9 +96,9 @@ module sur_wot_index (
           .wr_en            (write_here),
           .wr_addr          (wr_set),
           .wr_data          (wr_word),
-          .scrub_req        (1'b0),
-          .scrub_addr       ({SET_W{1'b0}}),
-          .scrub_ack        (unused_scrub_ack),
+          .scrub_en         (1'b0),
+          .scrub_hold       (1'b0),
+          .scrub_lap        (unused_scrub_lap),
           .scrub_valid      (unused_scrub_valid),
           .scrub_result_addr(unused_scrub_addr),
           .scrub_single     (unused_scrub_single),
@@ -107,6 +108,7 @@ module sur_wot_index (
           .err_addr         (error_set),
           .err_double       (err_double[g]),
           .err_syndrome     (unused_err_syndrome),
+          .err_scrub        (unused_err_scrub),
           .stall_req        (table_stall[g]),
           .init_done        (table_init_done[g])
       );

@@ -67,7 +67,8 @@ module sur_wot_store (
   // read status, scrub results and syndromes are not used here
   /* verilator lint_off UNUSEDSIGNAL */
   wire                    rec_rd_valid;
-  wire                    rec_scrub_ack;
+  wire                    rec_scrub_lap;
+  wire                    rec_err_scrub;
   wire                    rec_scrub_valid;
   wire [          AW-1:0] rec_scrub_addr;
   wire                    rec_scrub_single;
@@ -75,7 +76,8 @@ module sur_wot_store (
   wire [ REC_CHECK_W-1:0] rec_scrub_syndrome;
   wire [ REC_CHECK_W-1:0] rec_err_syndrome;
   wire                    pend_rd_valid;
-  wire                    pend_scrub_ack;
+  wire                    pend_scrub_lap;
+  wire                    pend_err_scrub;
   wire                    pend_scrub_valid;
   wire [          AW-1:0] pend_scrub_addr;
   wire                    pend_scrub_single;
@@ -101,9 +103,9 @@ module sur_wot_store (
       .wr_en            (rec_wr_en),
       .wr_addr          (rec_wr_addr),
       .wr_data          (rec_wr_data),
-      .scrub_req        (1'b0),
-      .scrub_addr       ({AW{1'b0}}),
-      .scrub_ack        (rec_scrub_ack),
+      .scrub_en         (1'b0),
+      .scrub_hold       (1'b0),
+      .scrub_lap        (rec_scrub_lap),
       .scrub_valid      (rec_scrub_valid),
       .scrub_result_addr(rec_scrub_addr),
       .scrub_single     (rec_scrub_single),
@@ -113,6 +115,7 @@ module sur_wot_store (
       .err_addr         (rec_err_addr),
       .err_double       (rec_err_double),
       .err_syndrome     (rec_err_syndrome),
+      .err_scrub        (rec_err_scrub),
       .stall_req        (rec_stall),
       .init_done        (rec_init_done)
   );
@@ -134,9 +137,9 @@ module sur_wot_store (
       .wr_en            (pend_wr_en),
       .wr_addr          (pend_wr_addr),
       .wr_data          (pend_wr_data),
-      .scrub_req        (1'b0),
-      .scrub_addr       ({AW{1'b0}}),
-      .scrub_ack        (pend_scrub_ack),
+      .scrub_en         (1'b0),
+      .scrub_hold       (1'b0),
+      .scrub_lap        (pend_scrub_lap),
       .scrub_valid      (pend_scrub_valid),
       .scrub_result_addr(pend_scrub_addr),
       .scrub_single     (pend_scrub_single),
@@ -146,6 +149,7 @@ module sur_wot_store (
       .err_addr         (pend_err_addr),
       .err_double       (pend_err_double),
       .err_syndrome     (pend_err_syndrome),
+      .err_scrub        (pend_err_scrub),
       .stall_req        (pend_stall),
       .init_done        (pend_init_done)
   );

@@ -588,7 +588,8 @@ module sur_wsh #(
 
       /* verilator lint_off UNUSEDSIGNAL */
       wire                          unused_rd_valid;
-      wire                          unused_scrub_ack;
+      wire                          unused_scrub_lap;
+      wire                          unused_err_scrub;
       wire                          unused_scrub_valid;
       wire [            PAY_AW-1:0] unused_scrub_addr;
       wire                          unused_scrub_single;
@@ -617,9 +618,9 @@ module sur_wsh #(
           .wr_en            (bus_pay_we & (bus_focus[FOC_SUB] == SUB_CODE)),
           .wr_addr          (bus_focus[FOC_WAY+:PAY_AW]),
           .wr_data          (bus_pay_word[HALF*HALF_W+:HALF_W]),
-          .scrub_req        (1'b0),
-          .scrub_addr       ({PAY_AW{1'b0}}),
-          .scrub_ack        (unused_scrub_ack),
+          .scrub_en         (1'b0),
+          .scrub_hold       (1'b0),
+          .scrub_lap        (unused_scrub_lap),
           .scrub_valid      (unused_scrub_valid),
           .scrub_result_addr(unused_scrub_addr),
           .scrub_single     (unused_scrub_single),
@@ -629,6 +630,7 @@ module sur_wsh #(
           .err_addr         (unused_err_addr),
           .err_double       (unused_err_double),
           .err_syndrome     (unused_err_syndrome),
+          .err_scrub        (unused_err_scrub),
           .stall_req        (pay_stall[g]),
           .init_done        (pay_init_done[g])
       );

@@ -37,7 +37,8 @@ module sur_wsh_loc (
   // findings are reported by the unit for the events that use the word
   /* verilator lint_off UNUSEDSIGNAL */
   wire               unused_rd_valid;
-  wire               unused_scrub_ack;
+  wire               unused_scrub_lap;
+  wire               unused_err_scrub;
   wire               unused_scrub_valid;
   wire [     AW-1:0] unused_scrub_addr;
   wire               unused_scrub_single;
@@ -66,9 +67,9 @@ module sur_wsh_loc (
       .wr_en            (wr_en),
       .wr_addr          (wr_addr),
       .wr_data          (wr_data),
-      .scrub_req        (1'b0),
-      .scrub_addr       ({AW{1'b0}}),
-      .scrub_ack        (unused_scrub_ack),
+      .scrub_en         (1'b0),
+      .scrub_hold       (1'b0),
+      .scrub_lap        (unused_scrub_lap),
       .scrub_valid      (unused_scrub_valid),
       .scrub_result_addr(unused_scrub_addr),
       .scrub_single     (unused_scrub_single),
@@ -78,6 +79,7 @@ module sur_wsh_loc (
       .err_addr         (unused_err_addr),
       .err_double       (unused_err_double),
       .err_syndrome     (unused_err_syndrome),
+      .err_scrub        (unused_err_scrub),
       .stall_req        (stall_req),
       .init_done        (init_done)
   );

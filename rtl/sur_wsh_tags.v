@@ -60,7 +60,8 @@ module sur_wsh_tags (
       // words an operation uses, so the table's report port is left open.
       /* verilator lint_off UNUSEDSIGNAL */
       wire                          unused_rd_valid;
-      wire                          unused_scrub_ack;
+      wire                          unused_scrub_lap;
+      wire                          unused_err_scrub;
       wire                          unused_scrub_valid;
       wire [             SET_W-1:0] unused_scrub_addr;
       wire                          unused_scrub_single;
@@ -92,9 +93,9 @@ module sur_wsh_tags (
           .wr_en            (write_here),
           .wr_addr          (wr_set),
           .wr_data          (wr_word),
-          .scrub_req        (1'b0),
-          .scrub_addr       ({SET_W{1'b0}}),
-          .scrub_ack        (unused_scrub_ack),
+          .scrub_en         (1'b0),
+          .scrub_hold       (1'b0),
+          .scrub_lap        (unused_scrub_lap),
           .scrub_valid      (unused_scrub_valid),
           .scrub_result_addr(unused_scrub_addr),
           .scrub_single     (unused_scrub_single),
@@ -104,6 +105,7 @@ module sur_wsh_tags (
           .err_addr         (unused_err_addr),
           .err_double       (unused_err_double),
           .err_syndrome     (unused_err_syndrome),
+          .err_scrub        (unused_err_scrub),
           .stall_req        (table_stall[g]),
           .init_done        (table_init_done[g])
       );

@@ -21,6 +21,7 @@
 #define SUR_REG_ECC_SINGLES   0x0048u
 #define SUR_REG_ECC_DOUBLES   0x004Cu
 #define SUR_REG_NOTICE_DROPS  0x0050u
+#define SUR_REG_SCRUB_PASSES  0x0054u
 #define SUR_REG_STAMP         0x0060u
 #define SUR_REG_SEQ_EXPECT(s) (0x0080u + 4u * (s))
 #define SUR_REG_TBL_CMD       0x0100u
@@ -61,13 +62,21 @@
 #define SUR_TID_EXPOSURE  5u
 #define SUR_TID_POSITION  6u
 #define SUR_TID_ORDER     7u
-#define SUR_TID_WASH      10u
-
-/* Further table identifiers, seen only in ERR_INFO and in ECC alarm details */
 #define SUR_TID_INDEX     8u
-#define SUR_TID_FREE      9u
+#define SUR_TID_WASH      10u
 #define SUR_TID_BUCKET    11u
 #define SUR_TID_EXECID    12u
+
+/* Further table identifiers, seen only in ERR_INFO and in ECC alarm details */
+#define SUR_TID_FREE      9u
 #define SUR_TID_WASH_LOC  13u
+
+/* POSITION write: the symbol sits in TBL_DATA[15] bits [15:0] */
+#define SUR_TBL_DATA_POS_SYMBOL 15u
+
+/* REASON_COUNT of the alarm and notice codes */
+#define SUR_CODE_EV_FIRST   0x40u
+#define SUR_CODE_ECC_SINGLE 0x48u
+#define SUR_CODE_ECC_DOUBLE 0x49u
 
 #endif

@@ -98,12 +98,22 @@ localparam [SUR_OP_W-1:0] SUR_OP_EV_UNSOL_CANCEL = 5'd16;
 localparam [SUR_OP_W-1:0] SUR_OP_EV_REF_PRICE = 5'd17;
 localparam [SUR_OP_W-1:0] SUR_OP_EV_BAD = 5'd18;
 localparam [SUR_OP_W-1:0] SUR_OP_EV_REPL_RESTORE = 5'd19;
+// Slot table commands take the kinds 20 to 29. A write acts at P11 and takes its
+// address and data from ctl_addr_p0 and ctl_data_p0, which hold still from the
+// launch until the command is done. SUR_OP_CTL_CLEAR acts on the table that
+// ctl_table_p0 names: INDEX, WASH, BUCKET or EXECID.
+localparam [SUR_OP_W-1:0] SUR_OP_CTL_FIRST = 5'd20;
+localparam [SUR_OP_W-1:0] SUR_OP_CTL_EXP_WRITE = 5'd20;
+localparam [SUR_OP_W-1:0] SUR_OP_CTL_POS_WRITE = 5'd21;
+localparam [SUR_OP_W-1:0] SUR_OP_CTL_ORDER_RETIRE = 5'd22;
+localparam [SUR_OP_W-1:0] SUR_OP_CTL_CLEAR = 5'd23;
 localparam [SUR_OP_W-1:0] SUR_OP_CTL_LOCK_CLEAR = 5'd24;
 localparam [SUR_OP_W-1:0] SUR_OP_CTL_LOCK_READ = 5'd25;
 localparam [SUR_OP_W-1:0] SUR_OP_CTL_EXP_READ = 5'd26;
 localparam [SUR_OP_W-1:0] SUR_OP_CTL_POS_READ = 5'd27;
 localparam [SUR_OP_W-1:0] SUR_OP_CTL_ORDER_READ = 5'd28;
 localparam [SUR_OP_W-1:0] SUR_OP_CTL_WASH_READ = 5'd29;
+localparam [SUR_OP_W-1:0] SUR_OP_CTL_LAST = 5'd29;
 
 // Descriptor message types, sides, order types
 localparam [7:0] SUR_MSG_NEW = 8'd1;
@@ -286,6 +296,15 @@ localparam [SUR_TID_W-1:0] SUR_TID_WASH = 4'd10;
 localparam [SUR_TID_W-1:0] SUR_TID_BUCKET = 4'd11;
 localparam [SUR_TID_W-1:0] SUR_TID_EXECID = 4'd12;
 localparam [SUR_TID_W-1:0] SUR_TID_WASH_LOC = 4'd13;
+
+// ECC report entry, one finding: into sur_ecc_q and from each unit to sur_csr_ecc
+localparam SUR_ER_DOUBLE = 0;
+localparam SUR_ER_TABLE = 1;
+localparam SUR_ER_ADDR = 5;
+localparam SUR_ER_W = 21;
+
+// Position write: the symbol sits in TBL_DATA[15] bits [15:0]
+localparam SUR_PW_SYMBOL = 480;
 
 // Control operations: data bus and address widths
 localparam SUR_CTL_DATA_W = 512;

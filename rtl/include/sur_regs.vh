@@ -22,6 +22,7 @@ localparam [15:0] SUR_REG_ERR_ADDR = 16'h0044;
 localparam [15:0] SUR_REG_ECC_SINGLES = 16'h0048;
 localparam [15:0] SUR_REG_ECC_DOUBLES = 16'h004C;
 localparam [15:0] SUR_REG_NOTICE_DROPS = 16'h0050;
+localparam [15:0] SUR_REG_SCRUB_PASSES = 16'h0054;
 localparam [15:0] SUR_REG_STAMP = 16'h0060;
 localparam [15:0] SUR_REG_SEQ_EXPECT = 16'h0080;
 localparam [15:0] SUR_REG_TBL_CMD = 16'h0100;
