@@ -15,7 +15,6 @@ rtl/sur_mul.v
 rtl/sur_ing_residue.v
 rtl/sur_ing.v
 rtl/sur_evt.v
-rtl/sur_map_errq.v
 rtl/sur_map.v
 rtl/sur_arith.v
 rtl/sur_wot_hash.v

@@ -24,6 +24,7 @@ module sur_arith #(
   ctl_addr_p0,
   ctl_data_p0,
   csr_stale_ns,
+  csr_scrub_en,
   map_limits_p5,
   ari_notional_p9,
   ari_price_p9,
@@ -38,7 +39,8 @@ module sur_arith #(
   ari_ecc_double,
   ari_ecc_table,
   ari_ecc_addr,
-  ari_stall
+  ari_stall,
+  ari_scrub_lap
 );
 
   `include "sur_defs.vh"
@@ -55,6 +57,7 @@ module sur_arith #(
   input [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
   input [SUR_CTL_DATA_W-1:0] ctl_data_p0;
   input [SUR_TIME_W-1:0] csr_stale_ns;
+  input csr_scrub_en;
   input [SUR_LIM_W-1:0] map_limits_p5;
   output [SUR_NOTIONAL_W-1:0] ari_notional_p9;
   output [SUR_PRICE_W-1:0] ari_price_p9;
@@ -70,6 +73,7 @@ module sur_arith #(
   output [SUR_TID_W-1:0] ari_ecc_table;
   output [15:0] ari_ecc_addr;
   output ari_stall;
+  output ari_scrub_lap;
 
   localparam KEY_W = SUR_CTL_ADDR_W;
   localparam SYM_AW = (SYMBOLS > 1) ? $clog2(SYMBOLS) : 1;
@@ -91,7 +95,15 @@ module sur_arith #(
   // The record splits at the reference valid bit into its two words.
   localparam STATIC_W = SUR_SYM_REF_VALID;
   localparam REFERENCE_W = SUR_SYM_REC_W - STATIC_W;
-  localparam REPORT_W = 1 + KEY_W;
+
+  // ECC report queue: the static and reference words of a read, and the
+  // scrub findings of both tables
+  localparam REPORT_SOURCES = 2;
+  localparam REPORT_SCRUBS = 2;
+  localparam REPORT_STALL = 6;
+  localparam REPORT_SCRUB_LEVEL = 2;
+  localparam REPORT_NEED = REPORT_STALL + REPORT_SOURCES * (SUR_TBL_LATE + 1) + REPORT_SCRUB_LEVEL + 2 * REPORT_SCRUBS;
+  localparam REPORT_DEPTH = 1 << $clog2(REPORT_NEED);
 
   // launch decode
   wire new_or_replace_p0;
@@ -177,10 +189,27 @@ module sur_arith #(
   reg ctl_done_q;
   reg [SUR_SYM_REC_W-1:0] ctl_rdata_q;
   reg [3:0] ctl_status_q;
-  wire [1:0] report_push;
-  wire [2*REPORT_W-1:0] report_data;
+  wire [REPORT_SOURCES-1:0] report_push;
+  wire [REPORT_SOURCES*SUR_ER_W-1:0] report_data;
+  wire [REPORT_SCRUBS-1:0] scrub_push;
+  wire [REPORT_SCRUBS*SUR_ER_W-1:0] scrub_data;
+  wire scrub_hold;
   wire report_valid;
-  wire [REPORT_W-1:0] report;
+  wire [SUR_ER_W-1:0] report;
+  wire unused_report_lost;
+
+  // scrub walk of both tables
+  wire static_scrub_lap;
+  wire static_scrub_err_valid;
+  wire [SYM_AW-1:0] static_scrub_err_addr;
+  wire static_scrub_err_double;
+  wire reference_scrub_lap;
+  wire reference_scrub_err_valid;
+  wire [SYM_AW-1:0] reference_scrub_err_addr;
+  wire reference_scrub_err_double;
+  wire [1:0] scrub_seen_next;
+  reg [1:0] scrub_seen;
+  reg scrub_lap_q;
 
   wire [SUR_DESC_KEEP_W-SUR_D_PRICE-SUR_PRICE_W-1:0] unused_desc_high;
   wire [SUR_D_ORD_TYPE-1:0] unused_desc_low;
@@ -245,10 +274,6 @@ module sur_arith #(
   end
 
   // symbol tables, P0
-  wire unused_u_symbol_scrub_lap;
-  wire unused_u_symbol_scrub_err_valid;
-  wire [$clog2(SYMBOLS)-1:0] unused_u_symbol_scrub_err_addr;
-  wire unused_u_symbol_scrub_err_double;
   sur_rec_ram #(
       .DEPTH (SYMBOLS),
       .DATA_W(STATIC_W)
@@ -262,19 +287,15 @@ module sur_arith #(
       .rd_data         (static_p2),
       .rd_single       (static_single_p2),
       .rd_double       (static_double_p2),
-      .scrub_en        (1'b0),
-      .scrub_hold      (1'b0),
-      .scrub_lap       (unused_u_symbol_scrub_lap),
-      .scrub_err_valid (unused_u_symbol_scrub_err_valid),
-      .scrub_err_addr  (unused_u_symbol_scrub_err_addr),
-      .scrub_err_double(unused_u_symbol_scrub_err_double),
+      .scrub_en        (csr_scrub_en),
+      .scrub_hold      (scrub_hold),
+      .scrub_lap       (static_scrub_lap),
+      .scrub_err_valid (static_scrub_err_valid),
+      .scrub_err_addr  (static_scrub_err_addr),
+      .scrub_err_double(static_scrub_err_double),
       .init_done       (static_init_done)
   );
 
-  wire unused_u_reference_scrub_lap;
-  wire unused_u_reference_scrub_err_valid;
-  wire [$clog2(SYMBOLS)-1:0] unused_u_reference_scrub_err_addr;
-  wire unused_u_reference_scrub_err_double;
   sur_rec_ram #(
       .DEPTH (SYMBOLS),
       .DATA_W(REFERENCE_W)
@@ -288,12 +309,12 @@ module sur_arith #(
       .rd_data         (reference_p2),
       .rd_single       (reference_single_p2),
       .rd_double       (reference_double_p2),
-      .scrub_en        (1'b0),
-      .scrub_hold      (1'b0),
-      .scrub_lap       (unused_u_reference_scrub_lap),
-      .scrub_err_valid (unused_u_reference_scrub_err_valid),
-      .scrub_err_addr  (unused_u_reference_scrub_err_addr),
-      .scrub_err_double(unused_u_reference_scrub_err_double),
+      .scrub_en        (csr_scrub_en),
+      .scrub_hold      (scrub_hold),
+      .scrub_lap       (reference_scrub_lap),
+      .scrub_err_valid (reference_scrub_err_valid),
+      .scrub_err_addr  (reference_scrub_err_addr),
+      .scrub_err_double(reference_scrub_err_double),
       .init_done       (reference_init_done)
   );
 
@@ -525,22 +546,48 @@ module sur_arith #(
   // the report port takes one per cycle, so the reports queue up and a full
   // queue stalls the arbiter.
   assign report_push = {reference_single_p2 | reference_double_p2, static_single_p2 | static_double_p2};
-  assign report_data = {reference_double_p2, key_at[2], static_double_p2, key_at[2]};
+  assign report_data = {
+    {key_at[2], SUR_TID_SYMBOL, reference_double_p2}, {key_at[2], SUR_TID_SYMBOL, static_double_p2}
+  };
 
-  sur_map_errq #(
-      .SOURCES    (2),
-      .ENTRY_W    (REPORT_W),
-      .DEPTH      (16),
-      .STALL_LEVEL(6)
+  assign scrub_push = {reference_scrub_err_valid, static_scrub_err_valid};
+  assign scrub_data = {
+    {{(16 - SYM_AW) {1'b0}}, reference_scrub_err_addr, SUR_TID_SYMBOL, reference_scrub_err_double},
+    {{(16 - SYM_AW) {1'b0}}, static_scrub_err_addr, SUR_TID_SYMBOL, static_scrub_err_double}
+  };
+
+  sur_ecc_q #(
+      .SOURCES    (REPORT_SOURCES),
+      .SCRUBS     (REPORT_SCRUBS),
+      .DEPTH      (REPORT_DEPTH),
+      .STALL_LEVEL(REPORT_STALL),
+      .SCRUB_LEVEL(REPORT_SCRUB_LEVEL)
   ) u_reports (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (report_push),
-      .push_data(report_data),
-      .out_valid(report_valid),
-      .out_data (report),
-      .stall    (ari_stall)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (report_push),
+      .push_data (report_data),
+      .scrub_push(scrub_push),
+      .scrub_data(scrub_data),
+      .scrub_hold(scrub_hold),
+      .out_valid (report_valid),
+      .out_data  (report),
+      .stall     (ari_stall),
+      .lost      (unused_report_lost)
   );
+
+  // scrub lap once both tables have ended a walk
+  assign scrub_seen_next = scrub_seen | {reference_scrub_lap, static_scrub_lap};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_seen  <= 2'b00;
+      scrub_lap_q <= 1'b0;
+    end else begin
+      scrub_lap_q <= &scrub_seen_next;
+      scrub_seen  <= (&scrub_seen_next) ? 2'b00 : scrub_seen_next;
+    end
+  end
 
   // outputs
   assign ari_notional_p9 = notional_p9;
@@ -553,8 +600,9 @@ module sur_arith #(
   assign ari_ctl_rdata   = {{(SUR_CTL_DATA_W - SUR_SYM_REC_W) {1'b0}}, ctl_rdata_q};
   assign ari_ctl_status  = ctl_status_q;
   assign ari_ecc_valid   = report_valid;
-  assign ari_ecc_double  = report_valid & report[KEY_W];
-  assign ari_ecc_table   = SUR_TID_SYMBOL;
-  assign ari_ecc_addr    = report[KEY_W-1:0];
+  assign ari_ecc_double  = report_valid & report[SUR_ER_DOUBLE];
+  assign ari_ecc_table   = report[SUR_ER_TABLE+:SUR_TID_W];
+  assign ari_ecc_addr    = report[SUR_ER_ADDR+:16];
+  assign ari_scrub_lap   = scrub_lap_q;
 
 endmodule

@@ -32,6 +32,7 @@ module sur_map #(
   wsh_dbe_p10,
   thr_dbe_p10,
   vdt_commit_p11,
+  csr_scrub_en,
   map_group_p2,
   map_group_known_p2,
   map_account_kill_p3,
@@ -42,6 +43,7 @@ module sur_map #(
   map_reason_p10,
   map_dbe_p10,
   map_stall,
+  map_scrub_lap,
   map_init_done,
   map_ctl_done,
   map_ctl_rdata,
@@ -73,6 +75,7 @@ module sur_map #(
   input wsh_dbe_p10;
   input thr_dbe_p10;
   input vdt_commit_p11;
+  input csr_scrub_en;
   output [SUR_GROUP_W-1:0] map_group_p2;
   output map_group_known_p2;
   output map_account_kill_p3;
@@ -83,6 +86,7 @@ module sur_map #(
   output [SUR_REASON_W-1:0] map_reason_p10;
   output map_dbe_p10;
   output map_stall;
+  output map_scrub_lap;
   output map_init_done;
   output map_ctl_done;
   output [SUR_CTL_DATA_W-1:0] map_ctl_rdata;
@@ -115,14 +119,15 @@ module sur_map #(
   localparam VIEW_HAVE = LOCK_BITS + 2;
   localparam VIEW_W = LOCK_BITS + 3;
 
-  // ECC report queue
-  localparam REPORT_W = 1 + SUR_TID_W + 16;
-  localparam REPORT_DEPTH = 32;
-  // Orders launch up to two cycles after the arbiter sees the stall, so the
-  // reports still to come are at most 3 account, 8 limit and group and 7 lock
-  // reports of orders plus a few of table commands. A level of 4 leaves room
-  // for 28 of them.
+  // ECC report queue: account, limit, group and lock findings of operations,
+  // and the scrub findings of the same four tables
+  localparam REPORT_SOURCES = 4;
+  localparam REPORT_SCRUBS = 4;
   localparam REPORT_STALL = 4;
+  localparam REPORT_SCRUB_LEVEL = 2;
+  localparam REPORT_NEED = REPORT_STALL + REPORT_SOURCES * (SUR_TBL_LATE + 1) + REPORT_SCRUB_LEVEL + 2 * REPORT_SCRUBS;
+  localparam REPORT_DEPTH = 1 << $clog2(REPORT_NEED);
+  localparam SCRUB_TABLES = 4;
 
   // launch decode
   wire order_p0;
@@ -205,9 +210,6 @@ module sur_map #(
   wire unused_lock_rd_valid;
   wire lock_rd_single;
   wire lock_rd_double;
-  wire unused_err_valid;
-  wire [LOCK_AW-1:0] unused_err_addr;
-  wire unused_err_double;
   wire lock_stall;
   wire lock_init_done;
   wire [VIEW_W-1:0] view_p6;
@@ -257,15 +259,38 @@ module sur_map #(
   reg [3:0] ctl_status_q;
 
   // ECC reports
-  wire [3:0] report_push;
-  wire [4*REPORT_W-1:0] report_data;
+  wire [REPORT_SOURCES-1:0] report_push;
+  wire [REPORT_SOURCES*SUR_ER_W-1:0] report_data;
+  wire [REPORT_SCRUBS-1:0] scrub_push;
+  wire [REPORT_SCRUBS*SUR_ER_W-1:0] scrub_data;
+  wire scrub_hold;
   wire report_valid;
-  wire [REPORT_W-1:0] report_out;
+  wire [SUR_ER_W-1:0] report_out;
   wire report_stall;
+  wire unused_report_lost;
 
-  // scrub outputs of the lock table, unused until the scrubber exists
-  wire unused_scrub_lap;
-  wire unused_err_scrub;
+  // scrub walk of the four tables
+  wire account_scrub_lap;
+  wire account_scrub_err_valid;
+  wire [ACC_AW-1:0] account_scrub_err_addr;
+  wire account_scrub_err_double;
+  wire limit_scrub_lap;
+  wire limit_scrub_err_valid;
+  wire [LIM_AW-1:0] limit_scrub_err_addr;
+  wire limit_scrub_err_double;
+  wire group_scrub_lap;
+  wire group_scrub_err_valid;
+  wire [GRP_AW-1:0] group_scrub_err_addr;
+  wire group_scrub_err_double;
+  wire lock_scrub_lap;
+  wire lock_err_valid;
+  wire [LOCK_AW-1:0] lock_err_addr;
+  wire lock_err_double;
+  wire lock_err_scrub;
+  wire [SCRUB_TABLES-1:0] scrub_laps;
+  wire [SCRUB_TABLES-1:0] scrub_seen_next;
+  reg [SCRUB_TABLES-1:0] scrub_seen;
+  reg scrub_lap_q;
   wire unused_scrub_valid;
   wire [LOCK_AW-1:0] unused_scrub_addr;
   wire unused_scrub_single;
@@ -360,10 +385,6 @@ module sur_map #(
   end
 
   // account table, P0
-  wire unused_u_account_scrub_lap;
-  wire unused_u_account_scrub_err_valid;
-  wire [$clog2(ACCOUNTS)-1:0] unused_u_account_scrub_err_addr;
-  wire unused_u_account_scrub_err_double;
   sur_rec_ram #(
       .DEPTH (ACCOUNTS),
       .DATA_W(SUR_ACC_W)
@@ -377,12 +398,12 @@ module sur_map #(
       .rd_data         (account_record_p2),
       .rd_single       (account_single_p2),
       .rd_double       (account_double_p2),
-      .scrub_en        (1'b0),
-      .scrub_hold      (1'b0),
-      .scrub_lap       (unused_u_account_scrub_lap),
-      .scrub_err_valid (unused_u_account_scrub_err_valid),
-      .scrub_err_addr  (unused_u_account_scrub_err_addr),
-      .scrub_err_double(unused_u_account_scrub_err_double),
+      .scrub_en        (csr_scrub_en),
+      .scrub_hold      (scrub_hold),
+      .scrub_lap       (account_scrub_lap),
+      .scrub_err_valid (account_scrub_err_valid),
+      .scrub_err_addr  (account_scrub_err_addr),
+      .scrub_err_double(account_scrub_err_double),
       .init_done       (account_init_done)
   );
 
@@ -396,10 +417,6 @@ module sur_map #(
   assign limit_addr_p2    = ctl_limit_at[2] ? key_at[2][LIM_AW-1:0] : account_record_p2[SUR_ACC_LIMIT+:LIM_AW];
   assign group_addr_p2    = ctl_group_at[2] ? key_at[2][GRP_AW-1:0] : account_record_p2[SUR_ACC_GROUP+:GRP_AW];
 
-  wire unused_u_limit_scrub_lap;
-  wire unused_u_limit_scrub_err_valid;
-  wire [$clog2(LIMITS)-1:0] unused_u_limit_scrub_err_addr;
-  wire unused_u_limit_scrub_err_double;
   sur_rec_ram #(
       .DEPTH (LIMITS),
       .DATA_W(SUR_LIM_W)
@@ -413,19 +430,15 @@ module sur_map #(
       .rd_data         (limit_record_p4),
       .rd_single       (limit_single_p4),
       .rd_double       (limit_double_p4),
-      .scrub_en        (1'b0),
-      .scrub_hold      (1'b0),
-      .scrub_lap       (unused_u_limit_scrub_lap),
-      .scrub_err_valid (unused_u_limit_scrub_err_valid),
-      .scrub_err_addr  (unused_u_limit_scrub_err_addr),
-      .scrub_err_double(unused_u_limit_scrub_err_double),
+      .scrub_en        (csr_scrub_en),
+      .scrub_hold      (scrub_hold),
+      .scrub_lap       (limit_scrub_lap),
+      .scrub_err_valid (limit_scrub_err_valid),
+      .scrub_err_addr  (limit_scrub_err_addr),
+      .scrub_err_double(limit_scrub_err_double),
       .init_done       (limit_init_done)
   );
 
-  wire unused_u_group_scrub_lap;
-  wire unused_u_group_scrub_err_valid;
-  wire [$clog2(GROUPS)-1:0] unused_u_group_scrub_err_addr;
-  wire unused_u_group_scrub_err_double;
   sur_rec_ram #(
       .DEPTH (GROUPS),
       .DATA_W(SUR_GRP_W)
@@ -439,12 +452,12 @@ module sur_map #(
       .rd_data         (group_record_p4),
       .rd_single       (group_single_p4),
       .rd_double       (group_double_p4),
-      .scrub_en        (1'b0),
-      .scrub_hold      (1'b0),
-      .scrub_lap       (unused_u_group_scrub_lap),
-      .scrub_err_valid (unused_u_group_scrub_err_valid),
-      .scrub_err_addr  (unused_u_group_scrub_err_addr),
-      .scrub_err_double(unused_u_group_scrub_err_double),
+      .scrub_en        (csr_scrub_en),
+      .scrub_hold      (scrub_hold),
+      .scrub_lap       (group_scrub_lap),
+      .scrub_err_valid (group_scrub_err_valid),
+      .scrub_err_addr  (group_scrub_err_addr),
+      .scrub_err_double(group_scrub_err_double),
       .init_done       (group_init_done)
   );
 
@@ -530,19 +543,19 @@ module sur_map #(
       .wr_en            (lock_write_en),
       .wr_addr          (lock_write_addr_q),
       .wr_data          (lock_write_data_q),
-      .scrub_en         (1'b0),
-      .scrub_hold       (1'b0),
-      .scrub_lap        (unused_scrub_lap),
+      .scrub_en         (csr_scrub_en),
+      .scrub_hold       (scrub_hold),
+      .scrub_lap        (lock_scrub_lap),
       .scrub_valid      (unused_scrub_valid),
       .scrub_result_addr(unused_scrub_addr),
       .scrub_single     (unused_scrub_single),
       .scrub_double     (unused_scrub_double),
       .scrub_syndrome   (unused_scrub_syndrome),
-      .err_valid        (unused_err_valid),
-      .err_addr         (unused_err_addr),
-      .err_double       (unused_err_double),
+      .err_valid        (lock_err_valid),
+      .err_addr         (lock_err_addr),
+      .err_double       (lock_err_double),
       .err_syndrome     (unused_err_syndrome),
-      .err_scrub        (unused_err_scrub),
+      .err_scrub        (lock_err_scrub),
       .stall_req        (lock_stall),
       .init_done        (lock_init_done)
   );
@@ -737,7 +750,9 @@ module sur_map #(
     end
   end
 
-  // ECC reports
+  // ECC reports. The lock table reports its operation reads on its own
+  // port too, but an operation counts its lock word only as it sees it after
+  // the writes ahead, so only the scrub findings of that port are taken.
   assign report_push = {
     lock_report_q,
     group_single_p4 | group_double_p4,
@@ -745,26 +760,55 @@ module sur_map #(
     account_single_p2 | account_double_p2
   };
   assign report_data = {
-    {lock_report_double_q, SUR_TID_LOCK, {(16 - LOCK_AW) {1'b0}}, lock_report_addr_q},
-    {group_double_p4, SUR_TID_GROUP, group_addr_at[4]},
-    {limit_double_p4, SUR_TID_LIMIT, limit_addr_at[4]},
-    {account_double_p2, SUR_TID_ACCOUNT, key_at[2]}
+    {{(16 - LOCK_AW) {1'b0}}, lock_report_addr_q, SUR_TID_LOCK, lock_report_double_q},
+    {group_addr_at[4], SUR_TID_GROUP, group_double_p4},
+    {limit_addr_at[4], SUR_TID_LIMIT, limit_double_p4},
+    {key_at[2], SUR_TID_ACCOUNT, account_double_p2}
   };
 
-  sur_map_errq #(
-      .SOURCES    (4),
-      .ENTRY_W    (REPORT_W),
+  assign scrub_push = {
+    lock_err_valid & lock_err_scrub, group_scrub_err_valid, limit_scrub_err_valid, account_scrub_err_valid
+  };
+  assign scrub_data = {
+    {{(16 - LOCK_AW) {1'b0}}, lock_err_addr, SUR_TID_LOCK, lock_err_double},
+    {{(16 - GRP_AW) {1'b0}}, group_scrub_err_addr, SUR_TID_GROUP, group_scrub_err_double},
+    {{(16 - LIM_AW) {1'b0}}, limit_scrub_err_addr, SUR_TID_LIMIT, limit_scrub_err_double},
+    {{(16 - ACC_AW) {1'b0}}, account_scrub_err_addr, SUR_TID_ACCOUNT, account_scrub_err_double}
+  };
+
+  sur_ecc_q #(
+      .SOURCES    (REPORT_SOURCES),
+      .SCRUBS     (REPORT_SCRUBS),
       .DEPTH      (REPORT_DEPTH),
-      .STALL_LEVEL(REPORT_STALL)
+      .STALL_LEVEL(REPORT_STALL),
+      .SCRUB_LEVEL(REPORT_SCRUB_LEVEL)
   ) u_reports (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (report_push),
-      .push_data(report_data),
-      .out_valid(report_valid),
-      .out_data (report_out),
-      .stall    (report_stall)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (report_push),
+      .push_data (report_data),
+      .scrub_push(scrub_push),
+      .scrub_data(scrub_data),
+      .scrub_hold(scrub_hold),
+      .out_valid (report_valid),
+      .out_data  (report_out),
+      .stall     (report_stall),
+      .lost      (unused_report_lost)
   );
+
+  // scrub lap once every table has ended a walk
+  assign scrub_laps      = {lock_scrub_lap, group_scrub_lap, limit_scrub_lap, account_scrub_lap};
+  assign scrub_seen_next = scrub_seen | scrub_laps;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_seen  <= {SCRUB_TABLES{1'b0}};
+      scrub_lap_q <= 1'b0;
+    end else begin
+      scrub_lap_q <= &scrub_seen_next;
+      scrub_seen  <= (&scrub_seen_next) ? {SCRUB_TABLES{1'b0}} : scrub_seen_next;
+    end
+  end
 
   // outputs
   assign map_group_p5   = group_p5;
@@ -774,13 +818,14 @@ module sur_map #(
   assign map_reason_p10 = map_reason_q;
   assign map_dbe_p10    = map_dbe_q;
   assign map_stall      = lock_stall | report_stall;
+  assign map_scrub_lap  = scrub_lap_q;
   assign map_init_done  = account_init_done & limit_init_done & group_init_done & lock_init_done;
   assign map_ctl_done   = ctl_done_q;
   assign map_ctl_rdata  = {{(SUR_CTL_DATA_W - SUR_LIM_W) {1'b0}}, ctl_rdata_q};
   assign map_ctl_status = ctl_status_q;
   assign map_ecc_valid  = report_valid;
-  assign map_ecc_double = report_out[REPORT_W-1];
-  assign map_ecc_table  = report_out[16+:SUR_TID_W];
-  assign map_ecc_addr   = report_out[15:0];
+  assign map_ecc_double = report_out[SUR_ER_DOUBLE];
+  assign map_ecc_table  = report_out[SUR_ER_TABLE+:SUR_TID_W];
+  assign map_ecc_addr   = report_out[SUR_ER_ADDR+:16];
 
 endmodule

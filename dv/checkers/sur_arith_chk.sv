@@ -20,7 +20,7 @@ module sur_arith_chk #(
   input [3:0]          ari_ecc_table,
   input [63:0]         ari_price_p9,
   input                ari_stall,
-  input [4:0]          report_count
+  input                report_lost
 );
 
 `include "sur_defs.vh"
@@ -66,7 +66,7 @@ module sur_arith_chk #(
                                                          && !(ari_ctl_status[0] && ari_ctl_status[1]));
 
   a_ecc_table:         assert property (ari_ecc_valid |-> ari_ecc_table == SUR_TID_SYMBOL);
-  a_report_room:       assert property (report_count <= 14);
+  a_report_room:       assert property (!report_lost);
   a_outputs_known:     assert property (!$isunknown({ari_fail_p10, ari_reason_p10, ari_dbe_p10,
                                                      ari_ctl_done, ari_ecc_valid, ari_ecc_double,
                                                      ari_init_done, ari_stall}));
@@ -94,5 +94,5 @@ bind sur_arith sur_arith_chk #(
   .ari_ecc_table  (ari_ecc_table),
   .ari_price_p9   (ari_price_p9),
   .ari_stall      (ari_stall),
-  .report_count   (u_reports.count)
+  .report_lost    (u_reports.lost)
 );

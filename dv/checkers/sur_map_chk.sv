@@ -29,12 +29,10 @@ module sur_map_chk (
   input        event_lock_p10,
   input        lock_write_always,
   input        lock_view_have_p10,
-  input [5:0]  report_count_next
+  input        report_lost
 );
 
 `include "sur_defs.vh"
-
-  localparam REPORT_DEPTH = 32;
 
   logic order_p0;
   logic side_p0;
@@ -77,7 +75,7 @@ module sur_map_chk (
   a_ctl_status:        assert property (map_ctl_done |-> !map_ctl_status[2]
                                                         && !(map_ctl_status[0] && map_ctl_status[1]));
 
-  a_report_room:       assert property (report_count_next <= REPORT_DEPTH);
+  a_report_room:       assert property (!report_lost);
   a_outputs_known:     assert property (!$isunknown({map_fail_p10, map_reason_p10, map_dbe_p10,
                                                      map_ctl_done, map_ecc_valid, map_init_done,
                                                      map_group_known_p2, map_account_kill_p3}));
@@ -112,5 +110,5 @@ bind sur_map sur_map_chk u_chk (
   .event_lock_p10     (event_lock_p10),
   .lock_write_always  (lock_write_always_q),
   .lock_view_have_p10 (view_p10[VIEW_HAVE]),
-  .report_count_next  (u_reports.count_next)
+  .report_lost        (u_reports.lost)
 );

@@ -29,6 +29,7 @@ module tb_sur_arith;
   logic [SUR_CTL_DATA_W-1:0]   ctl_data_p0 = '0;
   logic [SUR_TIME_W-1:0]       csr_stale_ns = 64'd1_000_000_000;
   logic [SUR_LIM_W-1:0]        map_limits_p5 = '0;
+  logic                        csr_scrub_en = 1'b0;
   wire  [SUR_NOTIONAL_W-1:0]   ari_notional_p9;
   wire  [SUR_PRICE_W-1:0]      ari_price_p9;
   wire                         ari_fail_p10;
@@ -43,6 +44,7 @@ module tb_sur_arith;
   wire  [SUR_TID_W-1:0]        ari_ecc_table;
   wire  [15:0]                 ari_ecc_addr;
   wire                         ari_stall;
+  wire                         ari_scrub_lap;
 
   sur_arith #(
     .SYMBOLS(SYMBOLS)
@@ -59,6 +61,7 @@ module tb_sur_arith;
     .ctl_addr_p0(ctl_addr_p0),
     .ctl_data_p0(ctl_data_p0),
     .csr_stale_ns(csr_stale_ns),
+    .csr_scrub_en(csr_scrub_en),
     .map_limits_p5(map_limits_p5),
     .ari_notional_p9(ari_notional_p9),
     .ari_price_p9(ari_price_p9),
@@ -73,7 +76,8 @@ module tb_sur_arith;
     .ari_ecc_double(ari_ecc_double),
     .ari_ecc_table(ari_ecc_table),
     .ari_ecc_addr(ari_ecc_addr),
-    .ari_stall(ari_stall)
+    .ari_stall(ari_stall),
+    .ari_scrub_lap(ari_scrub_lap)
   );
 
   // ---------------------------------------------------------------------------

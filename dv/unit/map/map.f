@@ -7,7 +7,7 @@ rtl/sur_tbl_wbuf.v
 rtl/sur_tbl_scrub.v
 rtl/sur_tbl.v
 rtl/sur_rec_ram.v
-rtl/sur_map_errq.v
+rtl/sur_ecc_q.v
 rtl/sur_map.v
 dv/checkers/sur_map_chk.sv
 dv/unit/map/tb_sur_map.sv

@@ -36,6 +36,7 @@ module tb_sur_map;
   logic                        wsh_dbe_p10 = 1'b0;
   logic                        thr_dbe_p10 = 1'b0;
   logic                        vdt_commit_p11 = 1'b0;
+  logic                        csr_scrub_en = 1'b0;
   wire  [SUR_GROUP_W-1:0]      map_group_p2;
   wire                         map_group_known_p2;
   wire                         map_account_kill_p3;
@@ -46,6 +47,7 @@ module tb_sur_map;
   wire  [SUR_REASON_W-1:0]     map_reason_p10;
   wire                         map_dbe_p10;
   wire                         map_stall;
+  wire                         map_scrub_lap;
   wire                         map_init_done;
   wire                         map_ctl_done;
   wire  [SUR_CTL_DATA_W-1:0]   map_ctl_rdata;
@@ -79,6 +81,7 @@ module tb_sur_map;
     .wsh_dbe_p10(wsh_dbe_p10),
     .thr_dbe_p10(thr_dbe_p10),
     .vdt_commit_p11(vdt_commit_p11),
+    .csr_scrub_en(csr_scrub_en),
     .map_group_p2(map_group_p2),
     .map_group_known_p2(map_group_known_p2),
     .map_account_kill_p3(map_account_kill_p3),
@@ -89,6 +92,7 @@ module tb_sur_map;
     .map_reason_p10(map_reason_p10),
     .map_dbe_p10(map_dbe_p10),
     .map_stall(map_stall),
+    .map_scrub_lap(map_scrub_lap),
     .map_init_done(map_init_done),
     .map_ctl_done(map_ctl_done),
     .map_ctl_rdata(map_ctl_rdata),
