@@ -3,7 +3,7 @@
 // Software reaches the registers through the AXI4-Lite slave in sur_csr_axil.
 // This module decodes the accesses and keeps the plain registers. Table
 // commands live in sur_csr_cmd, ECC reports and their notices in sur_csr_ecc,
-// and the verdict counters in sur_csr_count.
+// and the verdict and alarm counters in sur_csr_count.
 module sur_csr (
   clk,
   rst_n,
@@ -49,6 +49,8 @@ module sur_csr (
   wsh_ctl_done,
   wsh_ctl_rdata,
   wsh_ctl_status,
+  thr_ctl_done,
+  thr_ctl_status,
   map_ecc_valid,
   map_ecc_double,
   map_ecc_table,
@@ -73,10 +75,17 @@ module sur_csr (
   thr_ecc_double,
   thr_ecc_table,
   thr_ecc_addr,
+  map_scrub_lap,
+  ari_scrub_lap,
+  wot_scrub_lap,
+  exp_scrub_lap,
+  wsh_scrub_lap,
+  thr_scrub_lap,
   csr_global_kill,
   csr_session_kill,
   csr_stale_ns,
   csr_repeat_ns,
+  csr_scrub_en,
   csr_thr_interval,
   csr_thr_interval_we,
   csr_thr_sess,
@@ -141,6 +150,8 @@ module sur_csr (
   input wsh_ctl_done;
   input [SUR_CTL_DATA_W-1:0] wsh_ctl_rdata;
   input [3:0] wsh_ctl_status;
+  input thr_ctl_done;
+  input [3:0] thr_ctl_status;
   input map_ecc_valid;
   input map_ecc_double;
   input [SUR_TID_W-1:0] map_ecc_table;
@@ -165,10 +176,17 @@ module sur_csr (
   input thr_ecc_double;
   input [SUR_TID_W-1:0] thr_ecc_table;
   input [15:0] thr_ecc_addr;
+  input map_scrub_lap;
+  input ari_scrub_lap;
+  input wot_scrub_lap;
+  input exp_scrub_lap;
+  input wsh_scrub_lap;
+  input thr_scrub_lap;
   output csr_global_kill;
   output [SUR_SESSIONS-1:0] csr_session_kill;
   output [SUR_TIME_W-1:0] csr_stale_ns;
   output [SUR_TIME_W-1:0] csr_repeat_ns;
+  output csr_scrub_en;
   output [31:0] csr_thr_interval;
   output csr_thr_interval_we;
   output [31:0] csr_thr_sess;
@@ -187,6 +205,8 @@ module sur_csr (
 
   localparam [63:0] STALE_NS_RESET = 64'd1_000_000_000;
   localparam IRQ_W = 4;
+  localparam SCRUB_UNITS = 6;
+  localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
 
   // Word addresses. Arrays are matched on the bits above their index.
   localparam [13:0] W_ID = SUR_REG_ID[15:2];
@@ -208,6 +228,7 @@ module sur_csr (
   localparam [13:0] W_ECC_SINGLES = SUR_REG_ECC_SINGLES[15:2];
   localparam [13:0] W_ECC_DOUBLES = SUR_REG_ECC_DOUBLES[15:2];
   localparam [13:0] W_NOTICE_DROPS = SUR_REG_NOTICE_DROPS[15:2];
+  localparam [13:0] W_SCRUB_PASSES = SUR_REG_SCRUB_PASSES[15:2];
   localparam [13:0] W_STAMP = SUR_REG_STAMP[15:2];
   localparam [13:0] W_TBL_CMD = SUR_REG_TBL_CMD[15:2];
   localparam [13:0] W_TBL_ADDR = SUR_REG_TBL_ADDR[15:2];
@@ -215,6 +236,11 @@ module sur_csr (
   localparam [9:0] B_SEQ_EXPECT = SUR_REG_SEQ_EXPECT[15:6];
   localparam [9:0] B_TBL_DATA = SUR_REG_TBL_DATA[15:6];
   localparam [5:0] B_REASON_COUNT = SUR_REG_REASON_COUNT[15:10];
+
+  // REASON_COUNT codes below 0x40 are verdicts in the counter RAMs, the
+  // eight event alarms are registers, and 0x48 and 0x49 are the ECC counters.
+  localparam [1:0] R_VERDICTS = 2'd0;
+  localparam [4:0] R_ALARMS = SUR_RSN_EV_GARBAGE[7:3];
 
   // ---------------------------------------------------------------------------
   // AXI4-Lite slave
@@ -306,6 +332,8 @@ module sur_csr (
   wire wr_seq;
   wire wr_tdata;
   wire wr_reason;
+  wire [SUR_REASON_W-1:0] wr_code;
+  wire wr_verdict;
   wire wr_mapped;
   wire wr_stall;
   wire wr_apply;
@@ -319,6 +347,8 @@ module sur_csr (
   assign wr_seq           = (wr_addr[15:6] == B_SEQ_EXPECT);
   assign wr_tdata         = (wr_addr[15:6] == B_TBL_DATA);
   assign wr_reason        = (wr_addr[15:10] == B_REASON_COUNT);
+  assign wr_code          = wr_addr[2+:SUR_REASON_W];
+  assign wr_verdict       = wr_reason && (wr_code[7:6] == R_VERDICTS);
 
   function mapped;
     input [13:0] word;
@@ -327,7 +357,7 @@ module sur_csr (
         W_ID, W_VERSION, W_CTRL, W_STATUS, W_SESSION_KILL, W_IRQ_STATUS, W_IRQ_ENABLE,
         W_STALE_NS_LO, W_STALE_NS_HI, W_REPEAT_NS_LO, W_REPEAT_NS_HI,
         W_THR_INTERVAL, W_THR_SESS, W_THR_ACCT,
-        W_ERR_INFO, W_ERR_ADDR, W_ECC_SINGLES, W_ECC_DOUBLES, W_NOTICE_DROPS, W_STAMP,
+        W_ERR_INFO, W_ERR_ADDR, W_ECC_SINGLES, W_ECC_DOUBLES, W_NOTICE_DROPS, W_SCRUB_PASSES, W_STAMP,
         W_TBL_CMD, W_TBL_ADDR, W_TBL_STATUS:
         mapped = 1'b1;
         default: mapped = (word[13:4] == B_SEQ_EXPECT) || (word[13:4] == B_TBL_DATA) || (word[13:8] == B_REASON_COUNT);
@@ -337,10 +367,10 @@ module sur_csr (
 
   assign wr_mapped = mapped(wr_word);
 
-  // A command takes TBL_ADDR and TBL_DATA as they are when it is written and
-  // drives them until the arbiter takes it, so writes to them wait for that.
-  // A counter clear waits for room in the counter queue.
-  assign wr_stall  = wr_full && (((wr_word == W_TBL_ADDR || wr_tdata) && tbl_req) || (wr_reason && !count_room));
+  // A command drives TBL_ADDR and TBL_DATA until it is done, so writes to them
+  // wait while it is busy. A verdict counter clear waits for room in the
+  // counter queue.
+  assign wr_stall  = wr_full && (((wr_word == W_TBL_ADDR || wr_tdata) && tbl_busy) || (wr_verdict && !count_room));
   assign wr_done   = wr_req && !wr_stall;
   assign wr_error  = !wr_mapped || (wr_full && wr_word == W_TBL_CMD && tbl_busy);
   assign wr_apply  = wr_done && wr_full && wr_mapped;
@@ -350,14 +380,16 @@ module sur_csr (
   wire wr_irq_status = wr_apply && wr_word == W_IRQ_STATUS;
   wire wr_irq_enable = wr_apply && wr_word == W_IRQ_ENABLE;
   wire wr_err_info = wr_apply && wr_word == W_ERR_INFO;
-  wire wr_singles = wr_apply && wr_word == W_ECC_SINGLES;
-  wire wr_doubles = wr_apply && wr_word == W_ECC_DOUBLES;
+  wire wr_singles = wr_apply && (wr_word == W_ECC_SINGLES || (wr_reason && wr_code == SUR_RSN_ECC_SINGLE));
+  wire wr_doubles = wr_apply && (wr_word == W_ECC_DOUBLES || (wr_reason && wr_code == SUR_RSN_ECC_DOUBLE));
   wire wr_drops = wr_apply && wr_word == W_NOTICE_DROPS;
+  wire wr_passes = wr_apply && wr_word == W_SCRUB_PASSES;
   wire wr_tbl_cmd = wr_apply && wr_word == W_TBL_CMD && !tbl_busy;
   wire wr_tbl_addr = wr_apply && wr_word == W_TBL_ADDR;
   wire wr_tbl_data = wr_apply && wr_tdata;
   wire wr_seq_expect = wr_apply && wr_seq;
-  wire wr_count_clear = wr_apply && wr_reason;
+  wire wr_count_clear = wr_apply && wr_verdict;
+  wire wr_alarm_clear = wr_apply && wr_reason && (wr_code[7:3] == R_ALARMS);
 
   // ---------------------------------------------------------------------------
   // Control, limits and interrupts
@@ -435,6 +467,32 @@ module sur_csr (
   assign csr_seq_we          = seq_we;
   assign csr_seq_session     = seq_session;
   assign csr_seq_value       = seq_value;
+  assign csr_scrub_en        = ctrl_scrub;
+
+  // ---------------------------------------------------------------------------
+  // Scrub passes
+
+  // A pass ends once every unit has lapped since the previous one, and a
+  // clear in the cycle of a pass leaves that pass.
+  reg [SCRUB_UNITS-1:0] lap_seen;
+  reg [31:0] scrub_passes;
+
+  wire [SCRUB_UNITS-1:0] lap_seen_next;
+  wire pass_end;
+
+  assign lap_seen_next = lap_seen | {thr_scrub_lap, wsh_scrub_lap, exp_scrub_lap, wot_scrub_lap, ari_scrub_lap, map_scrub_lap};
+  assign pass_end = &lap_seen_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lap_seen     <= {SCRUB_UNITS{1'b0}};
+      scrub_passes <= 32'd0;
+    end else begin
+      lap_seen <= pass_end ? {SCRUB_UNITS{1'b0}} : lap_seen_next;
+      if (wr_passes) scrub_passes <= {31'd0, pass_end};
+      else if (pass_end && scrub_passes != COUNT_MAX) scrub_passes <= scrub_passes + 32'd1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Table commands
@@ -464,6 +522,8 @@ module sur_csr (
       .wsh_ctl_done    (wsh_ctl_done),
       .wsh_ctl_rdata   (wsh_ctl_rdata),
       .wsh_ctl_status  (wsh_ctl_status),
+      .thr_ctl_done    (thr_ctl_done),
+      .thr_ctl_status  (thr_ctl_status),
       .busy            (tbl_busy),
       .request         (tbl_req),
       .kind            (csr_ctl_kind),
@@ -525,23 +585,34 @@ module sur_csr (
   // Reason counters
 
   wire rd_reason;
+  wire [SUR_REASON_W-1:0] rd_code;
+  wire rd_verdict;
   wire count_read_done;
   wire [31:0] count_value;
+  wire [31:0] alarm_value;
 
-  assign rd_reason = (rd_addr[15:10] == B_REASON_COUNT);
+  assign rd_reason  = (rd_addr[15:10] == B_REASON_COUNT);
+  assign rd_code    = rd_addr[2+:SUR_REASON_W];
+  assign rd_verdict = rd_reason && (rd_code[7:6] == R_VERDICTS);
 
   sur_csr_count u_count (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .count_valid (vdt_count_valid),
-      .count_reason(vdt_count_reason),
-      .read_start  (rd_start && rd_reason),
-      .read_reason (rd_addr[2+:SUR_REASON_W]),
-      .clear_start (wr_count_clear),
-      .clear_reason(wr_addr[2+:SUR_REASON_W]),
-      .room        (count_room),
-      .read_done   (count_read_done),
-      .read_value  (count_value)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .count_valid      (vdt_count_valid),
+      .count_reason     (vdt_count_reason),
+      .read_start       (rd_start && rd_verdict),
+      .read_reason      (rd_code),
+      .clear_start      (wr_count_clear),
+      .clear_reason     (wr_code),
+      .room             (count_room),
+      .read_done        (count_read_done),
+      .read_value       (count_value),
+      .alarm_valid      (vdt_alarm_valid),
+      .alarm_code       (vdt_alarm_code),
+      .alarm_clear      (wr_alarm_clear),
+      .alarm_clear_index(wr_code[2:0]),
+      .alarm_read_index (rd_code[2:0]),
+      .alarm_value      (alarm_value)
   );
 
   // ---------------------------------------------------------------------------
@@ -577,6 +648,7 @@ module sur_csr (
       W_ECC_SINGLES:  plain_data = ecc_singles;
       W_ECC_DOUBLES:  plain_data = ecc_doubles;
       W_NOTICE_DROPS: plain_data = notice_drops;
+      W_SCRUB_PASSES: plain_data = scrub_passes;
       W_STAMP:        plain_data = evt_stamp;
       W_TBL_CMD: begin
         plain_data[SUR_TBL_CMD_TABLE+:SUR_TID_W] = tbl_table;
@@ -593,17 +665,20 @@ module sur_csr (
       default: begin
         if (rd_addr[15:6] == B_SEQ_EXPECT) plain_data = ing_seq_expect[SUR_SEQ_W*rd_addr[5:2]+:SUR_SEQ_W];
         else if (rd_addr[15:6] == B_TBL_DATA) plain_data = tbl_data[32*rd_addr[5:2]+:32];
+        else if (rd_reason && rd_code[7:3] == R_ALARMS) plain_data = alarm_value;
+        else if (rd_reason && rd_code == SUR_RSN_ECC_SINGLE) plain_data = ecc_singles;
+        else if (rd_reason && rd_code == SUR_RSN_ECC_DOUBLE) plain_data = ecc_doubles;
       end
     endcase
   end
 
   // Plain registers answer in the cycle after the address is taken, and the
-  // reason counters when their queue has run the read. The address is not
+  // verdict counters when their queue has run the read. The address is not
   // known before it is taken, so every read waits while the counter queue is
   // backed up.
   assign rd_open  = count_room;
-  assign rd_done  = rd_reason ? count_read_done : rd_start;
-  assign rd_data  = rd_reason ? count_value : plain_data;
+  assign rd_done  = rd_verdict ? count_read_done : rd_start;
+  assign rd_data  = rd_verdict ? count_value : plain_data;
   assign rd_error = !mapped(rd_word);
 
 endmodule

@@ -2,9 +2,11 @@
 //
 // A TBL_CMD write captures TBL_ADDR and TBL_DATA and raises the command to the
 // arbiter in sur_evt, which takes it with evt_ctl_ack. Commands that name an
-// unknown table, write a read-only table or give an address beyond the
-// full-size depth are refused here and never launch. The unit that owns the
-// table answers with done, read data and status, and a read loads TBL_DATA.
+// unknown table, write a read-only table, read a write-only one or give an
+// address beyond the full-size depth are refused here and never launch. The
+// unit that owns the table answers with done, read data and status, and a read
+// loads TBL_DATA. TBL_ADDR and TBL_DATA stay put until the command is done, so
+// the owners can take them at any stage.
 module sur_csr_cmd (
   clk,
   rst_n,
@@ -30,6 +32,8 @@ module sur_csr_cmd (
   wsh_ctl_done,
   wsh_ctl_rdata,
   wsh_ctl_status,
+  thr_ctl_done,
+  thr_ctl_status,
   busy,
   request,
   kind,
@@ -70,6 +74,8 @@ module sur_csr_cmd (
   input wsh_ctl_done;
   input [SUR_CTL_DATA_W-1:0] wsh_ctl_rdata;
   input [3:0] wsh_ctl_status;
+  input thr_ctl_done;
+  input [3:0] thr_ctl_status;
   output busy;
   output request;
   output [SUR_OP_W-1:0] kind;
@@ -88,8 +94,11 @@ module sur_csr_cmd (
   localparam [16:0] GROUP_DEPTH = SUR_GROUPS;
   localparam [16:0] SYMBOL_DEPTH = SUR_SYMBOLS;
   localparam [16:0] ORDER_DEPTH = SUR_ORDERS;
+  localparam [16:0] EXECID_DEPTH = SUR_EXECID_SETS;
 
-  // WASH address: sub-table in bit 15, set below, nothing between
+  // INDEX and WASH addresses: sub-table in bit 15, set below, nothing between
+  localparam INDEX_SET_W = $clog2(SUR_INDEX_SETS);
+  localparam INDEX_SPARE_W = 15 - INDEX_SET_W;
   localparam WASH_SPARE_W = 15 - SUR_WASH_SET_W;
 
   reg [SUR_TID_W-1:0] tbl_table;
@@ -130,20 +139,32 @@ module sur_csr_cmd (
         cmd_bad  = (cmd_addr >= ACCOUNT_DEPTH);
       end
       SUR_TID_EXPOSURE: begin
-        cmd_kind = SUR_OP_CTL_EXP_READ;
-        cmd_bad  = cmd_write || (cmd_addr >= ACCOUNT_DEPTH);
+        cmd_kind = cmd_write ? SUR_OP_CTL_EXP_WRITE : SUR_OP_CTL_EXP_READ;
+        cmd_bad  = (cmd_addr >= ACCOUNT_DEPTH);
       end
       SUR_TID_POSITION: begin
-        cmd_kind = SUR_OP_CTL_POS_READ;
-        cmd_bad  = cmd_write || (cmd_addr >= ACCOUNT_DEPTH);
+        cmd_kind = cmd_write ? SUR_OP_CTL_POS_WRITE : SUR_OP_CTL_POS_READ;
+        cmd_bad  = (cmd_addr >= ACCOUNT_DEPTH);
       end
       SUR_TID_ORDER: begin
-        cmd_kind = SUR_OP_CTL_ORDER_READ;
-        cmd_bad  = cmd_write || (cmd_addr >= ORDER_DEPTH);
+        cmd_kind = cmd_write ? SUR_OP_CTL_ORDER_RETIRE : SUR_OP_CTL_ORDER_READ;
+        cmd_bad  = (cmd_addr >= ORDER_DEPTH);
+      end
+      SUR_TID_INDEX: begin
+        cmd_kind = SUR_OP_CTL_CLEAR;
+        cmd_bad  = !cmd_write || (tbl_addr[INDEX_SET_W+:INDEX_SPARE_W] != {INDEX_SPARE_W{1'b0}});
       end
       SUR_TID_WASH: begin
-        cmd_kind = SUR_OP_CTL_WASH_READ;
-        cmd_bad  = cmd_write || (tbl_addr[SUR_WASH_SET_W+:WASH_SPARE_W] != {WASH_SPARE_W{1'b0}});
+        cmd_kind = cmd_write ? SUR_OP_CTL_CLEAR : SUR_OP_CTL_WASH_READ;
+        cmd_bad  = (tbl_addr[SUR_WASH_SET_W+:WASH_SPARE_W] != {WASH_SPARE_W{1'b0}});
+      end
+      SUR_TID_BUCKET: begin
+        cmd_kind = SUR_OP_CTL_CLEAR;
+        cmd_bad  = !cmd_write || (cmd_addr >= ACCOUNT_DEPTH);
+      end
+      SUR_TID_EXECID: begin
+        cmd_kind = SUR_OP_CTL_CLEAR;
+        cmd_bad  = !cmd_write || (cmd_addr >= EXECID_DEPTH);
       end
       default:         cmd_bad = 1'b1;
     endcase
@@ -166,10 +187,15 @@ module sur_csr_cmd (
         owner_rdata  = exp_ctl_rdata;
         owner_status = exp_ctl_status;
       end
-      SUR_TID_ORDER: begin
+      SUR_TID_ORDER, SUR_TID_INDEX, SUR_TID_EXECID: begin
         owner_done   = wot_ctl_done;
         owner_rdata  = wot_ctl_rdata;
         owner_status = wot_ctl_status;
+      end
+      SUR_TID_BUCKET: begin
+        owner_done   = thr_ctl_done;
+        owner_rdata  = {SUR_CTL_DATA_W{1'b0}};
+        owner_status = thr_ctl_status;
       end
       SUR_TID_WASH: begin
         owner_done   = wsh_ctl_done;

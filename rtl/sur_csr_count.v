@@ -1,4 +1,4 @@
-// Verdict counters per reason code, REASON_COUNT[256]
+// Verdict counters per reason code, and the event alarm counters
 //
 // Each counter is the saturated sum of two halves, one in each of two
 // single-port RAMs. A count is a read-modify-write that reads one RAM and
@@ -6,6 +6,8 @@
 // one count per cycle is sustained on any mix of counters. Counts, software
 // reads and software clears pass through one queue in the order they happened,
 // and a valid bit per half stands for the zero that reset or a clear leaves.
+// The eight event alarm codes are counted in plain registers beside the RAMs,
+// which software reads and clears at once.
 module sur_csr_count (
   clk,
   rst_n,
@@ -17,10 +19,19 @@ module sur_csr_count (
   clear_reason,
   room,
   read_done,
-  read_value
+  read_value,
+  alarm_valid,
+  alarm_code,
+  alarm_clear,
+  alarm_clear_index,
+  alarm_read_index,
+  alarm_value
 );
 
   `include "sur_defs.vh"
+
+  localparam ALARMS = 8;
+  localparam ALARM_INDEX_W = 3;
 
   input clk;
   input rst_n;
@@ -33,6 +44,12 @@ module sur_csr_count (
   output room;
   output read_done;
   output [31:0] read_value;
+  input alarm_valid;
+  input [SUR_REASON_W-1:0] alarm_code;
+  input alarm_clear;
+  input [ALARM_INDEX_W-1:0] alarm_clear_index;
+  input [ALARM_INDEX_W-1:0] alarm_read_index;
+  output [31:0] alarm_value;
 
   localparam COUNTERS = 1 << SUR_REASON_W;
   localparam DELTA_W = 8;
@@ -254,5 +271,34 @@ module sur_csr_count (
 
   assign read_done  = read_pending;
   assign read_value = total[32] ? COUNT_MAX : total[31:0];
+
+  // ---------------------------------------------------------------------------
+  // Event alarm counters
+
+  reg [31:0] alarm_counts[0:ALARMS-1];
+
+  wire alarm_counted;
+  wire [ALARM_INDEX_W-1:0] alarm_index;
+
+  assign alarm_counted = alarm_valid && (alarm_code >= SUR_RSN_EV_GARBAGE) && (alarm_code <= SUR_RSN_EV_OVERFILL);
+  assign alarm_index   = alarm_code[ALARM_INDEX_W-1:0];
+
+  // A clear in the cycle of a count leaves that count.
+  integer alarm;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (alarm = 0; alarm < ALARMS; alarm = alarm + 1) alarm_counts[alarm] <= 32'd0;
+    end else begin
+      for (alarm = 0; alarm < ALARMS; alarm = alarm + 1) begin
+        if (alarm_clear && alarm_clear_index == alarm[ALARM_INDEX_W-1:0])
+          alarm_counts[alarm] <= {31'd0, alarm_counted && alarm_index == alarm[ALARM_INDEX_W-1:0]};
+        else if (alarm_counted && alarm_index == alarm[ALARM_INDEX_W-1:0] && alarm_counts[alarm] != COUNT_MAX)
+          alarm_counts[alarm] <= alarm_counts[alarm] + 32'd1;
+      end
+    end
+  end
+
+  assign alarm_value = alarm_counts[alarm_read_index];
 
 endmodule

@@ -132,16 +132,32 @@ module sur_csr_chk (
   a_req_busy: assert property (csr_ctl_req |-> tbl_busy)
     else $error("%m: table command raised while not busy");
 
+  // The units take the command's fields at any stage up to its done, so they
+  // hold still for as long as the command is busy.
+  a_busy_held: assert property (tbl_busy && $past(tbl_busy) |->
+                                $stable({csr_ctl_kind, csr_ctl_table, csr_ctl_write, csr_ctl_addr,
+                                         csr_ctl_data}))
+    else $error("%m: table command fields changed while the command was busy");
+
   a_req_kind: assert property (csr_ctl_req |->
     (csr_ctl_table inside {SUR_TID_ACCOUNT, SUR_TID_LIMIT, SUR_TID_GROUP, SUR_TID_SYMBOL}
        && csr_ctl_kind == SUR_OP_NONE)
     || (csr_ctl_table == SUR_TID_LOCK && csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_LOCK_CLEAR)
     || (csr_ctl_table == SUR_TID_LOCK && !csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_LOCK_READ)
-    || (csr_ctl_table == SUR_TID_EXPOSURE && !csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_EXP_READ)
-    || (csr_ctl_table == SUR_TID_POSITION && !csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_POS_READ)
-    || (csr_ctl_table == SUR_TID_ORDER && !csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_ORDER_READ)
-    || (csr_ctl_table == SUR_TID_WASH && !csr_ctl_write && csr_ctl_kind == SUR_OP_CTL_WASH_READ
-        && csr_ctl_addr[14:12] == 3'd0))
+    || (csr_ctl_table == SUR_TID_EXPOSURE && csr_ctl_addr < SUR_ACCOUNTS
+        && csr_ctl_kind == (csr_ctl_write ? SUR_OP_CTL_EXP_WRITE : SUR_OP_CTL_EXP_READ))
+    || (csr_ctl_table == SUR_TID_POSITION && csr_ctl_addr < SUR_ACCOUNTS
+        && csr_ctl_kind == (csr_ctl_write ? SUR_OP_CTL_POS_WRITE : SUR_OP_CTL_POS_READ))
+    || (csr_ctl_table == SUR_TID_ORDER && csr_ctl_addr < SUR_ORDERS
+        && csr_ctl_kind == (csr_ctl_write ? SUR_OP_CTL_ORDER_RETIRE : SUR_OP_CTL_ORDER_READ))
+    || (csr_ctl_table == SUR_TID_WASH && csr_ctl_addr[14:12] == 3'd0
+        && csr_ctl_kind == (csr_ctl_write ? SUR_OP_CTL_CLEAR : SUR_OP_CTL_WASH_READ))
+    || (csr_ctl_table == SUR_TID_INDEX && csr_ctl_write && csr_ctl_addr[14:13] == 2'd0
+        && csr_ctl_kind == SUR_OP_CTL_CLEAR)
+    || (csr_ctl_table == SUR_TID_BUCKET && csr_ctl_write && csr_ctl_addr < SUR_ACCOUNTS
+        && csr_ctl_kind == SUR_OP_CTL_CLEAR)
+    || (csr_ctl_table == SUR_TID_EXECID && csr_ctl_write && csr_ctl_addr < SUR_EXECID_SETS
+        && csr_ctl_kind == SUR_OP_CTL_CLEAR))
     else $error("%m: table %0d write %0d launched with kind %0d", csr_ctl_table, csr_ctl_write,
                 csr_ctl_kind);
 

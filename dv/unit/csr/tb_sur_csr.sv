@@ -71,6 +71,8 @@ module tb_sur_csr;
   logic [UNITS-1:0]   unit_ecc_double = '0;
   logic [3:0]         unit_ecc_table [UNITS];
   logic [15:0]        unit_ecc_addr [UNITS];
+  logic [UNITS-1:0]   unit_scrub_lap = '0;
+  wire                csr_scrub_en;
 
   wire          csr_global_kill;
   wire  [15:0]  csr_session_kill;
@@ -137,6 +139,8 @@ module tb_sur_csr;
     .wsh_ctl_done(unit_done[WSH]),
     .wsh_ctl_rdata(unit_rdata[WSH]),
     .wsh_ctl_status(unit_status[WSH]),
+    .thr_ctl_done(unit_done[THR]),
+    .thr_ctl_status(unit_status[THR]),
     .map_ecc_valid(unit_ecc_valid[MAP]),
     .map_ecc_double(unit_ecc_double[MAP]),
     .map_ecc_table(unit_ecc_table[MAP]),
@@ -161,10 +165,17 @@ module tb_sur_csr;
     .thr_ecc_double(unit_ecc_double[THR]),
     .thr_ecc_table(unit_ecc_table[THR]),
     .thr_ecc_addr(unit_ecc_addr[THR]),
+    .map_scrub_lap(unit_scrub_lap[MAP]),
+    .ari_scrub_lap(unit_scrub_lap[ARI]),
+    .wot_scrub_lap(unit_scrub_lap[WOT]),
+    .exp_scrub_lap(unit_scrub_lap[EXP]),
+    .wsh_scrub_lap(unit_scrub_lap[WSH]),
+    .thr_scrub_lap(unit_scrub_lap[THR]),
     .csr_global_kill(csr_global_kill),
     .csr_session_kill(csr_session_kill),
     .csr_stale_ns(csr_stale_ns),
     .csr_repeat_ns(csr_repeat_ns),
+    .csr_scrub_en(csr_scrub_en),
     .csr_thr_interval(csr_thr_interval),
     .csr_thr_interval_we(csr_thr_interval_we),
     .csr_thr_sess(csr_thr_sess),
@@ -213,8 +224,8 @@ module tb_sur_csr;
       SUR_REG_IRQ_STATUS, SUR_REG_IRQ_ENABLE, SUR_REG_STALE_NS_LO, SUR_REG_STALE_NS_HI,
       SUR_REG_REPEAT_NS_LO, SUR_REG_REPEAT_NS_HI, SUR_REG_THR_INTERVAL, SUR_REG_THR_SESS,
       SUR_REG_THR_ACCT, SUR_REG_ERR_INFO, SUR_REG_ERR_ADDR, SUR_REG_ECC_SINGLES,
-      SUR_REG_ECC_DOUBLES, SUR_REG_NOTICE_DROPS, SUR_REG_STAMP, SUR_REG_TBL_CMD,
-      SUR_REG_TBL_ADDR, SUR_REG_TBL_STATUS:
+      SUR_REG_ECC_DOUBLES, SUR_REG_NOTICE_DROPS, SUR_REG_SCRUB_PASSES, SUR_REG_STAMP,
+      SUR_REG_TBL_CMD, SUR_REG_TBL_ADDR, SUR_REG_TBL_STATUS:
         return 1;
       default:
         return (a >= SUR_REG_SEQ_EXPECT && a < SUR_REG_SEQ_EXPECT + 16'd64)
@@ -227,10 +238,10 @@ module tb_sur_csr;
     SUR_REG_SESSION_KILL, SUR_REG_IRQ_STATUS, SUR_REG_IRQ_ENABLE, SUR_REG_STALE_NS_LO,
     SUR_REG_STALE_NS_HI, SUR_REG_REPEAT_NS_LO, SUR_REG_REPEAT_NS_HI, SUR_REG_THR_INTERVAL,
     SUR_REG_THR_SESS, SUR_REG_THR_ACCT, SUR_REG_ERR_INFO, SUR_REG_ERR_ADDR, SUR_REG_ECC_SINGLES,
-    SUR_REG_ECC_DOUBLES, SUR_REG_NOTICE_DROPS, SUR_REG_STAMP, SUR_REG_TBL_CMD, SUR_REG_TBL_ADDR,
-    SUR_REG_TBL_STATUS};
+    SUR_REG_ECC_DOUBLES, SUR_REG_NOTICE_DROPS, SUR_REG_SCRUB_PASSES, SUR_REG_STAMP, SUR_REG_TBL_CMD,
+    SUR_REG_TBL_ADDR, SUR_REG_TBL_STATUS};
 
-  logic [15:0] unmapped_regs [$] = '{16'h001C, 16'h003C, 16'h0054, 16'h0058, 16'h005C,
+  logic [15:0] unmapped_regs [$] = '{16'h001C, 16'h003C, 16'h0058, 16'h005C,
     16'h0064, 16'h007C, 16'h00C0, 16'h00FC, 16'h010C, 16'h0110, 16'h013C, 16'h0180,
     16'h03FC, 16'h0800, 16'h1000, 16'hFFFC};
 
@@ -251,8 +262,9 @@ module tb_sur_csr;
     case (table_id)
       SUR_TID_SYMBOL: return ARI;
       SUR_TID_EXPOSURE, SUR_TID_POSITION: return EXP;
-      SUR_TID_ORDER: return WOT;
+      SUR_TID_ORDER, SUR_TID_INDEX, SUR_TID_EXECID: return WOT;
       SUR_TID_WASH: return WSH;
+      SUR_TID_BUCKET: return THR;
       default: return MAP;
     endcase
   endfunction
@@ -260,10 +272,11 @@ module tb_sur_csr;
   function automatic logic [4:0] kind_of(logic [3:0] table_id, logic write);
     case (table_id)
       SUR_TID_LOCK: return write ? SUR_OP_CTL_LOCK_CLEAR : SUR_OP_CTL_LOCK_READ;
-      SUR_TID_EXPOSURE: return SUR_OP_CTL_EXP_READ;
-      SUR_TID_POSITION: return SUR_OP_CTL_POS_READ;
-      SUR_TID_ORDER: return SUR_OP_CTL_ORDER_READ;
-      SUR_TID_WASH: return SUR_OP_CTL_WASH_READ;
+      SUR_TID_EXPOSURE: return write ? SUR_OP_CTL_EXP_WRITE : SUR_OP_CTL_EXP_READ;
+      SUR_TID_POSITION: return write ? SUR_OP_CTL_POS_WRITE : SUR_OP_CTL_POS_READ;
+      SUR_TID_ORDER: return write ? SUR_OP_CTL_ORDER_RETIRE : SUR_OP_CTL_ORDER_READ;
+      SUR_TID_WASH: return write ? SUR_OP_CTL_CLEAR : SUR_OP_CTL_WASH_READ;
+      SUR_TID_INDEX, SUR_TID_BUCKET, SUR_TID_EXECID: return SUR_OP_CTL_CLEAR;
       default: return SUR_OP_NONE;
     endcase
   endfunction
@@ -277,10 +290,13 @@ module tb_sur_csr;
       SUR_TID_GROUP: depth = SUR_GROUPS;
       SUR_TID_EXPOSURE, SUR_TID_POSITION: depth = SUR_ACCOUNTS;
       SUR_TID_ORDER: depth = SUR_ORDERS;
-      SUR_TID_WASH: return write || int'(addr[14:0]) >= SUR_WASH_SETS;
+      SUR_TID_WASH: return int'(addr[14:0]) >= SUR_WASH_SETS;
+      SUR_TID_INDEX: return !write || int'(addr[14:0]) >= SUR_INDEX_SETS;
+      SUR_TID_BUCKET: depth = SUR_ACCOUNTS;
+      SUR_TID_EXECID: depth = SUR_EXECID_SETS;
       default: return 1;
     endcase
-    if (write && table_id inside {SUR_TID_EXPOSURE, SUR_TID_POSITION, SUR_TID_ORDER})
+    if (!write && table_id inside {SUR_TID_BUCKET, SUR_TID_EXECID})
       return 1;
     return int'(addr) >= depth;
   endfunction
@@ -306,6 +322,9 @@ module tb_sur_csr;
   logic [31:0]  m_doubles;
   logic [31:0]  m_drops;
   logic [31:0]  m_reason [256];
+  logic [31:0]  m_alarms [8];
+  logic [31:0]  m_passes;
+  logic [UNITS-1:0] m_laps;
   logic [3:0]   m_tbl_table;
   logic         m_tbl_write;
   logic [15:0]  m_tbl_addr;
@@ -345,6 +364,10 @@ module tb_sur_csr;
     m_drops = '0;
     foreach (m_reason[n])
       m_reason[n] = '0;
+    foreach (m_alarms[n])
+      m_alarms[n] = '0;
+    m_passes = '0;
+    m_laps = '0;
     m_tbl_table = '0;
     m_tbl_write = 0;
     m_tbl_addr = '0;
@@ -413,6 +436,8 @@ module tb_sur_csr;
     logic [511:0] ctl_data;
     logic         ntc_valid;
     logic [127:0] ntc_data;
+    logic         scrub_en;
+    logic [UNITS-1:0] laps;
   } sample_t;
 
   function automatic sample_t take_sample();
@@ -466,6 +491,8 @@ module tb_sur_csr;
     s.ctl_data = csr_ctl_data;
     s.ntc_valid = csr_ntc_valid;
     s.ntc_data = csr_ntc_data;
+    s.scrub_en = csr_scrub_en;
+    s.laps = unit_scrub_lap;
     return s;
   endfunction
 
@@ -519,6 +546,7 @@ module tb_sur_csr;
   int unsigned doubles_seen = 0;
   int unsigned commands_done = 0;
   int unsigned commands_refused = 0;
+  int unsigned passes_seen = 0;
   int unsigned max_notice_fill = 0;
   int unsigned internal_drops = 0;
 
@@ -551,13 +579,23 @@ module tb_sur_csr;
       SUR_REG_ECC_SINGLES: r.data = m_singles;
       SUR_REG_ECC_DOUBLES: r.data = m_doubles;
       SUR_REG_NOTICE_DROPS: r.data = m_drops;
+      SUR_REG_SCRUB_PASSES: r.data = m_passes;
       SUR_REG_STAMP: r.data = s.stamp;
       SUR_REG_TBL_CMD: r.data = {23'd0, m_tbl_write, 4'd0, m_tbl_table};
       SUR_REG_TBL_ADDR: r.data = {16'd0, m_tbl_addr};
       SUR_REG_TBL_STATUS: r.data = {27'd0, m_tbl_status_bits[4:1], m_busy};
       default: begin
-        if (a >= SUR_REG_REASON_COUNT)
-          r.data = m_reason[a[9:2]];
+        if (a >= SUR_REG_REASON_COUNT) begin
+          logic [7:0] code = a[9:2];
+          if (code < 8'h40)
+            r.data = m_reason[code];
+          else if (code <= 8'h47)
+            r.data = m_alarms[code[2:0]];
+          else if (code == SUR_RSN_ECC_SINGLE)
+            r.data = m_singles;
+          else if (code == SUR_RSN_ECC_DOUBLE)
+            r.data = m_doubles;
+        end
         else if (a >= SUR_REG_TBL_DATA)
           r.data = m_tbl_data[32 * a[5:2] +: 32];
         else
@@ -600,6 +638,7 @@ module tb_sur_csr;
       SUR_REG_ECC_SINGLES: m_singles = '0;
       SUR_REG_ECC_DOUBLES: m_doubles = '0;
       SUR_REG_NOTICE_DROPS: m_drops = '0;
+      SUR_REG_SCRUB_PASSES: m_passes = '0;
       SUR_REG_TBL_CMD: begin
         logic [3:0] table_id = w.data[3:0];
         logic write = w.data[8];
@@ -618,16 +657,24 @@ module tb_sur_csr;
         end
       end
       SUR_REG_TBL_ADDR: begin
-        if (m_req)
-          fail("TBL_ADDR written while a command waits for its ack");
+        if (m_busy)
+          fail("TBL_ADDR written while a command is busy");
         m_tbl_addr = w.data[15:0];
       end
       default: begin
         if (a >= SUR_REG_REASON_COUNT) begin
-          m_reason[a[9:2]] = '0;
+          logic [7:0] code = a[9:2];
+          if (code < 8'h40)
+            m_reason[code] = '0;
+          else if (code <= 8'h47)
+            m_alarms[code[2:0]] = '0;
+          else if (code == SUR_RSN_ECC_SINGLE)
+            m_singles = '0;
+          else if (code == SUR_RSN_ECC_DOUBLE)
+            m_doubles = '0;
         end else if (a >= SUR_REG_TBL_DATA) begin
-          if (m_req)
-            fail("TBL_DATA written while a command waits for its ack");
+          if (m_busy)
+            fail("TBL_DATA written while a command is busy");
           m_tbl_data[32 * a[5:2] +: 32] = w.data;
         end else if (a >= SUR_REG_SEQ_EXPECT) begin
           seq_pending = 1;
@@ -672,9 +719,13 @@ module tb_sur_csr;
       fail("csr_seq_we without a SEQ_EXPECT write");
     end
 
+    if (s.scrub_en !== m_ctrl[SUR_CTRL_SCRUB_EN])
+      fail($sformatf("csr_scrub_en %b, model %b", s.scrub_en, m_ctrl[SUR_CTRL_SCRUB_EN]));
+
+    // the command's address and data hold still until it is done
     if (s.req !== m_req) begin
       fail($sformatf("csr_ctl_req %b, model %b", s.req, m_req));
-    end else if (m_req) begin
+    end else if (m_busy) begin
       if (s.kind !== m_kind || s.table_id !== m_tbl_table || s.write !== m_tbl_write
           || s.ctl_addr !== m_tbl_addr || s.ctl_data !== m_tbl_data)
         fail($sformatf("command kind %0d table %0d write %b addr %h, model %0d %0d %b %h%s",
@@ -758,7 +809,16 @@ module tb_sur_csr;
     // event alarms 0x40 to 0x47 raise ALARM in their own cycle, dropped or not
     if (s.alarm_valid && s.alarm_code >= 8'h40 && s.alarm_code <= 8'h47) begin
       m_irq_status[SUR_IRQ_ALARM] = 1;
+      m_alarms[s.alarm_code[2:0]] = saturate_add(m_alarms[s.alarm_code[2:0]], 1);
       alarms_seen++;
+    end
+
+    // a scrub pass once every unit has lapped since the last one
+    m_laps |= s.laps;
+    if (&m_laps) begin
+      m_laps = '0;
+      m_passes = saturate_add(m_passes, 1);
+      passes_seen++;
     end
 
     // verdict counts
@@ -790,6 +850,8 @@ module tb_sur_csr;
         0: m_singles = deposit_value;
         1: m_doubles = deposit_value;
         2: m_drops = deposit_value;
+        4: m_passes = deposit_value;
+        5: m_alarms[deposit_reason[2:0]] = deposit_value;
         default: m_reason[deposit_reason] = deposit_value;
       endcase
     end
@@ -974,6 +1036,8 @@ module tb_sur_csr;
   int ack_wait = -1;
   int done_wait = -1;
   int done_unit;
+  bit ack_hold = 0;
+  bit done_hold = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -994,7 +1058,7 @@ module tb_sur_csr;
       if (csr_ctl_req && !evt_ctl_ack && ack_wait < 0)
         ack_wait = ($urandom_range(0, 20) == 0) ? $urandom_range(0, 300)
                                                 : $urandom_range(0, ack_delay_max);
-      if (ack_wait == 0 && evt_init_done && csr_ctl_req && !evt_ctl_ack) begin
+      if (ack_wait == 0 && evt_init_done && csr_ctl_req && !evt_ctl_ack && !ack_hold) begin
         evt_ctl_ack <= 1'b1;
         ack_wait = -1;
         done_unit = owner_of(csr_ctl_table);
@@ -1003,7 +1067,7 @@ module tb_sur_csr;
         ack_wait--;
       end
 
-      if (done_wait == 0) begin
+      if (done_wait == 0 && !done_hold) begin
         logic [511:0] record;
         logic [3:0] status;
         for (int n = 0; n < 16; n++)
@@ -1089,6 +1153,8 @@ module tb_sur_csr;
   int double_percent = 30;
 
   function automatic logic [3:0] table_of(int u);
+    if ($urandom_range(0, 3) == 0)
+      return 4'($urandom_range(0, 13));
     case (u)
       MAP: return 4'($urandom_range(0, 4) == 4 ? SUR_TID_LOCK : $urandom_range(0, 2));
       ARI: return SUR_TID_SYMBOL;
@@ -1099,10 +1165,22 @@ module tb_sur_csr;
     endcase
   endfunction
 
+  bit          ecc_request = 0;
+  int          ecc_request_unit;
+  logic [3:0]  ecc_request_table;
+  logic        ecc_request_double;
+  logic [15:0] ecc_request_addr;
+
   always @(posedge clk) begin
     unit_ecc_valid <= '0;
     vdt_ntc_drop <= 1'b0;
-    if (rst_n && ecc_mode != 0) begin
+    if (rst_n && ecc_request) begin
+      unit_ecc_valid[ecc_request_unit] <= 1'b1;
+      unit_ecc_double[ecc_request_unit] <= ecc_request_double;
+      unit_ecc_table[ecc_request_unit] <= ecc_request_table;
+      unit_ecc_addr[ecc_request_unit] <= ecc_request_addr;
+      ecc_request = 0;
+    end else if (rst_n && ecc_mode != 0) begin
       automatic logic [UNITS-1:0] valid = '0;
       if (ecc_mode == 1) begin
         for (int u = 0; u < UNITS; u++)
@@ -1124,6 +1202,22 @@ module tb_sur_csr;
     end
     if (rst_n && alarm_request && alarm_request_drop)
       vdt_ntc_drop <= 1'b1;
+  end
+
+  // Scrub laps of the six units: random at lap_percent, or the units in
+  // lap_request in one cycle
+  int               lap_percent = 0;
+  logic [UNITS-1:0] lap_request = '0;
+
+  always @(posedge clk) begin
+    unit_scrub_lap <= '0;
+    if (rst_n && lap_request != '0) begin
+      unit_scrub_lap <= lap_request;
+      lap_request = '0;
+    end else if (rst_n) begin
+      for (int u = 0; u < UNITS; u++)
+        unit_scrub_lap[u] <= ($urandom_range(0, 99) < lap_percent);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -1203,6 +1297,9 @@ module tb_sur_csr;
     depth[SUR_TID_POSITION] = SUR_ACCOUNTS;
     depth[SUR_TID_ORDER] = SUR_ORDERS;
     depth[SUR_TID_WASH] = SUR_WASH_SETS;
+    depth[SUR_TID_INDEX] = SUR_INDEX_SETS;
+    depth[SUR_TID_BUCKET] = SUR_ACCOUNTS;
+    depth[SUR_TID_EXECID] = SUR_EXECID_SETS;
     for (int table_id = 0; table_id < 16; table_id++) begin
       for (int pick = 0; pick < 6; pick++) begin
         logic [15:0] addr;
@@ -1211,7 +1308,7 @@ module tb_sur_csr;
           1: addr = 16'(depth[table_id]);
           default: addr = 16'hFFFF;
         endcase
-        if (table_id == SUR_TID_WASH && pick >= 3)
+        if ((table_id == SUR_TID_WASH || table_id == SUR_TID_INDEX) && pick >= 3)
           addr[15] = 1'b1;
         axi_write(SUR_REG_TBL_ADDR, {16'd0, addr});
         axi_write(SUR_REG_TBL_CMD, {23'd0, 1'(pick < 3), 4'd0, 4'(table_id)});
@@ -1227,7 +1324,7 @@ module tb_sur_csr;
     logic [1:0] resp;
     for (int n = 0; n < commands; n++) begin
       int pick = $urandom_range(0, 19);
-      logic [3:0] table_id = (pick < 2) ? 4'($urandom) : (pick < 5) ? SUR_TID_WASH : 4'($urandom_range(0, 7));
+      logic [3:0] table_id = (pick < 2) ? 4'($urandom) : (pick < 5) ? SUR_TID_WASH : 4'($urandom_range(0, 12));
       logic write = $urandom_range(0, 1);
       logic [15:0] addr = ($urandom_range(0, 5) == 0) ? 16'($urandom) : 16'($urandom_range(0, 4095));
       if (table_id == SUR_TID_WASH && $urandom_range(0, 1) == 0)
@@ -1240,7 +1337,7 @@ module tb_sur_csr;
                 ($urandom_range(0, 9) == 0) ? 4'b0111 : 4'hF);
       while ($urandom_range(0, 2) != 0) begin
         case ($urandom_range(0, 5))
-          0: axi_write(SUR_REG_TBL_CMD, {23'd0, 1'($urandom), 4'd0, 4'($urandom_range(0, 10))});
+          0: axi_write(SUR_REG_TBL_CMD, {23'd0, 1'($urandom), 4'd0, 4'($urandom_range(0, 13))});
           1: axi_write(SUR_REG_TBL_DATA + 16'(4 * $urandom_range(0, 15)), $urandom);
           2: axi_write(SUR_REG_TBL_ADDR, $urandom);
           3: read_only(SUR_REG_STATUS);
@@ -1263,6 +1360,8 @@ module tb_sur_csr;
       0: dut.u_ecc.singles_q = value;
       1: dut.u_ecc.doubles_q = value;
       2: dut.u_ecc.drops_q = value;
+      4: dut.scrub_passes = value;
+      5: dut.u_count.alarm_counts[reason[2:0]] = value;
       default: ;
     endcase
     deposit_pending = 1;
@@ -1462,12 +1561,375 @@ module tb_sur_csr;
     read_only(SUR_REG_IRQ_STATUS);
   endtask
 
+  // Register access in the first cycle after reset: a write and a read are
+  // valid from the first edge with the reset high, and both are answered.
+  task automatic first_cycle_access();
+    write_t w;
+    response_t got;
+    w.addr = SUR_REG_THR_ACCT;
+    w.data = $urandom;
+    w.strb = 4'hF;
+    writes_issued.push_back(w);
+    writes_started++;
+    read_lock.get(1);
+    rst_n <= 1'b1;
+    awvalid <= 1'b1;
+    awaddr <= w.addr;
+    wvalid <= 1'b1;
+    wdata <= w.data;
+    wstrb <= w.strb;
+    arvalid <= 1'b1;
+    araddr <= SUR_REG_ID;
+    last_read_addr <= SUR_REG_ID;
+    fork
+      begin
+        @(negedge clk);
+        while (!awready)
+          @(negedge clk);
+        @(posedge clk);
+        awvalid <= 1'b0;
+      end
+      begin
+        @(negedge clk);
+        while (!wready)
+          @(negedge clk);
+        @(posedge clk);
+        wvalid <= 1'b0;
+      end
+      begin
+        @(negedge clk);
+        while (!arready)
+          @(negedge clk);
+        @(posedge clk);
+        arvalid <= 1'b0;
+      end
+    join
+    while (reads_answered < 1 || writes_answered < 1)
+      @(posedge clk);
+    got = read_results.pop_front();
+    read_lock.put(1);
+    if (got.data !== SUR_ID_VALUE || got.resp !== OKAY)
+      fail($sformatf("first read after reset gave %h/%b", got.data, got.resp));
+    read_only(SUR_REG_THR_ACCT);
+  endtask
+
+  // The new command decode, each case with its expected kind and refusal
+  // written out
+  typedef struct {
+    logic [3:0]  table_id;
+    logic        write;
+    logic [15:0] addr;
+    bit          bad;
+    logic [4:0]  kind;
+  } decode_t;
+
+  task automatic command_decode();
+    decode_t cases [$] = '{
+      '{SUR_TID_EXPOSURE, 1, 16'd16383, 0, SUR_OP_CTL_EXP_WRITE},
+      '{SUR_TID_EXPOSURE, 1, 16'd16384, 1, SUR_OP_NONE},
+      '{SUR_TID_EXPOSURE, 0, 16'd5, 0, SUR_OP_CTL_EXP_READ},
+      '{SUR_TID_POSITION, 1, 16'd7, 0, SUR_OP_CTL_POS_WRITE},
+      '{SUR_TID_POSITION, 1, 16'hFFFF, 1, SUR_OP_NONE},
+      '{SUR_TID_POSITION, 0, 16'd7, 0, SUR_OP_CTL_POS_READ},
+      '{SUR_TID_ORDER, 1, 16'd32767, 0, SUR_OP_CTL_ORDER_RETIRE},
+      '{SUR_TID_ORDER, 1, 16'd32768, 1, SUR_OP_NONE},
+      '{SUR_TID_ORDER, 0, 16'd1, 0, SUR_OP_CTL_ORDER_READ},
+      '{SUR_TID_INDEX, 1, 16'h1FFF, 0, SUR_OP_CTL_CLEAR},
+      '{SUR_TID_INDEX, 1, 16'h9FFF, 0, SUR_OP_CTL_CLEAR},
+      '{SUR_TID_INDEX, 1, 16'h2000, 1, SUR_OP_NONE},
+      '{SUR_TID_INDEX, 1, 16'hC000, 1, SUR_OP_NONE},
+      '{SUR_TID_INDEX, 0, 16'h0001, 1, SUR_OP_NONE},
+      '{SUR_TID_FREE, 1, 16'h0001, 1, SUR_OP_NONE},
+      '{SUR_TID_FREE, 0, 16'h0001, 1, SUR_OP_NONE},
+      '{SUR_TID_WASH, 1, 16'h8FFF, 0, SUR_OP_CTL_CLEAR},
+      '{SUR_TID_WASH, 1, 16'h1000, 1, SUR_OP_NONE},
+      '{SUR_TID_WASH, 0, 16'h0FFF, 0, SUR_OP_CTL_WASH_READ},
+      '{SUR_TID_BUCKET, 1, 16'd16383, 0, SUR_OP_CTL_CLEAR},
+      '{SUR_TID_BUCKET, 1, 16'd16384, 1, SUR_OP_NONE},
+      '{SUR_TID_BUCKET, 0, 16'd3, 1, SUR_OP_NONE},
+      '{SUR_TID_EXECID, 1, 16'd2047, 0, SUR_OP_CTL_CLEAR},
+      '{SUR_TID_EXECID, 1, 16'd2048, 1, SUR_OP_NONE},
+      '{SUR_TID_EXECID, 0, 16'd3, 1, SUR_OP_NONE},
+      '{SUR_TID_WASH_LOC, 1, 16'd3, 1, SUR_OP_NONE},
+      '{SUR_TID_WASH_LOC, 0, 16'd3, 1, SUR_OP_NONE}
+    };
+    logic [31:0] data;
+    logic [1:0] resp;
+    foreach (cases[n]) begin
+      decode_t c = cases[n];
+      bit launched = 0;
+      axi_write(SUR_REG_TBL_ADDR, {16'd0, c.addr});
+      axi_write(SUR_REG_TBL_CMD, {23'd0, c.write, 4'd0, c.table_id}, 4'hF, 0);
+      fork
+        begin
+          // the command shows its kind while it waits for the arbiter
+          repeat (40) begin
+            @(negedge clk);
+            if (csr_ctl_req && !launched) begin
+              launched = 1;
+              if (csr_ctl_kind !== c.kind || csr_ctl_table !== c.table_id || csr_ctl_write !== c.write)
+                fail($sformatf("table %0d write %b: kind %0d, want %0d", c.table_id, c.write,
+                               csr_ctl_kind, c.kind));
+            end
+          end
+        end
+        flush_writes();
+      join
+      wait_command();
+      axi_read(SUR_REG_TBL_STATUS, data, resp);
+      if (c.bad && (launched || !data[SUR_TBL_ST_BAD_CMD]))
+        fail($sformatf("table %0d write %b address %h: launched %b, BAD_CMD %b, want a refusal",
+                       c.table_id, c.write, c.addr, launched, data[SUR_TBL_ST_BAD_CMD]));
+      if (!c.bad && !launched)
+        fail($sformatf("table %0d write %b address %h never launched", c.table_id, c.write, c.addr));
+    end
+  endtask
+
+  // TBL_ADDR and TBL_DATA writes wait while a command is busy, before its
+  // ack and between ack and done
+  task automatic hold_rule();
+    int unsigned answered;
+    for (int phase = 0; phase < 2; phase++) begin
+      axi_write(SUR_REG_TBL_ADDR, 32'd100 + phase);
+      axi_write(SUR_REG_TBL_DATA, 32'hA5A5_0000 + phase);
+      ack_hold = (phase == 0);
+      done_hold = 1;
+      axi_write(SUR_REG_TBL_CMD, {23'd0, 1'b1, 4'd0, SUR_TID_EXPOSURE});
+      idle(20);
+      answered = writes_answered;
+      fork
+        begin
+          axi_write(phase ? SUR_REG_TBL_DATA + 16'd60 : SUR_REG_TBL_ADDR, 32'h0000_1234, 4'hF, 0);
+          axi_write(SUR_REG_TBL_DATA, 32'h5A5A_5A5A, 4'hF, 0);
+        end
+      join_none
+      fork
+        idle(80);
+        for (int n = 0; n < 10; n++)
+          read_only(SUR_REG_TBL_STATUS);
+      join
+      if (writes_answered != answered)
+        fail($sformatf("phase %0d: a write to TBL_ADDR or TBL_DATA was answered while the command was busy",
+                       phase));
+      if (csr_ctl_addr !== 16'd100 + 16'(phase) || csr_ctl_data[31:0] !== 32'hA5A5_0000 + phase)
+        fail("the command's address or data changed while it was busy");
+      ack_hold = 0;
+      done_hold = 0;
+      wait_command();
+      flush_writes();
+      if (writes_answered != answered + 2)
+        fail("held writes were not answered once the command was done");
+      read_only(SUR_REG_TBL_ADDR);
+      read_only(SUR_REG_TBL_DATA);
+      read_only(SUR_REG_TBL_DATA + 16'd60);
+    end
+  endtask
+
+  task automatic read_passes(logic [31:0] want);
+    logic [31:0] data;
+    logic [1:0] resp;
+    idle(3);
+    axi_read(SUR_REG_SCRUB_PASSES, data, resp);
+    if (data !== want)
+      fail($sformatf("SCRUB_PASSES %0d, want %0d", data, want));
+  endtask
+
+  // Scrub enable and the pass counter: laps together, one unit at a time,
+  // repeats of one unit, random laps with clears, saturation
+  task automatic scrub_passes();
+    logic [31:0] data;
+    logic [1:0] resp;
+    axi_write(SUR_REG_CTRL, 32'd1 << SUR_CTRL_SCRUB_EN);
+    idle(2);
+    if (csr_scrub_en !== 1'b1)
+      fail("CTRL.SCRUB_EN set, csr_scrub_en low");
+    axi_write(SUR_REG_SCRUB_PASSES, 32'd0);
+    flush_writes();
+    read_passes(0);
+
+    lap_request = '1;
+    read_passes(1);
+
+    for (int u = 0; u < UNITS; u++) begin
+      read_passes(1);
+      lap_request = UNITS'(1) << u;
+      idle($urandom_range(2, 5));
+      if (u < UNITS - 1) begin
+        lap_request = UNITS'(1) << u;
+        idle(2);
+      end
+    end
+    read_passes(2);
+
+    for (int n = 0; n < 5; n++) begin
+      lap_request = 6'b011111;
+      idle(2);
+    end
+    read_passes(2);
+    lap_request = 6'b100000;
+    read_passes(3);
+
+    lap_percent = 40;
+    fork
+      for (int n = 0; n < 100; n++)
+        read_only(SUR_REG_SCRUB_PASSES);
+      for (int n = 0; n < 20; n++) begin
+        idle($urandom_range(0, 20));
+        axi_write(SUR_REG_SCRUB_PASSES, $urandom, 4'hF, $urandom_range(0, 1));
+      end
+    join
+    lap_percent = 0;
+    flush_writes();
+
+    set_deposit(4, 8'd0, 32'hFFFF_FFFE);
+    for (int n = 0; n < 3; n++) begin
+      lap_request = '1;
+      idle(2);
+    end
+    read_passes(32'hFFFF_FFFF);
+    axi_write(SUR_REG_SCRUB_PASSES, 32'd0);
+    read_passes(0);
+
+    axi_write(SUR_REG_CTRL, 32'd0);
+    idle(2);
+    if (csr_scrub_en !== 1'b0)
+      fail("CTRL.SCRUB_EN cleared, csr_scrub_en high");
+    axi_read(SUR_REG_CTRL, data, resp);
+  endtask
+
+  // REASON_COUNT of the alarm codes, random alarms with reads and clears,
+  // and saturation
+  task automatic alarm_counters();
+    logic [31:0] data;
+    logic [1:0] resp;
+    for (int code = 8'h40; code <= 8'h47; code++)
+      axi_write(SUR_REG_REASON_COUNT + 16'(4 * code), 32'd0);
+    flush_writes();
+    for (int code = 8'h3E; code <= 8'h4A; code++) begin
+      alarm_request_code = 8'(code);
+      alarm_request_drop = code[0];
+      alarm_request = 1;
+      idle(4);
+      axi_read(SUR_REG_REASON_COUNT + 16'(4 * code), data, resp);
+      if (code >= 8'h40 && code <= 8'h47 && data !== 32'd1)
+        fail($sformatf("REASON_COUNT[%h] %0d after one alarm", code, data));
+    end
+
+    alarm_percent = 40;
+    fork
+      for (int n = 0; n < 300; n++)
+        read_only(SUR_REG_REASON_COUNT + 16'(4 * $urandom_range(8'h3F, 8'h4B)));
+      for (int n = 0; n < 60; n++) begin
+        idle($urandom_range(0, 8));
+        axi_write(SUR_REG_REASON_COUNT + 16'(4 * $urandom_range(8'h40, 8'h47)), $urandom, 4'hF,
+                  $urandom_range(0, 1));
+      end
+    join
+    alarm_percent = 0;
+    flush_writes();
+
+    for (int code = 0; code < 8; code++)
+      set_deposit(5, 8'(code), 32'hFFFF_FFFE);
+    alarm_percent = 100;
+    idle(60);
+    alarm_percent = 0;
+    idle(4);
+    for (int code = 8'h40; code <= 8'h47; code++) begin
+      axi_read(SUR_REG_REASON_COUNT + 16'(4 * code), data, resp);
+      if (data !== 32'hFFFF_FFFF && data !== 32'hFFFF_FFFE)
+        fail($sformatf("REASON_COUNT[%h] %h after saturation", code, data));
+    end
+    for (int code = 8'h40; code <= 8'h47; code++)
+      axi_write(SUR_REG_REASON_COUNT + 16'(4 * code), 32'd0);
+    for (int code = 8'h40; code <= 8'h4F; code++)
+      read_only(SUR_REG_REASON_COUNT + 16'(4 * code));
+  endtask
+
+  // REASON_COUNT[0x48] and [0x49] are ECC_SINGLES and ECC_DOUBLES
+  task automatic ecc_aliases();
+    logic [31:0] data;
+    logic [31:0] direct;
+    logic [1:0] resp;
+    set_deposit(0, 8'd0, 32'd17);
+    set_deposit(1, 8'd0, 32'd29);
+    axi_read(SUR_REG_REASON_COUNT + 16'(4 * SUR_RSN_ECC_SINGLE), data, resp);
+    if (data !== 32'd17)
+      fail($sformatf("REASON_COUNT[0x48] %0d, ECC_SINGLES 17", data));
+    axi_read(SUR_REG_REASON_COUNT + 16'(4 * SUR_RSN_ECC_DOUBLE), data, resp);
+    if (data !== 32'd29)
+      fail($sformatf("REASON_COUNT[0x49] %0d, ECC_DOUBLES 29", data));
+    axi_write(SUR_REG_REASON_COUNT + 16'(4 * SUR_RSN_ECC_SINGLE), 32'd0);
+    axi_read(SUR_REG_ECC_SINGLES, direct, resp);
+    if (direct !== 32'd0)
+      fail("a write to REASON_COUNT[0x48] left ECC_SINGLES");
+    axi_write(SUR_REG_REASON_COUNT + 16'(4 * SUR_RSN_ECC_DOUBLE), 32'd0);
+    axi_read(SUR_REG_ECC_DOUBLES, direct, resp);
+    if (direct !== 32'd0)
+      fail("a write to REASON_COUNT[0x49] left ECC_DOUBLES");
+
+    // saturation, and reports with reads and clears through both addresses
+    set_deposit(0, 8'd0, 32'hFFFF_FFFD);
+    set_deposit(1, 8'd0, 32'hFFFF_FFFE);
+    ecc_mode = 2;
+    double_percent = 50;
+    fork
+      for (int n = 0; n < 200; n++)
+        read_only(($urandom_range(0, 1) == 0) ? SUR_REG_REASON_COUNT + 16'(4 * $urandom_range(8'h48, 8'h49))
+                                             : (($urandom_range(0, 1) == 0) ? SUR_REG_ECC_SINGLES
+                                                                           : SUR_REG_ECC_DOUBLES));
+      for (int n = 0; n < 20; n++) begin
+        idle($urandom_range(10, 40));
+        axi_write(SUR_REG_REASON_COUNT + 16'(4 * $urandom_range(8'h48, 8'h49)), $urandom, 4'hF,
+                  $urandom_range(0, 1));
+      end
+    join
+    ecc_mode = 0;
+    flush_writes();
+    idle(40);
+    read_only(SUR_REG_REASON_COUNT + 16'(4 * SUR_RSN_ECC_SINGLE));
+    read_only(SUR_REG_REASON_COUNT + 16'(4 * SUR_RSN_ECC_DOUBLE));
+  endtask
+
+  // ERR_INFO and ERR_ADDR capture every table id, and both ECC interrupt bits
+  task automatic error_capture();
+    logic [31:0] info;
+    logic [31:0] addr;
+    logic [1:0] resp;
+    axi_write(SUR_REG_IRQ_ENABLE, 32'hF);
+    for (int table_id = 0; table_id <= 13; table_id++) begin
+      for (int double_bit = 0; double_bit < 2; double_bit++) begin
+        logic [15:0] where = 16'($urandom);
+        axi_write(SUR_REG_ERR_INFO, 32'd0);
+        axi_write(SUR_REG_IRQ_STATUS, 32'hF);
+        flush_writes();
+        ecc_request_unit = $urandom_range(0, UNITS - 1);
+        ecc_request_table = 4'(table_id);
+        ecc_request_double = double_bit[0];
+        ecc_request_addr = where;
+        ecc_request = 1;
+        idle(8);
+        axi_read(SUR_REG_ERR_INFO, info, resp);
+        axi_read(SUR_REG_ERR_ADDR, addr, resp);
+        if (info !== {24'd0, 4'(table_id), 2'b00, double_bit[0], 1'b1} || addr !== {16'd0, where})
+          fail($sformatf("table %0d double %0d: ERR_INFO %h ERR_ADDR %h", table_id, double_bit, info, addr));
+        axi_read(SUR_REG_IRQ_STATUS, info, resp);
+        if (info[SUR_IRQ_ECC_DOUBLE] !== double_bit[0] || info[SUR_IRQ_ECC_SINGLE] !== !double_bit[0])
+          fail($sformatf("table %0d double %0d: IRQ_STATUS %h", table_id, double_bit, info));
+        idle(4);
+      end
+    end
+    axi_write(SUR_REG_IRQ_STATUS, 32'hF);
+    axi_write(SUR_REG_IRQ_ENABLE, 32'h0);
+    flush_writes();
+  endtask
+
   // Everything at once
   task automatic random_traffic(int operations);
     count_mode = 1;
     count_percent = 40;
     ecc_mode = 1;
     alarm_percent = 2;
+    lap_percent = 3;
     max_gap = 6;
     fork
       for (int n = 0; n < operations; n++) begin
@@ -1479,7 +1941,7 @@ module tb_sur_csr;
       for (int n = 0; n < operations / 2; n++) begin
         case ($urandom_range(0, 9))
           0: table_commands(1);
-          1: axi_write(SUR_REG_TBL_CMD, {23'd0, 1'($urandom), 4'd0, 4'($urandom_range(0, 10))},
+          1: axi_write(SUR_REG_TBL_CMD, {23'd0, 1'($urandom), 4'd0, 4'($urandom_range(0, 13))},
                        4'hF, $urandom_range(0, 1));
           2: axi_write(unmapped_regs[$urandom_range(0, unmapped_regs.size() - 1)], $urandom);
           default: begin
@@ -1496,6 +1958,7 @@ module tb_sur_csr;
     count_mode = 0;
     ecc_mode = 0;
     alarm_percent = 0;
+    lap_percent = 0;
     flush_writes();
     wait_command();
     idle(40);
@@ -1526,17 +1989,23 @@ module tb_sur_csr;
     init_cycles = $urandom_range(4000, 5000);
 
     idle(4);
-    rst_n <= 1'b1;
+    first_cycle_access();
     idle(2);
 
     reset_values();
     if (scenario == "directed") begin
       access_types();
       table_edges();
+      command_decode();
+      hold_rule();
       table_commands(300);
       reason_counters();
       ecc_reports();
       event_alarms();
+      alarm_counters();
+      ecc_aliases();
+      error_capture();
+      scrub_passes();
     end else if (scenario == "random") begin
       random_traffic(operations);
     end else begin
@@ -1549,12 +2018,14 @@ module tb_sur_csr;
       fail($sformatf("%0d reads and %0d writes never answered", reads_due.size(), bresp_due.size()));
     if (m_notices.size() != 0)
       fail($sformatf("%0d notices never sent", m_notices.size()));
-    $display("reads %0d, writes %0d, commands done %0d, refused %0d", reads_answered,
-             writes_answered, commands_done, commands_refused);
+    $display("reads %0d, writes %0d, commands done %0d, refused %0d, scrub passes %0d", reads_answered,
+             writes_answered, commands_done, commands_refused, passes_seen);
     $display("notices %0d (doubles %0d), notice queue peak %0d, dropped singles %0d, event alarms %0d",
              notices_seen, doubles_seen, max_notice_fill, internal_drops, alarms_seen);
     if (scenario == "directed" && alarms_seen == 0)
       fail("no event alarm reached the model");
+    if (passes_seen == 0)
+      fail("no scrub pass reached the model");
     if (errors == 0)
       $display("TEST PASSED");
     else
