@@ -29,7 +29,10 @@ module sur_map_chk (
   input        event_lock_p10,
   input        lock_write_always,
   input        lock_view_have_p10,
-  input        report_lost
+  input        report_lost,
+  input        scrub_hold,
+  input        lock_err_valid,
+  input        lock_err_scrub
 );
 
 `include "sur_defs.vh"
@@ -76,6 +79,8 @@ module sur_map_chk (
                                                         && !(map_ctl_status[0] && map_ctl_status[1]));
 
   a_report_room:       assert property (!report_lost);
+  // the lock table keeps its scrub findings back while the queue holds the walk
+  a_scrub_held:        assert property ($past(scrub_hold) |-> !(lock_err_valid && lock_err_scrub));
   a_outputs_known:     assert property (!$isunknown({map_fail_p10, map_reason_p10, map_dbe_p10,
                                                      map_ctl_done, map_ecc_valid, map_init_done,
                                                      map_group_known_p2, map_account_kill_p3}));
@@ -110,5 +115,8 @@ bind sur_map sur_map_chk u_chk (
   .event_lock_p10     (event_lock_p10),
   .lock_write_always  (lock_write_always_q),
   .lock_view_have_p10 (view_p10[VIEW_HAVE]),
-  .report_lost        (u_reports.lost)
+  .report_lost        (u_reports.lost),
+  .scrub_hold         (scrub_hold),
+  .lock_err_valid     (lock_err_valid),
+  .lock_err_scrub     (lock_err_scrub)
 );

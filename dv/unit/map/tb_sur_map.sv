@@ -166,6 +166,9 @@ module tb_sur_map;
 
   // reports due, by {double, table, address}
   int                   reports_due [logic [20:0]];
+  // findings the scrub may report besides, and how many it did
+  bit                   scrub_may [logic [20:0]];
+  int                   scrub_reports [logic [20:0]];
 
   expect_t              pending [RING];
   int                   cycle = 0;
@@ -431,7 +434,9 @@ module tb_sur_map;
 
     if (map_ecc_valid === 1'b1) begin
       logic [20:0] key = {map_ecc_double, map_ecc_table, map_ecc_addr};
-      if (!reports_due.exists(key)) begin
+      if (!reports_due.exists(key) && scrub_may.exists(key)) begin
+        scrub_reports[key] = scrub_reports.exists(key) ? scrub_reports[key] + 1 : 1;
+      end else if (!reports_due.exists(key)) begin
         fail($sformatf("unexpected report %b %0d %0d", map_ecc_double, map_ecc_table, map_ecc_addr));
       end else begin
         reports_due[key]--;
@@ -989,6 +994,214 @@ module tb_sur_map;
     idle_cycles(12);
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Scrub
+
+  function automatic logic [20:0] report_key(bit double, logic [3:0] table_id, int addr);
+    return {double, table_id, addr[15:0]};
+  endfunction
+
+  // The three record tables' laps, forced from here so that the lap rule is
+  // tested whatever the record tables' own walks do.
+  logic [2:0] record_laps = '0;
+  bit         laps_forced = 0;
+  logic [3:0] laps_seen = '0;
+  int         unit_laps = 0;
+  int         lock_laps = 0;
+  logic       laps_expected = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && laps_forced) begin
+      logic [3:0] seen_next;
+      seen_next = laps_seen | {dut.lock_scrub_lap, dut.group_scrub_lap, dut.limit_scrub_lap,
+                               dut.account_scrub_lap};
+      lock_laps += dut.lock_scrub_lap;
+      laps_seen <= (&seen_next) ? 4'd0 : seen_next;
+      if (map_scrub_lap !== laps_expected)
+        fail($sformatf("map_scrub_lap %b, want %b", map_scrub_lap, laps_expected));
+      unit_laps += map_scrub_lap;
+      laps_expected <= &seen_next;
+    end
+  end
+
+  task automatic force_laps();
+    force dut.account_scrub_lap = record_laps[0];
+    force dut.limit_scrub_lap = record_laps[1];
+    force dut.group_scrub_lap = record_laps[2];
+    laps_forced = 1;
+  endtask
+
+  task automatic release_laps();
+    laps_forced = 0;
+    release dut.account_scrub_lap;
+    release dut.limit_scrub_lap;
+    release dut.group_scrub_lap;
+  endtask
+
+  // A single-bit lock word is corrected once and reported once, a double is
+  // reported on every lap and never written back, and the unit laps only once
+  // every table has.
+  task automatic scrub_lock_words();
+    int single_word = 3;
+    int double_word = 9;
+    logic [20:0] single_key = report_key(0, SUR_TID_LOCK, single_word);
+    logic [20:0] double_key = report_key(1, SUR_TID_LOCK, double_word);
+    int laps_before;
+
+    csr_scrub_en = 1'b0;
+    force_laps();
+    idle_cycles(4);
+    inject(SUR_TID_LOCK, single_word, 0);
+    inject(SUR_TID_LOCK, double_word, 1);
+    scrub_may[single_key] = 1;
+    scrub_may[double_key] = 1;
+
+    csr_scrub_en = 1'b1;
+    idle_cycles(200);
+    if (lock_laps < 4)
+      fail($sformatf("the lock table lapped %0d times in 200 cycles", lock_laps));
+    if (unit_laps != 0)
+      fail("map_scrub_lap pulsed before the record tables lapped");
+    if (!scrub_reports.exists(single_key) || scrub_reports[single_key] != 1)
+      fail($sformatf("single-bit lock word reported %0d times by the scrub, want once",
+                     scrub_reports.exists(single_key) ? scrub_reports[single_key] : 0));
+    if (!scrub_reports.exists(double_key) || scrub_reports[double_key] < lock_laps - 1)
+      fail($sformatf("double-bit lock word reported %0d times in %0d laps",
+                     scrub_reports.exists(double_key) ? scrub_reports[double_key] : 0, lock_laps));
+    lock_bad[single_word] = 0;
+
+    // the corrected word reads clean, the double still double
+    step(lock_op(LOCK_READ, 64 * single_word + 5));
+    step(lock_op(LOCK_READ, 64 * double_word + 5));
+    idle_cycles(20);
+
+    // record table laps one at a time, then all in one cycle
+    laps_before = unit_laps;
+    for (int n = 0; n < 3; n++) begin
+      record_laps = 3'b001 << n;
+      idle_cycles(1);
+      record_laps = '0;
+      idle_cycles(3);
+    end
+    idle_cycles(40);
+    if (unit_laps != laps_before + 1)
+      fail($sformatf("map_scrub_lap pulsed %0d times after one lap of every table", unit_laps - laps_before));
+    record_laps = 3'b111;
+    idle_cycles(60);
+    record_laps = '0;
+    if (unit_laps < laps_before + 3)
+      fail("map_scrub_lap did not follow the lock table's laps");
+
+    // clearing the enable stops the walk where it is
+    csr_scrub_en = 1'b0;
+    idle_cycles(4);
+    laps_before = lock_laps;
+    begin
+      int stopped_at = dut.u_lock.scrub_addr;
+      idle_cycles(50);
+      if (lock_laps != laps_before || dut.u_lock.scrub_addr != stopped_at)
+        fail("the lock table walked with csr_scrub_en low");
+    end
+
+    // rewrite the double word through a clear, which the scrub then leaves alone
+    step(lock_op(LOCK_CLEAR, 64 * double_word + 5));
+    idle_cycles(20);
+    scrub_reports.delete();
+    csr_scrub_en = 1'b1;
+    idle_cycles(100);
+    if (scrub_reports.size() != 0)
+      fail("the scrub reported a word after it was rewritten");
+    csr_scrub_en = 1'b0;
+    release_laps();
+    scrub_may.delete();
+    scrub_reports.delete();
+    idle_cycles(12);
+  endtask
+
+  // A lock write that lands after the scrub read of its word wins over the
+  // scrub's write-back. The single-bit error is found by the order or by the
+  // scrub, whichever reads it first, so its report may come from either.
+  task automatic scrub_write_race();
+    for (int offset = 0; offset < 16; offset++) begin
+      int walk_at;
+      int word;
+      int account;
+      logic [20:0] key;
+      csr_scrub_en = 1'b0;
+      idle_cycles(2);
+      walk_at = dut.u_lock.scrub_addr;
+      word = (walk_at + 1) % LOCK_WORDS;
+      account = 64 * word + offset;
+      key = report_key(0, SUR_TID_LOCK, word);
+      step(lock_op(LOCK_CLEAR, account));
+      idle_cycles(12);
+      inject(SUR_TID_LOCK, word, 0);
+      scrub_may[key] = 1;
+      begin
+        request_t r = order(account);
+        r.thr_dbe = 1;
+        step(r);
+      end
+      // the walk resumes a few cycles into the order, so it reads the word
+      // somewhere between the order's read and a few cycles after its write
+      idle_cycles(offset);
+      csr_scrub_en = 1'b1;
+      idle_cycles(30);
+      csr_scrub_en = 1'b0;
+      if (reports_due.exists(key)) begin
+        if (scrub_reports.exists(key)) begin
+          reports_due[key]--;
+          if (reports_due[key] == 0)
+            reports_due.delete(key);
+        end
+      end
+      scrub_may.delete(key);
+      scrub_reports.delete(key);
+      step(lock_op(LOCK_READ, account));
+      idle_cycles(12);
+    end
+  endtask
+
+  // Scrub findings behind a burst of operation findings: the queue holds the
+  // walk back and loses nothing.
+  task automatic scrub_behind_burst(int orders);
+    int held = 0;
+    int hold_cycles = 0;
+    int account = 600;
+    int limit = 50;
+    int group = 50;
+    csr_scrub_en = 1'b0;
+    step(side(SUR_TID_ACCOUNT, 1, account, SUR_LIM_W'(make_account(1, 0, group, limit))));
+    step(side(SUR_TID_LIMIT, 1, limit, random_limits()));
+    step(side(SUR_TID_GROUP, 1, group, SUR_LIM_W'(1)));
+    step(lock_op(LOCK_CLEAR, account));
+    inject(SUR_TID_ACCOUNT, account, 0);
+    inject(SUR_TID_LIMIT, limit, 0);
+    inject(SUR_TID_GROUP, group, 0);
+    for (int word = 0; word < LOCK_WORDS; word++)
+      if (word != account / 64) begin
+        inject(SUR_TID_LOCK, word, 1);
+        scrub_may[report_key(1, SUR_TID_LOCK, word)] = 1;
+      end
+    csr_scrub_en = 1'b1;
+    for (int n = 0; n < orders; n++) begin
+      while (stall_seen[slot(cycle - 2)]) begin
+        held++;
+        step(nothing());
+      end
+      step(order(account, SUR_RSN_NONE));
+      hold_cycles += (dut.scrub_hold === 1'b1);
+    end
+    csr_scrub_en = 1'b0;
+    idle_cycles(60);
+    $display("scrub behind a burst: held orders %0d cycles, scrub held %0d cycles", held, hold_cycles);
+    if (hold_cycles == 0)
+      fail("the report queue never held the scrub back");
+    scrub_may.delete();
+    scrub_reports.delete();
+  endtask
+
   task automatic random_traffic(int operations);
     for (int n = 0; n < operations; n++) begin
       request_t r = nothing();
@@ -1117,6 +1330,10 @@ module tb_sur_map;
       random_traffic(operations);
     end else if (scenario == "report_burst") begin
       report_burst(operations);
+    end else if (scenario == "scrub") begin
+      scrub_lock_words();
+      scrub_write_race();
+      scrub_behind_burst(operations);
     end else begin
       fail($sformatf("unknown scenario %s", scenario));
     end

@@ -33,3 +33,10 @@ map_report_burst_TOP := tb_sur_map
 map_report_burst_C :=
 map_report_burst_ARGS := +scenario=report_burst +operations=200
 map_report_burst_SEEDS := 1 2
+
+TESTS += map_scrub
+map_scrub_FILES := dv/unit/map/map.f
+map_scrub_TOP := tb_sur_map
+map_scrub_C :=
+map_scrub_ARGS := +scenario=scrub +operations=200
+map_scrub_SEEDS := 1 2
