@@ -4,6 +4,7 @@ module tb_sur_arith;
 `include "sur_defs.vh"
 
   localparam int SYMBOLS = 64;
+  localparam int SYM_AW = $clog2(SYMBOLS);
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int RING = 32;
   localparam int REC_W = SUR_SYM_REC_W;
@@ -132,6 +133,7 @@ module tb_sur_arith;
   // per word, 0 static and 1 reference: 0 clean, 1 one bit, 2 two bits in a lane
   int               model_corrupt [SYMBOLS][2];
   report_t          reports [$];
+  report_t          scrub_reports [$];
   int               reports_seen = 0;
   int               references_seen = 0;
   int               stall_seen = 0;
@@ -315,7 +317,12 @@ module tb_sur_arith;
     if (ari_ecc_valid === 1'b1) begin
       report_t want;
       reports_seen++;
-      if (reports.size() == 0) begin
+      // scrub findings keep their own order among the operation reports
+      if (scrub_reports.size() != 0 && ari_ecc_double === scrub_reports[0].double
+          && ari_ecc_addr === scrub_reports[0].addr && ari_ecc_table === SUR_TID_SYMBOL
+          && !(reports.size() != 0 && reports[0] == scrub_reports[0])) begin
+        void'(scrub_reports.pop_front());
+      end else if (reports.size() == 0) begin
         fail($sformatf("ecc report %b %0d with none expected", ari_ecc_double, ari_ecc_addr));
       end else begin
         want = reports.pop_front();
@@ -883,6 +890,130 @@ module tb_sur_arith;
     idle_cycles(12);
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Scrub, with the record tables' scrub outputs driven from here: findings
+  // from both tables, held back while the report queue says so, and laps
+
+  int   scrub_percent = 0;
+  int   lap_percent = 0;
+  bit   scrub_forced = 0;
+  logic stub_static_valid = 0;
+  logic stub_static_double = 0;
+  logic [SYM_AW-1:0] stub_static_addr = '0;
+  logic stub_reference_valid = 0;
+  logic stub_reference_double = 0;
+  logic [SYM_AW-1:0] stub_reference_addr = '0;
+  logic [1:0] stub_laps = '0;
+  bit   static_lap_once = 0;
+  logic [1:0] laps_seen = '0;
+  logic laps_expected = 1'b0;
+  int   unit_laps = 0;
+  int   hold_cycles = 0;
+
+  task automatic force_scrub();
+    force dut.static_scrub_err_valid = stub_static_valid;
+    force dut.static_scrub_err_double = stub_static_double;
+    force dut.static_scrub_err_addr = stub_static_addr;
+    force dut.reference_scrub_err_valid = stub_reference_valid;
+    force dut.reference_scrub_err_double = stub_reference_double;
+    force dut.reference_scrub_err_addr = stub_reference_addr;
+    force dut.static_scrub_lap = stub_laps[0];
+    force dut.reference_scrub_lap = stub_laps[1];
+    scrub_forced = 1;
+  endtask
+
+  task automatic release_scrub();
+    scrub_forced = 0;
+    release dut.static_scrub_err_valid;
+    release dut.static_scrub_err_double;
+    release dut.static_scrub_err_addr;
+    release dut.reference_scrub_err_valid;
+    release dut.reference_scrub_err_double;
+    release dut.reference_scrub_err_addr;
+    release dut.static_scrub_lap;
+    release dut.reference_scrub_lap;
+  endtask
+
+  // A table sees the hold from the queue's register and stops reporting in
+  // the next cycle, which the stub does as well.
+  always @(posedge clk) begin
+    stub_static_valid <= 1'b0;
+    stub_reference_valid <= 1'b0;
+    stub_laps <= '0;
+    if (rst_n && scrub_forced) begin
+      if (dut.scrub_hold !== 1'b1) begin
+        if ($urandom_range(0, 99) < scrub_percent) begin
+          automatic logic [SYM_AW-1:0] where = SYM_AW'($urandom_range(0, SYMBOLS - 1));
+          automatic bit two = $urandom_range(0, 1);
+          stub_static_valid <= 1'b1;
+          stub_static_double <= two;
+          stub_static_addr <= where;
+          scrub_reports.push_back('{two, 16'(where)});
+        end
+        if ($urandom_range(0, 99) < scrub_percent) begin
+          automatic logic [SYM_AW-1:0] where = SYM_AW'($urandom_range(0, SYMBOLS - 1));
+          automatic bit two = $urandom_range(0, 1);
+          stub_reference_valid <= 1'b1;
+          stub_reference_double <= two;
+          stub_reference_addr <= where;
+          scrub_reports.push_back('{two, 16'(where)});
+        end
+      end
+      stub_laps <= {$urandom_range(0, 99) < lap_percent, ($urandom_range(0, 99) < lap_percent) || static_lap_once};
+      static_lap_once = 0;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && scrub_forced) begin
+      logic [1:0] seen_next;
+      seen_next = laps_seen | stub_laps;
+      laps_seen <= (&seen_next) ? 2'b00 : seen_next;
+      if (ari_scrub_lap !== laps_expected)
+        fail($sformatf("ari_scrub_lap %b, want %b", ari_scrub_lap, laps_expected));
+      unit_laps += ari_scrub_lap;
+      laps_expected <= &seen_next;
+      hold_cycles += (dut.scrub_hold === 1'b1);
+    end
+  end
+
+  task automatic scrub_findings(int operations);
+    csr_scrub_en = 1'b1;
+    force_scrub();
+    idle_cycles(2);
+
+    // every cycle from both tables: twice what the queue drains
+    scrub_percent = 100;
+    idle_cycles(200);
+    scrub_percent = 0;
+    idle_cycles(40);
+    if (hold_cycles == 0)
+      fail("two scrub findings a cycle never raised the hold");
+
+    // laps of one table only, then of both
+    lap_percent = 0;
+    static_lap_once = 1;
+    idle_cycles(20);
+    if (unit_laps != 0)
+      fail("ari_scrub_lap pulsed with one table lapped");
+
+    // scrub findings among the operation findings of random traffic
+    scrub_percent = 10;
+    lap_percent = 5;
+    random_traffic(operations);
+    scrub_percent = 0;
+    lap_percent = 0;
+    idle_cycles(60);
+    $display("scrub: %0d unit laps, hold for %0d cycles", unit_laps, hold_cycles);
+    if (unit_laps == 0)
+      fail("ari_scrub_lap never pulsed");
+    if (scrub_reports.size() != 0)
+      fail($sformatf("%0d scrub reports never came", scrub_reports.size()));
+    release_scrub();
+    csr_scrub_en = 1'b0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
 
@@ -925,6 +1056,8 @@ module tb_sur_arith;
       reference_prices();
     end else if (scenario == "random") begin
       random_traffic(operations);
+    end else if (scenario == "scrub") begin
+      scrub_findings(operations);
     end else begin
       fail($sformatf("unknown scenario %s", scenario));
     end

@@ -26,3 +26,10 @@ arith_random_start_C :=
 arith_random_start_ARGS := +scenario=random +operations=5000
 arith_random_start_SEEDS := 1
 arith_random_start_RANDOM_START := sur_arith
+
+TESTS += arith_scrub
+arith_scrub_FILES := dv/unit/arith/arith.f
+arith_scrub_TOP := tb_sur_arith
+arith_scrub_C :=
+arith_scrub_ARGS := +scenario=scrub +operations=5000
+arith_scrub_SEEDS := 1 2
