@@ -314,7 +314,10 @@ module sur_evt #(
 
   reg  [ORDER_READ_LAG:1] order_read_at;
 
+  reg                     replace_at_p1;
+
   wire                    launch_slot_ctl;
+  wire                    ctl_index_read;
   wire                    order_read_p0;
   wire                    event_ready;
   wire                    tables_apart;
@@ -330,6 +333,16 @@ module sur_evt #(
     else order_read_at <= {order_read_at[ORDER_READ_LAG-1:1], order_read_p0};
   end
 
+  // A replace reads the index again at P1, on the port that a retire or an
+  // INDEX clear reads at P0, so neither launches right behind a replace.
+  assign ctl_index_read = (csr_ctl_kind == SUR_OP_CTL_ORDER_RETIRE)
+                        || (csr_ctl_kind == SUR_OP_CTL_CLEAR && csr_ctl_table == SUR_TID_INDEX);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) replace_at_p1 <= 1'b0;
+    else replace_at_p1 <= ing_valid_c2 && (ing_kind_c2 == SUR_OP_REPLACE);
+  end
+
   // Only a reference price event writes one of the side-channel tables.
   assign tables_apart = !(staged_kind == SUR_OP_EV_REF_PRICE && csr_ctl_table == SUR_TID_SYMBOL);
   assign share = ctl_side && tables_apart;
@@ -338,7 +351,8 @@ module sur_evt #(
   // it like an event, to keep the write buffer's reserve for late writes.
   assign event_ready = staged && init_done && !stall && !order_read_at[ORDER_READ_LAG];
   assign launch_event = event_ready && !ing_valid_c2 && (!ctl_starving || share);
-  assign launch_ctl = ctl_pending && !ing_valid_c2 && (ctl_side || !stall) && (ctl_starving || !event_ready || share);
+  assign launch_ctl = ctl_pending && !ing_valid_c2 && (ctl_side || !stall) && !(ctl_index_read && replace_at_p1)
+                    && (ctl_starving || !event_ready || share);
   assign launch_slot_ctl = launch_ctl && !ctl_side;
 
   // ---------------------------------------------------------------------------
