@@ -1,10 +1,12 @@
-// One-port record table with SECDED and an init sweep, read data two cycles after the request
+// One-port record table with SECDED, an init sweep and a scrub walk, read data two cycles after the request
 //
 // We split the table into banks on the low address bits only so that the
 // init sweep, which writes every bank in parallel, fits the sweep budget of
 // ROW_LIMIT cycles. The macro read and the bank mux take the first cycle and
 // the Hsiao decode ends in the output register of the second. Every access
-// before init_done is ignored.
+// before init_done is ignored. The scrub walk reads one word at a time in
+// cycles without an access, decodes it in a decoder of its own, and writes a
+// corrected word back in a later free cycle.
 module sur_rec_ram (
   clk,
   rst_n,
@@ -81,6 +83,51 @@ module sur_rec_ram (
   reg rd_single_q;
   reg rd_double_q;
 
+  // scrub walk
+  localparam [31:0] LAST_WORD = DEPTH - 1;
+  localparam [AW-1:0] LAST_ADDR = LAST_WORD[AW-1:0];
+
+  reg [AW-1:0] scrub_addr;
+  reg scrub_lap_q;
+  reg scrub_read_q;
+  reg [AW-1:0] scrub_read_addr;
+  reg [BANKS-1:0] scrub_read_bank;
+  reg scrub_decode_valid;
+  reg scrub_decode_keep;
+  reg [AW-1:0] scrub_decode_addr;
+  reg [WORD_W-1:0] scrub_decode_word;
+  reg finding_valid;
+  reg finding_double;
+  reg [AW-1:0] finding_addr;
+  reg writeback_pending;
+  reg [DATA_W-1:0] writeback_data;
+  reg scrub_err_valid_q;
+  reg [AW-1:0] scrub_err_addr_q;
+  reg scrub_err_double_q;
+
+  wire idle;
+  wire scrub_busy;
+  wire scrub_read;
+  wire writeback;
+  wire side_access;
+  wire [AW-1:0] side_addr;
+  wire [ROW_W-1:0] side_row;
+  wire [BANKS-1:0] side_hit;
+  wire port_select;
+  wire [ROW_W-1:0] other_row;
+  wire [WORD_W-1:0] other_word;
+  wire [CHECK_W-1:0] writeback_check;
+  wire [WORD_W-1:0] writeback_word;
+  wire [DATA_W-1:0] scrub_fixed;
+  wire [CHECK_W-1:0] unused_scrub_syndrome;
+  wire [2*LANES-1:0] unused_scrub_lanes;
+  wire scrub_single;
+  wire scrub_double;
+  wire read_overwritten;
+  wire decode_overwritten;
+  wire finding_overwritten;
+  wire report_grant;
+
   // init sweep
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -102,18 +149,43 @@ module sur_rec_ram (
       .check(wcheck)
   );
 
-  assign word = init_done_q ? {wcheck, wdata} : {WORD_W{1'b0}};
+  // Scrub reads and write-backs use the cycles without an access. Their row
+  // and word come from registers and share one mux input with the sweep, so
+  // the port address and data still pass a single 2:1 mux.
+  assign idle        = init_done_q & ~en;
+  assign scrub_busy  = scrub_read_q | scrub_decode_valid | finding_valid | writeback_pending;
+  assign scrub_read  = idle & scrub_en & ~scrub_hold & ~scrub_busy;
+  assign writeback   = idle & writeback_pending;
+  assign side_access = scrub_read | writeback;
+  assign side_addr   = writeback_pending ? finding_addr : scrub_addr;
+  assign port_select = init_done_q & en;
+
+  sur_ecc_enc #(
+      .DATA_W(DATA_W)
+  ) u_writeback_enc (
+      .data (writeback_data),
+      .check(writeback_check)
+  );
+
+  assign writeback_word = {writeback_check, writeback_data};
+  assign other_word     = init_done_q ? writeback_word : {WORD_W{1'b0}};
+  assign other_row      = init_done_q ? side_row : init_row;
+  assign word           = port_select ? {wcheck, wdata} : other_word;
 
   genvar bank;
 
   generate
     if (BANK_W == 0) begin : one_bank
-      assign row      = init_done_q ? addr[ROW_W-1:0] : init_row;
+      assign row      = port_select ? addr[ROW_W-1:0] : other_row;
+      assign side_row = side_addr[ROW_W-1:0];
       assign bank_hit = 1'b1;
+      assign side_hit = 1'b1;
     end else begin : split
-      assign row = init_done_q ? addr[AW-1:BANK_W] : init_row;
+      assign row      = port_select ? addr[AW-1:BANK_W] : other_row;
+      assign side_row = side_addr[AW-1:BANK_W];
       for (bank = 0; bank < BANKS; bank = bank + 1) begin : select
         assign bank_hit[bank] = (addr[BANK_W-1:0] == bank);
+        assign side_hit[bank] = (side_addr[BANK_W-1:0] == bank);
       end
     end
 
@@ -123,8 +195,8 @@ module sur_rec_ram (
           .WIDTH(WORD_W)
       ) ram (
           .clk  (clk),
-          .en   (~init_done_q | (access & bank_hit[bank])),
-          .we   (~init_done_q | we),
+          .en   (~init_done_q | (access & bank_hit[bank]) | (side_access & side_hit[bank])),
+          .we   (~init_done_q | (access & we) | writeback),
           .addr (row),
           .wdata(word),
           .rdata(bank_rdata[bank*WORD_W+:WORD_W])
@@ -229,11 +301,108 @@ module sur_rec_ram (
   assign rd_double = rd_double_q;
   assign init_done = init_done_q;
 
-  // The scrub walk is not built yet.
-  wire unused_scrub = scrub_en | scrub_hold;
-  assign scrub_lap        = 1'b0;
-  assign scrub_err_valid  = 1'b0;
-  assign scrub_err_addr   = {AW{1'b0}};
-  assign scrub_err_double = 1'b0;
+  // walk address and lap
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_addr  <= {AW{1'b0}};
+      scrub_lap_q <= 1'b0;
+    end else begin
+      scrub_lap_q <= scrub_read & (scrub_addr == LAST_ADDR);
+      if (scrub_read) scrub_addr <= (scrub_addr == LAST_ADDR) ? {AW{1'b0}} : scrub_addr + 1'b1;
+    end
+  end
+
+  // A write to the scrubbed address from the cycle after the scrub read on
+  // takes the write-back away. The read cycle itself has no access.
+  assign read_overwritten    = access & we & (addr == scrub_read_addr);
+  assign decode_overwritten  = access & we & (addr == scrub_decode_addr);
+  assign finding_overwritten = access & we & (addr == finding_addr);
+
+  // Scrub read data is taken from the macros in a register of its own, so the
+  // operation read path only sees one more flop load.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_read_q       <= 1'b0;
+      scrub_read_addr    <= {AW{1'b0}};
+      scrub_read_bank    <= {BANKS{1'b0}};
+      scrub_decode_valid <= 1'b0;
+      scrub_decode_keep  <= 1'b0;
+      scrub_decode_addr  <= {AW{1'b0}};
+    end else begin
+      scrub_read_q       <= scrub_read;
+      scrub_decode_valid <= scrub_read_q;
+      scrub_decode_keep  <= ~read_overwritten;
+      if (scrub_read) begin
+        scrub_read_addr <= scrub_addr;
+        scrub_read_bank <= side_hit;
+      end
+      if (scrub_read_q) scrub_decode_addr <= scrub_read_addr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (scrub_read_q) scrub_decode_word <= bank_mux(bank_rdata, scrub_read_bank);
+  end
+
+  // scrub decode
+  sur_ecc_dec #(
+      .DATA_W(DATA_W)
+  ) u_scrub_dec (
+      .data       (scrub_decode_word[DATA_W-1:0]),
+      .check      (scrub_decode_word[WORD_W-1:DATA_W]),
+      .data_fixed (scrub_fixed),
+      .syndrome   (unused_scrub_syndrome),
+      .lane_single(unused_scrub_lanes[0+:LANES]),
+      .lane_double(unused_scrub_lanes[LANES+:LANES]),
+      .single     (scrub_single),
+      .double     (scrub_double)
+  );
+
+  // One finding is held until its report has left and its write-back is done
+  // or dropped. The walk waits for both.
+  assign report_grant = finding_valid & ~scrub_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finding_valid     <= 1'b0;
+      finding_double    <= 1'b0;
+      finding_addr      <= {AW{1'b0}};
+      writeback_pending <= 1'b0;
+    end else begin
+      if (scrub_decode_valid) begin
+        finding_valid     <= scrub_single | scrub_double;
+        finding_double    <= scrub_double;
+        finding_addr      <= scrub_decode_addr;
+        writeback_pending <= scrub_single & ~scrub_double & scrub_decode_keep & ~decode_overwritten;
+      end else begin
+        if (report_grant) finding_valid <= 1'b0;
+        if (writeback | finding_overwritten) writeback_pending <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (scrub_decode_valid) writeback_data <= scrub_fixed;
+  end
+
+  // scrub report
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_err_valid_q  <= 1'b0;
+      scrub_err_addr_q   <= {AW{1'b0}};
+      scrub_err_double_q <= 1'b0;
+    end else begin
+      scrub_err_valid_q <= report_grant;
+      if (report_grant) begin
+        scrub_err_addr_q   <= finding_addr;
+        scrub_err_double_q <= finding_double;
+      end
+    end
+  end
+
+  assign scrub_lap        = scrub_lap_q;
+  assign scrub_err_valid  = scrub_err_valid_q;
+  assign scrub_err_addr   = scrub_err_addr_q;
+  assign scrub_err_double = scrub_err_double_q;
 
 endmodule

@@ -53,3 +53,9 @@ mem_fifo_regfile_FILES := dv/unit/mem/mem_fifo_regfile.f
 mem_fifo_regfile_TOP := tb_mem_fifo_regfile
 mem_fifo_regfile_C :=
 mem_fifo_regfile_SEEDS := 1 2 3
+
+TESTS += mem_rec_scrub
+mem_rec_scrub_FILES := dv/unit/mem/mem_rec_scrub.f
+mem_rec_scrub_TOP := tb_mem_rec_scrub
+mem_rec_scrub_C :=
+mem_rec_scrub_SEEDS := 1 2 3
