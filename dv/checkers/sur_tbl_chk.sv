@@ -18,18 +18,21 @@ module sur_tbl_chk #(
   input                        wr_en,
   input [AW-1:0]               wr_addr,
   input [DATA_W-1:0]           wr_data,
-  input                        scrub_req,
-  input [AW-1:0]               scrub_addr,
-  input                        scrub_ack,
+  input                        scrub_en,
+  input                        scrub_hold,
+  input                        scrub_lap,
   input                        scrub_valid,
   input                        err_valid,
   input [AW-1:0]               err_addr,
   input                        err_double,
+  input                        err_scrub,
   input                        stall_req,
   input                        init_done,
 
   // internal state of the table
   input                        init_active,
+  input                        scrub_take,
+  input [AW-1:0]               scrub_addr,
   input                        read_hit,
   input [3:0]                  bank_read,
   input [3:0]                  bank_write,
@@ -154,15 +157,23 @@ module sur_tbl_chk #(
   default disable iff (!rst_n);
 
   // access rules
-  a_idle_before_init: assert property (!init_done |-> !(rd_en || wr_en || scrub_req));
+  a_idle_before_init: assert property (!init_done |-> !(rd_en || wr_en || scrub_take));
   a_init_stays:       assert property (init_done |=> init_done);
   a_rd_range:         assert property (rd_en |-> int'(rd_addr) < DEPTH);
   a_wr_range:         assert property (wr_en |-> int'(wr_addr) < DEPTH);
-  a_scrub_range:      assert property (scrub_req |-> int'(scrub_addr) < DEPTH);
-  a_ack_with_req:     assert property (scrub_ack |-> scrub_req);
+
+  // the walk: in order, only with scrub_en and without scrub_hold, a lap pulse after the last address
+  a_scrub_range:      assert property (int'(scrub_addr) < DEPTH);
+  a_take_allowed:     assert property (scrub_take |-> scrub_en && !scrub_hold);
+  a_walk_step:        assert property (scrub_take |=> int'(scrub_addr) == (int'($past(scrub_addr)) + 1) % DEPTH);
+  a_walk_stays:       assert property (!scrub_take |=> $stable(scrub_addr));
+  a_lap:              assert property (scrub_lap == $past(scrub_take && int'(scrub_addr) == DEPTH - 1));
+
+  // scrub reports leave only after a cycle without scrub_hold, and never beside a read report
+  a_scrub_report_hold: assert property (err_scrub |-> err_valid && $past(!scrub_hold));
 
   // the scrub write-back drop rule relies on this
-  a_no_write_on_scrub_read: assert property (|bank_scrub |-> !(wr_en && wr_addr == scrub_addr));
+  a_no_write_on_scrub_read: assert property (|bank_scrub |-> !(write_go && wr_addr == scrub_addr));
 
   // a read that hits the buffer leaves its bank to drains
   a_hit_skips_bank:  assert property (read_go && read_hit |-> bank_read == 4'b0000);
@@ -197,9 +208,10 @@ module sur_tbl_chk #(
   a_rd_issued:     assert property (rd_valid |-> $past(read_go, SUR_TBL_RD_LAT));
   a_rd_flags:      assert property (rd_single || rd_double |-> rd_valid);
   a_rd_known:      assert property (rd_valid |-> !$isunknown({rd_data, rd_single, rd_double}));
-  a_control_known: assert property (reset_seen |-> !$isunknown({rd_valid, scrub_ack, scrub_valid, err_valid, stall_req, init_done}));
-  a_scrub_latency: assert property (scrub_ack |-> ##SCRUB_LATENCY scrub_valid);
-  a_scrub_issued:  assert property (scrub_valid |-> $past(scrub_ack, SCRUB_LATENCY));
+  a_control_known: assert property (reset_seen |-> !$isunknown({rd_valid, scrub_lap, scrub_valid, err_valid, err_scrub,
+                                                                 stall_req, init_done}));
+  a_scrub_latency: assert property (scrub_take |-> ##SCRUB_LATENCY scrub_valid);
+  a_scrub_issued:  assert property (scrub_valid |-> $past(scrub_take, SCRUB_LATENCY));
 
   // data
   a_read_after_write: assert property (rd_valid && !rd_double |-> rd_data == expect_data[SUR_TBL_RD_LAT-1]);
@@ -212,7 +224,8 @@ module sur_tbl_chk #(
 
   // a read error takes the report port in the cycle of its data
   a_read_reported: assert property (rd_valid && (rd_single || rd_double)
-                                    |-> err_valid && err_addr == expect_addr[SUR_TBL_RD_LAT-1] && err_double == rd_double);
+                                    |-> err_valid && !err_scrub && err_addr == expect_addr[SUR_TBL_RD_LAT-1]
+                                        && err_double == rd_double);
 
 endmodule
 
@@ -233,16 +246,19 @@ bind sur_tbl sur_tbl_chk #(
   .wr_en(wr_en),
   .wr_addr(wr_addr),
   .wr_data(wr_data),
-  .scrub_req(scrub_req),
-  .scrub_addr(scrub_addr),
-  .scrub_ack(scrub_ack),
+  .scrub_en(scrub_en),
+  .scrub_hold(scrub_hold),
+  .scrub_lap(scrub_lap),
   .scrub_valid(scrub_valid),
   .err_valid(err_valid),
   .err_addr(err_addr),
   .err_double(err_double),
+  .err_scrub(err_scrub),
   .stall_req(stall_req),
   .init_done(init_done),
   .init_active(init_active),
+  .scrub_take(scrub_take),
+  .scrub_addr(scrub_addr),
   .read_hit(rd_hit),
   .bank_read(bank_read),
   .bank_write(bank_write),

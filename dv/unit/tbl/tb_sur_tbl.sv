@@ -28,9 +28,9 @@ module tb_sur_tbl;
     .wr_en(tif.wr_en),
     .wr_addr(tif.wr_addr),
     .wr_data(tif.wr_data),
-    .scrub_req(tif.scrub_req),
-    .scrub_addr(tif.scrub_addr),
-    .scrub_ack(tif.scrub_ack),
+    .scrub_en(tif.scrub_en),
+    .scrub_hold(tif.scrub_hold),
+    .scrub_lap(tif.scrub_lap),
     .scrub_valid(tif.scrub_valid),
     .scrub_result_addr(tif.scrub_result_addr),
     .scrub_single(tif.scrub_single),
@@ -40,6 +40,7 @@ module tb_sur_tbl;
     .err_addr(tif.err_addr),
     .err_double(tif.err_double),
     .err_syndrome(tif.err_syndrome),
+    .err_scrub(tif.err_scrub),
     .stall_req(tif.stall_req),
     .init_done(tif.init_done)
   );
@@ -56,7 +57,10 @@ module tb_sur_tbl;
     end
   end
 
-  assign tif.buffer_count = int'(dut.wbuf.count);
+  assign tif.buffer_count    = int'(dut.wbuf.count);
+  assign tif.scrub_take      = dut.scrub_take;
+  assign tif.scrub_walk_addr = dut.scrub_addr;
+  assign tif.scrub_report_waiting = dut.report_valid;
 
   // Read-after-write cases, taken from the table's own decisions: how the
   // write of the previous cycle was handled, and whether the word sat in an
@@ -118,11 +122,11 @@ module tb_sur_tbl;
     tif.raw_drain_before  = 0;
     tif.rd_en      = 1'b0;
     tif.wr_en      = 1'b0;
-    tif.scrub_req  = 1'b0;
+    tif.scrub_en   = 1'b0;
+    tif.scrub_hold = 1'b0;
     tif.rd_addr    = '0;
     tif.wr_addr    = '0;
     tif.wr_data    = '0;
-    tif.scrub_addr = '0;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     $display("scenario %s, DEPTH %0d, DATA_W %0d, BUF_DEPTH %0d, LATE_WRITES %0d", scenario, DEPTH, DATA_W,
              BUF_DEPTH, LATE_WRITES);

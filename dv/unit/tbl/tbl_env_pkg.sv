@@ -86,6 +86,7 @@ package tbl_env_pkg;
     rand int unsigned bank_pct;
     rand int unsigned bank;
     rand int unsigned scrub_pct;
+    rand int unsigned hold_pct;
     rand int unsigned cycles;
 
     constraint c_rates {
@@ -103,6 +104,7 @@ package tbl_env_pkg;
     }
     constraint c_length {
       scrub_pct inside {[0:100]};
+      hold_pct dist {0 := 2, [1:60] :/ 3};
       cycles inside {[500:3000]};
     }
   endclass
@@ -151,8 +153,17 @@ package tbl_env_pkg;
     bit                wr_en;
     int                wr_addr;
     logic [DATA_W-1:0] wr_data;
-    bit                scrub_busy;
-    int                scrub_addr;
+    // Scrub controls: scrub_enable holds scrub_en high, and scrub_one holds it
+    // high until the next scrub read is taken. walk is the address the walk
+    // must take next.
+    bit                scrub_enable;
+    bit                scrub_one;
+    bit                scrub_hold;
+    bit                enable_now;
+    bit                hold_now;
+    bit                hold_prev;
+    int                walk;
+    bit                lap_due;
 
     // Slot pipeline as the arbiter runs it: a launch waits for the stall seen
     // one cycle earlier, the read comes read_stage cycles later and the write
@@ -177,6 +188,10 @@ package tbl_env_pkg;
     int unsigned       reads_checked;
     int unsigned       scrubs_checked;
     int unsigned       reports_checked;
+    int unsigned       scrub_takes;
+    int unsigned       laps;
+    int unsigned       held_cycles;
+    int unsigned       held_reports;
 
     function new(virtual tbl_if vif);
       this.vif = vif;
@@ -200,10 +215,15 @@ package tbl_env_pkg;
       report_q.delete();
       read_pipe.delete();
       write_pipe.delete();
-      rd_en      = 0;
-      wr_en      = 0;
-      scrub_busy = 0;
-      stall_prev = 0;
+      rd_en        = 0;
+      wr_en        = 0;
+      scrub_enable = 0;
+      scrub_one    = 0;
+      scrub_hold   = 0;
+      hold_prev    = 0;
+      walk         = 0;
+      lap_due      = 0;
+      stall_prev   = 0;
     endfunction
 
     // stimulus
@@ -220,10 +240,22 @@ package tbl_env_pkg;
       wr_data = data;
     endfunction
 
-    function void request_scrub(int addr);
-      if (scrub_busy) return;
-      scrub_busy = 1;
-      scrub_addr = addr;
+    // one scrub read, taken whenever the table finds a free bank
+    task scrub_once();
+      scrub_one = 1;
+      while (scrub_one) tick();
+    endtask
+
+    // scrub until the walk stands at addr
+    task walk_to(int addr);
+      while (walk != addr) scrub_once();
+    endtask
+
+    // the first address of a bank at or after the walk
+    function int walk_in_bank(int bank);
+      int addr = walk;
+      while (bank_of(addr) != bank) addr = (addr + 1) % DEPTH;
+      return addr;
     endfunction
 
     function bit can_launch();
@@ -281,8 +313,10 @@ package tbl_env_pkg;
       vif.wr_en      <= wr_en;
       vif.wr_addr    <= AW'(wr_en ? wr_addr : $urandom);
       vif.wr_data    <= wr_en ? wr_data : random_data();
-      vif.scrub_req  <= scrub_busy;
-      vif.scrub_addr <= AW'(scrub_busy ? scrub_addr : $urandom);
+      enable_now = scrub_enable || scrub_one;
+      hold_now   = scrub_hold;
+      vif.scrub_en   <= enable_now;
+      vif.scrub_hold <= hold_now;
 
       if (rd_en) read_q.push_back('{now, rd_addr, ref_mem[rd_addr], ref_state[rd_addr], ref_lanes[rd_addr]});
       if (wr_en) ref_mem[wr_addr] = wr_data;
@@ -290,15 +324,27 @@ package tbl_env_pkg;
       @(posedge vif.clk);
       check_outputs();
 
-      // the scrub read sees the word before the write of its own cycle
-      if (vif.rst_n && scrub_busy && vif.scrub_ack) begin
-        scrub_q.push_back('{now, scrub_addr, ref_state[scrub_addr], ref_lanes[scrub_addr]});
-        if (ref_state[scrub_addr] == WORD_SINGLE) begin
-          ref_state[scrub_addr] = WORD_FIXING;
-          fixing.push_back(scrub_addr);
+      // The walk takes its addresses in order, only with scrub_en and without
+      // scrub_hold, and the read sees the word before the write of its cycle.
+      lap_due = 0;
+      if (vif.rst_n && vif.scrub_take) begin
+        if (!vif.init_done) fail("scrub read before init_done");
+        if (!enable_now || hold_now) fail("scrub read without scrub_en or under scrub_hold");
+        if (int'(vif.scrub_walk_addr) != walk)
+          fail($sformatf("scrub read of %0h, the walk is at %0h", vif.scrub_walk_addr, walk));
+        scrub_q.push_back('{now, walk, ref_state[walk], ref_lanes[walk]});
+        if (ref_state[walk] == WORD_SINGLE) begin
+          ref_state[walk] = WORD_FIXING;
+          fixing.push_back(walk);
         end
-        scrub_busy = 0;
+        lap_due   = (walk == DEPTH - 1);
+        walk      = (walk + 1) % DEPTH;
+        scrub_one = 0;
+        scrub_takes++;
       end
+      if (vif.rst_n && hold_now && (enable_now || vif.scrub_report_waiting)) held_cycles++;
+      if (vif.rst_n && hold_now && vif.scrub_report_waiting) held_reports++;
+      hold_prev = hold_now;
       if (wr_en) begin
         ref_state[wr_addr] = WORD_CLEAN;
         ref_lanes[wr_addr] = '0;
@@ -343,10 +389,14 @@ package tbl_env_pkg;
       bit            read_error = 0;
 
       if (!vif.rst_n) begin
-        if (vif.rd_valid || vif.scrub_valid || vif.err_valid || vif.scrub_ack || vif.init_done || vif.stall_req)
+        if (vif.rd_valid || vif.scrub_valid || vif.err_valid || vif.scrub_lap || vif.init_done || vif.stall_req)
           fail("output active in reset");
         return;
       end
+
+      // lap in the cycle after the last address was taken
+      if (vif.scrub_lap !== lap_due) fail($sformatf("scrub_lap is %b, expected %b", vif.scrub_lap, lap_due));
+      if (vif.scrub_lap) laps++;
 
       // reads
       if (vif.rd_valid) begin
@@ -361,7 +411,8 @@ package tbl_env_pkg;
             fail($sformatf("read of %0h returned %0h, expected %0h", read.addr, vif.rd_data, read.data));
           if (vif.rd_single || vif.rd_double) begin
             read_error = 1;
-            if (!vif.err_valid || int'(vif.err_addr) != read.addr || vif.err_double != vif.rd_double)
+            if (!vif.err_valid || int'(vif.err_addr) != read.addr || vif.err_double != vif.rd_double
+                || vif.err_scrub)
               fail($sformatf("no error report for the read of %0h", read.addr));
             else
               check_syndrome("read", vif.err_syndrome, read.lanes);
@@ -380,6 +431,8 @@ package tbl_env_pkg;
         end else begin
           report = report_q.pop_front();
           reports_checked++;
+          if (!vif.err_scrub) fail($sformatf("scrub report for %0h without err_scrub", vif.err_addr));
+          if (hold_prev) fail($sformatf("scrub report for %0h left under scrub_hold", vif.err_addr));
           if (int'(vif.err_addr) != report.addr || vif.err_double != report.double_error)
             fail($sformatf("error report for %0h, expected %0h", vif.err_addr, report.addr));
           else
@@ -409,8 +462,12 @@ package tbl_env_pkg;
       end
     endfunction
 
-    // idle cycles until the buffer and the scrub queue are empty
+    // Idle cycles until the buffer and the scrub queue are empty. The walk
+    // stops, so that every word being fixed has its write-back done.
     task quiesce(int cycles = BUF_DEPTH + 16);
+      scrub_enable = 0;
+      scrub_one    = 0;
+      scrub_hold   = 0;
       while (pipeline_busy()) tick();
       repeat (cycles) tick();
       foreach (fixing[i]) begin
@@ -437,11 +494,11 @@ package tbl_env_pkg;
       quiesce(8);
     endtask
 
+    // one full lap of the walk
     task scrub_all();
-      for (int a = 0; a < DEPTH; a++) begin
-        request_scrub(a);
-        while (scrub_busy) tick();
-      end
+      int unsigned start = scrub_takes;
+      scrub_enable = 1;
+      while (scrub_takes - start < DEPTH) tick();
       quiesce(8);
     endtask
 
@@ -459,7 +516,7 @@ package tbl_env_pkg;
     task wait_init(output int sweep);
       sweep = 0;
       while (!vif.init_done) begin
-        if (vif.rd_en || vif.wr_en || vif.scrub_req) $fatal(1, "access before init_done");
+        if (vif.rd_en || vif.wr_en) $fatal(1, "access before init_done");
         tick();
         sweep++;
         if (sweep > BANK_DEPTH + 64) begin
@@ -512,6 +569,7 @@ package tbl_env_pkg;
         "two_keys":   run_two_keys();
         "aligned":    run_aligned();
         "scrub_race": run_scrub_race();
+        "scrub_walk": run_scrub_walk();
         "ecc":        run_ecc();
         "init":       run_init();
         "raw":        run_raw();
@@ -525,19 +583,16 @@ package tbl_env_pkg;
                env.stall_cycles, env.max_count);
     endtask
 
-    // phases of random traffic through the slot pipeline, with the scrubber walking
+    // phases of random traffic through the slot pipeline, with the walk and scrub_hold toggled
     task run_phases(int phases);
       traffic_profile profile = new();
-      int walk = 0;
       for (int p = 0; p < phases; p++) begin
         if (profile.randomize() == 0) $fatal(1, "profile randomize failed");
         new_hot_keys($urandom_range(1, 4));
         repeat (profile.cycles) begin
           if (env.can_launch() && $urandom_range(99) < profile.launch_pct) env.launch(random_op(profile));
-          if (!env.scrub_busy && $urandom_range(99) < profile.scrub_pct) begin
-            env.request_scrub(walk);
-            walk = (walk + 1) % DEPTH;
-          end
+          env.scrub_enable = $urandom_range(99) < profile.scrub_pct;
+          if ($urandom_range(99) < 10) env.scrub_hold = $urandom_range(99) < profile.hold_pct;
           env.tick();
         end
       end
@@ -652,12 +707,13 @@ package tbl_env_pkg;
 
     task race_once(race_trial trial);
       int bank = $urandom_range(3);
-      int addr = random_in_bank(bank);
+      int addr = env.walk_in_bank(bank);
       int bit_a = $urandom_range(WORD_W - 1);
       int bit_b = -1;
       int other;
       int waited = 0;
 
+      env.walk_to(addr);
       env.issue_write(addr, random_data());
       env.quiesce();
       if (trial.double_error) begin
@@ -681,10 +737,10 @@ package tbl_env_pkg;
         env.tick();
       end
 
-      // request and wait for the ack, keeping the bank busy for a while
-      env.request_scrub(addr);
+      // let the walk take the word, keeping the bank busy for a while
+      env.scrub_one = 1;
       if (trial.with_write && trial.write_offset == 0) env.issue_write(addr, random_data());
-      while (env.scrub_busy) begin
+      while (env.scrub_one) begin
         if (trial.park_first && waited < 3) begin
           do other = random_in_bank(bank); while (other == addr);
           env.issue_read(other);
@@ -693,7 +749,7 @@ package tbl_env_pkg;
         waited++;
       end
 
-      // after the ack: reads that hold back the write-back, and racing writes
+      // after the scrub read: reads that hold back the write-back, and racing writes
       for (int k = 1; k <= 16; k++) begin
         if (k <= trial.busy_cycles) begin
           do other = random_in_bank(bank); while (other == addr);
@@ -705,10 +761,10 @@ package tbl_env_pkg;
           do other = random_in_bank(bank); while (other == addr);
           env.issue_write(other, random_data());
         end
-        if (trial.second_scrub && k == 6) env.request_scrub(addr);
+        if (trial.second_scrub && k == 6) env.scrub_one = 1;
         env.tick();
       end
-      while (env.scrub_busy) env.tick();
+      while (env.scrub_one) env.tick();
       env.quiesce();
 
       // the word holds the last write, and a fixed word reads clean
@@ -720,6 +776,47 @@ package tbl_env_pkg;
         env.tick();
         env.quiesce(8);
       end
+    endtask
+
+    // Laps of the walk over words with single- and double-bit errors, under
+    // light traffic and a scrub_hold that comes and goes. Every single is
+    // fixed by the end of its lap and every double stays. Injections go one
+    // per cycle, because the testbench top applies one per change of its count.
+    task run_scrub_walk();
+      traffic_profile profile = new();
+      int addr;
+      int unsigned start;
+      int unsigned start_laps = env.laps;
+      for (int round = 0; round < 4; round++) begin
+        if (profile.randomize() with {launch_pct <= 40; hold_pct inside {[20:60]};} == 0)
+          $fatal(1, "profile randomize failed");
+        new_hot_keys(4);
+        for (int i = 0; i < DEPTH / 8; i++) begin
+          addr = $urandom_range(DEPTH - 1);
+          if (env.ref_state[addr] == WORD_CLEAN)
+            env.inject(addr, $urandom_range(WORD_W - 1), -1);
+          env.tick();
+        end
+        for (int i = 0; i < DEPTH / 32; i++) begin
+          addr = random_in_bank($urandom_range(3));
+          if (env.ref_state[addr] == WORD_CLEAN)
+            env.inject(addr, 0, DATA_W);
+          env.tick();
+        end
+        start = env.scrub_takes;
+        while (env.scrub_takes - start < DEPTH + 8) begin
+          if (env.can_launch() && $urandom_range(99) < profile.launch_pct) env.launch(random_op(profile));
+          env.scrub_enable = $urandom_range(99) < 90;
+          if ($urandom_range(99) < 10) env.scrub_hold = $urandom_range(99) < profile.hold_pct;
+          env.tick();
+        end
+        env.quiesce();
+        env.read_all();
+      end
+      $display("scrub walk: %0d scrub reads, %0d laps, %0d cycles with scrub_hold in the way, %0d with a report held",
+               env.scrub_takes, env.laps - start_laps, env.held_cycles, env.held_reports);
+      if (env.laps - start_laps < 4) env.fail("the walk did not finish four laps");
+      if (env.held_reports == 0) env.fail("scrub_hold never held a report");
     endtask
 
     // Reads of the word written one cycle earlier, on a few keys of one bank.
@@ -776,15 +873,15 @@ package tbl_env_pkg;
 
       // one single-bit error in each lane of one word is still correctable
       if (LANES > 1) begin
-        addr = random_in_bank($urandom_range(3));
+        addr = env.walk_in_bank($urandom_range(3));
+        env.walk_to(addr);
         env.issue_write(addr, random_data());
         env.quiesce();
         env.inject(addr, $urandom_range(63), 64 + $urandom_range(63));
         env.issue_read(addr);
         env.tick();
         env.quiesce();
-        env.request_scrub(addr);
-        while (env.scrub_busy) env.tick();
+        env.scrub_once();
         env.quiesce();
         env.issue_read(addr);
         env.tick();
@@ -792,15 +889,16 @@ package tbl_env_pkg;
       end
 
       // scrub reports wait while reads of a bad word hold the error port
-      addr = random_in_bank(0);
+      addr = env.walk_in_bank(0);
       other = random_in_bank(1);
+      env.walk_to(addr);
       env.issue_write(addr, random_data());
       env.tick();
       env.issue_write(other, random_data());
       env.quiesce();
       env.inject(addr, $urandom_range(DATA_W - 1), -1);
       env.inject(other, $urandom_range(DATA_W - 1), -1);
-      env.request_scrub(addr);
+      env.scrub_one = 1;
       for (int k = 0; k < 24; k++) begin
         env.issue_read(other);
         env.tick();
@@ -811,7 +909,7 @@ package tbl_env_pkg;
 
     // kind 0: data bit, 1: check bit, 2: two data bits, 3: data and check bit
     task ecc_case(int bank, int lane, int kind);
-      int addr = random_in_bank(bank);
+      int addr = env.walk_in_bank(bank);
       int data_bits = (lane == LANES - 1) ? DATA_W - 64 * lane : 64;
       int data_a = 64 * lane + $urandom_range(data_bits - 1);
       int data_b;
@@ -825,6 +923,7 @@ package tbl_env_pkg;
       end
       if (kind == 3) bit_b = check_a;
 
+      env.walk_to(addr);
       env.issue_write(addr, random_data());
       env.quiesce();
       env.inject(addr, bit_a, bit_b);
@@ -838,8 +937,7 @@ package tbl_env_pkg;
       env.quiesce(8);
 
       // scrub fixes a single-bit word and leaves a double-bit word alone
-      env.request_scrub(addr);
-      while (env.scrub_busy) env.tick();
+      env.scrub_once();
       env.quiesce();
       env.issue_read(addr);
       env.tick();
@@ -874,7 +972,7 @@ package tbl_env_pkg;
         if (sweep != BANK_DEPTH) env.fail($sformatf("init sweep after reset took %0d cycles", sweep));
         env.issue_read($urandom_range(DEPTH - 1));
         env.issue_write($urandom_range(DEPTH - 1), random_data());
-        env.request_scrub($urandom_range(DEPTH - 1));
+        env.scrub_enable = 1;
         env.tick();
         run_phases(1);
       end

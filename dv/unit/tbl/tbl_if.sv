@@ -14,9 +14,9 @@ interface tbl_if (
   logic                wr_en;
   logic [AW-1:0]       wr_addr;
   logic [DATA_W-1:0]   wr_data;
-  logic                scrub_req;
-  logic [AW-1:0]       scrub_addr;
-  logic                scrub_ack;
+  logic                scrub_en;
+  logic                scrub_hold;
+  logic                scrub_lap;
   logic                scrub_valid;
   logic [AW-1:0]       scrub_result_addr;
   logic                scrub_single;
@@ -26,6 +26,7 @@ interface tbl_if (
   logic [AW-1:0]       err_addr;
   logic                err_double;
   logic [CHECK_W-1:0]  err_syndrome;
+  logic                err_scrub;
   logic                stall_req;
   logic                init_done;
 
@@ -38,6 +39,11 @@ interface tbl_if (
 
   // buffer occupancy, for statistics only
   int                  buffer_count;
+
+  // scrub reads as the table takes them, and the walk address they take
+  logic                scrub_take;
+  logic [AW-1:0]       scrub_walk_addr;
+  logic                scrub_report_waiting;
 
   // read-after-write cases reached, counted by the testbench top
   int                  raw_direct;

@@ -85,3 +85,10 @@ tbl_ecc_wide_TOP := tb_sur_tbl
 tbl_ecc_wide_C :=
 tbl_ecc_wide_ARGS := +scenario=ecc
 tbl_ecc_wide_SEEDS := 1
+
+TESTS += tbl_scrub_walk
+tbl_scrub_walk_FILES := dv/unit/tbl/tbl.f
+tbl_scrub_walk_TOP := tb_sur_tbl
+tbl_scrub_walk_C :=
+tbl_scrub_walk_ARGS := +scenario=scrub_walk
+tbl_scrub_walk_SEEDS := 1 2
