@@ -73,6 +73,8 @@ module sur_ecc_q (
   reg lost_q;
 
   wire [INPUTS-1:0] all_push;
+  wire [INPUTS-1:0] accept;
+  wire [COUNT_W-1:0] free;
   wire [INPUTS*ENTRY_W-1:0] all_data;
   wire [ENTRY_W-1:0] head;
   wire pop;
@@ -82,7 +84,6 @@ module sur_ecc_q (
   wire [COUNT_W-1:0] scrub_pushes;
   wire [COUNT_W-1:0] op_next;
   wire [COUNT_W-1:0] scrub_next;
-  wire overflow;
 
   function [PUSH_W-1:0] ones_below;
     input [INPUTS-1:0] flags;
@@ -113,24 +114,32 @@ module sur_ecc_q (
     end
   endgenerate
 
-  assign all_push     = {scrub_push, push};
-  assign head         = entries[read_ptr];
-  assign pop          = (op_count != {COUNT_W{1'b0}}) || (scrub_count != {COUNT_W{1'b0}});
-  assign pop_op       = pop & ~head[SUR_ER_W];
-  assign pop_scrub    = pop & head[SUR_ER_W];
-  assign op_pushes    = {{(COUNT_W - PUSH_W) {1'b0}}, ones_below({{SCRUBS{1'b0}}, push}, INPUTS)};
-  assign scrub_pushes = {{(COUNT_W - PUSH_W) {1'b0}}, ones_below({scrub_push, {SOURCES{1'b0}}}, INPUTS)};
+  assign all_push  = {scrub_push, push};
+  assign head      = entries[read_ptr];
+  assign pop       = (op_count != {COUNT_W{1'b0}}) || (scrub_count != {COUNT_W{1'b0}});
+  assign pop_op    = pop & ~head[SUR_ER_W];
+  assign pop_scrub = pop & head[SUR_ER_W];
+  assign free      = DEPTH_COUNT - op_count - scrub_count + (pop ? COUNT_ONE : {COUNT_W{1'b0}});
+
+  // The findings of a cycle take the free entries in source order, and only
+  // those beyond the last free entry are lost.
+  generate
+    for (g = 0; g < INPUTS; g = g + 1) begin : gen_accept
+      assign accept[g] = all_push[g] & ({{(COUNT_W - PUSH_W) {1'b0}}, ones_below(all_push, g)} < free);
+    end
+  endgenerate
+
+  assign op_pushes    = {{(COUNT_W - PUSH_W) {1'b0}}, ones_below({{SCRUBS{1'b0}}, accept[SOURCES-1:0]}, INPUTS)};
+  assign scrub_pushes = {{(COUNT_W - PUSH_W) {1'b0}}, ones_below({accept[INPUTS-1:SOURCES], {SOURCES{1'b0}}}, INPUTS)};
   assign op_next      = op_count + op_pushes - (pop_op ? COUNT_ONE : {COUNT_W{1'b0}});
   assign scrub_next   = scrub_count + scrub_pushes - (pop_scrub ? COUNT_ONE : {COUNT_W{1'b0}});
-  assign overflow     = (op_next + scrub_next > DEPTH_COUNT);
 
   // storage
   integer source;
 
   always @(posedge clk) begin
     for (source = 0; source < INPUTS; source = source + 1) begin
-      if (all_push[source] && !overflow)
-        entries[write_ptr+slot_of(all_push, source)] <= all_data[source*ENTRY_W+:ENTRY_W];
+      if (accept[source]) entries[write_ptr+slot_of(all_push, source)] <= all_data[source*ENTRY_W+:ENTRY_W];
     end
   end
 
@@ -146,19 +155,14 @@ module sur_ecc_q (
       hold_q      <= 1'b0;
       lost_q      <= 1'b0;
     end else begin
-      if (!overflow) begin
-        write_ptr   <= write_ptr + slot_of(all_push, INPUTS);
-        op_count    <= op_next;
-        scrub_count <= scrub_next;
-      end else begin
-        op_count    <= op_count - (pop_op ? COUNT_ONE : {COUNT_W{1'b0}});
-        scrub_count <= scrub_count - (pop_scrub ? COUNT_ONE : {COUNT_W{1'b0}});
-      end
+      write_ptr   <= write_ptr + slot_of(accept, INPUTS);
+      op_count    <= op_next;
+      scrub_count <= scrub_next;
       read_ptr    <= read_ptr + {{(PTR_W - 1) {1'b0}}, pop};
       out_valid_q <= pop;
       stall_q     <= (op_next >= STALL_COUNT);
       hold_q      <= (scrub_next >= SCRUB_COUNT);
-      lost_q      <= overflow;
+      lost_q      <= |(all_push & ~accept);
     end
   end
 
