@@ -196,11 +196,16 @@ most once per table each, and the 14 entries take those writes. A stall does not
 only on operations that have not launched. The interface specification (section Write-buffer stall) gives the mark
 as 18, and the RTL stalls one entry earlier.
 
-Each ``sur_tbl`` carries a scrub port and pipeline. A scrub read takes an idle bank (or a buffer hit) and runs four
-stages, one more than a read, through a decoder of its own. Words with an error wait in a four-entry queue until their report has left and,
-for a single-bit error, until the corrected word has been written into an idle bank. A write-back is dropped when
-any write to its address was granted from the cycle after the scrub grant on, and a double-bit word is not written back.
-All instances tie ``scrub_req`` low today.
+Each ``sur_tbl`` walks its own addresses while ``scrub_en`` is high and ``scrub_hold`` is low. The walk address
+is offered to the bank arbiter last, and it is taken when its bank is idle or when the buffer holds the address,
+in which case the word is the newest and needs no check. A taken address runs four stages, one more than a read,
+through a decoder of its own, and the walk moves on by one, from ``DEPTH - 1`` back to 0 with a ``scrub_lap``
+pulse in the next cycle. Words with an error wait in a four-entry queue until their report has left and, for a
+single-bit error, until the corrected word has been written into an idle bank. The queue stops the walk while it
+cannot take every scrub still in flight. A write-back is dropped when any write to its address was granted from
+the cycle after the scrub grant on, parked or direct, and a double-bit word is not written back. A scrub report
+takes the ``err_*`` port with ``err_scrub`` set in a cycle without an operation report and without
+``scrub_hold``, so it shows one cycle after such a cycle.
 
 Forwarding
 ----------
@@ -449,9 +454,13 @@ addresses from 0 upwards and round again while it is set and its unit's ``scrub_
 - ``sur_tbl`` offers the walk address to its scrub port, which takes an idle bank or a write-buffer hit and runs the
   scrub pipeline of `The banked table, sur_tbl`_. A corrected word is written back into an idle bank unless a write
   to its address was granted after the scrub read, and a double-bit word is never written back.
-- ``sur_rec_ram`` reads the walk address in a cycle without an access, decodes it two cycles later, and writes a
-  corrected word back in a later cycle without an access unless a write to its address came after the scrub read.
-  It holds one finding and walks no further until the finding has left.
+- ``sur_rec_ram`` reads the walk address in a cycle without an access, registers the word from the macros and
+  decodes it two cycles after the read in a decoder of its own, so the operation read path gains only a flop
+  load. It writes a corrected word back in the next cycle without an access unless a write to its address came
+  after the scrub read. It keeps one scrub in flight and holds at most one finding, and the next scrub read waits
+  until that finding has been reported and its write-back done or dropped. The report shows on ``scrub_err_*``
+  one cycle after a cycle with ``scrub_hold`` low. The walk therefore takes at most one address every three
+  cycles, or every four when the word has an error.
 - The free list in ``sur_wot_alloc`` keeps eight check bits with each entry and walks the entries it holds, in
   cycles in which the allocator does not read or write the list.
 
