@@ -279,6 +279,25 @@ module mem_rec_scrub_env #(
     quiet();
   endtask
 
+  // Reset in mid-traffic with scrub_en high: the sweep clears every word and
+  // the walk starts again at 0.
+  task automatic reset_midway();
+    repeat ($urandom_range(20, 60)) drive($urandom_range(1), $urandom_range(1), $urandom_range(DEPTH - 1), 1, 0);
+    #1;
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    reads.delete();
+    findings.delete();
+    lap_due = 1'b0;
+    walk    = 0;
+    foreach (model[a]) begin
+      model[a] = '0;
+      state[a] = WORD_CLEAN;
+    end
+    rst_n = 1'b1;
+    while (!init_done) @(negedge clk);
+  endtask
+
   initial begin
     done       = 1'b0;
     checks     = 0;
@@ -317,7 +336,9 @@ module mem_rec_scrub_env #(
     phase(CYCLES / 4, 90, 30, 10, 40);
     phase(CYCLES / 4, 40, 60, 20, 40);
     for (int r = 0; r < 40; r++) race(1 + r % 4);
-    phase(CYCLES / 4, 75, 10, 5, 30);
+    phase(CYCLES / 8, 75, 10, 5, 30);
+    reset_midway();
+    phase(CYCLES / 8, 75, 10, 5, 30);
 
     // the word model holds every word, and the walk left none unfixed
     for (int a = 0; a < DEPTH; a++) drive(1, 0, a, 0, 0);
