@@ -22,6 +22,7 @@ rtl/sur_wot_hash.v
 rtl/sur_wot_index.v
 rtl/sur_wot_snoop.v
 rtl/sur_wot_store.v
+rtl/sur_wot_free.v
 rtl/sur_wot_alloc.v
 rtl/sur_wot_errq.v
 rtl/sur_wot_xid.v

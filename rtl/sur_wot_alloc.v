@@ -1,9 +1,10 @@
 // Handle allocator
 //
 // Fresh handles come from a counter in increasing order. Once it has run out,
-// handles come from the recycle queue in the order the closes freed them, each
+// handles come from the free list in the order the closes freed them, each
 // with the generation the close gave it. The next token always waits in the
-// spare register, so an allocation at commit takes it without a lookup.
+// spare register, so an allocation at commit takes it without a lookup. A
+// token that the free list drops for a double-bit error leaves the free count.
 module sur_wot_alloc (
   clk,
   rst_n,
@@ -12,7 +13,14 @@ module sur_wot_alloc (
   give_token,
   spare_valid,
   spare_token,
-  free_count
+  free_count,
+  scrub_en,
+  scrub_hold,
+  scrub_lap,
+  err_valid,
+  err_double,
+  err_addr,
+  err_scrub
 );
 
   `include "sur_defs.vh"
@@ -32,6 +40,13 @@ module sur_wot_alloc (
   output spare_valid;
   output [SUR_TOKEN_W-1:0] spare_token;
   output [CW-1:0] free_count;
+  input scrub_en;
+  input scrub_hold;
+  output scrub_lap;
+  output err_valid;
+  output err_double;
+  output [15:0] err_addr;
+  output err_scrub;
 
   reg  [             CW-1:0] fresh_next;
   reg                        spare_valid_q;
@@ -41,30 +56,30 @@ module sur_wot_alloc (
   wire                       spare_open;
   wire                       fresh_left;
   wire                       from_fresh;
-  wire                       from_queue;
+  wire                       from_list;
   wire                       from_give;
-  wire                       queue_push;
-  wire                       queue_empty;
-  wire [    SUR_TOKEN_W-1:0] queue_head;
+  wire                       list_push;
+  wire                       list_empty;
+  wire                       list_head_valid;
+  wire [    SUR_TOKEN_W-1:0] list_head;
+  wire                       list_drop;
+  wire [                1:0] list_ready;
+  wire                       fresh_more;
+  wire                       ready_two;
+  wire                       ready_one;
   // the counter widened to a handle, upper bits always zero
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SUR_HANDLE_W+CW-1:0] fresh_wide;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [   SUR_HANDLE_W-1:0] fresh_handle;
 
-  // queue level and room are implied by the free count
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                       queue_full;
-  wire [             CW-1:0] queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // refill order: counter, then queue, then a handle freed this cycle
+  // refill order: counter, then free list, then a handle freed this cycle
   assign spare_open   = ~spare_valid_q | take;
   assign fresh_left   = (fresh_next != ORDERS_COUNT);
   assign from_fresh   = spare_open & fresh_left;
-  assign from_queue   = spare_open & ~fresh_left & ~queue_empty;
-  assign from_give    = spare_open & ~fresh_left & queue_empty & give;
-  assign queue_push   = give & ~from_give;
+  assign from_list    = spare_open & ~fresh_left & list_head_valid;
+  assign from_give    = spare_open & ~fresh_left & list_empty & give;
+  assign list_push    = give & ~from_give;
   assign fresh_wide   = {{SUR_HANDLE_W{1'b0}}, fresh_next};
   assign fresh_handle = fresh_wide[SUR_HANDLE_W-1:0];
 
@@ -78,9 +93,9 @@ module sur_wot_alloc (
         fresh_next    <= fresh_next + COUNT_ONE;
         spare_valid_q <= 1'b1;
         spare_token_q <= {{SUR_GEN_W{1'b0}}, fresh_handle};
-      end else if (from_queue) begin
+      end else if (from_list) begin
         spare_valid_q <= 1'b1;
-        spare_token_q <= queue_head;
+        spare_token_q <= list_head;
       end else if (from_give) begin
         spare_valid_q <= 1'b1;
         spare_token_q <= give_token;
@@ -94,30 +109,45 @@ module sur_wot_alloc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_count_q <= ORDERS_COUNT;
-    end else if (give && !take) begin
-      free_count_q <= free_count_q + COUNT_ONE;
-    end else if (take && !give) begin
-      free_count_q <= free_count_q - COUNT_ONE;
+    end else if (give || take || list_drop) begin
+      free_count_q <= free_count_q + {{(CW - 1) {1'b0}}, give} - {{(CW - 1) {1'b0}}, take}
+          - {{(CW - 1) {1'b0}}, list_drop};
     end
   end
 
-  sur_fifo #(
-      .WIDTH(SUR_TOKEN_W),
+  sur_wot_free #(
       .DEPTH(ORDERS)
-  ) u_recycle (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (queue_push),
-      .push_data(give_token),
-      .pop      (from_queue),
-      .pop_data (queue_head),
-      .empty    (queue_empty),
-      .full     (queue_full),
-      .count    (queue_count)
+  ) u_free (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (list_push),
+      .push_token(give_token),
+      .pop       (from_list),
+      .head_valid(list_head_valid),
+      .head_token(list_head),
+      .head_count(list_ready),
+      .empty     (list_empty),
+      .drop      (list_drop),
+      .scrub_en  (scrub_en),
+      .scrub_hold(scrub_hold),
+      .scrub_lap (scrub_lap),
+      .err_valid (err_valid),
+      .err_double(err_double),
+      .err_addr  (err_addr),
+      .err_scrub (err_scrub)
   );
+
+  // The count also holds tokens that the free list has not read ahead yet,
+  // and a double-bit error can still drop them. While fewer than two tokens
+  // wait in registers or the counter we give only those, so an order that
+  // sees a free handle at P9 always finds it in the spare.
+  assign fresh_more = (fresh_next < ORDERS_COUNT - COUNT_ONE);
+  assign ready_two   = fresh_more | (list_ready == 2'd2) | ((fresh_left | spare_valid_q) & (list_ready != 2'd0))
+                     | (fresh_left & spare_valid_q);
+  assign ready_one = fresh_left | spare_valid_q | (list_ready != 2'd0);
 
   assign spare_valid = spare_valid_q;
   assign spare_token = spare_token_q;
-  assign free_count  = free_count_q;
+  assign free_count = ready_two ? free_count_q : {{(CW - 1) {1'b0}}, ready_one};
 
 endmodule
