@@ -1,0 +1,2 @@
++define+ALLOC_ORDERS=40
+-f dv/unit/alloc/alloc.f
