@@ -59,7 +59,6 @@ module sur_wot_alloc (
   wire                       from_list;
   wire                       from_give;
   wire                       list_push;
-  wire                       list_empty;
   wire                       list_head_valid;
   wire [    SUR_TOKEN_W-1:0] list_head;
   wire                       list_drop;
@@ -73,12 +72,14 @@ module sur_wot_alloc (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [   SUR_HANDLE_W-1:0] fresh_handle;
 
-  // refill order: counter, then free list, then a handle freed this cycle
+  // Refill order: counter, then free list, then a handle freed this cycle.
+  // The list head is missing while tokens are stored only after a drop, and a
+  // freed handle then goes ahead of them, because commit counts it as free.
   assign spare_open   = ~spare_valid_q | take;
   assign fresh_left   = (fresh_next != ORDERS_COUNT);
   assign from_fresh   = spare_open & fresh_left;
   assign from_list    = spare_open & ~fresh_left & list_head_valid;
-  assign from_give    = spare_open & ~fresh_left & list_empty & give;
+  assign from_give    = spare_open & ~fresh_left & ~list_head_valid & give;
   assign list_push    = give & ~from_give;
   assign fresh_wide   = {{SUR_HANDLE_W{1'b0}}, fresh_next};
   assign fresh_handle = fresh_wide[SUR_HANDLE_W-1:0];
@@ -126,7 +127,6 @@ module sur_wot_alloc (
       .head_valid(list_head_valid),
       .head_token(list_head),
       .head_count(list_ready),
-      .empty     (list_empty),
       .drop      (list_drop),
       .scrub_en  (scrub_en),
       .scrub_hold(scrub_hold),

@@ -15,7 +15,6 @@ module sur_wot_free (
   head_valid,
   head_token,
   head_count,
-  empty,
   drop,
   scrub_en,
   scrub_hold,
@@ -48,7 +47,6 @@ module sur_wot_free (
   output head_valid;
   output [SUR_TOKEN_W-1:0] head_token;
   output [1:0] head_count;
-  output empty;
   output drop;
   input scrub_en;
   input scrub_hold;
@@ -355,7 +353,6 @@ module sur_wot_free (
   assign head_valid = (buffer_count != 2'd0);
   assign head_token = buffer_head;
   assign head_count = buffer_count;
-  assign empty      = (buffer_count == 2'd0) & ~read_pending & (ram_count == {CW{1'b0}});
   assign drop       = read_pending & read_double;
   assign scrub_lap  = lap_q;
   assign err_valid  = err_valid_q;

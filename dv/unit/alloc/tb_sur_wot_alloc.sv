@@ -236,10 +236,17 @@ module tb_sur_wot_alloc;
     int h;
     int i;
     bit promise;
+    bit to_front;
 
     take = 1'b0;
     give = 1'b0;
     give_token = '0;
+
+    // After a drop the spare can be empty while tokens are stored, and a freed
+    // handle then goes straight into the spare. Only this order of the model
+    // reads the design, because it hangs on when the read-ahead refills.
+    to_front = (spare_valid !== 1'b1 || (want_take && promise_q[1] && !(spaced && take_q)))
+               && dut.fresh_left === 1'b0 && dut.list_head_valid === 1'b0;
 
     // An order takes only what it was promised at P9, two cycles earlier, as
     // the unit's commit stage does.
@@ -276,7 +283,10 @@ module tb_sur_wot_alloc;
         give = 1'b1;
         give_token = {17'($urandom()), 15'(h)};
         in_use[h] = 1'b0;
-        pool.push_back(give_token);
+        if (to_front)
+          pool.push_front(give_token);
+        else
+          pool.push_back(give_token);
         gives++;
       end
     end
@@ -370,20 +380,28 @@ module tb_sur_wot_alloc;
     cycles(4);
   endtask
 
-  // flips in distinct stored rows, a third of them double
-  task automatic inject_rows(int freed, int count, bit doubles);
+  // Flips in distinct stored rows, a third of them double, or with run set
+  // doubles in consecutive rows, which leave the read-ahead short of tokens.
+  task automatic inject_rows(int freed, int count, bit doubles, bit run = 1'b0);
     int rows [$];
     int row;
     int bit_a;
     int bit_b;
+    int first;
     flip_t flip;
-    for (int r = 0; r < freed - HELD_AHEAD; r++)
-      rows.push_back(r);
-    rows.shuffle();
+    if (run) begin
+      first = $urandom_range(0, freed - HELD_AHEAD - count);
+      for (int r = first; r < first + count; r++)
+        rows.push_back(r);
+    end else begin
+      for (int r = 0; r < freed - HELD_AHEAD; r++)
+        rows.push_back(r);
+      rows.shuffle();
+    end
     for (int n = 0; n < count && n < rows.size(); n++) begin
       row = rows[n];
       bit_a = $urandom_range(0, WORD_W - 1);
-      flip.double = doubles && $urandom_range(0, 2) == 0;
+      flip.double = run || (doubles && $urandom_range(0, 2) == 0);
       if (flip.double) begin
         do
           bit_b = $urandom_range(0, WORD_W - 1);
@@ -439,7 +457,10 @@ module tb_sur_wot_alloc;
     for (int r = 0; r < rounds; r++) begin
       freed = $urandom_range(HELD_AHEAD + 8, ORDERS - 4);
       fill_list(freed);
-      inject_rows(freed, $urandom_range(1, 6), 1'b1);
+      if (r % 4 == 3)
+        inject_rows(freed, $urandom_range(2, 5), 1'b1, 1'b1);
+      else
+        inject_rows(freed, $urandom_range(1, 6), 1'b1);
       doubles = 0;
       foreach (flips[i])
         doubles += flips[i].double;
