@@ -4,7 +4,8 @@
 // pointer. An execution report reads its set at P0, and from the data at P3 on
 // every stage takes the P11 write of its set, so the view at P9 holds every
 // insert of the reports ahead of it. The report at P10 commits one cycle too
-// late for that, so we give the hit with and without its insert.
+// late for that, so we give the hit with and without its insert. An EXECID
+// clear reads nothing and writes an empty set at P11 through the same path.
 module sur_wot_xid #(
     parameter SETS = 2048
 ) (
@@ -13,14 +14,20 @@ module sur_wot_xid #(
   op_valid_p0,
   op_kind_p0,
   op_desc_p0,
+  ctl_table_p0,
+  ctl_addr_p0,
   vdt_commit_p11,
+  scrub_en,
+  scrub_hold,
+  scrub_lap,
   xid_hit_p9,
   xid_dbe_p9,
   xid_stall,
   xid_init_done,
   xid_ecc_valid,
   xid_ecc_double,
-  xid_ecc_addr
+  xid_ecc_addr,
+  xid_ecc_scrub
 );
 
   `include "sur_defs.vh"
@@ -33,7 +40,12 @@ module sur_wot_xid #(
   /* verilator lint_off UNUSEDSIGNAL */
   input [SUR_DESC_KEEP_W-1:0] op_desc_p0;
   /* verilator lint_on UNUSEDSIGNAL */
+  input [SUR_TID_W-1:0] ctl_table_p0;
+  input [15:0] ctl_addr_p0;
   input vdt_commit_p11;
+  input scrub_en;
+  input scrub_hold;
+  output scrub_lap;
   output [1:0] xid_hit_p9;
   output xid_dbe_p9;
   output xid_stall;
@@ -41,6 +53,7 @@ module sur_wot_xid #(
   output xid_ecc_valid;
   output xid_ecc_double;
   output [15:0] xid_ecc_addr;
+  output xid_ecc_scrub;
 
   localparam AW = $clog2(SETS);
   localparam CHUNKS = (SUR_EXECID_W + AW - 1) / AW;
@@ -50,9 +63,13 @@ module sur_wot_xid #(
   localparam HISTORY = SUR_TBL_RD_LAT;
   localparam CHECK_W = 8 * ((SUR_XID_W + 63) / 64);
 
+  localparam [31:0] SETS_WORD = SETS;
+  localparam [16:0] SET_LIMIT = SETS_WORD[16:0];
+
   // stage record from P1 to P11
   localparam R_REPORT = 0;
-  localparam R_SET = 1;
+  localparam R_CLEAR = 1;
+  localparam R_SET = 2;
   localparam R_ID = R_SET + AW;
   localparam REC_W = R_ID + SUR_EXECID_W;
 
@@ -118,7 +135,10 @@ module sur_wot_xid #(
 
   // P0 decode
   wire                       report_p0;
+  wire                       clear_kind_p0;
+  wire                       clear_p0;
   wire    [SUR_EXECID_W-1:0] id_p0;
+  wire    [          AW-1:0] set_p0;
 
   // pipeline
   reg     [       REC_W-1:0] rec_q                 [           1:SUR_P_COMMIT];
@@ -139,8 +159,6 @@ module sur_wot_xid #(
   wire    [          AW-1:0] table_err_addr;
   wire                       table_err_double;
   wire    [     CHECK_W-1:0] unused_err_syndrome;
-  wire                       unused_scrub_lap;
-  wire                       unused_err_scrub;
   wire                       unused_scrub_valid;
   wire    [          AW-1:0] unused_scrub_addr;
   wire                       unused_scrub_single;
@@ -167,13 +185,20 @@ module sur_wot_xid #(
   wire                       held_taken9;
   wire                       written_taken9;
   wire                       hit_base9;
+  wire                       hit_next9;
   wire                       hit_taken9;
   wire                       same_set9;
+  wire                       cleared9;
 
   // P0
-  assign report_p0   = op_valid_p0 & inserts(op_kind_p0);
-  assign id_p0       = op_desc_p0[SUR_E_EXEC_ID+:SUR_EXECID_W];
-  assign table_rd_en = report_p0;
+  assign report_p0     = op_valid_p0 & inserts(op_kind_p0);
+  assign id_p0         = op_desc_p0[SUR_E_EXEC_ID+:SUR_EXECID_W];
+  assign table_rd_en   = report_p0;
+
+  // A clear beyond the configured sets changes nothing.
+  assign clear_kind_p0 = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_CLEAR) & (ctl_table_p0 == SUR_TID_EXECID);
+  assign clear_p0      = clear_kind_p0 & ({1'b0, ctl_addr_p0} < SET_LIMIT);
+  assign set_p0        = clear_p0 ? ctl_addr_p0[AW-1:0] : fold(id_p0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,7 +206,7 @@ module sur_wot_xid #(
         rec_q[i] <= {REC_W{1'b0}};
       end
     end else begin
-      rec_q[1] <= {id_p0, fold(id_p0), report_p0};
+      rec_q[1] <= {id_p0, set_p0, clear_p0, report_p0};
       for (i = 2; i <= SUR_P_COMMIT; i = i + 1) begin
         rec_q[i] <= rec_q[i-1];
       end
@@ -237,7 +262,8 @@ module sur_wot_xid #(
       for (i = DATA_STAGE + 1; i <= CHECK_STAGE; i = i + 1) begin
         dbe_q[i] <= dbe_now[i-1];
       end
-      written_q <= insert(view_now[SUR_P_DECIDE], rec_q[SUR_P_DECIDE][R_ID+:SUR_EXECID_W]);
+      if (rec_q[SUR_P_DECIDE][R_CLEAR]) written_q <= {SUR_XID_W{1'b0}};
+      else written_q <= insert(view_now[SUR_P_DECIDE], rec_q[SUR_P_DECIDE][R_ID+:SUR_EXECID_W]);
     end
   end
 
@@ -245,6 +271,7 @@ module sur_wot_xid #(
   assign rec9           = rec_q[CHECK_STAGE];
   assign rec10          = rec_q[SUR_P_DECIDE];
   assign same_set9      = rec10[R_REPORT] & (rec10[R_SET+:AW] == rec9[R_SET+:AW]);
+  assign cleared9       = rec10[R_CLEAR] & (rec10[R_SET+:AW] == rec9[R_SET+:AW]);
 
   // Both candidate views are registers, so we compare each and let the late
   // commit at P11 pick the result.
@@ -253,13 +280,14 @@ module sur_wot_xid #(
   assign held_taken9    = holds(insert(view_q[CHECK_STAGE], rec10[R_ID+:SUR_EXECID_W]), rec9[R_ID+:SUR_EXECID_W]);
   assign written_taken9 = holds(insert(written_q, rec10[R_ID+:SUR_EXECID_W]), rec9[R_ID+:SUR_EXECID_W]);
   assign hit_base9      = write_hits[CHECK_STAGE] ? written9 : held9;
-  assign hit_taken9     = !same_set9 ? hit_base9 : write_hits[CHECK_STAGE] ? written_taken9 : held_taken9;
+  assign hit_next9      = !same_set9 ? hit_base9 : write_hits[CHECK_STAGE] ? written_taken9 : held_taken9;
+  assign hit_taken9     = hit_next9 & ~cleared9;
 
   assign xid_hit_p9     = {hit_taken9 & rec9[R_REPORT], hit_base9 & rec9[R_REPORT]};
   assign xid_dbe_p9     = dbe_now[CHECK_STAGE] & rec9[R_REPORT];
 
   // P11 write
-  assign table_wr_en    = vdt_commit_p11 & rec_q[SUR_P_COMMIT][R_REPORT];
+  assign table_wr_en    = vdt_commit_p11 & (rec_q[SUR_P_COMMIT][R_REPORT] | rec_q[SUR_P_COMMIT][R_CLEAR]);
   assign table_wr_addr  = rec_q[SUR_P_COMMIT][R_SET+:AW];
   assign table_wr_data  = written_q;
 
@@ -299,9 +327,9 @@ module sur_wot_xid #(
       .wr_en            (table_wr_en),
       .wr_addr          (table_wr_addr),
       .wr_data          (table_wr_data),
-      .scrub_en         (1'b0),
-      .scrub_hold       (1'b0),
-      .scrub_lap        (unused_scrub_lap),
+      .scrub_en         (scrub_en),
+      .scrub_hold       (scrub_hold),
+      .scrub_lap        (scrub_lap),
       .scrub_valid      (unused_scrub_valid),
       .scrub_result_addr(unused_scrub_addr),
       .scrub_single     (unused_scrub_single),
@@ -311,7 +339,7 @@ module sur_wot_xid #(
       .err_addr         (table_err_addr),
       .err_double       (table_err_double),
       .err_syndrome     (unused_err_syndrome),
-      .err_scrub        (unused_err_scrub),
+      .err_scrub        (xid_ecc_scrub),
       .stall_req        (xid_stall),
       .init_done        (xid_init_done)
   );
