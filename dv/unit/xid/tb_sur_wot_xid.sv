@@ -20,7 +20,12 @@ module tb_sur_wot_xid;
   logic                       op_valid_p0;
   logic [SUR_OP_W-1:0]        op_kind_p0;
   logic [SUR_DESC_KEEP_W-1:0] op_desc_p0;
+  logic [SUR_TID_W-1:0]       ctl_table_p0;
+  logic [15:0]                ctl_addr_p0;
   logic                       vdt_commit_p11;
+  logic                       scrub_en;
+  logic                       scrub_hold;
+  logic                       scrub_lap;
   logic [1:0]                 xid_hit_p9;
   logic                       xid_dbe_p9;
   logic                       xid_stall;
@@ -28,6 +33,7 @@ module tb_sur_wot_xid;
   logic                       xid_ecc_valid;
   logic                       xid_ecc_double;
   logic [15:0]                xid_ecc_addr;
+  logic                       xid_ecc_scrub;
 
   sur_wot_xid #(
     .SETS (SETS)
@@ -37,14 +43,20 @@ module tb_sur_wot_xid;
     .op_valid_p0    (op_valid_p0),
     .op_kind_p0     (op_kind_p0),
     .op_desc_p0     (op_desc_p0),
+    .ctl_table_p0   (ctl_table_p0),
+    .ctl_addr_p0    (ctl_addr_p0),
     .vdt_commit_p11 (vdt_commit_p11),
+    .scrub_en       (scrub_en),
+    .scrub_hold     (scrub_hold),
+    .scrub_lap      (scrub_lap),
     .xid_hit_p9     (xid_hit_p9),
     .xid_dbe_p9     (xid_dbe_p9),
     .xid_stall      (xid_stall),
     .xid_init_done  (xid_init_done),
     .xid_ecc_valid  (xid_ecc_valid),
     .xid_ecc_double (xid_ecc_double),
-    .xid_ecc_addr   (xid_ecc_addr)
+    .xid_ecc_addr   (xid_ecc_addr),
+    .xid_ecc_scrub  (xid_ecc_scrub)
   );
 
   initial clk = 1'b0;
@@ -67,6 +79,9 @@ module tb_sur_wot_xid;
   typedef struct {
     logic [SUR_OP_W-1:0] kind;
     logic [31:0]         id;
+    // table command: the table and the set
+    logic [SUR_TID_W-1:0] table_id;
+    logic [15:0]         addr;
     bit                  commit_wish;
     // filled in at P0 and P9
     int                  read_error;
@@ -102,6 +117,12 @@ module tb_sur_wot_xid;
   bit   hold;
   int   ecc_expected [$];
   int   ecc_seen [$];
+  int   scrub_seen [$];
+  int   clears;
+  int   clear_misses;
+  int   laps;
+  bit   en_q;
+  bit   hold_q;
 
   localparam logic [SUR_OP_W-1:0] REPORT_KINDS [8] = '{
     SUR_OP_EV_ACK, SUR_OP_EV_FILL, SUR_OP_EV_CANCEL_ACK, SUR_OP_EV_REPL_CLOSE, SUR_OP_EV_REPL_REJECT,
@@ -115,6 +136,15 @@ module tb_sur_wot_xid;
     $error("cycle %0d: %s", cycle, what);
     if (errors >= MAX_ERRORS)
       $fatal(1, "too many errors");
+  endfunction
+
+  // an EXECID clear of a set that exists
+  function automatic bit is_clear(op_t op);
+    return op.kind == SUR_OP_CTL_CLEAR && op.table_id == SUR_TID_EXECID && op.addr < SETS;
+  endfunction
+
+  function automatic int set_of(op_t op);
+    return is_clear(op) ? int'(op.addr) : fold(op.id);
   endfunction
 
   function automatic bit is_report(logic [SUR_OP_W-1:0] kind);
@@ -183,10 +213,20 @@ module tb_sur_wot_xid;
   // Pipeline and checks, once a cycle at the falling edge
   // ---------------------------------------------------------------------------
 
+  // The command fields hold still only while a command is in flight.
   task automatic drive_idle();
+    bit command;
     op_valid_p0 = 1'b0;
     op_kind_p0 = SUR_OP_NONE;
     op_desc_p0 = '0;
+    command = 1'b0;
+    for (int k = 1; k <= LAST_STAGE; k++)
+      if (stage[k] >= 0 && ops[stage[k]].kind == SUR_OP_CTL_CLEAR)
+        command = 1'b1;
+    if (!command) begin
+      ctl_table_p0 = SUR_TID_W'($urandom());
+      ctl_addr_p0 = 16'($urandom());
+    end
   endtask
 
   task automatic step();
@@ -213,6 +253,10 @@ module tb_sur_wot_xid;
         op_desc_p0[SUR_E_EXEC_ID +: 32] = op.id;
         op_desc_p0[SUR_E_TYPE +: 8] = 8'hA5;
         op_desc_p0[SUR_E_TOKEN +: 32] = $urandom();
+        if (op.kind == SUR_OP_CTL_CLEAR) begin
+          ctl_table_p0 = op.table_id;
+          ctl_addr_p0 = op.addr;
+        end
         launched++;
         if (is_report(op.kind)) begin
           reports++;
@@ -239,6 +283,14 @@ module tb_sur_wot_xid;
           stored_error[set] = 0;
           set_writes[set]++;
           commits++;
+        end else if (is_clear(op)) begin
+          set = op.addr;
+          for (int w = 0; w < WAYS; w++)
+            model_set[set].valid[w] = 1'b0;
+          model_set[set].next = 0;
+          stored_error[set] = 0;
+          set_writes[set]++;
+          clears++;
         end
       end
     end
@@ -269,6 +321,11 @@ module tb_sur_wot_xid;
       ahead = ops[stage[SUR_P_DECIDE]];
       if (is_report(ahead.kind) && fold(ahead.id) == set)
         taken = holds(insert(model_set[set], ahead.id), op.id);
+      if (is_clear(ahead) && int'(ahead.addr) == set) begin
+        taken = 1'b0;
+        if (base)
+          clear_misses++;
+      end
     end
     if (xid_dbe_p9 !== dbe)
       fail($sformatf("op %0d id %08h set %0d: dbe %b, expected %b", index, op.id, set, xid_dbe_p9, dbe));
@@ -288,9 +345,20 @@ module tb_sur_wot_xid;
   always @(posedge clk) begin
     if (rst_n) begin
       stall_q <= xid_stall;
-      if (xid_ecc_valid === 1'b1)
+      en_q <= scrub_en;
+      hold_q <= scrub_hold;
+      if (scrub_lap === 1'b1) begin
+        laps++;
+        if (!(en_q && !hold_q))
+          fail("scrub_lap without a walk cycle");
+      end
+      if (xid_ecc_valid === 1'b1 && xid_ecc_scrub === 1'b1) begin
+        scrub_seen.push_back(report_of(xid_ecc_double, int'(xid_ecc_addr)));
+        if (hold_q)
+          fail("scrub report while scrub_hold was high");
+      end else if (xid_ecc_valid === 1'b1 && xid_ecc_scrub === 1'b0)
         ecc_seen.push_back(report_of(xid_ecc_double, int'(xid_ecc_addr)));
-      else if (xid_ecc_valid !== 1'b0)
+      else if (xid_ecc_valid !== 1'b0 || xid_ecc_scrub === 1'bx)
         fail("xid_ecc_valid unknown");
       if (xid_stall !== 1'b0 && xid_stall !== 1'b1)
         fail("xid_stall unknown");
@@ -305,6 +373,8 @@ module tb_sur_wot_xid;
     op_t op;
     op.kind = kind;
     op.id = id;
+    op.table_id = SUR_TID_EXECID;
+    op.addr = 16'd0;
     op.commit_wish = commit_wish;
     op.read_error = 0;
     op.writes_at_read = 0;
@@ -316,6 +386,21 @@ module tb_sur_wot_xid;
   function automatic void push_gap(int cycles);
     repeat (cycles)
       plan.push_back(-1);
+  endfunction
+
+  // Slot commands always commit.
+  function automatic void push_clear(logic [SUR_TID_W-1:0] table_id, logic [15:0] addr);
+    op_t op;
+    op.kind = SUR_OP_CTL_CLEAR;
+    op.id = $urandom();
+    op.table_id = table_id;
+    op.addr = addr;
+    op.commit_wish = 1'b1;
+    op.read_error = 0;
+    op.writes_at_read = 0;
+    op.dbe = 1'b0;
+    ops.push_back(op);
+    plan.push_back(ops.size() - 1);
   endfunction
 
   function automatic logic [SUR_OP_W-1:0] random_report();
@@ -451,6 +536,100 @@ module tb_sur_wot_xid;
     end
   endtask
 
+  // Clears of the few sets in use among reports to them, some for another
+  // table or beyond the configured sets, which change nothing.
+  task automatic run_clear(int count);
+    logic [31:0] pool [];
+    int sets [4];
+    int pick;
+    pool = new[24];
+    foreach (sets[k])
+      sets[k] = $urandom_range(0, SETS - 1);
+    foreach (pool[k])
+      pool[k] = id_in_set(sets[$urandom_range(0, 3)]);
+    for (int n = 0; n < count; n++) begin
+      pick = $urandom_range(0, 15);
+      if (pick == 0)
+        push_clear(SUR_TID_EXECID, 16'(sets[$urandom_range(0, 3)]));
+      else if (pick == 1)
+        push_clear(SUR_TID_W'($urandom_range(0, 11)), 16'(sets[$urandom_range(0, 3)]));
+      else if (pick == 2 && SETS < 65536)
+        push_clear(SUR_TID_EXECID, 16'($urandom_range(SETS, 65535)) | 16'(sets[0]));
+      else
+        push_op(random_report(), pool[$urandom_range(0, 23)], $urandom_range(0, 5) != 0);
+      if ($urandom_range(0, 3) == 0)
+        push_gap($urandom_range(1, 4));
+    end
+  endtask
+
+  // The walk finds flips in resting sets: a single is written back, so a
+  // lookup finds it clean, and a double stays until a report rewrites it.
+  task automatic run_scrub(int rounds);
+    int set;
+    int bit_a;
+    int bit_b;
+    int flipped [$];
+    bit doubles [$];
+    int start;
+    logic [31:0] id;
+    for (int r = 0; r < rounds; r++) begin
+      flipped.delete();
+      doubles.delete();
+      for (int k = 0; k < 3; k++) begin
+        do
+          set = $urandom_range(0, SETS - 1);
+        while (stored_error[set] != 0 || set inside {flipped});
+        push_op(random_report(), id_in_set(set), 1'b1);
+        flipped.push_back(set);
+      end
+      drain();
+      foreach (flipped[k]) begin
+        pick_bits(SUR_XID_W, bit_a, bit_b);
+        doubles.push_back(k == 2 || (r % 2 == 1 && k == 1));
+        if (!doubles[k])
+          bit_b = -1;
+        dut.u_table.inject(flipped[k], bit_a, bit_b);
+      end
+      start = scrub_seen.size();
+      scrub_en = 1'b1;
+      for (int n = 0; n < 20 * SETS + 200; n++) begin
+        @(negedge clk);
+        scrub_hold = (n / 40) % 4 == 3;
+      end
+      scrub_hold = 1'b0;
+      scrub_en = 1'b0;
+      repeat (40)
+        @(negedge clk);
+      foreach (flipped[k]) begin
+        int times;
+        times = 0;
+        for (int i = start; i < scrub_seen.size(); i++)
+          if (scrub_seen[i] == report_of(doubles[k], flipped[k]))
+            times++;
+        if (doubles[k] ? times < 2 : times != 1)
+          fail($sformatf("set %0d (double %b) reported %0d times by the walk", flipped[k], doubles[k], times));
+        stored_error[flipped[k]] = doubles[k] ? 2 : 0;
+      end
+      for (int i = start; i < scrub_seen.size(); i++)
+        if (!((scrub_seen[i] & 16'hFFFF) inside {flipped}))
+          fail($sformatf("walk report %05h of a clean set", scrub_seen[i]));
+      // lookups, then a clear of each set, which a double needs, then lookups
+      // again
+      foreach (flipped[k])
+        push_op(random_report(), id_in_set(flipped[k]), 1'b0);
+      push_gap(4);
+      foreach (flipped[k])
+        push_clear(SUR_TID_EXECID, 16'(flipped[k]));
+      foreach (flipped[k]) begin
+        id = id_in_set(flipped[k]);
+        push_op(random_report(), id, 1'b1);
+        push_gap(k);
+        push_op(random_report(), id, 1'b0);
+      end
+      drain();
+    end
+  endtask
+
   task automatic apply_reset();
     @(negedge clk);
     rst_n = 1'b0;
@@ -509,6 +688,8 @@ module tb_sur_wot_xid;
     model_reset();
     drive_idle();
     vdt_commit_p11 = 1'b0;
+    scrub_en = 1'b0;
+    scrub_hold = 1'b0;
     hold = 1'b0;
     rst_n = 1'b0;
     repeat (5)
@@ -526,6 +707,21 @@ module tb_sur_wot_xid;
       "ecc": run_ecc(count);
       "ecc_replace": run_ecc_replace(count);
       "reset": run_reset(count);
+      "clear": run_clear(count);
+      "scrub": run_scrub(count);
+      "scrub_random": begin
+        scrub_en = 1'b1;
+        fork
+          run_random(count, 6, 40);
+          while (scrub_en) begin
+            @(negedge clk);
+            scrub_hold = $urandom_range(0, 5) == 0;
+          end
+        join_any
+        drain();
+        scrub_en = 1'b0;
+        scrub_hold = 1'b0;
+      end
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
     drain();
@@ -546,12 +742,15 @@ module tb_sur_wot_xid;
       "random", "reset": require(evictions > 0 && hits_taken_only > 0, "evictions and duplicates one ahead");
       "ecc": require(dbe_views > 0 && ecc_seen.size() > dbe_views, "single and double errors");
       "ecc_replace": require(ecc_seen.size() > 0 && dbe_views == 0, "double errors replaced in flight");
+      "clear": require(clears > 0 && clear_misses > 0 && hits_taken_only > 0, "clears, also one ahead of a hit");
+      "scrub": require(scrub_seen.size() > 0 && dbe_views > 0 && laps > 0, "walk reports, laps and doubles");
+      "scrub_random": require(laps > 0 && scrub_seen.size() == 0, "laps and no walk reports");
       default: ;
     endcase
 
-    $display("scenario %s: %0d operations, %0d reports, %0d commits, %0d evictions, hits %0d, hits with the one ahead only %0d, double-error views %0d, ECC reports %0d, stall cycles %0d",
+    $display("scenario %s: %0d operations, %0d reports, %0d commits, %0d evictions, hits %0d, hits with the one ahead only %0d, double-error views %0d, ECC reports %0d, stall cycles %0d, clears %0d, hits lost to a clear ahead %0d, walk reports %0d, laps %0d",
              scenario, launched, reports, commits, evictions, hits_base, hits_taken_only, dbe_views,
-             ecc_seen.size(), stall_cycles);
+             ecc_seen.size(), stall_cycles, clears, clear_misses, scrub_seen.size(), laps);
     if (errors == 0)
       $display("TEST PASSED");
     else

@@ -56,3 +56,24 @@ xid_ecc_replace_TOP := tb_sur_wot_xid
 xid_ecc_replace_C :=
 xid_ecc_replace_ARGS := +scenario=ecc_replace +count=30
 xid_ecc_replace_SEEDS := 1
+
+TESTS += xid_clear
+xid_clear_FILES := dv/unit/xid/xid.f
+xid_clear_TOP := tb_sur_wot_xid
+xid_clear_C :=
+xid_clear_ARGS := +scenario=clear +count=20000
+xid_clear_SEEDS := 1 2
+
+TESTS += xid_scrub
+xid_scrub_FILES := dv/unit/xid/xid.f
+xid_scrub_TOP := tb_sur_wot_xid
+xid_scrub_C :=
+xid_scrub_ARGS := +scenario=scrub +count=12
+xid_scrub_SEEDS := 1 2
+
+TESTS += xid_scrub_random
+xid_scrub_random_FILES := dv/unit/xid/xid.f
+xid_scrub_random_TOP := tb_sur_wot_xid
+xid_scrub_random_C :=
+xid_scrub_random_ARGS := +scenario=scrub_random +count=20000
+xid_scrub_random_SEEDS := 1
