@@ -1,0 +1,89 @@
+// Checks bound into every sur_wot_free
+module sur_wot_free_chk #(
+  parameter int DEPTH = 16,
+  parameter int AW = 4,
+  parameter int CW = 5
+) (
+  input logic          clk,
+  input logic          rst_n,
+  input logic          pop,
+  input logic          head_valid,
+  input logic          drop,
+  input logic          scrub_en,
+  input logic          scrub_hold,
+  input logic          scrub_lap,
+  input logic          err_valid,
+  input logic          err_double,
+  input logic          err_scrub,
+  input logic          ram_wen,
+  input logic [AW-1:0] ram_waddr,
+  input logic          ram_ren,
+  input logic [AW-1:0] ram_raddr,
+  input logic          ram_read,
+  input logic          ram_write,
+  input logic          walk_read,
+  input logic          walk_pending,
+  input logic          read_pending,
+  input logic          read_double,
+  input logic          fix_go,
+  input logic          fix_valid,
+  input logic [1:0]    buffer_count,
+  input logic [CW-1:0] ram_count
+);
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (!rst_n);
+
+  // The regfile returns undefined data for a row read while it is written.
+  a_row_conflict:  assert property (!(ram_ren && ram_wen && ram_raddr == ram_waddr));
+
+  // the walk and its write-back use idle cycles only
+  a_walk_idle:     assert property (walk_read |-> !ram_read && !ram_write);
+  a_fix_idle:      assert property (fix_go |-> !ram_read && !ram_write);
+  a_one_read:      assert property (!(read_pending && walk_pending));
+  a_double_kept:   assert property (walk_pending && read_double |=> !fix_valid);
+
+  // read-ahead
+  a_pop_head:      assert property (pop |-> head_valid);
+  a_buffer_bound:  assert property (buffer_count <= 2);
+  a_ram_bound:     assert property (ram_count <= CW'(DEPTH));
+  a_drop_reported: assert property (drop |=> err_valid && err_double && !err_scrub);
+
+  // walk reports and laps only from walk cycles
+  a_scrub_report:  assert property (err_valid && err_scrub |-> $past(!scrub_hold));
+  a_lap:           assert property (scrub_lap |-> $past(scrub_en && !scrub_hold));
+  a_known:         assert property (!$isunknown({head_valid, drop, scrub_lap, err_valid, ram_wen, ram_ren}));
+
+endmodule
+
+bind sur_wot_free sur_wot_free_chk #(
+  .DEPTH(DEPTH),
+  .AW(AW),
+  .CW(CW)
+) u_sur_wot_free_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .pop(pop),
+  .head_valid(head_valid),
+  .drop(drop),
+  .scrub_en(scrub_en),
+  .scrub_hold(scrub_hold),
+  .scrub_lap(scrub_lap),
+  .err_valid(err_valid),
+  .err_double(err_double),
+  .err_scrub(err_scrub),
+  .ram_wen(ram_wen),
+  .ram_waddr(ram_waddr),
+  .ram_ren(ram_ren),
+  .ram_raddr(ram_raddr),
+  .ram_read(ram_read),
+  .ram_write(ram_write),
+  .walk_read(walk_read),
+  .walk_pending(walk_pending),
+  .read_pending(read_pending),
+  .read_double(read_double),
+  .fix_go(fix_go),
+  .fix_valid(fix_valid),
+  .buffer_count(buffer_count),
+  .ram_count(ram_count)
+);
