@@ -280,11 +280,12 @@ module sur_wot_free (
   );
 
 `ifndef SYNTHESIS
-  // Error injection for the testbench. The regfile model has no bit-flip task
-  // of its own, so we keep the flips of each row in a mask that is applied to
-  // the read data and cleared when the row is written, which is what a flip
-  // of the stored bits would do. Bits 0 to 31 are the token and 32 to 39 the
-  // check bits, and a bit_b below 0 flips one bit only.
+  // Error injection for the testbench. sur_ram_1r1w has no inject task, and
+  // the macro kind it tiles with depends on the size, so we keep the flips of
+  // each row in a mask that is applied to the read data and cleared when the
+  // row is written, which is what a flip of the stored bits would do. Bits 0
+  // to 31 are the token and 32 to 39 the check bits, and a bit_b below 0 flips
+  // one bit only.
   reg [WORD_W-1:0] flip_mask[0:DEPTH-1];
   reg [WORD_W-1:0] flip_read;
   integer flip_row;
