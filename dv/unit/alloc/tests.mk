@@ -49,3 +49,18 @@ alloc_odd_walk_TOP := tb_sur_wot_alloc
 alloc_odd_walk_C :=
 alloc_odd_walk_ARGS := +scenario=walk +count=8
 alloc_odd_walk_SEEDS := 1
+
+# full-size list on the tiled RAM
+TESTS += alloc_full_ecc
+alloc_full_ecc_FILES := dv/unit/alloc/alloc_full.f
+alloc_full_ecc_TOP := tb_sur_wot_alloc
+alloc_full_ecc_C :=
+alloc_full_ecc_ARGS := +scenario=ecc +count=4
+alloc_full_ecc_SEEDS := 1
+
+TESTS += alloc_full_walk
+alloc_full_walk_FILES := dv/unit/alloc/alloc_full.f
+alloc_full_walk_TOP := tb_sur_wot_alloc
+alloc_full_walk_C :=
+alloc_full_walk_ARGS := +scenario=walk +count=1
+alloc_full_walk_SEEDS := 1
