@@ -23,7 +23,6 @@ rtl/sur_wot_index.v
 rtl/sur_wot_snoop.v
 rtl/sur_wot_store.v
 rtl/sur_wot_alloc.v
-rtl/sur_wot_errq.v
 rtl/sur_wot_xid.v
 rtl/sur_wot_evcheck.v
 rtl/sur_wot_event.v

@@ -9,6 +9,8 @@
 // pending table, which keeps every operation at one write per table.
 // Execution reports name their record by token and read it at P0, so their
 // keys are known at P4, and they are checked at P9 and applied at P11.
+// An ORDER retire looks up its key like a cancel and an INDEX clear reads its
+// bucket at P0, and both write at P11 through the same commit bus.
 module sur_wot #(
     parameter ORDERS     = 32768,
     parameter INDEX_SETS = 8192
@@ -19,7 +21,10 @@ module sur_wot #(
   op_kind_p0,
   op_session_p0,
   op_desc_p0,
+  ctl_table_p0,
   ctl_addr_p0,
+  ctl_data_p0,
+  csr_scrub_en,
   ari_notional_p9,
   ari_price_p9,
   vdt_commit_p11,
@@ -41,6 +46,7 @@ module sur_wot #(
   wot_close_p10,
   wot_unmark_p10,
   wot_stall,
+  wot_scrub_lap,
   wot_init_done,
   wot_ctl_done,
   wot_ctl_rdata,
@@ -62,7 +68,13 @@ module sur_wot #(
   /* verilator lint_off UNUSEDSIGNAL */
   input [SUR_DESC_KEEP_W-1:0] op_desc_p0;
   /* verilator lint_on UNUSEDSIGNAL */
+  input [SUR_TID_W-1:0] ctl_table_p0;
   input [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
+  // a retire takes its generation, session and client order ID
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [SUR_CTL_DATA_W-1:0] ctl_data_p0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input csr_scrub_en;
   input [SUR_NOTIONAL_W-1:0] ari_notional_p9;
   input [SUR_PRICE_W-1:0] ari_price_p9;
   input vdt_commit_p11;
@@ -84,6 +96,7 @@ module sur_wot #(
   output wot_close_p10;
   output wot_unmark_p10;
   output wot_stall;
+  output wot_scrub_lap;
   output wot_init_done;
   output wot_ctl_done;
   output [SUR_CTL_DATA_W-1:0] wot_ctl_rdata;
@@ -113,7 +126,13 @@ module sur_wot #(
   localparam FREE_W = $clog2(ORDERS + 1);
   localparam WAYS = SUR_INDEX_WAYS;
   localparam KEY_W = SUR_SESSION_W + SUR_CLORDID_W;
-  localparam ERR_SOURCES = 2 * WAYS + 3;
+  // findings: eight index ways, record, pending word, EXECID and free list
+  localparam ECC_SOURCES = 2 * WAYS + 4;
+  localparam ECC_SCRUBS = ECC_SOURCES;
+  localparam ECC_STALL_LEVEL = 4;
+  localparam ECC_SCRUB_LEVEL = 2;
+  localparam ECC_NEED = ECC_STALL_LEVEL + ECC_SOURCES * (SUR_TBL_LATE + 1) + ECC_SCRUB_LEVEL + 2 * ECC_SCRUBS;
+  localparam ECC_DEPTH = 1 << $clog2(ECC_NEED);
 
   localparam [31:0] ORDERS_WORD = ORDERS;
   localparam [SUR_HANDLE_W:0] ORDERS_LIMIT = ORDERS_WORD[SUR_HANDLE_W:0];
@@ -168,6 +187,14 @@ module sur_wot #(
   wire                            p0_order;
   wire                            p0_event;
   wire                            p0_read;
+  wire                            p0_retire;
+  wire                            p0_clear;
+  wire                            p0_keyed;
+  wire [               KEY_W-1:0] retire_key;
+  wire [               SET_W-1:0] retire_set0;
+  wire [               SET_W-1:0] retire_set1;
+  wire [               SET_W-1:0] clear_set;
+  wire                            clear_sub;
   wire [               KEY_W-1:0] p0_client_key;
   wire [               KEY_W-1:0] p0_orig_key;
   wire [               KEY_W-1:0] p0_key_a;
@@ -188,6 +215,8 @@ module sur_wot #(
   reg  [        ST_LAST*OP_W-1:0] st_op;
   reg  [             ST_LAST-1:0] st_a_found;
   reg  [ST_LAST*SUR_HANDLE_W-1:0] st_a_handle;
+  reg  [           ST_LAST*3-1:0] st_a_place;
+  reg  [      ST_LAST*2*WAYS-1:0] st_clear_ways;
   reg  [             ST_LAST-1:0] st_a_override;
   reg  [             ST_LAST-1:0] st_b_found;
   reg  [             ST_LAST-1:0] st_b_override;
@@ -210,6 +239,8 @@ module sur_wot #(
   wire [ STAGES*SUR_HANDLE_W-1:0] cur_a_handle;
   // the commit stage uses only part of the view, synthesis drops the rest
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [            STAGES*3-1:0] cur_a_place;
+  wire [       STAGES*2*WAYS-1:0] cur_clear_ways;
   wire [              STAGES-1:0] cur_a_override;
   wire [              STAGES-1:0] cur_b_found;
   wire [              STAGES-1:0] cur_b_override;
@@ -228,6 +259,8 @@ module sur_wot #(
   // next values, written into stage k+1
   wire [             ST_LAST-1:0] nxt_a_found;
   wire [ST_LAST*SUR_HANDLE_W-1:0] nxt_a_handle;
+  wire [           ST_LAST*3-1:0] nxt_a_place;
+  wire [      ST_LAST*2*WAYS-1:0] nxt_clear_ways;
   wire [             ST_LAST-1:0] nxt_a_override;
   wire [             ST_LAST-1:0] nxt_b_found;
   wire [             ST_LAST-1:0] nxt_b_override;
@@ -243,7 +276,12 @@ module sur_wot #(
   wire [             ST_LAST-1:0] nxt_ev_taken;
 
   // index reads
-  wire                            idx_rd_en;
+  wire [                     1:0] idx_rd_en;
+  wire                            idx_rd_b;
+  wire [              2*WAYS-1:0] idx_rd_single;
+  wire [              2*WAYS-1:0] idx_scrub_lap;
+  wire [              2*WAYS-1:0] idx_err_scrub;
+  reg  [                     2:0] idx_place_a;
   wire [               SET_W-1:0] idx_rd_set0;
   wire [               SET_W-1:0] idx_rd_set1;
   wire [        2*WAYS*IDX_W-1:0] idx_rd_word;
@@ -275,7 +313,12 @@ module sur_wot #(
   wire                            pend_err_valid;
   wire [           HANDLE_AW-1:0] pend_err_addr;
   wire                            pend_err_double;
+  wire                            rec_err_scrub;
+  wire                            pend_err_scrub;
+  wire                            rec_scrub_lap;
+  wire                            pend_scrub_lap;
   wire                            rec_stall;
+  wire                            ecc_scrub_hold;
   wire                            rec_init_done;
   wire                            pend_stall;
   wire                            pend_init_done;
@@ -285,6 +328,8 @@ module sur_wot #(
   wire                            bus_idx_insert;
   wire                            bus_idx_sub;
   wire [                     1:0] bus_idx_way;
+  wire [                WAYS-1:0] bus_idx_ways;
+  wire                            bus_idx_clear;
   wire [               SET_W-1:0] bus_idx_set;
   wire [               KEY_W-1:0] bus_idx_key;
   wire [        SUR_HANDLE_W-1:0] bus_idx_handle;
@@ -317,10 +362,18 @@ module sur_wot #(
   assign p0_order = p0_new | p0_cancel | p0_replace;
   assign p0_event = reads_record(op_kind_p0);
   assign p0_read = (op_kind_p0 == SUR_OP_CTL_ORDER_READ);
+  assign p0_retire = (op_kind_p0 == SUR_OP_CTL_ORDER_RETIRE);
+  assign p0_clear = (op_kind_p0 == SUR_OP_CTL_CLEAR) & (ctl_table_p0 == SUR_TID_INDEX);
+  assign p0_keyed = p0_order | p0_retire;
+
+  // table command fields, still from launch to done
+  assign retire_key = {ctl_data_p0[SUR_ORD_SESSION+:SUR_SESSION_W], ctl_data_p0[SUR_ORD_CLORDID+:SUR_CLORDID_W]};
+  assign clear_set = ctl_addr_p0[SET_W-1:0];
+  assign clear_sub = ctl_addr_p0[SUR_CTL_ADDR_W-1];
 
   assign p0_client_key = {op_session_p0, op_desc_p0[SUR_D_CLORDID+:SUR_CLORDID_W]};
   assign p0_orig_key = {op_session_p0, op_desc_p0[SUR_D_ORIG_ID+:SUR_CLORDID_W]};
-  assign p0_key_a = p0_new ? p0_client_key : p0_orig_key;
+  assign p0_key_a = p0_new ? p0_client_key : p0_retire ? retire_key : p0_orig_key;
 
   // events name their order by token, control reads by handle
   assign p0_token = op_desc_p0[SUR_E_TOKEN+:SUR_TOKEN_W];
@@ -348,15 +401,24 @@ module sur_wot #(
       .set1(p0_orig_set1)
   );
 
-  assign p0_a_set0 = p0_new ? p0_b_set0 : p0_orig_set0;
-  assign p0_a_set1 = p0_new ? p0_b_set1 : p0_orig_set1;
+  sur_wot_hash #(
+      .KEY_W(KEY_W),
+      .SET_W(SET_W)
+  ) u_hash_retire (
+      .key (retire_key),
+      .set0(retire_set0),
+      .set1(retire_set1)
+  );
+
+  assign p0_a_set0 = p0_new ? p0_b_set0 : p0_retire ? retire_set0 : p0_clear ? clear_set : p0_orig_set0;
+  assign p0_a_set1 = p0_new ? p0_b_set1 : p0_retire ? retire_set1 : p0_clear ? clear_set : p0_orig_set1;
 
   // the insert buckets are those of the client order ID, key A of a new order
-  // and key B of a replace
+  // and key B of a replace, and an INDEX clear watches its own bucket
   assign p0_op[OP_KEY_A+:KEY_W] = p0_key_a;
   assign p0_op[OP_KEY_B+:KEY_W] = p0_client_key;
-  assign p0_op[OP_SET0+:SET_W] = p0_b_set0;
-  assign p0_op[OP_SET1+:SET_W] = p0_b_set1;
+  assign p0_op[OP_SET0+:SET_W] = p0_clear ? clear_set : p0_b_set0;
+  assign p0_op[OP_SET1+:SET_W] = p0_clear ? clear_set : p0_b_set1;
   assign p0_op[OP_ACCOUNT+:SUR_ACCT_FIELD_W] = op_desc_p0[SUR_D_ACCOUNT+:SUR_ACCT_FIELD_W];
   assign p0_op[OP_SYMBOL+:SUR_SYM_FIELD_W] = op_desc_p0[SUR_D_SYMBOL+:SUR_SYM_FIELD_W];
   assign p0_op[OP_SELL] = (op_desc_p0[SUR_D_SIDE+:8] == SUR_SIDE_SELL);
@@ -374,7 +436,9 @@ module sur_wot #(
   assign cur_kind = {st_kind, op_kind_p0};
   assign cur_op = {st_op, p0_op};
   assign cur_a_found = {st_a_found, (p0_event | p0_read) & p0_fixed_ok};
-  assign cur_a_handle = {st_a_handle, p0_order ? {SUR_HANDLE_W{1'b0}} : p0_fixed_handle};
+  assign cur_a_handle = {st_a_handle, p0_keyed ? {SUR_HANDLE_W{1'b0}} : p0_fixed_handle};
+  assign cur_a_place = {st_a_place, 3'd0};
+  assign cur_clear_ways = {st_clear_ways, {2 * WAYS{1'b0}}};
   assign cur_a_override = {st_a_override, 1'b0};
   assign cur_b_found = {st_b_found, 1'b0};
   assign cur_b_override = {st_b_override, 1'b0};
@@ -393,12 +457,14 @@ module sur_wot #(
   // index: key A at P0, key B at P1 (replace)
   // ---------------------------------------------------------------------
 
-  // Orders are at least two cycles apart, so the two reads never meet.
-  assign idx_rd_en = (op_valid_p0 & p0_order) | (cur_valid[1] & (cur_kind[SUR_OP_W+:SUR_OP_W] == SUR_OP_REPLACE));
-  assign idx_rd_set0 = cur_valid[1] & (cur_kind[SUR_OP_W +: SUR_OP_W] == SUR_OP_REPLACE)
-                     ? cur_op[OP_W + OP_SET0 +: SET_W] : p0_a_set0;
-  assign idx_rd_set1 = cur_valid[1] & (cur_kind[SUR_OP_W +: SUR_OP_W] == SUR_OP_REPLACE)
-                     ? cur_op[OP_W + OP_SET1 +: SET_W] : p0_a_set1;
+  // Orders are at least two cycles apart, so the two reads never meet, and
+  // the launch rule keeps a retire or INDEX clear from the cycle after a
+  // replace. A clear reads only the sub-table it names.
+  assign idx_rd_b = cur_valid[1] & (cur_kind[SUR_OP_W+:SUR_OP_W] == SUR_OP_REPLACE);
+  assign idx_rd_en[0] = (op_valid_p0 & (p0_keyed | (p0_clear & ~clear_sub))) | idx_rd_b;
+  assign idx_rd_en[1] = (op_valid_p0 & (p0_keyed | (p0_clear & clear_sub))) | idx_rd_b;
+  assign idx_rd_set0 = idx_rd_b ? cur_op[OP_W+OP_SET0+:SET_W] : p0_a_set0;
+  assign idx_rd_set1 = idx_rd_b ? cur_op[OP_W+OP_SET1+:SET_W] : p0_a_set1;
 
   sur_wot_index #(
       .INDEX_SETS(INDEX_SETS),
@@ -410,15 +476,20 @@ module sur_wot #(
       .rd_set0   (idx_rd_set0),
       .rd_set1   (idx_rd_set1),
       .rd_word   (idx_rd_word),
+      .rd_single (idx_rd_single),
       .rd_double (idx_rd_double),
       .wr_en     (bus_idx_we),
       .wr_sub    (bus_idx_sub),
-      .wr_way    (bus_idx_way),
+      .wr_ways   (bus_idx_ways),
       .wr_set    (bus_idx_set),
       .wr_word   (bus_idx_word),
+      .scrub_en  (csr_scrub_en),
+      .scrub_hold(ecc_scrub_hold),
+      .scrub_lap (idx_scrub_lap),
       .err_valid (idx_err_valid),
       .err_double(idx_err_double),
       .err_addr  (idx_err_addr),
+      .err_scrub (idx_err_scrub),
       .stall_req (idx_stall),
       .init_done (idx_init_done)
   );
@@ -437,10 +508,12 @@ module sur_wot #(
 
   always @* begin
     idx_handle_a = {SUR_HANDLE_W{1'b0}};
+    idx_place_a  = 3'd0;
     for (way_index = 0; way_index < 2 * WAYS; way_index = way_index + 1) begin
       idx_handle_a = idx_handle_a
                    | ({SUR_HANDLE_W{idx_hit_a[way_index]}}
                       & idx_rd_word[way_index*IDX_W + IDX_HANDLE +: SUR_HANDLE_W]);
+      idx_place_a = idx_place_a | ({3{idx_hit_a[way_index]}} & way_index[2:0]);
     end
   end
 
@@ -481,12 +554,18 @@ module sur_wot #(
       .pend_wr_en     (bus_pend_we),
       .pend_wr_addr   (bus_pend_handle[HANDLE_AW-1:0]),
       .pend_wr_data   (bus_pend_data),
+      .scrub_en       (csr_scrub_en),
+      .scrub_hold     (ecc_scrub_hold),
+      .rec_scrub_lap  (rec_scrub_lap),
+      .pend_scrub_lap (pend_scrub_lap),
       .rec_err_valid  (rec_err_valid),
       .rec_err_addr   (rec_err_addr),
       .rec_err_double (rec_err_double),
+      .rec_err_scrub  (rec_err_scrub),
       .pend_err_valid (pend_err_valid),
       .pend_err_addr  (pend_err_addr),
       .pend_err_double(pend_err_double),
+      .pend_err_scrub (pend_err_scrub),
       .rec_stall      (rec_stall),
       .rec_init_done  (rec_init_done),
       .pend_stall     (pend_stall),
@@ -503,8 +582,12 @@ module sur_wot #(
       wire is_new = cur_valid[k] & (kind == SUR_OP_NEW);
       wire is_replace = cur_valid[k] & (kind == SUR_OP_REPLACE);
       wire is_order = cur_valid[k] & ((kind == SUR_OP_NEW) | (kind == SUR_OP_CANCEL) | (kind == SUR_OP_REPLACE));
+      wire is_keyed = is_order | (cur_valid[k] & (kind == SUR_OP_CTL_ORDER_RETIRE));
+      wire is_clear = cur_valid[k] & (kind == SUR_OP_CTL_CLEAR) & (ctl_table_p0 == SUR_TID_INDEX);
       wire is_event = cur_valid[k] & reads_record(kind);
-      wire a_data = (k == ST_A_DATA) & is_order;
+      wire a_data = (k == ST_A_DATA) & is_keyed;
+      wire clear_data = (k == ST_A_DATA) & is_clear;
+      wire [2*WAYS-1:0] clear_read = clear_sub ? {{WAYS{1'b1}}, {WAYS{1'b0}}} : {{WAYS{1'b0}}, {WAYS{1'b1}}};
       wire b_data = (k == ST_B_DATA) & is_replace;
       wire taken_data = ((k == ST_A_DATA) & is_new) | b_data;
       wire rec_data = cur_rec_read[k] & (((k == ST_REC_DATA) & ~is_event) | ((k == ST_EV_DATA) & is_event));
@@ -515,6 +598,7 @@ module sur_wot #(
       wire b_override = cur_b_override[k];
       wire mrg_a_found;
       wire [SUR_HANDLE_W-1:0] mrg_a_handle;
+      wire [2:0] mrg_a_place;
       wire mrg_b_found;
       wire [2*WAYS-1:0] mrg_taken;
       wire mrg_rec_override;
@@ -524,6 +608,13 @@ module sur_wot #(
 
       assign mrg_a_found = (a_data & ~a_override) ? idx_found_a : cur_a_found[k];
       assign mrg_a_handle = (a_data & ~a_override) ? idx_handle_a : cur_a_handle[k*SUR_HANDLE_W+:SUR_HANDLE_W];
+      assign mrg_a_place = (a_data & ~a_override) ? idx_place_a : cur_a_place[k*3+:3];
+
+      // An INDEX clear keeps the ways that read with a double-bit error, and
+      // a later write to one of them leaves that way alone.
+      assign nxt_clear_ways[k*2*WAYS+:2*WAYS] = (clear_data ? (idx_rd_double & clear_read)
+                                                            : cur_clear_ways[k*2*WAYS+:2*WAYS])
+                                              & ~nxt_taken_override[k*2*WAYS+:2*WAYS];
       assign mrg_b_found = (b_data & ~b_override) ? idx_found_b : cur_b_found[k];
       assign mrg_taken    = taken_data ? ((in_taken_override & cur_taken[k*2*WAYS +: 2*WAYS])
                                           | (~in_taken_override & idx_way_valid))
@@ -544,17 +635,19 @@ module sur_wot #(
                              | ((k >= ST_EV_KEYS) & is_event & bus_take
                                 & (bus_rec_handle == cur_a_handle[k*SUR_HANDLE_W+:SUR_HANDLE_W]));
       assign nxt_dbe[k] = cur_dbe[k] | (a_data & (|idx_rd_double)) | (b_data & (|idx_rd_double))
+                        | (clear_data & (|(idx_rd_double & clear_read)))
                         | (rec_data & (rec_rd_double | pend_rd_double));
-      assign nxt_sbe[k] = cur_sbe[k] | (rec_data & (rec_rd_single | pend_rd_single));
+      assign nxt_sbe[k] = cur_sbe[k] | (rec_data & (rec_rd_single | pend_rd_single))
+                        | (a_data & (|idx_rd_single)) | (clear_data & (|(idx_rd_single & clear_read)));
 
       sur_wot_snoop #(
           .SET_W (SET_W),
           .KEY_W (KEY_W),
           .PEND_W(PEND_W)
       ) u_snoop (
-          .track_a           (is_order),
+          .track_a           (is_keyed),
           .track_b           (is_replace),
-          .track_bucket      (is_new | is_replace),
+          .track_bucket      (is_new | is_replace | is_clear),
           .key_a             (cur_op[k*OP_W+OP_KEY_A+:KEY_W]),
           .key_b             (cur_op[k*OP_W+OP_KEY_B+:KEY_W]),
           .set0              (cur_op[k*OP_W+OP_SET0+:SET_W]),
@@ -563,6 +656,8 @@ module sur_wot #(
           .bus_idx_insert    (bus_idx_insert),
           .bus_idx_sub       (bus_idx_sub),
           .bus_idx_way       (bus_idx_way),
+          .bus_idx_ways      (bus_idx_ways),
+          .bus_idx_clear     (bus_idx_clear),
           .bus_idx_set       (bus_idx_set),
           .bus_idx_key       (bus_idx_key),
           .bus_idx_handle    (bus_idx_handle),
@@ -574,6 +669,7 @@ module sur_wot #(
           .bus_pend_data     (bus_pend_data),
           .in_a_found        (mrg_a_found),
           .in_a_handle       (mrg_a_handle),
+          .in_a_place        (mrg_a_place),
           .in_a_override     (a_override),
           .in_b_found        (mrg_b_found),
           .in_b_override     (b_override),
@@ -585,6 +681,7 @@ module sur_wot #(
           .in_pend_override  (mrg_pend_override),
           .out_a_found       (nxt_a_found[k]),
           .out_a_handle      (nxt_a_handle[k*SUR_HANDLE_W+:SUR_HANDLE_W]),
+          .out_a_place       (nxt_a_place[k*3+:3]),
           .out_a_override    (nxt_a_override[k]),
           .out_b_found       (nxt_b_found[k]),
           .out_b_override    (nxt_b_override[k]),
@@ -612,6 +709,8 @@ module sur_wot #(
     st_op             <= cur_op[ST_LAST*OP_W-1:0];
     st_a_found        <= nxt_a_found;
     st_a_handle       <= nxt_a_handle;
+    st_a_place        <= nxt_a_place;
+    st_clear_ways     <= nxt_clear_ways;
     st_a_override     <= nxt_a_override;
     st_b_found        <= nxt_b_found;
     st_b_override     <= nxt_b_override;
@@ -697,6 +796,8 @@ module sur_wot #(
   wire                    hit_target;
   wire                    hit_take;
   wire                    hit_mark;
+  wire                    d_retire;
+  wire                    hit_retire;
   wire [      PEND_W-1:0] c_pend;
   wire [      PEND_W-1:0] mark_pend;
   wire [             1:0] d_v_close;
@@ -721,6 +822,10 @@ module sur_wot #(
   assign hit_target = cur_valid[D] & d_event & (d_target == c_handle);
   assign hit_take = d_insert & (d_take_handle == c_handle);
   assign hit_mark = d_mark & (d_target == c_handle);
+
+  // a retire at P10 always commits: a free record one generation on
+  assign d_retire = cur_valid[D] & (d_kind == SUR_OP_CTL_ORDER_RETIRE) & ({1'b0, ctl_addr_p0} < {1'b0, ORDERS_LIMIT});
+  assign hit_retire = d_retire & (ctl_addr_p0[SUR_HANDLE_W-1:0] == c_handle);
   assign mark_pend = {
     (d_kind == SUR_OP_REPLACE) ? d_take_handle : {SUR_HANDLE_W{1'b0}}, d_kind == SUR_OP_REPLACE, 1'b1
   };
@@ -736,6 +841,9 @@ module sur_wot #(
         view_rec = c_rec;
         if (hit_target & d_v_rec_we[g]) begin
           view_rec = d_v_rec[g*SUR_ORD_W+:SUR_ORD_W];
+        end else if (hit_retire) begin
+          view_rec                         = {SUR_ORD_W{1'b0}};
+          view_rec[SUR_ORD_GEN+:SUR_GEN_W] = ctl_data_p0[SUR_ORD_GEN+:SUR_GEN_W] + {{(SUR_GEN_W - 1) {1'b0}}, 1'b1};
         end else if (hit_take) begin
           view_rec[SUR_ORD_STATE+:SUR_STATE_W] = SUR_ST_SENT;
           view_rec[SUR_ORD_GEN+:SUR_GEN_W]     = d_take_token[SUR_HANDLE_W+:SUR_GEN_W];
@@ -743,7 +851,7 @@ module sur_wot #(
       end
 
       assign a_rec[g*SUR_ORD_W+:SUR_ORD_W] = view_rec;
-      assign a_pend[g*PEND_W+:PEND_W] = ((hit_target & d_v_pend_clear[g]) | hit_take) ? {PEND_W{1'b0}}
+      assign a_pend[g*PEND_W+:PEND_W] = ((hit_target & d_v_pend_clear[g]) | hit_take | hit_retire) ? {PEND_W{1'b0}}
                                       : hit_mark ? mark_pend : c_pend;
       assign a_taken[g] = nxt_ev_taken[C] | hit_take;
     end
@@ -767,6 +875,8 @@ module sur_wot #(
       wire [SUR_QTY_W-1:0] leaves_written = d_v_rec[g*SUR_ORD_W+SUR_ORD_LEAVES+:SUR_QTY_W];
       assign close_applied[g] = (hit_target & d_v_rec_we[g]) ? report_closes(
           c_kind, c_ev_qty, c_ev_leaves, leaves_written
+      ) : hit_retire ? report_closes(
+          c_kind, c_ev_qty, c_ev_leaves, {SUR_QTY_W{1'b0}}
       ) : close_as_is;
     end
   endgenerate
@@ -786,6 +896,8 @@ module sur_wot #(
   wire        xid_ecc_valid;
   wire        xid_ecc_double;
   wire [15:0] xid_ecc_addr;
+  wire        xid_ecc_scrub;
+  wire        xid_scrub_lap;
 
   sur_wot_xid #(
       .SETS(SUR_EXECID_SETS)
@@ -795,14 +907,20 @@ module sur_wot #(
       .op_valid_p0   (op_valid_p0),
       .op_kind_p0    (op_kind_p0),
       .op_desc_p0    (op_desc_p0),
+      .ctl_table_p0  (ctl_table_p0),
+      .ctl_addr_p0   (ctl_addr_p0),
       .vdt_commit_p11(vdt_commit_p11),
+      .scrub_en      (csr_scrub_en),
+      .scrub_hold    (ecc_scrub_hold),
+      .scrub_lap     (xid_scrub_lap),
       .xid_hit_p9    (xid_hit_p9),
       .xid_dbe_p9    (xid_dbe_p9),
       .xid_stall     (xid_stall),
       .xid_init_done (xid_init_done),
       .xid_ecc_valid (xid_ecc_valid),
       .xid_ecc_double(xid_ecc_double),
-      .xid_ecc_addr  (xid_ecc_addr)
+      .xid_ecc_addr  (xid_ecc_addr),
+      .xid_ecc_scrub (xid_ecc_scrub)
   );
 
   sur_wot_event #(
@@ -921,12 +1039,24 @@ module sur_wot #(
       .l_sbe             (cur_sbe[L]),
       .l_dbe             (cur_dbe[L]),
       .vdt_commit_p11    (vdt_commit_p11),
+      .ctl_table_p0      (ctl_table_p0),
+      .ctl_addr_p0       (ctl_addr_p0),
+      .retire_gen        (ctl_data_p0[SUR_ORD_GEN+:SUR_GEN_W]),
+      .retire_key        (retire_key),
+      .retire_set0       (retire_set0),
+      .retire_set1       (retire_set1),
+      .d_key_found       (nxt_a_found[D]),
+      .d_key_handle      (nxt_a_handle[D*SUR_HANDLE_W+:SUR_HANDLE_W]),
+      .d_key_place       (nxt_a_place[D*3+:3]),
+      .d_clear_ways      (nxt_clear_ways[D*2*WAYS+:2*WAYS]),
       .spare_token       (spare_token),
       .free_count        (free_count),
       .bus_idx_we        (bus_idx_we),
       .bus_idx_insert    (bus_idx_insert),
       .bus_idx_sub       (bus_idx_sub),
       .bus_idx_way       (bus_idx_way),
+      .bus_idx_ways      (bus_idx_ways),
+      .bus_idx_clear     (bus_idx_clear),
       .bus_idx_set       (bus_idx_set),
       .bus_idx_key       (bus_idx_key),
       .bus_idx_handle    (bus_idx_handle),
@@ -950,6 +1080,12 @@ module sur_wot #(
       .wot_ctl_status    (wot_ctl_status)
   );
 
+  wire        alloc_scrub_lap;
+  wire        alloc_err_valid;
+  wire        alloc_err_double;
+  wire [15:0] alloc_err_addr;
+  wire        alloc_err_scrub;
+
   sur_wot_alloc #(
       .ORDERS(ORDERS)
   ) u_alloc (
@@ -958,47 +1094,116 @@ module sur_wot #(
       .take       (bus_take),
       .give       (bus_give),
       .give_token (bus_give_token),
+      .scrub_en   (csr_scrub_en),
+      .scrub_hold (ecc_scrub_hold),
       .spare_valid(spare_valid),
       .spare_token(spare_token),
-      .free_count (free_count)
+      .free_count (free_count),
+      .scrub_lap  (alloc_scrub_lap),
+      .err_valid  (alloc_err_valid),
+      .err_double (alloc_err_double),
+      .err_addr   (alloc_err_addr),
+      .err_scrub  (alloc_err_scrub)
   );
 
   // ---------------------------------------------------------------------
   // ECC reports, stall and init
   // ---------------------------------------------------------------------
 
-  wire [          ERR_SOURCES-1:0] err_valid;
-  wire [          ERR_SOURCES-1:0] err_double;
-  wire [ERR_SOURCES*SUR_TID_W-1:0] err_table;
-  wire [       ERR_SOURCES*16-1:0] err_addr;
+  wire [          ECC_SOURCES-1:0] err_valid;
+  wire [          ECC_SOURCES-1:0] err_double;
+  wire [ECC_SOURCES*SUR_TID_W-1:0] err_table;
+  wire [       ECC_SOURCES*16-1:0] err_addr;
+  wire [          ECC_SOURCES-1:0] err_scrub;
   wire [                     15:0] rec_err_addr_wide;
   wire [                     15:0] pend_err_addr_wide;
+  wire [          ECC_SOURCES-1:0] ecc_push;
+  wire [ ECC_SOURCES*SUR_ER_W-1:0] ecc_push_data;
+  wire [           ECC_SCRUBS-1:0] ecc_scrub_push;
+  wire [  ECC_SCRUBS*SUR_ER_W-1:0] ecc_scrub_data;
+  wire                             ecc_out_valid;
+  wire [             SUR_ER_W-1:0] ecc_out_data;
+  wire                             ecc_stall;
+  // flagged by the checker, not used by the unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                             ecc_lost;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // a pending word is part of its order record and reports as one
   assign rec_err_addr_wide  = {{(16 - HANDLE_AW) {1'b0}}, rec_err_addr};
   assign pend_err_addr_wide = {{(16 - HANDLE_AW) {1'b0}}, pend_err_addr};
 
-  assign err_valid          = {xid_ecc_valid, pend_err_valid, rec_err_valid, idx_err_valid};
-  assign err_double         = {xid_ecc_double, pend_err_double, rec_err_double, idx_err_double};
-  assign err_table          = {SUR_TID_EXECID, SUR_TID_ORDER, SUR_TID_ORDER, {2 * WAYS{SUR_TID_INDEX}}};
-  assign err_addr           = {xid_ecc_addr, pend_err_addr_wide, rec_err_addr_wide, idx_err_addr};
+  assign err_valid          = {alloc_err_valid, xid_ecc_valid, pend_err_valid, rec_err_valid, idx_err_valid};
+  assign err_double         = {alloc_err_double, xid_ecc_double, pend_err_double, rec_err_double, idx_err_double};
+  assign err_table          = {SUR_TID_FREE, SUR_TID_EXECID, SUR_TID_ORDER, SUR_TID_ORDER, {2 * WAYS{SUR_TID_INDEX}}};
+  assign err_addr           = {alloc_err_addr, xid_ecc_addr, pend_err_addr_wide, rec_err_addr_wide, idx_err_addr};
+  assign err_scrub          = {alloc_err_scrub, xid_ecc_scrub, pend_err_scrub, rec_err_scrub, idx_err_scrub};
 
-  sur_wot_errq #(
-      .SOURCES(ERR_SOURCES)
-  ) u_errq (
+  // Every source reports operation and scrub findings on one port, never
+  // both in a cycle, so the scrub flag steers each to its side of the queue.
+  generate
+    for (g = 0; g < ECC_SOURCES; g = g + 1) begin : gen_report
+      wire [SUR_ER_W-1:0] entry;
+
+      assign entry[SUR_ER_DOUBLE]                 = err_double[g];
+      assign entry[SUR_ER_TABLE+:SUR_TID_W]       = err_table[g*SUR_TID_W+:SUR_TID_W];
+      assign entry[SUR_ER_ADDR+:16]               = err_addr[g*16+:16];
+      assign ecc_push[g]                          = err_valid[g] & ~err_scrub[g];
+      assign ecc_scrub_push[g]                    = err_valid[g] & err_scrub[g];
+      assign ecc_push_data[g*SUR_ER_W+:SUR_ER_W]  = entry;
+      assign ecc_scrub_data[g*SUR_ER_W+:SUR_ER_W] = entry;
+    end
+  endgenerate
+
+  sur_ecc_q #(
+      .SOURCES    (ECC_SOURCES),
+      .SCRUBS     (ECC_SCRUBS),
+      .DEPTH      (ECC_DEPTH),
+      .STALL_LEVEL(ECC_STALL_LEVEL),
+      .SCRUB_LEVEL(ECC_SCRUB_LEVEL)
+  ) u_ecc_q (
       .clk       (clk),
       .rst_n     (rst_n),
-      .src_valid (err_valid),
-      .src_double(err_double),
-      .src_table (err_table),
-      .src_addr  (err_addr),
-      .ecc_valid (wot_ecc_valid),
-      .ecc_double(wot_ecc_double),
-      .ecc_table (wot_ecc_table),
-      .ecc_addr  (wot_ecc_addr)
+      .push      (ecc_push),
+      .push_data (ecc_push_data),
+      .scrub_push(ecc_scrub_push),
+      .scrub_data(ecc_scrub_data),
+      .scrub_hold(ecc_scrub_hold),
+      .out_valid (ecc_out_valid),
+      .out_data  (ecc_out_data),
+      .stall     (ecc_stall),
+      .lost      (ecc_lost)
   );
 
-  assign wot_stall     = idx_stall | rec_stall | pend_stall | xid_stall;
+  assign wot_ecc_valid  = ecc_out_valid;
+  assign wot_ecc_double = ecc_out_data[SUR_ER_DOUBLE];
+  assign wot_ecc_table  = ecc_out_data[SUR_ER_TABLE+:SUR_TID_W];
+  assign wot_ecc_addr   = ecc_out_data[SUR_ER_ADDR+:16];
+
+  // scrub pass: every table has ended a walk since the last pulse
+  localparam LAPS = 2 * WAYS + 4;
+
+  wire [LAPS-1:0] table_lap;
+  wire [LAPS-1:0] lap_seen_next;
+  reg  [LAPS-1:0] lap_seen;
+  reg             scrub_lap_q;
+
+  assign table_lap     = {alloc_scrub_lap, xid_scrub_lap, pend_scrub_lap, rec_scrub_lap, idx_scrub_lap};
+  assign lap_seen_next = lap_seen | table_lap;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lap_seen    <= {LAPS{1'b0}};
+      scrub_lap_q <= 1'b0;
+    end else begin
+      scrub_lap_q <= &lap_seen_next;
+      lap_seen    <= (&lap_seen_next) ? {LAPS{1'b0}} : lap_seen_next;
+    end
+  end
+
+  assign wot_scrub_lap = scrub_lap_q;
+
+  assign wot_stall     = idx_stall | rec_stall | pend_stall | xid_stall | ecc_stall;
   assign wot_init_done = idx_init_done & rec_init_done & pend_init_done & xid_init_done;
 
 endmodule

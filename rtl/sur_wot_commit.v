@@ -59,12 +59,24 @@ module sur_wot_commit (
   l_sbe,
   l_dbe,
   vdt_commit_p11,
+  ctl_table_p0,
+  ctl_addr_p0,
+  retire_gen,
+  retire_key,
+  retire_set0,
+  retire_set1,
+  d_key_found,
+  d_key_handle,
+  d_key_place,
+  d_clear_ways,
   spare_token,
   free_count,
   bus_idx_we,
   bus_idx_insert,
   bus_idx_sub,
   bus_idx_way,
+  bus_idx_ways,
+  bus_idx_clear,
   bus_idx_set,
   bus_idx_key,
   bus_idx_handle,
@@ -99,6 +111,8 @@ module sur_wot_commit (
   localparam FREE_W = $clog2(ORDERS + 1);
   localparam IDX_W = 1 + KEY_W + SUR_HANDLE_W;
   localparam [FREE_W-1:0] FREE_ONE = 1;
+  localparam [31:0] ORDERS_WORD = ORDERS;
+  localparam [SUR_HANDLE_W:0] ORDERS_LIMIT = ORDERS_WORD[SUR_HANDLE_W:0];
 
   // pending word
   localparam PEND_VALID = 0;
@@ -107,6 +121,12 @@ module sur_wot_commit (
 
   // record INDEX_WAY field: way in bits 1:0, sub-table in bit 2
   localparam WAY_SUB = 2;
+
+  // INDEX clear address: sub-table in bit 15, set from bit 0
+  localparam ADDR_SET_W = 13;
+  localparam CLEAR_SUB = 15;
+  localparam [31:0] SETS_WORD = 1 << SET_W;
+  localparam [ADDR_SET_W:0] SETS_LIMIT = SETS_WORD[ADDR_SET_W:0];
 
   input clk;
   input rst_n;
@@ -167,6 +187,19 @@ module sur_wot_commit (
   input l_dbe;
   input vdt_commit_p11;
 
+  // table commands: the command's own fields hold still until it is done,
+  // and the key lookup of a retire at P10
+  input [SUR_TID_W-1:0] ctl_table_p0;
+  input [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
+  input [SUR_GEN_W-1:0] retire_gen;
+  input [KEY_W-1:0] retire_key;
+  input [SET_W-1:0] retire_set0;
+  input [SET_W-1:0] retire_set1;
+  input d_key_found;
+  input [SUR_HANDLE_W-1:0] d_key_handle;
+  input [2:0] d_key_place;
+  input [2*WAYS-1:0] d_clear_ways;
+
   // allocator
   input [SUR_TOKEN_W-1:0] spare_token;
   input [FREE_W-1:0] free_count;
@@ -176,6 +209,8 @@ module sur_wot_commit (
   output bus_idx_insert;
   output bus_idx_sub;
   output [1:0] bus_idx_way;
+  output [WAYS-1:0] bus_idx_ways;
+  output bus_idx_clear;
   output [SET_W-1:0] bus_idx_set;
   output [KEY_W-1:0] bus_idx_key;
   output [SUR_HANDLE_W-1:0] bus_idx_handle;
@@ -252,6 +287,14 @@ module sur_wot_commit (
     end
   endfunction
 
+  function [WAYS-1:0] way_select;
+    input [1:0] way;
+    integer w;
+    begin
+      for (w = 0; w < WAYS; w = w + 1) way_select[w] = (way == w[1:0]);
+    end
+  endfunction
+
   genvar g;
 
   // ---------------------------------------------------------------------
@@ -278,6 +321,23 @@ module sur_wot_commit (
   // the event checks have already qualified the close
   assign d_close = d_valid & d_event & d_ev_close;
 
+  // Table commands. A retire removes the index entry of its key only when
+  // the entry names the retired handle, and an INDEX clear empties the ways
+  // that read with a double-bit error and were not written since.
+  wire                    retire_ok = ({1'b0, ctl_addr_p0} < {1'b0, ORDERS_LIMIT});
+  wire [SUR_HANDLE_W-1:0] retire_handle = ctl_addr_p0[SUR_HANDLE_W-1:0];
+  wire                    clear_ok = ({1'b0, ctl_addr_p0[ADDR_SET_W-1:0]} < SETS_LIMIT);
+  wire                    clear_sub = ctl_addr_p0[CLEAR_SUB];
+  wire [       SET_W-1:0] clear_set = ctl_addr_p0[SET_W-1:0];
+  wire                    d_retire = d_valid & (d_kind == SUR_OP_CTL_ORDER_RETIRE) & retire_ok;
+  wire                    d_remove = d_retire & d_key_found & (d_key_handle == retire_handle);
+  wire                    d_remove_sub = d_key_place[WAY_SUB];
+  wire [             1:0] d_remove_way = d_key_place[1:0];
+  wire [       SET_W-1:0] d_remove_set = d_remove_sub ? retire_set1 : retire_set0;
+  wire                    d_clear = d_valid & (d_kind == SUR_OP_CTL_CLEAR) & (ctl_table_p0 == SUR_TID_INDEX) & clear_ok;
+  wire [        WAYS-1:0] d_clear_mask = clear_sub ? d_clear_ways[2*WAYS-1:WAYS] : d_clear_ways[WAYS-1:0];
+  wire                    d_clearing = d_clear & (|d_clear_mask);
+
   sur_wot_hash #(
       .KEY_W(KEY_W),
       .SET_W(SET_W)
@@ -297,6 +357,9 @@ module sur_wot_commit (
   wire                      key_a_closed;
   wire                      key_b_closed;
   wire [        2*WAYS-1:0] way_closed;
+  wire                      key_a_retired;
+  wire                      key_b_retired;
+  wire [        2*WAYS-1:0] way_retired;
   wire [  SUR_REASON_W-1:0] reason_applied  [0:1];
   reg  [  SUR_REASON_W-1:0] reason_as_is_q;
   reg  [  SUR_REASON_W-1:0] reason_closed_q;
@@ -322,6 +385,10 @@ module sur_wot_commit (
   assign key_a_closed = d_valid & d_event & (d_close_key == c_key_a);
   assign key_b_closed = d_valid & d_event & (d_close_key == c_key_b);
 
+  // A retire at P10 always commits and removes its key as a close does.
+  assign key_a_retired = d_remove & (retire_key == c_key_a);
+  assign key_b_retired = d_remove & (retire_key == c_key_b);
+
   generate
     for (g = 0; g < 2 * WAYS; g = g + 1) begin : gen_close_way
       localparam WAY = g % WAYS;
@@ -330,6 +397,8 @@ module sur_wot_commit (
       wire [SET_W-1:0] bucket = (SUB == 0) ? c_set0 : c_set1;
       assign way_closed[g] = d_valid & d_event & (d_close_sub == (SUB != 0)) & (d_close_way == WAY_CODE)
                            & (d_close_set == bucket);
+      assign way_retired[g] = d_remove & (d_remove_sub == (SUB != 0)) & (d_remove_way == WAY_CODE)
+                            & (d_remove_set == bucket);
     end
 
     for (g = 0; g < 2; g = g + 1) begin : gen_applied
@@ -346,12 +415,12 @@ module sur_wot_commit (
       assign reason_applied[g] = order_reason(
           c_kind & {SUR_OP_W{c_valid}},
           c_dbe,
-          c_found_a & ~(closed & key_a_closed),
-          c_found_a & ~(closed & key_a_closed) & live,
+          c_found_a & ~(closed & key_a_closed) & ~key_a_retired,
+          c_found_a & ~(closed & key_a_closed) & ~key_a_retired & live,
           mismatch,
           closing,
-          c_found_b & ~(closed & key_b_closed),
-          &(c_taken & ~({2 * WAYS{closed}} & way_closed)),
+          c_found_b & ~(closed & key_b_closed) & ~key_b_retired,
+          &(c_taken & ~({2 * WAYS{closed}} & way_closed) & ~way_retired),
           c_free | (d_valid & d_event & closed)
       );
     end
@@ -400,6 +469,9 @@ module sur_wot_commit (
   reg                  wr_close;
   reg                  wr_alloc;
   reg                  wr_event;
+  reg                  wr_retire;
+  reg                  wr_clear;
+  reg  [     WAYS-1:0] wr_idx_ways;
   reg  [SUR_GEN_W-1:0] wr_next_gen;
   reg  [SUR_ORD_W-1:0] wr_ev_rec;
   wire                 y_applied;
@@ -422,17 +494,23 @@ module sur_wot_commit (
       wr_close    <= 1'b0;
       wr_alloc    <= 1'b0;
       wr_event    <= 1'b0;
+      wr_retire   <= 1'b0;
+      wr_clear    <= 1'b0;
+      wr_idx_ways <= {WAYS{1'b0}};
       wr_next_gen <= {SUR_GEN_W{1'b0}};
     end else begin
-      wr_alloc    <= (d_new | d_replace) & d_pass;
-      wr_close    <= d_close;
-      wr_event    <= d_valid & d_event;
-      wr_idx      <= ((d_new | d_replace) & d_pass) | d_close;
-      wr_rec      <= ((d_new | d_replace) & d_pass) | (d_valid & d_event & d_ev_rec_we);
-      wr_pend     <= ((d_cancel | d_replace) & d_pass) | (d_valid & d_event & d_ev_pend_clear);
-      wr_idx_sub  <= d_close ? d_close_sub : d_place_sub;
-      wr_idx_way  <= d_close ? d_close_way : d_place_way;
-      wr_idx_set  <= d_close ? d_close_set : d_place_set;
+      wr_alloc <= (d_new | d_replace) & d_pass;
+      wr_close <= d_close;
+      wr_event <= d_valid & d_event;
+      wr_retire <= d_retire;
+      wr_clear <= d_clear;
+      wr_idx <= ((d_new | d_replace) & d_pass) | d_close | d_remove | d_clearing;
+      wr_rec <= ((d_new | d_replace) & d_pass) | (d_valid & d_event & d_ev_rec_we) | d_retire;
+      wr_pend <= ((d_cancel | d_replace) & d_pass) | (d_valid & d_event & d_ev_pend_clear) | d_retire;
+      wr_idx_sub <= d_close ? d_close_sub : d_retire ? d_remove_sub : d_clear ? clear_sub : d_place_sub;
+      wr_idx_way <= d_close ? d_close_way : d_retire ? d_remove_way : d_place_way;
+      wr_idx_set <= d_close ? d_close_set : d_retire ? d_remove_set : d_clear ? clear_set : d_place_set;
+      wr_idx_ways <= d_clear ? d_clear_mask : way_select(d_close ? d_close_way : d_retire ? d_remove_way : d_place_way);
       wr_next_gen <= d_rec[SUR_ORD_GEN+:SUR_GEN_W] + {{(SUR_GEN_W - 1) {1'b0}}, 1'b1};
     end
   end
@@ -448,6 +526,9 @@ module sur_wot_commit (
   wire                    l_new = l_valid & (l_kind == SUR_OP_NEW);
   wire                    l_replace = l_valid & (l_kind == SUR_OP_REPLACE);
   wire                    l_read = l_valid & (l_kind == SUR_OP_CTL_ORDER_READ);
+  wire                    l_retire = l_valid & (l_kind == SUR_OP_CTL_ORDER_RETIRE);
+  wire                    l_clear = l_valid & (l_kind == SUR_OP_CTL_CLEAR) & (ctl_table_p0 == SUR_TID_INDEX);
+  wire                    l_xid_clear = l_valid & (l_kind == SUR_OP_CTL_CLEAR) & (ctl_table_p0 == SUR_TID_EXECID);
   wire [       KEY_W-1:0] l_new_key = l_new ? l_key_a : l_key_b;
   wire [ SUR_TOKEN_W-1:0] l_target_token = {l_rec[SUR_ORD_GEN+:SUR_GEN_W], l_handle};
   wire                    bus_commit;
@@ -463,13 +544,16 @@ module sur_wot_commit (
   assign bus_idx_insert = wr_alloc;
   assign bus_idx_sub = wr_idx_sub;
   assign bus_idx_way = wr_idx_way;
+  assign bus_idx_ways = wr_idx_ways;
+  assign bus_idx_clear = wr_clear;
   assign bus_idx_set = wr_idx_set;
-  assign bus_idx_key     = wr_alloc ? l_new_key : {l_rec[SUR_ORD_SESSION +: SUR_SESSION_W], l_rec[SUR_ORD_CLORDID +: SUR_CLORDID_W]};
+  assign bus_idx_key     = wr_alloc ? l_new_key : wr_retire ? retire_key
+                         : {l_rec[SUR_ORD_SESSION +: SUR_SESSION_W], l_rec[SUR_ORD_CLORDID +: SUR_CLORDID_W]};
   assign bus_idx_handle = wr_alloc ? spare_handle : l_handle;
   assign bus_idx_word = wr_alloc ? {spare_handle, l_new_key, 1'b1} : {IDX_W{1'b0}};
 
   assign bus_rec_we = bus_commit & wr_rec;
-  assign bus_rec_handle = wr_alloc ? spare_handle : l_handle;
+  assign bus_rec_handle = wr_alloc ? spare_handle : wr_retire ? retire_handle : l_handle;
 
   // new record of a new order or a replacement, or the record an event leaves
   always @* begin
@@ -491,14 +575,18 @@ module sur_wot_commit (
       bus_rec_data[SUR_ORD_PRICE+:SUR_PRICE_W]        = order_price;
       bus_rec_data[SUR_ORD_RESERVED+:SUR_NOTIONAL_W]  = order_notional;
       bus_rec_data[SUR_ORD_CLORDID+:SUR_CLORDID_W]    = l_new_key[SUR_CLORDID_W-1:0];
+    end else if (wr_retire) begin
+      bus_rec_data[SUR_ORD_STATE+:SUR_STATE_W] = SUR_ST_FREE;
+      bus_rec_data[SUR_ORD_GEN+:SUR_GEN_W]     = retire_gen + {{(SUR_GEN_W - 1) {1'b0}}, 1'b1};
     end else begin
       bus_rec_data = wr_ev_rec;
     end
   end
 
   assign bus_pend_we = bus_commit & wr_pend;
-  assign bus_pend_handle = l_handle;
-  assign bus_pend_data = wr_event ? {PEND_W{1'b0}} : {l_replace ? spare_handle : {SUR_HANDLE_W{1'b0}}, l_replace, 1'b1};
+  assign bus_pend_handle = wr_retire ? retire_handle : l_handle;
+  assign bus_pend_data   = (wr_event | wr_retire) ? {PEND_W{1'b0}}
+                         : {l_replace ? spare_handle : {SUR_HANDLE_W{1'b0}}, l_replace, 1'b1};
 
   assign bus_take = bus_commit & wr_alloc;
   assign bus_give = bus_commit & wr_close;
@@ -516,8 +604,12 @@ module sur_wot_commit (
     end
   end
 
-  assign wot_ctl_done   = l_read;
-  assign wot_ctl_rdata  = {{(SUR_CTL_DATA_W - SUR_ORD_W) {1'b0}}, l_soft_rec};
-  assign wot_ctl_status = {~l_found, 1'b0, l_sbe, l_dbe};
+  // Writes return no data. A retire or INDEX clear gives the errors of the
+  // index words it read, and the EXECID clear none.
+  assign wot_ctl_done = l_read | l_retire | l_clear | l_xid_clear;
+  assign wot_ctl_rdata = l_read ? {{(SUR_CTL_DATA_W - SUR_ORD_W) {1'b0}}, l_soft_rec} : {SUR_CTL_DATA_W{1'b0}};
+  assign wot_ctl_status = l_read ? {~l_found, 1'b0, l_sbe, l_dbe}
+                        : l_retire ? {~retire_ok, 1'b0, l_sbe, l_dbe}
+                        : l_clear ? {~clear_ok, 1'b0, l_sbe, l_dbe} : 4'b0000;
 
 endmodule

@@ -1,4 +1,5 @@
-// Working-order index: two sub-tables of four ways, each way a table of its own
+// Working-order index: two sub-tables of four ways, each way a table of its own.
+// A write names its ways by a mask, so a clear can empty several ways at once.
 module sur_wot_index (
   clk,
   rst_n,
@@ -6,15 +7,20 @@ module sur_wot_index (
   rd_set0,
   rd_set1,
   rd_word,
+  rd_single,
   rd_double,
   wr_en,
   wr_sub,
-  wr_way,
+  wr_ways,
   wr_set,
   wr_word,
+  scrub_en,
+  scrub_hold,
+  scrub_lap,
   err_valid,
   err_double,
   err_addr,
+  err_scrub,
   stall_req,
   init_done
 );
@@ -31,19 +37,24 @@ module sur_wot_index (
 
   input clk;
   input rst_n;
-  input rd_en;
+  input [1:0] rd_en;
   input [SET_W-1:0] rd_set0;
   input [SET_W-1:0] rd_set1;
   output [TABLES*WORD_W-1:0] rd_word;
+  output [TABLES-1:0] rd_single;
   output [TABLES-1:0] rd_double;
   input wr_en;
   input wr_sub;
-  input [1:0] wr_way;
+  input [WAYS-1:0] wr_ways;
   input [SET_W-1:0] wr_set;
   input [WORD_W-1:0] wr_word;
+  input scrub_en;
+  input scrub_hold;
+  output [TABLES-1:0] scrub_lap;
   output [TABLES-1:0] err_valid;
   output [TABLES-1:0] err_double;
   output [TABLES*16-1:0] err_addr;
+  output [TABLES-1:0] err_scrub;
   output stall_req;
   output init_done;
 
@@ -56,7 +67,6 @@ module sur_wot_index (
       localparam SUB = g / WAYS;
       localparam WAY = g % WAYS;
       localparam [0:0] SUB_CODE = SUB[0];
-      localparam [1:0] WAY_CODE = WAY[1:0];
 
       wire [             SET_W-1:0] read_set;
       wire                          write_here;
@@ -65,9 +75,6 @@ module sur_wot_index (
       // read status, scrub results and syndromes are not used by the index
       /* verilator lint_off UNUSEDSIGNAL */
       wire                          unused_rd_valid;
-      wire                          unused_rd_single;
-      wire                          unused_scrub_lap;
-      wire                          unused_err_scrub;
       wire                          unused_scrub_valid;
       wire [             SET_W-1:0] unused_scrub_addr;
       wire                          unused_scrub_single;
@@ -77,7 +84,7 @@ module sur_wot_index (
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign read_set   = (SUB == 0) ? rd_set0 : rd_set1;
-      assign write_here = wr_en & (wr_sub == SUB_CODE) & (wr_way == WAY_CODE);
+      assign write_here = wr_en & (wr_sub == SUB_CODE) & wr_ways[WAY];
 
       sur_tbl #(
           .DEPTH      (INDEX_SETS),
@@ -87,18 +94,18 @@ module sur_wot_index (
       ) u_tbl (
           .clk              (clk),
           .rst_n            (rst_n),
-          .rd_en            (rd_en),
+          .rd_en            (rd_en[SUB]),
           .rd_addr          (read_set),
           .rd_valid         (unused_rd_valid),
           .rd_data          (rd_word[g*WORD_W+:WORD_W]),
-          .rd_single        (unused_rd_single),
+          .rd_single        (rd_single[g]),
           .rd_double        (rd_double[g]),
           .wr_en            (write_here),
           .wr_addr          (wr_set),
           .wr_data          (wr_word),
-          .scrub_en         (1'b0),
-          .scrub_hold       (1'b0),
-          .scrub_lap        (unused_scrub_lap),
+          .scrub_en         (scrub_en),
+          .scrub_hold       (scrub_hold),
+          .scrub_lap        (scrub_lap[g]),
           .scrub_valid      (unused_scrub_valid),
           .scrub_result_addr(unused_scrub_addr),
           .scrub_single     (unused_scrub_single),
@@ -108,7 +115,7 @@ module sur_wot_index (
           .err_addr         (error_set),
           .err_double       (err_double[g]),
           .err_syndrome     (unused_err_syndrome),
-          .err_scrub        (unused_err_scrub),
+          .err_scrub        (err_scrub[g]),
           .stall_req        (table_stall[g]),
           .init_done        (table_init_done[g])
       );

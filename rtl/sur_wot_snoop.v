@@ -16,6 +16,8 @@ module sur_wot_snoop (
   bus_idx_insert,
   bus_idx_sub,
   bus_idx_way,
+  bus_idx_ways,
+  bus_idx_clear,
   bus_idx_set,
   bus_idx_key,
   bus_idx_handle,
@@ -27,6 +29,7 @@ module sur_wot_snoop (
   bus_pend_data,
   in_a_found,
   in_a_handle,
+  in_a_place,
   in_a_override,
   in_b_found,
   in_b_override,
@@ -38,6 +41,7 @@ module sur_wot_snoop (
   in_pend_override,
   out_a_found,
   out_a_handle,
+  out_a_place,
   out_a_override,
   out_b_found,
   out_b_override,
@@ -68,6 +72,8 @@ module sur_wot_snoop (
   input bus_idx_insert;
   input bus_idx_sub;
   input [1:0] bus_idx_way;
+  input [WAYS-1:0] bus_idx_ways;
+  input bus_idx_clear;
   input [SET_W-1:0] bus_idx_set;
   input [KEY_W-1:0] bus_idx_key;
   input [SUR_HANDLE_W-1:0] bus_idx_handle;
@@ -79,6 +85,7 @@ module sur_wot_snoop (
   input [PEND_W-1:0] bus_pend_data;
   input in_a_found;
   input [SUR_HANDLE_W-1:0] in_a_handle;
+  input [2:0] in_a_place;
   input in_a_override;
   input in_b_found;
   input in_b_override;
@@ -90,6 +97,7 @@ module sur_wot_snoop (
   input in_pend_override;
   output out_a_found;
   output [SUR_HANDLE_W-1:0] out_a_handle;
+  output [2:0] out_a_place;
   output out_a_override;
   output out_b_found;
   output out_b_override;
@@ -108,9 +116,9 @@ module sur_wot_snoop (
   wire [       1:0] hit_set;
   wire [2*WAYS-1:0] hit_way;
 
-  // key matches
-  assign hit_a      = bus_idx_we & track_a & (bus_idx_key == key_a);
-  assign hit_b      = bus_idx_we & track_b & (bus_idx_key == key_b);
+  // key matches, none for a clear, whose key field means nothing
+  assign hit_a      = bus_idx_we & ~bus_idx_clear & track_a & (bus_idx_key == key_a);
+  assign hit_b      = bus_idx_we & ~bus_idx_clear & track_b & (bus_idx_key == key_b);
 
   // An insert of key A brings its own fresh record and an empty pending word.
   assign moved      = hit_a & bus_idx_insert;
@@ -127,13 +135,13 @@ module sur_wot_snoop (
   generate
     for (g = 0; g < 2 * WAYS; g = g + 1) begin : gen_way
       localparam WAY = g % WAYS;
-      localparam [1:0] WAY_CODE = WAY[1:0];
-      assign hit_way[g] = hit_set[g/WAYS] & (bus_idx_way == WAY_CODE);
+      assign hit_way[g] = hit_set[g/WAYS] & bus_idx_ways[WAY];
     end
   endgenerate
 
   assign out_a_found        = hit_a ? bus_idx_insert : in_a_found;
   assign out_a_handle       = hit_a ? bus_idx_handle : in_a_handle;
+  assign out_a_place        = hit_a ? {bus_idx_sub, bus_idx_way} : in_a_place;
   assign out_a_override     = in_a_override | hit_a;
 
   assign out_b_found        = hit_b ? bus_idx_insert : in_b_found;

@@ -16,12 +16,18 @@ module sur_wot_store (
   pend_wr_en,
   pend_wr_addr,
   pend_wr_data,
+  scrub_en,
+  scrub_hold,
+  rec_scrub_lap,
+  pend_scrub_lap,
   rec_err_valid,
   rec_err_addr,
   rec_err_double,
+  rec_err_scrub,
   pend_err_valid,
   pend_err_addr,
   pend_err_double,
+  pend_err_scrub,
   rec_stall,
   rec_init_done,
   pend_stall,
@@ -53,12 +59,18 @@ module sur_wot_store (
   input pend_wr_en;
   input [AW-1:0] pend_wr_addr;
   input [PEND_W-1:0] pend_wr_data;
+  input scrub_en;
+  input scrub_hold;
+  output rec_scrub_lap;
+  output pend_scrub_lap;
   output rec_err_valid;
   output [AW-1:0] rec_err_addr;
   output rec_err_double;
+  output rec_err_scrub;
   output pend_err_valid;
   output [AW-1:0] pend_err_addr;
   output pend_err_double;
+  output pend_err_scrub;
   output rec_stall;
   output rec_init_done;
   output pend_stall;
@@ -67,8 +79,6 @@ module sur_wot_store (
   // read status, scrub results and syndromes are not used here
   /* verilator lint_off UNUSEDSIGNAL */
   wire                    rec_rd_valid;
-  wire                    rec_scrub_lap;
-  wire                    rec_err_scrub;
   wire                    rec_scrub_valid;
   wire [          AW-1:0] rec_scrub_addr;
   wire                    rec_scrub_single;
@@ -76,8 +86,6 @@ module sur_wot_store (
   wire [ REC_CHECK_W-1:0] rec_scrub_syndrome;
   wire [ REC_CHECK_W-1:0] rec_err_syndrome;
   wire                    pend_rd_valid;
-  wire                    pend_scrub_lap;
-  wire                    pend_err_scrub;
   wire                    pend_scrub_valid;
   wire [          AW-1:0] pend_scrub_addr;
   wire                    pend_scrub_single;
@@ -103,8 +111,8 @@ module sur_wot_store (
       .wr_en            (rec_wr_en),
       .wr_addr          (rec_wr_addr),
       .wr_data          (rec_wr_data),
-      .scrub_en         (1'b0),
-      .scrub_hold       (1'b0),
+      .scrub_en         (scrub_en),
+      .scrub_hold       (scrub_hold),
       .scrub_lap        (rec_scrub_lap),
       .scrub_valid      (rec_scrub_valid),
       .scrub_result_addr(rec_scrub_addr),
@@ -137,8 +145,8 @@ module sur_wot_store (
       .wr_en            (pend_wr_en),
       .wr_addr          (pend_wr_addr),
       .wr_data          (pend_wr_data),
-      .scrub_en         (1'b0),
-      .scrub_hold       (1'b0),
+      .scrub_en         (scrub_en),
+      .scrub_hold       (scrub_hold),
       .scrub_lap        (pend_scrub_lap),
       .scrub_valid      (pend_scrub_valid),
       .scrub_result_addr(pend_scrub_addr),

@@ -34,7 +34,10 @@ module sur_wot_chk #(
   input        wot_unmark_p10,
   input        c_report,
   input  [1:0] wot_ev_close_p9,
-  input  [1:0] check_close
+  input  [1:0] check_close,
+  input        index_read_b,
+  input        index_read_command,
+  input        ecc_lost
 );
 
   localparam [4:0] OP_NEW     = 5'd1;
@@ -104,29 +107,17 @@ module sur_wot_chk #(
   p_close_passed: assert property (@(posedge clk) disable iff (!rst_n)
     (wot_close_p10 || wot_unmark_p10) |-> !wot_fail_p10);
 
+  // A retire or INDEX clear reads the index at P0, which the key B read of a
+  // replace launched one cycle earlier holds; the launch rule keeps them apart.
+  a_index_port: assume property (@(posedge clk) disable iff (!rst_n)
+    !(index_read_b && index_read_command));
+
+  // every ECC finding reaches the report queue
+  p_ecc_none_lost: assert property (@(posedge clk) disable iff (!rst_n)
+    !ecc_lost);
+
   p_reason_known: assert property (@(posedge clk) disable iff (!rst_n)
     !$isunknown({wot_fail_p10, wot_reason_p10, wot_ctl_done}));
-
-endmodule
-
-// A double-bit report is never dropped: its slot is free or granted when it arrives.
-module sur_wot_errq_chk #(
-  parameter SOURCES = 10
-) (
-  input               clk,
-  input               rst_n,
-  input [SOURCES-1:0] src_valid,
-  input [SOURCES-1:0] src_double,
-  input [SOURCES-1:0] slot_valid,
-  input [SOURCES-1:0] slot_double,
-  input [SOURCES-1:0] grant
-);
-
-  p_double_kept: assert property (@(posedge clk) disable iff (!rst_n)
-    (src_valid & src_double & slot_valid & slot_double & ~grant) == {SOURCES{1'b0}});
-
-  p_one_grant: assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(grant));
 
 endmodule
 
@@ -165,17 +156,8 @@ bind sur_wot sur_wot_chk #(
   .wot_unmark_p10(wot_unmark_p10),
   .c_report(c_report),
   .wot_ev_close_p9(wot_ev_close_p9),
-  .check_close(u_event.v_close)
-);
-
-bind sur_wot_errq sur_wot_errq_chk #(
-  .SOURCES(SOURCES)
-) u_errq_chk (
-  .clk(clk),
-  .rst_n(rst_n),
-  .src_valid(src_valid),
-  .src_double(src_double),
-  .slot_valid(slot_valid),
-  .slot_double(slot_double),
-  .grant(grant)
+  .check_close(u_event.v_close),
+  .index_read_b(idx_rd_b),
+  .index_read_command(op_valid_p0 && (p0_retire || p0_clear)),
+  .ecc_lost(ecc_lost)
 );

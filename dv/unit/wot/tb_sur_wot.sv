@@ -30,7 +30,11 @@ module tb_sur_wot;
   reg  [SUR_OP_W-1:0]         op_kind_p0;
   reg  [SUR_SESSION_W-1:0]    op_session_p0;
   reg  [SUR_DESC_KEEP_W-1:0]  op_desc_p0;
+  reg  [SUR_TID_W-1:0]        ctl_table_p0;
   reg  [SUR_CTL_ADDR_W-1:0]   ctl_addr_p0;
+  reg  [SUR_CTL_DATA_W-1:0]   ctl_data_p0;
+  reg                         csr_scrub_en;
+  wire                        wot_scrub_lap;
   reg  [SUR_NOTIONAL_W-1:0]   ari_notional_p9;
   reg  [SUR_PRICE_W-1:0]      ari_price_p9;
   reg                         vdt_commit_p11;
@@ -71,7 +75,10 @@ module tb_sur_wot;
     .op_kind_p0(op_kind_p0),
     .op_session_p0(op_session_p0),
     .op_desc_p0(op_desc_p0),
+    .ctl_table_p0(ctl_table_p0),
     .ctl_addr_p0(ctl_addr_p0),
+    .ctl_data_p0(ctl_data_p0),
+    .csr_scrub_en(csr_scrub_en),
     .ari_notional_p9(ari_notional_p9),
     .ari_price_p9(ari_price_p9),
     .vdt_commit_p11(vdt_commit_p11),
@@ -93,6 +100,7 @@ module tb_sur_wot;
     .wot_close_p10(wot_close_p10),
     .wot_unmark_p10(wot_unmark_p10),
     .wot_stall(wot_stall),
+    .wot_scrub_lap(wot_scrub_lap),
     .wot_init_done(wot_init_done),
     .wot_ctl_done(wot_ctl_done),
     .wot_ctl_rdata(wot_ctl_rdata),
@@ -1529,6 +1537,9 @@ module tb_sur_wot;
     op_session_p0 = 0;
     op_desc_p0 = 0;
     ctl_addr_p0 = 0;
+    ctl_table_p0 = 0;
+    ctl_data_p0 = 0;
+    csr_scrub_en = 0;
     ari_price_p9 = 0;
     ari_notional_p9 = 0;
     vdt_commit_p11 = 0;

@@ -5,6 +5,7 @@ rtl/sur_ram_1r1w.v
 rtl/sur_ecc_enc.v
 rtl/sur_ecc_dec.v
 rtl/sur_fifo.v
+rtl/sur_ecc_q.v
 rtl/sur_tbl_wbuf.v
 rtl/sur_tbl_scrub.v
 rtl/sur_tbl.v
@@ -14,7 +15,6 @@ rtl/sur_wot_snoop.v
 rtl/sur_wot_index.v
 rtl/sur_wot_store.v
 rtl/sur_wot_alloc.v
-rtl/sur_wot_errq.v
 rtl/sur_wot_xid.v
 rtl/sur_wot_evcheck.v
 rtl/sur_wot_event.v
