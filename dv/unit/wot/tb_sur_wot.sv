@@ -134,6 +134,8 @@ module tb_sur_wot;
     bit [63:0]         bound;
     bit [31:0]         token;
     bit [15:0]         ctl_addr;
+    bit [3:0]          ctl_table;
+    bit [16:0]         retire_gen;
     bit                other_reject;
     bit                apply;
     // execution report fields, filled from the model at launch when asked
@@ -157,6 +159,7 @@ module tb_sur_wot;
     bit                 check_orig;
     bit [31:0]          orig_token;
     bit                 read;
+    bit                 ctl;
     bit [SUR_ORD_W-1:0] read_data;
     bit [3:0]           read_status;
     bit                 is_event;
@@ -229,6 +232,12 @@ module tb_sur_wot;
 
   entry_t    index_table[2][INDEX_SETS][WAYS];
   record_t   records[ORDERS];
+  // index ways that hold a double-bit error, and handles retired for good
+  bit        bad_way[2][INDEX_SETS][WAYS];
+  bit        retired[ORDERS];
+  int        retired_at[int];
+  int        retire_cycle[int];
+  bit        stall_seen;
   int        fresh_next;
   bit [31:0] recycle[$];
 
@@ -291,6 +300,30 @@ module tb_sur_wot;
         count++;
     end
     return count;
+  endfunction
+
+  function automatic void remove_key(bit [67:0] key);
+    for (int sub = 0; sub < 2; sub++) begin
+      int set = bucket(key, sub);
+      for (int way = 0; way < WAYS; way++) begin
+        if (index_table[sub][set][way].valid && index_table[sub][set][way].key == key)
+          index_table[sub][set][way] = '{default: 0};
+      end
+    end
+  endfunction
+
+  // ORDER retire: the key's entry goes only if it names the handle, and the
+  // handle never returns to the free list
+  function automatic void retire(bit [14:0] h, bit [67:0] key, bit [16:0] gen);
+    bit [14:0] found_handle;
+    if (lookup(key, found_handle) && found_handle == h)
+      remove_key(key);
+    records[h] = '{default: 0};
+    records[h].state = SUR_ST_FREE;
+    records[h].gen = gen + 17'd1;
+    retired[h] = 1;
+    retired_at[h] = launched;
+    retire_cycle[h] = cycle;
   endfunction
 
   function automatic bit handles_free();
@@ -472,6 +505,41 @@ module tb_sur_wot;
         end
       end
 
+      SUR_OP_CTL_ORDER_RETIRE: begin
+        e.ctl = 1;
+        e.commit = 1;
+        if (op.ctl_addr >= ORDERS)
+          e.read_status = 4'b1000;
+        else
+          retire(op.ctl_addr[14:0], {op.session, op.client_id}, op.retire_gen);
+      end
+
+      SUR_OP_CTL_CLEAR: begin
+        e.commit = 1;
+        e.ctl = (op.ctl_table == SUR_TID_INDEX) || (op.ctl_table == SUR_TID_EXECID);
+        if (op.ctl_table == SUR_TID_EXECID) begin
+          for (int w = 0; w < 4; w++)
+            xid_valid[op.ctl_addr % XID_SETS][w] = 0;
+          xid_next[op.ctl_addr % XID_SETS] = 0;
+        end
+        if (op.ctl_table == SUR_TID_INDEX) begin
+          int sub = op.ctl_addr[15];
+          int set = op.ctl_addr[12:0];
+          if (set >= INDEX_SETS) begin
+            e.read_status = 4'b1000;
+          end else begin
+            for (int way = 0; way < WAYS; way++) begin
+              if (bad_way[sub][set][way]) begin
+                index_table[sub][set][way] = '{default: 0};
+                bad_way[sub][set][way] = 0;
+                e.read_status[0] = 1;
+                e.dbe = 1;
+              end
+            end
+          end
+        end
+      end
+
       SUR_OP_BAD: begin
         e.commit = 0;
       end
@@ -547,6 +615,10 @@ module tb_sur_wot;
       r = '{default: 0};
     sent_r = (r.state == SUR_ST_SENT) && r.replacement;
     e.keys = is_report(op.kind) && h < ORDERS;
+    // A report launched before a retire of its handle commits reads the old
+    // record, and its keys, which nothing uses once the report fails, are not
+    // those of the free record.
+    e.keys_unchecked = h < ORDERS && retire_cycle.exists(int'(h)) && cycle - retire_cycle[int'(h)] <= 11;
     e.account = r.account;
     e.symbol = r.symbol;
     e.sell = r.sell;
@@ -717,7 +789,16 @@ module tb_sur_wot;
     op_kind_p0    <= op.kind;
     op_session_p0 <= op.session;
     op_desc_p0    <= desc;
-    ctl_addr_p0   <= op.ctl_addr;
+    // a table command's fields stay on the bus until the next command
+    if (op.kind >= SUR_OP_CTL_FIRST && op.kind <= SUR_OP_CTL_LAST) begin
+      bit [SUR_CTL_DATA_W-1:0] data = '0;
+      data[SUR_ORD_SESSION +: 4] = op.session;
+      data[SUR_ORD_CLORDID +: 64] = op.client_id;
+      data[SUR_ORD_GEN +: 17] = op.retire_gen;
+      ctl_addr_p0  <= op.ctl_addr;
+      ctl_table_p0 <= op.ctl_table;
+      ctl_data_p0  <= data;
+    end
   endtask
 
   int pending_ecc_id;
@@ -726,6 +807,10 @@ module tb_sur_wot;
   // cycles earlier is at P4, as the launch rule of the gate has it.
   bit [7:0] reader_hist;
   bit       event_blocked;
+
+  // launch rules of table writes
+  bit [SUR_OP_W-1:0] last_kind;
+  int                last_write_cycle = -100;
 
   // one operation per cycle from the queue, none when it is empty
   always @(posedge clk) begin
@@ -764,10 +849,17 @@ module tb_sur_wot;
         random_left--;
       end
       event_blocked = reader_hist[3];
-      if (launched < ops.size() && !(event_blocked && reads_at_launch(ops[launched].kind))) begin
+      if (launched < ops.size() && !wot_stall && !(event_blocked && reads_at_launch(ops[launched].kind))) begin
         op_t o;
         o = ops[launched];
         reader_hist = {reader_hist[6:0], reads_at_p4(o.kind)};
+        if (writes_table(o.kind) && last_kind == SUR_OP_REPLACE)
+          error("stimulus: a table write right behind a replace");
+        if (o.kind >= SUR_OP_CTL_FIRST && o.kind <= SUR_OP_CTL_LAST && cycle - last_write_cycle < 12)
+          error("stimulus: a table command while a table write is in flight");
+        if (writes_table(o.kind))
+          last_write_cycle = cycle;
+        last_kind = o.kind;
         if (is_order(o.kind)) begin
           if (cycle - last_order_cycle < 2)
             error("stimulus: orders closer than two cycles");
@@ -791,11 +883,16 @@ module tb_sur_wot;
         launched++;
       end else begin
         reader_hist = {reader_hist[6:0], 1'b0};
+        last_kind = SUR_OP_NONE;
         stage_op[0] = -1;
         drive(blank());
       end
     end
   end
+
+  function automatic bit writes_table(bit [SUR_OP_W-1:0] kind);
+    return kind == SUR_OP_CTL_ORDER_RETIRE || kind == SUR_OP_CTL_CLEAR;
+  endfunction
 
   function automatic bit reads_at_p4(bit [SUR_OP_W-1:0] kind);
     return kind == SUR_OP_CANCEL || kind == SUR_OP_REPLACE || kind == SUR_OP_CTL_ORDER_READ;
@@ -874,8 +971,15 @@ module tb_sur_wot;
         if (e.check_orig && wot_orig_token_p11 !== e.orig_token)
           error($sformatf("op %0d: orig token %08h, expected %08h", stage_op[11], wot_orig_token_p11,
                           e.orig_token));
-        if (wot_ctl_done !== e.read)
-          error($sformatf("op %0d: ctl_done %0d, expected %0d", stage_op[11], wot_ctl_done, e.read));
+        if (wot_ctl_done !== (e.read | e.ctl))
+          error($sformatf("op %0d: ctl_done %0d, expected %0d", stage_op[11], wot_ctl_done, e.read | e.ctl));
+        if (e.ctl && wot_ctl_status !== e.read_status)
+          error($sformatf("op %0d: command status %b, expected %b", stage_op[11], wot_ctl_status,
+                          e.read_status));
+        if ((ops[stage_op[11]].kind == SUR_OP_NEW || ops[stage_op[11]].kind == SUR_OP_REPLACE)
+            && vdt_commit_p11 && retired_at.exists(int'(wot_token_p11[14:0]))
+            && stage_op[11] > retired_at[int'(wot_token_p11[14:0])])
+          error($sformatf("op %0d: retired handle %0d allocated again", stage_op[11], wot_token_p11[14:0]));
         if (e.read) begin
           // a double-bit error leaves the word uncorrected
           if (!e.read_status[0] && wot_ctl_rdata !== {128'd0, e.read_data})
@@ -1358,6 +1462,218 @@ module tb_sur_wot;
     return op;
   endfunction
 
+  function automatic op_t make_retire(int handle, bit [3:0] session, bit [63:0] client_id, bit [16:0] gen);
+    op_t op = blank();
+    op.kind = SUR_OP_CTL_ORDER_RETIRE;
+    op.ctl_table = SUR_TID_ORDER;
+    op.ctl_addr = handle;
+    op.session = session;
+    op.client_id = client_id;
+    op.retire_gen = gen;
+    return op;
+  endfunction
+
+  function automatic op_t make_index_clear(int sub, int set);
+    op_t op = blank();
+    op.kind = SUR_OP_CTL_CLEAR;
+    op.ctl_table = SUR_TID_INDEX;
+    op.ctl_addr = index_addr(sub, set);
+    return op;
+  endfunction
+
+  // Retire a live order, with and without a cancel in flight, and meet it
+  // at every distance with a cancel, a new order of its key, a close and a
+  // replace. A retire whose key names another handle leaves that entry, and
+  // no retired handle is ever allocated again.
+  task automatic scenario_retire();
+    filler_reads = 0;
+    for (int distance = 1; distance <= 12; distance++) begin
+      bit [63:0] id = fresh_id();
+      bit [67:0] key = {4'd12, id};
+      bit [14:0] h;
+      after(2, make_new(4'd12, id));
+      settle();
+      run_ops();
+      void'(lookup(key, h));
+      if (distance % 2 == 0) begin
+        after(2, make_cancel(4'd12, id));
+        settle();
+        run_ops();
+      end
+      ops.push_back(make_retire(h, 4'd12, id, records[h].gen));
+      case (distance % 4)
+        0: after(distance, make_cancel(4'd12, id));
+        1: after(distance, make_new(4'd12, id));
+        2: after(distance, make_close({records[h].gen, h}));
+        default: after(distance, make_replace(4'd12, id, fresh_id()));
+      endcase
+      settle();
+      after(1, make_read(h));
+      settle();
+      run_ops();
+      if (records[h].state != SUR_ST_FREE || !retired[h])
+        error($sformatf("model: handle %0d not retired", h));
+      close_live();
+    end
+
+    begin
+      bit [63:0] first = fresh_id();
+      bit [63:0] second = fresh_id();
+      bit [14:0] first_handle;
+      bit [14:0] second_handle;
+      after(2, make_new(4'd12, first));
+      after(2, make_new(4'd12, second));
+      settle();
+      run_ops();
+      void'(lookup({4'd12, first}, first_handle));
+      void'(lookup({4'd12, second}, second_handle));
+      ops.push_back(make_retire(first_handle, 4'd12, second, records[first_handle].gen));
+      settle();
+      after(2, make_cancel(4'd12, first));
+      after(2, make_cancel(4'd12, second));
+      after(2, make_new(4'd12, first));
+      settle();
+      after(1, make_read(first_handle));
+      settle();
+      after(1, make_read(second_handle));
+      settle();
+      run_ops();
+      close_live();
+    end
+
+    for (int i = 0; i < ORDERS + 2; i++)
+      after(2, make_new(4'd13, fresh_id()));
+    settle();
+    for (int h = 0; h < ORDERS; h++)
+      after(1, make_read(h));
+    settle();
+  endtask
+
+  // INDEX clear: a way with a double-bit error is emptied and a corrected way
+  // kept, and a way written after the clear read it keeps the new entry.
+  task automatic scenario_index_clear();
+    int expected[bit [20:0]];
+    filler_reads = 0;
+
+    begin
+      bit [63:0] id = fresh_id();
+      bit [67:0] key = {4'd14, id};
+      bit [14:0] h;
+      int        sub;
+      int        set;
+      int        way;
+      after(2, make_new(4'd14, id));
+      settle();
+      run_ops();
+      void'(lookup(key, h));
+      sub = records[h].sub;
+      way = records[h].way;
+      set = bucket(key, sub);
+      inject_bucket(sub, set, way, 7, 30);
+      bad_way[sub][set][way] = 1;
+      inject_bucket(sub, set, (way + 1) % WAYS, 9, -1);
+      mark_single();
+      after(2, make_index_clear(sub, set));
+      settle();
+      run_ops();
+      expected[{index_addr(sub, set), SUR_TID_INDEX, 1'b1}] = 1;
+      expected[{index_addr(sub, set), SUR_TID_INDEX, 1'b0}] = 1;
+      expect_reports(expected);
+      expected.delete();
+
+      // the order is gone from the index, and its key is free again
+      after(2, make_cancel(4'd14, id));
+      after(2, make_new(4'd14, id));
+      settle();
+      run_ops();
+      expected[{index_addr(sub, set), SUR_TID_INDEX, 1'b0}] = 2;
+      expect_reports(expected);
+      expected.delete();
+      inject_bucket(sub, set, (way + 1) % WAYS, 9, -1);
+      close_live();
+      expect_reports(expected);
+    end
+
+    begin
+      bit [63:0] id = fresh_id();
+      bit [67:0] key = {4'd15, id};
+      int        sub = (taken(key, 1) < taken(key, 0)) ? 1 : 0;
+      int        set = bucket(key, sub);
+      int        way = 0;
+      int        position;
+      while (index_table[sub][set][way].valid)
+        way++;
+      after(2, make_new(4'd15, id));
+      position = ops.size() - 1;
+      after(3, make_index_clear(sub, set));
+      ecc_read_double_at[ops.size() - 1] = 1;
+      settle();
+      fork
+        begin
+          wait (launched > position + 2);
+          @(negedge clk);
+          inject_bucket(sub, set, way, 11, 40);
+        end
+      join_none
+      run_ops();
+      expected[{index_addr(sub, set), SUR_TID_INDEX, 1'b1}] = 1;
+      expect_reports(expected);
+      expected.delete();
+
+      // the new order's entry was kept
+      after(2, make_cancel(4'd15, id));
+      settle();
+      run_ops();
+      expect_reports(expected);
+      close_live();
+    end
+
+    // an EXECID clear is answered at P11 without an error
+    begin
+      op_t op = blank();
+      op.kind = SUR_OP_CTL_CLEAR;
+      op.ctl_table = SUR_TID_EXECID;
+      op.ctl_addr = 5;
+      after(2, op);
+    end
+    settle();
+  endtask
+
+  // Several findings in one cycle: single-bit errors in all eight ways of a
+  // key's buckets and in its record, read by cancels every second cycle,
+  // which fill the report queue past its mark. Every finding is reported.
+  task automatic scenario_ecc_burst();
+    localparam CANCELS = 8;
+    bit [63:0] id = fresh_id();
+    bit [67:0] key = {4'd6, id};
+    bit [14:0] h;
+    int        set0 = hash_fold(key);
+    int        set1 = hash_rfold(key);
+    int        expected[bit [20:0]];
+    filler_reads = 0;
+    after(2, make_new(4'd6, id));
+    settle();
+    run_ops();
+    void'(lookup(key, h));
+    expect_reports(expected);
+    for (int way = 0; way < WAYS; way++) begin
+      inject_bucket(0, set0, way, 3 + way, -1);
+      inject_bucket(1, set1, way, 20 + way, -1);
+    end
+    inject_record(bank_of(h, $clog2(ORDERS)), h >> 2, 17, -1);
+    stall_seen = 0;
+    for (int i = 0; i < CANCELS; i++)
+      after(2, make_cancel(4'd6, id));
+    settle();
+    run_ops();
+    expected[{index_addr(0, set0), SUR_TID_INDEX, 1'b0}] = WAYS * CANCELS;
+    expected[{index_addr(1, set1), SUR_TID_INDEX, 1'b0}] = WAYS * CANCELS;
+    expected[{16'(h), SUR_TID_ORDER, 1'b0}] = CANCELS;
+    expect_reports(expected);
+    if (!stall_seen)
+      error("the report queue never asked for a stall");
+  endtask
+
   task automatic scenario_random(int count);
     order_gap = 2;
     random_left = count;
@@ -1457,14 +1773,43 @@ module tb_sur_wot;
     ecc_read_double_at[ops.size() + 1] = 1;
   endtask
 
+`define WOT_INJECT_WAY(G) \
+      G: case (bank) \
+        0: dut.u_index.gen_way[G].u_tbl.gen_bank[0].ram.inject(row, bit_a, bit_b); \
+        1: dut.u_index.gen_way[G].u_tbl.gen_bank[1].ram.inject(row, bit_a, bit_b); \
+        2: dut.u_index.gen_way[G].u_tbl.gen_bank[2].ram.inject(row, bit_a, bit_b); \
+        default: dut.u_index.gen_way[G].u_tbl.gen_bank[3].ram.inject(row, bit_a, bit_b); \
+      endcase
+
   task automatic inject_index(int sub, int way, int bank, int row, int bit_a, int bit_b);
-    if (sub != 0 || way != 2)
-      $fatal(1, "inject_index: only sub-table 0 way 2 is wired");
+    case (sub * WAYS + way)
+      `WOT_INJECT_WAY(0)
+      `WOT_INJECT_WAY(1)
+      `WOT_INJECT_WAY(2)
+      `WOT_INJECT_WAY(3)
+      `WOT_INJECT_WAY(4)
+      `WOT_INJECT_WAY(5)
+      `WOT_INJECT_WAY(6)
+      default: case (bank)
+        0: dut.u_index.gen_way[7].u_tbl.gen_bank[0].ram.inject(row, bit_a, bit_b);
+        1: dut.u_index.gen_way[7].u_tbl.gen_bank[1].ram.inject(row, bit_a, bit_b);
+        2: dut.u_index.gen_way[7].u_tbl.gen_bank[2].ram.inject(row, bit_a, bit_b);
+        default: dut.u_index.gen_way[7].u_tbl.gen_bank[3].ram.inject(row, bit_a, bit_b);
+      endcase
+    endcase
+  endtask
+
+  // a word of an index bucket, by sub-table, set and way
+  task automatic inject_bucket(int sub, int set, int way, int bit_a, int bit_b);
+    inject_index(sub, way, bank_of(set, SET_W), set >> 2, bit_a, bit_b);
+  endtask
+
+  task automatic inject_pending(int bank, int row, int bit_a, int bit_b);
     case (bank)
-      0: dut.u_index.gen_way[2].u_tbl.gen_bank[0].ram.inject(row, bit_a, bit_b);
-      1: dut.u_index.gen_way[2].u_tbl.gen_bank[1].ram.inject(row, bit_a, bit_b);
-      2: dut.u_index.gen_way[2].u_tbl.gen_bank[2].ram.inject(row, bit_a, bit_b);
-      default: dut.u_index.gen_way[2].u_tbl.gen_bank[3].ram.inject(row, bit_a, bit_b);
+      0: dut.u_store.u_pend.gen_bank[0].ram.inject(row, bit_a, bit_b);
+      1: dut.u_store.u_pend.gen_bank[1].ram.inject(row, bit_a, bit_b);
+      2: dut.u_store.u_pend.gen_bank[2].ram.inject(row, bit_a, bit_b);
+      default: dut.u_store.u_pend.gen_bank[3].ram.inject(row, bit_a, bit_b);
     endcase
   endtask
 
@@ -1483,7 +1828,13 @@ module tb_sur_wot;
   bit [3:0]  report_table;
   bit [15:0] report_addr;
 
+  int        reports_at[bit [20:0]];
+
   always @(posedge clk) begin
+    if (rst_n && wot_stall && wot_init_done)
+      stall_seen = 1;
+    if (rst_n && wot_ecc_valid)
+      reports_at[{wot_ecc_addr, wot_ecc_table, wot_ecc_double}]++;
     if (rst_n && wot_ecc_valid) begin
       report_count++;
       report_double = wot_ecc_double;
@@ -1500,6 +1851,27 @@ module tb_sur_wot;
                       report_table, report_addr, double, table_id, addr));
     report_count = 0;
   endtask
+
+  // every report since the last check, counted by double flag, table and address
+  task automatic expect_reports(int expected[bit [20:0]]);
+    foreach (expected[entry]) begin
+      int seen = reports_at.exists(entry) ? reports_at[entry] : 0;
+      if (seen != expected[entry])
+        error($sformatf("ECC reports of table %0d addr %h double %0d: %0d, expected %0d", entry[4:1],
+                        entry[20:5], entry[0], seen, expected[entry]));
+    end
+    foreach (reports_at[entry]) begin
+      if (!expected.exists(entry))
+        error($sformatf("unexpected ECC reports of table %0d addr %h double %0d: %0d", entry[4:1],
+                        entry[20:5], entry[0], reports_at[entry]));
+    end
+    reports_at.delete();
+    report_count = 0;
+  endtask
+
+  function automatic bit [15:0] index_addr(int sub, int set);
+    return {sub[0], 2'b00, 13'(set)};
+  endfunction
 
   task automatic run_ops();
     while (launched < ops.size() || stage_op_busy())
@@ -1563,6 +1935,9 @@ module tb_sur_wot;
       "random":             scenario_random(random_count);
       "event_distance":     scenario_event_distance();
       "ecc":                run_ecc();
+      "ecc_burst":          scenario_ecc_burst();
+      "retire":             scenario_retire();
+      "index_clear":        scenario_index_clear();
       default:              $fatal(1, "unknown scenario %s", scenario);
     endcase
     run_ops();

@@ -76,3 +76,24 @@ wot_random_wide_TOP := tb_sur_wot
 wot_random_wide_C :=
 wot_random_wide_ARGS := +scenario=random
 wot_random_wide_SEEDS := 1 2
+
+TESTS += wot_ecc_burst
+wot_ecc_burst_FILES := dv/unit/wot/wot.f
+wot_ecc_burst_TOP := tb_sur_wot
+wot_ecc_burst_C :=
+wot_ecc_burst_ARGS := +scenario=ecc_burst
+wot_ecc_burst_SEEDS := 1
+
+TESTS += wot_retire
+wot_retire_FILES := dv/unit/wot/wot.f
+wot_retire_TOP := tb_sur_wot
+wot_retire_C :=
+wot_retire_ARGS := +scenario=retire
+wot_retire_SEEDS := 1
+
+TESTS += wot_index_clear
+wot_index_clear_FILES := dv/unit/wot/wot.f
+wot_index_clear_TOP := tb_sur_wot
+wot_index_clear_C :=
+wot_index_clear_ARGS := +scenario=index_clear
+wot_index_clear_SEEDS := 1
