@@ -1395,8 +1395,34 @@ module tb_sur_wot;
       op.kind = SUR_OP_EV_REF_PRICE;
       op.token = $urandom;
       op.apply = 1;
+    end else if (table_writes && pick % 50 < 40) begin
+      op = random_table_write(have_live, live);
     end else begin
       op = random_event(have_live, live);
+    end
+    // one table command at a time once a write is in flight, as the
+    // registers hold it, and no table write right behind a replace
+    if (op.kind >= SUR_OP_CTL_FIRST && op.kind <= SUR_OP_CTL_LAST
+        && (cycle - last_write_cycle < 12 || (writes_table(op.kind) && last_kind == SUR_OP_REPLACE))) begin
+      op = blank();
+      op.kind = SUR_OP_BAD;
+    end
+    return op;
+  endfunction
+
+  // random table writes: a retire of a live order, with its own key or a
+  // wrong one, while few handles are retired, or an INDEX clear of a bucket
+  bit table_writes;
+  int retired_count;
+
+  function automatic op_t random_table_write(bit have_live, bit [14:0] live);
+    op_t op = blank();
+    if (have_live && retired_count < ORDERS / 4 && $urandom % 2 == 0) begin
+      record_t r = records[live];
+      op = make_retire(live, r.session, ($urandom % 4 == 0) ? pool[$urandom % pool.size()] : r.client_id, r.gen);
+      retired_count++;
+    end else begin
+      op = make_index_clear($urandom % 2, $urandom % INDEX_SETS);
     end
     return op;
   endfunction
@@ -1674,6 +1700,95 @@ module tb_sur_wot;
       error("the report queue never asked for a stall");
   endtask
 
+  // Scrub: single-bit errors in every index word and in a live record are
+  // reported once and written back, so a later read finds them clean; the
+  // scrub findings fill the queue past its scrub mark, which holds the walk.
+  // A double-bit error is reported on every lap and never written back.
+  int  unit_laps;
+  bit  lap_last;
+  bit  scrub_hold_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && wot_scrub_lap) begin
+      unit_laps++;
+      if (lap_last)
+        error("unit lap pulse longer than a cycle");
+    end
+    lap_last = wot_scrub_lap;
+    if (rst_n && dut.ecc_scrub_hold)
+      scrub_hold_seen = 1;
+  end
+
+  task automatic scrub_laps(int laps);
+    int start = cycle;
+    unit_laps = 0;
+    csr_scrub_en <= 1;
+    while (unit_laps < laps) begin
+      @(posedge clk);
+      if (cycle - start > 200000) begin
+        error("no scrub lap");
+        break;
+      end
+    end
+    csr_scrub_en <= 0;
+    repeat (40) @(posedge clk);
+  endtask
+
+  task automatic scenario_scrub();
+    int        expected[bit [20:0]];
+    bit [63:0] id = fresh_id();
+    bit [63:0] probe;
+    bit [14:0] h;
+    filler_reads = 0;
+    after(2, make_new(4'd7, id));
+    settle();
+    run_ops();
+    void'(lookup({4'd7, id}, h));
+    expect_reports(expected);
+
+    for (int sub = 0; sub < 2; sub++)
+      for (int set = 0; set < INDEX_SETS; set++)
+        for (int way = 0; way < WAYS; way++)
+          inject_bucket(sub, set, way, 2 + way + 4 * sub, -1);
+    inject_record(bank_of(h, $clog2(ORDERS)), h >> 2, 40, -1);
+    scrub_hold_seen = 0;
+    scrub_laps(2);
+    for (int sub = 0; sub < 2; sub++)
+      for (int set = 0; set < INDEX_SETS; set++)
+        expected[{index_addr(sub, set), SUR_TID_INDEX, 1'b0}] = WAYS;
+    expected[{16'(h), SUR_TID_ORDER, 1'b0}] = 1;
+    expect_reports(expected);
+    expected.delete();
+    if (!scrub_hold_seen)
+      error("the scrub findings never held the walk");
+
+    // written back: a read of the record and a cancel through both buckets are clean
+    after(1, make_read(h));
+    after(2, make_cancel(4'd7, id));
+    settle();
+    run_ops();
+    expect_reports(expected);
+
+    // a double-bit error stays, found again on every lap
+    do begin
+      probe = fresh_id();
+    end while (hash_fold({4'd7, probe}) != 3 % INDEX_SETS);
+    inject_bucket(0, 3 % INDEX_SETS, 1, 5, 50);
+    scrub_laps(2);
+    if (!reports_at.exists({index_addr(0, 3 % INDEX_SETS), SUR_TID_INDEX, 1'b1})
+        || reports_at[{index_addr(0, 3 % INDEX_SETS), SUR_TID_INDEX, 1'b1}] < 2)
+      error("a double-bit error not reported on every lap");
+    reports_at.delete();
+    mark_double();
+    after(2, make_new(4'd7, probe));
+    settle();
+    run_ops();
+    expected[{index_addr(0, 3 % INDEX_SETS), SUR_TID_INDEX, 1'b1}] = 1;
+    expect_reports(expected);
+    inject_bucket(0, 3 % INDEX_SETS, 1, 5, 50);
+    close_live();
+  endtask
+
   task automatic scenario_random(int count);
     order_gap = 2;
     random_left = count;
@@ -1918,12 +2033,15 @@ module tb_sur_wot;
     rst_n = 0;
     if (!$value$plusargs("scenario=%s", scenario))
       scenario = "random";
+    table_writes = $test$plusargs("table_writes");
     if (!$value$plusargs("count=%d", random_count))
       random_count = 4000;
     repeat (3) @(posedge clk);
     rst_n = 1;
     wait (wot_init_done === 1'b1);
     @(posedge clk);
+    if ($test$plusargs("scrub"))
+      csr_scrub_en <= 1;
 
     case (scenario)
       "cancel_distance":    scenario_cancel_distance();
@@ -1938,6 +2056,7 @@ module tb_sur_wot;
       "ecc_burst":          scenario_ecc_burst();
       "retire":             scenario_retire();
       "index_clear":        scenario_index_clear();
+      "scrub":              scenario_scrub();
       default:              $fatal(1, "unknown scenario %s", scenario);
     endcase
     run_ops();

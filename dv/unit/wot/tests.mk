@@ -97,3 +97,25 @@ wot_index_clear_TOP := tb_sur_wot
 wot_index_clear_C :=
 wot_index_clear_ARGS := +scenario=index_clear
 wot_index_clear_SEEDS := 1
+
+# table writes and the scrub among the random mix
+TESTS += wot_random_writes
+wot_random_writes_FILES := dv/unit/wot/wot.f
+wot_random_writes_TOP := tb_sur_wot
+wot_random_writes_C :=
+wot_random_writes_ARGS := +scenario=random +table_writes
+wot_random_writes_SEEDS := 1 2 3
+
+TESTS += wot_random_writes_dense
+wot_random_writes_dense_FILES := dv/unit/wot/wot_dense.f
+wot_random_writes_dense_TOP := tb_sur_wot
+wot_random_writes_dense_C :=
+wot_random_writes_dense_ARGS := +scenario=random +table_writes +scrub
+wot_random_writes_dense_SEEDS := 1 2
+
+TESTS += wot_scrub
+wot_scrub_FILES := dv/unit/wot/wot.f
+wot_scrub_TOP := tb_sur_wot
+wot_scrub_C :=
+wot_scrub_ARGS := +scenario=scrub
+wot_scrub_SEEDS := 1
