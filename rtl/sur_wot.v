@@ -634,9 +634,12 @@ module sur_wot #(
       assign nxt_ev_taken[k] = cur_ev_taken[k]
                              | ((k >= ST_EV_KEYS) & is_event & bus_take
                                 & (bus_rec_handle == cur_a_handle[k*SUR_HANDLE_W+:SUR_HANDLE_W]));
+
+      // A word written after its read is taken from the write, so a
+      // double-bit error in what was read decides nothing.
       assign nxt_dbe[k] = cur_dbe[k] | (a_data & (|idx_rd_double)) | (b_data & (|idx_rd_double))
                         | (clear_data & (|(idx_rd_double & clear_read)))
-                        | (rec_data & (rec_rd_double | pend_rd_double));
+                        | (rec_data & ((rec_rd_double & ~cur_rec_override[k]) | (pend_rd_double & ~cur_pend_override[k])));
       assign nxt_sbe[k] = cur_sbe[k] | (rec_data & (rec_rd_single | pend_rd_single))
                         | (a_data & (|idx_rd_single)) | (clear_data & (|(idx_rd_single & clear_read)));
 

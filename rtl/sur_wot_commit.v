@@ -291,6 +291,7 @@ module sur_wot_commit (
     input [1:0] way;
     integer w;
     begin
+      way_select = {WAYS{1'b0}};
       for (w = 0; w < WAYS; w = w + 1) way_select[w] = (way == w[1:0]);
     end
   endfunction

@@ -237,6 +237,8 @@ module tb_sur_wot;
   bit        retired[ORDERS];
   int        retired_at[int];
   int        retire_cycle[int];
+  // ECC reports by double flag, table and address
+  int        reports_at[bit [20:0]];
   bit        stall_seen;
   int        fresh_next;
   bit [31:0] recycle[$];
@@ -1325,6 +1327,8 @@ module tb_sur_wot;
   // tokens can follow the orders that are live at that point
 
   int live_count;
+  bit table_writes;
+  int retired_count;
 
   function automatic bit pick_live(output bit [14:0] handle);
     int start = $urandom % ORDERS;
@@ -1412,8 +1416,6 @@ module tb_sur_wot;
 
   // random table writes: a retire of a live order, with its own key or a
   // wrong one, while few handles are retired, or an INDEX clear of a bucket
-  bit table_writes;
-  int retired_count;
 
   function automatic op_t random_table_write(bit have_live, bit [14:0] live);
     op_t op = blank();
@@ -1943,7 +1945,6 @@ module tb_sur_wot;
   bit [3:0]  report_table;
   bit [15:0] report_addr;
 
-  int        reports_at[bit [20:0]];
 
   always @(posedge clk) begin
     if (rst_n && wot_stall && wot_init_done)
