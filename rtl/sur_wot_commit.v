@@ -127,6 +127,8 @@ module sur_wot_commit (
   localparam CLEAR_SUB = 15;
   localparam [31:0] SETS_WORD = 1 << SET_W;
   localparam [ADDR_SET_W:0] SETS_LIMIT = SETS_WORD[ADDR_SET_W:0];
+  localparam [31:0] XID_SETS_WORD = SUR_EXECID_SETS;
+  localparam [SUR_CTL_ADDR_W-1:0] XID_SETS_LIMIT = XID_SETS_WORD[SUR_CTL_ADDR_W-1:0];
 
   input clk;
   input rst_n;
@@ -328,6 +330,7 @@ module sur_wot_commit (
   wire                    retire_ok = ({1'b0, ctl_addr_p0} < {1'b0, ORDERS_LIMIT});
   wire [SUR_HANDLE_W-1:0] retire_handle = ctl_addr_p0[SUR_HANDLE_W-1:0];
   wire                    clear_ok = ({1'b0, ctl_addr_p0[ADDR_SET_W-1:0]} < SETS_LIMIT);
+  wire                    xid_clear_ok = (ctl_addr_p0 < XID_SETS_LIMIT);
   wire                    clear_sub = ctl_addr_p0[CLEAR_SUB];
   wire [       SET_W-1:0] clear_set = ctl_addr_p0[SET_W-1:0];
   wire                    d_retire = d_valid & (d_kind == SUR_OP_CTL_ORDER_RETIRE) & retire_ok;
@@ -611,6 +614,6 @@ module sur_wot_commit (
   assign wot_ctl_rdata = l_read ? {{(SUR_CTL_DATA_W - SUR_ORD_W) {1'b0}}, l_soft_rec} : {SUR_CTL_DATA_W{1'b0}};
   assign wot_ctl_status = l_read ? {~l_found, 1'b0, l_sbe, l_dbe}
                         : l_retire ? {~retire_ok, 1'b0, l_sbe, l_dbe}
-                        : l_clear ? {~clear_ok, 1'b0, l_sbe, l_dbe} : 4'b0000;
+                        : l_clear ? {~clear_ok, 1'b0, l_sbe, l_dbe} : {~xid_clear_ok, 3'b000};
 
 endmodule

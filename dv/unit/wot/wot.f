@@ -14,6 +14,7 @@ rtl/sur_wot_hash.v
 rtl/sur_wot_snoop.v
 rtl/sur_wot_index.v
 rtl/sur_wot_store.v
+rtl/sur_wot_free.v
 rtl/sur_wot_alloc.v
 rtl/sur_wot_xid.v
 rtl/sur_wot_evcheck.v
@@ -23,4 +24,5 @@ rtl/sur_wot.v
 dv/checkers/sur_tbl_chk.sv
 dv/checkers/sur_fifo_chk.sv
 dv/checkers/sur_wot_chk.sv
+dv/checkers/sur_wot_free_chk.sv
 dv/unit/wot/tb_sur_wot.sv
