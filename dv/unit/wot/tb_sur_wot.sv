@@ -1656,6 +1656,30 @@ module tb_sur_wot;
       close_live();
     end
 
+    // a double in an empty way of sub-table 1 is emptied, and an order of
+    // that bucket reads it clean afterwards
+    begin
+      bit [63:0] id;
+      int        set;
+      do begin
+        id = fresh_id();
+      end while (taken({4'd9, id}, 0) != 0);
+      set = hash_rfold({4'd9, id});
+      inject_bucket(1, set, 3, 13, 60);
+      bad_way[1][set][3] = 1;
+      after(2, make_index_clear(1, set));
+      settle();
+      run_ops();
+      expected[{index_addr(1, set), SUR_TID_INDEX, 1'b1}] = 1;
+      expect_reports(expected);
+      expected.delete();
+      after(2, make_new(4'd9, id));
+      settle();
+      run_ops();
+      expect_reports(expected);
+      close_live();
+    end
+
     // an EXECID clear is answered at P11 without an error
     begin
       op_t op = blank();
