@@ -826,7 +826,7 @@ module sur_wot #(
   assign hit_take = d_insert & (d_take_handle == c_handle);
   assign hit_mark = d_mark & (d_target == c_handle);
 
-  // a retire at P10 always commits: a free record one generation on
+  // a retire at P10 always commits and leaves a free record one generation on
   assign d_retire = cur_valid[D] & (d_kind == SUR_OP_CTL_ORDER_RETIRE) & ({1'b0, ctl_addr_p0} < {1'b0, ORDERS_LIMIT});
   assign hit_retire = d_retire & (ctl_addr_p0[SUR_HANDLE_W-1:0] == c_handle);
   assign mark_pend = {
