@@ -11,9 +11,9 @@ module table_pins (
   wr_en,
   wr_addr,
   wr_data,
-  scrub_req,
-  scrub_addr,
-  scrub_ack,
+  scrub_en,
+  scrub_hold,
+  scrub_lap,
   scrub_valid,
   scrub_result_addr,
   scrub_single,
@@ -23,6 +23,7 @@ module table_pins (
   err_addr,
   err_double,
   err_syndrome,
+  err_scrub,
   stall_req,
   init_done
 );
@@ -44,9 +45,9 @@ module table_pins (
   input wr_en;
   input [AW-1:0] wr_addr;
   input [DATA_W-1:0] wr_data;
-  input scrub_req;
-  input [AW-1:0] scrub_addr;
-  output scrub_ack;
+  input scrub_en;
+  input scrub_hold;
+  output scrub_lap;
   output scrub_valid;
   output [AW-1:0] scrub_result_addr;
   output scrub_single;
@@ -56,6 +57,7 @@ module table_pins (
   output [AW-1:0] err_addr;
   output err_double;
   output [8*LANES-1:0] err_syndrome;
+  output err_scrub;
   output stall_req;
   output init_done;
 

@@ -11,9 +11,9 @@ module sur_tbl (
   wr_en,
   wr_addr,
   wr_data,
-  scrub_req,
-  scrub_addr,
-  scrub_ack,
+  scrub_en,
+  scrub_hold,
+  scrub_lap,
   scrub_valid,
   scrub_result_addr,
   scrub_single,
@@ -23,6 +23,7 @@ module sur_tbl (
   err_addr,
   err_double,
   err_syndrome,
+  err_scrub,
   stall_req,
   init_done
 );
@@ -46,9 +47,9 @@ module sur_tbl (
   input wr_en;
   input [AW-1:0] wr_addr;
   input [DATA_W-1:0] wr_data;
-  input scrub_req;
-  input [AW-1:0] scrub_addr;
-  output scrub_ack;
+  input scrub_en;
+  input scrub_hold;
+  output scrub_lap;
   output scrub_valid;
   output [AW-1:0] scrub_result_addr;
   output scrub_single;
@@ -58,6 +59,7 @@ module sur_tbl (
   output [AW-1:0] err_addr;
   output err_double;
   output [8*LANES-1:0] err_syndrome;
+  output err_scrub;
   output stall_req;
   output init_done;
 
@@ -80,9 +82,9 @@ module sur_tbl (
     .wr_en(wr_en),
     .wr_addr(wr_addr),
     .wr_data(write_seen),
-    .scrub_req(scrub_req),
-    .scrub_addr(scrub_addr),
-    .scrub_ack(scrub_ack),
+    .scrub_en(scrub_en),
+    .scrub_hold(scrub_hold),
+    .scrub_lap(scrub_lap),
     .scrub_valid(scrub_valid),
     .scrub_result_addr(scrub_result_addr),
     .scrub_single(scrub_single),
@@ -92,6 +94,7 @@ module sur_tbl (
     .err_addr(err_addr),
     .err_double(err_double),
     .err_syndrome(err_syndrome),
+    .err_scrub(err_scrub),
     .stall_req(stall_req),
     .init_done(init_done)
   );
