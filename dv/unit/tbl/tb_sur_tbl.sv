@@ -62,6 +62,19 @@ module tb_sur_tbl;
   assign tif.scrub_walk_addr = dut.scrub_addr;
   assign tif.scrub_report_waiting = dut.report_valid;
 
+  always @(posedge clk) begin
+    if (tif.rst_n) begin
+      if (|dut.bank_writeback) tif.writebacks++;
+      if (dut.scrub.s2_valid && !dut.scrub.s2_hit && dut.scrub.s2_single && !dut.scrub.s2_double
+          && !dut.scrub.s2_keep_next)
+        tif.drops_early++;
+      if (|(dut.scrub.queue_valid & dut.scrub.queue_writeback & dut.scrub.queue_overwritten)) begin
+        if (|dut.bank_write) tif.drops_direct++;
+        else tif.drops_buffered++;
+      end
+    end
+  end
+
   // Read-after-write cases, taken from the table's own decisions: how the
   // write of the previous cycle was handled, and whether the word sat in an
   // entry that drained in the read's cycle or the one before.
@@ -120,6 +133,10 @@ module tb_sur_tbl;
     tif.raw_drain_rewrite = 0;
     tif.raw_drain_same    = 0;
     tif.raw_drain_before  = 0;
+    tif.writebacks        = 0;
+    tif.drops_early       = 0;
+    tif.drops_direct      = 0;
+    tif.drops_buffered    = 0;
     tif.rd_en      = 1'b0;
     tif.wr_en      = 1'b0;
     tif.scrub_en   = 1'b0;

@@ -703,6 +703,10 @@ package tbl_env_pkg;
         if (trial.randomize() == 0) $fatal(1, "trial randomize failed");
         race_once(trial);
       end
+      $display("scrub write-backs: %0d done, dropped for a newer write %0d before the queue, %0d direct and %0d buffered from it",
+               env.vif.writebacks, env.vif.drops_early, env.vif.drops_direct, env.vif.drops_buffered);
+      if (env.vif.writebacks == 0 || env.vif.drops_early == 0 || env.vif.drops_direct == 0 || env.vif.drops_buffered == 0)
+        env.fail("a write-back case was never reached");
     endtask
 
     task race_once(race_trial trial);

@@ -45,6 +45,13 @@ interface tbl_if (
   logic [AW-1:0]       scrub_walk_addr;
   logic                scrub_report_waiting;
 
+  // scrub write-backs done, and dropped for a newer write: before the word
+  // reached the queue, or from the queue for a direct or a buffered write
+  int                  writebacks;
+  int                  drops_early;
+  int                  drops_direct;
+  int                  drops_buffered;
+
   // read-after-write cases reached, counted by the testbench top
   int                  raw_direct;
   int                  raw_parked;
