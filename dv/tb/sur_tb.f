@@ -14,6 +14,7 @@ dv/checkers/sur_thr_chk.sv
 dv/checkers/sur_vdt_chk.sv
 dv/checkers/sur_wot_chk.sv
 dv/checkers/sur_wot_free_chk.sv
+dv/checkers/sur_rec_ram_chk.sv
 dv/checkers/sur_wsh_chk.sv
 dv/checkers/sur_top_chk.sv
 dv/tb/sur_tb_if.sv

@@ -8,4 +8,5 @@ rtl/sur_mul.v
 rtl/sur_ecc_q.v
 rtl/sur_arith.v
 dv/checkers/sur_arith_chk.sv
+dv/checkers/sur_rec_ram_chk.sv
 dv/unit/arith/tb_sur_arith.sv

@@ -920,6 +920,10 @@ module tb_sur_arith;
     force dut.reference_scrub_err_addr = stub_reference_addr;
     force dut.static_scrub_lap = stub_laps[0];
     force dut.reference_scrub_lap = stub_laps[1];
+    // the tables' own walks would correct the words that the operations are
+    // meant to find in error
+    force dut.u_symbol.scrub_en = 1'b0;
+    force dut.u_reference.scrub_en = 1'b0;
     scrub_forced = 1;
   endtask
 
@@ -933,6 +937,8 @@ module tb_sur_arith;
     release dut.reference_scrub_err_addr;
     release dut.static_scrub_lap;
     release dut.reference_scrub_lap;
+    release dut.u_symbol.scrub_en;
+    release dut.u_reference.scrub_en;
   endtask
 
   // A table sees the hold from the queue's register and stops reporting in

@@ -10,4 +10,5 @@ rtl/sur_rec_ram.v
 rtl/sur_ecc_q.v
 rtl/sur_map.v
 dv/checkers/sur_map_chk.sv
+dv/checkers/sur_rec_ram_chk.sv
 dv/unit/map/tb_sur_map.sv
