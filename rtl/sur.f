@@ -29,7 +29,6 @@ rtl/sur_wot_evcheck.v
 rtl/sur_wot_event.v
 rtl/sur_wot_commit.v
 rtl/sur_wot.v
-rtl/sur_exp_ecc.v
 rtl/sur_exp_acc.v
 rtl/sur_exp_pos.v
 rtl/sur_exp.v

@@ -6,7 +6,9 @@
 // P9 we take the record without and with the operation one ahead, whose
 // result is that operation's own registered record, and work out the checks
 // and the new record on both. Each is done for either commit of the operation
-// two ahead, so vdt_commit_p11 only has to pick among finished results.
+// two ahead, so vdt_commit_p11 only has to pick among finished results. An
+// EXPOSURE write is an operation whose new record is write_data, so the
+// operations behind it see it through the same forwarding.
 module sur_exp_acc (
   clk,
   rst_n,
@@ -18,6 +20,8 @@ module sur_exp_acc (
   read_account,
   read_buy,
   read_sell,
+  read_write,
+  write_data,
   group_p5,
   max_buy_p5,
   max_sell_p5,
@@ -32,13 +36,18 @@ module sur_exp_acc (
   commit_p11,
   own_reason_p9,
   chain_reason_p9,
-  double_p9,
+  own_double_p9,
+  chain_double_p9,
   record_p11,
   double_p11,
   single_p11,
+  scrub_en,
+  scrub_hold,
+  scrub_lap,
   err_valid,
   err_addr,
   err_double,
+  err_scrub,
   stall_req,
   init_done
 );
@@ -53,8 +62,9 @@ module sur_exp_acc (
   localparam HISTORY = SUR_TBL_RD_LAT;
   localparam FIRST_STAGE = READ_STAGE + 1;
 
-  // pipeline record. R_RESERVE marks an operation that reserves or releases,
-  // an accepted order or a report with an effect, and R_ORDER the order.
+  // pipeline record. R_RESERVE marks an operation that writes its record when
+  // it commits (an order, a report with an effect or an EXPOSURE write), and
+  // R_ORDER the order.
   localparam R_VALID = 0;
   localparam R_RESERVE = 1;
   localparam R_ORDER = 2;
@@ -63,7 +73,8 @@ module sur_exp_acc (
   localparam R_SET = 5;
   localparam R_BUY = 6;
   localparam R_SELL = 7;
-  localparam R_ACCOUNT = 8;
+  localparam R_WRITE = 8;
+  localparam R_ACCOUNT = 9;
   localparam REC_W = R_ACCOUNT + AW;
 
   // limits carried from P5 to P9
@@ -88,6 +99,8 @@ module sur_exp_acc (
   input [AW-1:0] read_account;
   input read_buy;
   input read_sell;
+  input read_write;
+  input [SUR_EXP_W-1:0] write_data;
   input [SUR_GROUP_W-1:0] group_p5;
   input [SUR_NOTIONAL_W-1:0] max_buy_p5;
   input [SUR_NOTIONAL_W-1:0] max_sell_p5;
@@ -102,13 +115,18 @@ module sur_exp_acc (
   input commit_p11;
   output [SUR_REASON_W-1:0] own_reason_p9;
   output [SUR_REASON_W-1:0] chain_reason_p9;
-  output double_p9;
+  output own_double_p9;
+  output chain_double_p9;
   output [SUR_EXP_W-1:0] record_p11;
   output double_p11;
   output single_p11;
+  input scrub_en;
+  input scrub_hold;
+  output scrub_lap;
   output err_valid;
   output [AW-1:0] err_addr;
   output err_double;
+  output err_scrub;
   output stall_req;
   output init_done;
 
@@ -180,8 +198,6 @@ module sur_exp_acc (
   wire    [8*((SUR_EXP_W+63)/64)-1:0] unused_scrub_syndrome;
   wire    [8*((SUR_EXP_W+63)/64)-1:0] unused_err_syndrome;
   wire    [                   AW-1:0] unused_scrub_addr;
-  wire                                unused_scrub_lap;
-  wire                                unused_err_scrub;
   wire                                unused_scrub_valid;
   wire                                unused_scrub_single;
   wire                                unused_scrub_double;
@@ -244,13 +260,14 @@ module sur_exp_acc (
     end else begin
       rec_q[FIRST_STAGE] <= {
         read_account,
+        read_write,
         read_sell,
         read_buy,
         read_set,
         read_fill,
         read_event,
         read_reserve,
-        read_reserve | read_event,
+        read_reserve | read_event | read_write,
         read_valid
       };
       for (i = FIRST_STAGE + 1; i <= SUR_P_COMMIT; i = i + 1) rec_q[i] <= rec_q[i-1];
@@ -282,9 +299,9 @@ module sur_exp_acc (
       .wr_en            (table_wr_en),
       .wr_addr          (write_account_q),
       .wr_data          (write_record_q),
-      .scrub_en         (1'b0),
-      .scrub_hold       (1'b0),
-      .scrub_lap        (unused_scrub_lap),
+      .scrub_en         (scrub_en),
+      .scrub_hold       (scrub_hold),
+      .scrub_lap        (scrub_lap),
       .scrub_valid      (unused_scrub_valid),
       .scrub_result_addr(unused_scrub_addr),
       .scrub_single     (unused_scrub_single),
@@ -294,7 +311,7 @@ module sur_exp_acc (
       .err_addr         (err_addr),
       .err_double       (err_double),
       .err_syndrome     (unused_err_syndrome),
-      .err_scrub        (unused_err_scrub),
+      .err_scrub        (err_scrub),
       .stall_req        (stall_req),
       .init_done        (init_done)
   );
@@ -342,20 +359,24 @@ module sur_exp_acc (
   // P9. The base is either the merged read or the write of the operation two
   // ahead, whose commit is known only now. We work out both in full and let
   // vdt_commit_p11 pick at the end, so it does not sit in front of the adders.
-  assign rec9           = rec_q[9];
-  assign rec10          = rec_q[10];
-  assign lim9           = lim_q[9];
-  assign second_write9  = write_q & commit_p11 & second_match9_q;
-  assign double_p9      = double9_q & ~second_write9;
-  assign ahead_applies9 = ahead_match9_q & rec10[R_RESERVE];
+  assign rec9            = rec_q[9];
+  assign rec10           = rec_q[10];
+  assign lim9            = lim_q[9];
+  assign second_write9   = write_q & commit_p11 & second_match9_q;
+  assign ahead_applies9  = ahead_match9_q & rec10[R_RESERVE];
 
-  assign own_group9     = lim9[L_GROUP+:SUR_GROUP_W];
-  assign max_buy9       = lim9[L_BUY+:SUR_NOTIONAL_W];
-  assign max_sell9      = lim9[L_SELL+:SUR_NOTIONAL_W];
-  assign credit_limit9  = lim9[L_CREDIT+:SUR_NOTIONAL_W];
-  assign max_working9   = lim9[L_WORKING+:SUR_COUNT_W];
-  assign checks9        = rec9[R_VALID] & rec9[R_ORDER];
-  assign fill9          = rec9[R_EVENT] & rec9[R_FILL];
+  // A double-bit error in a word that a write ahead replaces decides nothing,
+  // and the operation one ahead writes only in the chained state.
+  assign own_double_p9   = double9_q & ~second_write9;
+  assign chain_double_p9 = own_double_p9 & ~ahead_applies9;
+
+  assign own_group9      = lim9[L_GROUP+:SUR_GROUP_W];
+  assign max_buy9        = lim9[L_BUY+:SUR_NOTIONAL_W];
+  assign max_sell9       = lim9[L_SELL+:SUR_NOTIONAL_W];
+  assign credit_limit9   = lim9[L_CREDIT+:SUR_NOTIONAL_W];
+  assign max_working9    = lim9[L_WORKING+:SUR_COUNT_W];
+  assign checks9         = rec9[R_VALID] & rec9[R_ORDER];
+  assign fill9           = rec9[R_EVENT] & rec9[R_FILL];
 
   // Deltas of this operation. An event has two versions from sur_wot, the
   // first for the record without the operation one ahead and the second
@@ -457,9 +478,15 @@ module sur_exp_acc (
   assign own_reason_p9   = commit_p11 ? gen_base[1].gen_version[0].reason : gen_base[0].gen_version[0].reason;
   assign chain_reason_p9 = commit_p11 ? gen_base[1].gen_version[1].reason : gen_base[0].gen_version[1].reason;
 
+  // an EXPOSURE write takes its record whole
   always @(posedge clk) begin
-    own_record10_q   <= commit_p11 ? gen_base[1].gen_version[0].record : gen_base[0].gen_version[0].record;
-    chain_record10_q <= commit_p11 ? gen_base[1].gen_version[1].record : gen_base[0].gen_version[1].record;
+    if (rec9[R_WRITE]) begin
+      own_record10_q   <= write_data;
+      chain_record10_q <= write_data;
+    end else begin
+      own_record10_q   <= commit_p11 ? gen_base[1].gen_version[0].record : gen_base[0].gen_version[0].record;
+      chain_record10_q <= commit_p11 ? gen_base[1].gen_version[1].record : gen_base[0].gen_version[1].record;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -468,7 +495,7 @@ module sur_exp_acc (
       single10_q      <= 1'b0;
       ahead_match10_q <= 1'b0;
     end else begin
-      double10_q      <= double_p9;
+      double10_q      <= own_double_p9;
       single10_q      <= single9_q & ~second_write9;
       ahead_match10_q <= ahead_match9_q;
     end

@@ -6,7 +6,9 @@
 // the sets that operations ahead of it wrote, and at P9 finds its key or the way
 // a new key takes, on the merged state and on the state after the operation one
 // ahead. P10 picks one by that operation's commit and builds the set to write.
-// An execution report only changes a key it finds and never claims a way.
+// An execution report only changes a key it finds and never claims a way. A
+// POSITION write claims a way as an order does, or rewrites a set that reads
+// with a double-bit error from scratch.
 module sur_exp_pos (
   clk,
   rst_n,
@@ -21,20 +23,28 @@ module sur_exp_pos (
   read_buy,
   read_sell,
   read_qty,
+  read_write,
+  write_data,
   max_position_p5,
   close_p9,
   leaves_p9,
   commit_p11,
   own_reason_p9,
   chain_reason_p9,
-  double_p9,
+  own_double_p9,
+  chain_double_p9,
   found_p11,
+  write_p11,
   record_p11,
   double_p11,
   single_p11,
+  scrub_en,
+  scrub_hold,
+  scrub_lap,
   err_valid,
   err_addr,
   err_double,
+  err_scrub,
   stall_req,
   init_done
 );
@@ -71,7 +81,8 @@ module sur_exp_pos (
   localparam R_SET = 4;
   localparam R_BUY = 5;
   localparam R_SELL = 6;
-  localparam R_QTY = 7;
+  localparam R_WRITE = 7;
+  localparam R_QTY = 8;
   localparam R_KEY = R_QTY + SUR_QTY_W;
   localparam R_SET0 = R_KEY + KEY_W;
   localparam R_SET1 = R_SET0 + SET_W;
@@ -94,20 +105,28 @@ module sur_exp_pos (
   input read_buy;
   input read_sell;
   input [SUR_QTY_W-1:0] read_qty;
+  input read_write;
+  input [SUR_POS_W-1:0] write_data;
   input [SUR_POSITION_W-1:0] max_position_p5;
   input [1:0] close_p9;
   input [2*SUR_QTY_W-1:0] leaves_p9;
   input commit_p11;
   output [SUR_REASON_W-1:0] own_reason_p9;
   output [SUR_REASON_W-1:0] chain_reason_p9;
-  output double_p9;
+  output own_double_p9;
+  output chain_double_p9;
   output found_p11;
+  output write_p11;
   output [SUR_POS_W-1:0] record_p11;
   output double_p11;
   output single_p11;
+  input scrub_en;
+  input scrub_hold;
+  output [1:0] scrub_lap;
   output [1:0] err_valid;
   output [2*SET_W-1:0] err_addr;
   output [1:0] err_double;
+  output [1:0] err_scrub;
   output stall_req;
   output init_done;
 
@@ -132,6 +151,14 @@ module sur_exp_pos (
       for (way = WAYS - 1; way >= 0; way = way - 1) begin
         if (free[way]) place[WAY_BITS-1:0] = way[WAY_BITS-1:0];
       end
+    end
+  endfunction
+
+  function [WAYS-1:0] valid_of;
+    input [SET_DATA_W-1:0] data;
+    integer way;
+    begin
+      for (way = 0; way < WAYS; way = way + 1) valid_of[way] = data[way*WAY_W+W_VALID];
     end
   endfunction
 
@@ -227,6 +254,7 @@ module sur_exp_pos (
   reg         [      WAY_BITS-1:0] write_way_q;
   reg         [    SET_DATA_W-1:0] write_data_q;
   reg         [     SUR_POS_W-1:0] write_record_q;
+  reg                              write_wipe_q;
   reg                              found11_q;
   reg                              double11_q;
   reg                              single11_q;
@@ -267,6 +295,9 @@ module sur_exp_pos (
   wire        [         SET_W-1:0] set9               [                     0:1];
   wire        [               1:0] second_set9;
   wire                             second_key9;
+  wire                             second_wipe9;
+  wire        [               1:0] own_double_sub9;
+  wire        [               1:0] chain_double_sub9;
   wire        [    SET_DATA_W-1:0] merged9            [                     0:1];
   wire        [         SLOTS-1:0] taken9;
   wire                             hit9;
@@ -274,10 +305,18 @@ module sur_exp_pos (
   wire        [     SUR_POS_W-1:0] hit_record9;
   wire        [     SUR_POS_W-1:0] base_record9;
   wire        [         LOC_W-1:0] ahead_location9;
+  wire                             ahead_writes9;
+  wire                             ahead_wipe9;
   wire                             ahead_set9;
   wire                             ahead_key9;
+  wire        [         SLOTS-1:0] ahead_slot9;
   wire        [         SLOTS-1:0] chain_taken9;
+  wire                             hit_kept9;
   wire                             chain_hit9;
+  wire        [         LOC_W-1:0] own_pick9;
+  wire        [         LOC_W-1:0] chain_pick9;
+  wire                             own_wipe9;
+  wire                             chain_wipe9;
   wire        [         LOC_W-1:0] own_location9;
   wire        [         LOC_W-1:0] chain_location9;
   wire                             own_full9;
@@ -300,6 +339,8 @@ module sur_exp_pos (
   reg         [     SUR_POS_W-1:0] chain_record10_q;
   reg                              own_found10_q;
   reg                              chain_found10_q;
+  reg                              own_wipe10_q;
+  reg                              chain_wipe10_q;
   reg         [               1:0] double10_q;
   reg         [               1:0] single10_q;
   wire        [               1:0] ahead_write10;
@@ -308,6 +349,7 @@ module sur_exp_pos (
   wire        [     SUR_POS_W-1:0] record10;
   wire                             ahead_set10;
   wire                             found10;
+  wire                             wipe10;
   wire        [    SET_DATA_W-1:0] base_data10;
   reg         [    SET_DATA_W-1:0] write_data10;
 
@@ -321,6 +363,7 @@ module sur_exp_pos (
         read_set0,
         read_key,
         read_qty,
+        read_write,
         read_sell,
         read_buy,
         read_set,
@@ -346,8 +389,6 @@ module sur_exp_pos (
       wire [8*((SET_DATA_W+63)/64)-1:0] unused_scrub_syndrome;
       wire [8*((SET_DATA_W+63)/64)-1:0] unused_err_syndrome;
       wire [SET_W-1:0] unused_scrub_addr;
-      wire unused_scrub_lap;
-      wire unused_err_scrub;
       wire unused_scrub_valid;
       wire unused_scrub_single;
       wire unused_scrub_double;
@@ -371,9 +412,9 @@ module sur_exp_pos (
           .wr_en            (table_wr_en[g]),
           .wr_addr          (write_set_q),
           .wr_data          (write_data_q),
-          .scrub_en         (1'b0),
-          .scrub_hold       (1'b0),
-          .scrub_lap        (unused_scrub_lap),
+          .scrub_en         (scrub_en),
+          .scrub_hold       (scrub_hold),
+          .scrub_lap        (scrub_lap[g]),
           .scrub_valid      (unused_scrub_valid),
           .scrub_result_addr(unused_scrub_addr),
           .scrub_single     (unused_scrub_single),
@@ -383,7 +424,7 @@ module sur_exp_pos (
           .err_addr         (err_addr[g*SET_W+:SET_W]),
           .err_double       (err_double[g]),
           .err_syndrome     (unused_err_syndrome),
-          .err_scrub        (unused_err_scrub),
+          .err_scrub        (err_scrub[g]),
           .stall_req        (table_stall[g]),
           .init_done        (table_init_done[g])
       );
@@ -441,7 +482,7 @@ module sur_exp_pos (
 
   // Room under the position limit. An operation one ahead on the same key
   // changes the record we check, not the room.
-  assign ahead_key8 = (ahead8[R_RESERVE] | ahead8[R_EVENT]) & (ahead8[R_KEY+:KEY_W] == key8);
+  assign ahead_key8 = (ahead8[R_RESERVE] | ahead8[R_EVENT] | ahead8[R_WRITE]) & (ahead8[R_KEY+:KEY_W] == key8);
   assign room8      = widen_signed(max_position_q[8]) - $signed({{(SUM_W - SUR_QTY_W) {1'b0}}, rec8[R_QTY+:SUR_QTY_W]});
 
   always @(posedge clk or negedge rst_n) begin
@@ -475,48 +516,80 @@ module sur_exp_pos (
   end
 
   // P9: the set written by the operation two ahead
-  assign rec9            = rec_q[9];
-  assign rec10           = rec_q[10];
-  assign set9[0]         = rec9[R_SET0+:SET_W];
-  assign set9[1]         = rec9[R_SET1+:SET_W];
+  assign rec9 = rec_q[9];
+  assign rec10 = rec_q[10];
+  assign set9[0] = rec9[R_SET0+:SET_W];
+  assign set9[1] = rec9[R_SET1+:SET_W];
 
-  assign second_set9[0]  = write_q & commit_p11 & ~write_sub_q & (write_set_q == set9[0]);
-  assign second_set9[1]  = write_q & commit_p11 & write_sub_q & (write_set_q == set9[1]);
-  assign second_key9     = write_q & commit_p11 & second_key9_q;
+  assign second_set9[0] = write_q & commit_p11 & ~write_sub_q & (write_set_q == set9[0]);
+  assign second_set9[1] = write_q & commit_p11 & write_sub_q & (write_set_q == set9[1]);
+  assign second_key9 = write_q & commit_p11 & second_key9_q;
 
-  assign merged9[0]      = second_set9[0] ? write_data_q : merged9_q[0];
-  assign merged9[1]      = second_set9[1] ? write_data_q : merged9_q[1];
-  assign taken9          = taken9_q | (|second_set9 ? slot_of({write_sub_q, write_way_q}) : {SLOTS{1'b0}});
-  assign hit9            = second_key9 | hit9_q;
-  assign hit_location9   = second_key9 ? {write_sub_q, write_way_q} : hit_location9_q;
-  assign hit_record9     = second_key9 ? write_record_q : hit_record9_q;
-  assign base_record9    = hit9 ? hit_record9 : {SUR_POS_W{1'b0}};
-  assign double_p9       = |(double9_q & ~second_set9);
+  // A set rewritten whole loses the key we found in it.
+  assign merged9[0] = second_set9[0] ? write_data_q : merged9_q[0];
+  assign merged9[1] = second_set9[1] ? write_data_q : merged9_q[1];
+  assign taken9[WAYS-1:0] = second_set9[0] ? valid_of(write_data_q) : taken9_q[WAYS-1:0];
+  assign taken9[SLOTS-1:WAYS] = second_set9[1] ? valid_of(write_data_q) : taken9_q[SLOTS-1:WAYS];
+  assign second_wipe9 = write_wipe_q & second_set9[hit_location9_q[LOC_W-1]];
+  assign hit9 = second_key9 | (hit9_q & ~second_wipe9);
+  assign hit_location9 = second_key9 ? {write_sub_q, write_way_q} : hit_location9_q;
+  assign hit_record9 = second_key9 ? write_record_q : hit_record9_q;
+  assign base_record9 = hit9 ? hit_record9 : {SUR_POS_W{1'b0}};
 
   // The operation one ahead has its final location only now, picked by the
   // commit of the one two ahead. A way it claims in our set is taken in the
   // chained state, and with the same key we find the key where it put it.
   assign ahead_location9 = commit_p11 ? chain_location10_q : own_location10_q;
-  assign ahead_set9      = rec10[R_RESERVE] & ahead_set9_q[ahead_location9[LOC_W-1]];
-  assign ahead_found9    = commit_p11 ? chain_found10_q : own_found10_q;
-  assign ahead_key9      = ahead_key9_q & (rec10[R_RESERVE] | ahead_found9);
-  assign chain_taken9    = taken9 | (ahead_set9 ? slot_of(ahead_location9) : {SLOTS{1'b0}});
+  assign ahead_found9 = commit_p11 ? chain_found10_q : own_found10_q;
+  assign ahead_wipe9 = commit_p11 ? chain_wipe10_q : own_wipe10_q;
+  assign ahead_writes9 = rec10[R_RESERVE] | (rec10[R_WRITE] & ahead_found9);
+  assign ahead_set9 = ahead_writes9 & ahead_set9_q[ahead_location9[LOC_W-1]];
+  assign ahead_key9 = ahead_key9_q & (rec10[R_RESERVE] | ahead_found9);
+  assign ahead_slot9 = slot_of(ahead_location9);
+  assign hit_kept9 = hit9 & ~(ahead_set9 & ahead_wipe9 & (ahead_location9[LOC_W-1] == hit_location9[LOC_W-1]));
 
-  assign own_location9   = hit9 ? hit_location9 : place(taken9);
-  assign chain_location9 = hit9 ? hit_location9 : (ahead_key9 ? ahead_location9 : place(chain_taken9));
-  assign own_full9       = ~hit9 & (&taken9);
-  assign chain_full9     = ~chain_hit9 & (&chain_taken9);
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : gen_chain_taken
+      localparam [0:0] SUB = g;
+      wire ahead_here = ahead_set9 & (ahead_location9[LOC_W-1] == SUB);
+      wire [WAYS-1:0] kept = (ahead_here & ahead_wipe9) ? {WAYS{1'b0}} : taken9[g*WAYS+:WAYS];
+      wire [WAYS-1:0] claimed = ahead_here ? ahead_slot9[g*WAYS+:WAYS] : {WAYS{1'b0}};
+
+      assign chain_taken9[g*WAYS+:WAYS] = kept | claimed;
+      assign chain_double_sub9[g]       = own_double_sub9[g] & ~ahead_here;
+    end
+  endgenerate
+
+  // A double-bit error in a set that a write ahead replaces decides nothing.
+  assign own_double_sub9 = double9_q & ~second_set9;
+  assign own_double_p9 = |own_double_sub9;
+  assign chain_double_p9 = |chain_double_sub9;
+
+  assign own_full9 = ~hit9 & (&taken9);
+  assign chain_full9 = ~chain_hit9 & (&chain_taken9);
+
+  // Way of the key or the way a new key takes. With both sets full a
+  // POSITION write falls back on a set with a double-bit error, which it
+  // then rewrites whole with the key in way 0.
+  assign own_pick9 = hit9 ? hit_location9 : !own_full9 ? place(taken9) : {~own_double_sub9[0], {WAY_BITS{1'b0}}};
+  assign chain_pick9 = hit_kept9 ? hit_location9 : ahead_key9 ? ahead_location9 : !chain_full9 ? place(
+      chain_taken9
+  ) : {~chain_double_sub9[0], {WAY_BITS{1'b0}}};
+  assign own_wipe9 = rec9[R_WRITE] & own_double_sub9[own_pick9[LOC_W-1]];
+  assign chain_wipe9 = rec9[R_WRITE] & chain_double_sub9[chain_pick9[LOC_W-1]];
+  assign own_location9 = own_wipe9 ? {own_pick9[LOC_W-1], {WAY_BITS{1'b0}}} : own_pick9;
+  assign chain_location9 = chain_wipe9 ? {chain_pick9[LOC_W-1], {WAY_BITS{1'b0}}} : chain_pick9;
 
   // With the operation one ahead on our key, its own result is our record.
-  assign ahead_record9   = commit_p11 ? chain_record10_q : own_record10_q;
-  assign chain_start9    = ahead_key9 ? ahead_record9 : base_record9;
+  assign ahead_record9 = commit_p11 ? chain_record10_q : own_record10_q;
+  assign chain_start9 = ahead_key9 ? ahead_record9 : hit_kept9 ? hit_record9 : {SUR_POS_W{1'b0}};
 
-  assign own_position9   = room9_q < exposure_of(base_record9, rec9[R_BUY]);
+  assign own_position9 = room9_q < exposure_of(base_record9, rec9[R_BUY]);
   assign chain_position9 = room9_q < exposure_of(chain_start9, rec9[R_BUY]);
 
   wire checks9 = rec9[R_VALID] & rec9[R_RESERVE];
 
-  assign chain_hit9 = hit9 | ahead_key9;
+  assign chain_hit9 = hit_kept9 | ahead_key9;
 
   assign own_reason_p9 = !checks9 ? SUR_RSN_NONE
                        : own_position9 ? SUR_RSN_POSITION
@@ -569,23 +642,29 @@ module sur_exp_pos (
       chain_location10_q <= {LOC_W{1'b0}};
       own_found10_q      <= 1'b0;
       chain_found10_q    <= 1'b0;
+      own_wipe10_q       <= 1'b0;
+      chain_wipe10_q     <= 1'b0;
       double10_q         <= 2'b00;
       single10_q         <= 2'b00;
     end else begin
       own_location10_q   <= own_location9;
       chain_location10_q <= chain_location9;
-      own_found10_q      <= hit9;
-      chain_found10_q    <= chain_hit9;
-      double10_q         <= double9_q & ~second_set9;
+      own_found10_q      <= rec9[R_WRITE] ? ~own_full9 | own_wipe9 : hit9;
+      chain_found10_q    <= rec9[R_WRITE] ? ~chain_full9 | chain_wipe9 : chain_hit9;
+      own_wipe10_q       <= own_wipe9;
+      chain_wipe10_q     <= chain_wipe9;
+      double10_q         <= own_double_sub9;
       single10_q         <= single9_q & ~second_set9;
     end
   end
 
+  // A POSITION write finds its record in write_data, and it writes whenever
+  // it is found, which for a write means a way for it.
   always @(posedge clk) begin
     merged10_q[0]    <= merged9[0];
     merged10_q[1]    <= merged9[1];
-    own_record10_q   <= own_record9;
-    chain_record10_q <= chain_record9;
+    own_record10_q   <= rec9[R_WRITE] ? write_data : own_record9;
+    chain_record10_q <= rec9[R_WRITE] ? write_data : chain_record9;
   end
 
   // P10: pick the state by the commit of the operation ahead, then write our
@@ -593,9 +672,10 @@ module sur_exp_pos (
   assign location10       = commit_p11 ? chain_location10_q : own_location10_q;
   assign record10         = commit_p11 ? chain_record10_q : own_record10_q;
   assign found10          = commit_p11 ? chain_found10_q : own_found10_q;
+  assign wipe10           = commit_p11 ? chain_wipe10_q : own_wipe10_q;
   assign set10            = location10[LOC_W-1] ? rec10[R_SET1+:SET_W] : rec10[R_SET0+:SET_W];
   assign ahead_set10      = commit_p11 & write_q & (write_sub_q == location10[LOC_W-1]) & (write_set_q == set10);
-  assign base_data10      = ahead_set10 ? write_data_q : merged10_q[location10[LOC_W-1]];
+  assign base_data10      = wipe10 ? {SET_DATA_W{1'b0}} : ahead_set10 ? write_data_q : merged10_q[location10[LOC_W-1]];
 
   // a control read reports no error on a set that operation has just rewritten
   assign ahead_write10[0] = commit_p11 & write_q & ~write_sub_q & (write_set_q == rec10[R_SET0+:SET_W]);
@@ -616,21 +696,23 @@ module sur_exp_pos (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_q     <= 1'b0;
-      write_sub_q <= 1'b0;
-      write_set_q <= {SET_W{1'b0}};
-      write_way_q <= {WAY_BITS{1'b0}};
-      found11_q   <= 1'b0;
-      double11_q  <= 1'b0;
-      single11_q  <= 1'b0;
+      write_q      <= 1'b0;
+      write_sub_q  <= 1'b0;
+      write_set_q  <= {SET_W{1'b0}};
+      write_way_q  <= {WAY_BITS{1'b0}};
+      write_wipe_q <= 1'b0;
+      found11_q    <= 1'b0;
+      double11_q   <= 1'b0;
+      single11_q   <= 1'b0;
     end else begin
-      write_q     <= rec10[R_VALID] & (rec10[R_RESERVE] | (rec10[R_EVENT] & found10));
-      write_sub_q <= location10[LOC_W-1];
-      write_set_q <= set10;
-      write_way_q <= location10[WAY_BITS-1:0];
-      found11_q   <= found10;
-      double11_q  <= |(double10_q & ~ahead_write10);
-      single11_q  <= |(single10_q & ~ahead_write10);
+      write_q      <= rec10[R_VALID] & (rec10[R_RESERVE] | ((rec10[R_EVENT] | rec10[R_WRITE]) & found10));
+      write_sub_q  <= location10[LOC_W-1];
+      write_set_q  <= set10;
+      write_way_q  <= location10[WAY_BITS-1:0];
+      write_wipe_q <= wipe10;
+      found11_q    <= found10;
+      double11_q   <= |(double10_q & ~ahead_write10);
+      single11_q   <= |(single10_q & ~ahead_write10);
     end
   end
 
@@ -665,6 +747,7 @@ module sur_exp_pos (
   end
 
   assign found_p11  = found11_q;
+  assign write_p11  = write_q;
   assign record_p11 = found11_q ? write_record_q : {SUR_POS_W{1'b0}};
   assign double_p11 = double11_q;
   assign single_p11 = single11_q;

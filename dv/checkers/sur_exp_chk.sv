@@ -17,7 +17,8 @@ module sur_exp_chk (
   input              exp_ecc_double,
   input [3:0]        exp_ecc_table,
   input              order_p10,
-  input              report_p10
+  input              report_p10,
+  input              ecc_lost
 );
 
 `include "sur_defs.vh"
@@ -27,7 +28,9 @@ module sur_exp_chk (
   reg [CTL_DELAY:1] control_q;
 
   wire control_p0 = op_valid_p0 & ((op_kind_p0 == SUR_OP_CTL_EXP_READ)
-                                 | (op_kind_p0 == SUR_OP_CTL_POS_READ));
+                                 | (op_kind_p0 == SUR_OP_CTL_POS_READ)
+                                 | (op_kind_p0 == SUR_OP_CTL_EXP_WRITE)
+                                 | (op_kind_p0 == SUR_OP_CTL_POS_WRITE));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n)
@@ -61,7 +64,7 @@ module sur_exp_chk (
   a_launch_init: assert property (@(posedge clk) disable iff (!rst_n)
     op_valid_p0 |-> exp_init_done);
 
-  // one result per control read, at P11
+  // one result per table command, at P11
   a_ctl_done: assert property (@(posedge clk) disable iff (!rst_n)
     exp_ctl_done == control_q[CTL_DELAY]);
 
@@ -73,6 +76,10 @@ module sur_exp_chk (
 
   a_ecc_known: assert property (@(posedge clk) disable iff (!rst_n)
     exp_ecc_valid |-> !$isunknown({exp_ecc_double, exp_ecc_table}));
+
+  // the report queue never drops a finding
+  a_ecc_lost: assert property (@(posedge clk) disable iff (!rst_n)
+    !ecc_lost);
 
 endmodule
 
@@ -99,21 +106,6 @@ module sur_exp_table_chk #(
 
 endmodule
 
-// No report is pushed into a full queue
-module sur_exp_ecc_chk #(
-  parameter SOURCES = 3
-) (
-  input               clk,
-  input               rst_n,
-  input [SOURCES-1:0] source_valid,
-  input [SOURCES-1:0] full
-);
-
-  a_no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
-    (source_valid & full) == '0);
-
-endmodule
-
 bind sur_exp sur_exp_chk u_exp_chk (
   .clk(clk),
   .rst_n(rst_n),
@@ -131,7 +123,8 @@ bind sur_exp sur_exp_chk u_exp_chk (
   .exp_ecc_double(exp_ecc_double),
   .exp_ecc_table(exp_ecc_table),
   .order_p10(flag_q[10][F_ORDER]),
-  .report_p10(flag_q[10][F_REPORT])
+  .report_p10(flag_q[10][F_REPORT]),
+  .ecc_lost(ecc_lost)
 );
 
 bind sur_exp_acc sur_exp_table_chk #(
@@ -154,13 +147,4 @@ bind sur_exp_pos sur_exp_table_chk #(
   .returned(table_rd_valid),
   .write(table_wr_en),
   .commit_p11(commit_p11)
-);
-
-bind sur_exp_ecc sur_exp_ecc_chk #(
-  .SOURCES(3)
-) u_ecc_chk (
-  .clk(clk),
-  .rst_n(rst_n),
-  .source_valid(source_valid),
-  .full({gen_queue[2].full, gen_queue[1].full, gen_queue[0].full})
 );

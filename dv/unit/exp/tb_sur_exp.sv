@@ -60,6 +60,8 @@ module tb_sur_exp;
   logic                        exp_ecc_double;
   logic [SUR_TID_W-1:0]        exp_ecc_table;
   logic [15:0]                 exp_ecc_addr;
+  logic                        csr_scrub_en;
+  logic                        exp_scrub_lap;
 
   sur_exp #(
     .ACCOUNTS (ACCOUNTS),
@@ -95,7 +97,9 @@ module tb_sur_exp;
     .exp_ecc_valid   (exp_ecc_valid),
     .exp_ecc_double  (exp_ecc_double),
     .exp_ecc_table   (exp_ecc_table),
-    .exp_ecc_addr    (exp_ecc_addr)
+    .exp_ecc_addr    (exp_ecc_addr),
+    .csr_scrub_en    (csr_scrub_en),
+    .exp_scrub_lap   (exp_scrub_lap)
   );
 
   initial clk = 1'b0;
@@ -1731,6 +1735,7 @@ module tb_sur_exp;
     map_limits_p5 = 'x;
     ari_notional_p9 = 'x;
     vdt_commit_p11 = 1'b0;
+    csr_scrub_en = 1'b0;
 
     if (!$value$plusargs("scenario=%s", scenario))
       scenario = "random";
