@@ -6,7 +6,9 @@
 // one BUCKET word of a sur_tbl, read at P5 and written at P11. Orders are at
 // least two cycles apart, so at P9 only the order two ahead can still change
 // the state an order sees. We work out the checks with and without its write
-// and pick by its final reason, which is a register at P11.
+// and pick by its final reason, which is a register at P11. A BUCKET clear
+// writes the word's reset value at P11, and the orders up to two behind it
+// take that value at P8 in place of their read.
 module sur_thr #(
     parameter ACCOUNTS = 16384
 ) (
@@ -17,6 +19,8 @@ module sur_thr #(
   op_session_p0,
   op_desc_p0,
   op_time_p0,
+  ctl_table_p0,
+  ctl_addr_p0,
   time_ns,
   evt_init_done,
   csr_global_kill,
@@ -27,6 +31,7 @@ module sur_thr #(
   csr_thr_acct,
   csr_repeat_ns,
   map_account_kill_p3,
+  csr_scrub_en,
   vdt_commit_p11,
   vdt_reason_p11,
   thr_fail_p10,
@@ -37,7 +42,10 @@ module sur_thr #(
   thr_ecc_valid,
   thr_ecc_double,
   thr_ecc_table,
-  thr_ecc_addr
+  thr_ecc_addr,
+  thr_ctl_done,
+  thr_ctl_status,
+  thr_scrub_lap
 );
 
   `include "sur_defs.vh"
@@ -53,6 +61,8 @@ module sur_thr #(
   input [SUR_DESC_KEEP_W-1:0] op_desc_p0;
   /* verilator lint_on UNUSEDSIGNAL */
   input [SUR_TIME_W-1:0] op_time_p0;
+  input [SUR_TID_W-1:0] ctl_table_p0;
+  input [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
   input [SUR_TIME_W-1:0] time_ns;
   input evt_init_done;
   input csr_global_kill;
@@ -63,6 +73,7 @@ module sur_thr #(
   input [SUR_BUCKET_W-1:0] csr_thr_acct;
   input [SUR_TIME_W-1:0] csr_repeat_ns;
   input map_account_kill_p3;
+  input csr_scrub_en;
   input vdt_commit_p11;
   input [SUR_REASON_W-1:0] vdt_reason_p11;
   output thr_fail_p10;
@@ -74,6 +85,9 @@ module sur_thr #(
   output thr_ecc_double;
   output [SUR_TID_W-1:0] thr_ecc_table;
   output [15:0] thr_ecc_addr;
+  output thr_ctl_done;
+  output [3:0] thr_ctl_status;
+  output thr_scrub_lap;
 
   localparam AW = $clog2(ACCOUNTS);
   localparam READ_STAGE = SUR_P_FORWARD - 1 - SUR_TBL_RD_LAT;
@@ -91,12 +105,18 @@ module sur_thr #(
   localparam CW = SUR_BUCKET_W;
   localparam TAKE_CASES = 8;
 
+  // report queue: one table
+  localparam ECC_STALL_LEVEL = 4;
+  localparam ECC_SCRUB_LEVEL = 2;
+  localparam ECC_DEPTH = 1 << $clog2(ECC_STALL_LEVEL + (SUR_TBL_LATE + 1) + ECC_SCRUB_LEVEL + 2);
+
   // stage record from P0 to P11
   localparam R_ORDER = 0;
   localparam R_ACCOUNT_OK = 1;
   localparam R_KILL_GLOBAL = 2;
   localparam R_KILL_SESSION = 3;
-  localparam R_SESSION = 4;
+  localparam R_CLEAR = 4;
+  localparam R_SESSION = 5;
   localparam R_ACCOUNT = R_SESSION + SUR_SESSION_W;
   localparam R_COUNT = R_ACCOUNT + AW;
   localparam R_TIME = R_COUNT + CW;
@@ -158,6 +178,7 @@ module sur_thr #(
 
   // P0 decode
   wire                                  order_p0;
+  wire                                  clear_p0;
   wire    [       SUR_ACCT_FIELD_W-1:0] account_field_p0;
   wire                                  account_ok_p0;
   wire                                  market_p0;
@@ -193,8 +214,8 @@ module sur_thr #(
   wire    [                     AW-1:0] table_err_addr;
   wire                                  table_err_double;
   wire    [                CHECK_W-1:0] unused_err_syndrome;
-  wire                                  unused_scrub_lap;
-  wire                                  unused_err_scrub;
+  wire                                  table_scrub_lap;
+  wire                                  table_err_scrub;
   wire                                  unused_scrub_valid;
   wire    [                     AW-1:0] unused_scrub_addr;
   wire                                  unused_scrub_single;
@@ -205,6 +226,12 @@ module sur_thr #(
   reg                                   hist_valid_q          [     0:HISTORY-1];
   reg     [                     AW-1:0] hist_account_q        [     0:HISTORY-1];
   reg     [               SUR_BK_W-1:0] hist_word_q           [     0:HISTORY-1];
+
+  // a BUCKET clear one or two ahead of the operation at P7 and at P8
+  reg                                   clear_ahead7_q;
+  reg                                   clear_ahead8_q;
+  wire    [             SUR_TIME_W-1:0] window7;
+  wire    [             SUR_TIME_W-1:0] window8;
 
   // P7 checks against the write at P11 one cycle later
   wire    [                     CW-1:0] count7;
@@ -293,10 +320,24 @@ module sur_thr #(
   wire                                  session_take11;
   wire                                  account_take11;
   wire                                  print_take11;
+  wire                                  clear11;
+
+  // report queue and scrub pass
+  wire    [               SUR_ER_W-1:0] ecc_entry;
+  wire    [               SUR_ER_W-1:0] ecc_out;
+  wire                                  ecc_hold;
+  wire                                  ecc_stall;
+  wire                                  table_stall;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                  ecc_lost;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg                                   scrub_lap_q;
 
   // P0 decode
   assign order_p0 = op_valid_p0 & ((op_kind_p0 == SUR_OP_NEW) | (op_kind_p0 == SUR_OP_REPLACE));
-  assign account_field_p0 = op_desc_p0[SUR_D_ACCOUNT+:SUR_ACCT_FIELD_W];
+  assign clear_p0 = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_CLEAR) & (ctl_table_p0 == SUR_TID_BUCKET);
+  assign account_field_p0 = clear_p0 ? ctl_addr_p0[SUR_ACCT_FIELD_W-1:0] : op_desc_p0[SUR_D_ACCOUNT+:SUR_ACCT_FIELD_W];
   assign account_ok_p0 = {1'b0, account_field_p0} < ACCOUNT_LIMIT;
   assign market_p0 = op_desc_p0[SUR_D_ORD_TYPE+:8] == SUR_ORD_MARKET;
   assign key_p0 = {
@@ -354,6 +395,7 @@ module sur_thr #(
         count_q,
         account_field_p0[AW-1:0],
         op_session_p0,
+        clear_p0,
         csr_session_kill[op_session_p0],
         csr_global_kill,
         account_ok_p0,
@@ -384,9 +426,9 @@ module sur_thr #(
       .wr_en            (table_wr_en),
       .wr_addr          (table_wr_addr),
       .wr_data          (table_wr_data),
-      .scrub_en         (1'b0),
-      .scrub_hold       (1'b0),
-      .scrub_lap        (unused_scrub_lap),
+      .scrub_en         (csr_scrub_en),
+      .scrub_hold       (ecc_hold),
+      .scrub_lap        (table_scrub_lap),
       .scrub_valid      (unused_scrub_valid),
       .scrub_result_addr(unused_scrub_addr),
       .scrub_single     (unused_scrub_single),
@@ -396,17 +438,37 @@ module sur_thr #(
       .err_addr         (table_err_addr),
       .err_double       (table_err_double),
       .err_syndrome     (unused_err_syndrome),
-      .err_scrub        (unused_err_scrub),
-      .stall_req        (thr_stall),
+      .err_scrub        (table_err_scrub),
+      .stall_req        (table_stall),
       .init_done        (thr_init_done)
   );
+
+  // A clear at P9 or P10 when we are at P8 comes after every write the merge
+  // sees, so the merge then takes the reset word instead. It is known from
+  // P6, and the repeat checks see it as a zero window, which keeps it off
+  // their compare paths.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_ahead7_q <= 1'b0;
+      clear_ahead8_q <= 1'b0;
+    end else begin
+      clear_ahead7_q <= (rec_q[DATA_STAGE-2][R_ACCOUNT+:AW] == rec_q[DATA_STAGE-1][R_ACCOUNT+:AW])
+                      & rec_q[DATA_STAGE-1][R_CLEAR] & rec_q[DATA_STAGE-1][R_ACCOUNT_OK]
+                      | (rec_q[DATA_STAGE-2][R_ACCOUNT+:AW] == rec_q[DATA_STAGE][R_ACCOUNT+:AW])
+                      & rec_q[DATA_STAGE][R_CLEAR] & rec_q[DATA_STAGE][R_ACCOUNT_OK];
+      clear_ahead8_q <= clear_ahead7_q;
+    end
+  end
+
+  assign window7 = clear_ahead7_q ? {SUR_TIME_W{1'b0}} : csr_repeat_ns;
+  assign window8 = clear_ahead8_q ? {SUR_TIME_W{1'b0}} : csr_repeat_ns;
 
   // P7. The order at P10 writes at P11 while we merge at P8. We check its
   // words here, because the merge picks them with the final reason, which
   // arrives late, and the subtracts must not follow that pick.
-  assign count7 = rec_q[DATA_STAGE-1][R_COUNT+:CW];
-  assign key7   = rec_q[DATA_STAGE-1][R_KEY+:KEY_W];
-  assign time7  = rec_q[DATA_STAGE-1][R_TIME+:SUR_TIME_W];
+  assign count7  = rec_q[DATA_STAGE-1][R_COUNT+:CW];
+  assign key7    = rec_q[DATA_STAGE-1][R_KEY+:KEY_W];
+  assign time7   = rec_q[DATA_STAGE-1][R_TIME+:SUR_TIME_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -416,13 +478,11 @@ module sur_thr #(
       write_base_repeat8_q  <= 1'b0;
       written_session8_q    <= {(CW + 1) {1'b0}};
     end else begin
-      write_taken_level8_q <= level_of({rec_q[10][R_COUNT+:CW], account_deficit10_q + 1'b1}, count7, csr_thr_acct);
-      write_base_level8_q <= level_of(base10_q[BUCKET_PART_W-1:0], count7, csr_thr_acct);
-      write_taken_repeat8_q <= repeats(
-          {rec_q[10][R_TIME+:SUR_TIME_W], rec_q[10][R_KEY+:KEY_W]}, key7, time7, csr_repeat_ns
-      );
-      write_base_repeat8_q <= repeats(base10_q[SUR_BK_W-1:BUCKET_PART_W], key7, time7, csr_repeat_ns);
-      written_session8_q <= level_of({rec_q[10][R_COUNT+:CW], session_deficit10_q + 1'b1}, count7, csr_thr_sess);
+      write_taken_level8_q  <= level_of({rec_q[10][R_COUNT+:CW], account_deficit10_q + 1'b1}, count7, csr_thr_acct);
+      write_base_level8_q   <= level_of(base10_q[BUCKET_PART_W-1:0], count7, csr_thr_acct);
+      write_taken_repeat8_q <= repeats({rec_q[10][R_TIME+:SUR_TIME_W], rec_q[10][R_KEY+:KEY_W]}, key7, time7, window7);
+      write_base_repeat8_q  <= repeats(base10_q[SUR_BK_W-1:BUCKET_PART_W], key7, time7, window7);
+      written_session8_q    <= level_of({rec_q[10][R_COUNT+:CW], session_deficit10_q + 1'b1}, count7, csr_thr_sess);
     end
   end
   // P8 merge, newest write last
@@ -445,6 +505,10 @@ module sur_thr #(
       merged8    = table_wr_data;
       forwarded8 = 1'b1;
     end
+    if (clear_ahead8_q) begin
+      merged8    = {SUR_BK_W{1'b0}};
+      forwarded8 = 1'b1;
+    end
   end
 
   // P8 bucket levels and fingerprint matches. We check every word the merge
@@ -452,13 +516,13 @@ module sur_thr #(
   // only chooses among registered flags. The depths and REPEAT_NS are read a
   // cycle earlier than at P9, which the register write rules allow.
   assign read_level8  = level_of(table_rd_data[BUCKET_PART_W-1:0], count8, csr_thr_acct);
-  assign read_repeat8 = repeats(table_rd_data[SUR_BK_W-1:BUCKET_PART_W], key8, time8, csr_repeat_ns);
+  assign read_repeat8 = repeats(table_rd_data[SUR_BK_W-1:BUCKET_PART_W], key8, time8, window8);
 
   genvar h;
   generate
     for (h = 0; h < HISTORY; h = h + 1) begin : gen_hist_check
       assign hist_level8[h]  = level_of(hist_word_q[h][BUCKET_PART_W-1:0], count8, csr_thr_acct);
-      assign hist_repeat8[h] = repeats(hist_word_q[h][SUR_BK_W-1:BUCKET_PART_W], key8, time8, csr_repeat_ns);
+      assign hist_repeat8[h] = repeats(hist_word_q[h][SUR_BK_W-1:BUCKET_PART_W], key8, time8, window8);
     end
   endgenerate
 
@@ -476,6 +540,7 @@ module sur_thr #(
       merged_level8  = account_take11 ? write_taken_level8_q : write_base_level8_q;
       merged_repeat8 = print_take11 ? write_taken_repeat8_q : write_base_repeat8_q;
     end
+    if (clear_ahead8_q) merged_level8 = level_of({BUCKET_PART_W{1'b0}}, count8, csr_thr_acct);
   end
 
   // The order two ahead is at P10 now: its base and the bucket it would take
@@ -511,7 +576,7 @@ module sur_thr #(
       double9_q <= rec8[R_ORDER] & rec8[R_ACCOUNT_OK] & table_rd_valid & table_rd_double & ~forwarded8;
       session_match9_q <= rec_q[10][R_ORDER] & (rec_q[10][R_SESSION+:SUR_SESSION_W] == rec8[R_SESSION+:SUR_SESSION_W]);
       account_match9_q <= rec_q[10][R_ORDER] & rec_q[10][R_ACCOUNT_OK]
-                        & (rec_q[10][R_ACCOUNT+:AW] == rec8[R_ACCOUNT+:AW]);
+                        & (rec_q[10][R_ACCOUNT+:AW] == rec8[R_ACCOUNT+:AW]) & ~clear_ahead8_q;
       merged_level9_q <= merged_level8;
       merged_repeat9_q <= merged_repeat8;
       base_level9_q <= base_level8;
@@ -601,7 +666,7 @@ module sur_thr #(
       account_on10_q      <= account_on9_q;
       session_deficit10_q <= session_deficit9;
       account_deficit10_q <= account_deficit9;
-      base10_q            <= {account_print9, account_bucket9};
+      base10_q            <= rec9[R_CLEAR] ? {SUR_BK_W{1'b0}} : {account_print9, account_bucket9};
     end
   end
 
@@ -642,7 +707,8 @@ module sur_thr #(
                         & ((vdt_reason_p11 == SUR_RSN_NONE) | (vdt_reason_p11 > SUR_RSN_THROTTLE_ACCT));
   assign print_take11 = print_ready11_q & vdt_commit_p11;
 
-  assign table_wr_en = account_take11 | print_take11;
+  assign clear11 = rec_q[SUR_P_COMMIT][R_CLEAR] & rec_q[SUR_P_COMMIT][R_ACCOUNT_OK];
+  assign table_wr_en = account_take11 | print_take11 | clear11;
   assign table_wr_addr = rec_q[SUR_P_COMMIT][R_ACCOUNT+:AW];
   assign table_wr_data = {
     print_take11 ? print11 : base11_q[SUR_BK_W-1:BUCKET_PART_W],
@@ -677,10 +743,47 @@ module sur_thr #(
     end
   end
 
-  // ECC reports come one a cycle from the table.
-  assign thr_ecc_valid  = table_err_valid;
-  assign thr_ecc_double = table_err_double;
-  assign thr_ecc_table  = SUR_TID_BUCKET;
-  assign thr_ecc_addr   = {{(16 - AW) {1'b0}}, table_err_addr};
+  // BUCKET clear result
+  assign thr_ctl_done   = rec_q[SUR_P_COMMIT][R_CLEAR];
+  assign thr_ctl_status = {~rec_q[SUR_P_COMMIT][R_ACCOUNT_OK], 3'b000};
+
+  // ECC reports. Only orders read the table, and each reads its own account.
+  assign ecc_entry      = {{(16 - AW) {1'b0}}, table_err_addr, SUR_TID_BUCKET, table_err_double};
+
+  sur_ecc_q #(
+      .SOURCES    (1),
+      .SCRUBS     (1),
+      .DEPTH      (ECC_DEPTH),
+      .STALL_LEVEL(ECC_STALL_LEVEL),
+      .SCRUB_LEVEL(ECC_SCRUB_LEVEL)
+  ) u_ecc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (table_err_valid & ~table_err_scrub),
+      .push_data (ecc_entry),
+      .scrub_push(table_err_valid & table_err_scrub),
+      .scrub_data(ecc_entry),
+      .scrub_hold(ecc_hold),
+      .out_valid (thr_ecc_valid),
+      .out_data  (ecc_out),
+      .stall     (ecc_stall),
+      .lost      (ecc_lost)
+  );
+
+  assign thr_ecc_double = ecc_out[SUR_ER_DOUBLE];
+  assign thr_ecc_table  = ecc_out[SUR_ER_TABLE+:SUR_TID_W];
+  assign thr_ecc_addr   = ecc_out[SUR_ER_ADDR+:16];
+  assign thr_stall      = table_stall | ecc_stall;
+
+  // With one table a pass is one walk of it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_lap_q <= 1'b0;
+    end else begin
+      scrub_lap_q <= table_scrub_lap;
+    end
+  end
+
+  assign thr_scrub_lap = scrub_lap_q;
 
 endmodule

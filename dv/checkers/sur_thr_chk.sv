@@ -20,7 +20,11 @@ module sur_thr_chk (
   input        thr_ecc_double,
   input [3:0]  thr_ecc_table,
   input        init_rise,
-  input [31:0] count_q
+  input [31:0] count_q,
+  input        clear_p11,
+  input        thr_ctl_done,
+  input [3:0]  thr_ctl_status,
+  input        ecc_lost
 );
 
 `include "sur_defs.vh"
@@ -56,7 +60,7 @@ module sur_thr_chk (
   a_launch_init: assert property (@(posedge clk) disable iff (!rst_n)
     op_valid_p0 |-> thr_init_done);
 
-  // table reads return at P8, and only orders write
+  // table reads return at P8, and only orders and BUCKET clears write
   a_read_latency: assert property (@(posedge clk) disable iff (!rst_n)
     table_rd_valid == read_p8);
 
@@ -73,6 +77,17 @@ module sur_thr_chk (
   a_refill_start: assert property (@(posedge clk) disable iff (!rst_n)
     init_rise |=> count_q == 32'd0);
 
+  // one result per BUCKET clear, at P11
+  a_ctl_done: assert property (@(posedge clk) disable iff (!rst_n)
+    thr_ctl_done == clear_p11);
+
+  a_ctl_status: assert property (@(posedge clk) disable iff (!rst_n)
+    thr_ctl_done |-> (!$isunknown(thr_ctl_status) && thr_ctl_status[2:0] == 3'b000));
+
+  // the report queue never drops a finding
+  a_ecc_lost: assert property (@(posedge clk) disable iff (!rst_n)
+    !ecc_lost);
+
 endmodule
 
 bind sur_thr sur_thr_chk u_thr_chk (
@@ -85,7 +100,7 @@ bind sur_thr sur_thr_chk u_thr_chk (
   .read_p8(rec8[R_ORDER] & rec8[R_ACCOUNT_OK]),
   .table_rd_valid(table_rd_valid),
   .table_wr_en(table_wr_en),
-  .write_allowed_p11(rec_q[11][R_ORDER] & rec_q[11][R_ACCOUNT_OK]),
+  .write_allowed_p11((rec_q[11][R_ORDER] | rec_q[11][R_CLEAR]) & rec_q[11][R_ACCOUNT_OK]),
   .thr_fail_p10(thr_fail_p10),
   .thr_reason_p10(thr_reason_p10),
   .thr_dbe_p10(thr_dbe_p10),
@@ -95,5 +110,9 @@ bind sur_thr sur_thr_chk u_thr_chk (
   .thr_ecc_double(thr_ecc_double),
   .thr_ecc_table(thr_ecc_table),
   .init_rise(init_rise),
-  .count_q(count_q)
+  .count_q(count_q),
+  .clear_p11(rec_q[11][R_CLEAR]),
+  .thr_ctl_done(thr_ctl_done),
+  .thr_ctl_status(thr_ctl_status),
+  .ecc_lost(ecc_lost)
 );

@@ -52,6 +52,12 @@ module tb_sur_thr;
   logic                        thr_ecc_double;
   logic [SUR_TID_W-1:0]        thr_ecc_table;
   logic [15:0]                 thr_ecc_addr;
+  logic [SUR_TID_W-1:0]        ctl_table_p0;
+  logic [15:0]                 ctl_addr_p0;
+  logic                        csr_scrub_en;
+  logic                        thr_ctl_done;
+  logic [3:0]                  thr_ctl_status;
+  logic                        thr_scrub_lap;
 
   sur_thr #(
     .ACCOUNTS (ACCOUNTS)
@@ -63,6 +69,8 @@ module tb_sur_thr;
     .op_session_p0       (op_session_p0),
     .op_desc_p0          (op_desc_p0),
     .op_time_p0          (op_time_p0),
+    .ctl_table_p0        (ctl_table_p0),
+    .ctl_addr_p0         (ctl_addr_p0),
     .time_ns             (time_ns),
     .evt_init_done       (evt_init_done),
     .csr_global_kill     (csr_global_kill),
@@ -73,6 +81,7 @@ module tb_sur_thr;
     .csr_thr_acct        (csr_thr_acct),
     .csr_repeat_ns       (csr_repeat_ns),
     .map_account_kill_p3 (map_account_kill_p3),
+    .csr_scrub_en        (csr_scrub_en),
     .vdt_commit_p11      (vdt_commit_p11),
     .vdt_reason_p11      (vdt_reason_p11),
     .thr_fail_p10        (thr_fail_p10),
@@ -83,7 +92,10 @@ module tb_sur_thr;
     .thr_ecc_valid       (thr_ecc_valid),
     .thr_ecc_double      (thr_ecc_double),
     .thr_ecc_table       (thr_ecc_table),
-    .thr_ecc_addr        (thr_ecc_addr)
+    .thr_ecc_addr        (thr_ecc_addr),
+    .thr_ctl_done        (thr_ctl_done),
+    .thr_ctl_status      (thr_ctl_status),
+    .thr_scrub_lap       (thr_scrub_lap)
   );
 
   initial clk = 1'b0;
@@ -116,6 +128,8 @@ module tb_sur_thr;
     logic [7:0]          other;
     bit                  fixed_time;
     logic [63:0]         time_value;
+    // table named by a slot clear
+    logic [3:0]          table_id;
     // filled in on the way down the pipeline
     logic [63:0]         launch_time;
     int                  launch_cycle;
@@ -155,6 +169,13 @@ module tb_sur_thr;
   int  wraps;
   int  singles_seen;
   int  doubles_seen;
+  int  clears_done;
+  int  clears_refused;
+  int  clears_ignored;
+  int  doubles_cleared;
+  int  accepted_after_clear;
+  int  scrub_laps;
+  int  last_clear [ACCOUNTS];
 
   // ---------------------------------------------------------------------------
   // Registers as sur_csr drives them
@@ -298,10 +319,23 @@ module tb_sur_thr;
         end
   endfunction
 
-  // commit of the order at P11 by its final reason
+  function automatic bit is_bucket_clear(op_t op);
+    return op.kind == SUR_OP_CTL_CLEAR && op.table_id == SUR_TID_BUCKET;
+  endfunction
+
+  // commit of the order at P11 by its final reason, or of a BUCKET clear,
+  // which leaves the word as the init sweep does
   function automatic bit apply(op_t op);
     bit wrote;
     wrote = 1'b0;
+    if (is_bucket_clear(op) && known(op)) begin
+      if (bad_word[op.account] == 2)
+        doubles_cleared++;
+      m_account[op.account] = '{deficit: 0, mark: 0};
+      m_print[op.account] = '{symbol: 0, side: 0, qty: 0, price: 0, time_value: 0};
+      last_clear[op.account] = cycle;
+      return 1'b1;
+    end
     if (!is_order(op.kind))
       return 1'b0;
     if (reg_sess_depth != 0
@@ -421,6 +455,11 @@ module tb_sur_thr;
     op_session_p0 = ops[id].session;
     op_desc_p0    = descriptor_of(ops[id]);
     op_time_p0    = ops[id].launch_time;
+    // sur_csr holds these from the launch of a table command until it is done
+    if (ops[id].kind >= SUR_OP_CTL_FIRST) begin
+      ctl_table_p0 = ops[id].table_id;
+      ctl_addr_p0  = ops[id].account;
+    end
   endtask
 
   function automatic logic [63:0] time_step();
@@ -466,7 +505,7 @@ module tb_sur_thr;
       if (id >= 0) begin
         ops[id].final_reason = ops[id].other;
         ops[id].commit = ops[id].kind == SUR_OP_CANCEL ? ops[id].other == SUR_RSN_NONE
-                       : ops[id].kind == SUR_OP_BAD ? 1'b0 : ops[id].kind >= SUR_OP_CTL_LOCK_CLEAR || $urandom_range(0, 1);
+                       : ops[id].kind == SUR_OP_BAD ? 1'b0 : ops[id].kind >= SUR_OP_CTL_FIRST || $urandom_range(0, 1);
       end
       return;
     end
@@ -492,6 +531,8 @@ module tb_sur_thr;
       fail($sformatf("op %0d account %0d: dbe %b, expected %b", id, ops[id].account, thr_dbe_p10,
                      own == SUR_RSN_ECC));
     reason_count[own]++;
+    if (known(ops[id]) && cycle - last_clear[ops[id].account] < 6 && own == SUR_RSN_NONE)
+      accepted_after_clear++;
     ops[id].final_reason = own != SUR_RSN_NONE && (ops[id].other == SUR_RSN_NONE || own < ops[id].other)
                          ? own : ops[id].other;
     ops[id].commit = ops[id].final_reason == SUR_RSN_NONE;
@@ -518,6 +559,27 @@ module tb_sur_thr;
       fail($sformatf("op %0d: the top-level throttle class gives %02h, the unit %02h", id, class_model.reason, own));
     if (op.final_reason == SUR_RSN_NONE)
       class_model.accept(op.account, desc, op.launch_time);
+  endfunction
+
+  // result of a BUCKET clear at P11
+  function automatic void check_clear(int id);
+    bit expected;
+    expected = id >= 0 && is_bucket_clear(ops[id]);
+    if (thr_ctl_done !== expected) begin
+      fail($sformatf("thr_ctl_done %b, expected %b (op %0d)", thr_ctl_done, expected, id));
+      return;
+    end
+    if (id >= 0 && ops[id].kind == SUR_OP_CTL_CLEAR && !expected)
+      clears_ignored++;
+    if (!expected)
+      return;
+    if (thr_ctl_status !== {!known(ops[id]), 3'b000})
+      fail($sformatf("op %0d clear of account %0d: status %b, expected %b", id, ops[id].account,
+                     thr_ctl_status, {!known(ops[id]), 3'b000}));
+    if (known(ops[id]))
+      clears_done++;
+    else
+      clears_refused++;
   endfunction
 
   // one cycle, at the falling edge
@@ -595,6 +657,9 @@ module tb_sur_thr;
 
     #1;
     check_decision(stage[SUR_P_DECIDE]);
+    check_clear(stage[LAST_STAGE]);
+    if (thr_scrub_lap === 1'b1)
+      scrub_laps++;
     if (thr_ecc_valid === 1'b1) begin
       ecc_seen.push_back(report_of(thr_ecc_double, thr_ecc_table, thr_ecc_addr));
       if (thr_ecc_double === 1'b1)
@@ -710,6 +775,7 @@ module tb_sur_thr;
     op.seen_session = 2'b00;
     op.final_reason = 'x;
     op.commit       = 1'b0;
+    op.table_id     = SUR_TID_BUCKET;
     if ($urandom_range(0, 99) < mix.unknown_pct)
       op.account = $urandom_range(ACCOUNTS, 16'hFFFF);
     if ($urandom_range(0, 99) < mix.unknown_pct)
@@ -1048,6 +1114,127 @@ module tb_sur_thr;
     end
   endtask
 
+  // a slot command that clears the BUCKET word of an account, or names another
+  // table and is not ours
+  function automatic op_t clear_op(int account);
+    op_t op;
+    op = new_op(SUR_OP_CTL_CLEAR);
+    op.account = account;
+    op.other = SUR_RSN_NONE;
+    case ($urandom_range(0, 9))
+      0: op.account = $urandom_range(ACCOUNTS, 16'hFFFF);
+      1: op.table_id = $urandom_range(0, 1) ? SUR_TID_INDEX : SUR_TID_EXECID;
+      default: ;
+    endcase
+    return op;
+  endfunction
+
+  // BUCKET clears on accounts with empty buckets and live fingerprints, with
+  // an order on the account zero to three cycles behind the clear, and
+  // clears of words that hold a double-bit error
+  task automatic run_clear(int count);
+    op_t op;
+    int account;
+    mix.accounts = 4;
+    mix.sessions = 2;
+    mix.symbols = 1;
+    mix.qty_values = 1;
+    mix.price_values = 1;
+    mix.unknown_pct = 0;
+    write_interval(400);
+    set_quiet(0, 2, 100000);
+    for (int i = 0; i < count; i++) begin
+      if (i % 50 == 25) begin
+        drain();
+        hold = 1'b1;
+        do
+          account = $urandom_range(0, mix.accounts - 1);
+        while (bad_word[account] != 0);
+        inject_bucket(account, 1'b1);
+        @(posedge clk);
+        hold = 1'b0;
+        wait_room();
+        push_op(clear_op(account));
+        repeat ($urandom_range(0, 3))
+          push_idle();
+        op = new_op(SUR_OP_NEW);
+        op.account = account;
+        op.account_kill = account_kill[account];
+        op.other = other_reason(op);
+        push_order(op);
+        continue;
+      end
+      op = new_op(random_kind());
+      if ($urandom_range(0, 2) == 0) begin
+        wait_room();
+        push_op(clear_op(op.account));
+        repeat ($urandom_range(0, 3))
+          push_idle();
+      end
+      push_order(op);
+    end
+  endtask
+
+  // Scrub of words no order uses, with traffic on other accounts: a single is
+  // reported once and written back, a double on every pass and never written
+  // back. Orders on those words then see the result.
+  task automatic run_scrub(int count);
+    op_t op;
+    int picked [$];
+    int account;
+    int laps;
+    int limit;
+    mix.accounts = 8;
+    write_interval(90);
+    set_quiet(4, 2, 200);
+    run_orders(50);
+    drain();
+    hold = 1'b1;
+    for (int k = 0; k < 8; k++) begin
+      do
+        account = $urandom_range(8, ACCOUNTS - 1);
+      while (account inside {picked});
+      picked.push_back(account);
+      inject_bucket(account, k % 2 == 1);
+    end
+    @(posedge clk);
+    hold = 1'b0;
+    @(negedge clk);
+    scrub_laps = 0;
+    csr_scrub_en = 1'b1;
+    limit = cycle + 200 * ACCOUNTS;
+    while (scrub_laps < 2 && cycle < limit) begin
+      wait_room();
+      push_order(new_op(random_kind()));
+    end
+    while (scrub_laps < 2 && cycle < limit)
+      @(negedge clk);
+    csr_scrub_en = 1'b0;
+    if (scrub_laps != 2)
+      fail($sformatf("%0d scrub passes seen, expected 2", scrub_laps));
+    laps = scrub_laps;
+    drain();
+    foreach (picked[k]) begin
+      account = picked[k];
+      if (bad_word[account] == 1) begin
+        ecc_expected.push_back(report_of(1'b0, SUR_TID_BUCKET, account));
+        bad_word[account] = 0;
+      end else begin
+        repeat (laps)
+          ecc_expected.push_back(report_of(1'b1, SUR_TID_BUCKET, account));
+      end
+    end
+    mix.accounts = ACCOUNTS;
+    foreach (picked[k]) begin
+      op = new_op(SUR_OP_NEW);
+      op.account = picked[k];
+      op.account_kill = account_kill[op.account];
+      op.other = other_reason(op);
+      push_order(op);
+    end
+    run_orders(count);
+  endtask
+
   // reset with orders in flight, then traffic again
   task automatic run_reset(int count);
     mix.accounts = 6;
@@ -1163,6 +1350,12 @@ module tb_sur_thr;
                              && final_count[SUR_RSN_REPEAT] > 0, "throttles and repeats on one account");
       "ecc": require(reason_count[SUR_RSN_ECC] > 0 && singles_seen > 0 && doubles_seen > 0,
                      "single and double errors");
+      "clear": require(clears_done > 20 && clears_refused > 0 && clears_ignored > 0 && doubles_cleared > 0
+                       && accepted_after_clear > 0 && final_count[SUR_RSN_THROTTLE_ACCT] > 0
+                       && final_count[SUR_RSN_REPEAT] > 0,
+                       "clears of empty buckets and fingerprints, of bad words, refused and ignored clears");
+      "scrub": require(singles_seen > 0 && doubles_seen > 0 && reason_count[SUR_RSN_ECC] > 0,
+                       "scrub reports and orders on the scrubbed words");
       "reset": require(resets > 0 && final_count[SUR_RSN_THROTTLE_SESS] > 0, "resets under traffic");
       "wrap": require(wraps > 0 && m_refill_total > 0 && final_count[SUR_RSN_REPEAT] > 0,
                       "time wrap with refills and repeats");
@@ -1236,6 +1429,14 @@ module tb_sur_thr;
     wraps = 0;
     singles_seen = 0;
     doubles_seen = 0;
+    clears_done = 0;
+    clears_refused = 0;
+    clears_ignored = 0;
+    doubles_cleared = 0;
+    accepted_after_clear = 0;
+    scrub_laps = 0;
+    foreach (last_clear[a])
+      last_clear[a] = -100;
     default_mix();
 
     reg_global_kill = 1'b0;
@@ -1258,6 +1459,9 @@ module tb_sur_thr;
     map_account_kill_p3 = 1'b0;
     vdt_commit_p11 = 1'b0;
     vdt_reason_p11 = SUR_RSN_NONE;
+    ctl_table_p0 = $urandom;
+    ctl_addr_p0 = $urandom;
+    csr_scrub_en = 1'b0;
 
     trace = $test$plusargs("trace");
     cross_on = $test$plusargs("cross");
@@ -1287,6 +1491,8 @@ module tb_sur_thr;
       "depth": run_depth(count);
       "one_account": run_one_account(count);
       "ecc": run_ecc(count);
+      "clear": run_clear(count);
+      "scrub": run_scrub(count);
       "reset": run_reset(count);
       "wrap": run_wrap(count);
       "random": run_random(count);

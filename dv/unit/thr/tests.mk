@@ -113,3 +113,19 @@ thr_random_window_TOP := tb_sur_thr
 thr_random_window_C :=
 thr_random_window_ARGS := +scenario=random +count=8000 +cross +cross_window=4
 thr_random_window_SEEDS := 1 2
+
+# BUCKET clears, with orders right behind them and on words with a double-bit error
+TESTS += thr_clear
+thr_clear_FILES := dv/unit/thr/thr.f
+thr_clear_TOP := tb_sur_thr
+thr_clear_C :=
+thr_clear_ARGS := +scenario=clear +count=3000
+thr_clear_SEEDS := 1 2
+
+# two scrub passes over single and double errors, with traffic on other accounts
+TESTS += thr_scrub
+thr_scrub_FILES := dv/unit/thr/thr.f
+thr_scrub_TOP := tb_sur_thr
+thr_scrub_C :=
+thr_scrub_ARGS := +scenario=scrub +count=500 +cross
+thr_scrub_SEEDS := 1
