@@ -158,6 +158,7 @@ module sur_exp_pos (
     input [SET_DATA_W-1:0] data;
     integer way;
     begin
+      valid_of = {WAYS{1'b0}};
       for (way = 0; way < WAYS; way = way + 1) valid_of[way] = data[way*WAY_W+W_VALID];
     end
   endfunction
