@@ -227,11 +227,9 @@ module sur_thr #(
   reg     [                     AW-1:0] hist_account_q        [     0:HISTORY-1];
   reg     [               SUR_BK_W-1:0] hist_word_q           [     0:HISTORY-1];
 
-  // a BUCKET clear one or two ahead of the operation at P7 and at P8
-  reg                                   clear_ahead7_q;
+  // a BUCKET clear one or two ahead of the operation at P8 and at P9
   reg                                   clear_ahead8_q;
-  wire    [             SUR_TIME_W-1:0] window7;
-  wire    [             SUR_TIME_W-1:0] window8;
+  reg                                   clear_ahead9_q;
 
   // P7 checks against the write at P11 one cycle later
   wire    [                     CW-1:0] count7;
@@ -444,31 +442,29 @@ module sur_thr #(
   );
 
   // A clear at P9 or P10 when we are at P8 comes after every write the merge
-  // sees, so the merge then takes the reset word instead. It is known from
-  // P6, and the repeat checks see it as a zero window, which keeps it off
-  // their compare paths.
+  // sees, so we take the reset word instead of the merged one. The merged
+  // word is replaced at P8, but the bucket level and repeat flag only at P9,
+  // after their registers, to keep the clear off the repeat-window and
+  // bucket-level paths into P9.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clear_ahead7_q <= 1'b0;
       clear_ahead8_q <= 1'b0;
+      clear_ahead9_q <= 1'b0;
     end else begin
-      clear_ahead7_q <= (rec_q[DATA_STAGE-2][R_ACCOUNT+:AW] == rec_q[DATA_STAGE-1][R_ACCOUNT+:AW])
-                      & rec_q[DATA_STAGE-1][R_CLEAR] & rec_q[DATA_STAGE-1][R_ACCOUNT_OK]
-                      | (rec_q[DATA_STAGE-2][R_ACCOUNT+:AW] == rec_q[DATA_STAGE][R_ACCOUNT+:AW])
-                      & rec_q[DATA_STAGE][R_CLEAR] & rec_q[DATA_STAGE][R_ACCOUNT_OK];
-      clear_ahead8_q <= clear_ahead7_q;
+      clear_ahead8_q <= (rec_q[DATA_STAGE-1][R_ACCOUNT+:AW] == rec_q[DATA_STAGE][R_ACCOUNT+:AW])
+                      & rec_q[DATA_STAGE][R_CLEAR] & rec_q[DATA_STAGE][R_ACCOUNT_OK]
+                      | (rec_q[DATA_STAGE-1][R_ACCOUNT+:AW] == rec_q[DATA_STAGE+1][R_ACCOUNT+:AW])
+                      & rec_q[DATA_STAGE+1][R_CLEAR] & rec_q[DATA_STAGE+1][R_ACCOUNT_OK];
+      clear_ahead9_q <= clear_ahead8_q;
     end
   end
-
-  assign window7 = clear_ahead7_q ? {SUR_TIME_W{1'b0}} : csr_repeat_ns;
-  assign window8 = clear_ahead8_q ? {SUR_TIME_W{1'b0}} : csr_repeat_ns;
 
   // P7. The order at P10 writes at P11 while we merge at P8. We check its
   // words here, because the merge picks them with the final reason, which
   // arrives late, and the subtracts must not follow that pick.
-  assign count7  = rec_q[DATA_STAGE-1][R_COUNT+:CW];
-  assign key7    = rec_q[DATA_STAGE-1][R_KEY+:KEY_W];
-  assign time7   = rec_q[DATA_STAGE-1][R_TIME+:SUR_TIME_W];
+  assign count7 = rec_q[DATA_STAGE-1][R_COUNT+:CW];
+  assign key7   = rec_q[DATA_STAGE-1][R_KEY+:KEY_W];
+  assign time7  = rec_q[DATA_STAGE-1][R_TIME+:SUR_TIME_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -478,11 +474,13 @@ module sur_thr #(
       write_base_repeat8_q  <= 1'b0;
       written_session8_q    <= {(CW + 1) {1'b0}};
     end else begin
-      write_taken_level8_q  <= level_of({rec_q[10][R_COUNT+:CW], account_deficit10_q + 1'b1}, count7, csr_thr_acct);
-      write_base_level8_q   <= level_of(base10_q[BUCKET_PART_W-1:0], count7, csr_thr_acct);
-      write_taken_repeat8_q <= repeats({rec_q[10][R_TIME+:SUR_TIME_W], rec_q[10][R_KEY+:KEY_W]}, key7, time7, window7);
-      write_base_repeat8_q  <= repeats(base10_q[SUR_BK_W-1:BUCKET_PART_W], key7, time7, window7);
-      written_session8_q    <= level_of({rec_q[10][R_COUNT+:CW], session_deficit10_q + 1'b1}, count7, csr_thr_sess);
+      write_taken_level8_q <= level_of({rec_q[10][R_COUNT+:CW], account_deficit10_q + 1'b1}, count7, csr_thr_acct);
+      write_base_level8_q <= level_of(base10_q[BUCKET_PART_W-1:0], count7, csr_thr_acct);
+      write_taken_repeat8_q <= repeats(
+          {rec_q[10][R_TIME+:SUR_TIME_W], rec_q[10][R_KEY+:KEY_W]}, key7, time7, csr_repeat_ns
+      );
+      write_base_repeat8_q <= repeats(base10_q[SUR_BK_W-1:BUCKET_PART_W], key7, time7, csr_repeat_ns);
+      written_session8_q <= level_of({rec_q[10][R_COUNT+:CW], session_deficit10_q + 1'b1}, count7, csr_thr_sess);
     end
   end
   // P8 merge, newest write last
@@ -516,13 +514,13 @@ module sur_thr #(
   // only chooses among registered flags. The depths and REPEAT_NS are read a
   // cycle earlier than at P9, which the register write rules allow.
   assign read_level8  = level_of(table_rd_data[BUCKET_PART_W-1:0], count8, csr_thr_acct);
-  assign read_repeat8 = repeats(table_rd_data[SUR_BK_W-1:BUCKET_PART_W], key8, time8, window8);
+  assign read_repeat8 = repeats(table_rd_data[SUR_BK_W-1:BUCKET_PART_W], key8, time8, csr_repeat_ns);
 
   genvar h;
   generate
     for (h = 0; h < HISTORY; h = h + 1) begin : gen_hist_check
       assign hist_level8[h]  = level_of(hist_word_q[h][BUCKET_PART_W-1:0], count8, csr_thr_acct);
-      assign hist_repeat8[h] = repeats(hist_word_q[h][SUR_BK_W-1:BUCKET_PART_W], key8, time8, window8);
+      assign hist_repeat8[h] = repeats(hist_word_q[h][SUR_BK_W-1:BUCKET_PART_W], key8, time8, csr_repeat_ns);
     end
   endgenerate
 
@@ -540,7 +538,6 @@ module sur_thr #(
       merged_level8  = account_take11 ? write_taken_level8_q : write_base_level8_q;
       merged_repeat8 = print_take11 ? write_taken_repeat8_q : write_base_repeat8_q;
     end
-    if (clear_ahead8_q) merged_level8 = level_of({BUCKET_PART_W{1'b0}}, count8, csr_thr_acct);
   end
 
   // The order two ahead is at P10 now: its base and the bucket it would take
@@ -604,7 +601,7 @@ module sur_thr #(
   // The word as the order two ahead leaves it: its new bucket or fingerprint
   // where it takes them, its own base elsewhere, or our merged read when it
   // does not write this account.
-  assign account_deficit9 = !account_ahead9 ? merged_level9_q[CW-1:0]
+  assign account_deficit9 = !account_ahead9 ? (clear_ahead9_q ? {CW{1'b0}} : merged_level9_q[CW-1:0])
                           : account_take11 ? taken_level9_q[CW-1:0]
                           : base_level9_q[CW-1:0];
   assign account_bucket9 = !account_ahead9 ? merged9_q[BUCKET_PART_W-1:0]
@@ -624,9 +621,10 @@ module sur_thr #(
       wire session_ahead = session_match9_q & (((v / 4) % 2) == 1);
       wire account_ahead = account_match9_q & ((v % 4) != 0);
       wire session_token = session_ahead ? chain_session9_q[CW] : own_session9_q[CW];
-      wire              account_token = !account_ahead ? merged_level9_q[CW]
+      wire              account_token = !account_ahead ? merged_level9_q[CW] | clear_ahead9_q
                                       : (((v / 2) % 2) == 1) ? taken_level9_q[CW] : base_level9_q[CW];
-      wire repeated = !account_ahead ? merged_repeat9_q : ((v % 2) == 1) ? taken_repeat9_q : base_repeat9_q;
+      wire repeated = !account_ahead ? merged_repeat9_q & ~clear_ahead9_q
+                    : ((v % 2) == 1) ? taken_repeat9_q : base_repeat9_q;
       wire [SUR_REASON_W-1:0] reason;
 
       assign reason = reason_of(
