@@ -9,13 +9,16 @@ module tb_sur_exp;
 `ifndef EXP_POS_SETS
   `define EXP_POS_SETS 16
 `endif
+`ifndef EXP_SYMBOLS
+  `define EXP_SYMBOLS 16384
+`endif
 
   localparam int ACCOUNTS    = `EXP_ACCOUNTS;
   localparam int POS_SETS    = `EXP_POS_SETS;
   localparam int SET_W       = $clog2(POS_SETS);
   localparam int ACCOUNT_AW  = $clog2(ACCOUNTS);
   localparam int KEY_W       = SUR_SYM_W + SUR_ACCT_W;
-  localparam int SYMBOLS     = 1 << SUR_SYM_W;
+  localparam int SYMBOLS     = `EXP_SYMBOLS;
   localparam int READ_STAGE  = SUR_P_FORWARD - 1 - SUR_TBL_RD_LAT;
   localparam int LAST_STAGE  = SUR_P_COMMIT;
   localparam int CYCLE_LIMIT = 2_000_000;
@@ -65,7 +68,8 @@ module tb_sur_exp;
 
   sur_exp #(
     .ACCOUNTS (ACCOUNTS),
-    .POS_SETS (POS_SETS)
+    .POS_SETS (POS_SETS),
+    .SYMBOLS  (SYMBOLS)
   ) dut (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -133,6 +137,9 @@ module tb_sur_exp;
     int                  handle;
     bit                  key_valid;
     logic [31:0]         leaves;
+    // table writes: the record written, and the status expected at P11
+    logic [255:0]        record;
+    logic [3:0]          status;
   } op_t;
 
   // order records as sur_wot keeps them, one per accepted order
@@ -159,6 +166,11 @@ module tb_sur_exp;
   int  launched;
   int  stall_cycles;
   int  reason_count [256];
+  int  write_busy;
+  bit  scrub_phase;
+  int  scrub_seen [$];
+  int  laps_seen;
+  int  hold_cycles;
 
   // ---------------------------------------------------------------------------
   // Model, written from the exposure rules
@@ -214,8 +226,12 @@ module tb_sur_exp;
     return is_report(op.kind) && op.key_valid;
   endfunction
 
+  function automatic bit is_write(logic [SUR_OP_W-1:0] kind);
+    return kind == SUR_OP_CTL_EXP_WRITE || kind == SUR_OP_CTL_POS_WRITE;
+  endfunction
+
   function automatic bit is_control(logic [SUR_OP_W-1:0] kind);
-    return kind == SUR_OP_CTL_EXP_READ || kind == SUR_OP_CTL_POS_READ;
+    return kind == SUR_OP_CTL_EXP_READ || kind == SUR_OP_CTL_POS_READ || is_write(kind);
   endfunction
 
   function automatic int key_of(logic [15:0] account, logic [15:0] symbol);
@@ -406,6 +422,94 @@ module tb_sur_exp;
     bad_pos[m_pos[key].sub][set_of(key, m_pos[key].sub)] = 0;
   endfunction
 
+  // keys of a set, emptied by a POSITION write that rewrites it
+  int wiped_keys [$];
+  int write_count [string];
+
+  // EXPOSURE and POSITION writes at P11, with the status they end with. The
+  // bad marks at this point are those of words whose read no write ahead
+  // has overtaken.
+  function automatic void apply_write(int id);
+    op_t op;
+    int key;
+    int set [2];
+    bit double [2];
+    bit single [2];
+    bit found;
+    bit free;
+    int target;
+    op = ops[id];
+    ops[id].status = 4'b0000;
+    if (!account_ok(op) || (op.kind == SUR_OP_CTL_POS_WRITE && !symbol_ok(op))) begin
+      ops[id].status[3] = 1'b1;
+      write_count["refused"]++;
+      return;
+    end
+    if (op.kind == SUR_OP_CTL_EXP_WRITE) begin
+      ops[id].status[0] = bad_exp[op.account] == 2;
+      ops[id].status[1] = bad_exp[op.account] == 1;
+      if (bad_exp[op.account] == 2)
+        write_count["exposure_double"]++;
+      m_buy[op.account]     = op.record[SUR_EXP_OPEN_BUY +: 64];
+      m_sell[op.account]    = op.record[SUR_EXP_OPEN_SELL +: 64];
+      m_credit[op.account]  = op.record[SUR_EXP_CREDIT +: 64];
+      m_working[op.account] = op.record[SUR_EXP_WORKING +: 16];
+      m_group[op.account]   = op.record[SUR_EXP_GROUP +: 12];
+      bad_exp[op.account]   = 0;
+      write_count["exposure"]++;
+      return;
+    end
+    key = key_of(op.account, op.symbol);
+    for (int s = 0; s < 2; s++) begin
+      set[s] = set_of(key, s);
+      double[s] = bad_pos[s][set[s]] == 2;
+      single[s] = bad_pos[s][set[s]] == 1;
+    end
+    ops[id].status[0] = double[0] || double[1];
+    ops[id].status[1] = single[0] || single[1];
+    found = m_pos.exists(key);
+    free = m_taken[0][set[0]] < SUR_POS_WAYS || m_taken[1][set[1]] < SUR_POS_WAYS;
+    if (found)
+      target = m_pos[key].sub;
+    else if (free)
+      target = m_taken[1][set[1]] < m_taken[0][set[0]];
+    else if (double[0])
+      target = 0;
+    else if (double[1])
+      target = 1;
+    else begin
+      ops[id].status[2] = 1'b1;
+      write_count["not_found"]++;
+      return;
+    end
+    if (double[target]) begin
+      foreach (m_pos[k])
+        if (m_pos[k].sub == target && set_of(k, target) == set[target] && k != key)
+          wiped_keys.push_back(k);
+      foreach (wiped_keys[w])
+        if (m_pos.exists(wiped_keys[w]))
+          m_pos.delete(wiped_keys[w]);
+      m_taken[target][set[target]] = 0;
+      if (found)
+        m_pos.delete(key);
+      found = 1'b0;
+      write_count["rewrite_set"]++;
+    end
+    if (!found) begin
+      m_taken[target][set[target]]++;
+      m_pos[key] = '{net: 0, buy: 0, sell: 0, sub: target};
+      if (!t_net.exists(key))
+        t_net[key] = 0;
+      write_count["new"]++;
+    end else begin
+      write_count["replace"]++;
+    end
+    m_pos[key].net  = op.record[SUR_POS_NET +: 64];
+    m_pos[key].buy  = op.record[SUR_POS_OPEN_BUY +: 64];
+    m_pos[key].sell = op.record[SUR_POS_OPEN_SELL +: 64];
+    bad_pos[target][set[target]] = 0;
+  endfunction
+
   // effects of a committed order
   function automatic void apply(op_t op);
     int account;
@@ -525,8 +629,6 @@ module tb_sur_exp;
     op_valid_p0 = 1'b0;
     op_kind_p0  = SUR_OP_NONE;
     op_desc_p0  = {SUR_DESC_KEEP_W{1'bx}};
-    ctl_addr_p0 = 'x;
-    ctl_data_p0 = 'x;
   endtask
 
   task automatic drive_launch(int id);
@@ -537,14 +639,24 @@ module tb_sur_exp;
     op_valid_p0 = 1'b1;
     op_kind_p0  = ops[id].kind;
     op_desc_p0  = descriptor_of(ops[id]);
+    // sur_csr holds the address and data from the launch of a table command
+    // until it is done, and the next command waits for that
     if (is_control(ops[id].kind)) begin
+      if (write_busy > 0)
+        fail($sformatf("op %0d: table command launched while a write is in flight", id));
       ctl_addr_p0 = ops[id].account;
       for (int w = 0; w < SUR_CTL_DATA_W / 32; w++)
         ctl_data_p0[w*32 +: 32] = $urandom;
-      ctl_data_p0[15:0] = ops[id].symbol;
-    end else begin
-      ctl_addr_p0 = $urandom;
-      ctl_data_p0 = 'x;
+      if (ops[id].kind == SUR_OP_CTL_POS_WRITE) begin
+        ctl_data_p0[SUR_PW_SYMBOL +: 16] = ops[id].symbol;
+        ctl_data_p0[SUR_POS_W-1:0] = ops[id].record[SUR_POS_W-1:0];
+      end else if (ops[id].kind == SUR_OP_CTL_EXP_WRITE) begin
+        ctl_data_p0[SUR_EXP_W-1:0] = ops[id].record[SUR_EXP_W-1:0];
+      end else begin
+        ctl_data_p0[15:0] = ops[id].symbol;
+      end
+      if (is_write(ops[id].kind))
+        write_busy = LAST_STAGE + 1;
     end
   endtask
 
@@ -599,12 +711,13 @@ module tb_sur_exp;
     end
     if (!account_ok(op))
       return;
-    if (is_order(op.kind) || op.kind == SUR_OP_CTL_EXP_READ || is_report(op.kind)) begin
+    if (is_order(op.kind) || op.kind inside {SUR_OP_CTL_EXP_READ, SUR_OP_CTL_EXP_WRITE} || is_report(op.kind)) begin
       ops[id].read_exp = bad_exp[op.account];
       if (bad_exp[op.account] != 0)
         ecc_expected.push_back(report_of(bad_exp[op.account] == 2, SUR_TID_EXPOSURE, op.account));
     end
-    if ((is_order(op.kind) || op.kind == SUR_OP_CTL_POS_READ || is_report(op.kind)) && symbol_ok(op)) begin
+    if ((is_order(op.kind) || op.kind inside {SUR_OP_CTL_POS_READ, SUR_OP_CTL_POS_WRITE} || is_report(op.kind))
+        && symbol_ok(op)) begin
       key = key_of(op.account, op.symbol);
       if (dut.u_pos.read_valid !== 1'b1 || dut.u_pos.read_set0 !== fold(key)
           || dut.u_pos.read_set1 !== rfold(key))
@@ -668,6 +781,12 @@ module tb_sur_exp;
     op = ops[id];
     if (exp_ctl_done !== 1'b1) begin
       fail($sformatf("op %0d: no control result", id));
+      return;
+    end
+    if (is_write(op.kind)) begin
+      if (exp_ctl_status !== op.status)
+        fail($sformatf("op %0d kind %0d account %0d symbol %0d: write status %b, expected %b", id,
+                       op.kind, op.account, op.symbol, exp_ctl_status, op.status));
       return;
     end
     expected_data = '0;
@@ -754,7 +873,11 @@ module tb_sur_exp;
     vdt_commit_p11  = stage[LAST_STAGE] >= 0 && ops[stage[LAST_STAGE]].commit;
 
     note_reads(stage[READ_STAGE]);
-    if (stage[LAST_STAGE] >= 0 && ops[stage[LAST_STAGE]].commit)
+    if (write_busy > 0)
+      write_busy--;
+    if (stage[LAST_STAGE] >= 0 && is_write(ops[stage[LAST_STAGE]].kind))
+      apply_write(stage[LAST_STAGE]);
+    else if (stage[LAST_STAGE] >= 0 && ops[stage[LAST_STAGE]].commit)
       apply(ops[stage[LAST_STAGE]]);
     drive_event_keys(stage[SUR_P_EV_KEYS]);
     drive_event_p9(stage[SUR_P_FORWARD], stage[SUR_P_DECIDE]);
@@ -763,8 +886,14 @@ module tb_sur_exp;
     #1;
     check_decision(stage[SUR_P_DECIDE]);
     check_control(stage[LAST_STAGE]);
-    if (exp_ecc_valid === 1'b1)
+    if (exp_ecc_valid === 1'b1 && scrub_phase)
+      scrub_seen.push_back(report_of(exp_ecc_double, exp_ecc_table, exp_ecc_addr));
+    else if (exp_ecc_valid === 1'b1)
       ecc_seen.push_back(report_of(exp_ecc_double, exp_ecc_table, exp_ecc_addr));
+    if (exp_scrub_lap === 1'b1)
+      laps_seen++;
+    if (dut.ecc_hold === 1'b1)
+      hold_cycles++;
     cycle++;
   endtask
 
@@ -808,6 +937,8 @@ module tb_sur_exp;
     op.handle       = 0;
     op.key_valid    = 1'b0;
     op.leaves       = 0;
+    op.record       = '0;
+    op.status       = 4'b0000;
     return op;
   endfunction
 
@@ -1589,6 +1720,381 @@ module tb_sur_exp;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Table writes and scrub
+  // ---------------------------------------------------------------------------
+
+  // Two flips in one lane of a way's quantities, which leave every valid bit
+  // and key as they were, so that the set is found and placed as the model
+  // has it.
+  task automatic inject_pos_quantities(int sub, int set, bit double);
+    int bit_a;
+    int bit_b;
+    do begin
+      bit_a = $urandom_range(0, SUR_POS_WAYS - 1) * POS_WAY_W + 1 + KEY_W + $urandom_range(0, 3 * SUR_POSITION_W - 1);
+      bit_b = (bit_a / 64) * 64 + $urandom_range(0, 63);
+    end while (bit_b == bit_a || bit_b >= POS_DATA_W || bit_b % POS_WAY_W < 1 + KEY_W);
+    if (!double)
+      bit_b = -1;
+    if (sub != 0)
+      dut.u_pos.gen_sub[1].u_table.inject(set, bit_a, bit_b);
+    else
+      dut.u_pos.gen_sub[0].u_table.inject(set, bit_a, bit_b);
+    bad_pos[sub][set] = double ? 2 : 1;
+  endtask
+
+  // the exposure record that the live orders and the fills add up to
+  function automatic logic [255:0] true_exposure(int account, logic [11:0] group);
+    logic [255:0] record = '0;
+    int working = 0;
+    foreach (records[h])
+      if (records[h].live && records[h].account == account) begin
+        working++;
+        if (records[h].buy)
+          record[SUR_EXP_OPEN_BUY +: 64] += records[h].reserved;
+        else
+          record[SUR_EXP_OPEN_SELL +: 64] += records[h].reserved;
+      end
+    record[SUR_EXP_CREDIT +: 64] = t_credit[account] > 128'(NO_LIMIT) ? NO_LIMIT : t_credit[account][63:0];
+    record[SUR_EXP_WORKING +: 16] = working;
+    record[SUR_EXP_GROUP +: 12] = group;
+    return record;
+  endfunction
+
+  // the position record that the live orders and the fills add up to
+  function automatic logic [255:0] true_position(int key);
+    logic [255:0] record = '0;
+    foreach (records[h])
+      if (records[h].live && key_of(records[h].account, records[h].symbol) == key) begin
+        if (records[h].buy)
+          record[SUR_POS_OPEN_BUY +: 64] += records[h].leaves;
+        else
+          record[SUR_POS_OPEN_SELL +: 64] += records[h].leaves;
+      end
+    record[SUR_POS_NET +: 64] = t_net.exists(key) ? t_net[key][63:0] : 64'd0;
+    return record;
+  endfunction
+
+  function automatic logic [255:0] random_record();
+    logic [255:0] record;
+    for (int w = 0; w < 8; w++)
+      record[w*32 +: 32] = $urandom;
+    return record;
+  endfunction
+
+  function automatic op_t write_op(logic [SUR_OP_W-1:0] kind, int account, int symbol, logic [255:0] record);
+    op_t op = blank_op();
+    op.kind    = kind;
+    op.account = account;
+    op.symbol  = symbol;
+    op.record  = record;
+    return op;
+  endfunction
+
+  // A symbol of the account whose key shares a position set with the key
+  // given, or the symbol itself when none does.
+  function automatic int neighbour(int account, int symbol);
+    int key = key_of(account, symbol);
+    int other;
+    for (int t = 0; t < 64; t++) begin
+      other = $urandom_range(0, SYMBOLS < 64 ? SYMBOLS - 1 : 63);
+      if (other != symbol && (fold(key_of(account, other)) == fold(key)
+                              || rfold(key_of(account, other)) == rfold(key)))
+        return other;
+    end
+    return symbol;
+  endfunction
+
+  // A write, then orders on its account one, two and three slots behind it,
+  // on its key or on another key of one of its sets, which see the written
+  // record through the forwarding, then room until the next table command
+  // may launch.
+  int follow_keys [$];
+
+  task automatic push_write(op_t write, int symbol);
+    op_t op;
+    int account;
+    int key;
+    account = write.account < ACCOUNTS ? write.account : 0;
+    wait_room();
+    push_op(write);
+    for (int k = 0; k < LAST_STAGE + 1; k++) begin
+      if (k < 3 && $urandom_range(0, 3) != 0) begin
+        op = priced_order(account, $urandom_range(0, 1) ? symbol : neighbour(account, symbol), 1'b0);
+        // a key of a set the write is to rewrite
+        if (follow_keys.size() > 0 && $urandom_range(0, 1)) begin
+          key = follow_keys[$urandom_range(0, follow_keys.size() - 1)];
+          op.account = key & ((1 << SUR_ACCT_W) - 1);
+          op.symbol = key >> SUR_ACCT_W;
+        end
+        op.group = 0;
+        op.other_ok = $urandom_range(0, 5) != 0;
+        if ($urandom_range(0, 2) == 0)
+          edge_limits(op);
+        push_op(op);
+      end else begin
+        push_idle();
+      end
+    end
+  endtask
+
+  task automatic push_read(logic [SUR_OP_W-1:0] kind, int account, int symbol);
+    op_t op = blank_op();
+    op.kind = kind;
+    op.account = account;
+    op.symbol = symbol;
+    wait_room();
+    push_op(op);
+  endtask
+
+  // EXPOSURE and POSITION writes: a made-up record, read back and traded on,
+  // then the true one; writes that restore a word with a double-bit error,
+  // in a position set rewritten whole with its other keys written again;
+  // writes to a pair with no free way; refused writes.
+  task automatic run_writes(int rounds);
+    op_t op;
+    int account;
+    int symbol;
+    int key;
+    int sub;
+    int kind;
+    for (int i = 0; i < 200; i++) begin
+      wait_room();
+      op = priced_order($urandom_range(0, ACCOUNTS - 1), $urandom_range(0, 63), 1'b0);
+      op.group = 0;
+      push_op(op);
+    end
+    for (int r = 0; r < rounds; r++) begin
+      drain();
+      account = $urandom_range(0, ACCOUNTS - 1);
+      symbol = $urandom_range(0, 63);
+      key = key_of(account, symbol);
+      sub = $urandom_range(0, 1);
+      kind = r % 6;
+      case (kind)
+        // a made-up exposure record, then the true one
+        0: begin
+          op = write_op(SUR_OP_CTL_EXP_WRITE, account, 0, random_record());
+          if ($urandom_range(0, 1))
+            op.record[SUR_EXP_WORKING +: 16] = $urandom_range(0, 3);
+          op.record[SUR_EXP_GROUP +: 12] = $urandom_range(0, 3) == 0 ? 12'd1 : 12'd0;
+          push_write(op, symbol);
+          push_read(SUR_OP_CTL_EXP_READ, account, 0);
+          push_write(write_op(SUR_OP_CTL_EXP_WRITE, account, 0, '0), symbol);
+          drain();
+          push_write(write_op(SUR_OP_CTL_EXP_WRITE, account, 0, true_exposure(account, 0)), symbol);
+        end
+        // a made-up position record, then the true one
+        1: begin
+          op = write_op(SUR_OP_CTL_POS_WRITE, account, symbol, random_record());
+          op.record[SUR_POS_OPEN_BUY +: 64] = $urandom_range(0, 5000);
+          op.record[SUR_POS_OPEN_SELL +: 64] = $urandom_range(0, 5000);
+          op.record[SUR_POS_NET +: 64] = $urandom_range(0, 1) ? 64'($urandom_range(0, 5000)) : -64'($urandom_range(0, 5000));
+          push_write(op, symbol);
+          push_read(SUR_OP_CTL_POS_READ, account, symbol);
+          drain();
+          push_write(write_op(SUR_OP_CTL_POS_WRITE, account, symbol, true_position(key)), symbol);
+        end
+        // the exposure word with a double-bit error, restored
+        2: begin
+          hold = 1'b1;
+          inject_exp(account, 1'b1);
+          @(posedge clk);
+          hold = 1'b0;
+          op = priced_order(account, symbol, 1'b0);
+          op.group = 0;
+          push_op(op);
+          push_write(write_op(SUR_OP_CTL_EXP_WRITE, account, 0, true_exposure(account, 0)), symbol);
+        end
+        // a position set with a double-bit error, restored with its other keys
+        3: begin
+          hold = 1'b1;
+          if (m_pos.exists(key) && $urandom_range(0, 2) != 0)
+            sub = m_pos[key].sub;
+          inject_pos_quantities(sub, set_of(key, sub), 1'b1);
+          @(posedge clk);
+          hold = 1'b0;
+          op = priced_order(account, symbol, 1'b0);
+          op.group = 0;
+          push_op(op);
+          wiped_keys.delete();
+          foreach (m_pos[k])
+            if (m_pos[k].sub == sub && set_of(k, sub) == set_of(key, sub) && k != key)
+              follow_keys.push_back(k);
+          push_write(write_op(SUR_OP_CTL_POS_WRITE, account, symbol, true_position(key)), symbol);
+          follow_keys.delete();
+          drain();
+          if (bad_pos[sub][set_of(key, sub)] != 0) begin
+            // the pair was placed in the other set, so a write of a pair
+            // whose set it is clears the error
+            foreach (m_pos[k])
+              if (m_pos[k].sub == sub && set_of(k, sub) == set_of(key, sub)) begin
+                push_write(write_op(SUR_OP_CTL_POS_WRITE, k & ((1 << SUR_ACCT_W) - 1), k >> SUR_ACCT_W,
+                                    true_position(k)), symbol);
+                break;
+              end
+            drain();
+          end
+          while (wiped_keys.size() > 0) begin
+            key = wiped_keys.pop_front();
+            push_write(write_op(SUR_OP_CTL_POS_WRITE, key & ((1 << SUR_ACCT_W) - 1), key >> SUR_ACCT_W,
+                                true_position(key)), key >> SUR_ACCT_W);
+            drain();
+          end
+        end
+        // a new pair, placed where an order would place it or refused when
+        // both sets are full
+        4: begin
+          symbol = $urandom_range(64, 1023);
+          if (!symbol_ok(blank_op()) || symbol >= SYMBOLS)
+            symbol = $urandom_range(0, 63);
+          push_write(write_op(SUR_OP_CTL_POS_WRITE, account, symbol, true_position(key_of(account, symbol))), symbol);
+        end
+        // refused writes
+        default: begin
+          push_write(write_op(SUR_OP_CTL_EXP_WRITE, ACCOUNTS + $urandom_range(0, 50), 0, random_record()), symbol);
+          push_write(write_op(SUR_OP_CTL_POS_WRITE, ACCOUNTS + $urandom_range(0, 50), symbol, random_record()), symbol);
+          if (SYMBOLS < 65536)
+            push_write(write_op(SUR_OP_CTL_POS_WRITE, account, SYMBOLS + $urandom_range(0, 65535 - SYMBOLS),
+                                random_record()), symbol);
+        end
+      endcase
+    end
+    drain();
+    // positions of pairs no order holds stay as written, at zero
+    if (write_count["not_found"] == 0 || write_count["rewrite_set"] == 0 || write_count["exposure_double"] == 0
+        || write_count["refused"] == 0 || write_count["new"] == 0 || write_count["replace"] == 0)
+      fail($sformatf("writes did not reach every case: %p", write_count));
+  endtask
+
+  // Single-bit errors in all three words of one key, then orders on it back
+  // to back: three findings a cycle, more than one report a cycle can take,
+  // so the queue stalls the launch and loses none.
+  task automatic run_findings(int rounds);
+    op_t op;
+    int account;
+    int symbol;
+    int key;
+    for (int r = 0; r < rounds; r++) begin
+      drain();
+      do begin
+        account = $urandom_range(0, ACCOUNTS - 1);
+        symbol = $urandom_range(0, SYMBOLS < 64 ? SYMBOLS - 1 : 63);
+        key = key_of(account, symbol);
+      end while (bad_exp[account] != 0 || bad_pos[0][fold(key)] != 0 || bad_pos[1][rfold(key)] != 0);
+      hold = 1'b1;
+      inject_exp(account, 1'b0);
+      inject_pos(0, fold(key), 1'b0);
+      inject_pos(1, rfold(key), 1'b0);
+      @(posedge clk);
+      hold = 1'b0;
+      for (int i = 0; i < 16; i++) begin
+        op = priced_order(account, symbol, 1'b0);
+        op.other_ok = $urandom_range(0, 3) == 0;
+        push_op(op);
+      end
+    end
+    drain();
+    if (stall_cycles == 0)
+      fail("the report queue never stalled the launch");
+  endtask
+
+  // Scrub with no traffic: a single is reported once and written back, a
+  // double on every pass and never written back. With doubles in every
+  // position set the findings outrun the queue, which holds the walks.
+  task automatic run_scrub(int rounds);
+    op_t op;
+    int accounts [$];
+    int expected [int];
+    int seen [int];
+    int limit;
+    int report;
+    int address;
+    bit double;
+    for (int i = 0; i < 100; i++) begin
+      wait_room();
+      op = priced_order($urandom_range(0, ACCOUNTS - 1), $urandom_range(0, 63), 1'b0);
+      push_op(op);
+    end
+    drain();
+    hold = 1'b1;
+    for (int k = 0; k < 8; k++) begin
+      do
+        address = $urandom_range(8, ACCOUNTS - 1);
+      while (address inside {accounts});
+      accounts.push_back(address);
+      inject_exp(address, k % 2);
+    end
+    for (int s = 0; s < POS_SETS; s++)
+      for (int sub = 0; sub < 2; sub++)
+        if (rounds > 1 || s % 3 == sub)
+          inject_pos(sub, s, (s + sub) % 2);
+    @(posedge clk);
+    hold = 1'b0;
+    @(negedge clk);
+    scrub_phase = 1'b1;
+    laps_seen = 0;
+    csr_scrub_en = 1'b1;
+    limit = cycle + 100 * (ACCOUNTS + 2 * POS_SETS);
+    while (laps_seen < 2 && cycle < limit)
+      @(negedge clk);
+    csr_scrub_en = 1'b0;
+    if (laps_seen != 2)
+      fail($sformatf("%0d scrub passes seen, expected 2", laps_seen));
+    repeat (4 * POS_SETS + 64)
+      @(negedge clk);
+    scrub_phase = 1'b0;
+
+    // what each word must have reported
+    foreach (scrub_seen[i]) begin
+      report = scrub_seen[i];
+      if (!seen.exists(report))
+        seen[report] = 0;
+      seen[report]++;
+    end
+    foreach (accounts[k]) begin
+      report = report_of(bad_exp[accounts[k]] == 2, SUR_TID_EXPOSURE, accounts[k]);
+      expected[report] = bad_exp[accounts[k]] == 2 ? 2 : 1;
+    end
+    for (int s = 0; s < POS_SETS; s++)
+      for (int sub = 0; sub < 2; sub++)
+        if (bad_pos[sub][s] != 0) begin
+          report = report_of(bad_pos[sub][s] == 2, SUR_TID_POSITION, (sub << 15) | s);
+          // the position tables walk faster, so a double there is read at
+          // least twice
+          expected[report] = bad_pos[sub][s] == 2 ? -2 : 1;
+        end
+    foreach (seen[report])
+      if (!expected.exists(report))
+        fail($sformatf("scrub report %07h of a clean word", report));
+    foreach (expected[report]) begin
+      if (!seen.exists(report))
+        fail($sformatf("scrub report %07h missing", report));
+      else if (expected[report] > 0 ? seen[report] != expected[report] : seen[report] < -expected[report])
+        fail($sformatf("scrub report %07h seen %0d times, expected %0d", report, seen[report], expected[report]));
+    end
+    $display("scrub: %0d reports over %0d words, %0d cycles of scrub hold", scrub_seen.size(), expected.size(),
+             hold_cycles);
+    if (rounds > 1 && hold_cycles == 0)
+      fail("the scrub findings never held the walks");
+
+    // singles were written back, doubles stay
+    foreach (bad_exp[a])
+      if (bad_exp[a] == 1)
+        bad_exp[a] = 0;
+    for (int s = 0; s < POS_SETS; s++)
+      for (int sub = 0; sub < 2; sub++)
+        if (bad_pos[sub][s] == 1)
+          bad_pos[sub][s] = 0;
+    foreach (accounts[k])
+      for (int i = 0; i < 3; i++) begin
+        wait_room();
+        op = priced_order(accounts[k], $urandom_range(0, 63), 1'b0);
+        push_op(op);
+        push_read(SUR_OP_CTL_EXP_READ, accounts[k], 0);
+      end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // End of test: read back every record and compare with the tallies
   // ---------------------------------------------------------------------------
 
@@ -1706,6 +2212,11 @@ module tb_sur_exp;
     launched = 0;
     stall_cycles = 0;
     hold = 1'b0;
+    write_busy = 0;
+    csr_scrub_en = 1'b0;
+    scrub_phase = 1'b0;
+    hold_cycles = 0;
+    laps_seen = 0;
     if (!$value$plusargs("stall_lag=%d", stall_lag))
       stall_lag = SUR_TBL_LATE - SUR_P_COMMIT;
     for (int k = 0; k <= stall_lag; k++)
@@ -1735,7 +2246,6 @@ module tb_sur_exp;
     map_limits_p5 = 'x;
     ari_notional_p9 = 'x;
     vdt_commit_p11 = 1'b0;
-    csr_scrub_en = 1'b0;
 
     if (!$value$plusargs("scenario=%s", scenario))
       scenario = "random";
@@ -1772,6 +2282,9 @@ module tb_sur_exp;
       "ev_random": run_events(count, "mixed");
       "ev_group_move": run_ev_group_move(count);
       "ev_ecc": run_ev_ecc(count);
+      "writes": run_writes(count);
+      "findings": run_findings(count);
+      "scrub": run_scrub(count);
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
     read_back();
@@ -1793,6 +2306,8 @@ module tb_sur_exp;
     if (event_count.size() != 0)
       $display("credit use saturated by %0d products of 2^64 or more and %0d sums",
                event_count["saturate_product"], event_count["saturate_sum"]);
+    if (write_count.size() != 0)
+      $display("writes: %p", write_count);
     if (scenario == "ev_credit" && (event_count["saturate_product"] == 0 || event_count["saturate_sum"] == 0))
       fail("credit use never saturated by a product alone, or never by a sum");
     if (scenario == "ev_same_key" && (event_count["pair_record"] == 0 || event_count["pair_order"] == 0))

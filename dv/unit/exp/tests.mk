@@ -129,3 +129,49 @@ exp_ev_ecc_TOP := tb_sur_exp
 exp_ev_ecc_C :=
 exp_ev_ecc_ARGS := +scenario=ev_ecc +count=60
 exp_ev_ecc_SEEDS := 1
+
+# EXPOSURE and POSITION writes, with orders right behind them
+TESTS += exp_writes
+exp_writes_FILES := dv/unit/exp/exp.f
+exp_writes_TOP := tb_sur_exp
+exp_writes_C :=
+exp_writes_ARGS := +scenario=writes +count=120
+exp_writes_SEEDS := 1 2
+
+# three findings a cycle into the report queue
+TESTS += exp_findings
+exp_findings_FILES := dv/unit/exp/exp.f
+exp_findings_TOP := tb_sur_exp
+exp_findings_C :=
+exp_findings_ARGS := +scenario=findings +count=20
+exp_findings_SEEDS := 1
+
+# two scrub passes, the second run with enough doubles to hold the walks
+TESTS += exp_scrub
+exp_scrub_FILES := dv/unit/exp/exp.f
+exp_scrub_TOP := tb_sur_exp
+exp_scrub_C :=
+exp_scrub_ARGS := +scenario=scrub +count=1
+exp_scrub_SEEDS := 1
+
+TESTS += exp_scrub_hold
+exp_scrub_hold_FILES := dv/unit/exp/exp.f
+exp_scrub_hold_TOP := tb_sur_exp
+exp_scrub_hold_C :=
+exp_scrub_hold_ARGS := +scenario=scrub +count=2
+exp_scrub_hold_SEEDS := 1
+
+# a reduced symbol range: position words of symbols at or above it are neither read nor reported
+TESTS += exp_symbols_ecc
+exp_symbols_ecc_FILES := dv/unit/exp/exp_symbols48.f
+exp_symbols_ecc_TOP := tb_sur_exp
+exp_symbols_ecc_C :=
+exp_symbols_ecc_ARGS := +scenario=ecc +count=80
+exp_symbols_ecc_SEEDS := 1
+
+TESTS += exp_symbols_random
+exp_symbols_random_FILES := dv/unit/exp/exp_symbols48.f
+exp_symbols_random_TOP := tb_sur_exp
+exp_symbols_random_C :=
+exp_symbols_random_ARGS := +scenario=random +count=3000
+exp_symbols_random_SEEDS := 1

@@ -1,0 +1,2 @@
++define+EXP_SYMBOLS=48
+-f dv/unit/exp/exp.f
