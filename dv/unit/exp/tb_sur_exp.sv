@@ -2092,6 +2092,74 @@ module tb_sur_exp;
         push_op(op);
         push_read(SUR_OP_CTL_EXP_READ, accounts[k], 0);
       end
+    drain();
+    scrub_traffic();
+  endtask
+
+  // Scrub under traffic on words with single-bit errors. Whether an order or
+  // the scrub meets each error first is left open, so their reports are not
+  // counted, but a write-back that lands after an order's write would show in
+  // the decisions and the final read-back.
+  int racy [$];
+
+  task automatic scrub_traffic();
+    op_t op;
+    int accounts [3];
+    int symbols [3];
+    int key;
+    int limit;
+    // settle the reports so far, then leave out the words with a double-bit
+    // error, which the scrub reports on every pass
+    check_reports();
+    ecc_expected.delete();
+    ecc_seen.delete();
+    foreach (bad_exp[a])
+      if (bad_exp[a] == 2)
+        racy.push_back(report_of(1'b1, SUR_TID_EXPOSURE, a));
+    for (int s = 0; s < POS_SETS; s++)
+      for (int sub = 0; sub < 2; sub++)
+        if (bad_pos[sub][s] == 2)
+          racy.push_back(report_of(1'b1, SUR_TID_POSITION, (sub << 15) | s));
+    hold = 1'b1;
+    foreach (accounts[k]) begin
+      accounts[k] = $urandom_range(0, ACCOUNTS - 1);
+      symbols[k] = $urandom_range(0, SYMBOLS < 64 ? SYMBOLS - 1 : 63);
+      key = key_of(accounts[k], symbols[k]);
+      if (bad_exp[accounts[k]] == 0) begin
+        inject_exp(accounts[k], 1'b0);
+        racy.push_back(report_of(1'b0, SUR_TID_EXPOSURE, accounts[k]));
+      end
+      for (int sub = 0; sub < 2; sub++)
+        if (bad_pos[sub][set_of(key, sub)] == 0) begin
+          inject_pos(sub, set_of(key, sub), 1'b0);
+          racy.push_back(report_of(1'b0, SUR_TID_POSITION, (sub << 15) | set_of(key, sub)));
+        end
+    end
+    @(posedge clk);
+    hold = 1'b0;
+    @(negedge clk);
+    laps_seen = 0;
+    csr_scrub_en = 1'b1;
+    limit = cycle + 100 * (ACCOUNTS + 2 * POS_SETS);
+    while (laps_seen < 2 && cycle < limit) begin
+      wait_room();
+      op = priced_order(accounts[$urandom_range(0, 2)], symbols[$urandom_range(0, 2)], 1'b0);
+      op.group = 0;
+      op.other_ok = $urandom_range(0, 3) != 0;
+      push_op(op);
+    end
+    csr_scrub_en = 1'b0;
+    if (laps_seen < 2)
+      fail($sformatf("%0d scrub passes under traffic, expected 2", laps_seen));
+    drain();
+    // by now every single has been rewritten by an order or by the scrub
+    foreach (bad_exp[a])
+      if (bad_exp[a] == 1)
+        bad_exp[a] = 0;
+    for (int s = 0; s < POS_SETS; s++)
+      for (int sub = 0; sub < 2; sub++)
+        if (bad_pos[sub][s] == 1)
+          bad_pos[sub][s] = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2177,6 +2245,8 @@ module tb_sur_exp;
   endtask
 
   task automatic check_reports();
+    ecc_expected = ecc_expected.find(r) with (!(r inside {racy}));
+    ecc_seen = ecc_seen.find(r) with (!(r inside {racy}));
     ecc_expected.sort();
     ecc_seen.sort();
     if (ecc_expected.size() != ecc_seen.size())
