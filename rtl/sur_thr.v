@@ -8,7 +8,7 @@
 // the state an order sees. We work out the checks with and without its write
 // and pick by its final reason, which is a register at P11. A BUCKET clear
 // writes the word's reset value at P11, and the orders up to two behind it
-// take that value at P8 in place of their read.
+// take that value in place of their read.
 module sur_thr #(
     parameter ACCOUNTS = 16384
 ) (

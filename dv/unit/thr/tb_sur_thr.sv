@@ -1165,6 +1165,19 @@ module tb_sur_thr;
         continue;
       end
       op = new_op(random_kind());
+      // an order, the clear right behind it and an order right behind that,
+      // all on one account
+      if ($urandom_range(0, 5) == 0) begin
+        wait_room();
+        push_op(op);
+        push_op(clear_op(op.account));
+        op = new_op(random_kind());
+        op.account = ops[ops.size() - 1].account;
+        op.account_kill = known(op) ? account_kill[op.account] : 1'b0;
+        op.other = other_reason(op);
+        push_order(op);
+        continue;
+      end
       if ($urandom_range(0, 2) == 0) begin
         wait_room();
         push_op(clear_op(op.account));
