@@ -6,7 +6,8 @@
 // find the payload word through a WASH_LOC word per handle, read at P0. Each
 // stage merges the writes issued at P11 into its view, so the checks at P9 see
 // every earlier operation, and a second set of results with the event at P10
-// applied is picked at P10 by that event's commit.
+// applied is picked at P10 by that event's commit. A WASH clear runs down the
+// pipeline like a WASH read and an ORDER retire like an event that closes.
 module sur_wsh #(
     parameter SYMBOLS   = 16384,
     parameter ORDERS    = 32768,
@@ -18,8 +19,10 @@ module sur_wsh #(
   op_kind_p0,
   op_session_p0,
   op_desc_p0,
+  ctl_table_p0,
   ctl_addr_p0,
   ctl_data_p0,
+  csr_scrub_en,
   map_group_p2,
   map_group_known_p2,
   map_policy_p5,
@@ -36,6 +39,7 @@ module sur_wsh #(
   wsh_cancel_slots_p11,
   wsh_stall,
   wsh_init_done,
+  wsh_scrub_lap,
   wsh_ctl_done,
   wsh_ctl_rdata,
   wsh_ctl_status,
@@ -55,9 +59,11 @@ module sur_wsh #(
   // only the side, type, symbol, price and token fields are used
   /* verilator lint_off UNUSEDSIGNAL */
   input [SUR_DESC_KEEP_W-1:0] op_desc_p0;
+  input [SUR_TID_W-1:0] ctl_table_p0;
   input [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
   input [SUR_CTL_DATA_W-1:0] ctl_data_p0;
   /* verilator lint_on UNUSEDSIGNAL */
+  input csr_scrub_en;
   input [SUR_GROUP_W-1:0] map_group_p2;
   input map_group_known_p2;
   input [SUR_POLICY_W-1:0] map_policy_p5;
@@ -74,6 +80,7 @@ module sur_wsh #(
   output [SUR_WASH_SLOTS*SUR_GC_W-1:0] wsh_cancel_slots_p11;
   output wsh_stall;
   output wsh_init_done;
+  output wsh_scrub_lap;
   output wsh_ctl_done;
   output [SUR_CTL_DATA_W-1:0] wsh_ctl_rdata;
   output [3:0] wsh_ctl_status;
@@ -103,7 +110,6 @@ module sur_wsh #(
   localparam WORD_W = SLOTS * SUR_WS_W;
   localparam KEY_W = SUR_WASH_KEY_W;
   localparam PAY_AW = SET_W + WAY_W;
-  localparam ADDR_PAD_W = 15 - SET_W;
   localparam LOC_PAD_W = SUR_WASH_SET_W - SET_W;
 
   // tag word
@@ -132,9 +138,11 @@ module sur_wsh #(
   localparam OP_SYM_OK = 6;
   localparam OP_HANDLE_OK = 7;
   localparam OP_BAD = 8;
-  localparam OP_CTL_SUB = 9;
-  localparam OP_CTL_SIDE = 10;
-  localparam OP_CTL_WAY = 11;
+  localparam OP_CLEAR = 9;
+  localparam OP_RETIRE = 10;
+  localparam OP_CTL_SUB = 11;
+  localparam OP_CTL_SIDE = 12;
+  localparam OP_CTL_WAY = 13;
   localparam OP_CTL_SLOT = OP_CTL_WAY + WAY_W;
   localparam OP_SESSION = OP_CTL_SLOT + SUR_WASH_SLOT_W;
   localparam OP_HANDLE = OP_SESSION + SUR_SESSION_W;
@@ -150,8 +158,6 @@ module sur_wsh #(
   localparam [31:0] ORDERS_WORD = ORDERS;
   localparam [31:0] SETS_WORD = WASH_SETS;
 
-  localparam ERR_SOURCES = 4;
-
   function [WAY_W-1:0] way_of;
     input [WAYS-1:0] onehot;
     integer i;
@@ -163,17 +169,13 @@ module sur_wsh #(
     end
   endfunction
 
-  // report address: sub-table in bit 15, set from bit 0
-  function [15:0] wash_addr;
-    input sub;
-    input [SET_W-1:0] set;
-    wash_addr = {sub, {ADDR_PAD_W{1'b0}}, set};
-  endfunction
-
   // launch decode
   wire                              p0_order;
   wire                              p0_event;
   wire                              p0_read;
+  wire                              p0_clear;
+  wire                              p0_retire;
+  wire [          SUR_HANDLE_W-1:0] p0_handle;
   // the generation of an event's token is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   wire [           SUR_TOKEN_W-1:0] p0_token;
@@ -265,10 +267,8 @@ module sur_wsh #(
   wire [              2*WORD_W-1:0] pay_rd_data;
   wire [                       1:0] pay_rd_single;
   wire [                       1:0] pay_rd_double;
-  wire [                       3:0] pay_half_single;
-  wire [                       3:0] pay_half_double;
-  wire [                       3:0] pay_stall;
-  wire [                       3:0] pay_init_done;
+  wire                              pay_stall;
+  wire                              pay_init_done;
 
   // payload views, P9 to P11, and the three writes before the current one
   reg  [                WORD_W-1:0] pw9;
@@ -304,12 +304,23 @@ module sur_wsh #(
   wire [          SUR_HANDLE_W-1:0] bus_loc_handle;
   wire [        SUR_WASH_LOC_W-1:0] bus_loc_word;
 
-  // ECC reports
-  wire [           ERR_SOURCES-1:0] err_valid;
-  wire [           ERR_SOURCES-1:0] err_double;
-  wire [ ERR_SOURCES*SUR_TID_W-1:0] err_table;
-  wire [        ERR_SOURCES*16-1:0] err_addr;
-  wire                              errq_stall;
+  wire [                  WAYS-1:0] bus_tag_ways;
+
+  // scrub findings and laps of the tables
+  wire                              scrub_hold;
+  wire [                  TAGS-1:0] tag_lap;
+  wire [                  TAGS-1:0] tag_err_valid;
+  wire [                  TAGS-1:0] tag_err_double;
+  wire [            TAGS*SET_W-1:0] tag_err_set;
+  wire [                       3:0] pay_lap;
+  wire [                       3:0] pay_err_valid;
+  wire [                       3:0] pay_err_double;
+  wire [              4*PAY_AW-1:0] pay_err_addr;
+  wire                              loc_lap;
+  wire                              loc_err_valid;
+  wire                              loc_err_double;
+  wire [             HANDLE_AW-1:0] loc_err_addr;
+  wire                              ecc_stall;
 
   genvar k;
   genvar g;
@@ -321,25 +332,30 @@ module sur_wsh #(
   assign p0_order = op_valid_p0 & ((op_kind_p0 == SUR_OP_NEW) | (op_kind_p0 == SUR_OP_REPLACE));
   assign p0_event = op_valid_p0 & (op_kind_p0 >= SUR_OP_EV_ACK) & (op_kind_p0 <= SUR_OP_EV_UNSOL_CANCEL);
   assign p0_read = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_WASH_READ);
+  assign p0_clear = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_CLEAR) & (ctl_table_p0 == SUR_TID_WASH);
+  assign p0_retire = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_ORDER_RETIRE);
 
   // the second operation of a replace ack acts on the replacement in token 2
   assign p0_token = op_desc_p0[SUR_E_TOKEN+:SUR_TOKEN_W];
+  assign p0_handle = p0_retire ? ctl_addr_p0[SUR_HANDLE_W-1:0] : p0_token[SUR_HANDLE_W-1:0];
 
   assign p0_op[OP_ORDER] = p0_order;
-  assign p0_op[OP_EVENT] = p0_event;
-  assign p0_op[OP_READ] = p0_read;
+  assign p0_op[OP_EVENT] = p0_event | p0_retire;
+  assign p0_op[OP_READ] = p0_read | p0_clear;
   assign p0_op[OP_SELL] = (op_desc_p0[SUR_D_SIDE+:8] == SUR_SIDE_SELL);
   assign p0_op[OP_MARKET] = (op_desc_p0[SUR_D_ORD_TYPE+:8] == SUR_ORD_MARKET);
   assign p0_op[OP_KNOWN] = 1'b0;
   assign p0_op[OP_SYM_OK] = ({16'd0, op_desc_p0[SUR_D_SYMBOL+:SUR_SYM_FIELD_W]} < SYMBOLS_WORD);
-  assign p0_op[OP_HANDLE_OK] = ({17'd0, p0_token[SUR_HANDLE_W-1:0]} < ORDERS_WORD);
+  assign p0_op[OP_HANDLE_OK] = ({17'd0, p0_handle} < ORDERS_WORD) & ~(p0_retire & ctl_addr_p0[15]);
   assign p0_op[OP_BAD] = ({17'd0, ctl_addr_p0[14:0]} >= SETS_WORD);
+  assign p0_op[OP_CLEAR] = p0_clear;
+  assign p0_op[OP_RETIRE] = p0_retire;
   assign p0_op[OP_CTL_SUB] = ctl_addr_p0[15];
   assign p0_op[OP_CTL_SIDE] = ctl_data_p0[SUR_WR_SEL_SIDE];
   assign p0_op[OP_CTL_WAY+:WAY_W] = ctl_data_p0[SUR_WR_SEL_WAY+:WAY_W];
   assign p0_op[OP_CTL_SLOT+:SUR_WASH_SLOT_W] = ctl_data_p0[SUR_WR_SEL_SLOT+:SUR_WASH_SLOT_W];
   assign p0_op[OP_SESSION+:SUR_SESSION_W] = op_session_p0;
-  assign p0_op[OP_HANDLE+:SUR_HANDLE_W] = p0_token[SUR_HANDLE_W-1:0];
+  assign p0_op[OP_HANDLE+:SUR_HANDLE_W] = p0_handle;
   assign p0_op[OP_SYMBOL+:SUR_SYM_W] = op_desc_p0[SUR_D_SYMBOL+:SUR_SYM_W];
   assign p0_op[OP_GROUP+:SUR_GROUP_W] = {SUR_GROUP_W{1'b0}};
   assign p0_op[OP_POLICY+:SUR_POLICY_W] = {SUR_POLICY_W{1'b0}};
@@ -366,23 +382,29 @@ module sur_wsh #(
   // WASH_LOC at P0, by the event's handle
   // ---------------------------------------------------------------------
 
-  assign loc_rd_en = p0_event & p0_op[OP_HANDLE_OK];
+  assign loc_rd_en = p0_op[OP_EVENT] & p0_op[OP_HANDLE_OK];
 
   sur_wsh_loc #(
       .ORDERS(ORDERS)
   ) u_loc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .rd_en    (loc_rd_en),
-      .rd_addr  (p0_token[HANDLE_AW-1:0]),
-      .rd_data  (loc_rd_data),
-      .rd_single(loc_rd_single),
-      .rd_double(loc_rd_double),
-      .wr_en    (bus_loc_we),
-      .wr_addr  (bus_loc_handle[HANDLE_AW-1:0]),
-      .wr_data  (bus_loc_word),
-      .stall_req(loc_stall),
-      .init_done(loc_init_done)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_en           (loc_rd_en),
+      .rd_addr         (p0_handle[HANDLE_AW-1:0]),
+      .rd_data         (loc_rd_data),
+      .rd_single       (loc_rd_single),
+      .rd_double       (loc_rd_double),
+      .wr_en           (bus_loc_we),
+      .wr_addr         (bus_loc_handle[HANDLE_AW-1:0]),
+      .wr_data         (bus_loc_word),
+      .scrub_en        (csr_scrub_en),
+      .scrub_hold      (scrub_hold),
+      .scrub_lap       (loc_lap),
+      .scrub_err_valid (loc_err_valid),
+      .scrub_err_double(loc_err_double),
+      .scrub_err_addr  (loc_err_addr),
+      .stall_req       (loc_stall),
+      .init_done       (loc_init_done)
   );
 
   // ---------------------------------------------------------------------
@@ -409,21 +431,27 @@ module sur_wsh #(
       .WASH_SETS(WASH_SETS),
       .WORD_W   (TAG_W)
   ) u_tags (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .rd_en    (tag_rd_en),
-      .rd_set0  (tag_rd_set0),
-      .rd_set1  (tag_rd_set1),
-      .rd_word  (tag_rd_word),
-      .rd_single(tag_rd_single),
-      .rd_double(tag_rd_double),
-      .wr_en    (bus_tag_we),
-      .wr_sub   (bus_focus[FOC_SUB]),
-      .wr_way   (bus_focus[FOC_WAY+:WAY_W]),
-      .wr_set   (bus_focus[FOC_SET+:SET_W]),
-      .wr_word  (bus_tag_word),
-      .stall_req(tag_stall),
-      .init_done(tag_init_done)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_en           (tag_rd_en),
+      .rd_set0         (tag_rd_set0),
+      .rd_set1         (tag_rd_set1),
+      .rd_word         (tag_rd_word),
+      .rd_single       (tag_rd_single),
+      .rd_double       (tag_rd_double),
+      .wr_en           (bus_tag_we),
+      .wr_sub          (bus_focus[FOC_SUB]),
+      .wr_ways         (bus_tag_ways),
+      .wr_set          (bus_focus[FOC_SET+:SET_W]),
+      .wr_word         (bus_tag_word),
+      .scrub_en        (csr_scrub_en),
+      .scrub_hold      (scrub_hold),
+      .scrub_lap       (tag_lap),
+      .scrub_err_valid (tag_err_valid),
+      .scrub_err_double(tag_err_double),
+      .scrub_err_set   (tag_err_set),
+      .stall_req       (tag_stall),
+      .init_done       (tag_init_done)
   );
 
   generate
@@ -470,8 +498,7 @@ module sur_wsh #(
         localparam SUB = g / WAYS;
         localparam WAY = g % WAYS;
         localparam [0:0] SUB_CODE = SUB[0];
-        localparam [WAY_W-1:0] WAY_CODE = WAY[WAY_W-1:0];
-        assign tag_hit[g] = bus_tag_we & (bus_focus[FOC_SUB] == SUB_CODE) & (bus_focus[FOC_WAY+:WAY_W] == WAY_CODE)
+        assign tag_hit[g] = bus_tag_we & (bus_focus[FOC_SUB] == SUB_CODE) & bus_tag_ways[WAY]
                           & (bus_focus[FOC_SET+:SET_W] == ((g < WAYS) ? set0 : set1));
       end
 
@@ -574,76 +601,29 @@ module sur_wsh #(
   assign pay_rd_en[0] = p5_read & ~p5_focus[FOC_SUB];
   assign pay_rd_en[1] = p5_read & p5_focus[FOC_SUB];
 
-  // Each sub-table keeps its buy and sell halves in two tables, which keeps
-  // the write buffer's word within what the lint and the RAM tiling expect.
-  generate
-    for (g = 0; g < 4; g = g + 1) begin : gen_pay
-      localparam SUB = g / 2;
-      localparam HALF = g % 2;
-      localparam [0:0] SUB_CODE = SUB[0];
-      localparam HALF_W = WORD_W / 2;
-
-      wire                          rd_single_half;
-      wire                          rd_double_half;
-
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire                          unused_rd_valid;
-      wire                          unused_scrub_lap;
-      wire                          unused_err_scrub;
-      wire                          unused_scrub_valid;
-      wire [            PAY_AW-1:0] unused_scrub_addr;
-      wire                          unused_scrub_single;
-      wire                          unused_scrub_double;
-      wire [8*((HALF_W+63)/64)-1:0] unused_scrub_syndrome;
-      wire                          unused_err_valid;
-      wire [            PAY_AW-1:0] unused_err_addr;
-      wire                          unused_err_double;
-      wire [8*((HALF_W+63)/64)-1:0] unused_err_syndrome;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      sur_tbl #(
-          .DEPTH      (WASH_SETS * WAYS),
-          .DATA_W     (HALF_W),
-          .BUF_DEPTH  (SUR_TBL_BUF),
-          .LATE_WRITES(SUR_TBL_LATE)
-      ) u_tbl (
-          .clk              (clk),
-          .rst_n            (rst_n),
-          .rd_en            (pay_rd_en[SUB]),
-          .rd_addr          (p5_focus[FOC_WAY+:PAY_AW]),
-          .rd_valid         (unused_rd_valid),
-          .rd_data          (pay_rd_data[SUB*WORD_W+HALF*HALF_W+:HALF_W]),
-          .rd_single        (rd_single_half),
-          .rd_double        (rd_double_half),
-          .wr_en            (bus_pay_we & (bus_focus[FOC_SUB] == SUB_CODE)),
-          .wr_addr          (bus_focus[FOC_WAY+:PAY_AW]),
-          .wr_data          (bus_pay_word[HALF*HALF_W+:HALF_W]),
-          .scrub_en         (1'b0),
-          .scrub_hold       (1'b0),
-          .scrub_lap        (unused_scrub_lap),
-          .scrub_valid      (unused_scrub_valid),
-          .scrub_result_addr(unused_scrub_addr),
-          .scrub_single     (unused_scrub_single),
-          .scrub_double     (unused_scrub_double),
-          .scrub_syndrome   (unused_scrub_syndrome),
-          .err_valid        (unused_err_valid),
-          .err_addr         (unused_err_addr),
-          .err_double       (unused_err_double),
-          .err_syndrome     (unused_err_syndrome),
-          .err_scrub        (unused_err_scrub),
-          .stall_req        (pay_stall[g]),
-          .init_done        (pay_init_done[g])
-      );
-
-      assign pay_half_single[g] = rd_single_half;
-      assign pay_half_double[g] = rd_double_half;
-    end
-  endgenerate
-
-  // a word is single when a half was corrected and neither failed
-  assign pay_rd_double = {pay_half_double[3] | pay_half_double[2], pay_half_double[1] | pay_half_double[0]};
-  assign pay_rd_single = {pay_half_single[3] | pay_half_single[2], pay_half_single[1] | pay_half_single[0]}
-                       & ~pay_rd_double;
+  sur_wsh_pay #(
+      .WASH_SETS(WASH_SETS)
+  ) u_pay (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_en           (pay_rd_en),
+      .rd_addr         (p5_focus[FOC_WAY+:PAY_AW]),
+      .rd_data         (pay_rd_data),
+      .rd_single       (pay_rd_single),
+      .rd_double       (pay_rd_double),
+      .wr_en           (bus_pay_we),
+      .wr_sub          (bus_focus[FOC_SUB]),
+      .wr_addr         (bus_focus[FOC_WAY+:PAY_AW]),
+      .wr_word         (bus_pay_word),
+      .scrub_en        (csr_scrub_en),
+      .scrub_hold      (scrub_hold),
+      .scrub_lap       (pay_lap),
+      .scrub_err_valid (pay_err_valid),
+      .scrub_err_double(pay_err_double),
+      .scrub_err_addr  (pay_err_addr),
+      .stall_req       (pay_stall),
+      .init_done       (pay_init_done)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -742,9 +722,17 @@ module sur_wsh #(
   wire [OP_W-1:0] op11 = cur_op[ST_LAST*OP_W+:OP_W];
   wire applies9 = op9[OP_ORDER] & op9[OP_KNOWN];
   wire applies10 = op10[OP_ORDER] & op10[OP_KNOWN];
-  wire used10 = op10[OP_EVENT] & (wot_close_p10 | wot_unmark_p10);
-  wire event_dbe10 = used10 & ((op10[OP_HANDLE_OK] & cur_ldbe[ST_DECIDE]) | (cur_fvalid[ST_DECIDE] & pw_dbe[1]));
+  wire close10 = wot_close_p10 | op10[OP_RETIRE];
+  wire unmark10 = wot_unmark_p10 & ~op10[OP_RETIRE];
+  wire used10 = op10[OP_EVENT] & (close10 | unmark10);
+  wire event_dbe10 = used10 & ~op10[OP_RETIRE]
+                   & ((op10[OP_HANDLE_OK] & cur_ldbe[ST_DECIDE]) | (cur_fvalid[ST_DECIDE] & pw_dbe[1]));
   wire order_dbe10;
+
+  // the ways of the set that a WASH clear reads, and whether it empties them all
+  wire [TAGS-1:0] set_ways10 = {{WAYS{op10[OP_CTL_SUB]}}, {WAYS{~op10[OP_CTL_SUB]}}};
+  wire clear10 = op10[OP_CLEAR] & ~op10[OP_BAD];
+  wire clear_all10 = |(nxt_tdbe[ST_DECIDE*TAGS+:TAGS] & set_ways10);
 
   sur_wsh_decide #(
       .WASH_SETS(WASH_SETS)
@@ -756,7 +744,7 @@ module sur_wsh #(
       .check_market        (op9[OP_MARKET]),
       .check_price         (op9[OP_PRICE+:SUR_WS_PRICE_W]),
       .check_policy        (op9[OP_POLICY+:SUR_POLICY_W]),
-      .check_tag_dbe       (|nxt_tdbe[ST_CHECK*TAGS+:TAGS]),
+      .check_tag_dbe       (nxt_tdbe[ST_CHECK*TAGS+:TAGS]),
       .check_pay_dbe       (pw_dbe[0]),
       .check_found         (cur_fvalid[ST_CHECK]),
       .check_focus         (cur_focus[ST_CHECK*FOC_W+:FOC_W]),
@@ -776,6 +764,8 @@ module sur_wsh #(
       .decide_set1         (op10[OP_SET1+:SET_W]),
       .decide_taken        (nxt_taken[ST_DECIDE*TAGS+:TAGS]),
       .decide_word         (pw10),
+      .decide_clear        (clear10),
+      .decide_clear_all    (clear_all10),
       .commit_order        (op11[OP_ORDER] & op11[OP_KNOWN]),
       .commit_sell         (op11[OP_SELL]),
       .commit_market       (op11[OP_MARKET]),
@@ -783,9 +773,11 @@ module sur_wsh #(
       .commit_price        (op11[OP_PRICE+:SUR_WS_PRICE_W]),
       .commit_key          (op11[OP_SYMBOL+:KEY_W]),
       .commit_word         (pw11),
+      .commit_retire       (op11[OP_RETIRE] & op11[OP_HANDLE_OK]),
+      .commit_handle       (op11[OP_HANDLE+:SUR_HANDLE_W]),
       .wot_token_p11       (wot_token_p11),
-      .wot_close_p10       (wot_close_p10),
-      .wot_unmark_p10      (wot_unmark_p10),
+      .wot_close_p10       (close10),
+      .wot_unmark_p10      (unmark10),
       .vdt_commit_p11      (vdt_commit_p11),
       .vdt_mark_p11        (vdt_mark_p11),
       .wsh_fail_p10        (wsh_fail_p10),
@@ -795,6 +787,7 @@ module sur_wsh #(
       .wsh_cancel_mask_p11 (wsh_cancel_mask_p11),
       .wsh_cancel_slots_p11(wsh_cancel_slots_p11),
       .bus_tag_we          (bus_tag_we),
+      .bus_tag_ways        (bus_tag_ways),
       .bus_tag_word        (bus_tag_word),
       .bus_pay_we          (bus_pay_we),
       .bus_pay_word        (bus_pay_word),
@@ -806,12 +799,15 @@ module sur_wsh #(
 
   assign wsh_dbe_p10 = order_dbe10 | event_dbe10;
 
-  // WASH read answer
+  // WASH read and clear answer. A clear reads the tags of every way of its set.
   wire [3:0] sel11 = {op11[OP_CTL_SUB], op11[OP_CTL_WAY+:WAY_W]};
   wire [4:0] slot_sel11 = {op11[OP_CTL_SIDE], op11[OP_CTL_SLOT+:SUR_WASH_SLOT_W]};
-  wire read11 = op11[OP_READ] & ~op11[OP_BAD];
-  wire read_dbe11 = cur_tdbe[ST_LAST*TAGS+sel11] | pw_dbe[2];
-  wire read_sbe11 = (cur_tsbe[ST_LAST*TAGS+sel11] | pw_sbe[2]) & ~read_dbe11;
+  wire ctl11 = op11[OP_READ] & ~op11[OP_BAD];
+  wire read11 = ctl11 & ~op11[OP_CLEAR];
+  wire [TAGS-1:0] ways11 = op11[OP_CLEAR] ? {{WAYS{op11[OP_CTL_SUB]}}, {WAYS{~op11[OP_CTL_SUB]}}}
+                                          : ({{(TAGS - 1) {1'b0}}, 1'b1} << sel11);
+  wire read_dbe11 = (|(cur_tdbe[ST_LAST*TAGS+:TAGS] & ways11)) | pw_dbe[2];
+  wire read_sbe11 = ((|(cur_tsbe[ST_LAST*TAGS+:TAGS] & ways11)) | pw_sbe[2]) & ~read_dbe11;
 
   assign wsh_ctl_done = op11[OP_READ];
   assign wsh_ctl_rdata = {SUR_CTL_DATA_W{read11}} & {
@@ -821,60 +817,59 @@ module sur_wsh #(
     cur_taken[ST_LAST*TAGS+sel11],
     cur_rkey[ST_LAST*KEY_W+:KEY_W]
   };
-  assign wsh_ctl_status = {op11[OP_BAD], 1'b0, read11 & read_sbe11, read11 & read_dbe11};
+  assign wsh_ctl_status = {op11[OP_BAD], 1'b0, ctl11 & read_sbe11, ctl11 & read_dbe11};
 
-  // ---------------------------------------------------------------------
-  // ECC reports at P10, of the words the operation uses
-  // ---------------------------------------------------------------------
-
-  wire [TAGS-1:0] tsbe10 = cur_tsbe[ST_DECIDE*TAGS+:TAGS];
-  wire [TAGS-1:0] tdbe10 = cur_tdbe[ST_DECIDE*TAGS+:TAGS];
-  wire [3:0] sel10 = {op10[OP_CTL_SUB], op10[OP_CTL_WAY+:WAY_W]};
+  // ECC reports at P10, of the words the operation uses, and the scrub
   wire read10 = op10[OP_READ] & ~op10[OP_BAD];
   wire [FOC_W-1:0] rfocus10 = cur_focus[ST_DECIDE*FOC_W+:FOC_W];
-  wire pay_used10 = ((applies10 | read10) & cur_fvalid[ST_DECIDE]) | (used10 & cur_fvalid[ST_DECIDE]);
 
-  assign err_valid[0] = (applies10 & (|(tsbe10[WAYS-1:0] | tdbe10[WAYS-1:0]))) | (read10 & (tsbe10[sel10] | tdbe10[sel10]));
-  assign err_double[0] = (applies10 & (|tdbe10[WAYS-1:0])) | (read10 & tdbe10[sel10]);
-  assign err_table[0+:SUR_TID_W] = SUR_TID_WASH;
-  assign err_addr[0+:16] = read10 ? wash_addr(
-      op10[OP_CTL_SUB], op10[OP_SET0+:SET_W]
-  ) : wash_addr(
-      1'b0, op10[OP_SET0+:SET_W]
+  sur_wsh_ecc #(
+      .WASH_SETS(WASH_SETS),
+      .ORDERS   (ORDERS)
+  ) u_ecc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .order10       (applies10),
+      .read10        (read10),
+      .clear10       (op10[OP_CLEAR]),
+      .used10        (used10),
+      .handle_ok10   (op10[OP_HANDLE_OK]),
+      .ctl_sub10     (op10[OP_CTL_SUB]),
+      .ctl_way10     (op10[OP_CTL_WAY+:WAY_W]),
+      .set0_10       (op10[OP_SET0+:SET_W]),
+      .set1_10       (op10[OP_SET1+:SET_W]),
+      .handle10      (op10[OP_HANDLE+:SUR_HANDLE_W]),
+      .tag_single10  (cur_tsbe[ST_DECIDE*TAGS+:TAGS]),
+      .tag_double10  (cur_tdbe[ST_DECIDE*TAGS+:TAGS]),
+      .pay_used10    ((applies10 | read10 | used10) & cur_fvalid[ST_DECIDE]),
+      .pay_single10  (pw_sbe[1]),
+      .pay_double10  (pw_dbe[1]),
+      .pay_sub10     (rfocus10[FOC_SUB]),
+      .pay_set10     (rfocus10[FOC_SET+:SET_W]),
+      .loc_single10  (cur_lsbe[ST_DECIDE]),
+      .loc_double10  (cur_ldbe[ST_DECIDE]),
+      .tag_lap       (tag_lap),
+      .tag_err_valid (tag_err_valid),
+      .tag_err_double(tag_err_double),
+      .tag_err_set   (tag_err_set),
+      .pay_lap       (pay_lap),
+      .pay_err_valid (pay_err_valid),
+      .pay_err_double(pay_err_double),
+      .pay_err_addr  (pay_err_addr),
+      .loc_lap       (loc_lap),
+      .loc_err_valid (loc_err_valid),
+      .loc_err_double(loc_err_double),
+      .loc_err_addr  (loc_err_addr),
+      .scrub_hold    (scrub_hold),
+      .stall         (ecc_stall),
+      .wsh_scrub_lap (wsh_scrub_lap),
+      .wsh_ecc_valid (wsh_ecc_valid),
+      .wsh_ecc_double(wsh_ecc_double),
+      .wsh_ecc_table (wsh_ecc_table),
+      .wsh_ecc_addr  (wsh_ecc_addr)
   );
 
-  assign err_valid[1] = applies10 & (|(tsbe10[TAGS-1:WAYS] | tdbe10[TAGS-1:WAYS]));
-  assign err_double[1] = applies10 & (|tdbe10[TAGS-1:WAYS]);
-  assign err_table[SUR_TID_W+:SUR_TID_W] = SUR_TID_WASH;
-  assign err_addr[16+:16] = wash_addr(1'b1, op10[OP_SET1+:SET_W]);
-
-  assign err_valid[2] = pay_used10 & (pw_sbe[1] | pw_dbe[1]);
-  assign err_double[2] = pay_used10 & pw_dbe[1];
-  assign err_table[2*SUR_TID_W+:SUR_TID_W] = SUR_TID_WASH;
-  assign err_addr[32+:16] = wash_addr(rfocus10[FOC_SUB], rfocus10[FOC_SET+:SET_W]);
-
-  assign err_valid[3] = used10 & op10[OP_HANDLE_OK] & (cur_lsbe[ST_DECIDE] | cur_ldbe[ST_DECIDE]);
-  assign err_double[3] = used10 & op10[OP_HANDLE_OK] & cur_ldbe[ST_DECIDE];
-  assign err_table[3*SUR_TID_W+:SUR_TID_W] = SUR_TID_WASH_LOC;
-  assign err_addr[48+:16] = {1'b0, op10[OP_HANDLE+:SUR_HANDLE_W]};
-
-  sur_wsh_errq #(
-      .SOURCES(ERR_SOURCES)
-  ) u_errq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .src_valid (err_valid),
-      .src_double(err_double),
-      .src_table (err_table),
-      .src_addr  (err_addr),
-      .stall_req (errq_stall),
-      .ecc_valid (wsh_ecc_valid),
-      .ecc_double(wsh_ecc_double),
-      .ecc_table (wsh_ecc_table),
-      .ecc_addr  (wsh_ecc_addr)
-  );
-
-  assign wsh_stall     = tag_stall | loc_stall | (|pay_stall) | errq_stall;
-  assign wsh_init_done = tag_init_done & loc_init_done & (&pay_init_done);
+  assign wsh_stall     = tag_stall | loc_stall | pay_stall | ecc_stall;
+  assign wsh_init_done = tag_init_done & loc_init_done & pay_init_done;
 
 endmodule

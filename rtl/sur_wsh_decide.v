@@ -6,7 +6,9 @@
 // slots to mark and the slot to free on the view after the commit at P11. P11
 // builds the words and issues every write of the operation. The commit at
 // P11 enters P9 and P10 only as slot masks applied after the compares, which
-// keeps vdt_commit_p11 off the comparators.
+// keeps vdt_commit_p11 off the comparators. A WASH clear and an ORDER retire
+// take the same paths: the clear empties its way, or every way of its set,
+// and the retire frees the slot of its handle as a close does.
 module sur_wsh_decide (
   clk,
   rst_n,
@@ -35,6 +37,8 @@ module sur_wsh_decide (
   decide_set1,
   decide_taken,
   decide_word,
+  decide_clear,
+  decide_clear_all,
   commit_order,
   commit_sell,
   commit_market,
@@ -42,6 +46,8 @@ module sur_wsh_decide (
   commit_price,
   commit_key,
   commit_word,
+  commit_retire,
+  commit_handle,
   wot_token_p11,
   wot_close_p10,
   wot_unmark_p10,
@@ -54,6 +60,7 @@ module sur_wsh_decide (
   wsh_cancel_mask_p11,
   wsh_cancel_slots_p11,
   bus_tag_we,
+  bus_tag_ways,
   bus_tag_word,
   bus_pay_we,
   bus_pay_word,
@@ -93,7 +100,7 @@ module sur_wsh_decide (
   input check_market;
   input [SUR_WS_PRICE_W-1:0] check_price;
   input [SUR_POLICY_W-1:0] check_policy;
-  input check_tag_dbe;
+  input [TAGS-1:0] check_tag_dbe;
   input check_pay_dbe;
   input check_found;
   input [FOC_W-1:0] check_focus;
@@ -113,6 +120,8 @@ module sur_wsh_decide (
   input [SET_W-1:0] decide_set1;
   input [TAGS-1:0] decide_taken;
   input [WORD_W-1:0] decide_word;
+  input decide_clear;
+  input decide_clear_all;
   input commit_order;
   input commit_sell;
   input commit_market;
@@ -120,6 +129,8 @@ module sur_wsh_decide (
   input [SUR_WS_PRICE_W-1:0] commit_price;
   input [KEY_W-1:0] commit_key;
   input [WORD_W-1:0] commit_word;
+  input commit_retire;
+  input [SUR_HANDLE_W-1:0] commit_handle;
   input [SUR_TOKEN_W-1:0] wot_token_p11;
   input wot_close_p10;
   input wot_unmark_p10;
@@ -132,6 +143,7 @@ module sur_wsh_decide (
   output [SIDE_SLOTS-1:0] wsh_cancel_mask_p11;
   output [SIDE_SLOTS*SUR_GC_W-1:0] wsh_cancel_slots_p11;
   output bus_tag_we;
+  output [WAYS-1:0] bus_tag_ways;
   output [TAG_W-1:0] bus_tag_word;
   output bus_pay_we;
   output [WORD_W-1:0] bus_pay_word;
@@ -239,6 +251,15 @@ module sur_wsh_decide (
     end
   endfunction
 
+  // a clear hits a place in its way, or anywhere in its set when it clears them all
+  function cleared;
+    input [FOC_W-1:0] clear_focus;
+    input all;
+    input [FOC_W-1:0] place;
+    cleared = (clear_focus[FOC_SUB] == place[FOC_SUB]) & (clear_focus[FOC_SET+:SET_W] == place[FOC_SET+:SET_W])
+            & (all | (clear_focus[FOC_WAY+:WAY_W] == place[FOC_WAY+:WAY_W]));
+  endfunction
+
   // P9 checks
   wire [  SIDE_SLOTS-1:0] m9_cond;
 
@@ -247,7 +268,8 @@ module sur_wsh_decide (
   reg  [SUR_REASON_W-1:0] d10_reason_b;
   reg                     d10_cancel_a;
   reg                     d10_cancel_b;
-  reg                     d10_dbe;
+  reg                     d10_dbe_a;
+  reg                     d10_dbe_b;
   reg  [  SIDE_SLOTS-1:0] d10_cross;
 
   // P11 registers
@@ -258,6 +280,8 @@ module sur_wsh_decide (
   reg                     w11_last;
   reg                     w11_close;
   reg                     w11_unmark;
+  reg                     w11_clear;
+  reg                     w11_clear_all;
   reg  [       FOC_W-1:0] w11_focus;
   reg  [      WORD_W-1:0] bus_pay_word;
 
@@ -274,21 +298,25 @@ module sur_wsh_decide (
   wire remove11 = free11 & (|w11_hold) & w11_last;
   wire [SLOTS-1:0] valid11 = valid_bits(commit_word);
   wire [SLOTS-1:0] pending11 = pending_bits(commit_word);
+  wire clear11 = w11_clear;
 
   // A write at the place a stage had, or the creation of its key, replaces
   // its view. The place and key compares are on registers only.
   wire hit9_place = check_found & (w11_focus == check_focus);
   wire hit9_create = commit_order & w11_create & check_order & (commit_key == check_key);
   wire hit9 = bus_pay_we & (hit9_place | hit9_create);
+  wire hit9_clear = clear11 & check_found & cleared(w11_focus, w11_clear_all, check_focus);
   wire hit10_place = decide_found & (w11_focus == decide_focus);
   wire hit10_create = commit_order & w11_create & decide_order & (commit_key == decide_key);
   wire hit10_loc = commit_order & decide_event & (wot_token_p11[SUR_HANDLE_W-1:0] == decide_handle);
   wire hit10 = bus_pay_we & (hit10_place | hit10_create | hit10_loc);
+  wire hit10_clear = clear11 & decide_order & decide_found & cleared(w11_focus, w11_clear_all, decide_focus);
 
   // slot bits after the write
   wire [SLOTS-1:0] ins_on = {SLOTS{insert11}} & w11_ins;
-  wire [SLOTS-1:0] bus_valid = (valid11 & ~({SLOTS{free11}} & w11_hold)) | ins_on;
-  wire [SLOTS-1:0] bus_pending = (pending11 | ({SLOTS{mark11}} & w11_mark)) & ~({SLOTS{unmark11}} & w11_hold) & ~ins_on;
+  wire [SLOTS-1:0] bus_valid = ((valid11 & ~({SLOTS{free11}} & w11_hold)) | ins_on) & ~{SLOTS{clear11}};
+  wire [SLOTS-1:0] bus_pending = (pending11 | ({SLOTS{mark11}} & w11_mark)) & ~({SLOTS{unmark11}} & w11_hold) & ~ins_on
+                               & ~{SLOTS{clear11}};
 
   // ---------------------------------------------------------------------
   // P9: checks, without and with the event at P10
@@ -307,7 +335,7 @@ module sur_wsh_decide (
 
   wire new_opposing = (commit_sell != check_sell);
   wire new_cond = check_market | commit_market | (check_sell ? (commit_price >= check_price) : (commit_price <= check_price));
-  wire [SLOTS-1:0] valid9 = hit9 ? bus_valid : valid_bits(check_word);
+  wire [SLOTS-1:0] valid9 = hit9 ? bus_valid : (valid_bits(check_word) & ~{SLOTS{hit9_clear}});
   wire [SLOTS-1:0] pending9 = hit9 ? bus_pending : pending_bits(check_word);
   wire [SIDE_SLOTS-1:0] ins_opp9 = check_sell ? ins_on[SIDE_SLOTS-1:0] : ins_on[SLOTS-1:SIDE_SLOTS];
   wire [SIDE_SLOTS-1:0] cond9 = ({SIDE_SLOTS{hit9 & new_opposing}} & ins_opp9 & {SIDE_SLOTS{new_cond}})
@@ -316,9 +344,9 @@ module sur_wsh_decide (
   wire [SIDE_SLOTS-1:0] opp_valid9 = check_sell ? valid9[SIDE_SLOTS-1:0] : valid9[SLOTS-1:SIDE_SLOTS];
   wire [SIDE_SLOTS-1:0] opp_pending9 = check_sell ? pending9[SIDE_SLOTS-1:0] : pending9[SLOTS-1:SIDE_SLOTS];
   wire [SIDE_SLOTS-1:0] cross9 = cond9 & opp_valid9;
-  wire found9 = check_order & ((check_found & ~(remove11 & hit9_place)) | (insert11 & hit9_create));
+  wire found9 = check_order & ((check_found & ~(remove11 & hit9_place) & ~hit9_clear) | (insert11 & hit9_create));
   wire [FOC_W-1:0] focus9 = (insert11 & hit9_create) ? w11_focus : check_focus;
-  wire dbe9 = check_order & (check_tag_dbe | (found9 & check_pay_dbe & ~hit9));
+  wire dbe9 = check_order & ((|check_tag_dbe) | (found9 & check_pay_dbe & ~hit9));
 
   // The event at P10: its slot, and whether freeing it empties the entry. The
   // slot is looked up on the view after the commit at P11, so an event right
@@ -326,14 +354,15 @@ module sur_wsh_decide (
   wire [SLOTS-1:0] bus_holds = (~ins_on & handle_bits(
       commit_word, decide_handle
   )) | (ins_on & {SLOTS{wot_token_p11[SUR_HANDLE_W-1:0] == decide_handle}});
-  wire [SLOTS-1:0] valid10 = hit10 ? bus_valid : valid_bits(decide_word);
+  wire [SLOTS-1:0] valid10 = hit10 ? bus_valid : (valid_bits(decide_word) & ~{SLOTS{hit10_clear}});
   wire [SLOTS-1:0] pending10 = hit10 ? bus_pending : pending_bits(decide_word);
   wire [SLOTS-1:0] hold10 = valid10 & (hit10 ? bus_holds : handle_bits(decide_word, decide_handle));
   wire last10 = (|hold10) & ~(|(valid10 & ~hold10));
   wire event10 = decide_event & (decide_found | (insert11 & hit10_loc));
-  wire found10 = decide_order & ((decide_found & ~(remove11 & hit10_place)) | (insert11 & hit10_create));
+  wire found10 = decide_order & ((decide_found & ~(remove11 & hit10_place) & ~hit10_clear) | (insert11 & hit10_create));
   wire [FOC_W-1:0] focus10 = (insert11 & (hit10_create | hit10_loc)) ? w11_focus : decide_focus;
   wire same9 = event10 & found9 & (focus10 == focus9);
+  wire gone9 = decide_clear & found9 & cleared(decide_focus, decide_clear_all, focus9);
   wire close9 = same9 & wot_close_p10;
   wire clear9 = same9 & (wot_close_p10 | wot_unmark_p10);
   wire remove9 = event10 & wot_close_p10 & last10;
@@ -342,9 +371,11 @@ module sur_wsh_decide (
   wire [SIDE_SLOTS-1:0] own_valid_b = own_valid9 & ~({SIDE_SLOTS{close9}} & hold_own);
   wire [SIDE_SLOTS-1:0] opp_valid_b = opp_valid9 & ~({SIDE_SLOTS{close9}} & hold_opp);
   wire [SIDE_SLOTS-1:0] opp_pending_b = opp_pending9 & ~({SIDE_SLOTS{clear9}} & hold_opp);
-  wire [SIDE_SLOTS-1:0] cross_b = cross9 & opp_valid_b;
-  wire found9_b = found9 & ~(remove9 & same9);
+  wire [SIDE_SLOTS-1:0] cross_b = cross9 & opp_valid_b & ~{SIDE_SLOTS{gone9}};
+  wire found9_b = found9 & ~(remove9 & same9) & ~gone9;
   wire [TAGS-1:0] freed9;
+  wire [TAGS-1:0] wiped9;
+  wire dbe9_b = check_order & ((|(check_tag_dbe & ~wiped9)) | (found9_b & check_pay_dbe & ~hit9));
 
   generate
     for (g = 0; g < TAGS; g = g + 1) begin : gen_freed
@@ -354,6 +385,9 @@ module sur_wsh_decide (
       localparam [WAY_W-1:0] WAY_CODE = WAY[WAY_W-1:0];
       assign freed9[g] = remove9 & (focus10[FOC_SUB] == SUB_CODE) & (focus10[FOC_WAY+:WAY_W] == WAY_CODE)
                        & (focus10[FOC_SET+:SET_W] == ((g < WAYS) ? check_set0 : check_set1));
+      assign wiped9[g] = decide_clear & (decide_focus[FOC_SUB] == SUB_CODE)
+                       & (decide_clear_all | (decide_focus[FOC_WAY+:WAY_W] == WAY_CODE))
+                       & (decide_focus[FOC_SET+:SET_W] == ((g < WAYS) ? check_set0 : check_set1));
     end
   endgenerate
 
@@ -361,7 +395,7 @@ module sur_wsh_decide (
       check_order, dbe9, found9, check_taken, own_valid9, cross9, opp_pending9, check_policy
   );
   wire [SUR_REASON_W-1:0] reason9_b = wash_reason(
-      check_order, dbe9, found9_b, check_taken & ~freed9, own_valid_b, cross_b, opp_pending_b, check_policy
+      check_order, dbe9_b, found9_b, check_taken & ~freed9 & ~wiped9, own_valid_b, cross_b, opp_pending_b, check_policy
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -370,14 +404,16 @@ module sur_wsh_decide (
       d10_reason_b <= SUR_RSN_NONE;
       d10_cancel_a <= 1'b0;
       d10_cancel_b <= 1'b0;
-      d10_dbe      <= 1'b0;
+      d10_dbe_a    <= 1'b0;
+      d10_dbe_b    <= 1'b0;
       d10_cross    <= {SIDE_SLOTS{1'b0}};
     end else begin
       d10_reason_a <= reason9_a;
       d10_reason_b <= reason9_b;
       d10_cancel_a <= sends_cancels(reason9_a, check_policy);
       d10_cancel_b <= sends_cancels(reason9_b, check_policy);
-      d10_dbe      <= dbe9;
+      d10_dbe_a    <= dbe9;
+      d10_dbe_b    <= dbe9_b;
       d10_cross    <= {SIDE_SLOTS{check_order}} & cross9;
     end
   end
@@ -390,7 +426,7 @@ module sur_wsh_decide (
   assign wsh_reason_p10 = vdt_commit_p11 ? d10_reason_b : d10_reason_a;
   assign wsh_fail_p10   = vdt_commit_p11 ? (d10_reason_b != SUR_RSN_NONE) : (d10_reason_a != SUR_RSN_NONE);
   assign wsh_cancel_p10 = vdt_commit_p11 ? d10_cancel_b : d10_cancel_a;
-  assign order_dbe_p10  = decide_order & d10_dbe;
+  assign order_dbe_p10  = decide_order & (vdt_commit_p11 ? d10_dbe_b : d10_dbe_a);
 
   wire [SIDE_SLOTS-1:0] own10 = decide_sell ? valid10[SLOTS-1:SIDE_SLOTS] : valid10[SIDE_SLOTS-1:0];
   wire [SIDE_SLOTS-1:0] opp_free10 = decide_sell ? (valid10[SIDE_SLOTS-1:0] & ~pending10[SIDE_SLOTS-1:0])
@@ -406,23 +442,27 @@ module sur_wsh_decide (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w11_ins    <= {SLOTS{1'b0}};
-      w11_mark   <= {SLOTS{1'b0}};
-      w11_hold   <= {SLOTS{1'b0}};
-      w11_create <= 1'b0;
-      w11_last   <= 1'b0;
-      w11_close  <= 1'b0;
-      w11_unmark <= 1'b0;
-      w11_focus  <= {FOC_W{1'b0}};
+      w11_ins       <= {SLOTS{1'b0}};
+      w11_mark      <= {SLOTS{1'b0}};
+      w11_hold      <= {SLOTS{1'b0}};
+      w11_create    <= 1'b0;
+      w11_last      <= 1'b0;
+      w11_close     <= 1'b0;
+      w11_unmark    <= 1'b0;
+      w11_clear     <= 1'b0;
+      w11_clear_all <= 1'b0;
+      w11_focus     <= {FOC_W{1'b0}};
     end else begin
-      w11_ins    <= {SLOTS{decide_order}} & (decide_sell ? {ins10, {SIDE_SLOTS{1'b0}}} : {{SIDE_SLOTS{1'b0}}, ins10});
-      w11_mark   <= {SLOTS{decide_order}} & (decide_sell ? {{SIDE_SLOTS{1'b0}}, mark10} : {mark10, {SIDE_SLOTS{1'b0}}});
-      w11_hold   <= {SLOTS{event10}} & hold10;
+      w11_ins <= {SLOTS{decide_order}} & (decide_sell ? {ins10, {SIDE_SLOTS{1'b0}}} : {{SIDE_SLOTS{1'b0}}, ins10});
+      w11_mark <= {SLOTS{decide_order}} & (decide_sell ? {{SIDE_SLOTS{1'b0}}, mark10} : {mark10, {SIDE_SLOTS{1'b0}}});
+      w11_hold <= {SLOTS{event10}} & hold10;
       w11_create <= decide_order & ~found10;
-      w11_last   <= last10;
-      w11_close  <= decide_event & wot_close_p10;
+      w11_last <= last10;
+      w11_close <= decide_event & wot_close_p10;
       w11_unmark <= decide_event & wot_unmark_p10;
-      w11_focus  <= (decide_order & ~found10) ? create_focus10 : focus10;
+      w11_clear <= decide_clear;
+      w11_clear_all <= decide_clear & decide_clear_all;
+      w11_focus <= (decide_order & ~found10) ? create_focus10 : focus10;
     end
   end
 
@@ -442,7 +482,7 @@ module sur_wsh_decide (
   integer slot_index;
 
   always @* begin
-    bus_pay_word = commit_word;
+    bus_pay_word = commit_word & {WORD_W{~clear11}};
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
       if (insert11 && w11_ins[slot_index]) begin
         bus_pay_word[slot_index*SUR_WS_W+:SUR_WS_W] = new_slot11;
@@ -457,13 +497,15 @@ module sur_wsh_decide (
   end
 
   assign bus_pay_we = insert11 | (mark11 & (|w11_mark)) | (free11 & (|w11_hold))
-                    | (unmark11 & (|(w11_hold & pending11)));
+                    | (unmark11 & (|(w11_hold & pending11))) | clear11;
   assign bus_focus = w11_focus;
-  assign bus_tag_we = (insert11 & w11_create) | remove11;
+  assign bus_tag_we = (insert11 & w11_create) | remove11 | clear11;
+  assign bus_tag_ways = {WAYS{w11_clear_all}} | ({{(WAYS - 1) {1'b0}}, 1'b1} << w11_focus[FOC_WAY+:WAY_W]);
   assign bus_tag_word = {TAG_W{insert11}} & {commit_key, 1'b1};
-  assign bus_loc_we = insert11;
-  assign bus_loc_handle = wot_token_p11[SUR_HANDLE_W-1:0];
-  assign bus_loc_word = {w11_focus[FOC_SUB], {LOC_PAD_W{1'b0}}, w11_focus[FOC_SET+:SET_W], w11_focus[FOC_WAY+:WAY_W]};
+  assign bus_loc_we = insert11 | commit_retire;
+  assign bus_loc_handle = commit_retire ? commit_handle : wot_token_p11[SUR_HANDLE_W-1:0];
+  assign bus_loc_word = {SUR_WASH_LOC_W{~commit_retire}}
+                      & {w11_focus[FOC_SUB], {LOC_PAD_W{1'b0}}, w11_focus[FOC_SET+:SET_W], w11_focus[FOC_WAY+:WAY_W]};
 
   // gate cancels of the crossing slots on the opposite side
   generate

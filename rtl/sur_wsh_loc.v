@@ -10,6 +10,12 @@ module sur_wsh_loc (
   wr_en,
   wr_addr,
   wr_data,
+  scrub_en,
+  scrub_hold,
+  scrub_lap,
+  scrub_err_valid,
+  scrub_err_double,
+  scrub_err_addr,
   stall_req,
   init_done
 );
@@ -31,22 +37,27 @@ module sur_wsh_loc (
   input wr_en;
   input [AW-1:0] wr_addr;
   input [SUR_WASH_LOC_W-1:0] wr_data;
+  input scrub_en;
+  input scrub_hold;
+  output scrub_lap;
+  output scrub_err_valid;
+  output scrub_err_double;
+  output [AW-1:0] scrub_err_addr;
   output stall_req;
   output init_done;
 
-  // findings are reported by the unit for the events that use the word
+  wire               err_valid;
+  wire               err_scrub;
+
+  // operation findings are reported by the unit for the events that use the
+  // word, so the report port serves the scrub
   /* verilator lint_off UNUSEDSIGNAL */
   wire               unused_rd_valid;
-  wire               unused_scrub_lap;
-  wire               unused_err_scrub;
   wire               unused_scrub_valid;
   wire [     AW-1:0] unused_scrub_addr;
   wire               unused_scrub_single;
   wire               unused_scrub_double;
   wire [CHECK_W-1:0] unused_scrub_syndrome;
-  wire               unused_err_valid;
-  wire [     AW-1:0] unused_err_addr;
-  wire               unused_err_double;
   wire [CHECK_W-1:0] unused_err_syndrome;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -67,21 +78,23 @@ module sur_wsh_loc (
       .wr_en            (wr_en),
       .wr_addr          (wr_addr),
       .wr_data          (wr_data),
-      .scrub_en         (1'b0),
-      .scrub_hold       (1'b0),
-      .scrub_lap        (unused_scrub_lap),
+      .scrub_en         (scrub_en),
+      .scrub_hold       (scrub_hold),
+      .scrub_lap        (scrub_lap),
       .scrub_valid      (unused_scrub_valid),
       .scrub_result_addr(unused_scrub_addr),
       .scrub_single     (unused_scrub_single),
       .scrub_double     (unused_scrub_double),
       .scrub_syndrome   (unused_scrub_syndrome),
-      .err_valid        (unused_err_valid),
-      .err_addr         (unused_err_addr),
-      .err_double       (unused_err_double),
+      .err_valid        (err_valid),
+      .err_addr         (scrub_err_addr),
+      .err_double       (scrub_err_double),
       .err_syndrome     (unused_err_syndrome),
-      .err_scrub        (unused_err_scrub),
+      .err_scrub        (err_scrub),
       .stall_req        (stall_req),
       .init_done        (init_done)
   );
+
+  assign scrub_err_valid = err_valid & err_scrub;
 
 endmodule

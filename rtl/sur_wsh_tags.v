@@ -1,4 +1,7 @@
 // Wash store tags: two sub-tables of eight ways, each way a table of its own
+//
+// A write goes to the ways that wr_ways selects, one for a create or removal and
+// every way of the set for a WASH clear of a set with a double-bit error.
 module sur_wsh_tags (
   clk,
   rst_n,
@@ -10,9 +13,15 @@ module sur_wsh_tags (
   rd_double,
   wr_en,
   wr_sub,
-  wr_way,
+  wr_ways,
   wr_set,
   wr_word,
+  scrub_en,
+  scrub_hold,
+  scrub_lap,
+  scrub_err_valid,
+  scrub_err_double,
+  scrub_err_set,
   stall_req,
   init_done
 );
@@ -36,9 +45,15 @@ module sur_wsh_tags (
   output [TABLES-1:0] rd_double;
   input wr_en;
   input wr_sub;
-  input [SUR_WASH_WAY_W-1:0] wr_way;
+  input [WAYS-1:0] wr_ways;
   input [SET_W-1:0] wr_set;
   input [WORD_W-1:0] wr_word;
+  input scrub_en;
+  input scrub_hold;
+  output [TABLES-1:0] scrub_lap;
+  output [TABLES-1:0] scrub_err_valid;
+  output [TABLES-1:0] scrub_err_double;
+  output [TABLES*SET_W-1:0] scrub_err_set;
   output stall_req;
   output init_done;
 
@@ -51,30 +66,26 @@ module sur_wsh_tags (
       localparam SUB = g / WAYS;
       localparam WAY = g % WAYS;
       localparam [0:0] SUB_CODE = SUB[0];
-      localparam [SUR_WASH_WAY_W-1:0] WAY_CODE = WAY[SUR_WASH_WAY_W-1:0];
 
       wire [             SET_W-1:0] read_set;
       wire                          write_here;
+      wire                          err_valid;
+      wire                          err_scrub;
 
-      // The unit reports its own findings from the read flags, only for the
-      // words an operation uses, so the table's report port is left open.
+      // The unit reports operation findings from the read flags, only for
+      // the words an operation uses, so the report port serves the scrub.
       /* verilator lint_off UNUSEDSIGNAL */
       wire                          unused_rd_valid;
-      wire                          unused_scrub_lap;
-      wire                          unused_err_scrub;
       wire                          unused_scrub_valid;
       wire [             SET_W-1:0] unused_scrub_addr;
       wire                          unused_scrub_single;
       wire                          unused_scrub_double;
       wire [8*((WORD_W+63)/64)-1:0] unused_scrub_syndrome;
-      wire                          unused_err_valid;
-      wire [             SET_W-1:0] unused_err_addr;
-      wire                          unused_err_double;
       wire [8*((WORD_W+63)/64)-1:0] unused_err_syndrome;
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign read_set   = (SUB == 0) ? rd_set0 : rd_set1;
-      assign write_here = wr_en & (wr_sub == SUB_CODE) & (wr_way == WAY_CODE);
+      assign write_here = wr_en & (wr_sub == SUB_CODE) & wr_ways[WAY];
 
       sur_tbl #(
           .DEPTH      (WASH_SETS),
@@ -93,22 +104,24 @@ module sur_wsh_tags (
           .wr_en            (write_here),
           .wr_addr          (wr_set),
           .wr_data          (wr_word),
-          .scrub_en         (1'b0),
-          .scrub_hold       (1'b0),
-          .scrub_lap        (unused_scrub_lap),
+          .scrub_en         (scrub_en),
+          .scrub_hold       (scrub_hold),
+          .scrub_lap        (scrub_lap[g]),
           .scrub_valid      (unused_scrub_valid),
           .scrub_result_addr(unused_scrub_addr),
           .scrub_single     (unused_scrub_single),
           .scrub_double     (unused_scrub_double),
           .scrub_syndrome   (unused_scrub_syndrome),
-          .err_valid        (unused_err_valid),
-          .err_addr         (unused_err_addr),
-          .err_double       (unused_err_double),
+          .err_valid        (err_valid),
+          .err_addr         (scrub_err_set[g*SET_W+:SET_W]),
+          .err_double       (scrub_err_double[g]),
           .err_syndrome     (unused_err_syndrome),
-          .err_scrub        (unused_err_scrub),
+          .err_scrub        (err_scrub),
           .stall_req        (table_stall[g]),
           .init_done        (table_init_done[g])
       );
+
+      assign scrub_err_valid[g] = err_valid & err_scrub;
     end
   endgenerate
 

@@ -61,9 +61,6 @@ module sur_wsh_chk #(
   a_writes_after_init: assert property (@(posedge clk) disable iff (!rst_n)
     (bus_tag_we || bus_pay_we || bus_loc_we) |-> wsh_init_done);
 
-  a_loc_with_payload: assert property (@(posedge clk) disable iff (!rst_n)
-    bus_loc_we |-> bus_pay_we);
-
   a_read_status: assert property (@(posedge clk) disable iff (!rst_n)
     wsh_ctl_done && wsh_ctl_status[3] |-> wsh_ctl_status[1:0] == 2'b00);
 
@@ -78,8 +75,19 @@ module sur_wsh_decide_chk (
   input [31:0] w11_ins,
   input [31:0] w11_mark,
   input [31:0] w11_hold,
-  input [31:0] pending11
+  input [31:0] pending11,
+  input        bus_loc_we,
+  input        bus_pay_we,
+  input        commit_retire,
+  input        clear11
 );
+
+  // an insert writes the WASH_LOC word with its slot, a retire writes it alone
+  a_loc_with_payload: assert property (@(posedge clk) disable iff (!rst_n)
+    bus_loc_we && !commit_retire |-> bus_pay_we);
+
+  a_clear_alone: assert property (@(posedge clk) disable iff (!rst_n)
+    clear11 |-> !insert11 && !mark11 && !free11 && !commit_retire);
 
   a_commit_or_mark: assert property (@(posedge clk) disable iff (!rst_n)
     !(insert11 && mark11));
@@ -95,17 +103,15 @@ module sur_wsh_decide_chk (
 
 endmodule
 
-module sur_wsh_errq_chk #(
-  parameter SOURCES = 4
-) (
-  input               clk,
-  input               rst_n,
-  input [SOURCES-1:0] src_valid,
-  input [SOURCES-1:0] accept
+module sur_wsh_ecc_chk (
+  input clk,
+  input rst_n,
+  input queue_lost
 );
 
-  a_no_drop: assert property (@(posedge clk) disable iff (!rst_n)
-    accept == src_valid);
+  // every finding of the unit finds room in its report queue
+  a_no_loss: assert property (@(posedge clk) disable iff (!rst_n)
+    !queue_lost);
 
 endmodule
 
@@ -142,14 +148,15 @@ bind sur_wsh_decide sur_wsh_decide_chk u_decide_chk (
   .w11_ins(w11_ins),
   .w11_mark(w11_mark),
   .w11_hold(w11_hold),
-  .pending11(pending11)
+  .pending11(pending11),
+  .bus_loc_we(bus_loc_we),
+  .bus_pay_we(bus_pay_we),
+  .commit_retire(commit_retire),
+  .clear11(clear11)
 );
 
-bind sur_wsh_errq sur_wsh_errq_chk #(
-  .SOURCES(SOURCES)
-) u_errq_chk (
+bind sur_wsh_ecc sur_wsh_ecc_chk u_ecc_chk (
   .clk(clk),
   .rst_n(rst_n),
-  .src_valid(src_valid),
-  .accept(accept)
+  .queue_lost(queue_lost)
 );

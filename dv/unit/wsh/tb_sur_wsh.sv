@@ -38,7 +38,9 @@ module tb_sur_wsh;
   reg  [SUR_REASON_W-1:0]      op_reason_p0;
   reg  [SUR_SESSION_W-1:0]     op_session_p0;
   reg  [SUR_DESC_KEEP_W-1:0]   op_desc_p0;
+  reg  [SUR_TID_W-1:0]         ctl_table_p0;
   reg  [SUR_CTL_ADDR_W-1:0]    ctl_addr_p0;
+  reg                          csr_scrub_en;
   reg  [SUR_CTL_DATA_W-1:0]    ctl_data_p0;
   reg  [SUR_GROUP_W-1:0]       map_group_p2;
   reg                          map_group_known_p2;
@@ -56,6 +58,7 @@ module tb_sur_wsh;
   wire [SLOTS*SUR_GC_W-1:0]    wsh_cancel_slots_p11;
   wire                         wsh_stall;
   wire                         wsh_init_done;
+  wire                         wsh_scrub_lap;
   wire                         wsh_ctl_done;
   wire [SUR_CTL_DATA_W-1:0]    wsh_ctl_rdata;
   wire [3:0]                   wsh_ctl_status;
@@ -75,8 +78,10 @@ module tb_sur_wsh;
     .op_kind_p0(op_kind_p0),
     .op_session_p0(op_session_p0),
     .op_desc_p0(op_desc_p0),
+    .ctl_table_p0(ctl_table_p0),
     .ctl_addr_p0(ctl_addr_p0),
     .ctl_data_p0(ctl_data_p0),
+    .csr_scrub_en(csr_scrub_en),
     .map_group_p2(map_group_p2),
     .map_group_known_p2(map_group_known_p2),
     .map_policy_p5(map_policy_p5),
@@ -93,6 +98,7 @@ module tb_sur_wsh;
     .wsh_cancel_slots_p11(wsh_cancel_slots_p11),
     .wsh_stall(wsh_stall),
     .wsh_init_done(wsh_init_done),
+    .wsh_scrub_lap(wsh_scrub_lap),
     .wsh_ctl_done(wsh_ctl_done),
     .wsh_ctl_rdata(wsh_ctl_rdata),
     .wsh_ctl_status(wsh_ctl_status),
@@ -1625,8 +1631,10 @@ module tb_sur_wsh;
     op_reason_p0 = 0;
     op_session_p0 = 0;
     op_desc_p0 = '0;
+    ctl_table_p0 = 0;
     ctl_addr_p0 = 0;
     ctl_data_p0 = '0;
+    csr_scrub_en = 0;
     map_group_p2 = 0;
     map_group_known_p2 = 0;
     map_policy_p5 = 0;

@@ -33,19 +33,19 @@
   // slots in one table per sub-table and side, addressed by set and way
   task automatic inject_payload(int sub, int set, int way, int side, int bit_a, int bit_b);
     case (sub * 2 + side)
-      0: dut.gen_pay[0].u_tbl.inject(set * WAYS + way, bit_a, bit_b);
-      1: dut.gen_pay[1].u_tbl.inject(set * WAYS + way, bit_a, bit_b);
-      2: dut.gen_pay[2].u_tbl.inject(set * WAYS + way, bit_a, bit_b);
-      default: dut.gen_pay[3].u_tbl.inject(set * WAYS + way, bit_a, bit_b);
+      0: dut.u_pay.gen_pay[0].u_tbl.inject(set * WAYS + way, bit_a, bit_b);
+      1: dut.u_pay.gen_pay[1].u_tbl.inject(set * WAYS + way, bit_a, bit_b);
+      2: dut.u_pay.gen_pay[2].u_tbl.inject(set * WAYS + way, bit_a, bit_b);
+      default: dut.u_pay.gen_pay[3].u_tbl.inject(set * WAYS + way, bit_a, bit_b);
     endcase
   endtask
 
   function automatic int payload_word_bits();
-    return dut.gen_pay[0].u_tbl.WORD_W;
+    return dut.u_pay.gen_pay[0].u_tbl.WORD_W;
   endfunction
 
   function automatic int payload_data_bits();
-    return dut.gen_pay[0].u_tbl.DATA_W;
+    return dut.u_pay.gen_pay[0].u_tbl.DATA_W;
   endfunction
 
   // WASH_LOC words by handle

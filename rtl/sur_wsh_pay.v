@@ -1,0 +1,129 @@
+// Wash store payload: each sub-table keeps its buy and sell halves in two tables
+//
+// The two halves of a word are read and written together, which keeps the write
+// buffer's word within what the lint and the RAM tiling expect. A word is single
+// when a half was corrected and neither failed. Every table walks its own
+// addresses for the scrub and reports its scrub findings on its own.
+module sur_wsh_pay (
+  clk,
+  rst_n,
+  rd_en,
+  rd_addr,
+  rd_data,
+  rd_single,
+  rd_double,
+  wr_en,
+  wr_sub,
+  wr_addr,
+  wr_word,
+  scrub_en,
+  scrub_hold,
+  scrub_lap,
+  scrub_err_valid,
+  scrub_err_double,
+  scrub_err_addr,
+  stall_req,
+  init_done
+);
+
+  `include "sur_defs.vh"
+
+  parameter WASH_SETS = 4096;
+
+  localparam SET_W = $clog2(WASH_SETS);
+  localparam WAYS = SUR_WASH_WAYS;
+  localparam WORD_W = 2 * SUR_WASH_SLOTS * SUR_WS_W;
+  localparam HALF_W = WORD_W / 2;
+  localparam AW = SET_W + SUR_WASH_WAY_W;
+  localparam TABLES = 4;
+
+  input clk;
+  input rst_n;
+  input [1:0] rd_en;
+  input [AW-1:0] rd_addr;
+  output [2*WORD_W-1:0] rd_data;
+  output [1:0] rd_single;
+  output [1:0] rd_double;
+  input wr_en;
+  input wr_sub;
+  input [AW-1:0] wr_addr;
+  input [WORD_W-1:0] wr_word;
+  input scrub_en;
+  input scrub_hold;
+  output [TABLES-1:0] scrub_lap;
+  output [TABLES-1:0] scrub_err_valid;
+  output [TABLES-1:0] scrub_err_double;
+  output [TABLES*AW-1:0] scrub_err_addr;
+  output stall_req;
+  output init_done;
+
+  wire [TABLES-1:0] half_single;
+  wire [TABLES-1:0] half_double;
+  wire [TABLES-1:0] table_stall;
+  wire [TABLES-1:0] table_init_done;
+
+  genvar g;
+
+  generate
+    for (g = 0; g < TABLES; g = g + 1) begin : gen_pay
+      localparam SUB = g / 2;
+      localparam HALF = g % 2;
+      localparam [0:0] SUB_CODE = SUB[0];
+
+      wire                          err_valid;
+      wire                          err_scrub;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire                          unused_rd_valid;
+      wire                          unused_scrub_valid;
+      wire [                AW-1:0] unused_scrub_addr;
+      wire                          unused_scrub_single;
+      wire                          unused_scrub_double;
+      wire [8*((HALF_W+63)/64)-1:0] unused_scrub_syndrome;
+      wire [8*((HALF_W+63)/64)-1:0] unused_err_syndrome;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      sur_tbl #(
+          .DEPTH      (WASH_SETS * WAYS),
+          .DATA_W     (HALF_W),
+          .BUF_DEPTH  (SUR_TBL_BUF),
+          .LATE_WRITES(SUR_TBL_LATE)
+      ) u_tbl (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .rd_en            (rd_en[SUB]),
+          .rd_addr          (rd_addr),
+          .rd_valid         (unused_rd_valid),
+          .rd_data          (rd_data[SUB*WORD_W+HALF*HALF_W+:HALF_W]),
+          .rd_single        (half_single[g]),
+          .rd_double        (half_double[g]),
+          .wr_en            (wr_en & (wr_sub == SUB_CODE)),
+          .wr_addr          (wr_addr),
+          .wr_data          (wr_word[HALF*HALF_W+:HALF_W]),
+          .scrub_en         (scrub_en),
+          .scrub_hold       (scrub_hold),
+          .scrub_lap        (scrub_lap[g]),
+          .scrub_valid      (unused_scrub_valid),
+          .scrub_result_addr(unused_scrub_addr),
+          .scrub_single     (unused_scrub_single),
+          .scrub_double     (unused_scrub_double),
+          .scrub_syndrome   (unused_scrub_syndrome),
+          .err_valid        (err_valid),
+          .err_addr         (scrub_err_addr[g*AW+:AW]),
+          .err_double       (scrub_err_double[g]),
+          .err_syndrome     (unused_err_syndrome),
+          .err_scrub        (err_scrub),
+          .stall_req        (table_stall[g]),
+          .init_done        (table_init_done[g])
+      );
+
+      assign scrub_err_valid[g] = err_valid & err_scrub;
+    end
+  endgenerate
+
+  assign rd_double = {half_double[3] | half_double[2], half_double[1] | half_double[0]};
+  assign rd_single = {half_single[3] | half_single[2], half_single[1] | half_single[0]} & ~rd_double;
+  assign stall_req = |table_stall;
+  assign init_done = &table_init_done;
+
+endmodule
