@@ -482,7 +482,7 @@ module sur_wsh_decide (
   integer slot_index;
 
   always @* begin
-    bus_pay_word = commit_word & {WORD_W{~clear11}};
+    bus_pay_word = commit_word;
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
       if (insert11 && w11_ins[slot_index]) begin
         bus_pay_word[slot_index*SUR_WS_W+:SUR_WS_W] = new_slot11;
@@ -494,6 +494,7 @@ module sur_wsh_decide (
                                                          & ~(unmark11 & w11_hold[slot_index]);
       end
     end
+    if (clear11) bus_pay_word = {WORD_W{1'b0}};
   end
 
   assign bus_pay_we = insert11 | (mark11 & (|w11_mark)) | (free11 & (|w11_hold))

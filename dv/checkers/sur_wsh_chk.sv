@@ -79,7 +79,10 @@ module sur_wsh_decide_chk (
   input        bus_loc_we,
   input        bus_pay_we,
   input        commit_retire,
-  input        clear11
+  input        clear11,
+  input        bus_tag_we,
+  input        bus_tag_any,
+  input        bus_pay_any
 );
 
   // an insert writes the WASH_LOC word with its slot, a retire writes it alone
@@ -88,6 +91,10 @@ module sur_wsh_decide_chk (
 
   a_clear_alone: assert property (@(posedge clk) disable iff (!rst_n)
     clear11 |-> !insert11 && !mark11 && !free11 && !commit_retire);
+
+  // a clear writes an empty tag and an empty payload word
+  a_clear_empty: assert property (@(posedge clk) disable iff (!rst_n)
+    clear11 |-> bus_tag_we && !bus_tag_any && bus_pay_we && !bus_pay_any);
 
   a_commit_or_mark: assert property (@(posedge clk) disable iff (!rst_n)
     !(insert11 && mark11));
@@ -152,7 +159,10 @@ bind sur_wsh_decide sur_wsh_decide_chk u_decide_chk (
   .bus_loc_we(bus_loc_we),
   .bus_pay_we(bus_pay_we),
   .commit_retire(commit_retire),
-  .clear11(clear11)
+  .clear11(clear11),
+  .bus_tag_we(bus_tag_we),
+  .bus_tag_any(|bus_tag_word),
+  .bus_pay_any(|bus_pay_word)
 );
 
 bind sur_wsh_ecc sur_wsh_ecc_chk u_ecc_chk (

@@ -149,7 +149,7 @@ module tb_sur_wsh;
     bit                unmark;
     bit                apply;
     bit                force_flags;
-    // WASH reads
+    // WASH reads and clears, and ORDER retires by the handle in ctl_addr
     bit [15:0]         ctl_addr;
     bit [2:0]          read_way;
     bit                read_sell;
@@ -160,6 +160,7 @@ module tb_sur_wsh;
     bit                     order;
     bit                     event_op;
     bit                     read;
+    bit                     clear;
     bit                     fail;
     bit [7:0]               reason;
     bit                     dbe;
@@ -599,6 +600,93 @@ module tb_sur_wsh;
     return e;
   endfunction
 
+  // WASH clears: the named way, or every way of the set when a tag word of
+  // the set holds a double-bit error. Other ways keep their payload words,
+  // which no order reads while their tags are invalid.
+  function automatic expect_t model_clear(op_t op);
+    expect_t e = '{default: 0};
+    int      sub = op.ctl_addr[15];
+    int      set = op.ctl_addr[11:0];
+    int      tag_kind = 0;
+    bit      single = 0;
+    bit      double = 0;
+    e.read = 1;
+    e.clear = 1;
+    e.op = op;
+    e.commit = 1;
+    if (set >= WASH_SETS) begin
+      e.status = 4'b1000;
+      return e;
+    end
+    for (int way = 0; way < WAYS; way++)
+      if (tag_error[sub][set][way] > tag_kind)
+        tag_kind = tag_error[sub][set][way];
+    note_read(TID_WASH, op.ctl_addr, tag_kind, single, double);
+    note_payload('{sub: sub, set: set, way: op.read_way}, single, double);
+    e.status = {2'b00, single && !double, double};
+    for (int way = 0; way < WAYS; way++) begin
+      if (way == op.read_way || tag_kind == 2) begin
+        tags[sub][set][way] = '{default: 0};
+        tag_error[sub][set][way] = 0;
+      end
+    end
+    for (int side = 0; side < 2; side++)
+      for (int slot = 0; slot < SLOTS; slot++)
+        slots[sub][set][op.read_way][side][slot] = '{default: 0};
+    payload_error[sub][set][op.read_way] = '{0, 0};
+    return e;
+  endfunction
+
+  // ORDER retires: a close of the handle through its WASH_LOC word, which is
+  // then written to zero. The working-order side answers the command.
+  int retire_count;
+
+  function automatic expect_t model_retire(op_t op);
+    expect_t e = '{default: 0};
+    int      handle;
+    bit      single = 0;
+    bit      double = 0;
+    if (op.target >= 0)
+      op.ctl_addr = op_token.exists(op.target) ? op_token[op.target][14:0] : ORDERS;
+    handle = op.ctl_addr[14:0];
+    e.event_op = 1;
+    e.op = op;
+    e.commit = 1;
+    e.close = op.close;
+    e.unmark = op.unmark;
+    if (op.ctl_addr[15] || handle >= ORDERS)
+      return e;
+    retire_count++;
+    note_read(TID_WASH_LOC, handle, loc_error[handle], single, double);
+    if (!double) begin
+      loc_t loc = locs[handle];
+      note_payload(loc, single, double);
+      for (int side = 0; side < 2; side++) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          slot_t held = slots[loc.sub][loc.set][loc.way][side][slot];
+          if (held.valid && held.token[14:0] == handle[14:0]) begin
+            bit any_left = 0;
+            slots[loc.sub][loc.set][loc.way][side][slot].valid = 0;
+            payload_error[loc.sub][loc.set][loc.way] = '{0, 0};
+            for (int s2 = 0; s2 < 2; s2++)
+              for (int k = 0; k < SLOTS; k++)
+                if (slots[loc.sub][loc.set][loc.way][s2][k].valid)
+                  any_left = 1;
+            if (!any_left && tags[loc.sub][loc.set][loc.way].valid) begin
+              tags[loc.sub][loc.set][loc.way].valid = 0;
+              tag_error[loc.sub][loc.set][loc.way] = 0;
+            end
+          end
+        end
+      end
+    end
+    locs[handle] = '{default: 0};
+    loc_error[handle] = 0;
+    // the bench hands the handle out again, which the unit does not mind
+    give_handle(handle);
+    return e;
+  endfunction
+
   function automatic expect_t model(int id, op_t op);
     expect_t e = '{default: 0};
     e.op = op;
@@ -606,6 +694,8 @@ module tb_sur_wsh;
       SUR_OP_NEW, SUR_OP_REPLACE: e = model_order(id, op);
       SUR_OP_CANCEL: e.commit = !op.other_fail;
       SUR_OP_CTL_WASH_READ: e = model_read(op);
+      SUR_OP_CTL_CLEAR: e = model_clear(op);
+      SUR_OP_CTL_ORDER_RETIRE: e = model_retire(op);
       default: begin
         if (is_event(op.kind))
           e = model_event(id, op);
@@ -680,6 +770,30 @@ module tb_sur_wsh;
     return op;
   endfunction
 
+  function automatic op_t make_clear(int sub, int set, int way);
+    op_t op = make_read(sub, set, way, $urandom % 2, $urandom % SLOTS);
+    op.kind = SUR_OP_CTL_CLEAR;
+    return op;
+  endfunction
+
+  // The working-order side may or may not flag a retire as a close at P10,
+  // and the unit must not care.
+  function automatic op_t make_retire(int handle);
+    op_t op = blank();
+    op.kind = SUR_OP_CTL_ORDER_RETIRE;
+    op.ctl_addr = handle;
+    op.close = $urandom % 2;
+    op.unmark = !op.close && ($urandom % 2);
+    return op;
+  endfunction
+
+  // the handle of the order launched as target, found when the retire launches
+  function automatic op_t retire_of(int target);
+    op_t op = make_retire(0);
+    op.target = target;
+    return op;
+  endfunction
+
   // every slot of both sides of the entry of a key, and its tag
   task automatic read_entry(bit [11:0] group, bit [15:0] symbol);
     loc_t loc;
@@ -713,7 +827,11 @@ module tb_sur_wsh;
     check_reports();
   endtask
 
+  bit skip_reports;
+
   task automatic check_reports();
+    if (skip_reports)
+      return;
     foreach (reports_expected[k])
       if (!reports_seen.exists(k) || reports_seen[k] != reports_expected[k])
         error($sformatf("ECC report table %0d address %04h double %0d: %0d expected, %0d seen", k[19:16],
@@ -737,6 +855,8 @@ module tb_sur_wsh;
   int        close_weight = 25;
   int        unmark_weight = 10;
   int        read_weight = 10;
+  int        clear_weight = 0;
+  int        retire_weight = 0;
   bit [1:0]  group_policy[4096];
   bit [3:0]  group_session[4096];
 
@@ -821,6 +941,17 @@ module tb_sur_wsh;
     op_t op;
     if (order_allowed && roll < order_weight)
       return random_order();
+    if ($urandom % 100 < clear_weight) begin
+      op = random_read();
+      op.kind = SUR_OP_CTL_CLEAR;
+      return op;
+    end
+    if ($urandom % 100 < retire_weight) begin
+      int handle = pick_live();
+      if (handle < 0 || $urandom % 8 == 0)
+        handle = $urandom % (ORDERS + 16);
+      return make_retire(handle);
+    end
     if ($urandom % 100 < read_weight)
       return random_read();
     if ($urandom % 8 == 0)
@@ -866,8 +997,19 @@ module tb_sur_wsh;
     op_reason_p0 <= (op.kind == SUR_OP_BAD) ? SUR_RSN_CRC : SUR_RSN_NONE;
     op_session_p0 <= op.session;
     op_desc_p0 <= desc;
-    ctl_addr_p0 <= (op.kind == SUR_OP_CTL_WASH_READ) ? op.ctl_addr : 16'($urandom);
-    ctl_data_p0 <= (op.kind == SUR_OP_CTL_WASH_READ) ? data : {16{$urandom}};
+    if (op.kind == SUR_OP_CTL_WASH_READ || op.kind == SUR_OP_CTL_CLEAR) begin
+      ctl_addr_p0 <= op.ctl_addr;
+      ctl_data_p0 <= {{(SUR_CTL_DATA_W - 32) {1'b1}}, 24'($urandom), data[7:0]};
+    end else if (op.kind == SUR_OP_CTL_ORDER_RETIRE) begin
+      ctl_addr_p0 <= op.ctl_addr;
+      ctl_data_p0 <= {16{$urandom}};
+    end else begin
+      ctl_addr_p0 <= 16'($urandom);
+      ctl_data_p0 <= {16{$urandom}};
+    end
+    // a clear of another table leaves the unit alone, which the model knows
+    // nothing about, so only WASH clears are launched
+    ctl_table_p0 <= (op.kind == SUR_OP_CTL_CLEAR) ? SUR_TID_WASH : 4'($urandom);
   endtask
 
   function automatic bit is_wash_order(bit [SUR_OP_W-1:0] kind);
@@ -911,9 +1053,9 @@ module tb_sur_wsh;
     if (e.read) begin
       bit [SUR_CTL_DATA_W-1:0] data = wsh_ctl_rdata;
       if (wsh_ctl_status !== e.status)
-        error($sformatf("%s: WASH read %04h status %04b, expected %04b", what, e.op.ctl_addr, wsh_ctl_status,
-                        e.status));
-      if (!e.status[3] && !e.status[0]) begin
+        error($sformatf("%s: WASH %s %04h status %04b, expected %04b", what, e.clear ? "clear" : "read",
+                        e.op.ctl_addr, wsh_ctl_status, e.status));
+      if (!e.clear && !e.status[3] && !e.status[0]) begin
         if (data[SUR_WR_VALID] !== e.entry_valid)
           error($sformatf("%s: WASH read %04h way %0d entry valid %0b, expected %0b", what, e.op.ctl_addr,
                           e.op.read_way, data[SUR_WR_VALID], e.entry_valid));
@@ -1136,11 +1278,15 @@ module tb_sur_wsh;
   // both candidate sets of many keys fill up, keys that share one set only
   // go to their other set, and a removed entry makes room again
   task automatic scenario_set_full();
-    int             set0 = $urandom % WASH_SETS;
-    int             set1 = $urandom % WASH_SETS;
     bit [KEY_W-1:0] keys[$];
     int             first_order[$];
-    for (int i = 0; i < 2 * WAYS; i++)
+    int             set0;
+    int             set1;
+    // not every pair of sets has a key, so the pair comes from a key
+    keys.push_back(key_in_set_of(0, $urandom % WASH_SETS));
+    set0 = hash_set(keys[0], 0);
+    set1 = hash_set(keys[0], 1);
+    for (int i = 1; i < 2 * WAYS; i++)
       keys.push_back(key_in_sets(set0, set1));
     foreach (keys[i])
       first_order.push_back(push(order_on_key(keys[i], i % 2, 1000, SUR_POLICY_REJECT_NEW)));
@@ -1610,6 +1756,437 @@ module tb_sur_wsh;
     end
   endtask
 
+  // ---------------------------------------------------------------------
+  // table writes, report queue and scrub
+  // ---------------------------------------------------------------------
+
+  task automatic blanks(int count);
+    repeat (count) void'(push(blank()));
+  endtask
+
+  task automatic read_set(int sub, int set);
+    for (int way = 0; way < WAYS; way++)
+      void'(push(make_read(sub, set, way, $urandom % 2, $urandom % SLOTS)));
+  endtask
+
+  // Two bits of one 64-bit lane give a double, one bit a single.
+  task automatic flip_tag(int sub, int set, int way, bit double, output int bit_a, output int bit_b);
+    bit_a = $urandom % tag_data_bits();
+    bit_b = -1;
+    if (double)
+      do bit_b = $urandom % tag_data_bits(); while (bit_b == bit_a);
+    inject_tag(sub, set, way, bit_a, bit_b);
+  endtask
+
+  task automatic flip_payload(int sub, int set, int way, int side, bit double);
+    int bit_a = $urandom % 64;
+    int bit_b = -1;
+    if (double)
+      do bit_b = $urandom % 64; while (bit_b == bit_a);
+    inject_payload(sub, set, way, side, bit_a, bit_b);
+  endtask
+
+  task automatic flip_loc(int handle, bit double);
+    int bit_a = $urandom % loc_data_bits();
+    int bit_b = -1;
+    if (double)
+      do bit_b = $urandom % loc_data_bits(); while (bit_b == bit_a);
+    inject_loc(handle, bit_a, bit_b);
+  endtask
+
+  // WASH clears of one way, at every distance from orders on its key, and of
+  // a whole set whose tag word has a double-bit error
+  task automatic scenario_clear();
+    bit [KEY_W-1:0] keys[$];
+    int             set0;
+    int             set1;
+    loc_t           loc;
+    loc_t           other;
+    int             bit_a;
+    int             bit_b;
+    keys.push_back(key_in_set_of(0, $urandom % WASH_SETS));
+    set0 = hash_set(keys[0], 0);
+    set1 = hash_set(keys[0], 1);
+    void'(push(order_on_key(keys[0], 1, 1000, SUR_POLICY_REJECT_NEW)));
+    for (int i = 1; i < 6; i++) begin
+      keys.push_back(key_in_sets(set0, set1));
+      void'(push(order_on_key(keys[i], 1, 1000, SUR_POLICY_REJECT_NEW)));
+    end
+    settle();
+
+    // the buy on key 0 finds no entry after the clear, the one on key 1 does
+    void'(find_entry(keys[0], loc));
+    void'(push(make_clear(loc.sub, loc.set, loc.way)));
+    void'(push(order_on_key(keys[0], 0, 1100, SUR_POLICY_REJECT_NEW)));
+    void'(push(order_on_key(keys[1], 0, 1100, SUR_POLICY_REJECT_NEW)));
+    read_set(0, set0);
+    read_set(1, set1);
+    settle();
+
+    // a clear ahead of and behind orders on its key, at every distance
+    for (int distance = 1; distance <= 13; distance++) begin
+      bit [KEY_W-1:0] key = key_in_set_of(distance % 2, $urandom % WASH_SETS);
+      void'(push(order_on_key(key, 1, 1000, SUR_POLICY_CANCEL_OLD)));
+      void'(push(order_on_key(key, 1, 1001, SUR_POLICY_CANCEL_OLD)));
+      settle();
+      if (!find_entry(key, loc))
+        continue;
+      void'(push(make_clear(loc.sub, loc.set, loc.way)));
+      blanks(distance - 1);
+      void'(push(order_on_key(key, 0, 1100, SUR_POLICY_CANCEL_OLD)));
+      void'(push(order_on_key(key, 1, 1000, SUR_POLICY_CANCEL_OLD)));
+      settle();
+      void'(find_entry(key, loc));
+      void'(push(order_on_key(key, 0, 1100, SUR_POLICY_BOTH)));
+      blanks(distance - 1);
+      void'(push(make_clear(loc.sub, loc.set, loc.way)));
+      void'(push(order_on_key(key, 0, 1200, SUR_POLICY_CANCEL_OLD)));
+      read_set(loc.sub, loc.set);
+      settle();
+    end
+
+    // A single-bit error in another way's tag word: only the named way goes.
+    void'(find_entry(keys[1], loc));
+    other = loc;
+    other.way = (loc.way + 1) % WAYS;
+    flip_tag(other.sub, other.set, other.way, 0, bit_a, bit_b);
+    tag_error[other.sub][other.set][other.way] = 1;
+    void'(push(make_clear(loc.sub, loc.set, loc.way)));
+    read_set(loc.sub, loc.set);
+    settle();
+    inject_tag(other.sub, other.set, other.way, bit_a, bit_b);
+    tag_error[other.sub][other.set][other.way] = 0;
+
+    // A double-bit error: every way of the set goes, and the word is whole
+    // again. The order right behind the clear is at P10 when the clear
+    // writes, so it reports the double it read, and decides on the cleared
+    // set. One cycle later the write reaches the order before its report.
+    for (int distance = 1; distance <= 2; distance++) begin
+      void'(find_entry(keys[distance + 1], loc));
+      other = loc;
+      other.way = (loc.way + 3) % WAYS;
+      flip_tag(other.sub, other.set, other.way, 1, bit_a, bit_b);
+      tag_error[other.sub][other.set][other.way] = 2;
+      wait_idle();
+      void'(push(make_clear(loc.sub, loc.set, loc.way)));
+      blanks(distance - 1);
+      for (int i = 2; i < 6; i++)
+        void'(push(order_on_key(keys[i], 0, 1100, SUR_POLICY_REJECT_NEW)));
+      if (distance == 1)
+        reports_expected[{1'b1, TID_WASH, other.sub, 3'd0, 12'(other.set)}]++;
+      read_set(0, set0);
+      read_set(1, set1);
+      settle();
+      for (int i = 2; i < 6; i++)
+        void'(push(order_on_key(keys[i], 1, 1000, SUR_POLICY_REJECT_NEW)));
+      settle();
+    end
+
+    // a double right behind an order that rewrites the word is overtaken
+    groups = 4;
+    symbols = 4;
+    clear_weight = 8;
+    random_left = 3000;
+    settle();
+  endtask
+
+  // ORDER retires free the slot of their handle as a close does
+  task automatic scenario_retire();
+    bit [KEY_W-1:0] key;
+    int             first;
+    int             second;
+    int             handle;
+    op_t            probe;
+
+    // the only slot goes, and with it the entry
+    key = key_in_set_of(0, $urandom % WASH_SETS);
+    first = push(order_on_key(key, 1, 1000, SUR_POLICY_REJECT_NEW));
+    settle();
+    void'(push(retire_of(first)));
+    void'(push(order_on_key(key, 0, 1100, SUR_POLICY_REJECT_NEW)));
+    settle();
+
+    // one of two slots goes, the other still crosses
+    key = key_in_set_of(1, $urandom % WASH_SETS);
+    first = push(order_on_key(key, 1, 1000, SUR_POLICY_REJECT_NEW));
+    second = push(order_on_key(key, 1, 1050, SUR_POLICY_REJECT_NEW));
+    settle();
+    void'(push(retire_of(first)));
+    void'(push(order_on_key(key, 0, 1100, SUR_POLICY_REJECT_NEW)));
+    void'(push(order_on_key(key, 0, 1020, SUR_POLICY_REJECT_NEW)));
+    read_entry(key[KEY_W-1:SUR_SYM_W], key[SUR_SYM_W-1:0]);
+    settle();
+
+    // a retire behind its order and ahead of a crossing order, at every distance
+    for (int distance = 1; distance <= 13; distance++) begin
+      key = key_in_set_of(distance % 2, $urandom % WASH_SETS);
+      first = push(order_on_key(key, 1, 1000, SUR_POLICY_CANCEL_OLD));
+      blanks(distance - 1);
+      void'(push(retire_of(first)));
+      blanks(distance % 3);
+      void'(push(order_on_key(key, 0, 1100, SUR_POLICY_CANCEL_OLD)));
+      settle();
+    end
+
+    // a WASH_LOC word with a double-bit error frees nothing and reads zero after
+    key = key_in_set_of(0, $urandom % WASH_SETS);
+    first = push(order_on_key(key, 1, 1000, SUR_POLICY_REJECT_NEW));
+    settle();
+    handle = op_token[first][14:0];
+    flip_loc(handle, 1);
+    loc_error[handle] = 2;
+    void'(push(retire_of(first)));
+    void'(push(order_on_key(key, 0, 1100, SUR_POLICY_REJECT_NEW)));
+    probe = make_close(first);
+    probe.force_flags = 1;
+    void'(push(probe));
+    settle();
+
+    // a single-bit error is corrected and the slot goes
+    first = push(order_on_key(key, 1, 1000, SUR_POLICY_REJECT_NEW));
+    settle();
+    handle = op_token[first][14:0];
+    flip_loc(handle, 0);
+    loc_error[handle] = 1;
+    void'(push(retire_of(first)));
+    void'(push(order_on_key(key, 0, 1100, SUR_POLICY_REJECT_NEW)));
+    settle();
+
+    // handles beyond the table do nothing
+    void'(push(make_retire(ORDERS)));
+    void'(push(make_retire(ORDERS + 5)));
+    settle();
+
+    groups = 4;
+    symbols = 4;
+    retire_weight = 10;
+    random_left = 3000;
+    settle();
+  endtask
+
+  // Several findings in one cycle: an order reads a corrected tag word in
+  // both sub-tables and its payload word. Orders that another unit fails
+  // write nothing, so the errors stay for the next one, and three findings
+  // every other cycle fill the queue until it stalls the launch.
+  int most_findings;
+
+  always @(posedge clk)
+    if (rst_n && $countones(dut.u_ecc.op_valid) + $countones(dut.u_ecc.scrub_valid) > most_findings)
+      most_findings = $countones(dut.u_ecc.op_valid) + $countones(dut.u_ecc.scrub_valid);
+
+  int queue_stall_cycles;
+  int hold_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_ecc.stall === 1'b1)
+      queue_stall_cycles++;
+    if (rst_n && dut.scrub_hold === 1'b1)
+      hold_cycles++;
+  end
+
+  task automatic scenario_burst();
+    bit [KEY_W-1:0] key = key_in_set_of(0, $urandom % WASH_SETS);
+    int             first = push(order_on_key(key, 1, 1000, SUR_POLICY_REJECT_NEW));
+    loc_t           loc;
+    int             way0;
+    int             way1;
+    int             bits0[2];
+    int             bits1[2];
+    op_t            probe;
+    settle();
+    void'(find_entry(key, loc));
+    way0 = $urandom % WAYS;
+    way1 = $urandom % WAYS;
+    flip_tag(0, hash_set(key, 0), way0, 0, bits0[0], bits0[1]);
+    flip_tag(1, hash_set(key, 1), way1, 0, bits1[0], bits1[1]);
+    flip_payload(loc.sub, loc.set, loc.way, 0, 0);
+    tag_error[0][hash_set(key, 0)][way0] = 1;
+    tag_error[1][hash_set(key, 1)][way1] = 1;
+    payload_error[loc.sub][loc.set][loc.way][0] = 1;
+    for (int i = 0; i < 80; i++) begin
+      probe = order_on_key(key, 0, 1100 + i, SUR_POLICY_REJECT_NEW);
+      probe.other_fail = 1;
+      void'(push(probe));
+    end
+    settle();
+    if (most_findings < 3)
+      error($sformatf("at most %0d findings in one cycle, expected 3", most_findings));
+    if (queue_stall_cycles == 0)
+      error("the report queue never asked for a stall");
+    // the order rewrites the payload word, the tags stay until cleared
+    void'(push(order_on_key(key, 1, 1300, SUR_POLICY_REJECT_NEW)));
+    settle();
+    inject_tag(0, hash_set(key, 0), way0, bits0[0], bits0[1]);
+    inject_tag(1, hash_set(key, 1), way1, bits1[0], bits1[1]);
+    tag_error[0][hash_set(key, 0)][way0] = 0;
+    tag_error[1][hash_set(key, 1)][way1] = 0;
+  endtask
+
+  // The scrub reports a single-bit word once and writes it back corrected,
+  // and reports a double-bit word on every lap without writing it.
+  int scrub_laps;
+
+  always @(posedge clk)
+    if (rst_n && wsh_scrub_lap === 1'b1)
+      scrub_laps++;
+
+  task automatic scenario_scrub();
+    typedef struct {
+      int kind;
+      int sub;
+      int set;
+      int way;
+      int side;
+      int handle;
+    } word_t;
+    word_t     singles[$];
+    word_t     doubles[$];
+    int        earlier[bit [20:0]];
+    bit [20:0] key;
+    int        laps;
+    int        last_lap_cycle;
+
+    // traffic first, so the words are not all zero
+    groups = 8;
+    symbols = 8;
+    random_left = 1000;
+    settle();
+
+    // one set with a single in every tag table, so 16 findings share a cycle
+    begin
+      int set = $urandom % WASH_SETS;
+      for (int sub = 0; sub < 2; sub++)
+        for (int way = 0; way < WAYS; way++)
+          singles.push_back('{0, sub, set, way, 0, 0});
+    end
+    for (int i = 0; i < 6; i++) begin
+      singles.push_back('{1, $urandom % 2, $urandom % WASH_SETS, $urandom % WAYS, $urandom % 2, 0});
+      singles.push_back('{2, 0, 0, 0, 0, $urandom % ORDERS});
+    end
+    doubles.push_back('{0, 1, $urandom % WASH_SETS, $urandom % WAYS, 0, 0});
+    doubles.push_back('{1, 0, $urandom % WASH_SETS, $urandom % WAYS, 1, 0});
+    doubles.push_back('{2, 0, 0, 0, 0, $urandom % ORDERS});
+
+    // one flip per word: drop repeats
+    foreach (singles[i]) begin
+      word_t w = singles[i];
+      bit    seen = 0;
+      for (int j = 0; j < i; j++)
+        if (singles[j] == w)
+          seen = 1;
+      foreach (doubles[j])
+        if (doubles[j].kind == w.kind && doubles[j].sub == w.sub && doubles[j].set == w.set
+            && doubles[j].way == w.way && doubles[j].handle == w.handle)
+          seen = 1;
+      if (seen)
+        singles[i].kind = -1;
+    end
+
+    foreach (singles[i]) begin
+      int bit_a;
+      int bit_b;
+      case (singles[i].kind)
+        0: flip_tag(singles[i].sub, singles[i].set, singles[i].way, 0, bit_a, bit_b);
+        1: flip_payload(singles[i].sub, singles[i].set, singles[i].way, singles[i].side, 0);
+        2: flip_loc(singles[i].handle, 0);
+        default: ;
+      endcase
+    end
+    foreach (doubles[i]) begin
+      int bit_a;
+      int bit_b;
+      case (doubles[i].kind)
+        0: flip_tag(doubles[i].sub, doubles[i].set, doubles[i].way, 1, bit_a, bit_b);
+        1: flip_payload(doubles[i].sub, doubles[i].set, doubles[i].way, doubles[i].side, 1);
+        default: flip_loc(doubles[i].handle, 1);
+      endcase
+    end
+
+    earlier = reports_seen;
+    laps = scrub_laps;
+    csr_scrub_en <= 1'b1;
+    wait (scrub_laps >= laps + 3);
+    csr_scrub_en <= 1'b0;
+    repeat (200) @(posedge clk);
+    if (hold_cycles == 0)
+      error("scrub_hold never rose");
+    $display("scrub: at most %0d findings in one cycle, scrub_hold for %0d cycles", most_findings, hold_cycles);
+    if (most_findings < 4)
+      error($sformatf("at most %0d findings in one cycle, expected 4 or more", most_findings));
+
+    // what the scrub reported, word by word
+    foreach (singles[i]) begin
+      word_t w = singles[i];
+      if (w.kind < 0)
+        continue;
+      key = (w.kind == 2) ? {1'b0, TID_WASH_LOC, 16'(w.handle)}
+                          : {1'b0, TID_WASH, w.sub[0], 3'd0, 12'(w.set)};
+      reports_expected[key]++;
+    end
+    foreach (doubles[i]) begin
+      word_t w = doubles[i];
+      int    count;
+      key = (w.kind == 2) ? {1'b1, TID_WASH_LOC, 16'(w.handle)}
+                          : {1'b1, TID_WASH, w.sub[0], 3'd0, 12'(w.set)};
+      count = (reports_seen.exists(key) ? reports_seen[key] : 0) - (earlier.exists(key) ? earlier[key] : 0);
+      if (count < 3)
+        error($sformatf("scrub reported double table %0d address %04h %0d times in 3 laps", key[19:16],
+                        key[15:0], count));
+      reports_expected[key] += count;
+    end
+    check_reports();
+
+    // corrected words read clean, double words still fail
+    foreach (doubles[i])
+      case (doubles[i].kind)
+        0: tag_error[doubles[i].sub][doubles[i].set][doubles[i].way] = 2;
+        1: payload_error[doubles[i].sub][doubles[i].set][doubles[i].way][doubles[i].side] = 2;
+        default: loc_error[doubles[i].handle] = 2;
+      endcase
+    foreach (singles[i])
+      if (singles[i].kind == 0 || singles[i].kind == 1)
+        void'(push(make_read(singles[i].sub, singles[i].set, singles[i].way, 0, 0)));
+    foreach (doubles[i])
+      if (doubles[i].kind == 0 || doubles[i].kind == 1)
+        void'(push(make_read(doubles[i].sub, doubles[i].set, doubles[i].way, 0, 0)));
+    settle();
+
+    // a clear and a retire write the double-bit words whole again
+    void'(push(make_clear(doubles[0].sub, doubles[0].set, doubles[0].way)));
+    void'(push(make_clear(doubles[1].sub, doubles[1].set, doubles[1].way)));
+    void'(push(make_retire(doubles[2].handle)));
+    settle();
+    earlier = reports_seen;
+    csr_scrub_en <= 1'b1;
+    laps = scrub_laps;
+    wait (scrub_laps >= laps + 2);
+    csr_scrub_en <= 1'b0;
+    repeat (200) @(posedge clk);
+    foreach (reports_seen[k])
+      if (!earlier.exists(k) || earlier[k] != reports_seen[k])
+        error($sformatf("the scrub reported table %0d address %04h after every word was written", k[19:16],
+                        k[15:0]));
+
+    // scrub and traffic at once: a write after a scrub read keeps its data,
+    // which the model sees in every later decision
+    for (int sub = 0; sub < 2; sub++)
+      for (int set = 0; set < WASH_SETS && set < 64; set++)
+        for (int way = 0; way < WAYS; way++) begin
+          int side = $urandom % 2;
+          flip_payload(sub, set, way, side, 0);
+          if ($urandom % 4 == 0)
+            flip_payload(sub, set, way, !side, 0);
+        end
+    skip_reports = 1;
+    read_weight = 0;
+    retire_weight = 3;
+    csr_scrub_en <= 1'b1;
+    random_left = 4000;
+    settle();
+    csr_scrub_en <= 1'b0;
+    settle();
+  endtask
+
   // random mix
   task automatic scenario_random(int count);
     random_left = count;
@@ -1652,6 +2229,8 @@ module tb_sur_wsh;
       scenario = "random";
     if (!$value$plusargs("count=%d", count))
       count = 5000;
+    void'($value$plusargs("clear_weight=%d", clear_weight));
+    void'($value$plusargs("retire_weight=%d", retire_weight));
     model_reset();
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -1672,6 +2251,10 @@ module tb_sur_wsh;
       "ecc":         scenario_ecc();
       "reset":       scenario_reset();
       "stall":       scenario_stall();
+      "clear":       scenario_clear();
+      "retire":      scenario_retire();
+      "burst":       scenario_burst();
+      "scrub":       scenario_scrub();
       "random":      scenario_random(count);
       "spread": begin
         if (WASH_SETS == 4096)

@@ -84,6 +84,42 @@ wsh_stall_C :=
 wsh_stall_ARGS := +scenario=stall
 wsh_stall_SEEDS := 1
 
+TESTS += wsh_clear
+wsh_clear_FILES := dv/unit/wsh/wsh.f
+wsh_clear_TOP := tb_sur_wsh
+wsh_clear_C :=
+wsh_clear_ARGS := +scenario=clear
+wsh_clear_SEEDS := 1
+
+TESTS += wsh_retire
+wsh_retire_FILES := dv/unit/wsh/wsh.f
+wsh_retire_TOP := tb_sur_wsh
+wsh_retire_C :=
+wsh_retire_ARGS := +scenario=retire
+wsh_retire_SEEDS := 1
+
+TESTS += wsh_burst
+wsh_burst_FILES := dv/unit/wsh/wsh.f
+wsh_burst_TOP := tb_sur_wsh
+wsh_burst_C :=
+wsh_burst_ARGS := +scenario=burst
+wsh_burst_SEEDS := 1
+
+TESTS += wsh_scrub
+wsh_scrub_FILES := dv/unit/wsh/wsh.f
+wsh_scrub_TOP := tb_sur_wsh
+wsh_scrub_C :=
+wsh_scrub_ARGS := +scenario=scrub
+wsh_scrub_SEEDS := 1 2
+
+# random mix with WASH clears and ORDER retires
+TESTS += wsh_random_tables
+wsh_random_tables_FILES := dv/unit/wsh/wsh.f
+wsh_random_tables_TOP := tb_sur_wsh
+wsh_random_tables_C :=
+wsh_random_tables_ARGS := +scenario=random +count=8000 +clear_weight=4 +retire_weight=6
+wsh_random_tables_SEEDS := 1 2
+
 # random mix on 16 sets for hazards
 TESTS += wsh_random
 wsh_random_FILES := dv/unit/wsh/wsh.f
