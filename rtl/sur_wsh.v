@@ -254,45 +254,22 @@ module sur_wsh #(
   wire                              loc_stall;
   wire                              loc_init_done;
 
-  // payload reads at P5, data at P8
+  // payload read at P5, data and views from P8
   wire [                 FOC_W-1:0] p5_focus;
   wire                              p5_read;
-  reg                               pr6_valid;
-  reg                               pr7_valid;
-  reg                               pr8_valid;
-  reg  [                 FOC_W-1:0] pr6_focus;
-  reg  [                 FOC_W-1:0] pr7_focus;
-  reg  [                 FOC_W-1:0] pr8_focus;
   wire [                       1:0] pay_rd_en;
-  wire [              2*WORD_W-1:0] pay_rd_data;
-  wire [                       1:0] pay_rd_single;
-  wire [                       1:0] pay_rd_double;
+  wire                              pay_rd_valid;
+  wire [                 FOC_W-1:0] pay_rd_place;
+  wire [                WORD_W-1:0] pay_rd_data;
+  wire                              pay_rd_single;
+  wire                              pay_rd_double;
   wire                              pay_stall;
   wire                              pay_init_done;
-
-  // payload views, P9 to P11, and the three writes before the current one
-  reg  [                WORD_W-1:0] pw9;
-  reg  [                WORD_W-1:0] pw10;
-  reg  [                WORD_W-1:0] pw11;
-  reg  [                       2:0] pw_sbe;
-  reg  [                       2:0] pw_dbe;
-  reg                               hist0_valid;
-  reg                               hist1_valid;
-  reg                               hist2_valid;
-  reg  [                 FOC_W-1:0] hist0_focus;
-  reg  [                 FOC_W-1:0] hist1_focus;
-  reg  [                 FOC_W-1:0] hist2_focus;
-  reg  [                WORD_W-1:0] hist0_word;
-  reg  [                WORD_W-1:0] hist1_word;
-  reg  [                WORD_W-1:0] hist2_word;
-  wire [                WORD_W-1:0] view8;
-  wire [                WORD_W-1:0] view9;
-  wire [                WORD_W-1:0] view10;
-  wire [                       2:0] view_sbe;
-  wire [                       2:0] view_dbe;
-
-
-
+  wire [                WORD_W-1:0] pw9;
+  wire [                WORD_W-1:0] pw10;
+  wire [                WORD_W-1:0] pw11;
+  wire [                       2:1] pw_sbe;
+  wire [                       2:0] pw_dbe;
 
   // commit bus at P11
   wire                              bus_tag_we;
@@ -608,6 +585,8 @@ module sur_wsh #(
       .rst_n           (rst_n),
       .rd_en           (pay_rd_en),
       .rd_addr         (p5_focus[FOC_WAY+:PAY_AW]),
+      .rd_valid        (pay_rd_valid),
+      .rd_place        (pay_rd_place),
       .rd_data         (pay_rd_data),
       .rd_single       (pay_rd_single),
       .rd_double       (pay_rd_double),
@@ -625,93 +604,29 @@ module sur_wsh #(
       .init_done       (pay_init_done)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pr6_valid <= 1'b0;
-      pr7_valid <= 1'b0;
-      pr8_valid <= 1'b0;
-      pr6_focus <= {FOC_W{1'b0}};
-      pr7_focus <= {FOC_W{1'b0}};
-      pr8_focus <= {FOC_W{1'b0}};
-    end else begin
-      pr6_valid <= p5_read;
-      pr7_valid <= pr6_valid;
-      pr8_valid <= pr7_valid;
-      pr6_focus <= p5_focus;
-      pr7_focus <= pr6_focus;
-      pr8_focus <= pr7_focus;
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // payload views: P8 merges the read with the writes issued since, P9 and
-  // P10 with the write of the cycle
-  // ---------------------------------------------------------------------
-
+  // P8 merges the read with the writes issued since, P9 and P10 the write of the cycle
   sur_wsh_view #(
       .FOC_W (FOC_W),
       .WORD_W(WORD_W)
   ) u_view (
-      .read_valid (pr8_valid),
-      .read_focus (pr8_focus),
-      .read_word  (pr8_focus[FOC_SUB] ? pay_rd_data[WORD_W+:WORD_W] : pay_rd_data[0+:WORD_W]),
-      .read_single(pr8_focus[FOC_SUB] ? pay_rd_single[1] : pay_rd_single[0]),
-      .read_double(pr8_focus[FOC_SUB] ? pay_rd_double[1] : pay_rd_double[0]),
-      .hist0_valid(hist0_valid),
-      .hist0_focus(hist0_focus),
-      .hist0_word (hist0_word),
-      .hist1_valid(hist1_valid),
-      .hist1_focus(hist1_focus),
-      .hist1_word (hist1_word),
-      .hist2_valid(hist2_valid),
-      .hist2_focus(hist2_focus),
-      .hist2_word (hist2_word),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read_valid (pay_rd_valid),
+      .read_focus (pay_rd_place),
+      .read_word  (pay_rd_data),
+      .read_single(pay_rd_single),
+      .read_double(pay_rd_double),
       .bus_valid  (bus_pay_we),
       .bus_focus  (bus_focus),
       .bus_word   (bus_pay_word),
-      .view9_word (pw9),
-      .view10_word(pw10),
-      .view_sbe   (pw_sbe[1:0]),
-      .view_dbe   (pw_dbe[1:0]),
       .focus      (nxt_focus[ST_PAY_DATA*FOC_W+:3*FOC_W]),
       .fvalid     (nxt_fvalid[ST_PAY_DATA+:3]),
-      .out_word8  (view8),
-      .out_word9  (view9),
-      .out_word10 (view10),
-      .out_sbe    (view_sbe),
-      .out_dbe    (view_dbe)
+      .view9      (pw9),
+      .view10     (pw10),
+      .view11     (pw11),
+      .view_sbe   (pw_sbe),
+      .view_dbe   (pw_dbe)
   );
-
-  always @(posedge clk) begin
-    pw9        <= view8;
-    pw10       <= view9;
-    pw11       <= view10;
-    hist0_word <= bus_pay_word;
-    hist1_word <= hist0_word;
-    hist2_word <= hist1_word;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pw_sbe      <= 3'b000;
-      pw_dbe      <= 3'b000;
-      hist0_valid <= 1'b0;
-      hist1_valid <= 1'b0;
-      hist2_valid <= 1'b0;
-      hist0_focus <= {FOC_W{1'b0}};
-      hist1_focus <= {FOC_W{1'b0}};
-      hist2_focus <= {FOC_W{1'b0}};
-    end else begin
-      pw_sbe      <= view_sbe;
-      pw_dbe      <= view_dbe;
-      hist0_valid <= bus_pay_we;
-      hist1_valid <= hist0_valid;
-      hist2_valid <= hist1_valid;
-      hist0_focus <= bus_focus;
-      hist1_focus <= hist0_focus;
-      hist2_focus <= hist1_focus;
-    end
-  end
 
   // ---------------------------------------------------------------------
   // P9 to P11: decision and commit

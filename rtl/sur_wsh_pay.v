@@ -3,12 +3,15 @@
 // The two halves of a word are read and written together, which keeps the write
 // buffer's word within what the lint and the RAM tiling expect. A word is single
 // when a half was corrected and neither failed. Every table walks its own
-// addresses for the scrub and reports its scrub findings on its own.
+// addresses for the scrub and reports its scrub findings on its own. The place
+// of a read travels with it, so the word leaves with the place it was read from.
 module sur_wsh_pay (
   clk,
   rst_n,
   rd_en,
   rd_addr,
+  rd_valid,
+  rd_place,
   rd_data,
   rd_single,
   rd_double,
@@ -41,9 +44,11 @@ module sur_wsh_pay (
   input rst_n;
   input [1:0] rd_en;
   input [AW-1:0] rd_addr;
-  output [2*WORD_W-1:0] rd_data;
-  output [1:0] rd_single;
-  output [1:0] rd_double;
+  output rd_valid;
+  output [AW:0] rd_place;
+  output [WORD_W-1:0] rd_data;
+  output rd_single;
+  output rd_double;
   input wr_en;
   input wr_sub;
   input [AW-1:0] wr_addr;
@@ -57,6 +62,12 @@ module sur_wsh_pay (
   output stall_req;
   output init_done;
 
+  wire [2*WORD_W-1:0] sub_data;
+  wire [1:0] sub_single;
+  wire [1:0] sub_double;
+  reg [SUR_TBL_RD_LAT-1:0] place_valid;
+  reg [SUR_TBL_RD_LAT*(AW+1)-1:0] place;
+  wire [AW:0] last_place;
   wire [TABLES-1:0] half_single;
   wire [TABLES-1:0] half_double;
   wire [TABLES-1:0] table_stall;
@@ -94,7 +105,7 @@ module sur_wsh_pay (
           .rd_en            (rd_en[SUB]),
           .rd_addr          (rd_addr),
           .rd_valid         (unused_rd_valid),
-          .rd_data          (rd_data[SUB*WORD_W+HALF*HALF_W+:HALF_W]),
+          .rd_data          (sub_data[SUB*WORD_W+HALF*HALF_W+:HALF_W]),
           .rd_single        (half_single[g]),
           .rd_double        (half_double[g]),
           .wr_en            (wr_en & (wr_sub == SUB_CODE)),
@@ -121,9 +132,27 @@ module sur_wsh_pay (
     end
   endgenerate
 
-  assign rd_double = {half_double[3] | half_double[2], half_double[1] | half_double[0]};
-  assign rd_single = {half_single[3] | half_single[2], half_single[1] | half_single[0]} & ~rd_double;
-  assign stall_req = |table_stall;
-  assign init_done = &table_init_done;
+  assign sub_double = {half_double[3] | half_double[2], half_double[1] | half_double[0]};
+  assign sub_single = {half_single[3] | half_single[2], half_single[1] | half_single[0]} & ~sub_double;
+
+  // place of each read in flight
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_valid <= {SUR_TBL_RD_LAT{1'b0}};
+      place       <= {SUR_TBL_RD_LAT * (AW + 1) {1'b0}};
+    end else begin
+      place_valid <= {place_valid[SUR_TBL_RD_LAT-2:0], |rd_en};
+      place       <= {place[(SUR_TBL_RD_LAT-1)*(AW+1)-1:0], rd_en[1], rd_addr};
+    end
+  end
+
+  assign last_place = place[(SUR_TBL_RD_LAT-1)*(AW+1)+:AW+1];
+  assign rd_valid   = place_valid[SUR_TBL_RD_LAT-1];
+  assign rd_place   = last_place;
+  assign rd_data    = last_place[AW] ? sub_data[WORD_W+:WORD_W] : sub_data[0+:WORD_W];
+  assign rd_single  = last_place[AW] ? sub_single[1] : sub_single[0];
+  assign rd_double  = last_place[AW] ? sub_double[1] : sub_double[0];
+  assign stall_req  = |table_stall;
+  assign init_done  = &table_init_done;
 
 endmodule
