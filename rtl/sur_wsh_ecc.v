@@ -3,8 +3,8 @@
 // The operation findings of the words an operation uses are formed at P10 from
 // the read flags, in a fixed order: the tags of sub-table 0 (or of the sub-table
 // a WASH read or clear names), the tags of sub-table 1, the payload word and the
-// WASH_LOC word. They enter the report queue with the scrub findings of all 21
-// tables of the unit. The scrub lap pulses once every table has finished a walk
+// WASH_LOC word. They are registered and enter the report queue at P11 with the
+// scrub findings of all 21 tables of the unit. The scrub lap pulses once every table has finished a walk
 // since the previous pulse.
 module sur_wsh_ecc (
   clk,
@@ -69,7 +69,9 @@ module sur_wsh_ecc (
   localparam SCRUBS = TAGS + PAYS + 1;
   localparam STALL_LEVEL = 4;
   localparam SCRUB_LEVEL = 2;
-  localparam ROOM = STALL_LEVEL + SOURCES * (SUR_TBL_LATE + 1) + SCRUB_LEVEL + 2 * SCRUBS;
+  // The findings register holds one more operation's findings behind the stall.
+  localparam REGISTERED = 1;
+  localparam ROOM = STALL_LEVEL + SOURCES * (SUR_TBL_LATE + 1 + REGISTERED) + SCRUB_LEVEL + 2 * SCRUBS;
   localparam DEPTH = 1 << $clog2(ROOM);
 
   input clk;
@@ -133,6 +135,8 @@ module sur_wsh_ecc (
   wire [SOURCES-1:0] op_valid;
   wire [SOURCES-1:0] op_double;
   wire [SOURCES*SUR_ER_W-1:0] op_data;
+  reg [SOURCES-1:0] op_valid_q;
+  reg [SOURCES*SUR_ER_W-1:0] op_data_q;
   wire [SCRUBS-1:0] scrub_valid;
   wire [SCRUBS*SUR_ER_W-1:0] scrub_data;
   wire [SCRUBS-1:0] laps;
@@ -164,6 +168,17 @@ module sur_wsh_ecc (
   assign op_valid[3] = used10 & handle_ok10 & (loc_single10 | loc_double10);
   assign op_double[3] = used10 & handle_ok10 & loc_double10;
   assign op_data[3*SUR_ER_W+:SUR_ER_W] = report(op_double[3], SUR_TID_WASH_LOC, {1'b0, handle10});
+
+  // The event flags of sur_wot arrive late at P10, so the findings are
+  // registered before the queue's slot count and write decode.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) op_valid_q <= {SOURCES{1'b0}};
+    else op_valid_q <= op_valid;
+  end
+
+  always @(posedge clk) begin
+    op_data_q <= op_data;
+  end
 
   // scrub findings: tags, payload halves, WASH_LOC
   generate
@@ -197,8 +212,8 @@ module sur_wsh_ecc (
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (op_valid),
-      .push_data (op_data),
+      .push      (op_valid_q),
+      .push_data (op_data_q),
       .scrub_push(scrub_valid),
       .scrub_data(scrub_data),
       .scrub_hold(scrub_hold),

@@ -1861,8 +1861,17 @@ module tb_sur_wsh;
     // again. The order right behind the clear is at P10 when the clear
     // writes, so it reports the double it read, and decides on the cleared
     // set. One cycle later the write reaches the order before its report.
-    for (int distance = 1; distance <= 2; distance++) begin
-      void'(find_entry(keys[distance + 1], loc));
+    // The first order behind the clear is on another key of the same set
+    // when there is one, so that it loses a way the clear does not name.
+    for (int distance = 1; distance <= 4; distance++) begin
+      int named = 2 + distance % 4;
+      int first = named;
+      for (int i = 2; i < 6; i++) begin
+        loc_t place;
+        void'(find_entry(keys[named], loc));
+        if (i != named && find_entry(keys[i], place) && place.sub == loc.sub && place.set == loc.set)
+          first = i;
+      end
       other = loc;
       other.way = (loc.way + 3) % WAYS;
       flip_tag(other.sub, other.set, other.way, 1, bit_a, bit_b);
@@ -1870,8 +1879,10 @@ module tb_sur_wsh;
       wait_idle();
       void'(push(make_clear(loc.sub, loc.set, loc.way)));
       blanks(distance - 1);
+      void'(push(order_on_key(keys[first], 0, 1100, SUR_POLICY_REJECT_NEW)));
       for (int i = 2; i < 6; i++)
-        void'(push(order_on_key(keys[i], 0, 1100, SUR_POLICY_REJECT_NEW)));
+        if (i != first)
+          void'(push(order_on_key(keys[i], 0, 1100, SUR_POLICY_REJECT_NEW)));
       if (distance == 1)
         reports_expected[{1'b1, TID_WASH, other.sub, 3'd0, 12'(other.set)}]++;
       read_set(0, set0);
@@ -1893,10 +1904,34 @@ module tb_sur_wsh;
   // ORDER retires free the slot of their handle as a close does
   task automatic scenario_retire();
     bit [KEY_W-1:0] key;
+    loc_t           loc;
     int             first;
     int             second;
     int             handle;
     op_t            probe;
+
+    // A WASH_LOC word with a double-bit error frees nothing and is zero
+    // after. The entry sits in way 0 of set 0 of sub-table 0, which the zero
+    // word names, so a later close of the handle finds its slot there.
+    key = key_in_set_of(0, 0);
+    first = push(order_on_key(key, 1, 1000, SUR_POLICY_REJECT_NEW));
+    settle();
+    if (!find_entry(key, loc) || loc.sub != 0 || loc.set != 0 || loc.way != 0)
+      $fatal(1, "retire: the entry is not in way 0 of set 0");
+    handle = op_token[first][14:0];
+    flip_loc(handle, 1);
+    loc_error[handle] = 2;
+    void'(push(retire_of(first)));
+    void'(push(order_on_key(key, 0, 1100, SUR_POLICY_REJECT_NEW)));
+    // The close reads the zero word from the table. Closer behind, it would
+    // gain its place after its payload read and see an empty word, which
+    // the working-order side never asks of a retired handle.
+    blanks(12);
+    probe = make_close(first);
+    probe.force_flags = 1;
+    void'(push(probe));
+    void'(push(order_on_key(key, 0, 1100, SUR_POLICY_REJECT_NEW)));
+    settle();
 
     // the only slot goes, and with it the entry
     key = key_in_set_of(0, $urandom % WASH_SETS);
@@ -1928,19 +1963,6 @@ module tb_sur_wsh;
       settle();
     end
 
-    // a WASH_LOC word with a double-bit error frees nothing and reads zero after
-    key = key_in_set_of(0, $urandom % WASH_SETS);
-    first = push(order_on_key(key, 1, 1000, SUR_POLICY_REJECT_NEW));
-    settle();
-    handle = op_token[first][14:0];
-    flip_loc(handle, 1);
-    loc_error[handle] = 2;
-    void'(push(retire_of(first)));
-    void'(push(order_on_key(key, 0, 1100, SUR_POLICY_REJECT_NEW)));
-    probe = make_close(first);
-    probe.force_flags = 1;
-    void'(push(probe));
-    settle();
 
     // a single-bit error is corrected and the slot goes
     first = push(order_on_key(key, 1, 1000, SUR_POLICY_REJECT_NEW));
@@ -1971,8 +1993,8 @@ module tb_sur_wsh;
   int most_findings;
 
   always @(posedge clk)
-    if (rst_n && $countones(dut.u_ecc.op_valid) + $countones(dut.u_ecc.scrub_valid) > most_findings)
-      most_findings = $countones(dut.u_ecc.op_valid) + $countones(dut.u_ecc.scrub_valid);
+    if (rst_n && $countones(dut.u_ecc.u_queue.push) + $countones(dut.u_ecc.u_queue.scrub_push) > most_findings)
+      most_findings = $countones(dut.u_ecc.u_queue.push) + $countones(dut.u_ecc.u_queue.scrub_push);
 
   int queue_stall_cycles;
   int hold_cycles;
