@@ -176,6 +176,7 @@ module sur_wsh #(
   wire                              p0_clear;
   wire                              p0_retire;
   wire [          SUR_HANDLE_W-1:0] p0_handle;
+  wire                              retire11;
   // the generation of an event's token is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   wire [           SUR_TOKEN_W-1:0] p0_token;
@@ -188,11 +189,16 @@ module sur_wsh #(
   reg  [          ST_LAST*TAGS-1:0] st_match;
   reg  [          ST_LAST*TAGS-1:0] st_tovr;
   reg  [          ST_LAST*TAGS-1:0] st_tsbe;
+  reg  [          ST_LAST*TAGS-1:0] st_trsbe;
+  reg  [          ST_LAST*TAGS-1:0] st_trdbe;
   reg  [          ST_LAST*TAGS-1:0] st_tdbe;
   reg  [         ST_LAST*KEY_W-1:0] st_rkey;
   reg  [ST_LAST*SUR_WASH_LOC_W-1:0] st_loc;
   reg  [               ST_LAST-1:0] st_lovr;
+  reg  [               ST_LAST-1:0] st_lgone;
   reg  [               ST_LAST-1:0] st_lsbe;
+  reg  [               ST_LAST-1:0] st_lrsbe;
+  reg  [               ST_LAST-1:0] st_lrdbe;
   reg  [               ST_LAST-1:0] st_ldbe;
   reg  [         ST_LAST*FOC_W-1:0] st_focus;
   reg  [               ST_LAST-1:0] st_fvalid;
@@ -205,11 +211,16 @@ module sur_wsh #(
   wire [           STAGES*TAGS-1:0] cur_match;
   wire [           STAGES*TAGS-1:0] cur_tovr;
   wire [           STAGES*TAGS-1:0] cur_tsbe;
+  wire [           STAGES*TAGS-1:0] cur_trsbe;
+  wire [           STAGES*TAGS-1:0] cur_trdbe;
   wire [           STAGES*TAGS-1:0] cur_tdbe;
   wire [          STAGES*KEY_W-1:0] cur_rkey;
   wire [ STAGES*SUR_WASH_LOC_W-1:0] cur_loc;
   wire [                STAGES-1:0] cur_lovr;
+  wire [                STAGES-1:0] cur_lgone;
   wire [                STAGES-1:0] cur_lsbe;
+  wire [                STAGES-1:0] cur_lrsbe;
+  wire [                STAGES-1:0] cur_lrdbe;
   wire [                STAGES-1:0] cur_ldbe;
   wire [          STAGES*FOC_W-1:0] cur_focus;
   wire [                STAGES-1:0] cur_fvalid;
@@ -221,11 +232,16 @@ module sur_wsh #(
   wire [          ST_LAST*TAGS-1:0] nxt_match;
   wire [          ST_LAST*TAGS-1:0] nxt_tovr;
   wire [          ST_LAST*TAGS-1:0] nxt_tsbe;
+  wire [          ST_LAST*TAGS-1:0] nxt_trsbe;
+  wire [          ST_LAST*TAGS-1:0] nxt_trdbe;
   wire [          ST_LAST*TAGS-1:0] nxt_tdbe;
   wire [         ST_LAST*KEY_W-1:0] nxt_rkey;
   wire [ST_LAST*SUR_WASH_LOC_W-1:0] nxt_loc;
   wire [               ST_LAST-1:0] nxt_lovr;
+  wire [               ST_LAST-1:0] nxt_lgone;
   wire [               ST_LAST-1:0] nxt_lsbe;
+  wire [               ST_LAST-1:0] nxt_lrsbe;
+  wire [               ST_LAST-1:0] nxt_lrdbe;
   wire [               ST_LAST-1:0] nxt_ldbe;
   wire [         ST_LAST*FOC_W-1:0] nxt_focus;
   wire [               ST_LAST-1:0] nxt_fvalid;
@@ -268,8 +284,12 @@ module sur_wsh #(
   wire [                WORD_W-1:0] pw9;
   wire [                WORD_W-1:0] pw10;
   wire [                WORD_W-1:0] pw11;
-  wire [                       2:1] pw_sbe;
-  wire [                       2:0] pw_dbe;
+  wire                              pw_sbe11;
+  wire                              pw_dbe9;
+  wire                              pw_dbe11;
+  wire                              pw_read_sbe;
+  wire                              pw_read_dbe;
+  wire                              pw_dbe10;
 
   // commit bus at P11
   wire                              bus_tag_we;
@@ -346,11 +366,16 @@ module sur_wsh #(
   assign cur_match = {st_match, {TAGS{1'b0}}};
   assign cur_tovr = {st_tovr, {TAGS{1'b0}}};
   assign cur_tsbe = {st_tsbe, {TAGS{1'b0}}};
+  assign cur_trsbe = {st_trsbe, {TAGS{1'b0}}};
+  assign cur_trdbe = {st_trdbe, {TAGS{1'b0}}};
   assign cur_tdbe = {st_tdbe, {TAGS{1'b0}}};
   assign cur_rkey = {st_rkey, {KEY_W{1'b0}}};
   assign cur_loc = {st_loc, {SUR_WASH_LOC_W{1'b0}}};
   assign cur_lovr = {st_lovr, 1'b0};
+  assign cur_lgone = {st_lgone, 1'b0};
   assign cur_lsbe = {st_lsbe, 1'b0};
+  assign cur_lrsbe = {st_lrsbe, 1'b0};
+  assign cur_lrdbe = {st_lrdbe, 1'b0};
   assign cur_ldbe = {st_ldbe, 1'b0};
   assign cur_focus = {st_focus, {FOC_W{1'b0}}};
   assign cur_fvalid = {st_fvalid, 1'b0};
@@ -487,6 +512,10 @@ module sur_wsh #(
       assign nxt_match[k*TAGS+:TAGS] = {TAGS{tag_tracked}} & after_match;
       assign nxt_tovr[k*TAGS+:TAGS] = {TAGS{tag_tracked}} & (in_ovr | tag_hit);
       assign nxt_tsbe[k*TAGS+:TAGS] = {TAGS{tag_tracked}} & base_sbe & ~tag_hit;
+
+      // Findings are reported as read, also when a write overtook the word.
+      assign nxt_trsbe[k*TAGS+:TAGS] = {TAGS{tag_tracked}} & (tag_data ? tag_rd_single : cur_trsbe[k*TAGS+:TAGS]);
+      assign nxt_trdbe[k*TAGS+:TAGS] = {TAGS{tag_tracked}} & (tag_data ? tag_rd_double : cur_trdbe[k*TAGS+:TAGS]);
       assign nxt_tdbe[k*TAGS+:TAGS] = {TAGS{tag_tracked}} & base_dbe & ~tag_hit;
 
       // key of the way a WASH read selects
@@ -500,16 +529,24 @@ module sur_wsh #(
       assign after_ldbe = ~loc_hit & (((k == ST_LOC_DATA) & ~cur_lovr[k]) ? loc_rd_double : cur_ldbe[k]);
       assign nxt_loc[k*SUR_WASH_LOC_W+:SUR_WASH_LOC_W] = after_loc;
       assign nxt_lovr[k] = cur_lovr[k] | loc_hit;
+
+      // A retire writes the WASH_LOC word without a payload word at the place
+      // it names. An event that learns of it after its payload read has no
+      // word to act on, so it loses its place.
+      assign nxt_lgone[k] = cur_lgone[k] | (loc_hit & retire11 & (k > ST_PAY_READ));
       assign nxt_lsbe[k] = ~loc_hit & (((k == ST_LOC_DATA) & ~cur_lovr[k]) ? loc_rd_single : cur_lsbe[k]);
+      assign nxt_lrsbe[k] = (k == ST_LOC_DATA) ? loc_rd_single : cur_lrsbe[k];
+      assign nxt_lrdbe[k] = (k == ST_LOC_DATA) ? loc_rd_double : cur_lrdbe[k];
       assign nxt_ldbe[k] = after_ldbe;
 
       // place of the entry after this cycle's commit
       if (LOC_PAD_W > 0) begin : gen_loc_range
         wire loc_in_range = (after_loc[LOC_SET+SET_W+:LOC_PAD_W] == {LOC_PAD_W{1'b0}});
         assign fvalid = (op[OP_ORDER] & known & (|after_match))
-                      | (op[OP_EVENT] & op[OP_HANDLE_OK] & ~after_ldbe & loc_in_range) | is_read;
+                      | (op[OP_EVENT] & op[OP_HANDLE_OK] & ~after_ldbe & ~nxt_lgone[k] & loc_in_range) | is_read;
       end else begin : gen_loc_full
-        assign fvalid = (op[OP_ORDER] & known & (|after_match)) | (op[OP_EVENT] & op[OP_HANDLE_OK] & ~after_ldbe)
+        assign fvalid = (op[OP_ORDER] & known & (|after_match))
+                      | (op[OP_EVENT] & op[OP_HANDLE_OK] & ~after_ldbe & ~nxt_lgone[k])
                       | is_read;
       end
 
@@ -540,11 +577,16 @@ module sur_wsh #(
       st_match  <= {ST_LAST * TAGS{1'b0}};
       st_tovr   <= {ST_LAST * TAGS{1'b0}};
       st_tsbe   <= {ST_LAST * TAGS{1'b0}};
+      st_trsbe  <= {ST_LAST * TAGS{1'b0}};
+      st_trdbe  <= {ST_LAST * TAGS{1'b0}};
       st_tdbe   <= {ST_LAST * TAGS{1'b0}};
       st_rkey   <= {ST_LAST * KEY_W{1'b0}};
       st_loc    <= {ST_LAST * SUR_WASH_LOC_W{1'b0}};
       st_lovr   <= {ST_LAST{1'b0}};
+      st_lgone  <= {ST_LAST{1'b0}};
       st_lsbe   <= {ST_LAST{1'b0}};
+      st_lrsbe  <= {ST_LAST{1'b0}};
+      st_lrdbe  <= {ST_LAST{1'b0}};
       st_ldbe   <= {ST_LAST{1'b0}};
       st_focus  <= {ST_LAST * FOC_W{1'b0}};
       st_fvalid <= {ST_LAST{1'b0}};
@@ -554,11 +596,16 @@ module sur_wsh #(
       st_match  <= nxt_match;
       st_tovr   <= nxt_tovr;
       st_tsbe   <= nxt_tsbe;
+      st_trsbe  <= nxt_trsbe;
+      st_trdbe  <= nxt_trdbe;
       st_tdbe   <= nxt_tdbe;
       st_rkey   <= nxt_rkey;
       st_loc    <= nxt_loc;
       st_lovr   <= nxt_lovr;
+      st_lgone  <= nxt_lgone;
       st_lsbe   <= nxt_lsbe;
+      st_lrsbe  <= nxt_lrsbe;
+      st_lrdbe  <= nxt_lrdbe;
       st_ldbe   <= nxt_ldbe;
       st_focus  <= nxt_focus;
       st_fvalid <= nxt_fvalid;
@@ -624,8 +671,12 @@ module sur_wsh #(
       .view9      (pw9),
       .view10     (pw10),
       .view11     (pw11),
-      .view_sbe   (pw_sbe),
-      .view_dbe   (pw_dbe)
+      .view_sbe11 (pw_sbe11),
+      .view_dbe9  (pw_dbe9),
+      .view_dbe11 (pw_dbe11),
+      .read_sbe10 (pw_read_sbe),
+      .read_dbe10 (pw_read_dbe),
+      .dbe10      (pw_dbe10)
   );
 
   // ---------------------------------------------------------------------
@@ -635,13 +686,17 @@ module sur_wsh #(
   wire [OP_W-1:0] op9 = cur_op[ST_CHECK*OP_W+:OP_W];
   wire [OP_W-1:0] op10 = cur_op[ST_DECIDE*OP_W+:OP_W];
   wire [OP_W-1:0] op11 = cur_op[ST_LAST*OP_W+:OP_W];
+
+  assign retire11 = op11[OP_RETIRE] & op11[OP_HANDLE_OK];
   wire applies9 = op9[OP_ORDER] & op9[OP_KNOWN];
   wire applies10 = op10[OP_ORDER] & op10[OP_KNOWN];
-  wire close10 = wot_close_p10 | op10[OP_RETIRE];
+  // A retire always commits, so it frees nothing when its payload word is double.
+  wire close10 = wot_close_p10 | (op10[OP_RETIRE] & ~pw_dbe10);
   wire unmark10 = wot_unmark_p10 & ~op10[OP_RETIRE];
-  wire used10 = op10[OP_EVENT] & (close10 | unmark10);
-  wire event_dbe10 = used10 & ~op10[OP_RETIRE]
-                   & ((op10[OP_HANDLE_OK] & cur_ldbe[ST_DECIDE]) | (cur_fvalid[ST_DECIDE] & pw_dbe[1]));
+  wire used10 = op10[OP_EVENT] & (wot_close_p10 | wot_unmark_p10 | op10[OP_RETIRE]);
+
+  // The words as they stand after the write of this cycle decide.
+  wire event_dbe10 = used10 & ~op10[OP_RETIRE] & ((op10[OP_HANDLE_OK] & nxt_ldbe[ST_DECIDE]) | pw_dbe10);
   wire order_dbe10;
 
   // the ways of the set that a WASH clear reads, and whether it empties them all
@@ -660,7 +715,7 @@ module sur_wsh #(
       .check_price         (op9[OP_PRICE+:SUR_WS_PRICE_W]),
       .check_policy        (op9[OP_POLICY+:SUR_POLICY_W]),
       .check_tag_dbe       (nxt_tdbe[ST_CHECK*TAGS+:TAGS]),
-      .check_pay_dbe       (pw_dbe[0]),
+      .check_pay_dbe       (pw_dbe9),
       .check_found         (cur_fvalid[ST_CHECK]),
       .check_focus         (cur_focus[ST_CHECK*FOC_W+:FOC_W]),
       .check_key           (op9[OP_SYMBOL+:KEY_W]),
@@ -688,7 +743,7 @@ module sur_wsh #(
       .commit_price        (op11[OP_PRICE+:SUR_WS_PRICE_W]),
       .commit_key          (op11[OP_SYMBOL+:KEY_W]),
       .commit_word         (pw11),
-      .commit_retire       (op11[OP_RETIRE] & op11[OP_HANDLE_OK]),
+      .commit_retire       (retire11),
       .commit_handle       (op11[OP_HANDLE+:SUR_HANDLE_W]),
       .wot_token_p11       (wot_token_p11),
       .wot_close_p10       (close10),
@@ -721,8 +776,8 @@ module sur_wsh #(
   wire read11 = ctl11 & ~op11[OP_CLEAR];
   wire [TAGS-1:0] ways11 = op11[OP_CLEAR] ? {{WAYS{op11[OP_CTL_SUB]}}, {WAYS{~op11[OP_CTL_SUB]}}}
                                           : ({{(TAGS - 1) {1'b0}}, 1'b1} << sel11);
-  wire read_dbe11 = (|(cur_tdbe[ST_LAST*TAGS+:TAGS] & ways11)) | pw_dbe[2];
-  wire read_sbe11 = ((|(cur_tsbe[ST_LAST*TAGS+:TAGS] & ways11)) | pw_sbe[2]) & ~read_dbe11;
+  wire read_dbe11 = (|(cur_tdbe[ST_LAST*TAGS+:TAGS] & ways11)) | pw_dbe11;
+  wire read_sbe11 = ((|(cur_tsbe[ST_LAST*TAGS+:TAGS] & ways11)) | pw_sbe11) & ~read_dbe11;
 
   assign wsh_ctl_done = op11[OP_READ];
   assign wsh_ctl_rdata = {SUR_CTL_DATA_W{read11}} & {
@@ -754,15 +809,15 @@ module sur_wsh #(
       .set0_10       (op10[OP_SET0+:SET_W]),
       .set1_10       (op10[OP_SET1+:SET_W]),
       .handle10      (op10[OP_HANDLE+:SUR_HANDLE_W]),
-      .tag_single10  (cur_tsbe[ST_DECIDE*TAGS+:TAGS]),
-      .tag_double10  (cur_tdbe[ST_DECIDE*TAGS+:TAGS]),
+      .tag_single10  (cur_trsbe[ST_DECIDE*TAGS+:TAGS]),
+      .tag_double10  (cur_trdbe[ST_DECIDE*TAGS+:TAGS]),
       .pay_used10    ((applies10 | read10 | used10) & cur_fvalid[ST_DECIDE]),
-      .pay_single10  (pw_sbe[1]),
-      .pay_double10  (pw_dbe[1]),
+      .pay_single10  (pw_read_sbe),
+      .pay_double10  (pw_read_dbe),
       .pay_sub10     (rfocus10[FOC_SUB]),
       .pay_set10     (rfocus10[FOC_SET+:SET_W]),
-      .loc_single10  (cur_lsbe[ST_DECIDE]),
-      .loc_double10  (cur_ldbe[ST_DECIDE]),
+      .loc_single10  (cur_lrsbe[ST_DECIDE]),
+      .loc_double10  (cur_lrdbe[ST_DECIDE]),
       .tag_lap       (tag_lap),
       .tag_err_valid (tag_err_valid),
       .tag_err_double(tag_err_double),

@@ -6,7 +6,8 @@
 // and at P9 and P10 the registered view by the write of the cycle. Writes are
 // whole words, so a hit also clears the error flags. A stage with no entry
 // sees an empty word. The views and their flags are registered into the next
-// stage.
+// stage. The read flags of P10 are those of the read itself, kept also when a
+// write overtook the word, for the reports.
 module sur_wsh_view (
   clk,
   rst_n,
@@ -23,8 +24,12 @@ module sur_wsh_view (
   view9,
   view10,
   view11,
-  view_sbe,
-  view_dbe
+  view_sbe11,
+  view_dbe9,
+  view_dbe11,
+  read_sbe10,
+  read_dbe10,
+  dbe10
 );
 
   parameter FOC_W = 16;
@@ -45,15 +50,21 @@ module sur_wsh_view (
   output [WORD_W-1:0] view9;
   output [WORD_W-1:0] view10;
   output [WORD_W-1:0] view11;
-  // the single flag of P9 stays inside
-  output [2:1] view_sbe;
-  output [2:0] view_dbe;
+  output view_sbe11;
+  output view_dbe9;
+  output view_dbe11;
+  output read_sbe10;
+  output read_dbe10;
+  // a double at P10 after the write of the cycle, for the event's decision
+  output dbe10;
 
   reg  [WORD_W-1:0] view9_q;
   reg  [WORD_W-1:0] view10_q;
   reg  [WORD_W-1:0] view11_q;
   reg  [       2:0] sbe_q;
   reg  [       2:0] dbe_q;
+  reg  [       1:0] read_sbe_q;
+  reg  [       1:0] read_dbe_q;
   reg               hist0_valid;
   reg               hist1_valid;
   reg               hist2_valid;
@@ -116,6 +127,8 @@ module sur_wsh_view (
     if (!rst_n) begin
       sbe_q       <= 3'b000;
       dbe_q       <= 3'b000;
+      read_sbe_q  <= 2'b00;
+      read_dbe_q  <= 2'b00;
       hist0_valid <= 1'b0;
       hist1_valid <= 1'b0;
       hist2_valid <= 1'b0;
@@ -125,6 +138,8 @@ module sur_wsh_view (
     end else begin
       sbe_q       <= sbe;
       dbe_q       <= dbe;
+      read_sbe_q  <= {fvalid[1] & read_sbe_q[0], fvalid[0] & use_read8 & read_single};
+      read_dbe_q  <= {fvalid[1] & read_dbe_q[0], fvalid[0] & use_read8 & read_double};
       hist0_valid <= bus_valid;
       hist1_valid <= hist0_valid;
       hist2_valid <= hist1_valid;
@@ -134,10 +149,14 @@ module sur_wsh_view (
     end
   end
 
-  assign view9    = view9_q;
-  assign view10   = view10_q;
-  assign view11   = view11_q;
-  assign view_sbe = sbe_q[2:1];
-  assign view_dbe = dbe_q;
+  assign view9      = view9_q;
+  assign view10     = view10_q;
+  assign view11     = view11_q;
+  assign view_sbe11 = sbe_q[2];
+  assign view_dbe9  = dbe_q[0];
+  assign view_dbe11 = dbe_q[2];
+  assign read_sbe10 = read_sbe_q[1];
+  assign read_dbe10 = read_dbe_q[1];
+  assign dbe10      = dbe[2];
 
 endmodule
