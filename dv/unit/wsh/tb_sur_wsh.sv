@@ -286,10 +286,12 @@ module tb_sur_wsh;
     return word;
   endfunction
 
-  function automatic void note_read(bit [3:0] table_id, int address, int kind, inout bit single,
+  // A finding is reported as the read saw the word (seen) and decides as the
+  // word stands after every operation ahead (kind).
+  function automatic void note_read(bit [3:0] table_id, int address, int kind, int seen, inout bit single,
                                     inout bit double);
-    if (kind != 0)
-      reports_expected[{kind == 2, table_id, address[15:0]}]++;
+    if (seen != 0)
+      reports_expected[{seen == 2, table_id, address[15:0]}]++;
     if (kind == 1)
       single = 1;
     if (kind == 2)
@@ -298,8 +300,66 @@ module tb_sur_wsh;
 
   function automatic void note_payload(loc_t loc, inout bit single, inout bit double);
     for (int side = 0; side < 2; side++)
-      note_read(TID_WASH, {loc.sub, 3'd0, loc.set}, payload_error[loc.sub][loc.set][loc.way][side], single,
-                double);
+      note_read(TID_WASH, {loc.sub, 3'd0, loc.set}, payload_error[loc.sub][loc.set][loc.way][side],
+                payload_seen(loc.sub, loc.set, loc.way, side), single, double);
+  endfunction
+
+  // Words written while an operation's read was in flight: the read saw the
+  // error the write removed. A read at stage r returns the old word when the
+  // write at P11 of an operation launched d cycles earlier comes at or after
+  // it, that is d < 11 - r + 1.
+  localparam TAG_WINDOW = 10;
+  localparam PAYLOAD_WINDOW = 7;
+  localparam LOC_WINDOW = 12;
+
+  int tag_prior[2][WASH_SETS][WAYS];
+  int tag_written[2][WASH_SETS][WAYS];
+  int payload_prior[2][WASH_SETS][WAYS][2];
+  int payload_written[2][WASH_SETS][WAYS];
+  int loc_prior[ORDERS];
+  int retired_at[ORDERS];
+  int loc_written[ORDERS];
+
+  function automatic void wrote_tag(int sub, int set, int way);
+    if (tag_error[sub][set][way] != 0) begin
+      tag_prior[sub][set][way] = tag_error[sub][set][way];
+      tag_written[sub][set][way] = cycle;
+    end
+    tag_error[sub][set][way] = 0;
+  endfunction
+
+  function automatic void wrote_payload(int sub, int set, int way);
+    if (payload_error[sub][set][way][0] != 0 || payload_error[sub][set][way][1] != 0) begin
+      payload_prior[sub][set][way] = payload_error[sub][set][way];
+      payload_written[sub][set][way] = cycle;
+    end
+    payload_error[sub][set][way] = '{0, 0};
+  endfunction
+
+  function automatic void wrote_loc(int handle);
+    if (loc_error[handle] != 0) begin
+      loc_prior[handle] = loc_error[handle];
+      loc_written[handle] = cycle;
+    end
+    loc_error[handle] = 0;
+  endfunction
+
+  function automatic int tag_seen(int sub, int set, int way);
+    if (tag_error[sub][set][way] != 0 || cycle - tag_written[sub][set][way] >= TAG_WINDOW)
+      return tag_error[sub][set][way];
+    return tag_prior[sub][set][way];
+  endfunction
+
+  function automatic int payload_seen(int sub, int set, int way, int side);
+    if (payload_error[sub][set][way][side] != 0 || cycle - payload_written[sub][set][way] >= PAYLOAD_WINDOW)
+      return payload_error[sub][set][way][side];
+    return payload_prior[sub][set][way][side];
+  endfunction
+
+  function automatic int loc_seen(int handle);
+    if (loc_error[handle] != 0 || cycle - loc_written[handle] >= LOC_WINDOW)
+      return loc_error[handle];
+    return loc_prior[handle];
   endfunction
 
   function automatic bit crosses(bit sell, bit market, bit [62:0] price, slot_t resting);
@@ -353,6 +413,8 @@ module tb_sur_wsh;
           tags[sub][set][way] = '{default: 0};
           tag_error[sub][set][way] = 0;
           payload_error[sub][set][way] = '{0, 0};
+          tag_written[sub][set][way] = -100;
+          payload_written[sub][set][way] = -100;
           for (int side = 0; side < 2; side++)
             for (int slot = 0; slot < SLOTS; slot++)
               slots[sub][set][way][side][slot] = '{default: 0};
@@ -360,6 +422,8 @@ module tb_sur_wsh;
     for (int h = 0; h < ORDERS; h++) begin
       locs[h] = '{default: 0};
       loc_error[h] = 0;
+      loc_written[h] = -100;
+      retired_at[h] = -100;
       live[h] = 0;
       generation[h] = 0;
     end
@@ -393,7 +457,8 @@ module tb_sur_wsh;
       for (int sub = 0; sub < 2; sub++) begin
         int set = hash_set(key, sub);
         for (int way = 0; way < WAYS; way++)
-          note_read(TID_WASH, {sub[0], 3'd0, set[11:0]}, tag_error[sub][set][way], single, double);
+          note_read(TID_WASH, {sub[0], 3'd0, set[11:0]}, tag_error[sub][set][way], tag_seen(sub, set, way), single,
+                    double);
       end
       found = find_entry(key, loc);
       if (found)
@@ -452,7 +517,7 @@ module tb_sur_wsh;
           if (!tags[loc.sub][loc.set][way].valid)
             loc.way = way;
         tags[loc.sub][loc.set][loc.way] = '{valid: 1, key: key};
-        tag_error[loc.sub][loc.set][loc.way] = 0;
+        wrote_tag(loc.sub, loc.set, loc.way);
         for (int side = 0; side < 2; side++)
           for (int slot = 0; slot < SLOTS; slot++)
             slots[loc.sub][loc.set][loc.way][side][slot] = '{default: 0};
@@ -462,9 +527,9 @@ module tb_sur_wsh;
           free_slot = slot;
       slots[loc.sub][loc.set][loc.way][own][free_slot] =
           '{valid: 1, pending: 0, market: op.market, session: op.session, token: e.token, price: price};
-      payload_error[loc.sub][loc.set][loc.way] = '{0, 0};
+      wrote_payload(loc.sub, loc.set, loc.way);
       locs[e.token[14:0]] = loc;
-      loc_error[e.token[14:0]] = 0;
+      wrote_loc(e.token[14:0]);
     end else if (e.commit) begin
       e.token = take_handle();
       op_token[id] = e.token;
@@ -480,7 +545,7 @@ module tb_sur_wsh;
           slots[loc.sub][loc.set][loc.way][other][slot].pending = 1;
         end
       end
-      payload_error[loc.sub][loc.set][loc.way] = '{0, 0};
+      wrote_payload(loc.sub, loc.set, loc.way);
     end
     return e;
   endfunction
@@ -496,6 +561,7 @@ module tb_sur_wsh;
     int        handle;
     bit        single = 0;
     bit        double = 0;
+    bit        gone;
 
     e.event_op = 1;
     if (op.target >= 0) begin
@@ -534,9 +600,12 @@ module tb_sur_wsh;
     e.close = op.close;
     e.unmark = op.unmark;
 
+    // An event up to five cycles behind the retire of its handle learns of
+    // the zero WASH_LOC word after its payload read, and has no place.
+    gone = (handle < ORDERS) && (cycle - retired_at[handle] <= 5);
     if (op.close || op.unmark) begin
-      note_read(TID_WASH_LOC, handle, loc_error[handle], single, double);
-      if (!double) begin
+      note_read(TID_WASH_LOC, handle, loc_error[handle], loc_seen(handle), single, double);
+      if (!double && !gone) begin
         note_payload(locs[handle], single, double);
       end
     end
@@ -546,7 +615,7 @@ module tb_sur_wsh;
     if (e.commit && (op.close || op.unmark)) begin
       loc_t loc = locs[handle];
       bit   any_left = 0;
-      for (int side = 0; side < 2; side++) begin
+      for (int side = 0; side < 2 && !gone; side++) begin
         for (int slot = 0; slot < SLOTS; slot++) begin
           slot_t s = slots[loc.sub][loc.set][loc.way][side][slot];
           if (s.valid && s.token[14:0] == handle[14:0]) begin
@@ -554,7 +623,7 @@ module tb_sur_wsh;
               slots[loc.sub][loc.set][loc.way][side][slot].valid = 0;
             else
               slots[loc.sub][loc.set][loc.way][side][slot].pending = 0;
-            payload_error[loc.sub][loc.set][loc.way] = '{0, 0};
+            wrote_payload(loc.sub, loc.set, loc.way);
             if (op.close && tags[loc.sub][loc.set][loc.way].valid) begin
               for (int s2 = 0; s2 < 2; s2++)
                 for (int k = 0; k < SLOTS; k++)
@@ -562,7 +631,7 @@ module tb_sur_wsh;
                     any_left = 1;
               if (!any_left) begin
                 tags[loc.sub][loc.set][loc.way].valid = 0;
-                tag_error[loc.sub][loc.set][loc.way] = 0;
+                wrote_tag(loc.sub, loc.set, loc.way);
               end
             end
           end
@@ -591,7 +660,8 @@ module tb_sur_wsh;
       e.status = 4'b1000;
       return e;
     end
-    note_read(TID_WASH, op.ctl_addr, tag_error[sub][set][op.read_way], single, double);
+    note_read(TID_WASH, op.ctl_addr, tag_error[sub][set][op.read_way], tag_seen(sub, set, op.read_way), single,
+              double);
     note_payload('{sub: sub, set: set, way: op.read_way}, single, double);
     e.status = {2'b00, single, double};
     e.entry_valid = tags[sub][set][op.read_way].valid;
@@ -608,6 +678,7 @@ module tb_sur_wsh;
     int      sub = op.ctl_addr[15];
     int      set = op.ctl_addr[11:0];
     int      tag_kind = 0;
+    int      tag_read = 0;
     bit      single = 0;
     bit      double = 0;
     e.read = 1;
@@ -618,22 +689,25 @@ module tb_sur_wsh;
       e.status = 4'b1000;
       return e;
     end
-    for (int way = 0; way < WAYS; way++)
+    for (int way = 0; way < WAYS; way++) begin
       if (tag_error[sub][set][way] > tag_kind)
         tag_kind = tag_error[sub][set][way];
-    note_read(TID_WASH, op.ctl_addr, tag_kind, single, double);
+      if (tag_seen(sub, set, way) > tag_read)
+        tag_read = tag_seen(sub, set, way);
+    end
+    note_read(TID_WASH, op.ctl_addr, tag_kind, tag_read, single, double);
     note_payload('{sub: sub, set: set, way: op.read_way}, single, double);
     e.status = {2'b00, single && !double, double};
     for (int way = 0; way < WAYS; way++) begin
       if (way == op.read_way || tag_kind == 2) begin
         tags[sub][set][way] = '{default: 0};
-        tag_error[sub][set][way] = 0;
+        wrote_tag(sub, set, way);
       end
     end
     for (int side = 0; side < 2; side++)
       for (int slot = 0; slot < SLOTS; slot++)
         slots[sub][set][op.read_way][side][slot] = '{default: 0};
-    payload_error[sub][set][op.read_way] = '{0, 0};
+    wrote_payload(sub, set, op.read_way);
     return e;
   endfunction
 
@@ -657,7 +731,7 @@ module tb_sur_wsh;
     if (op.ctl_addr[15] || handle >= ORDERS)
       return e;
     retire_count++;
-    note_read(TID_WASH_LOC, handle, loc_error[handle], single, double);
+    note_read(TID_WASH_LOC, handle, loc_error[handle], loc_seen(handle), single, double);
     if (!double) begin
       loc_t loc = locs[handle];
       note_payload(loc, single, double);
@@ -667,21 +741,22 @@ module tb_sur_wsh;
           if (held.valid && held.token[14:0] == handle[14:0]) begin
             bit any_left = 0;
             slots[loc.sub][loc.set][loc.way][side][slot].valid = 0;
-            payload_error[loc.sub][loc.set][loc.way] = '{0, 0};
+            wrote_payload(loc.sub, loc.set, loc.way);
             for (int s2 = 0; s2 < 2; s2++)
               for (int k = 0; k < SLOTS; k++)
                 if (slots[loc.sub][loc.set][loc.way][s2][k].valid)
                   any_left = 1;
             if (!any_left && tags[loc.sub][loc.set][loc.way].valid) begin
               tags[loc.sub][loc.set][loc.way].valid = 0;
-              tag_error[loc.sub][loc.set][loc.way] = 0;
+              wrote_tag(loc.sub, loc.set, loc.way);
             end
           end
         end
       end
     end
     locs[handle] = '{default: 0};
-    loc_error[handle] = 0;
+    wrote_loc(handle);
+    retired_at[handle] = cycle;
     // the bench hands the handle out again, which the unit does not mind
     give_handle(handle);
     return e;
@@ -1858,9 +1933,8 @@ module tb_sur_wsh;
     tag_error[other.sub][other.set][other.way] = 0;
 
     // A double-bit error: every way of the set goes, and the word is whole
-    // again. The order right behind the clear is at P10 when the clear
-    // writes, so it reports the double it read, and decides on the cleared
-    // set. One cycle later the write reaches the order before its report.
+    // again. The orders right behind the clear read the double before the
+    // clear writes, so they report it, and decide on the cleared set.
     // The first order behind the clear is on another key of the same set
     // when there is one, so that it loses a way the clear does not name.
     for (int distance = 1; distance <= 4; distance++) begin
@@ -1883,8 +1957,6 @@ module tb_sur_wsh;
       for (int i = 2; i < 6; i++)
         if (i != first)
           void'(push(order_on_key(keys[i], 0, 1100, SUR_POLICY_REJECT_NEW)));
-      if (distance == 1)
-        reports_expected[{1'b1, TID_WASH, other.sub, 3'd0, 12'(other.set)}]++;
       read_set(0, set0);
       read_set(1, set1);
       settle();
@@ -1984,6 +2056,58 @@ module tb_sur_wsh;
     retire_weight = 10;
     random_left = 3000;
     settle();
+  endtask
+
+  // A word with an error is written, and an operation behind the write reads
+  // it at every distance. Until the write lands the read sees the error, which
+  // is reported but decides nothing: a clear writes the tag and payload words
+  // of a way, a retire the WASH_LOC word of its handle.
+  task automatic scenario_overtaken();
+    for (int distance = 1; distance <= 13; distance++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        for (int double = 0; double < 2; double++) begin
+          bit [KEY_W-1:0] key = key_in_set_of(kind % 2, $urandom % WASH_SETS);
+          int             resting = push(order_on_key(key, 1, 1000, SUR_POLICY_REJECT_NEW));
+          int             handle;
+          int             bit_a;
+          int             bit_b;
+          loc_t           loc;
+          op_t            probe;
+          settle();
+          if (!find_entry(key, loc))
+            $fatal(1, "overtaken: no entry");
+          handle = op_token[resting][14:0];
+          case (kind)
+            0: begin
+              flip_tag(loc.sub, loc.set, loc.way, double, bit_a, bit_b);
+              tag_error[loc.sub][loc.set][loc.way] = double ? 2 : 1;
+              void'(push(make_clear(loc.sub, loc.set, loc.way)));
+              blanks(distance - 1);
+              void'(push(order_on_key(key, 0, 1100, SUR_POLICY_REJECT_NEW)));
+            end
+            1: begin
+              flip_payload(loc.sub, loc.set, loc.way, 0, double);
+              payload_error[loc.sub][loc.set][loc.way][0] = double ? 2 : 1;
+              void'(push(make_clear(loc.sub, loc.set, loc.way)));
+              blanks(distance - 1);
+              void'(push(make_close(resting)));
+            end
+            default: begin
+              flip_loc(handle, double);
+              loc_error[handle] = double ? 2 : 1;
+              void'(push(retire_of(resting)));
+              blanks(distance - 1);
+              probe = make_close(resting);
+              probe.force_flags = 1;
+              void'(push(probe));
+            end
+          endcase
+          settle();
+          read_set(0, hash_set(key, 0));
+          read_set(1, hash_set(key, 1));
+        end
+      end
+    end
   endtask
 
   // Several findings in one cycle: an order reads a corrected tag word in
@@ -2276,6 +2400,7 @@ module tb_sur_wsh;
       "clear":       scenario_clear();
       "retire":      scenario_retire();
       "burst":       scenario_burst();
+      "overtaken":   scenario_overtaken();
       "scrub":       scenario_scrub();
       "random":      scenario_random(count);
       "spread": begin

@@ -98,6 +98,13 @@ wsh_retire_C :=
 wsh_retire_ARGS := +scenario=retire
 wsh_retire_SEEDS := 1
 
+TESTS += wsh_overtaken
+wsh_overtaken_FILES := dv/unit/wsh/wsh.f
+wsh_overtaken_TOP := tb_sur_wsh
+wsh_overtaken_C :=
+wsh_overtaken_ARGS := +scenario=overtaken
+wsh_overtaken_SEEDS := 1 2
+
 TESTS += wsh_burst
 wsh_burst_FILES := dv/unit/wsh/wsh.f
 wsh_burst_TOP := tb_sur_wsh
