@@ -263,6 +263,17 @@ module sur_top #(
   wire [SUR_CTL_DATA_W-1:0] csr_ctl_data;
   wire csr_ntc_valid;
   wire [127:0] csr_ntc_data;
+  wire csr_scrub_en;
+
+  // scrub laps and the bucket command
+  wire map_scrub_lap;
+  wire ari_scrub_lap;
+  wire wot_scrub_lap;
+  wire exp_scrub_lap;
+  wire wsh_scrub_lap;
+  wire thr_scrub_lap;
+  wire thr_ctl_done;
+  wire [3:0] thr_ctl_status;
 
   wire tbl_stall = ari_stall | map_stall | wot_stall | exp_stall | wsh_stall | thr_stall;
   wire tbl_init_done = map_init_done & ari_init_done & wot_init_done & exp_init_done & wsh_init_done & thr_init_done;
@@ -379,7 +390,9 @@ module sur_top #(
       .map_ecc_valid      (map_ecc_valid),
       .map_ecc_double     (map_ecc_double),
       .map_ecc_table      (map_ecc_table),
-      .map_ecc_addr       (map_ecc_addr)
+      .map_ecc_addr       (map_ecc_addr),
+      .csr_scrub_en       (csr_scrub_en),
+      .map_scrub_lap      (map_scrub_lap)
   );
 
   sur_arith #(
@@ -411,7 +424,9 @@ module sur_top #(
       .ari_ecc_valid  (ari_ecc_valid),
       .ari_ecc_double (ari_ecc_double),
       .ari_ecc_table  (ari_ecc_table),
-      .ari_ecc_addr   (ari_ecc_addr)
+      .ari_ecc_addr   (ari_ecc_addr),
+      .csr_scrub_en   (csr_scrub_en),
+      .ari_scrub_lap  (ari_scrub_lap)
   );
 
   sur_wot #(
@@ -424,7 +439,9 @@ module sur_top #(
       .op_kind_p0        (op_kind_p0),
       .op_session_p0     (op_session_p0),
       .op_desc_p0        (op_desc_p0),
+      .ctl_table_p0      (ctl_table_p0),
       .ctl_addr_p0       (ctl_addr_p0),
+      .ctl_data_p0       (ctl_data_p0),
       .ari_notional_p9   (ari_notional_p9),
       .ari_price_p9      (ari_price_p9),
       .vdt_commit_p11    (vdt_commit_p11),
@@ -453,11 +470,14 @@ module sur_top #(
       .wot_ecc_valid     (wot_ecc_valid),
       .wot_ecc_double    (wot_ecc_double),
       .wot_ecc_table     (wot_ecc_table),
-      .wot_ecc_addr      (wot_ecc_addr)
+      .wot_ecc_addr      (wot_ecc_addr),
+      .csr_scrub_en      (csr_scrub_en),
+      .wot_scrub_lap     (wot_scrub_lap)
   );
 
   sur_exp #(
       .ACCOUNTS(ACCOUNTS),
+      .SYMBOLS (SYMBOLS),
       .POS_SETS(POS_SETS)
   ) u_exp (
       .clk               (clk),
@@ -490,10 +510,11 @@ module sur_top #(
       .exp_ecc_valid     (exp_ecc_valid),
       .exp_ecc_double    (exp_ecc_double),
       .exp_ecc_table     (exp_ecc_table),
-      .exp_ecc_addr      (exp_ecc_addr)
+      .exp_ecc_addr      (exp_ecc_addr),
+      .csr_scrub_en      (csr_scrub_en),
+      .exp_scrub_lap     (exp_scrub_lap)
   );
 
-  // The event reconciler will drive the close and unmark inputs.
   sur_wsh #(
       .SYMBOLS  (SYMBOLS),
       .ORDERS   (ORDERS),
@@ -505,6 +526,7 @@ module sur_top #(
       .op_kind_p0          (op_kind_p0),
       .op_session_p0       (op_session_p0),
       .op_desc_p0          (op_desc_p0),
+      .ctl_table_p0        (ctl_table_p0),
       .ctl_addr_p0         (ctl_addr_p0),
       .ctl_data_p0         (ctl_data_p0),
       .map_group_p2        (map_group_p2),
@@ -529,7 +551,9 @@ module sur_top #(
       .wsh_ecc_valid       (wsh_ecc_valid),
       .wsh_ecc_double      (wsh_ecc_double),
       .wsh_ecc_table       (wsh_ecc_table),
-      .wsh_ecc_addr        (wsh_ecc_addr)
+      .wsh_ecc_addr        (wsh_ecc_addr),
+      .csr_scrub_en        (csr_scrub_en),
+      .wsh_scrub_lap       (wsh_scrub_lap)
   );
 
   sur_thr #(
@@ -542,6 +566,8 @@ module sur_top #(
       .op_session_p0      (op_session_p0),
       .op_desc_p0         (op_desc_p0),
       .op_time_p0         (op_time_p0),
+      .ctl_table_p0       (ctl_table_p0),
+      .ctl_addr_p0        (ctl_addr_p0),
       .time_ns            (time_ns),
       .evt_init_done      (evt_init_done),
       .csr_global_kill    (csr_global_kill),
@@ -562,7 +588,11 @@ module sur_top #(
       .thr_ecc_valid      (thr_ecc_valid),
       .thr_ecc_double     (thr_ecc_double),
       .thr_ecc_table      (thr_ecc_table),
-      .thr_ecc_addr       (thr_ecc_addr)
+      .thr_ecc_addr       (thr_ecc_addr),
+      .csr_scrub_en       (csr_scrub_en),
+      .thr_scrub_lap      (thr_scrub_lap),
+      .thr_ctl_done       (thr_ctl_done),
+      .thr_ctl_status     (thr_ctl_status)
   );
 
   sur_vdt u_vdt (
@@ -665,6 +695,14 @@ module sur_top #(
       .wsh_ctl_done       (wsh_ctl_done),
       .wsh_ctl_rdata      (wsh_ctl_rdata),
       .wsh_ctl_status     (wsh_ctl_status),
+      .thr_ctl_done       (thr_ctl_done),
+      .thr_ctl_status     (thr_ctl_status),
+      .map_scrub_lap      (map_scrub_lap),
+      .ari_scrub_lap      (ari_scrub_lap),
+      .wot_scrub_lap      (wot_scrub_lap),
+      .exp_scrub_lap      (exp_scrub_lap),
+      .wsh_scrub_lap      (wsh_scrub_lap),
+      .thr_scrub_lap      (thr_scrub_lap),
       .map_ecc_valid      (map_ecc_valid),
       .map_ecc_double     (map_ecc_double),
       .map_ecc_table      (map_ecc_table),
@@ -707,7 +745,8 @@ module sur_top #(
       .csr_ctl_addr       (csr_ctl_addr),
       .csr_ctl_data       (csr_ctl_data),
       .csr_ntc_valid      (csr_ntc_valid),
-      .csr_ntc_data       (csr_ntc_data)
+      .csr_ntc_data       (csr_ntc_data),
+      .csr_scrub_en       (csr_scrub_en)
   );
 
 endmodule
