@@ -117,7 +117,7 @@ least area, an earlier kind winning a tie. The upper address bits pick a macro r
 three register-file kinds by the same rule, and ``sur_fifo`` uses it above 4,096 bits with a two-entry prefetch
 buffer in front.
 
-A table word carries eight Hsiao check bits per 64-bit lane of data, in all tables but the free list. Two table
+A table word carries eight Hsiao check bits per 64-bit lane of data, and so does each free-list entry. Two table
 wrappers sit on ``sur_ram_sp``. ``sur_rec_ram`` returns read data two cycles after the request and ``sur_tbl``
 three. ``sur_rec_ram`` is a
 one-port table for tables that are read and written at the same stage. It is split into two or four banks on the low
@@ -142,7 +142,7 @@ POSITION    sur_exp        2 x 16,384  884 + 112  2 sur_tbl, 4 ways a word     P
 INDEX       sur_wot        8 x 8,192   84 + 16    8 sur_tbl, 1 way a table     P0, P1  P11    96 fakeram7_2048x39
 ORDER       sur_wot        32,768      384 + 48   sur_tbl                      P4      P11    192 fakeram7_2048x39
 Pending     sur_wot        32,768      17 + 8     sur_tbl                      P4      P11    16 fakeram7_2048x39
-Free list   sur_wot_alloc  32,768      32         sur_fifo, no check bits              P11    256 fakeregfile_128x64
+Free list   sur_wot_free   32,768      32 + 8     sur_ram_1r1w, read ahead             P11    see ``make synth``   
 EXECID      sur_wot_xid    2,048       134 + 24   sur_tbl                      P0      P11    see ``make synth``
 ==========  =============  ==========  =========  ===========================  ======  =====  ========================
 
@@ -252,7 +252,12 @@ Orders are at least two cycles apart, so when an order is at P9 the operation at
 there can change the order's result, by removing a key, freeing a way or returning a handle. ``sur_wot`` therefore
 registers two reasons at P9, one as read and one with that close applied, and picks at P10 by whether the close
 committed. The handle check at P9 counts the take or give at P11 of the same cycle. The allocator keeps the next
-token in a spare register, filled from a counter of fresh handles first and from the recycle queue after.
+token in a spare register, filled from a counter of fresh handles first and from the recycle queue after. The
+recycle queue, ``sur_wot_free``, stores each freed token with its check bits and reads two entries ahead. A
+corrected entry is used, and a double-bit entry is dropped and reported, so its handle is lost until reset. The free
+count that the P9 handle check uses then counts only the tokens that are ready (spare, read-ahead buffer and fresh
+counter) while fewer than two are, so that two bad entries at the head never break the promise of a handle made at
+P9. A retire never gives its handle to the allocator.
 
 As an example, take a new order N and a cancel C of it launched six cycles later, with N's c0 as cycle 0. N launches
 at cycle 2 and C at cycle 8. C reads key A at cycle 8, finds no entry at cycle 11 and issues no record read at cycle
@@ -434,8 +439,9 @@ stall, and the operations already launched find room because ``DEPTH`` holds ``S
 that ``SUR_TBL_LATE`` more operations can bring. Scrub findings never count towards that mark. The queue raises
 ``scrub_hold`` once ``SCRUB_LEVEL`` scrub findings wait, and every table of the unit then keeps its scrub findings
 back and takes no new scrub reads, so the scrub never stalls an operation. ``DEPTH`` also holds ``SCRUB_LEVEL``
-plus the scrub findings of the two cycles that the hold needs to act. A finding that finds no room pulses
-``lost``, which a checker flags, so a lost count is a failure and not a silent undercount.
+plus the scrub findings of the two cycles that the hold needs to act. Findings beyond the free entries would be
+lost, and ``lost`` pulses for them, which a checker flags, so a lost count is a failure and not a silent
+undercount.
 
 ``sur_csr_ecc`` registers the six ports, counts every report in ``ECC_SINGLES`` or ``ECC_DOUBLES``, sets the
 interrupt bits, captures the first one in ``ERR_INFO`` and ``ERR_ADDR``, and queues it for a notice (single) or
@@ -967,11 +973,3 @@ set four ways and the next way to replace. An execution report reads the set of 
 and merges the P11 writes into its view up to P9, where it presents whether the ID is held, in two versions. The
 operation at P11 inserts its ID when it commits and is a kind that inserts, which writes the ID into the next way
 and moves the pointer on.
-
-Not built yet
--------------
-
-These parts of the interface specification are not in the RTL.
-
-- The scrub walk of ``sur_rec_ram``, the free list's check bits and walk, the unit wiring of the scrub, the
-  single report queue in each unit and the slot table writes are described above and are being built.

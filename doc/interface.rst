@@ -1195,9 +1195,10 @@ checked as usual.
    LOCK        See `Locks`_.
    EXPOSURE    Writes the record from ``TBL_DATA``. Software gives the open buy and
                sell, the credit use, the working count and the working group.
-   POSITION    Writes the pair's entry. When the set reads with a double-bit error,
-               the set is rewritten with the pair in way 0 and the other ways empty,
-               and software writes the other pairs of that set again.
+   POSITION    Writes the pair's entry. When the set that holds the pair, or would
+               take it, reads with a double-bit error, the set is rewritten with the
+               pair in way 0 and the other ways empty, and software writes the other
+               pairs of that set again.
    ORDER       Retires the handle (below).
    INDEX       Empties the ways of the bucket that read with a double-bit error and
                keeps the others.
@@ -1215,7 +1216,9 @@ that session and client order ID if it names the handle, writes the record
 ``FREE`` with the generation in ``TBL_DATA`` plus one and every other field zero,
 clears the handle's pending marks, and frees the handle's wash slot as a close
 does when its WASH_LOC word reads without a double-bit error. The WASH_LOC word is
-then written to zero. The handle is not allocated again until the next reset.
+then written to zero. The handle is not allocated again until the next reset, unless
+no order held it: a handle that is free when it is retired (in the free list, or
+never handed out yet) keeps its place there and is handed out as usual.
 The exposure, working count and position that the order held are left as they
 are, and software corrects them with EXPOSURE and POSITION writes. An event for a
 retired handle finds a ``FREE`` record (``EV_UNKNOWN`` or ``EV_STALE``), and a
@@ -1573,11 +1576,12 @@ with the values it captured.
                                bits [15:0] and gives ``NOT_FOUND`` and zero data when
                                the pair has no entry. A write takes the symbol in
                                ``TBL_DATA[15]`` bits [15:0] and the record from bit 0,
-                               replaces the pair's entry or creates it in the lowest
-                               free way of the set, and gives ``NOT_FOUND`` and writes
-                               nothing when the pair has no entry and the set no free
-                               way (see `Recovery`_ for a set with a double-bit
-                               error).
+                               replaces the pair's entry or creates it where a new key
+                               is placed (see `Working orders`_). It gives ``NOT_FOUND``
+                               and writes nothing when the pair has no entry and both
+                               candidate sets are full, unless a candidate set reads
+                               with a double-bit error, which is then rewritten (see
+                               `Recovery`_), sub-table 0 first.
    ORDER     7   yes   retire  handle. For a ``FREE`` record a read gives only the state
                                and generation. A write retires the handle (see
                                `Recovery`_).
