@@ -1100,7 +1100,9 @@ record is live with a matching generation (for the words after it).
    Garbage event     none
    Table command     the addressed word (LOCK: its word, POSITION: both sets, INDEX:
                      the four ways of the bucket, WASH: the set's tag word and the
-                     named way's payload word). BUCKET and EXECID writes use none.
+                     named way's payload word). BUCKET and EXECID writes use none,
+                     and an ORDER write uses the two INDEX buckets of the key it
+                     names and not the record, which it overwrites.
    ================  ====================================================================
 
 A word is counted when an operation reads it, also when a write of an operation
