@@ -735,7 +735,8 @@ module tb_sur_wsh;
     if (!double) begin
       loc_t loc = locs[handle];
       note_payload(loc, single, double);
-      for (int side = 0; side < 2; side++) begin
+      // a payload word with a double-bit error is left as it is
+      for (int side = 0; side < 2 && !double; side++) begin
         for (int slot = 0; slot < SLOTS; slot++) begin
           slot_t held = slots[loc.sub][loc.set][loc.way][side][slot];
           if (held.valid && held.token[14:0] == handle[14:0]) begin
@@ -1853,11 +1854,11 @@ module tb_sur_wsh;
     inject_tag(sub, set, way, bit_a, bit_b);
   endtask
 
-  task automatic flip_payload(int sub, int set, int way, int side, bit double);
-    int bit_a = $urandom % 64;
+  task automatic flip_payload(int sub, int set, int way, int side, bit double, int lane = 0);
+    int bit_a = 64 * lane + $urandom % 64;
     int bit_b = -1;
     if (double)
-      do bit_b = $urandom % 64; while (bit_b == bit_a);
+      do bit_b = 64 * lane + $urandom % 64; while (bit_b == bit_a);
     inject_payload(sub, set, way, side, bit_a, bit_b);
   endtask
 
@@ -2046,6 +2047,20 @@ module tb_sur_wsh;
     void'(push(order_on_key(key, 0, 1100, SUR_POLICY_REJECT_NEW)));
     settle();
 
+    // A payload word with a double-bit error keeps its slot and its error.
+    // The flips go into the third lane, away from the slot's token.
+    key = key_in_set_of(1, $urandom % WASH_SETS);
+    first = push(order_on_key(key, 1, 1000, SUR_POLICY_REJECT_NEW));
+    settle();
+    void'(find_entry(key, loc));
+    flip_payload(loc.sub, loc.set, loc.way, 1, 1, 2);
+    payload_error[loc.sub][loc.set][loc.way][1] = 2;
+    void'(push(retire_of(first)));
+    blanks(12);
+    void'(push(make_read(loc.sub, loc.set, loc.way, 1, 0)));
+    void'(push(make_clear(loc.sub, loc.set, loc.way)));
+    settle();
+
     // handles beyond the table do nothing
     void'(push(make_retire(ORDERS)));
     void'(push(make_retire(ORDERS + 5)));
@@ -2063,6 +2078,11 @@ module tb_sur_wsh;
   // is reported but decides nothing: a clear writes the tag and payload words
   // of a way, a retire the WASH_LOC word of its handle.
   task automatic scenario_overtaken();
+    // An entry in way 0 of set 0, the place a zero WASH_LOC word names, which
+    // no event of a retired handle may touch.
+    bit [KEY_W-1:0] anchor = key_in_set_of(0, 0);
+    void'(push(order_on_key(anchor, 1, 1000, SUR_POLICY_REJECT_NEW)));
+    settle();
     for (int distance = 1; distance <= 13; distance++) begin
       for (int kind = 0; kind < 3; kind++) begin
         for (int double = 0; double < 2; double++) begin
@@ -2105,6 +2125,7 @@ module tb_sur_wsh;
           settle();
           read_set(0, hash_set(key, 0));
           read_set(1, hash_set(key, 1));
+          void'(push(make_read(0, 0, 0, 1, 0)));
         end
       end
     end
