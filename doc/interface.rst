@@ -1220,7 +1220,8 @@ clears the handle's pending marks, and frees the handle's wash slot as a close
 does when its WASH_LOC word reads without a double-bit error. The WASH_LOC word is
 then written to zero. The handle is not allocated again until the next reset, unless
 no order held it: a handle that is free when it is retired (in the free list, or
-never handed out yet) keeps its place there and is handed out as usual.
+never handed out yet) keeps its place there and is handed out as usual, with the
+generation it had there, and the order that takes it writes its record anew.
 The exposure, working count and position that the order held are left as they
 are, and software corrects them with EXPOSURE and POSITION writes. An event for a
 retired handle finds a ``FREE`` record (``EV_UNKNOWN`` or ``EV_STALE``), and a
