@@ -2148,6 +2148,8 @@ module tb_sur_exp;
       op.other_ok = $urandom_range(0, 3) != 0;
       push_op(op);
     end
+    // wait_room ends at a rising edge, where a blocking write races the walk
+    @(negedge clk);
     csr_scrub_en = 1'b0;
     if (laps_seen < 2)
       fail($sformatf("%0d scrub passes under traffic, expected 2", laps_seen));

@@ -1222,6 +1222,9 @@ module tb_sur_thr;
     end
     while (scrub_laps < 2 && cycle < limit)
       @(negedge clk);
+    // The order loop can end at a rising edge, and a blocking write there
+    // races the table's walk, so the enable drops a falling edge later.
+    @(negedge clk);
     csr_scrub_en = 1'b0;
     if (scrub_laps != 2)
       fail($sformatf("%0d scrub passes seen, expected 2", scrub_laps));

@@ -710,6 +710,8 @@ module tb_sur_wot_xid;
       "clear": run_clear(count);
       "scrub": run_scrub(count);
       "scrub_random": begin
+        // the init wait ends at a rising edge, so start the walk at the next falling one
+        @(negedge clk);
         scrub_en = 1'b1;
         fork
           run_random(count, 6, 40);
