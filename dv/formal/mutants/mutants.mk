@@ -5,7 +5,8 @@ MUTANT_PROOFS := M003:exp_acc_history.sby M005:exp_pos_second_key.sby \
                  M007:ram_read_view.sby M009:ram_extend.eqy M009:ram_full_width.eqy \
                  M014:map_lock_view.sby M020:ram_extend.eqy \
                  M031:vdt_reject_view.sby M048:thr_kill_shift.sby \
-                 M056:xid_view_reset.sby M058:wot_event_unmark.sby
+                 M056:xid_view_reset.sby M058:wot_event_unmark.sby \
+                 M064:rec_ram_decode_reset.sby M069:ecc_q_widths.sby
 
 .PHONY: mutants-eqy
 mutants-eqy:
