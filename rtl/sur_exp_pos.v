@@ -314,6 +314,9 @@ module sur_exp_pos (
   wire        [         SLOTS-1:0] chain_taken9;
   wire                             hit_kept9;
   wire                             chain_hit9;
+  wire        [         LOC_W-1:0] chain_free9;
+  wire        [         LOC_W-1:0] own_bad9;
+  wire        [         LOC_W-1:0] chain_bad9;
   wire        [         LOC_W-1:0] own_pick9;
   wire        [         LOC_W-1:0] chain_pick9;
   wire                             own_wipe9;
@@ -569,13 +572,17 @@ module sur_exp_pos (
   assign own_full9 = ~hit9 & (&taken9);
   assign chain_full9 = ~chain_hit9 & (&chain_taken9);
 
-  // Way of the key or the way a new key takes. With both sets full a
-  // POSITION write falls back on a set with a double-bit error, which it
-  // then rewrites whole with the key in way 0.
-  assign own_pick9 = hit9 ? hit_location9 : !own_full9 ? place(taken9) : {~own_double_sub9[0], {WAY_BITS{1'b0}}};
-  assign chain_pick9 = hit_kept9 ? hit_location9 : ahead_key9 ? ahead_location9 : !chain_full9 ? place(
-      chain_taken9
-  ) : {~chain_double_sub9[0], {WAY_BITS{1'b0}}};
+  // Way of the key or the way a new key takes. A key we do not find may sit
+  // unseen in a set with a double-bit error, so a POSITION write then takes
+  // that set, sub-table 0 first, and rewrites it whole with the key in way 0.
+  assign chain_free9 = place(chain_taken9);
+  assign own_bad9 = {~own_double_sub9[0], {WAY_BITS{1'b0}}};
+  assign chain_bad9 = {~chain_double_sub9[0], {WAY_BITS{1'b0}}};
+  assign own_pick9 = hit9 ? hit_location9 : (own_full9 | own_double_p9) ? own_bad9 : place(taken9);
+  assign chain_pick9 = hit_kept9 ? hit_location9
+                     : ahead_key9 ? ahead_location9
+                     : (chain_full9 | chain_double_p9) ? chain_bad9
+                     : chain_free9;
   assign own_wipe9 = rec9[R_WRITE] & own_double_sub9[own_pick9[LOC_W-1]];
   assign chain_wipe9 = rec9[R_WRITE] & chain_double_sub9[chain_pick9[LOC_W-1]];
   assign own_location9 = own_wipe9 ? {own_pick9[LOC_W-1], {WAY_BITS{1'b0}}} : own_pick9;

@@ -469,14 +469,16 @@ module tb_sur_exp;
     ops[id].status[1] = single[0] || single[1];
     found = m_pos.exists(key);
     free = m_taken[0][set[0]] < SUR_POS_WAYS || m_taken[1][set[1]] < SUR_POS_WAYS;
+    // a pair not found may hide in a set with a double-bit error, so that
+    // set is rewritten before a free way is taken
     if (found)
       target = m_pos[key].sub;
-    else if (free)
-      target = m_taken[1][set[1]] < m_taken[0][set[0]];
     else if (double[0])
       target = 0;
     else if (double[1])
       target = 1;
+    else if (free)
+      target = m_taken[1][set[1]] < m_taken[0][set[0]];
     else begin
       ops[id].status[2] = 1'b1;
       write_count["not_found"]++;
@@ -1846,6 +1848,72 @@ module tb_sur_exp;
     push_op(op);
   endtask
 
+  // A pair in way 0 of an empty set of sub-table 0 whose key bits take a
+  // double-bit error, so the unit no longer finds it there. The POSITION
+  // write must rewrite that set and not place the pair in sub-table 1.
+  task automatic run_hidden_pair();
+    op_t op;
+    int account;
+    int symbol;
+    int key;
+    int set;
+    int order;
+    account = 453 % ACCOUNTS;
+    symbol = 507 % SYMBOLS;
+    key = key_of(account, symbol);
+    set = fold(key);
+    if (m_pos.exists(key) || m_taken[0][set] != 0 || m_taken[1][rfold(key)] != 0) begin
+      fail("hidden pair: its sets are not empty");
+      return;
+    end
+
+    // one resting buy of 100
+    op = blank_op();
+    op.account = account;
+    op.symbol = symbol;
+    push_op(op);
+    drain();
+    if (!m_pos.exists(key) || m_pos[key].sub != 0) begin
+      fail("hidden pair: the first order did not place the pair in sub-table 0");
+      return;
+    end
+
+    // way 0 key bits
+    hold = 1'b1;
+    dut.u_pos.gen_sub[0].u_table.inject(set, 4, 5);
+    bad_pos[0][set] = 2;
+    @(posedge clk);
+    hold = 1'b0;
+
+    op = blank_op();
+    op.account = account;
+    op.symbol = symbol;
+    op.qty = 10;
+    push_op(op);
+    drain();
+
+    op = write_op(SUR_OP_CTL_POS_WRITE, account, symbol, '0);
+    op.record[SUR_POS_OPEN_BUY +: 64] = 100;
+    push_op(op);
+    drain();
+    if (bad_pos[0][set] != 0 || !m_pos.exists(key) || m_pos[key].sub != 0 || m_taken[1][rfold(key)] != 0)
+      fail("hidden pair: the model did not rewrite the set of sub-table 0");
+
+    // the set is clean again: a buy passes and the read finds the record
+    op = blank_op();
+    op.account = account;
+    op.symbol = symbol;
+    op.qty = 10;
+    push_op(op);
+    order = ops.size() - 1;
+    push_read(SUR_OP_CTL_POS_READ, account, symbol);
+    drain();
+    if (!ops[order].commit)
+      fail("hidden pair: the buy after the POSITION write was rejected");
+    if (m_pos[key].buy != 110)
+      fail($sformatf("hidden pair: open buy %0d after the buy, expected 110", m_pos[key].buy));
+  endtask
+
   // EXPOSURE and POSITION writes: a made-up record, read back and traded on,
   // then the true one; writes that restore a word with a double-bit error,
   // in a position set rewritten whole with its other keys written again;
@@ -1857,6 +1925,7 @@ module tb_sur_exp;
     int key;
     int sub;
     int kind;
+    run_hidden_pair();
     for (int i = 0; i < 200; i++) begin
       wait_room();
       op = priced_order($urandom_range(0, ACCOUNTS - 1), $urandom_range(0, 63), 1'b0);
