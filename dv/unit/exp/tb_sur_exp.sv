@@ -2217,6 +2217,8 @@ module tb_sur_exp;
       op.other_ok = $urandom_range(0, 3) != 0;
       push_op(op);
     end
+    // wait_room returns on a rising edge, where the enable would race the walk
+    @(negedge clk);
     csr_scrub_en = 1'b0;
     if (laps_seen < 2)
       fail($sformatf("%0d scrub passes under traffic, expected 2", laps_seen));
