@@ -490,8 +490,9 @@ through the same forwarding as any write.
 Command              Owner      Action at P11
 ===================  =========  =================================================================================
 EXPOSURE write       sur_exp    writes the record from ``ctl_data_p0``
-POSITION write       sur_exp    writes the pair's way, or the lowest free way, or the whole set when it reads with
-                                a double-bit error; ``NOT_FOUND`` when the pair has no way and the set none free
+POSITION write       sur_exp    writes the pair's way; else, when a candidate set reads with a double-bit error,
+                                that whole set (sub-table 0 first); else the place of a new key; ``NOT_FOUND`` when
+                                the pair has no way and neither set has a free way or an error
 ORDER retire         sur_wot,   sur_wot removes the index entry of the key in ``ctl_data_p0`` if it names the
                      sur_wsh    handle, writes the record ``FREE`` with the generation in ``ctl_data_p0`` plus one
                                 and clears the pending word, and never gives the handle back to the allocator;

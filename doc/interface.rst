@@ -1197,10 +1197,10 @@ checked as usual.
    LOCK        See `Locks`_.
    EXPOSURE    Writes the record from ``TBL_DATA``. Software gives the open buy and
                sell, the credit use, the working count and the working group.
-   POSITION    Writes the pair's entry. When the set that holds the pair, or would
-               take it, reads with a double-bit error, the set is rewritten with the
-               pair in way 0 and the other ways empty, and software writes the other
-               pairs of that set again.
+   POSITION    Writes the pair's entry where it is found. When it is not found and
+               a candidate set reads with a double-bit error, that set (sub-table 0
+               first) is rewritten with the pair in way 0 and the other ways empty,
+               and software writes the other pairs of that set again.
    ORDER       Retires the handle (below).
    INDEX       Empties the ways of the bucket that read with a double-bit error and
                keeps the others.
@@ -1582,9 +1582,9 @@ with the values it captured.
                                replaces the pair's entry or creates it where a new key
                                is placed (see `Working orders`_). It gives ``NOT_FOUND``
                                and writes nothing when the pair has no entry and both
-                               candidate sets are full, unless a candidate set reads
-                               with a double-bit error, which is then rewritten (see
-                               `Recovery`_), sub-table 0 first.
+                               candidate sets are full. A pair not found beside a
+                               candidate set that reads with a double-bit error goes
+                               into that set instead (see `Recovery`_).
    ORDER     7   yes   retire  handle. For a ``FREE`` record a read gives only the state
                                and generation. A write retires the handle (see
                                `Recovery`_).
