@@ -2217,11 +2217,7 @@ module tb_sur_exp;
       op.other_ok = $urandom_range(0, 3) != 0;
       push_op(op);
     end
-<<<<<<< HEAD
     // wait_room ends at a rising edge, where a blocking write races the walk
-=======
-    // wait_room returns on a rising edge, where the enable would race the walk
->>>>>>> h-expfix
     @(negedge clk);
     csr_scrub_en = 1'b0;
     if (laps_seen < 2)
