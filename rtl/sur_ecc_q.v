@@ -60,8 +60,10 @@ module sur_ecc_q (
   output stall;
   output lost;
 
-  // An entry is a report and a flag that says it came from the scrub.
-  reg [ENTRY_W-1:0] entries[0:DEPTH-1];
+  // An entry is a report and a flag that says it came from the scrub. The
+  // entries are plain registers, because several findings of a cycle write at
+  // once.
+  reg [DEPTH*ENTRY_W-1:0] entries;
   reg [PTR_W-1:0] write_ptr;
   reg [PTR_W-1:0] read_ptr;
   reg [COUNT_W-1:0] op_count;
@@ -74,6 +76,7 @@ module sur_ecc_q (
 
   wire [INPUTS-1:0] all_push;
   wire [INPUTS-1:0] accept;
+  wire [INPUTS*PTR_W-1:0] place;
   wire [COUNT_W-1:0] free;
   wire [INPUTS*ENTRY_W-1:0] all_data;
   wire [ENTRY_W-1:0] head;
@@ -115,7 +118,7 @@ module sur_ecc_q (
   endgenerate
 
   assign all_push  = {scrub_push, push};
-  assign head      = entries[read_ptr];
+  assign head      = entries[read_ptr*ENTRY_W+:ENTRY_W];
   assign pop       = (op_count != {COUNT_W{1'b0}}) || (scrub_count != {COUNT_W{1'b0}});
   assign pop_op    = pop & ~head[SUR_ER_W];
   assign pop_scrub = pop & head[SUR_ER_W];
@@ -125,7 +128,8 @@ module sur_ecc_q (
   // those beyond the last free entry are lost.
   generate
     for (g = 0; g < INPUTS; g = g + 1) begin : gen_accept
-      assign accept[g] = all_push[g] & ({{(COUNT_W - PUSH_W) {1'b0}}, ones_below(all_push, g)} < free);
+      assign accept[g]             = all_push[g] & ({{(COUNT_W - PUSH_W) {1'b0}}, ones_below(all_push, g)} < free);
+      assign place[g*PTR_W+:PTR_W] = write_ptr + slot_of(all_push, g);
     end
   endgenerate
 
@@ -139,7 +143,7 @@ module sur_ecc_q (
 
   always @(posedge clk) begin
     for (source = 0; source < INPUTS; source = source + 1) begin
-      if (accept[source]) entries[write_ptr+slot_of(all_push, source)] <= all_data[source*ENTRY_W+:ENTRY_W];
+      if (accept[source]) entries[place[source*PTR_W+:PTR_W]*ENTRY_W+:ENTRY_W] <= all_data[source*ENTRY_W+:ENTRY_W];
     end
   end
 
