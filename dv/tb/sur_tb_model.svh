@@ -140,6 +140,16 @@ class sur_model;
   // injected memory errors: 1 single, 2 double, by {table, address}
   int fault[int];
 
+  // Errors that a write has replaced, by {table, address}. Operations close behind the writer
+  // still read the old word, because their read comes before the write lands.
+  int     overtaken_kind[int];
+  longint overtaken_launch[int];
+
+  // launch cycle of the operation being processed, for the overtaken words
+  longint op_launch;
+  bit     op_event;
+  bit     op_timed;
+
   // totals for the summary
   int accepted;
   int rejected;
@@ -205,6 +215,11 @@ class sur_model;
     replace_reject_handle  = '0;
     event_cycle            = 0;
     fault.delete();
+    overtaken_kind.delete();
+    overtaken_launch.delete();
+    op_launch = 0;
+    op_event  = 1'b0;
+    op_timed  = 1'b0;
     thr.reset();
   endfunction
 
@@ -314,10 +329,91 @@ class sur_model;
       fault[fault_key(table_id, address)] = kind;
   endfunction
 
-  // a write with fresh check bits removes any error of the word
+  // A write with fresh check bits removes any error of the word. The operations that read it
+  // before the write lands still count the old error.
   function void rewrite(bit [3:0] table_id, bit [15:0] address);
-    if (fault.size() != 0)
+    int key;
+    if (fault.size() == 0)
+      return;
+    key = fault_key(table_id, address);
+    if (!fault.exists(key))
+      return;
+    if (op_timed && !overtaken_kind.exists(key)) begin
+      overtaken_kind[key]   = fault[key];
+      overtaken_launch[key] = op_launch;
+    end
+    fault.delete(key);
+  endfunction
+
+  // Operations that a write at P11 can overtake, by the stage at which each table is read (the
+  // design's forwarding table). ACCOUNT, LIMIT, GROUP and SYMBOL are written only by commands at
+  // the stage where orders read them.
+  function int overtake_reach(bit [3:0] table_id, bit event_op);
+    case (table_id)
+      SUR_TID_INDEX:    return 11;
+      SUR_TID_ORDER:    return event_op ? 11 : 7;
+      SUR_TID_LOCK:     return 5;
+      SUR_TID_EXPOSURE: return 6;
+      SUR_TID_POSITION: return 6;
+      SUR_TID_WASH:     return 9;
+      SUR_TID_WASH_LOC: return 11;
+      SUR_TID_BUCKET:   return 6;
+      SUR_TID_EXECID:   return 11;
+      default:          return 0;
+    endcase
+  endfunction
+
+  // Starts an operation launched in the given cycle. Untimed operations (table commands) are
+  // never overtaken in the tests, which issue them while the gate is quiet.
+  function void begin_op(longint launch, bit event_op, bit timed);
+    int expired[$];
+    op_launch = launch;
+    op_event  = event_op;
+    op_timed  = timed;
+    if (!timed)
+      overtaken_kind.delete();
+    foreach (overtaken_launch[key])
+      if (launch - overtaken_launch[key] > 16)
+        expired.push_back(key);
+    foreach (expired[i]) begin
+      overtaken_kind.delete(expired[i]);
+      overtaken_launch.delete(expired[i]);
+    end
+  endfunction
+
+  // Error kind the current operation reads in a word, 0 for none. decides is 0 for an overtaken
+  // word, whose double-bit error is counted and reported but decides nothing.
+  function int word_error(bit [3:0] table_id, bit [15:0] address, output bit decides);
+    int     key;
+    longint distance;
+    key     = fault_key(table_id, address);
+    decides = 1'b1;
+    if (fault.exists(key))
+      return fault[key];
+    decides = 1'b0;
+    if (!op_timed || !overtaken_kind.exists(key))
+      return 0;
+    distance = op_launch - overtaken_launch[key];
+    if (distance >= 1 && distance <= overtake_reach(table_id, op_event))
+      return overtaken_kind[key];
+    return 0;
+  endfunction
+
+  function bit errors_possible();
+    return fault.size() != 0 || overtaken_kind.size() != 0;
+  endfunction
+
+  // A scrub finding: counted and captured, and a single-bit word is written back corrected
+  function void scrub_finding(bit [3:0] table_id, bit [15:0] address, bit double_error);
+    capture_error(double_error, table_id, address);
+    if (!double_error)
       fault.delete(fault_key(table_id, address));
+  endfunction
+
+  function bit [127:0] memory_beat(bit double_error, bit [3:0] table_id, bit [15:0] address, bit [31:0] stamp);
+    return report_beat(double_error ? SUR_RJ_ALARM : SUR_RJ_NOTICE,
+                       double_error ? SUR_RSN_ECC_DOUBLE : SUR_RSN_ECC_SINGLE, '0, '0, stamp, '0,
+                       {12'd0, table_id, address});
   endfunction
 
   function void capture_error(bit double_error, bit [3:0] table_id, bit [15:0] address);
@@ -356,22 +452,18 @@ class sur_model;
   function bit read_words(bit [3:0] tables[$], bit [15:0] addresses[$], bit [3:0] session, bit [7:0] msg,
                           bit [31:0] stamp, sur_verdict verdict);
     bit double_found;
+    bit decides;
     int kind;
     double_found = 1'b0;
     foreach (tables[i]) begin
-      kind = fault_at(tables[i], addresses[i]);
+      kind = word_error(tables[i], addresses[i], decides);
       if (kind == 0)
         continue;
       capture_error(kind == 2, tables[i], addresses[i]);
       // memory-error reports carry no session or message, and STAMP as it was when queued
-      if (kind == 2) begin
+      if (kind == 2 && decides)
         double_found = 1'b1;
-        verdict.notices.push_back(report_beat(SUR_RJ_ALARM, SUR_RSN_ECC_DOUBLE, '0, '0, stamp, '0,
-                                              {12'd0, tables[i], addresses[i]}));
-      end else begin
-        verdict.notices.push_back(report_beat(SUR_RJ_NOTICE, SUR_RSN_ECC_SINGLE, '0, '0, stamp, '0,
-                                              {12'd0, tables[i], addresses[i]}));
-      end
+      verdict.notices.push_back(memory_beat(kind == 2, tables[i], addresses[i], stamp));
     end
     return double_found;
   endfunction
@@ -537,7 +629,7 @@ class sur_model;
 
     // words used and their memory errors
     double_found = 1'b0;
-    if (fault.size() != 0) begin
+    if (errors_possible()) begin
       account_double = account_ok && fault_at(SUR_TID_ACCOUNT, account) == 2;
       if (account_ok) begin
         tables.push_back(SUR_TID_ACCOUNT);
@@ -937,6 +1029,7 @@ class sur_model;
     if (packet.beats.size() >= 2)
       desc[511:256] = packet.beats[1].data;
 
+    begin_op(packet.last_cycle + SUR_LAUNCH_CYCLE, 1'b0, 1'b1);
     reason = sanitize(packet, desc, session);
     if (reason == SUR_RSN_NONE)
       reason = check_order(desc, session, stamp, launch_ns, observed_reason, packet.id, verdict_cycle, verdict);
@@ -990,6 +1083,8 @@ class sur_model;
     kind    = data[SUR_E_TYPE +: 8];
     symbol  = data[SUR_E_SYMBOL +: 16];
     price   = data[SUR_E_PRICE +: 64];
+    // the event launches at the earliest in the cycle after its last beat
+    begin_op(event_cycle + op, 1'b1, 1'b1);
     evt_count++;
     current_op = op;
     if (garbage) begin
@@ -1015,21 +1110,17 @@ class sur_model;
   // Memory errors of the words an execution report reads. Returns 1 for a double-bit error.
   function bit event_reads(bit [3:0] tables[$], bit [15:0] addresses[$], bit [31:0] stamp);
     bit double_found;
+    bit decides;
     int kind;
     double_found = 1'b0;
     foreach (tables[i]) begin
-      kind = fault_at(tables[i], addresses[i]);
+      kind = word_error(tables[i], addresses[i], decides);
       if (kind == 0)
         continue;
       capture_error(kind == 2, tables[i], addresses[i]);
-      if (kind == 2) begin
+      if (kind == 2 && decides)
         double_found = 1'b1;
-        event_beats.push_back(report_beat(SUR_RJ_ALARM, SUR_RSN_ECC_DOUBLE, '0, '0, stamp, '0,
-                                          {12'd0, tables[i], addresses[i]}));
-      end else begin
-        event_beats.push_back(report_beat(SUR_RJ_NOTICE, SUR_RSN_ECC_SINGLE, '0, '0, stamp, '0,
-                                          {12'd0, tables[i], addresses[i]}));
-      end
+      event_beats.push_back(memory_beat(kind == 2, tables[i], addresses[i], stamp));
     end
     return double_found;
   endfunction
@@ -1507,20 +1598,18 @@ class sur_model;
       tables.delete();
     single_found = 1'b0;
     double_found = 1'b0;
+    begin_op(0, 1'b0, 1'b0);
     foreach (tables[i]) begin
-      kind = fault_at(tables[i], addresses[i]);
+      bit decides;
+      kind = word_error(tables[i], addresses[i], decides);
       if (kind == 0)
         continue;
       capture_error(kind == 2, tables[i], addresses[i]);
-      if (kind == 2) begin
+      if (kind == 2)
         double_found = 1'b1;
-        cmd.alarms.push_back(report_beat(SUR_RJ_ALARM, SUR_RSN_ECC_DOUBLE, '0, '0, {16'(ctl_count), 16'(evt_count)},
-                                         '0, {12'd0, tables[i], addresses[i]}));
-      end else begin
+      else
         single_found = 1'b1;
-        cmd.alarms.push_back(report_beat(SUR_RJ_NOTICE, SUR_RSN_ECC_SINGLE, '0, '0, {16'(ctl_count), 16'(evt_count)},
-                                         '0, {12'd0, tables[i], addresses[i]}));
-      end
+      cmd.alarms.push_back(memory_beat(kind == 2, tables[i], addresses[i], {16'(ctl_count), 16'(evt_count)}));
     end
     cmd.status_exp[SUR_TBL_ST_SINGLE] = single_found;
     cmd.status_exp[SUR_TBL_ST_DOUBLE] = double_found;
@@ -1674,6 +1763,10 @@ class sur_model;
     end
     if (offset >= SUR_REG_REASON_COUNT && offset < SUR_REG_REASON_COUNT + 1024) begin
       reason_count[(offset - SUR_REG_REASON_COUNT) >> 2] = '0;
+      if (offset == SUR_REG_REASON_COUNT + 4 * SUR_RSN_ECC_SINGLE)
+        ecc_singles = '0;
+      if (offset == SUR_REG_REASON_COUNT + 4 * SUR_RSN_ECC_DOUBLE)
+        ecc_doubles = '0;
       return;
     end
     case (offset)
@@ -1714,6 +1807,11 @@ class sur_model;
     slverr = 1'b0;
     if (offset >= SUR_REG_SEQ_EXPECT && offset < SUR_REG_SEQ_EXPECT + 64)
       return seq_expect[(offset - SUR_REG_SEQ_EXPECT) >> 2];
+    // the ECC counters under their second address
+    if (offset == SUR_REG_REASON_COUNT + 4 * SUR_RSN_ECC_SINGLE)
+      return ecc_singles;
+    if (offset == SUR_REG_REASON_COUNT + 4 * SUR_RSN_ECC_DOUBLE)
+      return ecc_doubles;
     if (offset >= SUR_REG_REASON_COUNT && offset < SUR_REG_REASON_COUNT + 1024)
       return reason_count[(offset - SUR_REG_REASON_COUNT) >> 2];
     if (offset >= SUR_REG_TBL_DATA && offset < SUR_REG_TBL_DATA + 64) begin
@@ -1740,6 +1838,11 @@ class sur_model;
       SUR_REG_ECC_SINGLES:  return ecc_singles;
       SUR_REG_ECC_DOUBLES:  return ecc_doubles;
       SUR_REG_NOTICE_DROPS: return '0;
+      // the scrub rate is not specified, so the tests check the pass count themselves
+      SUR_REG_SCRUB_PASSES: begin
+        known = 1'b0;
+        return '0;
+      end
       SUR_REG_STAMP:        return {ctl_count[15:0], evt_count[15:0]};
       SUR_REG_TBL_CMD:      return tbl_cmd_reg;
       SUR_REG_TBL_ADDR:     return {16'd0, tbl_addr_reg};
