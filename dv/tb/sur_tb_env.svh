@@ -473,6 +473,39 @@ class sur_env;
     repeat (count) @(posedge vif.clk);
   endtask
 
+  // background scrub
+
+  task set_scrub(bit enable, bit global_kill = 1'b0);
+    bit [31:0] ctrl = '0;
+    ctrl[SUR_CTRL_SCRUB_EN]    = enable;
+    ctrl[SUR_CTRL_GLOBAL_KILL] = global_kill;
+    axil.write_ok(SUR_REG_CTRL, ctrl);
+  endtask
+
+  task scrub_passes(output bit [31:0] passes);
+    axil.read_ok(SUR_REG_SCRUB_PASSES, passes);
+  endtask
+
+  // Polls SCRUB_PASSES until it reaches count. Returns 0 after limit cycles.
+  task wait_scrub_passes(bit [31:0] count, longint limit, output bit reached);
+    bit [31:0] passes;
+    longint    started;
+    started = longint'(vif.cycle);
+    reached = 1'b0;
+    forever begin
+      scrub_passes(passes);
+      if (passes >= count) begin
+        reached = 1'b1;
+        break;
+      end
+      if (longint'(vif.cycle) - started > limit) begin
+        error($sformatf("SCRUB_PASSES reads %0d after %0d cycles, %0d expected", passes, limit, count));
+        break;
+      end
+      repeat (64) @(posedge vif.clk);
+    end
+  endtask
+
   // end of run
 
   // The registers the model keeps, compared while the gate is quiet

@@ -841,6 +841,43 @@ class sur_scoreboard;
     return !ctl_ahead[15] && !evt_ahead[15];
   endfunction
 
+  // A memory-error beat that no operation raises, such as a scrub finding. It may leave at any
+  // time, so it is matched without its stamp.
+  function void expect_memory_beat(bit [127:0] beat);
+    sur_notice_exp expect_beat = new();
+    expect_beat.beat      = beat;
+    expect_beat.mask      = '1;
+    expect_beat.mask[SUR_R_STAMP +: 32] = '0;
+    expect_beat.packet_id = -1;
+    notices_exp.push_back(expect_beat);
+  endfunction
+
+  // Takes the unmatched beats equal to beat apart from the stamp, and returns how many there were
+  function int take_memory_beats(bit [127:0] beat);
+    bit [127:0] mask;
+    int         taken;
+    mask  = '1;
+    mask[SUR_R_STAMP +: 32] = '0;
+    taken = 0;
+    for (int i = notice_q.size() - 1; i >= 0; i--)
+      if (((notice_q[i].data ^ beat) & mask) == '0) begin
+        notice_q.delete(i);
+        notices_matched++;
+        taken++;
+      end
+    return taken;
+  endfunction
+
+  // Memory-error beats seen and not yet matched
+  function int unmatched_memory_beats();
+    int count = 0;
+    foreach (notice_q[i])
+      if (notice_q[i].data[SUR_R_REASON +: 8] == SUR_RSN_ECC_SINGLE ||
+          notice_q[i].data[SUR_R_REASON +: 8] == SUR_RSN_ECC_DOUBLE)
+        count++;
+    return count;
+  endfunction
+
   // alarms, notices and gate cancels, in any order within an operation
   function void match_notices();
     for (int i = 0; i < notice_q.size(); i++) begin
