@@ -482,18 +482,25 @@ class sur_env;
     axil.write_ok(SUR_REG_CTRL, ctrl);
   endtask
 
-  task scrub_passes(output bit [31:0] passes);
-    axil.read_ok(SUR_REG_SCRUB_PASSES, passes);
+  task scrub_passes(output bit [31:0] passes, output bit ok);
+    bit [1:0] resp;
+    axil.read(SUR_REG_SCRUB_PASSES, passes, resp);
+    ok = resp == 2'b00;
+    if (!ok)
+      error($sformatf("read of SCRUB_PASSES answered %0d", resp));
   endtask
 
   // Polls SCRUB_PASSES until it reaches count. Returns 0 after limit cycles.
   task wait_scrub_passes(bit [31:0] count, longint limit, output bit reached);
     bit [31:0] passes;
+    bit        ok;
     longint    started;
     started = longint'(vif.cycle);
     reached = 1'b0;
     forever begin
-      scrub_passes(passes);
+      scrub_passes(passes, ok);
+      if (!ok)
+        break;
       if (passes >= count) begin
         reached = 1'b1;
         break;

@@ -370,8 +370,10 @@ class sur_model;
     op_launch = launch;
     op_event  = event_op;
     op_timed  = timed;
-    if (!timed)
+    if (!timed) begin
       overtaken_kind.delete();
+      overtaken_launch.delete();
+    end
     foreach (overtaken_launch[key])
       if (launch - overtaken_launch[key] > 16)
         expired.push_back(key);
