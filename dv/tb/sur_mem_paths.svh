@@ -36,3 +36,5 @@
 `define SUR_MEM_BITS_WASH_LOC           tb_top.u_dut.u_wsh.u_loc.u_tbl.WORD_W
 `define SUR_MEM_INJECT_BUCKET(a, x, y)  tb_top.u_dut.u_thr.u_table.inject(a, x, y)
 `define SUR_MEM_BITS_BUCKET             tb_top.u_dut.u_thr.u_table.WORD_W
+`define SUR_MEM_INJECT_EXECID(a, x, y)  tb_top.u_dut.u_wot.u_xid.u_table.inject(a, x, y)
+`define SUR_MEM_BITS_EXECID             tb_top.u_dut.u_wot.u_xid.u_table.WORD_W

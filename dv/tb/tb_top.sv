@@ -117,6 +117,8 @@ module tb_top #(
     env = new(cfg, u_if);
     env.start();
     test = sur_make_test(cfg.test_name, env);
+    if (test == null)
+      test = sur_make_scrub_test(cfg.test_name, env);
     if (test == null) begin
       $error("unknown test '%s' (+test=NAME)", cfg.test_name);
       $finish;
@@ -213,6 +215,20 @@ module tb_top #(
             `SUR_MEM_INJECT_WASH_LOC(req.address, req.bit_a, req.bit_b);
           end
         end
+        SUR_TID_EXECID: begin
+          req.bits = `SUR_MEM_BITS_EXECID;
+          if (!req.query) begin
+            `SUR_MEM_INJECT_EXECID(req.address, req.bit_a, req.bit_b);
+          end
+        end
+`ifdef SUR_MEM_INJECT_FREE
+        SUR_TID_FREE: begin
+          req.bits = `SUR_MEM_BITS_FREE;
+          if (!req.query) begin
+            `SUR_MEM_INJECT_FREE(req.address, req.bit_a, req.bit_b);
+          end
+        end
+`endif
 `ifdef SUR_MEM_INJECT_BUCKET
         SUR_TID_BUCKET: begin
           req.bits = `SUR_MEM_BITS_BUCKET;
