@@ -297,3 +297,35 @@ top_model_check_TOP := tb_top
 top_model_check_C := dv/c/sur_dpi.c
 top_model_check_ARGS := +test=model_check -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
 top_model_check_SEEDS := 1
+
+# scrub and exact ECC counts, on reduced tables so that a pass is short
+SCRUB_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=256 -GINDEX_SETS=64 -GPOS_SETS=64
+
+TESTS += top_scrub_tables
+top_scrub_tables_FILES := dv/tb/sur_tb.f
+top_scrub_tables_TOP := tb_top
+top_scrub_tables_C := dv/c/sur_dpi.c
+top_scrub_tables_ARGS := +test=scrub_tables $(SCRUB_SIZES)
+top_scrub_tables_SEEDS := 1
+
+# handles and index sets to spare, so that the injected words stay out of the traffic's way
+TESTS += top_scrub_traffic
+top_scrub_traffic_FILES := dv/tb/sur_tb.f
+top_scrub_traffic_TOP := tb_top
+top_scrub_traffic_C := dv/c/sur_dpi.c
+top_scrub_traffic_ARGS := +test=scrub_traffic -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256
+top_scrub_traffic_SEEDS := 1
+
+TESTS += top_ecc_multi
+top_ecc_multi_FILES := dv/tb/sur_tb.f
+top_ecc_multi_TOP := tb_top
+top_ecc_multi_C := dv/c/sur_dpi.c
+top_ecc_multi_ARGS := +test=ecc_multi $(SCRUB_SIZES)
+top_ecc_multi_SEEDS := 1
+
+TESTS += top_reset_scrub
+top_reset_scrub_FILES := dv/tb/sur_tb.f
+top_reset_scrub_TOP := tb_top
+top_reset_scrub_C := dv/c/sur_dpi.c
+top_reset_scrub_ARGS := +test=reset_scrub $(SCRUB_SIZES)
+top_reset_scrub_SEEDS := 1
