@@ -91,9 +91,25 @@ class sur_test_scrub_tables extends sur_scrub_test;
     env.write_reg(SUR_REG_IRQ_ENABLE, 32'hF);
     env.put_group(3, SUR_POLICY_REJECT_NEW);
     env.simple_account(10, 3, 5);
+    env.simple_account(12, 3, 5);
     env.simple_symbol(20, 0, 0, 100_000_000, 1000);
+    env.simple_symbol(21, 0, 0, 100_000_000, 1000);
     fields = env.order(0, 10, 20, 1'b0, 100, 100_000_000);
     expect_order(fields, SUR_RSN_NONE, "order before the scrub");
+    env.wait_quiet();
+
+    // Eight orders filled in full put their handles on the free list, so that it holds entries
+    // for the walk. The first few freed handles wait ahead of the list and are not stored.
+    for (int i = 0; i < 8; i++) begin
+      sur_order_fields filled = env.order(2, 12, 21, 1'b0, 50, 100_000_000);
+      bit [31:0]       token;
+      expect_order(filled, SUR_RSN_NONE, "order to be filled");
+      env.exch.wait_token(2, filled.clordid, token);
+      if (token == '0)
+        error("no token for an order to be filled");
+      else
+        env.exch.fill(token, 50, 100_000_000);
+    end
     env.wait_quiet();
 
     // first capture: one word, found alone
@@ -128,10 +144,11 @@ class sur_test_scrub_tables extends sur_scrub_test;
     plant(SUR_TID_WASH_LOC, 16'd23, 1'b0);
     env.mem_bits(SUR_TID_FREE, bits);
     if (bits > 0)
-      plant(SUR_TID_FREE, 16'd25, 1'b0);
+      plant(SUR_TID_FREE, 16'd2, 1'b0);
     else
       error("no RAM path for the free list, so its scrub is not checked");
     plant(SUR_TID_SYMBOL, 16'd30, 1'b1);
+    plant(SUR_TID_ACCOUNT, 16'd12, 1'b1);
 
     // Two whole passes after the injection: the pass under way may have passed some words already.
     env.scrub_passes(passes, ok);
@@ -161,9 +178,13 @@ class sur_test_scrub_tables extends sur_scrub_test;
     env.table_read(SUR_TID_WASH, 16'h0006, cmd);
     env.table_read(SUR_TID_WASH, 16'h8007, cmd);
     env.table_read(SUR_TID_SYMBOL, 16'd30, cmd);
+    env.table_read(SUR_TID_ACCOUNT, 16'd12, cmd);
 
-    // the order still trades, and a scrub finding locked nothing
+    // A scrub finding locks nothing: account 12 trades once its record is written again.
     expect_order(env.order(1, 10, 20, 1'b0, 100, 100_000_000), SUR_RSN_NONE, "order after the scrub");
+    env.wait_quiet();
+    env.put_account(env.accounts[12]);
+    expect_order(env.order(1, 12, 20, 1'b0, 100, 100_000_000), SUR_RSN_NONE, "account of a scrubbed double, rewritten");
     env.wait_quiet();
 
     // SCRUB_PASSES clears on a write
@@ -261,8 +282,8 @@ class sur_test_scrub_traffic extends sur_scrub_test;
       int              a = $urandom_range(accounts.size() - 1);
       bit [67:0]       key;
       // a single-bit error in every table, one at a time, under traffic
-      if (i % 64 == 10)
-        case (i / 64)
+      if (i % 48 == 10)
+        case (i / 48)
           0: plant(SUR_TID_ACCOUNT, 16'(spare_account), 1'b0);
           1: plant(SUR_TID_LIMIT, 16'(env.cfg.limits - 1), 1'b0);
           2: plant(SUR_TID_GROUP, 16'(env.cfg.groups - 1), 1'b0);
