@@ -15,15 +15,14 @@ rtl/sur_mul.v
 rtl/sur_ing_residue.v
 rtl/sur_ing.v
 rtl/sur_evt.v
-rtl/sur_map_errq.v
 rtl/sur_map.v
 rtl/sur_arith.v
 rtl/sur_wot_hash.v
 rtl/sur_wot_index.v
 rtl/sur_wot_snoop.v
 rtl/sur_wot_store.v
+rtl/sur_wot_free.v
 rtl/sur_wot_alloc.v
-rtl/sur_wot_errq.v
 rtl/sur_wot_xid.v
 rtl/sur_wot_evcheck.v
 rtl/sur_wot_event.v
