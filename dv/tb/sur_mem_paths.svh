@@ -4,7 +4,8 @@
 // bits of the word at the address that ECC reports name, and `SUR_MEM_BITS_T,
 // the stored width of that word (data from bit 0, check bits above). The index
 // and positions take the sub-table from address bit 15; an index error is
-// injected into way 0 of the set, and so is a wash error, in the key of that way.
+// injected into way 0 of the set, and so is a wash error, in the key of that way. A free-list
+// address is the place of the entry in the list.
 
 `define SUR_MEM_INJECT_ACCOUNT(a, x, y) tb_top.u_dut.u_map.u_account.inject(a, x, y)
 `define SUR_MEM_BITS_ACCOUNT            tb_top.u_dut.u_map.u_account.WORD_W
@@ -38,3 +39,5 @@
 `define SUR_MEM_BITS_BUCKET             tb_top.u_dut.u_thr.u_table.WORD_W
 `define SUR_MEM_INJECT_EXECID(a, x, y)  tb_top.u_dut.u_wot.u_xid.u_table.inject(a, x, y)
 `define SUR_MEM_BITS_EXECID             tb_top.u_dut.u_wot.u_xid.u_table.WORD_W
+`define SUR_MEM_INJECT_FREE(a, x, y)    tb_top.u_dut.u_wot.u_alloc.u_free.inject(a, x, y)
+`define SUR_MEM_BITS_FREE               (SUR_TOKEN_W + 8)
