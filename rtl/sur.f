@@ -28,7 +28,6 @@ rtl/sur_wot_evcheck.v
 rtl/sur_wot_event.v
 rtl/sur_wot_commit.v
 rtl/sur_wot.v
-rtl/sur_exp_ecc.v
 rtl/sur_exp_acc.v
 rtl/sur_exp_pos.v
 rtl/sur_exp.v
@@ -38,7 +37,8 @@ rtl/sur_wsh_loc.v
 rtl/sur_wsh_view.v
 rtl/sur_wsh_match.v
 rtl/sur_wsh_decide.v
-rtl/sur_wsh_errq.v
+rtl/sur_wsh_pay.v
+rtl/sur_wsh_ecc.v
 rtl/sur_wsh.v
 rtl/sur_vdt_cancel.v
 rtl/sur_vdt.v
