@@ -38,6 +38,10 @@ class sur_scoreboard;
   sur_notice_exp notices_exp[$];
   sur_cancel_exp cancels_exp[$];
 
+  // the first memory-error beat since reset, which ERR_INFO must have captured
+  bit            memory_beat_seen;
+  bit [127:0]    first_memory_beat;
+
   // forwarded orders by wash key, and the cycle each token left egress
   bit [31:0]         forwarded[bit [25:0]][$];
   longint            token_left[bit [31:0]];
@@ -159,6 +163,7 @@ class sur_scoreboard;
     gate_q.delete();
     rej_q.delete();
     notice_q.delete();
+    memory_beat_seen = 1'b0;
     events.delete();
     notices_exp.delete();
     cancels_exp.delete();
@@ -279,6 +284,11 @@ class sur_scoreboard;
       rej_q.push_back(beat);
     else
       notice_q.push_back(beat);
+    if (!memory_beat_seen && (beat.data[SUR_R_REASON +: 8] == SUR_RSN_ECC_SINGLE ||
+                              beat.data[SUR_R_REASON +: 8] == SUR_RSN_ECC_DOUBLE)) begin
+      memory_beat_seen  = 1'b1;
+      first_memory_beat = beat.data;
+    end
   endfunction
 
   // Event beats are framed by tlast like order packets. A frame of one beat that is not garbage

@@ -45,6 +45,19 @@ virtual class sur_scrub_test extends sur_test;
   // found at least passes times
   task settle_scrub(int passes);
     env.wait_cycles(400);
+    // the word reported first goes first, so that the model captures it in ERR_INFO
+    if (env.sb.memory_beat_seen)
+      $display("[%0d] first memory-error report: %s of table %0d at 0x%04h", env.vif.cycle,
+               sur_reason_name(env.sb.first_memory_beat[SUR_R_REASON +: 8]),
+               env.sb.first_memory_beat[SUR_R_DETAIL + 16 +: 4], env.sb.first_memory_beat[SUR_R_DETAIL +: 16]);
+    if (env.sb.memory_beat_seen)
+      foreach (words[i])
+        if (env.sb.first_memory_beat[SUR_R_DETAIL +: 32] == {12'd0, words[i].table_id, words[i].address}) begin
+          sur_scrub_word first = words[i];
+          words.delete(i);
+          words.push_front(first);
+          break;
+        end
     foreach (words[i]) begin
       if (!words[i].injected)
         continue;
@@ -112,21 +125,9 @@ class sur_test_scrub_tables extends sur_scrub_test;
     end
     env.wait_quiet();
 
-    // first capture: one word, found alone
+    // A word of every table, both sub-tables where there are two. The walks have not moved since
+    // the reset, so each pass from here covers every word.
     plant(SUR_TID_ACCOUNT, 16'd7, 1'b0);
-    env.set_scrub(1'b1);
-    for (int waited = 0; waited < 200 && env.sb.notices_exp.size() > 0; waited++)
-      env.wait_cycles(100);
-    if (env.sb.notices_exp.size() > 0)
-      error("the scrub did not report the ACCOUNT word within 20,000 cycles");
-    env.axil.read_ok(SUR_REG_ERR_INFO, data);
-    if (data != {24'd0, SUR_TID_ACCOUNT, 2'd0, 1'b0, 1'b1})
-      error($sformatf("ERR_INFO reads 0x%08h after the first scrub finding, ACCOUNT single expected", data));
-    env.axil.read_ok(SUR_REG_ERR_ADDR, data);
-    if (data != 32'd7)
-      error($sformatf("ERR_ADDR reads 0x%08h after the first scrub finding, 7 expected", data));
-
-    // a word of every table, both sub-tables where there are two
     plant(SUR_TID_LIMIT, 16'd9, 1'b0);
     plant(SUR_TID_GROUP, 16'd11, 1'b0);
     plant(SUR_TID_SYMBOL, 16'd13, 1'b0);
@@ -150,11 +151,28 @@ class sur_test_scrub_tables extends sur_scrub_test;
     plant(SUR_TID_SYMBOL, 16'd30, 1'b1);
     plant(SUR_TID_ACCOUNT, 16'd12, 1'b1);
 
-    // Two whole passes after the injection: the pass under way may have passed some words already.
     env.scrub_passes(passes, ok);
-    env.wait_scrub_passes(passes + 3, 150_000, reached);
+    if (passes != 0)
+      error($sformatf("SCRUB_PASSES reads %0d before the scrub was enabled", passes));
+    env.set_scrub(1'b1);
+    env.wait_scrub_passes(2, 150_000, reached);
     env.set_scrub(1'b0);
     settle_scrub(reached ? 2 : 0);
+
+    // first capture: the error of the first report
+    if (!env.sb.memory_beat_seen) begin
+      error("the scrub reported nothing");
+    end else begin
+      bit [31:0] first = env.sb.first_memory_beat[SUR_R_DETAIL +: 32];
+      bit        double_error = env.sb.first_memory_beat[SUR_R_REASON +: 8] == SUR_RSN_ECC_DOUBLE;
+      env.axil.read_ok(SUR_REG_ERR_INFO, data);
+      if (data != {24'd0, first[19:16], 2'd0, double_error, 1'b1})
+        error($sformatf("ERR_INFO reads 0x%08h, the first report was of table %0d, double %0d", data, first[19:16],
+                        double_error));
+      env.axil.read_ok(SUR_REG_ERR_ADDR, data);
+      if (data != {16'd0, first[15:0]})
+        error($sformatf("ERR_ADDR reads 0x%08h, the first report was at 0x%04h", data, first[15:0]));
+    end
 
     // stopped: nothing more is found
     env.scrub_passes(passes, ok);
@@ -299,7 +317,10 @@ class sur_test_scrub_traffic extends sur_scrub_test;
           12: plant(SUR_TID_WASH, 16'(16'h8000 | wash_free[1]), 1'b0);
           13: plant(SUR_TID_BUCKET, 16'(spare_account), 1'b0);
           14: plant(SUR_TID_EXECID, 16'd0, 1'b0);
-          15: plant(SUR_TID_WASH_LOC, 16'(env.cfg.orders - 1), 1'b0);
+          15: begin
+            plant(SUR_TID_WASH_LOC, 16'(env.cfg.orders - 1), 1'b0);
+            env.scrub_passes(passes, ok);
+          end
           default: ;
         endcase
       while (env.drv.queued > 16)
@@ -327,8 +348,7 @@ class sur_test_scrub_traffic extends sur_scrub_test;
                       env.exch.next_exec - 1));
     env.wait_quiet();
 
-    // the last word went in under traffic, so two more passes find it for sure
-    env.scrub_passes(passes, ok);
+    // the pass that ends after the one under way when the last word went in covers it
     env.wait_scrub_passes(passes + 2, 150_000, reached);
     env.set_scrub(1'b0);
     settle_scrub(0);
