@@ -1431,6 +1431,8 @@ class sur_model;
     rewrite(SUR_TID_WASH, 16'(went.sub << 15 | went.set));
   endfunction
 
+  `include "sur_tb_model_tbl.svh"
+
   // table commands
 
   // Refused before launch: another table, a write of a read-only table, or an address beyond
