@@ -2024,6 +2024,7 @@ function automatic sur_test sur_make_test(string name, sur_env env);
       sur_test test = sur_make_test_wash(name, env);
       if (test == null) test = sur_make_thr_test(name, env);
       if (test == null) test = sur_make_evt_test(name, env);
+      if (test == null) test = sur_make_recov_test(name, env);
       return test;
     end
   endcase

@@ -297,3 +297,18 @@ top_model_check_TOP := tb_top
 top_model_check_C := dv/c/sur_dpi.c
 top_model_check_ARGS := +test=model_check -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
 top_model_check_SEEDS := 1
+
+# Table writes, recovery of double-bit errors and the reason counters
+TESTS += top_tbl_writes
+top_tbl_writes_FILES := dv/tb/sur_tb.f
+top_tbl_writes_TOP := tb_top
+top_tbl_writes_C := dv/c/sur_dpi.c
+top_tbl_writes_ARGS := +test=tbl_writes -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
+top_tbl_writes_SEEDS := 1
+
+TESTS += top_dbe_recovery
+top_dbe_recovery_FILES := dv/tb/sur_tb.f
+top_dbe_recovery_TOP := tb_top
+top_dbe_recovery_C := dv/c/sur_dpi.c
+top_dbe_recovery_ARGS := +test=dbe_recovery
+top_dbe_recovery_SEEDS := 1

@@ -1,0 +1,565 @@
+// Top-level tests of the table writes, the recovery of double-bit errors and the reason counters
+`ifndef SUR_TB_TESTS_RECOV_SVH
+`define SUR_TB_TESTS_RECOV_SVH
+
+virtual class sur_recov_test extends sur_evt_test;
+  function new(sur_env env);
+    super.new(env);
+  endfunction
+
+  // Flips stored bits of one word and tells the model. bit_b < 0 flips one bit.
+  task flip(bit [3:0] table_id, bit [15:0] address, int bit_a, int bit_b);
+    bit ok;
+    int bits;
+    env.wait_quiet();
+    env.inject_mem(table_id, address, bit_a, bit_b, ok, bits);
+    if (!ok || bits == 0) begin
+      error($sformatf("no RAM path for table %0d, so no error can be injected there", table_id));
+      return;
+    end
+    env.model.inject(table_id, address, bit_b < 0 ? 1 : 2);
+  endtask
+
+  task double_error(bit [3:0] table_id, bit [15:0] address);
+    flip(table_id, address, 4, 5);
+  endtask
+
+  task write_cmd(bit [3:0] table_id, bit [15:0] address, bit [511:0] data, int words, output sur_cmd cmd);
+    env.wait_quiet();
+    env.axil.table_cmd(table_id, 1'b1, address, data, words, 0, cmd);
+  endtask
+
+  // hand-worked status bits, on top of the model's
+  function void status_is(sur_cmd cmd, bit [4:0] status, string what);
+    if ((cmd.status_obs & 5'b11110) != status)
+      error($sformatf("%s: TBL_STATUS 0x%02h, expected 0x%02h", what, cmd.status_obs, status));
+  endfunction
+
+  // TBL_DATA of an ORDER write: the session, client order ID and generation software knew
+  function bit [511:0] retire_data(sur_evt_order order);
+    bit [511:0] data = '0;
+    data[SUR_ORD_SESSION +: 4]  = order.fields.session;
+    data[SUR_ORD_CLORDID +: 64] = order.fields.clordid;
+    data[SUR_ORD_GEN +: 17]     = order.token[31:15];
+    return data;
+  endfunction
+
+  task retire(sur_evt_order order, output sur_cmd cmd);
+    write_cmd(SUR_TID_ORDER, 16'(order.handle()), retire_data(order), 12, cmd);
+  endtask
+
+  function bit [511:0] position_data(int symbol, longint net, longint open_buy, longint open_sell);
+    bit [511:0] data = '0;
+    data[SUR_POS_NET +: 64]       = net;
+    data[SUR_POS_OPEN_BUY +: 64]  = open_buy;
+    data[SUR_POS_OPEN_SELL +: 64] = open_sell;
+    data[SUR_PW_SYMBOL +: 16]     = symbol;
+    return data;
+  endfunction
+
+  function bit [255:0] fill_with(sur_evt_order order, int qty, int leaves, bit [31:0] exec_id);
+    bit [255:0] data = fill(order, qty, leaves);
+    data[SUR_E_EXEC_ID +: 32] = exec_id;
+    return data;
+  endfunction
+
+  task lock_is(int account, bit locked, string what);
+    sur_cmd cmd;
+    env.wait_quiet();
+    env.table_read(SUR_TID_LOCK, 16'(account), cmd);
+    if (cmd.read_obs[0] != locked)
+      error($sformatf("%s: account %0d reads %s", what, account, cmd.read_obs[0] ? "locked" : "unlocked"));
+  endtask
+endclass
+
+// Every table write against the model, with its effect on the orders that follow
+class sur_test_tbl_writes extends sur_recov_test;
+  function new(sur_env env);
+    super.new(env);
+  endfunction
+
+  task exposure_write();
+    sur_limit_info limit = new();
+    sur_evt_order  first;
+    sur_cmd        cmd;
+    bit [511:0]    data;
+    limit.max_buy = 64'd2_000_000_000;
+    env.simple_account(31, 3, 31, limit);
+    place(buy(31, 401, 100), SUR_RSN_NONE, "buy of 1e9 notional", first);
+    expect_order(buy(31, 401, 150), SUR_RSN_OPEN_BUY, "a second buy of 1.5e9 passes the open buy limit");
+    data = '0;
+    data[SUR_EXP_WORKING +: 16] = 1;
+    data[SUR_EXP_GROUP +: 12]   = 3;
+    write_cmd(SUR_TID_EXPOSURE, 31, data, 7, cmd);
+    status_is(cmd, 5'b00000, "EXPOSURE write");
+    exposure_is(31, 0, 0, 0, 1, "after the EXPOSURE write", 3);
+    expect_order(buy(31, 401, 150), SUR_RSN_NONE, "the larger buy fits once open buy is lowered");
+    exposure_is(31, 1_500_000_000, 0, 0, 2, "after the larger buy", 3);
+  endtask
+
+  task position_write();
+    sur_limit_info limit = new();
+    sur_cmd        cmd;
+    int            target;
+    int            fillers[$];
+    bit [27:0]     key;
+    int            sets[2];
+    limit.max_position = 500;
+    env.simple_account(32, 3, 32, limit);
+    expect_order(buy(32, 402, 300), SUR_RSN_NONE, "buy of 300");
+    expect_order(buy(32, 402, 400), SUR_RSN_POSITION, "300 open and 400 more pass 500");
+    write_cmd(SUR_TID_POSITION, 32, position_data(402, -200, 300, 0), 16, cmd);
+    status_is(cmd, 5'b00000, "POSITION write of a pair that has an entry");
+    position_is(32, 402, -200, 300, 0, "after the POSITION write");
+    expect_order(buy(32, 402, 400), SUR_RSN_NONE, "a net of -200 makes room for 400");
+    write_cmd(SUR_TID_POSITION, 32, position_data(403, 50, 0, 7), 16, cmd);
+    status_is(cmd, 5'b00000, "POSITION write of a new pair");
+    position_is(32, 403, 50, 0, 7, "pair created by a POSITION write");
+
+    // eight pairs with the candidate sets of the target fill both sets, so the target has no way
+    target = 1000;
+    key    = env.model.pos_key(33, target);
+    for (int sub = 0; sub < 2; sub++)
+      sets[sub] = env.model.pos_set(key, sub);
+    for (int symbol = target + 1; symbol < SUR_SYMBOLS && fillers.size() < 2 * SUR_POS_WAYS; symbol++) begin
+      bit [27:0] other = env.model.pos_key(33, symbol);
+      if (env.model.pos_set(other, 0) == sets[0] && env.model.pos_set(other, 1) == sets[1])
+        fillers.push_back(symbol);
+    end
+    if (fillers.size() < 2 * SUR_POS_WAYS) begin
+      error($sformatf("only %0d symbols share the position sets of account 33 and symbol %0d", fillers.size(),
+                      target));
+      return;
+    end
+    foreach (fillers[i]) begin
+      write_cmd(SUR_TID_POSITION, 33, position_data(fillers[i], i, 0, 0), 16, cmd);
+      status_is(cmd, 5'b00000, $sformatf("POSITION write %0d into the shared sets", i));
+    end
+    write_cmd(SUR_TID_POSITION, 33, position_data(target, 1, 2, 3), 16, cmd);
+    status_is(cmd, 5'b01000, "POSITION write with both sets full");
+    read_position(33, target);
+    write_cmd(SUR_TID_POSITION, 33, position_data(fillers[5], -5, 6, 7), 16, cmd);
+    status_is(cmd, 5'b00000, "POSITION write of a pair in a full set");
+    foreach (fillers[i])
+      read_position(33, fillers[i]);
+  endtask
+
+  task bucket_write();
+    sur_order_fields repeated;
+    sur_cmd          cmd;
+    env.simple_account(34, 3, 1);
+    env.write_reg(SUR_REG_THR_ACCT, 2);
+    expect_order(buy(34, 404, 100), SUR_RSN_NONE, "first token");
+    expect_order(buy(34, 404, 101), SUR_RSN_NONE, "second token");
+    expect_order(buy(34, 404, 102), SUR_RSN_THROTTLE_ACCT, "the account bucket is empty");
+    write_cmd(SUR_TID_BUCKET, 34, '0, 0, cmd);
+    status_is(cmd, 5'b00000, "BUCKET write");
+    expect_order(buy(34, 404, 103), SUR_RSN_NONE, "the BUCKET write refills the bucket");
+    expect_order(buy(34, 404, 104), SUR_RSN_NONE, "and gives it its depth again");
+    expect_order(buy(34, 404, 105), SUR_RSN_THROTTLE_ACCT, "empty again");
+    env.write_reg(SUR_REG_THR_ACCT, 0);
+
+    env.write_reg(SUR_REG_REPEAT_NS_LO, 32'hFFFF_FFFF);
+    expect_order(buy(34, 404, 106), SUR_RSN_NONE, "fingerprint");
+    expect_order(buy(34, 404, 106), SUR_RSN_REPEAT, "same order again");
+    write_cmd(SUR_TID_BUCKET, 34, '0, 0, cmd);
+    expect_order(buy(34, 404, 106), SUR_RSN_NONE, "the BUCKET write clears the fingerprint");
+    expect_order(buy(34, 404, 106), SUR_RSN_REPEAT, "which the accepted order sets again");
+    env.write_reg(SUR_REG_REPEAT_NS_LO, 0);
+  endtask
+
+  task execid_write();
+    sur_evt_order order;
+    sur_cmd       cmd;
+    bit [31:0]    first_id;
+    bit [31:0]    second_id;
+    first_id  = 32'h5A00_0001;
+    second_id = 32'h5A00_0F02;
+    place(buy(11, 405, 100), SUR_RSN_NONE, "order for the fills", order);
+    alarm_log.delete();
+    deliver(fill_with(order, 10, 90, first_id));
+    deliver(fill_with(order, 10, 80, second_id));
+    expect_none("two fills with new execution IDs");
+    deliver(fill_with(order, 10, 70, first_id));
+    expect_alarms("a fill with a filtered execution ID", '{SUR_RSN_EV_DUP_EXEC}, '{}, 1'b0);
+    write_cmd(SUR_TID_EXECID, 16'(sur_fold(first_id, 32, 11)), '0, 0, cmd);
+    status_is(cmd, 5'b00000, "EXECID write");
+    deliver(fill_with(order, 10, 70, first_id));
+    expect_none("the EXECID write lets the execution ID apply again");
+    order_leaves(order, 70, "after the fill that applied again");
+  endtask
+
+  task order_retire();
+    sur_evt_order order;
+    sur_cmd       cmd;
+    bit [31:0]    next_token;
+    place(buy(12, 406, 100), SUR_RSN_NONE, "order to retire", order);
+    retire(order, cmd);
+    status_is(cmd, 5'b00000, "ORDER write");
+    order_state(order, SUR_ST_FREE, "retired handle");
+    expect_order(env.cancel_of(order.fields), SUR_RSN_UNKNOWN_ORDER, "cancel of a retired order");
+    alarm_log.delete();
+    deliver(fill(order, 10, 90));
+    expect_alarms("fill on the token of a retired order", '{SUR_RSN_EV_UNKNOWN}, '{}, 1'b0);
+    next_token = {order.token[31:15] + 17'd1, order.token[14:0]};
+    deliver(beat(SUR_EV_ACK, order.fields.session, next_token, order.fields.clordid[31:0], 100));
+    expect_alarms("ACK on the next generation of a retired handle", '{SUR_RSN_EV_UNKNOWN}, '{}, 1'b0);
+  endtask
+
+  task wash_write();
+    sur_evt_order  resting;
+    sur_wash_entry entry;
+    sur_cmd        cmd;
+    bit [15:0]     address;
+    place(buy(11, 407, 100), SUR_RSN_NONE, "resting buy", resting);
+    expect_order(sell(12, 407, 100), SUR_RSN_WASH_CROSS, "a sell of the same group crosses it");
+    env.wait_quiet();
+    entry   = env.model.wash[env.model.wash_key(1, 407)];
+    address = 16'(entry.sub << 15 | entry.set);
+    write_cmd(SUR_TID_WASH, address, 512'(entry.way), 1, cmd);
+    status_is(cmd, 5'b00000, "WASH write");
+    env.table_read(SUR_TID_WASH, address, cmd, 16'(entry.way));
+    if (cmd.read_obs[SUR_WR_VALID])
+      error("the emptied WASH way still reads valid");
+    expect_order(sell(12, 407, 100), SUR_RSN_NONE, "the resting buy no longer takes part in wash matching");
+  endtask
+
+  task index_write();
+    sur_evt_order order;
+    sur_order_rec rec;
+    sur_cmd       cmd;
+    bit [67:0]    key;
+    place(buy(21, 408, 100), SUR_RSN_NONE, "indexed order", order);
+    key = env.model.index_key(order.fields.session, order.fields.clordid);
+    rec = env.model.ord[order.handle()];
+    write_cmd(SUR_TID_INDEX, 16'(rec.index_sub << 15 | env.model.index_set(key, rec.index_sub)), '0, 0, cmd);
+    status_is(cmd, 5'b00000, "INDEX write of a bucket without errors");
+    expect_order(env.cancel_of(order.fields), SUR_RSN_NONE, "the INDEX write keeps ways that read clean");
+  endtask
+
+  task bad_commands();
+    bit [3:0]  tables[$];
+    bit        writes[$];
+    bit [15:0] addresses[$];
+    sur_cmd    cmd;
+    // refused before launch
+    tables    = '{SUR_TID_INDEX, SUR_TID_BUCKET, SUR_TID_EXECID, SUR_TID_FREE, SUR_TID_FREE, SUR_TID_WASH_LOC,
+                  4'd14, 4'd15, SUR_TID_INDEX, SUR_TID_INDEX, SUR_TID_EXPOSURE, SUR_TID_POSITION, SUR_TID_ORDER,
+                  SUR_TID_BUCKET, SUR_TID_EXECID, SUR_TID_WASH, SUR_TID_EXPOSURE, SUR_TID_ORDER};
+    writes    = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1,
+                  1'b0, 1'b0};
+    addresses = '{16'd0, 16'd1, 16'd2, 16'd0, 16'd0, 16'd0, 16'd0, 16'd0, 16'h2000, 16'h4000, 16'(SUR_ACCOUNTS),
+                  16'(SUR_ACCOUNTS), 16'(SUR_ORDERS), 16'(SUR_ACCOUNTS), 16'(SUR_EXECID_SETS), 16'h1000,
+                  16'hFFFF, 16'hFFFF};
+    foreach (tables[i]) begin
+      env.wait_quiet();
+      env.axil.table_cmd(tables[i], writes[i], addresses[i], '0, 16, writes[i] ? 0 : 1, cmd);
+      status_is(cmd, 5'b10000, $sformatf("table %0d %s at 0x%04h", tables[i], writes[i] ? "write" : "read",
+                                         addresses[i]));
+    end
+
+    // beyond the reduced depth: launches, changes nothing
+    tables    = '{SUR_TID_ORDER, SUR_TID_ORDER, SUR_TID_INDEX, SUR_TID_INDEX};
+    writes    = '{1'b1, 1'b0, 1'b1, 1'b1};
+    addresses = '{16'(env.cfg.orders), 16'(env.cfg.orders), 16'(env.cfg.index_sets),
+                  16'(16'h8000 | env.cfg.index_sets)};
+    foreach (tables[i]) begin
+      if (env.cfg.orders == SUR_ORDERS)
+        break;
+      env.wait_quiet();
+      env.axil.table_cmd(tables[i], writes[i], addresses[i], '0, 12, writes[i] ? 0 : 1, cmd);
+      status_is(cmd, 5'b10000, $sformatf("table %0d %s beyond the configured depth at 0x%04h", tables[i],
+                                         writes[i] ? "write" : "read", addresses[i]));
+    end
+  endtask
+
+  // TBL_ADDR and TBL_DATA writes while a command is busy answer only after BUSY clears, and the
+  // command keeps what it captured. Event beats queued ahead keep the command busy for a while.
+  task hold_while_busy();
+    sur_cmd     cmd;
+    sur_regwr   wr;
+    sur_regwr   held_data;
+    sur_regwr   held_addr;
+    bit [511:0] data;
+    bit [31:0]  status;
+    bit [31:0]  word;
+    bit [1:0]   resp;
+    longint     ar_cycle;
+    longint     r_cycle;
+    longint     busy_seen;
+    int         busy_reads;
+
+    env.simple_account(35, 3, 1);
+    env.wait_quiet();
+    data = '0;
+    data[SUR_EXP_OPEN_SELL +: 64] = 64'd777;
+    data[SUR_EXP_GROUP +: 12]     = 12'd3;
+
+    env.axil.lock.get();
+    env.axil.max_delay = 0;
+    for (int w = 0; w < 7; w++) begin
+      wr = new();
+      env.axil.write_raw(SUR_REG_TBL_DATA + 16'(4 * w), data[32 * w +: 32], 4'hF, wr);
+    end
+    wr = new();
+    env.axil.write_raw(SUR_REG_TBL_ADDR, 32'd35, 4'hF, wr);
+    env.model.reg_write(SUR_REG_TBL_ADDR, 32'd35, 4'hF);
+    for (int i = 0; i < 60; i++)
+      post(ref_price(415, 10_000_000 + i));
+    env.wait_cycles(4);
+    cmd          = new();
+    cmd.table_id = SUR_TID_EXPOSURE;
+    cmd.write    = 1'b1;
+    cmd.addr     = 16'd35;
+    cmd.data     = data;
+    cmd.words    = 0;
+    env.sb.cmd_issued(cmd);
+    wr = new();
+    env.axil.write_raw(SUR_REG_TBL_CMD, {23'd0, 1'b1, 4'd0, SUR_TID_EXPOSURE}, 4'hF, wr);
+    env.model.tbl_cmd_write({23'd0, 1'b1, 4'd0, SUR_TID_EXPOSURE});
+    cmd.aw_cycle = wr.aw_cycle;
+    cmd.w_cycle  = wr.w_cycle;
+
+    busy_seen  = -1;
+    busy_reads = 0;
+    held_data  = new();
+    held_addr  = new();
+    fork
+      begin
+        env.axil.write_raw(SUR_REG_TBL_DATA, 32'hDEAD_0001, 4'hF, held_data);
+        env.axil.write_raw(SUR_REG_TBL_ADDR, 32'd36, 4'hF, held_addr);
+      end
+      forever begin
+        env.axil.read_raw(SUR_REG_TBL_STATUS, status, resp, ar_cycle, r_cycle);
+        if (!status[SUR_TBL_ST_BUSY])
+          break;
+        busy_seen = ar_cycle;
+        busy_reads++;
+        if (busy_reads > 5000) begin
+          error("the command stayed busy for 5000 reads of TBL_STATUS");
+          break;
+        end
+      end
+    join
+    env.model.reg_write(SUR_REG_TBL_ADDR, 32'd36, 4'hF);
+    $display("[%0d] TBL_CMD at %0d, BUSY last seen at %0d, held TBL_DATA answered at %0d, TBL_ADDR at %0d",
+             env.vif.cycle, cmd.w_cycle, busy_seen, held_data.b_cycle, held_addr.b_cycle);
+    if (busy_seen < 0)
+      error("the command was never seen busy, so the hold could not be checked");
+    if (held_data.b_cycle <= busy_seen)
+      error($sformatf("TBL_DATA write answered at %0d while BUSY still read 1 at %0d", held_data.b_cycle,
+                      busy_seen));
+    if (held_addr.b_cycle <= busy_seen)
+      error($sformatf("TBL_ADDR write answered at %0d while BUSY still read 1 at %0d", held_addr.b_cycle,
+                      busy_seen));
+    env.axil.poll_cmd(cmd);
+    env.axil.read_raw(SUR_REG_TBL_DATA, word, resp, ar_cycle, r_cycle);
+    env.axil.max_delay = 3;
+    env.axil.lock.put();
+    cmd.done = 1'b1;
+    env.sb.cmd_finished(cmd);
+    if (word != 32'hDEAD_0001)
+      error($sformatf("TBL_DATA[0] reads 0x%08h after the held write of 0xDEAD0001", word));
+    env.wait_quiet();
+    env.axil.check_reg(SUR_REG_TBL_ADDR, "TBL_ADDR");
+    exposure_is(35, 0, 777, 0, 0, "EXPOSURE written with the captured data", 3);
+    exposure_is(36, 0, 0, 0, 0, "account named by the held TBL_ADDR write");
+  endtask
+
+  task body();
+    env.reset();
+    env.wait_init();
+    evt_setup(16);
+    exposure_write();
+    position_write();
+    bucket_write();
+    execid_write();
+    order_retire();
+    wash_write();
+    index_write();
+    bad_commands();
+    hold_while_busy();
+    read_books();
+    read_all_orders();
+    env.check_registers();
+  endtask
+endclass
+
+// A double-bit error in each kind of word an account uses, then its recovery write
+class sur_test_dbe_recovery extends sur_recov_test;
+  function new(sur_env env);
+    super.new(env);
+  endfunction
+
+  task recover(int kind, bit [3:0] table_id);
+    int              account;
+    int              group;
+    int              limit_id;
+    int              symbol;
+    int              session;
+    sur_limit_info   limit;
+    sur_evt_order    resting;
+    sur_order_fields probe;
+    sur_cmd          cmd;
+    bit [15:0]       address;
+    bit [31:0]       exec_id;
+    bit [511:0]      data;
+    string           name;
+
+    account  = 64 * kind + 5;
+    group    = 10 + kind;
+    limit_id = 10 + kind;
+    symbol   = 500 + kind;
+    session  = kind % 16;
+    exec_id  = 32'h7700_0000 + 32'(kind << 4);
+    name     = $sformatf("table %0d", table_id);
+    env.put_group(group, SUR_POLICY_REJECT_NEW);
+    limit = new();
+    env.simple_account(account, group, limit_id, limit);
+    env.simple_symbol(symbol, 0, 0, 10_000_000, 1000);
+    place(env.order(session, account, symbol, 1'b0, 100, 10_000_000), SUR_RSN_NONE, {name, ": resting order"},
+          resting);
+    probe = env.order(session, account, symbol, 1'b0, 10, 10_000_000);
+
+    case (table_id)
+      SUR_TID_ACCOUNT:  address = 16'(account);
+      SUR_TID_LIMIT:    address = 16'(limit_id);
+      SUR_TID_GROUP:    address = 16'(group);
+      SUR_TID_SYMBOL:   address = 16'(symbol);
+      SUR_TID_LOCK:     address = 16'(account >> 6);
+      SUR_TID_EXPOSURE: address = 16'(account);
+      SUR_TID_POSITION: begin
+        sur_position_rec prec = env.model.pos[env.model.pos_key(account, symbol)];
+        address = 16'(prec.sub << 15 | prec.set);
+      end
+      SUR_TID_INDEX: address = 16'(env.model.index_set(env.model.index_key(session, probe.clordid), 0));
+      SUR_TID_ORDER: address = 16'(resting.handle());
+      SUR_TID_WASH: begin
+        sur_wash_entry entry = env.model.wash[env.model.wash_key(group, symbol)];
+        address = 16'(entry.sub << 15 | entry.set);
+      end
+      SUR_TID_BUCKET: address = 16'(account);
+      SUR_TID_EXECID: address = 16'(sur_fold(exec_id, 32, 11));
+      default: address = '0;
+    endcase
+    double_error(table_id, address);
+
+    // found by an order, or by a fill for the filter
+    alarm_log.delete();
+    case (table_id)
+      SUR_TID_ORDER: expect_order(env.cancel_of(resting.fields), SUR_RSN_ECC, {name, ": cancel over a bad record"});
+      SUR_TID_EXECID: begin
+        deliver(fill_with(resting, 10, 90, exec_id));
+        expect_alarms({name, ": fill over a bad filter set"}, '{SUR_RSN_ECC_DOUBLE}, '{{12'd0, table_id, address}});
+      end
+      default: expect_order(probe, SUR_RSN_ECC, {name, ": order over a bad word"});
+    endcase
+    lock_is(account, 1'b1, {name, ": after the error"});
+
+    // clearing the lock does not let the account trade while the word is bad
+    if (table_id == SUR_TID_LOCK) begin
+      expect_order(probe, SUR_RSN_ACCOUNT_LOCKED, {name, ": the ECC reject rewrote the word all locked"});
+      lock_is(account + 1, 1'b1, {name, ": another account of the word"});
+    end else begin
+      env.clear_lock(account);
+      lock_is(account, 1'b0, {name, ": lock cleared"});
+      case (table_id)
+        SUR_TID_ORDER: expect_order(env.cancel_of(resting.fields), SUR_RSN_ECC, {name, ": the record is still bad"});
+        SUR_TID_EXECID: begin
+          deliver(fill_with(resting, 10, 90, exec_id));
+          expect_alarms({name, ": the set is still bad"}, '{SUR_RSN_ECC_DOUBLE}, '{{12'd0, table_id, address}});
+          expect_order(probe, SUR_RSN_ACCOUNT_LOCKED, {name, ": the event locked the account again"});
+        end
+        default: expect_order(probe, SUR_RSN_ECC, {name, ": the word is still bad"});
+      endcase
+    end
+    env.wait_quiet();
+
+    // recovery write
+    case (table_id)
+      SUR_TID_ACCOUNT: env.put_account(env.accounts[account]);
+      SUR_TID_LIMIT:   env.put_limit(env.limits[limit_id]);
+      SUR_TID_GROUP:   env.put_group(group, SUR_POLICY_REJECT_NEW);
+      SUR_TID_SYMBOL:  env.put_symbol(env.symbols[symbol]);
+      SUR_TID_LOCK: ;
+      SUR_TID_EXPOSURE: begin
+        data = '0;
+        data[SUR_EXP_W-1:0] = env.model.exposure_of(account);
+        write_cmd(SUR_TID_EXPOSURE, address, data, 7, cmd);
+        status_is(cmd, 5'b00010, {name, ": EXPOSURE write over the bad word"});
+      end
+      SUR_TID_POSITION: begin
+        sur_position_rec prec = env.model.pos[env.model.pos_key(account, symbol)];
+        write_cmd(SUR_TID_POSITION, 16'(account), position_data(symbol, prec.net, prec.open_buy, prec.open_sell), 16,
+                  cmd);
+        if (!cmd.status_obs[SUR_TBL_ST_DOUBLE])
+          error({name, ": the POSITION write did not report the bad set"});
+      end
+      SUR_TID_INDEX: begin
+        write_cmd(SUR_TID_INDEX, address, '0, 0, cmd);
+        status_is(cmd, 5'b00010, {name, ": INDEX write over the bad bucket"});
+      end
+      SUR_TID_ORDER: begin
+        retire(resting, cmd);
+        status_is(cmd, 5'b00010, {name, ": ORDER write over the bad record"});
+      end
+      SUR_TID_WASH: begin
+        sur_wash_entry entry = env.model.wash.exists(env.model.wash_key(group, symbol)) ?
+                               env.model.wash[env.model.wash_key(group, symbol)] : null;
+        write_cmd(SUR_TID_WASH, address, 512'(entry == null ? 0 : entry.way), 1, cmd);
+        status_is(cmd, 5'b00010, {name, ": WASH write over the bad tag word"});
+      end
+      SUR_TID_BUCKET, SUR_TID_EXECID: begin
+        write_cmd(table_id, address, '0, 0, cmd);
+        status_is(cmd, 5'b00000, {name, ": write that reads nothing"});
+      end
+      default: ;
+    endcase
+    env.clear_lock(account);
+
+    // checked as usual again
+    alarm_log.delete();
+    if (table_id == SUR_TID_EXECID) begin
+      deliver(fill_with(resting, 10, 90, exec_id));
+      expect_none({name, ": the fill applies after the EXECID write"});
+    end
+    expect_order(probe, SUR_RSN_NONE, {name, ": order after the recovery write"});
+    if (table_id == SUR_TID_ORDER)
+      expect_order(env.cancel_of(resting.fields), SUR_RSN_UNKNOWN_ORDER, {name, ": the retired order is gone"});
+    else
+      expect_order(env.cancel_of(resting.fields), SUR_RSN_NONE, {name, ": cancel of the resting order"});
+    env.wait_quiet();
+    $display("[%0d] %s recovered", env.vif.cycle, name);
+  endtask
+
+  task body();
+    bit [3:0] kinds[$];
+    env.reset();
+    env.wait_init();
+    env.write_reg(SUR_REG_IRQ_ENABLE, 32'hF);
+    start_log();
+    kinds = '{SUR_TID_ACCOUNT, SUR_TID_LIMIT, SUR_TID_GROUP, SUR_TID_SYMBOL, SUR_TID_LOCK, SUR_TID_EXPOSURE,
+              SUR_TID_POSITION, SUR_TID_INDEX, SUR_TID_ORDER, SUR_TID_WASH, SUR_TID_BUCKET, SUR_TID_EXECID};
+    foreach (kinds[i])
+      recover(i + 1, kinds[i]);
+    read_books();
+    read_all_orders();
+    env.check_registers();
+  endtask
+endclass
+
+function automatic sur_test sur_make_recov_test(string name, sur_env env);
+  case (name)
+    "tbl_writes": begin
+      sur_test_tbl_writes test = new(env);
+      return test;
+    end
+    "dbe_recovery": begin
+      sur_test_dbe_recovery test = new(env);
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction
+
+`endif
