@@ -181,7 +181,7 @@ class sur_test_tbl_writes extends sur_recov_test;
     deliver(fill_with(order, 10, 80, second_id));
     expect_none("two fills with new execution IDs");
     deliver(fill_with(order, 10, 70, first_id));
-    expect_alarms("a fill with a filtered execution ID", '{SUR_RSN_EV_DUP_EXEC}, '{}, 1'b0);
+    expect_alarms("a fill with a filtered execution ID", '{SUR_RSN_EV_DUP_EXEC}, .check_detail(1'b0));
     write_cmd(SUR_TID_EXECID, 16'(sur_fold(first_id, 32, 11)), '0, 0, cmd);
     status_is(cmd, 5'b00000, "EXECID write");
     deliver(fill_with(order, 10, 70, first_id));
@@ -200,10 +200,10 @@ class sur_test_tbl_writes extends sur_recov_test;
     expect_order(env.cancel_of(order.fields), SUR_RSN_UNKNOWN_ORDER, "cancel of a retired order");
     alarm_log.delete();
     deliver(fill(order, 10, 90));
-    expect_alarms("fill on the token of a retired order", '{SUR_RSN_EV_UNKNOWN}, '{}, 1'b0);
+    expect_alarms("fill on the token of a retired order", '{SUR_RSN_EV_UNKNOWN}, .check_detail(1'b0));
     next_token = {order.token[31:15] + 17'd1, order.token[14:0]};
     deliver(beat(SUR_EV_ACK, order.fields.session, next_token, order.fields.clordid[31:0], 100));
-    expect_alarms("ACK on the next generation of a retired handle", '{SUR_RSN_EV_UNKNOWN}, '{}, 1'b0);
+    expect_alarms("ACK on the next generation of a retired handle", '{SUR_RSN_EV_UNKNOWN}, .check_detail(1'b0));
   endtask
 
   task wash_write();
@@ -548,6 +548,308 @@ class sur_test_dbe_recovery extends sur_recov_test;
   endtask
 endclass
 
+// REASON_COUNT after every verdict reason, every event alarm and dropped alarms
+class sur_test_reason_counts extends sur_recov_test;
+  int alarm_base[256];
+
+  function new(sur_env env);
+    super.new(env);
+  endfunction
+
+  function bit [31:0] count_expect(int code);
+    if (code < SUR_RSN_EV_GARBAGE)
+      return env.model.reason_count[code];
+    if (code <= SUR_RSN_EV_OVERFILL)
+      return env.model.alarms_raised[code] - alarm_base[code];
+    if (code == SUR_RSN_ECC_SINGLE)
+      return env.model.ecc_singles;
+    if (code == SUR_RSN_ECC_DOUBLE)
+      return env.model.ecc_doubles;
+    return '0;
+  endfunction
+
+  task check_counts(string what);
+    int codes[$];
+    for (int code = 0; code <= 8'h4F; code++)
+      codes.push_back(code);
+    codes.push_back(8'h80);
+    codes.push_back(8'hFF);
+    env.wait_quiet();
+    foreach (codes[i]) begin
+      bit [31:0] data;
+      bit [1:0]  resp;
+      env.axil.read(SUR_REG_REASON_COUNT + 16'(4 * codes[i]), data, resp);
+      if (resp != 2'b00)
+        error($sformatf("%s: REASON_COUNT[0x%02h] answered %0d", what, codes[i], resp));
+      if (data != count_expect(codes[i]))
+        error($sformatf("%s: REASON_COUNT[0x%02h] (%s) reads %0d, model %0d", what, codes[i],
+                        sur_reason_name(codes[i]), data, count_expect(codes[i])));
+    end
+  endtask
+
+  // field checks of the sanitizer
+  task field_reasons(int session, int account, int symbol);
+    sur_order_fields fields;
+    put(truncated(env.order(session, account, symbol)));
+    put(too_long(env.order(session, account, symbol), 3));
+    put(tuser_bad(env.order(session, account, symbol), 0));
+    put(flipped(env.order(session, account, symbol), 80));
+    put(wrong_seq(env.order(session, account, symbol), 5));
+    fields = env.order(session, account, symbol);
+    fields.msg = 8'd0;
+    expect_order(fields, SUR_RSN_MSG_TYPE, "message type 0");
+    fields = env.order(session, account, symbol);
+    fields.side = 0;
+    expect_order(fields, SUR_RSN_SIDE, "side 0");
+    fields = env.order(session, account, symbol);
+    fields.otype = 0;
+    expect_order(fields, SUR_RSN_ORDER_TYPE, "order type 0");
+    expect_order(env.order(session, account, symbol, 1'b0, 0), SUR_RSN_QTY_ZERO, "quantity 0");
+    expect_order(env.order(session, account, symbol, 1'b0, 32'h8000_0000), SUR_RSN_QTY_RANGE, "quantity 2^31");
+    fields = env.order(session, account, symbol);
+    fields.lot = 4;
+    expect_order(fields, SUR_RSN_LOT, "lot code 4");
+    fields = env.order(session, account, symbol);
+    fields.tick = 5;
+    expect_order(fields, SUR_RSN_TICK, "tick code 5");
+    expect_order(env.order(session, account, symbol, 1'b0, 100, 0), SUR_RSN_PRICE, "limit price 0");
+  endtask
+
+  task check_reasons(int account, int symbol);
+    sur_order_fields fields;
+    sur_limit_info   limit;
+
+    // memory errors: a single in the account word, a double in the limit record
+    flip(SUR_TID_ACCOUNT, 16'(account), 3, -1);
+    expect_order(env.order(1, account, symbol, 1'b0, 101, 10_000_000), SUR_RSN_NONE, "over a single-bit error");
+    env.put_account(env.accounts[account]);
+    limit = env.limits[env.accounts[account].limit];
+    double_error(SUR_TID_LIMIT, 16'(limit.id));
+    expect_order(env.order(1, account, symbol, 1'b0, 102, 10_000_000), SUR_RSN_ECC, "over a double-bit error");
+    env.wait_quiet();
+    env.put_limit(limit);
+    expect_order(env.order(1, account, symbol, 1'b0, 103, 10_000_000), SUR_RSN_ACCOUNT_LOCKED, "locked by the ECC reject");
+    env.clear_lock(account);
+
+    // throttles and the repeat window
+    env.write_reg(SUR_REG_THR_SESS, 1);
+    expect_order(env.order(2, account, symbol, 1'b0, 104, 10_000_000), SUR_RSN_NONE, "session token");
+    expect_order(env.order(2, account, symbol, 1'b0, 105, 10_000_000), SUR_RSN_THROTTLE_SESS, "no session token");
+    env.write_reg(SUR_REG_THR_SESS, 0);
+    env.write_reg(SUR_REG_THR_ACCT, 1);
+    expect_order(env.order(3, account, symbol, 1'b0, 106, 10_000_000), SUR_RSN_NONE, "account token");
+    expect_order(env.order(3, account, symbol, 1'b0, 107, 10_000_000), SUR_RSN_THROTTLE_ACCT, "no account token");
+    env.write_reg(SUR_REG_THR_ACCT, 0);
+    env.write_reg(SUR_REG_REPEAT_NS_LO, 32'hFFFF_FFFF);
+    expect_order(env.order(4, account, symbol, 1'b0, 108, 10_000_000), SUR_RSN_NONE, "fingerprint");
+    expect_order(env.order(4, account, symbol, 1'b0, 108, 10_000_000), SUR_RSN_REPEAT, "the same order again");
+    env.write_reg(SUR_REG_REPEAT_NS_LO, 0);
+  endtask
+
+  task wash_reasons();
+    sur_evt_order resting;
+    // group 41 cancels the old order, group 42 rejects the new one
+    place(buy(201, 601, 100), SUR_RSN_NONE, "resting buy, CANCEL_OLD", resting);
+    expect_order(sell(202, 601, 100), SUR_RSN_WASH_RETRY, "cross under CANCEL_OLD");
+    expect_order(sell(202, 601, 100), SUR_RSN_WASH_PENDING, "cross of a slot with a gate cancel pending");
+    place(buy(203, 602, 100), SUR_RSN_NONE, "resting buy, REJECT_NEW", resting);
+    expect_order(sell(204, 602, 100), SUR_RSN_WASH_CROSS, "cross under REJECT_NEW");
+    for (int i = 0; i < 16; i++)
+      expect_order(buy(205, 603, 10 + i), SUR_RSN_NONE, "buy side of one wash entry");
+    expect_order(buy(205, 603, 50), SUR_RSN_WASH_SIDE_FULL, "seventeenth buy");
+  endtask
+
+  task event_alarms();
+    sur_evt_order first;
+    sur_evt_order second;
+    bit [255:0]   data;
+    place(buy(206, 604, 100), SUR_RSN_NONE, "order for events", first);
+    place(buy(206, 605, 100), SUR_RSN_NONE, "order to overfill", second);
+    alarm_log.delete();
+    data = report(SUR_EV_ACK, first, 100);
+    data[SUR_E_TYPE +: 8] = 8'd0;
+    deliver(data);
+    deliver(beat(SUR_EV_ACK, first.fields.session, 32'h0000_7FFF, 0, 100));
+    deliver(beat(SUR_EV_ACK, first.fields.session, {first.token[31:15] + 17'd1, first.token[14:0]},
+                 first.fields.clordid[31:0], 100));
+    deliver(beat(SUR_EV_ACK, first.fields.session + 4'd1, first.token, first.fields.clordid[31:0], 100));
+    deliver(report(SUR_EV_ACK, first, 99));
+    deliver(fill_with(first, 10, 90, 32'h6600_0001));
+    deliver(beat(SUR_EV_ACK, first.fields.session, first.token, first.fields.clordid[31:0], 90));
+    data = report(SUR_EV_CANCEL_REJ, first, 90);
+    data[SUR_E_EXEC_ID +: 32] = 32'h6600_0001;
+    deliver(data);
+    deliver(fill(second, 200, 0));
+    expect_alarms("one event per alarm code",
+                  '{SUR_RSN_EV_GARBAGE, SUR_RSN_EV_UNKNOWN, SUR_RSN_EV_STALE, SUR_RSN_EV_MISMATCH, SUR_RSN_EV_LEAVES,
+                    SUR_RSN_EV_STATE, SUR_RSN_EV_DUP_EXEC, SUR_RSN_EV_OVERFILL}, .check_detail(1'b0));
+  endtask
+
+  // The reject stream held while garbage events raise alarms: the notice queue fills, and the
+  // alarms beyond it are dropped, counted in NOTICE_DROPS and still counted in REASON_COUNT.
+  task dropped_alarms();
+    bit [255:0] data;
+    bit [31:0]  drops;
+    int         missing;
+    env.wait_quiet();
+    env.write_reg(SUR_REG_NOTICE_DROPS, 0);
+    env.rej_sink.hold = 1'b1;
+    data = '0;
+    for (int i = 0; i < 300; i++) begin
+      data[SUR_E_EXEC_ID +: 32] = 32'h6700_0000 + i;
+      post(data);
+    end
+    for (int waited = 0; waited < 5000 && env.edrv.queued > 0; waited++)
+      env.wait_cycles(1);
+    if (env.edrv.queued > 0)
+      error($sformatf("the event port took no beat for 5000 cycles with %0d queued while the reject stream was held",
+                      env.edrv.queued));
+    env.wait_cycles(200);
+    env.rej_sink.hold = 1'b0;
+    settle();
+    env.axil.read_ok(SUR_REG_NOTICE_DROPS, drops);
+    missing = 0;
+    for (int i = env.sb.notices_exp.size() - 1; i >= 0; i--)
+      if (env.sb.notices_exp[i].beat[SUR_R_REASON +: 8] == SUR_RSN_EV_GARBAGE) begin
+        missing++;
+        env.sb.notices_exp.delete(i);
+      end
+    env.sb.alarm_matched = env.sb.alarm_seq;
+    $display("[%0d] reject stream held: %0d of 300 alarms missing, NOTICE_DROPS %0d", env.vif.cycle, missing, drops);
+    if (drops == 0)
+      error("no alarm was dropped while the reject stream was held for 300 alarms");
+    if (drops != missing)
+      error($sformatf("NOTICE_DROPS reads %0d, but %0d alarms never came", drops, missing));
+    if (drops != 0)
+      env.model.irq_status[SUR_IRQ_NOTICE_DROP] = 1'b1;
+    alarm_log.delete();
+  endtask
+
+  // fills the sets of one position key with POSITION writes, then an order on a ninth pair
+  task position_full(int account, int symbol);
+    sur_cmd    cmd;
+    int        fillers[$];
+    bit [27:0] key;
+    int        sets[2];
+    key = env.model.pos_key(account, symbol);
+    for (int sub = 0; sub < 2; sub++)
+      sets[sub] = env.model.pos_set(key, sub);
+    for (int other = symbol + 1; other < SUR_SYMBOLS && fillers.size() < 2 * SUR_POS_WAYS; other++) begin
+      bit [27:0] pair = env.model.pos_key(account, other);
+      if (env.model.pos_set(pair, 0) == sets[0] && env.model.pos_set(pair, 1) == sets[1])
+        fillers.push_back(other);
+    end
+    foreach (fillers[i])
+      write_cmd(SUR_TID_POSITION, 16'(account), position_data(fillers[i], 0, 0, 0), 16, cmd);
+    expect_order(buy(account, symbol, 100), SUR_RSN_POSITION_FULL, "both position sets full");
+  endtask
+
+  // nine client order IDs whose index sets are the same two
+  task index_full(int account, int symbol);
+    sur_order_fields fields;
+    bit [63:0]       ids[$];
+    int              sets[2];
+    bit [63:0]       id;
+    int              session;
+    session = account % 16;
+    id      = 64'h1D00_0000_0000_0001;
+    for (int sub = 0; sub < 2; sub++)
+      sets[sub] = env.model.index_set(env.model.index_key(session, id), sub);
+    ids.push_back(id);
+    for (int i = 1; i < 200000 && ids.size() < 2 * 4 + 1; i++) begin
+      bit [67:0] key;
+      id  = 64'h1D00_0000_0000_0001 + 64'(i) * 64'h0000_0001_0000_0F01;
+      key = env.model.index_key(session, id);
+      if (env.model.index_set(key, 0) == sets[0] && env.model.index_set(key, 1) == sets[1])
+        ids.push_back(id);
+    end
+    foreach (ids[i]) begin
+      fields = buy(account, symbol, 10 + i);
+      fields.clordid = ids[i];
+      expect_order(fields, i == ids.size() - 1 ? SUR_RSN_INDEX_FULL : -1, "into one pair of index sets");
+    end
+  endtask
+
+  task orders_full(int account);
+    int count;
+    env.wait_quiet();
+    count = 0;
+    while (env.model.free_list.size() > 0 && count < 4 * env.cfg.orders) begin
+      expect_order(buy(account, 610 + count / 16, 1 + count), -1, "filling the handles");
+      env.wait_quiet();
+      count++;
+    end
+    expect_order(buy(account, 609, 5), SUR_RSN_ORDERS_FULL, "every handle taken");
+  endtask
+
+  task body();
+    sur_test_reasons reasons = new(env);
+    sur_limit_info   limit;
+    bit [31:0]       data;
+    int              codes[$];
+
+    foreach (alarm_base[code])
+      alarm_base[code] = env.model.alarms_raised[code];
+    reasons.body();
+
+    env.axil.max_delay = 0;
+    env.write_reg(SUR_REG_IRQ_ENABLE, 32'hF);
+    env.put_group(41, SUR_POLICY_CANCEL_OLD);
+    env.put_group(42, SUR_POLICY_REJECT_NEW);
+    limit = new();
+    env.simple_account(201, 41, 60, limit);
+    env.simple_account(202, 41, 60);
+    for (int account = 203; account < 210; account++)
+      env.simple_account(account, 42, 60);
+    for (int symbol = 600; symbol < 640; symbol++)
+      env.simple_symbol(symbol, 0, 0, 10_000_000, 1000);
+    env.axil.max_delay = 3;
+    start_log();
+
+    field_reasons(14, 203, 600);
+    check_reasons(207, 600);
+    wash_reasons();
+    event_alarms();
+    check_counts("after the verdicts and alarms");
+    dropped_alarms();
+    position_full(208, 606);
+    index_full(209, 607);
+    orders_full(208);
+    check_counts("after the table-full reasons");
+
+    // every code the gate can give has been driven
+    for (int code = 0; code <= SUR_RSN_EV_OVERFILL; code++)
+      if (!(code inside {8'h0E, 8'h0F, SUR_RSN_WASH_SET_FULL} || (code > SUR_RSN_WASH_RETRY && code < 8'h40)) &&
+          count_expect(code) == 0)
+        error($sformatf("REASON_COUNT[0x%02h] (%s) was never driven", code, sur_reason_name(code)));
+
+    // a write clears, and 0x48 and 0x49 are ECC_SINGLES and ECC_DOUBLES
+    codes = '{0, SUR_RSN_ECC, SUR_RSN_EV_UNKNOWN, SUR_RSN_ECC_SINGLE, SUR_RSN_ECC_DOUBLE};
+    foreach (codes[i]) begin
+      env.axil.write_ok(SUR_REG_REASON_COUNT + 16'(4 * codes[i]), 32'h1234);
+      if (codes[i] >= SUR_RSN_EV_GARBAGE && codes[i] <= SUR_RSN_EV_OVERFILL)
+        alarm_base[codes[i]] = env.model.alarms_raised[codes[i]];
+    end
+    env.model.reg_write(SUR_REG_ECC_SINGLES, 0, 4'hF);
+    env.model.reg_write(SUR_REG_ECC_DOUBLES, 0, 4'hF);
+    check_counts("after the clearing writes");
+    env.axil.check_reg(SUR_REG_ECC_SINGLES, "ECC_SINGLES");
+    env.axil.check_reg(SUR_REG_ECC_DOUBLES, "ECC_DOUBLES");
+
+    // IRQ_STATUS.ALARM comes from an event alarm
+    env.axil.write_ok(SUR_REG_IRQ_STATUS, 32'hF);
+    env.axil.read_ok(SUR_REG_IRQ_STATUS, data);
+    if (data[SUR_IRQ_ALARM])
+      error("IRQ_STATUS.ALARM still set after the W1C write");
+    deliver(beat(SUR_EV_ACK, 0, 32'h0000_7FFF, 0, 100));
+    env.axil.read_ok(SUR_REG_IRQ_STATUS, data);
+    if (!data[SUR_IRQ_ALARM])
+      error("IRQ_STATUS.ALARM not set by an EV_UNKNOWN alarm");
+    check_counts("after the last alarm");
+    env.check_registers();
+  endtask
+endclass
+
 function automatic sur_test sur_make_recov_test(string name, sur_env env);
   case (name)
     "tbl_writes": begin
@@ -556,6 +858,10 @@ function automatic sur_test sur_make_recov_test(string name, sur_env env);
     end
     "dbe_recovery": begin
       sur_test_dbe_recovery test = new(env);
+      return test;
+    end
+    "reason_counts": begin
+      sur_test_reason_counts test = new(env);
       return test;
     end
     default: return null;

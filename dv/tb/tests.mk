@@ -312,3 +312,10 @@ top_dbe_recovery_TOP := tb_top
 top_dbe_recovery_C := dv/c/sur_dpi.c
 top_dbe_recovery_ARGS := +test=dbe_recovery
 top_dbe_recovery_SEEDS := 1
+
+TESTS += top_reason_counts
+top_reason_counts_FILES := dv/tb/sur_tb.f
+top_reason_counts_TOP := tb_top
+top_reason_counts_C := dv/c/sur_dpi.c
+top_reason_counts_ARGS := +test=reason_counts -GORDERS=128 -GINDEX_SETS=16 -GPOS_SETS=16
+top_reason_counts_SEEDS := 1
