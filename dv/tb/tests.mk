@@ -298,7 +298,8 @@ top_model_check_C := dv/c/sur_dpi.c
 top_model_check_ARGS := +test=model_check -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
 top_model_check_SEEDS := 1
 
-# Table writes, recovery of double-bit errors and the reason counters
+# Table writes, recovery of double-bit errors and the reason counters. top_reason_counts
+# takes 32 index sets, so that the handles run out before the index does.
 TESTS += top_tbl_writes
 top_tbl_writes_FILES := dv/tb/sur_tb.f
 top_tbl_writes_TOP := tb_top
@@ -317,5 +318,5 @@ TESTS += top_reason_counts
 top_reason_counts_FILES := dv/tb/sur_tb.f
 top_reason_counts_TOP := tb_top
 top_reason_counts_C := dv/c/sur_dpi.c
-top_reason_counts_ARGS := +test=reason_counts -GORDERS=128 -GINDEX_SETS=16 -GPOS_SETS=16
+top_reason_counts_ARGS := +test=reason_counts -GORDERS=128 -GINDEX_SETS=32 -GPOS_SETS=16
 top_reason_counts_SEEDS := 1
