@@ -15,21 +15,19 @@ rtl/sur_mul.v
 rtl/sur_ing_residue.v
 rtl/sur_ing.v
 rtl/sur_evt.v
-rtl/sur_map_errq.v
 rtl/sur_map.v
 rtl/sur_arith.v
 rtl/sur_wot_hash.v
 rtl/sur_wot_index.v
 rtl/sur_wot_snoop.v
 rtl/sur_wot_store.v
+rtl/sur_wot_free.v
 rtl/sur_wot_alloc.v
-rtl/sur_wot_errq.v
 rtl/sur_wot_xid.v
 rtl/sur_wot_evcheck.v
 rtl/sur_wot_event.v
 rtl/sur_wot_commit.v
 rtl/sur_wot.v
-rtl/sur_exp_ecc.v
 rtl/sur_exp_acc.v
 rtl/sur_exp_pos.v
 rtl/sur_exp.v
@@ -39,7 +37,8 @@ rtl/sur_wsh_loc.v
 rtl/sur_wsh_view.v
 rtl/sur_wsh_match.v
 rtl/sur_wsh_decide.v
-rtl/sur_wsh_errq.v
+rtl/sur_wsh_pay.v
+rtl/sur_wsh_ecc.v
 rtl/sur_wsh.v
 rtl/sur_vdt_cancel.v
 rtl/sur_vdt.v
