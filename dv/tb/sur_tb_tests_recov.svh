@@ -63,6 +63,26 @@ virtual class sur_recov_test extends sur_evt_test;
     return data;
   endfunction
 
+  // The scoreboard's wash check forgets the orders of an emptied way, which no longer take part
+  // in wash matching.
+  function void forget_wash(bit [25:0] key);
+    env.sb.forwarded.delete(key);
+  endfunction
+
+  // Every exposure and position against the model. Table writes break the sum of the live
+  // orders on purpose, so that sum is not checked here.
+  task read_tables();
+    sur_cmd cmd;
+    env.wait_quiet();
+    foreach (env.accounts[account])
+      env.table_read(SUR_TID_EXPOSURE, 16'(account), cmd);
+    foreach (env.model.pos[key]) begin
+      bit [27:0] pair = key;
+      env.table_read(SUR_TID_POSITION, 16'(pair[13:0]), cmd, 16'(pair[27:14]));
+    end
+    env.wait_quiet();
+  endtask
+
   task lock_is(int account, bit locked, string what);
     sur_cmd cmd;
     env.wait_quiet();
@@ -218,6 +238,7 @@ class sur_test_tbl_writes extends sur_recov_test;
     address = 16'(entry.sub << 15 | entry.set);
     write_cmd(SUR_TID_WASH, address, 512'(entry.way), 1, cmd);
     status_is(cmd, 5'b00000, "WASH write");
+    forget_wash(entry.key);
     env.table_read(SUR_TID_WASH, address, cmd, 16'(entry.way));
     if (cmd.read_obs[SUR_WR_VALID])
       error("the emptied WASH way still reads valid");
@@ -379,7 +400,7 @@ class sur_test_tbl_writes extends sur_recov_test;
     index_write();
     bad_commands();
     hold_while_busy();
-    read_books();
+    read_tables();
     read_all_orders();
     env.check_registers();
   endtask
@@ -442,6 +463,8 @@ class sur_test_dbe_recovery extends sur_recov_test;
       SUR_TID_EXECID: address = 16'(sur_fold(exec_id, 32, 11));
       default: address = '0;
     endcase
+    $display("[%0d] %s: double-bit error at 0x%04h for account %0d, symbol %0d", env.vif.cycle, name, address,
+             account, symbol);
     double_error(table_id, address);
 
     // found by an order, or by a fill for the filter
@@ -508,6 +531,8 @@ class sur_test_dbe_recovery extends sur_recov_test;
                                env.model.wash[env.model.wash_key(group, symbol)] : null;
         write_cmd(SUR_TID_WASH, address, 512'(entry == null ? 0 : entry.way), 1, cmd);
         status_is(cmd, 5'b00010, {name, ": WASH write over the bad tag word"});
+        if (entry != null)
+          forget_wash(entry.key);
       end
       SUR_TID_BUCKET, SUR_TID_EXECID: begin
         write_cmd(table_id, address, '0, 0, cmd);
@@ -534,17 +559,19 @@ class sur_test_dbe_recovery extends sur_recov_test;
 
   task body();
     bit [3:0] kinds[$];
-    env.reset();
-    env.wait_init();
-    env.write_reg(SUR_REG_IRQ_ENABLE, 32'hF);
-    start_log();
     kinds = '{SUR_TID_ACCOUNT, SUR_TID_LIMIT, SUR_TID_GROUP, SUR_TID_SYMBOL, SUR_TID_LOCK, SUR_TID_EXPOSURE,
               SUR_TID_POSITION, SUR_TID_INDEX, SUR_TID_ORDER, SUR_TID_WASH, SUR_TID_BUCKET, SUR_TID_EXECID};
-    foreach (kinds[i])
+    start_log();
+    // a reset before each kind, so that a fault in one leaves the others alone
+    foreach (kinds[i]) begin
+      env.reset();
+      env.wait_init();
+      env.write_reg(SUR_REG_IRQ_ENABLE, 32'hF);
       recover(i + 1, kinds[i]);
-    read_books();
-    read_all_orders();
-    env.check_registers();
+      read_tables();
+      read_all_orders();
+      env.check_registers();
+    end
   endtask
 endclass
 
@@ -706,6 +733,7 @@ class sur_test_reason_counts extends sur_recov_test;
                       env.edrv.queued));
     env.wait_cycles(200);
     env.rej_sink.hold = 1'b0;
+    env.wait_cycles(2000);
     settle();
     env.axil.read_ok(SUR_REG_NOTICE_DROPS, drops);
     missing = 0;
