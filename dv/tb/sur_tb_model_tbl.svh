@@ -141,8 +141,9 @@
     ctl_count++;
   endfunction
 
-  // POSITION write: the pair's way, else the lowest free way, else NOT_FOUND. A set that reads
-  // with a double-bit error is rewritten with the pair alone in way 0.
+  // POSITION write: the pair's way, else where a new key goes, else NOT_FOUND. The set that holds
+  // the pair, or for a new pair a candidate set, sub-table 0 first, is rewritten with the pair
+  // alone in way 0 when it reads with a double-bit error.
   function void position_write(sur_cmd cmd, bit [27:0] pkey, int kinds[$]);
     sur_position_rec prec;
     int              sub;
@@ -177,7 +178,8 @@
     rewrite(SUR_TID_POSITION, 16'(prec.sub << 15 | prec.set));
   endfunction
 
-  // ORDER write: the handle leaves service until the next reset
+  // ORDER write: a live handle leaves service until the next reset, and a free one keeps its
+  // place in the free list
   function void retire_handle(int handle, bit [511:0] data, bit loc_double);
     sur_order_rec old_rec;
     sur_order_rec rec;
@@ -203,11 +205,6 @@
     ord[handle] = rec;
     gen[handle] = rec.gen;
     rewrite(SUR_TID_ORDER, 16'(handle));
-    foreach (free_list[i])
-      if (free_list[i] == handle) begin
-        free_list.delete(i);
-        break;
-      end
   endfunction
 
   // The testbench injects an INDEX error into way 0 of the bucket, so way 0 is the way emptied.

@@ -8,20 +8,20 @@ virtual class sur_recov_test extends sur_evt_test;
   endfunction
 
   // Flips stored bits of one word and tells the model. bit_b < 0 flips one bit.
-  task flip(bit [3:0] table_id, bit [15:0] address, int bit_a, int bit_b);
-    bit ok;
+  task flip(bit [3:0] table_id, bit [15:0] address, int bit_a, int bit_b, output bit ok);
     int bits;
     env.wait_quiet();
     env.inject_mem(table_id, address, bit_a, bit_b, ok, bits);
-    if (!ok || bits == 0) begin
+    ok = ok && bits != 0;
+    if (!ok) begin
       error($sformatf("no RAM path for table %0d, so no error can be injected there", table_id));
       return;
     end
     env.model.inject(table_id, address, bit_b < 0 ? 1 : 2);
   endtask
 
-  task double_error(bit [3:0] table_id, bit [15:0] address);
-    flip(table_id, address, 4, 5);
+  task double_error(bit [3:0] table_id, bit [15:0] address, output bit ok);
+    flip(table_id, address, 4, 5, ok);
   endtask
 
   task write_cmd(bit [3:0] table_id, bit [15:0] address, bit [511:0] data, int words, output sur_cmd cmd);
@@ -211,8 +211,11 @@ class sur_test_tbl_writes extends sur_recov_test;
 
   task order_retire();
     sur_evt_order order;
+    sur_evt_order spare;
+    sur_evt_order reused;
     sur_cmd       cmd;
     bit [31:0]    next_token;
+    int           free_handle;
     place(buy(12, 406, 100), SUR_RSN_NONE, "order to retire", order);
     retire(order, cmd);
     status_is(cmd, 5'b00000, "ORDER write");
@@ -224,6 +227,17 @@ class sur_test_tbl_writes extends sur_recov_test;
     next_token = {order.token[31:15] + 17'd1, order.token[14:0]};
     deliver(beat(SUR_EV_ACK, order.fields.session, next_token, order.fields.clordid[31:0], 100));
     expect_alarms("ACK on the next generation of a retired handle", '{SUR_RSN_EV_UNKNOWN}, .check_detail(1'b0));
+
+    // a free handle keeps its place in the free list and comes out under the next generation
+    spare        = new();
+    spare.fields = buy(12, 409, 5);
+    free_handle  = env.model.free_list[0];
+    spare.token  = {env.model.gen_of(free_handle), 15'(free_handle)};
+    retire(spare, cmd);
+    status_is(cmd, 5'b00000, "ORDER write of a free handle");
+    place(buy(12, 409, 100), SUR_RSN_NONE, "order after a free handle was retired", reused);
+    if (reused.handle() != free_handle || reused.token[31:15] != spare.token[31:15] + 17'd1)
+      error($sformatf("the order after the retire of free handle %0d got token 0x%08h", free_handle, reused.token));
   endtask
 
   task wash_write();
@@ -426,6 +440,7 @@ class sur_test_dbe_recovery extends sur_recov_test;
     bit [31:0]       exec_id;
     bit [511:0]      data;
     string           name;
+    bit              injected;
 
     account  = 64 * kind + 5;
     group    = 10 + kind;
@@ -465,7 +480,9 @@ class sur_test_dbe_recovery extends sur_recov_test;
     endcase
     $display("[%0d] %s: double-bit error at 0x%04h for account %0d, symbol %0d", env.vif.cycle, name, address,
              account, symbol);
-    double_error(table_id, address);
+    double_error(table_id, address, injected);
+    if (!injected)
+      return;
 
     // found by an order, or by a fill for the filter
     alarm_log.delete();
@@ -643,15 +660,15 @@ class sur_test_reason_counts extends sur_recov_test;
   endtask
 
   task check_reasons(int account, int symbol);
-    sur_order_fields fields;
-    sur_limit_info   limit;
+    sur_limit_info limit;
+    bit            injected;
 
     // memory errors: a single in the account word, a double in the limit record
-    flip(SUR_TID_ACCOUNT, 16'(account), 3, -1);
+    flip(SUR_TID_ACCOUNT, 16'(account), 3, -1, injected);
     expect_order(env.order(1, account, symbol, 1'b0, 101, 10_000_000), SUR_RSN_NONE, "over a single-bit error");
     env.put_account(env.accounts[account]);
     limit = env.limits[env.accounts[account].limit];
-    double_error(SUR_TID_LIMIT, 16'(limit.id));
+    double_error(SUR_TID_LIMIT, 16'(limit.id), injected);
     expect_order(env.order(1, account, symbol, 1'b0, 102, 10_000_000), SUR_RSN_ECC, "over a double-bit error");
     env.wait_quiet();
     env.put_limit(limit);
