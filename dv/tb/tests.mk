@@ -329,3 +329,26 @@ top_reset_scrub_TOP := tb_top
 top_reset_scrub_C := dv/c/sur_dpi.c
 top_reset_scrub_ARGS := +test=reset_scrub $(SCRUB_SIZES)
 top_reset_scrub_SEEDS := 1
+
+# Table writes, recovery of double-bit errors and the reason counters. top_reason_counts
+# takes 32 index sets, so that the handles run out before the index does.
+TESTS += top_tbl_writes
+top_tbl_writes_FILES := dv/tb/sur_tb.f
+top_tbl_writes_TOP := tb_top
+top_tbl_writes_C := dv/c/sur_dpi.c
+top_tbl_writes_ARGS := +test=tbl_writes -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
+top_tbl_writes_SEEDS := 1
+
+TESTS += top_dbe_recovery
+top_dbe_recovery_FILES := dv/tb/sur_tb.f
+top_dbe_recovery_TOP := tb_top
+top_dbe_recovery_C := dv/c/sur_dpi.c
+top_dbe_recovery_ARGS := +test=dbe_recovery
+top_dbe_recovery_SEEDS := 1
+
+TESTS += top_reason_counts
+top_reason_counts_FILES := dv/tb/sur_tb.f
+top_reason_counts_TOP := tb_top
+top_reason_counts_C := dv/c/sur_dpi.c
+top_reason_counts_ARGS := +test=reason_counts -GORDERS=128 -GINDEX_SETS=32 -GPOS_SETS=16
+top_reason_counts_SEEDS := 1
