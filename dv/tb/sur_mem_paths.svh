@@ -40,4 +40,4 @@
 `define SUR_MEM_INJECT_EXECID(a, x, y)  tb_top.u_dut.u_wot.u_xid.u_table.inject(a, x, y)
 `define SUR_MEM_BITS_EXECID             tb_top.u_dut.u_wot.u_xid.u_table.WORD_W
 `define SUR_MEM_INJECT_FREE(a, x, y)    tb_top.u_dut.u_wot.u_alloc.u_free.inject(a, x, y)
-`define SUR_MEM_BITS_FREE               (SUR_TOKEN_W + 8)
+`define SUR_MEM_BITS_FREE               tb_top.u_dut.u_wot.u_alloc.u_free.WORD_W

@@ -1531,30 +1531,12 @@ class sur_model;
   // Refused before launch: another table, a write of a read-only table, or an address beyond
   // the full-size depth
   function bit cmd_refused(bit [3:0] table_id, bit write, bit [15:0] address);
-    case (table_id)
-      SUR_TID_ACCOUNT:  return address >= SUR_ACCOUNTS;
-      SUR_TID_LIMIT:    return address >= SUR_LIMITS;
-      SUR_TID_GROUP:    return address >= SUR_GROUPS;
-      SUR_TID_SYMBOL:   return address >= SUR_SYMBOLS;
-      SUR_TID_LOCK:     return address >= SUR_ACCOUNTS;
-      SUR_TID_EXPOSURE: return write || address >= SUR_ACCOUNTS;
-      SUR_TID_POSITION: return write || address >= SUR_ACCOUNTS;
-      SUR_TID_ORDER:    return write || address >= SUR_ORDERS;
-      SUR_TID_WASH:     return write || address[14:12] != 0;
-      default:          return 1'b1;
-    endcase
+    return tbl_refused(table_id, write, address);
   endfunction
 
   // Beyond the configured depth of a reduced-size gate: launches, changes nothing, BAD_CMD
   function bit cmd_beyond_depth(bit [3:0] table_id, bit [15:0] address);
-    case (table_id)
-      SUR_TID_ACCOUNT, SUR_TID_LOCK, SUR_TID_EXPOSURE, SUR_TID_POSITION: return address >= cfg.accounts;
-      SUR_TID_LIMIT:  return address >= cfg.limits;
-      SUR_TID_GROUP:  return address >= cfg.groups;
-      SUR_TID_SYMBOL: return address >= cfg.symbols;
-      SUR_TID_ORDER:  return address >= cfg.orders;
-      default:        return 1'b0;
-    endcase
+    return tbl_beyond_depth(table_id, address);
   endfunction
 
   // Applies a command that launched. Fills in the expected status and read data.
@@ -1577,6 +1559,10 @@ class sur_model;
       tbl_status  = cmd.status_exp;
       cmd.applied = 1'b1;
       ctl_count++;
+      return;
+    end
+    if (cmd.write && tbl_write_new(cmd.table_id)) begin
+      apply_tbl_write(cmd);
       return;
     end
 
