@@ -38,6 +38,10 @@ class sur_scoreboard;
   sur_notice_exp notices_exp[$];
   sur_cancel_exp cancels_exp[$];
 
+  // the first memory-error beat since reset, which ERR_INFO must have captured
+  bit            memory_beat_seen;
+  bit [127:0]    first_memory_beat;
+
   // forwarded orders by wash key, and the cycle each token left egress
   bit [31:0]         forwarded[bit [25:0]][$];
   longint            token_left[bit [31:0]];
@@ -159,6 +163,7 @@ class sur_scoreboard;
     gate_q.delete();
     rej_q.delete();
     notice_q.delete();
+    memory_beat_seen = 1'b0;
     events.delete();
     notices_exp.delete();
     cancels_exp.delete();
@@ -279,6 +284,11 @@ class sur_scoreboard;
       rej_q.push_back(beat);
     else
       notice_q.push_back(beat);
+    if (!memory_beat_seen && (beat.data[SUR_R_REASON +: 8] == SUR_RSN_ECC_SINGLE ||
+                              beat.data[SUR_R_REASON +: 8] == SUR_RSN_ECC_DOUBLE)) begin
+      memory_beat_seen  = 1'b1;
+      first_memory_beat = beat.data;
+    end
   endfunction
 
   // Event beats are framed by tlast like order packets. A frame of one beat that is not garbage
@@ -839,6 +849,43 @@ class sur_scoreboard;
     bit [15:0] ctl_ahead = stamp[31:16] - floor[31:16];
     bit [15:0] evt_ahead = stamp[15:0] - floor[15:0];
     return !ctl_ahead[15] && !evt_ahead[15];
+  endfunction
+
+  // A memory-error beat that no operation raises, such as a scrub finding. It may leave at any
+  // time, so it is matched without its stamp.
+  function void expect_memory_beat(bit [127:0] beat);
+    sur_notice_exp expect_beat = new();
+    expect_beat.beat      = beat;
+    expect_beat.mask      = '1;
+    expect_beat.mask[SUR_R_STAMP +: 32] = '0;
+    expect_beat.packet_id = -1;
+    notices_exp.push_back(expect_beat);
+  endfunction
+
+  // Takes the unmatched beats equal to beat apart from the stamp, and returns how many there were
+  function int take_memory_beats(bit [127:0] beat);
+    bit [127:0] mask;
+    int         taken;
+    mask  = '1;
+    mask[SUR_R_STAMP +: 32] = '0;
+    taken = 0;
+    for (int i = notice_q.size() - 1; i >= 0; i--)
+      if (((notice_q[i].data ^ beat) & mask) == '0) begin
+        notice_q.delete(i);
+        notices_matched++;
+        taken++;
+      end
+    return taken;
+  endfunction
+
+  // Memory-error beats seen and not yet matched
+  function int unmatched_memory_beats();
+    int count = 0;
+    foreach (notice_q[i])
+      if (notice_q[i].data[SUR_R_REASON +: 8] == SUR_RSN_ECC_SINGLE ||
+          notice_q[i].data[SUR_R_REASON +: 8] == SUR_RSN_ECC_DOUBLE)
+        count++;
+    return count;
   endfunction
 
   // alarms, notices and gate cancels, in any order within an operation
