@@ -98,3 +98,11 @@ wotevt_ecc_TOP := tb_sur_wot_evt
 wotevt_ecc_C :=
 wotevt_ecc_ARGS := +scenario=ecc +count=12
 wotevt_ecc_SEEDS := 1
+
+# a close after an INDEX clear, with the emptied way taken again
+TESTS += wotevt_close_way
+wotevt_close_way_FILES := dv/unit/wotevt/close_way.f
+wotevt_close_way_TOP := tb_wotevt_close_way
+wotevt_close_way_C :=
+wotevt_close_way_ARGS :=
+wotevt_close_way_SEEDS := 1
