@@ -208,8 +208,9 @@ Second review
 Event reconciler
 ----------------
 
-The cases below were found while the event reconciler was designed, by working them through the stage plan. They
-have not had a review by someone outside that design, which the known-issues list records.
+The cases E1 to E3 were found while the event reconciler was designed, by working them through the stage plan.
+They were later reviewed from outside that design (see `Outside review of the event reconciler`_), which found the
+cases E4 to E6.
 
 .. list-table::
    :header-rows: 1
@@ -244,3 +245,110 @@ have not had a review by someone outside that design, which the known-issues lis
      - ``sur_evt`` does not launch an event in that cycle. With orders every other cycle it is the order's own
        cycle, so no event slot is lost at the target rate.
      - ``evt_order_read``, the read-port assertion of ``sur_wot``, ``top_evt_random``
+   * - E4
+     - A close removes the index way that its record names without looking at it. After an INDEX clear has emptied
+       that way (double-bit error), a new order of another key can take it, and the old order's close then erases
+       the new order's entry. Stimulus: order A (session 1, ID 0x1000) in sub-table 0, set 0, way 0, a double-bit
+       error in that word, an INDEX clear of the bucket, order B (session 1, ID 0x1011, same bucket) accepted into
+       way 0, then a CANCEL_ACK of A. Expected: a cancel of B is forwarded and a new order with B's ID fails
+       ``DUPLICATE_ID``, since closing A removes only A's own entry (Working orders, Effects of an accepted
+       order). Seen: the cancel fails ``UNKNOWN_ORDER`` and the new order is accepted.
+     - Medium
+     - Open. A close could remove the way only while it still holds the order's key and handle, which needs the
+       index read that B2 avoided, or an emptied way could stay out of placement until software has retired the
+       orders that named it.
+     - ``wotevt_close_way`` (fails)
+   * - E5
+     - The second REPLACE_REJECT operation restores the original by handle and link alone. Once the first operation
+       has closed the replacement, its handle is free, and the original's handle may hold a newer order. Stimulus,
+       at a reduced ``ORDERS`` with every other handle in use: original O replaced by R, a fill closes O, a new
+       order N takes O's handle, the REPLACE_REJECT of R arrives, and a replace of N launches between its two
+       operations and takes R's handle. Expected: N stays ``REPLACE_SENT`` with its link to R. Expected to be
+       seen: N is set to ``WORKING`` and its pending mark cleared, so the later replace ack of N fails
+       ``EV_STATE`` and N's reservation stays for ever. The specification's own rule gives the same result, so
+       the RTL and both models agree with it.
+     - Low
+     - Open. The second operation should also compare the generation of token 2 with the original's record. The
+       specification's reason for leaving it out holds only while the replacement is live.
+     - None
+   * - E6
+     - Launch rule 3 of the specification lets ACCOUNT, LIMIT, GROUP and SYMBOL commands share a cycle only with
+       an event other than REF_PRICE. ``sur_evt`` also lets a REF_PRICE share with an ACCOUNT, LIMIT or GROUP
+       command and keeps only SYMBOL commands apart, as the design's budget case B5 describes. The tables are
+       disjoint and the stamp counts the command first, so no result differs.
+     - Low
+     - Open. The specification's wording should follow the design (an event shares with a command on a table it
+       does not use).
+     - ``evt_random`` and ``evt_pairs`` check sharing against the RTL's rule
+
+Outside review of the event reconciler
+--------------------------------------
+
+The review checked each case of the table above and each change the reconciler made to the plan, asking whether
+the specification's rule gives serial results, whether the RTL does what the rule says, and whether a named test
+covers it. It looked hardest at operations launched within 12 cycles of an event on the same handle, key, account
+or symbol.
+
+What was read
+~~~~~~~~~~~~~
+
+Read in full: ``rtl/sur_evt.v``, ``rtl/sur_wot.v``, ``rtl/sur_wot_event.v``, ``rtl/sur_wot_evcheck.v``,
+``rtl/sur_wot_xid.v``, ``rtl/sur_wot_snoop.v``, ``rtl/sur_exp_acc.v``, ``rtl/sur_exp_pos.v`` and
+``rtl/include/sur_report_close.vh``. In the interface specification, the sections Events (with Event checks,
+Order lifecycle and Alarms), Requests that meet, Launch, timing and serial execution (with State stamp), Effects
+of an accepted order, Words an operation uses, Effect of an error and Recovery. In the design, the sections Event
+reconciler, Slot pipeline and Forwarding, with Working-order table.
+
+Read in part: ``rtl/sur_wot_commit.v`` (the P10 and P11 part, where an event closes, removes its index entry and
+gives its handle), ``rtl/sur_exp.v`` (the P0 to P5 event keys and flags), ``rtl/sur_arith.v`` (only the REF_PRICE
+write of the reference word), the unit benches of ``sur_wot`` (event model, ``event_distance`` and
+``index_clear``), of the event path (launch and commit rules) and of ``sur_evt`` (the ORDER-read rule), and the
+top-level model's close.
+
+Not read: ``sur_wsh``, ``sur_map``, ``sur_vdt``, ``sur_thr``, ``sur_wot_store``, ``sur_wot_index``,
+``sur_wot_alloc`` and ``sur_wot_free``. The wash, lock and verdict sides of an event (WASH_LOC, the lock of an
+account after a double-bit error, the commit rule) were therefore not reviewed, nor was the claim of the allocator
+that a handle given back at P11 is the one an insert at P10 takes.
+
+Findings per item
+~~~~~~~~~~~~~~~~~
+
+E1. The rule is sound. A take of the handle seen at P4 or later comes from an order launched one to seven cycles
+before the report, whose c24 is at least 15 cycles after the report's launch, so the case lies inside row 25 of
+Requests that meet. A take seen at P0 to P3 reaches the stage register of P4 through the snoop, so the keys at P4
+and the price at P6 are then those of the new record, and no other write changes a record's keys or price. The
+RTL sets the flag for stages 4 to 10 and adds an insert at P10 into the applied view, and the check uses the final
+record's generation, so a take under another generation still gives ``EV_STALE`` as serial execution does. A
+report that gives up this way also reads the exposure and positions of the old record's account and reports any
+error in them, which serial execution would not, but it uses none of them. ``wot_event_distance`` covers
+distances 1 to 10, and its model marks the same window.
+
+E2. The split is sound while the replacement is live, and the RTL follows the specification, with the commit of
+the first operation kept in a register and the two outcomes at P11 handled when the two operations are adjacent.
+The rule for the second operation leaves out the generation, and that is unsafe once the first has freed the
+replacement's handle (E5). ``wotevt_replace`` and ``top_evt_lifecycle`` cover the ordinary cases.
+
+E3. The rule is sound and the RTL blocks every event, REF_PRICE and garbage included, in the cycle four cycles after
+a cancel, a replace or an ORDER read. The record port has no other reader, since a retire does not read the record.
+``evt_order_read`` checks the rule against the launch bus, the wot unit and top-level benches bind the read-port
+assertion (the unit bench of the event path does not), and the event path bench keeps the same rule.
+
+R4 (replace ack in two operations). The RTL matches the Expected leaves and Order lifecycle tables. The second
+operation writes the replacement's reservation as its price times the new leaves, and ``sur_exp`` releases the
+difference on the same account and position key. Adjacent operations on one account or key are taken through the
+chained versions at P9, as for orders.
+
+B2 (the record keeps its index way). This is the cause of E4. Everything else about the removal is forwarded: an
+order one slot behind sees the freed key, way and handle, and a later insert sees the way through the snoop.
+
+B4 (last execution ID in the record). The filter and the record check are forwarded at every distance, including
+an insert at P10 that evicts the ID under check. A CANCEL_REJECT with the gate flag stores its ID only in the
+filter, as specified, so a repeat of it that arrives after the filter has dropped the ID passes when the leaves have
+not changed and clears the mark of a later gate cancel. That costs one more gate cancel, not a missed cross.
+
+Events within 12 cycles. On one handle, the record and pending word are snooped from P0 to P10 and the operation at
+P10 is applied in both outcomes of P11. On one account and position key, ``sur_exp_acc`` and ``sur_exp_pos`` merge
+the writes of the three operations ahead at P8, the operation two ahead at P9 and the one ahead in the chained
+version, which leaves no gap. On one execution ID, ``sur_wot_xid`` merges writes from P3 on and tries the insert at
+P10. On one symbol, REF_PRICE writes the reference word at P0 on the same single-port macro as the orders' read, so
+an order launched one cycle later already reads it. No missed forwarding was found on these paths.
