@@ -1,4 +1,5 @@
-// A close after an INDEX clear must leave the way's new owner in the index
+// Directed cases of the event path against the serial rules: a close after an
+// INDEX clear, and a replace reject whose replacement handle is taken again
 
 module tb_wotevt_close_way;
 
@@ -184,21 +185,49 @@ module tb_wotevt_close_way;
     idle();
   endtask
 
-  logic [63:0]             first_id;
-  logic [63:0]             second_id;
-  logic [SET_W-1:0]        bucket;
-  logic [SUR_REASON_W-1:0] reason;
-  logic [SUR_TOKEN_W-1:0]  first_token;
-  logic [SUR_TOKEN_W-1:0]  token;
-  logic [255:0]            beat;
+  // Launch in the next cycle and leave the launch bus set, for operations in
+  // consecutive cycles. The caller clears it with idle() at a falling edge.
+  task automatic launch(input logic [SUR_OP_W-1:0] kind, input logic [SUR_DESC_KEEP_W-1:0] desc);
+    @(negedge clk);
+    op_valid_p0   = 1'b1;
+    op_kind_p0    = kind;
+    op_session_p0 = 4'd1;
+    op_desc_p0    = desc;
+    ctl_table_p0  = '0;
+    ctl_addr_p0   = '0;
+  endtask
 
-  initial begin
-    idle();
-    rst_n = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-    wait (wot_init_done === 1'b1);
-    repeat (4) @(negedge clk);
+  function automatic logic [SUR_DESC_KEEP_W-1:0] event_desc(logic [7:0] kind, logic [31:0] token,
+                                                              logic [31:0] word2, logic [31:0] leaves,
+                                                              logic [31:0] quantity, logic [31:0] exec_id);
+    logic [SUR_DESC_KEEP_W-1:0] desc = '0;
+    desc[SUR_E_TYPE+:8]     = kind;
+    desc[SUR_E_SESSION+:8]  = 8'd1;
+    desc[SUR_E_TOKEN+:32]   = token;
+    desc[SUR_E_TOKEN2+:32]  = word2;
+    desc[SUR_E_LEAVES+:32]  = leaves;
+    desc[SUR_E_PRICE+:64]   = 64'd1000;
+    desc[SUR_E_FILL_QTY+:32] = quantity;
+    desc[SUR_E_EXEC_ID+:32] = exec_id;
+    return desc;
+  endfunction
+
+  function automatic logic [SUR_DESC_KEEP_W-1:0] swap_tokens(logic [SUR_DESC_KEEP_W-1:0] desc);
+    logic [SUR_DESC_KEEP_W-1:0] swapped = desc;
+    swapped[SUR_E_TOKEN+:32]  = desc[SUR_E_TOKEN2+:32];
+    swapped[SUR_E_TOKEN2+:32] = desc[SUR_E_TOKEN+:32];
+    return swapped;
+  endfunction
+
+  logic [SUR_REASON_W-1:0] reason;
+  logic [SUR_TOKEN_W-1:0]  token;
+
+  // close after an INDEX clear
+  task automatic close_way();
+    logic [63:0]            first_id;
+    logic [63:0]            second_id;
+    logic [SET_W-1:0]       bucket;
+    logic [SUR_TOKEN_W-1:0] first_token;
 
     // a second key in the first one's sub-table 0 bucket
     first_id  = 64'h0000_0000_0000_1000;
@@ -229,14 +258,8 @@ module tb_wotevt_close_way;
       fail($sformatf("NEW with the second order's ID before the close: reason %02h", reason));
 
     // the exchange closes the first order
-    beat                          = '0;
-    beat[SUR_E_TYPE+:8]           = SUR_EV_CANCEL_ACK;
-    beat[SUR_E_SESSION+:8]        = 8'd1;
-    beat[SUR_E_TOKEN+:32]         = first_token;
-    beat[SUR_E_CLORDID_LO+:32]    = first_id[31:0];
-    beat[SUR_E_LEAVES+:32]        = 32'd0;
-    beat[SUR_E_EXEC_ID+:32]       = 32'd77;
-    run(SUR_OP_EV_CANCEL_ACK, {{(SUR_DESC_KEEP_W - 256) {1'b0}}, beat}, '0, '0, reason, token);
+    run(SUR_OP_EV_CANCEL_ACK, event_desc(SUR_EV_CANCEL_ACK, first_token, first_id[31:0], 32'd0, 32'd0, 32'd77), '0,
+        '0, reason, token);
     if (reason !== SUR_RSN_NONE) fail($sformatf("CANCEL_ACK of the first order: reason %02h", reason));
 
     // the second order is still in the index: its cancel finds it and its ID is a duplicate
@@ -247,7 +270,77 @@ module tb_wotevt_close_way;
     if (reason !== SUR_RSN_DUPLICATE_ID)
       fail($sformatf("NEW with the second order's ID: reason %02h, expected DUPLICATE_ID (%02h)", reason,
                      SUR_RSN_DUPLICATE_ID));
+  endtask
 
+  // A replace reject whose replacement handle is taken again between its two
+  // operations, by a replace of a newer order on the original's handle
+  task automatic restore_generation();
+    logic [63:0]                original_id = 64'h2000;
+    logic [63:0]                replacement_id = 64'h2001;
+    logic [63:0]                newer_id = 64'h2002;
+    logic [SUR_TOKEN_W-1:0]     original;
+    logic [SUR_TOKEN_W-1:0]     replacement;
+    logic [SUR_TOKEN_W-1:0]     newer;
+    logic [SUR_DESC_KEEP_W-1:0] reject;
+    logic [SUR_REASON_W-1:0]    seen [0:2];
+
+    run(SUR_OP_NEW, order_desc(SUR_MSG_NEW, original_id, 64'd0), '0, '0, reason, original);
+    run(SUR_OP_REPLACE, order_desc(SUR_MSG_REPLACE, replacement_id, original_id), '0, '0, reason, replacement);
+    if (reason !== SUR_RSN_NONE) fail($sformatf("REPLACE: reason %02h", reason));
+
+    // the original fills in full before the exchange takes the replace
+    run(SUR_OP_EV_FILL, event_desc(SUR_EV_FILL, original, original_id[31:0], 32'd0, 32'd100, 32'd501), '0, '0,
+        reason, token);
+    if (reason !== SUR_RSN_NONE) fail($sformatf("FILL of the original: reason %02h", reason));
+
+    // every other handle in use, the newer order on the original's handle last
+    for (int i = 0; i < ORDERS - 2; i++)
+      run(SUR_OP_NEW, order_desc(SUR_MSG_NEW, 64'h3000 + i, 64'd0), '0, '0, reason, token);
+    run(SUR_OP_NEW, order_desc(SUR_MSG_NEW, newer_id, 64'd0), '0, '0, reason, newer);
+    if (reason !== SUR_RSN_NONE || newer[SUR_HANDLE_W-1:0] !== original[SUR_HANDLE_W-1:0])
+      fail($sformatf("newer order: reason %02h token %08h, expected the original's handle", reason, newer));
+
+    // reject of the replacement, a replace of the newer order, then the restore
+    reject = event_desc(SUR_EV_REPLACE_REJ, replacement, original, 32'd0, replacement_id[31:0], 32'd502);
+    launch(SUR_OP_EV_REPL_REJECT, reject);
+    launch(SUR_OP_REPLACE, order_desc(SUR_MSG_REPLACE, 64'h2003, newer_id));
+    launch(SUR_OP_EV_REPL_RESTORE, swap_tokens(reject));
+    @(negedge clk);
+    idle();
+    repeat (SUR_P_DECIDE - 3) @(negedge clk);
+    for (int i = 0; i < 3; i++) begin
+      seen[i] = wot_reason_p10;
+      if (i == 2) token = wot_token_p11;
+      @(negedge clk);
+    end
+    repeat (GAP) @(negedge clk);
+    if (seen[0] !== SUR_RSN_NONE) fail($sformatf("REPLACE_REJECT: reason %02h", seen[0]));
+    if (seen[1] !== SUR_RSN_NONE || token[SUR_HANDLE_W-1:0] !== replacement[SUR_HANDLE_W-1:0])
+      fail($sformatf("replace of the newer order: reason %02h token %08h, expected the replacement's handle",
+                     seen[1], token));
+
+    // the newer order is still waiting for its replace
+    run(SUR_OP_CANCEL, order_desc(SUR_MSG_CANCEL, 64'h2004, newer_id), '0, '0, reason, token);
+    if (reason !== SUR_RSN_ORDER_CLOSING)
+      fail($sformatf("cancel of the newer order: reason %02h, expected ORDER_CLOSING (%02h)", reason,
+                     SUR_RSN_ORDER_CLOSING));
+  endtask
+
+  string scenario;
+
+  initial begin
+    idle();
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    wait (wot_init_done === 1'b1);
+    repeat (4) @(negedge clk);
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "close_way";
+    case (scenario)
+      "close_way":          close_way();
+      "restore_generation": restore_generation();
+      default:              $fatal(1, "unknown scenario %s", scenario);
+    endcase
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED: %0d errors", errors);
     $finish;

@@ -104,5 +104,12 @@ TESTS += wotevt_close_way
 wotevt_close_way_FILES := dv/unit/wotevt/close_way.f
 wotevt_close_way_TOP := tb_wotevt_close_way
 wotevt_close_way_C :=
-wotevt_close_way_ARGS :=
+wotevt_close_way_ARGS := +scenario=close_way
 wotevt_close_way_SEEDS := 1
+
+TESTS += wotevt_restore_generation
+wotevt_restore_generation_FILES := dv/unit/wotevt/close_way.f
+wotevt_restore_generation_TOP := tb_wotevt_close_way
+wotevt_restore_generation_C :=
+wotevt_restore_generation_ARGS := +scenario=restore_generation
+wotevt_restore_generation_SEEDS := 1
