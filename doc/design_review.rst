@@ -263,14 +263,14 @@ cases E4 to E6.
        has closed the replacement, its handle is free, and the original's handle may hold a newer order. Stimulus,
        at a reduced ``ORDERS`` with every other handle in use: original O replaced by R, a fill closes O, a new
        order N takes O's handle, the REPLACE_REJECT of R arrives, and a replace of N launches between its two
-       operations and takes R's handle. Expected: N stays ``REPLACE_SENT`` with its link to R. Expected to be
-       seen: N is set to ``WORKING`` and its pending mark cleared, so the later replace ack of N fails
-       ``EV_STATE`` and N's reservation stays for ever. The specification's own rule gives the same result, so
-       the RTL and both models agree with it.
+       operations and takes R's handle. Expected: N stays ``REPLACE_SENT`` with its link to R, so a cancel of N
+       fails ``ORDER_CLOSING``. Seen: N is set to ``WORKING`` and its pending mark cleared, and the cancel is
+       forwarded. The later replace ack of N would fail ``EV_STATE`` and leave N's reservation for ever. The
+       specification's own rule gives the same result, so the RTL and both models agree with it.
      - Low
      - Open. The second operation should also compare the generation of token 2 with the original's record. The
        specification's reason for leaving it out holds only while the replacement is live.
-     - None
+     - ``wotevt_restore_generation`` (fails)
    * - E6
      - Launch rule 3 of the specification lets ACCOUNT, LIMIT, GROUP and SYMBOL commands share a cycle only with
        an event other than REF_PRICE. ``sur_evt`` also lets a REF_PRICE share with an ACCOUNT, LIMIT or GROUP
