@@ -1102,7 +1102,8 @@ record is live with a matching generation (for the words after it).
                      the four ways of the bucket, WASH: the set's tag word and the
                      named way's payload word). BUCKET and EXECID writes use none,
                      and an ORDER write uses the two INDEX buckets of the key it
-                     names and not the record, which it overwrites.
+                     names and, as a close does, the handle's WASH_LOC word and the
+                     WASH entry it names, but not the record, which it overwrites.
    ================  ====================================================================
 
 A word is counted when an operation reads it, also when a write of an operation

@@ -69,7 +69,9 @@
     bit [3:0]  tables[$];
     bit [15:0] addresses[$];
     int        kinds[$];
+    int        loc_entry;
     bit [27:0] pkey;
+    bit [67:0] ikey;
 
     address        = cmd.addr;
     cmd.status_exp = '0;
@@ -79,9 +81,17 @@
 
     // words read
     case (cmd.table_id)
-      SUR_TID_EXPOSURE, SUR_TID_ORDER, SUR_TID_INDEX, SUR_TID_WASH: begin
+      SUR_TID_EXPOSURE, SUR_TID_INDEX, SUR_TID_WASH: begin
         tables.push_back(cmd.table_id);
         addresses.push_back(address);
+      end
+      // a retire reads the index buckets of the key it names, not the record it overwrites
+      SUR_TID_ORDER: begin
+        ikey = index_key(cmd.data[SUR_ORD_SESSION +: 4], cmd.data[SUR_ORD_CLORDID +: 64]);
+        for (int sub = 0; sub < 2; sub++) begin
+          tables.push_back(SUR_TID_INDEX);
+          addresses.push_back(16'(sub << 15 | index_set(ikey, sub)));
+        end
       end
       SUR_TID_POSITION: begin
         pkey = pos_key(address, cmd.data[SUR_PW_SYMBOL +: 16]);
@@ -92,7 +102,9 @@
       end
       default: ;
     endcase
+    loc_entry = -1;
     if (cmd.table_id == SUR_TID_ORDER && wash_loc_key.exists(address)) begin
+      loc_entry = tables.size();
       tables.push_back(SUR_TID_WASH_LOC);
       addresses.push_back(address);
     end
@@ -104,7 +116,7 @@
         rewrite(SUR_TID_EXPOSURE, address);
       end
       SUR_TID_POSITION: position_write(cmd, pkey, kinds);
-      SUR_TID_ORDER:    retire_handle(address, cmd.data, kinds.size() > 1 && kinds[1] == 2);
+      SUR_TID_ORDER:    retire_handle(address, cmd.data, loc_entry >= 0 && kinds[loc_entry] == 2);
       SUR_TID_INDEX:    if (kinds[0] == 2) index_clear_way0(address[15], address[12:0]);
       SUR_TID_WASH: begin
         if (kinds[0] == 2) begin
@@ -202,8 +214,10 @@
     rec         = new();
     rec.state   = SUR_ST_FREE;
     rec.gen     = data[SUR_ORD_GEN +: 17] + 17'd1;
+    // A handle that no order held keeps the generation of its place in the free list.
+    if (old_rec != null && old_rec.state != SUR_ST_FREE)
+      gen[handle] = rec.gen;
     ord[handle] = rec;
-    gen[handle] = rec.gen;
     rewrite(SUR_TID_ORDER, 16'(handle));
   endfunction
 
