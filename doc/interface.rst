@@ -287,9 +287,11 @@ The launch rule in each cycle is this, in order of precedence.
    cancel, a replace or an ORDER read), because events read their record at
    launch and orders four cycles after it. A pending read or write of the
    ACCOUNT, LIMIT, GROUP or SYMBOL table may launch in the same cycle when the
-   event uses none of those four tables (every event except REF_PRICE), so limit
+   event does not use that table (only a REF_PRICE uses one, SYMBOL), so limit
    updates need no slot of their own.
-#. A pending table command launches.
+#. A pending table command launches, except an ORDER or INDEX write in the cycle
+   after a replace launched, because the replace reads its second index bucket
+   then.
 
 An event operation launches at the earliest in the cycle after its beat is
 accepted. Nothing launches before the init sweep has ended, and no event or table
