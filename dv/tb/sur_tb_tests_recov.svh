@@ -228,7 +228,7 @@ class sur_test_tbl_writes extends sur_recov_test;
     deliver(beat(SUR_EV_ACK, order.fields.session, next_token, order.fields.clordid[31:0], 100));
     expect_alarms("ACK on the next generation of a retired handle", '{SUR_RSN_EV_UNKNOWN}, .check_detail(1'b0));
 
-    // a free handle keeps its place in the free list and comes out under the next generation
+    // a free handle keeps its place in the free list and the generation it had there
     spare        = new();
     spare.fields = buy(12, 409, 5);
     free_handle  = env.model.free_list[0];
@@ -236,7 +236,7 @@ class sur_test_tbl_writes extends sur_recov_test;
     retire(spare, cmd);
     status_is(cmd, 5'b00000, "ORDER write of a free handle");
     place(buy(12, 409, 100), SUR_RSN_NONE, "order after a free handle was retired", reused);
-    if (reused.handle() != free_handle || reused.token[31:15] != spare.token[31:15] + 17'd1)
+    if (reused.handle() != free_handle || reused.token[31:15] != spare.token[31:15])
       error($sformatf("the order after the retire of free handle %0d got token 0x%08h", free_handle, reused.token));
   endtask
 
@@ -540,8 +540,9 @@ class sur_test_dbe_recovery extends sur_recov_test;
         status_is(cmd, 5'b00010, {name, ": INDEX write over the bad bucket"});
       end
       SUR_TID_ORDER: begin
+        // a retire does not read the record it overwrites
         retire(resting, cmd);
-        status_is(cmd, 5'b00010, {name, ": ORDER write over the bad record"});
+        status_is(cmd, 5'b00000, {name, ": ORDER write over the bad record"});
       end
       SUR_TID_WASH: begin
         sur_wash_entry entry = env.model.wash.exists(env.model.wash_key(group, symbol)) ?

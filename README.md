@@ -51,12 +51,17 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
   fails raises an alarm and changes nothing. Closed orders release exactly their reservation and return their
   handle with a new generation.
 - Session and account token buckets, a repeated-order window and kill switches at global, session and account level.
-- SECDED on every table word, double-bit errors reject the order and lock its account until software clears it.
+- SECDED on every table word and free-list entry. A double-bit error rejects the order and locks its account until
+  software clears it, and a table write restores or retires each kind of word (exposure, position, order handle,
+  index way, wash way, bucket, execution-ID set) without a reset.
+- A background scrub (`CTRL.SCRUB_EN`) in which every table walks its own addresses through idle banks and cycles,
+  writes corrected words back and never holds an order or an event. One report queue per unit counts every
+  finding exactly, with the first captured in `ERR_INFO`.
+- Counters per reason code and per alarm code, scrub passes, and the interrupt.
 - Serial semantics: the result equals executing the operations one at a time in launch order, and every verdict
   carries the state stamp that lets a model replay it.
 
-The background scrub is specified but not built. `doc/known_issues.rst` lists it with everything else that is
-missing or failing.
+`doc/known_issues.rst` lists what is missing, failing or not yet measured.
 
 ## Measured results
 
