@@ -14,5 +14,6 @@ package sur_tb_pkg;
 `include "sur_tb_tests.svh"
 `include "sur_tb_tests_wash.svh"
 `include "sur_tb_tests_thr.svh"
+`include "sur_tb_tests_m2.svh"
 
 endpackage

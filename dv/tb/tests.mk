@@ -297,3 +297,11 @@ top_model_check_TOP := tb_top
 top_model_check_C := dv/c/sur_dpi.c
 top_model_check_ARGS := +test=model_check -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
 top_model_check_SEEDS := 1
+
+# M2: an index key used again 1 to 12 slots after the close of its order, in a full bucket pair too
+TESTS += top_close_reuse
+top_close_reuse_FILES := dv/tb/sur_tb.f
+top_close_reuse_TOP := tb_top
+top_close_reuse_C := dv/c/sur_dpi.c
+top_close_reuse_ARGS := +test=close_reuse -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
+top_close_reuse_SEEDS := 1
