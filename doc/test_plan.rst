@@ -251,6 +251,19 @@ Tests
                                handles first, then in order of freeing, each generation
                                one higher), and answers of closed orders must raise
                                ``EV_STALE`` with the live token or ``EV_UNKNOWN``.
+   ``top_close_reuse``         ``ORDERS`` 64, ``INDEX_SETS`` and ``POS_SETS`` 16. Orders
+                               closed by every kind of close (a FILL of the leaves, the
+                               CANCEL_ACK of a cancel, EXCH_REJECT, UNSOL_CANCEL and the
+                               REPLACE_ACK that closes the original), each followed by a new
+                               order with the freed key launched 1 to 12 slots after the
+                               close. First with room in the buckets, then in four bucket
+                               pairs that hold seven live keys each, where the new order
+                               takes the same key or another key of the pair and a key right
+                               behind it gets ``INDEX_FULL``. The ports do not show when an
+                               event launches, so the test first finds the latency from the
+                               stamps of orders sent 0 to 4 cycles after an event (two cycles
+                               as built), and every new order's stamp must count its close.
+                               The exposures and positions are read back at the end.
    ``top_evt_reset``           A reset in the middle of orders and events, an event beat
                                offered through the reset and taken only after the sweep,
                                and an ID read issued in the first cycle after ``rst_n``
@@ -375,20 +388,9 @@ Design-review cases
    S5    ``top_wash_s5``: 32,768 group and symbol pairs at full size, none refused.
    M1    ``top_wash_l4`` and ``top_evt_lifecycle``: cancel rejects with and without
          the gate flag.
-   ====  ===========================================================================
-
-Planned tests
--------------
-
-These cases have a rule in the interface specification and the units to run them, but no directed test yet.
-
-.. table:: Planned directed tests
-
-   ====  ===========================================================================
-   Case  Test
-   ====  ===========================================================================
-   M2    Protocol model case 2: a close followed by a new order with the same key at
-         every distance from 1 to 12 slots, and the variant with a full bucket.
+   M2    ``top_close_reuse``: protocol model case 2, a close followed by a new order
+         with the same key at every distance from 1 to 12 slots, and the variant with
+         a full bucket pair, with the same key and with another key of the pair.
    ====  ===========================================================================
 
 Cover points
