@@ -16,5 +16,6 @@ package sur_tb_pkg;
 `include "sur_tb_tests_thr.svh"
 `include "sur_tb_tests_scrub.svh"
 `include "sur_tb_tests_recov.svh"
+`include "sur_tb_tests_m2.svh"
 
 endpackage

@@ -352,3 +352,11 @@ top_reason_counts_TOP := tb_top
 top_reason_counts_C := dv/c/sur_dpi.c
 top_reason_counts_ARGS := +test=reason_counts -GORDERS=128 -GINDEX_SETS=32 -GPOS_SETS=16
 top_reason_counts_SEEDS := 1
+
+# M2: an index key used again 1 to 12 slots after the close of its order, in a full bucket pair too
+TESTS += top_close_reuse
+top_close_reuse_FILES := dv/tb/sur_tb.f
+top_close_reuse_TOP := tb_top
+top_close_reuse_C := dv/c/sur_dpi.c
+top_close_reuse_ARGS := +test=close_reuse -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
+top_close_reuse_SEEDS := 1
