@@ -13,15 +13,8 @@ None at present.
 Features not built
 ------------------
 
-- Scrub. ``CTRL.SCRUB_EN`` has no effect. The tables' scrub ports exist and are tested in the table's own unit test,
-  but nothing drives them, and ``sur_rec_ram`` has no scrub path at all.
-- The free list of handles has no check bits.
-- Recovery from a double-bit error without a reset (see Weaknesses).
-- ``REASON_COUNT`` counts verdicts only. Alarms and notices have no counters of their own beyond ``ECC_SINGLES``,
-  ``ECC_DOUBLES`` and ``NOTICE_DROPS``.
-- The reference model of the top-level testbench does not model the scrub, and it does not predict drops at a full
-  notice queue. It expects ``NOTICE_DROPS`` to stay 0, so a test that holds the reject stream while many alarms are
-  raised fails with a message that says so.
+None of the specification at present. The reference model leaves the scrub rate open: it treats ``SCRUB_PASSES`` as
+unknown and waits for the passes it needs.
 
 Targets measured in part
 ------------------------
@@ -31,29 +24,26 @@ Targets measured in part
   that the orders leave free carries an event. The gate held no ingress stall in that run. A full-rate stream of
   orders with an event in every free slot has been run only at unit level, in ``vdt_frame`` (about 3,800 events
   between back-to-back orders, every verdict at c24), and as the burst of ``top_evt_watermark``.
-
-Tests not written
------------------
-
-- Planned test M2 of the test plan (a close followed by a new order with the same key at every distance from 1 to 12
-  slots) has no directed test. ``wot_random`` mixes closes and new orders two cycles apart, but not on one key at
-  every distance.
+- The scrub under traffic. ``top_scrub_traffic`` runs 800 orders back to back with the exchange model answering in the
+  free slots and the scrub on, with no ingress stall in 1,600 offered cycles, but not the 100,000-order run.
 
 Timing
 ------
 
 ``make synth`` misses the 3,125 ps clock at the slow corner on the synthesis tool's own estimate of the layout, at
-full size, by 106 ps. That is the run ``full`` at the commit that brought the event reconciler in, with 3.25 million
-cells, 627,498 registers and 4,695 macros in 14.1 mm2. The failing path runs inside ``sur_thr`` from the order two
-ahead at P10 into the repeat-window flag that P8 registers (``u_thr.base10_q[175]`` to
-``u_thr.write_base_repeat8_q``), and the next two paths of the run are also in ``sur_thr`` (+80 and +92 ps). The
-throttle unit had two attempts at its critical path before, from -124 ps and from -120 ps, and its best full-size
-figure was a 101 ps miss on the neighbouring bucket-level path. The event reconciler's own paths have +65 ps or more
-(``sur_wot``, from the allocator into the applied event record). Synthesized alone, ``sur_thr`` met the clock with
-+74 ps, so the miss comes from the wires of the full chip. The next step is to register the deficit difference and
-the repeat compare of each candidate word one stage earlier.
+full size, by 97 ps. That is the run ``full`` at commit 7b7505c, with the scrub walks, the report queues and the
+recovery writes, at 3.71 million cells, 701,508 registers and 4,695 macros in 14.2 mm2 (the scrub and the queues
+added about 460,000 cells and 74,000 registers). The failing path runs from the wash unit's stage register
+``u_wsh.st_op[1100]`` into the session bucket of the order at P9 in ``sur_thr`` (``u_thr.own_session9_q[32]``), and
+the next paths are the repeat-window flag in ``sur_thr`` (+9 ps), a cancel decision in ``sur_wsh`` (+22 ps) and a
+bucket level in ``sur_thr`` (+36 ps). The throttle unit had two attempts at its critical path before, from -124 ps
+and from -120 ps, and its best full-size figure until this run was a 101 ps miss. Timed as written, with no
+buffers, the new report queue of ``sur_wot`` misses by 60 ps from the index error flags into its 256 entries (342
+endpoints), and the lock table's write-buffer drain in ``sur_map`` by 57 ps. Both meet on the layout estimate. The
+next step for ``sur_thr`` is to register the deficit difference and the repeat compare of each candidate word one
+stage earlier. Only the full-size run was made at this commit.
 
-In the unit runs after the event reconciler landed, ``sur_evt`` met with +186 ps, ``sur_map`` +42 ps, ``sur_arith``
+In the unit runs at the commit that brought the event reconciler in, ``sur_evt`` met with +186 ps, ``sur_map`` +42 ps, ``sur_arith``
 +209 ps, ``sur_wot`` +103 ps and ``sur_exp`` +30 ps, and ``sur_wsh`` alone missed by 24 ps from its
 ``vdt_commit_p11`` input, which the unit run times against an input budget while the full chip drives it from a
 register. The other unit runs and the reduced-size run (``syn/layout_params.f``) did not finish within the 900 s
@@ -74,13 +64,14 @@ Order-record write in ``sur_wot``  ``full``      -1,080       > +2,372
 Position write set in ``sur_exp``  ``full``      -954         +2,372
 Latest macro pin                   ``sur_wot``   -1,408       +1,056
 Latest macro pin                   ``sur_exp``   -1,144       +2,372
-Latest macro pin                   ``full``      -1,080       +691
+Latest macro pin                   ``full``      -1,080       +89
 =================================  ============  ===========  ==========
 
 The "before" figures are of the gate without the wash matcher and the throttles. The "after" figures of the two
 paths come from runs of the same flow on the same logic with the macro endpoint report widened to 30,000 endpoints,
 because the standard report of 400 endpoints no longer reaches them, and the full-size latest macro pin is that of
-the last full run, with the event reconciler. Layout, which buffers the remaining wide nets, has not been run.
+the run at 7b7505c: the address of the reference words in ``sur_arith``, which the REF_PRICE write now shares with
+the scrub walk through a mux in front of the macro. Layout, which buffers the remaining wide nets, has not been run.
 
 Checks not run
 --------------
@@ -107,14 +98,10 @@ Checks not run
 Weaknesses
 ----------
 
-- Each unit reports at most one ECC finding per cycle. ``sur_wot`` reads up to ten words in a cycle, so under
-  several simultaneous single-bit errors a single-bit report can be lost and ``ECC_SINGLES`` undercounts. Double-bit
-  reports are kept ahead of single-bit ones, and a checker assertion flags a lost double.
-- A double-bit error in a word that software cannot rewrite (exposure, positions, index, order records, wash store,
-  BUCKET) keeps rejecting every order that uses the word until an operation rewrites it or the gate is reset,
-  because no scrub or table write repairs it.
-- Six units now report ECC findings to ``sur_csr_ecc`` on six ports, each holding its reports in its own way (see
-  the design document, ECC reports). One shared report path would serve all of them.
+- A double-bit error in an INDEX way that a write of an operation ahead replaced still rejects a lookup with
+  ``ECC`` in ``sur_wot``, where the specification (section Words an operation uses) says such a word decides
+  nothing. The rule is built for the order record and pending word, exposures, positions, the wash store and the
+  buckets. The index ways would need the overtaking tracked per way of both key buckets in the snoop.
 - Two rows of the mutant table are waived as unobservable, which is the most the requirements allow: M013 and M039
   (the reset value of ``st_taken`` in ``sur_wsh``, rebuilt in the first cycle after reset before any operation can
   launch). A k-induction proof of M039 passed its base case at depth 4 and was stopped undecided after 15 minutes,
@@ -123,19 +110,21 @@ Weaknesses
   a notice of ``sur_csr_ecc`` and an event alarm meet in one cycle, one of them is dropped and counted in
   ``NOTICE_DROPS`` although the queue is not full. It takes such a meeting in two cycles running, which needs a
   burst of memory errors during a burst of alarms. A queue with two pushes a cycle would remove it.
-- ``sur_wot.v`` holds about 1,000 lines, most of them the wiring of its stages and of the event path, which lives in
-  ``sur_wot_event`` and ``sur_wot_evcheck``. The view that events apply was kept in ``sur_wot`` itself.
-- The changes that the event reconciler made to the plan (design review, section Event reconciler) were found and
-  checked by the team that designed it. They have not had a review by someone outside that design.
-- ``sur_wsh.v`` holds about 735 lines of logic, past the split point of about 600. The unit's decision, view,
-  match, tag and location parts are already modules of their own.
+- ``sur_wot.v`` holds about 1,200 lines, most of them the wiring of its stages, of the event path (which lives in
+  ``sur_wot_event`` and ``sur_wot_evcheck``), of the report queue and of the retire and index clear. ``sur_wsh.v``
+  (845 lines) and ``sur_exp_pos.v`` (763 lines) are also past the split point of about 600 lines of logic.
+- The report queue of ``sur_wot`` holds 256 entries of flops with 14 write ports, because it is sized to take
+  every finding that the operations in flight can bring when all of their words are in error at once. A queue per
+  source would need no crossbar.
+- The scrub of a ``sur_rec_ram`` takes at most one address every three cycles, so a full pass at full size takes
+  about 50,000 cycles at rest, set by SYMBOL's 16,384 words. The specification leaves the rate open, but the scrub
+  tests of the top-level testbench spend most of their three minutes waiting for passes.
+- A retired handle stays out of the allocator until reset (as specified), so every retire of an order still held
+  costs one handle.
+- The review of the changes that the event reconciler made to the plan (design review, section Event reconciler)
+  read the launch rules and the event path of ``sur_wot`` and ``sur_exp`` in full, but not the wash, lock and
+  verdict sides of an event (``sur_wsh``, ``sur_map``, ``sur_vdt``).
 - The full-size order placement and S5 tests load their 4,096 accounts through table commands at about 12 cycles
   each, which is the floor of one command at a time.
-- ``sur_exp`` reports an ECC error on a word that was rewritten while its read was in flight, although the
-  operation uses the forwarded value. The count can then exceed the specification's, which counts errors only in
-  words an operation uses.
-- At reduced table sizes ``sur_exp`` does not know ``SYMBOLS``, so an order whose symbol lies between ``SYMBOLS`` and
-  16,383 still reads positions, and a double-bit error found there gives ``ECC`` where the specification says the
-  word is not used.
 - ``sur_csr`` delays an AXI4-Lite read while its reason-counter queue is backed up, and holds writes to ``TBL_ADDR``
-  and ``TBL_DATA`` while a table command waits to launch, up to the length of the init sweep.
+  and ``TBL_DATA`` while a table command is busy, up to the length of the init sweep.
