@@ -80,7 +80,8 @@ Limits, errors and mode changes
      - High
      - Scrub reads merge with the write buffer, a scrub write-back is dropped if the address was written after the
        scrub read, and a double-bit word is never written back.
-     - ``tbl_scrub_race`` on the table's scrub port (the scrubber that drives it is not built yet)
+     - ``tbl_scrub_race`` on the table's scrub port, ``mem_rec_scrub`` for the record tables, ``top_scrub_traffic``
+       with every table walking under traffic
    * - L3
      - An account moved to another group while it had a working sell at 100 sent a buy at 101. The buy was matched
        only against the new group and crossed the account's own order.

@@ -264,6 +264,49 @@ Tests
                                stamps of orders sent 0 to 4 cycles after an event (two cycles
                                as built), and every new order's stamp must count its close.
                                The exposures and positions are read back at the end.
+   ``top_scrub_tables``        A single-bit error in a word of every table (both sub-tables
+                               of POSITION, INDEX and WASH, EXECID, WASH_LOC and a free-list
+                               entry) and two double-bit words, all planted with the gate
+                               quiet, then two scrub passes. Each single is found once and
+                               reads back clean, each double is found on every pass and
+                               stays, and the counters, interrupt bits, ``ERR_INFO`` and
+                               ``ERR_ADDR`` follow the model. ``SCRUB_PASSES`` stays still
+                               with the scrub off and clears on a write, and an account
+                               whose record the scrub found bad trades once it is rewritten,
+                               because the scrub locks nothing.
+   ``top_scrub_traffic``       800 orders back to back with the exchange model answering in
+                               the free slots and the scrub on, and a single-bit error
+                               planted in every table under traffic, in words that no
+                               operation uses. No ingress stall, every verdict at c24, and
+                               the counts exact.
+   ``top_ecc_multi``           Several words of one operation in error at once: 13 in one
+                               new order, 4 in one cancel, 6 in one closing fill, one
+                               exposure word met by three orders back to back, and three
+                               doubles in one order. Every finding is counted, none is
+                               dropped, and ``REASON_COUNT[0x48]`` and ``[0x49]`` read the
+                               ECC counters.
+   ``top_reset_scrub``         A reset in mid-traffic with the scrub and the three throttles
+                               on, an ID read and a CTRL write issued in the first cycle
+                               after ``rst_n`` rises, then the sweep and traffic again.
+   ``top_tbl_writes``          Every new table write against the model with its effect on
+                               the next orders: an EXPOSURE write that lets a larger buy in,
+                               a POSITION write, a BUCKET write that refills a throttled
+                               account, an EXECID write after which a repeated execution ID
+                               applies, a retire (the key unknown to a cancel, its events
+                               ``EV_UNKNOWN`` or ``EV_STALE``, a free handle handed out as
+                               before), a WASH write, every ``BAD_CMD`` case and the hold of
+                               ``TBL_ADDR`` and ``TBL_DATA`` while a command is busy.
+   ``top_dbe_recovery``        For each kind of word, a double-bit error met by an order
+                               (``ECC``, account locked), orders still rejected after the
+                               lock is cleared, then the recovery write, the lock cleared,
+                               and a new order checked as usual. A reset separates the
+                               kinds.
+   ``top_reason_counts``       Every verdict reason but ``WASH_SET_FULL`` and every event
+                               alarm code, with the reject stream held so that alarms are
+                               dropped, then ``REASON_COUNT[r]`` for every *r* up to 0x49 and
+                               some above against the model, ``NOTICE_DROPS``, the aliases
+                               of the ECC counters, clearing writes and
+                               ``IRQ_STATUS.ALARM``.
    ``top_evt_reset``           A reset in the middle of orders and events, an event beat
                                offered through the reset and taken only after the sweep,
                                and an ID read issued in the first cycle after ``rst_n``
@@ -362,7 +405,8 @@ Design-review cases
    R5    ``top_wash_r5``: the answer to the second cancel of a closed order leaves
          the slot of the order that took its place.
    L1    ``top_limit_inflight``: limit commands launch at full order rate.
-   L2    Not covered: the scrub is not built.
+   L2    ``tbl_scrub_race`` on the table's scrub port, ``mem_rec_scrub`` for the
+         record tables, ``top_scrub_traffic`` with the walks under traffic.
    L3    ``top_reasons``: an account with a working order moved to another group.
          ``top_evt_group_move``: the move completed by fills and cancel acks.
    L4    ``top_wash_l4``: a rejected gate cancel clears the mark and a rejected
@@ -442,9 +486,15 @@ The model covers what the specification says is built: the wash store, garbage e
 reference prices, and every execution report with its checks, alarms and effects, the
 execution-ID filter and the memory errors that reports meet. The throttle model
 (``sur_tb_thr_model.svh``) adds the token buckets, the refill counter and the repeat
-window. It does not model the scrub, or a memory error in a symbol record met by a
-reference price, and it fails a test that meets either. Errors in the free list are not
-injected, because the cycle in which the free list is read is not visible. With a
+window. It models the findings of the scrub, but not its rate, so it waits for the
+passes it needs and treats ``SCRUB_PASSES`` as unknown. It does not model a memory error
+in a symbol record met by a reference price, and it fails a test that meets it. A word
+that a write ahead replaced is counted by the readers within the reach of the design's
+forwarding table; for an event the model takes its launch as the cycle after its last
+beat, so an event that waited in the queue can be placed early, and table commands are
+taken as never overtaken, which the tests keep true by sending them while the gate is
+quiet. An error in the free list is found by the scrub, because the cycle in which the
+allocator reads ahead is not visible at the ports. With a
 double-bit error in a position set, ``NOT_FOUND`` of a POSITION read is not checked,
 because it depends on the stored word. A free slot or a way without an entry is
 compared by its valid bit only, because the specification does not say that a removal
