@@ -73,10 +73,14 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 | Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,635 verdicts | `make test TESTS=top_long` |
 | 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed: 100,635 verdicts (69,664 rejects), 13,926 alarms and 360 gate cancels as the model's, under a noisy drop copy (13,894 garbage, repeated, stale or unknown reports among 60,671); exposure of every account and 17,113 positions read back exact | `make test TESTS=top_long` |
 | Single-bit and double-bit SRAM errors | every single corrected, every double detected | every bit of one word of each table that a table command reads corrected, 32 double-bit errors per word detected; index, wash key and bucket words through orders | `make test TESTS=top_ecc`, and the units' `*_ecc` tests |
+| Background scrub under traffic | never stalls an order or an event | 0 stalls in 1,600 offered cycles of 800 back-to-back orders with the drop copy answering and every table walking, singles planted under traffic found and written back, every verdict at c24 | `make test TESTS=top_scrub_traffic` |
+| Scrub of every table | every single corrected, no double written back | a single in a word of every table found once and gone on the next pass, two doubles found on every pass; counters, `ERR_INFO` and the interrupt as the model's | `make test TESTS=top_scrub_tables` |
+| Several errors in one operation | every finding counted | 13 in one order, 4 in one cancel, 6 in one fill, all counted, none dropped | `make test TESTS=top_ecc_multi` |
+| Recovery from a double-bit error without a reset | | every kind of word restored or retired by a table write, and the next order on the account checked as usual | `make test TESTS=top_dbe_recovery` |
 | Working orders on distinct group and symbol pairs | 32K working orders | 32,768 at full size on 32,768 pairs, none refused | `make test TESTS=top_wash_s5` |
 | Init sweep after reset | | 8,196 cycles at full size | `make test TESTS=top_sanitizer` (log) |
 | Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
-| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | missed by 106 ps at full size, on the repeat-window path of `sur_thr` at P8 (3.25 M cells, 4,695 macros, 14.1 mm2, with the event reconciler); unbuffered, the latest macro pin has +691 ps; the reduced-size run and some unit runs of `make synth` did not finish after the event reconciler landed; layout not run; see `doc/known_issues.rst` | `make synth` (run `full`) |
+| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | missed by 97 ps at full size, into a session bucket of `sur_thr` at P9 (3.71 M cells, 4,695 macros, 14.2 mm2, with the scrub and the report queues); unbuffered, the latest macro pin has +89 ps; only the full-size run was made at that commit; layout not run; see `doc/known_issues.rst` | `make synth` (run `full`) |
 
 ## Documents
 
