@@ -1205,8 +1205,10 @@ checked as usual.
                first) is rewritten with the pair in way 0 and the other ways empty,
                and software writes the other pairs of that set again.
    ORDER       Retires the handle (below).
-   INDEX       Empties the ways of the bucket that read with a double-bit error and
-               keeps the others.
+   INDEX       Makes each way of the bucket that reads with a double-bit error hold
+               an entry that no request matches. The way stays taken until the
+               order that held it closes, which empties it as usual, or until
+               reset, and a way that held no order stays taken until reset.
    WASH        Empties the named way. When the set's tag word reads with a
                double-bit error, every way of the set is emptied.
    BUCKET      Writes the account's word to its reset value: a full bucket and a
@@ -1230,10 +1232,11 @@ are, and software corrects them with EXPOSURE and POSITION writes. An event for 
 retired handle finds a ``FREE`` record (``EV_UNKNOWN`` or ``EV_STALE``), and a
 cancel or replace of its client order ID fails ``UNKNOWN_ORDER``.
 
-An emptied INDEX way or WASH way loses what it held: the orders in an emptied
-INDEX way can no longer be cancelled or replaced through the gate (their events
-still apply), and the slots of an emptied WASH way no longer take part in wash
-matching. Software retires or cancels those orders as it sees fit.
+An INDEX way that an INDEX write rewrites, or an emptied WASH way, loses what it
+held: the orders in such an INDEX way can no longer be cancelled or replaced
+through the gate (their events still apply), and the slots of an emptied WASH
+way no longer take part in wash matching. Software retires or cancels those
+orders as it sees fit.
 
 Scrub
 -----
@@ -1591,9 +1594,12 @@ with the values it captured.
    ORDER     7   yes   retire  handle. For a ``FREE`` record a read gives only the state
                                and generation. A write retires the handle (see
                                `Recovery`_).
-   INDEX     8   no    empty   sub-table in bit 15, set in bits [12:0]. A write empties
-                               the ways of the bucket that read with a double-bit
-                               error.
+   INDEX     8   no    block   sub-table in bit 15, set in bits [12:0]. A write makes
+                               each way of the bucket that reads with a double-bit
+                               error hold an entry that no request matches. The way
+                               stays taken until the order that held it closes, which
+                               empties it as usual, or until reset, and a way that
+                               held no order stays taken until reset.
    WASH      10  yes   empty   sub-table in bit 15, set in bits [11:0]. ``TBL_DATA[0]``
                                selects the way in bits [2:0], the side in bit 3 (0
                                buy, 1 sell) and the slot in bits [7:4]. A write

@@ -325,7 +325,7 @@ module sur_wot_commit (
   assign d_close = d_valid & d_event & d_ev_close;
 
   // Table commands. A retire removes the index entry of its key only when
-  // the entry names the retired handle, and an INDEX clear empties the ways
+  // the entry names the retired handle, and an INDEX clear fences the ways
   // that read with a double-bit error and were not written since.
   wire                    retire_ok = ({1'b0, ctl_addr_p0} < {1'b0, ORDERS_LIMIT});
   wire [SUR_HANDLE_W-1:0] retire_handle = ctl_addr_p0[SUR_HANDLE_W-1:0];
@@ -536,12 +536,18 @@ module sur_wot_commit (
   wire [       KEY_W-1:0] l_new_key = l_new ? l_key_a : l_key_b;
   wire [ SUR_TOKEN_W-1:0] l_target_token = {l_rec[SUR_ORD_GEN+:SUR_GEN_W], l_handle};
   wire                    bus_commit;
+  wire [       KEY_W-1:0] fence_key;
   wire [SUR_HANDLE_W-1:0] spare_handle;
   wire [   SUR_GEN_W-1:0] spare_gen;
   reg  [   SUR_ORD_W-1:0] l_soft_rec;
 
   assign spare_handle = spare_token[SUR_HANDLE_W-1:0];
   assign spare_gen = spare_token[SUR_HANDLE_W+:SUR_GEN_W];
+
+  // An INDEX clear leaves its ways taken by a key that hashes to the next set
+  // in both sub-tables, so no lookup ever reads it in this bucket. The way is
+  // freed only by the close of an order whose record still names it.
+  assign fence_key = {{(KEY_W - SET_W) {1'b0}}, wr_idx_set + {{(SET_W - 1) {1'b0}}, 1'b1}};
 
   assign bus_commit = l_valid & vdt_commit_p11;
   assign bus_idx_we = bus_commit & wr_idx;
@@ -554,7 +560,8 @@ module sur_wot_commit (
   assign bus_idx_key     = wr_alloc ? l_new_key : wr_retire ? retire_key
                          : {l_rec[SUR_ORD_SESSION +: SUR_SESSION_W], l_rec[SUR_ORD_CLORDID +: SUR_CLORDID_W]};
   assign bus_idx_handle = wr_alloc ? spare_handle : l_handle;
-  assign bus_idx_word = wr_alloc ? {spare_handle, l_new_key, 1'b1} : {IDX_W{1'b0}};
+  assign bus_idx_word = wr_alloc ? {spare_handle, l_new_key, 1'b1} : wr_clear ? {{SUR_HANDLE_W{1'b0}}, fence_key, 1'b1}
+                      : {IDX_W{1'b0}};
 
   assign bus_rec_we = bus_commit & wr_rec;
   assign bus_rec_handle = wr_alloc ? spare_handle : wr_retire ? retire_handle : l_handle;

@@ -1,5 +1,5 @@
 // Working-order index: two sub-tables of four ways, each way a table of its own.
-// A write names its ways by a mask, so a clear can empty several ways at once.
+// A write names its ways by a mask, so a clear can rewrite several ways at once.
 module sur_wot_index (
   clk,
   rst_n,

@@ -147,7 +147,8 @@ module sur_wot_snoop (
   assign out_b_found        = hit_b ? bus_idx_insert : in_b_found;
   assign out_b_override     = in_b_override | hit_b;
 
-  assign out_taken          = (hit_way & {2 * WAYS{bus_idx_insert}}) | (~hit_way & in_taken);
+  // an INDEX clear leaves its ways taken, a close or retire frees its way
+  assign out_taken          = (hit_way & {2 * WAYS{bus_idx_insert | bus_idx_clear}}) | (~hit_way & in_taken);
   assign out_taken_override = in_taken_override | hit_way;
 
   assign out_rec            = (moved | hit_rec) ? bus_rec_data : in_rec;

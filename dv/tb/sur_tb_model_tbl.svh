@@ -221,7 +221,8 @@
     rewrite(SUR_TID_ORDER, 16'(handle));
   endfunction
 
-  // The testbench injects an INDEX error into way 0 of the bucket, so way 0 is the way emptied.
+  // The testbench injects an INDEX error into way 0 of the bucket, so way 0 is the way cleared. It
+  // stays taken by an entry that no key finds, and the order found there leaves the key map.
   function void index_clear_way0(bit sub, int set);
     bit [67:0] found[$];
     bit [3:0]  ways;
@@ -232,7 +233,7 @@
     foreach (found[i])
       index_map.delete(found[i]);
     ways = index_ways_of(sub, set);
-    ways[0] = 1'b0;
+    ways[0] = 1'b1;
     index_ways[sub * cfg.index_sets + set] = ways;
     rewrite(SUR_TID_INDEX, 16'(sub << 15 | set));
   endfunction

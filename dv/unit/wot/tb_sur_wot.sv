@@ -530,9 +530,11 @@ module tb_sur_wot;
           if (set >= INDEX_SETS) begin
             e.read_status = 4'b1000;
           end else begin
+            // a bad way stays taken by a key that no lookup reads in this
+            // bucket, until the close of the order whose record names it
             for (int way = 0; way < WAYS; way++) begin
               if (bad_way[sub][set][way]) begin
-                index_table[sub][set][way] = '{default: 0};
+                index_table[sub][set][way] = '{valid: 1, key: 68'((set + 1) % INDEX_SETS), handle: 0};
                 bad_way[sub][set][way] = 0;
                 e.read_status[0] = 1;
                 e.dbe = 1;
@@ -1577,8 +1579,9 @@ module tb_sur_wot;
     settle();
   endtask
 
-  // INDEX clear: a way with a double-bit error is emptied and a corrected way
-  // kept, and a way written after the clear read it keeps the new entry.
+  // INDEX clear: a way with a double-bit error stays taken and matches no key,
+  // a corrected way is kept, and a way written after the clear read it keeps
+  // the new entry.
   task automatic scenario_index_clear();
     int expected[bit [20:0]];
     filler_reads = 0;
@@ -1656,7 +1659,7 @@ module tb_sur_wot;
       close_live();
     end
 
-    // a double in an empty way of sub-table 1 is emptied, and an order of
+    // a double in an empty way of sub-table 1 is fenced, and an order of
     // that bucket reads it clean afterwards
     begin
       bit [63:0] id;

@@ -222,12 +222,26 @@ module tb_wotevt_close_way;
   logic [SUR_REASON_W-1:0] reason;
   logic [SUR_TOKEN_W-1:0]  token;
 
+  // answer of the last ORDER read
+  logic [SUR_CTL_DATA_W-1:0] read_data;
+
+  always @(posedge clk) if (wot_ctl_done) read_data <= wot_ctl_rdata;
+
+  // sub-table and way that an order's record names
+  task automatic index_place(input logic [SUR_TOKEN_W-1:0] order, output logic [2:0] place);
+    run(SUR_OP_CTL_ORDER_READ, '0, SUR_TID_ORDER, SUR_CTL_ADDR_W'(order[SUR_HANDLE_W-1:0]), reason, token);
+    place = read_data[SUR_ORD_INDEX_WAY+:3];
+  endtask
+
   // close after an INDEX clear
   task automatic close_way();
     logic [63:0]            first_id;
     logic [63:0]            second_id;
+    logic [63:0]            third_id;
     logic [SET_W-1:0]       bucket;
     logic [SUR_TOKEN_W-1:0] first_token;
+    logic [SUR_TOKEN_W-1:0] second_token;
+    logic [2:0]             place;
 
     // a second key in the first one's sub-table 0 bucket
     first_id  = 64'h0000_0000_0000_1000;
@@ -240,19 +254,27 @@ module tb_wotevt_close_way;
       probe_key = {4'd1, second_id};
       #1;
     end while (probe_set0 != bucket);
-    $display("first id %h and second id %h share sub-table 0 set %0d", first_id, second_id, bucket);
+    third_id = second_id;
+    do begin
+      third_id++;
+      probe_key = {4'd1, third_id};
+      #1;
+    end while (probe_set0 != bucket);
+    $display("ids %h, %h and %h share sub-table 0 set %0d", first_id, second_id, third_id, bucket);
 
     // the first order takes sub-table 0, way 0 of its empty bucket
     run(SUR_OP_NEW, order_desc(SUR_MSG_NEW, first_id, 64'd0), '0, '0, reason, first_token);
     if (reason !== SUR_RSN_NONE) fail($sformatf("first NEW: reason %02h", reason));
 
-    // a double-bit error in that way, and the INDEX clear that empties it
+    // a double-bit error in that way, and the INDEX clear that rewrites it
     dut.u_index.gen_way[0].u_tbl.inject(int'(bucket), 3, 9);
     run(SUR_OP_CTL_CLEAR, '0, SUR_TID_INDEX, {1'b0, 2'b00, 13'(bucket)}, reason, token);
 
-    // the second order takes the emptied way
-    run(SUR_OP_NEW, order_desc(SUR_MSG_NEW, second_id, 64'd0), '0, '0, reason, token);
+    // the second order, placed beside the way that the clear left taken
+    run(SUR_OP_NEW, order_desc(SUR_MSG_NEW, second_id, 64'd0), '0, '0, reason, second_token);
     if (reason !== SUR_RSN_NONE) fail($sformatf("second NEW: reason %02h", reason));
+    index_place(second_token, place);
+    if (place === 3'b000) fail("the second order took the way that the clear left taken");
     run(SUR_OP_NEW, order_desc(SUR_MSG_NEW, second_id, 64'd0), '0, '0, reason, token);
     if (reason !== SUR_RSN_DUPLICATE_ID)
       fail($sformatf("NEW with the second order's ID before the close: reason %02h", reason));
@@ -270,6 +292,13 @@ module tb_wotevt_close_way;
     if (reason !== SUR_RSN_DUPLICATE_ID)
       fail($sformatf("NEW with the second order's ID: reason %02h, expected DUPLICATE_ID (%02h)", reason,
                      SUR_RSN_DUPLICATE_ID));
+
+    // the close freed way 0, and the bucket's next order takes it
+    run(SUR_OP_NEW, order_desc(SUR_MSG_NEW, third_id, 64'd0), '0, '0, reason, token);
+    if (reason !== SUR_RSN_NONE) fail($sformatf("third NEW: reason %02h", reason));
+    index_place(token, place);
+    if (place !== 3'b000) fail($sformatf("third order in sub-table %0d way %0d, expected sub-table 0 way 0", place[2],
+                                         place[1:0]));
   endtask
 
   // A replace reject whose replacement handle is taken again between its two
