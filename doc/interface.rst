@@ -839,10 +839,11 @@ The effects behind the table are these.
   it closes the replacement.
 - The first REPLACE_REJECT operation closes the replacement. The second sets the
   original (token 2) to ``WORKING`` only when the first was applied, the original
-  is still ``REPLACE_SENT`` and its link is the replacement's handle. Otherwise
-  it changes nothing, and it never raises an alarm. It does not compare the
-  original's generation, because a ``REPLACE_SENT`` order whose link is a live,
-  unconfirmed replacement can only be that replacement's original.
+  is still ``REPLACE_SENT`` with the generation of token 2, and its link is the
+  replacement's handle. Otherwise it changes nothing, and it never raises an
+  alarm. The generation is needed because the first operation frees the
+  replacement's handle, so a newer order on the original's handle can already
+  have sent a replace that took it.
 - A CANCEL_REJECT answers exactly one of the two cancels an order can have in
   flight, and its gate flag says which. With the flag set it clears the
   cancel-pending mark of the order's wash slot, if the slot is marked, and changes

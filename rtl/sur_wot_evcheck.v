@@ -149,8 +149,10 @@ module sur_wot_evcheck (
 
   assign used = ~is_restore & found & ~rec_dbe & live & gen_ok & ~early;
 
-  // effect, applied only when the report commits
-  wire restore_ok = is_restore & found & ~rec_dbe & pend_replace & (link == word2[SUR_HANDLE_W-1:0]);
+  // Effect, applied only when the report commits. A restore also needs the
+  // original's generation, because once the replacement is closed its handle
+  // can be taken again and linked from a newer order on the original's handle.
+  wire restore_ok = is_restore & found & ~rec_dbe & gen_ok & pend_replace & (link == word2[SUR_HANDLE_W-1:0]);
   wire back_to_work = is_cancel_rej & ~gate & pend_cancel;
 
   assign close      = ~is_restore & closing;

@@ -1187,7 +1187,7 @@ class sur_model;
     rec      = in_range && ord.exists(handle) ? ord[handle] : null;
     live     = rec != null && rec.state != SUR_ST_FREE;
 
-    // the second operation of a replace reject puts the original back to work
+    // the second operation of a replace reject puts the original of token 2's generation back to work
     if (kind == SUR_EV_REPLACE_REJ && op == 2) begin
       bit applied = replace_reject_applied;
       replace_reject_applied = 1'b0;
@@ -1197,7 +1197,8 @@ class sur_model;
       addresses.push_back(16'(handle));
       if (event_reads(tables, addresses, stamp))
         return;
-      if (applied && live && rec.state == SUR_ST_REPLACE_SENT && rec.link == replace_reject_handle) begin
+      if (applied && live && rec.gen == token[31:15] && rec.state == SUR_ST_REPLACE_SENT &&
+          rec.link == replace_reject_handle) begin
         rec.state = SUR_ST_WORKING;
         rewrite(SUR_TID_ORDER, handle);
       end

@@ -433,10 +433,12 @@ module tb_sur_wot_evt;
     exec_id = op.beat[SUR_E_EXEC_ID +: 32];
 
     // The second operation of a replace reject restores the original only
-    // when the first one was applied, and never raises an alarm.
+    // when the first one was applied and the original's generation still
+    // matches, and never raises an alarm.
     if (op.kind == SUR_OP_EV_REPL_RESTORE) begin
       res.h = token[14:0];
       if (res.h < ORDERS && (s == shadow ? ops[op.first].shadow_applied : ops[op.first].applied)
+          && s.rec[res.h].gen == int'(token[31:15])
           && s.rec[res.h].state == SUR_ST_REPLACE_SENT
           && s.rec[res.h].link == int'(token2[14:0])) begin
         res.applies = 1'b1;
