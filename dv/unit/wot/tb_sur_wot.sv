@@ -643,7 +643,7 @@ module tb_sur_wot;
 
     if (restore) begin
       e.commit = op.apply;
-      if (e.commit && reject_applied && h < ORDERS && r.state == SUR_ST_REPLACE_SENT
+      if (e.commit && reject_applied && h < ORDERS && r.gen == g && r.state == SUR_ST_REPLACE_SENT
           && r.link == op.word2[14:0])
         records[h].state = SUR_ST_WORKING;
       return e;
