@@ -238,7 +238,7 @@ Each stage from P0 to P10 of ``sur_wot`` has a ``sur_wot_snoop``. It holds what 
 and applies the commit at P11 on top. An index write whose key equals key A sets found (insert) or clears it
 (removal) and takes the handle from the bus, and one whose key equals key B sets or clears the duplicate flag. An
 index write into one of the two insert buckets of the operation, matched on sub-table and set, claims or frees that
-way. A record or pending write at the handle the operation holds replaces its copy, and an insert of key A brings
+way, and an INDEX clear claims the ways it writes. A record or pending write at the handle the operation holds replaces its copy, and an insert of key A brings
 its fresh record and an empty pending word. Each hit sets an override flag, so that table data read before the
 write does not replace the newer value when it arrives. At P4, where the record is read, the record overrides are
 cleared, since the table holds all earlier writes by then.
@@ -498,7 +498,9 @@ ORDER retire         sur_wot,   sur_wot removes the index entry of the key in ``
                                 and clears the pending word, and never gives the handle back to the allocator;
                                 sur_wsh frees the handle's slot through its WASH_LOC word as a close does and
                                 writes that word to zero
-INDEX clear          sur_wot    empties the ways of the bucket that read with a double-bit error
+INDEX clear          sur_wot    writes each way of the bucket that read with a double-bit error as taken, with a
+                                key that hashes to the next set, so no request matches it until the close of the
+                                order whose record names the way empties it
 EXECID clear         sur_wot    empties the set
 WASH clear           sur_wsh    empties the selected way, or every way when the tag word reads with a double-bit
                                 error

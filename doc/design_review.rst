@@ -255,10 +255,10 @@ cases E4 to E6.
        ``DUPLICATE_ID``, since closing A removes only A's own entry (Working orders, Effects of an accepted
        order). Seen: the cancel fails ``UNKNOWN_ORDER`` and the new order is accepted.
      - Medium
-     - Open. A close could remove the way only while it still holds the order's key and handle, which needs the
-       index read that B2 avoided, or an emptied way could stay out of placement until software has retired the
-       orders that named it.
-     - ``wotevt_close_way`` (fails)
+     - Fixed. An INDEX clear no longer frees a bad way. It writes the way as taken, with a key that hashes to
+       another set so that no request matches it, and the way stays taken until the order whose record names it
+       closes, or until reset.
+     - ``wotevt_close_way``
    * - E5
      - The second REPLACE_REJECT operation restores the original by handle and link alone. Once the first operation
        has closed the replacement, its handle is free, and the original's handle may hold a newer order. Stimulus,
@@ -269,17 +269,17 @@ cases E4 to E6.
        forwarded. The later replace ack of N would fail ``EV_STATE`` and leave N's reservation for ever. The
        specification's own rule gives the same result, so the RTL and both models agree with it.
      - Low
-     - Open. The second operation should also compare the generation of token 2 with the original's record. The
-       specification's reason for leaving it out holds only while the replacement is live.
-     - ``wotevt_restore_generation`` (fails)
+     - Fixed. The second operation restores only when the original's record still has the generation of token 2,
+       in the specification and in the RTL.
+     - ``wotevt_restore_generation``
    * - E6
      - Launch rule 3 of the specification lets ACCOUNT, LIMIT, GROUP and SYMBOL commands share a cycle only with
        an event other than REF_PRICE. ``sur_evt`` also lets a REF_PRICE share with an ACCOUNT, LIMIT or GROUP
        command and keeps only SYMBOL commands apart, as the design's budget case B5 describes. The tables are
        disjoint and the stamp counts the command first, so no result differs.
      - Low
-     - Open. The specification's wording should follow the design (an event shares with a command on a table it
-       does not use).
+     - Fixed in the specification's wording: an event shares its cycle with a command on a table it does not
+       use.
      - ``evt_random`` and ``evt_pairs`` check sharing against the RTL's rule
 
 Outside review of the event reconciler

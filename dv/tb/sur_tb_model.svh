@@ -1477,14 +1477,17 @@ class sur_model;
       else
         pos[pkey].open_buy = pos[pkey].open_buy - rec.leaves;
     end
+    // The close empties the way its record names, also when an INDEX write took the key
+    // out of the map and left the way taken.
     ikey = index_key(rec.session, rec.clordid);
-    if (index_map.exists(ikey) && index_map[ikey] == handle) begin
+    begin
       int       set  = index_set(ikey, rec.index_sub);
       bit [3:0] ways = index_ways_of(rec.index_sub, set);
       ways[rec.index_way] = 1'b0;
       index_ways[rec.index_sub * cfg.index_sets + set] = ways;
-      index_map.delete(ikey);
     end
+    if (index_map.exists(ikey) && index_map[ikey] == handle)
+      index_map.delete(ikey);
     free_wash_slot(handle);
     rec.reservation = '0;
     rec.state       = SUR_ST_FREE;
