@@ -158,7 +158,7 @@ Egress queue        sur_vdt        32 x 292      7 fakeregfile_32x46
 Gate-cancel slots   sur_vdt        32 x 592      13 fakeregfile_32x46
 Gate-cancel fields  sur_vdt        32 x 49       flops
 Reject queue        sur_vdt        32 x 128      flops
-Notice queue        sur_vdt        64 x 128      2 fakeregfile_64x64
+Notice queue        sur_vdt        2 x 32 x 128  6 fakeregfile_32x46
 Reason counters     sur_csr_count  2 x 256 x 32  2 fakeram7_256x32
 ==================  =============  ============  ======================
 
@@ -379,9 +379,14 @@ at P10. With both outputs ready, about a dozen packets are in flight and the cre
 cancels leave as fast as they come. Egress carries at most one beat a cycle, so a stream in which every order sends
 16 cancels is held by the credit to one order every 16 cycles.
 
-Alarms and notices wait in the 64-entry notice queue, and a one-entry hold register takes the one that loses when
-two arrive in a cycle. A notice enters the reject output register only in a cycle with no reject beat and an empty
-reject queue. A notice that finds the queue full is dropped and counted.
+Alarms and notices wait in the 64-entry notice queue. A notice of ``sur_csr`` and an event alarm can arrive in the
+same cycle, so the queue is built as two banks of 32 that take beats in turn, and both beats of a cycle go in
+together. The notice goes ahead of the alarm. Beats leave the banks in the same turn, so they leave in the order
+they arrived. A beat is dropped and counted only when the queue already holds 64, counting the notice that went in
+ahead of it in the same cycle, so with 63 beats queued the notice is kept and the alarm is dropped. A dropped alarm
+still pulses ``vdt_alarm_valid``. Each bank is one entry deeper than it can ever fill, because ``sur_fifo`` would
+otherwise build a 32 x 128 bank from flops. A notice enters the reject output register only in a cycle with no
+reject beat and an empty reject queue.
 
 ``s_ord_tready`` is high while the ingress credit is granted and ``evt_order_hold`` is low. That flag is registered
 and is set before the init sweep ends, during a table stall, while the event backlog is 32 or more, and while a

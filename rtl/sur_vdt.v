@@ -201,7 +201,6 @@ module sur_vdt (
   wire [$clog2(CONTEXT_QUEUE+1)-1:0] context_count;
   wire                               egr_full;
   wire                               rej_full;
-  wire [                 NTC_CW-1:0] ntc_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign context_in = {
@@ -620,56 +619,103 @@ module sur_vdt (
   // Notice intake
   // ---------------------------------------------------------------------------
 
-  // Two notices can arrive in one cycle and the queue takes one, so the one
-  // that loses waits a cycle in the hold register. The held notice goes first.
-  reg          held;
-  reg  [127:0] held_data;
+  // A notice of sur_csr and an alarm can arrive in one cycle, so the queue is
+  // two banks that take the beats of a cycle in turn, the notice ahead of the
+  // alarm. Beats leave the banks in the same turn, so the banks differ by one
+  // beat at most, and a beat is lost only when the two hold SUR_NOTICE_QUEUE.
+  localparam BANK_HOLDS = SUR_NOTICE_QUEUE / 2;
 
-  wire         ntc_push_valid;
-  wire [127:0] ntc_push_data;
-  wire         ntc_push;
-  wire         ntc_pop;
-  wire [127:0] ntc_head;
-  wire         ntc_empty;
-  wire         ntc_full;
-  wire         alarm_waits;
-  wire         alarm_lost;
-  wire         queue_lost;
+  // One entry above what a bank can hold, so that sur_fifo builds each bank
+  // from register-file macros rather than from 4,096 flops. That entry is never
+  // used, because the shared count stops at SUR_NOTICE_QUEUE.
+  localparam BANK_DEPTH = BANK_HOLDS + 1;
+  localparam BANK_CW = $clog2(BANK_DEPTH + 1);
 
-  assign ntc_push_valid = held || csr_ntc_valid || alarm_p11;
-  assign ntc_push_data  = held ? held_data : csr_ntc_valid ? csr_ntc_data : alarm_beat_p11;
-  assign ntc_push       = ntc_push_valid && !ntc_full;
-  assign alarm_waits    = alarm_p11 && (held || csr_ntc_valid);
-  assign alarm_lost     = alarm_waits && held && csr_ntc_valid;
-  assign queue_lost     = ntc_push_valid && ntc_full;
+  localparam [NTC_CW-1:0] NTC_FULL = SUR_NOTICE_QUEUE;
+  localparam [NTC_CW-1:0] NTC_LAST = SUR_NOTICE_QUEUE - 1;
+
+  wire               first_valid;
+  wire               second_valid;
+  wire [      127:0] first_data;
+  wire               first_taken;
+  wire               second_taken;
+  wire               first_lost;
+  wire               second_lost;
+  wire [ NTC_CW-1:0] ntc_count;
+  wire               ntc_full;
+  wire               ntc_pop;
+  wire [      127:0] ntc_head;
+  wire               ntc_empty;
+  reg                write_bank;
+  reg                read_bank;
+
+  wire [        1:0] bank_push;
+  wire [        1:0] bank_pop;
+  wire [      127:0] bank_data    [0:1];
+  wire [      127:0] bank_head    [0:1];
+  wire [        1:0] bank_empty;
+  wire [BANK_CW-1:0] bank_count   [0:1];
+
+  // bank status that only the bound checker reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        1:0] bank_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // beats of the cycle in their fixed order
+  assign first_valid  = csr_ntc_valid || alarm_p11;
+  assign second_valid = csr_ntc_valid && alarm_p11;
+  assign first_data   = csr_ntc_valid ? csr_ntc_data : alarm_beat_p11;
+
+  assign ntc_count    = {{(NTC_CW - BANK_CW) {1'b0}}, bank_count[0]} + {{(NTC_CW - BANK_CW) {1'b0}}, bank_count[1]};
+  assign ntc_full     = (ntc_count == NTC_FULL);
+  assign ntc_empty    = read_bank ? bank_empty[1] : bank_empty[0];
+
+  // the second beat needs room for both
+  assign first_taken  = first_valid && !ntc_full;
+  assign second_taken = second_valid && (ntc_count < NTC_LAST);
+  assign first_lost   = first_valid && !first_taken;
+  assign second_lost  = second_valid && !second_taken;
+
+  // the first beat goes to the write bank, the second to the other one
+  assign bank_push[0] = write_bank ? second_taken : first_taken;
+  assign bank_push[1] = write_bank ? first_taken : second_taken;
+  assign bank_data[0] = write_bank ? alarm_beat_p11 : first_data;
+  assign bank_data[1] = write_bank ? first_data : alarm_beat_p11;
+
+  assign bank_pop[0]  = ntc_pop && !read_bank;
+  assign bank_pop[1]  = ntc_pop && read_bank;
+  assign ntc_head     = read_bank ? bank_head[1] : bank_head[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held      <= 1'b0;
-      held_data <= 128'd0;
-    end else if (held && csr_ntc_valid) begin
-      // the held notice goes in, the software notice takes its place
-      held_data <= csr_ntc_data;
+      write_bank <= 1'b0;
+      read_bank  <= 1'b0;
     end else begin
-      held <= alarm_waits;
-      if (alarm_waits) held_data <= alarm_beat_p11;
+      if (first_taken != second_taken) write_bank <= !write_bank;
+      if (ntc_pop) read_bank <= !read_bank;
     end
   end
 
-  sur_fifo #(
-      .WIDTH(128),
-      .DEPTH(SUR_NOTICE_QUEUE)
-  ) u_notice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (ntc_push),
-      .push_data(ntc_push_data),
-      .pop      (ntc_pop),
-      .pop_data (ntc_head),
-      .empty    (ntc_empty),
-      .full     (ntc_full),
-      .count    (ntc_count)
-  );
+  genvar bank;
+
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : notice
+      sur_fifo #(
+          .WIDTH(128),
+          .DEPTH(BANK_DEPTH)
+      ) u_bank (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (bank_push[bank]),
+          .push_data(bank_data[bank]),
+          .pop      (bank_pop[bank]),
+          .pop_data (bank_head[bank]),
+          .empty    (bank_empty[bank]),
+          .full     (bank_full[bank]),
+          .count    (bank_count[bank])
+      );
+    end
+  endgenerate
 
   // Two drops can happen in one cycle and the counter takes one pulse a
   // cycle, so the rest wait here. It saturates only under a notice storm.
@@ -682,7 +728,7 @@ module sur_vdt (
   wire [  DROP_W:0] drops_total;
   wire [DROP_W-1:0] drops_left;
 
-  assign drops_total = {1'b0, drops} + {{DROP_W{1'b0}}, alarm_lost} + {{DROP_W{1'b0}}, queue_lost};
+  assign drops_total = {1'b0, drops} + {{DROP_W{1'b0}}, first_lost} + {{DROP_W{1'b0}}, second_lost};
   assign drops_left  = (drops_total > DROPS_MAX) ? DROPS_FULL : drops_total[DROP_W-1:0] - 1'b1;
 
   always @(posedge clk or negedge rst_n) begin

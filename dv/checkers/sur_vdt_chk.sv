@@ -51,8 +51,17 @@ module sur_vdt_chk (
   input         egr_full,
   input         rej_push,
   input         rej_full,
-  input         ntc_push,
-  input         ntc_full,
+  input [1:0]   bank_push,
+  input [1:0]   bank_full,
+  input [6:0]   ntc_count,
+  input         first_valid,
+  input         second_valid,
+  input         first_lost,
+  input         second_lost,
+  input         write_bank,
+  input         read_bank,
+  input [5:0]   bank_count_0,
+  input [5:0]   bank_count_1,
   input [10:1]  entry_at,
   input [10:1]  event_at,
   input [10:1]  garbage_at,
@@ -204,7 +213,14 @@ module sur_vdt_chk (
   a_context_pop: assert property (verdict |-> !context_empty);
   a_egr_room:    assert property (egr_push |-> !egr_full);
   a_rej_room:    assert property (rej_push |-> !rej_full);
-  a_ntc_room:    assert property (ntc_push |-> !ntc_full);
+  a_ntc_room:    assert property ((bank_push & bank_full) == 2'b00);
+
+  // notice queue: beats lost only at full, the banks within one beat of each other
+  a_ntc_count:   assert property (ntc_count <= SUR_NOTICE_QUEUE);
+  a_first_lost:  assert property (first_valid |-> first_lost == (ntc_count == SUR_NOTICE_QUEUE));
+  a_second_lost: assert property (second_valid |-> second_lost == (ntc_count >= SUR_NOTICE_QUEUE - 1));
+  a_ntc_banks:   assert property ((read_bank ? bank_count_1 - bank_count_0 : bank_count_0 - bank_count_1) ==
+                                  6'(write_bank != read_bank));
   a_cancel_room: assert property (cancel_push_p11 |-> !cancel_full);
   a_cancel_head: assert property (cancel_order_push |-> !cancel_order_full);
 
@@ -260,8 +276,17 @@ bind sur_vdt sur_vdt_chk u_chk (
   .egr_full        (egr_full),
   .rej_push        (rej_push),
   .rej_full        (rej_full),
-  .ntc_push        (ntc_push),
-  .ntc_full        (ntc_full),
+  .bank_push       (bank_push),
+  .bank_full       (bank_full),
+  .ntc_count       (ntc_count),
+  .first_valid     (first_valid),
+  .second_valid    (second_valid),
+  .first_lost      (first_lost),
+  .second_lost     (second_lost),
+  .write_bank      (write_bank),
+  .read_bank       (read_bank),
+  .bank_count_0    (bank_count[0]),
+  .bank_count_1    (bank_count[1]),
   .entry_at        (entry_at),
   .event_at        (event_at),
   .garbage_at      (garbage_at),
