@@ -11,3 +11,15 @@ vdt_cancel_TOP := tb_sur_frame
 vdt_cancel_C := dv/c/sur_dpi.c
 vdt_cancel_ARGS := +packets=20000 +cancel_mix=25
 vdt_cancel_SEEDS := 3 4
+
+TESTS += vdt_notice_meet
+vdt_notice_meet_FILES := dv/unit/vdt/vdt_notice.f
+vdt_notice_meet_TOP := tb_sur_vdt_notice
+vdt_notice_meet_ARGS := +case=meet
+vdt_notice_meet_SEEDS := 1 2
+
+TESTS += vdt_notice_fill
+vdt_notice_fill_FILES := dv/unit/vdt/vdt_notice.f
+vdt_notice_fill_TOP := tb_sur_vdt_notice
+vdt_notice_fill_ARGS := +case=fill
+vdt_notice_fill_SEEDS := 1

@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/sur_ram_1r1w.v
+rtl/sur_fifo.v
+rtl/sur_vdt_cancel.v
+rtl/sur_vdt.v
+-f dv/models/models.f
+dv/checkers/sur_vdt_chk.sv
+dv/checkers/sur_fifo_chk.sv
+dv/unit/vdt/tb_sur_vdt_notice.sv
