@@ -106,10 +106,6 @@ Weaknesses
   (the reset value of ``st_taken`` in ``sur_wsh``, rebuilt in the first cycle after reset before any operation can
   launch). A k-induction proof of M039 passed its base case at depth 4 and was stopped undecided after 15 minutes,
   so it is not counted.
-- ``sur_vdt`` takes alarms and notices into its notice queue through a one-entry hold register. When a held beat,
-  a notice of ``sur_csr_ecc`` and an event alarm meet in one cycle, one of them is dropped and counted in
-  ``NOTICE_DROPS`` although the queue is not full. It takes such a meeting in two cycles running, which needs a
-  burst of memory errors during a burst of alarms. A queue with two pushes a cycle would remove it.
 - ``sur_wot.v`` holds about 1,200 lines, most of them the wiring of its stages, of the event path (which lives in
   ``sur_wot_event`` and ``sur_wot_evcheck``), of the report queue and of the retire and index clear. ``sur_wsh.v``
   (845 lines) and ``sur_exp_pos.v`` (763 lines) are also past the split point of about 600 lines of logic.
