@@ -83,11 +83,13 @@ Checks not run
   (``make mutants-eqy``).
 - The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``. They model
   neither the wash store nor the throttles.
-- CI time. On a clean clone, ``make lint test elab`` took 19 minutes on this machine with eight cores, against the
-  aim of ten minutes, and ``make mutants`` with ``make mutants-eqy`` 15 more. Every top-level test builds the whole gate again (about
-  30 s each), and the full-size tests ``top_long`` (12 minutes, most of it reading back 17,113 positions one table
-  command at a time), ``top_place_orders``, ``top_model_check`` and ``top_random`` take five to twelve minutes each.
-  ``make mutants-eqy`` runs its eleven proofs side by side, and the proof of M031 sets its length.
+- CI time. On a clean clone, ``make lint test elab`` (212 tests) took about 25 minutes on this machine with eight
+  cores, against the aim of ten minutes, and ``make mutants`` with ``make mutants-eqy`` about 15 more. Every
+  top-level test builds the whole gate again (about 30 s each). ``top_long`` takes 13 minutes, most of it reading
+  back 17,113 positions one table command at a time, the other full-size tests (``top_place_orders``,
+  ``top_model_check``, ``top_random``) five to ten minutes each, and the two scrub tests about four minutes each,
+  most of it waiting for scrub passes. ``make mutants-eqy`` runs its thirteen proofs side by side, and the proof of
+  M031 (about 14 minutes) sets its length.
 - Line and branch coverage runs outside CI (``make coverage``, about 25 minutes, most of it the C++ build). Its
   one run so far measured 84.6% of Verilator's line and branch points of the RTL (1,008 of 1,191) and 133 of 290
   cover bins, from ``top_sanitizer``, ``top_reasons``, ``top_random`` and ``top_review``. ``top_ecc`` timed out at
