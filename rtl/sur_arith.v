@@ -207,9 +207,7 @@ module sur_arith #(
   wire reference_scrub_err_valid;
   wire [SYM_AW-1:0] reference_scrub_err_addr;
   wire reference_scrub_err_double;
-  wire [1:0] scrub_seen_next;
-  reg [1:0] scrub_seen;
-  reg scrub_lap_q;
+  wire unused_all_seen;
 
   wire [SUR_DESC_KEEP_W-SUR_D_PRICE-SUR_PRICE_W-1:0] unused_desc_high;
   wire [SUR_D_ORD_TYPE-1:0] unused_desc_low;
@@ -577,17 +575,15 @@ module sur_arith #(
   );
 
   // scrub lap once both tables have ended a walk
-  assign scrub_seen_next = scrub_seen | {reference_scrub_lap, static_scrub_lap};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_seen  <= 2'b00;
-      scrub_lap_q <= 1'b0;
-    end else begin
-      scrub_lap_q <= &scrub_seen_next;
-      scrub_seen  <= (&scrub_seen_next) ? 2'b00 : scrub_seen_next;
-    end
-  end
+  sur_lap_join #(
+      .WIDTH(2)
+  ) u_lap_join (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .lap_in  ({reference_scrub_lap, static_scrub_lap}),
+      .all_seen(unused_all_seen),
+      .lap_out (ari_scrub_lap)
+  );
 
   // outputs
   assign ari_notional_p9 = notional_p9;
@@ -603,6 +599,5 @@ module sur_arith #(
   assign ari_ecc_double  = report_valid & report[SUR_ER_DOUBLE];
   assign ari_ecc_table   = report[SUR_ER_TABLE+:SUR_TID_W];
   assign ari_ecc_addr    = report[SUR_ER_ADDR+:16];
-  assign ari_scrub_lap   = scrub_lap_q;
 
 endmodule

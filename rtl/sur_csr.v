@@ -474,21 +474,25 @@ module sur_csr (
 
   // A pass ends once every unit has lapped since the previous one, and a
   // clear in the cycle of a pass leaves that pass.
-  reg [SCRUB_UNITS-1:0] lap_seen;
   reg [31:0] scrub_passes;
 
-  wire [SCRUB_UNITS-1:0] lap_seen_next;
   wire pass_end;
+  wire unused_pass_pulse;
 
-  assign lap_seen_next = lap_seen | {thr_scrub_lap, wsh_scrub_lap, exp_scrub_lap, wot_scrub_lap, ari_scrub_lap, map_scrub_lap};
-  assign pass_end = &lap_seen_next;
+  sur_lap_join #(
+      .WIDTH(SCRUB_UNITS)
+  ) u_lap_join (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .lap_in  ({thr_scrub_lap, wsh_scrub_lap, exp_scrub_lap, wot_scrub_lap, ari_scrub_lap, map_scrub_lap}),
+      .all_seen(pass_end),
+      .lap_out (unused_pass_pulse)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lap_seen     <= {SCRUB_UNITS{1'b0}};
       scrub_passes <= 32'd0;
     end else begin
-      lap_seen <= pass_end ? {SCRUB_UNITS{1'b0}} : lap_seen_next;
       if (wr_passes) scrub_passes <= {31'd0, pass_end};
       else if (pass_end && scrub_passes != COUNT_MAX) scrub_passes <= scrub_passes + 32'd1;
     end

@@ -259,8 +259,7 @@ module sur_exp (
   wire                               ecc_lost;
   /* verilator lint_on UNUSEDSIGNAL */
   wire    [         ECC_SOURCES-1:0] lap_now;
-  reg     [         ECC_SOURCES-1:0] lap_seen_q;
-  reg                                scrub_lap_q;
+  wire                               unused_all_seen;
 
   // decision
   wire    [              FLAG_W-1:0] flags9;
@@ -622,17 +621,15 @@ module sur_exp (
   // scrub pass: every table has ended a walk since the last pulse
   assign lap_now        = {pos_scrub_lap, acc_scrub_lap};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lap_seen_q  <= {ECC_SOURCES{1'b0}};
-      scrub_lap_q <= 1'b0;
-    end else begin
-      scrub_lap_q <= &(lap_seen_q | lap_now);
-      lap_seen_q  <= (&(lap_seen_q | lap_now)) ? {ECC_SOURCES{1'b0}} : lap_seen_q | lap_now;
-    end
-  end
-
-  assign exp_scrub_lap = scrub_lap_q;
+  sur_lap_join #(
+      .WIDTH(ECC_SOURCES)
+  ) u_lap_join (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .lap_in  (lap_now),
+      .all_seen(unused_all_seen),
+      .lap_out (exp_scrub_lap)
+  );
   assign exp_stall     = acc_stall | pos_stall | ecc_stall;
   assign exp_init_done = acc_init_done & pos_init_done;
 

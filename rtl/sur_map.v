@@ -288,9 +288,7 @@ module sur_map #(
   wire lock_err_double;
   wire lock_err_scrub;
   wire [SCRUB_TABLES-1:0] scrub_laps;
-  wire [SCRUB_TABLES-1:0] scrub_seen_next;
-  reg [SCRUB_TABLES-1:0] scrub_seen;
-  reg scrub_lap_q;
+  wire unused_all_seen;
   wire unused_scrub_valid;
   wire [LOCK_AW-1:0] unused_scrub_addr;
   wire unused_scrub_single;
@@ -797,18 +795,17 @@ module sur_map #(
   );
 
   // scrub lap once every table has ended a walk
-  assign scrub_laps      = {lock_scrub_lap, group_scrub_lap, limit_scrub_lap, account_scrub_lap};
-  assign scrub_seen_next = scrub_seen | scrub_laps;
+  assign scrub_laps = {lock_scrub_lap, group_scrub_lap, limit_scrub_lap, account_scrub_lap};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_seen  <= {SCRUB_TABLES{1'b0}};
-      scrub_lap_q <= 1'b0;
-    end else begin
-      scrub_lap_q <= &scrub_seen_next;
-      scrub_seen  <= (&scrub_seen_next) ? {SCRUB_TABLES{1'b0}} : scrub_seen_next;
-    end
-  end
+  sur_lap_join #(
+      .WIDTH(SCRUB_TABLES)
+  ) u_lap_join (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .lap_in  (scrub_laps),
+      .all_seen(unused_all_seen),
+      .lap_out (map_scrub_lap)
+  );
 
   // outputs
   assign map_group_p5   = group_p5;
@@ -818,7 +815,6 @@ module sur_map #(
   assign map_reason_p10 = map_reason_q;
   assign map_dbe_p10    = map_dbe_q;
   assign map_stall      = lock_stall | report_stall;
-  assign map_scrub_lap  = scrub_lap_q;
   assign map_init_done  = account_init_done & limit_init_done & group_init_done & lock_init_done;
   assign map_ctl_done   = ctl_done_q;
   assign map_ctl_rdata  = {{(SUR_CTL_DATA_W - SUR_LIM_W) {1'b0}}, ctl_rdata_q};

@@ -1187,24 +1187,19 @@ module sur_wot #(
   localparam LAPS = 2 * WAYS + 4;
 
   wire [LAPS-1:0] table_lap;
-  wire [LAPS-1:0] lap_seen_next;
-  reg  [LAPS-1:0] lap_seen;
-  reg             scrub_lap_q;
+  wire            unused_all_seen;
 
-  assign table_lap     = {alloc_scrub_lap, xid_scrub_lap, pend_scrub_lap, rec_scrub_lap, idx_scrub_lap};
-  assign lap_seen_next = lap_seen | table_lap;
+  assign table_lap = {alloc_scrub_lap, xid_scrub_lap, pend_scrub_lap, rec_scrub_lap, idx_scrub_lap};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lap_seen    <= {LAPS{1'b0}};
-      scrub_lap_q <= 1'b0;
-    end else begin
-      scrub_lap_q <= &lap_seen_next;
-      lap_seen    <= (&lap_seen_next) ? {LAPS{1'b0}} : lap_seen_next;
-    end
-  end
-
-  assign wot_scrub_lap = scrub_lap_q;
+  sur_lap_join #(
+      .WIDTH(LAPS)
+  ) u_lap_join (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .lap_in  (table_lap),
+      .all_seen(unused_all_seen),
+      .lap_out (wot_scrub_lap)
+  );
 
   assign wot_stall     = idx_stall | rec_stall | pend_stall | xid_stall | ecc_stall;
   assign wot_init_done = idx_init_done & rec_init_done & pend_init_done & xid_init_done;

@@ -140,11 +140,9 @@ module sur_wsh_ecc (
   wire [SCRUBS-1:0] scrub_valid;
   wire [SCRUBS*SUR_ER_W-1:0] scrub_data;
   wire [SCRUBS-1:0] laps;
-  wire [SCRUBS-1:0] seen_next;
   wire [SUR_ER_W-1:0] out_data;
   wire queue_lost;
-  reg [SCRUBS-1:0] seen_q;
-  reg lap_q;
+  wire unused_all_seen;
 
   genvar g;
 
@@ -232,18 +230,15 @@ module sur_wsh_ecc (
 
   // scrub lap, a flag per table
   assign laps           = {loc_lap, pay_lap, tag_lap};
-  assign seen_next      = seen_q | laps;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seen_q <= {SCRUBS{1'b0}};
-      lap_q  <= 1'b0;
-    end else begin
-      seen_q <= (&seen_next) ? {SCRUBS{1'b0}} : seen_next;
-      lap_q  <= &seen_next;
-    end
-  end
-
-  assign wsh_scrub_lap = lap_q;
+  sur_lap_join #(
+      .WIDTH(SCRUBS)
+  ) u_lap_join (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .lap_in  (laps),
+      .all_seen(unused_all_seen),
+      .lap_out (wsh_scrub_lap)
+  );
 
 endmodule

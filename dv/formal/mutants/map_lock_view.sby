@@ -13,7 +13,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -I @ROOT@/rtl/include --top sur_map -G ACCOUNTS=64 -G GROUPS=16 -G LIMITS=16 --blackboxed-module table_pins --blackboxed-module report_pins --blackboxed-module sur_rec_ram -v @ROOT@/rtl/sur_ecc_enc.v -v @ROOT@/rtl/sur_ecc_dec.v -v @ROOT@/rtl/sur_ram_sp.v -v @ROOT@/dv/models/fakeram7_256x256.v -v @ROOT@/dv/models/fakeram7_2048x39.v -v @ROOT@/dv/models/fakeram7_256x32.v -v @ROOT@/dv/models/fakeram_256x64.v -v @ROOT@/dv/models/fakeram_256x128.v -v @ROOT@/dv/formal/mutants/table_pins.v -v @ROOT@/dv/formal/mutants/report_pins.v @ROOT@/dv/formal/mutants/table_write_view.v @ROOT@/dv/formal/mutants/report_push_view.v @ROOT@/rtl/sur_rec_ram.v @ROOT@/rtl/sur_map.v
+read_slang -D SYNTHESIS -I @ROOT@/rtl/include --top sur_map -G ACCOUNTS=64 -G GROUPS=16 -G LIMITS=16 --blackboxed-module table_pins --blackboxed-module report_pins --blackboxed-module sur_rec_ram -v @ROOT@/rtl/sur_ecc_enc.v -v @ROOT@/rtl/sur_ecc_dec.v -v @ROOT@/rtl/sur_ram_sp.v -v @ROOT@/dv/models/fakeram7_256x256.v -v @ROOT@/dv/models/fakeram7_2048x39.v -v @ROOT@/dv/models/fakeram7_256x32.v -v @ROOT@/dv/models/fakeram_256x64.v -v @ROOT@/dv/models/fakeram_256x128.v -v @ROOT@/dv/formal/mutants/table_pins.v -v @ROOT@/dv/formal/mutants/report_pins.v @ROOT@/dv/formal/mutants/table_write_view.v @ROOT@/dv/formal/mutants/report_push_view.v @ROOT@/rtl/sur_rec_ram.v @ROOT@/rtl/sur_lap_join.v @ROOT@/rtl/sur_map.v
 hierarchy -top sur_map
 proc
 flatten
@@ -23,7 +23,7 @@ expose -dff sur_map/w:* sur_map/w:lock_write_data_q sur_map/w:lock_report_double
 rename sur_map gold
 design -stash gold
 
-read_slang -D SYNTHESIS -I @ROOT@/rtl/include --top sur_map -G ACCOUNTS=64 -G GROUPS=16 -G LIMITS=16 --blackboxed-module table_pins --blackboxed-module report_pins --blackboxed-module sur_rec_ram -v @ROOT@/rtl/sur_ecc_enc.v -v @ROOT@/rtl/sur_ecc_dec.v -v @ROOT@/rtl/sur_ram_sp.v -v @ROOT@/dv/models/fakeram7_256x256.v -v @ROOT@/dv/models/fakeram7_2048x39.v -v @ROOT@/dv/models/fakeram7_256x32.v -v @ROOT@/dv/models/fakeram_256x64.v -v @ROOT@/dv/models/fakeram_256x128.v -v @ROOT@/dv/formal/mutants/table_pins.v -v @ROOT@/dv/formal/mutants/report_pins.v @ROOT@/dv/formal/mutants/table_write_view.v @ROOT@/dv/formal/mutants/report_push_view.v @ROOT@/rtl/sur_rec_ram.v @GATE@/sur_map.v
+read_slang -D SYNTHESIS -I @ROOT@/rtl/include --top sur_map -G ACCOUNTS=64 -G GROUPS=16 -G LIMITS=16 --blackboxed-module table_pins --blackboxed-module report_pins --blackboxed-module sur_rec_ram -v @ROOT@/rtl/sur_ecc_enc.v -v @ROOT@/rtl/sur_ecc_dec.v -v @ROOT@/rtl/sur_ram_sp.v -v @ROOT@/dv/models/fakeram7_256x256.v -v @ROOT@/dv/models/fakeram7_2048x39.v -v @ROOT@/dv/models/fakeram7_256x32.v -v @ROOT@/dv/models/fakeram_256x64.v -v @ROOT@/dv/models/fakeram_256x128.v -v @ROOT@/dv/formal/mutants/table_pins.v -v @ROOT@/dv/formal/mutants/report_pins.v @ROOT@/dv/formal/mutants/table_write_view.v @ROOT@/dv/formal/mutants/report_push_view.v @ROOT@/rtl/sur_rec_ram.v @ROOT@/rtl/sur_lap_join.v @GATE@/sur_map.v
 hierarchy -top sur_map
 proc
 flatten

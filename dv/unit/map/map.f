@@ -8,6 +8,7 @@ rtl/sur_tbl_scrub.v
 rtl/sur_tbl.v
 rtl/sur_rec_ram.v
 rtl/sur_ecc_q.v
+rtl/sur_lap_join.v
 rtl/sur_map.v
 dv/checkers/sur_map_chk.sv
 dv/checkers/sur_rec_ram_chk.sv

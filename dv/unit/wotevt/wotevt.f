@@ -7,6 +7,7 @@ rtl/sur_ecc_enc.v
 rtl/sur_ecc_dec.v
 rtl/sur_fifo.v
 rtl/sur_ecc_q.v
+rtl/sur_lap_join.v
 rtl/sur_tbl_wbuf.v
 rtl/sur_tbl_scrub.v
 rtl/sur_tbl.v
