@@ -1263,10 +1263,10 @@ until then.
 Reports
 -------
 
-Each unit collects the findings of its words in one report queue that takes all
-of the findings of one cycle, and sends one report per cycle to the counters.
-Every finding is counted in ``ECC_SINGLES`` or ``ECC_DOUBLES`` and none is lost.
-When a queue fills past its mark, order ingress and the launch of events and
+Each unit collects the findings of its words, however many arrive in one cycle,
+and sends one report per cycle to the counters. Every finding is counted in
+``ECC_SINGLES`` or ``ECC_DOUBLES`` and none is lost. When a unit's reports fill
+past its mark, order ingress and the launch of events and
 table commands stop until it drains (see `Order ingress`_), as for a write-buffer
 stall; the operations already launched still find room. Only the notice or alarm
 beat of a finding can be dropped, at a full notice queue, and ``NOTICE_DROPS``
@@ -1445,13 +1445,26 @@ accepts every listed outcome.
         order it names                      and changes nothing. No exchange can name a
                                             token before the gate has sent it, so only a
                                             corrupt drop copy meets this case.
+   26   ``TBL_ADDR`` written while a        ``OKAY`` at once. The busy command keeps the
+        command is busy                     address it captured.
+   27   ``TBL_DATA`` written while a read   ``SLVERR``, and the write is ignored.
+        command is busy
+   28   ``TBL_DATA`` written while a write  ``OKAY`` at once. The busy command keeps the
+        command is busy                     record it captured.
    ===  ==================================  ==============================================
 
 
 Registers
 =========
 
-The control port answers single-beat AXI4-Lite transfers. Address bits [1:0] are
+The control port answers single-beat AXI4-Lite transfers, one read and one write
+at a time, and never holds the bus for a table command or for traffic. While
+``bready`` is high, the write response is valid at most ``SUR_AXIL_WAIT`` (16)
+cycles after the later of the address and data handshakes. While ``rready`` is
+high, the read data is valid at most ``SUR_AXIL_WAIT`` cycles after the address
+handshake, a read of ``REASON_COUNT`` included. This holds from the first cycle
+after the internal reset ends, during the init sweep and while a table command is
+busy. Address bits [1:0] are
 ignored, every response is ``OKAY`` except where noted, and a write with
 ``wstrb`` other than ``4'hF`` is ignored with ``OKAY``. Offsets that are not listed
 answer ``SLVERR``, read as 0 and ignore writes. Bits that a register does not
@@ -1563,9 +1576,13 @@ A command that names another table, writes a read-only table, reads a write-only
 table or gives an address beyond the table's full-size depth sets ``BAD_CMD``, does
 nothing and does not launch. In a reduced-size configuration, an address within the full-size depth but
 beyond the configured one launches, changes nothing and ends with ``BAD_CMD``.
-While a command is busy, a write to ``TBL_ADDR`` or ``TBL_DATA`` is held (its
-write response comes later) until ``BUSY`` clears, so a command always executes
-with the values it captured.
+The command keeps its own copy of the table, address and record from its
+``TBL_CMD`` write, so software can write the next record and address while it is
+busy. A write to ``TBL_ADDR`` while a command is busy is taken at once, and so is
+a write to ``TBL_DATA`` while a write command is busy. A write to ``TBL_DATA``
+while a read command is busy answers ``SLVERR`` and changes nothing, because the
+read's result will take ``TBL_DATA`` when ``BUSY`` clears. Software that loads
+records back to back therefore polls ``BUSY`` only before ``TBL_CMD``.
 
 .. table:: Table commands
 

@@ -55,6 +55,7 @@ localparam SUR_TBL_BUF = 32;
 localparam SUR_TBL_LATE = 14;
 localparam SUR_NOTICE_QUEUE = 64;
 localparam SUR_CTL_STARVE = 256;
+localparam SUR_AXIL_WAIT = 16;
 
 // Slot pipeline: c0 is the cycle of the last ingress beat, P0 is c2
 localparam SUR_LAUNCH_CYCLE = 2;
