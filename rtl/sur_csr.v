@@ -251,7 +251,6 @@ module sur_csr (
   wire [3:0] wr_strb;
   wire wr_done;
   wire wr_error;
-  wire rd_open;
   wire rd_start;
   wire [15:0] rd_addr;
   wire rd_done;
@@ -284,7 +283,6 @@ module sur_csr (
       .wr_strb       (wr_strb),
       .wr_done       (wr_done),
       .wr_error      (wr_error),
-      .rd_open       (rd_open),
       .rd_start      (rd_start),
       .rd_addr       (rd_addr),
       .rd_done       (rd_done),
@@ -315,6 +313,8 @@ module sur_csr (
   wire tbl_write;
   wire [15:0] tbl_addr;
   wire [SUR_CTL_DATA_W-1:0] tbl_data;
+  wire [15:0] tbl_addr_reg;
+  wire [SUR_CTL_DATA_W-1:0] tbl_data_reg;
   wire tbl_busy;
   wire tbl_req;
   wire tbl_double;
@@ -335,9 +335,9 @@ module sur_csr (
   wire [SUR_REASON_W-1:0] wr_code;
   wire wr_verdict;
   wire wr_mapped;
-  wire wr_stall;
+  wire wr_busy_cmd;
+  wire wr_busy_data;
   wire wr_apply;
-  wire count_room;
 
   // Address bits [1:0] are ignored.
   assign wr_word          = wr_addr[15:2];
@@ -365,15 +365,15 @@ module sur_csr (
     end
   endfunction
 
-  assign wr_mapped = mapped(wr_word);
+  assign wr_mapped    = mapped(wr_word);
 
-  // A command drives TBL_ADDR and TBL_DATA until it is done, so writes to them
-  // wait while it is busy. A verdict counter clear waits for room in the
-  // counter queue.
-  assign wr_stall  = wr_full && (((wr_word == W_TBL_ADDR || wr_tdata) && tbl_busy) || (wr_verdict && !count_room));
-  assign wr_done   = wr_req && !wr_stall;
-  assign wr_error  = !wr_mapped || (wr_full && wr_word == W_TBL_CMD && tbl_busy);
-  assign wr_apply  = wr_done && wr_full && wr_mapped;
+  // A busy command refuses another TBL_CMD, and a busy read refuses TBL_DATA,
+  // which its result will load.
+  assign wr_busy_cmd  = wr_full && wr_word == W_TBL_CMD && tbl_busy;
+  assign wr_busy_data = wr_full && wr_tdata && tbl_busy && !tbl_write;
+  assign wr_done      = wr_req;
+  assign wr_error     = !wr_mapped || wr_busy_cmd || wr_busy_data;
+  assign wr_apply     = wr_done && wr_full && wr_mapped && !wr_busy_cmd && !wr_busy_data;
 
   wire wr_ctrl = wr_apply && wr_word == W_CTRL;
   wire wr_session_kill = wr_apply && wr_word == W_SESSION_KILL;
@@ -384,7 +384,7 @@ module sur_csr (
   wire wr_doubles = wr_apply && (wr_word == W_ECC_DOUBLES || (wr_reason && wr_code == SUR_RSN_ECC_DOUBLE));
   wire wr_drops = wr_apply && wr_word == W_NOTICE_DROPS;
   wire wr_passes = wr_apply && wr_word == W_SCRUB_PASSES;
-  wire wr_tbl_cmd = wr_apply && wr_word == W_TBL_CMD && !tbl_busy;
+  wire wr_tbl_cmd = wr_apply && wr_word == W_TBL_CMD;
   wire wr_tbl_addr = wr_apply && wr_word == W_TBL_ADDR;
   wire wr_tbl_data = wr_apply && wr_tdata;
   wire wr_seq_expect = wr_apply && wr_seq;
@@ -535,6 +535,8 @@ module sur_csr (
       .write           (tbl_write),
       .address         (tbl_addr),
       .data            (tbl_data),
+      .register_addr   (tbl_addr_reg),
+      .register_data   (tbl_data_reg),
       .status_double   (tbl_double),
       .status_single   (tbl_single),
       .status_not_found(tbl_not_found),
@@ -591,7 +593,6 @@ module sur_csr (
   wire rd_reason;
   wire [SUR_REASON_W-1:0] rd_code;
   wire rd_verdict;
-  wire count_read_done;
   wire [31:0] count_value;
   wire [31:0] alarm_value;
 
@@ -604,12 +605,9 @@ module sur_csr (
       .rst_n            (rst_n),
       .count_valid      (vdt_count_valid),
       .count_reason     (vdt_count_reason),
-      .read_start       (rd_start && rd_verdict),
-      .read_reason      (rd_code),
-      .clear_start      (wr_count_clear),
-      .clear_reason     (wr_code),
-      .room             (count_room),
-      .read_done        (count_read_done),
+      .clear            (wr_count_clear),
+      .clear_index      (wr_code[5:0]),
+      .read_index       (rd_code[5:0]),
       .read_value       (count_value),
       .alarm_valid      (vdt_alarm_valid),
       .alarm_code       (vdt_alarm_code),
@@ -658,7 +656,7 @@ module sur_csr (
         plain_data[SUR_TBL_CMD_TABLE+:SUR_TID_W] = tbl_table;
         plain_data[SUR_TBL_CMD_WRITE]            = tbl_write;
       end
-      W_TBL_ADDR:     plain_data[15:0] = tbl_addr;
+      W_TBL_ADDR:     plain_data[15:0] = tbl_addr_reg;
       W_TBL_STATUS: begin
         plain_data[SUR_TBL_ST_BUSY]      = tbl_busy;
         plain_data[SUR_TBL_ST_DOUBLE]    = tbl_double;
@@ -668,7 +666,7 @@ module sur_csr (
       end
       default: begin
         if (rd_addr[15:6] == B_SEQ_EXPECT) plain_data = ing_seq_expect[SUR_SEQ_W*rd_addr[5:2]+:SUR_SEQ_W];
-        else if (rd_addr[15:6] == B_TBL_DATA) plain_data = tbl_data[32*rd_addr[5:2]+:32];
+        else if (rd_addr[15:6] == B_TBL_DATA) plain_data = tbl_data_reg[32*rd_addr[5:2]+:32];
         else if (rd_reason && rd_code[7:3] == R_ALARMS) plain_data = alarm_value;
         else if (rd_reason && rd_code == SUR_RSN_ECC_SINGLE) plain_data = ecc_singles;
         else if (rd_reason && rd_code == SUR_RSN_ECC_DOUBLE) plain_data = ecc_doubles;
@@ -676,12 +674,7 @@ module sur_csr (
     endcase
   end
 
-  // Plain registers answer in the cycle after the address is taken, and the
-  // verdict counters when their queue has run the read. The address is not
-  // known before it is taken, so every read waits while the counter queue is
-  // backed up.
-  assign rd_open  = count_room;
-  assign rd_done  = rd_verdict ? count_read_done : rd_start;
+  assign rd_done  = rd_start;
   assign rd_data  = rd_verdict ? count_value : plain_data;
   assign rd_error = !mapped(rd_word);
 

@@ -3,8 +3,7 @@
 // The write address and write data are caught in holding registers in either
 // order, and the register file performs the write once both are held and the
 // previous response has been taken. A read address is held until the register
-// file answers, which is at once for plain registers and later for the reason
-// counters. One transfer per channel is open at a time.
+// file answers. One transfer per channel is open at a time.
 module sur_csr_axil (
   clk,
   rst_n,
@@ -31,7 +30,6 @@ module sur_csr_axil (
   wr_strb,
   wr_done,
   wr_error,
-  rd_open,
   rd_start,
   rd_addr,
   rd_done,
@@ -66,7 +64,6 @@ module sur_csr_axil (
   output [3:0] wr_strb;
   input wr_done;
   input wr_error;
-  input rd_open;
   output rd_start;
   output [SUR_AXI_ADDR_W-1:0] rd_addr;
   input rd_done;
@@ -99,7 +96,7 @@ module sur_csr_axil (
 
   assign s_axil_awready = alive && !aw_full;
   assign s_axil_wready  = alive && !w_full;
-  assign s_axil_arready = alive && !ar_full && !r_valid && rd_open;
+  assign s_axil_arready = alive && !ar_full && !r_valid;
 
   assign aw_take        = s_axil_awvalid && s_axil_awready;
   assign w_take         = s_axil_wvalid && s_axil_wready;

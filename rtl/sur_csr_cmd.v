@@ -1,12 +1,12 @@
 // Table commands of the register file
 //
-// A TBL_CMD write captures TBL_ADDR and TBL_DATA and raises the command to the
-// arbiter in sur_evt, which takes it with evt_ctl_ack. Commands that name an
-// unknown table, write a read-only table, read a write-only one or give an
-// address beyond the full-size depth are refused here and never launch. The
+// A TBL_CMD write copies TBL_ADDR and TBL_DATA into the command and raises it
+// to the arbiter in sur_evt, which takes it with evt_ctl_ack. Commands that
+// name an unknown table, write a read-only table, read a write-only one or give
+// an address beyond the full-size depth are refused here and never launch. The
 // unit that owns the table answers with done, read data and status, and a read
-// loads TBL_DATA. TBL_ADDR and TBL_DATA stay put until the command is done, so
-// the owners can take them at any stage.
+// loads TBL_DATA. The copy stays put until the command is done, so the owners
+// can take it at any stage while software writes the next address and record.
 module sur_csr_cmd (
   clk,
   rst_n,
@@ -41,6 +41,8 @@ module sur_csr_cmd (
   write,
   address,
   data,
+  register_addr,
+  register_data,
   status_double,
   status_single,
   status_not_found,
@@ -83,6 +85,8 @@ module sur_csr_cmd (
   output write;
   output [SUR_CTL_ADDR_W-1:0] address;
   output [SUR_CTL_DATA_W-1:0] data;
+  output [15:0] register_addr;
+  output [SUR_CTL_DATA_W-1:0] register_data;
   output status_double;
   output status_single;
   output status_not_found;
@@ -105,6 +109,8 @@ module sur_csr_cmd (
   reg tbl_write;
   reg [15:0] tbl_addr;
   reg [SUR_CTL_DATA_W-1:0] tbl_data;
+  reg [15:0] held_addr;
+  reg [SUR_CTL_DATA_W-1:0] held_data;
   reg tbl_busy;
   reg tbl_req;
   reg [SUR_OP_W-1:0] tbl_kind;
@@ -252,7 +258,18 @@ module sur_csr_cmd (
     end
   end
 
-  // table data
+  // command copy
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_addr <= 16'd0;
+      held_data <= {SUR_CTL_DATA_W{1'b0}};
+    end else if (cmd_start) begin
+      held_addr <= tbl_addr;
+      held_data <= tbl_data;
+    end
+  end
+
+  // TBL_DATA, with the result of a read
   integer word_index;
 
   always @(posedge clk or negedge rst_n) begin
@@ -271,8 +288,10 @@ module sur_csr_cmd (
   assign kind             = tbl_kind;
   assign table_id         = tbl_table;
   assign write            = tbl_write;
-  assign address          = tbl_addr;
-  assign data             = tbl_data;
+  assign address          = held_addr;
+  assign data             = held_data;
+  assign register_addr    = tbl_addr;
+  assign register_data    = tbl_data;
   assign status_double    = tbl_double;
   assign status_single    = tbl_single;
   assign status_not_found = tbl_not_found;

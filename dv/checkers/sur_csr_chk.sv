@@ -185,31 +185,6 @@ module sur_csr_chk (
 
 endmodule
 
-// Queue bounds inside the reason counters
-module sur_csr_count_chk (
-  input       clk,
-  input       rst_n,
-  input [4:0] fill,
-  input [1:0] pushes,
-  input       pop,
-  input       modify_valid,
-  input       issue_count,
-  input       do_read,
-  input       do_clear
-);
-
-  default clocking @(posedge clk); endclocking
-  default disable iff (!rst_n);
-
-  a_no_overflow: assert property (fill + pushes - pop <= 16)
-    else $error("%m: counter queue overflow, fill %0d pushes %0d", fill, pushes);
-  a_one_head_action: assert property ($onehot0({issue_count, do_read, do_clear}))
-    else $error("%m: more than one head action in a cycle");
-  a_read_clear_alone: assert property ((do_read || do_clear) |-> !modify_valid)
-    else $error("%m: software access beside a counter write-back");
-
-endmodule
-
 // Doubles are never dropped in the notice queue of the ECC block
 module sur_csr_ecc_chk (
   input       clk,
@@ -263,18 +238,6 @@ bind sur_csr sur_csr_chk u_sur_csr_chk (
   .tbl_busy(tbl_busy),
   .irq_status(irq_status),
   .irq_enable(irq_enable)
-);
-
-bind sur_csr_count sur_csr_count_chk u_sur_csr_count_chk (
-  .clk(clk),
-  .rst_n(rst_n),
-  .fill(fill),
-  .pushes(pushes),
-  .pop(pop),
-  .modify_valid(modify_valid),
-  .issue_count(issue_count),
-  .do_read(do_read),
-  .do_clear(do_clear)
 );
 
 bind sur_csr_ecc sur_csr_ecc_chk u_sur_csr_ecc_chk (

@@ -329,6 +329,8 @@ module tb_sur_csr;
   logic         m_tbl_write;
   logic [15:0]  m_tbl_addr;
   logic [511:0] m_tbl_data;
+  logic [15:0]  m_cmd_addr;
+  logic [511:0] m_cmd_data;
   logic         m_busy;
   logic         m_req;
   logic [4:0]   m_kind;
@@ -372,6 +374,8 @@ module tb_sur_csr;
     m_tbl_write = 0;
     m_tbl_addr = '0;
     m_tbl_data = '0;
+    m_cmd_addr = '0;
+    m_cmd_data = '0;
     m_busy = 0;
     m_req = 0;
     m_kind = '0;
@@ -521,6 +525,7 @@ module tb_sur_csr;
   response_t   read_results [$];
   int unsigned writes_answered = 0;
   int unsigned reads_answered = 0;
+  logic [1:0]  last_bresp;
 
   logic [15:0] last_read_addr;
   logic        read_pending = 0;
@@ -646,6 +651,8 @@ module tb_sur_csr;
           return SLVERR;
         m_tbl_table = table_id;
         m_tbl_write = write;
+        m_cmd_addr = m_tbl_addr;
+        m_cmd_data = m_tbl_data;
         if (refused(table_id, write, m_tbl_addr)) begin
           m_tbl_status_bits = 5'b10000;
           commands_refused++;
@@ -656,11 +663,7 @@ module tb_sur_csr;
           m_kind = kind_of(table_id, write);
         end
       end
-      SUR_REG_TBL_ADDR: begin
-        if (m_busy)
-          fail("TBL_ADDR written while a command is busy");
-        m_tbl_addr = w.data[15:0];
-      end
+      SUR_REG_TBL_ADDR: m_tbl_addr = w.data[15:0];
       default: begin
         if (a >= SUR_REG_REASON_COUNT) begin
           logic [7:0] code = a[9:2];
@@ -673,8 +676,9 @@ module tb_sur_csr;
           else if (code == SUR_RSN_ECC_DOUBLE)
             m_doubles = '0;
         end else if (a >= SUR_REG_TBL_DATA) begin
-          if (m_busy)
-            fail("TBL_DATA written while a command is busy");
+          // a busy read owns TBL_DATA
+          if (m_busy && !m_tbl_write)
+            return SLVERR;
           m_tbl_data[32 * a[5:2] +: 32] = w.data;
         end else if (a >= SUR_REG_SEQ_EXPECT) begin
           seq_pending = 1;
@@ -722,15 +726,15 @@ module tb_sur_csr;
     if (s.scrub_en !== m_ctrl[SUR_CTRL_SCRUB_EN])
       fail($sformatf("csr_scrub_en %b, model %b", s.scrub_en, m_ctrl[SUR_CTRL_SCRUB_EN]));
 
-    // the command's address and data hold still until it is done
+    // the command's copy of address and data holds still until it is done
     if (s.req !== m_req) begin
       fail($sformatf("csr_ctl_req %b, model %b", s.req, m_req));
     end else if (m_busy) begin
       if (s.kind !== m_kind || s.table_id !== m_tbl_table || s.write !== m_tbl_write
-          || s.ctl_addr !== m_tbl_addr || s.ctl_data !== m_tbl_data)
+          || s.ctl_addr !== m_cmd_addr || s.ctl_data !== m_cmd_data)
         fail($sformatf("command kind %0d table %0d write %b addr %h, model %0d %0d %b %h%s",
                        s.kind, s.table_id, s.write, s.ctl_addr, m_kind, m_tbl_table,
-                       m_tbl_write, m_tbl_addr, s.ctl_data !== m_tbl_data ? ", data differs" : ""));
+                       m_tbl_write, m_cmd_addr, s.ctl_data !== m_cmd_data ? ", data differs" : ""));
     end
 
     if (s.ntc_valid !== beat_due) begin
@@ -891,6 +895,7 @@ module tb_sur_csr;
         if (s.bresp !== due)
           fail($sformatf("bresp %b, model %b", s.bresp, due));
       end
+      last_bresp = s.bresp;
       writes_answered++;
     end
     if (s.r_hs) begin
@@ -927,10 +932,66 @@ module tb_sur_csr;
   // AXI4-Lite master with random timing
 
   int max_gap = 3;
+  bit ready_always = 0;
 
   always @(posedge clk) begin
-    bready <= ($urandom_range(0, 3) != 0);
-    rready <= ($urandom_range(0, 3) != 0);
+    bready <= ready_always || ($urandom_range(0, 3) != 0);
+    rready <= ready_always || ($urandom_range(0, 3) != 0);
+  end
+
+  // Bus timing of the specification (section Registers), kept apart from the
+  // model. A response owed for SUR_AXIL_WAIT cycles in a row with the master
+  // ready is late, and so is an address or data beat that waits as long on a
+  // channel with nothing open.
+  int unsigned handshakes_aw = 0;
+  int unsigned handshakes_w = 0;
+  int unsigned handshakes_b = 0;
+  int unsigned handshakes_ar = 0;
+  int unsigned handshakes_r = 0;
+  int b_wait = 0;
+  int r_wait = 0;
+  int aw_wait = 0;
+  int w_wait = 0;
+  int ar_wait = 0;
+  int longest_b = 0;
+  int longest_r = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      handshakes_aw = 0;
+      handshakes_w = 0;
+      handshakes_b = 0;
+      handshakes_ar = 0;
+      handshakes_r = 0;
+      b_wait = 0;
+      r_wait = 0;
+      aw_wait = 0;
+      w_wait = 0;
+      ar_wait = 0;
+    end else begin
+      automatic bit b_owed = handshakes_aw > handshakes_b + bvalid && handshakes_w > handshakes_b + bvalid;
+      automatic bit r_owed = handshakes_ar > handshakes_r + rvalid;
+      b_wait = (b_owed && bready) ? b_wait + 1 : 0;
+      r_wait = (r_owed && rready) ? r_wait + 1 : 0;
+      aw_wait = (awvalid && handshakes_aw == handshakes_b) ? aw_wait + 1 : 0;
+      w_wait = (wvalid && handshakes_w == handshakes_b) ? w_wait + 1 : 0;
+      ar_wait = (arvalid && handshakes_ar == handshakes_r) ? ar_wait + 1 : 0;
+      if (b_wait == SUR_AXIL_WAIT)
+        fail($sformatf("no write response %0d cycles after the write, with bready high", SUR_AXIL_WAIT));
+      if (r_wait == SUR_AXIL_WAIT)
+        fail($sformatf("no read response %0d cycles after the read address, with rready high", SUR_AXIL_WAIT));
+      if (aw_wait == SUR_AXIL_WAIT || w_wait == SUR_AXIL_WAIT || ar_wait == SUR_AXIL_WAIT)
+        fail($sformatf("an address or data beat waited %0d cycles with no transfer open", SUR_AXIL_WAIT));
+      if (b_wait + 1 > longest_b)
+        longest_b = b_wait + 1;
+      if (r_wait + 1 > longest_r)
+        longest_r = r_wait + 1;
+      handshakes_aw += int'(awvalid && awready);
+      handshakes_w += int'(wvalid && wready);
+      handshakes_b += int'(bvalid && bready);
+      handshakes_ar += int'(arvalid && arready);
+      handshakes_r += int'(rvalid && rready);
+    end
   end
 
   // Stimulus changes right after a rising edge, and ready is looked at on the
@@ -1247,11 +1308,12 @@ module tb_sur_csr;
     axi_write(SUR_REG_TBL_ADDR, 32'd42);
     axi_write(SUR_REG_TBL_DATA, 32'h1234_5678);
     axi_write(SUR_REG_TBL_CMD, {23'd0, 1'b1, 4'd0, SUR_TID_ACCOUNT});
-    while (!evt_init_done) begin
+    while (cycle + 40 < init_cycles) begin
       axi_read(SUR_REG_TBL_STATUS, data, resp);
       if (!data[SUR_TBL_ST_BUSY])
         fail("command finished before the init sweep ended");
     end
+    init_end_access();
     wait_command();
   endtask
 
@@ -1372,21 +1434,16 @@ module tb_sur_csr;
     @(posedge clk);
   endtask
 
-  // Counter halves in the two RAMs, written behind the queue's back while
-  // no count is in flight
-  task automatic set_reason_count(logic [7:0] reason, logic [31:0] half_a, logic [31:0] half_b);
-    logic [32:0] total = {1'b0, half_a} + {1'b0, half_b};
+  // A verdict counter written behind the register file's back
+  task automatic set_reason_count(logic [7:0] reason, logic [31:0] value);
     @(posedge clk);
     #1;
-    dut.u_count.u_ram_a.tiles.rows[0].columns[0].macro.u_macro.memory[reason] = half_a;
-    dut.u_count.u_ram_b.tiles.rows[0].columns[0].macro.u_macro.memory[reason] = half_b;
-    dut.u_count.valid_a[reason] = 1'b1;
-    dut.u_count.valid_b[reason] = 1'b1;
+    dut.u_count.verdict_counts[reason[5:0]] = value;
     deposit_pending = 1;
     deposit_cycle = cycle;
     deposit_kind = 3;
     deposit_reason = reason;
-    deposit_value = total[32] ? 32'hFFFF_FFFF : total[31:0];
+    deposit_value = value;
     @(posedge clk);
   endtask
 
@@ -1440,11 +1497,11 @@ module tb_sur_csr;
     for (int n = 0; n < 256; n++)
       read_only(SUR_REG_REASON_COUNT + 16'(4 * n));
 
-    // saturation, of the halves and of their sum
+    // saturation
     idle(10);
-    set_reason_count(8'h22, 32'hFFFF_FFF0, 32'h0000_0020);
-    set_reason_count(8'h23, 32'hFFFF_FFFE, 32'h0000_0000);
-    set_reason_count(8'h24, 32'h0000_0000, 32'hFFFF_FFFD);
+    set_reason_count(8'h22, 32'hFFFF_FFFF);
+    set_reason_count(8'h23, 32'hFFFF_FFFE);
+    set_reason_count(8'h24, 32'hFFFF_FFFD);
     count_percent = 100;
     count_mode = 2;
     for (int n = 0; n < 3; n++) begin
@@ -1561,26 +1618,29 @@ module tb_sur_csr;
     read_only(SUR_REG_IRQ_STATUS);
   endtask
 
-  // Register access in the first cycle after reset: a write and a read are
-  // valid from the first edge with the reset high, and both are answered.
-  task automatic first_cycle_access();
+  // A write and a read offered together from the current cycle on, as in the
+  // first cycle after a reset. Both are answered, and the read's response is
+  // handed back.
+  task automatic access_together(logic [15:0] write_addr, logic [31:0] write_data, logic [15:0] read_addr,
+                                 output response_t got);
     write_t w;
-    response_t got;
-    w.addr = SUR_REG_THR_ACCT;
-    w.data = $urandom;
+    int unsigned written = writes_answered;
+    int unsigned read = reads_answered;
+    w.addr = write_addr;
+    w.data = write_data;
     w.strb = 4'hF;
     writes_issued.push_back(w);
     writes_started++;
     read_lock.get(1);
-    rst_n <= 1'b1;
+    write_lock.get(1);
     awvalid <= 1'b1;
     awaddr <= w.addr;
     wvalid <= 1'b1;
     wdata <= w.data;
     wstrb <= w.strb;
     arvalid <= 1'b1;
-    araddr <= SUR_REG_ID;
-    last_read_addr <= SUR_REG_ID;
+    araddr <= read_addr;
+    last_read_addr <= read_addr;
     fork
       begin
         @(negedge clk);
@@ -1604,13 +1664,39 @@ module tb_sur_csr;
         arvalid <= 1'b0;
       end
     join
-    while (reads_answered < 1 || writes_answered < 1)
+    write_lock.put(1);
+    while (reads_answered == read || writes_answered == written)
       @(posedge clk);
     got = read_results.pop_front();
     read_lock.put(1);
+  endtask
+
+  // Register access in the first cycle after reset: a write and a read are
+  // valid from the first edge with the reset high, and both are answered.
+  task automatic first_cycle_access();
+    response_t got;
+    logic [31:0] value = $urandom;
+    rst_n <= 1'b1;
+    access_together(SUR_REG_THR_ACCT, value, SUR_REG_ID, got);
     if (got.data !== SUR_ID_VALUE || got.resp !== OKAY)
       fail($sformatf("first read after reset gave %h/%b", got.data, got.resp));
     read_only(SUR_REG_THR_ACCT);
+  endtask
+
+  // The same in the first cycle with INIT_DONE set, while the command written
+  // during the sweep is still busy: TBL_ADDR is taken at once, and STATUS
+  // shows the sweep ended.
+  task automatic init_end_access();
+    response_t got;
+    logic [31:0] data;
+    logic [1:0] resp;
+    wait (evt_init_done === 1'b1);
+    access_together(SUR_REG_TBL_ADDR, 32'h0000_0BEE, SUR_REG_STATUS, got);
+    if (got.data[SUR_STATUS_INIT_DONE] !== 1'b1 || got.resp !== OKAY)
+      fail($sformatf("STATUS read in the first cycle after the sweep gave %h/%b", got.data, got.resp));
+    axi_read(SUR_REG_TBL_ADDR, data, resp);
+    if (data !== 32'h0000_0BEE)
+      fail($sformatf("TBL_ADDR written in the first cycle after the sweep reads %h", data));
   endtask
 
   // The new command decode, each case with its expected kind and refusal
@@ -1685,44 +1771,112 @@ module tb_sur_csr;
     end
   endtask
 
-  // TBL_ADDR and TBL_DATA writes wait while a command is busy, before its
-  // ack and between ack and done
-  task automatic hold_rule();
-    int unsigned answered;
-    for (int phase = 0; phase < 2; phase++) begin
-      axi_write(SUR_REG_TBL_ADDR, 32'd100 + phase);
-      axi_write(SUR_REG_TBL_DATA, 32'hA5A5_0000 + phase);
-      ack_hold = (phase == 0);
+  // Writes while a POSITION read or write is busy, before its ack and between
+  // ack and done. As the specification has it (sections Table commands and
+  // Requests that meet), TBL_CMD answers SLVERR, TBL_ADDR is taken at once,
+  // TBL_DATA is taken at once beside a write and refused with SLVERR beside a
+  // read, and the command runs with the address and record of its TBL_CMD
+  // write.
+  task automatic busy_writes();
+    logic [31:0] data;
+    logic [1:0] resp;
+    for (int round = 0; round < 4; round++) begin
+      logic write = round[0];
+      bit acked = round[1];
+      logic [15:0] addr_before = 16'd200 + 16'(round);
+      logic [15:0] addr_after = 16'h0F00 + 16'(round);
+      logic [31:0] first_before = 32'hA5A5_0000 + round;
+      logic [31:0] last_before = 32'h0000_0070 + round;
+      logic [31:0] first_after = 32'h5A5A_0000 + round;
+      logic [31:0] last_after = 32'h0000_0E00 + round;
+      logic [31:0] want_first;
+      logic [31:0] want_last;
+
+      axi_write(SUR_REG_TBL_ADDR, {16'd0, addr_before});
+      axi_write(SUR_REG_TBL_DATA, first_before);
+      axi_write(SUR_REG_TBL_DATA + 16'd60, last_before);
+      ack_hold = !acked;
       done_hold = 1;
-      axi_write(SUR_REG_TBL_CMD, {23'd0, 1'b1, 4'd0, SUR_TID_EXPOSURE});
-      idle(20);
-      answered = writes_answered;
-      fork
-        begin
-          axi_write(phase ? SUR_REG_TBL_DATA + 16'd60 : SUR_REG_TBL_ADDR, 32'h0000_1234, 4'hF, 0);
-          axi_write(SUR_REG_TBL_DATA, 32'h5A5A_5A5A, 4'hF, 0);
-        end
-      join_none
-      fork
-        idle(80);
-        for (int n = 0; n < 10; n++)
-          read_only(SUR_REG_TBL_STATUS);
-      join
-      if (writes_answered != answered)
-        fail($sformatf("phase %0d: a write to TBL_ADDR or TBL_DATA was answered while the command was busy",
-                       phase));
-      if (csr_ctl_addr !== 16'd100 + 16'(phase) || csr_ctl_data[31:0] !== 32'hA5A5_0000 + phase)
-        fail("the command's address or data changed while it was busy");
+      axi_write(SUR_REG_TBL_CMD, {23'd0, write, 4'd0, SUR_TID_POSITION});
+      if (acked) begin
+        while (csr_ctl_req)
+          @(posedge clk);
+      end
+      idle(4);
+
+      axi_write(SUR_REG_TBL_CMD, {23'd0, !write, 4'd0, SUR_TID_ACCOUNT});
+      if (last_bresp !== SLVERR)
+        fail($sformatf("round %0d: TBL_CMD while busy answered %b", round, last_bresp));
+      axi_write(SUR_REG_TBL_ADDR, {16'd0, addr_after});
+      if (last_bresp !== OKAY)
+        fail($sformatf("round %0d: TBL_ADDR while busy answered %b", round, last_bresp));
+      axi_write(SUR_REG_TBL_DATA, first_after);
+      if (last_bresp !== (write ? OKAY : SLVERR))
+        fail($sformatf("round %0d: TBL_DATA beside a %s answered %b", round, write ? "write" : "read",
+                       last_bresp));
+      axi_write(SUR_REG_TBL_DATA + 16'd60, last_after, 4'hF, 0);
+      flush_writes();
+
+      axi_read(SUR_REG_TBL_ADDR, data, resp);
+      if (data !== {16'd0, addr_after})
+        fail($sformatf("round %0d: TBL_ADDR reads %h while busy", round, data));
+      axi_read(SUR_REG_TBL_DATA, data, resp);
+      if (data !== (write ? first_after : first_before))
+        fail($sformatf("round %0d: TBL_DATA reads %h while busy", round, data));
+      axi_read(SUR_REG_TBL_CMD, data, resp);
+      if (data !== {23'd0, write, 4'd0, SUR_TID_POSITION})
+        fail($sformatf("round %0d: TBL_CMD reads %h after a refused write", round, data));
+      axi_read(SUR_REG_TBL_STATUS, data, resp);
+      if (!data[SUR_TBL_ST_BUSY])
+        fail($sformatf("round %0d: the command ended while held", round));
+      if (csr_ctl_addr !== addr_before || csr_ctl_data[31:0] !== first_before
+          || csr_ctl_data[511:480] !== last_before || csr_ctl_write !== write)
+        fail($sformatf("round %0d: the command shows address %h, data %h..%h", round, csr_ctl_addr,
+                       csr_ctl_data[511:480], csr_ctl_data[31:0]));
+
       ack_hold = 0;
       done_hold = 0;
       wait_command();
-      flush_writes();
-      if (writes_answered != answered + 2)
-        fail("held writes were not answered once the command was done");
-      read_only(SUR_REG_TBL_ADDR);
-      read_only(SUR_REG_TBL_DATA);
-      read_only(SUR_REG_TBL_DATA + 16'd60);
+      want_first = write ? first_after : unit_rdata[EXP][31:0];
+      want_last = write ? last_after : unit_rdata[EXP][511:480];
+      axi_read(SUR_REG_TBL_DATA, data, resp);
+      if (data !== want_first)
+        fail($sformatf("round %0d: TBL_DATA word 0 reads %h after the command, want %h", round, data, want_first));
+      axi_read(SUR_REG_TBL_DATA + 16'd60, data, resp);
+      if (data !== want_last)
+        fail($sformatf("round %0d: TBL_DATA word 15 reads %h after the command, want %h", round, data, want_last));
+      axi_read(SUR_REG_TBL_ADDR, data, resp);
+      if (data !== {16'd0, addr_after})
+        fail($sformatf("round %0d: TBL_ADDR reads %h after the command", round, data));
     end
+  endtask
+
+  // A new reason counted in every cycle, then one reason in every cycle, with
+  // reads and clears of the verdict counters and the master always ready. A
+  // queue in front of the counters would never drain under the first.
+  task automatic counters_under_load();
+    ready_always = 1;
+    max_gap = 1;
+    for (int mode = 3; mode >= 2; mode--) begin
+      count_hot = 8'($urandom_range(0, 63));
+      count_mode = mode;
+      fork
+        for (int n = 0; n < 300; n++)
+          read_only(SUR_REG_REASON_COUNT + 16'(4 * (($urandom_range(0, 3) == 0) ? count_hot
+                                                                               : $urandom_range(0, 63))));
+        for (int n = 0; n < 120; n++)
+          axi_write(SUR_REG_REASON_COUNT + 16'(4 * (($urandom_range(0, 3) == 0) ? count_hot
+                                                                               : $urandom_range(0, 63))),
+                    $urandom, 4'hF, $urandom_range(0, 1));
+      join
+      count_mode = 0;
+      flush_writes();
+    end
+    ready_always = 0;
+    max_gap = 3;
+    idle(4);
+    for (int n = 0; n < 64; n++)
+      read_only(SUR_REG_REASON_COUNT + 16'(4 * n));
   endtask
 
   task automatic read_passes(logic [31:0] want);
@@ -1997,9 +2151,10 @@ module tb_sur_csr;
       access_types();
       table_edges();
       command_decode();
-      hold_rule();
+      busy_writes();
       table_commands(300);
       reason_counters();
+      counters_under_load();
       ecc_reports();
       event_alarms();
       alarm_counters();
@@ -2022,6 +2177,8 @@ module tb_sur_csr;
              writes_answered, commands_done, commands_refused, passes_seen);
     $display("notices %0d (doubles %0d), notice queue peak %0d, dropped singles %0d, event alarms %0d",
              notices_seen, doubles_seen, max_notice_fill, internal_drops, alarms_seen);
+    $display("longest response with the master ready: write %0d cycles, read %0d cycles after the handshake",
+             longest_b, longest_r);
     if (scenario == "directed" && alarms_seen == 0)
       fail("no event alarm reached the model");
     if (passes_seen == 0)
