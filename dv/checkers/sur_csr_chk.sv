@@ -120,6 +120,29 @@ module sur_csr_chk (
   a_read_open: assert property (ar_count - r_count <= 1)
     else $error("%m: more than one read open");
 
+  // Response bound. A write is owed its response from the cycle after its
+  // later handshake until bvalid, and a read from the cycle after its address
+  // until rvalid, so SUR_AXIL_WAIT owed cycles in a row with the master ready
+  // mean a late response.
+  logic b_owed;
+  logic r_owed;
+
+  assign b_owed = aw_count > b_count + s_axil_bvalid && w_count > b_count + s_axil_bvalid;
+  assign r_owed = ar_count > r_count + s_axil_rvalid;
+
+  a_b_wait: assert property (b_owed && s_axil_bready |-> ##[0:SUR_AXIL_WAIT-1] !(b_owed && s_axil_bready))
+    else $error("%m: no write response %0d cycles after the write, with bready high", SUR_AXIL_WAIT);
+  a_r_wait: assert property (r_owed && s_axil_rready |-> ##[0:SUR_AXIL_WAIT-1] !(r_owed && s_axil_rready))
+    else $error("%m: no read response %0d cycles after the read address, with rready high", SUR_AXIL_WAIT);
+
+  // nor is an address or data beat held back while no transfer of its kind is open
+  a_aw_taken: assert property (s_axil_awvalid && aw_count == b_count |-> ##[0:SUR_AXIL_WAIT-1] s_axil_awready)
+    else $error("%m: write address held back %0d cycles with no write open", SUR_AXIL_WAIT);
+  a_w_taken: assert property (s_axil_wvalid && w_count == b_count |-> ##[0:SUR_AXIL_WAIT-1] s_axil_wready)
+    else $error("%m: write data held back %0d cycles with no write open", SUR_AXIL_WAIT);
+  a_ar_taken: assert property (s_axil_arvalid && ar_count == r_count |-> ##[0:SUR_AXIL_WAIT-1] s_axil_arready)
+    else $error("%m: read address held back %0d cycles with no read open", SUR_AXIL_WAIT);
+
   // ---------------------------------------------------------------------------
   // Table commands
 

@@ -44,6 +44,7 @@ module sur_top_chk #(
   input         irq
 );
 
+`include "sur_defs.vh"
 `include "sur_regs.vh"
 
   // The init sweep writes four words of the order records a cycle, so no stream port may be ready
@@ -105,6 +106,35 @@ module sur_top_chk #(
         read_pending <= 1'b1;
     end
   end
+
+  // AXI4-Lite transfers so far, for the response bound
+  int unsigned aw_count;
+  int unsigned w_count;
+  int unsigned b_count;
+  int unsigned ar_count;
+  int unsigned r_count;
+  logic        b_owed;
+  logic        r_owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_count <= 0;
+      w_count  <= 0;
+      b_count  <= 0;
+      ar_count <= 0;
+      r_count  <= 0;
+    end else begin
+      aw_count <= aw_count + (s_axil_awvalid && s_axil_awready);
+      w_count  <= w_count + (s_axil_wvalid && s_axil_wready);
+      b_count  <= b_count + (s_axil_bvalid && s_axil_bready);
+      ar_count <= ar_count + (s_axil_arvalid && s_axil_arready);
+      r_count  <= r_count + (s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  // owed from the cycle after the later handshake until the response is valid
+  assign b_owed = aw_count > b_count + s_axil_bvalid && w_count > b_count + s_axil_bvalid;
+  assign r_owed = ar_count > r_count + s_axil_rvalid;
 
   // Edges seen while rst_n is low. The units' flops take the synchronized reset
   // on its falling edge. From a random start state that output can already be low,
@@ -168,6 +198,20 @@ module sur_top_chk #(
   a_r_after_read:  assert property (s_axil_rvalid |-> read_pending);
   a_bresp_legal:   assert property (s_axil_bvalid |-> s_axil_bresp == 2'b00 || s_axil_bresp == 2'b10);
   a_rresp_legal:   assert property (s_axil_rvalid |-> s_axil_rresp == 2'b00 || s_axil_rresp == 2'b10);
+
+  // every response within SUR_AXIL_WAIT cycles while the master is ready
+  a_b_wait: assert property (b_owed && s_axil_bready |-> ##[0:SUR_AXIL_WAIT-1] !(b_owed && s_axil_bready))
+    else $error("sur_top: no write response %0d cycles after the write, with bready high", SUR_AXIL_WAIT);
+  a_r_wait: assert property (r_owed && s_axil_rready |-> ##[0:SUR_AXIL_WAIT-1] !(r_owed && s_axil_rready))
+    else $error("sur_top: no read response %0d cycles after the read address, with rready high", SUR_AXIL_WAIT);
+
+  // nor is an address or data beat held back while no transfer of its kind is open
+  a_aw_taken: assert property (s_axil_awvalid && aw_count == b_count |-> ##[0:SUR_AXIL_WAIT-1] s_axil_awready)
+    else $error("sur_top: write address held back %0d cycles with no write open", SUR_AXIL_WAIT);
+  a_w_taken: assert property (s_axil_wvalid && w_count == b_count |-> ##[0:SUR_AXIL_WAIT-1] s_axil_wready)
+    else $error("sur_top: write data held back %0d cycles with no write open", SUR_AXIL_WAIT);
+  a_ar_taken: assert property (s_axil_arvalid && ar_count == r_count |-> ##[0:SUR_AXIL_WAIT-1] s_axil_arready)
+    else $error("sur_top: read address held back %0d cycles with no read open", SUR_AXIL_WAIT);
 
   // known outputs
   a_irq_known:     assert property (!$isunknown(irq));
