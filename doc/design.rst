@@ -159,7 +159,7 @@ Gate-cancel slots   sur_vdt        32 x 592      13 fakeregfile_32x46
 Gate-cancel fields  sur_vdt        32 x 49       flops
 Reject queue        sur_vdt        32 x 128      flops
 Notice queue        sur_vdt        2 x 32 x 128  6 fakeregfile_32x46
-Reason counters     sur_csr_count  2 x 256 x 32  2 fakeram7_256x32
+Reason counters     sur_csr_count  72 x 32       flops
 ==================  =============  ============  ======================
 
 The wash store and the BUCKET table are listed in their units' sections below. ``make synth`` reports the macro
@@ -392,13 +392,53 @@ reject beat and an empty reject queue.
 and is set before the init sweep ends, during a table stall, while the event backlog is 32 or more, and while a
 table command is about to starve.
 
+Register file, sur_csr
+----------------------
+
+``sur_csr_axil`` catches the write address and the write data in holding registers in either order. The write is
+performed in the cycle after both are held, unless the previous write response still waits for ``bready``, and its
+response is valid in the next cycle. A read address is taken only while no read response waits, the register is
+read in the cycle after, and the response is valid in the cycle after that. No register access waits for a table
+command, a counter or the traffic (``wr_done`` is ``wr_req`` and ``rd_done`` is ``rd_start``), so the response
+times are fixed.
+
+========  ======================================================================  ==============================
+Transfer  Response valid                                                          When
+========  ======================================================================  ==============================
+Write     2 cycles after the later of the address and data handshakes             the previous response is taken
+                                                                                  by then
+Write     2 cycles after the handshake of the previous response                   the previous response waits
+Read      2 cycles after the address handshake                                    always
+========  ======================================================================  ==============================
+
+A master that keeps ``bready`` and ``rready`` high therefore gets every response 2 cycles after its handshakes,
+against the ``SUR_AXIL_WAIT`` of 16 cycles that the interface specification allows (section Registers). One cycle
+of ``bready`` low can leave the previous response waiting while the next write is taken, and that write's response
+then comes 3 cycles after its handshakes. ``make test TESTS=csr_directed`` prints the longest wait it saw with the
+master ready, and the checkers of ``sur_csr`` and ``sur_top`` flag any response owed for 16 cycles in a row with
+the master ready in every test.
+
+The verdict counters are the part that needed thought. A verdict can be counted in every cycle, because one-beat
+packets can arrive back to back, and a read-modify-write counter in single-port SRAM then has no cycle left for
+software, so a read or clear queued behind the counts would wait for as long as the burst lasts. The 64 verdict
+counters (codes below 0x40) and the eight event alarm counters of ``sur_csr_count`` are therefore flops, about 2,300
+of them, and the verdict counters share one saturating incrementer because at most one verdict is counted per cycle.
+A read selects its counter in the cycle after the address is taken, and a clear writes it in the cycle of the write,
+so neither waits for the counts. A clear and a count of the same counter in one cycle leave 1.
+
+A ``TBL_CMD`` write copies ``TBL_ADDR`` and ``TBL_DATA`` (16 and 512 bits) into the command along with its table,
+write bit and kind, and the copy drives ``ctl_*_p0`` until the command is done. Software can write ``TBL_ADDR`` at
+any time and ``TBL_DATA`` while no read command is busy. The result of a read command loads ``TBL_DATA`` when
+``BUSY`` clears, so a ``TBL_DATA`` write during a busy read answers ``SLVERR`` and changes nothing, as does a
+``TBL_CMD`` write during any busy command.
+
 Control operations
 ------------------
 
 ``sur_csr`` holds a table command (kind, table, write bit, address and 512 data bits) from its ``TBL_CMD`` write
-until ``sur_evt`` launches it, and writes to ``TBL_ADDR`` and ``TBL_DATA`` wait for that launch. It refuses an
-unknown table, a write to a read-only table and an address beyond the full-size depth without launching. An address
-within the full size but beyond a reduced build launches, and the owning unit answers with the bad-command bit.
+until ``sur_evt`` launches it and the owning unit reports done. It refuses an unknown table, a write to a
+read-only table and an address beyond the full-size depth without launching. An address within the full size but
+beyond a reduced build launches, and the owning unit answers with the bad-command bit.
 
 Commands on ACCOUNT, LIMIT, GROUP and SYMBOL take no slot. They ride the ``ctl_*_p0`` side channel with
 ``op_valid_p0`` low, in any cycle without a packet, beside an event unless the event is a reference price and the
@@ -482,14 +522,14 @@ pass.
 Slot table writes
 -----------------
 
-The table writes that recover a word (interface specification, section Recovery) launch as slot operations of
-kinds ``SUR_OP_CTL_EXP_WRITE``, ``SUR_OP_CTL_POS_WRITE``, ``SUR_OP_CTL_ORDER_RETIRE`` and ``SUR_OP_CTL_CLEAR``
-(with ``ctl_table_p0`` naming INDEX, WASH, BUCKET or EXECID). ``sur_csr`` holds ``TBL_ADDR`` and ``TBL_DATA`` from
-the ``TBL_CMD`` write until the command is done, so ``ctl_table_p0``, ``ctl_addr_p0`` and ``ctl_data_p0`` hold
-still from the launch to the done, and a unit takes them at whatever stage it needs without a pipeline of its own.
-Each command reads at the stage at which orders read that table, sees the writes ahead of it through the same
-forwarding, and writes at P11 through the table's write port, so the operations behind it see the new word
-through the same forwarding as any write.
+The table writes that recover a word (interface specification, section Recovery) launch as slot operations of kinds
+``SUR_OP_CTL_EXP_WRITE``, ``SUR_OP_CTL_POS_WRITE``, ``SUR_OP_CTL_ORDER_RETIRE`` and ``SUR_OP_CTL_CLEAR`` (with
+``ctl_table_p0`` naming INDEX, WASH, BUCKET or EXECID). The copy of ``TBL_ADDR`` and ``TBL_DATA`` that ``sur_csr``
+takes at the ``TBL_CMD`` write stays until the command is done, so ``ctl_table_p0``, ``ctl_addr_p0`` and
+``ctl_data_p0`` hold still from the launch to the done, and a unit takes them at whatever stage it needs without a
+pipeline of its own. Each command reads at the stage at which orders read that table, sees the writes ahead of it
+through the same forwarding, and writes at P11 through the table's write port, so the operations behind it see the
+new word through the same forwarding as any write.
 
 ===================  =========  =================================================================================
 Command              Owner      Action at P11

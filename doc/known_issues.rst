@@ -36,8 +36,10 @@ recovery writes, at 3.71 million cells, 701,508 registers and 4,695 macros in 14
 added about 460,000 cells and 74,000 registers). The failing path runs from the wash unit's stage register
 ``u_wsh.st_op[1100]`` into the session bucket of the order at P9 in ``sur_thr`` (``u_thr.own_session9_q[32]``), and
 the next paths are the repeat-window flag in ``sur_thr`` (+9 ps), a cancel decision in ``sur_wsh`` (+22 ps) and a
-bucket level in ``sur_thr`` (+36 ps). The throttle unit had two attempts at its critical path before, from -124 ps
-and from -120 ps, and its best full-size figure until this run was a 101 ps miss. Timed as written, with no
+bucket level in ``sur_thr`` (+36 ps). The reason counters of ``sur_csr`` have since moved from two
+fakeram7_256x32 macros into about 2,300 flops, and a table command keeps a 528-bit copy of ``TBL_ADDR`` and
+``TBL_DATA``, neither of which that run includes. The throttle unit had two attempts at its critical path before,
+from -124 ps and from -120 ps, and its best full-size figure until this run was a 101 ps miss. Timed as written, with no
 buffers, the new report queue of ``sur_wot`` misses by 60 ps from the index error flags into its 256 entries (342
 endpoints), and the lock table's write-buffer drain in ``sur_map`` by 57 ps. Both meet on the layout estimate. The
 next step for ``sur_thr`` is to register the deficit difference and the repeat compare of each candidate word one
@@ -124,5 +126,8 @@ Weaknesses
   verdict sides of an event (``sur_wsh``, ``sur_map``, ``sur_vdt``).
 - The full-size order placement and S5 tests load their 4,096 accounts through table commands at about 12 cycles
   each, which is the floor of one command at a time.
-- ``sur_csr`` delays an AXI4-Lite read while its reason-counter queue is backed up, and holds writes to ``TBL_ADDR``
-  and ``TBL_DATA`` while a table command is busy, up to the length of the init sweep.
+- The assertions of ``sur_rec_ram`` start at the first falling edge of its reset. The unit testbenches of
+  ``sur_map``, ``sur_arith`` and ``sur_rec_ram`` hold the reset low from time zero and never reset again, so those
+  assertions run only in the top-level tests, and not in the ``map_*`` and ``arith_*`` tests. Starting them at the
+  first clock edge in reset instead makes ``map_scrub`` fail on ``a_lap``, because that test forces the lap outputs
+  of the tables to drive the unit's lap join.
