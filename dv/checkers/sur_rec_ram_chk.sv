@@ -27,12 +27,13 @@ module sur_rec_ram_chk #(
   // Shadow of every word, written by each port write in its own cycle
   logic [DATA_W-1:0] shadow [DEPTH];
   logic              write_go;
-  bit                reset_seen;
+  bit                reset_seen = 1'b0;
 
   assign write_go = en && we && init_done;
 
   // Nothing is checked before the first reset edge, since a testbench may
-  // start with the reset released and every register unknown.
+  // start with the reset released and every register unknown. The flag is
+  // given its 0 here because a random start state would draw it as well.
   always @(negedge rst_n) reset_seen <= 1'b1;
 
   always @(posedge clk or negedge rst_n) begin

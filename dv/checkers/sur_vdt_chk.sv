@@ -98,6 +98,17 @@ module sur_vdt_chk (
   owed_t  owes;
   longint cycle;
 
+  // The bookkeeping starts once the unit has been reset. After a random start
+  // with the reset low and no edge on it, this block runs at the first rising
+  // edge still seeing rst_n high and the registers at their start values,
+  // because the synchronized reset falls only at that edge.
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n)
+      reset_applied <= 1'b1;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       launched.delete();
@@ -105,7 +116,7 @@ module sur_vdt_chk (
       rejected.delete();
       owing.delete();
       cycle = 0;
-    end else begin
+    end else if (reset_applied) begin
       cycle++;
       if (cancel_push_p11)
         owing.push_back('{$countones(wsh_cancel_mask_p11), cycle + SUR_P_VERDICT - SUR_P_COMMIT});
