@@ -8,7 +8,10 @@ known failure and does not fail the run, and it leaves this list when it passes.
 Failing tests
 -------------
 
-None at present.
+- ``top_tbl_writes``: its check that writes to ``TBL_ADDR`` and ``TBL_DATA`` wait while a command is busy
+  (``hold_while_busy``) follows the rule that the specification dropped (section Table commands). ``sur_csr`` now
+  answers those writes at once, and seed 1 fails on that check alone, with its two errors. The testbench check has
+  yet to follow the new rule.
 
 Features not built
 ------------------
