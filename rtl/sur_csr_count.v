@@ -1,9 +1,10 @@
 // Verdict counters per reason code, and the event alarm counters
 //
 // Every counter is a register, so a software read or clear never waits for
-// the counts, which can arrive in every cycle. The 64 verdict counters share
-// one saturating incrementer, because at most one verdict is counted per
-// cycle. A clear in the cycle of a count of the same counter leaves that count.
+// the counts, which can arrive in every cycle. Each counter has its own
+// saturating incrementer, so the reason of a count only picks the enable and
+// never passes a 64-way mux on its way to an adder. A clear in the cycle of a
+// count of the same counter leaves that count.
 module sur_csr_count (
   clk,
   rst_n,
@@ -52,15 +53,10 @@ module sur_csr_count (
 
   wire count_verdict;
   wire [VERDICT_INDEX_W-1:0] count_index;
-  wire [31:0] count_old;
-  wire [31:0] count_new;
 
   // Codes from 0x40 up are no verdict reasons and are not counted here.
   assign count_verdict = count_valid && (count_reason < VERDICTS);
   assign count_index   = count_reason[VERDICT_INDEX_W-1:0];
-
-  assign count_old     = verdict_counts[count_index];
-  assign count_new     = (count_old == COUNT_MAX) ? COUNT_MAX : count_old + 32'd1;
 
   integer verdict;
 
@@ -71,7 +67,8 @@ module sur_csr_count (
       for (verdict = 0; verdict < VERDICTS; verdict = verdict + 1) begin
         if (clear && clear_index == verdict[VERDICT_INDEX_W-1:0])
           verdict_counts[verdict] <= {31'd0, count_verdict && count_index == verdict[VERDICT_INDEX_W-1:0]};
-        else if (count_verdict && count_index == verdict[VERDICT_INDEX_W-1:0]) verdict_counts[verdict] <= count_new;
+        else if (count_verdict && count_index == verdict[VERDICT_INDEX_W-1:0] && verdict_counts[verdict] != COUNT_MAX)
+          verdict_counts[verdict] <= verdict_counts[verdict] + 32'd1;
       end
     end
   end
