@@ -422,9 +422,13 @@ The verdict counters are the part that needed thought. A verdict can be counted 
 packets can arrive back to back, and a read-modify-write counter in single-port SRAM then has no cycle left for
 software, so a read or clear queued behind the counts would wait for as long as the burst lasts. The 64 verdict
 counters (codes below 0x40) and the eight event alarm counters of ``sur_csr_count`` are therefore flops, about 2,300
-of them, and the verdict counters share one saturating incrementer because at most one verdict is counted per cycle.
-A read selects its counter in the cycle after the address is taken, and a clear writes it in the cycle of the write,
-so neither waits for the counts. A clear and a count of the same counter in one cycle leave 1.
+of them, each with its own saturating incrementer, so the reason of a count only picks an enable. A read selects its
+counter in the cycle after the address is taken, and a clear writes it in the cycle of the write, so neither waits
+for the counts. A clear and a count of the same counter in one cycle leave 1. In the ``sur_csr`` run of
+``make synth`` (commit 696084a), the unit meets the clock with 215 ps to spare on the layout estimate, at 28,323
+cells and 5,478 registers, and its latest path lies in the ECC report intake. The counters' paths have 320 ps
+unrepaired. With one incrementer shared behind a 64-way mux, the count's reason had been the unit's latest path, at
+69 ps.
 
 A ``TBL_CMD`` write copies ``TBL_ADDR`` and ``TBL_DATA`` (16 and 512 bits) into the command along with its table,
 write bit and kind, and the copy drives ``ctl_*_p0`` until the command is done. Software can write ``TBL_ADDR`` at

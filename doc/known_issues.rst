@@ -52,7 +52,9 @@ In the unit runs at the commit that brought the event reconciler in, ``sur_evt``
 +209 ps, ``sur_wot`` +103 ps and ``sur_exp`` +30 ps, and ``sur_wsh`` alone missed by 24 ps from its
 ``vdt_commit_p11`` input, which the unit run times against an input budget while the full chip drives it from a
 register. The other unit runs and the reduced-size run (``syn/layout_params.f``) did not finish within the 900 s
-limit of ``make synth`` on a machine that was busy with other runs, so they have no figure at this commit.
+limit of ``make synth`` on a machine that was busy with other runs, so they have no figure at this commit. The
+``sur_csr`` run alone was made again at commit 696084a, with the reason counters in flops, and met with +215 ps
+(microarchitecture, section Register file, sur_csr). The full-size and the other unit runs were not repeated for it.
 
 Every macro pin of a ``sur_tbl`` table is driven by a flop, with one enable, write and address register per row of
 macros. Timed as written, with an ideal clock and no buffers added, the two paths that used to miss at macro pins
