@@ -1,4 +1,4 @@
-// Assertions bound into sur_csr and its counter and ECC blocks
+// Assertions bound into sur_csr and its ECC block
 module sur_csr_chk (
   input         clk,
   input         rst_n,
