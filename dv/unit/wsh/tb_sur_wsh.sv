@@ -1974,6 +1974,62 @@ module tb_sur_wsh;
     settle();
   endtask
 
+  // A WASH write on a set whose tag word reads double empties every way of
+  // the set. A close of an order that rested in a way the write did not name
+  // then has no slot to free, and no error left in that way's payload word.
+  // The model follows the specification here, not the unit.
+  task automatic scenario_clear_all();
+    bit [KEY_W-1:0] keys[$];
+    int             orders[$];
+    int             set0;
+    int             set1;
+    int             victim = -1;
+    int             spare;
+    int             bit_a;
+    int             bit_b;
+    loc_t           named;
+    loc_t           other;
+    keys.push_back(key_in_set_of(0, $urandom % WASH_SETS));
+    set0 = hash_set(keys[0], 0);
+    set1 = hash_set(keys[0], 1);
+    for (int i = 1; i < 6; i++)
+      keys.push_back(key_in_sets(set0, set1));
+    foreach (keys[i])
+      orders.push_back(push(order_on_key(keys[i], 1, 1000, SUR_POLICY_REJECT_NEW)));
+    settle();
+
+    void'(find_entry(keys[0], named));
+    for (int i = 1; i < 6 && victim < 0; i++)
+      if (find_entry(keys[i], other) && other.sub == named.sub && other.set == named.set)
+        victim = i;
+    if (victim < 0)
+      $fatal(1, "no second entry in the set of key 0");
+    spare = 0;
+    while (spare == named.way || spare == other.way)
+      spare++;
+
+    // a double in the payload of the other way, away from its slot, and one
+    // in a tag word of the set
+    flip_payload(other.sub, other.set, other.way, 1, 1, 2);
+    payload_error[other.sub][other.set][other.way][1] = 2;
+    flip_tag(named.sub, named.set, spare, 1, bit_a, bit_b);
+    tag_error[named.sub][named.set][spare] = 2;
+    wait_idle();
+    void'(push(make_clear(named.sub, named.set, named.way)));
+    settle();
+
+    for (int way = 0; way < WAYS; way++) begin
+      for (int side = 0; side < 2; side++)
+        for (int slot = 0; slot < SLOTS; slot++)
+          slots[named.sub][named.set][way][side][slot] = '{default: 0};
+      payload_error[named.sub][named.set][way] = '{0, 0};
+    end
+
+    // the close uses WASH_LOC and an emptied payload word, and commits
+    void'(push(make_close(orders[victim])));
+    settle();
+  endtask
+
   // ORDER retires free the slot of their handle as a close does
   task automatic scenario_retire();
     bit [KEY_W-1:0] key;
@@ -2419,6 +2475,7 @@ module tb_sur_wsh;
       "reset":       scenario_reset();
       "stall":       scenario_stall();
       "clear":       scenario_clear();
+      "clear_all":   scenario_clear_all();
       "retire":      scenario_retire();
       "burst":       scenario_burst();
       "overtaken":   scenario_overtaken();

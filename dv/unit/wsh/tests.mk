@@ -91,6 +91,13 @@ wsh_clear_C :=
 wsh_clear_ARGS := +scenario=clear
 wsh_clear_SEEDS := 1
 
+TESTS += wsh_clear_all
+wsh_clear_all_FILES := dv/unit/wsh/wsh.f
+wsh_clear_all_TOP := tb_sur_wsh
+wsh_clear_all_C :=
+wsh_clear_all_ARGS := +scenario=clear_all
+wsh_clear_all_SEEDS := 1
+
 TESTS += wsh_retire
 wsh_retire_FILES := dv/unit/wsh/wsh.f
 wsh_retire_TOP := tb_sur_wsh
