@@ -353,3 +353,126 @@ the writes of the three operations ahead at P8, the operation two ahead at P9 an
 version, which leaves no gap. On one execution ID, ``sur_wot_xid`` merges writes from P3 on and tries the insert at
 P10. On one symbol, REF_PRICE writes the reference word at P0 on the same single-port macro as the orders' read, so
 an order launched one cycle later already reads it. No missed forwarding was found on these paths.
+
+Outside review of the wash, lock and verdict sides of an event
+--------------------------------------------------------------
+
+This review took up what the review of the event reconciler left out: how an event frees or unmarks a wash slot,
+how a double-bit error found by an event locks its account, and how ``sur_vdt`` commits an event, raises its alarm
+and sends gate cancels. Each case was worked through cycle by cycle where stages meet, asking whether the
+specification's rule gives serial results, whether the RTL does what the rule says, and whether a named test
+covers it. The files were read as they stand, before their split into smaller modules.
+
+What was read
+~~~~~~~~~~~~~
+
+Read in full: ``rtl/sur_wsh_decide.v``, ``rtl/sur_wsh_view.v``, ``rtl/sur_wsh_match.v``, ``rtl/sur_vdt.v`` and
+``rtl/sur_vdt_cancel.v``. In the interface specification, the sections Events (with Event checks, Order lifecycle
+and Alarms), Wash matching, Words an operation uses, Effect of an error, Locks, Recovery, Flow control and Requests
+that meet, with Launch, timing and serial execution (with State stamp). In the design, the sections Slot pipeline,
+Locks, Decision loop, Output queues and credits, Wash matcher (with Wash store, Wash pipeline, Forwarding, Slot
+rules and ECC reports) and Event reconciler.
+
+Read in part: ``rtl/sur_wsh.v`` (launch fields, the WASH_LOC read, the tag read, the stage loop with its tag,
+WASH_LOC and place forwarding, the hookup of the decision and the event's error flags, but not the port list, the
+payload tables or the report hookup), ``rtl/sur_map.v`` (the stage flags, the account, limit and group reads and
+the whole lock path from the read at P6 to the write at P11 with its report, but not the report queue),
+``rtl/sur_evt.v`` (the arbiter and the stamp only), ``rtl/sur_wot_event.v`` and ``rtl/sur_wot_evcheck.v`` (where
+``wot_close_p10``, ``wot_unmark_p10`` and ``wot_used_p10`` come from), ``rtl/include/sur_defs.vh`` (operation kinds
+and reason codes), the unit benches of ``sur_wsh`` (model of events and clears), ``sur_map`` (event locks) and
+``sur_vdt`` (notice fill), and the WASH write of the top-level model.
+
+Not read: ``sur_wsh_tags``, ``sur_wsh_loc``, ``sur_wsh_pay`` and ``sur_wsh_ecc`` (the tables and the report
+queue of the wash unit), ``sur_thr``, ``sur_exp`` (whose ``exp_dbe_p10`` was taken as its port table says) and
+``sur_csr``.
+
+Findings
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E7
+     - A WASH write on a set whose tag word reads with a double-bit error writes a zero tag into every way of the
+       set but an empty payload word only into the named way. The other ways keep their old payload words, and
+       events still reach them through WASH_LOC, as do WASH reads and the scrub. Stimulus: sell orders on two
+       keys that land in two ways of one set of sub-table 0, a double-bit error in the sell half of the payload
+       of the way not named, another in the tag word of a third way, a WASH write naming the first way, then a
+       CANCEL_ACK of the order in the second way. Expected: the set is emptied (Recovery, table writes), so the
+       close finds no slot, uses no word with an error and is applied. Seen: ``wsh_dbe_p10`` is set for the
+       close and the payload word is reported double a second time. ``sur_vdt`` therefore does not apply the
+       event and its ECC_DOUBLE stands as the alarm, and ``sur_map`` locks the account, while the exchange has
+       closed the order and the gate keeps its reservation. The scrub also keeps reporting that word on every
+       pass, and a WASH read of the way returns its old slot with the entry not valid. The unit model leaves the
+       other payload words as the RTL does, and the top-level model empties the set as the specification says.
+     - Low
+     - None yet. Either the write empties the payload word of each way of the set, one a cycle behind a held
+       launch, or the specification says that only the named way's payload is emptied and that an event whose
+       place has no valid tag uses no payload word. The second needs the tag of the event's place, which an event
+       does not read.
+     - ``wsh_clear_all`` (fails)
+
+Findings per item
+~~~~~~~~~~~~~~~~~
+
+A close in the cycles around a crossing order. With the close one slot ahead of the order, the order computes
+both reasons at P9 and picks one by ``vdt_commit_p11``, and the version with the close also drops the way that
+the close frees when it empties the entry, so a creation at P10 sees that way. Two to four slots ahead, the close's
+write reaches the order through the write of the cycle at P9 or P10, or through the three-entry history at P8. With
+the close one or two slots behind the order, the event's view at P10 takes the order's write by place, so a close
+written after a mark keeps the mark. A close that a double-bit error vetoes frees nothing, because the free at P11
+is qualified by the commit. ``wsh_close``, ``wsh_overtaken``, ``wsh_random`` and ``top_wash_r3`` cover these
+distances.
+
+The cancel-pending mark and its clear. The slots to mark are the crossing slots of the P9 view that are valid and
+not pending after the commit at P11, which is the same set the chosen reason counts, so the mask and the reason
+agree whichever way the event ahead went. ``sur_vdt`` marks only a clean new order or replacement that no other
+unit failed, and since the wash codes are the highest, its final reason is then the wash reason. An unmark clears
+the pending bit of the handle's slot only, and writes nothing when the slot was not marked. A freed slot keeps its
+pending bit with its valid bit clear, which no check reads. ``wsh_pending``, ``top_wash_pending``, ``top_wash_s1``
+and ``top_wash_l4`` cover this.
+
+WASH_LOC of a handle whose slot was taken again. A close frees only a valid slot whose token holds its handle, and
+WASH_LOC is forwarded by handle from P0, a write in the read's own cycle included. An insert that takes the
+handle while the event is in flight moves the event's place, and the event then finds the new slot through the
+write history, which is the early-report case that ``sur_wot`` turns into ``EV_UNKNOWN``. The slot match ignores
+the generation. That is safe because a live handle holds one slot and an applied close frees it. A slot that a
+retire leaves behind (double-bit WASH_LOC word) belongs to a handle that is never handed out again.
+``wsh_close``, ``wsh_retire``, ``top_wash_r5`` and ``top_close_reuse`` cover this.
+
+A double-bit error found by an event, with orders in flight on its account. ``sur_vdt`` vetoes the event when
+``wot_used_p10`` is set with ``exp_dbe_p10`` or ``wsh_dbe_p10``, and ``sur_map`` issues the lock write at P11
+whether the event commits or not. An order one slot behind gets ``ACCOUNT_LOCKED`` from the prediction at P9, and
+orders two to five slots behind take the written word at their stage. An order on the same account also reads
+the bad exposure or position word, so it ends with ``ECC``, which is the lower code, as serial execution gives.
+When the lock word itself reads double, the event writes all 64 bits, as an order would. The specification does
+not say what an event writes there, but no account is unlocked by it. ``map_directed`` puts an order right
+behind each kind of locking event, and ``top_evt_lifecycle`` runs the exposure case at the top level.
+
+The commit rule and alarms. An event commits when it is not garbage, ``sur_wot`` did not fail it and no used word
+is double. The alarm takes ``EV_GARBAGE``, then the record's own ``ECC_DOUBLE``, ``EV_UNKNOWN`` and ``EV_STALE``,
+then a double in a used word, then the rest, which is the order of Event checks. An ``ECC_DOUBLE`` outcome sends
+no beat, since the error report sends one. The second operation of a two-operation event carries token 2,
+because ``sur_evt`` swaps the tokens on the launch bus.
+
+An alarm or notice at a full notice queue. The two banks take a notice and an alarm of one cycle together, the
+notice first, and a beat is dropped only when 64 are held, counting the notice of the same cycle. A dropped alarm
+still pulses ``vdt_alarm_valid``. Two more beats wait outside the queue, in the register at its head and in the
+output register, so with the reject stream held from empty the first drop comes at the 67th beat.
+``vdt_notice_fill`` plans its fills that way, and ``vdt_notice_meet`` and ``top_reason_counts`` cover the rest.
+
+Gate cancels while egress is stalled. Each marked order takes one entry of the slot queue at P11, and the credit
+counts those entries with the orders not yet at P11 and the two that may be coming, so no entry is refused. A
+cancel enters the egress register only when the egress queue is empty and no accepted verdict is at P21, and an
+entry becomes eligible in the cycle after its P21 push, which is c24 of its order. Events and table commands do
+not wait on egress. ``vdt_cancel`` and ``top_wash_deadlock`` cover this.
+
+A reset in mid-operation. The stage flags, queue pointers, bank turns, drop count and lock write enables are reset
+at once, data registers without reset are qualified by them, and the wash tables sweep to zero before anything
+launches. ``wsh_reset``, ``top_reset`` and ``top_evt_reset`` cover this.

@@ -8,7 +8,9 @@ known failure and does not fail the run, and it leaves this list when it passes.
 Failing tests
 -------------
 
-None at present.
+- ``wsh_clear_all``: a WASH write on a set whose tag word reads double empties the payload word of the named way
+  only, so a close of an order in another way of the set still reads that way's old word, and a double-bit error
+  there vetoes the close (design review, case E7).
 
 Features not built
 ------------------
@@ -119,9 +121,13 @@ Weaknesses
   tests of the top-level testbench spend most of their three minutes waiting for passes.
 - A retired handle stays out of the allocator until reset (as specified), so every retire of an order still held
   costs one handle.
-- The review of the changes that the event reconciler made to the plan (design review, section Event reconciler)
-  read the launch rules and the event path of ``sur_wot`` and ``sur_exp`` in full, but not the wash, lock and
-  verdict sides of an event (``sur_wsh``, ``sur_map``, ``sur_vdt``).
+- The outside reviews of the event path (design review, sections Outside review of the event reconciler and
+  Outside review of the wash, lock and verdict sides of an event) did not read the tables and report queue of
+  ``sur_wsh`` (``sur_wsh_tags``, ``sur_wsh_loc``, ``sur_wsh_pay``, ``sur_wsh_ecc``), nor ``sur_thr``.
+- A WASH write on a set whose tag word reads with a double-bit error empties the payload word of the named way
+  only (design review, case E7). The other ways keep their old words, which events reach through WASH_LOC, WASH
+  reads return and the scrub keeps reporting, so a double-bit error left there vetoes a close and locks its
+  account. There is no fix yet.
 - The full-size order placement and S5 tests load their 4,096 accounts through table commands at about 12 cycles
   each, which is the floor of one command at a time.
 - ``sur_csr`` delays an AXI4-Lite read while its reason-counter queue is backed up, and holds writes to ``TBL_ADDR``
