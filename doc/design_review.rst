@@ -373,14 +373,12 @@ that meet, with Launch, timing and serial execution (with State stamp). In the d
 Locks, Decision loop, Output queues and credits, Wash matcher (with Wash store, Wash pipeline, Forwarding, Slot
 rules and ECC reports) and Event reconciler.
 
-Read in part: ``rtl/sur_wsh.v`` (launch fields, the WASH_LOC read, the tag read, the stage loop with its tag,
-WASH_LOC and place forwarding, the hookup of the decision and the event's error flags, but not the port list, the
-payload tables or the report hookup), ``rtl/sur_map.v`` (the stage flags, the account, limit and group reads and
-the whole lock path from the read at P6 to the write at P11 with its report, but not the report queue),
-``rtl/sur_evt.v`` (the arbiter and the stamp only), ``rtl/sur_wot_event.v`` and ``rtl/sur_wot_evcheck.v`` (where
-``wot_close_p10``, ``wot_unmark_p10`` and ``wot_used_p10`` come from), ``rtl/include/sur_defs.vh`` (operation kinds
-and reason codes), the unit benches of ``sur_wsh`` (model of events and clears), ``sur_map`` (event locks) and
-``sur_vdt`` (notice fill), and the WASH write of the top-level model.
+Read in part: ``rtl/sur_wsh.v`` (all but its port and signal declarations), ``rtl/sur_map.v`` (the stage flags, the
+account, limit and group reads and the whole lock path from the read at P6 to the write at P11 with its report, but
+not the report queue), ``rtl/sur_evt.v`` (the arbiter and the stamp only), ``rtl/sur_wot_event.v`` and
+``rtl/sur_wot_evcheck.v`` (where ``wot_close_p10``, ``wot_unmark_p10`` and ``wot_used_p10`` come from),
+``rtl/include/sur_defs.vh`` (operation kinds and reason codes), the unit benches of ``sur_wsh`` (model of events and
+clears), ``sur_map`` (event locks) and ``sur_vdt`` (notice fill), and the WASH write of the top-level model.
 
 Not read: ``sur_wsh_tags``, ``sur_wsh_loc``, ``sur_wsh_pay`` and ``sur_wsh_ecc`` (the tables and the report
 queue of the wash unit), ``sur_thr``, ``sur_exp`` (whose ``exp_dbe_p10`` was taken as its port table says) and
@@ -423,8 +421,8 @@ Findings per item
 
 A close in the cycles around a crossing order. With the close one slot ahead of the order, the order computes
 both reasons at P9 and picks one by ``vdt_commit_p11``, and the version with the close also drops the way that
-the close frees when it empties the entry, so a creation at P10 sees that way. Two to four slots ahead, the close's
-write reaches the order through the write of the cycle at P9 or P10, or through the three-entry history at P8. With
+the close frees when it empties the entry, so a creation at P10 sees that way. Two to six slots ahead, the close's
+write reaches the order as the write of the cycle at P9 or P8, or from the three-entry history at P8. With
 the close one or two slots behind the order, the event's view at P10 takes the order's write by place, so a close
 written after a mark keeps the mark. A close that a double-bit error vetoes frees nothing, because the free at P11
 is qualified by the commit. ``wsh_close``, ``wsh_overtaken``, ``wsh_random`` and ``top_wash_r3`` cover these
@@ -441,7 +439,8 @@ and ``top_wash_l4`` cover this.
 WASH_LOC of a handle whose slot was taken again. A close frees only a valid slot whose token holds its handle, and
 WASH_LOC is forwarded by handle from P0, a write in the read's own cycle included. An insert that takes the
 handle while the event is in flight moves the event's place, and the event then finds the new slot through the
-write history, which is the early-report case that ``sur_wot`` turns into ``EV_UNKNOWN``. The slot match ignores
+write history, as the record view of ``sur_wot`` moves to the new record. Only the early report of case E1 meets
+this, and the specification leaves it free. The slot match ignores
 the generation. That is safe because a live handle holds one slot and an applied close frees it. A slot that a
 retire leaves behind (double-bit WASH_LOC word) belongs to a handle that is never handed out again.
 ``wsh_close``, ``wsh_retire``, ``top_wash_r5`` and ``top_close_reuse`` cover this.
