@@ -29,6 +29,7 @@ include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/tb/tests.mk)
 
 # Targets outside CI, and the proofs of the mutant table
 include dv/formal/mutants/mutants.mk
+include dv/formal/formal.mk
 include dv/tb/coverage.mk
 
 # Mutants of these units run in CI
@@ -47,6 +48,7 @@ help:
 	@echo "make coverage          line and branch coverage of top-level tests under Verilator (outside CI)"
 	@echo "make mutants           mutants of the units in MUTANT_UNITS"
 	@echo "make mutants-eqy       equivalence proofs of the mutants that no test can kill"
+	@echo "make formal            property proofs at reduced sizes (SymbiYosys)"
 	@echo "make versions          tool versions"
 
 versions:
