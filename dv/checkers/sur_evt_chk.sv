@@ -25,6 +25,7 @@ module sur_evt_chk (
 
   // internal state of the arbiter
   input                       stall,
+  input                       tbl_stall,
   input                       launch_event,
   input                       queue_push,
   input                       queue_full,
@@ -129,6 +130,21 @@ module sur_evt_chk (
   a_stamp_launch:  assert property (op_valid_p0 |->
                                     op_stamp_p0 == {ctl_seen + 16'(launch_event && evt_ctl_ack), events_seen});
 
+  // drain under the hold
+  // Seven cycles after the hold rises with the tables free and no table
+  // command, the orders of c0 and c1 and the ORDER port are past, so an event
+  // launches in every cycle that two operations waited for. The unit testbench
+  // launches orders regardless of the hold, and an order restarts the count.
+  int unsigned held;
+
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) held <= 0;
+    else if (!evt_order_hold || tbl_stall || csr_ctl_req || ing_valid_c2) held <= 0;
+    else if (held < 7) held <= held + 1;
+
+  a_drain:         assert property (held >= 7 && !tbl_stall && !csr_ctl_req && !ing_valid_c2 && $past(backlog) >= 2
+                                    |-> launch_event);
+
 endmodule
 
 bind sur_evt sur_evt_chk u_chk (
@@ -155,6 +171,7 @@ bind sur_evt sur_evt_chk u_chk (
   .evt_order_hold (evt_order_hold),
   .evt_stamp      (evt_stamp),
   .stall          (stall),
+  .tbl_stall      (tbl_stall),
   .launch_event   (launch_event),
   .queue_push     (queue_push),
   .queue_full     (queue_full),

@@ -224,6 +224,22 @@ module sur_vdt_chk (
   a_cancel_room: assert property (cancel_push_p11 |-> !cancel_full);
   a_cancel_head: assert property (cancel_order_push |-> !cancel_order_full);
 
+  // verdict beats on the ports at c24 while no beat has waited since reset
+  bit   ready_always;
+  logic egr_verdict;
+  logic rej_verdict;
+
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) ready_always <= 1'b1;
+    else if (m_egr_tvalid && !m_egr_tready || m_rej_tvalid && !m_rej_tready) ready_always <= 1'b0;
+
+  assign egr_verdict = m_egr_tvalid && m_egr_tdata[7:0] != SUR_EGR_GATE_CANCEL;
+  assign rej_verdict = m_rej_tvalid && m_rej_tdata[SUR_R_KIND +: 8] == SUR_RJ_REJECT;
+
+  a_verdict_c24:    assert property (is_order |-> ##SUR_P_VERDICT !ready_always || (egr_verdict ^ rej_verdict));
+  a_verdict_launch: assert property (ready_always && (egr_verdict || rej_verdict) |->
+                                     $past(is_order, SUR_P_VERDICT));
+
 endmodule
 
 bind sur_vdt sur_vdt_chk u_chk (

@@ -8,6 +8,9 @@ module sur_wot_free_chk #(
   input logic          rst_n,
   input logic          pop,
   input logic          head_valid,
+  input logic          push,
+  input logic [31:0]   push_token,
+  input logic [31:0]   head_token,
   input logic          drop,
   input logic          scrub_en,
   input logic          scrub_hold,
@@ -54,7 +57,62 @@ module sur_wot_free_chk #(
   a_lap:           assert property (scrub_lap |-> $past(scrub_en && !scrub_hold));
   a_known:         assert property (!$isunknown({head_valid, drop, scrub_lap, err_valid, ram_wen, ram_ren}));
 
+  // Handles held by the list, each given out once per push. A drop loses a
+  // token that we cannot name, so the check ends with the first drop.
+  bit   held[1 << 15];
+  logic dropped;
+
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      held    <= '{default: 1'b0};
+      dropped <= 1'b0;
+    end else begin
+      if (pop) held[head_token[14:0]] <= 1'b0;
+      if (push) held[push_token[14:0]] <= 1'b1;
+      if (drop) dropped <= 1'b1;
+    end
+
+  a_token_held: assert property (pop && !dropped |-> held[head_token[14:0]]);
+
 endmodule
+
+// Checks bound into every sur_wot_alloc
+module sur_wot_alloc_chk (
+  input logic        clk,
+  input logic        rst_n,
+  input logic        take,
+  input logic        give,
+  input logic [31:0] give_token,
+  input logic [31:0] spare_token
+);
+
+  `include "sur_defs.vh"
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (!rst_n);
+
+  // handles owned by live orders
+  bit live[1 << SUR_HANDLE_W];
+
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) live <= '{default: 1'b0};
+    else begin
+      if (give) live[give_token[SUR_HANDLE_W-1:0]] <= 1'b0;
+      if (take) live[spare_token[SUR_HANDLE_W-1:0]] <= 1'b1;
+    end
+
+  a_handle_free: assert property (take |-> !live[spare_token[SUR_HANDLE_W-1:0]]);
+
+endmodule
+
+bind sur_wot_alloc sur_wot_alloc_chk u_sur_wot_alloc_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .take(take),
+  .give(give),
+  .give_token(give_token),
+  .spare_token(spare_token)
+);
 
 bind sur_wot_free sur_wot_free_chk #(
   .DEPTH(DEPTH),
@@ -65,6 +123,9 @@ bind sur_wot_free sur_wot_free_chk #(
   .rst_n(rst_n),
   .pop(pop),
   .head_valid(head_valid),
+  .push(push),
+  .push_token(push_token),
+  .head_token(head_token),
   .drop(drop),
   .scrub_en(scrub_en),
   .scrub_hold(scrub_hold),
