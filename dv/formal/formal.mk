@@ -1,7 +1,7 @@
 # Property proofs at reduced sizes
 
 FORMAL_DIR    := dv/formal/props
-FORMAL_PROOFS := secded ecc_q evt
+FORMAL_PROOFS := secded ecc_q wot_free wot_alloc tbl evt vdt
 FORMAL_JOBS   ?= 2
 FORMAL_LIMIT  ?= 600
 
