@@ -18,6 +18,11 @@ formal:
 	     > $(BUILD)/formal/PROOF.log 2>&1; \
 	   took=$$(( $$(date +%s) - start )); \
 	   engine=$$(sed -n "/^\[engines\]/{n;p;}" $(FORMAL_DIR)/PROOF.sby); \
+	   depth=$$(sed -n "s/^depth //p" $(FORMAL_DIR)/PROOF.sby); \
+	   case "$$(sed -n "s/^mode //p" $(FORMAL_DIR)/PROOF.sby)" in \
+	     bmc) engine="$$engine, bounded to depth $$depth";; \
+	     *) engine="$$engine, full proof";; \
+	   esac; \
 	   if grep -qF "DONE (PASS, rc=0)" $(BUILD)/formal/PROOF.log; then \
 	     echo "ok    formal PROOF  ($$engine, $${took} s)"; \
 	   else \
