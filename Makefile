@@ -34,7 +34,7 @@ include dv/tb/coverage.mk
 
 # Mutants of these units run in CI
 MUTANT_TABLE := dv/mutants.tsv
-MUTANT_UNITS := arith crc32 csr ecc evt exp fifo ing map mul ram rec tbl thr vdt wot wsh
+MUTANT_UNITS := arith crc32 csr ecc evt exp fifo ing lap map mul ram rec rst tbl thr top vdt wot wsh
 
 .PHONY: all help lint test elab synth mutants versions clean
 all: lint test elab
