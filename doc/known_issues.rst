@@ -79,8 +79,14 @@ Checks not run
 - Layout (``make pnr``), equivalence checks of netlists and gate-level simulation have no make target yet and were
   not run. The reduced-size build was about 970,000 cells before the wash store joined it, far above what one layout
   run takes, so layout will need to go unit by unit.
-- Formal proofs of the gate's properties are not written. Only the equivalence proofs of mutants run
-  (``make mutants-eqy``).
+- ``make formal`` proves five of its seven properties in full (SECDED, the report queue, the free list, the
+  allocator and the drain of the event queue). The table read is proved only to depth 14 and the verdict at c24
+  to depth 27 (test plan, section Property proofs), because ABC's PDR did not decide them within 15 and 20
+  minutes. The whole run took 15.5 minutes on two jobs, against the aim of five, on a machine with a load of
+  about 40 on its eight cores. The report queue ran out of the 600 s limit of that run and passed alone in 459 s,
+  and the limit is now 1,200 s. Egress order under backpressure, the bound of a gate cancel after its order's
+  c24, one alarm per event that is not applied, and the depth of the report queues against the launch stall have
+  no proof and are checked in simulation only.
 - The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``. They model
   neither the wash store nor the throttles.
 - CI time. On a clean clone, ``make lint test elab`` (212 tests) took about 25 minutes on this machine with eight

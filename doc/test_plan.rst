@@ -460,6 +460,92 @@ The reason histogram of ``top_long`` shows which reasons the random flow reaches
 Reasons that need state the flow cannot build (the full conditions, ``ECC``,
 ``ACCOUNT_LOCKED``, ``GROUP_MOVE``) are reached by the directed tests.
 
+Property proofs
+===============
+
+``make formal`` proves properties of single units with SymbiYosys at reduced sizes. Each proof instantiates
+its unit in a harness under ``dv/formal/props``, which reads the RTL through ``rtl/sur.f``, drives every input
+that the unit's neighbours would drive as a free input and states their contract as assumptions. The RAM macros
+are replaced by models that keep only the words that the reduced size uses and assert that no access reaches
+above them, so a unit sees the same RAM as with the full macro. The proofs read the RTL through ``read_slang``,
+so their properties are immediate assertions. Every property is also written as a concurrent assertion in the
+bound checkers (``dv/checkers``), which runs in the simulator in ``make test``.
+
+.. table:: Property proofs
+
+   =============  ==========================  ========================  ============  ======================  ========================
+   Proof          Property                    Unit and size             Kind          Assertion in            Tests that run it
+                                                                                      simulation
+   =============  ==========================  ========================  ============  ======================  ========================
+   ``secded``     Every single-bit error      ``sur_ecc_enc`` and       k-induction,  ``a_single_fixed`` and  ``mem_ecc`` and every
+                  corrected and every         ``sur_ecc_dec``, 64 bits  depth 1       ``a_clean`` in          top-level test
+                  double-bit error flagged                                            ``sur_ecc_dec_chk``
+   ``ecc_q``      Every finding taken leaves  ``sur_ecc_q``, two        PDR           ``a_report_order`` and  ``eccq_random`` and
+                  once, in order, and every   sources, one scrub                      ``a_lost_refused`` in   every top-level test
+                  finding refused raises      source, four entries                    ``sur_ecc_q_chk``
+                  ``lost``
+   ``wot_free``   The free list gives out     ``sur_wot_free``, two     PDR           ``a_token_held`` in     ``alloc_*``, ``wot_*``,
+                  only tokens it holds, once  entries                                 ``sur_wot_free_chk``    ``wotevt_*`` and every
+                  per push, and drops none                                                                    top-level test
+   ``wot_alloc``  A handle is never given     ``sur_wot_alloc``, two    PDR           ``a_handle_free`` in    ``alloc_*``, ``wot_*``,
+                  out while a live order      handles                                 ``sur_wot_alloc_chk``   ``wotevt_*`` and every
+                  owns it                                                                                     top-level test
+   ``tbl``        A read returns the last     ``sur_tbl``, eight        bounded,      ``a_read_after_write``  ``tbl_*`` and every test
+                  write to its address        words of one bit, four    depth 14      in ``sur_tbl_chk``      of a unit with a table
+                  issued in an earlier cycle  buffer entries
+   ``evt``        The event queue drains at   ``sur_evt``               PDR           ``a_drain`` in          ``evt_*``, ``vdt_frame``
+                  one operation a cycle once                                          ``sur_evt_chk``         and every top-level
+                  the hold has stood seven                                                                    test
+                  cycles
+   ``vdt``        Every launched packet       ``sur_vdt``               bounded,      ``a_verdict_c24`` and   ``vdt_frame``,
+                  leaves as exactly one                                 depth 27      ``a_verdict_launch``    ``vdt_cancel`` and every
+                  verdict beat, at c24,                                               in ``sur_vdt_chk``      top-level test
+                  while both outputs are
+                  ready
+   =============  ==========================  ========================  ============  ======================  ========================
+
+The harnesses restrict the proofs as follows, and what they leave out is covered by simulation only.
+
+- SECDED is proved at 64 data bits in four parts that chain, because no solver finished the double-bit case with
+  free data in one step: every single flip of a codeword is corrected, the syndrome of a word with one more flip is
+  its syndrome XOR that of the flipped bit, the flags depend on the syndrome only, and every pair of flips of the
+  zero codeword is flagged double. Together they give the double-bit case of every codeword, because the code is
+  linear.
+- The report queue proof takes two operation sources, one scrub source and four entries, and follows one finding
+  chosen by the solver from its push to the report port. It does not prove that the queue depths of the units
+  are large enough. That depends on the stall contract of the launch arbiter and is checked by the assertion
+  ``a_lost_refused`` with the ``lost`` output in every test.
+- The free-list and allocator proofs let tokens differ in their low bit only, because both units pass tokens
+  through without looking at them except for SECDED, and follow one token or handle chosen by the solver.
+  The RAM model holds every written word exactly, so the proofs show no double-bit error.
+- The table proof runs a table of eight words of one data bit, four write-buffer entries and one late write,
+  with the scrub walk off. It follows one address chosen by the solver.
+- The event-queue proof ties the table-command request low and lets the RAM of the queue return any data, so
+  every mix of one- and two-operation events is covered.
+- The verdict proof holds both outputs ready, so it covers timing and count, and the order of verdicts only as
+  far as each leaves at c24. Order under backpressure is checked by the scoreboard of the top-level testbench.
+  Notices carry their kind 3 from ``sur_csr``, and accepted descriptors carry a message type of 1 to 3, as the
+  sanitizer ensures.
+
+Each proof was checked to fail on a copy of the RTL with a planted fault under ``build/``, as follows.
+
+.. table:: Planted faults that the proofs find
+
+   =============  ================================================================================
+   Proof          Fault
+   =============  ================================================================================
+   ``secded``     ``sur_ecc_dec`` never flags an error in a check bit
+   ``ecc_q``      ``sur_ecc_q`` takes one finding more than it has free entries
+   ``wot_free``   ``sur_wot_free`` keeps its head after a pop
+   ``wot_alloc``  ``sur_wot_alloc`` also pushes to the free list a handle that it puts into the spare
+   ``evt``        ``sur_evt`` refills its staged head only in the cycle after the head leaves
+   ``tbl``        ``sur_tbl`` returns the bank's word for a read that hits in the write buffer
+   ``vdt``        ``sur_vdt`` forms its verdicts one cycle early
+   =============  ================================================================================
+
+``make formal`` runs two proofs at a time (``FORMAL_JOBS``) and stops each after ``FORMAL_LIMIT`` seconds, which
+fails it.
+
 Running
 =======
 

@@ -3,7 +3,7 @@
 FORMAL_DIR    := dv/formal/props
 FORMAL_PROOFS := secded ecc_q wot_free wot_alloc tbl evt vdt
 FORMAL_JOBS   ?= 2
-FORMAL_LIMIT  ?= 600
+FORMAL_LIMIT  ?= 1200
 
 # One line per proof. A proof passes only on the summary line of SymbiYosys,
 # so a missing tool, a time-out or an undecided engine fails it.

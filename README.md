@@ -77,6 +77,7 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 | Scrub of every table | every single corrected, no double written back | a single in a word of every table found once and gone on the next pass, two doubles found on every pass; counters, `ERR_INFO` and the interrupt as the model's | `make test TESTS=top_scrub_tables` |
 | Several errors in one operation | every finding counted | 13 in one order, 4 in one cancel, 6 in one fill, all counted, none dropped | `make test TESTS=top_ecc_multi` |
 | Recovery from a double-bit error without a reset | | every kind of word restored or retired by a table write, and the next order on the account checked as usual | `make test TESTS=top_dbe_recovery` |
+| Unit properties proved at reduced sizes | | five of seven proved in full (SECDED, report queue, free list, allocator, event-queue drain), the table read to depth 14 and the verdict at c24 to depth 27; the run took 15.5 minutes on two jobs with the machine at a load of about 40, where the report queue ran out of its limit, and it passed alone in 459 s | `make formal` |
 | Working orders on distinct group and symbol pairs | 32K working orders | 32,768 at full size on 32,768 pairs, none refused | `make test TESTS=top_wash_s5` |
 | Init sweep after reset | | 8,196 cycles at full size | `make test TESTS=top_sanitizer` (log) |
 | Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
@@ -108,6 +109,7 @@ simulator on fixed seeds with assertions on and ends with one line `N passed, N 
 `doc/known_issues.rst` still run but do not fail it. `make elab` checks the whole design for latches,
 combinational loops and undriven or multiply driven nets. `make mutants` applies the deliberate test bugs of
 `dv/mutants.tsv`, each to a copy of the RTL, and runs the test that must catch it, and `make mutants-eqy` runs the
-equivalence proofs of the rows that no test can kill; CI runs both. Build output goes under `build/`. `make synth`
-and `make model` run outside CI. `make help` lists the targets. CI (`.ci/run`) installs the Debian packages it
+equivalence proofs of the rows that no test can kill; CI runs both. `make formal` proves properties of single
+units with SymbiYosys at reduced sizes and prints one line per proof (test plan, section Property proofs). Build
+output goes under `build/`. `make synth` and `make model` run outside CI. `make help` lists the targets. CI (`.ci/run`) installs the Debian packages it
 needs and expects the simulator, synthesis and lint tools of `tools/README.rst` on the machine.
