@@ -17,6 +17,8 @@ dv/checkers/sur_wot_free_chk.sv
 dv/checkers/sur_rec_ram_chk.sv
 dv/checkers/sur_wsh_chk.sv
 dv/checkers/sur_top_chk.sv
+dv/checkers/sur_ecc_q_chk.sv
+dv/checkers/sur_top_init_chk.sv
 dv/tb/sur_tb_if.sv
 dv/tb/sur_tb_pkg.sv
 dv/tb/tb_top.sv
