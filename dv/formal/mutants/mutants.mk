@@ -7,7 +7,7 @@ MUTANT_PROOFS := M003:exp_acc_history.sby M005:exp_pos_second_key.sby \
                  M031:vdt_reject_view.sby M048:thr_kill_shift.sby \
                  M056:xid_view_reset.sby M058:wot_event_unmark.sby \
                  M064:rec_ram_decode_reset.sby M069:ecc_q_widths.sby \
-                 M080:crc32_beat1.eqy M080:crc32_beat2.eqy
+                 M072:arith_notional_reset.sby M080:crc32_beat1.eqy M080:crc32_beat2.eqy
 
 .PHONY: mutants-eqy
 mutants-eqy:
