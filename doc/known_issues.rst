@@ -8,7 +8,15 @@ known failure and does not fail the run, and it leaves this list when it passes.
 Failing tests
 -------------
 
-None at present.
+No test fails, but ``make mutants`` fails on two rows of the mutant table that survive their tests.
+
+- M078 breaks the OR of the stall requests in ``sur_top`` so that a write-buffer stall of ARITH or of MAP alone
+  no longer holds launches. No test fills either write buffer to its stall mark, so a test is needed that drives
+  SYMBOL or MAP table writes at full rate behind reads of the same banks.
+- M079 breaks the AND of the init flags in ``sur_top`` into MAP's flag OR the others. MAP and ARITH end their
+  sweeps last and together in ``top_reset`` and ``top_full``, whose account and symbol tables have the same
+  depth, so the new assertion ``a_sweep_all`` (no stream port ready before every table has swept) does not fire.
+  A top-level test with fewer symbols than accounts is needed.
 
 Features not built
 ------------------
@@ -94,7 +102,7 @@ Checks not run
   top-level test builds the whole gate again (about 30 s each). ``top_long`` takes 13 minutes, most of it reading
   back 17,113 positions one table command at a time, the other full-size tests (``top_place_orders``,
   ``top_model_check``, ``top_random``) five to ten minutes each, and the two scrub tests about four minutes each,
-  most of it waiting for scrub passes. ``make mutants-eqy`` runs its thirteen proofs side by side, and the proof of
+  most of it waiting for scrub passes. ``make mutants-eqy`` runs its sixteen proofs side by side, and the proof of
   M031 (about 14 minutes) sets its length.
 - Line and branch coverage runs outside CI (``make coverage``, about 25 minutes, most of it the C++ build). Its
   one run so far measured 84.6% of Verilator's line and branch points of the RTL (1,008 of 1,191) and 133 of 290
