@@ -469,7 +469,9 @@ that the unit's neighbours would drive as a free input and states their contract
 are replaced by models that keep only the words that the reduced size uses and assert that no access reaches
 above them, so a unit sees the same RAM as with the full macro. The proofs read the RTL through ``read_slang``,
 so their properties are immediate assertions. Every property is also written as a concurrent assertion in the
-bound checkers (``dv/checkers``), which runs in the simulator in ``make test``.
+bound checkers (``dv/checkers``), which runs in the simulator in ``make test``. The decoder has no clock, so
+its two assertions are deferred immediate ones, and they are bound in ``mem_ecc`` only, because in the top-level
+testbench ``top_ecc`` ran past its time limit with them.
 
 .. table:: Property proofs
 
@@ -477,8 +479,8 @@ bound checkers (``dv/checkers``), which runs in the simulator in ``make test``.
    Proof          Property                    Unit and size             Kind          Assertion in            Tests that run it
                                                                                       simulation
    =============  ==========================  ========================  ============  ======================  ========================
-   ``secded``     Every single-bit error      ``sur_ecc_enc`` and       k-induction,  ``a_single_fixed`` and  ``mem_ecc`` and every
-                  corrected and every         ``sur_ecc_dec``, 64 bits  depth 1       ``a_clean`` in          top-level test
+   ``secded``     Every single-bit error      ``sur_ecc_enc`` and       k-induction,  ``a_single_fixed`` and  ``mem_ecc``
+                  corrected and every         ``sur_ecc_dec``, 64 bits  depth 1       ``a_clean`` in
                   double-bit error flagged                                            ``sur_ecc_dec_chk``
    ``ecc_q``      Every finding taken leaves  ``sur_ecc_q``, two        PDR           ``a_report_order`` and  ``eccq_random`` and
                   once, in order, and every   sources, one scrub                      ``a_lost_refused`` in   every top-level test
