@@ -29,11 +29,12 @@ include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/tb/tests.mk)
 
 # Targets outside CI, and the proofs of the mutant table
 include dv/formal/mutants/mutants.mk
+include dv/formal/formal.mk
 include dv/tb/coverage.mk
 
 # Mutants of these units run in CI
 MUTANT_TABLE := dv/mutants.tsv
-MUTANT_UNITS := arith crc32 csr ecc evt exp fifo ing map mul ram rec tbl thr vdt wot wsh
+MUTANT_UNITS := arith crc32 csr ecc evt exp fifo ing lap map mul ram rec rst tbl thr top vdt wot wsh
 
 .PHONY: all help lint test elab synth mutants versions clean
 all: lint test elab
@@ -47,6 +48,7 @@ help:
 	@echo "make coverage          line and branch coverage of top-level tests under Verilator (outside CI)"
 	@echo "make mutants           mutants of the units in MUTANT_UNITS"
 	@echo "make mutants-eqy       equivalence proofs of the mutants that no test can kill"
+	@echo "make formal            property proofs at reduced sizes (SymbiYosys)"
 	@echo "make versions          tool versions"
 
 versions:

@@ -15,6 +15,15 @@ Failing tests
 - ``wsh_clear_all``: a WASH write on a set whose tag word reads double empties the payload word of the named way
   only, so a close of an order in another way of the set still reads that way's old word, and a double-bit error
   there vetoes the close (design review, case E7).
+``make mutants`` fails on two rows of the mutant table that survive their tests.
+
+- M078 breaks the OR of the stall requests in ``sur_top`` so that a write-buffer stall of ARITH or of MAP alone
+  no longer holds launches. No test fills either write buffer to its stall mark, so a test is needed that drives
+  SYMBOL or MAP table writes at full rate behind reads of the same banks.
+- M079 breaks the AND of the init flags in ``sur_top`` into MAP's flag OR the others. MAP and ARITH end their
+  sweeps last and together in ``top_reset`` and ``top_full``, whose account and symbol tables have the same
+  depth, so the new assertion ``a_sweep_all`` (no stream port ready before every table has swept) does not fire.
+  A top-level test with fewer symbols than accounts is needed.
 
 Features not built
 ------------------
@@ -89,8 +98,14 @@ Checks not run
 - Layout (``make pnr``), equivalence checks of netlists and gate-level simulation have no make target yet and were
   not run. The reduced-size build was about 970,000 cells before the wash store joined it, far above what one layout
   run takes, so layout will need to go unit by unit.
-- Formal proofs of the gate's properties are not written. Only the equivalence proofs of mutants run
-  (``make mutants-eqy``).
+- ``make formal`` proves five of its seven properties in full (SECDED, the report queue, the free list, the
+  allocator and the drain of the event queue). The table read is proved only to depth 14 and the verdict at c24
+  to depth 27 (test plan, section Property proofs), because ABC's PDR did not decide them within 15 and 20
+  minutes. The whole run took 15.5 minutes on two jobs, against the aim of five, on a machine with a load of
+  about 40 on its eight cores. The report queue ran out of the 600 s limit of that run and passed alone in 459 s,
+  and the limit is now 1,200 s. Egress order under backpressure, the bound of a gate cancel after its order's
+  c24, one alarm per event that is not applied, and the depth of the report queues against the launch stall have
+  no proof and are checked in simulation only.
 - The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``. They model
   neither the wash store nor the throttles.
 - CI time. On a clean clone, ``make lint test elab`` (212 tests) took about 25 minutes on this machine with eight
@@ -98,7 +113,7 @@ Checks not run
   top-level test builds the whole gate again (about 30 s each). ``top_long`` takes 13 minutes, most of it reading
   back 17,113 positions one table command at a time, the other full-size tests (``top_place_orders``,
   ``top_model_check``, ``top_random``) five to ten minutes each, and the two scrub tests about four minutes each,
-  most of it waiting for scrub passes. ``make mutants-eqy`` runs its thirteen proofs side by side, and the proof of
+  most of it waiting for scrub passes. ``make mutants-eqy`` runs its sixteen proofs side by side, and the proof of
   M031 (about 14 minutes) sets its length.
 - Line and branch coverage runs outside CI (``make coverage``, about 25 minutes, most of it the C++ build). Its
   one run so far measured 84.6% of Verilator's line and branch points of the RTL (1,008 of 1,191) and 133 of 290
