@@ -23,9 +23,10 @@ BUILD         := build
 JOBS    ?= $(shell nproc)
 TIMEOUT ?= 600
 
-# Test fragments
+# Test fragments. The top-level tests come first, so that the longest runs
+# start early among those with the same time limit.
 TESTS :=
-include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/tb/tests.mk)
+include $(wildcard dv/tb/tests.mk) $(sort $(wildcard dv/unit/*/tests.mk))
 
 # Targets outside CI, and the proofs of the mutant table
 include dv/formal/mutants/mutants.mk
