@@ -302,6 +302,7 @@ class sur_axil_agent;
   int               poll_gap;
   longint           last_ar_cycle;
   longint           last_aw_cycle;
+  bit               read_busy;
 
   function new(virtual sur_tb_if vif, sur_scoreboard sb, sur_model model);
     this.vif        = vif;
@@ -374,6 +375,8 @@ class sur_axil_agent;
         vif.s_axil_bready <= 1'b0;
       end
     join
+    if ({addr[15:2], 2'b00} == SUR_REG_TBL_CMD && strb == 4'hF && wr.resp == 2'b00 && !data[8])
+      read_busy = 1'b1;
     if (wr.b_cycle <= wr.aw_cycle || wr.b_cycle <= wr.w_cycle)
       sb.error($sformatf("write response to 0x%04h at %0d came before its address (%0d) or data (%0d)", addr,
                          wr.b_cycle, wr.aw_cycle, wr.w_cycle));
@@ -408,6 +411,9 @@ class sur_axil_agent;
         vif.s_axil_rready <= 1'b0;
       end
     join
+    if (({addr[15:2], 2'b00} == SUR_REG_TBL_STATUS && !data[SUR_TBL_ST_BUSY]) ||
+        ({addr[15:2], 2'b00} == SUR_REG_STATUS && !data[SUR_STATUS_TBL_BUSY]))
+      read_busy = 1'b0;
     if (r_cycle <= ar_cycle)
       sb.error($sformatf("read data from 0x%04h at %0d came before its address at %0d", addr, r_cycle, ar_cycle));
     if ($isunknown(data))
@@ -477,6 +483,8 @@ class sur_axil_agent;
     cmd.words    = read_words;
 
     lock.get();
+    if (write_words > 0)
+      wait_read_done();
     for (int w = 0; w < write_words; w++) begin
       wr = new();
       write_raw(SUR_REG_TBL_DATA + 16'(4 * w), data[32 * w +: 32], 4'hF, wr);
@@ -500,13 +508,15 @@ class sur_axil_agent;
   endtask
 
   // Table writes of one table with the next record and address written while the command before
-  // is still busy. The gate holds those writes until that command has launched, and a command
-  // works on what it captured at its TBL_CMD write, so only TBL_CMD waits for BUSY to clear.
+  // is still busy. A command works on what it captured at its TBL_CMD write, so only TBL_CMD waits
+  // for BUSY to clear. TBL_DATA answers SLVERR while a read command is busy, so a read left busy
+  // is waited for first.
   task table_write_burst(bit [3:0] table_id, bit [15:0] addrs[$], bit [511:0] records[$], int words);
     sur_cmd   cmd;
     sur_cmd   previous;
     sur_regwr wr;
     lock.get();
+    wait_read_done();
     foreach (addrs[i]) begin
       cmd          = new();
       cmd.table_id = table_id;
@@ -546,6 +556,24 @@ class sur_axil_agent;
       sb.cmd_finished(previous);
     end
     lock.put();
+  endtask
+
+  // BUSY polled until clear while a read command of this agent may be busy. The agent is locked.
+  task wait_read_done();
+    bit [31:0] status;
+    bit [1:0]  resp;
+    longint    ar_cycle;
+    longint    r_cycle;
+    longint    started;
+    started = longint'(vif.cycle);
+    while (read_busy) begin
+      repeat (poll_gap) @(posedge vif.clk);
+      read_raw(SUR_REG_TBL_STATUS, status, resp, ar_cycle, r_cycle);
+      if (r_cycle - started > busy_limit) begin
+        sb.error($sformatf("read command still busy after %0d cycles", busy_limit));
+        read_busy = 1'b0;
+      end
+    end
   endtask
 
   // Polls BUSY with the agent locked, reads the record back and hands the command to the scoreboard
@@ -649,4 +677,154 @@ class sur_axil_agent;
       wait_cmd(second);
     end
   endtask
+endclass
+
+// Response bound of the control port, checked at the ports for every transfer. An address or
+// data beat must be taken within the bound of its valid, counted from the first cycle after the
+// internal reset, and the response must be valid within the bound of the later handshake.
+class sur_axil_bound;
+  virtual sur_tb_if vif;
+  sur_scoreboard    sb;
+  int               limit;
+  longint           open_from;
+  longint           aw_from;
+  longint           w_from;
+  longint           ar_from;
+  longint           aw_done;
+  longint           w_done;
+  longint           ar_done;
+  bit               b_seen;
+  bit               r_seen;
+  bit               was_low;
+  int               writes;
+  int               reads;
+  int               worst_take;
+  int               worst_answer;
+
+  function new(virtual sur_tb_if vif, sur_scoreboard sb);
+    this.vif  = vif;
+    this.sb   = sb;
+    limit     = SUR_AXIL_WAIT;
+    open_from = 0;
+    was_low   = 1'b0;
+    clear();
+  endfunction
+
+  function void clear();
+    aw_from = -1;
+    w_from  = -1;
+    ar_from = -1;
+    aw_done = -1;
+    w_done  = -1;
+    ar_done = -1;
+    b_seen  = 1'b0;
+    r_seen  = 1'b0;
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      sample(longint'(vif.cycle));
+    end
+  endtask
+
+  // a beat offered from cycle from and taken at cycle now
+  function void taken(string channel, longint from, longint now);
+    if (now - from > worst_take)
+      worst_take = now - from;
+    if (now - from > limit)
+      sb.error($sformatf("AXI4-Lite %s taken at %0d, %0d cycles after it was offered or the port opened at %0d",
+                         channel, now, now - from, from));
+  endfunction
+
+  // a beat or response still waited for, reported once when it passes the bound
+  function void waits(string channel, longint from, longint now);
+    if (now - from == limit + 1)
+      sb.error($sformatf("AXI4-Lite %s still waited for at %0d, counted from %0d", channel, now, from));
+  endfunction
+
+  function void answered(string channel, longint from, longint now);
+    if (now - from > worst_answer)
+      worst_answer = now - from;
+    if (now - from > limit)
+      sb.error($sformatf("AXI4-Lite %s valid at %0d, %0d cycles after the handshake at %0d", channel, now,
+                         now - from, from));
+  endfunction
+
+  function void sample(longint now);
+    longint later;
+    if (vif.rst_n !== 1'b1) begin
+      was_low = 1'b1;
+      clear();
+      return;
+    end
+    // two synchronizer cycles after rst_n rises
+    if (was_low) begin
+      was_low   = 1'b0;
+      open_from = now + 3;
+    end
+
+    if (vif.s_axil_awvalid === 1'b1 && aw_from < 0 && aw_done < 0)
+      aw_from = now > open_from ? now : open_from;
+    if (vif.s_axil_wvalid === 1'b1 && w_from < 0 && w_done < 0)
+      w_from = now > open_from ? now : open_from;
+    if (vif.s_axil_arvalid === 1'b1 && ar_from < 0 && ar_done < 0)
+      ar_from = now > open_from ? now : open_from;
+
+    if (aw_from >= 0 && vif.s_axil_awvalid === 1'b1 && vif.s_axil_awready === 1'b1) begin
+      taken("write address", aw_from, now);
+      aw_done = now;
+      aw_from = -1;
+    end else if (aw_from >= 0) begin
+      waits("write address", aw_from, now);
+    end
+    if (w_from >= 0 && vif.s_axil_wvalid === 1'b1 && vif.s_axil_wready === 1'b1) begin
+      taken("write data", w_from, now);
+      w_done = now;
+      w_from = -1;
+    end else if (w_from >= 0) begin
+      waits("write data", w_from, now);
+    end
+    if (ar_from >= 0 && vif.s_axil_arvalid === 1'b1 && vif.s_axil_arready === 1'b1) begin
+      taken("read address", ar_from, now);
+      ar_done = now;
+      ar_from = -1;
+    end else if (ar_from >= 0) begin
+      waits("read address", ar_from, now);
+    end
+
+    if (aw_done >= 0 && w_done >= 0 && now > aw_done && now > w_done) begin
+      later = aw_done > w_done ? aw_done : w_done;
+      if (vif.s_axil_bvalid === 1'b1 && !b_seen) begin
+        answered("write response", later, now);
+        b_seen = 1'b1;
+      end else if (!b_seen) begin
+        waits("write response", later, now);
+      end
+      if (vif.s_axil_bvalid === 1'b1 && vif.s_axil_bready === 1'b1) begin
+        aw_done = -1;
+        w_done  = -1;
+        b_seen  = 1'b0;
+        writes++;
+      end
+    end
+    if (ar_done >= 0 && now > ar_done) begin
+      if (vif.s_axil_rvalid === 1'b1 && !r_seen) begin
+        answered("read data", ar_done, now);
+        r_seen = 1'b1;
+      end else if (!r_seen) begin
+        waits("read data", ar_done, now);
+      end
+      if (vif.s_axil_rvalid === 1'b1 && vif.s_axil_rready === 1'b1) begin
+        ar_done = -1;
+        r_seen  = 1'b0;
+        reads++;
+      end
+    end
+  endfunction
+
+  function void summary();
+    $display("control port: %0d writes and %0d reads, beats taken within %0d cycles, answers within %0d",
+             writes, reads, worst_take, worst_answer);
+  endfunction
 endclass

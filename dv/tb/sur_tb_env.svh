@@ -200,6 +200,7 @@ class sur_env;
     #1;
     vif.rst_n = 1'b0;
     sb.on_reset(longint'(vif.cycle));
+    axil.read_busy = 1'b0;
     mon.count_stalls = 1'b0;
     mon.sent.delete();
     drv.epoch++;
@@ -547,12 +548,16 @@ class sur_env;
   // Reserved exposure of every known account equals leaves times price over its live orders
   task check_exposures();
     sur_cmd reads[int];
+    int     saved_delay;
     wait_quiet();
+    saved_delay    = axil.max_delay;
+    axil.max_delay = 0;
     foreach (accounts[a]) begin
       sur_cmd cmd;
       table_read(SUR_TID_EXPOSURE, a, cmd);
       reads[a] = cmd;
     end
+    axil.max_delay = saved_delay;
     wait_quiet();
     foreach (reads[a]) begin
       bit [63:0] open_buy  = reads[a].read_obs[SUR_EXP_OPEN_BUY +: 64];
@@ -565,18 +570,24 @@ class sur_env;
   endtask
 
   // Every position entry the model holds is read back, and the scoreboard compares the data with
-  // the model. The open quantities must also equal the leaves of the live orders.
+  // the model. The open quantities must also equal the leaves of the live orders. The reads of
+  // these checks run with no random delay on the control port, because the other tests cover the
+  // random timing and here it only adds cycles.
   task check_positions();
     sur_cmd    reads[bit [27:0]];
     bit [27:0] keys[$];
+    int        saved_delay;
     wait_quiet();
     foreach (model.pos[key])
       keys.push_back(key);
+    saved_delay    = axil.max_delay;
+    axil.max_delay = 0;
     foreach (keys[i]) begin
       sur_cmd cmd;
       table_read(SUR_TID_POSITION, 16'(keys[i][13:0]), cmd, 16'(keys[i][27:14]));
       reads[keys[i]] = cmd;
     end
+    axil.max_delay = saved_delay;
     wait_quiet();
     foreach (reads[key]) begin
       int        account   = key[13:0];
