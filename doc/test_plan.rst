@@ -34,9 +34,13 @@ Testbench
    ``sur_tb_agents.svh``       Monitor, order and event drivers, output sinks with
                                random and long stalls, and the AXI4-Lite agent with
                                random valid and ready timing. For bulk loads the agent
-                               writes the next record and address while the command
-                               before is still busy, and only ``TBL_CMD`` waits for
-                               ``BUSY`` to clear.
+                               writes the next record and address while the write
+                               command before is still busy, and only ``TBL_CMD`` waits
+                               for ``BUSY`` to clear. A read command of its own that may
+                               still be busy is polled to its end before any
+                               ``TBL_DATA`` write, because ``TBL_DATA`` then answers
+                               ``SLVERR``. ``sur_axil_bound`` watches the control port
+                               and checks the response bound on every transfer.
    ``sur_tb_env.svh``          Sixteen session engines, table loading, reset, the
                                watchdog and the end-of-run checks.
    ``sur_tb_tests.svh``        The tests and the random traffic generator.
@@ -56,8 +60,11 @@ Testbench
    ==========================  =========================================================
 
 ``time_ns`` advances by 3 or 4 ns a cycle, 25 ns every eight cycles, from a start near
-1.7e18 ns so that the upper bits are used. Expected CRCs come from zlib through
-``dv/c/sur_dpi.c``. Fields are drawn with ``$urandom``, one call per field, so a run
+1.7e18 ns so that the upper bits are used. Expected CRCs come from a bitwise CRC-32
+in the testbench package, which every run first checks against the standard check
+value of "123456789". The unit test ``mem_crc`` compares the design's CRC with zlib's.
+The testbench has no DPI-C code, so that one build serves every run of a parameter
+set. Fields are drawn with ``$urandom``, one call per field, so a run
 of 100,000 orders costs no constraint solving.
 
 Matching verdicts
@@ -294,8 +301,31 @@ Tests
                                account, an EXECID write after which a repeated execution ID
                                applies, a retire (the key unknown to a cancel, its events
                                ``EV_UNKNOWN`` or ``EV_STALE``, a free handle handed out as
-                               before), a WASH write, every ``BAD_CMD`` case and the hold of
-                               ``TBL_ADDR`` and ``TBL_DATA`` while a command is busy.
+                               before), a WASH write, every ``BAD_CMD`` case, and ``TBL_ADDR``
+                               and ``TBL_DATA`` written while a write command is busy, each
+                               answered within 16 cycles while the command keeps what it
+                               captured.
+   ``top_axil``                The control port at reduced sizes, with every transfer
+                               checked at the ports by ``sur_axil_bound``: an address or
+                               data beat taken within 16 cycles of its valid (counted from
+                               the first cycle after the internal reset), and the response
+                               valid within 16 cycles of the later handshake. An ID read
+                               and an ``IRQ_ENABLE`` write offered as ``rst_n`` rises. A
+                               write command held busy by the init sweep, during which
+                               ``TBL_ADDR`` and ``TBL_DATA[0]`` writes are taken at once and
+                               read back, and ``TBL_CMD`` answers ``SLVERR``. The command
+                               writes the account it captured, and the account of the
+                               later ``TBL_ADDR`` stays empty. A read command held busy by
+                               60 reference prices queued ahead, during which ``TBL_DATA``
+                               writes answer ``SLVERR`` and leave ``TBL_DATA`` as it was,
+                               ``TBL_ADDR`` is taken and ``TBL_CMD`` refused, and the result
+                               is the captured account's record. A VERSION read and an
+                               ``IRQ_ENABLE`` write offered in the cycle in which
+                               ``s_ord_tready`` rose after the first sweep, in a second
+                               sweep of the same length. ``SLVERR`` with zero data for
+                               reads and writes of eight unlisted offsets, ``OKAY`` with
+                               the write ignored for a partial ``wstrb`` and for read-only
+                               registers, and address bits [1:0] ignored.
    ``top_dbe_recovery``        For each kind of word, a double-bit error met by an order
                                (``ECC``, account locked), orders still rejected after the
                                lock is cleared, then the recovery write, the lock cleared,
@@ -464,7 +494,8 @@ Running
 =======
 
 ``make test TESTS=top_random`` runs one test, and ``make test TESTS=top_long`` the long
-one. The seed is the simulator's. Useful plusargs are ``+orders=N``, ``+ready`` (no
+one. The runs of one testbench and parameter set share one build of the simulator, so
+the top-level tests compile once for each set of ``-G`` values. The seed is the simulator's. Useful plusargs are ``+orders=N``, ``+ready`` (no
 backpressure), ``+corrupt_pct=N``, ``+cross_pct=N``, ``+max_errors=N`` and ``+verbose``,
 and for the event tests ``+hot_pct=N`` (share of new orders on the hot account and
 symbol), ``+noise`` and ``+rounds=N`` (``top_evt_recycle``). The reduced

@@ -308,13 +308,14 @@ class sur_test_tbl_writes extends sur_recov_test;
     end
   endtask
 
-  // TBL_ADDR and TBL_DATA writes while a command is busy answer only after BUSY clears, and the
-  // command keeps what it captured. Event beats queued ahead keep the command busy for a while.
+  // TBL_ADDR and TBL_DATA writes while a write command is busy are taken at once, and the command
+  // keeps what it captured. Event beats queued ahead keep the command busy for a while.
   task hold_while_busy();
     sur_cmd     cmd;
     sur_regwr   wr;
     sur_regwr   held_data;
     sur_regwr   held_addr;
+    sur_regwr   writes[$];
     bit [511:0] data;
     bit [31:0]  status;
     bit [31:0]  word;
@@ -377,16 +378,20 @@ class sur_test_tbl_writes extends sur_recov_test;
       end
     join
     env.model.reg_write(SUR_REG_TBL_ADDR, 32'd36, 4'hF);
-    $display("[%0d] TBL_CMD at %0d, BUSY last seen at %0d, held TBL_DATA answered at %0d, TBL_ADDR at %0d",
+    writes = '{held_data, held_addr};
+    $display("[%0d] TBL_CMD at %0d, BUSY last seen at %0d, TBL_DATA answered at %0d, TBL_ADDR at %0d",
              env.vif.cycle, cmd.w_cycle, busy_seen, held_data.b_cycle, held_addr.b_cycle);
-    if (busy_seen < 0)
-      error("the command was never seen busy, so the hold could not be checked");
-    if (held_data.b_cycle <= busy_seen)
-      error($sformatf("TBL_DATA write answered at %0d while BUSY still read 1 at %0d", held_data.b_cycle,
-                      busy_seen));
-    if (held_addr.b_cycle <= busy_seen)
-      error($sformatf("TBL_ADDR write answered at %0d while BUSY still read 1 at %0d", held_addr.b_cycle,
-                      busy_seen));
+    if (busy_seen < held_addr.b_cycle)
+      error($sformatf("BUSY last read 1 at %0d, before TBL_ADDR answered at %0d, so the writes were not shown to be taken while busy",
+                      busy_seen, held_addr.b_cycle));
+    if (held_data.resp != 2'b00 || held_addr.resp != 2'b00)
+      error($sformatf("TBL_DATA and TBL_ADDR written while a write command is busy answered %0d and %0d",
+                      held_data.resp, held_addr.resp));
+    foreach (writes[i])
+      if (writes[i].b_cycle - (writes[i].aw_cycle > writes[i].w_cycle ? writes[i].aw_cycle : writes[i].w_cycle) >
+          SUR_AXIL_WAIT)
+        error($sformatf("write to 0x%04h while busy answered at %0d, more than %0d cycles after its handshakes",
+                        writes[i].addr, writes[i].b_cycle, SUR_AXIL_WAIT));
     env.axil.poll_cmd(cmd);
     env.axil.read_raw(SUR_REG_TBL_DATA, word, resp, ar_cycle, r_cycle);
     env.axil.max_delay = 3;
@@ -394,11 +399,11 @@ class sur_test_tbl_writes extends sur_recov_test;
     cmd.done = 1'b1;
     env.sb.cmd_finished(cmd);
     if (word != 32'hDEAD_0001)
-      error($sformatf("TBL_DATA[0] reads 0x%08h after the held write of 0xDEAD0001", word));
+      error($sformatf("TBL_DATA[0] reads 0x%08h after the write of 0xDEAD0001 while busy", word));
     env.wait_quiet();
     env.axil.check_reg(SUR_REG_TBL_ADDR, "TBL_ADDR");
     exposure_is(35, 0, 777, 0, 0, "EXPOSURE written with the captured data", 3);
-    exposure_is(36, 0, 0, 0, 0, "account named by the held TBL_ADDR write");
+    exposure_is(36, 0, 0, 0, 0, "account named by the TBL_ADDR write while busy");
   endtask
 
   task body();

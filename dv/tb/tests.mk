@@ -313,3 +313,10 @@ top_close_reuse_TOP := tb_top
 top_close_reuse_ARGS := +test=close_reuse -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
 top_close_reuse_SEEDS := 1
 
+# control port: responses, table registers written while busy, the edges of reset and of the
+# sweep, and the response bound at the ports
+TESTS += top_axil
+top_axil_FILES := dv/tb/sur_tb.f
+top_axil_TOP := tb_top
+top_axil_ARGS := +test=axil $(SCRUB_SIZES)
+top_axil_SEEDS := 1
