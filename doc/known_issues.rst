@@ -8,7 +8,14 @@ known failure and does not fail the run, and it leaves this list when it passes.
 Failing tests
 -------------
 
-None at present.
+- ``top_axil``: ``sur_csr`` still holds table-register writes while a command is busy. A ``TBL_ADDR`` write taken at
+  cycle 27, with an ACCOUNT write held busy by the init sweep, was answered at cycle 8,209 (bound 16), and the
+  ``TBL_CMD`` written after it was then taken instead of refused. A ``TBL_DATA[0]`` write of 0xDEAD0002 while an
+  EXPOSURE read was busy behind 60 reference prices was answered ``OKAY`` 65 cycles after its handshake, where
+  ``SLVERR`` within 16 cycles is expected, and ``TBL_DATA[0]`` then read 0xDEAD0002 instead of the 0x12345678
+  written before the read.
+- ``top_tbl_writes``: the same hold. ``TBL_DATA`` written while an EXPOSURE write was busy was answered 68 cycles
+  after its handshake, after ``BUSY`` had cleared, where ``OKAY`` within 16 cycles while busy is expected.
 
 Features not built
 ------------------
