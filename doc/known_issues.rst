@@ -90,13 +90,24 @@ Checks not run
   (``make mutants-eqy``).
 - The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``. They model
   neither the wash store nor the throttles.
-- CI time. On a clean clone, ``make lint test elab`` (212 tests) took about 25 minutes on this machine with eight
-  cores, against the aim of ten minutes, and ``make mutants`` with ``make mutants-eqy`` about 15 more. Every
-  top-level test builds the whole gate again (about 30 s each). ``top_long`` takes 13 minutes, most of it reading
-  back 17,113 positions one table command at a time, the other full-size tests (``top_place_orders``,
-  ``top_model_check``, ``top_random``) five to ten minutes each, and the two scrub tests about four minutes each,
-  most of it waiting for scrub passes. ``make mutants-eqy`` runs its thirteen proofs side by side, and the proof of
-  M031 (about 14 minutes) sets its length.
+- CI time. The aim is 20 minutes for lint, test, elab and the mutants on eight cores. On a clean clone, ``make lint
+  test elab`` (212 tests) took about 25 minutes and ``make mutants`` with ``make mutants-eqy`` about 15 more, when
+  every top-level run still built the gate on its own. The runs of one testbench and parameter set now share one
+  build, which saves about 7 s of CPU per top-level run, but most of a top-level run is simulation. The init sweep
+  alone takes about 8,200 cycles even at the reduced sizes, because the wash store is not sized by ``tb_top``, and
+  costs about 30 s of CPU in every run (``top_event_port`` took 34 s of CPU from a shared build). ``make test`` has
+  not been timed on an idle machine since. Its run with ``JOBS=4`` on a machine loaded to about 40 is in the tools
+  README, section Run times. ``top_long`` sets the length of ``make test``, and ``make mutants-eqy`` is set by the
+  proof of M031 (about 14 minutes), so the aim is not met.
+- ``top_long`` and ``top_evt_random`` still read every position back through the control port, one table command at
+  a time, now without random delays on the port. The memory models offer error injection (``inject()``) but no read
+  of a table word by its address, and where a word lies among the banks and macro tiles is decided in the RTL, which
+  the testbench does not rely on. A read function beside ``inject()`` in the RAM wrappers would let these checks
+  compare the tables through the models, with ``top_tbl_writes`` and the other directed tests still reading through
+  the control port.
+- The scrub tests (``top_scrub_tables``, ``top_ecc_multi``, ``top_reset_scrub`` and, with more handles,
+  ``top_scrub_traffic``) already run at reduced sizes for every table that ``tb_top`` can size, and were left as
+  they are. Each pass still walks the full-size wash store, which ``tb_top`` cannot size.
 - Line and branch coverage runs outside CI (``make coverage``, about 25 minutes, most of it the C++ build). Its
   one run so far measured 84.6% of Verilator's line and branch points of the RTL (1,008 of 1,191) and 133 of 290
   cover bins, from ``top_sanitizer``, ``top_reasons``, ``top_random`` and ``top_review``. ``top_ecc`` timed out at
