@@ -39,8 +39,9 @@ Testbench
                                for ``BUSY`` to clear. A read command of its own that may
                                still be busy is polled to its end before any
                                ``TBL_DATA`` write, because ``TBL_DATA`` then answers
-                               ``SLVERR``. ``sur_axil_bound`` watches the control port
-                               and checks the response bound on every transfer.
+                               ``SLVERR``. In ``top_axil``, ``sur_axil_bound`` watches the
+                               control port and checks the response bound of every
+                               transfer.
    ``sur_tb_env.svh``          Sixteen session engines, table loading, reset, the
                                watchdog and the end-of-run checks.
    ``sur_tb_tests.svh``        The tests and the random traffic generator.
