@@ -24,6 +24,14 @@ Failing tests
   sweeps last and together in ``top_reset`` and ``top_full``, whose account and symbol tables have the same
   depth, so the new assertion ``a_sweep_all`` (no stream port ready before every table has swept) does not fire.
   A top-level test with fewer symbols than accounts is needed.
+- ``top_axil``: ``sur_csr`` still holds table-register writes while a command is busy. A ``TBL_ADDR`` write taken at
+  cycle 27, with an ACCOUNT write held busy by the init sweep, was answered at cycle 8,209 (bound 16), and the
+  ``TBL_CMD`` written after it was then taken instead of refused. A ``TBL_DATA[0]`` write of 0xDEAD0002 while an
+  EXPOSURE read was busy behind 60 reference prices was answered ``OKAY`` 65 cycles after its handshake, where
+  ``SLVERR`` within 16 cycles is expected, and ``TBL_DATA[0]`` then read 0xDEAD0002 instead of the 0x12345678
+  written before the read.
+- ``top_tbl_writes``: the same hold. ``TBL_DATA`` written while an EXPOSURE write was busy was answered 68 cycles
+  after its handshake, after ``BUSY`` had cleared, where ``OKAY`` within 16 cycles while busy is expected.
 
 Features not built
 ------------------
@@ -115,6 +123,24 @@ Checks not run
   ``top_model_check``, ``top_random``) five to ten minutes each, and the two scrub tests about four minutes each,
   most of it waiting for scrub passes. ``make mutants-eqy`` runs its sixteen proofs side by side, and the proof of
   M031 (about 14 minutes) sets its length.
+- CI time. The aim is 20 minutes for lint, test, elab and the mutants on eight cores. On a clean clone, ``make lint
+  test elab`` (212 tests) took about 25 minutes and ``make mutants`` with ``make mutants-eqy`` about 15 more, when
+  every top-level run still built the gate on its own. The runs of one testbench and parameter set now share one
+  build, which saves about 7 s of CPU per top-level run, but most of a top-level run is simulation. The init sweep
+  alone takes about 8,200 cycles even at the reduced sizes, because the wash store is not sized by ``tb_top``, and
+  costs about 30 s of CPU in every run (``top_event_port`` took 34 s of CPU from a shared build). ``make test`` has
+  not been timed on an idle machine since. Its run with ``JOBS=4`` on a machine loaded to about 40 is in the tools
+  README, section Run times. ``top_long`` sets the length of ``make test``, and ``make mutants-eqy`` is set by the
+  proof of M031 (about 14 minutes), so the aim is not met.
+- ``top_long`` and ``top_evt_random`` still read every position back through the control port, one table command at
+  a time, now without random delays on the port. The memory models offer error injection (``inject()``) but no read
+  of a table word by its address, and where a word lies among the banks and macro tiles is decided in the RTL, which
+  the testbench does not rely on. A read function beside ``inject()`` in the RAM wrappers would let these checks
+  compare the tables through the models, with ``top_tbl_writes`` and the other directed tests still reading through
+  the control port.
+- The scrub tests (``top_scrub_tables``, ``top_ecc_multi``, ``top_reset_scrub`` and, with more handles,
+  ``top_scrub_traffic``) already run at reduced sizes for every table that ``tb_top`` can size, and were left as
+  they are. Each pass still walks the full-size wash store, which ``tb_top`` cannot size.
 - Line and branch coverage runs outside CI (``make coverage``, about 25 minutes, most of it the C++ build). Its
   one run so far measured 84.6% of Verilator's line and branch points of the RTL (1,008 of 1,191) and 133 of 290
   cover bins, from ``top_sanitizer``, ``top_reasons``, ``top_random`` and ``top_review``. ``top_ecc`` timed out at
