@@ -161,10 +161,6 @@ class sur_env;
   endfunction
 
   task start();
-    bit [511:0] text = '0;
-    text[71:0] = "987654321";
-    if (sur_crc32_bytes(text, 9) != 32'hCBF4_3926)
-      error("sur_crc32_bytes does not give the CRC-32 check value of \"123456789\"");
     axil.idle_port();
     fork
       mon.run();

@@ -1,17 +1,6 @@
 // Transactions, configuration and helpers of the top-level testbench
 
-// CRC-32 of the first len bytes, byte 0 in bits [7:0], as zlib's crc32(). It is kept in
-// SystemVerilog, without DPI-C, so that the simulator can share one build of the
-// testbench between many runs.
-function automatic int unsigned sur_crc32_bytes(bit [511:0] data, int len);
-  bit [31:0] crc = 32'hFFFF_FFFF;
-  for (int i = 0; i < len; i++) begin
-    crc ^= 32'(data[8*i +: 8]);
-    for (int k = 0; k < 8; k++)
-      crc = (crc >> 1) ^ (crc[0] ? 32'hEDB8_8320 : 32'h0);
-  end
-  return ~crc;
-endfunction
+import "DPI-C" function int unsigned sur_crc32_bytes(input bit [511:0] data, input int len);
 
 typedef struct packed {
   bit [255:0] data;

@@ -3,12 +3,14 @@
 TESTS += top_sanitizer
 top_sanitizer_FILES := dv/tb/sur_tb.f
 top_sanitizer_TOP := tb_top
+top_sanitizer_C := dv/c/sur_dpi.c
 top_sanitizer_ARGS := +test=sanitizer
 top_sanitizer_SEEDS := 1
 
 TESTS += top_reasons
 top_reasons_FILES := dv/tb/sur_tb.f
 top_reasons_TOP := tb_top
+top_reasons_C := dv/c/sur_dpi.c
 top_reasons_ARGS := +test=reasons
 top_reasons_SEEDS := 1
 
@@ -16,12 +18,14 @@ top_reasons_SEEDS := 1
 TESTS += top_full
 top_full_FILES := dv/tb/sur_tb.f
 top_full_TOP := tb_top
+top_full_C := dv/c/sur_dpi.c
 top_full_ARGS := +test=full -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
 top_full_SEEDS := 1
 
 TESTS += top_random
 top_random_FILES := dv/tb/sur_tb.f
 top_random_TOP := tb_top
+top_random_C := dv/c/sur_dpi.c
 top_random_ARGS := +test=random +orders=5000
 top_random_SEEDS := 1
 
@@ -29,6 +33,7 @@ top_random_SEEDS := 1
 TESTS += top_random_start
 top_random_start_FILES := dv/tb/sur_tb.f
 top_random_start_TOP := tb_top
+top_random_start_C := dv/c/sur_dpi.c
 top_random_start_ARGS := +test=random_start
 top_random_start_SEEDS := 1 7
 top_random_start_RANDOM_START := sur_top
@@ -36,42 +41,49 @@ top_random_start_RANDOM_START := sur_top
 TESTS += top_throughput
 top_throughput_FILES := dv/tb/sur_tb.f
 top_throughput_TOP := tb_top
+top_throughput_C := dv/c/sur_dpi.c
 top_throughput_ARGS := +test=throughput
 top_throughput_SEEDS := 1
 
 TESTS += top_throughput_spread
 top_throughput_spread_FILES := dv/tb/sur_tb.f
 top_throughput_spread_TOP := tb_top
+top_throughput_spread_C := dv/c/sur_dpi.c
 top_throughput_spread_ARGS := +test=throughput_spread
 top_throughput_spread_SEEDS := 1
 
 TESTS += top_review
 top_review_FILES := dv/tb/sur_tb.f
 top_review_TOP := tb_top
+top_review_C := dv/c/sur_dpi.c
 top_review_ARGS := +test=review
 top_review_SEEDS := 1
 
 TESTS += top_limit_inflight
 top_limit_inflight_FILES := dv/tb/sur_tb.f
 top_limit_inflight_TOP := tb_top
+top_limit_inflight_C := dv/c/sur_dpi.c
 top_limit_inflight_ARGS := +test=limit_inflight
 top_limit_inflight_SEEDS := 1
 
 TESTS += top_reset
 top_reset_FILES := dv/tb/sur_tb.f
 top_reset_TOP := tb_top
+top_reset_C := dv/c/sur_dpi.c
 top_reset_ARGS := +test=reset
 top_reset_SEEDS := 1
 
 TESTS += top_event_port
 top_event_port_FILES := dv/tb/sur_tb.f
 top_event_port_TOP := tb_top
+top_event_port_C := dv/c/sur_dpi.c
 top_event_port_ARGS := +test=event_port
 top_event_port_SEEDS := 1
 
 TESTS += top_ecc
 top_ecc_FILES := dv/tb/sur_tb.f
 top_ecc_TOP := tb_top
+top_ecc_C := dv/c/sur_dpi.c
 top_ecc_ARGS := +test=ecc
 top_ecc_SEEDS := 1
 
@@ -79,6 +91,7 @@ top_ecc_SEEDS := 1
 TESTS += top_long
 top_long_FILES := dv/tb/sur_tb.f
 top_long_TOP := tb_top
+top_long_C := dv/c/sur_dpi.c
 top_long_ARGS := +test=long +orders=100000 +max_cycles=4000000
 top_long_SEEDS := 1
 top_long_TIMEOUT := 3600
@@ -87,6 +100,7 @@ top_long_TIMEOUT := 3600
 TESTS += top_place_orders
 top_place_orders_FILES := dv/tb/sur_tb.f
 top_place_orders_TOP := tb_top
+top_place_orders_C := dv/c/sur_dpi.c
 top_place_orders_ARGS := +test=place_orders
 top_place_orders_SEEDS := 1
 top_place_orders_TIMEOUT := 1200
@@ -96,24 +110,28 @@ top_place_orders_TIMEOUT := 1200
 TESTS += top_wash_side
 top_wash_side_FILES := dv/tb/sur_tb.f
 top_wash_side_TOP := tb_top
+top_wash_side_C := dv/c/sur_dpi.c
 top_wash_side_ARGS := +test=wash_side
 top_wash_side_SEEDS := 1
 
 TESTS += top_wash_set_full
 top_wash_set_full_FILES := dv/tb/sur_tb.f
 top_wash_set_full_TOP := tb_top
+top_wash_set_full_C := dv/c/sur_dpi.c
 top_wash_set_full_ARGS := +test=wash_set_full
 top_wash_set_full_SEEDS := 1
 
 TESTS += top_wash_policy
 top_wash_policy_FILES := dv/tb/sur_tb.f
 top_wash_policy_TOP := tb_top
+top_wash_policy_C := dv/c/sur_dpi.c
 top_wash_policy_ARGS := +test=wash_policy
 top_wash_policy_SEEDS := 1
 
 TESTS += top_wash_pending
 top_wash_pending_FILES := dv/tb/sur_tb.f
 top_wash_pending_TOP := tb_top
+top_wash_pending_C := dv/c/sur_dpi.c
 top_wash_pending_ARGS := +test=wash_pending
 top_wash_pending_SEEDS := 1
 
@@ -121,6 +139,7 @@ top_wash_pending_SEEDS := 1
 TESTS += top_wash_s3
 top_wash_s3_FILES := dv/tb/sur_tb.f
 top_wash_s3_TOP := tb_top
+top_wash_s3_C := dv/c/sur_dpi.c
 top_wash_s3_ARGS := +test=wash_s3
 top_wash_s3_SEEDS := 1
 
@@ -128,6 +147,7 @@ top_wash_s3_SEEDS := 1
 TESTS += top_wash_s5
 top_wash_s5_FILES := dv/tb/sur_tb.f
 top_wash_s5_TOP := tb_top
+top_wash_s5_C := dv/c/sur_dpi.c
 top_wash_s5_ARGS := +test=wash_s5
 top_wash_s5_SEEDS := 1
 top_wash_s5_TIMEOUT := 1200
@@ -135,18 +155,21 @@ top_wash_s5_TIMEOUT := 1200
 TESTS += top_wash_table
 top_wash_table_FILES := dv/tb/sur_tb.f
 top_wash_table_TOP := tb_top
+top_wash_table_C := dv/c/sur_dpi.c
 top_wash_table_ARGS := +test=wash_table
 top_wash_table_SEEDS := 1
 
 TESTS += top_wash_deadlock
 top_wash_deadlock_FILES := dv/tb/sur_tb.f
 top_wash_deadlock_TOP := tb_top
+top_wash_deadlock_C := dv/c/sur_dpi.c
 top_wash_deadlock_ARGS := +test=wash_deadlock
 top_wash_deadlock_SEEDS := 1
 
 TESTS += top_wash_throughput
 top_wash_throughput_FILES := dv/tb/sur_tb.f
 top_wash_throughput_TOP := tb_top
+top_wash_throughput_C := dv/c/sur_dpi.c
 top_wash_throughput_ARGS := +test=wash_throughput
 top_wash_throughput_SEEDS := 1
 
@@ -154,24 +177,28 @@ top_wash_throughput_SEEDS := 1
 TESTS += top_wash_s1
 top_wash_s1_FILES := dv/tb/sur_tb.f
 top_wash_s1_TOP := tb_top
+top_wash_s1_C := dv/c/sur_dpi.c
 top_wash_s1_ARGS := +test=wash_s1
 top_wash_s1_SEEDS := 1
 
 TESTS += top_wash_r3
 top_wash_r3_FILES := dv/tb/sur_tb.f
 top_wash_r3_TOP := tb_top
+top_wash_r3_C := dv/c/sur_dpi.c
 top_wash_r3_ARGS := +test=wash_r3
 top_wash_r3_SEEDS := 1
 
 TESTS += top_wash_r5
 top_wash_r5_FILES := dv/tb/sur_tb.f
 top_wash_r5_TOP := tb_top
+top_wash_r5_C := dv/c/sur_dpi.c
 top_wash_r5_ARGS := +test=wash_r5
 top_wash_r5_SEEDS := 1
 
 TESTS += top_wash_l4
 top_wash_l4_FILES := dv/tb/sur_tb.f
 top_wash_l4_TOP := tb_top
+top_wash_l4_C := dv/c/sur_dpi.c
 top_wash_l4_ARGS := +test=wash_l4
 top_wash_l4_SEEDS := 1
 
@@ -179,30 +206,35 @@ top_wash_l4_SEEDS := 1
 TESTS += top_thr_session
 top_thr_session_FILES := dv/tb/sur_tb.f
 top_thr_session_TOP := tb_top
+top_thr_session_C := dv/c/sur_dpi.c
 top_thr_session_ARGS := +test=thr_session
 top_thr_session_SEEDS := 1
 
 TESTS += top_thr_account
 top_thr_account_FILES := dv/tb/sur_tb.f
 top_thr_account_TOP := tb_top
+top_thr_account_C := dv/c/sur_dpi.c
 top_thr_account_ARGS := +test=thr_account
 top_thr_account_SEEDS := 1
 
 TESTS += top_thr_repeat
 top_thr_repeat_FILES := dv/tb/sur_tb.f
 top_thr_repeat_TOP := tb_top
+top_thr_repeat_C := dv/c/sur_dpi.c
 top_thr_repeat_ARGS := +test=thr_repeat
 top_thr_repeat_SEEDS := 1
 
 TESTS += top_thr_kill
 top_thr_kill_FILES := dv/tb/sur_tb.f
 top_thr_kill_TOP := tb_top
+top_thr_kill_C := dv/c/sur_dpi.c
 top_thr_kill_ARGS := +test=thr_kill
 top_thr_kill_SEEDS := 1
 
 TESTS += top_thr_interval
 top_thr_interval_FILES := dv/tb/sur_tb.f
 top_thr_interval_TOP := tb_top
+top_thr_interval_C := dv/c/sur_dpi.c
 top_thr_interval_ARGS := +test=thr_interval
 top_thr_interval_SEEDS := 1
 
@@ -210,24 +242,28 @@ top_thr_interval_SEEDS := 1
 TESTS += top_evt_lifecycle
 top_evt_lifecycle_FILES := dv/tb/sur_tb.f
 top_evt_lifecycle_TOP := tb_top
+top_evt_lifecycle_C := dv/c/sur_dpi.c
 top_evt_lifecycle_ARGS := +test=evt_lifecycle -GORDERS=256 -GINDEX_SETS=64 -GPOS_SETS=64
 top_evt_lifecycle_SEEDS := 1
 
 TESTS += top_evt_fill_replace
 top_evt_fill_replace_FILES := dv/tb/sur_tb.f
 top_evt_fill_replace_TOP := tb_top
+top_evt_fill_replace_C := dv/c/sur_dpi.c
 top_evt_fill_replace_ARGS := +test=evt_fill_replace
 top_evt_fill_replace_SEEDS := 1
 
 TESTS += top_evt_group_move
 top_evt_group_move_FILES := dv/tb/sur_tb.f
 top_evt_group_move_TOP := tb_top
+top_evt_group_move_C := dv/c/sur_dpi.c
 top_evt_group_move_ARGS := +test=evt_group_move
 top_evt_group_move_SEEDS := 1
 
 TESTS += top_evt_watermark
 top_evt_watermark_FILES := dv/tb/sur_tb.f
 top_evt_watermark_TOP := tb_top
+top_evt_watermark_C := dv/c/sur_dpi.c
 top_evt_watermark_ARGS := +test=evt_watermark
 top_evt_watermark_SEEDS := 1
 
@@ -235,18 +271,21 @@ top_evt_watermark_SEEDS := 1
 TESTS += top_evt_recycle
 top_evt_recycle_FILES := dv/tb/sur_tb.f
 top_evt_recycle_TOP := tb_top
+top_evt_recycle_C := dv/c/sur_dpi.c
 top_evt_recycle_ARGS := +test=evt_recycle -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
 top_evt_recycle_SEEDS := 1
 
 TESTS += top_evt_reset
 top_evt_reset_FILES := dv/tb/sur_tb.f
 top_evt_reset_TOP := tb_top
+top_evt_reset_C := dv/c/sur_dpi.c
 top_evt_reset_ARGS := +test=evt_reset
 top_evt_reset_SEEDS := 1
 
 TESTS += top_evt_random
 top_evt_random_FILES := dv/tb/sur_tb.f
 top_evt_random_TOP := tb_top
+top_evt_random_C := dv/c/sur_dpi.c
 top_evt_random_ARGS := +test=evt_random +orders=20000
 top_evt_random_SEEDS := 1
 top_evt_random_TIMEOUT := 2400
@@ -255,6 +294,7 @@ top_evt_random_TIMEOUT := 2400
 TESTS += top_model_check
 top_model_check_FILES := dv/tb/sur_tb.f
 top_model_check_TOP := tb_top
+top_model_check_C := dv/c/sur_dpi.c
 top_model_check_ARGS := +test=model_check -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
 top_model_check_SEEDS := 1
 
@@ -264,6 +304,7 @@ SCRUB_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=2
 TESTS += top_scrub_tables
 top_scrub_tables_FILES := dv/tb/sur_tb.f
 top_scrub_tables_TOP := tb_top
+top_scrub_tables_C := dv/c/sur_dpi.c
 top_scrub_tables_ARGS := +test=scrub_tables $(SCRUB_SIZES)
 top_scrub_tables_SEEDS := 1
 
@@ -271,18 +312,21 @@ top_scrub_tables_SEEDS := 1
 TESTS += top_scrub_traffic
 top_scrub_traffic_FILES := dv/tb/sur_tb.f
 top_scrub_traffic_TOP := tb_top
+top_scrub_traffic_C := dv/c/sur_dpi.c
 top_scrub_traffic_ARGS := +test=scrub_traffic -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256
 top_scrub_traffic_SEEDS := 1
 
 TESTS += top_ecc_multi
 top_ecc_multi_FILES := dv/tb/sur_tb.f
 top_ecc_multi_TOP := tb_top
+top_ecc_multi_C := dv/c/sur_dpi.c
 top_ecc_multi_ARGS := +test=ecc_multi $(SCRUB_SIZES)
 top_ecc_multi_SEEDS := 1
 
 TESTS += top_reset_scrub
 top_reset_scrub_FILES := dv/tb/sur_tb.f
 top_reset_scrub_TOP := tb_top
+top_reset_scrub_C := dv/c/sur_dpi.c
 top_reset_scrub_ARGS := +test=reset_scrub $(SCRUB_SIZES)
 top_reset_scrub_SEEDS := 1
 
@@ -291,18 +335,21 @@ top_reset_scrub_SEEDS := 1
 TESTS += top_tbl_writes
 top_tbl_writes_FILES := dv/tb/sur_tb.f
 top_tbl_writes_TOP := tb_top
+top_tbl_writes_C := dv/c/sur_dpi.c
 top_tbl_writes_ARGS := +test=tbl_writes -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
 top_tbl_writes_SEEDS := 1
 
 TESTS += top_dbe_recovery
 top_dbe_recovery_FILES := dv/tb/sur_tb.f
 top_dbe_recovery_TOP := tb_top
+top_dbe_recovery_C := dv/c/sur_dpi.c
 top_dbe_recovery_ARGS := +test=dbe_recovery
 top_dbe_recovery_SEEDS := 1
 
 TESTS += top_reason_counts
 top_reason_counts_FILES := dv/tb/sur_tb.f
 top_reason_counts_TOP := tb_top
+top_reason_counts_C := dv/c/sur_dpi.c
 top_reason_counts_ARGS := +test=reason_counts -GORDERS=128 -GINDEX_SETS=32 -GPOS_SETS=16
 top_reason_counts_SEEDS := 1
 
@@ -310,6 +357,7 @@ top_reason_counts_SEEDS := 1
 TESTS += top_close_reuse
 top_close_reuse_FILES := dv/tb/sur_tb.f
 top_close_reuse_TOP := tb_top
+top_close_reuse_C := dv/c/sur_dpi.c
 top_close_reuse_ARGS := +test=close_reuse -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
 top_close_reuse_SEEDS := 1
 
@@ -318,5 +366,6 @@ top_close_reuse_SEEDS := 1
 TESTS += top_axil
 top_axil_FILES := dv/tb/sur_tb.f
 top_axil_TOP := tb_top
+top_axil_C := dv/c/sur_dpi.c
 top_axil_ARGS := +test=axil $(SCRUB_SIZES)
 top_axil_SEEDS := 1
