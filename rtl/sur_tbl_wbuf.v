@@ -2,11 +2,10 @@
 //
 // Parked writes sit in flop entries with a CAM on the address, one entry per
 // address. The read, the write and the scrub each look the buffer up every
-// cycle, and a write that hits an entry rewrites it. Each bank has a drain
-// register that holds the entry it will offer next cycle, with its row and
-// word, picked a cycle ahead in round-robin order so that the bank ports see
-// flops. The stall request is registered from the occupancy that the next
-// cycle will see.
+// cycle, and a write that hits an entry rewrites it. Each bank has a one-hot
+// drain register that holds the entry it offers, picked a cycle ahead in
+// round-robin order, and the row and word are read from that entry. The stall
+// request is registered from the occupancy that the next cycle will see.
 module sur_tbl_wbuf #(
     parameter AW          = 14,
     parameter WORD_W      = 144,
@@ -80,8 +79,6 @@ module sur_tbl_wbuf #(
   reg     [ BANKS*BUF_DEPTH-1:0] drain_after;
   reg     [           BANKS-1:0] drain_valid;
   reg     [ BANKS*BUF_DEPTH-1:0] drain_entry;
-  reg     [     BANKS*ROW_W-1:0] drain_row_q;
-  reg     [    BANKS*WORD_W-1:0] drain_word_q;
   reg     [         COUNT_W-1:0] count;
   reg                            stall_q;
 
@@ -99,7 +96,6 @@ module sur_tbl_wbuf #(
   reg     [       BUF_DEPTH-1:0] pick;
   reg     [ BANKS*BUF_DEPTH-1:0] drain_pick;
   reg     [           BANKS-1:0] picked;
-  reg     [           BANKS-1:0] pick_rewritten;
   reg     [           BANKS-1:0] drain_rewritten;
   reg     [           BANKS-1:0] taken;
   reg     [           BANKS-1:0] kept;
@@ -171,9 +167,7 @@ module sur_tbl_wbuf #(
   // pick. An entry that the write rewrote as it drained stays valid and can
   // be offered again.
   always @* begin
-    drain_pick        = {BANKS * BUF_DEPTH{1'b0}};
-    drain_row_select  = {BANKS * ROW_W{1'b0}};
-    drain_word_select = {BANKS * WORD_W{1'b0}};
+    drain_pick = {BANKS * BUF_DEPTH{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
       for (i = 0; i < BUF_DEPTH; i = i + 1) begin
         candidate[i] = entry_valid[i] & entry_bank[i*BANKS+b] & ~drain_entry[b*BUF_DEPTH+i];
@@ -186,20 +180,30 @@ module sur_tbl_wbuf #(
       end
       drain_pick[b*BUF_DEPTH+:BUF_DEPTH] = pick;
       picked[b]                          = |candidate;
-      pick_rewritten[b]                  = |(rewritten & pick);
       drain_rewritten[b]                 = |(rewritten & drain_entry[b*BUF_DEPTH+:BUF_DEPTH]);
+    end
+  end
+
+  // The offered row and word come from the entry itself, through the
+  // registered one-hot drain_entry. A write that rewrites the entry loads the
+  // entry, so the bank always takes its newest word. The late bank grant then
+  // steers only the drain state and no register per word bit.
+  always @* begin
+    drain_row_select  = {BANKS * ROW_W{1'b0}};
+    drain_word_select = {BANKS * WORD_W{1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
       for (i = 0; i < BUF_DEPTH; i = i + 1) begin
         drain_row_select[b*ROW_W +: ROW_W] = drain_row_select[b*ROW_W +: ROW_W]
-                                           | ({ROW_W{pick[i]}} & entry_addr[i*AW+BANK_W +: ROW_W]);
+                                           | ({ROW_W{drain_entry[b*BUF_DEPTH+i]}} & entry_addr[i*AW+BANK_W +: ROW_W]);
         drain_word_select[b*WORD_W +: WORD_W] = drain_word_select[b*WORD_W +: WORD_W]
-                                              | ({WORD_W{pick[i]}} & entry_word[i*WORD_W +: WORD_W]);
+                                              | ({WORD_W{drain_entry[b*BUF_DEPTH+i]}} & entry_word[i*WORD_W +: WORD_W]);
       end
     end
   end
 
   assign drain_ready = drain_valid;
-  assign drain_row   = drain_row_q;
-  assign drain_word  = drain_word_q;
+  assign drain_row   = drain_row_select;
+  assign drain_word  = drain_word_select;
 
   // Drained entries are released, except one that the write of the same cycle
   // rewrites. That entry stays valid with the new word, so the bank takes the
@@ -252,21 +256,6 @@ module sur_tbl_wbuf #(
       end
       count   <= count_next;
       stall_q <= (count_next >= LEVEL);
-    end
-  end
-
-  // Drain row and word. A write that rewrites the entry in this cycle
-  // replaces the word, so the register always equals the entry next cycle.
-  always @(posedge clk) begin
-    for (b = 0; b < BANKS; b = b + 1) begin
-      if (taken[b]) begin
-        drain_row_q[b*ROW_W+:ROW_W] <= drain_row_select[b*ROW_W+:ROW_W];
-      end
-      if (taken[b] ? pick_rewritten[b] : drain_rewritten[b]) begin
-        drain_word_q[b*WORD_W+:WORD_W] <= wr_word;
-      end else if (taken[b]) begin
-        drain_word_q[b*WORD_W+:WORD_W] <= drain_word_select[b*WORD_W+:WORD_W];
-      end
     end
   end
 
