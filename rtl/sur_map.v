@@ -297,6 +297,7 @@ module sur_map #(
   wire [7:0] unused_err_syndrome;
   wire [SUR_DESC_KEEP_W-SUR_ACCT_FIELD_W-1:0] unused_desc;
   wire [SUR_CTL_DATA_W-SUR_LIM_W-1:0] unused_ctl_data;
+  wire unused_commit;
 
   // A write issued at P11 supersedes what the read returned, and the read data
   // is taken only at the stage it arrives.
@@ -335,6 +336,7 @@ module sur_map #(
 
   assign unused_desc = {op_desc_p0[SUR_DESC_KEEP_W-1:SUR_D_ACCOUNT+SUR_ACCT_FIELD_W], op_desc_p0[SUR_D_ACCOUNT-1:0]};
   assign unused_ctl_data = ctl_data_p0[SUR_CTL_DATA_W-1:SUR_LIM_W];
+  assign unused_commit = vdt_commit_p11;
 
   // stage flags
   always @(posedge clk or negedge rst_n) begin
@@ -522,7 +524,11 @@ module sur_map #(
   // nor is reported.
   assign lock_use_at     = (order_at | event_at | lock_clear_at | lock_read_at) & key_known_at;
   assign lock_counts_at  = lock_use_at[10:9] & ~(order_at[10:9] & ~new_or_replace_at[10:9]) & ~event_at[10:9];
-  assign lock_write_en   = lock_write_always_q | (lock_write_commit_q & vdt_commit_p11);
+  // A lock clear is a control slot operation, and those always commit, so the
+  // write enable is taken from registers alone and vdt_commit_p11 stays out of
+  // the write lookup and bank grant of the lock table. The bound checker holds
+  // the unit to that promise.
+  assign lock_write_en   = lock_write_always_q | lock_write_commit_q;
 
   sur_tbl #(
       .DEPTH      (LOCK_WORDS),
