@@ -18,6 +18,10 @@ KNOWN_ISSUES  := doc/known_issues.rst
 SDC           := syn/sur_top.sdc
 ASAP7_PLATFORM ?= $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7
 SYNTH_UNITS   := sur_ing sur_evt sur_map sur_arith sur_wot sur_exp sur_wsh sur_thr sur_vdt sur_csr sur_tbl
+# Unit runs with constraints of their own (syn/UNIT.sdc)
+SYNTH_UNIT_SDC := sur_wsh
+# Runs of make synth, any of full, layout and the units
+SYNTH_RUNS    ?= full layout $(SYNTH_UNITS)
 BUILD         := build
 
 JOBS    ?= $(shell nproc)
@@ -43,6 +47,7 @@ help:
 	@echo "make test [TESTS=...]  simulation regression (JOBS=$(JOBS), TIMEOUT=$(TIMEOUT) s per run)"
 	@echo "make elab              design rule check of the elaborated design"
 	@echo "make synth             synthesis and timing at full size, layout size and per unit"
+	@echo "                       (SYNTH_RUNS=\"sur_map ...\" picks runs)"
 	@echo "make model             the protocol and pipeline models (outside CI)"
 	@echo "make coverage          line and branch coverage of top-level tests under Verilator (outside CI)"
 	@echo "make mutants           mutants of the units in MUTANT_UNITS"
@@ -167,8 +172,10 @@ mutants: $(MANIFEST)
 
 # Synthesis
 
+synth_spec = $(if $(filter full,$(1)),full:$(TOP),$(if $(filter layout,$(1)),layout:$(TOP):$(LAYOUT_PARAMS),$(1):$(1)))
+
 synth:
 	@$(call require_file,$(RTL_LIST)) && $(call require_file,$(LAYOUT_PARAMS)) && $(call require_file,$(SDC))
 	@$(in_tree) $(SYNTH_RUN) --files $(RTL_LIST) --sdc $(SDC) --platform $(ASAP7_PLATFORM) \
-	  --out $(CURDIR)/$(BUILD)/synth --run full:$(TOP) --run layout:$(TOP):$(LAYOUT_PARAMS) \
-	  $(foreach unit,$(SYNTH_UNITS),--run $(unit):$(unit))
+	  --out $(CURDIR)/$(BUILD)/synth $(foreach run,$(SYNTH_RUNS),--run $(call synth_spec,$(run))) \
+	  $(foreach unit,$(SYNTH_UNIT_SDC),--unit-sdc $(unit)=syn/$(unit).sdc)
