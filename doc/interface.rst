@@ -1248,9 +1248,49 @@ through banks and cycles that no operation uses. The free list walks the entries
 it holds. Scrub reads see every write issued before them, including those still
 in a write buffer. Clearing ``SCRUB_EN`` stops each walk where it is, and setting
 it again resumes it there. A pass ends when every table has walked all of its
-addresses since the previous pass ended, and ``SCRUB_PASSES`` counts passes. The
-scrub rate depends on traffic and is not specified. Scrub does not launch in the
-slot pipeline and does not count in the stamp.
+addresses since the previous pass ended, and ``SCRUB_PASSES`` counts passes. Scrub
+does not launch in the slot pipeline and does not count in the stamp.
+
+How fast a walk goes depends on the kind of table and on the traffic, as the
+table below gives. A banked table (LOCK, EXPOSURE, POSITION, INDEX, ORDER with
+its pending word, EXECID, BUCKET, WASH and WASH_LOC) has four banks and serves
+one read and one write per cycle, so its walk takes an address in any cycle in
+which that address's bank has no read, write or write-buffer drain, or in which
+the address itself waits in the write buffer. A record table (ACCOUNT, LIMIT,
+GROUP and SYMBOL) has one port, and its walk reads one word in a cycle that no
+operation uses and then decodes it for two cycles. The free list walks the
+tokens it holds, one every two cycles at most, in cycles in which it neither
+writes a freed token into its memory nor reads one ahead for the allocator. The
+rates under load assume an order every two cycles and an event in every other
+slot, with every operation using every table that its kind can use.
+
+.. table:: Scrub rate
+
+   ==============  ===================  ================================================
+   Table kind      At rest              Orders and events in every slot
+   ==============  ===================  ================================================
+   Banked          One address a cycle  One address in each cycle in which its bank is
+                                        idle. A key that the operations write in every
+                                        slot keeps its bank busy in every cycle, and
+                                        the walk then stops at the next address in
+                                        that bank for as long as that traffic lasts.
+   Record          One word in three    One word in four cycles, since only orders use
+                   cycles               these tables and they leave the event slots
+                                        idle. The exception is SYMBOL when every event
+                                        is a REF_PRICE of a symbol below ``SYMBOLS``.
+                                        SYMBOL is then used in every cycle, and its
+                                        walk makes no progress.
+   Free list       One token in two     None while every cycle writes a freed token
+                   cycles               into its memory or reads one ahead. A walk of
+                                        an empty free list ends at once.
+   ==============  ===================  ================================================
+
+At rest a pass at full size takes about 49,200 cycles, three for each of the
+16,384 words of ACCOUNT and SYMBOL, or two cycles for each stored token when the
+free list holds more than 24,576 of them, up to 65,536 cycles. Under full load a
+pass takes at least 65,536 cycles, and no pass ends while any walk is stopped.
+A walk that has stopped goes on where it stood once a cycle or bank is left
+idle.
 
 A scrub read with a single-bit error writes the corrected word back through an
 idle bank, unless an operation wrote the same address after the scrub read, and
