@@ -181,6 +181,13 @@ first cycle. A hit takes the buffered word and leaves the bank free to drain. An
 its drain and the bank holds the word from the next cycle, so a read returns all writes issued in earlier cycles. It
 does not return a write issued in its own cycle, and the units cover that case themselves.
 
+Each bank's next drain is picked a cycle ahead into a one-hot register, and the bank takes the row and word straight
+from that entry. A write that rewrites the entry loads the entry, so the bank always gets the newest word. The bank
+grant comes late in the cycle, after the read lookup, and it only decides whether the offer moves on to the next
+pick. We used to copy the picked word into a drain register, and then the grant steered a load enable for every bit
+of it, which put the read lookup, the grant and that wide enable into one path. That path made the lock table of
+``sur_map`` miss the clock when timed without buffers (Known issues, section Timing).
+
 Read data comes three cycles after the request (``SUR_TBL_RD_LAT``). The first cycle is the buffer lookup and the
 bank grant, which go into registers in front of the macros, so that every macro pin is driven by a flop. Each row of
 macros has its own enable, write and address registers, which keeps a flop at a dozen loads or fewer. The second
@@ -300,7 +307,9 @@ the lock write at P11. A hit replaces the stage's view with the written word and
 data that lands after a hit is ignored. The operation at P10 writes its word in the next cycle, after the P9 reason
 is registered, so ``sur_map`` applies that write at P9 from what it will be. An order writes when any unit found a
 double-bit error. The P10 flags say so, and such an order is rejected, so its write does not depend on the commit.
-A lock clear always writes. An order sets its account's bit, and a lock clear clears its bit. When the view had a
+A lock clear always writes, because slot table commands always commit, so the lock write enable comes from registers
+and ``vdt_commit_p11`` does not gate it. The bound checker asserts that the commit is set whenever a lock clear
+writes. An order sets its account's bit, and a lock clear clears its bit. When the view had a
 double-bit error, an order sets the whole word and a lock clear sets all the other bits. A cancel reads its lock
 word only so that it can lock the account, so an error in that word neither rejects it nor is reported.
 
@@ -478,6 +487,11 @@ addresses from 0 upwards and round again while it is set and its unit's ``scrub_
 Each unit pulses its ``*_scrub_lap`` output when every one of its tables has pulsed ``scrub_lap`` since the unit's
 previous pulse, and ``sur_csr`` counts a pass in ``SCRUB_PASSES`` when all six units have pulsed since the previous
 pass.
+
+The interface specification (section Scrub) gives the rate of each kind of walk at rest and when orders and events
+take every slot. As an example, an account that every order and every fill writes keeps its EXPOSURE bank busy in
+every cycle, so the EXPOSURE walk waits at the next address in that bank until the traffic moves on, and no pass
+ends in the meantime.
 
 Slot table writes
 -----------------
