@@ -7,3 +7,8 @@ source [file join [file dirname [info script]] sur_top.sdc]
 # units that take it, not 30% into the cycle like an input that logic outside
 # the unit drives. The unit run gives it 15% of the period for that.
 set_input_delay -max [expr {0.15 * $clock_period}] -clock clk [get_ports vdt_commit_p11]
+
+# wot_token_p11 is the spare token of the allocator or the token of the target
+# record, both registers in sur_wot, behind one 2:1 mux whose select decodes the
+# registered kind of the operation. It gets 20% of the period.
+set_input_delay -max [expr {0.20 * $clock_period}] -clock clk [get_ports wot_token_p11*]
