@@ -13,8 +13,9 @@ None at present.
 Features not built
 ------------------
 
-None of the specification at present. The reference model leaves the scrub rate open: it treats ``SCRUB_PASSES`` as
-unknown and waits for the passes it needs.
+None of the specification at present. The reference model does not model the scrub rate that the specification
+gives (section Scrub): it treats ``SCRUB_PASSES`` as unknown and waits for the passes it needs. No test measures
+that rate.
 
 Targets measured in part
 ------------------------
@@ -43,11 +44,48 @@ endpoints), and the lock table's write-buffer drain in ``sur_map`` by 57 ps. Bot
 next step for ``sur_thr`` is to register the deficit difference and the repeat compare of each candidate word one
 stage earlier. Only the full-size run was made at this commit.
 
+The lock table's drain path has been mended in the RTL since, and the ``sur_map`` unit run (``make synth
+SYNTH_RUNS=sur_map``) measured it as follows. The path ran from the lock read address at P6 through the write buffer's
+address lookup and the bank grant into a load enable on every bit of the drain register. The write buffer now takes
+the drained word straight from its entry (Surin-PTR microarchitecture, section The banked table, sur_tbl), and
+``sur_map`` no longer gates the lock write with ``vdt_commit_p11``, which the unit run had timed as a late input.
+
+=====================================  ===========  ===========  ===========
+Figure of the ``sur_map`` unit run     At 895842a   Enable only  Both
+=====================================  ===========  ===========  ===========
+Unrepaired, logic (ps)                 -205         -55          +165
+Layout estimate (ps)                   +52          +74          +140
+Cells                                  58,411       58,610       57,168
+=====================================  ===========  ===========  ===========
+
+At 895842a the latest unrepaired endpoints were the lock table's bank pins (-205 ps) and drain register (-147 ps),
+both from ``vdt_commit_p11``. With the enable alone, the drain register missed by 55 ps from the read address
+(``key_at[6]``), close to the 57 ps of the full-size run, which names that path only by its end. The write-buffer
+change touches every ``sur_tbl``. The ``sur_exp`` unit run went from -59 ps to +101 ps on the estimate and from -305
+ps to +95 ps unrepaired. The ``sur_tbl`` unit run, whose read port is an input with a budget of 30% of the period,
+went from +27 ps to +1 ps on the estimate and from -14 ps to -157 ps unrepaired, into its bank pin registers from
+``rd_en``. In the units that port is driven from registers through a few gates. These figures come from the unit runs
+of ``make synth`` (``SYNTH_RUNS`` set to ``sur_map``, ``sur_exp`` or ``sur_tbl``) on the sources of each column. The
+other unit runs and the full-size run were not repeated.
+
 In the unit runs at the commit that brought the event reconciler in, ``sur_evt`` met with +186 ps, ``sur_map`` +42 ps, ``sur_arith``
 +209 ps, ``sur_wot`` +103 ps and ``sur_exp`` +30 ps, and ``sur_wsh`` alone missed by 24 ps from its
 ``vdt_commit_p11`` input, which the unit run times against an input budget while the full chip drives it from a
 register. The other unit runs and the reduced-size run (``syn/layout_params.f``) did not finish within the 900 s
 limit of ``make synth`` on a machine that was busy with other runs, so they have no figure at this commit.
+
+At 895842a the ``sur_wsh`` unit run missed by 295 ps on the estimate, from ``vdt_commit_p11`` through the commit mux
+at P10 to the output ``wsh_dbe_p10``. That path goes from an input to an output, so the run timed it against both
+budgets of 30% of the period. In the chip both of its inputs come from registers, so the unit run now reads
+``syn/sur_wsh.sdc``, which gives ``vdt_commit_p11`` 15% of the period (the commit register of ``sur_vdt``) and
+``wot_token_p11`` 20% (two token registers of ``sur_wot`` behind one mux). With the first budget alone the run missed
+by 5 ps, from ``wot_token_p11`` through the WASH_LOC view to ``wsh_dbe_p10``. With both, ``make synth
+SYNTH_RUNS=sur_wsh`` meets with +34 ps, on the same path. The output budget of ``wsh_dbe_p10`` is unchanged, and the
+loop that it closes in the chip, through the commit of ``sur_vdt`` and back, is timed only by the full-size run, which
+was not repeated. Unrepaired, the run went from -396 ps to -444 ps, from the inputs at P0 and P2 into the write
+buffers of WASH_LOC and the wash tags, whose budgets the constraints leave alone. The run took 1,754 s with two
+threads on a loaded machine, past the 900 s limit per run of ``make synth``, so it was given a limit of 3,000 s on the
+make command line.
 
 Every macro pin of a ``sur_tbl`` table is driven by a flop, with one enable, write and address register per row of
 macros. Timed as written, with an ideal clock and no buffers added, the two paths that used to miss at macro pins
@@ -90,6 +128,11 @@ Checks not run
   ``top_model_check``, ``top_random``) five to ten minutes each, and the two scrub tests about four minutes each,
   most of it waiting for scrub passes. ``make mutants-eqy`` runs its thirteen proofs side by side, and the proof of
   M031 (about 14 minutes) sets its length.
+- The top-level tests ``top_ecc``, ``top_scrub_traffic`` and ``top_wash_s5`` ran past their limits of 600 s, 600 s
+  and 1,200 s after the write-buffer change, on a machine with a load average of 30 to 40 on eight cores, and the
+  simulator restarted ``top_wash_s5`` and ``top_ecc`` once after an internal fault (it did the same for
+  ``wsh_same_key`` before the change). With a longer limit ``top_scrub_traffic`` passed in 1,710 s. ``top_ecc`` and
+  ``top_wash_s5`` had not ended when these figures were written, so they have no result after the change.
 - Line and branch coverage runs outside CI (``make coverage``, about 25 minutes, most of it the C++ build). Its
   one run so far measured 84.6% of Verilator's line and branch points of the RTL (1,008 of 1,191) and 133 of 290
   cover bins, from ``top_sanitizer``, ``top_reasons``, ``top_random`` and ``top_review``. ``top_ecc`` timed out at
@@ -109,14 +152,30 @@ Weaknesses
   launch). A k-induction proof of M039 passed its base case at depth 4 and was stopped undecided after 15 minutes,
   so it is not counted.
 - ``sur_wot.v`` holds about 1,200 lines, most of them the wiring of its stages, of the event path (which lives in
-  ``sur_wot_event`` and ``sur_wot_evcheck``), of the report queue and of the retire and index clear. ``sur_wsh.v``
-  (845 lines) and ``sur_exp_pos.v`` (763 lines) are also past the split point of about 600 lines of logic.
+  ``sur_wot_event`` and ``sur_wot_evcheck``), of the report queue and of the retire and index clear. Without
+  comments, blank lines, port lists and declarations it keeps 638 lines, 327 of them named port connections of its
+  instances. The other large files stay under the split point of about 600 lines of logic by the same count, in
+  which statements, instances with their connections and declarations with an assignment are logic.
+
+  =================  ======  ======================  =====
+  File               Lines   Ports and declarations  Logic
+  =================  ======  ======================  =====
+  ``sur_vdt.v``      864     297                     371
+  ``sur_wsh.v``      845     277                     434
+  ``sur_map.v``      833     269                     441
+  ``sur_exp_pos.v``  763     252                     394
+  =================  ======  ======================  =====
+
 - The report queue of ``sur_wot`` holds 256 entries of flops with 14 write ports, because it is sized to take
   every finding that the operations in flight can bring when all of their words are in error at once. A queue per
   source would need no crossbar.
 - The scrub of a ``sur_rec_ram`` takes at most one address every three cycles, so a full pass at full size takes
-  about 50,000 cycles at rest, set by SYMBOL's 16,384 words. The specification leaves the rate open, but the scrub
-  tests of the top-level testbench spend most of their three minutes waiting for passes.
+  about 49,200 cycles at rest, set by the 16,384 words of ACCOUNT and SYMBOL. The scrub tests of the top-level
+  testbench spend most of their three minutes waiting for passes.
+- A scrub walk can stop under full load, and the specification says so (section Scrub). A key that every operation
+  writes holds its bank of a ``sur_tbl`` in every cycle, a REF_PRICE in every event slot holds the reference words
+  of SYMBOL, and a free list that stores or reads ahead a token in every cycle leaves its walk no cycle. No pass
+  ends while that lasts. A walk that must progress would need a cycle or a bank set aside for it now and then.
 - A retired handle stays out of the allocator until reset (as specified), so every retire of an order still held
   costs one handle.
 - The review of the changes that the event reconciler made to the plan (design review, section Event reconciler)
