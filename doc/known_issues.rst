@@ -131,8 +131,8 @@ Checks not run
 - The top-level tests ``top_ecc``, ``top_scrub_traffic`` and ``top_wash_s5`` ran past their limits of 600 s, 600 s
   and 1,200 s after the write-buffer change, on a machine with a load average of 30 to 40 on eight cores, and the
   simulator restarted ``top_wash_s5`` and ``top_ecc`` once after an internal fault (it did the same for
-  ``wsh_same_key`` before the change). With longer limits ``top_scrub_traffic`` passed in 1,710 s and ``top_wash_s5`` in 1,538 s.
-  ``top_ecc`` had not ended when these figures were written, so it has no result after the change.
+  ``wsh_same_key`` before the change). With longer limits all three passed, ``top_scrub_traffic`` in 1,710 s, ``top_wash_s5`` in 1,538 s
+  and ``top_ecc`` in 3,108 s.
 - Line and branch coverage runs outside CI (``make coverage``, about 25 minutes, most of it the C++ build). Its
   one run so far measured 84.6% of Verilator's line and branch points of the RTL (1,008 of 1,191) and 133 of 290
   cover bins, from ``top_sanitizer``, ``top_reasons``, ``top_random`` and ``top_review``. ``top_ecc`` timed out at
