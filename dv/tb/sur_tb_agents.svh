@@ -106,6 +106,10 @@ class sur_monitor;
       last_progress = cycle;
       sb.event_in(beat);
     end
+    if (vif.s_axil_bvalid === 1'b1 && vif.s_axil_bready === 1'b1)
+      sb.cov.axil(1'b1, vif.s_axil_bresp);
+    if (vif.s_axil_rvalid === 1'b1 && vif.s_axil_rready === 1'b1)
+      sb.cov.axil(1'b0, vif.s_axil_rresp);
     sb.step();
   endfunction
 endclass

@@ -6,6 +6,7 @@ package sur_tb_pkg;
 `include "sur_tb_types.svh"
 `include "sur_tb_thr_model.svh"
 `include "sur_tb_model.svh"
+`include "sur_tb_cover.svh"
 `include "sur_tb_scoreboard.svh"
 `include "sur_tb_agents.svh"
 `include "sur_tb_exch.svh"

@@ -101,53 +101,10 @@ class sur_scoreboard;
   int gate_seen;
   int expectations_checked;
 
-  // verdict coverage: every reason by message kind, the stream, and commands between packets
-  covergroup cg_verdict with function sample(bit [7:0] reason, bit [7:0] msg, int beats, int ctl_step);
-    cp_reason: coverpoint reason {
-      bins accepted    = {8'h00};
-      bins sanitizer[] = {[8'h01:8'h0D]};
-      bins later[]     = {[8'h10:8'h32]};
-    }
-    cp_kind: coverpoint msg {
-      bins new_order = {SUR_MSG_NEW};
-      bins cancel    = {SUR_MSG_CANCEL};
-      bins replace   = {SUR_MSG_REPLACE};
-      bins other     = {[8'h00:8'h00], [8'h04:8'hFF]};
-    }
-    cp_beats: coverpoint beats {
-      bins one   = {1};
-      bins two   = {2};
-      bins three = {3};
-      bins more  = {[4:64]};
-    }
-    cp_ctl_step: coverpoint ctl_step {
-      bins none = {0};
-      bins one  = {1};
-      bins more = {[2:1000]};
-    }
-    x_reason_kind: cross cp_reason, cp_kind;
-  endgroup
-
-  covergroup cg_cmd with function sample(bit [3:0] table_id, bit write, bit [4:0] status);
-    cp_table: coverpoint table_id {
-      bins tables[] = {[0:7]};
-      bins wash     = {SUR_TID_WASH};
-      bins other    = {8, 9, [11:15]};
-    }
-    cp_write: coverpoint write;
-    cp_status: coverpoint status {
-      bins done      = {5'b00000};
-      bins double    = {5'b00010};
-      bins single    = {5'b00100};
-      bins not_found = {5'b01000};
-      bins refused   = {5'b10000};
-    }
-    x_table_write: cross cp_table, cp_write;
-  endgroup
+  sur_coverage cov;
 
   function new(sur_cfg cfg, sur_model model);
-    cg_verdict = new();
-    cg_cmd     = new();
+    cov        = new();
     this.cfg   = cfg;
     this.model = model;
     hist_base  = 0;
@@ -280,6 +237,7 @@ class sur_scoreboard;
   endfunction
 
   function void reject_in(sur_rej_obs beat);
+    cov.report(beat.data);
     if (beat.data[SUR_R_KIND +: 8] == SUR_RJ_REJECT)
       rej_q.push_back(beat);
     else
@@ -329,7 +287,7 @@ class sur_scoreboard;
   endfunction
 
   function void cmd_finished(sur_cmd cmd);
-    cg_cmd.sample(cmd.table_id, cmd.write, cmd.status_obs & 5'b11110);
+    cov.command(cmd);
     if (cmd.index < 0) begin
       if (!cmd.status_obs[SUR_TBL_ST_BAD_CMD])
         error($sformatf("table %0d %s at 0x%04h: expected BAD_CMD, TBL_STATUS 0x%02h", cmd.table_id,
@@ -373,7 +331,7 @@ class sur_scoreboard;
       if (cmd.aw_cycle > verdict_cycle && cmd.w_cycle > verdict_cycle)
         error($sformatf("packet %0d (verdict at %0d) counts table command %0d written at %0d", packet.id,
                         verdict_cycle, cmd.index, cmd.w_cycle));
-      apply_one_cmd(cmd, launch_ns, evt);
+      apply_one_cmd(cmd, launch_ns, evt, 1'b1);
     end
     if (cmd_applied < cmds.size() && cmds[cmd_applied].busy_clear_cycle >= 0 &&
         cmds[cmd_applied].busy_clear_cycle < packet.first_cycle)
@@ -382,7 +340,8 @@ class sur_scoreboard;
     apply_events(evt, packet, launch_ns);
   endfunction
 
-  function void apply_one_cmd(sur_cmd cmd, longint unsigned launch_hi, int unsigned evt_limit = 32'hFFFF_FFFF);
+  function void apply_one_cmd(sur_cmd cmd, longint unsigned launch_hi, int unsigned evt_limit = 32'hFFFF_FFFF,
+                              bit in_flight = 1'b0);
     longint accepted_cycle;
     accepted_cycle = cmd.aw_cycle > cmd.w_cycle ? cmd.aw_cycle : cmd.w_cycle;
     // A queued event launches ahead of a pending table command, so events taken a few cycles
@@ -394,6 +353,7 @@ class sur_scoreboard;
       cmd.ref_lo = time_of(accepted_cycle + 1);
       cmd.ref_hi = launch_hi;
     end
+    cov.table_write(cmd, model, in_flight);
     model.apply_cmd(cmd);
     cmd_applied++;
     foreach (cmd.alarms[i]) begin
@@ -464,6 +424,8 @@ class sur_scoreboard;
         bit garbage = beats != 1 || model.event_garbage(first.data, error_seen);
         model.event_cycle = beat.cycle;
         model.process_event_op(first.data, garbage, 1, stamp, time_of(beat.cycle + 1), launch_hi);
+        if (!garbage)
+          cov.event_op(first.data, evt_applied, beat.cycle);
         evt_applied++;
         if (model.event_ops(first.data, garbage) == 2)
           half_event = beat;
@@ -684,7 +646,8 @@ class sur_scoreboard;
     verdict = model.process_packet(packet, stamp, launch_ns, observed, packet.last_cycle + SUR_VERDICT_CYCLE);
     if (by_model)
       use_egr = verdict.accept;
-    cg_verdict.sample(verdict.reason, packet.beats[0].data[7:0], packet.beats.size(), int'(ctl - last_ctl));
+    cov.verdict(packet, verdict.reason, int'(ctl - last_ctl), model.group_of(group)[SUR_GRP_POLICY +: 2], evt,
+                verdict.egr[SUR_G_ORIG_TOKEN +: 32]);
     last_ctl = ctl;
     last_evt = evt;
 
@@ -1059,8 +1022,6 @@ class sur_scoreboard;
     $display("table commands %0d launched, %0d refused; notices matched %0d, gate cancels matched %0d",
              cmds_launched, cmds_refused, notices_matched, cancels_matched);
     $display("test expectations checked %0d", expectations_checked);
-    $display("coverage of verdicts %0.1f%%, of table commands %0.1f%%", cg_verdict.get_inst_coverage(),
-             cg_cmd.get_inst_coverage());
     $display("errors %0d", errors);
   endfunction
 endclass

@@ -96,6 +96,12 @@ module tb_top #(
     .irq            (u_if.irq)
   );
 
+  // Cover points of flags that the ports show only as an ingress stall
+  always @(posedge clk)
+    if (env != null && u_if.rst_n === 1'b1 && (u_dut.u_evt.backlog >= SUR_EVT_MARK || u_dut.tbl_stall))
+      env.sb.cov.stalls(u_dut.u_evt.backlog >= SUR_EVT_MARK, {u_dut.thr_stall, u_dut.wsh_stall, u_dut.exp_stall,
+                                                              u_dut.wot_stall, u_dut.ari_stall, u_dut.map_stall});
+
   // test
   initial begin
     sur_cfg  cfg;
