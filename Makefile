@@ -44,7 +44,7 @@ help:
 	@echo "make elab              design rule check of the elaborated design"
 	@echo "make synth             synthesis and timing at full size, layout size and per unit"
 	@echo "make model             the protocol and pipeline models (outside CI)"
-	@echo "make coverage          line and branch coverage of top-level tests under Verilator (outside CI)"
+	@echo "make coverage          line, branch and cover-point coverage of the top-level tests under Verilator"
 	@echo "make mutants           mutants of the units in MUTANT_UNITS"
 	@echo "make mutants-eqy       equivalence proofs of the mutants that no test can kill"
 	@echo "make versions          tool versions"

@@ -1,14 +1,90 @@
-# Line, branch and covergroup coverage of the top-level tests under Verilator (outside CI)
+# Line, branch and covergroup coverage of the top-level tests under Verilator
 
-COVERAGE_TESTS    ?= top_sanitizer top_reasons top_random top_review top_ecc
-COVERAGE_OPT      ?= -O1
-COVERAGE_MANIFEST := $(BUILD)/cov/manifest.tsv
+COVERAGE_FILES   := dv/tb/sur_tb.f
+COVERAGE_TESTS   ?= $(foreach t,$(TESTS),$(if $(filter $(COVERAGE_FILES),$($(t)_FILES)),$(t)))
+COVERAGE_EXCLUDE := dv/tb/coverage_exclude.tsv
+COVERAGE_GOAL    := 90
+COVERAGE_TIMEOUT ?= 420
+COVERAGE_JOBS    ?= $(JOBS)
+COV              := $(BUILD)/cov
 
-.PHONY: coverage
-coverage: | $(BUILD)/cov
-	$(file >$(COVERAGE_MANIFEST),$(foreach t,$(COVERAGE_TESTS),$(call test_row,$(t))$(newline)))
-	@python3 scripts/coverage_report --manifest $(COVERAGE_MANIFEST) --tests "$(COVERAGE_TESTS)" \
-	  --build $(BUILD)/cov --out $(BUILD)/coverage --jobs $(JOBS) --opt=$(COVERAGE_OPT)
+# Shorter runs where the suite's run does not fit the time of make coverage. The test plan
+# (section Coverage) gives the reason for each.
+top_long_COVERAGE_ARGS         := +test=long +orders=6000 +max_cycles=400000
+top_place_orders_COVERAGE_ARGS := +test=place_orders +orders=4000
+top_wash_s5_COVERAGE_ARGS      := +test=wash_s5 +groups=256
+top_ecc_COVERAGE_ARGS          := +test=ecc +ecc_bit_step=9
+top_evt_random_COVERAGE_ARGS   := +test=evt_random +orders=4000
 
-$(BUILD)/cov:
-	@mkdir -p $@
+# The gate has many instances of a few wide modules. Inlined, with loops unrolled and wide
+# words expanded, they made about 450 MB of C++ and a build of about 25 minutes, so all three
+# are turned off and the output is grouped into 32 files. Settle and reset code runs once and
+# is built at -O0.
+COVERAGE_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
+  --x-initial unique -Wno-fatal -Wno-lint -Wno-style -fno-inline -fno-expand --unroll-count 4 \
+  --unroll-stmts 200 --output-split 200000 --output-split-cfuncs 20000 --output-groups 32
+COVERAGE_OPT       ?= -O1
+COVERAGE_CXX       := OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1
+COVERAGE_RUNARGS   := +verilator+error+limit+10000 +verilator+coverage+file+coverage.dat
+
+space := $(subst ,, )
+cov_args   = $(or $($(1)_COVERAGE_ARGS),$($(1)_ARGS))
+cov_params = $(sort $(filter -G%,$(call cov_args,$(1))))
+cov_key    = $($(1)_TOP)$(subst $(space),,$(subst =,,$(subst -G,_,$(call cov_params,$(1)))))
+cov_seeds  = $(or $($(1)_SEEDS),1)
+cov_runs   = $(foreach s,$(call cov_seeds,$(1)),$(COV)/run/$(1)/seed$(s)/result)
+COVERAGE_KEYS := $(sort $(foreach t,$(COVERAGE_TESTS),$(call cov_key,$(t))))
+COVERAGE_RUNS := $(foreach t,$(COVERAGE_TESTS),$(call cov_runs,$(t)))
+
+.PHONY: coverage coverage-start coverage-runs coverage-force
+coverage-force:
+
+coverage-start:
+	@$(if $(strip $(COVERAGE_TESTS)),true,echo "FAIL  coverage: no tests of $(COVERAGE_FILES)"; exit 1)
+	@command -v verilator >/dev/null && command -v verilator_coverage >/dev/null || \
+	  { echo "FAIL  coverage: verilator or verilator_coverage is missing"; exit 1; }
+	@rm -rf $(COV) && mkdir -p $(COV)
+
+coverage: coverage-start
+	$(file >$(COV)/runs.tsv,$(foreach t,$(COVERAGE_TESTS),$(foreach s,$(call cov_seeds,$(t)),$(t)$(tab)$(s)$(tab)$(call cov_key,$(t))$(tab)$($(t)_ARGS)$(tab)$(call cov_args,$(t))$(newline))))
+	@echo "coverage: $(words $(COVERAGE_KEYS)) builds and $(words $(COVERAGE_RUNS)) runs of $(words $(COVERAGE_TESTS)) tests, $(COVERAGE_JOBS) jobs"
+	@start=$$(date +%s); $(MAKE) -j$(COVERAGE_JOBS) coverage-runs; \
+	  python3 scripts/coverage_report --runs $(COV)/runs.tsv --cov $(COV) --exclude $(COVERAGE_EXCLUDE) \
+	    --goal $(COVERAGE_GOAL) --seconds $$(( $$(date +%s) - start ))
+
+coverage-runs: $(COVERAGE_RUNS)
+
+# One build per testbench and parameter set
+define coverage_build
+$(COV)/$(1)/$($(2)_TOP): coverage-force
+	@mkdir -p $(COV)/$(1)
+	@start=$$$$(date +%s); \
+	if $(COVERAGE_VERILATOR) --top-module $($(2)_TOP) -f $($(2)_FILES) $($(2)_C) $(call cov_params,$(2)) \
+	     -LDFLAGS -lz --Mdir $(COV)/$(1) -o $($(2)_TOP) > $(COV)/$(1).log 2>&1 && \
+	   $$(MAKE) -C $(COV)/$(1) -f V$($(2)_TOP).mk $(COVERAGE_CXX) >> $(COV)/$(1).log 2>&1; then \
+	  echo "ok    build $(1)  $$$$(( $$$$(date +%s) - start )) s"; \
+	else \
+	  echo "FAIL  build $(1)  ($(COV)/$(1).log)"; grep -m 10 -E '^%Error|error:' $(COV)/$(1).log | sed 's/^/      /'; \
+	  exit 1; \
+	fi
+endef
+$(foreach k,$(COVERAGE_KEYS),$(eval $(call coverage_build,$(k),$(firstword $(foreach t,$(COVERAGE_TESTS),$(if $(filter $(k),$(call cov_key,$(t))),$(t)))))))
+
+# One run per test and seed. The result file holds PASS or FAIL with the time or the reason.
+# A random start state is Verilator's own: every variable at a random value drawn from the seed.
+define coverage_run
+$(COV)/run/$(1)/seed$(2)/result: $(COV)/$(call cov_key,$(1))/$($(1)_TOP)
+	@mkdir -p $$(@D)
+	@cd $$(@D) && start=$$$$(date +%s); \
+	timeout $(or $($(1)_COVERAGE_TIMEOUT),$(COVERAGE_TIMEOUT)) $(CURDIR)/$(COV)/$(call cov_key,$(1))/$($(1)_TOP) \
+	  $(filter-out -G%,$(call cov_args,$(1))) +verilator+seed+$(2) $(COVERAGE_RUNARGS) \
+	  $(if $($(1)_RANDOM_START),+verilator+rand+reset+2) > run.log 2>&1; code=$$$$?; \
+	seconds=$$$$(( $$$$(date +%s) - start )); errors=$$$$(grep -c '^%Error' run.log); \
+	if [ $$$$code = 124 ]; then result="FAIL timeout after $$$$seconds s"; \
+	elif [ $$$$code != 0 ] || [ $$$$errors != 0 ]; then result="FAIL exit $$$$code, $$$$errors error(s)"; \
+	elif ! grep -qxE '\s*TEST PASSED\s*' run.log; then result="FAIL no 'TEST PASSED' line"; \
+	elif [ ! -s coverage.dat ]; then result="FAIL no coverage data"; \
+	else result="PASS $$$$seconds s"; fi; \
+	echo "$$$$result" > result; echo "$$$${result%% *}  $(1) seed $(2)  $$$${result#* }"
+endef
+$(foreach t,$(COVERAGE_TESTS),$(foreach s,$(call cov_seeds,$(t)),$(eval $(call coverage_run,$(t),$(s)))))
