@@ -90,12 +90,36 @@ Checks not run
   ``top_model_check``, ``top_random``) five to ten minutes each, and the two scrub tests about four minutes each,
   most of it waiting for scrub passes. ``make mutants-eqy`` runs its thirteen proofs side by side, and the proof of
   M031 (about 14 minutes) sets its length.
-- Line and branch coverage runs outside CI (``make coverage``, about 25 minutes, most of it the C++ build). Its
-  one run so far measured 84.6% of Verilator's line and branch points of the RTL (1,008 of 1,191) and 133 of 290
-  cover bins, from ``top_sanitizer``, ``top_reasons``, ``top_random`` and ``top_review``. ``top_ecc`` timed out at
-  600 s under Verilator and is missing from that figure, and ``top_full`` needs a build of its own and was left
-  out. ``sur_crc32`` and ``sur_ecc_enc`` show no points hit although the design uses both, which has not been
-  looked into.
+
+Coverage
+--------
+
+Line and branch coverage of the RTL must each reach 90%, measured by ``make coverage``. The target was
+rebuilt to take every test of the top-level testbench (49 runs over six parameter sets), and it has not yet
+run to the end, so there is no figure for either. The builds and runs of the first attempts were made on
+this machine while it carried seven other jobs at a load of 30 to 45 on eight cores, so their times are
+given in processor time.
+
+- Build. Verilator first made about 450 MB of C++ for the full-size testbench, most of it wide modules
+  inlined once per instance, and gcc took about 25 minutes on it. With inlining, loop unrolling beyond four
+  passes and wide expansion turned off, the C++ is 93 MB in 32 files, Verilator takes about 90 s of
+  processor time and 0.7 GB, and gcc about 520 s of processor time at ``-O0``. The ``-O1`` build, which
+  is the default, has not been timed.
+- Run speed. The ``-O0`` build evaluated fewer than 200 cycles of the full-size gate per second of
+  processor time, so ``top_sanitizer``, ``top_reasons`` and ``top_wash_policy`` did not end within
+  80 s of processor time each. The speed of the ``-O1`` build is not measured yet. ``top_place_orders``
+  and ``top_wash_s5`` have no shorter form and may not fit the 420 s limit of a run.
+- ``sur_crc32`` and ``sur_ecc_enc`` showed points that were never hit because those points were the lines of
+  their constant functions, which run only at elaboration. The constant functions of every module are now
+  excluded (test plan, section Coverage). What is left of the two modules is continuous assignments, which
+  carry no line or branch point under Verilator, so line and branch coverage says nothing about them. The
+  ``CRC`` reason and the ECC findings of the cover points show them at work.
+- ``top_random_start`` starts every variable of the testbench at a random value, because Verilator's
+  random start state is not limited to one module as the simulator's is.
+- The cover bins that no test hits are not known until the first full run, so none is listed here yet,
+  and ``make coverage`` will fail on each until it is hit or listed in a table here with its reason.
+- The pipeline of the target (one build, three seeds, merge, exclusions and report) has been run on the
+  unit testbench of ``sur_ecc_q`` with ``COVERAGE_FILES`` and ``COVERAGE_TESTS`` set on the command line.
 
 Weaknesses
 ----------

@@ -440,25 +440,110 @@ Design-review cases
 Cover points
 ============
 
-The scoreboard samples two covergroups and prints their coverage at the end.
+The scoreboard and the monitor sample the covergroups of ``sur_tb_cover.svh``, and
+``make coverage`` reads their hits from Verilator's coverage database. Verilator ignores
+``binsof`` and returns 0 from ``get_coverage()``, so every cross is plain and no bin is
+ignored in the covergroup. The coverage report lists every bin with its hits and the first
+tests that hit it. A bin that no test hits must be named in the known issues (section
+Coverage) with its reason, or ``make coverage`` fails. The table names the tests written to
+reach each point. The report of ``make coverage`` is the record of what they hit.
 
-.. table:: Cover points
+.. table:: Cover points (``sur_tb_cover.svh``)
 
-   ================  ==========================================================
-   Cover point       Bins
-   ================  ==========================================================
-   Verdict reason    Accepted, each sanitizer reason, each later reason, crossed
-                     with the message type (new, cancel, replace, other)
-   Packet length     1, 2, 3, and 4 or more beats
-   Commands between  None, one, or more table commands launched between two
-   packets           consecutive packets
-   Table command     Each table with read and write, WASH, and the other tables
-   Command status    Done, single, double, not found, refused
-   ================  ==========================================================
+   ======================================  ==================================================  ===========================
+   Cover point                             Bins                                                Test
+   ======================================  ==================================================  ===========================
+   ``cg_verdict.cp_reason``                Accepted, each sanitizer reason (0x01 to 0x0D),     ``top_sanitizer``,
+                                           each later reason (0x10 to 0x32)                    ``top_reasons``,
+                                                                                               ``top_reason_counts``,
+                                                                                               ``top_wash_set_full``
+   ``cg_verdict.cp_kind``                  New, cancel, replace, other message type            ``top_sanitizer``
+   ``cg_verdict.cp_beats``                 Packets of 1, 2, 3, and 4 or more beats             ``top_sanitizer``
+   ``cg_verdict.cp_ctl_step``              None, one, or more table commands launched between  ``top_random``,
+                                           two consecutive packets                             ``top_limit_inflight``
+   ``cg_wash.x_policy_outcome``            Each policy (REJECT_NEW, CANCEL_OLD, BOTH, value    ``top_wash_policy``,
+                                           3) against each outcome (passed, crossed, pending,  ``top_wash_pending``,
+                                           side full, set full)                                ``top_wash_side``,
+                                                                                               ``top_wash_set_full``,
+                                                                                               ``top_random``
+   ``cg_wash.x_outcome_side``              Each outcome for a buy and for a sell, the 17th     ``top_wash_side``
+                                           price on a full side among them
+   ``cg_report.cp_code``                   Each alarm and notice code (0x40 to 0x49)           ``top_evt_lifecycle``,
+                                                                                               ``top_reason_counts``
+   ``cg_report.x_finding_table``           Single and double ECC finding for each table (0 to  ``top_ecc``,
+                                           13)                                                 ``top_scrub_tables``,
+                                                                                               ``top_ecc_multi``
+   ``cg_cmd.x_table_write``                Read and write of each table, WASH, and the other   ``top_reasons``,
+                                           table numbers                                       ``top_full``,
+                                                                                               ``top_wash_table``
+   ``cg_cmd.cp_status``                    Done, single, double, not found, refused            ``top_ecc``, ``top_full``,
+                                                                                               ``top_reset``
+   ``cg_axil.x_write_resp``                ``OKAY`` and ``SLVERR`` of reads and of writes      ``top_reset``,
+                                                                                               ``top_reason_counts``
+   ``cg_case.cp_case``                     A truncated packet followed at once by a two-beat   ``top_sanitizer``
+                                           descriptor
+                                           A fill one operation ahead of a replace of the      ``top_evt_fill_replace``
+                                           same order, and one behind it
+                                           An ACCOUNT write that moves an account with         ``top_reasons``,
+                                           working orders to another group                     ``top_evt_group_move``
+                                           A LIMIT write below the open buy, or open sell,     ``top_limit_inflight``
+                                           exposure of an account with packets in flight
+                                           The event queue at its mark of 32 beats             ``top_evt_watermark``
+   ``cg_stall.cp_unit``                    The write-buffer stall of ``sur_map``,              ``top_long``,
+                                           ``sur_arith``, ``sur_wot``, ``sur_exp``,            ``top_throughput``
+                                           ``sur_wsh`` and ``sur_thr``
+   ======================================  ==================================================  ===========================
+
+A verdict is sampled when the scoreboard matches it. The wash point takes every NEW and
+REPLACE that was forwarded or got a wash reason, with the policy of its account's group.
+``WASH_CROSS`` and ``WASH_RETRY`` are one outcome (crossed), because the policy picks
+between them. The fill and replace bins take a fill whose event operation is next to the
+replace in launch order, with both last beats within three cycles. The two watermark
+points read the gate's own flags (``backlog`` of ``sur_evt`` against ``SUR_EVT_MARK``,
+and each unit's write-buffer stall) from ``tb_top``, because the ports show all of them
+only as one ingress stall.
 
 The reason histogram of ``top_long`` shows which reasons the random flow reaches.
 Reasons that need state the flow cannot build (the full conditions, ``ECC``,
 ``ACCOUNT_LOCKED``, ``GROUP_MOVE``) are reached by the directed tests.
+
+Coverage
+========
+
+``make coverage`` runs every test of ``dv/tb/tests.mk`` under Verilator with line,
+branch and user coverage, so a new top-level test joins it by being added there. It
+builds the testbench once per parameter set, in parallel, and runs each test with the
+suite's seeds and plusargs, except the runs below, which are cut to keep the target
+near 12 minutes on eight cores. A run fails as in ``make test``: an error, a non-zero exit, a missing
+``TEST PASSED`` line or a time-out (``COVERAGE_TIMEOUT``, 420 s). Verilator has no
+random start state for one module, so ``top_random_start`` starts every variable of the
+testbench at a random value from the seed.
+
+.. table:: Runs that ``make coverage`` shortens
+
+   ==================  ===================================  ==================================
+   Test                Suite                                ``make coverage``
+   ==================  ===================================  ==================================
+   ``top_long``        100,000 packets                      6,000 packets
+   ``top_evt_random``  20,000 packets                       4,000 packets
+   ``top_ecc``         every bit of each table's word       every ninth bit (``+ecc_bit_step=9``)
+   ==================  ===================================  ==================================
+
+They keep their mix of traffic and checks, and only the count is smaller. Two long
+runs have no shorter form: ``top_place_orders`` and ``top_wash_s5`` fill the full-size
+tables, so they run as in the suite.
+
+Line and branch points of the RTL are merged over all instances of a module. Points
+can be excluded only in ``dv/tb/coverage_exclude.tsv``, each with its reason, and at
+present they are the constant functions of ``sur_crc32``, ``sur_ecc_enc``, ``sur_mul``,
+``sur_ing_residue`` and the two RAM wrappers. Those run only at elaboration, where they
+build the masks and tables of a localparam. Continuous assignments carry no line or
+branch point under Verilator, so ``sur_crc32`` and ``sur_ecc_enc``, which are XOR
+networks and nothing else, have no points left. They are shown to work by the ``CRC``
+reason and the ECC findings of every table. The target fails when line or branch
+coverage is below 90%, when a run or a build fails, and when the report meets a line it
+cannot parse or a bin that is neither hit nor listed. The report is in
+``build/cov/summary.txt``, with annotated sources in ``build/cov/annotated``.
 
 Running
 =======

@@ -10,11 +10,9 @@ COV              := $(BUILD)/cov
 
 # Shorter runs where the suite's run does not fit the time of make coverage. The test plan
 # (section Coverage) gives the reason for each.
-top_long_COVERAGE_ARGS         := +test=long +orders=6000 +max_cycles=400000
-top_place_orders_COVERAGE_ARGS := +test=place_orders +orders=4000
-top_wash_s5_COVERAGE_ARGS      := +test=wash_s5 +groups=256
-top_ecc_COVERAGE_ARGS          := +test=ecc +ecc_bit_step=9
-top_evt_random_COVERAGE_ARGS   := +test=evt_random +orders=4000
+top_long_COVERAGE_ARGS       := +test=long +orders=6000 +max_cycles=400000
+top_evt_random_COVERAGE_ARGS := +test=evt_random +orders=4000
+top_ecc_COVERAGE_ARGS        := +test=ecc +ecc_bit_step=9
 
 # The gate has many instances of a few wide modules. Inlined, with loops unrolled and wide
 # words expanded, they made about 450 MB of C++ and a build of about 25 minutes, so all three

@@ -80,6 +80,7 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 | Working orders on distinct group and symbol pairs | 32K working orders | 32,768 at full size on 32,768 pairs, none refused | `make test TESTS=top_wash_s5` |
 | Init sweep after reset | | 8,196 cycles at full size | `make test TESTS=top_sanitizer` (log) |
 | Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
+| Line and branch coverage of the RTL under every top-level test | 90% each | not measured: the target has not yet run to the end, see `doc/known_issues.rst` (section Coverage) | `make coverage` |
 | Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | missed by 97 ps at full size, into a session bucket of `sur_thr` at P9 (3.71 M cells, 4,695 macros, 14.2 mm2, with the scrub and the report queues); unbuffered, the latest macro pin has +89 ps; only the full-size run was made at that commit; layout not run; see `doc/known_issues.rst` | `make synth` (run `full`) |
 
 ## Documents
@@ -108,6 +109,8 @@ simulator on fixed seeds with assertions on and ends with one line `N passed, N 
 `doc/known_issues.rst` still run but do not fail it. `make elab` checks the whole design for latches,
 combinational loops and undriven or multiply driven nets. `make mutants` applies the deliberate test bugs of
 `dv/mutants.tsv`, each to a copy of the RTL, and runs the test that must catch it, and `make mutants-eqy` runs the
-equivalence proofs of the rows that no test can kill; CI runs both. Build output goes under `build/`. `make synth`
+equivalence proofs of the rows that no test can kill; CI runs both. `make coverage` runs every top-level test
+under Verilator with line, branch and cover-point coverage, one build per parameter set, and fails below 90%
+line or branch coverage (test plan, section Coverage). Build output goes under `build/`. `make synth`
 and `make model` run outside CI. `make help` lists the targets. CI (`.ci/run`) installs the Debian packages it
 needs and expects the simulator, synthesis and lint tools of `tools/README.rst` on the machine.
