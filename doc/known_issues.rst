@@ -101,19 +101,21 @@ this machine while it carried seven other jobs at a load of 30 to 45 on eight co
 given in processor time.
 
 - Build. Verilator first made about 450 MB of C++ for the full-size testbench, most of it wide modules
-  inlined once per instance, and gcc took about 25 minutes on it. With inlining, loop unrolling beyond four
-  passes and wide expansion turned off, the C++ is 93 MB in 32 files, Verilator takes about 90 s of
-  processor time and 0.7 GB, and gcc about 520 s of processor time at ``-O0``. The ``-O1`` build, which
-  is the default, has not been timed.
-- Run speed. The ``-O0`` build evaluated fewer than 200 cycles of the full-size gate per second of
-  processor time, so ``top_sanitizer``, ``top_reasons`` and ``top_wash_policy`` did not end within
-  80 s of processor time each. The speed of the ``-O1`` build is not measured yet. ``top_place_orders``
-  and ``top_wash_s5`` have no shorter form and may not fit the 420 s limit of a run.
-- ``sur_crc32`` and ``sur_ecc_enc`` showed points that were never hit because those points were the lines of
-  their constant functions, which run only at elaboration. The constant functions of every module are now
-  excluded (test plan, section Coverage). What is left of the two modules is continuous assignments, which
-  carry no line or branch point under Verilator, so line and branch coverage says nothing about them. The
-  ``CRC`` reason and the ECC findings of the cover points show them at work.
+  inlined once per instance, and gcc took about 25 minutes on it. With inlining off and loop unrolling
+  held to four passes, the C++ is 144 MB, and Verilator takes about 90 s of processor time and 0.9 GB.
+  The gcc time of this build at ``-O1``, the default, has not been measured, and there are six such
+  builds, so the aim of about 12 minutes on eight cores is not shown to be met.
+- Run speed. A build that also turned off the expansion of wide words (93 MB of C++) spent most of its
+  time in Verilator's bit-by-bit replicate of the write buffers' select bits, and evaluated fewer than 40
+  cycles of the full-size gate per second of processor time, so no top-level test ended. Wide expansion
+  is therefore on. The speed of the build as it stands is not measured. ``top_place_orders`` and
+  ``top_wash_s5`` have no shorter form and may not fit the 420 s limit of a run.
+- ``sur_crc32`` and ``sur_ecc_enc`` showed points that were never hit. Their only procedural code is a
+  constant function, which runs only at elaboration to build the XOR masks, so its lines can never be hit
+  in simulation. These functions, and those of four other modules, are now excluded with their reasons.
+  What is left of the two modules is continuous assignments, so they may show no points at all, and the
+  ``CRC`` reason and the ECC findings of the cover points are what show them at work. The fix has not yet
+  been seen in a top-level report.
 - ``top_random_start`` starts every variable of the testbench at a random value, because Verilator's
   random start state is not limited to one module as the simulator's is.
 - The cover bins that no test hits are not known until the first full run, so none is listed here yet,

@@ -537,10 +537,11 @@ Line and branch points of the RTL are merged over all instances of a module. Poi
 can be excluded only in ``dv/tb/coverage_exclude.tsv``, each with its reason, and at
 present they are the constant functions of ``sur_crc32``, ``sur_ecc_enc``, ``sur_mul``,
 ``sur_ing_residue`` and the two RAM wrappers. Those run only at elaboration, where they
-build the masks and tables of a localparam. Continuous assignments carry no line or
-branch point under Verilator, so ``sur_crc32`` and ``sur_ecc_enc``, which are XOR
-networks and nothing else, have no points left. They are shown to work by the ``CRC``
-reason and the ECC findings of every table. The target fails when line or branch
+build the masks and tables of a localparam. An exclusion names a function, not a line,
+so it follows the function when the file changes, and the report fails when the function
+is gone. ``sur_crc32`` and ``sur_ecc_enc`` are XOR networks of continuous assignments
+and nothing else, so they may have no points left. They are shown to work by the
+``CRC`` reason and the ECC findings of every table. The target fails when line or branch
 coverage is below 90%, when a run or a build fails, and when the report meets a line it
 cannot parse or a bin that is neither hit nor listed. The report is in
 ``build/cov/summary.txt``, with annotated sources in ``build/cov/annotated``.

@@ -14,13 +14,15 @@ top_long_COVERAGE_ARGS       := +test=long +orders=6000 +max_cycles=400000
 top_evt_random_COVERAGE_ARGS := +test=evt_random +orders=4000
 top_ecc_COVERAGE_ARGS        := +test=ecc +ecc_bit_step=9
 
-# The gate has many instances of a few wide modules. Inlined, with loops unrolled and wide
-# words expanded, they made about 450 MB of C++ and a build of about 25 minutes, so all three
-# are turned off and the output is grouped into 32 files. Settle and reset code runs once and
+# The gate has many instances of a few wide modules. Inlined and with loops unrolled, they
+# made about 450 MB of C++ and a build of about 25 minutes, so inlining is off, loops unroll
+# at most four passes and the output is grouped into 32 files. Keep wide expansion on: without
+# it the write buffers replicate their select bits one bit at a time, and the full-size gate
+# ran below 40 cycles per second of processor time at -O0. Settle and reset code runs once and
 # is built at -O0.
 COVERAGE_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
-  --x-initial unique -Wno-fatal -Wno-lint -Wno-style -fno-inline -fno-expand --unroll-count 4 \
-  --unroll-stmts 200 --output-split 200000 --output-split-cfuncs 20000 --output-groups 32
+  --x-initial unique -Wno-fatal -Wno-lint -Wno-style -fno-inline --unroll-count 4 --unroll-stmts 200 \
+  --output-split 200000 --output-split-cfuncs 20000 --output-groups 32
 COVERAGE_OPT       ?= -O1
 COVERAGE_CXX       := OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COVERAGE_RUNARGS   := +verilator+error+limit+10000 +verilator+coverage+file+coverage.dat
