@@ -106,16 +106,21 @@ given in processor time.
   The gcc time of this build at ``-O1``, the default, has not been measured, and there are six such
   builds, so the aim of about 12 minutes on eight cores is not shown to be met.
 - Run speed. A build that also turned off the expansion of wide words (93 MB of C++) spent most of its
-  time in Verilator's bit-by-bit replicate of the write buffers' select bits, and evaluated fewer than 40
-  cycles of the full-size gate per second of processor time, so no top-level test ended. Wide expansion
-  is therefore on. The speed of the build as it stands is not measured. ``top_place_orders`` and
-  ``top_wash_s5`` have no shorter form and may not fit the 420 s limit of a run.
+  time in Verilator's bit-by-bit replicate of the write buffers' select bits, so wide expansion is on. Built
+  as the target builds it but at ``-O0`` (gcc took 908 s at three jobs on the loaded machine),
+  ``top_event_port`` passed in 210 s of processor time, about 40 cycles of the full-size gate per second.
+  At that speed most top-level tests cannot end within the 420 s limit of a run, so the target will fail
+  until the run speed is found and raised. The speed at ``-O1`` is not measured. ``top_place_orders``
+  and ``top_wash_s5`` have no shorter form.
+- The report itself has been read on that one run of ``top_event_port``, made by hand outside the target:
+  77.7% of line points (473 of 609) and 68.2% of branch points (895 of 1,312), with 27 of 213 cover bins
+  hit. This is one test and no figure of ``make coverage``.
 - ``sur_crc32`` and ``sur_ecc_enc`` showed points that were never hit. Their only procedural code is a
   constant function, which runs only at elaboration to build the XOR masks, so its lines can never be hit
   in simulation. These functions, and those of four other modules, are now excluded with their reasons.
   What is left of the two modules is continuous assignments, so they may show no points at all, and the
-  ``CRC`` reason and the ECC findings of the cover points are what show them at work. The fix has not yet
-  been seen in a top-level report.
+  ``CRC`` reason and the ECC findings of the cover points are what show them at work. In the report of
+  the ``top_event_port`` run above they have no points left, with six and two points excluded.
 - ``top_random_start`` starts every variable of the testbench at a random value, because Verilator's
   random start state is not limited to one module as the simulator's is.
 - The cover bins that no test hits are not known until the first full run, so none is listed here yet,
