@@ -191,6 +191,43 @@ Checks not run
   out. ``sur_crc32`` and ``sur_ecc_enc`` show no points hit although the design uses both, which has not been
   looked into.
 
+Coverage
+--------
+
+Line and branch coverage of the RTL must each reach 90%, measured by ``make coverage``. The target was
+rebuilt to take every test of the top-level testbench (49 runs over six parameter sets), and it has not yet
+run to the end, so there is no figure for either. The builds and runs of the first attempts were made on
+this machine while it carried seven other jobs at a load of 30 to 45 on eight cores, so their times are
+given in processor time.
+
+- Build. Verilator first made about 450 MB of C++ for the full-size testbench, most of it wide modules
+  inlined once per instance, and gcc took about 25 minutes on it. With inlining off and loop unrolling
+  held to four passes, the C++ is 144 MB, and Verilator takes about 90 s of processor time and 0.9 GB.
+  The gcc time of this build at ``-O1``, the default, has not been measured, and there are six such
+  builds, so the aim of about 12 minutes on eight cores is not shown to be met.
+- Run speed. A build that also turned off the expansion of wide words (93 MB of C++) spent most of its
+  time in Verilator's bit-by-bit replicate of the write buffers' select bits, so wide expansion is on. Built
+  as the target builds it but at ``-O0`` (gcc took 908 s at three jobs on the loaded machine),
+  ``top_event_port`` passed in 210 s of processor time, about 40 cycles of the full-size gate per second.
+  At that speed most top-level tests cannot end within the 420 s limit of a run, so the target will fail
+  until the run speed is found and raised. The speed at ``-O1`` is not measured. ``top_place_orders``
+  and ``top_wash_s5`` have no shorter form.
+- The report itself has been read on that one run of ``top_event_port``, made by hand outside the target:
+  77.7% of line points (473 of 609) and 68.2% of branch points (895 of 1,312), with 27 of 213 cover bins
+  hit. This is one test and no figure of ``make coverage``.
+- ``sur_crc32`` and ``sur_ecc_enc`` showed points that were never hit. Their only procedural code is a
+  constant function, which runs only at elaboration to build the XOR masks, so its lines can never be hit
+  in simulation. These functions, and those of four other modules, are now excluded with their reasons.
+  What is left of the two modules is continuous assignments, so they may show no points at all, and the
+  ``CRC`` reason and the ECC findings of the cover points are what show them at work. In the report of
+  the ``top_event_port`` run above they have no points left, with six and two points excluded.
+- ``top_random_start`` starts every variable of the testbench at a random value, because Verilator's
+  random start state is not limited to one module as the simulator's is.
+- The cover bins that no test hits are not known until the first full run, so none is listed here yet,
+  and ``make coverage`` will fail on each until it is hit or listed in a table here with its reason.
+- The pipeline of the target (one build, three seeds, merge, exclusions and report) has been run on the
+  unit testbench of ``sur_ecc_q`` with ``COVERAGE_FILES`` and ``COVERAGE_TESTS`` set on the command line.
+
 Weaknesses
 ----------
 
