@@ -32,6 +32,8 @@ rtl/sur_wot.v
 rtl/sur_exp_acc.v
 rtl/sur_exp_pos.v
 rtl/sur_exp.v
+rtl/sur_thr_merge.v
+rtl/sur_thr_check.v
 rtl/sur_thr.v
 rtl/sur_wsh_tags.v
 rtl/sur_wsh_loc.v

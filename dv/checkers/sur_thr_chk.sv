@@ -97,7 +97,7 @@ bind sur_thr sur_thr_chk u_thr_chk (
   .order_p0(order_p0),
   .order_p1(rec_q[1][R_ORDER]),
   .order_p10(rec_q[10][R_ORDER]),
-  .read_p8(rec8[R_ORDER] & rec8[R_ACCOUNT_OK]),
+  .read_p8(rec_q[8][R_ORDER] & rec_q[8][R_ACCOUNT_OK]),
   .table_rd_valid(table_rd_valid),
   .table_wr_en(table_wr_en),
   .write_allowed_p11((rec_q[11][R_ORDER] | rec_q[11][R_CLEAR]) & rec_q[11][R_ACCOUNT_OK]),

@@ -12,7 +12,7 @@ depth 10
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -I @ROOT@/rtl/include --top sur_thr -G ACCOUNTS=64 --blackboxed-module sur_tbl -v @ROOT@/rtl/sur_ecc_enc.v -v @ROOT@/rtl/sur_ecc_dec.v -v @ROOT@/rtl/sur_ecc_q.v -v @ROOT@/rtl/sur_tbl_wbuf.v -v @ROOT@/rtl/sur_tbl_scrub.v -v @ROOT@/rtl/sur_ram_sp.v -v @ROOT@/dv/models/fakeram7_256x256.v -v @ROOT@/dv/models/fakeram7_2048x39.v -v @ROOT@/dv/models/fakeram7_256x32.v -v @ROOT@/dv/models/fakeram_256x64.v -v @ROOT@/dv/models/fakeram_256x128.v @ROOT@/rtl/sur_tbl.v @ROOT@/rtl/sur_thr.v
+read_slang -D SYNTHESIS -I @ROOT@/rtl/include --top sur_thr -G ACCOUNTS=64 --blackboxed-module sur_tbl -v @ROOT@/rtl/sur_ecc_enc.v -v @ROOT@/rtl/sur_ecc_dec.v -v @ROOT@/rtl/sur_ecc_q.v -v @ROOT@/rtl/sur_tbl_wbuf.v -v @ROOT@/rtl/sur_tbl_scrub.v -v @ROOT@/rtl/sur_ram_sp.v -v @ROOT@/dv/models/fakeram7_256x256.v -v @ROOT@/dv/models/fakeram7_2048x39.v -v @ROOT@/dv/models/fakeram7_256x32.v -v @ROOT@/dv/models/fakeram_256x64.v -v @ROOT@/dv/models/fakeram_256x128.v @ROOT@/rtl/sur_tbl.v @ROOT@/rtl/sur_thr_merge.v @ROOT@/rtl/sur_thr_check.v @ROOT@/rtl/sur_thr.v
 hierarchy -top sur_thr
 proc
 flatten
@@ -22,7 +22,7 @@ expose -dff sur_thr/w:* sur_thr/w:kill_account_q %d
 rename sur_thr gold
 design -stash gold
 
-read_slang -D SYNTHESIS -I @ROOT@/rtl/include --top sur_thr -G ACCOUNTS=64 --blackboxed-module sur_tbl -v @ROOT@/rtl/sur_ecc_enc.v -v @ROOT@/rtl/sur_ecc_dec.v -v @ROOT@/rtl/sur_ecc_q.v -v @ROOT@/rtl/sur_tbl_wbuf.v -v @ROOT@/rtl/sur_tbl_scrub.v -v @ROOT@/rtl/sur_ram_sp.v -v @ROOT@/dv/models/fakeram7_256x256.v -v @ROOT@/dv/models/fakeram7_2048x39.v -v @ROOT@/dv/models/fakeram7_256x32.v -v @ROOT@/dv/models/fakeram_256x64.v -v @ROOT@/dv/models/fakeram_256x128.v @ROOT@/rtl/sur_tbl.v @GATE@/sur_thr.v
+read_slang -D SYNTHESIS -I @ROOT@/rtl/include --top sur_thr -G ACCOUNTS=64 --blackboxed-module sur_tbl -v @ROOT@/rtl/sur_ecc_enc.v -v @ROOT@/rtl/sur_ecc_dec.v -v @ROOT@/rtl/sur_ecc_q.v -v @ROOT@/rtl/sur_tbl_wbuf.v -v @ROOT@/rtl/sur_tbl_scrub.v -v @ROOT@/rtl/sur_ram_sp.v -v @ROOT@/dv/models/fakeram7_256x256.v -v @ROOT@/dv/models/fakeram7_2048x39.v -v @ROOT@/dv/models/fakeram7_256x32.v -v @ROOT@/dv/models/fakeram_256x64.v -v @ROOT@/dv/models/fakeram_256x128.v @ROOT@/rtl/sur_tbl.v @ROOT@/rtl/sur_thr_merge.v @ROOT@/rtl/sur_thr_check.v @GATE@/sur_thr.v
 hierarchy -top sur_thr
 proc
 flatten
