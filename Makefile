@@ -35,7 +35,7 @@ include dv/tb/coverage.mk
 MUTANT_TABLE := dv/mutants.tsv
 MUTANT_UNITS := arith crc32 csr ecc evt exp fifo ing map mul ram rec tbl thr vdt wot wsh
 
-.PHONY: all help lint test elab synth mutants versions clean
+.PHONY: all help lint test elab synth synth-one mutants versions clean
 all: lint test elab
 
 help:
@@ -43,6 +43,7 @@ help:
 	@echo "make test [TESTS=...]  simulation regression (JOBS=$(JOBS), TIMEOUT=$(TIMEOUT) s per run)"
 	@echo "make elab              design rule check of the elaborated design"
 	@echo "make synth             synthesis and timing at full size, layout size and per unit"
+	@echo "make synth-one RUN=... one synthesis run, NAME:TOP[:PARAMS.f] (SYNTH_SDC, SYNTH_TIMEOUT)"
 	@echo "make model             the protocol and pipeline models (outside CI)"
 	@echo "make coverage          line and branch coverage of top-level tests under Verilator (outside CI)"
 	@echo "make mutants           mutants of the units in MUTANT_UNITS"
@@ -172,3 +173,14 @@ synth:
 	@$(in_tree) $(SYNTH_RUN) --files $(RTL_LIST) --sdc $(SDC) --platform $(ASAP7_PLATFORM) \
 	  --out $(CURDIR)/$(BUILD)/synth --run full:$(TOP) --run layout:$(TOP):$(LAYOUT_PARAMS) \
 	  $(foreach unit,$(SYNTH_UNITS),--run $(unit):$(unit))
+
+# One run of the above alone, such as RUN=sur_thr:sur_thr SYNTH_SDC=syn/sur_thr.sdc
+# for a unit under the budget the chip gives it, or RUN=full:sur_top with a
+# longer SYNTH_TIMEOUT in seconds.
+SYNTH_SDC ?= $(SDC)
+synth-one:
+	@test -n "$(RUN)" || { echo "synth-one: give RUN=NAME:TOP[:PARAMS.f]"; exit 1; }
+	@$(call require_file,$(RTL_LIST)) && $(call require_file,$(SYNTH_SDC))
+	@$(in_tree) $(SYNTH_RUN) $(if $(SYNTH_TIMEOUT),--timeout $(SYNTH_TIMEOUT)) --files $(RTL_LIST) \
+	  --sdc $(SYNTH_SDC) --platform $(ASAP7_PLATFORM) --out $(CURDIR)/$(BUILD)/synth-one/$(firstword $(subst :, ,$(RUN))) \
+	  --run $(RUN)
