@@ -102,6 +102,7 @@ module sur_thr #(
   localparam KEY_W = SUR_BK_TIME - SUR_BK_SYMBOL;
   localparam PRINT_W = SUR_BK_W - SUR_BK_SYMBOL;
   localparam CW = SUR_BUCKET_W;
+  localparam AGE_W = 3 * SUR_TIME_W / 2 + 1;
 
   // report queue: one table
   localparam ECC_STALL_LEVEL = 4;
@@ -185,13 +186,13 @@ module sur_thr #(
   wire                           account_match9;
   wire    [              CW-1:0] merged_deficit9;
   wire                           merged_key9;
-  wire    [      SUR_TIME_W-1:0] merged_age9;
+  wire    [           AGE_W-1:0] merged_age9;
   wire    [              CW-1:0] base_deficit9;
   wire                           base_key9;
-  wire    [      SUR_TIME_W-1:0] base_age9;
+  wire    [           AGE_W-1:0] base_age9;
   wire    [              CW-1:0] taken_deficit9;
   wire                           taken_key9;
-  wire    [      SUR_TIME_W-1:0] taken_age9;
+  wire    [           AGE_W-1:0] taken_age9;
   wire    [              CW-1:0] own_deficit9;
   wire    [              CW-1:0] chain_deficit9;
   wire    [              CW-1:0] session_depth9;

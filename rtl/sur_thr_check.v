@@ -58,6 +58,10 @@ module sur_thr_check (
   localparam PRINT_W = SUR_BK_W - SUR_BK_SYMBOL;
   localparam TAKE_CASES = 8;
 
+  // age T - t in halves: {high less one, high, low borrow, low}
+  localparam HALF = SUR_TIME_W / 2;
+  localparam AGE_W = 3 * HALF + 1;
+
   input clk;
   input rst_n;
   input order9;
@@ -72,13 +76,13 @@ module sur_thr_check (
   input account_match9;
   input [CW-1:0] merged_deficit9;
   input merged_key9;
-  input [SUR_TIME_W-1:0] merged_age9;
+  input [AGE_W-1:0] merged_age9;
   input [CW-1:0] base_deficit9;
   input base_key9;
-  input [SUR_TIME_W-1:0] base_age9;
+  input [AGE_W-1:0] base_age9;
   input [CW-1:0] taken_deficit9;
   input taken_key9;
-  input [SUR_TIME_W-1:0] taken_age9;
+  input [AGE_W-1:0] taken_age9;
   input [CW-1:0] own_deficit9;
   input [CW-1:0] chain_deficit9;
   input [CW-1:0] session_depth9;
@@ -100,6 +104,18 @@ module sur_thr_check (
   output [CW-1:0] session_deficit10;
   output [CW-1:0] account_deficit10;
   output [SUR_BK_W-1:0] base10;
+
+  // The low half's borrow picks the high half.
+  function younger;
+    input [AGE_W-1:0] age;
+    input [SUR_TIME_W-1:0] window;
+    reg [HALF-1:0] high;
+    begin
+      high = age[HALF] ? age[3*HALF:2*HALF+1] : age[2*HALF:HALF+1];
+      younger = (high < window[SUR_TIME_W-1:HALF])
+              | (high == window[SUR_TIME_W-1:HALF]) & (age[HALF-1:0] < window[HALF-1:0]);
+    end
+  endfunction
 
   function [SUR_REASON_W-1:0] reason_of;
     input order;
@@ -167,9 +183,9 @@ module sur_thr_check (
   assign merged_token9 = merged_deficit9 < account_depth9;
   assign base_token9 = base_deficit9 < account_depth9;
   assign taken_token9 = taken_deficit9 < account_depth9;
-  assign merged_repeat9 = merged_key9 & (merged_age9 < window9);
-  assign base_repeat9 = base_key9 & (base_age9 < window9);
-  assign taken_repeat9 = taken_key9 & (taken_age9 < window9);
+  assign merged_repeat9 = merged_key9 & younger(merged_age9, window9);
+  assign base_repeat9 = base_key9 & younger(base_age9, window9);
+  assign taken_repeat9 = taken_key9 & younger(taken_age9, window9);
 
   // The word as the order two ahead leaves it: its new bucket or fingerprint
   // where it takes them, its own base elsewhere, or our merged read when it

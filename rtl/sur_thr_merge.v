@@ -80,6 +80,10 @@ module sur_thr_merge #(
   localparam KEY_W = SUR_BK_TIME - SUR_BK_SYMBOL;
   localparam KEY_QTY = SUR_BK_QTY - SUR_BK_SYMBOL;
 
+  // age T - t in halves: {high less one, high, low borrow, low}
+  localparam HALF = SUR_TIME_W / 2;
+  localparam AGE_W = 3 * HALF + 1;
+
   input clk;
   input rst_n;
   input [CW-1:0] csr_thr_sess;
@@ -127,13 +131,13 @@ module sur_thr_merge #(
   output account_match9;
   output [CW-1:0] merged_deficit9;
   output merged_key9;
-  output [SUR_TIME_W-1:0] merged_age9;
+  output [AGE_W-1:0] merged_age9;
   output [CW-1:0] base_deficit9;
   output base_key9;
-  output [SUR_TIME_W-1:0] base_age9;
+  output [AGE_W-1:0] base_age9;
   output [CW-1:0] taken_deficit9;
   output taken_key9;
-  output [SUR_TIME_W-1:0] taken_age9;
+  output [AGE_W-1:0] taken_age9;
   output [CW-1:0] own_deficit9;
   output [CW-1:0] chain_deficit9;
   output [CW-1:0] session_depth9;
@@ -161,11 +165,19 @@ module sur_thr_merge #(
     end
   endfunction
 
-  function [SUR_TIME_W-1:0] age_of;
+  // The low half's borrow picks the high half at P9, so no carry runs
+  // across all 64 bits in one stage.
+  function [AGE_W-1:0] age_of;
     input [SUR_TIME_W-1:0] stamp;
     input [SUR_TIME_W-1:0] launch;
+    reg [  HALF:0] low;
+    reg [HALF-1:0] high;
+    reg [HALF-1:0] high_less;
     begin
-      age_of = launch - stamp;
+      low       = {1'b0, launch[HALF-1:0]} - {1'b0, stamp[HALF-1:0]};
+      high      = launch[SUR_TIME_W-1:HALF] - stamp[SUR_TIME_W-1:HALF];
+      high_less = launch[SUR_TIME_W-1:HALF] + ~stamp[SUR_TIME_W-1:HALF];
+      age_of    = {high_less, high, low};
     end
   endfunction
 
@@ -177,8 +189,8 @@ module sur_thr_merge #(
   reg     [           CW-1:0] write_base_deficit8_q;
   reg                         write_taken_key8_q;
   reg                         write_base_key8_q;
-  reg     [   SUR_TIME_W-1:0] write_taken_age8_q;
-  reg     [   SUR_TIME_W-1:0] write_base_age8_q;
+  reg     [        AGE_W-1:0] write_taken_age8_q;
+  reg     [        AGE_W-1:0] write_base_age8_q;
   reg     [           CW-1:0] written_session8_q;
 
   // P7 forwarding hits
@@ -194,13 +206,13 @@ module sur_thr_merge #(
   reg                         forwarded8;
   wire    [           CW-1:0] read_deficit8;
   wire                        read_key8;
-  wire    [   SUR_TIME_W-1:0] read_age8;
+  wire    [        AGE_W-1:0] read_age8;
   reg     [           CW-1:0] merged_deficit8;
   reg                         merged_key8;
-  reg     [   SUR_TIME_W-1:0] merged_age8;
+  reg     [        AGE_W-1:0] merged_age8;
   wire    [           CW-1:0] hist_deficit8          [0:HISTORY-1];
   wire                        hist_key8              [0:HISTORY-1];
-  wire    [   SUR_TIME_W-1:0] hist_age8              [0:HISTORY-1];
+  wire    [        AGE_W-1:0] hist_age8              [0:HISTORY-1];
   wire                        session_write8;
   wire    [           CW-1:0] stored_session8;
 
@@ -211,13 +223,13 @@ module sur_thr_merge #(
   reg                         account_match9_q;
   reg     [           CW-1:0] merged_deficit9_q;
   reg                         merged_key9_q;
-  reg     [   SUR_TIME_W-1:0] merged_age9_q;
+  reg     [        AGE_W-1:0] merged_age9_q;
   reg     [           CW-1:0] base_deficit9_q;
   reg                         base_key9_q;
-  reg     [   SUR_TIME_W-1:0] base_age9_q;
+  reg     [        AGE_W-1:0] base_age9_q;
   reg     [           CW-1:0] taken_deficit9_q;
   reg                         taken_key9_q;
-  reg     [   SUR_TIME_W-1:0] taken_age9_q;
+  reg     [        AGE_W-1:0] taken_age9_q;
   reg     [           CW-1:0] own_deficit9_q;
   reg     [           CW-1:0] chain_deficit9_q;
   reg     [           CW-1:0] session_depth9_q;
@@ -242,8 +254,8 @@ module sur_thr_merge #(
       write_base_deficit8_q  <= {CW{1'b0}};
       write_taken_key8_q     <= 1'b0;
       write_base_key8_q      <= 1'b0;
-      write_taken_age8_q     <= {SUR_TIME_W{1'b0}};
-      write_base_age8_q      <= {SUR_TIME_W{1'b0}};
+      write_taken_age8_q     <= {AGE_W{1'b0}};
+      write_base_age8_q      <= {AGE_W{1'b0}};
       written_session8_q     <= {CW{1'b0}};
     end else begin
       write_taken_deficit8_q <= deficit_of(taken_bucket10, count7);
@@ -341,13 +353,13 @@ module sur_thr_merge #(
       account_match9_q  <= 1'b0;
       merged_deficit9_q <= {CW{1'b0}};
       merged_key9_q     <= 1'b0;
-      merged_age9_q     <= {SUR_TIME_W{1'b0}};
+      merged_age9_q     <= {AGE_W{1'b0}};
       base_deficit9_q   <= {CW{1'b0}};
       base_key9_q       <= 1'b0;
-      base_age9_q       <= {SUR_TIME_W{1'b0}};
+      base_age9_q       <= {AGE_W{1'b0}};
       taken_deficit9_q  <= {CW{1'b0}};
       taken_key9_q      <= 1'b0;
-      taken_age9_q      <= {SUR_TIME_W{1'b0}};
+      taken_age9_q      <= {AGE_W{1'b0}};
       own_deficit9_q    <= {CW{1'b0}};
       chain_deficit9_q  <= {CW{1'b0}};
       session_depth9_q  <= {CW{1'b0}};
