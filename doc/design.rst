@@ -795,23 +795,35 @@ order reads the word of its account at P5 when the account is below ``ACCOUNTS``
 
 The unit works out ``D' = max(0, D - (R - S))`` for the order's session and account and checks ``D'`` against
 ``THR_SESS`` and ``THR_ACCT``. The repeat check compares the 111 key bits with the fingerprint, requires a nonzero
-stored quantity and compares ``(T - t) mod 2^64`` with ``REPEAT_NS``, where *T* is the order's ``op_time_p0``. These
-subtracts and compares are done at P8 for every word the merge can pick (the read, the history words and the words of
-the order two ahead), and at P7 for the word being written in that cycle, so that P9 only selects among one-bit
-results. The depths and ``REPEAT_NS`` are therefore taken a cycle or two before P9, which the register-write rule of
-the specification leaves free for orders in flight. The lowest failing reason is registered for P10. The kill switches take
-``CTRL.GLOBAL_KILL`` and the session's ``SESSION_KILL`` bit at P0, and the account's kill flag at P3.
+stored quantity and compares ``(T - t) mod 2^64`` with ``REPEAT_NS``, where *T* is the order's ``op_time_p0``. The
+kill switches take ``CTRL.GLOBAL_KILL`` and the session's ``SESSION_KILL`` bit at P0, and the account's kill flag at
+P3.
 
-==================  =====  ===================================================================
-Step                Stage  Work
-==================  =====  ===================================================================
-Launch              P0     Decode, sample *R*, the kill switches and the repeat key.
-Read                P5     Read the BUCKET word of the account.
-Merge               P8     Bucket levels and repeat for every candidate word, then the merge picks one.
-Check               P9     Select by the outcome of the order two ahead.
-Result              P10    ``thr_fail_p10``, ``thr_reason_p10`` and ``thr_dbe_p10`` from registers.
-Commit              P11    Take the tokens, update the fingerprint, write the word.
-==================  =====  ===================================================================
+The checks are split over two stages. At P8 we work out the differences for every word the merge can pick (the read,
+the history words and the words of the order two ahead): ``D'``, the key match and the age ``T - t``. The merge picks
+among these and registers them. At P9 they are compared with the depths and ``REPEAT_NS``, which were registered at P8
+for every check of the order, and the reason is picked by the outcome of the order two ahead. The register-write rule
+of the specification leaves the sampling stage free for orders in flight. No compare follows a pick in the same cycle.
+We split it this way because synthesis, given the finished checks at P8, shared one subtractor among the candidates
+behind the merge's select, and the path ran from the forwarding compare through the select into four carry chains.
+Synthesis also builds these subtracts as ripple chains, so the age is kept in two 32-bit halves: the low half with its
+borrow, and the high half both as is and less one. At P9 the borrow picks the high half, which is compared with the
+high half of ``REPEAT_NS`` and, when equal, the low halves decide. No carry crosses all 64 bits in one stage.
+
+======  ========================  ===============================================================================
+Stage   Module                    Work
+======  ========================  ===============================================================================
+P0      ``sur_thr``               Decode, sample *R*, the kill switches and the repeat key.
+P5      ``sur_thr``               Read the BUCKET word of the account.
+P7      ``sur_thr``,              Copy the order's session bucket into a register, compare the account with the
+        ``sur_thr_merge``         history as it will stand at P8, and work out the differences of the word
+                                  written at P11 in the next cycle.
+P8      ``sur_thr_merge``         Differences of every candidate word, and the merge picks one.
+P9      ``sur_thr_check``         Compare with the depths and ``REPEAT_NS``, then select by the outcome of the
+                                  order two ahead.
+P10     ``sur_thr_check``         ``thr_fail_p10``, ``thr_reason_p10`` and ``thr_dbe_p10`` from registers.
+P11     ``sur_thr``               Take the tokens, update the fingerprint, write the word.
+======  ========================  ===============================================================================
 
 At P11 ``vdt_reason_p11`` decides the tokens. The session token is taken when the session bucket is on and that
 reason is NONE or above ``THROTTLE_SESS``, and the account token in the same way above ``THROTTLE_ACCT``. A taken
@@ -824,14 +836,17 @@ Forwarding
 
 Only orders write BUCKET and the session buckets, and orders are at least two cycles apart. The table returns the
 writes issued before the read cycle, so the unit keeps the last three P11 writes in a history of flops. At P8 the read
-word is replaced by a write to the same account from that history or issued in this cycle, the newest winning. At P9
-the order two ahead is at P11, and its write is not in the read. Its final reason is a register by then, so we compute
-three versions of the account checks (the merged read, the word that order read, and the word with its new bucket or
-fingerprint) and two of the session check (the flops, and the bucket that order takes). The reason is formed for each
-of the eight outcomes of its session take, account take and commit, and the take flags of P11 pick one, so the compare
-on ``vdt_reason_p11`` sits in front of a mux only. Whether that order uses the same session or account is compared a
-cycle earlier and registered. At P10 the operation one ahead is never an order, so nothing is left to merge. A hit
-clears the double-bit flag of the read, because the write replaces the whole word.
+word is replaced by a write to the same account from that history or issued in this cycle, the newest winning. The
+account compares for this are made at P7 against the history as it will stand at P8, so the merge selects by flags
+from registers. The session bucket is read from its flops at P7, with the write of that cycle applied, and the write
+at P8 is picked after its differences are known. At P9 the order two ahead is at P11, and its write is not in the
+read. Its final reason is a register by then, so we compute three versions of the account checks (the merged read, the
+word that order read, and the word with its new bucket or fingerprint) and two of the session check (the flops, and
+the bucket that order takes). The reason is formed for each of the eight outcomes of its session take, account take
+and commit, and the take flags of P11 pick one, so the compare on ``vdt_reason_p11`` sits in front of a mux only.
+Whether that order uses the same session or account is compared a cycle earlier and registered. At P10 the operation
+one ahead is never an order, so nothing is left to merge. A hit clears the double-bit flag of the read, because the
+write replaces the whole word.
 
 As an example, take ``THR_ACCT`` = 1 and two orders A and B of one account launched two cycles apart, with *R*
 unchanged. Both read a full bucket at P5. When B is at P9, A is at P11 with a final reason of NONE and takes the token
