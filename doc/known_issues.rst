@@ -30,18 +30,30 @@ Targets measured in part
 Timing
 ------
 
-``make synth`` misses the 3,125 ps clock at the slow corner on the synthesis tool's own estimate of the layout, at
-full size, by 97 ps. That is the run ``full`` at commit 7b7505c, with the scrub walks, the report queues and the
-recovery writes, at 3.71 million cells, 701,508 registers and 4,695 macros in 14.2 mm2 (the scrub and the queues
-added about 460,000 cells and 74,000 registers). The failing path runs from the wash unit's stage register
-``u_wsh.st_op[1100]`` into the session bucket of the order at P9 in ``sur_thr`` (``u_thr.own_session9_q[32]``), and
-the next paths are the repeat-window flag in ``sur_thr`` (+9 ps), a cancel decision in ``sur_wsh`` (+22 ps) and a
-bucket level in ``sur_thr`` (+36 ps). The throttle unit had two attempts at its critical path before, from -124 ps
-and from -120 ps, and its best full-size figure until this run was a 101 ps miss. Timed as written, with no
-buffers, the new report queue of ``sur_wot`` misses by 60 ps from the index error flags into its 256 entries (342
-endpoints), and the lock table's write-buffer drain in ``sur_map`` by 57 ps. Both meet on the layout estimate. The
-next step for ``sur_thr`` is to register the deficit difference and the repeat compare of each candidate word one
-stage earlier. Only the full-size run was made at this commit.
+The last full-size figure is of the RTL before the throttle change: ``make synth`` (run ``full``) at commit 7b7505c
+missed the 3,125 ps clock at the slow corner on the synthesis tool's own estimate of the layout by 97 ps, with the
+scrub walks, the report queues and the recovery writes, at 3.71 million cells, 701,508 registers and 4,695 macros in
+14.2 mm2. Its failing path ran from the wash unit's stage register ``u_wsh.st_op[1100]`` into the session bucket level
+of the order at P9 in ``sur_thr`` (``u_thr.own_session9_q[32]``). No wire joins the two units there, so we take it
+that synthesis merged that register with an equal bit of the throttle unit's P8 record, which drove the 16-way session
+read and the bucket level behind it. We have not checked this in the netlist of that run. The next paths were the
+repeat-window flag in ``sur_thr`` (+9 ps), a cancel decision in ``sur_wsh`` (+22 ps) and a bucket level in ``sur_thr``
+(+36 ps). Timed as written, with no buffers, the report queue of ``sur_wot`` missed by 60 ps and the lock table's
+write-buffer drain in ``sur_map`` by 57 ps, and both met on the layout estimate. The full-size run of the new RTL
+(``make synth-one RUN=full:sur_top``) has no figure yet. Two attempts were ended by the machine's out-of-memory killer
+after 14 and 34 minutes, at 8.3 and 6.1 GB, while other synthesis runs and simulations shared the machine.
+
+The throttle unit was restructured for this path (design, section Throttles): the deficits and fingerprint ages are
+registered at P8 and compared at P9, and the age is kept in 32-bit halves. Its unit run alone, ``make synth-one
+RUN=sur_thr:sur_thr SYNTH_SDC=syn/sur_thr.sdc``, gives the inputs that come from registers of other units 15% of the
+period in place of the chip port budget of 30%, because the chip drives them from registers. It meets with +18 ps on
+the layout estimate, against +96 ps for the previous RTL under the same target. Synthesis recovers area until the
+estimate just meets, so these two figures say little beyond met. Timed as written, with no buffers, the latest
+throttle checks of the previous RTL missed by 110 ps (a repeat flag at P9), 102 ps (the session bucket at P9) and 64
+ps (the account bucket at P9), and every endpoint of the checks now has at least +91 ps (a taken deficit at P9). The
+unit's only negative endpoints as written are now in the refill counter, whose logic did not change: ``next_q`` from
+the ``THR_INTERVAL`` write pulse at -637 ps, which the estimate repairs to +22 ps, and ``count_q`` at -100 ps. Its
+adders are ripple chains as synthesized, and the 64-bit add of ``next_q`` is the next candidate for a split.
 
 In the unit runs at the commit that brought the event reconciler in, ``sur_evt`` met with +186 ps, ``sur_map`` +42 ps, ``sur_arith``
 +209 ps, ``sur_wot`` +103 ps and ``sur_exp`` +30 ps, and ``sur_wsh`` alone missed by 24 ps from its
@@ -88,7 +100,7 @@ Checks not run
   top-level test builds the whole gate again (about 30 s each). ``top_long`` takes 13 minutes, most of it reading
   back 17,113 positions one table command at a time, the other full-size tests (``top_place_orders``,
   ``top_model_check``, ``top_random``) five to ten minutes each, and the two scrub tests about four minutes each,
-  most of it waiting for scrub passes. ``make mutants-eqy`` runs its thirteen proofs side by side, and the proof of
+  most of it waiting for scrub passes. ``make mutants-eqy`` runs its fourteen proofs side by side, and the proof of
   M031 (about 14 minutes) sets its length.
 - Line and branch coverage runs outside CI (``make coverage``, about 25 minutes, most of it the C++ build). Its
   one run so far measured 84.6% of Verilator's line and branch points of the RTL (1,008 of 1,191) and 133 of 290
