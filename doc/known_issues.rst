@@ -30,18 +30,25 @@ Targets measured in part
 Timing
 ------
 
-The last full-size figure is of the RTL before the throttle change: ``make synth`` (run ``full``) at commit 7b7505c
-missed the 3,125 ps clock at the slow corner on the synthesis tool's own estimate of the layout by 97 ps, with the
-scrub walks, the report queues and the recovery writes, at 3.71 million cells, 701,508 registers and 4,695 macros in
-14.2 mm2. Its failing path ran from the wash unit's stage register ``u_wsh.st_op[1100]`` into the session bucket level
-of the order at P9 in ``sur_thr`` (``u_thr.own_session9_q[32]``). No wire joins the two units there, so we take it
-that synthesis merged that register with an equal bit of the throttle unit's P8 record, which drove the 16-way session
-read and the bucket level behind it. We have not checked this in the netlist of that run. The next paths were the
-repeat-window flag in ``sur_thr`` (+9 ps), a cancel decision in ``sur_wsh`` (+22 ps) and a bucket level in ``sur_thr``
-(+36 ps). Timed as written, with no buffers, the report queue of ``sur_wot`` missed by 60 ps and the lock table's
-write-buffer drain in ``sur_map`` by 57 ps, and both met on the layout estimate. The full-size run of the new RTL
-(``make synth-one RUN=full:sur_top``) has no figure yet. Two attempts were ended by the machine's out-of-memory killer
-after 14 and 34 minutes, at 8.3 and 6.1 GB, while other synthesis runs and simulations shared the machine.
+With the throttle change, the full-size run (``make synth-one RUN=full:sur_top``, here with one thread) meets the
+clock on the layout estimate with +118 ps, at 3,703,995 cells, 702,322 registers and 14.21 mm2. Its four latest paths
+end in the position unit of ``sur_exp`` at P10: from ``u_vdt.commit_p11`` into ``u_exp.u_pos.chain_record10_q`` (+118
+ps and +140 ps), from ``u_exp.u_acc.rec_q[9]`` (+125 ps) and from the handle allocator of ``sur_wot`` (+150 ps) into
+``u_exp.u_pos.own_record10_q``. No throttle path is among them, so every path of ``sur_thr`` has more than +150 ps.
+The run was ended by the machine's out-of-memory killer at 10.2 GB while it wrote the endpoint reports, after the
+result note, so this run has no unrepaired figures, no macro-pin figures and no netlist. Two earlier attempts were
+ended the same way during synthesis while other runs shared the machine.
+
+Before the throttle change, ``make synth`` (run ``full``) at commit 7b7505c missed the 3,125 ps clock at the slow
+corner on the synthesis tool's own estimate of the layout by 97 ps, with the scrub walks, the report queues and the
+recovery writes, at 3.71 million cells, 701,508 registers and 4,695 macros in 14.2 mm2. Its failing path ran from the
+wash unit's stage register ``u_wsh.st_op[1100]`` into the session bucket level of the order at P9 in ``sur_thr``
+(``u_thr.own_session9_q[32]``). No wire joins the two units there, so we take it that synthesis merged that register
+with an equal bit of the throttle unit's P8 record, which drove the 16-way session read and the bucket level behind
+it. We have not checked this in the netlist of that run. The next paths were the repeat-window flag in ``sur_thr`` (+9
+ps), a cancel decision in ``sur_wsh`` (+22 ps) and a bucket level in ``sur_thr`` (+36 ps). Timed as written, with no
+buffers, the report queue of ``sur_wot`` missed by 60 ps and the lock table's write-buffer drain in ``sur_map`` by 57
+ps, and both met on the layout estimate.
 
 The throttle unit was restructured for this path (design, section Throttles): the deficits and fingerprint ages are
 registered at P8 and compared at P9, and the age is kept in 32-bit halves. Its unit run alone, ``make synth-one

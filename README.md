@@ -80,7 +80,7 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 | Working orders on distinct group and symbol pairs | 32K working orders | 32,768 at full size on 32,768 pairs, none refused | `make test TESTS=top_wash_s5` |
 | Init sweep after reset | | 8,196 cycles at full size | `make test TESTS=top_sanitizer` (log) |
 | Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
-| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | missed by 97 ps at full size before the throttle checks were split over P8 and P9, into a session bucket of `sur_thr` at P9 (3.71 M cells, 4,695 macros, 14.2 mm2, with the scrub and the report queues); unbuffered, the latest macro pin has +89 ps; the new RTL has no full-size figure yet, and its `sur_thr` unit run meets; layout not run; see `doc/known_issues.rst` | `make synth` (run `full`), `make synth-one` |
+| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +118 ps at full size (3.70 M cells, 702,322 registers, 14.2 mm2); latest paths into the position unit of `sur_exp` at P10, none in `sur_thr`; the run ended short of its endpoint reports, so no unbuffered figures; before the throttle checks were split over P8 and P9 it missed by 97 ps; layout not run; see `doc/known_issues.rst` | `make synth-one RUN=full:sur_top` |
 
 ## Documents
 
