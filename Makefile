@@ -41,7 +41,7 @@ include dv/tb/coverage.mk
 MUTANT_TABLE := dv/mutants.tsv
 MUTANT_UNITS := arith crc32 csr ecc evt exp fifo ing lap map mul ram rec rst tbl thr top vdt wot wsh
 
-.PHONY: all help lint test elab synth mutants versions clean
+.PHONY: all help lint test elab synth synth-one mutants versions clean
 all: lint test elab
 
 help:
@@ -50,6 +50,7 @@ help:
 	@echo "make elab              design rule check of the elaborated design"
 	@echo "make synth             synthesis and timing at full size, layout size and per unit"
 	@echo "                       (SYNTH_RUNS=\"sur_map ...\" picks runs)"
+	@echo "make synth-one RUN=... one synthesis run, NAME:TOP[:PARAMS.f] (SYNTH_SDC, SYNTH_TIMEOUT)"
 	@echo "make model             the protocol and pipeline models (outside CI)"
 	@echo "make coverage          line, branch and cover-point coverage of the top-level tests under Verilator"
 	@echo "make mutants           mutants of the units in MUTANT_UNITS"
@@ -182,3 +183,14 @@ synth:
 	@$(in_tree) $(SYNTH_RUN) --files $(RTL_LIST) --sdc $(SDC) --platform $(ASAP7_PLATFORM) \
 	  --out $(CURDIR)/$(BUILD)/synth $(foreach run,$(SYNTH_RUNS),--run $(call synth_spec,$(run))) \
 	  $(foreach unit,$(SYNTH_UNIT_SDC),--unit-sdc $(unit)=syn/$(unit).sdc)
+
+# One run of the above alone, such as RUN=sur_thr:sur_thr SYNTH_SDC=syn/sur_thr.sdc
+# for a unit under the budget the chip gives it, or RUN=full:sur_top with a
+# longer SYNTH_TIMEOUT in seconds.
+SYNTH_SDC ?= $(SDC)
+synth-one:
+	@test -n "$(RUN)" || { echo "synth-one: give RUN=NAME:TOP[:PARAMS.f]"; exit 1; }
+	@$(call require_file,$(RTL_LIST)) && $(call require_file,$(SYNTH_SDC))
+	@$(in_tree) $(SYNTH_RUN) $(if $(SYNTH_TIMEOUT),--timeout $(SYNTH_TIMEOUT)) --files $(RTL_LIST) \
+	  --sdc $(SYNTH_SDC) --platform $(ASAP7_PLATFORM) --out $(CURDIR)/$(BUILD)/synth-one/$(firstword $(subst :, ,$(RUN))) \
+	  --run $(RUN)

@@ -68,6 +68,37 @@ buffers, the new report queue of ``sur_wot`` misses by 60 ps from the index erro
 endpoints), and the lock table's write-buffer drain in ``sur_map`` by 57 ps. Both meet on the layout estimate. The
 next step for ``sur_thr`` is to register the deficit difference and the repeat compare of each candidate word one
 stage earlier. Only the full-size run was made at this commit.
+With the throttle change, the full-size run (``make synth-one RUN=full:sur_top``, here with one thread) meets the
+clock on the layout estimate with +118 ps, at 3,703,995 cells, 702,322 registers and 14.21 mm2. Its four latest paths
+end in the position unit of ``sur_exp`` at P10: from ``u_vdt.commit_p11`` into ``u_exp.u_pos.chain_record10_q`` (+118
+ps and +140 ps), from ``u_exp.u_acc.rec_q[9]`` (+125 ps) and from the handle allocator of ``sur_wot`` (+150 ps) into
+``u_exp.u_pos.own_record10_q``. No throttle path is among them, so every path of ``sur_thr`` has more than +150 ps.
+The run was ended by the machine's out-of-memory killer at 10.2 GB while it wrote the endpoint reports, after the
+result note, so this run has no unrepaired figures, no macro-pin figures and no netlist. Two earlier attempts were
+ended the same way during synthesis while other runs shared the machine.
+
+Before the throttle change, ``make synth`` (run ``full``) at commit 7b7505c missed the 3,125 ps clock at the slow
+corner on the synthesis tool's own estimate of the layout by 97 ps, with the scrub walks, the report queues and the
+recovery writes, at 3.71 million cells, 701,508 registers and 4,695 macros in 14.2 mm2. Its failing path ran from the
+wash unit's stage register ``u_wsh.st_op[1100]`` into the session bucket level of the order at P9 in ``sur_thr``
+(``u_thr.own_session9_q[32]``). No wire joins the two units there, so we take it that synthesis merged that register
+with an equal bit of the throttle unit's P8 record, which drove the 16-way session read and the bucket level behind
+it. We have not checked this in the netlist of that run. The next paths were the repeat-window flag in ``sur_thr`` (+9
+ps), a cancel decision in ``sur_wsh`` (+22 ps) and a bucket level in ``sur_thr`` (+36 ps). Timed as written, with no
+buffers, the report queue of ``sur_wot`` missed by 60 ps and the lock table's write-buffer drain in ``sur_map`` by 57
+ps, and both met on the layout estimate.
+
+The throttle unit was restructured for this path (design, section Throttles): the deficits and fingerprint ages are
+registered at P8 and compared at P9, and the age is kept in 32-bit halves. Its unit run alone, ``make synth-one
+RUN=sur_thr:sur_thr SYNTH_SDC=syn/sur_thr.sdc``, gives the inputs that come from registers of other units 15% of the
+period in place of the chip port budget of 30%, because the chip drives them from registers. It meets with +18 ps on
+the layout estimate, against +96 ps for the previous RTL under the same target. Synthesis recovers area until the
+estimate just meets, so these two figures say little beyond met. Timed as written, with no buffers, the latest
+throttle checks of the previous RTL missed by 110 ps (a repeat flag at P9), 102 ps (the session bucket at P9) and 64
+ps (the account bucket at P9), and every endpoint of the checks now has at least +91 ps (a taken deficit at P9). The
+unit's only negative endpoints as written are now in the refill counter, whose logic did not change: ``next_q`` from
+the ``THR_INTERVAL`` write pulse at -637 ps, which the estimate repairs to +22 ps, and ``count_q`` at -100 ps. Its
+adders are ripple chains as synthesized, and the 64-bit add of ``next_q`` is the next candidate for a split.
 
 The lock table's drain path has been mended in the RTL since, and the ``sur_map`` unit run (``make synth
 SYNTH_RUNS=sur_map``) measured it as follows. The path ran from the lock read address at P6 through the write buffer's
@@ -160,6 +191,7 @@ Checks not run
   back 17,113 positions one table command at a time, the other full-size tests (``top_place_orders``,
   ``top_model_check``, ``top_random``) five to ten minutes each, and the two scrub tests about four minutes each,
   most of it waiting for scrub passes. ``make mutants-eqy`` runs its sixteen proofs side by side, and the proof of
+  most of it waiting for scrub passes. ``make mutants-eqy`` runs its fourteen proofs side by side, and the proof of
   M031 (about 14 minutes) sets its length.
 - CI time. The aim is 20 minutes for lint, test, elab and the mutants on eight cores. On a clean clone, ``make lint
   test elab`` (212 tests) took about 25 minutes and ``make mutants`` with ``make mutants-eqy`` about 15 more, when
