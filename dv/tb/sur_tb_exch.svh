@@ -60,6 +60,27 @@ class sur_exchange;
   longint price_max;
   longint last_send;
 
+  // full-rate pacing and the closing exchange
+  bit     pace_on;
+  int     pace_backlog;
+  int     fill_new_pct;
+  int     close_live;
+  int     exec_skip_set;
+  bit [15:0] ref_symbols[$];
+  longint    ref_prices[$];
+
+  // backlog estimate from the ports, resynchronized by the verdict stamps
+  longint evt_ops;
+  longint est_launched;
+  longint est_before[64];
+  bit     launch_at[longint];
+  bit     block_at[longint];
+  bit [7:0] ord_first_msg;
+  bit       ord_in_packet;
+  int       evt_beats;
+  bit       evt_error;
+  longint   stamp_base;
+
   // figures
   int     reports;
   int     noise_beats;
@@ -90,6 +111,17 @@ class sur_exchange;
     last_send          = -100;
     reports            = 0;
     noise_beats        = 0;
+    pace_on            = 1'b0;
+    pace_backlog       = 6;
+    fill_new_pct       = 0;
+    close_live         = -1;
+    exec_skip_set      = -1;
+    evt_ops            = 0;
+    est_launched       = 0;
+    stamp_base         = 0;
+    ord_in_packet      = 1'b0;
+    evt_beats          = 0;
+    evt_error          = 1'b0;
   endfunction
 
   // Everything the exchange knew is gone after a reset of the gate.
@@ -108,6 +140,8 @@ class sur_exchange;
         continue;
       if (vif.m_egr_tvalid === 1'b1 && vif.m_egr_tready === 1'b1)
         egress_seen(vif.m_egr_tdata, vif.m_egr_tdest, longint'(vif.cycle));
+      if (pace_on)
+        track_backlog(longint'(vif.cycle));
       if (auto_on)
         auto_step();
     end
@@ -193,8 +227,12 @@ class sur_exchange;
 
   // beats
 
+  // IDs that fold into exec_skip_set are passed over, so that no event reads that filter set
   function bit [31:0] fresh_exec();
-    bit [31:0] id = next_exec;
+    bit [31:0] id;
+    while (exec_skip_set >= 0 && sur_fold(next_exec, 32, 11) == exec_skip_set)
+      next_exec++;
+    id = next_exec;
     next_exec++;
     if (next_exec == 0)
       next_exec = 32'd1;
@@ -381,8 +419,19 @@ class sur_exchange;
     noise_on = noise;
   endfunction
 
+  // The backlog estimate starts from an empty event queue, so pacing starts while the gate is quiet.
+  function void start_paced(bit noise = 1'b0);
+    pace_on      = 1'b1;
+    evt_ops      = 0;
+    est_launched = 0;
+    launch_at.delete();
+    block_at.delete();
+    start_auto(noise);
+  endfunction
+
   function void stop_auto();
     auto_on = 1'b0;
+    pace_on = 1'b0;
   endfunction
 
   // Waits until the automatic exchange has answered every request and the port took every beat
@@ -399,6 +448,10 @@ class sur_exchange;
 
   task auto_step();
     int pick;
+    if (pace_on) begin
+      pace_step();
+      return;
+    end
     if (edrv.queued >= max_queued || longint'(vif.cycle) - last_send <= min_gap)
       return;
     if (noise_on && $urandom_range(99) < noise_pct) begin
@@ -421,6 +474,116 @@ class sur_exchange;
                           $urandom_range(order.leaves > 1 ? order.leaves - 1 : 1, 1));
     end
   endtask
+
+  // Full rate: a beat on the port, and one more behind it, while fewer than pace_backlog event
+  // operations wait, so that every free slot finds one and the backlog stays far below the mark. A report is sent
+  // when one is due, and otherwise a fill, a reference price or noise.
+  task pace_step();
+    int pick;
+    int sent_before;
+    if (edrv.queued > 1 || pace_waiting() >= pace_backlog)
+      return;
+    if (noise_on && $urandom_range(99) < noise_pct) begin
+      noise();
+      return;
+    end
+    sent_before = reports;
+    pick   = due_request();
+    if (pick >= 0) begin
+      sur_exch_request request = requests[pick];
+      requests.delete(pick);
+      answer(request);
+      if (reports != sent_before)
+        return;
+    end
+    if (live.size() > 0 && ((close_live >= 0 && live.size() > close_live) || $urandom_range(999) < fill_permille))
+      close_one();
+    else if (ref_symbols.size() > 0) begin
+      int which = $urandom_range(ref_symbols.size() - 1);
+      ref_price(ref_symbols[which], ref_prices[which]);
+    end else if (noise_on)
+      noise();
+  endtask
+
+  // Only the reports still due, so that settle() can see the end
+  function void pace_drain();
+    ref_symbols.delete();
+    ref_prices.delete();
+    noise_on      = 1'b0;
+    fill_permille = 0;
+    close_live    = -1;
+  endfunction
+
+  task close_one();
+    sur_exch_order order = book[live[$urandom_range(live.size() - 1)]];
+    if ($urandom_range(99) < unsol_pct)
+      unsol_cancel(order.token);
+    else
+      fill(order.token, $urandom_range(99) < full_fill_pct ? order.leaves :
+                        $urandom_range(order.leaves > 1 ? order.leaves - 1 : 1, 1));
+  endtask
+
+  function longint pace_waiting();
+    return evt_ops - est_launched;
+  endfunction
+
+  // The launch rule replayed at the ports: a packet takes its c2, a cancel or replace blocks
+  // events at c6, and otherwise the oldest waiting operation launches. The estimate is put right
+  // by the event count of each verdict's stamp, which names its launch at c2.
+  function void track_backlog(longint cycle);
+    longint launch = cycle - (SUR_VERDICT_CYCLE - 2);
+    bit     verdict;
+    bit [15:0] events;
+
+    est_before[cycle % 64] = est_launched;
+    if (!launch_at.exists(cycle) && !block_at.exists(cycle) && evt_ops > est_launched)
+      est_launched++;
+    launch_at.delete(cycle);
+    block_at.delete(cycle);
+
+    if (vif.s_ord_tvalid === 1'b1 && vif.s_ord_tready === 1'b1) begin
+      if (!ord_in_packet)
+        ord_first_msg = vif.s_ord_tdata[7:0];
+      ord_in_packet = 1'b1;
+      if (vif.s_ord_tlast === 1'b1) begin
+        launch_at[cycle + 2] = 1'b1;
+        if (ord_first_msg == SUR_MSG_CANCEL || ord_first_msg == SUR_MSG_REPLACE)
+          block_at[cycle + 6] = 1'b1;
+        ord_in_packet = 1'b0;
+      end
+    end
+    if (vif.s_evt_tvalid === 1'b1 && vif.s_evt_tready === 1'b1) begin
+      evt_beats++;
+      evt_error |= vif.s_evt_tuser[0];
+      if (vif.s_evt_tlast === 1'b1) begin
+        bit [7:0] kind = vif.s_evt_tdata[SUR_E_TYPE +: 8];
+        evt_ops += (kind == SUR_EV_REPLACE_ACK || kind == SUR_EV_REPLACE_REJ) && evt_beats == 1 && !evt_error ? 2 : 1;
+        evt_beats = 0;
+        evt_error = 1'b0;
+      end
+    end
+
+    verdict = 1'b0;
+    if (vif.m_egr_tvalid === 1'b1 && vif.m_egr_tready === 1'b1 &&
+        vif.m_egr_tdata[SUR_G_MSG +: 8] != SUR_EGR_GATE_CANCEL) begin
+      verdict = 1'b1;
+      events  = vif.m_egr_tuser[15:0];
+    end
+    if (vif.m_rej_tvalid === 1'b1 && vif.m_rej_tready === 1'b1 &&
+        vif.m_rej_tdata[SUR_R_KIND +: 8] == SUR_RJ_REJECT) begin
+      verdict = 1'b1;
+      events  = vif.m_rej_tdata[SUR_R_STAMP +: 16];
+    end
+    if (verdict && launch > cycle - 64) begin
+      longint expected = est_before[launch % 64];
+      longint delta    = longint'($signed(events - expected[15:0]));
+      if (delta != 0) begin
+        est_launched += delta;
+        for (longint c = launch + 1; c <= cycle; c++)
+          est_before[c % 64] += delta;
+      end
+    end
+  endfunction
 
   // The oldest request that is due; one on an order with an earlier request waits behind it.
   function int due_request();
@@ -449,6 +612,8 @@ class sur_exchange;
           return;
         if ($urandom_range(99) < exch_reject_pct)
           exch_reject(order.token);
+        else if ($urandom_range(99) < fill_new_pct)
+          fill(order.token, order.leaves);
         else if ($urandom_range(99) < ack_pct)
           ack(order.token);
       end
