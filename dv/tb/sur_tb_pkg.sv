@@ -17,5 +17,6 @@ package sur_tb_pkg;
 `include "sur_tb_tests_scrub.svh"
 `include "sur_tb_tests_recov.svh"
 `include "sur_tb_tests_m2.svh"
+`include "sur_tb_tests_long.svh"
 
 endpackage

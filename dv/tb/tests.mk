@@ -360,3 +360,31 @@ top_close_reuse_TOP := tb_top
 top_close_reuse_C := dv/c/sur_dpi.c
 top_close_reuse_ARGS := +test=close_reuse -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
 top_close_reuse_SEEDS := 1
+
+# Long runs at full order rate with an event in every free slot, on reduced tables that hold the
+# keys of the run
+LONG_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256
+
+TESTS += top_long_events
+top_long_events_FILES := dv/tb/sur_tb.f
+top_long_events_TOP := tb_top
+top_long_events_C := dv/c/sur_dpi.c
+top_long_events_ARGS := +test=long_events +orders=100000 +max_cycles=4000000 -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=4096 -GINDEX_SETS=1024 -GPOS_SETS=256
+top_long_events_SEEDS := 1
+top_long_events_TIMEOUT := 3600
+
+TESTS += top_long_hot
+top_long_hot_FILES := dv/tb/sur_tb.f
+top_long_hot_TOP := tb_top
+top_long_hot_C := dv/c/sur_dpi.c
+top_long_hot_ARGS := +test=long_hot +orders=100000 +max_cycles=4000000 $(LONG_SIZES)
+top_long_hot_SEEDS := 1
+top_long_hot_TIMEOUT := 3600
+
+TESTS += top_long_scrub
+top_long_scrub_FILES := dv/tb/sur_tb.f
+top_long_scrub_TOP := tb_top
+top_long_scrub_C := dv/c/sur_dpi.c
+top_long_scrub_ARGS := +test=long_scrub +orders=100000 +max_cycles=4000000 $(LONG_SIZES)
+top_long_scrub_SEEDS := 1
+top_long_scrub_TIMEOUT := 3600
