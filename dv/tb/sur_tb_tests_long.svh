@@ -494,6 +494,7 @@ class sur_test_long_scrub extends sur_scrub_test;
     int            spare_symbol;
     int            execid_set;
     int            planted;
+    int            spacing;
     bit [31:0]     passes;
     bit [31:0]     passes_start;
     bit [31:0]     passes_end;
@@ -525,6 +526,7 @@ class sur_test_long_scrub extends sur_scrub_test;
     spare_account = env.cfg.accounts - 1;
     spare_symbol  = env.cfg.symbols - 1;
     execid_set    = 2047;
+    spacing       = orders / 16 > 0 ? orders / 16 : 1;
     env.axil.max_delay = 3;
 
     // sets that no pair of the run hashes to
@@ -589,9 +591,9 @@ class sur_test_long_scrub extends sur_scrub_test;
       sur_order_fields fields;
       int              a = $urandom_range(accounts.size() - 1);
       bit [67:0]       key;
-      // a single-bit error in every other table, one at a time, under traffic
-      if (i % 500 == 100)
-        case (i / 500)
+      // a single-bit error in every other table, spread over the run
+      if (i % spacing == spacing / 2)
+        case (i / spacing)
           0: plant(SUR_TID_ACCOUNT, 16'(spare_account), 1'b0);
           1: plant(SUR_TID_LIMIT, 16'(env.cfg.limits - 1), 1'b0);
           2: plant(SUR_TID_GROUP, 16'(env.cfg.groups - 1), 1'b0);
