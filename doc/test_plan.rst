@@ -137,6 +137,33 @@ A watchdog fails the run when packets wait for a verdict, or a beat waits at ing
 for 20,000 cycles with no ingress beat and no verdict (``+watchdog=N``). Every run
 also has a cycle limit (``+max_cycles=N``).
 
+Slot use
+--------
+
+The long runs count, from the ports, how the gate uses the cycles that the orders
+leave free. A packet launches in its c2, and a cancel or replace that passed the
+sanitizer keeps events out of its c6, where it reads its order record. Every other
+cycle is a free slot. An event operation is waiting in a free slot when its beat was
+taken at least one cycle before and it has not launched yet, and a replace ack or
+replace reject brings two operations.
+
+The stamps of two packets that launch one after the other tell how many event
+operations launched between them, and the operations taken up to the first launch,
+less its event count, give the backlog at its start. The testbench replays the launch
+rule over the slots in between and requires the count of the stamps. Two points are
+left open by the specification, so the replay gives a range. An operation whose beat
+was taken in the cycle before may launch in the slot or one cycle later ("at the
+earliest"), and a cancel or replace that failed the sanitizer may or may not block its
+c6. The run prints the free slots, the share of them that carried an event operation,
+and the slots in which an operation had waited only one cycle and did not launch. No
+table command is sent during these runs, so none takes a slot.
+
+To fill every free slot without reaching the event mark of 32, the exchange model
+keeps a beat on the event port, and one more behind it, while fewer than six
+operations wait by its own count. It counts them with the same launch rule, corrected
+by the stamp of every verdict. When no report is due it sends a fill of a live order,
+a reference price of a symbol in use at its current price, or noise.
+
 Tests
 =====
 
@@ -186,6 +213,37 @@ Tests
                                account and every position. The log ends with a line
                                ``RESULT long orders=... events=... stalls_ready=...
                                latency_min=... latency_max=...``.
+   ``top_long_events``         100,000 packets in the four quarters of ``top_long``, 5 %
+                               corrupted, on 16 accounts and 64 symbols, with the drop copy
+                               paced so that an event operation waits in every free slot
+                               (see `Slot use`_) and noise on. Requires no ingress stall
+                               while both outputs are ready, every verdict at c24 and every
+                               free slot with a waiting operation used, then reads back the
+                               exposure of every account and every position. Reduced tables
+                               (``ORDERS`` 4,096, ``INDEX_SETS`` 1,024, ``POS_SETS`` 256 and
+                               512 accounts and symbols), which hold the run's keys. The
+                               log ends with a line ``RESULT long_events ...``.
+   ``top_long_hot``            100,000 orders, cancels and replaces on one account and one
+                               symbol from 16 sessions, buys below 100.00 and sells above
+                               it, so none crosses, with the same pacing. The exchange model
+                               fills 85 % of the new orders in its first report and closes
+                               live orders whenever more than six are open, so the 16 slots
+                               of each wash side keep turning over. Prints the number
+                               accepted and requires at least half, with the checks of
+                               ``top_long_events``. Tables as in ``top_scrub_traffic``.
+   ``top_long_scrub``          100,000 orders of the ``top_scrub_traffic`` flow under the
+                               same pacing with ``CTRL.SCRUB_EN`` set. A single-bit error
+                               goes into a word of every table under traffic, spread over
+                               the run, each in a word that no operation of the run uses
+                               (the execution IDs of the exchange model pass over one
+                               filter set). ORDER, WASH_LOC and the free list have no such
+                               word, because the run uses every handle, so their errors go
+                               in at the start with the gate quiet and are found in two
+                               passes before the traffic. After the traffic the test waits
+                               two more passes. Every single must be found once, written
+                               back and counted, and the run prints the passes completed
+                               under traffic. No stall, every verdict at c24, the slot
+                               count, and exposures and positions read back.
    ``top_throughput``          2,000 orders back to back on one account and one symbol.
                                Requires no stall and a latency of exactly 24 cycles.
    ``top_throughput_spread``   The same on one account and 128 symbols, so that no wash side
@@ -419,7 +477,8 @@ Design-review cases
          more that gets ``ORDERS_FULL``. ``top_full`` for full buckets and sets at
          reduced sizes.
    B3    ``top_long`` and ``top_throughput``: no ingress stall, in ``top_long``
-         with events in the other slots.
+         with events in the other slots. ``top_long_events`` and ``top_long_hot``:
+         an event in every free slot, the second with every order on one key.
    B5    ``top_limit_inflight``: no stall while limits change at full load.
    S1    ``top_wash_s1``: ``WASH_RETRY`` with one gate cancel, ``WASH_PENDING`` on a
          resend, and the resend forwarded after the cancel ack. ``top_wash_policy``
