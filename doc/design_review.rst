@@ -140,7 +140,7 @@ Budgets
      - Medium
      - 32 entries. A read that hits the buffer skips its bank so the bank drains, and the watermark reserves only
        the writes that can still arrive.
-     - ``tbl_two_keys``, ``tbl_aligned``, and no ingress stall in ``top_long`` and ``top_throughput``
+     - ``tbl_two_keys``, ``tbl_aligned``, and no ingress stall in ``top_long``, ``top_throughput`` and ``top_long_hot``
    * - B4
      - An 8K execution-ID filter evicts an ID within about 1,200 fills, so a late repeated fill would be applied
        twice.

@@ -19,13 +19,23 @@ unknown and waits for the passes it needs.
 Targets measured in part
 ------------------------
 
-- Events in every other slot. ``top_long`` runs its 100,000 orders with the exchange model sending a beat in at most
-  every other cycle, and it sent 60,671 beats in 201,253 cycles, about three in every ten cycles, so not every slot
-  that the orders leave free carries an event. The gate held no ingress stall in that run. A full-rate stream of
-  orders with an event in every free slot has been run only at unit level, in ``vdt_frame`` (about 3,800 events
-  between back-to-back orders, every verdict at c24), and as the burst of ``top_evt_watermark``.
+- Events in every other slot with spread keys. ``top_long_hot`` carries an event operation in every free slot of a
+  100,000-order run on one account and symbol, with no stall. ``top_long_events`` runs the same pacing over the
+  spread, corrupted and noisy flow of ``top_long``. Its 100,000-packet run has not been completed, because the
+  machine was shared with other runs and one was stopped at its first quarter after 28 minutes. A run of 2,000
+  packets of it (``+orders=2000``) carried an event operation in all 1,988 free slots, with no stall and every
+  verdict at c24.
+- The no-stall figures with an event in every free slot hold while no table command needs a slot of its own. Under
+  the specification's launch rule such a command (an EXPOSURE, POSITION or ORDER read, for example) waits behind the
+  events, and after ``SUR_CTL_STARVE`` cycles it takes a packet's slot, which holds order ingress for that cycle. The
+  long runs send no table command while the orders flow. Writes of ACCOUNT, LIMIT, GROUP and SYMBOL share a slot with
+  an event and were not sent either.
 - The scrub under traffic. ``top_scrub_traffic`` runs 800 orders back to back with the exchange model answering in the
-  free slots and the scrub on, with no ingress stall in 1,600 offered cycles, but not the 100,000-order run.
+  free slots and the scrub on, with no ingress stall in 1,600 offered cycles. ``top_long_scrub`` runs 100,000 orders
+  with an event in every free slot and the scrub on, but has not been run to its end.
+- Wall time of the long runs. ``top_long_hot`` took 30 minutes on this machine while it was shared with other runs
+  (9 minutes of processor time, with the build), against the aim of 8 minutes for a run of 100,000 orders. It runs at
+  the reduced sizes of ``top_scrub_traffic``, which hold its keys.
 
 Timing
 ------

@@ -68,9 +68,9 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Ingress stalls while both outputs are ready | none | 0 in 201,220 cycles with a beat offered, 100,635 descriptors, with 60,671 drop-copy beats taken in the same run | `make test TESTS=top_long` |
-| Same, every order on one account and symbol | none | 0 over 2,000 orders back to back, with the wash matcher in the loop (16 accepted, the rest `WASH_SIDE_FULL`) | `make test TESTS=top_throughput` |
-| Same, events in every other slot | none | 0 stalls in `top_long`, whose exchange model sends a beat in at most every other cycle (60,671 beats over 201,253 cycles, up to 100% of the orders of a quarter on one account and symbol); `top_evt_watermark` fills the 32-beat mark and stops ingress as specified | `make test TESTS="top_long top_evt_watermark"` |
-| Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,635 verdicts | `make test TESTS=top_long` |
+| Same, every order on one account and symbol | none | 0 in 200,000 cycles with a beat offered, 100,000 orders, cancels and replaces on one account and symbol from 16 sessions, buys below sells, with an event operation in each of the 99,999 free slots; 80,900 accepted, 12,087 `WASH_SIDE_FULL`, every verdict at c24 | `make test TESTS=top_long_hot` |
+| Same, events in every other slot | none | 0 stalls in `top_long_hot`, where 99,999 of 99,999 free slots carried an event operation (98,940 drop-copy beats in 200,033 cycles) and no operation waited in a free slot without launching; `top_evt_watermark` fills the 32-beat mark and stops ingress as specified | `make test TESTS="top_long_hot top_evt_watermark"` |
+| Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,635 verdicts, and over 100,000 with an event in every free slot | `make test TESTS="top_long top_long_hot"` |
 | 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed: 100,635 verdicts (69,664 rejects), 13,926 alarms and 360 gate cancels as the model's, under a noisy drop copy (13,894 garbage, repeated, stale or unknown reports among 60,671); exposure of every account and 17,113 positions read back exact | `make test TESTS=top_long` |
 | Single-bit and double-bit SRAM errors | every single corrected, every double detected | every bit of one word of each table that a table command reads corrected, 32 double-bit errors per word detected; index, wash key and bucket words through orders | `make test TESTS=top_ecc`, and the units' `*_ecc` tests |
 | Background scrub under traffic | never stalls an order or an event | 0 stalls in 1,600 offered cycles of 800 back-to-back orders with the drop copy answering and every table walking, singles planted under traffic found and written back, every verdict at c24 | `make test TESTS=top_scrub_traffic` |
