@@ -238,8 +238,9 @@ Tests
                                (the execution IDs of the exchange model pass over one
                                filter set). ORDER, WASH_LOC and the free list have no such
                                word, because the run uses every handle, so their errors go
-                               in at the start with the gate quiet and are found in two
-                               passes before the traffic. After the traffic the test waits
+                               in at the start with the gate quiet, after eight orders
+                               filled in full have put handles on the free list, and are
+                               found in two passes before the traffic. After the traffic the test waits
                                two more passes. Every single must be found once, written
                                back and counted, and the run prints the passes completed
                                under traffic. No stall, every verdict at c24, the slot

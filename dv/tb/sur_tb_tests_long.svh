@@ -549,7 +549,21 @@ class sur_test_long_scrub extends sur_scrub_test;
     end
     env.wait_quiet();
 
-    // the last handle and the last place of the free list, before any order takes them
+    // eight orders filled in full put their handles on the free list, so that it holds entries
+    // for the walk, as in top_scrub_tables
+    for (int i = 0; i < 8; i++) begin
+      sur_order_fields filled = env.order(0, accounts[0], symbols[0], 1'b0, 100, 99_500_000);
+      bit [31:0]       token;
+      env.send(filled);
+      env.exch.wait_token(0, filled.clordid, token);
+      if (token == '0)
+        error("no token for an order to be filled");
+      else
+        env.exch.fill(token, 100, 99_500_000);
+    end
+    env.wait_quiet();
+
+    // the last handle, which no order has taken yet, and an entry of the free list
     env.set_scrub(1'b1);
     env.scrub_passes(passes, ok);
     plant(SUR_TID_ORDER, 16'(env.cfg.orders - 1), 1'b0);
@@ -558,7 +572,7 @@ class sur_test_long_scrub extends sur_scrub_test;
     if (bits == 0)
       error("no RAM path for the free list");
     else
-      plant(SUR_TID_FREE, 16'(env.cfg.orders - 1), 1'b0);
+      plant(SUR_TID_FREE, 16'd2, 1'b0);
     env.wait_scrub_passes(passes + 2, 200_000, reached);
     settle_scrub(0);
     words.delete();
