@@ -12,8 +12,9 @@ Failing tests
   (``+orders=2000``) held no stall, carried an event operation in all 1,999 free slots and found 16 of the 17 planted
   single-bit errors. The one missed was planted in the free list at place 2,047 right after the init sweep, and the
   walk did not report it. The specification does not say which places hold entries before any handle is freed, so
-  the test now fills eight orders first and plants at place 2, as ``top_scrub_tables`` does. In its first run that way the first of the eight orders had no token on
-  egress within 5,000 cycles, which has not been looked into.
+  the test now fills eight orders first and plants at place 2, as ``top_scrub_tables`` does. In its first run that way the first of the eight orders took token 0,
+  which the exchange model reads as no token, so an order that stays now takes handle 0 first. That version has
+  not been run to its end.
 
 Features not built
 ------------------

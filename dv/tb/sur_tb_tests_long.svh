@@ -549,8 +549,10 @@ class sur_test_long_scrub extends sur_scrub_test;
     end
     env.wait_quiet();
 
-    // eight orders filled in full put their handles on the free list, so that it holds entries
-    // for the walk, as in top_scrub_tables
+    // Eight orders filled in full put their handles on the free list, so that it holds entries
+    // for the walk, as in top_scrub_tables. An order that stays takes handle 0 first, because the
+    // exchange model reads token 0 as none.
+    env.send(env.order(1, accounts[0], symbols[1], 1'b0, 100, 99_500_000));
     for (int i = 0; i < 8; i++) begin
       sur_order_fields filled = env.order(0, accounts[0], symbols[0], 1'b0, 100, 99_500_000);
       bit [31:0]       token;
