@@ -27,10 +27,12 @@ Targets measured in part
 
 - Events in every other slot with spread keys. ``top_long_hot`` carries an event operation in every free slot of a
   100,000-order run on one account and symbol, with no stall. ``top_long_events`` runs the same pacing over the
-  spread, corrupted and noisy flow of ``top_long``. Its 100,000-packet run has not been completed, because the
-  machine was shared with other runs and one was stopped at its first quarter after 28 minutes. A run of 2,000
-  packets of it (``+orders=2000``) carried an event operation in all 1,988 free slots, with no stall and every
-  verdict at c24.
+  spread, corrupted and noisy flow of ``top_long``, but its 100,000-packet run has not been completed, because the
+  machine was shared with other runs and one attempt was stopped after its first quarter at 28 minutes. A run of
+  20,000 packets of it (``+orders=20000``, 22 minutes) passed: no stall in 40,239 cycles with a beat offered, an
+  event operation in all 19,998 free slots (110 more kept for record reads), every verdict at c24 with 7,094 of
+  20,130 packets accepted, 1,835 alarms and notices and 868 gate cancels as the model's, and the exposure of 16
+  accounts and 872 positions read back exact.
 - The no-stall figures with an event in every free slot hold while no table command needs a slot of its own. Under
   the specification's launch rule such a command (an EXPOSURE, POSITION or ORDER read, for example) waits behind the
   events, and after ``SUR_CTL_STARVE`` cycles it takes a packet's slot, which holds order ingress for that cycle. The
