@@ -43,13 +43,32 @@ that rate.
 Targets measured in part
 ------------------------
 
-- Events in every other slot. ``top_long`` runs its 100,000 orders with the exchange model sending a beat in at most
-  every other cycle, and it sent 60,671 beats in 201,253 cycles, about three in every ten cycles, so not every slot
-  that the orders leave free carries an event. The gate held no ingress stall in that run. A full-rate stream of
-  orders with an event in every free slot has been run only at unit level, in ``vdt_frame`` (about 3,800 events
-  between back-to-back orders, every verdict at c24), and as the burst of ``top_evt_watermark``.
+- Events in every other slot with spread keys. ``top_long_hot`` carries an event operation in every free slot of a
+  100,000-order run on one account and symbol, with no stall. ``top_long_events`` runs the same pacing over the
+  spread, corrupted and noisy flow of ``top_long``, but its 100,000-packet run has not been completed, because the
+  machine was shared with other runs and one attempt was stopped after its first quarter at 28 minutes. A run of
+  20,000 packets of it (``+orders=20000``, 22 minutes) passed: no stall in 40,239 cycles with a beat offered, an
+  event operation in all 19,998 free slots (110 more kept for record reads), every verdict at c24 with 7,094 of
+  20,130 packets accepted, 1,835 alarms and notices and 868 gate cancels as the model's, and the exposure of 16
+  accounts and 872 positions read back exact.
+- The no-stall figures with an event in every free slot hold while no table command needs a slot of its own. Under
+  the specification's launch rule such a command (an EXPOSURE, POSITION or ORDER read, for example) waits behind the
+  events, and after ``SUR_CTL_STARVE`` cycles it takes a packet's slot, which holds order ingress for that cycle. The
+  long runs send no table command while the orders flow. Writes of ACCOUNT, LIMIT, GROUP and SYMBOL share a slot with
+  an event and were not sent either.
 - The scrub under traffic. ``top_scrub_traffic`` runs 800 orders back to back with the exchange model answering in the
-  free slots and the scrub on, with no ingress stall in 1,600 offered cycles, but not the 100,000-order run.
+  free slots and the scrub on, with no ingress stall in 1,600 offered cycles. The 100,000-order run of
+  ``top_long_scrub`` has not been made. A run of 2,000 orders of it (``+orders=2000``, 8 minutes) passed: no stall,
+  an event operation in all 1,999 free slots, every verdict at c24, and all 17 planted single-bit errors (ORDER,
+  WASH_LOC and the free list at the start with the gate quiet, the other 14 under traffic) found once, written back
+  and counted as the model's. No scrub pass ended during its 4,033 cycles of traffic, against about 60,000 cycles for
+  two passes at rest at its sizes, so the errors planted under traffic were found after it and the scrub rate with
+  every slot taken is not measured. The specification does not say which places of the free list hold entries
+  before any handle is freed. An error planted at place 2,047 right after the init sweep was not reported by the
+  walk, so the test fills eight orders first and plants at place 2, as ``top_scrub_tables`` does.
+- Wall time of the long runs. ``top_long_hot`` took 30 minutes on this machine while it was shared with other runs
+  (9 minutes of processor time, with the build), against the aim of 8 minutes for a run of 100,000 orders. It runs at
+  the reduced sizes of ``top_scrub_traffic``, which hold its keys.
 
 Timing
 ------

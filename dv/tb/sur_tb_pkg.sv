@@ -19,5 +19,6 @@ package sur_tb_pkg;
 `include "sur_tb_tests_recov.svh"
 `include "sur_tb_tests_m2.svh"
 `include "sur_tb_tests_axil.svh"
+`include "sur_tb_tests_long.svh"
 
 endpackage
