@@ -369,6 +369,7 @@ top_axil_TOP := tb_top
 top_axil_C := dv/c/sur_dpi.c
 top_axil_ARGS := +test=axil $(SCRUB_SIZES)
 top_axil_SEEDS := 1
+
 # Long runs at full order rate with an event in every free slot, on reduced tables that hold the
 # keys of the run. The spread and scrub runs are cut to 20,000 and 2,000 orders to fit CI, and
 # their 100,000-order runs are listed in the known issues.
