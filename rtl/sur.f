@@ -7,6 +7,7 @@ rtl/sur_ram_sp.v
 rtl/sur_ram_1r1w.v
 rtl/sur_fifo.v
 rtl/sur_ecc_q.v
+rtl/sur_ecc_merge.v
 rtl/sur_lap_join.v
 rtl/sur_tbl_wbuf.v
 rtl/sur_tbl_scrub.v

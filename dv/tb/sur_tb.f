@@ -7,6 +7,7 @@ dv/checkers/sur_csr_chk.sv
 dv/checkers/sur_evt_chk.sv
 dv/checkers/sur_exp_chk.sv
 dv/checkers/sur_fifo_chk.sv
+dv/checkers/sur_ecc_merge_chk.sv
 dv/checkers/sur_ing_chk.sv
 dv/checkers/sur_map_chk.sv
 dv/checkers/sur_tbl_chk.sv
