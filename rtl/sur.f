@@ -29,6 +29,11 @@ rtl/sur_wot_xid.v
 rtl/sur_wot_evcheck.v
 rtl/sur_wot_event.v
 rtl/sur_wot_commit.v
+rtl/sur_wot_launch.v
+rtl/sur_wot_pipe.v
+rtl/sur_wot_view.v
+rtl/sur_wot_decide.v
+rtl/sur_wot_ecc.v
 rtl/sur_wot.v
 rtl/sur_exp_acc.v
 rtl/sur_exp_pos.v

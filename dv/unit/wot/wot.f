@@ -5,7 +5,7 @@ rtl/sur_ram_1r1w.v
 rtl/sur_ecc_enc.v
 rtl/sur_ecc_dec.v
 rtl/sur_fifo.v
-rtl/sur_ecc_q.v
+rtl/sur_ecc_merge.v
 rtl/sur_lap_join.v
 rtl/sur_tbl_wbuf.v
 rtl/sur_tbl_scrub.v
@@ -21,9 +21,15 @@ rtl/sur_wot_xid.v
 rtl/sur_wot_evcheck.v
 rtl/sur_wot_event.v
 rtl/sur_wot_commit.v
+rtl/sur_wot_launch.v
+rtl/sur_wot_pipe.v
+rtl/sur_wot_view.v
+rtl/sur_wot_decide.v
+rtl/sur_wot_ecc.v
 rtl/sur_wot.v
 dv/checkers/sur_tbl_chk.sv
 dv/checkers/sur_fifo_chk.sv
+dv/checkers/sur_ecc_merge_chk.sv
 dv/checkers/sur_wot_chk.sv
 dv/checkers/sur_wot_free_chk.sv
 dv/unit/wot/tb_sur_wot.sv
