@@ -211,14 +211,18 @@ module sur_wot_event (
   assign v_rec[1]        = pick ? w_rec[1] : w_rec[0];
   assign v_pend_clear[1] = pick ? w_pend_clear[1] : w_pend_clear[0];
 
+  // EV_OVERFILL is applied with its alarm, so it does not fail the event
+  function fails;
+    input [SUR_REASON_W-1:0] reason;
+    fails = (reason != SUR_RSN_NONE) && (reason != SUR_RSN_EV_OVERFILL);
+  endfunction
+
   // fail flags of the two applied copies
   wire [1:0] w_fail;
 
-  assign w_fail[0] = (w_reason[0] != SUR_RSN_NONE) & (w_reason[0] != SUR_RSN_EV_OVERFILL);
-  assign w_fail[1] = (w_reason[1] != SUR_RSN_NONE) & (w_reason[1] != SUR_RSN_EV_OVERFILL);
-
-  // EV_OVERFILL is applied with its alarm
-  assign v_fail[0] = (v_reason[0] != SUR_RSN_NONE) & (v_reason[0] != SUR_RSN_EV_OVERFILL);
+  assign w_fail[0] = fails(w_reason[0]);
+  assign w_fail[1] = fails(w_reason[1]);
+  assign v_fail[0] = fails(v_reason[0]);
   assign v_fail[1] = pick ? w_fail[1] : w_fail[0];
 
   // what sur_exp needs at P9

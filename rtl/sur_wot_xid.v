@@ -56,7 +56,6 @@ module sur_wot_xid #(
   output xid_ecc_scrub;
 
   localparam AW = $clog2(SETS);
-  localparam CHUNKS = (SUR_EXECID_W + AW - 1) / AW;
   localparam WAY_BITS = 2;
   localparam DATA_STAGE = SUR_P_RD_EXECID + SUR_TBL_RD_LAT;
   localparam CHECK_STAGE = SUR_P_FORWARD;
@@ -72,20 +71,6 @@ module sur_wot_xid #(
   localparam R_SET = 2;
   localparam R_ID = R_SET + AW;
   localparam REC_W = R_ID + SUR_EXECID_W;
-
-  function [AW-1:0] fold;
-    input [SUR_EXECID_W-1:0] id;
-    reg [CHUNKS*AW-1:0] padded;
-    integer c;
-    begin
-      padded                   = {CHUNKS * AW{1'b0}};
-      padded[SUR_EXECID_W-1:0] = id;
-      fold                     = {AW{1'b0}};
-      for (c = 0; c < CHUNKS; c = c + 1) begin
-        fold = fold ^ padded[c*AW+:AW];
-      end
-    end
-  endfunction
 
   function inserts;
     input [SUR_OP_W-1:0] kind;
@@ -139,6 +124,11 @@ module sur_wot_xid #(
   wire                       clear_p0;
   wire    [SUR_EXECID_W-1:0] id_p0;
   wire    [          AW-1:0] set_p0;
+  wire    [          AW-1:0] fold_p0;
+  // sur_wot_hash gives a second, rotated fold that the sets do not use
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [          AW-1:0] unused_rotated_p0;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // pipeline
   reg     [       REC_W-1:0] rec_q                 [           1:SUR_P_COMMIT];
@@ -191,14 +181,24 @@ module sur_wot_xid #(
   wire                       cleared9;
 
   // P0
-  assign report_p0     = op_valid_p0 & inserts(op_kind_p0);
-  assign id_p0         = op_desc_p0[SUR_E_EXEC_ID+:SUR_EXECID_W];
-  assign table_rd_en   = report_p0;
+  assign report_p0   = op_valid_p0 & inserts(op_kind_p0);
+  assign id_p0       = op_desc_p0[SUR_E_EXEC_ID+:SUR_EXECID_W];
+  assign table_rd_en = report_p0;
+
+  // the set is the XOR of the AW-bit chunks of the execution ID
+  sur_wot_hash #(
+      .KEY_W(SUR_EXECID_W),
+      .SET_W(AW)
+  ) u_fold (
+      .key (id_p0),
+      .set0(fold_p0),
+      .set1(unused_rotated_p0)
+  );
 
   // A clear beyond the configured sets changes nothing.
   assign clear_kind_p0 = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_CLEAR) & (ctl_table_p0 == SUR_TID_EXECID);
   assign clear_p0      = clear_kind_p0 & ({1'b0, ctl_addr_p0} < SET_LIMIT);
-  assign set_p0        = clear_p0 ? ctl_addr_p0[AW-1:0] : fold(id_p0);
+  assign set_p0        = clear_p0 ? ctl_addr_p0[AW-1:0] : fold_p0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,7 +319,7 @@ module sur_wot_xid #(
       .clk              (clk),
       .rst_n            (rst_n),
       .rd_en            (table_rd_en),
-      .rd_addr          (fold(id_p0)),
+      .rd_addr          (fold_p0),
       .rd_valid         (unused_rd_valid),
       .rd_data          (table_rd_data),
       .rd_single        (unused_rd_single),
