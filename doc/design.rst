@@ -233,6 +233,22 @@ BUCKET             P5      6 ahead     ``sur_thr`` at P8 and P9, by account
 Working-order table
 ~~~~~~~~~~~~~~~~~~~
 
+``sur_wot`` holds the tables and wires its stages together, and the stages live in modules of their own.
+
+======================  =============================================================================
+Module                  Contents
+======================  =============================================================================
+``sur_wot_launch``      P0: kinds, keys A and B, their bucket hashes and the index read of P0 and P1
+``sur_wot_pipe``        P0 to P10: the stage registers, the way compare and the merge of each table
+                        read, with one ``sur_wot_snoop`` per stage
+``sur_wot_view``        P9: the view with the operation at P10 applied, once per outcome of the commit
+                        at P11, and the early close flags for ``sur_exp``
+``sur_wot_decide``      P9 to P11: ``sur_wot_view``, ``sur_wot_event`` for execution reports and
+                        ``sur_wot_commit`` for orders and table commands, which drives the commit bus
+``sur_wot_ecc``         the twelve report sources and their ``sur_ecc_merge``, described under ECC reports
+``sur_wot_fields.vh``   the index word, the pending word and the operation fields that ride the stages
+======================  =============================================================================
+
 Each stage from P0 to P10 of ``sur_wot`` has a ``sur_wot_snoop``. It holds what the operation has learned so far
 (found and handle of key A, found of key B, the taken bits of its eight insert ways, its record and pending word)
 and applies the commit at P11 on top. An index write whose key equals key A sets found (insert) or clears it
@@ -434,9 +450,10 @@ A ``sur_tbl`` reports an operation read with a nonzero syndrome from its second 
 and a scrub finding on the same port with ``err_scrub`` set in a cycle without an operation report. A
 ``sur_rec_ram`` gives operation findings on its read flags and scrub findings on ``scrub_err_*``. Each unit
 decides which operation findings count (the words an operation uses, see the interface specification, section
-Words an operation uses) and puts every finding of a cycle into one ``sur_ecc_q``, which sends one report per
-cycle on the unit's ``*_ecc_*`` port to ``sur_csr_ecc``. A report is ``SUR_ER_W`` bits: the double flag, the table
-id and the 16-bit address of the specification (``SUR_ER_*``).
+Words an operation uses) and queues every finding, however many arrive in one cycle. One report per cycle
+leaves on the unit's ``*_ecc_*`` port to ``sur_csr_ecc``. A report is ``SUR_ER_W`` bits: the double flag, the
+table id and the 16-bit address of the specification (``SUR_ER_*``). ``sur_wot``, which has twelve sources, keeps
+one FIFO per source in ``sur_ecc_merge``, and the other units, with up to five, share one ``sur_ecc_q``.
 
 ``sur_ecc_q`` takes all operation findings of a cycle at once, in source order, and never refuses one. It raises
 ``stall`` from a register when it holds ``STALL_LEVEL`` operation findings, ``sur_evt`` ORs it into the table
@@ -447,6 +464,37 @@ back and takes no new scrub reads, so the scrub never stalls an operation. ``DEP
 plus the scrub findings of the two cycles that the hold needs to act. Findings beyond the free entries would be
 lost, and ``lost`` pulses for them, which a checker flags, so a lost count is a failure and not a silent
 undercount.
+
+A shared queue needs a write port into every entry for every source, which at twelve sources and 256 entries is a
+crossbar that synthesis keeps as plain registers. ``sur_ecc_merge`` instead gives each source a FIFO of its own
+(``sur_fifo`` in flops) with one write port. One report leaves per cycle, taken round robin from the FIFOs that
+hold one, starting after the one served last, except that the source named by ``FIRST`` is taken first whenever it
+holds one. A FIFO asks for the stall once it holds ``STALL_LEVEL`` operation findings and raises ``scrub_hold``
+once it holds ``SCRUB_LEVEL`` scrub findings. Both marks are registered and count the push of the cycle but not
+its pop, which keeps the arbiter off the stall path and can only hold one cycle longer.
+
+Each FIFO is sized by the reach of its source, the number of cycles from an operation's launch to its last
+finding there. When the stall shows in cycle *s*, packets whose last beat was taken in cycle *s* still launch at
+*s* + 2 (``LAUNCH_LAG``), and a source brings at most one finding a cycle, so at most ``LAUNCH_LAG + 1 + REACH``
+more operation findings arrive. A table shows a held scrub finding only in the cycle after one with
+``scrub_hold`` low, so one scrub finding can follow the one that raised the hold. The depth is therefore
+``STALL_LEVEL + LAUNCH_LAG + 1 + REACH + SCRUB_LEVEL + 1``. In ``sur_wot`` both levels are 1.
+
+==================================  ======================================  =====  =====
+Source in ``sur_wot``               Last read of an operation               Reach  Depth
+==================================  ======================================  =====  =====
+Index way (eight FIFOs)             key B of a replace at P1                4      10
+Order record, pending word          record read of a cancel or replace, P4  7      13
+EXECID                              P0                                      3      9
+Free list (``FIRST``)               none, read ahead of allocation          0      6
+==================================  ======================================  =====  =====
+
+That is 121 entries of 18 bits (scrub flag, double flag, address), and the table id comes from a parameter per
+source. The free list is the exception to the reach rule. It reads ahead of allocation, and a run of double-bit
+entries is dropped and read again in every cycle, stall or not, so its findings are not bounded by the
+operations in flight. We serve it first, so its FIFO is emptied in the cycle after each push and never holds more
+than one report. The other FIFOs wait behind such a run, but the stall bounds them and the run ends with the
+list. A finding that meets a full FIFO is lost and ``lost`` pulses, which the checker of ``sur_wot`` flags.
 
 ``sur_csr_ecc`` registers the six ports, counts every report in ``ECC_SINGLES`` or ``ECC_DOUBLES``, sets the
 interrupt bits, captures the first one in ``ERR_INFO`` and ``ERR_ADDR``, and queues it for a notice (single) or
@@ -978,6 +1026,6 @@ Execution-ID filter
 
 ``sur_wot_xid`` holds the execution-ID filter, one ``sur_tbl`` of ``SUR_EXECID_SETS`` words (``SUR_XID_*``), each
 set four ways and the next way to replace. An execution report reads the set of ``fold`` of its execution ID at P0
-and merges the P11 writes into its view up to P9, where it presents whether the ID is held, in two versions. The
+(``set0`` of ``sur_wot_hash``, the index hash of sub-table 0) and merges the P11 writes into its view up to P9, where it presents whether the ID is held, in two versions. The
 operation at P11 inserts its ID when it commits and is a kind that inserts, which writes the ID into the next way
 and moves the pointer on.

@@ -108,12 +108,10 @@ Weaknesses
   (the reset value of ``st_taken`` in ``sur_wsh``, rebuilt in the first cycle after reset before any operation can
   launch). A k-induction proof of M039 passed its base case at depth 4 and was stopped undecided after 15 minutes,
   so it is not counted.
-- ``sur_wot.v`` holds about 1,200 lines, most of them the wiring of its stages, of the event path (which lives in
-  ``sur_wot_event`` and ``sur_wot_evcheck``), of the report queue and of the retire and index clear. ``sur_wsh.v``
-  (845 lines) and ``sur_exp_pos.v`` (763 lines) are also past the split point of about 600 lines of logic.
-- The report queue of ``sur_wot`` holds 256 entries of flops with 14 write ports, because it is sized to take
-  every finding that the operations in flight can bring when all of their words are in error at once. A queue per
-  source would need no crossbar.
+- ``sur_wsh.v`` (845 lines) and ``sur_exp_pos.v`` (763 lines) are past the split point of about 600 lines of logic.
+- While the free list of ``sur_wot`` reports a run of double-bit entries, one a cycle, its FIFO is served ahead of
+  the other report sources, so their reports wait and order ingress stays stalled until the run ends. The run is
+  bounded by the length of the list. ``eccmerge_all_sources`` covers it at unit level only.
 - The scrub of a ``sur_rec_ram`` takes at most one address every three cycles, so a full pass at full size takes
   about 50,000 cycles at rest, set by SYMBOL's 16,384 words. The specification leaves the rate open, but the scrub
   tests of the top-level testbench spend most of their three minutes waiting for passes.
