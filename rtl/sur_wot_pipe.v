@@ -155,8 +155,7 @@ module sur_wot_pipe #(
   reg  [             ST_LAST-1:0] st_sbe;
   reg  [             ST_LAST-1:0] st_ev_taken;
 
-  // every stage, stage 0 from the launch bus
-  // the commit stage uses only part of the view, synthesis drops the rest
+  // the rest of every stage, of which the last uses only part
   /* verilator lint_off UNUSEDSIGNAL */
   wire [            STAGES*3-1:0] cur_a_place;
   wire [       STAGES*2*WAYS-1:0] cur_clear_ways;
@@ -171,7 +170,6 @@ module sur_wot_pipe #(
   wire [              STAGES-1:0] cur_ev_taken;
   /* verilator lint_on UNUSEDSIGNAL */
 
-
   // next values, written into stage k+1
   wire [             ST_LAST-1:0] nxt_a_override;
   wire [             ST_LAST-1:0] nxt_b_override;
@@ -180,7 +178,6 @@ module sur_wot_pipe #(
   wire [             ST_LAST-1:0] nxt_pend_override;
   wire [             ST_LAST-1:0] nxt_rec_read;
   wire [             ST_LAST-1:0] nxt_sbe;
-
 
   // index read data
   wire [              2*WAYS-1:0] idx_way_valid;
