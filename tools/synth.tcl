@@ -111,5 +111,18 @@ if {[llength $macro_ends] > 0} {
   close [open $out/macro_endpoints.txt w]
 }
 
+# The latest endpoint of each instance of the top, unrepaired, so that a unit
+# below the 400 latest endpoints still has a figure
+set groups [dict create]
+foreach pin $logic_ends {
+  if {[regexp {^([A-Za-z0-9_]+)[./]} [get_full_name $pin] -> instance]} {
+    dict lappend groups $instance $pin
+  }
+}
+file mkdir $out/instances
+dict for {instance pins} $groups {
+  report_checks -path_count 1 -format end -to $pins > $out/instances/$instance.txt
+}
+
 report_cell_usage > $out/cells.txt
 write_netlist $out/netlist.v
