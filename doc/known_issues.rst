@@ -38,10 +38,29 @@ added about 460,000 cells and 74,000 registers). The failing path runs from the 
 the next paths are the repeat-window flag in ``sur_thr`` (+9 ps), a cancel decision in ``sur_wsh`` (+22 ps) and a
 bucket level in ``sur_thr`` (+36 ps). The throttle unit had two attempts at its critical path before, from -124 ps
 and from -120 ps, and its best full-size figure until this run was a 101 ps miss. Timed as written, with no
-buffers, the new report queue of ``sur_wot`` misses by 60 ps from the index error flags into its 256 entries (342
-endpoints), and the lock table's write-buffer drain in ``sur_map`` by 57 ps. Both meet on the layout estimate. The
+buffers, the report queue of ``sur_wot`` then missed by 60 ps from the index error flags into its 256 entries (342
+endpoints), and the lock table's write-buffer drain in ``sur_map`` by 57 ps. Both met on the layout estimate. The
 next step for ``sur_thr`` is to register the deficit difference and the repeat compare of each candidate word one
 stage earlier. Only the full-size run was made at this commit.
+
+That queue of ``sur_wot`` has since been replaced by one FIFO per report source (design, section ECC reports). The
+``sur_wot`` unit run of ``make synth`` gave the figures below, before at 895842a and after at f84cd3a. The queue
+figure is the latest unrepaired endpoint inside the report logic (``u_ecc_q`` before, ``u_ecc`` after). The worst
+slack of both runs is on paths from input ports (``ctl_data_p0`` into the event checks at P10), which the unit run
+times against an input budget, and the latest output, ``wot_ev_close_p9[1]`` from ``vdt_commit_p11``, now misses by
+99 ps on the same budgets. The full-size run was not repeated.
+
+===============================================  =============  =============
+Figure, ``sur_wot`` unit run                     Before         After
+===============================================  =============  =============
+Cells                                            538,363        475,770
+Registers                                        96,331         92,985
+Area (um2, with 600 macros)                      1,181,081      1,173,954
+Slack, layout estimate (ps)                      -202           -146
+Latest endpoint unrepaired, logic (ps)           -363           -346
+Latest endpoint unrepaired, macro pins (ps)      +749           +516
+Report queue, latest endpoint unrepaired (ps)    -224           +1,538
+===============================================  =============  =============
 
 In the unit runs at the commit that brought the event reconciler in, ``sur_evt`` met with +186 ps, ``sur_map`` +42 ps, ``sur_arith``
 +209 ps, ``sur_wot`` +103 ps and ``sur_exp`` +30 ps, and ``sur_wsh`` alone missed by 24 ps from its
