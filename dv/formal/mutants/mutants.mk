@@ -6,7 +6,8 @@ MUTANT_PROOFS := M003:exp_acc_history.sby M005:exp_pos_second_key.sby \
                  M014:map_lock_view.sby M020:ram_extend.eqy \
                  M031:vdt_reject_view.sby M048:thr_kill_shift.sby \
                  M056:xid_view_reset.sby M058:wot_event_unmark.sby \
-                 M064:rec_ram_decode_reset.sby M069:ecc_q_widths.sby
+                 M064:rec_ram_decode_reset.sby M069:ecc_q_widths.sby \
+                 M078:wot_view_pend_link.sby
 
 .PHONY: mutants-eqy
 mutants-eqy:
