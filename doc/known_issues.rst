@@ -95,11 +95,6 @@ the scrub walk through a mux in front of the macro. Layout, which buffers the re
 Checks not run
 --------------
 
-- ``top_evt_random`` did not finish at the commit that split ``sur_wot`` and gave it the report FIFOs. The machine
-  was running other jobs at about six times its core count, and the run reached its 2,400 s limit while it read
-  back the tables at the end, after its traffic checks had passed (20,113 verdicts, all at c24, no ingress stall
-  while both outputs were ready, no error). ``top_ecc``, ``top_scrub_traffic`` and ``top_dbe_recovery`` passed
-  only with the limit raised (``TIMEOUT=2400``), taking up to 37 minutes for what took a few on an idle machine.
 - Layout (``make pnr``), equivalence checks of netlists and gate-level simulation have no make target yet and were
   not run. The reduced-size build was about 970,000 cells before the wash store joined it, far above what one layout
   run takes, so layout will need to go unit by unit.
