@@ -73,6 +73,14 @@ top_reset_C := dv/c/sur_dpi.c
 top_reset_ARGS := +test=reset
 top_reset_SEEDS := 1
 
+# fewer accounts than symbols, so that MAP ends its sweep well before ARITH
+TESTS += top_reset_sweep
+top_reset_sweep_FILES := dv/tb/sur_tb.f
+top_reset_sweep_TOP := tb_top
+top_reset_sweep_C := dv/c/sur_dpi.c
+top_reset_sweep_ARGS := +test=reset -GACCOUNTS=128 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=1024 -GORDERS=256 -GINDEX_SETS=64 -GPOS_SETS=64
+top_reset_sweep_SEEDS := 1
+
 TESTS += top_event_port
 top_event_port_FILES := dv/tb/sur_tb.f
 top_event_port_TOP := tb_top
