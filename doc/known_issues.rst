@@ -8,15 +8,7 @@ known failure and does not fail the run, and it leaves this list when it passes.
 Failing tests
 -------------
 
-No test fails, but ``make mutants`` fails on two rows of the mutant table that survive their tests.
-
-- M078 breaks the OR of the stall requests in ``sur_top`` so that a write-buffer stall of ARITH or of MAP alone
-  no longer holds launches. No test fills either write buffer to its stall mark, so a test is needed that drives
-  SYMBOL or MAP table writes at full rate behind reads of the same banks.
-- M079 breaks the AND of the init flags in ``sur_top`` into MAP's flag OR the others. MAP and ARITH end their
-  sweeps last and together in ``top_reset`` and ``top_full``, whose account and symbol tables have the same
-  depth, so the new assertion ``a_sweep_all`` (no stream port ready before every table has swept) does not fire.
-  A top-level test with fewer symbols than accounts is needed.
+No test fails.
 
 Features not built
 ------------------
@@ -131,6 +123,10 @@ Weaknesses
 - The scrub of a ``sur_rec_ram`` takes at most one address every three cycles, so a full pass at full size takes
   about 50,000 cycles at rest, set by SYMBOL's 16,384 words. The specification leaves the rate open, but the scrub
   tests of the top-level testbench spend most of their three minutes waiting for passes.
+- The notice queue passes fewer notices than the report queues send. In ``top_ecc_stall`` the reject stream
+  was always ready and carried no verdict, yet 492 of the 1,536 single-bit notices were dropped and counted in
+  ``NOTICE_DROPS``, about one notice leaving every two cycles of the burst. The specification allows the drop but
+  does not give the rate, and the model does not predict which notices are lost.
 - A retired handle stays out of the allocator until reset (as specified), so every retire of an order still held
   costs one handle.
 - The review of the changes that the event reconciler made to the plan (design review, section Event reconciler)

@@ -200,6 +200,10 @@ Tests
                                reset values during the sweep, a table command issued in the
                                sweep, zero tables after it, ``TBL_CMD`` while busy, refused
                                commands, a reset in mid-traffic and short resets in the sweep.
+   ``top_reset_sweep``         The same test with 128 accounts, groups and limits and 1,024
+                               symbols, so that MAP ends its sweep long before the other
+                               units. No stream port may be ready before every table has
+                               swept (``a_sweep_all``).
    ``top_event_port``          A garbage event waiting through reset and a reference price
                                after the sweep.
    ``top_evt_lifecycle``       Every cell of both lifecycle tables of the specification,
@@ -285,6 +289,14 @@ Tests
                                doubles in one order. Every finding is counted, none is
                                dropped, and ``REASON_COUNT[0x48]`` and ``[0x49]`` read the
                                ECC counters.
+   ``top_ecc_stall``           512 orders back to back over 64 accounts whose ACCOUNT, LIMIT
+                               and GROUP words each hold a single-bit error. Three findings
+                               an order against one report a cycle take MAP's reports past
+                               their mark, and ingress must stall at least once. Verdicts,
+                               ``ECC_SINGLES``, ``ERR_INFO`` and the interrupt follow the
+                               model, and every notice that never came is one that
+                               ``NOTICE_DROPS`` counted, because the model does not predict
+                               drops at the notice queue.
    ``top_reset_scrub``         A reset in mid-traffic with the scrub and the three throttles
                                on, an ID read and a CTRL write issued in the first cycle
                                after ``rst_n`` rises, then the sweep and traffic again.

@@ -587,6 +587,89 @@ class sur_test_reset_scrub extends sur_scrub_test;
   endtask
 endclass
 
+// Orders back to back over accounts whose ACCOUNT, LIMIT and GROUP words all hold a single-bit
+// error. Three findings an order against one report drained a cycle, so MAP's report queue
+// passes its mark and ingress must stall for every finding to be counted.
+class sur_test_ecc_stall extends sur_scrub_test;
+  function new(sur_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    int  accounts = 64;
+    int  symbols  = 8;
+    int  orders   = 512;
+    int  planted  = 0;
+    int  singles;
+    int  missing;
+    bit [31:0] drops;
+    bit  ok;
+    bit [3:0] tables[3] = '{SUR_TID_ACCOUNT, SUR_TID_LIMIT, SUR_TID_GROUP};
+
+    env.reset();
+    env.wait_init();
+    env.write_reg(SUR_REG_IRQ_ENABLE, 32'hF);
+
+    // one limit record and one group per account
+    for (int a = 0; a < accounts; a++) begin
+      env.put_group(a, SUR_POLICY_REJECT_NEW);
+      env.simple_account(a, a, a);
+    end
+    for (int s = 0; s < symbols; s++)
+      env.simple_symbol(100 + s, 0, 0, 100_000_000, 1000);
+    env.wait_quiet();
+    env.check_registers();
+
+    // singles in every word an order reads in MAP
+    for (int a = 0; a < accounts; a++)
+      foreach (tables[t]) begin
+        flip(tables[t], 16'(a), 1 + (a + t) % 6, -1, ok);
+        if (ok)
+          planted++;
+        else
+          error($sformatf("no RAM path to plant an error in table %0d at %0d", tables[t], a));
+      end
+    $display("[%0d] %0d single-bit errors planted", env.vif.cycle, planted);
+
+    // back-to-back stream, each account on a new symbol every round
+    env.mon.offered = 0;
+    env.mon.stalled = 0;
+    singles = env.model.ecc_singles;
+    for (int i = 0; i < orders; i++)
+      env.send(env.order(i % 16, i % accounts, 100 + (i / accounts) % symbols, 1'b0, 100, 100_000_000));
+    env.wait_quiet();
+    env.report_throughput("ecc stall");
+    $display("[%0d] %0d orders, %0d findings expected by the model", env.vif.cycle, orders,
+             env.model.ecc_singles - singles);
+    if (env.mon.stalled == 0)
+      error("three findings an order never stalled ingress");
+
+    // The notice queue may drop beats of the burst. The model does not predict which, so every
+    // notice that never came must be one that NOTICE_DROPS counted. The queue still drains after
+    // the last verdict, so we wait for it before counting.
+    env.wait_cycles(500);
+    env.sb.drain();
+    env.axil.read_ok(SUR_REG_NOTICE_DROPS, drops);
+    missing = 0;
+    for (int i = env.sb.notices_exp.size() - 1; i >= 0; i--)
+      if (env.sb.notices_exp[i].beat[SUR_R_REASON +: 8] == SUR_RSN_ECC_SINGLE) begin
+        missing++;
+        env.sb.notices_exp.delete(i);
+      end
+    $display("[%0d] %0d notices missing, NOTICE_DROPS %0d", env.vif.cycle, missing, drops);
+    if (drops != missing)
+      error($sformatf("NOTICE_DROPS reads %0d, but %0d notices never came", drops, missing));
+    if (drops != 0) begin
+      env.model.irq_status[SUR_IRQ_NOTICE_DROP] = 1'b1;
+      env.write_reg(SUR_REG_NOTICE_DROPS, 0);
+    end
+
+    check_counters();
+    env.check_registers();
+    env.check_exposures();
+  endtask
+endclass
+
 function automatic sur_test sur_make_scrub_test(string name, sur_env env);
   case (name)
     "scrub_tables": begin
@@ -603,6 +686,10 @@ function automatic sur_test sur_make_scrub_test(string name, sur_env env);
     end
     "reset_scrub": begin
       sur_test_reset_scrub test = new(env);
+      return test;
+    end
+    "ecc_stall": begin
+      sur_test_ecc_stall test = new(env);
       return test;
     end
     default: return null;

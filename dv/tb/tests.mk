@@ -331,6 +331,14 @@ top_ecc_multi_C := dv/c/sur_dpi.c
 top_ecc_multi_ARGS := +test=ecc_multi $(SCRUB_SIZES)
 top_ecc_multi_SEEDS := 1
 
+# 2,048 handles, so that the 512 orders of the stream all stay working
+TESTS += top_ecc_stall
+top_ecc_stall_FILES := dv/tb/sur_tb.f
+top_ecc_stall_TOP := tb_top
+top_ecc_stall_C := dv/c/sur_dpi.c
+top_ecc_stall_ARGS := +test=ecc_stall -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256
+top_ecc_stall_SEEDS := 1
+
 TESTS += top_reset_scrub
 top_reset_scrub_FILES := dv/tb/sur_tb.f
 top_reset_scrub_TOP := tb_top

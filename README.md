@@ -76,6 +76,7 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 | Background scrub under traffic | never stalls an order or an event | 0 stalls in 1,600 offered cycles of 800 back-to-back orders with the drop copy answering and every table walking, singles planted under traffic found and written back, every verdict at c24 | `make test TESTS=top_scrub_traffic` |
 | Scrub of every table | every single corrected, no double written back | a single in a word of every table found once and gone on the next pass, two doubles found on every pass; counters, `ERR_INFO` and the interrupt as the model's | `make test TESTS=top_scrub_tables` |
 | Several errors in one operation | every finding counted | 13 in one order, 4 in one cancel, 6 in one fill, all counted, none dropped | `make test TESTS=top_ecc_multi` |
+| ECC reports past their mark | ingress stalls, every finding counted | 512 orders back to back with three singles each: ingress stalled in 935 of 1,959 offered cycles, all 1,536 findings counted, 492 notices dropped and counted in `NOTICE_DROPS` | `make test TESTS=top_ecc_stall` |
 | Recovery from a double-bit error without a reset | | every kind of word restored or retired by a table write, and the next order on the account checked as usual | `make test TESTS=top_dbe_recovery` |
 | Unit properties proved at reduced sizes | | five of seven proved in full (SECDED, report queue, free list, allocator, event-queue drain), the table read to depth 14 and the verdict at c24 to depth 27; the run took 15.5 minutes on two jobs with the machine at a load of about 40, where the report queue ran out of its limit, and it passed alone in 459 s | `make formal` |
 | Working orders on distinct group and symbol pairs | 32K working orders | 32,768 at full size on 32,768 pairs, none refused | `make test TESTS=top_wash_s5` |
