@@ -61,11 +61,9 @@ Testbench
    ==========================  =========================================================
 
 ``time_ns`` advances by 3 or 4 ns a cycle, 25 ns every eight cycles, from a start near
-1.7e18 ns so that the upper bits are used. Expected CRCs come from a bitwise CRC-32
-in the testbench package, which every run first checks against the standard check
-value of "123456789". The unit test ``mem_crc`` compares the design's CRC with zlib's.
-The testbench has no DPI-C code, so that one build serves every run of a parameter
-set. Fields are drawn with ``$urandom``, one call per field, so a run
+1.7e18 ns so that the upper bits are used. Expected CRCs come from zlib through
+``dv/c/sur_dpi.c``, so every top-level run compiles its own build, because the
+simulator shares no build of a design with DPI-C code. Fields are drawn with ``$urandom``, one call per field, so a run
 of 100,000 orders costs no constraint solving.
 
 Matching verdicts

@@ -69,21 +69,22 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 |---|---|---|---|
 | Ingress stalls while both outputs are ready | none | 0 in 201,220 cycles with a beat offered, 100,635 descriptors, with 60,671 drop-copy beats taken in the same run | `make test TESTS=top_long` |
 | Same, every order on one account and symbol | none | 0 in 200,000 cycles with a beat offered, 100,000 orders, cancels and replaces on one account and symbol from 16 sessions, buys below sells, with an event operation in each of the 99,999 free slots; 80,900 accepted, 12,087 `WASH_SIDE_FULL`, every verdict at c24 | `make test TESTS=top_long_hot` |
-| Same, events in every other slot | none | 0 stalls in `top_long_hot`, where 99,999 of 99,999 free slots carried an event operation (98,940 drop-copy beats in 200,033 cycles) and no operation waited in a free slot without launching; `top_evt_watermark` fills the 32-beat mark and stops ingress as specified | `make test TESTS="top_long_hot top_evt_watermark"` |
+| Same, events in every other slot | none | 0 stalls in `top_long_hot`, where 99,999 of 99,999 free slots carried an event operation (98,940 drop-copy beats in 200,033 cycles) and no operation waited in a free slot without launching; with spread, corrupted keys measured in part: 0 stalls over 20,000 packets with an event in all 19,998 free slots, the 100,000-packet run not made; `top_evt_watermark` fills the 32-beat mark and stops ingress as specified | `make test TESTS="top_long_hot top_long_events top_evt_watermark"` |
 | Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,635 verdicts, and over 100,000 with an event in every free slot | `make test TESTS="top_long top_long_hot"` |
 | 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed: 100,635 verdicts (69,664 rejects), 13,926 alarms and 360 gate cancels as the model's, under a noisy drop copy (13,894 garbage, repeated, stale or unknown reports among 60,671); exposure of every account and 17,113 positions read back exact | `make test TESTS=top_long` |
 | Single-bit and double-bit SRAM errors | every single corrected, every double detected | every bit of one word of each table that a table command reads corrected, 32 double-bit errors per word detected; index, wash key and bucket words through orders | `make test TESTS=top_ecc`, and the units' `*_ecc` tests |
-| Background scrub under traffic | never stalls an order or an event | 0 stalls in 1,600 offered cycles of 800 back-to-back orders with the drop copy answering and every table walking, singles planted under traffic found and written back, every verdict at c24 | `make test TESTS=top_scrub_traffic` |
+| Background scrub under traffic | never stalls an order or an event | 0 stalls in 1,600 offered cycles of 800 back-to-back orders with the drop copy answering and every table walking, singles planted under traffic found and written back, every verdict at c24; with an event in every free slot measured in part: 0 stalls over 2,000 orders and all 17 planted singles found, written back and counted, but no pass ended during the traffic and the 100,000-order run was not made | `make test TESTS="top_scrub_traffic top_long_scrub"` |
 | Scrub of every table | every single corrected, no double written back | a single in a word of every table found once and gone on the next pass, two doubles found on every pass; counters, `ERR_INFO` and the interrupt as the model's | `make test TESTS=top_scrub_tables` |
 | Several errors in one operation | every finding counted | 13 in one order, 4 in one cancel, 6 in one fill, all counted, none dropped | `make test TESTS=top_ecc_multi` |
 | ECC reports past their mark | ingress stalls, every finding counted | 512 orders back to back with three singles each: ingress stalled in 935 of 1,959 offered cycles, all 1,536 findings counted, 492 notices dropped and counted in `NOTICE_DROPS` | `make test TESTS=top_ecc_stall` |
 | Recovery from a double-bit error without a reset | | every kind of word restored or retired by a table write, and the next order on the account checked as usual | `make test TESTS=top_dbe_recovery` |
 | Unit properties proved at reduced sizes | | five of seven proved in full (SECDED, report queue, free list, allocator, event-queue drain), the table read to depth 14 and the verdict at c24 to depth 27; the run took 15.5 minutes on two jobs with the machine at a load of about 40, where the report queue ran out of its limit, and it passed alone in 459 s | `make formal` |
 | Working orders on distinct group and symbol pairs | 32K working orders | 32,768 at full size on 32,768 pairs, none refused | `make test TESTS=top_wash_s5` |
+| Control-port responses | within `SUR_AXIL_WAIT` (16) cycles | every response 2 cycles after its handshakes with the master ready (3 after one cycle of `bready` low); table-register writes while a command is busy answered at once, `SLVERR` as specified | `make test TESTS="top_axil csr_directed"` |
 | Init sweep after reset | | 8,196 cycles at full size | `make test TESTS=top_sanitizer` (log) |
 | Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
-| Line and branch coverage of the RTL under every top-level test | 90% each | not measured: the target has not yet run to the end (known issues, section Coverage) | `make coverage` |
-| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +118 ps at full size (3.70 M cells, 702,322 registers, 14.2 mm2); latest paths into the position unit of `sur_exp` at P10, none in `sur_thr`; the run ended short of its endpoint reports, so no unbuffered figures; before the throttle checks were split over P8 and P9 it missed by 97 ps; layout not run; see `doc/known_issues.rst` | `make synth-one RUN=full:sur_top` |
+| Line and branch coverage of the RTL under every top-level test | 90% each | not measured: the target has not run to the end, and it is not in CI (known issues, section Checks not run) | `make coverage` |
+| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +118 ps at full size (3.70 M cells, 702,322 registers, 14.2 mm2) on the throttle change alone, at commit 96f2a28; latest paths into the position unit of `sur_exp` at P10, none in `sur_thr`; the run ended short of its endpoint reports, so no unbuffered figures; not repeated on the merged RTL, and the unit runs are listed in `doc/known_issues.rst`; before the throttle checks were split over P8 and P9 it missed by 97 ps; layout not run | `make synth-one RUN=full:sur_top` |
 
 ## Documents
 
@@ -106,14 +107,19 @@ make lint test elab
 
 `make lint` checks that every RTL file is as the formatter leaves it under `lint/verible_format.flags`, and runs
 Verilator -Wall and slang on the full-size build and on the reduced-size layout build (`syn/layout_params.f`), and
-slang on every testbench. `make test` runs every unit and top-level test in the
-simulator on fixed seeds with assertions on and ends with one line `N passed, N failed`; tests named in
-`doc/known_issues.rst` still run but do not fail it. `make elab` checks the whole design for latches,
-combinational loops and undriven or multiply driven nets. `make mutants` applies the deliberate test bugs of
-`dv/mutants.tsv`, each to a copy of the RTL, and runs the test that must catch it, and `make mutants-eqy` runs the
-equivalence proofs of the rows that no test can kill; CI runs both. `make formal` proves properties of single
-units with SymbiYosys at reduced sizes and prints one line per proof (test plan, section Property proofs).
+slang on every testbench. `make test` runs every unit and top-level test in the simulator on fixed seeds with
+assertions on and ends with one line `N passed, N failed`. Tests named as failing in `doc/known_issues.rst` still
+run but do not fail it. `make elab` checks the whole design for latches, combinational loops and undriven or
+multiply driven nets.
+
+After these, CI runs three more targets. `make formal` proves properties of single units with SymbiYosys at reduced
+sizes and prints one line per proof (test plan, section Property proofs). `make mutants` applies the deliberate test
+bugs of `dv/mutants.tsv`, each to a copy of the RTL, and runs the test that must catch it, and `make mutants-eqy`
+runs the equivalence proofs of the rows that no test can kill.
+
 `make coverage` runs every top-level test under Verilator with line, branch and cover-point coverage, one build
-per parameter set, and fails below 90% line or branch coverage (test plan, section Coverage). Build output goes
-under `build/`. `make synth` and `make model` run outside CI. `make help` lists the targets. CI (`.ci/run`) installs the Debian packages it
-needs and expects the simulator, synthesis and lint tools of `tools/README.rst` on the machine.
+per parameter set, and fails below 90% line or branch coverage (test plan, section Coverage). It is not in CI yet,
+because the coverage build of the full-size gate runs too slowly for the top-level tests to end in time
+(`doc/known_issues.rst`, section Checks not run). `make synth`, `make synth-one` and `make model` also run outside
+CI. `make help` lists the targets, and build output goes under `build/`. CI (`.ci/run`) installs the Debian
+packages it needs and expects the simulator, synthesis, proof and lint tools of `tools/README.rst` on the machine.
