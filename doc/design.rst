@@ -566,7 +566,7 @@ INDEX clear          sur_wot    writes each way of the bucket that read with a d
                                 order whose record names the way empties it
 EXECID clear         sur_wot    empties the set
 WASH clear           sur_wsh    empties the selected way, or every way when the tag word reads with a double-bit
-                                error
+                                error, the payload words of the other ways in the cycles after (see `Wash store`_)
 BUCKET clear         sur_thr    writes the account's word to its reset value
 ===================  =========  =================================================================================
 
@@ -616,7 +616,7 @@ Port                       Dir  Width        Meaning
                                              ``vdt_mark_p11``.
 ``wsh_cancel_slots_p11``   out  16 x 36      Token and session of each slot (``SUR_GC_*``), slot *i* at
                                              ``[36i +: 36]``.
-``wsh_stall``              out  1            A write buffer asks for a stall.
+``wsh_stall``              out  1            A write buffer or a WASH clear asks for a stall.
 ``wsh_init_done``          out  1            The init sweep of the unit's tables has ended.
 ``wsh_ctl_*``              out  1, 512, 4    Done, data and status ``{bad, not found, single, double}`` of a
                                              WASH read, at P11.
@@ -662,6 +662,21 @@ as double when either half failed. All tables sweep to zero after reset, the pay
 
 A tag can be written without a read, because each way has its own table. An entry is created by writing its tag
 and removed by writing a zero tag into that way, and the payload word is written in the same cycle.
+
+A WASH write on a set whose tag word reads with a double-bit error empties the whole set. The eight tags are
+written together at P11, but a sub-table has one payload write port, so the clear writes only the named way's
+payload word at P11 and the unit then sweeps the other seven ways, one a cycle, in the cycles in which no operation
+writes a payload word. The sweep uses the same write port as the commit, so the payload forwarding takes its writes
+like any other. To keep events, WASH reads and retires away from the old words, ``wsh_stall`` is raised from the
+clear's P0 until the sweep has ended. That is 11 cycles for a WASH write, and 19 when it empties the set with
+no order behind it.
+
+The stall is taken at ingress and at launch, so an order that was already past ingress can still launch one or two
+cycles behind the clear. That order sees the emptied set through its tags and may create an entry in one of its
+ways. It writes the whole payload word of that way, so the way drops out of the sweep. As an example, a clear that
+names way 2 of set 0x023 in sub-table 0, with a double-bit error in the tag of way 5, writes all eight tags and
+way 2's payload at its P11. When an order behind it creates its entry in way 0 of that set one cycle later, the
+sweep writes ways 1, 3, 4, 5, 6 and 7 in the six cycles after that.
 
 Wash pipeline
 ~~~~~~~~~~~~~

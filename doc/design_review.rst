@@ -410,11 +410,12 @@ Findings
        pass, and a WASH read of the way returns its old slot with the entry not valid. The unit model leaves the
        other payload words as the RTL does, and the top-level model empties the set as the specification says.
      - Low
-     - None yet. Either the write empties the payload word of each way of the set, one a cycle behind a held
-       launch, or the specification says that only the named way's payload is emptied and that an event whose
-       place has no valid tag uses no payload word. The second needs the tag of the event's place, which an event
-       does not read.
-     - ``wsh_clear_all`` (fails)
+     - Fixed in ``sur_wsh``. The clear writes the named way at P11 as before and the other seven ways follow,
+       one a cycle, through the same payload write port and forwarding, in cycles without a payload write of an
+       operation. ``wsh_stall`` holds the launch from the clear's P0 until the last way is written, so only
+       orders that were already past ingress launch behind it, and they find the set through its zero tags. A
+       way that such an order writes drops out of the sweep. The unit model now empties the set as well.
+     - ``wsh_clear_all``
 
 Findings per item
 ~~~~~~~~~~~~~~~~~

@@ -295,8 +295,8 @@ The launch rule in each cycle is this, in order of precedence.
 
 An event operation launches at the earliest in the cycle after its beat is
 accepted. Nothing launches before the init sweep has ended, and no event or table
-command launches while a table asks for a write-buffer stall (see
-`Flow control`_).
+command launches while a table asks for a write-buffer stall or a WASH table
+write is in progress (see `Flow control`_).
 
 The result of the gate is exactly that of executing the operations one at a time
 in launch order. An order sees every table change made by every operation launched
@@ -1325,6 +1325,8 @@ Order ingress
 - no table asks for a write-buffer stall, and no unit's ECC report queue is past
   its mark (see `Reports`_),
 - no table command is starving (waiting ``SUR_CTL_STARVE`` cycles),
+- no WASH table write is in progress, which takes about 11 cycles from its launch,
+  or 19 when the write empties the whole set (see `Recovery`_),
 - the egress, reject and gate-cancel queues have room for every order in flight
   plus one (output credits), and
 - the sanitizer can take a beat.

@@ -12,9 +12,7 @@ Failing tests
   (``hold_while_busy``) follows the rule that the specification dropped (section Table commands). ``sur_csr`` now
   answers those writes at once, and seed 1 fails on that check alone, with its two errors. The testbench check has
   yet to follow the new rule.
-- ``wsh_clear_all``: a WASH write on a set whose tag word reads double empties the payload word of the named way
-  only, so a close of an order in another way of the set still reads that way's old word, and a double-bit error
-  there vetoes the close (design review, case E7).
+
 ``make mutants`` fails on two rows of the mutant table that survive their tests.
 
 - M078 breaks the OR of the stall requests in ``sur_top`` so that a write-buffer stall of ARITH or of MAP alone
@@ -232,10 +230,6 @@ Weaknesses
 - The outside reviews of the event path (design review, sections Outside review of the event reconciler and
   Outside review of the wash, lock and verdict sides of an event) did not read the tables and report queue of
   ``sur_wsh`` (``sur_wsh_tags``, ``sur_wsh_loc``, ``sur_wsh_pay``, ``sur_wsh_ecc``), nor ``sur_thr``.
-- A WASH write on a set whose tag word reads with a double-bit error empties the payload word of the named way
-  only (design review, case E7). The other ways keep their old words, which events reach through WASH_LOC, WASH
-  reads return and the scrub keeps reporting, so a double-bit error left there vetoes a close and locks its
-  account. There is no fix yet.
 - The full-size order placement and S5 tests load their 4,096 accounts through table commands at about 12 cycles
   each, which is the floor of one command at a time.
 - The assertions of ``sur_rec_ram`` start at the first falling edge of its reset. The unit testbenches of

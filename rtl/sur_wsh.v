@@ -303,6 +303,21 @@ module sur_wsh #(
 
   wire [                  WAYS-1:0] bus_tag_ways;
 
+  // payload write port, shared by the commit bus and the sweep
+  wire                              pay_wr_en;
+  wire [                 FOC_W-1:0] pay_wr_focus;
+  wire [                WORD_W-1:0] pay_wr_word;
+
+  // sweep of a set that a clear empties
+  reg  [                  WAYS-1:0] sweep_ways;
+  reg                               sweep_sub;
+  reg  [                 SET_W-1:0] sweep_set;
+  wire [                  WAYS-1:0] sweep_first;
+  wire [                  WAYS-1:0] sweep_hit;
+  wire                              sweep_we;
+  wire [               ST_DECIDE:0] clear_at;
+  wire                              clear_hold;
+
   // scrub findings and laps of the tables
   wire                              scrub_hold;
   wire [                  TAGS-1:0] tag_lap;
@@ -637,10 +652,10 @@ module sur_wsh #(
       .rd_data         (pay_rd_data),
       .rd_single       (pay_rd_single),
       .rd_double       (pay_rd_double),
-      .wr_en           (bus_pay_we),
-      .wr_sub          (bus_focus[FOC_SUB]),
-      .wr_addr         (bus_focus[FOC_WAY+:PAY_AW]),
-      .wr_word         (bus_pay_word),
+      .wr_en           (pay_wr_en),
+      .wr_sub          (pay_wr_focus[FOC_SUB]),
+      .wr_addr         (pay_wr_focus[FOC_WAY+:PAY_AW]),
+      .wr_word         (pay_wr_word),
       .scrub_en        (csr_scrub_en),
       .scrub_hold      (scrub_hold),
       .scrub_lap       (pay_lap),
@@ -663,9 +678,9 @@ module sur_wsh #(
       .read_word  (pay_rd_data),
       .read_single(pay_rd_single),
       .read_double(pay_rd_double),
-      .bus_valid  (bus_pay_we),
-      .bus_focus  (bus_focus),
-      .bus_word   (bus_pay_word),
+      .bus_valid  (pay_wr_en),
+      .bus_focus  (pay_wr_focus),
+      .bus_word   (pay_wr_word),
       .focus      (nxt_focus[ST_PAY_DATA*FOC_W+:3*FOC_W]),
       .fvalid     (nxt_fvalid[ST_PAY_DATA+:3]),
       .view9      (pw9),
@@ -769,6 +784,43 @@ module sur_wsh #(
 
   assign wsh_dbe_p10 = order_dbe10 | event_dbe10;
 
+  // A clear that empties its whole set writes the named way at P11, and the
+  // other ways follow one a cycle when no operation writes a payload word.
+  // We hold the launch from the clear's P0 until the sweep ends, so no event,
+  // WASH read or retire meets an old word. Orders already past ingress still
+  // launch, but they see the set through its zero tags, and a way that one of
+  // them writes leaves the sweep.
+  assign sweep_first = sweep_ways & (~sweep_ways + {{(WAYS - 1) {1'b0}}, 1'b1});
+  assign sweep_we = (|sweep_ways) & ~bus_pay_we;
+  assign sweep_hit = {WAYS{bus_pay_we & (bus_focus[FOC_SUB] == sweep_sub) & (bus_focus[FOC_SET+:SET_W] == sweep_set)}}
+                   & ({{(WAYS - 1) {1'b0}}, 1'b1} << bus_focus[FOC_WAY+:WAY_W]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_ways <= {WAYS{1'b0}};
+      sweep_sub  <= 1'b0;
+      sweep_set  <= {SET_W{1'b0}};
+    end else if (clear10 & clear_all10) begin
+      sweep_ways <= ~({{(WAYS - 1) {1'b0}}, 1'b1} << op10[OP_CTL_WAY+:WAY_W]);
+      sweep_sub  <= op10[OP_CTL_SUB];
+      sweep_set  <= op10[OP_SET0+:SET_W];
+    end else begin
+      sweep_ways <= sweep_ways & ~sweep_hit & ~({WAYS{sweep_we}} & sweep_first);
+    end
+  end
+
+  assign pay_wr_en    = bus_pay_we | sweep_we;
+  assign pay_wr_focus = sweep_we ? {sweep_sub, sweep_set, way_of(sweep_first)} : bus_focus;
+  assign pay_wr_word  = bus_pay_word & {WORD_W{~sweep_we}};
+
+  generate
+    for (k = 0; k <= ST_DECIDE; k = k + 1) begin : gen_clear_at
+      assign clear_at[k] = cur_op[k*OP_W+OP_CLEAR];
+    end
+  endgenerate
+
+  assign clear_hold = (|clear_at) | (|sweep_ways);
+
   // WASH read and clear answer. A clear reads the tags of every way of its set.
   wire [3:0] sel11 = {op11[OP_CTL_SUB], op11[OP_CTL_WAY+:WAY_W]};
   wire [4:0] slot_sel11 = {op11[OP_CTL_SIDE], op11[OP_CTL_SLOT+:SUR_WASH_SLOT_W]};
@@ -839,7 +891,7 @@ module sur_wsh #(
       .wsh_ecc_addr  (wsh_ecc_addr)
   );
 
-  assign wsh_stall     = tag_stall | loc_stall | pay_stall | ecc_stall;
+  assign wsh_stall     = tag_stall | loc_stall | pay_stall | ecc_stall | clear_hold;
   assign wsh_init_done = tag_init_done & loc_init_done & pay_init_done;
 
 endmodule

@@ -671,8 +671,7 @@ module tb_sur_wsh;
   endfunction
 
   // WASH clears: the named way, or every way of the set when a tag word of
-  // the set holds a double-bit error. Other ways keep their payload words,
-  // which no order reads while their tags are invalid.
+  // the set holds a double-bit error.
   function automatic expect_t model_clear(op_t op);
     expect_t e = '{default: 0};
     int      sub = op.ctl_addr[15];
@@ -702,12 +701,12 @@ module tb_sur_wsh;
       if (way == op.read_way || tag_kind == 2) begin
         tags[sub][set][way] = '{default: 0};
         wrote_tag(sub, set, way);
+        for (int side = 0; side < 2; side++)
+          for (int slot = 0; slot < SLOTS; slot++)
+            slots[sub][set][way][side][slot] = '{default: 0};
+        wrote_payload(sub, set, way);
       end
     end
-    for (int side = 0; side < 2; side++)
-      for (int slot = 0; slot < SLOTS; slot++)
-        slots[sub][set][op.read_way][side][slot] = '{default: 0};
-    wrote_payload(sub, set, op.read_way);
     return e;
   endfunction
 
@@ -1977,7 +1976,6 @@ module tb_sur_wsh;
   // A WASH write on a set whose tag word reads double empties every way of
   // the set. A close of an order that rested in a way the write did not name
   // then has no slot to free, and no error left in that way's payload word.
-  // The model follows the specification here, not the unit.
   task automatic scenario_clear_all();
     bit [KEY_W-1:0] keys[$];
     int             orders[$];
@@ -2017,13 +2015,6 @@ module tb_sur_wsh;
     wait_idle();
     void'(push(make_clear(named.sub, named.set, named.way)));
     settle();
-
-    for (int way = 0; way < WAYS; way++) begin
-      for (int side = 0; side < 2; side++)
-        for (int slot = 0; slot < SLOTS; slot++)
-          slots[named.sub][named.set][way][side][slot] = '{default: 0};
-      payload_error[named.sub][named.set][way] = '{0, 0};
-    end
 
     // the close uses WASH_LOC and an emptied payload word, and commits
     void'(push(make_close(orders[victim])));
