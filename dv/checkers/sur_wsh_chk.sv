@@ -21,11 +21,13 @@ module sur_wsh_chk #(
   input [SET_W-1:0] tag_rd_set0,
   input [SET_W-1:0] tag_rd_set1,
   input [1:0]  pay_rd_en,
-  input [FOC_W-1:0] p5_focus
+  input [FOC_W-1:0] p5_focus,
+  input        sweep_busy
 );
 
   localparam [4:0] OP_NEW     = 5'd1;
   localparam [4:0] OP_REPLACE = 5'd3;
+  localparam [4:0] OP_EV_ACK  = 5'd8;
 
   wire order_p0 = op_valid_p0 && (op_kind_p0 == OP_NEW || op_kind_p0 == OP_REPLACE);
 
@@ -63,6 +65,11 @@ module sur_wsh_chk #(
 
   a_read_status: assert property (@(posedge clk) disable iff (!rst_n)
     wsh_ctl_done && wsh_ctl_status[3] |-> wsh_ctl_status[1:0] == 2'b00);
+
+  // Only ingress operations launch while a cleared set is swept. Events,
+  // WASH reads and retires would find the old payload words.
+  a_sweep_ingress_only: assert property (@(posedge clk) disable iff (!rst_n)
+    sweep_busy && op_valid_p0 |-> op_kind_p0 < OP_EV_ACK);
 
 endmodule
 
@@ -143,7 +150,8 @@ bind sur_wsh sur_wsh_chk #(
   .tag_rd_set0(tag_rd_set0),
   .tag_rd_set1(tag_rd_set1),
   .pay_rd_en(pay_rd_en),
-  .p5_focus(p5_focus)
+  .p5_focus(p5_focus),
+  .sweep_busy(|sweep_ways)
 );
 
 bind sur_wsh_decide sur_wsh_decide_chk u_decide_chk (

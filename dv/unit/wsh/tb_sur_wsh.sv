@@ -2014,9 +2014,9 @@ module tb_sur_wsh;
     tag_error[named.sub][named.set][spare] = 2;
     wait_idle();
     void'(push(make_clear(named.sub, named.set, named.way)));
-    settle();
 
-    // the close uses WASH_LOC and an emptied payload word, and commits
+    // The close is queued right behind the clear and launches once the other
+    // ways are empty. It uses WASH_LOC and an emptied payload word, and commits.
     void'(push(make_close(orders[victim])));
     settle();
   endtask
