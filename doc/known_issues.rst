@@ -8,9 +8,7 @@ known failure and does not fail the run, and it leaves this list when it passes.
 Failing tests
 -------------
 
-- ``wsh_clear_all``: a WASH write on a set whose tag word reads double empties the payload word of the named way
-  only, so a close of an order in another way of the set still reads that way's old word, and a double-bit error
-  there vetoes the close (design review, case E7).
+None at present.
 
 Features not built
 ------------------
@@ -141,10 +139,6 @@ Weaknesses
 - A double-bit error in an INDEX way that a write of an operation ahead replaced still rejects a lookup with
   ``ECC`` in ``sur_wot``, where the specification (section Words an operation uses) says such a word decides
   nothing. The index ways would need the overtaking tracked per way of both key buckets in the snoop.
-- A WASH write on a set whose tag word reads with a double-bit error empties the payload word of the named way
-  only (design review, case E7). The other ways keep their old words, which events reach through WASH_LOC, WASH
-  reads return and the scrub keeps reporting, so a double-bit error left there vetoes a close and locks its
-  account.
 - Two rows of the mutant table are waived as unobservable, which is the most the requirements allow: M013 and M039
   (the reset value of ``st_taken`` in ``sur_wsh``, rebuilt in the first cycle after reset before any operation can
   launch). A k-induction proof of M039 passed its base case at depth 4 and was stopped undecided after 15 minutes,

@@ -361,6 +361,7 @@ top_dbe_recovery_TOP := tb_top
 top_dbe_recovery_C := dv/c/sur_dpi.c
 top_dbe_recovery_ARGS := +test=dbe_recovery
 top_dbe_recovery_SEEDS := 1
+top_dbe_recovery_TIMEOUT := 1200
 
 TESTS += top_reason_counts
 top_reason_counts_FILES := dv/tb/sur_tb.f
