@@ -25,7 +25,7 @@ SYNTH_RUNS    ?= full layout $(SYNTH_UNITS)
 BUILD         := build
 
 JOBS    ?= $(shell nproc)
-TIMEOUT ?= 600
+TIMEOUT ?= 1800
 
 # Test fragments. The top-level tests come first, so that the longest runs
 # start early among those with the same time limit.

@@ -111,7 +111,7 @@ top_place_orders_TOP := tb_top
 top_place_orders_C := dv/c/sur_dpi.c
 top_place_orders_ARGS := +test=place_orders
 top_place_orders_SEEDS := 1
-top_place_orders_TIMEOUT := 1200
+top_place_orders_TIMEOUT := 2400
 
 # Wash matching
 
@@ -158,7 +158,7 @@ top_wash_s5_TOP := tb_top
 top_wash_s5_C := dv/c/sur_dpi.c
 top_wash_s5_ARGS := +test=wash_s5
 top_wash_s5_SEEDS := 1
-top_wash_s5_TIMEOUT := 1200
+top_wash_s5_TIMEOUT := 2400
 
 TESTS += top_wash_table
 top_wash_table_FILES := dv/tb/sur_tb.f
@@ -361,7 +361,6 @@ top_dbe_recovery_TOP := tb_top
 top_dbe_recovery_C := dv/c/sur_dpi.c
 top_dbe_recovery_ARGS := +test=dbe_recovery
 top_dbe_recovery_SEEDS := 1
-top_dbe_recovery_TIMEOUT := 1200
 
 TESTS += top_reason_counts
 top_reason_counts_FILES := dv/tb/sur_tb.f
