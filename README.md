@@ -78,7 +78,7 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 | Several errors in one operation | every finding counted | 13 in one order, 4 in one cancel, 6 in one fill, all counted, none dropped | `make test TESTS=top_ecc_multi` |
 | ECC reports past their mark | ingress stalls, every finding counted | 512 orders back to back with three singles each: ingress stalled in 935 of 1,959 offered cycles, all 1,536 findings counted, 492 notices dropped and counted in `NOTICE_DROPS` | `make test TESTS=top_ecc_stall` |
 | Recovery from a double-bit error without a reset | | every kind of word restored or retired by a table write, and the next order on the account checked as usual | `make test TESTS=top_dbe_recovery` |
-| Unit properties proved at reduced sizes | | five of seven proved in full (SECDED, report queue, free list, allocator, event-queue drain), the table read to depth 14 and the verdict at c24 to depth 27; the run took 15.5 minutes on two jobs with the machine at a load of about 40, where the report queue ran out of its limit, and it passed alone in 459 s | `make formal` |
+| Unit properties proved at reduced sizes | | seven properties proved: five in full (SECDED, report queue, free list, allocator, event-queue drain), the table read bounded to depth 14 and the verdict at c24 bounded to depth 27; 69 s for the whole run on eight cores | `make formal FORMAL_JOBS=7` |
 | Working orders on distinct group and symbol pairs | 32K working orders | 32,768 at full size on 32,768 pairs, none refused | `make test TESTS=top_wash_s5` |
 | Control-port responses | within `SUR_AXIL_WAIT` (16) cycles | every response 2 cycles after its handshakes with the master ready (3 after one cycle of `bready` low); table-register writes while a command is busy answered at once, `SLVERR` as specified | `make test TESTS="top_axil csr_directed"` |
 | Init sweep after reset | | 8,196 cycles at full size | `make test TESTS=top_sanitizer` (log) |
