@@ -609,7 +609,8 @@ Reasons that need state the flow cannot build (the full conditions, ``ECC``,
 ``ACCOUNT_LOCKED``, ``GROUP_MOVE``) are reached by the directed tests.
 
 Property proofs
-========
+===============
+
 ``make formal`` proves properties of single units with SymbiYosys at reduced sizes. Each proof instantiates
 its unit in a harness under ``dv/formal/props``, which reads the RTL through ``rtl/sur.f``, drives every input
 that the unit's neighbours would drive as a free input and states their contract as assumptions. The RAM macros
@@ -694,7 +695,7 @@ Each proof was checked to fail on a copy of the RTL with a planted fault under `
 
 ``make formal`` runs two proofs at a time (``FORMAL_JOBS``) and stops each after ``FORMAL_LIMIT`` seconds, which
 fails it.
-=======
+
 Coverage
 ========
 
