@@ -65,7 +65,7 @@ class sur_exchange;
   int     pace_backlog;
   int     fill_new_pct;
   int     close_live;
-  int     exec_skip_set;
+  bit     exec_skip[int];
   bit [15:0] ref_symbols[$];
   longint    ref_prices[$];
 
@@ -115,7 +115,6 @@ class sur_exchange;
     pace_backlog       = 6;
     fill_new_pct       = 0;
     close_live         = -1;
-    exec_skip_set      = -1;
     evt_ops            = 0;
     est_launched       = 0;
     stamp_base         = 0;
@@ -227,10 +226,10 @@ class sur_exchange;
 
   // beats
 
-  // IDs that fold into exec_skip_set are passed over, so that no event reads that filter set
+  // IDs that fold into a set of exec_skip are passed over, so that no event reads those filter sets
   function bit [31:0] fresh_exec();
     bit [31:0] id;
-    while (exec_skip_set >= 0 && sur_fold(next_exec, 32, 11) == exec_skip_set)
+    while (exec_skip.size() > 0 && exec_skip.exists(sur_fold(next_exec, 32, 11)))
       next_exec++;
     id = next_exec;
     next_exec++;
