@@ -1456,10 +1456,6 @@ function automatic sur_test sur_make_evt_test(string name, sur_env env);
       sur_test_evt_random test = new(env, "evt_random", 20000, 30, 1'b1, 1'b0);
       return test;
     end
-    "long": begin
-      sur_test_evt_random test = new(env, "long", 100000, 20, 1'b1, 1'b1);
-      return test;
-    end
     default: return null;
   endcase
 endfunction

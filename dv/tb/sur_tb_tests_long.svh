@@ -342,48 +342,466 @@ virtual class sur_long_test extends sur_test;
   endtask
 endclass
 
-// 16 sessions, 5% corrupted, spread keys and then a hot account and symbol, with the exchange
-// filling every free slot
-class sur_test_long_events extends sur_long_test;
-  int hot_pct;
+// The random flow kept clear of a set of reserved table words, so that an error planted in one of
+// them can only be found by the scrub. Every request is checked against the words it uses: the
+// LOCK word of its account (which covers the ACCOUNT, EXPOSURE and BUCKET words of its 64
+// accounts), its symbol, both index sets of its keys, both position sets and both wash sets.
+class sur_long_traffic extends sur_traffic;
+  bit held[int];
+  int redrawn;
+
+  function new(sur_env env, sur_test owner);
+    super.new(env, owner);
+    redrawn = 0;
+  endfunction
+
+  function void reserve(bit [3:0] table_id, int address);
+    held[int'(table_id) << 16 | (address & 16'hFFFF)] = 1'b1;
+  endfunction
+
+  function bit reserved(bit [3:0] table_id, int address);
+    return held.exists(int'(table_id) << 16 | (address & 16'hFFFF));
+  endfunction
+
+  function bit clear_of(sur_order_fields fields);
+    bit [67:0] keys[$];
+    bit [27:0] pair;
+    bit [25:0] wash_pair;
+    if (fields == null)
+      return 1'b1;
+    if (reserved(SUR_TID_LOCK, int'(fields.account) >> 6) || reserved(SUR_TID_SYMBOL, fields.symbol))
+      return 1'b0;
+    keys.push_back(env.model.index_key(fields.session, fields.clordid));
+    if (fields.msg != SUR_MSG_NEW)
+      keys.push_back(env.model.index_key(fields.session, fields.origid));
+    pair      = env.model.pos_key(fields.account, fields.symbol);
+    wash_pair = env.model.wash_key(12'(group_of(fields.account)), fields.symbol);
+    for (int sub = 0; sub < 2; sub++) begin
+      foreach (keys[k])
+        if (reserved(SUR_TID_INDEX, sub << 15 | env.model.index_set(keys[k], sub)))
+          return 1'b0;
+      if (reserved(SUR_TID_POSITION, sub << 15 | env.model.pos_set(pair, sub)) ||
+          reserved(SUR_TID_WASH, sub << 15 | env.model.wash_set(wash_pair, sub)))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // drawn again until clear, or null
+  function sur_order_fields clear_new(int session);
+    for (int tries = 0; tries < 16; tries++) begin
+      sur_order_fields fields = random_new(session);
+      if (clear_of(fields))
+        return fields;
+      redrawn++;
+    end
+    return null;
+  endfunction
+
+  function sur_order_fields clear_cancel(int session);
+    for (int tries = 0; tries < 8; tries++) begin
+      sur_order_fields fields = random_cancel(session);
+      if (clear_of(fields))
+        return fields;
+      redrawn++;
+    end
+    return null;
+  endfunction
+
+  function sur_order_fields clear_replace(int session);
+    for (int tries = 0; tries < 8; tries++) begin
+      sur_order_fields fields = random_replace(session);
+      if (clear_of(fields))
+        return fields;
+      redrawn++;
+    end
+    return null;
+  endfunction
+
+  // The faulty packets of sur_traffic. Only the good packet behind a truncated one reaches the
+  // tables, so it is drawn clear.
+  task send_faulty(int session);
+    sur_order_fields fields;
+    sur_stim         stim;
+    int              kind;
+    fields = clear_new(session);
+    if (fields == null)
+      fields = env.order(session, hot_account, hot_symbol, 1'b0, 1, 1);
+    kind = $urandom_range(7);
+    corrupt_seen[kind]++;
+    case (kind)
+      0: begin
+        stim = owner.flipped(fields, $urandom_range(511), "bit flips");
+        repeat ($urandom_range(2)) begin
+          int bit_index = $urandom_range(511);
+          stim.beats[bit_index / 256].data[bit_index % 256] ^= 1'b1;
+        end
+        stim.expect_reason = -1;
+      end
+      1: stim = owner.truncated(fields);
+      2: begin
+        env.send_stim(owner.truncated(fields, "truncated before a good packet"));
+        fields = clear_new(session);
+        if (fields == null)
+          fields = clear_cancel(session);
+        if (fields == null)
+          return;
+        stim = owner.good(fields, -1, "right after a truncated packet");
+      end
+      3: stim = owner.too_long(fields, $urandom_range(5, 3));
+      4: stim = owner.flipped(fields, 480 + $urandom_range(31), "bad CRC");
+      5: begin
+        illegal_field(fields);
+        stim = owner.good(fields, -1, "illegal field");
+      end
+      6: stim = owner.tuser_bad(fields, $urandom_range(2));
+      default: stim = owner.wrong_seq(fields, $urandom_range(1) ? int'($urandom_range(5, 1)) : -int'($urandom_range(3, 1)));
+    endcase
+    env.send_stim(stim);
+  endtask
+
+  task run_clear(int count);
+    for (int i = 0; i < count; i++) begin
+      int              session = $urandom_range(15);
+      int              roll    = $urandom_range(99);
+      sur_order_fields fields;
+      while (env.drv.queued > 32)
+        @(posedge env.vif.clk);
+      if (roll < corrupt_pct) begin
+        send_faulty(session);
+        continue;
+      end
+      fields = null;
+      if (roll < corrupt_pct + cancel_pct)
+        fields = clear_cancel(session);
+      else if (roll < corrupt_pct + cancel_pct + replace_pct)
+        fields = clear_replace(session);
+      if (fields == null)
+        fields = clear_new(session);
+      if (fields == null)
+        fields = clear_cancel(session);
+      if (fields != null)
+        env.send(fields);
+    end
+  endtask
+endclass
+
+// A single-bit error planted for the scrub
+class sur_long_plant;
+  bit [3:0]  table_id;
+  bit [15:0] address;
+  int        round;
+  longint    planted;
+  longint    found;
+endclass
+
+function automatic string sur_table_name(bit [3:0] table_id);
+  case (table_id)
+    SUR_TID_ACCOUNT:  return "ACCOUNT";
+    SUR_TID_LIMIT:    return "LIMIT";
+    SUR_TID_GROUP:    return "GROUP";
+    SUR_TID_SYMBOL:   return "SYMBOL";
+    SUR_TID_LOCK:     return "LOCK";
+    SUR_TID_EXPOSURE: return "EXPOSURE";
+    SUR_TID_POSITION: return "POSITION";
+    SUR_TID_ORDER:    return "ORDER";
+    SUR_TID_INDEX:    return "INDEX";
+    SUR_TID_FREE:     return "FREE";
+    SUR_TID_WASH:     return "WASH";
+    SUR_TID_BUCKET:   return "BUCKET";
+    SUR_TID_EXECID:   return "EXECID";
+    SUR_TID_WASH_LOC: return "WASH_LOC";
+    default:          return $sformatf("table %0d", table_id);
+  endcase
+endfunction
+
+// The target run. 100,000 packets from 16 sessions, 5% corrupted, in four quarters (spread keys,
+// the hot share, every new order hot, the hot share again), with the exchange answering in every
+// free slot and noise on. The scrub runs throughout. At the start of each quarter a single-bit
+// error goes into a reserved word of every table that the traffic can keep clear of. ORDER,
+// WASH_LOC and the free list hold no such word, because the run takes every handle and noise
+// names any of them, so their errors go in before the traffic with the gate quiet.
+class sur_test_long extends sur_long_test;
+  sur_long_traffic traffic;
+  int              hot_pct;
+  bit [19:0]       round_words[4][$];
+  sur_long_plant   plants[$];
+  sur_long_plant   by_word[int];
+  sur_long_plant   found_order[$];
+  int              settled;
+  bit [31:0]       passes_at[5];
 
   function new(sur_env env);
-    super.new(env, "long_events", 100000);
+    super.new(env, "long", 100000);
     hot_pct = 20;
+    settled = 0;
     void'($value$plusargs("hot_pct=%d", hot_pct));
   endfunction
 
+  function void add_word(int round, bit [3:0] table_id, int address);
+    round_words[round].push_back({table_id, 16'(address)});
+    traffic.reserve(table_id, address);
+  endfunction
+
+  // Four words of each table, one for each quarter, away from the keys of the set-up and of the
+  // hot pair, and from the words that a zeroed order record names (account 0, symbol 0 and WASH
+  // set 0), which noise on a handle never used reaches
+  function void pick_words();
+    int        lock_words[$];
+    int        spare_symbols[$];
+    bit        used_lock[int];
+    bit        used_symbol[int];
+    bit [27:0] hot_pair  = env.model.pos_key(traffic.hot_account, traffic.hot_symbol);
+    bit [27:0] zero_pair = env.model.pos_key(0, 0);
+    bit [25:0] hot_wash  = env.model.wash_key(12'(traffic.group_of(traffic.hot_account)), traffic.hot_symbol);
+    bit [25:0] zero_wash = env.model.wash_key(0, 0);
+
+    foreach (traffic.account_ids[i])
+      used_lock[traffic.account_ids[i] >> 6] = 1'b1;
+    foreach (traffic.symbol_ids[i])
+      used_symbol[traffic.symbol_ids[i]] = 1'b1;
+    for (int word = env.cfg.accounts / 64 - 1; word > 0 && lock_words.size() < 4; word--)
+      if (!used_lock.exists(word))
+        lock_words.push_back(word);
+    for (int symbol = env.cfg.symbols - 1; symbol > 0 && spare_symbols.size() < 4; symbol--)
+      if (!used_symbol.exists(symbol))
+        spare_symbols.push_back(symbol);
+    if (lock_words.size() < 4 || spare_symbols.size() < 4) begin
+      error($sformatf("only %0d free LOCK words and %0d free symbols for the planted errors", lock_words.size(),
+                      spare_symbols.size()));
+      return;
+    end
+
+    for (int round = 0; round < 4; round++) begin
+      int account = 64 * lock_words[round] + 5;
+      add_word(round, SUR_TID_ACCOUNT, account);
+      add_word(round, SUR_TID_LOCK, lock_words[round]);
+      add_word(round, SUR_TID_EXPOSURE, account + 1);
+      add_word(round, SUR_TID_BUCKET, account + 2);
+      add_word(round, SUR_TID_LIMIT, env.cfg.limits - 1 - round);
+      add_word(round, SUR_TID_GROUP, env.cfg.groups - 1 - round);
+      add_word(round, SUR_TID_SYMBOL, spare_symbols[round]);
+      add_word(round, SUR_TID_EXECID, SUR_EXECID_SETS - 1 - round);
+      env.exch.exec_skip[SUR_EXECID_SETS - 1 - round] = 1'b1;
+    end
+    for (int sub = 0; sub < 2; sub++) begin
+      int round = 0;
+      for (int set = env.cfg.index_sets - 1; round < 4; set--, round++)
+        add_word(round, SUR_TID_INDEX, sub << 15 | set);
+      round = 0;
+      for (int set = env.cfg.pos_sets - 1; round < 4; set--)
+        if (set != env.model.pos_set(hot_pair, sub) && set != env.model.pos_set(zero_pair, sub)) begin
+          add_word(round, SUR_TID_POSITION, sub << 15 | set);
+          round++;
+        end
+      round = 0;
+      for (int set = SUR_WASH_SETS - 1; round < 4; set--)
+        if (set != env.model.wash_set(hot_wash, sub) && set != env.model.wash_set(zero_wash, sub)) begin
+          add_word(round, SUR_TID_WASH, sub << 15 | set);
+          round++;
+        end
+    end
+  endfunction
+
+  task plant(int round, bit [3:0] table_id, bit [15:0] address);
+    sur_long_plant word = new();
+    bit            ok;
+    int            bits;
+    word.table_id = table_id;
+    word.address  = address;
+    word.round    = round;
+    word.planted  = longint'(env.vif.cycle);
+    word.found    = -1;
+    env.inject_mem(table_id, address, 3, -1, ok, bits);
+    if (!ok) begin
+      error($sformatf("no RAM path for %s, so its scrub is not checked", sur_table_name(table_id)));
+      return;
+    end
+    env.model.inject(table_id, address, 1);
+    env.sb.expect_memory_beat(env.model.memory_beat(1'b0, table_id, address, '0));
+    plants.push_back(word);
+    by_word[{table_id, address}] = word;
+  endtask
+
+  task plant_round(int round);
+    for (int i = 0; i < round_words[round].size(); i++)
+      plant(round, round_words[round][i][19:16], round_words[round][i][15:0]);
+    $display("[%0d] %s: %0d single-bit errors planted for quarter %0d", env.vif.cycle, label,
+             round_words[round].size(), round);
+  endtask
+
+  // single-bit notices of the planted words, by the cycle they leave
+  task watch_findings();
+    forever begin
+      @(posedge env.vif.clk);
+      if (env.vif.m_rej_tvalid === 1'b1 && env.vif.m_rej_tready === 1'b1 &&
+          env.vif.m_rej_tdata[SUR_R_KIND +: 8] == SUR_RJ_NOTICE &&
+          env.vif.m_rej_tdata[SUR_R_REASON +: 8] == SUR_RSN_ECC_SINGLE) begin
+        bit [19:0] word = env.vif.m_rej_tdata[SUR_R_DETAIL +: 20];
+        if (by_word.exists(word) && by_word[word].found < 0) begin
+          by_word[word].found = longint'(env.vif.cycle);
+          found_order.push_back(by_word[word]);
+        end
+      end
+    end
+  endtask
+
+  // The model learns of each finding in the order the notices left, so that it captures the
+  // first in ERR_INFO
+  function void settle_found();
+    for (; settled < found_order.size(); settled++)
+      env.model.scrub_finding(found_order[settled].table_id, found_order[settled].address, 1'b0);
+  endfunction
+
+  function int unfound();
+    int count = 0;
+    foreach (plants[i])
+      if (plants[i].found < 0)
+        count++;
+    return count;
+  endfunction
+
+  task wait_found(longint limit, string what);
+    longint started = longint'(env.vif.cycle);
+    while (unfound() > 0 && longint'(env.vif.cycle) - started < limit)
+      repeat (64) @(posedge env.vif.clk);
+    if (unfound() > 0)
+      error($sformatf("%0d planted errors not found %0d cycles %s", unfound(), limit, what));
+  endtask
+
+  function int quarter_of(longint cycle, longint quarter_start[5]);
+    for (int q = 3; q >= 0; q--)
+      if (cycle >= quarter_start[q])
+        return q;
+    return -1;
+  endfunction
+
+  // A handle and a free-list entry for the errors of ORDER, WASH_LOC and the free list. One order
+  // stays and takes handle 0, which the exchange model reads as none, and eight orders filled in
+  // full put their handles on the free list.
+  task plant_at_rest();
+    sur_symbol_info info = env.symbols[traffic.hot_symbol];
+    int             lot  = int'(sur_lot_size(info.lot));
+    int             bits;
+    env.send(env.order(1, traffic.hot_account, traffic.hot_symbol, info.sell_only, lot, longint'(info.ref_price)));
+    for (int i = 0; i < 8; i++) begin
+      sur_order_fields filled = env.order(0, traffic.hot_account, traffic.hot_symbol, info.sell_only, lot,
+                                          longint'(info.ref_price));
+      bit [31:0]       token;
+      env.send(filled);
+      env.exch.wait_token(0, filled.clordid, token);
+      if (token == '0)
+        error("no token for an order to be filled");
+      else
+        env.exch.fill(token, lot, longint'(info.ref_price));
+    end
+    env.wait_quiet();
+
+    // The walks start at address 0 when the scrub is enabled, and handle 1,000 is well ahead
+    env.set_scrub(1'b1);
+    plant(-1, SUR_TID_ORDER, 16'd1000);
+    plant(-1, SUR_TID_WASH_LOC, 16'd1000);
+    env.mem_bits(SUR_TID_FREE, bits);
+    if (bits == 0)
+      error("no RAM path for the free list");
+    else
+      plant(-1, SUR_TID_FREE, 16'd2);
+    wait_found(100_000, "at rest");
+    env.wait_quiet();
+    settle_found();
+  endtask
+
+  task report_scrub(longint quarter_start[5]);
+    $display("%s scrub: SCRUB_PASSES %0d at the start of the traffic, %0d %0d %0d %0d after each quarter", label,
+             passes_at[0], passes_at[1], passes_at[2], passes_at[3], passes_at[4]);
+    foreach (plants[i]) begin
+      sur_long_plant word = plants[i];
+      int            quarter = word.found < 0 ? -1 : quarter_of(word.found, quarter_start);
+      string         when;
+      if (word.found < 0)
+        when = "not found";
+      else if (word.found >= quarter_start[4])
+        when = $sformatf("found at %0d, %0d cycles later, after the traffic", word.found, word.found - word.planted);
+      else if (quarter >= 0)
+        when = $sformatf("found at %0d, %0d cycles later, in quarter %0d", word.found, word.found - word.planted,
+                         quarter);
+      else
+        when = $sformatf("found at %0d, %0d cycles later, before the traffic", word.found,
+                         word.found - word.planted);
+      $display("%s scrub: %s 0x%04h planted at %0d%s, %s", label, sur_table_name(word.table_id), word.address,
+               word.planted, word.round < 0 ? " at rest" : $sformatf(" in quarter %0d", word.round), when);
+    end
+  endtask
+
   task body();
-    sur_traffic traffic = new(env, this);
-    int         symbols[$];
+    int     symbols[$];
+    longint quarter_start[5];
+    bit     ok;
+
+    traffic = new(env, this);
     env.reset();
     env.wait_init();
-    traffic.setup(16, 16, 16, 64);
+    env.write_reg(SUR_REG_IRQ_ENABLE, 32'hF);
+    traffic.setup(64, 64, 16, 512);
     traffic.control = 1'b0;
     foreach (traffic.symbol_ids[i])
       if (env.symbols[traffic.symbol_ids[i]].ref_valid)
         symbols.push_back(traffic.symbol_ids[i]);
+    pick_words();
+    env.wait_quiet();
+    fork
+      watch_findings();
+    join_none
+    plant_at_rest();
+
     env.exch.fill_permille = 200;
     start_traffic(1'b1, symbols);
+    env.scrub_passes(passes_at[0], ok);
 
-    // Four quarters: spread, the hot share, every order hot, the hot share again. The exchange
-    // closes orders, so the cap of requests per group and symbol is cleared every 2,000 packets.
+    // The exchange closes orders, so the cap of requests per group and symbol is cleared every
+    // 2,000 packets. The errors of a quarter go in after its first 2,000 packets.
     for (int quarter = 0; quarter < 4; quarter++) begin
       int count = quarter < 3 ? orders / 4 : orders - 3 * (orders / 4);
+      quarter_start[quarter] = longint'(env.vif.cycle);
       traffic.hot_pct = quarter == 0 ? 0 : quarter == 2 ? 100 : hot_pct;
       for (int done = 0; done < count; done += 2000) begin
+        if (done == (count > 2000 ? 2000 : 0))
+          plant_round(quarter);
         traffic.pair_count.delete();
-        traffic.run(count - done < 2000 ? count - done : 2000);
+        traffic.run_clear(count - done < 2000 ? count - done : 2000);
       end
-      $display("[%0d] %s: quarter %0d sent, %0d event beats so far", env.vif.cycle, label, quarter, env.exch.reports);
+      env.scrub_passes(passes_at[quarter + 1], ok);
+      $display("[%0d] %s: quarter %0d sent, %0d event beats so far, SCRUB_PASSES %0d", env.vif.cycle, label,
+               quarter, env.exch.reports, passes_at[quarter + 1]);
     end
     end_traffic();
+    quarter_start[4] = started + cycles;
     traffic.report();
+    $display("%s: %0d requests drawn again to keep clear of the planted words", label, traffic.redrawn);
     check_rate();
-    result();
+
+    // The words still waiting are found at rest, each within one walk of its table
+    wait_found(150_000, "after the traffic");
+    env.set_scrub(1'b0);
+    report_scrub(quarter_start);
+    env.wait_cycles(400);
+    settle_found();
+    if (env.sb.unmatched_memory_beats() > 0)
+      error($sformatf("%0d memory-error beats that the model does not expect", env.sb.unmatched_memory_beats()));
+    result($sformatf(" scrub_passes=%0d planted=%0d found=%0d found_in_traffic=%0d", passes_at[4] - passes_at[0],
+                     plants.size(), plants.size() - unfound(), found_in_traffic(quarter_start)));
+    env.axil.check_reg(SUR_REG_NOTICE_DROPS, "NOTICE_DROPS");
     read_books();
     env.check_registers();
   endtask
+
+  function int found_in_traffic(longint quarter_start[5]);
+    int count = 0;
+    foreach (plants[i])
+      if (plants[i].found >= quarter_start[0] && plants[i].found < quarter_start[4])
+        count++;
+    return count;
+  endfunction
 endclass
 
 // Every order on one account and one symbol, buys below sells so that none crosses, with the
@@ -467,226 +885,14 @@ class sur_test_long_hot extends sur_long_test;
   endtask
 endclass
 
-// The scrub on through a long run. The errors go into words that no operation of the run uses, so
-// every finding is the scrub's. ORDER, WASH_LOC and the free list hold no such word, since the run
-// uses every handle, so their errors go in at the start with the gate quiet and are found before
-// the traffic starts.
-class sur_test_long_scrub extends sur_scrub_test;
-  sur_slot_watch watch;
-  int            orders;
-
-  function new(sur_env env);
-    super.new(env);
-    watch  = new(env);
-    orders = 100000;
-    void'($value$plusargs("orders=%d", orders));
-  endfunction
-
-  task body();
-    int            accounts[$];
-    int            symbols[$];
-    bit            pos_used[int];
-    bit            wash_used[int];
-    int            free_set[2];
-    int            pos_free[2];
-    int            wash_free[2];
-    int            spare_account;
-    int            spare_symbol;
-    int            execid_set;
-    int            planted;
-    int            spacing;
-    bit [31:0]     passes;
-    bit [31:0]     passes_start;
-    bit [31:0]     passes_end;
-    bit            reached;
-    bit            ok;
-    int            bits;
-    longint        started;
-    longint        cycles;
-    sur_limit_info limit;
-
-    env.reset();
-    env.wait_init();
-    env.axil.max_delay = 0;
-    env.write_reg(SUR_REG_IRQ_ENABLE, 32'hF);
-
-    // eight accounts, one group each, always on one side, so no order crosses
-    limit = new();
-    limit.id = 1;
-    env.put_limit(limit);
-    for (int a = 0; a < 8; a++) begin
-      env.put_group(1 + a, SUR_POLICY_REJECT_NEW);
-      env.simple_account(32 + a, 1 + a, 1);
-      accounts.push_back(32 + a);
-    end
-    for (int s = 0; s < 16; s++) begin
-      env.simple_symbol(40 + s, 0, 0, 100_000_000, 1000);
-      symbols.push_back(40 + s);
-    end
-    spare_account = env.cfg.accounts - 1;
-    spare_symbol  = env.cfg.symbols - 1;
-    execid_set    = 2047;
-    spacing       = orders / 16 > 0 ? orders / 16 : 1;
-    env.axil.max_delay = 3;
-
-    // sets that no pair of the run hashes to
-    foreach (accounts[a])
-      foreach (symbols[s])
-        for (int sub = 0; sub < 2; sub++) begin
-          pos_used[sub << 16 | env.model.pos_set(env.model.pos_key(accounts[a], symbols[s]), sub)] = 1'b1;
-          wash_used[sub << 16 | env.model.wash_set(env.model.wash_key(1 + a, symbols[s]), sub)] = 1'b1;
-        end
-    for (int sub = 0; sub < 2; sub++) begin
-      pos_free[sub] = -1;
-      wash_free[sub] = -1;
-      for (int set = env.cfg.pos_sets - 1; set >= 0 && pos_free[sub] < 0; set--)
-        if (!pos_used.exists(sub << 16 | set))
-          pos_free[sub] = set;
-      for (int set = SUR_WASH_SETS - 1; set >= 0 && wash_free[sub] < 0; set--)
-        if (!wash_used.exists(sub << 16 | set))
-          wash_free[sub] = set;
-      free_set[sub] = env.cfg.index_sets - 1 - sub;
-    end
-    env.wait_quiet();
-
-    // Eight orders filled in full put their handles on the free list, so that it holds entries
-    // for the walk, as in top_scrub_tables. An order that stays takes handle 0 first, because the
-    // exchange model reads token 0 as none.
-    env.send(env.order(1, accounts[0], symbols[1], 1'b0, 100, 99_500_000));
-    for (int i = 0; i < 8; i++) begin
-      sur_order_fields filled = env.order(0, accounts[0], symbols[0], 1'b0, 100, 99_500_000);
-      bit [31:0]       token;
-      env.send(filled);
-      env.exch.wait_token(0, filled.clordid, token);
-      if (token == '0)
-        error("no token for an order to be filled");
-      else
-        env.exch.fill(token, 100, 99_500_000);
-    end
-    env.wait_quiet();
-
-    // the last handle, which no order has taken yet, and an entry of the free list
-    env.set_scrub(1'b1);
-    env.scrub_passes(passes, ok);
-    plant(SUR_TID_ORDER, 16'(env.cfg.orders - 1), 1'b0);
-    plant(SUR_TID_WASH_LOC, 16'(env.cfg.orders - 1), 1'b0);
-    env.mem_bits(SUR_TID_FREE, bits);
-    if (bits == 0)
-      error("no RAM path for the free list");
-    else
-      plant(SUR_TID_FREE, 16'd2, 1'b0);
-    env.wait_scrub_passes(passes + 2, 200_000, reached);
-    settle_scrub(0);
-    words.delete();
-    planted = 3;
-
-    // The exchange answers in every free slot and fills most orders at once. Its execution IDs
-    // pass over one filter set, where an error goes.
-    env.exch.exec_skip_set   = execid_set;
-    env.exch.delay_min       = 0;
-    env.exch.delay_max       = 40;
-    env.exch.fill_new_pct    = 70;
-    env.exch.close_live      = 64;
-    env.exch.fill_permille   = 300;
-    env.exch.full_fill_pct   = 60;
-    env.exch.noise_pct       = 5;
-    env.exch.min_gap         = 1;
-    env.exch.max_queued      = 1;
-    foreach (symbols[s]) begin
-      env.exch.ref_symbols.push_back(16'(symbols[s]));
-      env.exch.ref_prices.push_back(100_000_000);
-    end
-    watch.start();
-    env.scrub_passes(passes_start, ok);
-    env.exch.start_paced(1'b1);
-    env.mon.offered = 0;
-    env.mon.stalled = 0;
-    started = longint'(env.vif.cycle);
-
-    for (int i = 0; i < orders; i++) begin
-      sur_order_fields fields;
-      int              a = $urandom_range(accounts.size() - 1);
-      bit [67:0]       key;
-      // a single-bit error in every other table, spread over the run
-      if (i % spacing == spacing / 2)
-        case (i / spacing)
-          0: plant(SUR_TID_ACCOUNT, 16'(spare_account), 1'b0);
-          1: plant(SUR_TID_LIMIT, 16'(env.cfg.limits - 1), 1'b0);
-          2: plant(SUR_TID_GROUP, 16'(env.cfg.groups - 1), 1'b0);
-          3: plant(SUR_TID_SYMBOL, 16'(spare_symbol), 1'b0);
-          4: plant(SUR_TID_LOCK, 16'(spare_account >> 6), 1'b0);
-          5: plant(SUR_TID_EXPOSURE, 16'(spare_account), 1'b0);
-          6: plant(SUR_TID_POSITION, 16'(pos_free[0]), 1'b0);
-          7: plant(SUR_TID_POSITION, 16'(16'h8000 | pos_free[1]), 1'b0);
-          8: plant(SUR_TID_INDEX, 16'(free_set[0]), 1'b0);
-          9: plant(SUR_TID_INDEX, 16'(16'h8000 | free_set[1]), 1'b0);
-          10: plant(SUR_TID_WASH, 16'(wash_free[0]), 1'b0);
-          11: plant(SUR_TID_WASH, 16'(16'h8000 | wash_free[1]), 1'b0);
-          12: plant(SUR_TID_BUCKET, 16'(spare_account), 1'b0);
-          13: plant(SUR_TID_EXECID, 16'(execid_set), 1'b0);
-          default: ;
-        endcase
-      while (env.drv.queued > 16)
-        @(posedge env.vif.clk);
-      // client order IDs whose index buckets hold an injected word are skipped
-      do begin
-        fields = env.order(i % 16, accounts[a], symbols[$urandom_range(symbols.size() - 1)], a % 2 == 1,
-                           100 * $urandom_range(5, 1), a % 2 == 1 ? 100_500_000 : 99_500_000);
-        key = env.model.index_key(fields.session, fields.clordid);
-      end while (env.model.index_set(key, 0) == free_set[0] || env.model.index_set(key, 1) == free_set[1]);
-      env.send(fields);
-    end
-    while (env.drv.queued > 0)
-      @(posedge env.vif.clk);
-    repeat (SUR_VERDICT_CYCLE + 8) @(posedge env.vif.clk);
-    cycles = longint'(env.vif.cycle) - started;
-    env.scrub_passes(passes_end, ok);
-    watch.stop();
-    env.report_throughput("ingress with the scrub on");
-    watch.report("long_scrub");
-    if (env.mon.stalled != 0)
-      error($sformatf("ingress stalled in %0d cycles while both outputs were ready", env.mon.stalled));
-    if (env.sb.latency_count == 0 || env.sb.latency_min != SUR_VERDICT_CYCLE ||
-        env.sb.latency_max != SUR_VERDICT_CYCLE)
-      error($sformatf("verdict latency from %0d to %0d cycles", env.sb.latency_min, env.sb.latency_max));
-    if (watch.unmatched > 0)
-      error($sformatf("%0d verdicts or packets without a partner at c24", watch.unmatched));
-    env.exch.pace_drain();
-    env.exch.settle();
-    env.exch.stop_auto();
-    env.wait_quiet();
-
-    // the pass that ends after the one under way when the last word went in covers it
-    env.scrub_passes(passes, ok);
-    env.wait_scrub_passes(passes + 2, 300_000, reached);
-    env.set_scrub(1'b0);
-    planted += words.size();
-    settle_scrub(0);
-    if (env.sb.unmatched_memory_beats() > 0)
-      error($sformatf("%0d memory-error beats that the model does not expect", env.sb.unmatched_memory_beats()));
-    $display("RESULT long_scrub orders=%0d packets=%0d accepted=%0d cycles=%0d events=%0d free_slots=%0d carried=%0d share=%0.2f late=%0d stalls_ready=%0d latency_min=%0d latency_max=%0d scrub_passes_traffic=%0d planted=%0d",
-             orders, env.sb.packets_seen, env.sb.reason_seen[SUR_RSN_NONE], cycles, env.exch.reports,
-             watch.free_slots + watch.unsure_slots, watch.carried, watch.share(), watch.late, env.mon.stalled,
-             env.sb.latency_min, env.sb.latency_max, passes_end - passes_start, planted);
-    check_counters();
-    env.check_exposures();
-    env.check_positions();
-    env.check_registers();
-  endtask
-endclass
-
 function automatic sur_test sur_make_long_test(string name, sur_env env);
   case (name)
-    "long_events": begin
-      sur_test_long_events test = new(env);
+    "long": begin
+      sur_test_long test = new(env);
       return test;
     end
     "long_hot": begin
       sur_test_long_hot test = new(env);
-      return test;
-    end
-    "long_scrub": begin
-      sur_test_long_scrub test = new(env);
       return test;
     end
     default: return null;

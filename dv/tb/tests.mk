@@ -95,7 +95,8 @@ top_ecc_C := dv/c/sur_dpi.c
 top_ecc_ARGS := +test=ecc
 top_ecc_SEEDS := 1
 
-# 100,000 descriptors, 5% of them corrupted, with a noisy drop copy answering in the other slots
+# The target run: 100,000 packets, 5% corrupted, with an event in every free slot and the scrub
+# finding the errors planted under traffic
 TESTS += top_long
 top_long_FILES := dv/tb/sur_tb.f
 top_long_TOP := tb_top
@@ -386,18 +387,9 @@ top_axil_C := dv/c/sur_dpi.c
 top_axil_ARGS := +test=axil $(SCRUB_SIZES)
 top_axil_SEEDS := 1
 
-# Long runs at full order rate with an event in every free slot, on reduced tables that hold the
-# keys of the run. The spread and scrub runs are cut to 20,000 and 2,000 orders to fit CI, and
-# their 100,000-order runs are listed in the known issues.
+# One account and symbol at full order rate with an event in every free slot, on reduced tables
+# that hold the keys of the run
 LONG_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256
-
-TESTS += top_long_events
-top_long_events_FILES := dv/tb/sur_tb.f
-top_long_events_TOP := tb_top
-top_long_events_C := dv/c/sur_dpi.c
-top_long_events_ARGS := +test=long_events +orders=20000 +max_cycles=4000000 -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=4096 -GINDEX_SETS=1024 -GPOS_SETS=256
-top_long_events_SEEDS := 1
-top_long_events_TIMEOUT := 2400
 
 TESTS += top_long_hot
 top_long_hot_FILES := dv/tb/sur_tb.f
@@ -406,11 +398,3 @@ top_long_hot_C := dv/c/sur_dpi.c
 top_long_hot_ARGS := +test=long_hot +orders=100000 +max_cycles=4000000 $(LONG_SIZES)
 top_long_hot_SEEDS := 1
 top_long_hot_TIMEOUT := 3600
-
-TESTS += top_long_scrub
-top_long_scrub_FILES := dv/tb/sur_tb.f
-top_long_scrub_TOP := tb_top
-top_long_scrub_C := dv/c/sur_dpi.c
-top_long_scrub_ARGS := +test=long_scrub +orders=2000 +max_cycles=4000000 $(LONG_SIZES)
-top_long_scrub_SEEDS := 1
-top_long_scrub_TIMEOUT := 2400
