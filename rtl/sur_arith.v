@@ -600,4 +600,19 @@ module sur_arith #(
   assign ari_ecc_table   = report[SUR_ER_TABLE+:SUR_TID_W];
   assign ari_ecc_addr    = report[SUR_ER_ADDR+:16];
 
+`ifndef SYNTHESIS
+  // Read-back of a SYMBOL record for testbenches, on a quiet table
+  task peek_symbol;
+    input integer symbol;
+    output [SUR_SYM_REC_W-1:0] record;
+    reg [STATIC_W-1:0] static_part;
+    reg [REFERENCE_W-1:0] reference_part;
+    begin
+      u_symbol.peek_data(symbol, static_part);
+      u_reference.peek_data(symbol, reference_part);
+      record = {reference_part, static_part};
+    end
+  endtask
+`endif
+
 endmodule

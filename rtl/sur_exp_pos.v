@@ -760,4 +760,28 @@ module sur_exp_pos (
   assign double_p11 = double11_q;
   assign single_p11 = single11_q;
 
+`ifndef SYNTHESIS
+  // Read-back of one way for testbenches, on a quiet table
+  task peek_way;
+    input integer sub;
+    input integer set;
+    input integer way;
+    output valid;
+    output [SUR_ACCT_W-1:0] account;
+    output [SUR_SYM_W-1:0] symbol;
+    output [3*SUR_POSITION_W-1:0] record;
+    reg [SET_DATA_W-1:0] word;
+    reg [WAY_W-1:0] entry;
+    begin
+      if (sub == 0) gen_sub[0].u_table.peek_data(set, word);
+      else gen_sub[1].u_table.peek_data(set, word);
+      entry   = word[way*WAY_W+:WAY_W];
+      valid   = entry[W_VALID];
+      account = entry[W_KEY+:SUR_ACCT_W];
+      symbol  = entry[W_KEY+SUR_ACCT_W+:SUR_SYM_W];
+      record  = {entry[W_SELL+:SUR_POSITION_W], entry[W_BUY+:SUR_POSITION_W], entry[W_NET+:SUR_POSITION_W]};
+    end
+  endtask
+`endif
+
 endmodule

@@ -830,4 +830,17 @@ module sur_map #(
   assign map_ecc_table  = report_out[SUR_ER_TABLE+:SUR_TID_W];
   assign map_ecc_addr   = report_out[SUR_ER_ADDR+:16];
 
+`ifndef SYNTHESIS
+  // Read-back of an account's lock bit for testbenches, on a quiet table
+  task peek_lock;
+    input integer account;
+    output locked;
+    reg [LOCK_BITS-1:0] word;
+    begin
+      u_lock.peek_data(account >> LOCK_BIT_W, word);
+      locked = word[account%LOCK_BITS];
+    end
+  endtask
+`endif
+
 endmodule

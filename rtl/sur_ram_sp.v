@@ -137,6 +137,41 @@ module sur_ram_sp (
       end
     end
   endtask
+
+  // Read-back for testbenches: the word an array holds at an address now. A
+  // write still in the pin registers is not seen, so callers read a quiet
+  // table. Each array that holds part of the word fills it in before the task
+  // returns, and one call runs at a time.
+  localparam PEEK_PARTS = USE_FLOPS ? 1 : COLUMNS;
+
+  integer peek_parts;
+  // The arrays index with the low bits of the address, and the padding bits
+  // of the last macro column are filled and never returned.
+  /* verilator lint_off UNUSEDSIGNAL */
+  integer peek_address;
+  reg [PADDED_W-1:0] peek_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  event peek_now;
+
+  initial peek_parts = 0;
+
+  task peek;
+    input integer address;
+    output [WIDTH-1:0] word;
+    begin
+      if (address < 0 || address >= DEPTH) begin
+        $display("ERROR: %m: peek(%0d) is outside the %0d-word array", address, DEPTH);
+        $finish;
+      end else begin
+        peek_address = address;
+        peek_word    = {PADDED_W{1'b0}};
+        peek_parts   = 0;
+        ->peek_now;
+        wait (peek_parts == PEEK_PARTS);
+        word = peek_word[WIDTH-1:0];
+      end
+    end
+  endtask
 `endif
 
   genvar row;
@@ -199,6 +234,11 @@ module sur_ram_sp (
             memory[inject_address[slot]][inject_bit_b[slot]] = ~memory[inject_address[slot]][inject_bit_b[slot]];
           inject_seen = inject_seen + 1;
         end
+      end
+
+      always @(peek_now) begin
+        peek_word[WIDTH-1:0] = memory[peek_address];
+        peek_parts           = peek_parts + 1;
       end
 `endif
     end else begin : tiles
@@ -363,6 +403,13 @@ module sur_ram_sp (
                 end
               end
               inject_seen = inject_seen + 1;
+            end
+          end
+
+          always @(peek_now) begin
+            if (($unsigned(peek_address) >> MACRO_AW) == row) begin
+              peek_word[FIRST_BIT+:MACRO_WIDTH] = macro.u_macro.memory[peek_address%MACRO_DEPTH];
+              peek_parts                        = peek_parts + 1;
             end
           end
 `endif

@@ -242,6 +242,74 @@ module sur_rec_ram (
       end
     end
   endgenerate
+
+  // Read-back for testbenches: the corrected data at a logical address, with
+  // the flags its check bits give, as a read would see it with no operation
+  // in flight. Call it on a quiet table.
+  integer peek_bank;
+  integer peek_row;
+  reg [WORD_W-1:0] peek_word;
+  reg peek_pending;
+  event peek_now;
+  wire [DATA_W-1:0] peek_fixed;
+  wire [CHECK_W-1:0] unused_peek_syndrome;
+  wire [2*LANES-1:0] unused_peek_lanes;
+  wire peek_single;
+  wire peek_double;
+
+  initial peek_pending = 1'b0;
+
+  sur_ecc_dec #(
+      .DATA_W(DATA_W)
+  ) u_peek_dec (
+      .data       (peek_word[DATA_W-1:0]),
+      .check      (peek_word[WORD_W-1:DATA_W]),
+      .data_fixed (peek_fixed),
+      .syndrome   (unused_peek_syndrome),
+      .lane_single(unused_peek_lanes[0+:LANES]),
+      .lane_double(unused_peek_lanes[LANES+:LANES]),
+      .single     (peek_single),
+      .double     (peek_double)
+  );
+
+  task peek;
+    input integer address;
+    output [DATA_W-1:0] data;
+    output single_error;
+    output double_error;
+    begin
+      peek_bank    = address & (BANKS - 1);
+      peek_row     = address >> BANK_W;
+      peek_pending = 1'b1;
+      ->peek_now;
+      wait (!peek_pending);
+      #0;
+      data         = peek_fixed;
+      single_error = peek_single;
+      double_error = peek_double;
+    end
+  endtask
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : gen_peek
+      always @(peek_now) begin
+        if (peek_bank == bank) begin
+          gen_bank[bank].ram.peek(peek_row, peek_word);
+          peek_pending = 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  task peek_data;
+    input integer address;
+    output [DATA_W-1:0] data;
+    reg unused_single;
+    reg unused_double;
+    begin
+      peek(address, data, unused_single, unused_double);
+    end
+  endtask
 `endif
 
   // read select

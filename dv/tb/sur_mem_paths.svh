@@ -41,3 +41,24 @@
 `define SUR_MEM_BITS_EXECID             tb_top.u_dut.u_wot.u_xid.u_table.WORD_W
 `define SUR_MEM_INJECT_FREE(a, x, y)    tb_top.u_dut.u_wot.u_alloc.u_free.inject(a, x, y)
 `define SUR_MEM_BITS_FREE               tb_top.u_dut.u_wot.u_alloc.u_free.WORD_W
+
+// Read-back of the tables the control port reads, on a quiet table. Each
+// SUR_MEM_PEEK_T(address, data) gives the corrected record of a table command
+// READ of that table and address (a write-buffer entry ahead of its bank), and
+// SUR_MEM_PEEK_FLAGS_T adds the single- and double-bit flags of its check
+// bits. Positions are read a way at a time: sub-table, set, way, then the
+// entry's valid flag, account, symbol and record. A FREE order record gives
+// its whole stored word, not only the state and generation.
+`define SUR_MEM_PEEK_ACCOUNT(a, d)      tb_top.u_dut.u_map.u_account.peek_data(a, d)
+`define SUR_MEM_PEEK_LIMIT(a, d)        tb_top.u_dut.u_map.u_limit.peek_data(a, d)
+`define SUR_MEM_PEEK_GROUP(a, d)        tb_top.u_dut.u_map.u_group.peek_data(a, d)
+`define SUR_MEM_PEEK_SYMBOL(a, d)       tb_top.u_dut.u_arith.peek_symbol(a, d)
+`define SUR_MEM_PEEK_LOCK(a, d)         tb_top.u_dut.u_map.peek_lock(a, d)
+`define SUR_MEM_PEEK_EXPOSURE(a, d)     tb_top.u_dut.u_exp.u_acc.u_table.peek_data(a, d)
+`define SUR_MEM_PEEK_ORDER(a, d)        tb_top.u_dut.u_wot.u_store.u_rec.peek_data(a, d)
+`define SUR_MEM_PEEK_FLAGS_ACCOUNT(a, d, s, x)  tb_top.u_dut.u_map.u_account.peek(a, d, s, x)
+`define SUR_MEM_PEEK_FLAGS_EXPOSURE(a, d, s, x) tb_top.u_dut.u_exp.u_acc.u_table.peek(a, d, s, x)
+`define SUR_MEM_PEEK_FLAGS_ORDER(a, d, s, x)    tb_top.u_dut.u_wot.u_store.u_rec.peek(a, d, s, x)
+`define SUR_MEM_PEEK_POSITION_WAY(sub, set, way, v, acct, sym, d) \
+  tb_top.u_dut.u_exp.u_pos.peek_way(sub, set, way, v, acct, sym, d)
+`define SUR_MEM_POSITION_WAYS           tb_top.u_dut.u_exp.u_pos.WAYS

@@ -248,6 +248,32 @@ class sur_env;
     bits = req.ok ? req.bits : 0;
   endtask
 
+  // Read-back through tb_top, in the time step of the call. The table must be quiet: no operation in
+  // flight and no table command busy.
+  task peek_mem(bit [3:0] table_id, int address, output bit [511:0] data, output bit ok);
+    sur_mem_req req = new();
+    req.table_id = table_id;
+    req.address  = address;
+    req.peek     = 1'b1;
+    mem_box.put(req);
+    wait (req.done);
+    ok   = req.ok;
+    data = req.data;
+  endtask
+
+  // Every valid POSITION entry, by {symbol, account}
+  task peek_positions(output bit [191:0] records[bit [27:0]], output bit ok);
+    sur_mem_req req = new();
+    req.table_id = SUR_TID_POSITION;
+    req.peek     = 1'b1;
+    mem_box.put(req);
+    wait (req.done);
+    ok = req.ok;
+    records.delete();
+    foreach (req.position_record[i])
+      records[{14'(req.position_symbol[i]), 14'(req.position_account[i])}] = req.position_record[i];
+  endtask
+
   task wait_init();
     bit [31:0] status;
     longint    started;

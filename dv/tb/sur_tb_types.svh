@@ -165,6 +165,12 @@ class sur_mem_req;
   bit ok;
   int bits;
   bit done;
+  // read-back: one record, or every POSITION entry at once
+  bit peek;
+  bit [511:0] data;
+  int position_account[$];
+  int position_symbol[$];
+  bit [191:0] position_record[$];
 endclass
 
 // fold and rfold of the hashed tables

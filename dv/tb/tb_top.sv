@@ -146,6 +146,41 @@ module tb_top #(
     env.finish();
   end
 
+`ifndef SUR_MEM_PATHS_STUB
+  // read-back of the tables the control port reads
+  task automatic peek_table(sur_mem_req req);
+    bit            valid;
+    bit [    13:0] account;
+    bit [    13:0] symbol;
+    bit [   191:0] record;
+    bit [   511:0] data;
+    data = '0;
+    case (req.table_id)
+      SUR_TID_ACCOUNT:  `SUR_MEM_PEEK_ACCOUNT(req.address, data);
+      SUR_TID_LIMIT:    `SUR_MEM_PEEK_LIMIT(req.address, data);
+      SUR_TID_GROUP:    `SUR_MEM_PEEK_GROUP(req.address, data);
+      SUR_TID_SYMBOL:   `SUR_MEM_PEEK_SYMBOL(req.address, data);
+      SUR_TID_LOCK:     `SUR_MEM_PEEK_LOCK(req.address, data[0]);
+      SUR_TID_EXPOSURE: `SUR_MEM_PEEK_EXPOSURE(req.address, data);
+      SUR_TID_ORDER:    `SUR_MEM_PEEK_ORDER(req.address, data);
+      SUR_TID_POSITION: begin
+        for (int sub = 0; sub < 2; sub++)
+          for (int set = 0; set < POS_SETS; set++)
+            for (int way = 0; way < `SUR_MEM_POSITION_WAYS; way++) begin
+              `SUR_MEM_PEEK_POSITION_WAY(sub, set, way, valid, account, symbol, record);
+              if (valid) begin
+                req.position_account.push_back(account);
+                req.position_symbol.push_back(symbol);
+                req.position_record.push_back(record);
+              end
+            end
+      end
+      default: req.ok = 1'b0;
+    endcase
+    req.data = data;
+  endtask
+`endif
+
   // error injection into the RAM models
   initial begin
     sur_mem_req req;
@@ -156,6 +191,11 @@ module tb_top #(
       req.bits = 0;
 `ifndef SUR_MEM_PATHS_STUB
       req.ok = 1'b1;
+      if (req.peek) begin
+        peek_table(req);
+        req.done = 1'b1;
+        continue;
+      end
       case (req.table_id)
         SUR_TID_ACCOUNT: begin
           req.bits = `SUR_MEM_BITS_ACCOUNT;
