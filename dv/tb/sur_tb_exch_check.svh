@@ -414,3 +414,86 @@ class sur_model_check;
     return errors;
   endfunction
 endclass
+
+// End-of-run comparison of the books through the memory read-back, so that it costs no cycles.
+// Every exposure word of a known account and every valid position entry must equal the model's
+// record, no entry may be missing or extra, and the open quantities must equal the leaves of
+// the live orders.
+class sur_book_check;
+  static task compare(sur_env env, string label);
+    bit [63:0]  reserved[bit [16:0]];
+    bit [63:0]  leaves[bit [28:0]];
+    bit [191:0] records[bit [27:0]];
+    bit [511:0] data;
+    int         differences;
+    int         exposures;
+    bit         ok;
+
+    env.wait_quiet();
+    env.model.open_totals(reserved, leaves);
+    differences = 0;
+    exposures   = 0;
+
+    // exposure
+    foreach (env.accounts[account]) begin
+      sur_exposure_t want = env.model.exposure_of(account);
+      bit [63:0]     buy  = reserved.exists({1'b0, 16'(account)}) ? reserved[{1'b0, 16'(account)}] : 64'd0;
+      bit [63:0]     sell = reserved.exists({1'b1, 16'(account)}) ? reserved[{1'b1, 16'(account)}] : 64'd0;
+      env.peek_mem(SUR_TID_EXPOSURE, account, data, ok);
+      if (!ok) begin
+        env.error("no read-back path for EXPOSURE");
+        return;
+      end
+      exposures++;
+      if (data[SUR_EXP_W-1:0] != want || data[511:SUR_EXP_W] != '0) begin
+        differences++;
+        if (differences <= 10)
+          env.error($sformatf("%s: exposure of account %0d reads %h, model %h", label, account, data[SUR_EXP_W-1:0],
+                              want));
+      end
+      if (data[SUR_EXP_OPEN_BUY +: 64] != buy || data[SUR_EXP_OPEN_SELL +: 64] != sell) begin
+        differences++;
+        if (differences <= 10)
+          env.error($sformatf("%s: account %0d reserves buy %0d, sell %0d; its live orders hold buy %0d, sell %0d",
+                              label, account, data[SUR_EXP_OPEN_BUY +: 64], data[SUR_EXP_OPEN_SELL +: 64], buy, sell));
+      end
+    end
+
+    // positions, both ways round
+    env.peek_positions(records, ok);
+    if (!ok) begin
+      env.error("no read-back path for POSITION");
+      return;
+    end
+    foreach (env.model.pos[key]) begin
+      sur_position_rec want = env.model.pos[key];
+      bit [63:0]       buy  = leaves.exists({1'b0, key}) ? leaves[{1'b0, key}] : 64'd0;
+      bit [63:0]       sell = leaves.exists({1'b1, key}) ? leaves[{1'b1, key}] : 64'd0;
+      if (!records.exists(key)) begin
+        differences++;
+        if (differences <= 10)
+          env.error($sformatf("%s: no position entry of account %0d, symbol %0d", label, key[13:0], key[27:14]));
+        continue;
+      end
+      if (records[key][SUR_POS_NET +: 64] != want.net || records[key][SUR_POS_OPEN_BUY +: 64] != want.open_buy ||
+          records[key][SUR_POS_OPEN_SELL +: 64] != want.open_sell || want.open_buy != buy ||
+          want.open_sell != sell) begin
+        differences++;
+        if (differences <= 10)
+          env.error($sformatf("%s: position of account %0d, symbol %0d holds net %0d, open buy %0d, sell %0d; model %0d, %0d, %0d; live orders leave buy %0d, sell %0d",
+                              label, key[13:0], key[27:14], $signed(records[key][SUR_POS_NET +: 64]),
+                              records[key][SUR_POS_OPEN_BUY +: 64], records[key][SUR_POS_OPEN_SELL +: 64], want.net,
+                              want.open_buy, want.open_sell, buy, sell));
+      end
+    end
+    foreach (records[key])
+      if (!env.model.pos.exists(key)) begin
+        differences++;
+        if (differences <= 10)
+          env.error($sformatf("%s: position entry of account %0d, symbol %0d that the model does not hold", label,
+                              key[13:0], key[27:14]));
+      end
+    $display("[%0d] %s: exposure of %0d accounts and %0d positions read back from the tables, %0d differences",
+             env.vif.cycle, label, exposures, env.model.pos.size(), differences);
+  endtask
+endclass

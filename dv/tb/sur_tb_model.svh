@@ -1860,6 +1860,25 @@ class sur_model;
     return sum;
   endfunction
 
+  // Both sums above for every account and position in one pass over the records, keyed
+  // {sell, account} and {sell, pos_key}
+  function void open_totals(ref bit [63:0] reserved[bit [16:0]], ref bit [63:0] leaves[bit [28:0]]);
+    reserved.delete();
+    leaves.delete();
+    foreach (ord[handle]) begin
+      sur_order_rec rec = ord[handle];
+      bit [16:0]    account_key;
+      bit [28:0]    pair_key;
+      if (rec.state == SUR_ST_FREE)
+        continue;
+      account_key = {rec.sell, rec.account};
+      pair_key    = {rec.sell, pos_key(rec.account, rec.symbol)};
+      reserved[account_key] = (reserved.exists(account_key) ? reserved[account_key] : 64'd0) +
+                              64'(rec.leaves) * rec.price;
+      leaves[pair_key] = (leaves.exists(pair_key) ? leaves[pair_key] : 64'd0) + 64'(rec.leaves);
+    end
+  endfunction
+
   function bit [63:0] reserved_sum(int account, bit sell);
     bit [127:0] sum;
     sum = '0;

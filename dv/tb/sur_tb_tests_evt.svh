@@ -1421,7 +1421,7 @@ class sur_test_evt_random extends sur_evt_test;
              label, orders, env.sb.packets_seen, evt_cycles.size(), alarm_log.size(), env.mon.offered,
              env.mon.stalled, env.sb.latency_min, env.sb.latency_max, env.sb.latency_count);
     alarm_log.delete();
-    read_books();
+    sur_book_check::compare(env, label);
     env.check_registers();
   endtask
 endclass

@@ -335,7 +335,8 @@ virtual class sur_long_test extends sur_test;
              env.sb.latency_min, env.sb.latency_max, extra);
   endtask
 
-  // Exposure of every account and every position the model holds, compared by the scoreboard
+  // Exposure of every account and every position the model holds, read through the control port
+  // one table command at a time and compared by the scoreboard
   task read_books();
     env.check_exposures();
     env.check_positions();
@@ -791,7 +792,7 @@ class sur_test_long extends sur_long_test;
     result($sformatf(" scrub_passes=%0d planted=%0d found=%0d found_in_traffic=%0d", passes_at[4] - passes_at[0],
                      plants.size(), plants.size() - unfound(), found_in_traffic(quarter_start)));
     env.axil.check_reg(SUR_REG_NOTICE_DROPS, "NOTICE_DROPS");
-    read_books();
+    sur_book_check::compare(env, label);
     env.check_registers();
   endtask
 
