@@ -207,50 +207,44 @@ Tests
                                changes and reads of every readable table.
    ``top_random_start``        1,500 packets of the same flow with every register of
                                ``sur_top`` started at a random value (seeds 1 and 7).
-   ``top_long``                The target run: 100,000 packets from 16 sessions with both
-                               outputs ready, 5 % corrupted, and the exchange agent
-                               answering in the other slots with noise on (garbage beats,
-                               resent reports, answers of closed orders, unknown tokens,
-                               mismatched sessions and IDs). The packets come in four
-                               quarters with no hot pair, 20 % and then 100 % of new
-                               orders on one account and symbol, and 20 % again. Requires
-                               no ingress stall while both outputs are ready and a latency
-                               of exactly 24 cycles, and reads back the exposure of every
-                               account and every position. The log ends with a line
-                               ``RESULT long orders=... events=... stalls_ready=...
-                               latency_min=... latency_max=...``.
-   ``top_long_events``         100,000 packets in the four quarters of ``top_long``, 5 %
-                               corrupted, on 16 accounts and 64 symbols, with the drop copy
-                               paced so that an event operation waits in every free slot
-                               (see `Slot use`_) and noise on. Requires no ingress stall
-                               while both outputs are ready, every verdict at c24 and every
-                               free slot with a waiting operation used, then reads back the
-                               exposure of every account and every position. Reduced tables
-                               (``ORDERS`` 4,096, ``INDEX_SETS`` 1,024, ``POS_SETS`` 256 and
-                               512 accounts and symbols), which hold the run's keys. The
-                               log ends with a line ``RESULT long_events ...``.
+   ``top_long``                The target run at full size: 100,000 packets from 16 sessions
+                               on 64 accounts and 512 symbols with both outputs ready, 5 %
+                               corrupted, in four quarters with no hot pair, 20 % and then
+                               100 % of new orders on one account and symbol, and 20 %
+                               again. The drop copy is paced so that an event operation
+                               waits in every free slot (see `Slot use`_): the exchange
+                               agent's acks, fills, cancel and replace answers and rejects,
+                               and when none is due a fill, a reference price or noise
+                               (garbage beats, resent reports, answers of closed orders,
+                               unknown tokens, mismatched sessions and IDs). The scrub runs
+                               throughout. After the first 2,000 packets of each quarter a
+                               single-bit error goes into a reserved word of every table
+                               that the traffic can keep clear of (ACCOUNT, LIMIT, GROUP,
+                               SYMBOL, LOCK, EXPOSURE, BUCKET, EXECID, and both sub-tables
+                               of INDEX, POSITION and WASH), and every request that would
+                               use a reserved word is drawn again. ORDER, WASH_LOC and the
+                               free list get theirs before the traffic with the gate quiet,
+                               because the run takes every handle. Requires no ingress stall
+                               while both outputs are ready, every verdict at c24, every
+                               free slot with a waiting operation used, every planted error
+                               found once by the scrub, written back and counted as the
+                               model's (within 150,000 cycles after the traffic for those
+                               still waiting), and the exposure of every account and every
+                               position equal to the model's through the memory read-back.
+                               It prints the cycle at which each planted error was found,
+                               ``SCRUB_PASSES`` after each quarter, and a line
+                               ``RESULT long orders=... events=... share=...
+                               stalls_ready=... scrub_passes=... planted=... found=...``.
    ``top_long_hot``            100,000 orders, cancels and replaces on one account and one
                                symbol from 16 sessions, buys below 100.00 and sells above
-                               it, so none crosses, with the same pacing. The exchange model
-                               fills 85 % of the new orders in its first report and closes
-                               live orders whenever more than six are open, so the 16 slots
-                               of each wash side keep turning over. Prints the number
-                               accepted and requires at least half, with the checks of
-                               ``top_long_events``. Tables as in ``top_scrub_traffic``.
-   ``top_long_scrub``          100,000 orders of the ``top_scrub_traffic`` flow under the
-                               same pacing with ``CTRL.SCRUB_EN`` set. A single-bit error
-                               goes into a word of every table under traffic, spread over
-                               the run, each in a word that no operation of the run uses
-                               (the execution IDs of the exchange model pass over one
-                               filter set). ORDER, WASH_LOC and the free list have no such
-                               word, because the run uses every handle, so their errors go
-                               in at the start with the gate quiet, after eight orders
-                               filled in full have put handles on the free list, and are
-                               found in two passes before the traffic. After the traffic the test waits
-                               two more passes. Every single must be found once, written
-                               back and counted, and the run prints the passes completed
-                               under traffic. No stall, every verdict at c24, the slot
-                               count, and exposures and positions read back.
+                               it, so none crosses, with the pacing of ``top_long``. The
+                               exchange model fills 85 % of the new orders in its first
+                               report and closes live orders whenever more than six are
+                               open, so the 16 slots of each wash side keep turning over.
+                               Prints the number accepted and requires at least half, with
+                               the rate checks of ``top_long``. It reads its exposure and
+                               position back through the control port. Tables as in
+                               ``top_scrub_traffic``.
    ``top_throughput``          2,000 orders back to back on one account and one symbol.
                                Requires no stall and a latency of exactly 24 cycles.
    ``top_throughput_spread``   The same on one account and 128 symbols, so that no wash side
@@ -413,8 +407,9 @@ Tests
                                rises. Then normal traffic and the books read back.
    ``top_evt_random``          20,000 packets with the exchange agent answering in the
                                other slots with noise on, in the four quarters of
-                               ``top_long`` with 30 % hot orders, then the exposure of
-                               every account and every position read back.
+                               ``top_long`` with 30 % hot orders and table commands, then
+                               the exposure of every account and every position compared
+                               through the memory read-back.
    ``top_model_check``         The reference model alone, without the gate's results: the
                                specification's worked examples, then the exchange agent
                                with and without noise against the model, where no alarm
@@ -519,8 +514,8 @@ Design-review cases
          more that gets ``ORDERS_FULL``. ``top_full`` for full buckets and sets at
          reduced sizes.
    B3    ``top_long`` and ``top_throughput``: no ingress stall, in ``top_long``
-         with events in the other slots. ``top_long_events`` and ``top_long_hot``:
-         an event in every free slot, the second with every order on one key.
+         with an event in every free slot. ``top_long_hot``: the same with every
+         order on one key.
    B5    ``top_limit_inflight``: no stall while limits change at full load.
    S1    ``top_wash_s1``: ``WASH_RETRY`` with one gate cancel, ``WASH_PENDING`` on a
          resend, and the resend forwarded after the cancel ack. ``top_wash_policy``
@@ -754,6 +749,15 @@ Error injection uses ``dv/tb/sur_mem_paths.svh``. For each table *T* it defines
 bits of that word. BUCKET and EXPOSURE name the ``sur_tbl`` instance of their unit,
 which has the same call. The double-bit cases flip neighbouring bits below bit 64, so those
 must lie in one SECDED lane. ``+ecc_bit_step=N`` thins the single-bit sweep.
+
+The same file defines ``SUR_MEM_PEEK_T(address, data)`` for the tables the control port
+reads. Each gives the record that a table command READ of that address returns in
+``TBL_DATA``, with a write still waiting in a write buffer taken ahead of its bank, and
+the positions are read a way at a time. The environment serves them as ``peek_mem`` and
+``peek_positions`` in the time step of the call, on a quiet gate. ``top_long`` and
+``top_evt_random`` compare their books this way at the end of the run, which costs no
+cycles, while ``top_long_hot`` and the directed tests still read them through the
+control port, one table command at a time.
 
 Limits of the model
 ===================
