@@ -14,32 +14,29 @@ Features not built
 ------------------
 
 None of the specification at present. The reference model does not model the scrub rate that the specification
-gives (section Scrub). It treats ``SCRUB_PASSES`` as unknown and waits for the passes it needs, and no test measures
-that rate.
+gives (section Scrub). It treats ``SCRUB_PASSES`` as unknown and waits for the passes it needs. ``top_long`` prints
+the passes and the cycle at which each planted error was found, but checks them against no rate.
 
 Targets measured in part
 ------------------------
 
-- Events in every other slot with spread keys. ``top_long_hot`` carries an event operation in every free slot of a
-  100,000-order run on one account and symbol, with no stall. ``top_long_events`` runs the same pacing over the
-  spread, corrupted and noisy flow of ``top_long``, but only for 20,000 packets in ``make test``, because its run
-  time did not fit CI. Its 100,000-packet run has not been made. The 20,000-packet run passed with no stall in 40,239
-  cycles with a beat offered, an event operation in all 19,998 free slots (110 more kept for record reads), every
-  verdict at c24 with 7,094 of 20,130 packets accepted, 1,835 alarms and notices and 868 gate cancels as the model's,
-  and the exposure of 16 accounts and 872 positions read back exact.
-- The scrub under traffic. ``top_long_scrub`` runs 2,000 orders in ``make test`` and its 100,000-order run has not
-  been made. The 2,000-order run passed with no stall, an event operation in all 1,999 free slots, every verdict at
-  c24, and all 17 planted single-bit errors (ORDER, WASH_LOC and the free list at the start with the gate quiet, the
-  other 14 under traffic) found once, written back and counted as the model's. No scrub pass ended during its 4,033
-  cycles of traffic, against about 60,000 cycles for two passes at rest at its sizes, so the errors planted under
-  traffic were found after it, and the scrub rate with every slot taken is not measured. ``top_scrub_traffic`` runs
-  800 back-to-back orders with the scrub on and no stall in 1,600 offered cycles.
+- The scrub rate under full load. In the 100,000-order run of ``top_long`` (``make test TESTS=top_long``) at full
+  size, ``SCRUB_PASSES`` read 0, 1, 1 and 2 after the four quarters, so two passes ended in 201,227 cycles of
+  traffic, which is consistent with the floor of 65,536 cycles a pass that the specification gives. All 56 single-bit
+  errors planted under traffic were found during it, between 16 cycles (LOCK) and 57,269 cycles (ACCOUNT, whose walk
+  takes a word in about four cycles) after they went in, and every error of the quarter with every new order on
+  one account and symbol was found within that quarter. No walk was therefore seen to stop. The ports do not show
+  whether one stopped for a while, and no test holds one key in every slot for long, which is what the
+  specification names as the case in which a walk stops.
 - The no-stall figures with an event in every free slot hold while no table command needs a slot of its own. Under
   the specification's launch rule such a command (an EXPOSURE, POSITION or ORDER read, for example) waits behind the
   events, and after ``SUR_CTL_STARVE`` cycles it takes a packet's slot, which holds order ingress for that cycle. The
   long runs send no table command while the orders flow.
-- Wall time of the long runs. ``top_long_hot`` took 9 minutes of processor time, against the aim of 8 minutes for a
-  run of 100,000 orders.
+- Run time of the long runs. The aim is about 10 minutes of processor time for each. On this machine, shared with
+  other simulations at a load average of about 30 on eight cores, ``top_long`` took 824.6 s of processor time
+  (1,199 s wall) and ``top_evt_random`` 424.6 s, as ``make test`` printed them. Before its books were compared
+  through the memory read-back, ``top_long`` took 21 minutes, 13 of them reading positions through the control
+  port. Whether ``top_long`` fits 10 minutes on an idle machine has not been measured.
 
 Timing
 ------
@@ -129,9 +126,6 @@ Checks not run
   its own build, because the expected CRCs come from zlib through DPI-C and the simulator keeps no shared build of
   a design with DPI-C code. A shared build would save about 7 s of processor time per run. The init sweep takes
   about 8,200 cycles even at reduced sizes, because ``tb_top`` does not size the wash store.
-- ``top_long`` and ``top_evt_random`` still read every position back through the control port, one table command
-  at a time. The memory models offer error injection but no read of a table word by its address, so the
-  end-of-run checks cannot yet compare the tables through the models.
 
 Weaknesses
 ----------

@@ -67,13 +67,13 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Ingress stalls while both outputs are ready | none | 0 in 201,220 cycles with a beat offered, 100,635 descriptors, with 60,671 drop-copy beats taken in the same run | `make test TESTS=top_long` |
+| Ingress stalls while both outputs are ready | none | 0 in 201,189 cycles with a beat offered, 100,636 packets with 5% corrupted, an event operation in every free slot and the scrub on | `make test TESTS=top_long` |
 | Same, every order on one account and symbol | none | 0 in 200,000 cycles with a beat offered, 100,000 orders, cancels and replaces on one account and symbol from 16 sessions, buys below sells, with an event operation in each of the 99,999 free slots; 80,900 accepted, 12,087 `WASH_SIDE_FULL`, every verdict at c24 | `make test TESTS=top_long_hot` |
-| Same, events in every other slot | none | 0 stalls in `top_long_hot`, where 99,999 of 99,999 free slots carried an event operation (98,940 drop-copy beats in 200,033 cycles) and no operation waited in a free slot without launching; with spread, corrupted keys measured in part: 0 stalls over 20,000 packets with an event in all 19,998 free slots, the 100,000-packet run not made; `top_evt_watermark` fills the 32-beat mark and stops ingress as specified | `make test TESTS="top_long_hot top_long_events top_evt_watermark"` |
-| Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,635 verdicts, and over 100,000 with an event in every free slot | `make test TESTS="top_long top_long_hot"` |
-| 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed: 100,635 verdicts (69,664 rejects), 13,926 alarms and 360 gate cancels as the model's, under a noisy drop copy (13,894 garbage, repeated, stale or unknown reports among 60,671); exposure of every account and 17,113 positions read back exact | `make test TESTS=top_long` |
+| Same, events in every other slot | none | 0 stalls, and every free slot carried an event operation: 99,951 of 99,951 in `top_long` (99,161 drop-copy beats over the run, 610 more slots kept for record reads) and 99,999 of 99,999 in `top_long_hot`, with no operation waiting in a free slot without launching; `top_evt_watermark` fills the 32-beat mark and stops ingress as specified | `make test TESTS="top_long top_long_hot top_evt_watermark"` |
+| Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,636 verdicts with an event in every free slot, and over 100,000 on one account and symbol | `make test TESTS="top_long top_long_hot"` |
+| 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed: 100,636 verdicts (73,002 rejects), 9,468 alarms and notices and 887 gate cancels as the model's, under a noisy drop copy in every free slot (9,836 garbage, repeated, stale or unknown reports among 99,161); the exposure of all 64 accounts and 15,305 positions equal to the model's, compared through the memory read-back | `make test TESTS=top_long` |
 | Single-bit and double-bit SRAM errors | every single corrected, every double detected | every bit of one word of each table that a table command reads corrected, 32 double-bit errors per word detected; index, wash key and bucket words through orders | `make test TESTS=top_ecc`, and the units' `*_ecc` tests |
-| Background scrub under traffic | never stalls an order or an event | 0 stalls in 1,600 offered cycles of 800 back-to-back orders with the drop copy answering and every table walking, singles planted under traffic found and written back, every verdict at c24; with an event in every free slot measured in part: 0 stalls over 2,000 orders and all 17 planted singles found, written back and counted, but no pass ended during the traffic and the 100,000-order run was not made | `make test TESTS="top_scrub_traffic top_long_scrub"` |
+| Background scrub under traffic | never stalls an order or an event | 0 stalls in `top_long`, 100,000 orders with an event in every free slot and the scrub on: 2 passes ended in 201,227 cycles of traffic, and all 56 single-bit errors planted under traffic (14 words in each quarter, every table but ORDER, WASH_LOC and the free list, whose 3 went in at rest) were found during it, 16 to 57,269 cycles after they went in, written back and counted as the model's; `top_scrub_traffic`: 0 stalls in 1,600 offered cycles of 800 back-to-back orders | `make test TESTS="top_long top_scrub_traffic"` |
 | Scrub of every table | every single corrected, no double written back | a single in a word of every table found once and gone on the next pass, two doubles found on every pass; counters, `ERR_INFO` and the interrupt as the model's | `make test TESTS=top_scrub_tables` |
 | Several errors in one operation | every finding counted | 13 in one order, 4 in one cancel, 6 in one fill, all counted, none dropped | `make test TESTS=top_ecc_multi` |
 | ECC reports past their mark | ingress stalls, every finding counted | 512 orders back to back with three singles each: ingress stalled in 935 of 1,959 offered cycles, all 1,536 findings counted, 492 notices dropped and counted in `NOTICE_DROPS` | `make test TESTS=top_ecc_stall` |
