@@ -33,10 +33,11 @@ Targets measured in part
   events, and after ``SUR_CTL_STARVE`` cycles it takes a packet's slot, which holds order ingress for that cycle. The
   long runs send no table command while the orders flow.
 - Run time of the long runs. The aim is about 10 minutes of processor time for each. On this machine, shared with
-  other simulations at a load average of about 30 on eight cores, ``top_long`` took 824.6 s of processor time
-  (1,199 s wall) and ``top_evt_random`` 424.6 s, as ``make test`` printed them. Before its books were compared
-  through the memory read-back, ``top_long`` took 21 minutes, 13 of them reading positions through the control
-  port. Whether ``top_long`` fits 10 minutes on an idle machine has not been measured.
+  other simulations at a load average of about 30 on eight cores, ``make test`` printed 824.6 s of processor time
+  for ``top_long`` (1,199 s wall), 614.8 s for ``top_long_hot`` and 424.6 s for ``top_evt_random``, each run alone
+  (``make test TESTS=top_long`` and so on). ``top_long`` is past the aim. Before its books were compared through
+  the memory read-back it took 21 minutes, 13 of them reading positions through the control port. Whether it fits
+  10 minutes on an idle machine has not been measured.
 
 Timing
 ------

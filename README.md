@@ -68,7 +68,7 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Ingress stalls while both outputs are ready | none | 0 in 201,189 cycles with a beat offered, 100,636 packets with 5% corrupted, an event operation in every free slot and the scrub on | `make test TESTS=top_long` |
-| Same, every order on one account and symbol | none | 0 in 200,000 cycles with a beat offered, 100,000 orders, cancels and replaces on one account and symbol from 16 sessions, buys below sells, with an event operation in each of the 99,999 free slots; 80,900 accepted, 12,087 `WASH_SIDE_FULL`, every verdict at c24 | `make test TESTS=top_long_hot` |
+| Same, every order on one account and symbol | none | 0 in 200,000 cycles with a beat offered, 100,000 orders, cancels and replaces on one account and symbol from 16 sessions, buys below sells, with an event operation in each of the 99,999 free slots; 80,688 accepted, 12,381 `WASH_SIDE_FULL`, every verdict at c24 | `make test TESTS=top_long_hot` |
 | Same, events in every other slot | none | 0 stalls, and every free slot carried an event operation: 99,951 of 99,951 in `top_long` (99,161 drop-copy beats over the run, 610 more slots kept for record reads) and 99,999 of 99,999 in `top_long_hot`, with no operation waiting in a free slot without launching; `top_evt_watermark` fills the 32-beat mark and stops ingress as specified | `make test TESTS="top_long top_long_hot top_evt_watermark"` |
 | Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,636 verdicts with an event in every free slot, and over 100,000 on one account and symbol | `make test TESTS="top_long top_long_hot"` |
 | 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed: 100,636 verdicts (73,002 rejects), 9,468 alarms and notices and 887 gate cancels as the model's, under a noisy drop copy in every free slot (9,836 garbage, repeated, stale or unknown reports among 99,161); the exposure of all 64 accounts and 15,305 positions equal to the model's, compared through the memory read-back | `make test TESTS=top_long` |
