@@ -518,8 +518,8 @@ endfunction
 
 // The target run. 100,000 packets from 16 sessions, 5% corrupted, in four quarters (spread keys,
 // the hot share, every new order hot, the hot share again), with the exchange answering in every
-// free slot and noise on. The scrub runs throughout. At the start of each quarter a single-bit
-// error goes into a reserved word of every table that the traffic can keep clear of. ORDER,
+// free slot and noise on. The scrub runs throughout. Early in each quarter a single-bit error
+// goes into a reserved word of every table that the traffic can keep clear of. ORDER,
 // WASH_LOC and the free list hold no such word, because the run takes every handle and noise
 // names any of them, so their errors go in before the traffic with the gate quiet.
 class sur_test_long extends sur_long_test;
