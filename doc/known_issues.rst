@@ -35,9 +35,10 @@ Targets measured in part
 - Run time of the long runs. The aim is about 10 minutes of processor time for each. On this machine, shared with
   other simulations at a load average of about 30 on eight cores, ``make test`` printed 824.6 s of processor time
   for ``top_long`` (1,199 s wall), 614.8 s for ``top_long_hot`` and 424.6 s for ``top_evt_random``, each run alone
-  (``make test TESTS=top_long`` and so on). ``top_long`` is past the aim. Before its books were compared through
-  the memory read-back it took 21 minutes, 13 of them reading positions through the control port. Whether it fits
-  10 minutes on an idle machine has not been measured.
+  (``make test TESTS=top_long`` and so on). ``top_long`` is past the aim. A second run of it gave the same log but
+  took 1,533.1 s of processor time (2,450 s wall), after the simulator restarted its run partway (see Weaknesses).
+  Before its books were compared through the memory read-back it took 21 minutes, 13 of them reading positions
+  through the control port. Whether it fits 10 minutes on an idle machine has not been measured.
 
 Timing
 ------
@@ -166,4 +167,5 @@ Weaknesses
   between 371 and 441 lines of logic when comments, blank lines, port lists and declarations are left out, so they
   were not split.
 - The simulator restarted some long top-level runs once after an internal fault and finished them, on a loaded
-  machine. The runs passed, and no cause is known.
+  machine. The runs passed, and no cause is known. A run of ``top_long`` printed the same note at about cycle
+  127,000, went on with the same results as a run without it, and took 1.9 times the processor time.
