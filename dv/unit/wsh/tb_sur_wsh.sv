@@ -298,10 +298,28 @@ module tb_sur_wsh;
       double = 1;
   endfunction
 
+  // Both halves of a payload word make one word, and the tags of the eight
+  // ways of a set one tag word, so each gives at most one finding.
   function automatic void note_payload(loc_t loc, inout bit single, inout bit double);
-    for (int side = 0; side < 2; side++)
-      note_read(TID_WASH, {loc.sub, 3'd0, loc.set}, payload_error[loc.sub][loc.set][loc.way][side],
-                payload_seen(loc.sub, loc.set, loc.way, side), single, double);
+    int kind = 0;
+    int seen = 0;
+    for (int side = 0; side < 2; side++) begin
+      kind = (payload_error[loc.sub][loc.set][loc.way][side] > kind) ? payload_error[loc.sub][loc.set][loc.way][side]
+                                                                     : kind;
+      seen = (payload_seen(loc.sub, loc.set, loc.way, side) > seen) ? payload_seen(loc.sub, loc.set, loc.way, side)
+                                                                     : seen;
+    end
+    note_read(TID_WASH, {loc.sub, 3'd0, loc.set}, kind, seen, single, double);
+  endfunction
+
+  function automatic void note_tags(int sub, int set, inout bit single, inout bit double);
+    int kind = 0;
+    int seen = 0;
+    for (int way = 0; way < WAYS; way++) begin
+      kind = (tag_error[sub][set][way] > kind) ? tag_error[sub][set][way] : kind;
+      seen = (tag_seen(sub, set, way) > seen) ? tag_seen(sub, set, way) : seen;
+    end
+    note_read(TID_WASH, {sub[0], 3'd0, set[11:0]}, kind, seen, single, double);
   endfunction
 
   // Words written while an operation's read was in flight: the read saw the
@@ -454,12 +472,8 @@ module tb_sur_wsh;
     e.order = 1;
     e.op = op;
     if (op.known && op.symbol < SYMBOLS) begin
-      for (int sub = 0; sub < 2; sub++) begin
-        int set = hash_set(key, sub);
-        for (int way = 0; way < WAYS; way++)
-          note_read(TID_WASH, {sub[0], 3'd0, set[11:0]}, tag_error[sub][set][way], tag_seen(sub, set, way), single,
-                    double);
-      end
+      for (int sub = 0; sub < 2; sub++)
+        note_tags(sub, hash_set(key, sub), single, double);
       found = find_entry(key, loc);
       if (found)
         note_payload(loc, single, double);
@@ -660,10 +674,9 @@ module tb_sur_wsh;
       e.status = 4'b1000;
       return e;
     end
-    note_read(TID_WASH, op.ctl_addr, tag_error[sub][set][op.read_way], tag_seen(sub, set, op.read_way), single,
-              double);
+    note_tags(sub, set, single, double);
     note_payload('{sub: sub, set: set, way: op.read_way}, single, double);
-    e.status = {2'b00, single, double};
+    e.status = {2'b00, single && !double, double};
     e.entry_valid = tags[sub][set][op.read_way].valid;
     e.key = tags[sub][set][op.read_way].key;
     e.slot_word = slot_bits(slots[sub][set][op.read_way][op.read_sell][op.read_slot]);
@@ -1747,6 +1760,87 @@ module tb_sur_wsh;
     end
   endtask
 
+  // Errors in several ways of one set and in both halves of one payload word.
+  // The tags of a set form one word and so do the halves of a payload word,
+  // so each is one finding, and a WASH read uses the tag word of its whole
+  // set, not only the tag of the way it names.
+  task automatic scenario_ecc_word();
+    for (int round = 0; round < 40; round++) begin
+      bit [11:0]      group = 1200 + round;
+      bit [KEY_W-1:0] key = wash_key(group, 16'd5);
+      int             resting = push(make_order(group, 16'd5, 1, 1000, SUR_POLICY_CANCEL_OLD));
+      int             plan = round % 5;
+      int             other;
+      int             bit_a[2];
+      int             bit_b[2];
+      loc_t           loc;
+      op_t            probe;
+      settle();
+      if (!find_entry(key, loc))
+        $fatal(1, "ecc_word: no entry");
+      other = (loc.way + 1 + $urandom % (WAYS - 1)) % WAYS;
+
+      // 0: a single in the tag of an empty way, 1: a double there, 2: singles
+      // in two ways, 3: a single in each payload half, 4: a single in the buy
+      // half and a double in the sell half
+      case (plan)
+        0, 1: begin
+          flip_tag(loc.sub, loc.set, other, plan == 1, bit_a[0], bit_b[0]);
+          tag_error[loc.sub][loc.set][other] = plan + 1;
+        end
+        2: begin
+          flip_tag(loc.sub, loc.set, other, 0, bit_a[0], bit_b[0]);
+          flip_tag(loc.sub, loc.set, loc.way, 0, bit_a[1], bit_b[1]);
+          tag_error[loc.sub][loc.set][other] = 1;
+          tag_error[loc.sub][loc.set][loc.way] = 1;
+        end
+        default: begin
+          bit_a[0] = $urandom % 64;
+          bit_b[0] = -1;
+          bit_a[1] = $urandom % 64;
+          bit_b[1] = -1;
+          if (plan == 4)
+            do bit_b[1] = $urandom % 64; while (bit_b[1] == bit_a[1]);
+          inject_payload(loc.sub, loc.set, loc.way, 0, bit_a[0], bit_b[0]);
+          inject_payload(loc.sub, loc.set, loc.way, 1, bit_a[1], bit_b[1]);
+          payload_error[loc.sub][loc.set][loc.way] = '{1, (plan == 4) ? 2 : 1};
+        end
+      endcase
+
+      // a read of the entry's way and of another way, and an order on the
+      // key that another unit fails, so nothing is written
+      void'(push(make_read(loc.sub, loc.set, loc.way, 0, 0)));
+      blanks(12);
+      void'(push(make_read(loc.sub, loc.set, other, 1, 3)));
+      blanks(12);
+      probe = make_order(group, 16'd5, 0, 1000, SUR_POLICY_CANCEL_OLD);
+      probe.other_fail = 1;
+      void'(push(probe));
+      blanks(12);
+      settle();
+
+      case (plan)
+        0, 1: begin
+          inject_tag(loc.sub, loc.set, other, bit_a[0], bit_b[0]);
+          tag_error[loc.sub][loc.set][other] = 0;
+        end
+        2: begin
+          inject_tag(loc.sub, loc.set, other, bit_a[0], bit_b[0]);
+          inject_tag(loc.sub, loc.set, loc.way, bit_a[1], bit_b[1]);
+          tag_error[loc.sub][loc.set][other] = 0;
+          tag_error[loc.sub][loc.set][loc.way] = 0;
+        end
+        default: begin
+          inject_payload(loc.sub, loc.set, loc.way, 0, bit_a[0], bit_b[0]);
+          inject_payload(loc.sub, loc.set, loc.way, 1, bit_a[1], bit_b[1]);
+          payload_error[loc.sub][loc.set][loc.way] = '{0, 0};
+        end
+      endcase
+      void'(push(make_close(resting)));
+      settle();
+    end
+  endtask
+
   // Closes of orders whose slots share one bank of a slot table, one per
   // cycle, so that every close reads and writes that bank and the write
   // buffer fills up to its stall mark.
@@ -2401,6 +2495,40 @@ module tb_sur_wsh;
     settle();
   endtask
 
+  // The scrub reads a word with errors in two of its tables: singles in the
+  // tags of two ways of one set, and in both halves of a payload word of
+  // another set. The scrub writes each corrected word back, so over any
+  // number of passes each word is one finding.
+  task automatic scenario_scrub_word();
+    int        tag_sub = $urandom % 2;
+    int        tag_set = $urandom % WASH_SETS;
+    int        pay_sub = $urandom % 2;
+    int        pay_set = (tag_set + 1 + $urandom % (WASH_SETS - 1)) % WASH_SETS;
+    int        pay_way = $urandom % WAYS;
+    int        way_a = $urandom % WAYS;
+    int        way_b = (way_a + 1 + $urandom % (WAYS - 1)) % WAYS;
+    int        bit_a;
+    int        bit_b;
+    int        laps;
+    bit [20:0] key;
+
+    flip_tag(tag_sub, tag_set, way_a, 0, bit_a, bit_b);
+    flip_tag(tag_sub, tag_set, way_b, 0, bit_a, bit_b);
+    flip_payload(pay_sub, pay_set, pay_way, 0, 0);
+    flip_payload(pay_sub, pay_set, pay_way, 1, 0, 1);
+    laps = scrub_laps;
+    csr_scrub_en <= 1'b1;
+    wait (scrub_laps >= laps + 2);
+    csr_scrub_en <= 1'b0;
+    repeat (200) @(posedge clk);
+
+    key = {1'b0, TID_WASH, tag_sub[0], 3'd0, 12'(tag_set)};
+    reports_expected[key] = 1;
+    key = {1'b0, TID_WASH, pay_sub[0], 3'd0, 12'(pay_set)};
+    reports_expected[key] = 1;
+    check_reports();
+  endtask
+
   // random mix
   task automatic scenario_random(int count);
     random_left = count;
@@ -2463,6 +2591,8 @@ module tb_sur_wsh;
       "close":       scenario_close();
       "entry":       scenario_entry();
       "ecc":         scenario_ecc();
+      "ecc_word":    scenario_ecc_word();
+      "scrub_word":  scenario_scrub_word();
       "reset":       scenario_reset();
       "stall":       scenario_stall();
       "clear":       scenario_clear();

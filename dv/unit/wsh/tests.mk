@@ -149,3 +149,19 @@ wsh_full_size_TOP := tb_sur_wsh
 wsh_full_size_C :=
 wsh_full_size_ARGS := +scenario=spread +count=8000
 wsh_full_size_SEEDS := 1
+
+# one finding per word with errors in several ways or both payload halves
+TESTS += wsh_ecc_word
+wsh_ecc_word_FILES := dv/unit/wsh/wsh.f
+wsh_ecc_word_TOP := tb_sur_wsh
+wsh_ecc_word_C :=
+wsh_ecc_word_ARGS := +scenario=ecc_word
+wsh_ecc_word_SEEDS := 1
+
+# the scrub's findings of a word with errors in two of its tables
+TESTS += wsh_scrub_word
+wsh_scrub_word_FILES := dv/unit/wsh/wsh.f
+wsh_scrub_word_TOP := tb_sur_wsh
+wsh_scrub_word_C :=
+wsh_scrub_word_ARGS := +scenario=scrub_word
+wsh_scrub_word_SEEDS := 1
