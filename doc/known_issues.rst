@@ -8,9 +8,6 @@ known failure and does not fail the run, and it leaves this list when it passes.
 Failing tests
 -------------
 
-- ``wsh_ecc_word``: a WASH read reports and flags only the tag of the way it names, where the specification
-  (section Words an operation uses) has it read the tag word of the whole set, so an error in the tag of another
-  way of the set is neither counted nor shown in ``TBL_STATUS``.
 - ``wsh_scrub_word``: the scrub of the wash store reports per table, so a payload word with errors in both of its
   halves, or a set whose tags hold errors in two ways, gives two findings in one pass where an operation that reads
   the same word gives one (specification, section ECC).

@@ -821,13 +821,12 @@ module sur_wsh #(
 
   assign clear_hold = (|clear_at) | (|sweep_ways);
 
-  // WASH read and clear answer. A clear reads the tags of every way of its set.
+  // WASH read and clear answer, from the tags of every way of the set
   wire [3:0] sel11 = {op11[OP_CTL_SUB], op11[OP_CTL_WAY+:WAY_W]};
   wire [4:0] slot_sel11 = {op11[OP_CTL_SIDE], op11[OP_CTL_SLOT+:SUR_WASH_SLOT_W]};
   wire ctl11 = op11[OP_READ] & ~op11[OP_BAD];
   wire read11 = ctl11 & ~op11[OP_CLEAR];
-  wire [TAGS-1:0] ways11 = op11[OP_CLEAR] ? {{WAYS{op11[OP_CTL_SUB]}}, {WAYS{~op11[OP_CTL_SUB]}}}
-                                          : ({{(TAGS - 1) {1'b0}}, 1'b1} << sel11);
+  wire [TAGS-1:0] ways11 = {{WAYS{op11[OP_CTL_SUB]}}, {WAYS{~op11[OP_CTL_SUB]}}};
   wire read_dbe11 = (|(cur_tdbe[ST_LAST*TAGS+:TAGS] & ways11)) | pw_dbe11;
   wire read_sbe11 = ((|(cur_tsbe[ST_LAST*TAGS+:TAGS] & ways11)) | pw_sbe11) & ~read_dbe11;
 
@@ -853,11 +852,9 @@ module sur_wsh #(
       .rst_n         (rst_n),
       .order10       (applies10),
       .read10        (read10),
-      .clear10       (op10[OP_CLEAR]),
       .used10        (used10),
       .handle_ok10   (op10[OP_HANDLE_OK]),
       .ctl_sub10     (op10[OP_CTL_SUB]),
-      .ctl_way10     (op10[OP_CTL_WAY+:WAY_W]),
       .set0_10       (op10[OP_SET0+:SET_W]),
       .set1_10       (op10[OP_SET1+:SET_W]),
       .handle10      (op10[OP_HANDLE+:SUR_HANDLE_W]),

@@ -11,11 +11,9 @@ module sur_wsh_ecc (
   rst_n,
   order10,
   read10,
-  clear10,
   used10,
   handle_ok10,
   ctl_sub10,
-  ctl_way10,
   set0_10,
   set1_10,
   handle10,
@@ -78,11 +76,9 @@ module sur_wsh_ecc (
   input rst_n;
   input order10;
   input read10;
-  input clear10;
   input used10;
   input handle_ok10;
   input ctl_sub10;
-  input [WAY_W-1:0] ctl_way10;
   input [SET_W-1:0] set0_10;
   input [SET_W-1:0] set1_10;
   input [SUR_HANDLE_W-1:0] handle10;
@@ -146,9 +142,9 @@ module sur_wsh_ecc (
 
   genvar g;
 
-  // operation findings
-  wire [TAGS-1:0] read_ways = {{WAYS{ctl_sub10}}, {WAYS{~ctl_sub10}}}
-                            & ({TAGS{clear10}} | ({{(TAGS - 1) {1'b0}}, 1'b1} << {ctl_sub10, ctl_way10}));
+  // operation findings. A WASH read or clear uses the tag word of its whole
+  // set, as an order does.
+  wire [TAGS-1:0] read_ways = {{WAYS{ctl_sub10}}, {WAYS{~ctl_sub10}}};
   wire [TAGS-1:0] tag_any10 = tag_single10 | tag_double10;
 
   assign op_valid[0] = (order10 & (|tag_any10[WAYS-1:0])) | (read10 & (|(tag_any10 & read_ways)));
