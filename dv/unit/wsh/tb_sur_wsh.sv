@@ -232,6 +232,7 @@ module tb_sur_wsh;
   // the working-order side the testbench plays: live tokens and handles
   bit        live[ORDERS];
   bit [31:0] live_token[ORDERS];
+  int        taken_at[ORDERS];
   bit [16:0] generation[ORDERS];
   int        fresh_next;
   int        recycle[$];
@@ -332,6 +333,7 @@ module tb_sur_wsh;
 
   int tag_prior[2][WASH_SETS][WAYS];
   int tag_written[2][WASH_SETS][WAYS];
+  int created_at[2][WASH_SETS][WAYS];
   int payload_prior[2][WASH_SETS][WAYS][2];
   int payload_written[2][WASH_SETS][WAYS];
   int loc_prior[ORDERS];
@@ -406,6 +408,7 @@ module tb_sur_wsh;
     end
     live[handle] = 1;
     live_token[handle] = {generation[handle], handle[14:0]};
+    taken_at[handle] = cycle;
     live_count++;
     live_place[handle] = live_list.size();
     live_list.push_back(handle);
@@ -432,6 +435,7 @@ module tb_sur_wsh;
           tag_error[sub][set][way] = 0;
           payload_error[sub][set][way] = '{0, 0};
           tag_written[sub][set][way] = -100;
+          created_at[sub][set][way] = -100;
           payload_written[sub][set][way] = -100;
           for (int side = 0; side < 2; side++)
             for (int slot = 0; slot < SLOTS; slot++)
@@ -474,8 +478,12 @@ module tb_sur_wsh;
     if (op.known && op.symbol < SYMBOLS) begin
       for (int sub = 0; sub < 2; sub++)
         note_tags(sub, hash_set(key, sub), single, double);
+      // The payload word is read at P5 at the entry the tags show then. A
+      // double-bit error in the tag of the entry's own way hides the key, and
+      // an entry created less than six cycles earlier is not written yet, so
+      // in both cases no payload word is read.
       found = find_entry(key, loc);
-      if (found)
+      if (found && tag_error[loc.sub][loc.set][loc.way] != 2 && cycle - created_at[loc.sub][loc.set][loc.way] > 5)
         note_payload(loc, single, double);
 
       if (double) begin
@@ -531,6 +539,7 @@ module tb_sur_wsh;
           if (!tags[loc.sub][loc.set][way].valid)
             loc.way = way;
         tags[loc.sub][loc.set][loc.way] = '{valid: 1, key: key};
+        created_at[loc.sub][loc.set][loc.way] = cycle;
         wrote_tag(loc.sub, loc.set, loc.way);
         for (int side = 0; side < 2; side++)
           for (int slot = 0; slot < SLOTS; slot++)
@@ -637,7 +646,9 @@ module tb_sur_wsh;
               slots[loc.sub][loc.set][loc.way][side][slot].valid = 0;
             else
               slots[loc.sub][loc.set][loc.way][side][slot].pending = 0;
-            wrote_payload(loc.sub, loc.set, loc.way);
+            // a mark clear of a slot that holds no mark writes nothing
+            if (op.close || s.pending)
+              wrote_payload(loc.sub, loc.set, loc.way);
             if (op.close && tags[loc.sub][loc.set][loc.way].valid) begin
               for (int s2 = 0; s2 < 2; s2++)
                 for (int k = 0; k < SLOTS; k++)
@@ -976,11 +987,17 @@ module tb_sur_wsh;
     return live_list[$urandom % live_list.size()];
   endfunction
 
+  // With fresh_guard, no event names a handle whose order is still in the
+  // pipeline, which no exchange can do (Requests that meet, case 25).
+  bit fresh_guard;
+
   function automatic op_t random_event();
     op_t op = blank();
     int  handle = pick_live();
     int  roll = $urandom % 100;
     op.session = $urandom % SUR_SESSIONS;
+    if (fresh_guard && handle >= 0 && cycle - taken_at[handle] <= DEPTH)
+      handle = -1;
     if (handle < 0 || roll >= close_weight + unmark_weight + 30) begin
       case ($urandom % 4)
         0: op.kind = SUR_OP_EV_REF_PRICE;
@@ -2529,6 +2546,60 @@ module tb_sur_wsh;
     check_reports();
   endtask
 
+  // Errors planted while the pipeline is idle, then random traffic that reads
+  // and rewrites the faulty words, with the findings compared after each round
+  task automatic scenario_ecc_traffic();
+    int bit_a;
+    int bit_b;
+    groups = 2;
+    symbols = 2;
+    // retire_weight stays 0. The bench hands a retired handle out again,
+    // which the gate never does, and a slot that a retire left behind at a
+    // double-bit error would then hold a live handle twice.
+    clear_weight = 3;
+    fresh_guard = 1;
+    for (int round = 0; round < 40; round++) begin
+      for (int plant = 0; plant < 3; plant++) begin
+        // mostly the sets of the keys in use and the handles of live orders
+        bit [KEY_W-1:0] key = wash_key(group_base + $urandom % groups, symbol_base + $urandom % symbols);
+        int  kind = $urandom % 3;
+        int  sub = $urandom % 2;
+        int  set = ($urandom % 4 == 0) ? $urandom % WASH_SETS : hash_set(key, sub);
+        int  way = $urandom % WAYS;
+        int  side = $urandom % 2;
+        int  handle = pick_live();
+        bit  double = ($urandom % 4 == 0);
+        if (handle < 0 || $urandom % 4 == 0)
+          handle = $urandom % ORDERS;
+        case (kind)
+          0: if (tag_error[sub][set][way] == 0) begin
+            flip_tag(sub, set, way, double, bit_a, bit_b);
+            tag_error[sub][set][way] = double ? 2 : 1;
+          end
+          1: if (payload_error[sub][set][way][side] == 0) begin
+            flip_payload(sub, set, way, side, double, $urandom % 2);
+            payload_error[sub][set][way][side] = double ? 2 : 1;
+          end
+          default: if (loc_error[handle] == 0) begin
+            flip_loc(handle, double);
+            loc_error[handle] = double ? 2 : 1;
+          end
+        endcase
+      end
+      random_left = 150;
+      settle();
+    end
+    begin
+      int findings = 0;
+      foreach (reports_seen[k])
+        findings += reports_seen[k];
+      $display("ecc_traffic: %0d findings reported", findings);
+      if (findings < 40 || reason_seen[SUR_RSN_ECC] == 0)
+        error($sformatf("ecc_traffic: %0d findings and %0d ECC rejects, too few to test the reports", findings,
+                        reason_seen[SUR_RSN_ECC]));
+    end
+  endtask
+
   // random mix
   task automatic scenario_random(int count);
     random_left = count;
@@ -2593,6 +2664,7 @@ module tb_sur_wsh;
       "ecc":         scenario_ecc();
       "ecc_word":    scenario_ecc_word();
       "scrub_word":  scenario_scrub_word();
+      "ecc_traffic": scenario_ecc_traffic();
       "reset":       scenario_reset();
       "stall":       scenario_stall();
       "clear":       scenario_clear();

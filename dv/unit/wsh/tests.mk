@@ -165,3 +165,11 @@ wsh_scrub_word_TOP := tb_sur_wsh
 wsh_scrub_word_C :=
 wsh_scrub_word_ARGS := +scenario=scrub_word
 wsh_scrub_word_SEEDS := 1
+
+# random traffic over words with planted errors, findings checked per round
+TESTS += wsh_ecc_traffic
+wsh_ecc_traffic_FILES := dv/unit/wsh/wsh.f
+wsh_ecc_traffic_TOP := tb_sur_wsh
+wsh_ecc_traffic_C :=
+wsh_ecc_traffic_ARGS := +scenario=ecc_traffic
+wsh_ecc_traffic_SEEDS := 1 2 3
