@@ -476,3 +476,200 @@ not wait on egress. ``vdt_cancel`` and ``top_wash_deadlock`` cover this.
 A reset in mid-operation. The stage flags, queue pointers, bank turns, drop count and lock write enables are reset
 at once, data registers without reset are qualified by them, and the wash tables sweep to zero before anything
 launches. ``wsh_reset``, ``top_reset`` and ``top_evt_reset`` cover this.
+
+Outside review of the wash store tables and the throttles
+---------------------------------------------------------
+
+The two reviews above left out the tables of the wash store with its report path, and the throttle unit. This
+review read them against the interface specification and the design, and worked the cases below, cycle by cycle
+where stages meet. For each it asked whether the specification's rule gives serial results, whether the RTL does
+what the rule says, and whether a named test covers it. Cycles are given from the launch of the first operation
+of a case in cycle *t*, at full size.
+
+What was read
+~~~~~~~~~~~~~
+
+Read in full: ``rtl/sur_wsh_tags.v``, ``rtl/sur_wsh_loc.v``, ``rtl/sur_wsh_pay.v``, ``rtl/sur_wsh_ecc.v``,
+``rtl/sur_wsh.v``, ``rtl/sur_ecc_q.v``, ``rtl/sur_thr.v``, ``rtl/sur_thr_merge.v`` and ``rtl/sur_thr_check.v``.
+In the interface specification, the sections Wash matching, Throttles and kill switches, ECC (with Words an
+operation uses, Effect of an error, Locks, Recovery, Scrub and Reports), Flow control, Requests that meet, Checks
+and reason codes, and the WASH and BUCKET rows of Table commands. In the design, the sections Wash matcher (with Wash
+store, Wash pipeline, Forwarding, Slot rules and ECC reports) and Throttles (with Refill counter, Buckets and
+fingerprints, Forwarding and ECC), and the command table of the table writes.
+
+Read in part: ``rtl/sur_wsh_view.v`` (its logic, not its header), ``rtl/sur_wsh_decide.v`` (only how a clear at
+P10 and P11 reaches the checks, and the WASH_LOC write), ``rtl/sur_tbl.v`` (the read stages, the error port and
+how it shares with scrub reports), ``rtl/sur_tbl_scrub.v`` (only the drop of a write-back on a write of the same
+address), ``rtl/include/sur_defs.vh`` (operation kinds, reason codes, the slot and BUCKET fields), the unit bench
+of ``sur_wsh`` (its model of orders, events, reads, clears and retires, its notes of ECC findings, its random
+events and the ``ecc``, ``scrub`` and ``overtaken`` scenarios), the unit bench of ``sur_thr`` (its step, the BUCKET clear scenario and the
+checks each scenario must reach), and the part of the top-level model that handles table commands.
+
+Not read: ``rtl/sur_wsh_match.v``, ``rtl/sur_lap_join.v``, ``rtl/sur_wot_hash.v``, and the units that drive the
+inputs of these two (``sur_evt`` for the stall and launch, ``sur_csr`` for the ``THR_INTERVAL`` write pulse,
+``sur_map`` for the group and the account's kill flag, ``sur_vdt`` for ``vdt_reason_p11``). Their outputs were
+taken as the port tables of the design give them.
+
+Cases worked
+~~~~~~~~~~~~
+
+An order and an event on one wash set and key. A resting sell R of group 9 and symbol 7 holds the last slot of an
+entry in way 2 of set 0x023 in sub-table 0. Its cancel ack E launches at *t* and a buy B of the same key at
+*t* + 1. E reads WASH_LOC at *t* (data at *t* + 3) and the payload word at its place at *t* + 5. B reads both tag
+sets at *t* + 3, which still show way 2 valid, and the same payload word at *t* + 6. At *t* + 10 B is at P9 and
+registers the reason without E's close and the reason with it, including the way that E frees. At *t* + 11 E
+writes a zero tag into way 2 and a payload word with no valid slot, and ``vdt_commit_p11`` picks B's second reason. B's tag
+view at P10 takes E's tag write, so B places its entry at *t* + 12 on the emptied set. A single-bit error that B
+read in the tag of way 2 at *t* + 3 is still reported at B's P10, because the reported flags are kept as read,
+while the flag that decides is cleared by the write. A double-bit error there therefore decides nothing, as the
+specification says of a word replaced by a write ahead.
+
+Two operations in adjacent slots on one set. An order O launched at *t* creates its entry in way 5 of set S at
+*t* + 11, and a WASH read of way 5 of S launches at *t* + 1. The read's tags arrive at *t* + 6 and its payload
+read goes out the same cycle. At *t* + 11 the read is at P10: its tag view takes O's write for way 5 (valid, key)
+and its payload view is replaced by O's word, so the answer at *t* + 12 shows O's entry and slot. An order two
+slots behind O with another key hashing to S sees way 5 taken through the same tag forwarding at its P9 and
+places itself in another way (case 5 of Requests that meet). ``wsh_random`` and ``wsh_random_tables`` mix reads,
+orders and events on 16 sets.
+
+Errors in a word while a write ahead is in flight. A tag write in the cycle of the tag read, or in any later
+cycle up to P10, marks the way as overridden, so the read data at P5 is ignored for it. For WASH_LOC, take a
+retire of handle *h* at *t* and a close of *h* at *t* + 1. The close reads the old word at its P0. At *t* + 11,
+when the close is at P10, the retire writes zero, which replaces the word and clears its error flag, and since
+the close is past its payload read it loses its place and frees nothing. The error it read is still reported. A
+payload read takes the writes issued at P5, P6 and P7 of the reader from the three-entry history at P8 and the
+one at P8 from the bus, and those at P9 and P10 replace the registered view. Every hit clears the flags that
+decide and keeps those that report. No gap was found at any distance. ``wsh_overtaken`` puts the reader 1 to 13
+slots behind a clear or a retire that rewrites the faulty word.
+
+The scrub and a write of the same word. A scrub read whose address is written in the cycle of the read, or while
+its result or write-back waits, drops the write-back, and the finding is reported as read. The writes of a
+clear's sweep use the same write port, so they drop a waiting write-back of their address as well. The scrub's findings, however, are formed per
+table: the two payload halves and the eight tag ways of a set each report on their own (finding W2).
+
+A WASH table command meeting traffic. A read uses the tags of its set and the payload word of its way, merged as
+for an order. It reported and flagged only the tag of the way it names (finding W1). A WASH write raises
+``wsh_stall`` from its own P0 until the sweep ends, so no event or command launches behind it, and an order
+already past ingress finds the set through the zero tags written at the clear's P11. An ORDER retire runs as a
+close of its handle, frees nothing when its WASH_LOC or payload word is double, and writes the WASH_LOC word to
+zero.
+
+Several findings in one operation. An order with errors in two ways of one candidate set, or in both halves of
+its payload word, gives one finding for each word, because ``sur_wsh_pay`` joins the halves and ``sur_wsh_ecc``
+joins the ways of a set. The unit bench's model counted one per way and per half (finding W3).
+
+Errors under traffic. ``wsh_ecc_traffic`` plants single- and double-bit errors in tags, payload words and
+WASH_LOC words of the sets and handles in use while the pipeline is idle, then runs 150 random operations over
+them, and compares every finding each round, 40 rounds on each of three seeds in ``make test`` (seeds 1 to 6 were
+run once and passed). It leaves out two things that the
+gate never does and the bench cannot model: a retire, because the bench hands a retired handle out again, and an
+event that names a handle whose order is still in the pipeline, which row 25 of Requests that meet leaves free.
+Its first runs found two faults in the bench's model (finding W3) and one case that the specification does not
+settle (finding W4).
+
+Reset in mid-operation. The stage registers, the sweep, the place of each payload read, the findings register
+and the queue pointers reset at once. Registers without a reset (the findings data, the view and history words)
+are qualified by flags that do. Every table sweeps to zero before ``wsh_init_done``. In ``sur_thr`` the stage
+records, the write history, the session buckets, *R* and *N* reset, and the refill starts again at the next rise
+of ``evt_init_done`` with *R* = 0.
+
+A bucket at zero and at its burst. With ``THR_SESS`` = 2 and *R* unchanged, a full bucket (*D* = 0) gives order A
+a token (*D* = 1), then order B (*D* = 2). Order C finds ``D'`` = 2, which is not below 2, and fails
+``THROTTLE_SESS``. After one refill C's successor finds ``D'`` = 1 and passes. Two orders of one session two
+slots apart take the chained deficit at P9, three slots apart the write of P8, four apart the snapshot at P7.
+``thr_session`` empties the session buckets and refills them, and ``thr_depth`` runs both kinds empty.
+
+A refill in the cycle of a take. A refill allowed by ``time_ns`` in cycle *c* raises *R* at the end of cycle
+*c* + 1, because ``time_q`` holds the time of the cycle before. An order launched in *c* + 1 carries the old *R*,
+one launched in *c* + 2 the new. A take at P11 stores *S* as the order's own *R* from its launch, so refills between
+its launch and its P11 are counted for the next order and none is lost.
+
+A final reason that rejects after the token. The tokens are taken by ``vdt_reason_p11``: the session token above
+``THROTTLE_SESS``, the account token above ``THROTTLE_ACCT``, so an order that fails ``THROTTLE_ACCT`` takes a
+session token and one that fails ``REPEAT``, ``REF_STALE`` or a wash reason takes both, as specified. ``ECC``,
+the kill reasons and every lower code take none. The order two slots behind picks among eight reasons by the
+take flags of P11, so no compare sits behind that reason. ``thr_final_reason`` requires tokens taken by rejected
+orders with both buckets run empty.
+
+The repeat window at its edge. With a fingerprint time *t* = 0x1_FFFF_FFF0 and a launch time *T* = 0x2_0000_0010,
+the low halves give 0x20 with a borrow, which picks the high half less one (0). A ``REPEAT_NS`` of 0x20 then does
+not repeat and 0x21 does, which is ``(T - t) mod 2^64 < REPEAT_NS``. ``REPEAT_NS`` = 0 never repeats, and an empty
+fingerprint (quantity 0) never matches. ``thr_repeat`` launches orders at *t*, *t* - 1, *t* + 1,
+*t* + ``REPEAT_NS`` - 1 and *t* + ``REPEAT_NS``, and ``thr_wrap`` runs repeats across the wrap of ``time_ns``,
+where the low half borrows.
+
+Kill switches against orders in flight. ``CTRL.GLOBAL_KILL`` and the session's bit are sampled at P0 and the
+account's flag at P3, so an order launched before a change keeps the old value, which row 17 of Requests that meet
+allows. Cancels never get a kill reason. ``thr_kill`` sets and clears all three switches under traffic.
+
+A BUCKET clear near orders on its account. One or two slots ahead of an order, the clear sets ``clear_ahead8``,
+which zeroes the merged word at P8 and the deficit and fingerprint at P9. Three slots ahead its write meets the
+order's merge at P8, and four to six ahead it is in the write history. The order writes its bucket on top of the
+reset word, and the clear at P11 always writes after any earlier order's write. ``thr_clear`` puts orders zero to
+three cycles behind clears, also of words with a double-bit error.
+
+Counter wrap. *R* and *S* are 32 bits and ``D'`` uses ``(R - S) mod 2^32`` as the specification says, so a bucket
+that has not taken a token for exactly 2^32 intervals reads as if no interval had passed (finding T1).
+
+Findings
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - A WASH read reported and flagged only the tag of the way it names. The specification (Words an operation
+       uses) has a WASH command use the tag word of its whole set. Stimulus: an entry in one way of a set, a
+       single-bit error in the tag of another way of that set, and a WASH read of the entry's way. Expected: one
+       WASH finding at the set and ``TBL_STATUS.SINGLE``. Seen: no finding and a clear status. With a double-bit
+       error, no ``TBL_STATUS.DOUBLE`` and no ``ECC_DOUBLE`` alarm. A clear and an order already used the whole
+       set.
+     - Low
+     - Fixed in ``sur_wsh_ecc`` and ``sur_wsh``: a read takes the findings and the status from the tags of all
+       eight ways of its set, as a clear does. The design's table of ECC reports still names the selected way and
+       needs the same change.
+     - ``wsh_ecc_word``
+   * - W2
+     - The scrub reports per table. Singles in the tags of two ways of one set, or in both halves of one payload
+       word, give two findings in a pass, where an operation that reads the same word gives one, and the
+       specification counts a word once for each read with an error.
+     - Low
+     - Not fixed. The halves walk in step, but the tag ways do not, because a tag write goes to one way, so a join
+       needs a walk shared by the tables of a set. Listed in the known issues.
+     - ``wsh_scrub_word`` (known failure)
+   * - W3
+     - The unit bench's model of ``sur_wsh`` expected one finding per way of a set and per payload half for an
+       operation, where the RTL and the specification give one per word. It also took a mark clear of a slot
+       without a mark as a write of the payload word, which removed a planted error from the model but not from
+       the table, and it counted an error in the payload word of an entry that an order up to five slots ahead
+       created, which the order never reads because the tags at its P5 do not show the entry yet. No scenario had
+       errors in those places, so none of this showed.
+     - Low
+     - Fixed in the bench: the model joins the ways of a set and the halves of a payload word, as a clear already
+       did, a mark clear writes only when the slot held a mark, and an order reads no payload word of an entry
+       created less than six cycles before it, all as in the RTL.
+     - ``wsh_ecc_word``, ``wsh_ecc_traffic``
+   * - W4
+     - A double-bit error in the valid bit or key of the tag of the way that holds an order's entry hides the
+       entry, so the order reads no payload word and counts none of its errors. The order is rejected with ``ECC`` either way.
+       The specification lists the entry's payload word among the words an order uses when the entry exists, and
+       says of the account record that it must read without a double-bit error for the words it names, but gives
+       no such rule for the tag.
+     - Low
+     - None in the RTL. The specification needs the rule that the payload word is used only when the tag of its
+       way reads without a double-bit error. Listed in the known issues, and the unit model follows the RTL.
+     - ``wsh_ecc_traffic``
+   * - T1
+     - The refill counter wraps after 2^32 refills, and a bucket whose mark is exactly that many refills old reads
+       as if none had passed. With ``THR_INTERVAL`` = 5 that happens to an account idle for 21.5 s, and for as
+       many intervals after that point as its depth the bucket holds fewer tokens than its depth, so a burst is
+       throttled early. This is the specification's rule, and the RTL and the models follow it.
+     - Low
+     - None in the RTL, since the rule is specified. Listed in the known issues as a weakness.
+     - None. 2^32 refills are not reached in simulation.

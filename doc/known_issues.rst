@@ -159,9 +159,17 @@ Weaknesses
   does not give the rate, and the model does not predict which notices are lost.
 - A retired handle stays out of the allocator until reset (as specified), so every retire of an order still held
   costs one handle.
-- The outside reviews of the event path (design review, sections Outside review of the event reconciler and
-  Outside review of the wash, lock and verdict sides of an event) did not read the tables and report queue of
-  ``sur_wsh`` (``sur_wsh_tags``, ``sur_wsh_loc``, ``sur_wsh_pay``, ``sur_wsh_ecc``), nor ``sur_thr``.
+- The outside review of the wash store tables and the throttles (design review) did not read ``sur_wot_hash``,
+  which places the wash keys, or ``sur_lap_join``, nor ``sur_csr``, whose ``THR_INTERVAL`` write pulse
+  ``sur_thr`` relies on.
+- A double-bit error in the valid bit or key of the tag of the way that holds an order's wash entry hides the
+  entry, so the order reads no payload word and counts none of its errors, while the specification (section Words an operation uses) lists
+  that payload word without a rule for its tag. The order is rejected with ``ECC`` either way. The unit bench of
+  ``sur_wsh`` follows the RTL.
+- The refill counter of the throttles wraps after 2^32 refills, and a bucket whose mark is exactly that many
+  refills old reads as if none had passed (specification, section Token buckets). With ``THR_INTERVAL`` = 5 that
+  happens to an account or session idle for 21.5 s, and for as many intervals as its depth the bucket then holds
+  fewer tokens than it should. No test reaches 2^32 refills.
 - The full-size order placement and S5 tests load their 4,096 accounts through table commands at about 12 cycles
   each, which is the floor of one command at a time.
 - The assertions of ``sur_rec_ram`` start at the first falling edge of its reset. The unit testbenches of
