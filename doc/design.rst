@@ -842,7 +842,7 @@ one report for each of these.
 Word                Used by                                      Table, address         Flag
 ==================  ===========================================  =====================  ===================
 Tags of sub-table   an order with a known key (both sets), a     WASH, ``{s, set}``     any way of the set
-*s*                 WASH read (the selected way)
+*s*                 WASH read (its set)
 Payload word        an order whose entry exists, a WASH read,    WASH, ``{s, set}``     either side half
                     an event with close or unmark
 WASH_LOC word       an event with close or unmark                WASH_LOC, handle
