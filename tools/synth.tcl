@@ -83,10 +83,13 @@ read_sdc [dict get $options sdc]
 
 synthesize
 
-# reports
+# Reports, cheapest first and one at a time, so that a run that runs out of
+# memory in its endpoint reports still leaves its figures and netlist
 report_results > $out/results.txt
 report_estimate -path_count 4 > $out/estimate.txt
+report_cell_usage > $out/cells.txt
 report_checks -path_count 10 > $out/paths.txt
+write_netlist $out/netlist.v
 
 # Macro pins apart, because their wide address and enable nets are
 # unbuffered until layout and would hide every other endpoint
@@ -104,25 +107,29 @@ foreach pin [all_registers -data_pins] {
     lappend logic_ends $pin
   }
 }
-report_checks -path_count 400 -format end -to $logic_ends > $out/logic_endpoints.txt
+unset macro_cells
+
+# The full chip ran out of memory at 10.2 GB in a report of 400 endpoints
+# over all its registers, so a large design gets 50.
+set endpoint_paths [expr {[llength $logic_ends] > 200000 ? 50 : 400}]
+report_checks -path_count $endpoint_paths -format end -to $logic_ends > $out/logic_endpoints.txt
 if {[llength $macro_ends] > 0} {
-  report_checks -path_count 400 -format end -to $macro_ends > $out/macro_endpoints.txt
+  report_checks -path_count $endpoint_paths -format end -to $macro_ends > $out/macro_endpoints.txt
 } else {
   close [open $out/macro_endpoints.txt w]
 }
+unset macro_ends
 
 # The latest endpoint of each instance of the top, unrepaired, so that a unit
-# below the 400 latest endpoints still has a figure
+# below the latest endpoints above still has a figure
 set groups [dict create]
 foreach pin $logic_ends {
   if {[regexp {^([A-Za-z0-9_]+)[./]} [get_full_name $pin] -> instance]} {
     dict lappend groups $instance $pin
   }
 }
+unset logic_ends
 file mkdir $out/instances
 dict for {instance pins} $groups {
   report_checks -path_count 1 -format end -to $pins > $out/instances/$instance.txt
 }
-
-report_cell_usage > $out/cells.txt
-write_netlist $out/netlist.v

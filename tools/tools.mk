@@ -10,4 +10,4 @@ ELAB_RUN := tools/elab_run
 TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
 # Synthesis and timing at the slow corner, one run after another
-SYNTH_RUN := tools/synth_run --threads 2 --timeout 900
+SYNTH_RUN := tools/synth_run --threads 2 --timeout 3600
