@@ -19,7 +19,7 @@ SDC           := syn/sur_top.sdc
 ASAP7_PLATFORM ?= $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7
 SYNTH_UNITS   := sur_ing sur_evt sur_map sur_arith sur_wot sur_exp sur_wsh sur_thr sur_vdt sur_csr sur_tbl
 # Unit runs with constraints of their own (syn/UNIT.sdc)
-SYNTH_UNIT_SDC := sur_wsh
+SYNTH_UNIT_SDC := sur_thr sur_wot sur_wsh
 # Runs of make synth, any of full, layout and the units
 SYNTH_RUNS    ?= full layout $(SYNTH_UNITS)
 BUILD         := build
