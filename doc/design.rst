@@ -134,16 +134,16 @@ Table       Owner          Depth       Word       Organisation                 R
 ACCOUNT     sur_map        16,384      26 + 8     sur_rec_ram, 2 banks         P0      P0     8 fakeram7_2048x39
 LIMIT       sur_map        4,096       368 + 48   sur_rec_ram, 1 bank          P2      P2     22 fakeram7_2048x39
 GROUP       sur_map        4,096       2 + 8      sur_rec_ram, 1 bank          P2      P2     2 fakeram7_2048x39
-SYMBOL      sur_arith      16,384      25 + 8     sur_rec_ram, 2 banks         P0      P0     see ``make synth``
-Reference   sur_arith      16,384      129 + 24   sur_rec_ram, 2 banks         P0      P0     see ``make synth``
+SYMBOL      sur_arith      16,384      25 + 8     sur_rec_ram, 2 banks         P0      P0     8 fakeram7_2048x39
+Reference   sur_arith      16,384      129 + 24   sur_rec_ram, 2 banks         P0      P0     32 fakeram7_2048x39
 LOCK        sur_map        256         64 + 8     sur_tbl, 64 accounts a word  P6      P11    12 fakeram7_256x32
 EXPOSURE    sur_exp        16,384      220 + 32   sur_tbl                      P5      P11    64 fakeram7_256x256
 POSITION    sur_exp        2 x 16,384  884 + 112  2 sur_tbl, 4 ways a word     P5      P11    512 fakeram7_256x256
 INDEX       sur_wot        8 x 8,192   84 + 16    8 sur_tbl, 1 way a table     P0, P1  P11    96 fakeram7_2048x39
 ORDER       sur_wot        32,768      384 + 48   sur_tbl                      P4      P11    192 fakeram7_2048x39
 Pending     sur_wot        32,768      17 + 8     sur_tbl                      P4      P11    16 fakeram7_2048x39
-Free list   sur_wot_free   32,768      32 + 8     sur_ram_1r1w, read ahead             P11    see ``make synth``   
-EXECID      sur_wot_xid    2,048       134 + 24   sur_tbl                      P0      P11    see ``make synth``
+Free list   sur_wot_free   32,768      32 + 8     sur_ram_1r1w, read ahead             P11    256 fakeregfile_128x64
+EXECID      sur_wot_xid    2,048       134 + 24   sur_tbl                      P0      P11    40 fakeram7_256x32
 ==========  =============  ==========  =========  ===========================  ======  =====  ========================
 
 An index word holds a valid bit, the 68-bit key and the handle. A position word is one set, four ways of valid bit,
@@ -162,8 +162,8 @@ Notice queue        sur_vdt        2 x 32 x 128  6 fakeregfile_32x46
 Reason counters     sur_csr_count  72 x 32       flops
 ==================  =============  ============  ======================
 
-The wash store and the BUCKET table are listed in their units' sections below. ``make synth`` reports the macro
-count of the whole gate.
+The wash store and the BUCKET table are listed in their units' sections below. The full-size run of synthesis
+has 4,697 macros in all (see `Area`_).
 
 The banked table, sur_tbl
 -------------------------
