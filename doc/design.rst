@@ -163,7 +163,7 @@ Reason counters     sur_csr_count  72 x 32       flops
 ==================  =============  ============  ======================
 
 The wash store and the BUCKET table are listed in their units' sections below. The full-size run of synthesis
-has 4,697 macros in all (see `Area`_).
+has 4,697 macros in all (see `Area and timing after synthesis`_).
 
 The banked table, sur_tbl
 -------------------------
@@ -1117,3 +1117,108 @@ set four ways and the next way to replace. An execution report reads the set of 
 (``set0`` of ``sur_wot_hash``, the index hash of sub-table 0) and merges the P11 writes into its view up to P9, where it presents whether the ID is held, in two versions. The
 operation at P11 inserts its ID when it commits and is a kind that inserts, which writes the ID into the next way
 and moves the pointer on.
+
+Area and timing after synthesis
+-------------------------------
+
+Synthesis builds the chip at full size, at the reduced table sizes of layout (``syn/layout_params.f``) and unit by
+unit, with ASAP7 RVT cells and the fakeram macros at the slow corner. Every run meets the 3,125 ps clock on the
+synthesis estimate of the layout, which counts wires, the clock tree and port buffers, with wide nets taken as
+buffered. Each row below is ``make synth SYNTH_RUNS=NAME`` for its run. The unit runs time the unit's ports
+against 30% of the period, except where ``syn/UNIT.sdc`` gives the budget of the register that drives the port in
+the chip (``sur_thr``, ``sur_wot`` and ``sur_wsh``). ``sur_tbl`` is one table at its default size. Time is wall
+time with two threads on a machine shared with other jobs, and memory is the peak that synthesis reports. The
+netlist timed as written, without the buffers that layout adds, misses in some runs, and the known issues list
+those paths (section Timing).
+
+=========  =======  ==========  =========  =========  ======  ==========  ========  ===========
+Run        Commit   Slack (ps)      Cells  Registers  Macros  Area (um2)  Time (s)  Memory (MB)
+=========  =======  ==========  =========  =========  ======  ==========  ========  ===========
+full       90df0c9        +161  3,469,860    651,514   4,697  14,173,768     2,117       11,450
+layout     f2a5645        +110  3,761,649    780,880     499   1,512,979     2,795        9,970
+sur_ing    f2a5645        +742     10,134      1,690       0       1,631         6          119
+sur_evt    f2a5645        +178      5,080      1,112       5       1,851         2           90
+sur_map    f2a5645        +140     57,168     10,426      44     119,627        41          267
+sur_arith  f2a5645        +249     25,575      5,042      40     137,957        14          162
+sur_wot    f2a5645         +33    451,710     86,923     600   1,170,670       225        1,264
+sur_exp    f2a5645        +101    658,899    116,749     576   1,681,756       473        2,168
+sur_wsh    29f39e5         +68  2,112,728    395,206   3,344  10,846,951     1,487        4,673
+sur_thr    f2a5645          +4     89,622     19,769      56     201,852        54          393
+sur_vdt    f2a5645        +371     35,825     10,651      32       8,327        18          198
+sur_csr    f2a5645        +215     28,323      5,478       0       4,452        23          308
+sur_tbl    f2a5645          +1     40,311      7,587      32     113,270        27          211
+=========  =======  ==========  =========  =========  ======  ==========  ========  ===========
+
+The reduced-size run has more registers than the full-size one, because a bank of 4,096 bits or less is built in
+flops (`Tables and macros`_). At the reduced depths the sixteen wash tag tables are such banks, with 139,264
+registers between them.
+
+``sur_wot`` missed by 146 ps with the chip's 30% budget on every input, on paths from the table command into the
+event checks. Its constraints give the inputs that leave registers elsewhere in the chip (the command copy of
+``sur_csr``, the commit register of ``sur_vdt``, the P9 registers of ``sur_arith`` and the scrub enable) 15% of
+the period, and the launch bus, which leaves the launch mux of ``sur_evt`` behind registers, 26%. The reason for
+each is in ``syn/sur_wot.sdc``.
+
+At full size the chip takes 14.17 mm2, of which the macros take 13.66 mm2 and the wash store alone 10.53 mm2.
+Registers take 0.19 mm2 and the other cells 0.32 mm2. The netlist is flat, and only registers and macros keep the
+name of the instance they came from, so the share of each unit below is counted by name in the netlist of the
+full-size run. The other cells of a unit are known only from its own run in the table above.
+
+============  =========  ======  ================
+Unit          Registers  Macros  Macro area (um2)
+============  =========  ======  ================
+sur_ing           1,690       0                 0
+sur_evt           1,112       5             1,147
+sur_map          10,416      44           111,451
+sur_arith         5,024      40           134,154
+sur_wot          86,677     600         1,103,780
+sur_exp         116,672     576         1,585,085
+sur_wsh         395,206   3,344        10,532,831
+sur_thr          18,794      56           187,816
+sur_vdt          10,566      32             2,637
+sur_csr           5,355       0                 0
+sur_rst_sync          2       0                 0
+Whole chip      651,514   4,697        13,658,901
+============  =========  ======  ================
+
+The registers fall into the groups below, counted by name in the netlist of the full-size run.
+
+====================================  =========  =====  ==============================================================
+Group                                 Registers  Share  Largest
+====================================  =========  =====  ==============================================================
+Write buffers of sur_tbl                411,747    63%  wash payload 239,004, POSITION 65,486, INDEX 31,800, wash tags
+                                                        30,320, ORDER 14,727, BUCKET 9,543, EXPOSURE 8,903
+Other logic, stage records and views     68,616    11%  sur_wsh 23,178, sur_exp 12,371, sur_wot 11,145, sur_thr 5,228
+Macro pin registers                      59,105     9%  wash store 35,960, sur_exp 11,260, sur_wot 6,600
+Scrub queues and stages                  58,839     9%  wash store 38,080, sur_exp 10,364, sur_wot 7,206
+Table read registers                     35,950     6%  wash store 23,240, sur_exp 6,474, sur_wot 4,140
+ECC report queues                        12,009     2%  sur_map 2,688, sur_wsh 2,489, sur_wot 2,048, sur_csr 1,588
+FIFOs in registers                        5,248     1%  reject queue and gate-cancel fields of sur_vdt
+====================================  =========  =====  ==============================================================
+
+The write buffers are the largest item by far. Every ``sur_tbl`` has 32 entries, as the specification sets
+(section Write-buffer stall): the stall mark of 17 and the 15 entries above it for the writes that can still
+arrive. Each entry holds the encoded word, so the four payload tables of the wash store, with words of 1,840 bits,
+hold 239,004 registers in their buffers, 37% of all registers in the chip. The buffers of the two POSITION
+tables (996-bit words) add 65,486 and the eight INDEX ways of ``sur_wot`` 31,800.
+
+We did not cut any of these, for the reasons below.
+
+- Write buffers. Their depth is the specification's, and every table is read before P11 and written at P11, so
+  every table can see the 14 late writes the depth is made for. Parking the data without its check bits would
+  save 208 registers per payload entry (26,624 in all), but the encoder would then sit behind the buffer on the
+  drain path to the write-data registers, and a read that hits the buffer would need its check bits made again
+  before the decoder. We have not made that change.
+- Scrub queues. Each table holds up to four corrected words waiting for an idle bank. For the payload tables
+  that is 6,528 registers each. Fewer entries would stop the walk sooner under load.
+- Macro pin registers. Every macro row has its own enable, write, address and data registers, so that each pin
+  is driven by a flop with a dozen loads or fewer. Layout depends on that.
+- Table read registers. The buffer-hit words of the first two read stages and the read data register of the
+  third are the three-cycle read of ``sur_tbl``.
+- Stage records and views. What the units carry down the pipeline and merge from the writes in flight is read at
+  a later stage. Synthesis already removes a register that nothing reads, so a field carried too far costs no
+  area, and the records that remain are read. The largest are the wash view of ``sur_wsh_view`` (six words of
+  3,264 bits at P9 to P11 and in its write history) and the stage record of ``sur_wot_pipe`` (4,224).
+- Report queues. Each unit's ECC report queue rounds its worst case up to a power of two, because its pointers
+  wrap there. ``sur_thr`` needs 23 entries and has 32, so nine entries of 22 bits (198 registers) are spare.
+  Exact depths would need pointers that wrap at any count, a change to the queue that its proof covers.

@@ -44,63 +44,80 @@ Targets measured in part
 Timing
 ------
 
-With the throttle checks registered over P8 and P9 (design, section Throttles), the full-size run of synthesis
-(``make synth-one RUN=full:sur_top``) meets the 3,125 ps clock at the slow corner on the synthesis estimate of the
-layout with +118 ps, at 3,703,995 cells, 702,322 registers and 14.21 mm2. That run was made on the throttle change
-alone, at commit 96f2a28, before the report FIFOs of ``sur_wot``, the command copy and counters of ``sur_csr`` and
-the write-buffer change joined it, and it has not been repeated on the merged RTL. Its four latest paths end in the
-position unit of ``sur_exp`` at P10: from ``u_vdt.commit_p11`` into ``u_exp.u_pos.chain_record10_q`` (+118 ps and
-+140 ps), from ``u_exp.u_acc.rec_q[9]`` (+125 ps) and from the handle allocator of ``sur_wot`` (+150 ps). The run
-was ended by the out-of-memory killer at 10.2 GB while it wrote its endpoint reports, after the result line, so it
-has no unrepaired figures, no macro-pin figures and no netlist. Before the change, the full-size run at commit
-7b7505c missed by 97 ps, into the session bucket of ``sur_thr`` at P9.
+Every run of ``make synth`` meets the 3,125 ps clock on the synthesis estimate of the layout, at full size, at
+reduced size and unit by unit (design, section Area and timing after synthesis, and the README). The full-size
+run was made at commit 90df0c9, the reduced-size run and the unit runs at f2a5645 and the ``sur_wsh`` unit run at
+29f39e5. The three commits have the same RTL and differ only in unit constraints, the synthesis summary and
+documents. What misses is the netlist timed as written, with an ideal clock and no buffers added, which the
+summary of ``make synth`` gives as the unrepaired slack. These runs have data pins of registers that miss that
+way.
 
-Not every unit run and not the reduced-size run (``syn/layout_params.f``) has a figure at one commit, and the area
-table per unit from the full-size run has not been written. The unit runs that were made, each on its own branch of
-the work, are these. A unit run times the unit's inputs and outputs against a budget of 30% of the period unless
-its own SDC in ``syn/`` gives the budget of the register that drives the input in the chip.
+==============  ===================================  =============  ================================================
+Run             Make target                          Unrepaired     Latest endpoints
+                                                     (ps)
+==============  ===================================  =============  ================================================
+full            ``make synth SYNTH_RUNS=full``       -385           From the table id of the command copy
+                                                                    (``u_csr.u_cmd.tbl_table``) into the read-row
+                                                                    select of the reference table of ``sur_arith``
+                                                                    (8 endpoints). The table id reaches every unit
+                                                                    and is decoded at P0 into the enable of a
+                                                                    ``sur_rec_ram``, which drives its macros and row
+                                                                    select in the same cycle.
+full                                                 -27            ``u_exp.top_q`` into the partial products of
+                                                                    the credit multiplier of ``sur_exp`` (7
+                                                                    endpoints below zero).
+layout          ``make synth SYNTH_RUNS=layout``     -42            Into the partial products of the notional
+                                                                    multiplier of ``sur_arith`` from the quantity
+                                                                    register at P5, and -20 ps into the drain picks
+                                                                    of the LOCK write buffer of ``sur_map`` from its
+                                                                    init flag (4 endpoints in all).
+sur_arith       ``make synth SYNTH_RUNS=sur_arith``  -952           From ``op_kind_p0`` into the read-row select of
+                                                                    the reference table (8 endpoints), the ends of
+                                                                    the chip's -385 ps path, here from inputs at
+                                                                    the 30% budget. Also
+                                                                    -199 ps into the notional multiplier and -24 ps
+                                                                    into the bound multiplier, and -520 ps at the
+                                                                    reference macros' address pins.
+sur_thr         ``make synth SYNTH_RUNS=sur_thr``    -483           From ``csr_thr_interval_we`` into the next
+                                                                    refill time ``next_q`` (38 endpoints), -29 ps
+                                                                    from ``next_q`` into the refill counter
+                                                                    ``count_q``, and -15 ps into a bank write enable
+                                                                    of the BUCKET table.
+sur_wot         ``make synth SYNTH_RUNS=sur_wot``    -141           From ``op_kind_p0`` into the bank address and
+                                                                    write-buffer registers of the INDEX tables and
+                                                                    of ORDER (55 endpoints at the worst).
+sur_tbl         ``make synth SYNTH_RUNS=sur_tbl``    -157           From ``rd_en`` into the bank address, enable
+                                                                    and write-buffer registers (77 endpoints at
+                                                                    the worst), with ``rd_en`` at the 30% budget.
+sur_wsh         ``make synth SYNTH_RUNS=sur_wsh``    -168           From ``map_group_p2`` into the drain picks and
+                                                                    occupancy of the write buffers of the wash tag
+                                                                    tables, and from ``op_valid_p0`` into the bank
+                                                                    address registers of WASH_LOC. All 50 endpoints
+                                                                    of its report miss, so more may.
+==============  ===================================  =============  ================================================
 
-==========  ====================================  =============  ======================================================
-Unit        Make target                           Estimate (ps)  Note
-==========  ====================================  =============  ======================================================
-sur_thr     ``make synth-one RUN=sur_thr:sur_thr  +18            93,449 cells, 20,904 flops. The previous RTL gave
-            SYNTH_SDC=syn/sur_thr.sdc``                          +96 ps under the same target. Unrepaired, the throttle
-                                                                 checks went from -110 ps to at least +91 ps, and the
-                                                                 refill counter (``next_q``, -637 ps) is now the worst.
-sur_map     ``make synth SYNTH_RUNS=sur_map``     +140           Unrepaired from -205 ps to +165 ps, with the lock
-                                                                 write enable from registers and the write buffer's
-                                                                 drain taken straight from its entry.
-sur_wsh     ``make synth SYNTH_RUNS=sur_wsh``     +34            With ``syn/sur_wsh.sdc`` (``vdt_commit_p11`` at 15%,
-                                                                 ``wot_token_p11`` at 20%). Unrepaired -444 ps, from
-                                                                 the inputs at P0 and P2 into write buffers.
-sur_exp     ``make synth SYNTH_RUNS=sur_exp``     +101           After the write-buffer change (-59 ps before).
-sur_wot     ``make synth SYNTH_RUNS=sur_wot``     -146           Misses on paths from input ports timed against the
-                                                                 30% budget (``ctl_data_p0`` into the event checks).
-                                                                 The output ``wot_ev_close_p9`` misses by 99 ps on
-                                                                 the same budgets. No unit SDC yet.
-sur_csr     ``make synth SYNTH_RUNS=sur_csr``     +215           With the reason counters in flops.
-sur_tbl     ``make synth SYNTH_RUNS=sur_tbl``     +1             Unrepaired -157 ps from ``rd_en``, an input with a
-                                                                 30% budget that the units drive from registers.
-==========  ====================================  =============  ======================================================
+Most of these paths start at an input port with the budget of its constraints and end in the first cycle of a
+table read, where the request is looked up in the write buffer and granted a bank before the registers in front
+of the macros (``sur_wot``, ``sur_wsh``, ``sur_tbl`` and the reference table of ``sur_arith``). In the full-size
+netlist the same ends are driven from registers, and all but the reference table meet there as written: the
+latest endpoint of ``sur_wot`` has +46 ps, of ``sur_thr`` +50 ps and of ``sur_wsh`` +153 ps. The estimate of the
+layout counts wide nets as buffered and the unrepaired timing does not, which is most of the difference between
+the two figures.
 
-The report queue of ``sur_wot`` was replaced by one FIFO per report source (design, section ECC reports). Its unit
-run gave the figures below, before at 895842a and after at f84cd3a.
+The multipliers are the other kind of miss. The first stage of ``sur_mul`` multiplies every pair of 16-bit
+operand chunks as 17x17 signed numbers in one cycle, and each operand bit reaches every multiplier of its chunk
+on an unbuffered net, which the estimate counts as buffered.
 
-===============================================  =============  =============
-Figure, ``sur_wot`` unit run                     Before         After
-===============================================  =============  =============
-Cells                                            538,363        475,770
-Registers                                        96,331         92,985
-Area (um2, with 600 macros)                      1,181,081      1,173,954
-Slack, layout estimate (ps)                      -202           -146
-Latest endpoint unrepaired, logic (ps)           -363           -346
-Latest endpoint unrepaired, macro pins (ps)      +749           +516
-Report queue, latest endpoint unrepaired (ps)    -224           +1,538
-===============================================  =============  =============
-
-The ``sur_wsh`` unit run took 1,754 s with two threads on a loaded machine, past the 900 s limit per run of ``make
-synth``, so it was given a limit of 3,000 s on the make command line. The full-size run needs more than 10 GB of
-memory with the reports.
+The refill counter of ``sur_thr`` was seen at -637 ps unrepaired in its unit run before, and is at -483 ps now.
+Synthesis builds one 64-bit ripple adder for the load of *N* (``time_q`` plus the interval) and its step (``N``
+plus the interval). Its operand mux is steered by ``evt_init_done`` and ``csr_thr_interval_we``, inputs at 15% of
+the period, through one select net of 65 loads. In the full-size netlist the same counter meets with +50 ps,
+because both strobes start at registers there. Two restructurings were tried in a copy of the RTL and are not in
+the design. Registering the interval for the step left the adder shared (-382 ps from ``evt_init_done``). Taking
+the loaded *N* from a register that holds ``time_q`` plus the interval in every cycle gave -296 ps, and with the
+step precomputed as well -435 ps from ``csr_thr_interval`` through the ripple adders. Meeting the unit run needs
+the load kept out of the 64-bit carry chain, in the way the repeat window of ``sur_thr_merge`` splits its age into
+halves (design, section Buckets and fingerprints).
 
 Checks not run
 --------------

@@ -84,7 +84,8 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 | Init sweep after reset | | 8,196 cycles at full size | `make test TESTS=top_sanitizer` (log) |
 | Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
 | Line and branch coverage of the RTL under every top-level test | 90% each | not measured: the target has not run to the end, and it is not in CI (known issues, section Checks not run) | `make coverage` |
-| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +118 ps at full size (3.70 M cells, 702,322 registers, 14.2 mm2) on the throttle change alone, at commit 96f2a28; latest paths into the position unit of `sur_exp` at P10, none in `sur_thr`; the run ended short of its endpoint reports, so no unbuffered figures; not repeated on the merged RTL, and the unit runs are listed in `doc/known_issues.rst`; before the throttle checks were split over P8 and P9 it missed by 97 ps; layout not run | `make synth-one RUN=full:sur_top` |
+| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +161 ps at full size (3.47 M cells, 651,514 registers, 4,697 macros, 14.17 mm2), at commit 90df0c9, latest path from the commit register of `sur_vdt` into the exposure record of `sur_exp` at P10; met at reduced size with +110 ps and by every unit run at f2a5645 (`sur_wsh` at 29f39e5, the same RTL), `sur_wot` with its own constraints (design, section Area and timing after synthesis); timed as written without buffers, -385 ps at full size and misses in six other runs (known issues, section Timing); layout not run | `make synth SYNTH_RUNS=full`, `make synth` |
+| Area at full size, synthesis | none (the requirements estimate about 11 mm2 in about 4,000 macros) | 14.17 mm2, of it 13.66 mm2 in 4,697 macros and 10.53 mm2 the wash store; 63% of the 651,514 registers sit in table write buffers (design, section Area and timing after synthesis) | `make synth SYNTH_RUNS=full` |
 
 ## Documents
 
