@@ -15,6 +15,11 @@ class sur_coverage;
   int unsigned fill_op;
   longint      fill_cycle;
 
+  // Hits of every bin as the testbench counts them, printed by summary(). The simulator of make
+  // test gives a covergroup's figures only as totals, which summary() prints beside them.
+  int    hits[string];
+  string bin_names[$];
+
   covergroup cg_verdict with function sample(bit [7:0] reason, bit [7:0] msg, int beats, int ctl_step);
     cp_reason: coverpoint reason {
       bins accepted    = {8'h00};
@@ -146,6 +151,7 @@ class sur_coverage;
     replace_cycle        = -100;
     fill_op              = 32'hFFFF_FFFE;
     fill_cycle           = -100;
+    declare_bins();
   endfunction
 
   // A verdict. Reasons up to TUSER_ERROR are the framing ones.
@@ -155,23 +161,23 @@ class sur_coverage;
     bit [7:0]   msg;
     desc = {packet.beats[packet.beats.size() > 1 ? 1 : 0].data, packet.beats[0].data};
     msg  = desc[SUR_D_MSG +: 8];
-    cg_verdict.sample(reason, msg, packet.beats.size(), ctl_step);
+    take_verdict(reason, msg, packet.beats.size(), ctl_step);
     if ((msg == SUR_MSG_NEW || msg == SUR_MSG_REPLACE) &&
         (reason == SUR_RSN_NONE || (reason >= SUR_RSN_WASH_SET_FULL && reason <= SUR_RSN_WASH_RETRY)))
-      cg_wash.sample(policy, reason, desc[SUR_D_SIDE +: 8] == SUR_SIDE_SELL);
+      take_wash(policy, reason, desc[SUR_D_SIDE +: 8] == SUR_SIDE_SELL);
 
     if (reason == SUR_RSN_TRUNCATED)
       last_truncated_cycle = packet.last_cycle;
     else if (packet.first_cycle == last_truncated_cycle + 1 && packet.beats.size() == 2 &&
              reason != SUR_RSN_CRC && reason != SUR_RSN_TUSER_ERROR)
-      cg_case.sample(0);
+      take_case(0);
 
     if (msg == SUR_MSG_REPLACE && reason == SUR_RSN_NONE) begin
       replace_token = orig_token;
       replace_evt   = evt;
       replace_cycle = packet.last_cycle;
       if (fill_op + 1 == evt && fill_token == replace_token && near(fill_cycle, replace_cycle))
-        cg_case.sample(1);
+        take_case(1);
     end
   endfunction
 
@@ -183,7 +189,7 @@ class sur_coverage;
     fill_op    = op_index;
     fill_cycle = cycle;
     if (op_index == replace_evt && fill_token == replace_token && near(fill_cycle, replace_cycle))
-      cg_case.sample(2);
+      take_case(2);
   endfunction
 
   // The fill's last beat and the replace's last beat within a few cycles, so that they launch in
@@ -197,11 +203,11 @@ class sur_coverage;
     if (beat[SUR_R_KIND +: 8] == SUR_RJ_REJECT)
       return;
     code = beat[SUR_R_REASON +: 8];
-    cg_report.sample(code, beat[SUR_R_DETAIL + 16 +: 4], code == SUR_RSN_ECC_SINGLE || code == SUR_RSN_ECC_DOUBLE);
+    take_report(code, beat[SUR_R_DETAIL + 16 +: 4], code == SUR_RSN_ECC_SINGLE || code == SUR_RSN_ECC_DOUBLE);
   endfunction
 
   function void command(sur_cmd cmd);
-    cg_cmd.sample(cmd.table_id, cmd.write, cmd.status_obs & 5'b11110);
+    take_cmd(cmd.table_id, cmd.write, cmd.status_obs & 5'b11110);
   endfunction
 
   // A table write about to be applied by the model. An ACCOUNT write that moves an account with
@@ -214,7 +220,7 @@ class sur_coverage;
       sur_exposure_t exposure = model.exposure_of(cmd.addr);
       bit [SUR_ACC_W-1:0] record = model.account_of(cmd.addr);
       if (exposure.working != 0 && record[SUR_ACC_GROUP +: 12] != cmd.data[SUR_ACC_GROUP +: 12])
-        cg_case.sample(3);
+        take_case(3);
     end
     if (cmd.table_id == SUR_TID_LIMIT && in_flight) begin
       bit [63:0] max_buy  = cmd.data[SUR_LIM_MAX_BUY +: 64];
@@ -229,22 +235,340 @@ class sur_coverage;
           sell_below |= model.expo[account].open_sell > max_sell;
         end
       if (buy_below)
-        cg_case.sample(4);
+        take_case(4);
       if (sell_below)
-        cg_case.sample(5);
+        take_case(5);
     end
   endfunction
 
   function void axil(bit write, bit [1:0] resp);
-    cg_axil.sample(write, resp);
+    take_axil(write, resp);
   endfunction
 
   // Design flags that the ports show only together, sampled each cycle they are up
   function void stalls(bit event_mark, bit [5:0] unit_stall);
     if (event_mark)
-      cg_case.sample(6);
+      take_case(6);
     for (int unit = 0; unit < 6; unit++)
       if (unit_stall[unit])
-        cg_stall.sample(unit);
+        take_stall(unit);
+  endfunction
+  // Bin names, as the covergroups above define the bins. An empty name is no bin.
+
+  function string reason_bin(bit [7:0] reason);
+    if (reason == 8'h00)
+      return "accepted";
+    if (reason >= 8'h01 && reason <= 8'h0D)
+      return $sformatf("sanitizer[%02h]", reason);
+    if (reason >= 8'h10 && reason <= 8'h32)
+      return $sformatf("later[%02h]", reason);
+    return "";
+  endfunction
+
+  function string kind_bin(bit [7:0] msg);
+    case (msg)
+      SUR_MSG_NEW:     return "new_order";
+      SUR_MSG_CANCEL:  return "cancel";
+      SUR_MSG_REPLACE: return "replace";
+      default:         return "other";
+    endcase
+  endfunction
+
+  function string beats_bin(int beats);
+    if (beats == 1)
+      return "one";
+    if (beats == 2)
+      return "two";
+    if (beats == 3)
+      return "three";
+    return beats >= 4 && beats <= 64 ? "more" : "";
+  endfunction
+
+  function string step_bin(int step);
+    if (step == 0)
+      return "none";
+    if (step == 1)
+      return "one";
+    return step >= 2 && step <= 1000 ? "more" : "";
+  endfunction
+
+  function string policy_bin(bit [1:0] policy);
+    case (policy)
+      SUR_POLICY_REJECT_NEW: return "reject_new";
+      SUR_POLICY_CANCEL_OLD: return "cancel_old";
+      SUR_POLICY_BOTH:       return "both";
+      default:               return "value_3";
+    endcase
+  endfunction
+
+  function string outcome_bin(bit [7:0] reason);
+    case (reason)
+      SUR_RSN_NONE:                          return "passed";
+      SUR_RSN_WASH_CROSS, SUR_RSN_WASH_RETRY: return "crossed";
+      SUR_RSN_WASH_PENDING:                  return "pending";
+      SUR_RSN_WASH_SIDE_FULL:                return "side_full";
+      SUR_RSN_WASH_SET_FULL:                 return "set_full";
+      default:                               return "";
+    endcase
+  endfunction
+
+  function string table_bin(bit [3:0] table_id);
+    return table_id <= SUR_TID_WASH_LOC ? $sformatf("tables[%0d]", table_id) : "";
+  endfunction
+
+  function string cmd_table_bin(bit [3:0] table_id);
+    if (table_id <= 7)
+      return $sformatf("tables[%0d]", table_id);
+    return table_id == SUR_TID_WASH ? "wash" : "other";
+  endfunction
+
+  function string status_bin(bit [4:0] status);
+    case (status)
+      5'b00000: return "done";
+      5'b00010: return "double";
+      5'b00100: return "single";
+      5'b01000: return "not_found";
+      5'b10000: return "refused";
+      default:  return "";
+    endcase
+  endfunction
+
+  function string case_bin(int kind);
+    string names[7] = '{"truncated_then_descriptor", "fill_then_replace", "replace_then_fill", "group_move_working",
+                        "buy_limit_below_exposure", "sell_limit_below_exposure", "event_queue_mark"};
+    return kind >= 0 && kind < 7 ? names[kind] : "";
+  endfunction
+
+  function string unit_bin(int unit);
+    string names[6] = '{"map", "arith", "wot", "exp", "wsh", "thr"};
+    return unit >= 0 && unit < 6 ? names[unit] : "";
+  endfunction
+
+  function void declare(string name);
+    hits[name] = 0;
+    bin_names.push_back(name);
+  endfunction
+
+  function void hit(string point, string bin);
+    string name;
+    if (bin == "")
+      return;
+    name = {point, ".", bin};
+    if (!hits.exists(name))
+      $error("cover: %s is no bin of %s", bin, point);
+    else
+      hits[name]++;
+  endfunction
+
+  function void cross_hit(string point, string first, string second);
+    if (first != "" && second != "")
+      hit(point, {first, ".", second});
+  endfunction
+
+  function void declare_bins();
+    string outcomes[5] = '{"passed", "crossed", "pending", "side_full", "set_full"};
+    string policies[4] = '{"reject_new", "cancel_old", "both", "value_3"};
+    string findings[2] = '{"single", "double"};
+    string statuses[5] = '{"done", "double", "single", "not_found", "refused"};
+    string kinds[4]    = '{"new_order", "cancel", "replace", "other"};
+    string counts[4]   = '{"one", "two", "three", "more"};
+    string steps[3]    = '{"none", "one", "more"};
+    declare("cg_verdict.cp_reason.accepted");
+    for (int r = 8'h01; r <= 8'h0D; r++)
+      declare({"cg_verdict.cp_reason.", reason_bin(r)});
+    for (int r = 8'h10; r <= 8'h32; r++)
+      declare({"cg_verdict.cp_reason.", reason_bin(r)});
+    foreach (kinds[i])
+      declare({"cg_verdict.cp_kind.", kinds[i]});
+    foreach (counts[i])
+      declare({"cg_verdict.cp_beats.", counts[i]});
+    foreach (steps[i])
+      declare({"cg_verdict.cp_ctl_step.", steps[i]});
+    foreach (policies[p])
+      declare({"cg_wash.cp_policy.", policies[p]});
+    foreach (outcomes[o])
+      declare({"cg_wash.cp_outcome.", outcomes[o]});
+    declare("cg_wash.cp_side.buy");
+    declare("cg_wash.cp_side.sell");
+    foreach (policies[p])
+      foreach (outcomes[o])
+        declare({"cg_wash.x_policy_outcome.", policies[p], ".", outcomes[o]});
+    foreach (outcomes[o]) begin
+      declare({"cg_wash.x_outcome_side.", outcomes[o], ".buy"});
+      declare({"cg_wash.x_outcome_side.", outcomes[o], ".sell"});
+    end
+    for (int code = SUR_RSN_EV_GARBAGE; code <= SUR_RSN_ECC_DOUBLE; code++)
+      declare($sformatf("cg_report.cp_code.codes[%02h]", code));
+    foreach (findings[f])
+      declare({"cg_report.cp_finding.", findings[f]});
+    for (int t = SUR_TID_ACCOUNT; t <= SUR_TID_WASH_LOC; t++)
+      declare({"cg_report.cp_table.", table_bin(t)});
+    foreach (findings[f])
+      for (int t = SUR_TID_ACCOUNT; t <= SUR_TID_WASH_LOC; t++)
+        declare({"cg_report.x_finding_table.", findings[f], ".", table_bin(t)});
+    for (int t = 0; t <= 8; t++)
+      declare({"cg_cmd.cp_table.", cmd_table_bin(t == 8 ? SUR_TID_WASH : t)});
+    declare("cg_cmd.cp_table.other");
+    declare("cg_cmd.cp_write.auto[0]");
+    declare("cg_cmd.cp_write.auto[1]");
+    foreach (statuses[i])
+      declare({"cg_cmd.cp_status.", statuses[i]});
+    for (int t = 0; t <= 9; t++) begin
+      string name = t <= 7 ? $sformatf("tables[%0d]", t) : (t == 8 ? "wash" : "other");
+      declare({"cg_cmd.x_table_write.", name, ".auto[0]"});
+      declare({"cg_cmd.x_table_write.", name, ".auto[1]"});
+    end
+    declare("cg_axil.cp_write.read");
+    declare("cg_axil.cp_write.write");
+    declare("cg_axil.cp_resp.okay");
+    declare("cg_axil.cp_resp.slverr");
+    foreach (findings[f]) begin
+      declare({"cg_axil.x_write_resp.read.", f == 0 ? "okay" : "slverr"});
+      declare({"cg_axil.x_write_resp.write.", f == 0 ? "okay" : "slverr"});
+    end
+    for (int kind = 0; kind < 7; kind++)
+      declare({"cg_case.cp_case.", case_bin(kind)});
+    for (int unit = 0; unit < 6; unit++)
+      declare({"cg_stall.cp_unit.", unit_bin(unit)});
+  endfunction
+
+  // each covergroup's sample, with the tally of its bins
+
+  function void take_verdict(bit [7:0] reason, bit [7:0] msg, int beats, int ctl_step);
+    cg_verdict.sample(reason, msg, beats, ctl_step);
+    hit("cg_verdict.cp_reason", reason_bin(reason));
+    hit("cg_verdict.cp_kind", kind_bin(msg));
+    hit("cg_verdict.cp_beats", beats_bin(beats));
+    hit("cg_verdict.cp_ctl_step", step_bin(ctl_step));
+  endfunction
+
+  function void take_wash(bit [1:0] policy, bit [7:0] reason, bit sell);
+    cg_wash.sample(policy, reason, sell);
+    hit("cg_wash.cp_policy", policy_bin(policy));
+    hit("cg_wash.cp_outcome", outcome_bin(reason));
+    hit("cg_wash.cp_side", sell ? "sell" : "buy");
+    cross_hit("cg_wash.x_policy_outcome", policy_bin(policy), outcome_bin(reason));
+    cross_hit("cg_wash.x_outcome_side", outcome_bin(reason), sell ? "sell" : "buy");
+  endfunction
+
+  function void take_report(bit [7:0] code, bit [3:0] table_id, bit memory);
+    string finding;
+    cg_report.sample(code, table_id, memory);
+    if (code >= SUR_RSN_EV_GARBAGE && code <= SUR_RSN_ECC_DOUBLE)
+      hit("cg_report.cp_code", $sformatf("codes[%02h]", code));
+    if (!memory)
+      return;
+    finding = code == SUR_RSN_ECC_SINGLE ? "single" : (code == SUR_RSN_ECC_DOUBLE ? "double" : "");
+    hit("cg_report.cp_finding", finding);
+    hit("cg_report.cp_table", table_bin(table_id));
+    cross_hit("cg_report.x_finding_table", finding, table_bin(table_id));
+  endfunction
+
+  function void take_cmd(bit [3:0] table_id, bit write, bit [4:0] status);
+    cg_cmd.sample(table_id, write, status);
+    hit("cg_cmd.cp_table", cmd_table_bin(table_id));
+    hit("cg_cmd.cp_write", write ? "auto[1]" : "auto[0]");
+    hit("cg_cmd.cp_status", status_bin(status));
+    cross_hit("cg_cmd.x_table_write", cmd_table_bin(table_id), write ? "auto[1]" : "auto[0]");
+  endfunction
+
+  function void take_axil(bit write, bit [1:0] resp);
+    string answer;
+    cg_axil.sample(write, resp);
+    answer = resp == 2'b00 ? "okay" : (resp == 2'b10 ? "slverr" : "");
+    hit("cg_axil.cp_write", write ? "write" : "read");
+    hit("cg_axil.cp_resp", answer);
+    cross_hit("cg_axil.x_write_resp", write ? "write" : "read", answer);
+  endfunction
+
+  function void take_case(int kind);
+    cg_case.sample(kind);
+    hit("cg_case.cp_case", case_bin(kind));
+  endfunction
+
+  function void take_stall(int unit);
+    cg_stall.sample(unit);
+    hit("cg_stall.cp_unit", unit_bin(unit));
+  endfunction
+
+  // The simulator's count of covered bins of one point, where it gives one
+  function void point_figure(string point, output int covered, output int total);
+    covered = -1;
+    total   = -1;
+    case (point)
+      "cg_verdict.cp_reason":     void'(cg_verdict.cp_reason.get_coverage(covered, total));
+      "cg_verdict.cp_kind":       void'(cg_verdict.cp_kind.get_coverage(covered, total));
+      "cg_verdict.cp_beats":      void'(cg_verdict.cp_beats.get_coverage(covered, total));
+      "cg_verdict.cp_ctl_step":   void'(cg_verdict.cp_ctl_step.get_coverage(covered, total));
+      "cg_wash.cp_policy":        void'(cg_wash.cp_policy.get_coverage(covered, total));
+      "cg_wash.cp_outcome":       void'(cg_wash.cp_outcome.get_coverage(covered, total));
+      "cg_wash.cp_side":          void'(cg_wash.cp_side.get_coverage(covered, total));
+      "cg_wash.x_policy_outcome": void'(cg_wash.x_policy_outcome.get_coverage(covered, total));
+      "cg_wash.x_outcome_side":   void'(cg_wash.x_outcome_side.get_coverage(covered, total));
+      "cg_report.cp_code":        void'(cg_report.cp_code.get_coverage(covered, total));
+      "cg_report.cp_finding":     void'(cg_report.cp_finding.get_coverage(covered, total));
+      "cg_report.cp_table":       void'(cg_report.cp_table.get_coverage(covered, total));
+      "cg_report.x_finding_table": void'(cg_report.x_finding_table.get_coverage(covered, total));
+      "cg_cmd.cp_table":          void'(cg_cmd.cp_table.get_coverage(covered, total));
+      "cg_cmd.cp_write":          void'(cg_cmd.cp_write.get_coverage(covered, total));
+      "cg_cmd.cp_status":         void'(cg_cmd.cp_status.get_coverage(covered, total));
+      "cg_cmd.x_table_write":     void'(cg_cmd.x_table_write.get_coverage(covered, total));
+      "cg_axil.cp_write":         void'(cg_axil.cp_write.get_coverage(covered, total));
+      "cg_axil.cp_resp":          void'(cg_axil.cp_resp.get_coverage(covered, total));
+      "cg_axil.x_write_resp":     void'(cg_axil.x_write_resp.get_coverage(covered, total));
+      "cg_case.cp_case":          void'(cg_case.cp_case.get_coverage(covered, total));
+      "cg_stall.cp_unit":         void'(cg_stall.cp_unit.get_coverage(covered, total));
+      default: ;
+    endcase
+  endfunction
+
+  // One line per bin with its hits, and per point the bins hit against the simulator's figure.
+  // Under Verilator get_coverage() gives nothing, so the figures are compared only elsewhere.
+  function int summary();
+    string point;
+    string points[$];
+    int    point_bins[string];
+    int    point_hit[string];
+    int    mismatches;
+    $display("---- cover points ----");
+    foreach (bin_names[i]) begin
+      int    dot = 0;
+      int    dots = 0;
+      string name = bin_names[i];
+      for (int c = 0; c < name.len(); c++)
+        if (name[c] == ".") begin
+          dots++;
+          if (dots == 2) begin
+            dot = c;
+            break;
+          end
+        end
+      point = name.substr(0, dot - 1);
+      if (!point_bins.exists(point)) begin
+        points.push_back(point);
+        point_bins[point] = 0;
+        point_hit[point]  = 0;
+      end
+      point_bins[point]++;
+      if (hits[name] > 0)
+        point_hit[point]++;
+      $display("cover %s %0d", name, hits[name]);
+    end
+    mismatches = 0;
+    foreach (points[i]) begin
+      int covered;
+      int total;
+      point_figure(points[i], covered, total);
+      $display("cover point %s: %0d of %0d bins hit, simulator %0d of %0d", points[i], point_hit[points[i]],
+               point_bins[points[i]], covered, total);
+`ifndef VERILATOR
+      if (covered != point_hit[points[i]] || total != point_bins[points[i]]) begin
+        $error("cover point %s: the tally gives %0d of %0d bins, the covergroup %0d of %0d", points[i],
+               point_hit[points[i]], point_bins[points[i]], covered, total);
+        mismatches++;
+      end
+`endif
+    end
+    return mismatches;
   endfunction
 endclass

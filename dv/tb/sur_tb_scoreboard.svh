@@ -1022,6 +1022,7 @@ class sur_scoreboard;
     $display("table commands %0d launched, %0d refused; notices matched %0d, gate cancels matched %0d",
              cmds_launched, cmds_refused, notices_matched, cancels_matched);
     $display("test expectations checked %0d", expectations_checked);
+    errors += cov.summary();
     $display("errors %0d", errors);
   endfunction
 endclass
