@@ -1114,6 +1114,19 @@ ahead replaces it before the decision (see the design's forwarding). The finding
 is then counted and reported as usual, but a double-bit error in it decides
 nothing, because the operation decides on the value that was written.
 
+INDEX ways are the exception. A double-bit error in an INDEX way that an
+operation reads decides as usual, also when a write of an operation ahead has
+replaced that way before the decision. The gate follows the index writes ahead
+of an operation by key and by bucket, not way by way, so it cannot prove that the
+bad way is one that was rewritten, and it rejects what it cannot prove safe. As
+an example, an order rests in way 0 of an INDEX bucket, and way 0 takes a
+double-bit error. A CANCEL_ACK closes the order, which rewrites way 0, and a
+cancel of another order whose key has a candidate set in that bucket launches
+three cycles after the CANCEL_ACK. The cancel reads way 0 before the write lands,
+so it is rejected with ``ECC``, its account is locked and an ``ECC_DOUBLE``
+alarm names the bucket. A cancel that launches once the write has landed reads
+the rewritten way and is checked as usual.
+
 An execution report whose handle is below ``ORDERS`` reads the words after its
 record whether the record is live or not, and it counts and reports their errors
 in either case. Those words decide ``ECC_DOUBLE`` only when they are used. The

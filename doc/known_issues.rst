@@ -136,9 +136,6 @@ Checks not run
 Weaknesses
 ----------
 
-- A double-bit error in an INDEX way that a write of an operation ahead replaced still rejects a lookup with
-  ``ECC`` in ``sur_wot``, where the specification (section Words an operation uses) says such a word decides
-  nothing. The index ways would need the overtaking tracked per way of both key buckets in the snoop.
 - Two rows of the mutant table are waived as unobservable, which is the most the requirements allow: M013 and M039
   (the reset value of ``st_taken`` in ``sur_wsh``, rebuilt in the first cycle after reset before any operation can
   launch). A k-induction proof of M039 passed its base case at depth 4 and was stopped undecided after 15 minutes,

@@ -484,6 +484,14 @@ Tests
                                command, so orders find its errors: single-bit errors
                                pass, and a double-bit error rejects with ``ECC`` until
                                the bits are restored and the lock is cleared.
+   ``top_index_overtaken``     ``ORDERS`` 64, ``INDEX_SETS`` and ``POS_SETS`` 16. An order in
+                               way 0 of an index bucket, a double-bit error planted in that
+                               way, and an EXCH_REJECT that closes the order and so rewrites
+                               the way. A cancel or replace of another order with a key in
+                               the bucket, or a new order with such a key, launches 1 to 12
+                               slots after the close. From 1 to 11 slots it is rejected with
+                               ``ECC``, its account is locked and one ``ECC_DOUBLE`` alarm
+                               names the bucket. At 12 slots it is checked as usual.
    ==========================  ==============================================================
 
 Design-review cases
@@ -769,7 +777,9 @@ that a write ahead replaced is counted by the readers within the reach of the de
 forwarding table; for an event the model takes its launch as the cycle after its last
 beat, so an event that waited in the queue can be placed early, and table commands are
 taken as never overtaken, which the tests keep true by sending them while the gate is
-quiet. An error in the free list is found by the scrub, because the cycle in which the
+quiet. At rest an event launches one cycle later than the model places it, so an order
+one slot past the INDEX window of a close may still read the way the close rewrote. There
+the model takes the gate's answer, because a bad INDEX way decides. An error in the free list is found by the scrub, because the cycle in which the
 allocator reads ahead is not visible at the ports. With a
 double-bit error in a position set, ``NOT_FOUND`` of a POSITION read is not checked,
 because it depends on the stored word. A free slot or a way without an entry is

@@ -20,5 +20,6 @@ package sur_tb_pkg;
 `include "sur_tb_tests_m2.svh"
 `include "sur_tb_tests_axil.svh"
 `include "sur_tb_tests_long.svh"
+`include "sur_tb_tests_cover.svh"
 
 endpackage

@@ -2027,6 +2027,7 @@ function automatic sur_test sur_make_test(string name, sur_env env);
       if (test == null) test = sur_make_recov_test(name, env);
       if (test == null) test = sur_make_m2_test(name, env);
       if (test == null) test = sur_make_axil_test(name, env);
+      if (test == null) test = sur_make_cover_test(name, env);
       return test;
     end
   endcase

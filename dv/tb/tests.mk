@@ -414,3 +414,12 @@ top_long_scrub_C := dv/c/sur_dpi.c
 top_long_scrub_ARGS := +test=long_scrub +orders=2000 +max_cycles=4000000 $(LONG_SIZES)
 top_long_scrub_SEEDS := 1
 top_long_scrub_TIMEOUT := 2400
+
+# A double-bit error in an index way that the close of its order rewrites, met by requests
+# 1 to 12 slots behind the close
+TESTS += top_index_overtaken
+top_index_overtaken_FILES := dv/tb/sur_tb.f
+top_index_overtaken_TOP := tb_top
+top_index_overtaken_C := dv/c/sur_dpi.c
+top_index_overtaken_ARGS := +test=index_overtaken -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
+top_index_overtaken_SEEDS := 1

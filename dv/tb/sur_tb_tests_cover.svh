@@ -1,0 +1,215 @@
+// Top-level tests of cases that the other tests leave out
+`ifndef SUR_TB_TESTS_COVER_SVH
+`define SUR_TB_TESTS_COVER_SVH
+
+// A double-bit error in way 0 of an INDEX bucket, rewritten by the close of the order in that way,
+// and a request that reads the bucket 1 to 12 slots after the close. Inside the forwarding
+// window the request still reads the bad way and is rejected with ECC, and after it the request
+// reads the rewritten way.
+class sur_test_index_overtaken extends sur_test_close_reuse;
+  localparam int PROBES = 3;
+  localparam int WINDOW = 11;
+  localparam int CANCEL_PROBE  = 0;
+  localparam int REPLACE_PROBE = 1;
+  localparam int NEW_PROBE     = 2;
+
+  string     probe_name[PROBES] = '{"cancel", "replace", "new order"};
+  int        seen_ecc[PROBES];
+  int        seen_clean[PROBES];
+  bit [63:0] next_id;
+
+  function new(sur_env env);
+    super.new(env);
+    next_id = 64'h1D0C_0000_0000_0001;
+    foreach (seen_ecc[p]) begin
+      seen_ecc[p]   = 0;
+      seen_clean[p] = 0;
+    end
+  endfunction
+
+  function bit [67:0] key_of(bit [63:0] id);
+    return env.model.index_key(SESSION, id);
+  endfunction
+
+  function bit bucket_empty(int sub, int set);
+    return env.model.index_ways_of(sub, set) == 0;
+  endfunction
+
+  // the next unused ID whose key meets the given sets (-1 for any) and finds the other bucket empty
+  function bit [63:0] find_id(int set0, int avoid0 = -1);
+    for (int tries = 0; tries < 100000; tries++) begin
+      bit [63:0] id  = next_id;
+      bit [67:0] key = key_of(id);
+      next_id++;
+      if (set0 >= 0 && env.model.index_set(key, 0) != set0)
+        continue;
+      if (set0 < 0 && !bucket_empty(0, env.model.index_set(key, 0)))
+        continue;
+      if (avoid0 >= 0 && env.model.index_set(key, 0) == avoid0)
+        continue;
+      if (!bucket_empty(1, env.model.index_set(key, 1)))
+        continue;
+      return id;
+    end
+    error("no client order ID meets the index sets asked for");
+    return next_id;
+  endfunction
+
+  // Flips two stored bits of way 0 of the bucket and tells the model
+  task plant_double(bit [15:0] address);
+    bit ok;
+    int bits;
+    env.wait_quiet();
+    env.inject_mem(SUR_TID_INDEX, address, 4, 5, ok, bits);
+    if (!ok || bits == 0) begin
+      error("no RAM path for the INDEX table");
+      return;
+    end
+    env.model.inject(SUR_TID_INDEX, address, 2);
+  endtask
+
+  task close_out(sur_evt_order order);
+    if (order != null)
+      post(report(SUR_EV_UNSOL_CANCEL, order, 0));
+  endtask
+
+  task one_try(int probe, int distance);
+    sur_evt_order    target;
+    sur_evt_order    victim;
+    sur_order_fields request;
+    sur_order_fields target_fields;
+    sur_order_fields victim_fields;
+    sur_order_rec    rec;
+    sur_reuse_try    attempt;
+    bit [63:0]       target_id;
+    int              set0;
+    int              reason;
+    int              seen;
+    string           what;
+
+    // the target in way 0 of sub-table 0, and a victim whose key also has that set
+    target_id     = find_id(-1);
+    set0          = env.model.index_set(key_of(target_id), 0);
+    target_fields = next_buy(target_id);
+    expect_order(target_fields, SUR_RSN_NONE, "order in way 0 of the bucket");
+    if (probe != NEW_PROBE) begin
+      victim_fields = next_buy(find_id(set0));
+      expect_order(victim_fields, SUR_RSN_NONE, "order whose key shares the bucket");
+    end
+    verdicts();
+    env.wait_quiet();
+    target = tracked(target_fields, "target");
+    if (target == null)
+      return;
+    rec = env.model.ord[target.handle()];
+    if (rec.index_sub != 0 || rec.index_way != 0) begin
+      error($sformatf("the target took sub-table %0d, way %0d, not way 0 of sub-table 0", rec.index_sub,
+                      rec.index_way));
+      return;
+    end
+    if (probe != NEW_PROBE) begin
+      victim = tracked(victim_fields, "victim");
+      if (victim == null)
+        return;
+    end
+
+    case (probe)
+      CANCEL_PROBE:  request = env.cancel_of(victim.fields);
+      REPLACE_PROBE: begin
+        do
+          request = env.replace_of(victim.fields, 100, 10_010_000);
+        while (env.model.index_set(env.model.index_key(request.session, request.clordid), 0) == set0);
+      end
+      default: request = next_buy(find_id(set0));
+    endcase
+
+    what   = $sformatf("%s %0d slots after the close of way 0", probe_name[probe], distance);
+    reason = distance <= WINDOW ? SUR_RSN_ECC : SUR_RSN_NONE;
+    plant_double(16'(set0));
+    alarm_log.delete();
+    attempt          = new();
+    attempt.distance = distance;
+    attempt.next     = request;
+    attempt.what     = what;
+    attempt.close_op = env.sb.evt_ops_accepted;
+    attempt.evt_mark = evt_cycles.size();
+    attempt.ord_mark = tlast_cycles.size();
+    pair_up(report(SUR_EV_EXCH_REJECT, target, 0), request, distance + event_latency - 2, reason, what);
+    verdicts();
+    settle();
+    if (evt_cycles.size() <= attempt.evt_mark || tlast_cycles.size() <= attempt.ord_mark) begin
+      error($sformatf("%s: close beat or request not seen at the ports", what));
+    end else begin
+      seen = int'(tlast_cycles[attempt.ord_mark] + 2 - evt_cycles[attempt.evt_mark] - event_latency);
+      if (seen != distance)
+        error($sformatf("%s: the request launched %0d slots after the close", what, seen));
+    end
+    if (reason == SUR_RSN_ECC) begin
+      expect_one({what, ": the alarm names the bucket"}, SUR_RSN_ECC_DOUBLE, {12'd0, SUR_TID_INDEX, 16'(set0)});
+      seen_ecc[probe]++;
+    end else begin
+      expect_none({what, ": the way was rewritten"});
+      seen_clean[probe]++;
+    end
+    if (env.model.fault_at(SUR_TID_INDEX, 16'(set0)) != 0)
+      error($sformatf("%s: the model still holds the error after the close", what));
+
+    // the lock the ECC reject set, read back and cleared; the orders closed
+    read_lock();
+    env.clear_lock(ACCOUNT);
+    if (probe == REPLACE_PROBE && reason == SUR_RSN_NONE) begin
+      sur_evt_order replacement = tracked(request, "replacement");
+      if (replacement != null) begin
+        post(replace_ack(victim, replacement, 100));
+        close_out(replacement);
+      end
+    end else if (probe == NEW_PROBE && reason == SUR_RSN_NONE) begin
+      close_out(tracked(request, "new order"));
+    end
+    if (!(probe == REPLACE_PROBE && reason == SUR_RSN_NONE))
+      close_out(victim);
+    launched();
+    settle();
+    expect_none({what, ": orders closed"});
+  endtask
+
+  task read_lock();
+    sur_cmd cmd;
+    env.wait_quiet();
+    env.table_read(SUR_TID_LOCK, ACCOUNT, cmd);
+  endtask
+
+  task body();
+    env.reset();
+    env.wait_init();
+    evt_setup(16);
+    env.axil.max_delay = 0;
+    fork
+      watch_tlast();
+    join_none
+    calibrate();
+    for (int probe = 0; probe < PROBES; probe++)
+      for (int distance = 1; distance <= WINDOW + 1; distance++)
+        one_try(probe, distance);
+    foreach (seen_ecc[p]) begin
+      $display("[%0d] %s: %0d rejected with ECC inside the window, %0d checked as usual after it", env.vif.cycle,
+               probe_name[p], seen_ecc[p], seen_clean[p]);
+      if (seen_ecc[p] != WINDOW || seen_clean[p] != 1)
+        error($sformatf("%s: not every distance was tried", probe_name[p]));
+    end
+    read_books();
+    env.check_registers();
+  endtask
+endclass
+
+function automatic sur_test sur_make_cover_test(string name, sur_env env);
+  case (name)
+    "index_overtaken": begin
+      sur_test_index_overtaken test = new(env);
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction
+
+`endif
