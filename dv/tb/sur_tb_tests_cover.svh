@@ -202,10 +202,148 @@ class sur_test_index_overtaken extends sur_test_close_reuse;
   endtask
 endclass
 
+// Every wash outcome under every policy value and on both sides: the 17th price on a full side,
+// WASH_PENDING after the group's policy changed under a marked slot, and WASH_SET_FULL with the
+// key orders of top_wash_set_full on groups of every policy
+class sur_test_cover_wash extends sur_test_wash_set_full;
+  function new(sur_env env);
+    super.new(env);
+  endfunction
+
+  // groups 1 to 4 of wash_setup hold the four policy values
+  task side_full();
+    for (int g = 1; g <= 4; g++) begin
+      int account = 10 * g + 1;
+      for (int i = 0; i < 16; i++)
+        expect_order(limit_order(account, 300 + 2 * g, 1'b0, -i), SUR_RSN_NONE, "working buy");
+      expect_order(limit_order(account, 300 + 2 * g, 1'b0, -20), SUR_RSN_WASH_SIDE_FULL,
+                   $sformatf("17th buy price, group %0d", g));
+      for (int i = 0; i < 16; i++)
+        expect_order(limit_order(account, 301 + 2 * g, 1'b1, i), SUR_RSN_NONE, "working sell");
+      expect_order(limit_order(account, 301 + 2 * g, 1'b1, 20), SUR_RSN_WASH_SIDE_FULL,
+                   $sformatf("17th sell price, group %0d", g));
+    end
+    expect_gates(0, "full sides");
+  endtask
+
+  // A slot marked under CANCEL_OLD stays marked when the policy changes, so a crossing order gets
+  // WASH_PENDING under each value
+  task pending();
+    int policies[4] = '{SUR_POLICY_REJECT_NEW, 3, SUR_POLICY_BOTH, SUR_POLICY_CANCEL_OLD};
+    expect_order(limit_order(21, 320, 1'b0, 0), SUR_RSN_NONE, "resting buy");
+    expect_order(limit_order(22, 320, 1'b1, 0), SUR_RSN_WASH_RETRY, "crossing sell marks it");
+    expect_gates(1, "the marking sell");
+    foreach (policies[i]) begin
+      env.put_group(2, policies[i]);
+      env.wait_quiet();
+      expect_order(limit_order(22, 320, 1'b1, -1 - i), SUR_RSN_WASH_PENDING,
+                   $sformatf("crossing sell under policy value %0d", policies[i]));
+    end
+    expect_gates(0, "crossing orders of a marked slot");
+  endtask
+
+  // The 48 keys of top_wash_set_full, each on an account of its own. The keys that find both
+  // sets full take the four policy values in turn, the first four as buys and the others as sells.
+  task set_full();
+    bit [11:0]     sets0[2] = '{12'h100, 12'h203};
+    bit [11:0]     sets1[3] = '{12'h001, 12'h010, 12'h700};
+    bit [25:0]     pair_keys[6][$];
+    bit [25:0]     order_keys[$];
+    int            taken0[2];
+    int            taken1[3];
+    int            reasons[$];
+    int            full_count;
+    bit            have_symbol[int];
+
+    for (int a = 0; a < 2; a++)
+      for (int b = 0; b < 3; b++)
+        keys_of(sets0[a], sets1[b], pair_keys[3 * a + b]);
+    for (int i = 0; i < 8; i++)
+      for (int p = 0; p < 6; p++)
+        order_keys.push_back(pair_keys[p][i]);
+    for (int sub = 0; sub < 2; sub++)
+      for (int set = 0; set < (sub ? 3 : 2); set++)
+        if (env.model.wash_ways_of(sub, sub ? sets1[set] : sets0[set]) != 0)
+          error($sformatf("wash set 0x%03h of sub-table %0d is taken before the keys are sent",
+                          sub ? sets1[set] : sets0[set], sub));
+
+    full_count = 0;
+    foreach (order_keys[i]) begin
+      int a = i % 6 / 3;
+      int b = i % 6 % 3;
+      if (taken0[a] == 8 && taken1[b] == 8) begin
+        reasons.push_back(SUR_RSN_WASH_SET_FULL);
+        full_count++;
+      end else begin
+        reasons.push_back(SUR_RSN_NONE);
+        if (taken1[b] < taken0[a])
+          taken1[b]++;
+        else
+          taken0[a]++;
+      end
+    end
+
+    env.axil.max_delay = 0;
+    full_count = 0;
+    foreach (order_keys[i]) begin
+      sur_account_info info = new();
+      int              group = order_keys[i][25:14];
+      int              symbol = order_keys[i][13:0];
+      if (group <= 5)
+        error($sformatf("key 0x%07h names group %0d of the other cases", order_keys[i], group));
+      info.id    = 2000 + i;
+      info.group = group;
+      info.limit = 1;
+      info.valid = 1'b1;
+      info.kill  = 1'b0;
+      env.put_account(info);
+      if (reasons[i] == SUR_RSN_WASH_SET_FULL) begin
+        env.put_group(group, full_count % 4);
+        full_count++;
+      end
+      if (!have_symbol.exists(symbol)) begin
+        env.simple_symbol(symbol, 0, 0, 100_000_000, 1000);
+        have_symbol[symbol] = 1'b1;
+      end
+    end
+    env.axil.max_delay = 3;
+    env.wait_quiet();
+
+    full_count = 0;
+    foreach (order_keys[i]) begin
+      bit sell = 1'b0;
+      if (reasons[i] == SUR_RSN_WASH_SET_FULL) begin
+        sell = full_count >= 4;
+        full_count++;
+      end
+      expect_order(env.order(i % 16, 2000 + i, order_keys[i][13:0], sell, 100, 100_000_000), reasons[i],
+                   $sformatf("key 0x%07h", order_keys[i]));
+    end
+    if (full_count != 8)
+      error($sformatf("%0d keys find both sets full, expected 8", full_count));
+    env.wait_quiet();
+  endtask
+
+  task body();
+    env.reset();
+    env.wait_init();
+    wash_setup();
+    side_full();
+    pending();
+    set_full();
+    env.check_exposures();
+    env.check_registers();
+  endtask
+endclass
+
 function automatic sur_test sur_make_cover_test(string name, sur_env env);
   case (name)
     "index_overtaken": begin
       sur_test_index_overtaken test = new(env);
+      return test;
+    end
+    "cover_wash": begin
+      sur_test_cover_wash test = new(env);
       return test;
     end
     default: return null;

@@ -423,3 +423,12 @@ top_index_overtaken_TOP := tb_top
 top_index_overtaken_C := dv/c/sur_dpi.c
 top_index_overtaken_ARGS := +test=index_overtaken -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
 top_index_overtaken_SEEDS := 1
+
+# Cover points that no other test reaches. The wash keys name groups and symbols up to the
+# full-size depths, so only the order tables are reduced.
+TESTS += top_cover_wash
+top_cover_wash_FILES := dv/tb/sur_tb.f
+top_cover_wash_TOP := tb_top
+top_cover_wash_C := dv/c/sur_dpi.c
+top_cover_wash_ARGS := +test=cover_wash -GORDERS=512 -GINDEX_SETS=128 -GPOS_SETS=64
+top_cover_wash_SEEDS := 1
