@@ -336,6 +336,150 @@ class sur_test_cover_wash extends sur_test_wash_set_full;
   endtask
 endclass
 
+// Orders and fills on accounts whose EXPOSURE words all lie in one bank, in every slot: each
+// operation reads and writes that bank, so its write buffer fills to the mark and the table asks
+// for a stall. No memory error is planted, so every stall seen is a write-buffer stall.
+class sur_test_cover_stall extends sur_evt_test;
+  localparam int ACCOUNTS = 64;
+  localparam int SYMBOLS  = 32;
+  localparam int ROUNDS   = 2;
+
+  int           accounts[$];
+  sur_evt_order resting[$];
+  int           leaves[$];
+
+  function new(sur_env env);
+    super.new(env);
+  endfunction
+
+  // the bank of a banked table's word: the XOR of the 2-bit slices of its address
+  function int bank_of(int address);
+    int bank = 0;
+    for (int slice = 0; slice < 8; slice++)
+      bank ^= (address >> (2 * slice)) & 3;
+    return bank;
+  endfunction
+
+  function sur_order_fields next_order(int index);
+    return buy(accounts[index % ACCOUNTS], 400 + index % SYMBOLS, 100, 10_000_000 - 10_000 * (index / SYMBOLS));
+  endfunction
+
+  task body();
+    int stalls[6];
+    env.reset();
+    env.wait_init();
+    env.axil.max_delay = 0;
+    env.put_group(3, SUR_POLICY_REJECT_NEW);
+    for (int account = 100; accounts.size() < ACCOUNTS; account++)
+      if (bank_of(account) == 0) begin
+        env.simple_account(account, 3, 1);
+        accounts.push_back(account);
+      end
+    for (int symbol = 0; symbol < SYMBOLS; symbol++)
+      env.simple_symbol(400 + symbol, 0, 0, 10_000_000, 1000);
+    env.wait_quiet();
+    start_log();
+
+    // one resting order per account
+    for (int i = 0; i < ACCOUNTS; i++) begin
+      sur_evt_order order;
+      place(next_order(i), SUR_RSN_NONE, "resting order", order);
+      resting.push_back(order);
+      leaves.push_back(100);
+    end
+    foreach (stalls[unit])
+      stalls[unit] = env.sb.cov.hits[{"cg_stall.cp_unit.", env.sb.cov.unit_bin(unit)}];
+
+    // new orders back to back and a fill of a resting order in every free slot
+    for (int i = 0; i < ROUNDS * ACCOUNTS; i++) begin
+      expect_order(next_order(ACCOUNTS + i), SUR_RSN_NONE, "order in the aligned bank");
+      leaves[i % ACCOUNTS]--;
+      post(fill(resting[i % ACCOUNTS], 1, leaves[i % ACCOUNTS]));
+    end
+    settle();
+    expect_none("fills of the resting orders");
+
+    foreach (stalls[unit]) begin
+      string bin = {"cg_stall.cp_unit.", env.sb.cov.unit_bin(unit)};
+      stalls[unit] = env.sb.cov.hits[bin] - stalls[unit];
+      $display("[%0d] cycles with the stall of %s raised: %0d", env.vif.cycle, env.sb.cov.unit_bin(unit),
+               stalls[unit]);
+    end
+    if (stalls[3] == 0)
+      error("the EXPOSURE bank took an operation in every cycle, but sur_exp never asked for a stall");
+    env.report_throughput("aligned stream");
+    read_books();
+    env.check_registers();
+  endtask
+endclass
+
+// A double-bit error in a word of every table, found by the scrub with no traffic. The free list
+// needs stored entries for its walk, so orders filled in full put their handles there first.
+class sur_test_cover_ecc extends sur_scrub_test;
+  function new(sur_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    bit [31:0] passes;
+    bit        reached;
+    bit        ok;
+    int        bits;
+
+    env.reset();
+    env.wait_init();
+    env.write_reg(SUR_REG_IRQ_ENABLE, 32'hF);
+    env.put_group(3, SUR_POLICY_REJECT_NEW);
+    env.simple_account(12, 3, 5);
+    env.simple_symbol(21, 0, 0, 100_000_000, 1000);
+    env.wait_quiet();
+    for (int i = 0; i < 8; i++) begin
+      sur_order_fields filled = env.order(2, 12, 21, 1'b0, 50, 100_000_000);
+      bit [31:0]       token;
+      expect_order(filled, SUR_RSN_NONE, "order to be filled");
+      env.exch.wait_token(2, filled.clordid, token);
+      if (token == '0)
+        error("no token for an order to be filled");
+      else
+        env.exch.fill(token, 50, 100_000_000);
+    end
+    env.wait_quiet();
+
+    plant(SUR_TID_ACCOUNT, 16'd7, 1'b1);
+    plant(SUR_TID_LIMIT, 16'd9, 1'b1);
+    plant(SUR_TID_GROUP, 16'd11, 1'b1);
+    plant(SUR_TID_SYMBOL, 16'd13, 1'b1);
+    plant(SUR_TID_LOCK, 16'd1, 1'b1);
+    plant(SUR_TID_EXPOSURE, 16'd15, 1'b1);
+    plant(SUR_TID_POSITION, 16'h8005, 1'b1);
+    plant(SUR_TID_ORDER, 16'd17, 1'b1);
+    plant(SUR_TID_INDEX, 16'h8004, 1'b1);
+    plant(SUR_TID_WASH, 16'h0006, 1'b1);
+    plant(SUR_TID_BUCKET, 16'd19, 1'b1);
+    plant(SUR_TID_EXECID, 16'd21, 1'b1);
+    plant(SUR_TID_WASH_LOC, 16'd23, 1'b1);
+    env.mem_bits(SUR_TID_FREE, bits);
+    if (bits > 0)
+      plant(SUR_TID_FREE, 16'd2, 1'b1);
+    else
+      error("no RAM path for the free list, so its scrub is not checked");
+
+    env.set_scrub(1'b1);
+    env.wait_scrub_passes(2, 150_000, reached);
+    env.set_scrub(1'b0);
+    if (!reached)
+      error("the scrub did not end two passes");
+    settle_scrub(reached ? 2 : 0);
+    if (env.sb.unmatched_memory_beats() > 0)
+      error($sformatf("%0d memory-error beats that the model does not expect", env.sb.unmatched_memory_beats()));
+    for (int t = SUR_TID_ACCOUNT; t <= SUR_TID_WASH_LOC; t++)
+      if (env.sb.cov.hits[{"cg_report.x_finding_table.double.", env.sb.cov.table_bin(t)}] == 0)
+        error($sformatf("no double-bit finding reported for table %0d", t));
+    check_counters();
+    env.check_registers();
+  endtask
+endclass
+
 function automatic sur_test sur_make_cover_test(string name, sur_env env);
   case (name)
     "index_overtaken": begin
@@ -344,6 +488,14 @@ function automatic sur_test sur_make_cover_test(string name, sur_env env);
     end
     "cover_wash": begin
       sur_test_cover_wash test = new(env);
+      return test;
+    end
+    "cover_stall": begin
+      sur_test_cover_stall test = new(env);
+      return test;
+    end
+    "cover_ecc": begin
+      sur_test_cover_ecc test = new(env);
       return test;
     end
     default: return null;

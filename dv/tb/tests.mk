@@ -432,3 +432,17 @@ top_cover_wash_TOP := tb_top
 top_cover_wash_C := dv/c/sur_dpi.c
 top_cover_wash_ARGS := +test=cover_wash -GORDERS=512 -GINDEX_SETS=128 -GPOS_SETS=64
 top_cover_wash_SEEDS := 1
+
+TESTS += top_cover_stall
+top_cover_stall_FILES := dv/tb/sur_tb.f
+top_cover_stall_TOP := tb_top
+top_cover_stall_C := dv/c/sur_dpi.c
+top_cover_stall_ARGS := +test=cover_stall -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=512 -GINDEX_SETS=128 -GPOS_SETS=128
+top_cover_stall_SEEDS := 1
+
+TESTS += top_cover_ecc
+top_cover_ecc_FILES := dv/tb/sur_tb.f
+top_cover_ecc_TOP := tb_top
+top_cover_ecc_C := dv/c/sur_dpi.c
+top_cover_ecc_ARGS := +test=cover_ecc $(SCRUB_SIZES)
+top_cover_ecc_SEEDS := 1
