@@ -413,7 +413,7 @@ class sur_test_cover_stall extends sur_evt_test;
   endtask
 endclass
 
-// A double-bit error in a word of every table, found by the scrub with no traffic. The free list
+// A double-bit error in a word of every table, found by one scrub pass with no traffic. The free list
 // needs stored entries for its walk, so orders filled in full put their handles there first.
 class sur_test_cover_ecc extends sur_scrub_test;
   function new(sur_env env);
@@ -432,6 +432,9 @@ class sur_test_cover_ecc extends sur_scrub_test;
     env.put_group(3, SUR_POLICY_REJECT_NEW);
     env.simple_account(12, 3, 5);
     env.simple_symbol(21, 0, 0, 100_000_000, 1000);
+    env.wait_quiet();
+    // handle 0 has token 0, which the exchange agent cannot tell from none, so it stays working
+    expect_order(env.order(1, 12, 21, 1'b0, 100, 100_000_000), SUR_RSN_NONE, "order on handle 0");
     env.wait_quiet();
     for (int i = 0; i < 8; i++) begin
       sur_order_fields filled = env.order(2, 12, 21, 1'b0, 50, 100_000_000);
@@ -464,18 +467,64 @@ class sur_test_cover_ecc extends sur_scrub_test;
     else
       error("no RAM path for the free list, so its scrub is not checked");
 
+    // The walks have not moved since the reset, so one pass reads every word.
     env.set_scrub(1'b1);
-    env.wait_scrub_passes(2, 150_000, reached);
+    env.wait_scrub_passes(1, 150_000, reached);
     env.set_scrub(1'b0);
     if (!reached)
-      error("the scrub did not end two passes");
-    settle_scrub(reached ? 2 : 0);
+      error("the scrub did not end a pass");
+    settle_scrub(reached ? 1 : 0);
     if (env.sb.unmatched_memory_beats() > 0)
       error($sformatf("%0d memory-error beats that the model does not expect", env.sb.unmatched_memory_beats()));
     for (int t = SUR_TID_ACCOUNT; t <= SUR_TID_WASH_LOC; t++)
       if (env.sb.cov.hits[{"cg_report.x_finding_table.double.", env.sb.cov.table_bin(t)}] == 0)
         error($sformatf("no double-bit finding reported for table %0d", t));
     check_counters();
+    env.check_registers();
+  endtask
+endclass
+
+// The open sell limit of an account lowered below its open sell exposure while its sells stream
+// in back to back (meeting case 11 on the sell side)
+class sur_test_cover_limits extends sur_test;
+  function new(sur_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    sur_limit_info limit;
+    int            orders;
+    orders = 200;
+    env.reset();
+    env.wait_init();
+    env.axil.max_delay = 0;
+    env.put_group(1, SUR_POLICY_REJECT_NEW);
+    limit = new();
+    env.simple_account(1, 1, 1, limit);
+    for (int s = 0; s < 16; s++)
+      env.simple_symbol(100 + s, 0, 0, 100_000_000, 1000);
+    env.wait_quiet();
+    fork
+      for (int i = 0; i < orders; i++) begin
+        while (env.drv.queued > 8)
+          @(posedge env.vif.clk);
+        env.send(env.order(i % 16, 1, 100 + i % 16, 1'b1, 100, 100_000_000));
+      end
+      begin
+        // each sell reserves 1e10, so 60 sells hold 6e11
+        while (env.sb.packets_seen < 60)
+          @(posedge env.vif.clk);
+        limit.max_sell = 64'd100_000_000_000;
+        env.put_limit(limit);
+        $display("[%0d] open sell limit lowered to 1e11 with %0d orders seen", env.vif.cycle, env.sb.packets_seen);
+      end
+    join
+    env.wait_quiet();
+    if (env.sb.reason_seen[SUR_RSN_OPEN_SELL] == 0)
+      error("the lowered open sell limit rejected no order");
+    if (env.sb.cov.hits["cg_case.cp_case.sell_limit_below_exposure"] == 0)
+      error("the LIMIT write did not meet an open sell above the new limit with orders in flight");
+    env.check_exposures();
     env.check_registers();
   endtask
 endclass
@@ -496,6 +545,10 @@ function automatic sur_test sur_make_cover_test(string name, sur_env env);
     end
     "cover_ecc": begin
       sur_test_cover_ecc test = new(env);
+      return test;
+    end
+    "cover_limits": begin
+      sur_test_cover_limits test = new(env);
       return test;
     end
     default: return null;

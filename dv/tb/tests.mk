@@ -446,3 +446,10 @@ top_cover_ecc_TOP := tb_top
 top_cover_ecc_C := dv/c/sur_dpi.c
 top_cover_ecc_ARGS := +test=cover_ecc $(SCRUB_SIZES)
 top_cover_ecc_SEEDS := 1
+
+TESTS += top_cover_limits
+top_cover_limits_FILES := dv/tb/sur_tb.f
+top_cover_limits_TOP := tb_top
+top_cover_limits_C := dv/c/sur_dpi.c
+top_cover_limits_ARGS := +test=cover_limits -GORDERS=512 -GINDEX_SETS=128 -GPOS_SETS=64
+top_cover_limits_SEEDS := 1
