@@ -110,8 +110,8 @@ Checks not run
   cycles per second of processor time (``top_event_port`` in 210 s), so most top-level tests cannot end within the
   420 s limit of a run, and the speed at ``-O1`` has not been measured. One test run by hand outside the target,
   ``top_event_port``, gave 77.7% of line points (473 of 609), 68.2% of branch points (895 of 1,312) and 27 of 213
-  cover bins. This is not a figure of ``make coverage``. The cover bins that no test hits are not known, so none is
-  listed here. ``sur_crc32`` and ``sur_ecc_enc`` showed points never hit because their only procedural code is a
+  cover bins. This is not a figure of ``make coverage``. The bins that no run of ``make test`` hit are listed in
+  section Coverage. ``sur_crc32`` and ``sur_ecc_enc`` showed points never hit because their only procedural code is a
   constant function that runs at elaboration. Those functions, and those of four other modules, are excluded in
   ``dv/tb/coverage_exclude.tsv`` with their reasons.
 - ``make formal`` proves five of its seven properties in full (SECDED, the report queue, the free list, the
@@ -132,6 +132,26 @@ Checks not run
 - ``top_long`` and ``top_evt_random`` still read every position back through the control port, one table command
   at a time. The memory models offer error injection but no read of a table word by its address, so the
   end-of-run checks cannot yet compare the tables through the models.
+
+Coverage
+--------
+
+``make test`` prints the hits of every cover bin at the end of each run (test plan, section Cover points).
+Over one run of each test named in the test plan's table of cover points, every bin was hit except these.
+
+- ``cg_stall.cp_unit`` for ``sur_arith`` and ``sur_thr``. No run raised either stall request. ``sur_thr`` has one
+  banked table, BUCKET, which only new orders and replaces read and write, at most one every two cycles, so its
+  bank takes at most one access a cycle and the write buffer drains as fast as it fills. ``top_cover_stall``
+  confirms this for one case: its orders use 64 accounts whose words share one bank, and ``sur_thr`` never asked
+  for a stall while ``sur_exp`` did. ``sur_arith`` keeps its SYMBOL and reference words in record tables, which
+  have no write buffer (design, section Tables), so only its ECC report queue can raise the request, and no test
+  was written to fill that queue.
+- ``cg_cmd.cp_status`` single, until ``top_ecc`` has been read for it.
+
+The ``cg_stall`` bins of ``sur_map``, ``sur_wot`` and ``sur_wsh`` were hit only by an ECC report queue
+(``top_ecc_stall``, ``top_index_overtaken``) or by a WASH table write (``top_tbl_writes``), which raise the same
+request. Only the write buffer of ``sur_exp`` was seen at its mark (``top_cover_stall``). No test drives the banks
+of LOCK, INDEX, ORDER, EXECID, WASH or WASH_LOC hard enough for their buffers to reach the mark.
 
 Weaknesses
 ----------

@@ -492,6 +492,24 @@ Tests
                                slots after the close. From 1 to 11 slots it is rejected with
                                ``ECC``, its account is locked and one ``ECC_DOUBLE`` alarm
                                names the bucket. At 12 slots it is checked as usual.
+   ``top_cover_wash``          Every wash outcome under each policy value and on both sides.
+                               The 17th buy and the 17th sell price under each policy.
+                               ``WASH_PENDING`` under each value, after the group's policy was
+                               changed under a slot that ``CANCEL_OLD`` marked. The key order of
+                               ``top_wash_set_full`` on accounts of their own, where the eight
+                               keys that find both sets full take the four policy values in
+                               turn, four as buys and four as sells.
+   ``top_cover_stall``         64 accounts whose EXPOSURE words lie in one bank, one resting
+                               order each, then 128 new orders back to back with a fill of a
+                               resting order queued for every free slot. The bank takes a read
+                               and a write in nearly every cycle, so ``sur_exp`` must ask for
+                               the write-buffer stall. No memory error is planted.
+   ``top_cover_ecc``           A double-bit error in one word of each of the 14 tables, the
+                               free list included, found by one scrub pass with no traffic.
+                               Each word must be reported at least once.
+   ``top_cover_limits``        200 sells of one account back to back, with the open sell
+                               limit lowered below the account's open sell after 60 of them
+                               (meeting case 11 on the sell side).
    ==========================  ==============================================================
 
 Design-review cases
@@ -554,53 +572,61 @@ The scoreboard and the monitor sample the covergroups of ``sur_tb_cover.svh``, a
 ``binsof`` and returns 0 from ``get_coverage()``, so every cross is plain and no bin is
 ignored in the covergroup. The coverage report lists every bin with its hits and the first
 tests that hit it. A bin that no test hits must be named in the known issues (section
-Coverage) with its reason, or ``make coverage`` fails. The table names the tests written to
-reach each point. The report of ``make coverage`` is the record of what they hit.
+Coverage) with its reason, or ``make coverage`` fails.
+
+The simulator of ``make test`` gives a covergroup's figures only as totals, through
+``get_coverage()``, and writes no database. The testbench therefore counts the hits of every
+bin itself and prints them at the end of each run, one line per bin (``cover
+cg_case.cp_case.event_queue_mark 480``), and then one line per point with the number of its
+bins hit beside the simulator's count of covered bins. When the two counts differ, the run
+fails, so the printed hits are those of the covergroups. Under Verilator that comparison is
+left out. The hits of several runs are added up from their logs.
+
+The table names, for each point, the tests whose ``make test`` logs together show every bin
+of the point hit. They were read from one run of each test named, on the commit that added
+``top_cover_limits``. The tests first written for a point are kept where they still reach it.
 
 .. table:: Cover points (``sur_tb_cover.svh``)
 
    ======================================  ==================================================  ===========================
-   Cover point                             Bins                                                Test
+   Cover point                             Bins                                                Tests seen to hit them
    ======================================  ==================================================  ===========================
-   ``cg_verdict.cp_reason``                Accepted, each sanitizer reason (0x01 to 0x0D),     ``top_sanitizer``,
-                                           each later reason (0x10 to 0x32)                    ``top_reasons``,
-                                                                                               ``top_reason_counts``,
-                                                                                               ``top_wash_set_full``
+   ``cg_verdict.cp_reason``                Accepted, each sanitizer reason (0x01 to 0x0D),     ``top_reason_counts``,
+                                           each later reason (0x10 to 0x32)                    ``top_cover_wash``
    ``cg_verdict.cp_kind``                  New, cancel, replace, other message type            ``top_sanitizer``
    ``cg_verdict.cp_beats``                 Packets of 1, 2, 3, and 4 or more beats             ``top_sanitizer``
-   ``cg_verdict.cp_ctl_step``              None, one, or more table commands launched between  ``top_random``,
+   ``cg_verdict.cp_ctl_step``              None, one, or more table commands launched between  ``top_evt_group_move``,
                                            two consecutive packets                             ``top_limit_inflight``
-   ``cg_wash.x_policy_outcome``            Each policy (REJECT_NEW, CANCEL_OLD, BOTH, value    ``top_wash_policy``,
+   ``cg_wash.x_policy_outcome``            Each policy (REJECT_NEW, CANCEL_OLD, BOTH, value    ``top_cover_wash``,
                                            3) against each outcome (passed, crossed, pending,  ``top_wash_pending``,
-                                           side full, set full)                                ``top_wash_side``,
-                                                                                               ``top_wash_set_full``,
-                                                                                               ``top_random``
-   ``cg_wash.x_outcome_side``              Each outcome for a buy and for a sell, the 17th     ``top_wash_side``
-                                           price on a full side among them
-   ``cg_report.cp_code``                   Each alarm and notice code (0x40 to 0x49)           ``top_evt_lifecycle``,
-                                                                                               ``top_reason_counts``
-   ``cg_report.x_finding_table``           Single and double ECC finding for each table (0 to  ``top_ecc``,
-                                           13)                                                 ``top_scrub_tables``,
-                                                                                               ``top_ecc_multi``
-   ``cg_cmd.x_table_write``                Read and write of each table, WASH, and the other   ``top_reasons``,
-                                           table numbers                                       ``top_full``,
-                                                                                               ``top_wash_table``
-   ``cg_cmd.cp_status``                    Done, single, double, not found, refused            ``top_ecc``, ``top_full``,
-                                                                                               ``top_reset``
-   ``cg_axil.x_write_resp``                ``OKAY`` and ``SLVERR`` of reads and of writes      ``top_reset``,
-                                                                                               ``top_reason_counts``
+                                           side full, set full)                                ``top_wash_policy``
+   ``cg_wash.x_outcome_side``              Each outcome for a buy and for a sell, the 17th     ``top_cover_wash``,
+                                           price on a full side among them                     ``top_wash_side``,
+                                                                                               ``top_wash_pending``
+   ``cg_report.cp_code``                   Each alarm and notice code (0x40 to 0x49)           ``top_reason_counts``
+   ``cg_report.x_finding_table``           Single and double ECC finding for each table (0 to  ``top_scrub_tables``
+                                           13)                                                 (single), ``top_cover_ecc``
+                                                                                               (double)
+   ``cg_cmd.x_table_write``                Read and write of each table, WASH, and the other   ``top_tbl_writes``,
+                                           table numbers                                       ``top_reason_counts``
+   ``cg_cmd.cp_status``                    Done, single, double, not found, refused            ``top_tbl_writes``,
+                                                                                               ``top_scrub_tables``,
+                                                                                               ``top_ecc``
+   ``cg_axil.x_write_resp``                ``OKAY`` and ``SLVERR`` of reads and of writes      ``top_axil``
    ``cg_case.cp_case``                     A truncated packet followed at once by a two-beat   ``top_sanitizer``
                                            descriptor
                                            A fill one operation ahead of a replace of the      ``top_evt_fill_replace``
                                            same order, and one behind it
-                                           An ACCOUNT write that moves an account with         ``top_reasons``,
-                                           working orders to another group                     ``top_evt_group_move``
-                                           A LIMIT write below the open buy, or open sell,     ``top_limit_inflight``
-                                           exposure of an account with packets in flight
-                                           The event queue at its mark of 32 beats             ``top_evt_watermark``
-   ``cg_stall.cp_unit``                    The write-buffer stall of ``sur_map``,              ``top_long``,
-                                           ``sur_arith``, ``sur_wot``, ``sur_exp``,            ``top_throughput``
-                                           ``sur_wsh`` and ``sur_thr``
+                                           An ACCOUNT write that moves an account with         ``top_evt_group_move``,
+                                           working orders to another group                     ``top_reason_counts``
+                                           A LIMIT write below the open buy exposure of an     ``top_limit_inflight``
+                                           account with packets in flight
+                                           The same below the open sell exposure               ``top_cover_limits``
+                                           The event queue at its mark of 32 beats             ``top_evt_watermark``,
+                                                                                               ``top_cover_stall``
+   ``cg_stall.cp_unit``                    The stall request of ``sur_map``, ``sur_arith``,    ``top_cover_stall``
+                                           ``sur_wot``, ``sur_exp``, ``sur_wsh`` and           (``sur_exp``), see below
+                                           ``sur_thr``
    ======================================  ==================================================  ===========================
 
 A verdict is sampled when the scoreboard matches it. The wash point takes every NEW and
@@ -609,8 +635,16 @@ REPLACE that was forwarded or got a wash reason, with the policy of its account'
 between them. The fill and replace bins take a fill whose event operation is next to the
 replace in launch order, with both last beats within three cycles. The two watermark
 points read the gate's own flags (``backlog`` of ``sur_evt`` against ``SUR_EVT_MARK``,
-and each unit's write-buffer stall) from ``tb_top``, because the ports show all of them
+and each unit's stall request) from ``tb_top``, because the ports show all of them
 only as one ingress stall.
+
+A unit's stall request rises when one of its write buffers reaches the mark, but also when
+its ECC report queue passes its own mark, and in ``sur_wsh`` for the whole of a WASH table
+write. A hit of ``cg_stall`` is therefore a write-buffer stall only in a run without memory
+errors or WASH writes. ``top_cover_stall`` is such a run, and it hits the ``sur_exp`` bin
+in 125 cycles. The ``sur_wot`` bin was hit only by the report queue (``top_index_overtaken``)
+and the ``sur_wsh`` bin only by a WASH write (``top_tbl_writes``). The known issues (section
+Coverage) list the bins that no run reached.
 
 The reason histogram of ``top_long`` shows which reasons the random flow reaches.
 Reasons that need state the flow cannot build (the full conditions, ``ECC``,
