@@ -35,8 +35,9 @@ class sur_test_index_overtaken extends sur_test_close_reuse;
     return env.model.index_ways_of(sub, set) == 0;
   endfunction
 
-  // the next unused ID whose key meets the given sets (-1 for any) and finds the other bucket empty
-  function bit [63:0] find_id(int set0, int avoid0 = -1);
+  // The next unused ID whose key has the given set in sub-table 0 (-1: any empty one), with an
+  // empty bucket in sub-table 1
+  function bit [63:0] find_id(int set0);
     for (int tries = 0; tries < 100000; tries++) begin
       bit [63:0] id  = next_id;
       bit [67:0] key = key_of(id);
@@ -44,8 +45,6 @@ class sur_test_index_overtaken extends sur_test_close_reuse;
       if (set0 >= 0 && env.model.index_set(key, 0) != set0)
         continue;
       if (set0 < 0 && !bucket_empty(0, env.model.index_set(key, 0)))
-        continue;
-      if (avoid0 >= 0 && env.model.index_set(key, 0) == avoid0)
         continue;
       if (!bucket_empty(1, env.model.index_set(key, 1)))
         continue;
