@@ -146,7 +146,6 @@ Over one run of each test named in the test plan's table of cover points, every 
   for a stall while ``sur_exp`` did. ``sur_arith`` keeps its SYMBOL and reference words in record tables, which
   have no write buffer (design, section Tables), so only its ECC report queue can raise the request, and no test
   was written to fill that queue.
-- ``cg_cmd.cp_status`` single, until ``top_ecc`` has been read for it.
 
 The ``cg_stall`` bins of ``sur_map``, ``sur_wot`` and ``sur_wsh`` were hit only by an ECC report queue
 (``top_ecc_stall``, ``top_index_overtaken``) or by a WASH table write (``top_tbl_writes``), which raise the same
