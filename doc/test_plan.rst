@@ -503,7 +503,11 @@ Tests
                                order each, then 128 new orders back to back with a fill of a
                                resting order queued for every free slot. The bank takes a read
                                and a write in nearly every cycle, so ``sur_exp`` must ask for
-                               the write-buffer stall. No memory error is planted.
+                               the write-buffer stall. Then a cancel back to back and a fill
+                               of each of the 48 live orders whose ORDER word lies in one bank,
+                               so the cancels read that bank in the even cycles and the fills
+                               in the odd ones, and ``sur_wot`` must ask for the stall. No
+                               memory error is planted.
    ``top_cover_ecc``           A double-bit error in one word of each of the 14 tables, the
                                free list included, found by one scrub pass with no traffic.
                                Each word must be reported at least once.
@@ -625,8 +629,8 @@ of the point hit. They were read from one run of each test named, on the commit 
                                            The event queue at its mark of 32 beats             ``top_evt_watermark``,
                                                                                                ``top_cover_stall``
    ``cg_stall.cp_unit``                    The stall request of ``sur_map``, ``sur_arith``,    ``top_cover_stall``
-                                           ``sur_wot``, ``sur_exp``, ``sur_wsh`` and           (``sur_exp``), see below
-                                           ``sur_thr``
+                                           ``sur_wot``, ``sur_exp``, ``sur_wsh`` and           (``sur_exp``, ``sur_wot``),
+                                           ``sur_thr``                                         see below
    ======================================  ==================================================  ===========================
 
 A verdict is sampled when the scoreboard matches it. The wash point takes every NEW and
@@ -642,9 +646,9 @@ A unit's stall request rises when one of its write buffers reaches the mark, but
 its ECC report queue passes its own mark, and in ``sur_wsh`` for the whole of a WASH table
 write. A hit of ``cg_stall`` is therefore a write-buffer stall only in a run without memory
 errors or WASH writes. ``top_cover_stall`` is such a run, and it hits the ``sur_exp`` bin
-in 125 cycles. The ``sur_wot`` bin was hit only by the report queue (``top_index_overtaken``)
-and the ``sur_wsh`` bin only by a WASH write (``top_tbl_writes``). The known issues (section
-Coverage) list the bins that no run reached.
+in 125 cycles and the ``sur_wot`` bin in 32. The ``sur_map`` bin was hit only by the report
+queue (``top_ecc_stall``) and the ``sur_wsh`` bin only by a WASH write (``top_tbl_writes``).
+The known issues (section Coverage) list the bins that no run reached.
 
 The reason histogram of ``top_long`` shows which reasons the random flow reaches.
 Reasons that need state the flow cannot build (the full conditions, ``ECC``,

@@ -337,7 +337,8 @@ endclass
 
 // Orders and fills on accounts whose EXPOSURE words all lie in one bank, in every slot: each
 // operation reads and writes that bank, so its write buffer fills to the mark and the table asks
-// for a stall. No memory error is planted, so every stall seen is a write-buffer stall.
+// for a stall. Then the same with cancels and fills on one bank of ORDER. No memory error is
+// planted and no WASH write made, so every stall seen is a write-buffer stall.
 class sur_test_cover_stall extends sur_evt_test;
   localparam int ACCOUNTS = 64;
   localparam int SYMBOLS  = 32;
@@ -363,8 +364,36 @@ class sur_test_cover_stall extends sur_evt_test;
     return buy(accounts[index % ACCOUNTS], 400 + index % SYMBOLS, 100, 10_000_000 - 10_000 * (index / SYMBOLS));
   endfunction
 
+  // stall cycles of each unit so far, as the cover point counted them
+  function void stall_marks(output int marks[6]);
+    foreach (marks[unit])
+      marks[unit] = env.sb.cov.hits[{"cg_stall.cp_unit.", env.sb.cov.unit_bin(unit)}];
+  endfunction
+
+  function void stalls_since(int marks[6], string label, output int stalls[6]);
+    stall_marks(stalls);
+    foreach (stalls[unit]) begin
+      stalls[unit] -= marks[unit];
+      $display("[%0d] %s: cycles with the stall of %s raised: %0d", env.vif.cycle, label,
+               env.sb.cov.unit_bin(unit), stalls[unit]);
+    end
+  endfunction
+
+  function sur_evt_order live_order(sur_order_fields fields);
+    bit [67:0] key = env.model.index_key(fields.session, fields.clordid);
+    if (!env.model.index_map.exists(key))
+      return null;
+    live_order        = new();
+    live_order.fields = fields;
+    live_order.token  = env.model.token_of(env.model.index_map[key]);
+  endfunction
+
   task body();
-    int stalls[6];
+    sur_order_fields streamed[$];
+    sur_evt_order    aligned[$];
+    int              aligned_leaves[$];
+    int              marks[6];
+    int              stalls[6];
     env.reset();
     env.wait_init();
     env.axil.max_delay = 0;
@@ -386,27 +415,54 @@ class sur_test_cover_stall extends sur_evt_test;
       resting.push_back(order);
       leaves.push_back(100);
     end
-    foreach (stalls[unit])
-      stalls[unit] = env.sb.cov.hits[{"cg_stall.cp_unit.", env.sb.cov.unit_bin(unit)}];
 
     // new orders back to back and a fill of a resting order in every free slot
+    stall_marks(marks);
+    env.mon.offered = 0;
+    env.mon.stalled = 0;
     for (int i = 0; i < ROUNDS * ACCOUNTS; i++) begin
-      expect_order(next_order(ACCOUNTS + i), SUR_RSN_NONE, "order in the aligned bank");
+      streamed.push_back(next_order(ACCOUNTS + i));
+      expect_order(streamed[$], SUR_RSN_NONE, "order in the aligned EXPOSURE bank");
       leaves[i % ACCOUNTS]--;
       post(fill(resting[i % ACCOUNTS], 1, leaves[i % ACCOUNTS]));
     end
     settle();
     expect_none("fills of the resting orders");
-
-    foreach (stalls[unit]) begin
-      string bin = {"cg_stall.cp_unit.", env.sb.cov.unit_bin(unit)};
-      stalls[unit] = env.sb.cov.hits[bin] - stalls[unit];
-      $display("[%0d] cycles with the stall of %s raised: %0d", env.vif.cycle, env.sb.cov.unit_bin(unit),
-               stalls[unit]);
-    end
+    stalls_since(marks, "orders and fills on one EXPOSURE bank", stalls);
     if (stalls[3] == 0)
       error("the EXPOSURE bank took an operation in every cycle, but sur_exp never asked for a stall");
-    env.report_throughput("aligned stream");
+    env.report_throughput("orders on one EXPOSURE bank");
+
+    // Cancels back to back and fills in the free slots, all on orders whose ORDER words share one
+    // bank. The cancels read the record in the even cycles and the fills in the odd ones, so the
+    // fills' record writes find the bank busy and wait in the buffer.
+    foreach (resting[i])
+      if (bank_of(resting[i].handle()) == 0) begin
+        aligned.push_back(resting[i]);
+        aligned_leaves.push_back(leaves[i]);
+      end
+    foreach (streamed[i]) begin
+      sur_evt_order order = live_order(streamed[i]);
+      if (order != null && bank_of(order.handle()) == 0) begin
+        aligned.push_back(order);
+        aligned_leaves.push_back(100);
+      end
+    end
+    $display("[%0d] %0d live orders with their ORDER word in bank 0", env.vif.cycle, aligned.size());
+    stall_marks(marks);
+    env.mon.offered = 0;
+    env.mon.stalled = 0;
+    foreach (aligned[i]) begin
+      expect_order(env.cancel_of(aligned[i].fields), SUR_RSN_NONE, "cancel in the aligned ORDER bank");
+      post(fill(aligned[i], 1, aligned_leaves[i] - 1));
+    end
+    settle();
+    expect_none("fills of the cancelled orders");
+    stalls_since(marks, "cancels and fills on one ORDER bank", stalls);
+    if (stalls[2] == 0)
+      error("the ORDER bank took a read in every cycle, but sur_wot never asked for a stall");
+    env.report_throughput("cancels on one ORDER bank");
+
     read_books();
     env.check_registers();
   endtask
