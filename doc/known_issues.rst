@@ -147,10 +147,11 @@ Over one run of each test named in the test plan's table of cover points, every 
   have no write buffer (design, section Tables), so only its ECC report queue can raise the request, and no test
   was written to fill that queue.
 
-The ``cg_stall`` bins of ``sur_map`` and ``sur_wsh`` were hit only by an ECC report queue (``top_ecc_stall``) or
-by a WASH table write (``top_tbl_writes``), which raise the same request. Only the write buffers of ``sur_exp``
-(EXPOSURE) and ``sur_wot`` (ORDER) were seen at their mark, in ``top_cover_stall``. No test drives the banks of
-LOCK, POSITION, INDEX, EXECID, WASH or WASH_LOC hard enough for their buffers to reach the mark.
+The ``cg_stall`` bin of ``sur_map`` was hit only by its ECC report queue (``top_ecc_stall``), which raises the same
+request as a write buffer. LOCK is written only when an account is locked or unlocked, and no test writes 17 LOCK
+words of one bank in flight. The write buffers of ``sur_exp`` (EXPOSURE), ``sur_wot`` (ORDER) and ``sur_wsh``
+(wash payload) were seen at their mark in ``top_cover_stall``, which plants no memory error. No test drives the
+banks of POSITION, INDEX, EXECID, the pending word or WASH_LOC hard enough for their buffers to reach the mark.
 
 Weaknesses
 ----------

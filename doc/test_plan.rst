@@ -506,8 +506,11 @@ Tests
                                the write-buffer stall. Then a cancel back to back and a fill
                                of each of the 48 live orders whose ORDER word lies in one bank,
                                so the cancels read that bank in the even cycles and the fills
-                               in the odd ones, and ``sur_wot`` must ask for the stall. No
-                               memory error is planted.
+                               in the odd ones, and ``sur_wot`` must ask for the stall. Then
+                               24 wash entries whose payload words lie in one bank, each with
+                               a new buy and a fill that closes one of its two resting buys,
+                               and ``sur_wsh`` must ask for the stall. No memory error is
+                               planted and no WASH table write made.
    ``top_cover_ecc``           A double-bit error in one word of each of the 14 tables, the
                                free list included, found by one scrub pass with no traffic.
                                Each word must be reported at least once.
@@ -629,8 +632,8 @@ of the point hit. They were read from one run of each test named, on the commit 
                                            The event queue at its mark of 32 beats             ``top_evt_watermark``,
                                                                                                ``top_cover_stall``
    ``cg_stall.cp_unit``                    The stall request of ``sur_map``, ``sur_arith``,    ``top_cover_stall``
-                                           ``sur_wot``, ``sur_exp``, ``sur_wsh`` and           (``sur_exp``, ``sur_wot``),
-                                           ``sur_thr``                                         see below
+                                           ``sur_wot``, ``sur_exp``, ``sur_wsh`` and           (``sur_exp``, ``sur_wot``,
+                                           ``sur_thr``                                         ``sur_wsh``), see below
    ======================================  ==================================================  ===========================
 
 A verdict is sampled when the scoreboard matches it. The wash point takes every NEW and
@@ -646,9 +649,9 @@ A unit's stall request rises when one of its write buffers reaches the mark, but
 its ECC report queue passes its own mark, and in ``sur_wsh`` for the whole of a WASH table
 write. A hit of ``cg_stall`` is therefore a write-buffer stall only in a run without memory
 errors or WASH writes. ``top_cover_stall`` is such a run, and it hits the ``sur_exp`` bin
-in 125 cycles and the ``sur_wot`` bin in 32. The ``sur_map`` bin was hit only by the report
-queue (``top_ecc_stall``) and the ``sur_wsh`` bin only by a WASH write (``top_tbl_writes``).
-The known issues (section Coverage) list the bins that no run reached.
+in 125 cycles, the ``sur_wot`` bin in 32 and the ``sur_wsh`` bin in 13. The ``sur_map`` bin
+was hit only by the report queue (``top_ecc_stall``). The known issues (section Coverage)
+list the bins that no run reached.
 
 The reason histogram of ``top_long`` shows which reasons the random flow reaches.
 Reasons that need state the flow cannot build (the full conditions, ``ECC``,

@@ -337,8 +337,9 @@ endclass
 
 // Orders and fills on accounts whose EXPOSURE words all lie in one bank, in every slot: each
 // operation reads and writes that bank, so its write buffer fills to the mark and the table asks
-// for a stall. Then the same with cancels and fills on one bank of ORDER. No memory error is
-// planted and no WASH write made, so every stall seen is a write-buffer stall.
+// for a stall. Then the same with cancels and fills on one bank of ORDER, and with buys and
+// closing fills on one bank of the wash payload. No memory error is planted and no WASH write
+// made, so every stall seen is a write-buffer stall.
 class sur_test_cover_stall extends sur_evt_test;
   localparam int ACCOUNTS = 64;
   localparam int SYMBOLS  = 32;
@@ -387,6 +388,59 @@ class sur_test_cover_stall extends sur_evt_test;
     live_order.fields = fields;
     live_order.token  = env.model.token_of(env.model.index_map[key]);
   endfunction
+
+  // Wash entries whose payload words ({set, way}) lie in one bank of sub-table 0, two resting
+  // buys in each. Then per entry a new buy, which reads and writes the payload, and a fill that
+  // closes one resting buy, which does the same, so the bank is read in every cycle.
+  task wash_payload();
+    localparam int ENTRIES = 24;
+    sur_evt_order    first[$];
+    sur_evt_order    order;
+    int              symbols[$];
+    int              marks[6];
+    int              stalls[6];
+    bit              taken[2][int];
+    env.axil.max_delay = 0;
+    for (int symbol = 0; symbol < 400 && symbols.size() < ENTRIES; symbol++) begin
+      bit [25:0] key = env.model.wash_key(3, symbol);
+      int        set0 = env.model.wash_set(key, 0);
+      int        set1 = env.model.wash_set(key, 1);
+      if (env.model.wash_ways_of(0, set0) == 0 && env.model.wash_ways_of(1, set1) == 0 && !taken[0].exists(set0) &&
+          !taken[1].exists(set1) && bank_of(set0 * 8) == 0) begin
+        env.simple_symbol(symbol, 0, 0, 10_000_000, 1000);
+        symbols.push_back(symbol);
+        taken[0][set0] = 1'b1;
+        taken[1][set1] = 1'b1;
+      end
+    end
+    env.wait_quiet();
+    foreach (symbols[i]) begin
+      place(buy(accounts[i % ACCOUNTS], symbols[i]), SUR_RSN_NONE, "first resting buy of an entry", order);
+      first.push_back(order);
+      expect_order(buy(accounts[(i + 1) % ACCOUNTS], symbols[i]), SUR_RSN_NONE, "second resting buy of an entry");
+    end
+    env.wait_quiet();
+    foreach (symbols[i]) begin
+      sur_wash_entry entry = env.model.wash[env.model.wash_key(3, symbols[i])];
+      if (entry.sub != 0 || bank_of(entry.set * 8 + entry.way) != 0)
+        error($sformatf("the entry of symbol %0d took sub-table %0d, set 0x%03h, way %0d, outside bank 0 of sub-table 0",
+                        symbols[i], entry.sub, entry.set, entry.way));
+    end
+
+    stall_marks(marks);
+    env.mon.offered = 0;
+    env.mon.stalled = 0;
+    foreach (symbols[i]) begin
+      expect_order(buy(accounts[(i + 2) % ACCOUNTS], symbols[i]), SUR_RSN_NONE, "buy on an aligned wash entry");
+      post(fill(first[i], 100, 0));
+    end
+    settle();
+    expect_none("fills that close a resting buy of each entry");
+    stalls_since(marks, "buys and closing fills on one payload bank", stalls);
+    if (stalls[4] == 0)
+      error("the payload bank took a read in every cycle, but sur_wsh never asked for a stall");
+    env.report_throughput("buys on one payload bank");
+  endtask
 
   task body();
     sur_order_fields streamed[$];
@@ -462,6 +516,8 @@ class sur_test_cover_stall extends sur_evt_test;
     if (stalls[2] == 0)
       error("the ORDER bank took a read in every cycle, but sur_wot never asked for a stall");
     env.report_throughput("cancels on one ORDER bank");
+
+    wash_payload();
 
     read_books();
     env.check_registers();
