@@ -144,14 +144,16 @@ Over one run of each test named in the test plan's table of cover points, every 
   bank takes at most one access a cycle and the write buffer drains as fast as it fills. ``top_cover_stall``
   confirms this for one case: its orders use 64 accounts whose words share one bank, and ``sur_thr`` never asked
   for a stall while ``sur_exp`` did. ``sur_arith`` keeps its SYMBOL and reference words in record tables, which
-  have no write buffer (design, section Tables), so only its ECC report queue can raise the request, and no test
+  have no write buffer (design, section Tables and macros), so only its ECC report queue can raise the request, and no test
   was written to fill that queue.
 
 The ``cg_stall`` bin of ``sur_map`` was hit only by its ECC report queue (``top_ecc_stall``), which raises the same
 request as a write buffer. LOCK is written only when an account is locked or unlocked, and no test writes 17 LOCK
 words of one bank in flight. The write buffers of ``sur_exp`` (EXPOSURE), ``sur_wot`` (ORDER) and ``sur_wsh``
-(wash payload) were seen at their mark in ``top_cover_stall``, which plants no memory error. No test drives the
-banks of POSITION, INDEX, EXECID, the pending word or WASH_LOC hard enough for their buffers to reach the mark.
+were seen at their mark in ``top_cover_stall``, which plants no memory error. The stall request does not tell
+which table of a unit raised it, and the traffic of that test was aimed at one bank of EXPOSURE, of ORDER and of
+the wash payload. No test drives the banks of POSITION, INDEX, EXECID, the pending word or WASH_LOC hard enough for
+their buffers to reach the mark.
 
 Weaknesses
 ----------
