@@ -491,10 +491,12 @@ class sur_coverage;
     hit("cg_stall.cp_unit", unit_bin(unit));
   endfunction
 
-  // The simulator's count of covered bins of one point, where it gives one
+  // The simulator's count of covered bins of one point. Verilator refuses get_coverage() on a
+  // cross, so there the figure stays -1.
   function void point_figure(string point, output int covered, output int total);
     covered = -1;
     total   = -1;
+`ifndef VERILATOR
     case (point)
       "cg_verdict.cp_reason":     void'(cg_verdict.cp_reason.get_coverage(covered, total));
       "cg_verdict.cp_kind":       void'(cg_verdict.cp_kind.get_coverage(covered, total));
@@ -520,10 +522,11 @@ class sur_coverage;
       "cg_stall.cp_unit":         void'(cg_stall.cp_unit.get_coverage(covered, total));
       default: ;
     endcase
+`endif
   endfunction
 
-  // One line per bin with its hits, and per point the bins hit against the simulator's figure.
-  // Under Verilator get_coverage() gives nothing, so the figures are compared only elsewhere.
+  // One line per bin with its hits, and per point the bins hit against the simulator's figure,
+  // which is compared except under Verilator
   function int summary();
     string point;
     string points[$];
