@@ -587,11 +587,11 @@ bin itself and prints them at the end of each run, one line per bin (``cover
 cg_case.cp_case.event_queue_mark 480``), and then one line per point with the number of its
 bins hit beside the simulator's count of covered bins. When the two counts differ, the run
 fails, so the printed hits are those of the covergroups. Under Verilator that comparison is
-left out. The hits of several runs are added up from their logs.
+left out. No target adds up the hits of several runs in ``make test``.
 
-The table names, for each point, the tests whose ``make test`` logs together show every bin
-of the point hit. They were read from one run of each test named, on the commit that added
-``top_cover_limits``. The tests first written for a point are kept where they still reach it.
+The table names, for each point, the tests whose logs together show every bin of the point
+hit, from one run of ``make test TESTS=NAME`` for each test named, with the hits added up by
+hand.
 
 .. table:: Cover points (``sur_tb_cover.svh``)
 
@@ -648,8 +648,9 @@ only as one ingress stall.
 A unit's stall request rises when one of its write buffers reaches the mark, but also when
 its ECC report queue passes its own mark, and in ``sur_wsh`` for the whole of a WASH table
 write. A hit of ``cg_stall`` is therefore a write-buffer stall only in a run without memory
-errors or WASH writes. ``top_cover_stall`` is such a run, and it hits the ``sur_exp`` bin
-in 125 cycles, the ``sur_wot`` bin in 32 and the ``sur_wsh`` bin in 13. The ``sur_map`` bin
+errors or WASH writes. ``top_cover_stall`` is such a run, and in ``make test
+TESTS=top_cover_stall`` it hit the ``sur_exp`` bin in 125 cycles, the ``sur_wot`` bin in 32
+and the ``sur_wsh`` bin in 13. The ``sur_map`` bin
 was hit only by the report queue (``top_ecc_stall``). The known issues (section Coverage)
 list the bins that no run reached.
 
