@@ -129,8 +129,8 @@ Checks not run
   cycles per second of processor time (``top_event_port`` in 210 s), so most top-level tests cannot end within the
   420 s limit of a run, and the speed at ``-O1`` has not been measured. One test run by hand outside the target,
   ``top_event_port``, gave 77.7% of line points (473 of 609), 68.2% of branch points (895 of 1,312) and 27 of 213
-  cover bins. This is not a figure of ``make coverage``. The cover bins that no test hits are not known, so none is
-  listed here. ``sur_crc32`` and ``sur_ecc_enc`` showed points never hit because their only procedural code is a
+  cover bins. This is not a figure of ``make coverage``. The bins that no run of ``make test`` hit are listed in
+  section Coverage. ``sur_crc32`` and ``sur_ecc_enc`` showed points never hit because their only procedural code is a
   constant function that runs at elaboration. Those functions, and those of four other modules, are excluded in
   ``dv/tb/coverage_exclude.tsv`` with their reasons.
 - ``make formal`` proves five of its seven properties in full (SECDED, the report queue, the free list, the
@@ -152,12 +152,31 @@ Checks not run
   at a time. The memory models offer error injection but no read of a table word by its address, so the
   end-of-run checks cannot yet compare the tables through the models.
 
+Coverage
+--------
+
+``make test`` prints the hits of every cover bin at the end of each run (test plan, section Cover points).
+Over one run of each test named in the test plan's table of cover points, every bin was hit except these.
+
+- ``cg_stall.cp_unit`` for ``sur_arith`` and ``sur_thr``. No run raised either stall request. ``sur_thr`` has one
+  banked table, BUCKET, which only new orders and replaces read and write, at most one every two cycles, so its
+  bank takes at most one access a cycle and the write buffer drains as fast as it fills. ``top_cover_stall``
+  confirms this for one case: its orders use 64 accounts whose words share one bank, and ``sur_thr`` never asked
+  for a stall while ``sur_exp`` did. ``sur_arith`` keeps its SYMBOL and reference words in record tables, which
+  have no write buffer (design, section Tables and macros), so only its ECC report queue can raise the request, and no test
+  was written to fill that queue.
+
+The ``cg_stall`` bin of ``sur_map`` was hit only by its ECC report queue (``top_ecc_stall``), which raises the same
+request as a write buffer. LOCK is written only when an account is locked or unlocked, and no test writes 17 LOCK
+words of one bank in flight. The write buffers of ``sur_exp`` (EXPOSURE), ``sur_wot`` (ORDER) and ``sur_wsh``
+were seen at their mark in ``top_cover_stall``, which plants no memory error. The stall request does not tell
+which table of a unit raised it, and the traffic of that test was aimed at one bank of EXPOSURE, of ORDER and of
+the wash payload. No test drives the banks of POSITION, INDEX, EXECID, the pending word or WASH_LOC hard enough for
+their buffers to reach the mark.
+
 Weaknesses
 ----------
 
-- A double-bit error in an INDEX way that a write of an operation ahead replaced still rejects a lookup with
-  ``ECC`` in ``sur_wot``, where the specification (section Words an operation uses) says such a word decides
-  nothing. The index ways would need the overtaking tracked per way of both key buckets in the snoop.
 - Two rows of the mutant table are waived as unobservable, which is the most the requirements allow: M013 and M039
   (the reset value of ``st_taken`` in ``sur_wsh``, rebuilt in the first cycle after reset before any operation can
   launch). A k-induction proof of M039 passed its base case at depth 4 and was stopped undecided after 15 minutes,

@@ -414,3 +414,42 @@ top_long_scrub_C := dv/c/sur_dpi.c
 top_long_scrub_ARGS := +test=long_scrub +orders=2000 +max_cycles=4000000 $(LONG_SIZES)
 top_long_scrub_SEEDS := 1
 top_long_scrub_TIMEOUT := 2400
+
+# A double-bit error in an index way that the close of its order rewrites, met by requests
+# 1 to 12 slots behind the close
+TESTS += top_index_overtaken
+top_index_overtaken_FILES := dv/tb/sur_tb.f
+top_index_overtaken_TOP := tb_top
+top_index_overtaken_C := dv/c/sur_dpi.c
+top_index_overtaken_ARGS := +test=index_overtaken -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
+top_index_overtaken_SEEDS := 1
+
+# Cover points that no other test reaches. The wash keys name groups and symbols up to the
+# full-size depths, so only the order tables are reduced.
+TESTS += top_cover_wash
+top_cover_wash_FILES := dv/tb/sur_tb.f
+top_cover_wash_TOP := tb_top
+top_cover_wash_C := dv/c/sur_dpi.c
+top_cover_wash_ARGS := +test=cover_wash -GORDERS=512 -GINDEX_SETS=128 -GPOS_SETS=64
+top_cover_wash_SEEDS := 1
+
+TESTS += top_cover_stall
+top_cover_stall_FILES := dv/tb/sur_tb.f
+top_cover_stall_TOP := tb_top
+top_cover_stall_C := dv/c/sur_dpi.c
+top_cover_stall_ARGS := +test=cover_stall -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=512 -GINDEX_SETS=128 -GPOS_SETS=128
+top_cover_stall_SEEDS := 1
+
+TESTS += top_cover_ecc
+top_cover_ecc_FILES := dv/tb/sur_tb.f
+top_cover_ecc_TOP := tb_top
+top_cover_ecc_C := dv/c/sur_dpi.c
+top_cover_ecc_ARGS := +test=cover_ecc $(SCRUB_SIZES)
+top_cover_ecc_SEEDS := 1
+
+TESTS += top_cover_limits
+top_cover_limits_FILES := dv/tb/sur_tb.f
+top_cover_limits_TOP := tb_top
+top_cover_limits_C := dv/c/sur_dpi.c
+top_cover_limits_ARGS := +test=cover_limits -GORDERS=512 -GINDEX_SETS=128 -GPOS_SETS=64
+top_cover_limits_SEEDS := 1
