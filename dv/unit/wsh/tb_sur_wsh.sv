@@ -232,6 +232,7 @@ module tb_sur_wsh;
   // the working-order side the testbench plays: live tokens and handles
   bit        live[ORDERS];
   bit [31:0] live_token[ORDERS];
+  int        taken_at[ORDERS];
   bit [16:0] generation[ORDERS];
   int        fresh_next;
   int        recycle[$];
@@ -298,10 +299,28 @@ module tb_sur_wsh;
       double = 1;
   endfunction
 
+  // Both halves of a payload word make one word, and the tags of the eight
+  // ways of a set one tag word, so each gives at most one finding.
   function automatic void note_payload(loc_t loc, inout bit single, inout bit double);
-    for (int side = 0; side < 2; side++)
-      note_read(TID_WASH, {loc.sub, 3'd0, loc.set}, payload_error[loc.sub][loc.set][loc.way][side],
-                payload_seen(loc.sub, loc.set, loc.way, side), single, double);
+    int kind = 0;
+    int seen = 0;
+    for (int side = 0; side < 2; side++) begin
+      kind = (payload_error[loc.sub][loc.set][loc.way][side] > kind) ? payload_error[loc.sub][loc.set][loc.way][side]
+                                                                     : kind;
+      seen = (payload_seen(loc.sub, loc.set, loc.way, side) > seen) ? payload_seen(loc.sub, loc.set, loc.way, side)
+                                                                     : seen;
+    end
+    note_read(TID_WASH, {loc.sub, 3'd0, loc.set}, kind, seen, single, double);
+  endfunction
+
+  function automatic void note_tags(int sub, int set, inout bit single, inout bit double);
+    int kind = 0;
+    int seen = 0;
+    for (int way = 0; way < WAYS; way++) begin
+      kind = (tag_error[sub][set][way] > kind) ? tag_error[sub][set][way] : kind;
+      seen = (tag_seen(sub, set, way) > seen) ? tag_seen(sub, set, way) : seen;
+    end
+    note_read(TID_WASH, {sub[0], 3'd0, set[11:0]}, kind, seen, single, double);
   endfunction
 
   // Words written while an operation's read was in flight: the read saw the
@@ -314,6 +333,7 @@ module tb_sur_wsh;
 
   int tag_prior[2][WASH_SETS][WAYS];
   int tag_written[2][WASH_SETS][WAYS];
+  int created_at[2][WASH_SETS][WAYS];
   int payload_prior[2][WASH_SETS][WAYS][2];
   int payload_written[2][WASH_SETS][WAYS];
   int loc_prior[ORDERS];
@@ -388,6 +408,7 @@ module tb_sur_wsh;
     end
     live[handle] = 1;
     live_token[handle] = {generation[handle], handle[14:0]};
+    taken_at[handle] = cycle;
     live_count++;
     live_place[handle] = live_list.size();
     live_list.push_back(handle);
@@ -414,6 +435,7 @@ module tb_sur_wsh;
           tag_error[sub][set][way] = 0;
           payload_error[sub][set][way] = '{0, 0};
           tag_written[sub][set][way] = -100;
+          created_at[sub][set][way] = -100;
           payload_written[sub][set][way] = -100;
           for (int side = 0; side < 2; side++)
             for (int slot = 0; slot < SLOTS; slot++)
@@ -454,14 +476,14 @@ module tb_sur_wsh;
     e.order = 1;
     e.op = op;
     if (op.known && op.symbol < SYMBOLS) begin
-      for (int sub = 0; sub < 2; sub++) begin
-        int set = hash_set(key, sub);
-        for (int way = 0; way < WAYS; way++)
-          note_read(TID_WASH, {sub[0], 3'd0, set[11:0]}, tag_error[sub][set][way], tag_seen(sub, set, way), single,
-                    double);
-      end
+      for (int sub = 0; sub < 2; sub++)
+        note_tags(sub, hash_set(key, sub), single, double);
+      // The payload word is read at P5 at the entry the tags show then. A
+      // double-bit error in the tag of the entry's own way hides the key, and
+      // an entry created less than six cycles earlier is not written yet, so
+      // in both cases no payload word is read.
       found = find_entry(key, loc);
-      if (found)
+      if (found && tag_error[loc.sub][loc.set][loc.way] != 2 && cycle - created_at[loc.sub][loc.set][loc.way] > 5)
         note_payload(loc, single, double);
 
       if (double) begin
@@ -517,6 +539,7 @@ module tb_sur_wsh;
           if (!tags[loc.sub][loc.set][way].valid)
             loc.way = way;
         tags[loc.sub][loc.set][loc.way] = '{valid: 1, key: key};
+        created_at[loc.sub][loc.set][loc.way] = cycle;
         wrote_tag(loc.sub, loc.set, loc.way);
         for (int side = 0; side < 2; side++)
           for (int slot = 0; slot < SLOTS; slot++)
@@ -623,7 +646,9 @@ module tb_sur_wsh;
               slots[loc.sub][loc.set][loc.way][side][slot].valid = 0;
             else
               slots[loc.sub][loc.set][loc.way][side][slot].pending = 0;
-            wrote_payload(loc.sub, loc.set, loc.way);
+            // a mark clear of a slot that holds no mark writes nothing
+            if (op.close || s.pending)
+              wrote_payload(loc.sub, loc.set, loc.way);
             if (op.close && tags[loc.sub][loc.set][loc.way].valid) begin
               for (int s2 = 0; s2 < 2; s2++)
                 for (int k = 0; k < SLOTS; k++)
@@ -660,10 +685,9 @@ module tb_sur_wsh;
       e.status = 4'b1000;
       return e;
     end
-    note_read(TID_WASH, op.ctl_addr, tag_error[sub][set][op.read_way], tag_seen(sub, set, op.read_way), single,
-              double);
+    note_tags(sub, set, single, double);
     note_payload('{sub: sub, set: set, way: op.read_way}, single, double);
-    e.status = {2'b00, single, double};
+    e.status = {2'b00, single && !double, double};
     e.entry_valid = tags[sub][set][op.read_way].valid;
     e.key = tags[sub][set][op.read_way].key;
     e.slot_word = slot_bits(slots[sub][set][op.read_way][op.read_sell][op.read_slot]);
@@ -963,11 +987,17 @@ module tb_sur_wsh;
     return live_list[$urandom % live_list.size()];
   endfunction
 
+  // With fresh_guard, no event names a handle whose order is still in the
+  // pipeline, which no exchange can do (Requests that meet, case 25).
+  bit fresh_guard;
+
   function automatic op_t random_event();
     op_t op = blank();
     int  handle = pick_live();
     int  roll = $urandom % 100;
     op.session = $urandom % SUR_SESSIONS;
+    if (fresh_guard && handle >= 0 && cycle - taken_at[handle] <= DEPTH)
+      handle = -1;
     if (handle < 0 || roll >= close_weight + unmark_weight + 30) begin
       case ($urandom % 4)
         0: op.kind = SUR_OP_EV_REF_PRICE;
@@ -1747,6 +1777,87 @@ module tb_sur_wsh;
     end
   endtask
 
+  // Errors in several ways of one set and in both halves of one payload word.
+  // The tags of a set form one word and so do the halves of a payload word,
+  // so each is one finding, and a WASH read uses the tag word of its whole
+  // set, not only the tag of the way it names.
+  task automatic scenario_ecc_word();
+    for (int round = 0; round < 40; round++) begin
+      bit [11:0]      group = 1200 + round;
+      bit [KEY_W-1:0] key = wash_key(group, 16'd5);
+      int             resting = push(make_order(group, 16'd5, 1, 1000, SUR_POLICY_CANCEL_OLD));
+      int             plan = round % 5;
+      int             other;
+      int             bit_a[2];
+      int             bit_b[2];
+      loc_t           loc;
+      op_t            probe;
+      settle();
+      if (!find_entry(key, loc))
+        $fatal(1, "ecc_word: no entry");
+      other = (loc.way + 1 + $urandom % (WAYS - 1)) % WAYS;
+
+      // 0: a single in the tag of an empty way, 1: a double there, 2: singles
+      // in two ways, 3: a single in each payload half, 4: a single in the buy
+      // half and a double in the sell half
+      case (plan)
+        0, 1: begin
+          flip_tag(loc.sub, loc.set, other, plan == 1, bit_a[0], bit_b[0]);
+          tag_error[loc.sub][loc.set][other] = plan + 1;
+        end
+        2: begin
+          flip_tag(loc.sub, loc.set, other, 0, bit_a[0], bit_b[0]);
+          flip_tag(loc.sub, loc.set, loc.way, 0, bit_a[1], bit_b[1]);
+          tag_error[loc.sub][loc.set][other] = 1;
+          tag_error[loc.sub][loc.set][loc.way] = 1;
+        end
+        default: begin
+          bit_a[0] = $urandom % 64;
+          bit_b[0] = -1;
+          bit_a[1] = $urandom % 64;
+          bit_b[1] = -1;
+          if (plan == 4)
+            do bit_b[1] = $urandom % 64; while (bit_b[1] == bit_a[1]);
+          inject_payload(loc.sub, loc.set, loc.way, 0, bit_a[0], bit_b[0]);
+          inject_payload(loc.sub, loc.set, loc.way, 1, bit_a[1], bit_b[1]);
+          payload_error[loc.sub][loc.set][loc.way] = '{1, (plan == 4) ? 2 : 1};
+        end
+      endcase
+
+      // a read of the entry's way and of another way, and an order on the
+      // key that another unit fails, so nothing is written
+      void'(push(make_read(loc.sub, loc.set, loc.way, 0, 0)));
+      blanks(12);
+      void'(push(make_read(loc.sub, loc.set, other, 1, 3)));
+      blanks(12);
+      probe = make_order(group, 16'd5, 0, 1000, SUR_POLICY_CANCEL_OLD);
+      probe.other_fail = 1;
+      void'(push(probe));
+      blanks(12);
+      settle();
+
+      case (plan)
+        0, 1: begin
+          inject_tag(loc.sub, loc.set, other, bit_a[0], bit_b[0]);
+          tag_error[loc.sub][loc.set][other] = 0;
+        end
+        2: begin
+          inject_tag(loc.sub, loc.set, other, bit_a[0], bit_b[0]);
+          inject_tag(loc.sub, loc.set, loc.way, bit_a[1], bit_b[1]);
+          tag_error[loc.sub][loc.set][other] = 0;
+          tag_error[loc.sub][loc.set][loc.way] = 0;
+        end
+        default: begin
+          inject_payload(loc.sub, loc.set, loc.way, 0, bit_a[0], bit_b[0]);
+          inject_payload(loc.sub, loc.set, loc.way, 1, bit_a[1], bit_b[1]);
+          payload_error[loc.sub][loc.set][loc.way] = '{0, 0};
+        end
+      endcase
+      void'(push(make_close(resting)));
+      settle();
+    end
+  endtask
+
   // Closes of orders whose slots share one bank of a slot table, one per
   // cycle, so that every close reads and writes that bank and the write
   // buffer fills up to its stall mark.
@@ -2401,6 +2512,94 @@ module tb_sur_wsh;
     settle();
   endtask
 
+  // The scrub reads a word with errors in two of its tables: singles in the
+  // tags of two ways of one set, and in both halves of a payload word of
+  // another set. The scrub writes each corrected word back, so over any
+  // number of passes each word is one finding.
+  task automatic scenario_scrub_word();
+    int        tag_sub = $urandom % 2;
+    int        tag_set = $urandom % WASH_SETS;
+    int        pay_sub = $urandom % 2;
+    int        pay_set = (tag_set + 1 + $urandom % (WASH_SETS - 1)) % WASH_SETS;
+    int        pay_way = $urandom % WAYS;
+    int        way_a = $urandom % WAYS;
+    int        way_b = (way_a + 1 + $urandom % (WAYS - 1)) % WAYS;
+    int        bit_a;
+    int        bit_b;
+    int        laps;
+    bit [20:0] key;
+
+    flip_tag(tag_sub, tag_set, way_a, 0, bit_a, bit_b);
+    flip_tag(tag_sub, tag_set, way_b, 0, bit_a, bit_b);
+    flip_payload(pay_sub, pay_set, pay_way, 0, 0);
+    flip_payload(pay_sub, pay_set, pay_way, 1, 0, 1);
+    laps = scrub_laps;
+    csr_scrub_en <= 1'b1;
+    wait (scrub_laps >= laps + 2);
+    csr_scrub_en <= 1'b0;
+    repeat (200) @(posedge clk);
+
+    key = {1'b0, TID_WASH, tag_sub[0], 3'd0, 12'(tag_set)};
+    reports_expected[key] = 1;
+    key = {1'b0, TID_WASH, pay_sub[0], 3'd0, 12'(pay_set)};
+    reports_expected[key] = 1;
+    check_reports();
+  endtask
+
+  // Errors planted while the pipeline is idle, then random traffic that reads
+  // and rewrites the faulty words, with the findings compared after each round
+  task automatic scenario_ecc_traffic();
+    int bit_a;
+    int bit_b;
+    groups = 2;
+    symbols = 2;
+    // retire_weight stays 0. The bench hands a retired handle out again,
+    // which the gate never does, and a slot that a retire left behind at a
+    // double-bit error would then hold a live handle twice.
+    clear_weight = 3;
+    fresh_guard = 1;
+    for (int round = 0; round < 40; round++) begin
+      for (int plant = 0; plant < 3; plant++) begin
+        // mostly the sets of the keys in use and the handles of live orders
+        bit [KEY_W-1:0] key = wash_key(group_base + $urandom % groups, symbol_base + $urandom % symbols);
+        int  kind = $urandom % 3;
+        int  sub = $urandom % 2;
+        int  set = ($urandom % 4 == 0) ? $urandom % WASH_SETS : hash_set(key, sub);
+        int  way = $urandom % WAYS;
+        int  side = $urandom % 2;
+        int  handle = pick_live();
+        bit  double = ($urandom % 4 == 0);
+        if (handle < 0 || $urandom % 4 == 0)
+          handle = $urandom % ORDERS;
+        case (kind)
+          0: if (tag_error[sub][set][way] == 0) begin
+            flip_tag(sub, set, way, double, bit_a, bit_b);
+            tag_error[sub][set][way] = double ? 2 : 1;
+          end
+          1: if (payload_error[sub][set][way][side] == 0) begin
+            flip_payload(sub, set, way, side, double, $urandom % 2);
+            payload_error[sub][set][way][side] = double ? 2 : 1;
+          end
+          default: if (loc_error[handle] == 0) begin
+            flip_loc(handle, double);
+            loc_error[handle] = double ? 2 : 1;
+          end
+        endcase
+      end
+      random_left = 150;
+      settle();
+    end
+    begin
+      int findings = 0;
+      foreach (reports_seen[k])
+        findings += reports_seen[k];
+      $display("ecc_traffic: %0d findings reported", findings);
+      if (findings < 40 || reason_seen[SUR_RSN_ECC] == 0)
+        error($sformatf("ecc_traffic: %0d findings and %0d ECC rejects, too few to test the reports", findings,
+                        reason_seen[SUR_RSN_ECC]));
+    end
+  endtask
+
   // random mix
   task automatic scenario_random(int count);
     random_left = count;
@@ -2463,6 +2662,9 @@ module tb_sur_wsh;
       "close":       scenario_close();
       "entry":       scenario_entry();
       "ecc":         scenario_ecc();
+      "ecc_word":    scenario_ecc_word();
+      "scrub_word":  scenario_scrub_word();
+      "ecc_traffic": scenario_ecc_traffic();
       "reset":       scenario_reset();
       "stall":       scenario_stall();
       "clear":       scenario_clear();
