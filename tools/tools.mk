@@ -11,3 +11,9 @@ TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --
 
 # Synthesis and timing at the slow corner, one run after another
 SYNTH_RUN := tools/synth_run --threads 2 --timeout 900
+
+# Equivalence of a netlist to the RTL
+EQ_RUN := tools/eq_run
+
+# Netlists run without the cells' timing paths and checks
+GATE_SIM_ARGS := -nospecify --timescale 1ns/1ps
