@@ -191,6 +191,86 @@ SYNTH_SDC ?= $(SDC)
 synth-one:
 	@test -n "$(RUN)" || { echo "synth-one: give RUN=NAME:TOP[:PARAMS.f]"; exit 1; }
 	@$(call require_file,$(RTL_LIST)) && $(call require_file,$(SYNTH_SDC))
-	@$(in_tree) $(SYNTH_RUN) $(if $(SYNTH_TIMEOUT),--timeout $(SYNTH_TIMEOUT)) --files $(RTL_LIST) \
+	@$(in_tree) $(SYNTH_RUN) $(if $(SYNTH_TIMEOUT),--timeout $(SYNTH_TIMEOUT)) $(if $(SYNTH_STAGES),--stages) --files $(RTL_LIST) \
 	  --sdc $(SYNTH_SDC) --platform $(ASAP7_PLATFORM) --out $(CURDIR)/$(BUILD)/synth-one/$(firstword $(subst :, ,$(RUN))) \
 	  --run $(RUN)
+
+# Gate-level simulation of a synthesized or routed netlist (outside CI)
+#
+# The netlist's top is renamed and wrapped by dv/gate/sur_top_gate.sv, so that
+# tb_top runs unchanged with the ASAP7 cell models and the macro models.
+# GATE_PARAMS gives the table sizes the netlist was built with, for the
+# testbench to model.
+GATE_NETLIST ?= $(BUILD)/synth-one/layout/layout/netlist.v
+GATE_TOP     ?= $(TOP)
+GATE_PARAMS  ?= $(LAYOUT_PARAMS)
+GATE_TESTS   ?= gate_reset_x gate_sanitizer
+GATE_TIMEOUT ?= 7200
+GATE_JOBS    ?= 2
+GATE         := $(BUILD)/gate
+GATE_CELLS    = $(sort $(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/*_RVT_*.v)) $(ASAP7_PLATFORM)/verilog/stdcell/empty.v
+gate_sizes    = $(shell grep -o -- '-G[A-Z_]*=[0-9]*' $(GATE_PARAMS))
+
+# Start from X: reset and the control outputs, with every input unknown until reset
+gate_reset_x_TOP   := tb_gate_reset
+gate_reset_x_FILES := $(GATE)/reset.f
+gate_reset_x_ARGS   = $(GATE_SIM_ARGS) $(gate_sizes)
+
+# One top-level test of the testbench on the netlist
+gate_sanitizer_TOP   := tb_top
+gate_sanitizer_FILES := $(GATE)/tb.f
+gate_sanitizer_C     := dv/c/sur_dpi.c
+gate_sanitizer_ARGS   = $(GATE_SIM_ARGS) +test=sanitizer $(filter-out -GWASH_SETS=%,$(gate_sizes))
+
+gate_row = $(1)$(tab)$($(1)_TOP)$(tab)$(CURDIR)/$($(1)_FILES)$(tab)$($(1)_C)$(tab)1$(tab)$(GATE_TIMEOUT)$(tab)$(tab)$($(1)_ARGS)
+
+$(GATE):
+	@mkdir -p $@
+
+.PHONY: gate-sim
+gate-sim: | $(GATE)
+	@$(call require_file,$(GATE_NETLIST)) && $(call require_file,$(GATE_PARAMS))
+	@test -n "$(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/*_RVT_*.v)" || { echo "no cell models in $(ASAP7_PLATFORM)"; exit 1; }
+	@sed -E 's/^module $(GATE_TOP)\b/module sur_top_netlist/' $(GATE_NETLIST) > $(GATE)/netlist.v
+	@grep -q '^module sur_top_netlist\b' $(GATE)/netlist.v || { echo "FAIL  gate-sim: no module $(GATE_TOP) in $(GATE_NETLIST)"; exit 1; }
+	$(file >$(GATE)/netlist.f,+incdir+rtl/include$(newline)-f dv/models/models.f)
+	$(foreach f,$(GATE_CELLS) $(CURDIR)/$(GATE)/netlist.v dv/gate/sur_top_gate.sv,$(file >>$(GATE)/netlist.f,$(f)))
+	$(file >$(GATE)/reset.f,-f $(CURDIR)/$(GATE)/netlist.f$(newline)dv/gate/tb_gate_reset.sv)
+	$(file >$(GATE)/tb.f,+incdir+rtl/include$(newline)+incdir+dv/tb$(newline)+define+SUR_MEM_PATHS_STUB)
+	$(file >>$(GATE)/tb.f,-f $(CURDIR)/$(GATE)/netlist.f)
+	$(foreach f,dv/tb/sur_tb_if.sv dv/tb/sur_tb_pkg.sv dv/tb/tb_top.sv,$(file >>$(GATE)/tb.f,$(f)))
+	$(file >$(GATE)/manifest.tsv)
+	$(foreach t,$(GATE_TESTS),$(file >>$(GATE)/manifest.tsv,$(call gate_row,$(t))))
+	@python3 scripts/run_tests --manifest $(GATE)/manifest.tsv --hook $(SIM_RUN) --jobs $(GATE_JOBS) \
+	  --out $(GATE)/test --known $(KNOWN_ISSUES)
+
+# Equivalence of netlists to the RTL (outside CI)
+#
+# eq-synth synthesizes each unit of EQ_UNITS with its inner stages kept and
+# proves each netlist. eq-one proves one netlist, such as that of the layout:
+# make eq-one EQ_NAME=layout EQ_TOP=sur_top EQ_NETLIST=... [EQ_STAGES=...]
+# [EQ_PARAMS=syn/layout_params.f] [EQ_IGNORE="TAPCELL_ASAP7_75t_R ..."]
+EQ_UNITS   ?= $(SYNTH_UNITS)
+EQ_BUDGET  ?= 3600
+EQ_CLOCKS  ?= clk
+EQ         := $(BUILD)/eq
+eq_command  = $(EQ_RUN) --files $(RTL_LIST) --platform $(ASAP7_PLATFORM) --budget $(EQ_BUDGET) \
+  $(foreach clock,$(EQ_CLOCKS),--clock $(clock))
+
+.PHONY: eq-synth eq-one
+eq-synth:
+	@$(call require_file,$(RTL_LIST)) && $(call require_file,$(SDC))
+	@$(in_tree) $(SYNTH_RUN) --stages --files $(RTL_LIST) --sdc $(SDC) --platform $(ASAP7_PLATFORM) \
+	  --out $(CURDIR)/$(EQ)/synth $(foreach unit,$(EQ_UNITS),--run $(unit):$(unit)) \
+	  $(foreach unit,$(SYNTH_UNIT_SDC),--unit-sdc $(unit)=syn/$(unit).sdc) || \
+	  echo "      a unit missed timing or failed; its proof below fails if it has no netlist"
+	@failed=0; for unit in $(EQ_UNITS); do \
+	  $(eq_command) --name $$unit --top $$unit --netlist $(EQ)/synth/$$unit/netlist.v \
+	    --stages $(EQ)/synth/$$unit/stages --out $(EQ)/$$unit || failed=1; \
+	done; exit $$failed
+
+eq-one:
+	@test -n "$(EQ_NAME)" -a -n "$(EQ_TOP)" -a -n "$(EQ_NETLIST)" || { echo "eq-one: give EQ_NAME, EQ_TOP and EQ_NETLIST"; exit 1; }
+	@$(eq_command) --name $(EQ_NAME) --top $(EQ_TOP) --netlist $(EQ_NETLIST) --out $(EQ)/$(EQ_NAME) \
+	  $(if $(EQ_STAGES),--stages $(EQ_STAGES)) $(if $(EQ_PARAMS),--params $(EQ_PARAMS)) \
+	  $(foreach cell,$(EQ_IGNORE),--ignore-cell $(cell))
