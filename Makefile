@@ -191,7 +191,8 @@ SYNTH_SDC ?= $(SDC)
 synth-one:
 	@test -n "$(RUN)" || { echo "synth-one: give RUN=NAME:TOP[:PARAMS.f]"; exit 1; }
 	@$(call require_file,$(RTL_LIST)) && $(call require_file,$(SYNTH_SDC))
-	@$(in_tree) $(SYNTH_RUN) $(if $(SYNTH_TIMEOUT),--timeout $(SYNTH_TIMEOUT)) $(if $(SYNTH_STAGES),--stages) --files $(RTL_LIST) \
+	@$(in_tree) $(SYNTH_RUN) $(if $(SYNTH_TIMEOUT),--timeout $(SYNTH_TIMEOUT)) $(if $(SYNTH_STAGES),--stages) \
+	  $(foreach module,$(SYNTH_KEEP),--keep $(module)) --files $(RTL_LIST) \
 	  --sdc $(SYNTH_SDC) --platform $(ASAP7_PLATFORM) --out $(CURDIR)/$(BUILD)/synth-one/$(firstword $(subst :, ,$(RUN))) \
 	  --run $(RUN)
 
