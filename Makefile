@@ -52,6 +52,9 @@ help:
 	@echo "                       (SYNTH_RUNS=\"sur_map ...\" picks runs)"
 	@echo "make synth-one RUN=... one synthesis run, NAME:TOP[:PARAMS.f] (SYNTH_SDC, SYNTH_TIMEOUT)"
 	@echo "make model             the protocol and pipeline models (outside CI)"
+	@echo "make gate-sim          gate-level tests of a netlist (GATE_NETLIST, GATE_TESTS; outside CI)"
+	@echo "make eq-synth          synthesis of each unit and the proof that its netlist equals the RTL (outside CI)"
+	@echo "make eq-one            proof of one netlist (EQ_NAME, EQ_TOP, EQ_NETLIST, [EQ_STAGES, EQ_PARAMS])"
 	@echo "make coverage          line, branch and cover-point coverage of the top-level tests under Verilator"
 	@echo "make mutants           mutants of the units in MUTANT_UNITS"
 	@echo "make mutants-eqy       equivalence proofs of the mutants that no test can kill"
@@ -201,8 +204,9 @@ synth-one:
 # The netlist's top is renamed and wrapped by dv/gate/sur_top_gate.sv, so that
 # tb_top runs unchanged with the ASAP7 cell models and the macro models.
 # GATE_PARAMS gives the table sizes the netlist was built with, for the
-# testbench to model.
-GATE_NETLIST ?= $(BUILD)/synth-one/layout/layout/netlist.v
+# testbench to model. The default netlist comes from
+# make synth-one RUN=gate:sur_top:syn/layout_params.f SYNTH_KEEP=sur_tbl_wbuf
+GATE_NETLIST ?= $(BUILD)/synth-one/gate/gate/netlist.v
 GATE_TOP     ?= $(TOP)
 GATE_PARAMS  ?= $(LAYOUT_PARAMS)
 GATE_TESTS   ?= gate_reset_x gate_sanitizer
@@ -253,6 +257,7 @@ gate-sim: | $(GATE)
 # [EQ_PARAMS=syn/layout_params.f] [EQ_IGNORE="TAPCELL_ASAP7_75t_R ..."]
 EQ_UNITS   ?= $(SYNTH_UNITS)
 EQ_BUDGET  ?= 3600
+EQ_SYNTH_TIMEOUT ?= 3600
 EQ_CLOCKS  ?= clk
 EQ         := $(BUILD)/eq
 eq_command  = $(EQ_RUN) --files $(RTL_LIST) --platform $(ASAP7_PLATFORM) --budget $(EQ_BUDGET) \
@@ -261,7 +266,7 @@ eq_command  = $(EQ_RUN) --files $(RTL_LIST) --platform $(ASAP7_PLATFORM) --budge
 .PHONY: eq-synth eq-one
 eq-synth:
 	@$(call require_file,$(RTL_LIST)) && $(call require_file,$(SDC))
-	@$(in_tree) $(SYNTH_RUN) --stages --files $(RTL_LIST) --sdc $(SDC) --platform $(ASAP7_PLATFORM) \
+	@$(in_tree) $(SYNTH_RUN) --timeout $(EQ_SYNTH_TIMEOUT) --stages --files $(RTL_LIST) --sdc $(SDC) --platform $(ASAP7_PLATFORM) \
 	  --out $(CURDIR)/$(EQ)/synth $(foreach unit,$(EQ_UNITS),--run $(unit):$(unit)) \
 	  $(foreach unit,$(SYNTH_UNIT_SDC),--unit-sdc $(unit)=syn/$(unit).sdc) || \
 	  echo "      a unit missed timing or failed; its proof below fails if it has no netlist"
