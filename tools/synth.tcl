@@ -73,12 +73,6 @@ foreach list [dict get $options list] {
   read_list $list
 }
 
-# Modules kept whole are built once for all their places, which saves memory
-# where one module is placed many times
-if {[dict exists $options keep]} {
-  set_keep_hierarchy -ports {*}[dict get $options keep]
-}
-
 set_thread_count [dict get $options threads]
 set_reset_inputs rst_n
 
