@@ -194,8 +194,7 @@ SYNTH_SDC ?= $(SDC)
 synth-one:
 	@test -n "$(RUN)" || { echo "synth-one: give RUN=NAME:TOP[:PARAMS.f]"; exit 1; }
 	@$(call require_file,$(RTL_LIST)) && $(call require_file,$(SYNTH_SDC))
-	@$(in_tree) $(SYNTH_RUN) $(if $(SYNTH_TIMEOUT),--timeout $(SYNTH_TIMEOUT)) $(if $(SYNTH_STAGES),--stages) \
-	  $(foreach module,$(SYNTH_KEEP),--keep $(module)) --files $(RTL_LIST) \
+	@$(in_tree) $(SYNTH_RUN) $(if $(SYNTH_TIMEOUT),--timeout $(SYNTH_TIMEOUT)) $(if $(SYNTH_STAGES),--stages) --files $(RTL_LIST) \
 	  --sdc $(SYNTH_SDC) --platform $(ASAP7_PLATFORM) --out $(CURDIR)/$(BUILD)/synth-one/$(firstword $(subst :, ,$(RUN))) \
 	  --run $(RUN)
 
@@ -204,9 +203,8 @@ synth-one:
 # The netlist's top is renamed and wrapped by dv/gate/sur_top_gate.sv, so that
 # tb_top runs unchanged with the ASAP7 cell models and the macro models.
 # GATE_PARAMS gives the table sizes the netlist was built with, for the
-# testbench to model. The default netlist comes from
-# make synth-one RUN=gate:sur_top:syn/layout_params.f SYNTH_KEEP=sur_tbl_wbuf
-GATE_NETLIST ?= $(BUILD)/synth-one/gate/gate/netlist.v
+# testbench to model. The default netlist is that of make synth SYNTH_RUNS=layout.
+GATE_NETLIST ?= $(BUILD)/synth/layout/netlist.v
 GATE_TOP     ?= $(TOP)
 GATE_PARAMS  ?= $(LAYOUT_PARAMS)
 GATE_TESTS   ?= gate_reset_x gate_sanitizer
