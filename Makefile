@@ -203,7 +203,8 @@ synth-one:
 # The netlist's top is renamed and wrapped by dv/gate/sur_top_gate.sv, so that
 # tb_top runs unchanged with the ASAP7 cell models and the macro models.
 # GATE_PARAMS gives the table sizes the netlist was built with, for the
-# testbench to model. The default netlist is that of make synth SYNTH_RUNS=layout.
+# testbench to model, and is empty for a full-size netlist. The default netlist
+# is that of make synth SYNTH_RUNS=layout.
 GATE_NETLIST ?= $(BUILD)/synth/layout/netlist.v
 GATE_TOP     ?= $(TOP)
 GATE_PARAMS  ?= $(LAYOUT_PARAMS)
@@ -212,7 +213,7 @@ GATE_TIMEOUT ?= 7200
 GATE_JOBS    ?= 2
 GATE         := $(BUILD)/gate
 GATE_CELLS    = $(sort $(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/*_RVT_*.v)) $(ASAP7_PLATFORM)/verilog/stdcell/empty.v
-gate_sizes    = $(shell grep -o -- '-G[A-Z_]*=[0-9]*' $(GATE_PARAMS))
+gate_sizes    = $(if $(GATE_PARAMS),$(shell grep -o -- '-G[A-Z_]*=[0-9]*' $(GATE_PARAMS)))
 
 # Start from X: reset and the control outputs, with every input unknown until reset
 gate_reset_x_TOP   := tb_gate_reset
@@ -232,7 +233,7 @@ $(GATE):
 
 .PHONY: gate-sim
 gate-sim: | $(GATE)
-	@$(call require_file,$(GATE_NETLIST)) && $(call require_file,$(GATE_PARAMS))
+	@$(call require_file,$(GATE_NETLIST))$(if $(GATE_PARAMS), && $(call require_file,$(GATE_PARAMS)))
 	@test -n "$(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/*_RVT_*.v)" || { echo "no cell models in $(ASAP7_PLATFORM)"; exit 1; }
 	@sed -E 's/^module $(GATE_TOP)\b/module sur_top_netlist/' $(GATE_NETLIST) > $(GATE)/netlist.v
 	@grep -q '^module sur_top_netlist\b' $(GATE)/netlist.v || { echo "FAIL  gate-sim: no module $(GATE_TOP) in $(GATE_NETLIST)"; exit 1; }
