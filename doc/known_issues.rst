@@ -102,6 +102,47 @@ The ``sur_wsh`` unit run took 1,754 s with two threads on a loaded machine, past
 synth``, so it was given a limit of 3,000 s on the make command line. The full-size run needs more than 10 GB of
 memory with the reports.
 
+Gate-level simulation
+---------------------
+
+``make gate-sim`` runs ``tb_top`` and the start-from-X testbench ``tb_gate_reset`` on a synthesized netlist with
+the ASAP7 cell models of the platform and our macro models, from the simulator's unknown start. The netlist's top
+is wrapped in ``dv/gate/sur_top_gate.sv``, so the testbench runs unchanged, with these limits.
+
+- The stall cover points of ``tb_top`` read internal signals that the netlist does not keep. The wrapper ties them
+  idle, so no stall bin is hit at gate level.
+- The error injection of ``tb_top`` reaches into the RAM instances by their RTL paths. The gate-level build defines
+  ``SUR_MEM_PATHS_STUB``, so a test that injects errors cannot run on a netlist.
+- The reference model fixes the wash store at 4,096 sets (``SUR_WASH_SETS``), and ``tb_top`` has no wash-set
+  parameter. At layout size the netlist has 256 sets, so a test that fills wash sets would see the model and the
+  netlist disagree. ``sanitizer`` passed at 256 sets, and its symbols rotate so that no side of a wash entry
+  fills up.
+- Only ``sanitizer`` and ``gate_reset_x`` have been run on a netlist, each on the full-size netlist of ``make synth
+  SYNTH_RUNS=full`` and on the layout-size netlist of ``make synth SYNTH_RUNS=layout``, both from the RTL of 755f634.
+  Both passed on both.
+
+Equivalence of synthesized netlists
+-----------------------------------
+
+``make eq-synth`` synthesizes each unit with its inner stages and proves the netlist equal to the RTL, with the
+macros compared at their pins. The proofs of ``sur_evt`` and ``sur_vdt`` let the netlist take any value where the
+RTL reference holds x, because the reference of each holds an x constant (the equivalence checker's option is
+named in the tools README). Such an x is the default of a selection that the RTL leaves open. These two passes
+therefore say less than the others.
+
+- Eight of the eleven units are proved: ``sur_evt``, ``sur_ing``, ``sur_arith``, ``sur_csr``, ``sur_vdt``,
+  ``sur_tbl``, ``sur_map`` and ``sur_thr``. Each was synthesized by ``make synth-one RUN=UNIT:UNIT
+  SYNTH_STAGES=1`` and proved with the arguments of ``make eq-one``, one at a time, so the figures are not of one
+  ``make eq-synth`` run. Only ``sur_evt`` and ``sur_ing`` went through ``make eq-synth`` itself.
+- ``sur_exp`` (658,899 cells) gave no answer within the one-hour budget, on a machine that gave it under half a
+  core. An undecided proof fails, so ``make eq-synth`` fails on it.
+- ``sur_wsh`` and ``sur_wot`` have not been proved. Their unit runs with stages did not end in the time left.
+- The whole gate has not been proved. At layout size it has 3.76 M cells, and its synthesis run needs about 10 GB.
+  The one run with stages at that size was ended by the out-of-memory killer at 10.0 GB on the shared machine, so
+  there are no stages to guide a proof of the gate.
+- No routed netlist has been proved. ``make eq-one`` takes one, with ``EQ_IGNORE`` for cells without function, but
+  that has not been tried.
+
 Checks not run
 --------------
 
@@ -120,8 +161,9 @@ Checks not run
   Egress order under backpressure, the bound of a gate cancel after its order's c24, one alarm per event that is
   not applied, and the depth of the report queues against the launch stall have no proof and are checked in
   simulation only.
-- Layout (``make pnr``), equivalence checks of netlists and gate-level simulation have no make target yet and were
-  not run.
+- Layout (``make pnr``) has no make target yet. Gate-level simulation (``make gate-sim``) and the equivalence proofs
+  of synthesized netlists (``make eq-synth``, ``make eq-one``) run outside CI, and what they gave is in the sections
+  Gate-level simulation and Equivalence of synthesized netlists below.
 - The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``. They model
   neither the wash store nor the throttles.
 - CI time. The aim is half an hour for all of CI and 20 minutes for lint, test, elab and the mutants on eight
