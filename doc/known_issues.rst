@@ -119,7 +119,9 @@ is wrapped in ``dv/gate/sur_top_gate.sv``, so the testbench runs unchanged, with
   fills up.
 - Only ``sanitizer`` and ``gate_reset_x`` have been run on a netlist, each on the full-size netlist of ``make synth
   SYNTH_RUNS=full`` and on the layout-size netlist of ``make synth SYNTH_RUNS=layout``, both from the RTL of 755f634.
-  Both passed on both.
+  Both passed on both. To show that ``gate_reset_x`` can fail, it was run by hand on a copy of the layout-size RTL
+  with the reset of the read valid of ``sur_csr_axil`` removed, and it failed with 11 errors, the first at the
+  first falling clock edge in reset.
 
 Equivalence of synthesized netlists
 -----------------------------------
@@ -136,7 +138,8 @@ therefore say less than the others.
   ``make eq-synth`` run. Only ``sur_evt`` and ``sur_ing`` went through ``make eq-synth`` itself.
 - ``sur_exp`` (658,899 cells) gave no answer within the one-hour budget, on a machine that gave it under half a
   core. An undecided proof fails, so ``make eq-synth`` fails on it.
-- ``sur_wsh`` and ``sur_wot`` have not been proved. Their unit runs with stages did not end in the time left.
+- ``sur_wsh`` and ``sur_wot`` have not been proved. The unit run of ``sur_wsh`` with stages was stopped after
+  21 minutes, with 21 write buffers placed, to leave the machine to ``sur_wot``.
 - The whole gate has not been proved. At layout size it has 3.76 M cells, and its synthesis run needs about 10 GB.
   The one run with stages at that size was ended by the out-of-memory killer at 10.0 GB on the shared machine, so
   there are no stages to guide a proof of the gate.
