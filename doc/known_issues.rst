@@ -127,19 +127,21 @@ Equivalence of synthesized netlists
 -----------------------------------
 
 ``make eq-synth`` synthesizes each unit with its inner stages and proves the netlist equal to the RTL, with the
-macros compared at their pins. The proofs of ``sur_evt`` and ``sur_vdt`` let the netlist take any value where the
-RTL reference holds x, because the reference of each holds an x constant (the equivalence checker's option is
-named in the tools README). Such an x is the default of a selection that the RTL leaves open. These two passes
-therefore say less than the others.
+macros compared at their pins. The proofs of ``sur_evt``, ``sur_vdt`` and ``sur_wot`` let the netlist take any value
+where the RTL reference holds x (the equivalence checker's option is named in the tools README). In ``sur_evt`` and
+``sur_vdt`` such an x is the default of a case that gives no value for every arm. In ``sur_wot`` it is also the read
+of the twelve report FIFOs of its ECC merge, whose flop arrays have depths that are no power of two, so that the
+RTL reads x past their end where the netlist reads any value. The pointers wrap at the last entry, so that read is
+not reached. These three passes say less than the others.
 
-- Eight of the eleven units are proved: ``sur_evt``, ``sur_ing``, ``sur_arith``, ``sur_csr``, ``sur_vdt``,
-  ``sur_tbl``, ``sur_map`` and ``sur_thr``. Each was synthesized by ``make synth-one RUN=UNIT:UNIT
+- Nine of the eleven units are proved: ``sur_evt``, ``sur_ing``, ``sur_arith``, ``sur_csr``, ``sur_vdt``,
+  ``sur_tbl``, ``sur_map``, ``sur_thr`` and ``sur_wot``. Each was synthesized by ``make synth-one RUN=UNIT:UNIT
   SYNTH_STAGES=1`` and proved with the arguments of ``make eq-one``, one at a time, so the figures are not of one
   ``make eq-synth`` run. Only ``sur_evt`` and ``sur_ing`` went through ``make eq-synth`` itself.
 - ``sur_exp`` (658,899 cells) gave no answer within the one-hour budget, on a machine that gave it under half a
   core. An undecided proof fails, so ``make eq-synth`` fails on it.
-- ``sur_wsh`` and ``sur_wot`` have not been proved. The unit run of ``sur_wsh`` with stages was stopped after
-  21 minutes, with 21 write buffers placed, to leave the machine to ``sur_wot``.
+- ``sur_wsh`` has not been proved. Its unit run with stages was stopped after 21 minutes, to leave the machine to
+  ``sur_wot``, whose proof then took 1,281 s under a budget of 2,100 s.
 - The whole gate has not been proved. At layout size it has 3.76 M cells, and its synthesis run needs about 10 GB.
   The one run with stages at that size was ended by the out-of-memory killer at 10.0 GB on the shared machine, so
   there are no stages to guide a proof of the gate.

@@ -85,7 +85,7 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 | Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
 | Synthesized gate in gate-level simulation | passes one top-level test | full size, 3,469,860 cells and 651,514 registers, with the ASAP7 cell models and our macro models: the `sanitizer` test passed, 130 verdicts all at 24 cycles, in 734 s (322 s of CPU); at layout size (3,761,649 cells) in 213 s | `make gate-sim GATE_NETLIST=build/synth/full/netlist.v GATE_PARAMS=` after `make synth SYNTH_RUNS=full`; at layout size `make gate-sim` after `make synth SYNTH_RUNS=layout` |
 | Control outputs after reset from an unknown start | every control output known | the same full-size netlist from X, with every input unknown until reset: every valid, ready and `irq` low through reset and the two synchronizer cycles and 0 or 1 in every cycle after, the ID read answered during the init sweep, and the sweep ended 8,195 cycles after `rst_n` rose; 721 s (305 s of CPU); at layout size the same in 174 s with a sweep of 1,027 cycles | `make gate-sim GATE_TESTS=gate_reset_x`, netlists as above |
-| Synthesized netlists equal to the RTL | | 8 of 11 units proved (`sur_evt`, `sur_ing`, `sur_arith`, `sur_csr`, `sur_vdt`, `sur_tbl`, `sur_map`, `sur_thr`), in 11 s to 591 s each, two of them with x of the RTL left open; `sur_exp` no answer within 3,600 s; `sur_wsh`, `sur_wot` and the whole gate not proved (`doc/known_issues.rst`) | `make eq-synth`, run unit by unit as `make synth-one RUN=UNIT:UNIT SYNTH_STAGES=1` and `make eq-one` |
+| Synthesized netlists equal to the RTL | | 9 of 11 units proved (`sur_evt`, `sur_ing`, `sur_arith`, `sur_csr`, `sur_vdt`, `sur_tbl`, `sur_map`, `sur_thr`, `sur_wot`), in 11 s to 1,281 s each, three of them with x of the RTL left open; `sur_exp` no answer within 3,600 s; `sur_wsh` and the whole gate not proved (`doc/known_issues.rst`) | `make eq-synth`, run unit by unit as `make synth-one RUN=UNIT:UNIT SYNTH_STAGES=1` and `make eq-one` |
 | Line and branch coverage of the RTL under every top-level test | 90% each | not measured: the target has not run to the end, and it is not in CI (known issues, section Checks not run) | `make coverage` |
 | Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +118 ps at full size (3.70 M cells, 702,322 registers, 14.2 mm2) on the throttle change alone, at commit 96f2a28; latest paths into the position unit of `sur_exp` at P10, none in `sur_thr`; the run ended short of its endpoint reports, so no unbuffered figures; not repeated on the merged RTL, and the unit runs are listed in `doc/known_issues.rst`; before the throttle checks were split over P8 and P9 it missed by 97 ps; layout not run | `make synth-one RUN=full:sur_top` |
 
@@ -133,7 +133,7 @@ SYNTH_RUNS=layout`, whose run needs about 10 GB of memory, and `GATE_NETLIST` an
 full-size netlist took 12.2 minutes for both tests side by side, and the layout-size netlist 174 s and 213 s one
 after the other, on a loaded machine. `make eq-synth` synthesizes each unit with the inner stages that the
 equivalence checker needs and proves each netlist equal to its RTL, and `make eq-one EQ_NAME=... EQ_TOP=...
-EQ_NETLIST=...` proves one netlist, such as a routed one. Unit proofs took from 10 s to 10 minutes each, and
+EQ_NETLIST=...` proves one netlist, such as a routed one. Unit proofs took from 10 s to 21 minutes each, and
 `sur_exp` ran past its one-hour budget (`doc/known_issues.rst`).
 
 `make help` lists the targets, and build output goes under `build/`. CI (`.ci/run`) installs the Debian packages it
