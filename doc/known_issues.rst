@@ -120,6 +120,52 @@ step precomputed as well -435 ps from ``csr_thr_interval`` through the ripple ad
 the load kept out of the 64-bit carry chain, in the way the repeat window of ``sur_thr_merge`` splits its age into
 halves (design, section Buckets and fingerprints).
 
+Gate-level simulation
+---------------------
+
+``make gate-sim`` runs ``tb_top`` and the start-from-X testbench ``tb_gate_reset`` on a synthesized netlist with
+the ASAP7 cell models of the platform and our macro models, from the simulator's unknown start. The netlist's top
+is wrapped in ``dv/gate/sur_top_gate.sv``, so the testbench runs unchanged, with these limits.
+
+- The stall cover points of ``tb_top`` read internal signals that the netlist does not keep. The wrapper ties them
+  idle, so no stall bin is hit at gate level.
+- The error injection of ``tb_top`` reaches into the RAM instances by their RTL paths. The gate-level build defines
+  ``SUR_MEM_PATHS_STUB``, so a test that injects errors cannot run on a netlist.
+- The reference model fixes the wash store at 4,096 sets (``SUR_WASH_SETS``), and ``tb_top`` has no wash-set
+  parameter. At layout size the netlist has 256 sets, so a test that fills wash sets would see the model and the
+  netlist disagree. ``sanitizer`` passed at 256 sets, and its symbols rotate so that no side of a wash entry
+  fills up.
+- Only ``sanitizer`` and ``gate_reset_x`` have been run on a netlist, each on the full-size netlist of ``make synth
+  SYNTH_RUNS=full`` and on the layout-size netlist of ``make synth SYNTH_RUNS=layout``, both from the RTL of 755f634.
+  Both passed on both. To show that ``gate_reset_x`` can fail, it was run by hand on a copy of the layout-size RTL
+  with the reset of the read valid of ``sur_csr_axil`` removed, and it failed with 11 errors, the first at the
+  first falling clock edge in reset.
+
+Equivalence of synthesized netlists
+-----------------------------------
+
+``make eq-synth`` synthesizes each unit with its inner stages and proves the netlist equal to the RTL, with the
+macros compared at their pins. The proofs of ``sur_evt``, ``sur_vdt`` and ``sur_wot`` let the netlist take any value
+where the RTL reference holds x (the equivalence checker's option is named in the tools README). In ``sur_evt`` and
+``sur_vdt`` such an x is the default of a case that gives no value for every arm. In ``sur_wot`` it is also the read
+of the twelve report FIFOs of its ECC merge, whose flop arrays have depths that are no power of two, so that the
+RTL reads x past their end where the netlist reads any value. The pointers wrap at the last entry, so that read is
+not reached. These three passes say less than the others.
+
+- Nine of the eleven units are proved: ``sur_evt``, ``sur_ing``, ``sur_arith``, ``sur_csr``, ``sur_vdt``,
+  ``sur_tbl``, ``sur_map``, ``sur_thr`` and ``sur_wot``. Each was synthesized by ``make synth-one RUN=UNIT:UNIT
+  SYNTH_STAGES=1`` and proved with the arguments of ``make eq-one``, one at a time, so the figures are not of one
+  ``make eq-synth`` run. Only ``sur_evt`` and ``sur_ing`` went through ``make eq-synth`` itself.
+- ``sur_exp`` (658,899 cells) gave no answer within the one-hour budget, on a machine that gave it under half a
+  core. An undecided proof fails, so ``make eq-synth`` fails on it.
+- ``sur_wsh`` has not been proved. Its unit run with stages was stopped after 21 minutes, to leave the machine to
+  ``sur_wot``, whose proof then took 1,281 s under a budget of 2,100 s.
+- The whole gate has not been proved. At layout size it has 3.76 M cells, and its synthesis run needs about 10 GB.
+  The one run with stages at that size was ended by the out-of-memory killer at 10.0 GB on the shared machine, so
+  there are no stages to guide a proof of the gate.
+- No routed netlist has been proved. ``make eq-one`` takes one, with ``EQ_IGNORE`` for cells without function, but
+  that has not been tried.
+
 Checks not run
 --------------
 
@@ -138,8 +184,9 @@ Checks not run
   Egress order under backpressure, the bound of a gate cancel after its order's c24, one alarm per event that is
   not applied, and the depth of the report queues against the launch stall have no proof and are checked in
   simulation only.
-- Layout (``make pnr``), equivalence checks of netlists and gate-level simulation have no make target yet and were
-  not run.
+- Layout (``make pnr``) has no make target yet. Gate-level simulation (``make gate-sim``) and the equivalence proofs
+  of synthesized netlists (``make eq-synth``, ``make eq-one``) run outside CI, and what they gave is in the sections
+  Gate-level simulation and Equivalence of synthesized netlists below.
 - The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``. They model
   neither the wash store nor the throttles.
 - CI time. The aim is half an hour for all of CI and 20 minutes for lint, test, elab and the mutants on eight
