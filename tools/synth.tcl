@@ -81,7 +81,12 @@ set_reset_inputs rst_n
 set_design_rules -same_polarity
 read_sdc [dict get $options sdc]
 
-synthesize
+# The inner stages guide the equivalence checker through the netlist
+if {[dict exists $options stages]} {
+  synthesize -stages [dict get $options stages]
+} else {
+  synthesize
+}
 
 # reports
 report_results > $out/results.txt
