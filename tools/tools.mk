@@ -11,3 +11,9 @@ TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --
 
 # Synthesis and timing at the slow corner, one run after another
 SYNTH_RUN := tools/synth_run --threads 2 --timeout 900
+
+# Place and route: the stock OpenROAD flow with laypnr in its place
+PNR_EXE := $(shell command -v laypnr)
+
+# Equivalence of a routed netlist and its RTL
+EQUIV_RUN := tools/equiv_run --budget 3600
