@@ -16,7 +16,8 @@ MODEL_LIST    := dv/models/models.f
 LAYOUT_PARAMS := syn/layout_params.f
 KNOWN_ISSUES  := doc/known_issues.rst
 SDC           := syn/sur_top.sdc
-ASAP7_PLATFORM ?= $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7
+FLOW_DIR      ?= $(or $(FLOW_HOME),/opt/orfs/flow)
+ASAP7_PLATFORM ?= $(FLOW_DIR)/platforms/asap7
 SYNTH_UNITS   := sur_ing sur_evt sur_map sur_arith sur_wot sur_exp sur_wsh sur_thr sur_vdt sur_csr sur_tbl
 # Unit runs with constraints of their own (syn/UNIT.sdc)
 SYNTH_UNIT_SDC := sur_wsh
@@ -41,7 +42,7 @@ include dv/tb/coverage.mk
 MUTANT_TABLE := dv/mutants.tsv
 MUTANT_UNITS := arith crc32 csr ecc evt exp fifo ing lap map mul ram rec rst tbl thr top vdt wot wsh
 
-.PHONY: all help lint test elab synth synth-one mutants versions clean
+.PHONY: all help lint test elab synth synth-one pnr pnr-one pnr-layout pnr-equiv pnr-table mutants versions clean
 all: lint test elab
 
 help:
@@ -51,6 +52,10 @@ help:
 	@echo "make synth             synthesis and timing at full size, layout size and per unit"
 	@echo "                       (SYNTH_RUNS=\"sur_map ...\" picks runs)"
 	@echo "make synth-one RUN=... one synthesis run, NAME:TOP[:PARAMS.f] (SYNTH_SDC, SYNTH_TIMEOUT)"
+	@echo "make pnr               layout of the blocks in PNR_BLOCKS, one after another, and their table"
+	@echo "make pnr-one BLOCK=... synthesis, layout and equivalence proof of one block"
+	@echo "make pnr-layout BLOCK= synthesis and layout of one block alone"
+	@echo "make pnr-equiv BLOCK=. equivalence proof of the routed netlist of one block against its RTL"
 	@echo "make model             the protocol and pipeline models (outside CI)"
 	@echo "make coverage          line, branch and cover-point coverage of the top-level tests under Verilator"
 	@echo "make mutants           mutants of the units in MUTANT_UNITS"
@@ -194,3 +199,47 @@ synth-one:
 	@$(in_tree) $(SYNTH_RUN) $(if $(SYNTH_TIMEOUT),--timeout $(SYNTH_TIMEOUT)) --files $(RTL_LIST) \
 	  --sdc $(SYNTH_SDC) --platform $(ASAP7_PLATFORM) --out $(CURDIR)/$(BUILD)/synth-one/$(firstword $(subst :, ,$(RUN))) \
 	  --run $(RUN)
+
+# Layout
+
+# Blocks in order of size, each at the size of pnr/params/BLOCK.f if there is
+# one and at full size otherwise
+PNR_HOME   := pnr
+PNR_BLOCKS ?= sur_evt sur_ing sur_arith sur_csr sur_vdt
+PNR_CORES  ?= 3
+PNR_OUT     = $(BUILD)/pnr/$(1)
+pnr_params  = $(wildcard $(PNR_HOME)/params/$(1).f)
+pnr_sdc     = $(or $(wildcard syn/$(1).sdc),$(SDC))
+pnr_result  = $(call PNR_OUT,$(1))/results/asap7/$(1)/base
+
+pnr:
+	@for block in $(PNR_BLOCKS); do $(MAKE) pnr-one BLOCK=$$block; done; \
+	  $(MAKE) pnr-table
+
+pnr-one: pnr-layout
+	@$(MAKE) pnr-equiv BLOCK=$(BLOCK)
+	@python3 $(PNR_HOME)/pnr_table --build $(BUILD)/pnr $(BLOCK)
+
+pnr-layout:
+	@test -n "$(BLOCK)" || { echo "pnr-layout: give BLOCK=NAME"; exit 1; }
+	@$(call require_file,$(RTL_LIST)) && $(call require_file,$(call pnr_sdc,$(BLOCK)))
+	@rm -rf $(call PNR_OUT,$(BLOCK))
+	@$(in_tree) $(SYNTH_RUN) --stages --files $(RTL_LIST) --sdc $(call pnr_sdc,$(BLOCK)) --platform $(ASAP7_PLATFORM) \
+	  --out $(CURDIR)/$(call PNR_OUT,$(BLOCK))/synth --run $(BLOCK):$(BLOCK)$(addprefix :,$(call pnr_params,$(BLOCK)))
+	@echo "      layout of $(BLOCK) in $(call PNR_OUT,$(BLOCK))/flow.log"
+	@start=$$(date +%s); \
+	  ( $(in_tree) $(MAKE) -f $(FLOW_DIR)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_HOME)/config.mk \
+	    BLOCK=$(BLOCK) PNR_HOME=$(CURDIR)/$(PNR_HOME) WORK_HOME=$(CURDIR)/$(call PNR_OUT,$(BLOCK)) \
+	    PNR_NETLIST=$(CURDIR)/$(call PNR_OUT,$(BLOCK))/synth/$(BLOCK)/netlist.v \
+	    OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) ) > $(call PNR_OUT,$(BLOCK))/flow.log 2>&1; \
+	  status=$$?; echo "$$(( $$(date +%s) - start ))" > $(call PNR_OUT,$(BLOCK))/flow.seconds; \
+	  test $$status -eq 0 || { echo "FAIL  layout $(BLOCK)  (flow exit $$status, $(call PNR_OUT,$(BLOCK))/flow.log)"; exit 1; }
+
+pnr-equiv:
+	@test -n "$(BLOCK)" || { echo "pnr-equiv: give BLOCK=NAME"; exit 1; }
+	@$(EQUIV_RUN) --top $(BLOCK) --files $(RTL_LIST) $(addprefix --params ,$(call pnr_params,$(BLOCK))) \
+	  --netlist $(call pnr_result,$(BLOCK))/6_final.v --stages $(call PNR_OUT,$(BLOCK))/synth/$(BLOCK)/stages \
+	  --platform $(ASAP7_PLATFORM) --out $(call PNR_OUT,$(BLOCK))/equiv
+
+pnr-table:
+	@python3 $(PNR_HOME)/pnr_table --build $(BUILD)/pnr $(PNR_BLOCKS)

@@ -1,0 +1,39 @@
+# Layout of one block of the gate on ASAP7, BLOCK=sur_evt and the like
+
+export DESIGN_NAME     = $(BLOCK)
+export DESIGN_NICKNAME = $(BLOCK)
+export PLATFORM        = asap7
+
+# netlist of the project's synthesis, and the layout constraints
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_HOME)/constraints.sdc
+
+# Setup at the slow corner, hold at both
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros of the wrappers, which have no GDS of their own
+MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram_256x64 fakeram_256x128 \
+         fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Final timing per corner and routed nets, read by pnr/pnr_table
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/final_checks.tcl
+
+export NUM_CORES ?= 3
+
+# Floorplan per block
+CORE_UTILIZATION_DEFAULT = 40
+PLACE_DENSITY_DEFAULT    = 0.60
+export CORE_UTILIZATION = $(or $(UTILIZATION_$(BLOCK)),$(CORE_UTILIZATION_DEFAULT))
+export PLACE_DENSITY    = $(or $(DENSITY_$(BLOCK)),$(PLACE_DENSITY_DEFAULT))
+
+# Hold of port paths, which the tree's latency makes long, and a margin for
+# the routed wires against the estimate of placement
+export POST_CTS_TCL      = $(PNR_HOME)/hold.tcl
+export HOLD_SLACK_MARGIN = 15

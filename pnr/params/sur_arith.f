@@ -1,0 +1,2 @@
+// sur_arith at layout size
+-GSYMBOLS=1024

@@ -1,0 +1,2 @@
+// sur_thr at layout size
+-GACCOUNTS=1024
