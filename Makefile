@@ -53,9 +53,9 @@ help:
 	@echo "                       (SYNTH_RUNS=\"sur_map ...\" picks runs)"
 	@echo "make synth-one RUN=... one synthesis run, NAME:TOP[:PARAMS.f] (SYNTH_SDC, SYNTH_TIMEOUT)"
 	@echo "make pnr               layout of the blocks in PNR_BLOCKS, one after another, and their table"
-	@echo "make pnr-one BLOCK=... synthesis, layout and equivalence proof of one block"
-	@echo "make pnr-layout BLOCK= synthesis and layout of one block alone"
-	@echo "make pnr-equiv BLOCK=. equivalence proof of the routed netlist of one block against its RTL"
+	@echo "make pnr-one BLOCK=B   synthesis, layout and equivalence proof of one block"
+	@echo "make pnr-layout BLOCK=B synthesis and layout of one block alone"
+	@echo "make pnr-equiv BLOCK=B equivalence proof of the routed netlist of one block against its RTL"
 	@echo "make model             the protocol and pipeline models (outside CI)"
 	@echo "make coverage          line, branch and cover-point coverage of the top-level tests under Verilator"
 	@echo "make mutants           mutants of the units in MUTANT_UNITS"
@@ -205,7 +205,7 @@ synth-one:
 # Blocks in order of size, each at the size of pnr/params/BLOCK.f if there is
 # one and at full size otherwise
 PNR_HOME   := pnr
-PNR_BLOCKS ?= sur_evt sur_ing sur_arith sur_csr sur_vdt
+PNR_BLOCKS ?= sur_evt sur_ing sur_arith sur_vdt sur_map sur_csr
 PNR_CORES  ?= 3
 PNR_OUT     = $(BUILD)/pnr/$(1)
 pnr_params  = $(wildcard $(PNR_HOME)/params/$(1).f)

@@ -33,7 +33,7 @@ PLACE_DENSITY_DEFAULT    = 0.60
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(BLOCK)),$(CORE_UTILIZATION_DEFAULT))
 export PLACE_DENSITY    = $(or $(DENSITY_$(BLOCK)),$(PLACE_DENSITY_DEFAULT))
 
-# Hold of port paths, which the tree's latency makes long, and a margin for
+# Hold repair after the tree without the cap on new buffers, and a margin for
 # the routed wires against the estimate of placement
 export POST_CTS_TCL      = $(PNR_HOME)/hold.tcl
 export HOLD_SLACK_MARGIN = 15
