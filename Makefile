@@ -205,7 +205,7 @@ synth-one:
 # Blocks in order of size, each at the size of pnr/params/BLOCK.f if there is
 # one and at full size otherwise
 PNR_HOME   := pnr
-PNR_BLOCKS ?= sur_evt sur_ing sur_arith sur_vdt sur_map sur_csr
+PNR_BLOCKS ?= sur_evt sur_ing sur_arith sur_vdt sur_map sur_csr sur_thr
 PNR_CORES  ?= 3
 PNR_OUT     = $(BUILD)/pnr/$(1)
 pnr_params  = $(wildcard $(PNR_HOME)/params/$(1).f)
