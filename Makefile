@@ -202,7 +202,7 @@ synth-one:
 
 # Layout
 
-# Blocks in order of size, each at the size of pnr/params/BLOCK.f if there is
+# Blocks laid out, each at the size of pnr/params/BLOCK.f if there is
 # one and at full size otherwise
 PNR_HOME   := pnr
 PNR_BLOCKS ?= sur_evt sur_ing sur_arith sur_vdt sur_map sur_csr sur_thr
