@@ -102,6 +102,53 @@ The ``sur_wsh`` unit run took 1,754 s with two threads on a loaded machine, past
 synth``, so it was given a limit of 3,000 s on the make command line. The full-size run needs more than 10 GB of
 memory with the reports.
 
+Layout
+------
+
+``make pnr`` lays out the blocks of the README's layout table one at a time (section Layout there). These were
+not laid out:
+
+==========  ========================================================================================================
+Block       Reason
+==========  ========================================================================================================
+sur_top     At the sizes of ``syn/layout_params.f`` the three units below alone come to about 3.5 million cells,
+            far past what one layout can do in the time we have on our machines. It has not been laid out with the
+            units as macros either, because not every unit has a layout.
+sur_exp     567,689 cells and 113,677 registers at the sizes of ``pnr/params/sur_exp.f`` (``make synth-one
+            RUN=sur_exp:sur_exp:pnr/params/sur_exp.f``), several times the largest block laid out.
+sur_wot     428,698 cells and 83,914 registers at the sizes of ``pnr/params/sur_wot.f`` (``make synth-one
+            RUN=sur_wot:sur_wot:pnr/params/sur_wot.f``). Synthesis also misses the clock there by 178 ps on its
+            estimate under the chip's port budget, for which the unit has no constraints of its own yet (section
+            Timing).
+sur_wsh     2,515,554 cells, 529,286 registers and 264 macros at the sizes of ``pnr/params/sur_wsh.f`` (``make
+            synth-one RUN=sur_wsh:sur_wsh:pnr/params/sur_wsh.f SYNTH_SDC=syn/sur_wsh.sdc``), with the synthesis
+            estimate 124 ps short of the clock. Which parts make up the size was not examined.
+sur_tbl     Not a unit of the chip. Every table unit holds its own copies, and those of ``sur_map`` and
+            ``sur_thr`` are laid out inside them.
+==========  ========================================================================================================
+
+Because of this, the macro kinds ``fakeram7_2048x39``, ``fakeram_256x128`` and ``fakeregfile_128x64`` have no
+layout, and neither have the order, exposure and wash pipelines.
+
+The layout constraints time a unit's ports from the clock's arrival at one of its own registers, the first by
+name, at each corner (README, section Layout). This stands for a sending or receiving register in another unit on
+the same tree. The skew between that register and the rest of the block is timed, but the skew between two units
+of the chip is not, and only a layout of the chip can time it.
+
+Hold repair adds many buffers on short paths, against the 60 ps of clock uncertainty and the skew of the tree:
+9,202 in the flow's own pass after the tree and 14,914 more in ``pnr/hold.tcl`` for ``sur_vdt``. The cell count
+and area of a block in the layout table include them. The hold paths behind them were not sorted by kind.
+
+The macro libraries have one timing view, which the flow uses at both corners.
+
+The equivalence proofs of the routed netlists compare registers freely, not one to one, let the RTL start in
+whatever state serves, and compare each macro at its pins only (tools README, section Equivalence). They say
+nothing of the clock tree's glitches.
+
+The power grid lacks vias between M4 and M5 beside macros in three blocks (PDN-0110 in the grid's log): 165 in
+``sur_arith``, 55 in ``sur_vdt`` and 55 in ``sur_thr``. The grid is checked by nothing but the router's DRC, and IR
+drop was not looked at.
+
 Checks not run
 --------------
 
@@ -120,8 +167,8 @@ Checks not run
   Egress order under backpressure, the bound of a gate cancel after its order's c24, one alarm per event that is
   not applied, and the depth of the report queues against the launch stall have no proof and are checked in
   simulation only.
-- Layout (``make pnr``), equivalence checks of netlists and gate-level simulation have no make target yet and were
-  not run.
+- Gate-level simulation has no make target and was not run. Layout (``make pnr``) and the equivalence proofs of
+  routed netlists cover only the blocks of the README's layout table (section Layout below).
 - The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``. They model
   neither the wash store nor the throttles.
 - CI time. The aim is half an hour for all of CI and 20 minutes for lint, test, elab and the mutants on eight

@@ -84,7 +84,59 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 | Init sweep after reset | | 8,196 cycles at full size | `make test TESTS=top_sanitizer` (log) |
 | Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
 | Line and branch coverage of the RTL under every top-level test | 90% each | not measured: the target has not run to the end, and it is not in CI (known issues, section Checks not run) | `make coverage` |
-| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +118 ps at full size (3.70 M cells, 702,322 registers, 14.2 mm2) on the throttle change alone, at commit 96f2a28; latest paths into the position unit of `sur_exp` at P10, none in `sur_thr`; the run ended short of its endpoint reports, so no unbuffered figures; not repeated on the merged RTL, and the unit runs are listed in `doc/known_issues.rst`; before the throttle checks were split over P8 and P9 it missed by 97 ps; layout not run | `make synth-one RUN=full:sur_top` |
+| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +118 ps at full size (3.70 M cells, 702,322 registers, 14.2 mm2) on the throttle change alone, at commit 96f2a28; latest paths into the position unit of `sur_exp` at P10, none in `sur_thr`; the run ended short of its endpoint reports, so no unbuffered figures; not repeated on the merged RTL, and the unit runs are listed in `doc/known_issues.rst`; before the throttle checks were split over P8 and P9 it missed by 97 ps; layout of single units only (section Layout) | `make synth-one RUN=full:sur_top` |
+
+## Layout
+
+The full gate is 3.7 M cells, too large for one layout on our machines, so layout runs unit by unit on the stock
+OpenROAD flow for ASAP7 (`make pnr`, or `make pnr-one BLOCK=sur_evt` for one block). Each block is synthesized
+again with the inner stages kept, laid out from that netlist with the settings in `pnr/`, and its routed netlist
+is proved equal to the RTL of the block by the equivalence checker (`make pnr-equiv BLOCK=...`). The tools that
+run each step are named in `tools/README.rst`.
+
+A block is timed at 3,125 ps at the slow corner (WC: SS, 0.63 V, 100 C) and the fast corner (BC: FF, 0.77 V,
+25 C), setup and hold at both, with the constraints of its synthesis run: the chip's port budget (30% of the
+period as maximum, 50 ps as minimum delay on every input and output) or the unit's own file in `syn/`. The layout
+constraints (`pnr/constraints.sdc`) read that file and change two things for a unit, each with its reason there:
+
+- The port delays count from the clock's arrival at one register of the block (`-reference_pin`), at each corner,
+  because in the chip every port of a unit is driven or read by a register of another unit on the same tree.
+  Counted from the ideal clock, they asked for about the latency of the tree in hold buffers on every input bit
+  (the clock reaches the registers of `sur_evt` after 97 to 228 ps at the slow corner), and the hold repair of
+  `sur_vdt`, which started at -422 ps, gave up after 55,399 buffers.
+- `rst_n` is timed as a registered input, recovery and removal included, because in the chip it leaves the reset
+  synchronizer, where the chip's constraints have a false path from the asynchronous port.
+
+A block passes when every signal net has wires, the router reports no DRC violation, no setup or hold slack is
+negative at either corner after extraction, and the proof of equivalence ends with a pass.
+
+Tables keep their RTL and macro wrappers at a smaller depth (`pnr/params/`, the sizes of `syn/layout_params.f`).
+Units without tables are laid out at full size.
+
+The table gives each block as `make pnr-layout` and `make pnr-equiv` left it (the two halves of `make pnr-one`),
+at commit 2a25453, in the form that `pnr/pnr_table` writes to `build/pnr/table.md`. Slacks are the worst of the
+block at each corner after extraction, and TNS sums the negative ones.
+
+| Block | Size | Cells | Macros | Die (um2) | Setup WC WNS / TNS (ps) | Hold WC (ps) | Setup BC WNS / TNS (ps) | Hold BC (ps) | DRC | Unrouted | Time (min) | Equivalence |
+|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
+| sur_evt | full | 10136 | 5 | 4966 | 683 / 0 | 27 | 942 / 0 | 10 | 0 | 0 | 4.6 | equivalent in 0.2 min |
+| sur_ing | full | 15800 | 0 | 4337 | 998 / 0 | 48 | 1096 / 0 | 13 | 0 | 0 | 5.0 | equivalent in 5.0 min |
+| sur_arith | SYMBOLS=1024 | 40327 | 24 | 34433 | 684 / 0 | 45 | 1493 / 0 | 9 | 0 | 0 | 14.8 | equivalent in 1.9 min |
+| sur_vdt | full | 70600 | 32 | 22998 | 821 / 0 | 27 | 1496 / 0 | 10 | 0 | 0 | 12.8 | equivalent in 1.9 min |
+| sur_map | ACCOUNTS=1024, GROUPS=256, LIMITS=256 | 92443 | 6 | 43463 | 1213 / 0 | 32 | 1634 / 0 | 9 | 0 | 0 | 9.1 | equivalent in 3.2 min |
+| sur_csr | full | 44282 | 0 | 11556 | 559 / 0 | 19 | 1388 / 0 | 8 | 0 | 0 | 7.0 | equivalent in 1.4 min |
+| sur_thr | ACCOUNTS=1024 | 137701 | 20 | 70157 | 264 / 0 | 46 | 1476 / 0 | 11 | 0 | 0 | 14.1 | equivalent in 2.6 min |
+
+Cells are the standard cells of the routed block, buffers, taps and ties included, fillers not. Times are wall
+time on a shared eight-core machine with three cores given to the flow.
+
+These blocks hold the queue macros `fakeregfile_64x64` (`sur_evt`) and `fakeregfile_32x46` (`sur_vdt`) and the
+table macros `fakeram7_256x32`, `fakeram_256x64` and `fakeram7_256x256` (`sur_arith`, `sur_map`, `sur_thr`), so
+both macro wrappers, their tiling and their read steering are laid out at least once. They cover ingress, the
+launch, the symbol, account and verdict units, the throttles and the control port. The order, exposure and wash
+units and `sur_top` itself were not laid out, which leaves the macro kinds `fakeram7_2048x39`, `fakeram_256x128`
+and `fakeregfile_128x64` without a layout (`doc/known_issues.rst`, section Layout). No path fails timing in the
+blocks laid out, so none is listed for a change of the RTL.
 
 ## Documents
 
@@ -120,6 +172,7 @@ runs the equivalence proofs of the rows that no test can kill.
 `make coverage` runs every top-level test under Verilator with line, branch and cover-point coverage, one build
 per parameter set, and fails below 90% line or branch coverage (test plan, section Coverage). It is not in CI yet,
 because the coverage build of the full-size gate runs too slowly for the top-level tests to end in time
-(`doc/known_issues.rst`, section Checks not run). `make synth`, `make synth-one` and `make model` also run outside
-CI. `make help` lists the targets, and build output goes under `build/`. CI (`.ci/run`) installs the Debian
-packages it needs and expects the simulator, synthesis, proof and lint tools of `tools/README.rst` on the machine.
+(`doc/known_issues.rst`, section Checks not run). `make synth`, `make synth-one`, `make pnr` and `make model` also
+run outside CI. `make help` lists the targets, and build output goes under `build/`. CI (`.ci/run`) installs the
+Debian packages it needs and expects the simulator, synthesis, proof and lint tools of `tools/README.rst` on the
+machine.
