@@ -1,8 +1,9 @@
 # Hold repair once more after the clock tree
 #
 # The flow's own repair after the tree stops at its default share of new
-# buffers (RSZ-0508), which the 60 ps of clock uncertainty at the fast corner
-# can use up on blocks with wide buses. This pass has no such share.
+# buffers, which the 60 ps of clock uncertainty on short paths can use up in
+# blocks with wide buses. This pass may add as many buffers as the block has
+# cells.
 repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 100 -verbose
 detailed_placement
 check_placement -verbose
