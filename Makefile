@@ -138,6 +138,15 @@ endef
 tab := $(shell printf '\t')
 test_row = $(1)$(tab)$($(1)_TOP)$(tab)$($(1)_FILES)$(tab)$($(1)_C)$(tab)$(or $($(1)_SEEDS),1)$(tab)$(or $($(1)_TIMEOUT),$(TIMEOUT))$(tab)$($(1)_RANDOM_START)$(tab)$($(1)_ARGS)
 incomplete_tests = $(strip $(foreach t,$(TESTS),$(if $(and $($(t)_TOP),$($(t)_FILES)),,$(t))))
+
+# The runner starts runs by time limit, longest first, and then in manifest
+# order. These runs took longest in the last full regression, so they go first
+# to keep any of them from being left for the end.
+TESTS_FIRST := top_model_check top_ecc top_dbe_recovery top_evt_recycle top_random_start \
+               top_evt_lifecycle top_random top_scrub_traffic top_scrub_tables top_throughput \
+               top_review top_throughput_spread top_wash_deadlock top_full top_reset top_thr_repeat \
+               top_reason_counts wsh_full_size exp_place_full
+test_order = $(foreach t,$(TESTS_FIRST),$(filter $(t),$(TESTS))) $(filter-out $(TESTS_FIRST),$(TESTS))
 MANIFEST := $(BUILD)/test/manifest.tsv
 
 $(BUILD)/test:
@@ -147,7 +156,7 @@ $(BUILD)/test:
 $(MANIFEST): | $(BUILD)/test
 	@$(if $(strip $(TESTS)),true,echo "FAIL  test: no tests are defined (TESTS is empty)"; exit 1)
 	@$(if $(incomplete_tests),echo "FAIL  test: no _TOP or _FILES for $(incomplete_tests)"; exit 1,true)
-	$(file >$@,$(foreach t,$(TESTS),$(call test_row,$(t))$(newline)))
+	$(file >$@,$(foreach t,$(test_order),$(call test_row,$(t))$(newline)))
 
 test: $(MANIFEST)
 	@python3 scripts/run_tests --manifest $(MANIFEST) --hook $(SIM_RUN) --jobs $(JOBS) \
