@@ -125,10 +125,20 @@ Checks not run
 - The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``. They model
   neither the wash store nor the throttles.
 - CI time. The aim is half an hour for all of CI and 20 minutes for lint, test, elab and the mutants on eight
-  cores. The figures of the last full run are in the tools README (section Run times). Every top-level run compiles
-  its own build, because the expected CRCs come from zlib through DPI-C and the simulator keeps no shared build of
-  a design with DPI-C code. A shared build would save about 7 s of processor time per run. The init sweep takes
-  about 8,200 cycles even at reduced sizes, because ``tb_top`` does not size the wash store.
+  cores, and it is not met. ``make test`` needs about 275 min of CPU, which is at least 34 minutes on eight idle
+  cores, a projection from CPU time (tools README, section Run times), against the 10 minutes or so that lint, elab
+  and the mutants leave it. About 60 min of that CPU time goes before any test does its own work: each of the 55
+  top-level runs spends some 45 s compiling and sweeping the tables after reset, and the unit tests take 17 min.
+  The init sweep takes about 8,200 cycles even at reduced sizes, because ``tb_top`` does not size the wash store,
+  and the reference model takes the store's size from the RTL's constant, so a smaller store needs the model
+  changed as well. More simulator threads per run cost CPU time on a loaded machine and saved no wall time, and
+  running several tests in one simulator process would save only the compile, about 6 s a run. The longest runs
+  are ``top_long`` (1,028 s of CPU in the last full run), ``top_place_orders``, ``top_evt_random``,
+  ``top_wash_s5`` and ``top_long_hot``. For the step to fit, no run may take more than about 8 minutes of CPU and
+  the suite must come to about 65 minutes of CPU.
+- ``top_long`` timed out at 3,600 s in a ``make test JOBS=4`` on a loaded machine, after the simulator printed a
+  note that it was starting anew without its tuning (tools README, section Run times). Its traffic had passed
+  with no stall, and it was reading the positions back.
 - ``top_long`` and ``top_evt_random`` still read every position back through the control port, one table command
   at a time. The memory models offer error injection but no read of a table word by its address, so the
   end-of-run checks cannot yet compare the tables through the models.
