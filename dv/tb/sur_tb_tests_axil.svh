@@ -129,14 +129,15 @@ class sur_test_axil extends sur_evt_test;
     bit [31:0]  word;
     bit         busy;
     longint     released;
+    longint     seen;
 
     released = env.reset_release_cycle;
-    sweep_cycles = -1;
+    seen = -1;
     fork
       begin
         while (env.vif.s_ord_tready !== 1'b1 && longint'(env.vif.cycle) - released < 40000)
           @(posedge env.vif.clk);
-        sweep_cycles = longint'(env.vif.cycle) - released;
+        seen = longint'(env.vif.cycle) - released;
       end
     join_none
 
@@ -170,7 +171,8 @@ class sur_test_axil extends sur_evt_test;
       error($sformatf("TBL_DATA[0] reads 0x%08h after a write command, written 0x%08h", word, second[31:0]));
     env.axil.lock.put();
     env.wait_init();
-    wait (sweep_cycles >= 0);
+    wait (seen >= 0);
+    sweep_cycles = seen;
     $display("[%0d] init sweep of %0d cycles, s_ord_tready rose %0d cycles after rst_n", env.vif.cycle,
              env.init_cycles, sweep_cycles);
 
