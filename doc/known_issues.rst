@@ -105,15 +105,20 @@ memory with the reports.
 Checks not run
 --------------
 
-- Coverage is not in CI. ``make coverage`` builds the top-level testbench under Verilator once per parameter set
-  and runs every top-level test, but it has not run to the end. Built at ``-O0``, the full-size gate ran at about 40
-  cycles per second of processor time (``top_event_port`` in 210 s), so most top-level tests cannot end within the
-  420 s limit of a run, and the speed at ``-O1`` has not been measured. One test run by hand outside the target,
-  ``top_event_port``, gave 77.7% of line points (473 of 609), 68.2% of branch points (895 of 1,312) and 27 of 213
-  cover bins. This is not a figure of ``make coverage``. The cover bins that no test hits are not known, so none is
-  listed here. ``sur_crc32`` and ``sur_ecc_enc`` showed points never hit because their only procedural code is a
-  constant function that runs at elaboration. Those functions, and those of four other modules, are excluded in
-  ``dv/tb/coverage_exclude.tsv`` with their reasons.
+- Coverage is not in CI, and ``make coverage`` has not run to the end. The Verilator build of the gate makes about
+  100 MB of C++ per parameter set, which took about 18 minutes of processor time to compile at the layout sizes,
+  and the suite's top-level tests use eight parameter sets. Built with wide expansion cut to 8 words, the gate ran
+  at 65 cycles per second of processor time (``top_sanitizer``, 9,250 cycles in 143 s), so the init sweep alone
+  takes about two minutes of every run, and the target would take far longer than the 15 minutes that CI can
+  give it. The target now keeps the default expansion and compiles the wash-table scrubbers at ``-O0``, and that
+  build's speed has not been measured. The figures are in the test plan (section Coverage).
+- The best coverage figures so far come from one run, ``top_sanitizer`` at the layout sizes, merged with the unit
+  tests ``mem_crc`` and ``mem_ecc``: 81.1% of line points (509 of 628), 71.8% of branch points (932 of 1,298) and
+  46 of 213 cover bins. These are not figures of ``make coverage``. Every toggle point of ``sur_crc32`` and
+  ``sur_ecc_enc`` was hit in the unit tests. Those two modules are XOR networks of continuous assignments, which
+  have no line or branch points, and the constant functions that shape them are excluded with their reasons in
+  ``dv/tb/coverage_exclude.tsv``. The tests that run the full-size gate in the suite have not been run at the
+  reduced sizes of ``make coverage``.
 - ``make formal`` proves five of its seven properties in full (SECDED, the report queue, the free list, the
   allocator and the drain of the event queue). The table read is proved only to depth 14 and the verdict at c24
   to depth 27 (test plan, section Property proofs), because PDR did not decide them within 15 and 20 minutes.

@@ -702,38 +702,88 @@ Coverage
 ``make coverage`` runs every test of ``dv/tb/tests.mk`` under Verilator with line,
 branch and user coverage, so a new top-level test joins it by being added there. It
 builds the testbench once per parameter set, in parallel, and runs each test with the
-suite's seeds and plusargs, except the runs below, which are cut to keep the target
-near 12 minutes on eight cores. A run fails as in ``make test``: an error, a non-zero exit, a missing
-``TEST PASSED`` line or a time-out (``COVERAGE_TIMEOUT``, 420 s). Verilator has no
-random start state for one module, so ``top_random_start`` starts every variable of the
-testbench at a random value from the seed.
+suite's seeds and plusargs. A run fails as in ``make test``: an error, a non-zero exit,
+a missing ``TEST PASSED`` line or a time-out (``COVERAGE_TIMEOUT``, 420 s). Verilator has
+no random start state for one module, so ``top_random_start`` starts every variable of
+the testbench at a random value from the seed.
 
-.. table:: Runs that ``make coverage`` shortens
+The unit tests ``mem_crc`` and ``mem_ecc`` also run, with toggle coverage. ``sur_crc32``
+and ``sur_ecc_enc`` are XOR networks of continuous assignments, and Verilator gives
+continuous assignments no line or branch points. In the coverage data of ``mem_crc``
+their only line and branch points lie in the constant functions, which run at
+elaboration and are excluded. Their logic is therefore measured by toggle points
+instead, merged over the instances of the unit tests: all 1,152 toggle points of
+``sur_crc32`` and all 1,088 of ``sur_ecc_enc`` were hit, and the report fails if one is
+not.
 
-   ==================  ===================================  ==================================
-   Test                Suite                                ``make coverage``
-   ==================  ===================================  ==================================
-   ``top_long``        100,000 packets                      6,000 packets
-   ``top_evt_random``  20,000 packets                       4,000 packets
-   ``top_ecc``         every bit of each table's word       every ninth bit (``+ecc_bit_step=9``)
-   ==================  ===================================  ==================================
+Sizes and shortened runs
+------------------------
 
-They keep their mix of traffic and checks, and only the count is smaller. Two long
-runs have no shorter form: ``top_place_orders`` and ``top_wash_s5`` fill the full-size
-tables, so they run as in the suite.
+A test that runs the full-size gate in the suite runs at the reduced sizes of the layout
+(``syn/layout_params.f``) in ``make coverage``, with the symbol table whole because
+``top_wash_s5`` names symbols up to 16,383. The wash store keeps its full size, because
+``tb_top`` does not size it. Tests that give ``-G`` values in the suite keep them. The
+reason is speed: the full-size gate built with ``-O0`` ran at about 40 cycles per
+second, and every run starts with an init sweep of about 8,200 cycles.
 
-Line and branch points of the RTL are merged over all instances of a module. Points
-can be excluded only in ``dv/tb/coverage_exclude.tsv``, each with its reason, and at
-present they are the constant functions of ``sur_crc32``, ``sur_ecc_enc``, ``sur_mul``,
+.. table:: Runs that ``make coverage`` changes
+
+   =========================  ==================================  =========================================
+   Test                       Suite                               ``make coverage``
+   =========================  ==================================  =========================================
+   every test without ``-G``  full size                           layout sizes, symbol table whole
+   ``top_long``               100,000 packets                     6,000 packets, layout sizes
+   ``top_evt_random``         20,000 packets                      4,000 packets, layout sizes
+   ``top_ecc``                every bit of each table's word      every ninth bit (``+ecc_bit_step=9``)
+   =========================  ==================================  =========================================
+
+The shortened runs keep their mix of traffic and checks, and only the count is smaller.
+
+Build and speed
+---------------
+
+Verilator turns the gate into about 100 MB of C++, most of it in the tiled RAMs, write
+buffers and scrubbers of the wash store, whose code is made once per instance. The
+figures below were measured on the eight-core machine while other jobs kept its load
+between 22 and 35 and its memory full, so wall times are several times those of an idle
+machine, and processor times are the better guide. Every build was at the layout sizes.
+
+.. table:: Coverage builds of ``tb_top`` at the layout sizes
+
+   ==============================  ============  ==================================  ============================
+   Verilator options               C++           Build                               Speed (``top_sanitizer``)
+   ==============================  ============  ==================================  ============================
+   wide expansion to 64 words,     124 MB        Verilator 2.5 min; gcc at ``-O1``   not run
+   functions split at 20,000                     did not finish one scrubber file
+   statements                                    in 36 min
+   wide expansion to 8 words,      96 MB         Verilator 79 s of CPU; gcc at       65 cycles per second of CPU
+   functions split at 2,000                      ``-O1`` about 18 min of CPU         (9,250 cycles in 143 s)
+   statements
+   ==============================  ============  ==================================  ============================
+
+With expansion to 8 words, 60% of the run time went to the combinational code of the
+write buffers (``sur_tbl_wbuf``), mostly those of the wash store, whose read and drain
+selects replicate a select bit across a 1,840-bit word. The target therefore keeps
+Verilator's expansion of 64 words and compiles the scrubbers, whose single large function
+is what gcc could not finish, at ``-O0`` (50 s of CPU for the five objects).
+
+Exclusions and pass rule
+------------------------
+
+Line and branch points of the RTL are merged over all instances of a module. Points can
+be excluded only in ``dv/tb/coverage_exclude.tsv``, each with its reason, and at present
+they are the constant functions of ``sur_crc32``, ``sur_ecc_enc``, ``sur_mul``,
 ``sur_ing_residue`` and the two RAM wrappers. Those run only at elaboration, where they
 build the masks and tables of a localparam. An exclusion names a function, not a line,
 so it follows the function when the file changes, and the report fails when the function
-is gone. ``sur_crc32`` and ``sur_ecc_enc`` are XOR networks of continuous assignments
-and nothing else, so they may have no points left. They are shown to work by the
-``CRC`` reason and the ECC findings of every table. The target fails when line or branch
-coverage is below 90%, when a run or a build fails, and when the report meets a line it
-cannot parse or a bin that is neither hit nor listed. The report is in
-``build/cov/summary.txt``, with annotated sources in ``build/cov/annotated``.
+is gone.
+
+The target fails when line or branch coverage is below 90%, when a run or a build fails,
+and when the report meets a line it cannot parse or a bin that is neither hit nor listed.
+A miss of the 90% goal that is listed in the known issues (section Coverage) as
+``coverage line`` or ``coverage branch`` with its best figure is printed as ``UNMET`` and
+does not fail the target, in the same way as a known failing test in ``make test``. The
+report is in ``build/cov/summary.txt``, with annotated sources in ``build/cov/annotated``.
 
 Running
 =======

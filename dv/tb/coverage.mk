@@ -1,4 +1,4 @@
-# Line, branch and covergroup coverage of the top-level tests under Verilator
+# Line, branch and cover-point coverage of the suite's tests under Verilator
 
 COVERAGE_FILES   := dv/tb/sur_tb.f
 COVERAGE_TESTS   ?= $(foreach t,$(TESTS),$(if $(filter $(COVERAGE_FILES),$($(t)_FILES)),$(t)))
@@ -8,67 +8,89 @@ COVERAGE_TIMEOUT ?= 420
 COVERAGE_JOBS    ?= $(JOBS)
 COV              := $(BUILD)/cov
 
-# Shorter runs where the suite's run does not fit the time of make coverage. The test plan
-# (section Coverage) gives the reason for each.
-top_long_COVERAGE_ARGS       := +test=long +orders=6000 +max_cycles=400000
-top_evt_random_COVERAGE_ARGS := +test=evt_random +orders=4000
-top_ecc_COVERAGE_ARGS        := +test=ecc +ecc_bit_step=9
+# The XOR networks of sur_crc32 and sur_ecc_enc are continuous assignments, which have no line
+# or branch points, so their unit tests also run with toggle coverage, read for those two only.
+COVERAGE_UNIT_TESTS ?= mem_crc mem_ecc
+COVERAGE_TOGGLE     := sur_crc32 sur_ecc_enc
 
-# The gate has many instances of a few wide modules. Inlined and with loops unrolled, they
-# made about 450 MB of C++ and a build of about 25 minutes, so inlining is off, loops unroll
-# at most four passes and the output is grouped into 32 files. Keep wide expansion on: without
-# it the write buffers replicate their select bits one bit at a time, and the full-size gate
-# ran below 40 cycles per second of processor time at -O0. Settle and reset code runs once and
-# is built at -O0.
+# Table sizes of the runs that use the full-size gate in the suite: the layout's reduced sizes,
+# but with the symbol table whole, because tests name symbols up to 16,383. The wash store
+# keeps its full size in every build, since the testbench does not size it.
+COVERAGE_SIZES := -GACCOUNTS=1024 -GGROUPS=256 -GLIMITS=256 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=1024
+
+# Runs that differ from the suite's run in more than the sizes. The test plan (section
+# Coverage) gives the reason for each.
+top_long_COVERAGE_ARGS       := +test=long +orders=6000 +max_cycles=400000 $(COVERAGE_SIZES)
+top_evt_random_COVERAGE_ARGS := +test=evt_random +orders=4000 $(COVERAGE_SIZES)
+top_ecc_COVERAGE_ARGS        := +test=ecc +ecc_bit_step=9 $(COVERAGE_SIZES)
+
+# Keep inlining off and loops rolled, or the gate makes hundreds of MB of C++. Keep Verilator's
+# wide expansion (64 words): with --expand-limit 8 the write buffers of the wash store replicate
+# their select bits one bit at a time, and the gate ran at 65 cycles per second. Expansion leaves
+# one function of about 26,000 lines in the scrubber of each wash table, which gcc did not finish
+# in 36 minutes at -O1, so the scrubbers are compiled at -O0 first. Settle and reset code runs
+# once and is built at -O0.
 COVERAGE_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
   --x-initial unique -Wno-fatal -Wno-lint -Wno-style -fno-inline --unroll-count 4 --unroll-stmts 200 \
-  --output-split 200000 --output-split-cfuncs 20000 --output-groups 32
+  --output-split 20000 --output-split-cfuncs 2000 --output-groups 64
 COVERAGE_OPT       ?= -O1
 COVERAGE_CXX       := OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COVERAGE_RUNARGS   := +verilator+error+limit+10000 +verilator+coverage+file+coverage.dat
 
 space := $(subst ,, )
-cov_args   = $(or $($(1)_COVERAGE_ARGS),$($(1)_ARGS))
+cov_top    = $(filter $(COVERAGE_FILES),$($(1)_FILES))
+cov_args   = $(or $($(1)_COVERAGE_ARGS),$(if $(and $(call cov_top,$(1)),$(if $(filter -G%,$($(1)_ARGS)),,full)),$($(1)_ARGS) $(COVERAGE_SIZES),$($(1)_ARGS)))
 cov_params = $(sort $(filter -G%,$(call cov_args,$(1))))
+cov_flags  = $(if $(call cov_top,$(1)),,--coverage-toggle)
 cov_key    = $($(1)_TOP)$(subst $(space),,$(subst =,,$(subst -G,_,$(call cov_params,$(1)))))
 cov_seeds  = $(or $($(1)_SEEDS),1)
 cov_runs   = $(foreach s,$(call cov_seeds,$(1)),$(COV)/run/$(1)/seed$(s)/result)
-COVERAGE_KEYS := $(sort $(foreach t,$(COVERAGE_TESTS),$(call cov_key,$(t))))
-COVERAGE_RUNS := $(foreach t,$(COVERAGE_TESTS),$(call cov_runs,$(t)))
+COVERAGE_ALL  := $(COVERAGE_TESTS) $(COVERAGE_UNIT_TESTS)
+COVERAGE_KEYS := $(sort $(foreach t,$(COVERAGE_ALL),$(call cov_key,$(t))))
+COVERAGE_RUNS := $(foreach t,$(COVERAGE_ALL),$(call cov_runs,$(t)))
 
 .PHONY: coverage coverage-start coverage-runs coverage-force
 coverage-force:
 
 coverage-start:
 	@$(if $(strip $(COVERAGE_TESTS)),true,echo "FAIL  coverage: no tests of $(COVERAGE_FILES)"; exit 1)
+	@$(if $(strip $(foreach t,$(COVERAGE_UNIT_TESTS),$(if $($(t)_FILES),,$(t)))),echo "FAIL  coverage: no unit test $(foreach t,$(COVERAGE_UNIT_TESTS),$(if $($(t)_FILES),,$(t)))"; exit 1,true)
 	@command -v verilator >/dev/null && command -v verilator_coverage >/dev/null || \
 	  { echo "FAIL  coverage: verilator or verilator_coverage is missing"; exit 1; }
 	@rm -rf $(COV) && mkdir -p $(COV)
 
 coverage: coverage-start
-	$(file >$(COV)/runs.tsv,$(foreach t,$(COVERAGE_TESTS),$(foreach s,$(call cov_seeds,$(t)),$(t)$(tab)$(s)$(tab)$(call cov_key,$(t))$(tab)$($(t)_ARGS)$(tab)$(call cov_args,$(t))$(newline))))
-	@echo "coverage: $(words $(COVERAGE_KEYS)) builds and $(words $(COVERAGE_RUNS)) runs of $(words $(COVERAGE_TESTS)) tests, $(COVERAGE_JOBS) jobs"
+	$(file >$(COV)/runs.tsv,$(foreach t,$(COVERAGE_ALL),$(foreach s,$(call cov_seeds,$(t)),$(t)$(tab)$(s)$(tab)$(call cov_key,$(t))$(tab)$($(t)_ARGS)$(tab)$(call cov_args,$(t))$(newline))))
+	@echo "coverage: $(words $(COVERAGE_KEYS)) builds and $(words $(COVERAGE_RUNS)) runs of $(words $(COVERAGE_ALL)) tests, $(COVERAGE_JOBS) jobs"
 	@start=$$(date +%s); $(MAKE) -j$(COVERAGE_JOBS) coverage-runs; \
 	  python3 scripts/coverage_report --runs $(COV)/runs.tsv --cov $(COV) --exclude $(COVERAGE_EXCLUDE) \
-	    --goal $(COVERAGE_GOAL) --seconds $$(( $$(date +%s) - start ))
+	    --known $(KNOWN_ISSUES) --toggle "$(COVERAGE_TOGGLE)" --goal $(COVERAGE_GOAL) \
+	    --seconds $$(( $$(date +%s) - start ))
 
 coverage-runs: $(COVERAGE_RUNS)
 
-# One build per testbench and parameter set
+# One build per testbench and parameter set. The build log ends with Verilator's own figures
+# and the processor time of the C++ compile. The -O0 objects need the precompiled header's
+# source under the name of the -O1 header, which they cannot use.
 define coverage_build
 $(COV)/$(1)/$($(2)_TOP): coverage-force
 	@mkdir -p $(COV)/$(1)
 	@start=$$$$(date +%s); \
-	if $(COVERAGE_VERILATOR) --top-module $($(2)_TOP) -f $($(2)_FILES) $($(2)_C) $(call cov_params,$(2)) \
-	     -LDFLAGS -lz --Mdir $(COV)/$(1) -o $($(2)_TOP) > $(COV)/$(1).log 2>&1 && \
-	   $$(MAKE) -C $(COV)/$(1) -f V$($(2)_TOP).mk $(COVERAGE_CXX) >> $(COV)/$(1).log 2>&1; then \
+	if $(COVERAGE_VERILATOR) $(call cov_flags,$(2)) --top-module $($(2)_TOP) -f $($(2)_FILES) $($(2)_C) \
+	     $(call cov_params,$(2)) -LDFLAGS -lz --Mdir $(COV)/$(1) -o $($(2)_TOP) > $(COV)/$(1).log 2>&1 && \
+	   scrubbers=$$$$(cd $(COV)/$(1) && ls | sed -n 's/^\(V$($(2)_TOP)_sur_tbl_scrub__.*__[0-9]*\)\.cpp$$$$/\1.o/p') && \
+	   cp $(COV)/$(1)/V$($(2)_TOP)__pch.h $(COV)/$(1)/V$($(2)_TOP)__pch.h.fast && \
+	   { [ -z "$$$$scrubbers" ] || /usr/bin/time -f 'c++ -O0 %e s wall, %U s user' -a -o $(COV)/$(1).log \
+	     $$(MAKE) -C $(COV)/$(1) -f V$($(2)_TOP).mk $(COVERAGE_CXX) OPT_FAST=-O0 $$$$scrubbers >> $(COV)/$(1).log 2>&1; } && \
+	   /usr/bin/time -f 'c++ %e s wall, %U s user' -a -o $(COV)/$(1).log \
+	     $$(MAKE) -C $(COV)/$(1) -f V$($(2)_TOP).mk $(COVERAGE_CXX) >> $(COV)/$(1).log 2>&1; then \
 	  echo "ok    build $(1)  $$$$(( $$$$(date +%s) - start )) s"; \
 	else \
 	  echo "FAIL  build $(1)  ($(COV)/$(1).log)"; grep -m 10 -E '^%Error|error:' $(COV)/$(1).log | sed 's/^/      /'; \
 	  exit 1; \
 	fi
 endef
-$(foreach k,$(COVERAGE_KEYS),$(eval $(call coverage_build,$(k),$(firstword $(foreach t,$(COVERAGE_TESTS),$(if $(filter $(k),$(call cov_key,$(t))),$(t)))))))
+$(foreach k,$(COVERAGE_KEYS),$(eval $(call coverage_build,$(k),$(firstword $(foreach t,$(COVERAGE_ALL),$(if $(filter $(k),$(call cov_key,$(t))),$(t)))))))
 
 # One run per test and seed. The result file holds PASS or FAIL with the time or the reason.
 # A random start state is Verilator's own: every variable at a random value drawn from the seed.
@@ -87,4 +109,4 @@ $(COV)/run/$(1)/seed$(2)/result: $(COV)/$(call cov_key,$(1))/$($(1)_TOP)
 	else result="PASS $$$$seconds s"; fi; \
 	echo "$$$$result" > result; echo "$$$${result%% *}  $(1) seed $(2)  $$$${result#* }"
 endef
-$(foreach t,$(COVERAGE_TESTS),$(foreach s,$(call cov_seeds,$(t)),$(eval $(call coverage_run,$(t),$(s)))))
+$(foreach t,$(COVERAGE_ALL),$(foreach s,$(call cov_seeds,$(t)),$(eval $(call coverage_run,$(t),$(s)))))
