@@ -106,19 +106,18 @@ Checks not run
 --------------
 
 - Coverage is not in CI, and ``make coverage`` has not run to the end. The Verilator build of the gate makes about
-  100 MB of C++ per parameter set, which took about 18 minutes of processor time to compile at the layout sizes,
-  and the suite's top-level tests use eight parameter sets. Built with wide expansion cut to 8 words, the gate ran
-  at 65 cycles per second of processor time (``top_sanitizer``, 9,250 cycles in 143 s), so the init sweep alone
-  takes about two minutes of every run, and the target would take far longer than the 15 minutes that CI can
-  give it. The target now keeps the default expansion and compiles the wash-table scrubbers at ``-O0``, and that
-  build's speed has not been measured. The figures are in the test plan (section Coverage).
-- The best coverage figures so far come from one run, ``top_sanitizer`` at the layout sizes, merged with the unit
-  tests ``mem_crc`` and ``mem_ecc``: 81.1% of line points (509 of 628), 71.8% of branch points (932 of 1,298) and
-  46 of 213 cover bins. These are not figures of ``make coverage``. Every toggle point of ``sur_crc32`` and
-  ``sur_ecc_enc`` was hit in the unit tests. Those two modules are XOR networks of continuous assignments, which
-  have no line or branch points, and the constant functions that shape them are excluded with their reasons in
-  ``dv/tb/coverage_exclude.tsv``. The tests that run the full-size gate in the suite have not been run at the
-  reduced sizes of ``make coverage``.
+  120 MB of C++ per parameter set, which took over 16 minutes of processor time to compile at the layout sizes,
+  and the suite's top-level tests use eight parameter sets. The target's build ran at 230 cycles per second of
+  processor time (``top_sanitizer``, 9,250 cycles in 40 s), so the init sweep alone takes about 36 s of every run,
+  and the target is estimated at well over the 15 minutes that CI can give it on eight cores. The figures are in
+  the test plan (section Coverage).
+- The best coverage figures so far come from two runs at the layout sizes with a symbol table of 1,024,
+  ``top_sanitizer`` and ``top_reasons``, both passed, merged with the unit tests ``mem_crc`` and ``mem_ecc``:
+  85.7% of line points (538 of 628), 77.8% of branch points (1,010 of 1,298) and 85 of 213 cover bins. These are
+  not figures of ``make coverage``, and the other top-level tests have not run under Verilator at reduced sizes.
+  Every toggle point of ``sur_crc32`` and ``sur_ecc_enc`` was hit in the unit tests. Those two modules are XOR
+  networks of continuous assignments, which have no line or branch points, and the constant functions that shape
+  them are excluded with their reasons in ``dv/tb/coverage_exclude.tsv``.
 - ``make formal`` proves five of its seven properties in full (SECDED, the report queue, the free list, the
   allocator and the drain of the event queue). The table read is proved only to depth 14 and the verdict at c24
   to depth 27 (test plan, section Property proofs), because PDR did not decide them within 15 and 20 minutes.

@@ -750,22 +750,34 @@ machine, and processor times are the better guide. Every build was at the layout
 
 .. table:: Coverage builds of ``tb_top`` at the layout sizes
 
-   ==============================  ============  ==================================  ============================
-   Verilator options               C++           Build                               Speed (``top_sanitizer``)
-   ==============================  ============  ==================================  ============================
-   wide expansion to 64 words,     124 MB        Verilator 2.5 min; gcc at ``-O1``   not run
-   functions split at 20,000                     did not finish one scrubber file
-   statements                                    in 36 min
-   wide expansion to 8 words,      96 MB         Verilator 79 s of CPU; gcc at       65 cycles per second of CPU
-   functions split at 2,000                      ``-O1`` about 18 min of CPU         (9,250 cycles in 143 s)
+   ===============================  ======  =====================================  ==============================
+   Verilator options                C++     Build                                  Speed (``top_sanitizer``)
+   ===============================  ======  =====================================  ==============================
+   wide expansion to 64 words,      124 MB  Verilator 2.5 min; gcc at ``-O1`` did  not run
+   functions split at 20,000                not finish one scrubber file in 36 min
    statements
-   ==============================  ============  ==================================  ============================
+   wide expansion to 8 words,       96 MB   Verilator 79 s of CPU; gcc at ``-O1``  81 cycles per second of CPU
+   functions split at 2,000                 about 18 min of CPU                    (9,250 cycles in 114 s)
+   statements
+   wide expansion to 64 words,      121 MB  Verilator 93 s of CPU; gcc at ``-O1``  230 cycles per second of CPU
+   functions split at 2,000                 over 16 min of CPU, with the           (9,250 cycles in 40 s)
+   statements, scrubbers at                 scrubbers at ``-O0`` in 50 s
+   ``-O0`` (the target's build)
+   ===============================  ======  =====================================  ==============================
 
+The gcc times are partial sums, because some builds were stopped and resumed: for the
+second build 648 s for 176 of its 286 objects, and for the third 921 s for 193 of 287.
 With expansion to 8 words, 60% of the run time went to the combinational code of the
 write buffers (``sur_tbl_wbuf``), mostly those of the wash store, whose read and drain
-selects replicate a select bit across a 1,840-bit word. The target therefore keeps
-Verilator's expansion of 64 words and compiles the scrubbers, whose single large function
-is what gcc could not finish, at ``-O0`` (50 s of CPU for the five objects).
+selects replicate a select bit across a 1,840-bit word. With expansion to 64 words that
+share fell below 10%, and the copying of wide words and the scrubbers of the wash
+store lead the profile. ``top_reasons`` ran 22,900 cycles in 273 s of CPU on the second
+build.
+
+At 230 cycles per second, the init sweep alone costs every run about 36 s of CPU, and
+the eight parameter sets of the suite cost eight builds. The whole target is therefore
+estimated at well over the 15 minutes that CI can give it on eight cores, and it is
+not in CI (known issues, section Checks not run).
 
 Exclusions and pass rule
 ------------------------

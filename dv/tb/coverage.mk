@@ -26,7 +26,7 @@ top_ecc_COVERAGE_ARGS        := +test=ecc +ecc_bit_step=9 $(COVERAGE_SIZES)
 
 # Keep inlining off and loops rolled, or the gate makes hundreds of MB of C++. Keep Verilator's
 # wide expansion (64 words): with --expand-limit 8 the write buffers of the wash store replicate
-# their select bits one bit at a time, and the gate ran at 65 cycles per second. Expansion leaves
+# their select bits one bit at a time, and the gate ran at 81 cycles per second. Expansion leaves
 # one function of about 26,000 lines in the scrubber of each wash table, which gcc did not finish
 # in 36 minutes at -O1, so the scrubbers are compiled at -O0 first. Settle and reset code runs
 # once and is built at -O0.

@@ -83,7 +83,7 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 | Control-port responses | within `SUR_AXIL_WAIT` (16) cycles | longest wait seen with the master ready 3 cycles for a write and 2 for a read; table-register writes while a command is busy answered at once, `SLVERR` as specified | `make test TESTS="top_axil csr_directed"` |
 | Init sweep after reset | | 8,196 cycles at full size | `make test TESTS=top_sanitizer` (log) |
 | Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
-| Line and branch coverage of the RTL under every top-level test | 90% each | not measured by the target, which has not run to the end and is not in CI; one run (`top_sanitizer`) with the unit tests `mem_crc` and `mem_ecc` gave 81.1% of lines and 71.8% of branches (known issues, section Checks not run) | `make coverage` |
+| Line and branch coverage of the RTL under every top-level test | 90% each | not measured by the target, which has not run to the end and is not in CI; two runs (`top_sanitizer`, `top_reasons`) with the unit tests `mem_crc` and `mem_ecc` gave 85.7% of lines and 77.8% of branches (known issues, section Checks not run) | `make coverage` |
 | Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +118 ps at full size (3.70 M cells, 702,322 registers, 14.2 mm2) on the throttle change alone, at commit 96f2a28; latest paths into the position unit of `sur_exp` at P10, none in `sur_thr`; the run ended short of its endpoint reports, so no unbuffered figures; not repeated on the merged RTL, and the unit runs are listed in `doc/known_issues.rst`; before the throttle checks were split over P8 and P9 it missed by 97 ps; layout not run | `make synth-one RUN=full:sur_top` |
 
 ## Documents
