@@ -772,7 +772,7 @@ write buffers (``sur_tbl_wbuf``), mostly those of the wash store, whose read and
 selects replicate a select bit across a 1,840-bit word. With expansion to 64 words that
 share fell below 10%, and the copying of wide words and the scrubbers of the wash
 store lead the profile. ``top_reasons`` ran 22,900 cycles in 273 s of CPU on the second
-build.
+build and in 94 s on the third.
 
 At 230 cycles per second, the init sweep alone costs every run about 36 s of CPU, and
 the eight parameter sets of the suite cost eight builds. The whole target is therefore
