@@ -8,99 +8,163 @@ known failure and does not fail the run, and it leaves this list when it passes.
 Failing tests
 -------------
 
-None at present.
+- ``wsh_scrub_word``: the scrub of the wash store reports per table, so a payload word with errors in both of its
+  halves, or a set whose tags hold errors in two ways, gives two findings in one pass where an operation that reads
+  the same word gives one (specification, section ECC).
 
 Features not built
 ------------------
 
 None of the specification at present. The reference model does not model the scrub rate that the specification
-gives (section Scrub). It treats ``SCRUB_PASSES`` as unknown and waits for the passes it needs, and no test measures
-that rate.
+gives (section Scrub). It treats ``SCRUB_PASSES`` as unknown and waits for the passes it needs. ``top_long`` prints
+the passes and the cycle at which each planted error was found, but checks them against no rate.
 
 Targets measured in part
 ------------------------
 
-- Events in every other slot with spread keys. ``top_long_hot`` carries an event operation in every free slot of a
-  100,000-order run on one account and symbol, with no stall. ``top_long_events`` runs the same pacing over the
-  spread, corrupted and noisy flow of ``top_long``, but only for 20,000 packets in ``make test``, because its run
-  time did not fit CI. Its 100,000-packet run has not been made. The 20,000-packet run passed with no stall in 40,239
-  cycles with a beat offered, an event operation in all 19,998 free slots (110 more kept for record reads), every
-  verdict at c24 with 7,094 of 20,130 packets accepted, 1,835 alarms and notices and 868 gate cancels as the model's,
-  and the exposure of 16 accounts and 872 positions read back exact.
-- The scrub under traffic. ``top_long_scrub`` runs 2,000 orders in ``make test`` and its 100,000-order run has not
-  been made. The 2,000-order run passed with no stall, an event operation in all 1,999 free slots, every verdict at
-  c24, and all 17 planted single-bit errors (ORDER, WASH_LOC and the free list at the start with the gate quiet, the
-  other 14 under traffic) found once, written back and counted as the model's. No scrub pass ended during its 4,033
-  cycles of traffic, against about 60,000 cycles for two passes at rest at its sizes, so the errors planted under
-  traffic were found after it, and the scrub rate with every slot taken is not measured. ``top_scrub_traffic`` runs
-  800 back-to-back orders with the scrub on and no stall in 1,600 offered cycles.
+- The scrub rate under full load. In the 100,000-order run of ``top_long`` (``make test TESTS=top_long``) at full
+  size, ``SCRUB_PASSES`` read 0, 1, 1 and 2 after the four quarters, so two passes ended in 201,227 cycles of
+  traffic, which is consistent with the floor of 65,536 cycles a pass that the specification gives. All 56 single-bit
+  errors planted under traffic were found during it, between 16 cycles (LOCK) and 57,269 cycles (ACCOUNT, whose walk
+  takes a word in about four cycles) after they went in, and every error of the quarter with every new order on
+  one account and symbol was found within that quarter. No walk was therefore seen to stop. The ports do not show
+  whether one stopped for a while, and no test holds one key in every slot for long, which is what the
+  specification names as the case in which a walk stops.
 - The no-stall figures with an event in every free slot hold while no table command needs a slot of its own. Under
   the specification's launch rule such a command (an EXPOSURE, POSITION or ORDER read, for example) waits behind the
   events, and after ``SUR_CTL_STARVE`` cycles it takes a packet's slot, which holds order ingress for that cycle. The
   long runs send no table command while the orders flow.
-- Wall time of the long runs. ``top_long_hot`` took 9 minutes of processor time, against the aim of 8 minutes for a
-  run of 100,000 orders.
+- Run time of the long runs. The aim is about 10 minutes of processor time for each. On this machine, shared with
+  other simulations at a load average of about 30 on eight cores, ``make test`` printed 824.6 s of processor time
+  for ``top_long`` (1,199 s wall), 614.8 s for ``top_long_hot`` and 424.6 s for ``top_evt_random``, each run alone
+  (``make test TESTS=top_long`` and so on). ``top_long`` is past the aim. A second run of it gave the same log but
+  took 1,533.1 s of processor time (2,450 s wall), after the simulator restarted its run partway (see Weaknesses).
+  Before its books were compared through the memory read-back it took 21 minutes, 13 of them reading positions
+  through the control port. Whether it fits 10 minutes on an idle machine has not been measured.
 
 Timing
 ------
 
-With the throttle checks registered over P8 and P9 (design, section Throttles), the full-size run of synthesis
-(``make synth-one RUN=full:sur_top``) meets the 3,125 ps clock at the slow corner on the synthesis estimate of the
-layout with +118 ps, at 3,703,995 cells, 702,322 registers and 14.21 mm2. That run was made on the throttle change
-alone, at commit 96f2a28, before the report FIFOs of ``sur_wot``, the command copy and counters of ``sur_csr`` and
-the write-buffer change joined it, and it has not been repeated on the merged RTL. Its four latest paths end in the
-position unit of ``sur_exp`` at P10: from ``u_vdt.commit_p11`` into ``u_exp.u_pos.chain_record10_q`` (+118 ps and
-+140 ps), from ``u_exp.u_acc.rec_q[9]`` (+125 ps) and from the handle allocator of ``sur_wot`` (+150 ps). The run
-was ended by the out-of-memory killer at 10.2 GB while it wrote its endpoint reports, after the result line, so it
-has no unrepaired figures, no macro-pin figures and no netlist. Before the change, the full-size run at commit
-7b7505c missed by 97 ps, into the session bucket of ``sur_thr`` at P9.
+Every run of ``make synth`` meets the 3,125 ps clock on the synthesis estimate of the layout, at full size, at
+reduced size and unit by unit (design, section Area and timing after synthesis, and the README). The full-size
+run was made at commit 90df0c9, the reduced-size run and the unit runs at f2a5645 and the ``sur_wsh`` unit run at
+29f39e5. The three commits have the same RTL and differ only in unit constraints, the synthesis summary and
+documents. What misses is the netlist timed as written, with an ideal clock and no buffers added, which the
+summary of ``make synth`` gives as the unrepaired slack. These runs have data pins of registers that miss that
+way.
 
-Not every unit run and not the reduced-size run (``syn/layout_params.f``) has a figure at one commit, and the area
-table per unit from the full-size run has not been written. The unit runs that were made, each on its own branch of
-the work, are these. A unit run times the unit's inputs and outputs against a budget of 30% of the period unless
-its own SDC in ``syn/`` gives the budget of the register that drives the input in the chip.
+==============  ===================================  =============  ================================================
+Run             Make target                          Unrepaired     Latest endpoints
+                                                     (ps)
+==============  ===================================  =============  ================================================
+full            ``make synth SYNTH_RUNS=full``       -385           From the table id of the command copy
+                                                                    (``u_csr.u_cmd.tbl_table``) into the read-row
+                                                                    select of the reference table of ``sur_arith``
+                                                                    (8 endpoints). The table id reaches every unit
+                                                                    and is decoded at P0 into the enable of a
+                                                                    ``sur_rec_ram``, which drives its macros and row
+                                                                    select in the same cycle.
+full                                                 -27            ``u_exp.top_q`` into the partial products of
+                                                                    the credit multiplier of ``sur_exp`` (7
+                                                                    endpoints below zero).
+layout          ``make synth SYNTH_RUNS=layout``     -42            Into the partial products of the notional
+                                                                    multiplier of ``sur_arith`` from the quantity
+                                                                    register at P5, and -20 ps into the drain picks
+                                                                    of the LOCK write buffer of ``sur_map`` from its
+                                                                    init flag (4 endpoints in all).
+sur_arith       ``make synth SYNTH_RUNS=sur_arith``  -952           From ``op_kind_p0`` into the read-row select of
+                                                                    the reference table (8 endpoints), the ends of
+                                                                    the chip's -385 ps path, here from inputs at
+                                                                    the 30% budget. Also
+                                                                    -199 ps into the notional multiplier and -24 ps
+                                                                    into the bound multiplier, and -520 ps at the
+                                                                    reference macros' address pins.
+sur_thr         ``make synth SYNTH_RUNS=sur_thr``    -483           From ``csr_thr_interval_we`` into the next
+                                                                    refill time ``next_q`` (38 endpoints), -29 ps
+                                                                    from ``next_q`` into the refill counter
+                                                                    ``count_q``, and -15 ps into a bank write enable
+                                                                    of the BUCKET table.
+sur_wot         ``make synth SYNTH_RUNS=sur_wot``    -141           From ``op_kind_p0`` into the bank address and
+                                                                    write-buffer registers of the INDEX tables and
+                                                                    of ORDER (55 endpoints at the worst).
+sur_tbl         ``make synth SYNTH_RUNS=sur_tbl``    -157           From ``rd_en`` into the bank address, enable
+                                                                    and write-buffer registers (77 endpoints at
+                                                                    the worst), with ``rd_en`` at the 30% budget.
+sur_wsh         ``make synth SYNTH_RUNS=sur_wsh``    -168           From ``map_group_p2`` into the drain picks and
+                                                                    occupancy of the write buffers of the wash tag
+                                                                    tables, and from ``op_valid_p0`` into the bank
+                                                                    address registers of WASH_LOC. All 50 endpoints
+                                                                    of its report miss, so more may.
+==============  ===================================  =============  ================================================
 
-==========  ====================================  =============  ======================================================
-Unit        Make target                           Estimate (ps)  Note
-==========  ====================================  =============  ======================================================
-sur_thr     ``make synth-one RUN=sur_thr:sur_thr  +18            93,449 cells, 20,904 flops. The previous RTL gave
-            SYNTH_SDC=syn/sur_thr.sdc``                          +96 ps under the same target. Unrepaired, the throttle
-                                                                 checks went from -110 ps to at least +91 ps, and the
-                                                                 refill counter (``next_q``, -637 ps) is now the worst.
-sur_map     ``make synth SYNTH_RUNS=sur_map``     +140           Unrepaired from -205 ps to +165 ps, with the lock
-                                                                 write enable from registers and the write buffer's
-                                                                 drain taken straight from its entry.
-sur_wsh     ``make synth SYNTH_RUNS=sur_wsh``     +34            With ``syn/sur_wsh.sdc`` (``vdt_commit_p11`` at 15%,
-                                                                 ``wot_token_p11`` at 20%). Unrepaired -444 ps, from
-                                                                 the inputs at P0 and P2 into write buffers.
-sur_exp     ``make synth SYNTH_RUNS=sur_exp``     +101           After the write-buffer change (-59 ps before).
-sur_wot     ``make synth SYNTH_RUNS=sur_wot``     -146           Misses on paths from input ports timed against the
-                                                                 30% budget (``ctl_data_p0`` into the event checks).
-                                                                 The output ``wot_ev_close_p9`` misses by 99 ps on
-                                                                 the same budgets. No unit SDC yet.
-sur_csr     ``make synth SYNTH_RUNS=sur_csr``     +215           With the reason counters in flops.
-sur_tbl     ``make synth SYNTH_RUNS=sur_tbl``     +1             Unrepaired -157 ps from ``rd_en``, an input with a
-                                                                 30% budget that the units drive from registers.
-==========  ====================================  =============  ======================================================
+Most of these paths start at an input port with the budget of its constraints and end in the first cycle of a
+table read, where the request is looked up in the write buffer and granted a bank before the registers in front
+of the macros (``sur_wot``, ``sur_wsh``, ``sur_tbl`` and the reference table of ``sur_arith``). In the full-size
+netlist the same ends are driven from registers, and all but the reference table meet there as written: the
+latest endpoint of ``sur_wot`` has +46 ps, of ``sur_thr`` +50 ps and of ``sur_wsh`` +153 ps. The estimate of the
+layout counts wide nets as buffered and the unrepaired timing does not, which is most of the difference between
+the two figures.
 
-The report queue of ``sur_wot`` was replaced by one FIFO per report source (design, section ECC reports). Its unit
-run gave the figures below, before at 895842a and after at f84cd3a.
+The multipliers are the other kind of miss. The first stage of ``sur_mul`` multiplies every pair of 16-bit
+operand chunks as 17x17 signed numbers in one cycle, and each operand bit reaches every multiplier of its chunk
+on an unbuffered net, which the estimate counts as buffered.
 
-===============================================  =============  =============
-Figure, ``sur_wot`` unit run                     Before         After
-===============================================  =============  =============
-Cells                                            538,363        475,770
-Registers                                        96,331         92,985
-Area (um2, with 600 macros)                      1,181,081      1,173,954
-Slack, layout estimate (ps)                      -202           -146
-Latest endpoint unrepaired, logic (ps)           -363           -346
-Latest endpoint unrepaired, macro pins (ps)      +749           +516
-Report queue, latest endpoint unrepaired (ps)    -224           +1,538
-===============================================  =============  =============
+The refill counter of ``sur_thr`` was seen at -637 ps unrepaired in its unit run before, and is at -483 ps now.
+Synthesis builds one 64-bit ripple adder for the load of *N* (``time_q`` plus the interval) and its step (``N``
+plus the interval). Its operand mux is steered by ``evt_init_done`` and ``csr_thr_interval_we``, inputs at 15% of
+the period, through one select net of 65 loads. In the full-size netlist the same counter meets with +50 ps,
+because both strobes start at registers there. Two restructurings were tried in a copy of the RTL and are not in
+the design. Registering the interval for the step left the adder shared (-382 ps from ``evt_init_done``). Taking
+the loaded *N* from a register that holds ``time_q`` plus the interval in every cycle gave -296 ps, and with the
+step precomputed as well -435 ps from ``csr_thr_interval`` through the ripple adders. Meeting the unit run needs
+the load kept out of the 64-bit carry chain, in the way the repeat window of ``sur_thr_merge`` splits its age into
+halves (design, section Buckets and fingerprints).
 
-The ``sur_wsh`` unit run took 1,754 s with two threads on a loaded machine, past the 900 s limit per run of ``make
-synth``, so it was given a limit of 3,000 s on the make command line. The full-size run needs more than 10 GB of
-memory with the reports.
+Gate-level simulation
+---------------------
+
+``make gate-sim`` runs ``tb_top`` and the start-from-X testbench ``tb_gate_reset`` on a synthesized netlist with
+the ASAP7 cell models of the platform and our macro models, from the simulator's unknown start. The netlist's top
+is wrapped in ``dv/gate/sur_top_gate.sv``, so the testbench runs unchanged, with these limits.
+
+- The stall cover points of ``tb_top`` read internal signals that the netlist does not keep. The wrapper ties them
+  idle, so no stall bin is hit at gate level.
+- The error injection of ``tb_top`` reaches into the RAM instances by their RTL paths. The gate-level build defines
+  ``SUR_MEM_PATHS_STUB``, so a test that injects errors cannot run on a netlist.
+- The reference model fixes the wash store at 4,096 sets (``SUR_WASH_SETS``), and ``tb_top`` has no wash-set
+  parameter. At layout size the netlist has 256 sets, so a test that fills wash sets would see the model and the
+  netlist disagree. ``sanitizer`` passed at 256 sets, and its symbols rotate so that no side of a wash entry
+  fills up.
+- Only ``sanitizer`` and ``gate_reset_x`` have been run on a netlist, each on the full-size netlist of ``make synth
+  SYNTH_RUNS=full`` and on the layout-size netlist of ``make synth SYNTH_RUNS=layout``, both from the RTL of 755f634.
+  Both passed on both. To show that ``gate_reset_x`` can fail, it was run by hand on a copy of the layout-size RTL
+  with the reset of the read valid of ``sur_csr_axil`` removed, and it failed with 11 errors, the first at the
+  first falling clock edge in reset.
+
+Equivalence of synthesized netlists
+-----------------------------------
+
+``make eq-synth`` synthesizes each unit with its inner stages and proves the netlist equal to the RTL, with the
+macros compared at their pins. The proofs of ``sur_evt``, ``sur_vdt`` and ``sur_wot`` let the netlist take any value
+where the RTL reference holds x (the equivalence checker's option is named in the tools README). In ``sur_evt`` and
+``sur_vdt`` such an x is the default of a case that gives no value for every arm. In ``sur_wot`` it is also the read
+of the twelve report FIFOs of its ECC merge, whose flop arrays have depths that are no power of two, so that the
+RTL reads x past their end where the netlist reads any value. The pointers wrap at the last entry, so that read is
+not reached. These three passes say less than the others.
+
+- Nine of the eleven units are proved: ``sur_evt``, ``sur_ing``, ``sur_arith``, ``sur_csr``, ``sur_vdt``,
+  ``sur_tbl``, ``sur_map``, ``sur_thr`` and ``sur_wot``. Each was synthesized by ``make synth-one RUN=UNIT:UNIT
+  SYNTH_STAGES=1`` and proved with the arguments of ``make eq-one``, one at a time, so the figures are not of one
+  ``make eq-synth`` run. Only ``sur_evt`` and ``sur_ing`` went through ``make eq-synth`` itself.
+- ``sur_exp`` (658,899 cells) gave no answer within the one-hour budget, on a machine that gave it under half a
+  core. An undecided proof fails, so ``make eq-synth`` fails on it.
+- ``sur_wsh`` has not been proved. Its unit run with stages was stopped after 21 minutes, to leave the machine to
+  ``sur_wot``, whose proof then took 1,281 s under a budget of 2,100 s.
+- The whole gate has not been proved. At layout size it has 3.76 M cells, and its synthesis run needs about 10 GB.
+  The one run with stages at that size was ended by the out-of-memory killer at 10.0 GB on the shared machine, so
+  there are no stages to guide a proof of the gate.
+- No routed netlist has been proved. ``make eq-one`` takes one, with ``EQ_IGNORE`` for cells without function, but
+  that has not been tried.
 
 Checks not run
 --------------
@@ -117,15 +181,17 @@ Checks not run
   not figures of ``make coverage``, and the other top-level tests have not run under Verilator at reduced sizes.
   Every toggle point of ``sur_crc32`` and ``sur_ecc_enc`` was hit in the unit tests. Those two modules are XOR
   networks of continuous assignments, which have no line or branch points, and the constant functions that shape
-  them are excluded with their reasons in ``dv/tb/coverage_exclude.tsv``.
+  them are excluded with their reasons in ``dv/tb/coverage_exclude.tsv``. The bins that no run of ``make test``
+  hit are listed in section Coverage.
 - ``make formal`` proves five of its seven properties in full (SECDED, the report queue, the free list, the
   allocator and the drain of the event queue). The table read is proved only to depth 14 and the verdict at c24
   to depth 27 (test plan, section Property proofs), because PDR did not decide them within 15 and 20 minutes.
   Egress order under backpressure, the bound of a gate cancel after its order's c24, one alarm per event that is
   not applied, and the depth of the report queues against the launch stall have no proof and are checked in
   simulation only.
-- Layout (``make pnr``), equivalence checks of netlists and gate-level simulation have no make target yet and were
-  not run.
+- Layout (``make pnr``) has no make target yet. Gate-level simulation (``make gate-sim``) and the equivalence proofs
+  of synthesized netlists (``make eq-synth``, ``make eq-one``) run outside CI, and what they gave is in the sections
+  Gate-level simulation and Equivalence of synthesized netlists below.
 - The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``. They model
   neither the wash store nor the throttles.
 - CI time. The aim is half an hour for all of CI and 20 minutes for lint, test, elab and the mutants on eight
@@ -133,16 +199,32 @@ Checks not run
   its own build, because the expected CRCs come from zlib through DPI-C and the simulator keeps no shared build of
   a design with DPI-C code. A shared build would save about 7 s of processor time per run. The init sweep takes
   about 8,200 cycles even at reduced sizes, because ``tb_top`` does not size the wash store.
-- ``top_long`` and ``top_evt_random`` still read every position back through the control port, one table command
-  at a time. The memory models offer error injection but no read of a table word by its address, so the
-  end-of-run checks cannot yet compare the tables through the models.
+
+Coverage
+--------
+
+``make test`` prints the hits of every cover bin at the end of each run (test plan, section Cover points).
+Over one run of each test named in the test plan's table of cover points, every bin was hit except these.
+
+- ``cg_stall.cp_unit`` for ``sur_arith`` and ``sur_thr``. No run raised either stall request. ``sur_thr`` has one
+  banked table, BUCKET, which only new orders and replaces read and write, at most one every two cycles, so its
+  bank takes at most one access a cycle and the write buffer drains as fast as it fills. ``top_cover_stall``
+  confirms this for one case: its orders use 64 accounts whose words share one bank, and ``sur_thr`` never asked
+  for a stall while ``sur_exp`` did. ``sur_arith`` keeps its SYMBOL and reference words in record tables, which
+  have no write buffer (design, section Tables and macros), so only its ECC report queue can raise the request, and no test
+  was written to fill that queue.
+
+The ``cg_stall`` bin of ``sur_map`` was hit only by its ECC report queue (``top_ecc_stall``), which raises the same
+request as a write buffer. LOCK is written only when an account is locked or unlocked, and no test writes 17 LOCK
+words of one bank in flight. The write buffers of ``sur_exp`` (EXPOSURE), ``sur_wot`` (ORDER) and ``sur_wsh``
+were seen at their mark in ``top_cover_stall``, which plants no memory error. The stall request does not tell
+which table of a unit raised it, and the traffic of that test was aimed at one bank of EXPOSURE, of ORDER and of
+the wash payload. No test drives the banks of POSITION, INDEX, EXECID, the pending word or WASH_LOC hard enough for
+their buffers to reach the mark.
 
 Weaknesses
 ----------
 
-- A double-bit error in an INDEX way that a write of an operation ahead replaced still rejects a lookup with
-  ``ECC`` in ``sur_wot``, where the specification (section Words an operation uses) says such a word decides
-  nothing. The index ways would need the overtaking tracked per way of both key buckets in the snoop.
 - Two rows of the mutant table are waived as unobservable, which is the most the requirements allow: M013 and M039
   (the reset value of ``st_taken`` in ``sur_wsh``, rebuilt in the first cycle after reset before any operation can
   launch). A k-induction proof of M039 passed its base case at depth 4 and was stopped undecided after 15 minutes,
@@ -161,9 +243,17 @@ Weaknesses
   does not give the rate, and the model does not predict which notices are lost.
 - A retired handle stays out of the allocator until reset (as specified), so every retire of an order still held
   costs one handle.
-- The outside reviews of the event path (design review, sections Outside review of the event reconciler and
-  Outside review of the wash, lock and verdict sides of an event) did not read the tables and report queue of
-  ``sur_wsh`` (``sur_wsh_tags``, ``sur_wsh_loc``, ``sur_wsh_pay``, ``sur_wsh_ecc``), nor ``sur_thr``.
+- The outside review of the wash store tables and the throttles (design review) did not read ``sur_wot_hash``,
+  which places the wash keys, or ``sur_lap_join``, nor ``sur_csr``, whose ``THR_INTERVAL`` write pulse
+  ``sur_thr`` relies on.
+- A double-bit error in the valid bit or key of the tag of the way that holds an order's wash entry hides the
+  entry, so the order reads no payload word and counts none of its errors, while the specification (section Words an operation uses) lists
+  that payload word without a rule for its tag. The order is rejected with ``ECC`` either way. The unit bench of
+  ``sur_wsh`` follows the RTL.
+- The refill counter of the throttles wraps after 2^32 refills, and a bucket whose mark is exactly that many
+  refills old reads as if none had passed (specification, section Token buckets). With ``THR_INTERVAL`` = 5 that
+  happens to an account or session idle for 21.5 s, and for as many intervals as its depth the bucket then holds
+  fewer tokens than it should. No test reaches 2^32 refills.
 - The full-size order placement and S5 tests load their 4,096 accounts through table commands at about 12 cycles
   each, which is the floor of one command at a time.
 - The assertions of ``sur_rec_ram`` start at the first falling edge of its reset. The unit testbenches of
@@ -175,4 +265,5 @@ Weaknesses
   between 371 and 441 lines of logic when comments, blank lines, port lists and declarations are left out, so they
   were not split.
 - The simulator restarted some long top-level runs once after an internal fault and finished them, on a loaded
-  machine. The runs passed, and no cause is known.
+  machine. The runs passed, and no cause is known. A run of ``top_long`` printed the same note at about cycle
+  127,000, went on with the same results as a run without it, and took 1.9 times the processor time.

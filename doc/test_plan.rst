@@ -207,50 +207,44 @@ Tests
                                changes and reads of every readable table.
    ``top_random_start``        1,500 packets of the same flow with every register of
                                ``sur_top`` started at a random value (seeds 1 and 7).
-   ``top_long``                The target run: 100,000 packets from 16 sessions with both
-                               outputs ready, 5 % corrupted, and the exchange agent
-                               answering in the other slots with noise on (garbage beats,
-                               resent reports, answers of closed orders, unknown tokens,
-                               mismatched sessions and IDs). The packets come in four
-                               quarters with no hot pair, 20 % and then 100 % of new
-                               orders on one account and symbol, and 20 % again. Requires
-                               no ingress stall while both outputs are ready and a latency
-                               of exactly 24 cycles, and reads back the exposure of every
-                               account and every position. The log ends with a line
-                               ``RESULT long orders=... events=... stalls_ready=...
-                               latency_min=... latency_max=...``.
-   ``top_long_events``         100,000 packets in the four quarters of ``top_long``, 5 %
-                               corrupted, on 16 accounts and 64 symbols, with the drop copy
-                               paced so that an event operation waits in every free slot
-                               (see `Slot use`_) and noise on. Requires no ingress stall
-                               while both outputs are ready, every verdict at c24 and every
-                               free slot with a waiting operation used, then reads back the
-                               exposure of every account and every position. Reduced tables
-                               (``ORDERS`` 4,096, ``INDEX_SETS`` 1,024, ``POS_SETS`` 256 and
-                               512 accounts and symbols), which hold the run's keys. The
-                               log ends with a line ``RESULT long_events ...``.
+   ``top_long``                The target run at full size: 100,000 packets from 16 sessions
+                               on 64 accounts and 512 symbols with both outputs ready, 5 %
+                               corrupted, in four quarters with no hot pair, 20 % and then
+                               100 % of new orders on one account and symbol, and 20 %
+                               again. The drop copy is paced so that an event operation
+                               waits in every free slot (see `Slot use`_): the exchange
+                               agent's acks, fills, cancel and replace answers and rejects,
+                               and when none is due a fill, a reference price or noise
+                               (garbage beats, resent reports, answers of closed orders,
+                               unknown tokens, mismatched sessions and IDs). The scrub runs
+                               throughout. After the first 2,000 packets of each quarter a
+                               single-bit error goes into a reserved word of every table
+                               that the traffic can keep clear of (ACCOUNT, LIMIT, GROUP,
+                               SYMBOL, LOCK, EXPOSURE, BUCKET, EXECID, and both sub-tables
+                               of INDEX, POSITION and WASH), and every request that would
+                               use a reserved word is drawn again. ORDER, WASH_LOC and the
+                               free list get theirs before the traffic with the gate quiet,
+                               because the run takes every handle. Requires no ingress stall
+                               while both outputs are ready, every verdict at c24, every
+                               free slot with a waiting operation used, every planted error
+                               found once by the scrub, written back and counted as the
+                               model's (within 150,000 cycles after the traffic for those
+                               still waiting), and the exposure of every account and every
+                               position equal to the model's through the memory read-back.
+                               It prints the cycle at which each planted error was found,
+                               ``SCRUB_PASSES`` after each quarter, and a line
+                               ``RESULT long orders=... events=... share=...
+                               stalls_ready=... scrub_passes=... planted=... found=...``.
    ``top_long_hot``            100,000 orders, cancels and replaces on one account and one
                                symbol from 16 sessions, buys below 100.00 and sells above
-                               it, so none crosses, with the same pacing. The exchange model
-                               fills 85 % of the new orders in its first report and closes
-                               live orders whenever more than six are open, so the 16 slots
-                               of each wash side keep turning over. Prints the number
-                               accepted and requires at least half, with the checks of
-                               ``top_long_events``. Tables as in ``top_scrub_traffic``.
-   ``top_long_scrub``          100,000 orders of the ``top_scrub_traffic`` flow under the
-                               same pacing with ``CTRL.SCRUB_EN`` set. A single-bit error
-                               goes into a word of every table under traffic, spread over
-                               the run, each in a word that no operation of the run uses
-                               (the execution IDs of the exchange model pass over one
-                               filter set). ORDER, WASH_LOC and the free list have no such
-                               word, because the run uses every handle, so their errors go
-                               in at the start with the gate quiet, after eight orders
-                               filled in full have put handles on the free list, and are
-                               found in two passes before the traffic. After the traffic the test waits
-                               two more passes. Every single must be found once, written
-                               back and counted, and the run prints the passes completed
-                               under traffic. No stall, every verdict at c24, the slot
-                               count, and exposures and positions read back.
+                               it, so none crosses, with the pacing of ``top_long``. The
+                               exchange model fills 85 % of the new orders in its first
+                               report and closes live orders whenever more than six are
+                               open, so the 16 slots of each wash side keep turning over.
+                               Prints the number accepted and requires at least half, with
+                               the rate checks of ``top_long``. It reads its exposure and
+                               position back through the control port. Tables as in
+                               ``top_scrub_traffic``.
    ``top_throughput``          2,000 orders back to back on one account and one symbol.
                                Requires no stall and a latency of exactly 24 cycles.
    ``top_throughput_spread``   The same on one account and 128 symbols, so that no wash side
@@ -413,8 +407,9 @@ Tests
                                rises. Then normal traffic and the books read back.
    ``top_evt_random``          20,000 packets with the exchange agent answering in the
                                other slots with noise on, in the four quarters of
-                               ``top_long`` with 30 % hot orders, then the exposure of
-                               every account and every position read back.
+                               ``top_long`` with 30 % hot orders and table commands, then
+                               the exposure of every account and every position compared
+                               through the memory read-back.
    ``top_model_check``         The reference model alone, without the gate's results: the
                                specification's worked examples, then the exchange agent
                                with and without noise against the model, where no alarm
@@ -484,6 +479,39 @@ Tests
                                command, so orders find its errors: single-bit errors
                                pass, and a double-bit error rejects with ``ECC`` until
                                the bits are restored and the lock is cleared.
+   ``top_index_overtaken``     ``ORDERS`` 64, ``INDEX_SETS`` and ``POS_SETS`` 16. An order in
+                               way 0 of an index bucket, a double-bit error planted in that
+                               way, and an EXCH_REJECT that closes the order and so rewrites
+                               the way. A cancel or replace of another order with a key in
+                               the bucket, or a new order with such a key, launches 1 to 12
+                               slots after the close. From 1 to 11 slots it is rejected with
+                               ``ECC``, its account is locked and one ``ECC_DOUBLE`` alarm
+                               names the bucket. At 12 slots it is checked as usual.
+   ``top_cover_wash``          Every wash outcome under each policy value and on both sides.
+                               The 17th buy and the 17th sell price under each policy.
+                               ``WASH_PENDING`` under each value, after the group's policy was
+                               changed under a slot that ``CANCEL_OLD`` marked. The key order of
+                               ``top_wash_set_full`` on accounts of their own, where the eight
+                               keys that find both sets full take the four policy values in
+                               turn, four as buys and four as sells.
+   ``top_cover_stall``         64 accounts whose EXPOSURE words lie in one bank, one resting
+                               order each, then 128 new orders back to back with a fill of a
+                               resting order queued for every free slot. The bank takes a read
+                               and a write in nearly every cycle, so ``sur_exp`` must ask for
+                               the write-buffer stall. Then a cancel back to back and a fill
+                               of each of the 48 live orders whose ORDER word lies in one bank,
+                               so the cancels read that bank in the even cycles and the fills
+                               in the odd ones, and ``sur_wot`` must ask for the stall. Then
+                               24 wash entries whose payload words lie in one bank, each with
+                               a new buy and a fill that closes one of its two resting buys,
+                               and ``sur_wsh`` must ask for the stall. No memory error is
+                               planted and no WASH table write made.
+   ``top_cover_ecc``           A double-bit error in one word of each of the 14 tables, the
+                               free list included, found by one scrub pass with no traffic.
+                               Each word must be reported at least once.
+   ``top_cover_limits``        200 sells of one account back to back, with the open sell
+                               limit lowered below the account's open sell after 60 of them
+                               (meeting case 11 on the sell side).
    ==========================  ==============================================================
 
 Design-review cases
@@ -519,8 +547,8 @@ Design-review cases
          more that gets ``ORDERS_FULL``. ``top_full`` for full buckets and sets at
          reduced sizes.
    B3    ``top_long`` and ``top_throughput``: no ingress stall, in ``top_long``
-         with events in the other slots. ``top_long_events`` and ``top_long_hot``:
-         an event in every free slot, the second with every order on one key.
+         with an event in every free slot. ``top_long_hot``: the same with every
+         order on one key.
    B5    ``top_limit_inflight``: no stall while limits change at full load.
    S1    ``top_wash_s1``: ``WASH_RETRY`` with one gate cancel, ``WASH_PENDING`` on a
          resend, and the resend forwarded after the cancel ack. ``top_wash_policy``
@@ -546,53 +574,61 @@ The scoreboard and the monitor sample the covergroups of ``sur_tb_cover.svh``, a
 ``binsof`` and returns 0 from ``get_coverage()``, so every cross is plain and no bin is
 ignored in the covergroup. The coverage report lists every bin with its hits and the first
 tests that hit it. A bin that no test hits must be named in the known issues (section
-Coverage) with its reason, or ``make coverage`` fails. The table names the tests written to
-reach each point. The report of ``make coverage`` is the record of what they hit.
+Coverage) with its reason, or ``make coverage`` fails.
+
+The simulator of ``make test`` gives a covergroup's figures only as totals, through
+``get_coverage()``, and writes no database. The testbench therefore counts the hits of every
+bin itself and prints them at the end of each run, one line per bin (``cover
+cg_case.cp_case.event_queue_mark 480``), and then one line per point with the number of its
+bins hit beside the simulator's count of covered bins. When the two counts differ, the run
+fails, so the printed hits are those of the covergroups. Under Verilator that comparison is
+left out. No target adds up the hits of several runs in ``make test``.
+
+The table names, for each point, the tests whose logs together show every bin of the point
+hit, from one run of ``make test TESTS=NAME`` for each test named, with the hits added up by
+hand.
 
 .. table:: Cover points (``sur_tb_cover.svh``)
 
    ======================================  ==================================================  ===========================
-   Cover point                             Bins                                                Test
+   Cover point                             Bins                                                Tests seen to hit them
    ======================================  ==================================================  ===========================
-   ``cg_verdict.cp_reason``                Accepted, each sanitizer reason (0x01 to 0x0D),     ``top_sanitizer``,
-                                           each later reason (0x10 to 0x32)                    ``top_reasons``,
-                                                                                               ``top_reason_counts``,
-                                                                                               ``top_wash_set_full``
+   ``cg_verdict.cp_reason``                Accepted, each sanitizer reason (0x01 to 0x0D),     ``top_reason_counts``,
+                                           each later reason (0x10 to 0x32)                    ``top_cover_wash``
    ``cg_verdict.cp_kind``                  New, cancel, replace, other message type            ``top_sanitizer``
    ``cg_verdict.cp_beats``                 Packets of 1, 2, 3, and 4 or more beats             ``top_sanitizer``
-   ``cg_verdict.cp_ctl_step``              None, one, or more table commands launched between  ``top_random``,
+   ``cg_verdict.cp_ctl_step``              None, one, or more table commands launched between  ``top_evt_group_move``,
                                            two consecutive packets                             ``top_limit_inflight``
-   ``cg_wash.x_policy_outcome``            Each policy (REJECT_NEW, CANCEL_OLD, BOTH, value    ``top_wash_policy``,
+   ``cg_wash.x_policy_outcome``            Each policy (REJECT_NEW, CANCEL_OLD, BOTH, value    ``top_cover_wash``,
                                            3) against each outcome (passed, crossed, pending,  ``top_wash_pending``,
-                                           side full, set full)                                ``top_wash_side``,
-                                                                                               ``top_wash_set_full``,
-                                                                                               ``top_random``
-   ``cg_wash.x_outcome_side``              Each outcome for a buy and for a sell, the 17th     ``top_wash_side``
-                                           price on a full side among them
-   ``cg_report.cp_code``                   Each alarm and notice code (0x40 to 0x49)           ``top_evt_lifecycle``,
-                                                                                               ``top_reason_counts``
-   ``cg_report.x_finding_table``           Single and double ECC finding for each table (0 to  ``top_ecc``,
-                                           13)                                                 ``top_scrub_tables``,
-                                                                                               ``top_ecc_multi``
-   ``cg_cmd.x_table_write``                Read and write of each table, WASH, and the other   ``top_reasons``,
-                                           table numbers                                       ``top_full``,
-                                                                                               ``top_wash_table``
-   ``cg_cmd.cp_status``                    Done, single, double, not found, refused            ``top_ecc``, ``top_full``,
-                                                                                               ``top_reset``
-   ``cg_axil.x_write_resp``                ``OKAY`` and ``SLVERR`` of reads and of writes      ``top_reset``,
-                                                                                               ``top_reason_counts``
+                                           side full, set full)                                ``top_wash_policy``
+   ``cg_wash.x_outcome_side``              Each outcome for a buy and for a sell, the 17th     ``top_cover_wash``,
+                                           price on a full side among them                     ``top_wash_side``,
+                                                                                               ``top_wash_pending``
+   ``cg_report.cp_code``                   Each alarm and notice code (0x40 to 0x49)           ``top_reason_counts``
+   ``cg_report.x_finding_table``           Single and double ECC finding for each table (0 to  ``top_scrub_tables``
+                                           13)                                                 (single), ``top_cover_ecc``
+                                                                                               (double)
+   ``cg_cmd.x_table_write``                Read and write of each table, WASH, and the other   ``top_tbl_writes``,
+                                           table numbers                                       ``top_reason_counts``
+   ``cg_cmd.cp_status``                    Done, single, double, not found, refused            ``top_tbl_writes``,
+                                                                                               ``top_scrub_tables``,
+                                                                                               ``top_ecc``
+   ``cg_axil.x_write_resp``                ``OKAY`` and ``SLVERR`` of reads and of writes      ``top_axil``
    ``cg_case.cp_case``                     A truncated packet followed at once by a two-beat   ``top_sanitizer``
                                            descriptor
                                            A fill one operation ahead of a replace of the      ``top_evt_fill_replace``
                                            same order, and one behind it
-                                           An ACCOUNT write that moves an account with         ``top_reasons``,
-                                           working orders to another group                     ``top_evt_group_move``
-                                           A LIMIT write below the open buy, or open sell,     ``top_limit_inflight``
-                                           exposure of an account with packets in flight
-                                           The event queue at its mark of 32 beats             ``top_evt_watermark``
-   ``cg_stall.cp_unit``                    The write-buffer stall of ``sur_map``,              ``top_long``,
-                                           ``sur_arith``, ``sur_wot``, ``sur_exp``,            ``top_throughput``
-                                           ``sur_wsh`` and ``sur_thr``
+                                           An ACCOUNT write that moves an account with         ``top_evt_group_move``,
+                                           working orders to another group                     ``top_reason_counts``
+                                           A LIMIT write below the open buy exposure of an     ``top_limit_inflight``
+                                           account with packets in flight
+                                           The same below the open sell exposure               ``top_cover_limits``
+                                           The event queue at its mark of 32 beats             ``top_evt_watermark``,
+                                                                                               ``top_cover_stall``
+   ``cg_stall.cp_unit``                    The stall request of ``sur_map``, ``sur_arith``,    ``top_cover_stall``
+                                           ``sur_wot``, ``sur_exp``, ``sur_wsh`` and           (``sur_exp``, ``sur_wot``,
+                                           ``sur_thr``                                         ``sur_wsh``), see below
    ======================================  ==================================================  ===========================
 
 A verdict is sampled when the scoreboard matches it. The wash point takes every NEW and
@@ -601,8 +637,17 @@ REPLACE that was forwarded or got a wash reason, with the policy of its account'
 between them. The fill and replace bins take a fill whose event operation is next to the
 replace in launch order, with both last beats within three cycles. The two watermark
 points read the gate's own flags (``backlog`` of ``sur_evt`` against ``SUR_EVT_MARK``,
-and each unit's write-buffer stall) from ``tb_top``, because the ports show all of them
+and each unit's stall request) from ``tb_top``, because the ports show all of them
 only as one ingress stall.
+
+A unit's stall request rises when one of its write buffers reaches the mark, but also when
+its ECC report queue passes its own mark, and in ``sur_wsh`` for the whole of a WASH table
+write. A hit of ``cg_stall`` is therefore a write-buffer stall only in a run without memory
+errors or WASH writes. ``top_cover_stall`` is such a run, and in ``make test
+TESTS=top_cover_stall`` it hit the ``sur_exp`` bin in 125 cycles, the ``sur_wot`` bin in 32
+and the ``sur_wsh`` bin in 13. The ``sur_map`` bin
+was hit only by the report queue (``top_ecc_stall``). The known issues (section Coverage)
+list the bins that no run reached.
 
 The reason histogram of ``top_long`` shows which reasons the random flow reaches.
 Reasons that need state the flow cannot build (the full conditions, ``ECC``,
@@ -817,6 +862,15 @@ bits of that word. BUCKET and EXPOSURE name the ``sur_tbl`` instance of their un
 which has the same call. The double-bit cases flip neighbouring bits below bit 64, so those
 must lie in one SECDED lane. ``+ecc_bit_step=N`` thins the single-bit sweep.
 
+The same file defines ``SUR_MEM_PEEK_T(address, data)`` for the tables the control port
+reads. Each gives the record that a table command READ of that address returns in
+``TBL_DATA``, with a write still waiting in a write buffer taken ahead of its bank, and
+the positions are read a way at a time. The environment serves them as ``peek_mem`` and
+``peek_positions`` in the time step of the call, on a quiet gate. ``top_long`` and
+``top_evt_random`` compare their books this way at the end of the run, which costs no
+cycles, while ``top_long_hot`` and the directed tests still read them through the
+control port, one table command at a time.
+
 Limits of the model
 ===================
 
@@ -831,7 +885,9 @@ that a write ahead replaced is counted by the readers within the reach of the de
 forwarding table; for an event the model takes its launch as the cycle after its last
 beat, so an event that waited in the queue can be placed early, and table commands are
 taken as never overtaken, which the tests keep true by sending them while the gate is
-quiet. An error in the free list is found by the scrub, because the cycle in which the
+quiet. At rest an event launches one cycle later than the model places it, so an order
+one slot past the INDEX window of a close may still read the way the close rewrote. There
+the model takes the gate's answer, because a bad INDEX way decides. An error in the free list is found by the scrub, because the cycle in which the
 allocator reads ahead is not visible at the ports. With a
 double-bit error in a position set, ``NOT_FOUND`` of a POSITION read is not checked,
 because it depends on the stored word. A free slot or a way without an entry is

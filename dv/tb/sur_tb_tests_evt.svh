@@ -1421,7 +1421,7 @@ class sur_test_evt_random extends sur_evt_test;
              label, orders, env.sb.packets_seen, evt_cycles.size(), alarm_log.size(), env.mon.offered,
              env.mon.stalled, env.sb.latency_min, env.sb.latency_max, env.sb.latency_count);
     alarm_log.delete();
-    read_books();
+    sur_book_check::compare(env, label);
     env.check_registers();
   endtask
 endclass
@@ -1454,10 +1454,6 @@ function automatic sur_test sur_make_evt_test(string name, sur_env env);
     end
     "evt_random": begin
       sur_test_evt_random test = new(env, "evt_random", 20000, 30, 1'b1, 1'b0);
-      return test;
-    end
-    "long": begin
-      sur_test_evt_random test = new(env, "long", 100000, 20, 1'b1, 1'b1);
       return test;
     end
     default: return null;

@@ -67,13 +67,13 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Ingress stalls while both outputs are ready | none | 0 in 201,220 cycles with a beat offered, 100,635 descriptors, with 60,671 drop-copy beats taken in the same run | `make test TESTS=top_long` |
-| Same, every order on one account and symbol | none | 0 in 200,000 cycles with a beat offered, 100,000 orders, cancels and replaces on one account and symbol from 16 sessions, buys below sells, with an event operation in each of the 99,999 free slots; 80,900 accepted, 12,087 `WASH_SIDE_FULL`, every verdict at c24 | `make test TESTS=top_long_hot` |
-| Same, events in every other slot | none | 0 stalls in `top_long_hot`, where 99,999 of 99,999 free slots carried an event operation (98,940 drop-copy beats in 200,033 cycles) and no operation waited in a free slot without launching; with spread, corrupted keys measured in part: 0 stalls over 20,000 packets with an event in all 19,998 free slots, the 100,000-packet run not made; `top_evt_watermark` fills the 32-beat mark and stops ingress as specified | `make test TESTS="top_long_hot top_long_events top_evt_watermark"` |
-| Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,635 verdicts, and over 100,000 with an event in every free slot | `make test TESTS="top_long top_long_hot"` |
-| 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed: 100,635 verdicts (69,664 rejects), 13,926 alarms and 360 gate cancels as the model's, under a noisy drop copy (13,894 garbage, repeated, stale or unknown reports among 60,671); exposure of every account and 17,113 positions read back exact | `make test TESTS=top_long` |
+| Ingress stalls while both outputs are ready | none | 0 in 201,189 cycles with a beat offered, 100,636 packets with 5% corrupted, an event operation in every free slot and the scrub on | `make test TESTS=top_long` |
+| Same, every order on one account and symbol | none | 0 in 200,000 cycles with a beat offered, 100,000 orders, cancels and replaces on one account and symbol from 16 sessions, buys below sells, with an event operation in each of the 99,999 free slots; 80,688 accepted, 12,381 `WASH_SIDE_FULL`, every verdict at c24 | `make test TESTS=top_long_hot` |
+| Same, events in every other slot | none | 0 stalls, and every free slot carried an event operation: 99,951 of 99,951 in `top_long` (99,161 drop-copy beats over the run, 610 more slots kept for record reads) and 99,999 of 99,999 in `top_long_hot`, with no operation waiting in a free slot without launching; `top_evt_watermark` fills the 32-beat mark and stops ingress as specified | `make test TESTS="top_long top_long_hot top_evt_watermark"` |
+| Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,636 verdicts with an event in every free slot, and over 100,000 on one account and symbol | `make test TESTS="top_long top_long_hot"` |
+| 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed: 100,636 verdicts (73,002 rejects), 9,468 alarms and notices and 887 gate cancels as the model's, under a noisy drop copy in every free slot (9,836 garbage, repeated, stale or unknown reports among 99,161); the exposure of all 64 accounts and 15,305 positions equal to the model's, compared through the memory read-back | `make test TESTS=top_long` |
 | Single-bit and double-bit SRAM errors | every single corrected, every double detected | every bit of one word of each table that a table command reads corrected, 32 double-bit errors per word detected; index, wash key and bucket words through orders | `make test TESTS=top_ecc`, and the units' `*_ecc` tests |
-| Background scrub under traffic | never stalls an order or an event | 0 stalls in 1,600 offered cycles of 800 back-to-back orders with the drop copy answering and every table walking, singles planted under traffic found and written back, every verdict at c24; with an event in every free slot measured in part: 0 stalls over 2,000 orders and all 17 planted singles found, written back and counted, but no pass ended during the traffic and the 100,000-order run was not made | `make test TESTS="top_scrub_traffic top_long_scrub"` |
+| Background scrub under traffic | never stalls an order or an event | 0 stalls in `top_long`, 100,000 orders with an event in every free slot and the scrub on: 2 passes ended in 201,227 cycles of traffic, and all 56 single-bit errors planted under traffic (14 words in each quarter, every table but ORDER, WASH_LOC and the free list, whose 3 went in at rest) were found during it, 16 to 57,269 cycles after they went in, written back and counted as the model's; `top_scrub_traffic`: 0 stalls in 1,600 offered cycles of 800 back-to-back orders | `make test TESTS="top_long top_scrub_traffic"` |
 | Scrub of every table | every single corrected, no double written back | a single in a word of every table found once and gone on the next pass, two doubles found on every pass; counters, `ERR_INFO` and the interrupt as the model's | `make test TESTS=top_scrub_tables` |
 | Several errors in one operation | every finding counted | 13 in one order, 4 in one cancel, 6 in one fill, all counted, none dropped | `make test TESTS=top_ecc_multi` |
 | ECC reports past their mark | ingress stalls, every finding counted | 512 orders back to back with three singles each: ingress stalled in 935 of 1,959 offered cycles, all 1,536 findings counted, 492 notices dropped and counted in `NOTICE_DROPS` | `make test TESTS=top_ecc_stall` |
@@ -83,8 +83,12 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 | Control-port responses | within `SUR_AXIL_WAIT` (16) cycles | longest wait seen with the master ready 3 cycles for a write and 2 for a read; table-register writes while a command is busy answered at once, `SLVERR` as specified | `make test TESTS="top_axil csr_directed"` |
 | Init sweep after reset | | 8,196 cycles at full size | `make test TESTS=top_sanitizer` (log) |
 | Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
+| Synthesized gate in gate-level simulation | passes one top-level test | full size, 3,469,860 cells and 651,514 registers, with the ASAP7 cell models and our macro models: the `sanitizer` test passed, 130 verdicts all at 24 cycles, in 734 s (322 s of CPU); at layout size (3,761,649 cells) in 213 s | `make gate-sim GATE_NETLIST=build/synth/full/netlist.v GATE_PARAMS=` after `make synth SYNTH_RUNS=full`; at layout size `make gate-sim` after `make synth SYNTH_RUNS=layout` |
+| Control outputs after reset from an unknown start | every control output known | the same full-size netlist from X, with every input unknown until reset: every valid, ready and `irq` low through reset and the two synchronizer cycles and 0 or 1 in every cycle after, the ID read answered during the init sweep, and the sweep ended 8,195 cycles after `rst_n` rose; 721 s (305 s of CPU); at layout size the same in 174 s with a sweep of 1,027 cycles | `make gate-sim GATE_TESTS=gate_reset_x`, netlists as above |
+| Synthesized netlists equal to the RTL | | 9 of 11 units proved (`sur_evt`, `sur_ing`, `sur_arith`, `sur_csr`, `sur_vdt`, `sur_tbl`, `sur_map`, `sur_thr`, `sur_wot`), in 11 s to 1,281 s each, three of them with x of the RTL left open; `sur_exp` no answer within 3,600 s; `sur_wsh` and the whole gate not proved (`doc/known_issues.rst`) | `make eq-synth`, run unit by unit as `make synth-one RUN=UNIT:UNIT SYNTH_STAGES=1` and `make eq-one` |
 | Line and branch coverage of the RTL under every top-level test | 90% each | not measured by the target, which has not run to the end and is not in CI; two runs (`top_sanitizer`, `top_reasons`) with the unit tests `mem_crc` and `mem_ecc` gave 85.7% of lines and 77.8% of branches (known issues, section Checks not run) | `make coverage` |
-| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +118 ps at full size (3.70 M cells, 702,322 registers, 14.2 mm2) on the throttle change alone, at commit 96f2a28; latest paths into the position unit of `sur_exp` at P10, none in `sur_thr`; the run ended short of its endpoint reports, so no unbuffered figures; not repeated on the merged RTL, and the unit runs are listed in `doc/known_issues.rst`; before the throttle checks were split over P8 and P9 it missed by 97 ps; layout not run | `make synth-one RUN=full:sur_top` |
+| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +161 ps at full size (3.47 M cells, 651,514 registers, 4,697 macros, 14.17 mm2), at commit 90df0c9, latest path from the commit register of `sur_vdt` into the exposure record of `sur_exp` at P10; met at reduced size with +110 ps and by every unit run at f2a5645 (`sur_wsh` at 29f39e5, the same RTL), `sur_wot` with its own constraints (design, section Area and timing after synthesis); timed as written without buffers, -385 ps at full size and misses in six other runs (known issues, section Timing); layout not run | `make synth SYNTH_RUNS=full`, `make synth` |
+| Area at full size, synthesis | none (the requirements estimate about 11 mm2 in about 4,000 macros) | 14.17 mm2, of it 13.66 mm2 in 4,697 macros and 10.53 mm2 the wash store; 63% of the 651,514 registers sit in table write buffers (design, section Area and timing after synthesis) | `make synth SYNTH_RUNS=full` |
 
 ## Documents
 
@@ -121,5 +125,17 @@ runs the equivalence proofs of the rows that no test can kill.
 per parameter set, and fails below 90% line or branch coverage (test plan, section Coverage). It is not in CI yet,
 because the coverage build of the gate compiles and runs too slowly for the suite to end in time
 (`doc/known_issues.rst`, section Checks not run). `make synth`, `make synth-one` and `make model` also run outside
-CI. `make help` lists the targets, and build output goes under `build/`. CI (`.ci/run`) installs the Debian
-packages it needs and expects the simulator, synthesis, proof and lint tools of `tools/README.rst` on the machine.
+CI.
+
+Two more targets check synthesized netlists outside CI. `make gate-sim` runs `gate_sanitizer` (the `sanitizer` test
+of `tb_top`) and `gate_reset_x` (the gate started from X, `dv/gate/tb_gate_reset.sv`) on a netlist with the ASAP7
+cell models of the platform and the macro models of `dv/models`. By default it takes the netlist of `make synth
+SYNTH_RUNS=layout`, whose run needs about 10 GB of memory, and `GATE_NETLIST` and `GATE_PARAMS` pick another. The
+full-size netlist took 12.2 minutes for both tests side by side, and the layout-size netlist 174 s and 213 s one
+after the other, on a loaded machine. `make eq-synth` synthesizes each unit with the inner stages that the
+equivalence checker needs and proves each netlist equal to its RTL, and `make eq-one EQ_NAME=... EQ_TOP=...
+EQ_NETLIST=...` proves one netlist, such as a routed one. Unit proofs took from 10 s to 21 minutes each, and
+`sur_exp` ran past its one-hour budget (`doc/known_issues.rst`).
+
+`make help` lists the targets, and build output goes under `build/`. CI (`.ci/run`) installs the Debian packages it
+needs and expects the simulator, synthesis, proof and lint tools of `tools/README.rst` on the machine.
