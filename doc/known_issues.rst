@@ -171,7 +171,7 @@ Checks not run
 
 - Coverage is not in CI, and ``make coverage`` has not run to the end. The Verilator build of the gate makes about
   120 MB of C++ per parameter set, which took over 16 minutes of processor time to compile at the layout sizes,
-  and the suite's top-level tests use eight parameter sets. The target's build ran at 230 cycles per second of
+  and the suite's top-level tests use nine parameter sets. The target's build ran at 230 cycles per second of
   processor time (``top_sanitizer``, 9,250 cycles in 40 s), so the init sweep alone takes about 36 s of every run,
   and the target is estimated at well over the 15 minutes that CI can give it on eight cores. The figures are in
   the test plan (section Coverage).

@@ -820,7 +820,7 @@ store lead the profile. ``top_reasons`` ran 22,900 cycles in 273 s of CPU on the
 build and in 94 s on the third.
 
 At 230 cycles per second, the init sweep alone costs every run about 36 s of CPU, and
-the eight parameter sets of the suite cost eight builds. The whole target is therefore
+the nine parameter sets of the suite cost nine builds. The whole target is therefore
 estimated at well over the 15 minutes that CI can give it on eight cores, and it is
 not in CI (known issues, section Checks not run).
 
