@@ -216,15 +216,20 @@ drop was not looked at.
 Checks not run
 --------------
 
-- Coverage is not in CI. ``make coverage`` builds the top-level testbench under Verilator once per parameter set
-  and runs every top-level test, but it has not run to the end. Built at ``-O0``, the full-size gate ran at about 40
-  cycles per second of processor time (``top_event_port`` in 210 s), so most top-level tests cannot end within the
-  420 s limit of a run, and the speed at ``-O1`` has not been measured. One test run by hand outside the target,
-  ``top_event_port``, gave 77.7% of line points (473 of 609), 68.2% of branch points (895 of 1,312) and 27 of 213
-  cover bins. This is not a figure of ``make coverage``. The bins that no run of ``make test`` hit are listed in
-  section Coverage. ``sur_crc32`` and ``sur_ecc_enc`` showed points never hit because their only procedural code is a
-  constant function that runs at elaboration. Those functions, and those of four other modules, are excluded in
-  ``dv/tb/coverage_exclude.tsv`` with their reasons.
+- Coverage is not in CI, and ``make coverage`` has not run to the end. The Verilator build of the gate makes about
+  120 MB of C++ per parameter set, which took over 16 minutes of processor time to compile at the layout sizes,
+  and the suite's top-level tests use nine parameter sets. The target's build ran at 230 cycles per second of
+  processor time (``top_sanitizer``, 9,250 cycles in 40 s), so the init sweep alone takes about 36 s of every run,
+  and the target is estimated at well over the 15 minutes that CI can give it on eight cores. The figures are in
+  the test plan (section Coverage).
+- The best coverage figures so far come from two runs at the layout sizes with a symbol table of 1,024,
+  ``top_sanitizer`` and ``top_reasons``, both passed, merged with the unit tests ``mem_crc`` and ``mem_ecc``:
+  85.7% of line points (538 of 628), 77.8% of branch points (1,010 of 1,298) and 85 of 213 cover bins. These are
+  not figures of ``make coverage``, and the other top-level tests have not run under Verilator at reduced sizes.
+  Every toggle point of ``sur_crc32`` and ``sur_ecc_enc`` was hit in the unit tests. Those two modules are XOR
+  networks of continuous assignments, which have no line or branch points, and the constant functions that shape
+  them are excluded with their reasons in ``dv/tb/coverage_exclude.tsv``. The bins that no run of ``make test``
+  hit are listed in section Coverage.
 - ``make formal`` proves five of its seven properties in full (SECDED, the report queue, the free list, the
   allocator and the drain of the event queue). The table read is proved only to depth 14 and the verdict at c24
   to depth 27 (test plan, section Property proofs), because PDR did not decide them within 15 and 20 minutes.
