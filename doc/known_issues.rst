@@ -243,9 +243,9 @@ Checks not run
 - The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``. They model
   neither the wash store nor the throttles.
 - CI time. The aim is half an hour for all of CI and 20 minutes for lint, test, elab and the mutants on eight
-  cores, and it is not met. ``make test`` needs about 275 min of CPU, which is at least 34 minutes on eight idle
-  cores, a projection from CPU time (tools README, section Run times), against the 10 minutes or so that lint, elab
-  and the mutants leave it. About 60 min of that CPU time goes before any test does its own work: each of the 55
+  cores, and it is not met. On an idle machine ``.ci/run`` passed in 51.7 minutes, and ``make test`` took 28.1
+  minutes and 218.3 min of CPU (tools README, section Run times), against the 10 minutes or so that lint, elab and
+  the mutants leave it. About 60 min of that CPU time goes before any test does its own work: each of the 55
   top-level runs spends some 45 s compiling and sweeping the tables after reset, and the unit tests take 17 min.
   The init sweep takes about 8,200 cycles even at reduced sizes, because ``tb_top`` does not size the wash store,
   and the reference model takes the store's size from the RTL's constant, so a smaller store needs the model
