@@ -331,9 +331,9 @@ pnr-layout:
 
 pnr-equiv:
 	@test -n "$(BLOCK)" || { echo "pnr-equiv: give BLOCK=NAME"; exit 1; }
-	@$(EQUIV_RUN) --top $(BLOCK) --files $(RTL_LIST) $(addprefix --params ,$(call pnr_params,$(BLOCK))) \
+	@$(eq_command) --x-free --name $(BLOCK) --top $(BLOCK) $(addprefix --params ,$(call pnr_params,$(BLOCK))) \
 	  --netlist $(call pnr_result,$(BLOCK))/6_final.v --stages $(call PNR_OUT,$(BLOCK))/synth/$(BLOCK)/stages \
-	  --platform $(ASAP7_PLATFORM) --out $(call PNR_OUT,$(BLOCK))/equiv
+	  --out $(call PNR_OUT,$(BLOCK))/equiv
 
 pnr-table:
 	@python3 $(PNR_HOME)/pnr_table --build $(BUILD)/pnr $(PNR_BLOCKS)
