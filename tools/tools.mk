@@ -20,6 +20,3 @@ GATE_SIM_ARGS := -nospecify --timescale 1ns/1ps
 
 # Place and route: the stock OpenROAD flow with laypnr in its place
 PNR_EXE := $(shell command -v laypnr)
-
-# Equivalence of a routed netlist and its RTL
-EQUIV_RUN := tools/equiv_run --budget 3600
