@@ -138,10 +138,9 @@ module sur_ram_sp (
     end
   endtask
 
-  // Read-back for testbenches: the word an array holds at an address now. A
-  // write still in the pin registers is not seen, so callers read a quiet
-  // table. Each array that holds part of the word fills it in before the task
-  // returns, and one call runs at a time.
+  // Read-back for testbenches: the word an array holds at an address once the
+  // write at its pins, if any, is done. Each array that holds part of the word
+  // fills it in before the task returns, and one call runs at a time.
   localparam PEEK_PARTS = USE_FLOPS ? 1 : COLUMNS;
 
   integer peek_parts;
@@ -237,8 +236,9 @@ module sur_ram_sp (
       end
 
       always @(peek_now) begin
-        peek_word[WIDTH-1:0] = memory[peek_address];
-        peek_parts           = peek_parts + 1;
+        if (access_en && access_we && access_addr == peek_address[AW-1:0]) peek_word[WIDTH-1:0] = access_wdata;
+        else peek_word[WIDTH-1:0] = memory[peek_address];
+        peek_parts = peek_parts + 1;
       end
 `endif
     end else begin : tiles
@@ -408,8 +408,10 @@ module sur_ram_sp (
 
           always @(peek_now) begin
             if (($unsigned(peek_address) >> MACRO_AW) == row) begin
-              peek_word[FIRST_BIT+:MACRO_WIDTH] = macro.u_macro.memory[peek_address%MACRO_DEPTH];
-              peek_parts                        = peek_parts + 1;
+              if (macro_ce && macro_we && macro_row_addr == peek_address[MACRO_AW-1:0])
+                peek_word[FIRST_BIT+:MACRO_WIDTH] = access_wdata[FIRST_BIT+:MACRO_WIDTH];
+              else peek_word[FIRST_BIT+:MACRO_WIDTH] = macro.u_macro.memory[peek_address%MACRO_DEPTH];
+              peek_parts = peek_parts + 1;
             end
           end
 `endif
