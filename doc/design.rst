@@ -200,8 +200,8 @@ request from a register. That is 32 less 14 entries for the late writes (``SUR_T
 cycle in which the request first shows. ``sur_evt`` registers the OR of all stall requests and then holds order
 ingress and the launch of events and slot table commands. The operations already admitted still write at P11, at
 most once per table each, and the 14 entries take those writes. A stall does not move a verdict, because it acts
-only on operations that have not launched. The interface specification (section Write-buffer stall) gives the mark
-as 18, and the RTL stalls one entry earlier.
+only on operations that have not launched. This is the mark of 17 that the interface specification gives (section
+Write-buffer stall).
 
 Each ``sur_tbl`` walks its own addresses while ``scrub_en`` is high and ``scrub_hold`` is low. The walk address
 is offered to the bank arbiter last, and it is taken when its bank is idle or when the buffer holds the address,

@@ -201,6 +201,7 @@ module sur_tbl_chk #(
   a_count:         assert property (int'(buffer_count) == occupied);
   a_unique:        assert property (!duplicate_entry);
   a_stall_covers:  assert property (!stall_req |-> int'(buffer_count) + LATE_WRITES + 1 <= BUF_DEPTH);
+  a_stall_mark:    assert property (stall_req == (int'(buffer_count) >= BUF_DEPTH - LATE_WRITES - 1));
   a_scrub_queue:   assert property (int'(scrub_queue_count) <= 4);
 
   // latency
