@@ -28,9 +28,23 @@ Bit 0 is the least significant bit. Byte *n* of a 256-bit beat is
 ``tdata[8n+7:8n]``, and multi-byte fields are little-endian. A field written
 ``[h:l]`` occupies bits *h* down to *l* of the beat, packet or record named in its
 table. Sizes are given at full size. The top level ``sur_top`` takes the depths
-``ACCOUNTS``, ``GROUPS``, ``LIMITS``, ``SYMBOLS``, ``ORDERS``, ``INDEX_SETS`` and
-``POS_SETS`` as parameters, so that layout can run a reduced configuration of the
-same RTL, and every rule below that names a depth uses the parameter.
+below as parameters, so that layout can run a reduced configuration of the same
+RTL, and every rule below that names a depth uses the parameter.
+
+.. table:: Depth parameters
+
+   ==============  =======  =================================
+   Parameter       Default  Depth
+   ==============  =======  =================================
+   ``ACCOUNTS``    16,384   Accounts
+   ``GROUPS``      4,096    Groups
+   ``LIMITS``      4,096    Limit records
+   ``SYMBOLS``     16,384   Symbols
+   ``ORDERS``      32,768   Order records and handles
+   ``INDEX_SETS``  8,192    Sets of each index sub-table
+   ``POS_SETS``    16,384   Sets of each position sub-table
+   ``WASH_SETS``   4,096    Sets of each wash-store sub-table
+   ==============  =======  =================================
 
 Cycles are counted on ``clk``. For a packet on order ingress, c0 is the cycle in
 which its last beat (the one with ``tlast``) is accepted, and c\ *n* is *n* cycles
@@ -610,7 +624,8 @@ with the last chunk padded with zeros. Then
                                                         ``fold`` only
    =============  =========================  =====  ==  =================================
 
-At reduced sizes W is log2 of ``INDEX_SETS`` or ``POS_SETS``. As examples, with
+At reduced sizes W is log2 of ``INDEX_SETS``, ``POS_SETS`` or ``WASH_SETS``, so a
+wash store of 256 sets has W = 8. As examples at full size, with
 the sets of sub-table 0 and sub-table 1 in that order, the index key of session 5
 and client order ID 0x0123456789ABCDEF has sets 0xFC9 and 0x5E1, the position key
 of account 42 and symbol 7 has 0x02D and 0x024, and the wash key of group 9 and
@@ -905,10 +920,11 @@ Wash matching
 
 The gate keeps, for every group and symbol, the prices of the group's live orders,
 and it never forwards an order that would cross a live order of its own group on
-the opposite side. The wash store has 2 x 4,096 sets x 8 ways (32,768 group and
-symbol pairs with slack), placed by two-choice hashing. Each entry has 16 slots per
-side, and each slot holds a live order's token, session, price, a market flag and
-a cancel-pending mark. The group is the account record's group at launch.
+the opposite side. The wash store has 2 x ``WASH_SETS`` sets x 8 ways, placed by
+two-choice hashing. At full size that is 2 x 4,096 sets (32,768 group and symbol
+pairs with slack). Each entry has 16 slots per side, and each slot holds a live
+order's token, session, price, a market flag and a cancel-pending mark. The group
+is the account record's group at launch.
 
 Every live order keeps the place of its slot (sub-table, set and way of its entry)
 in a WASH_LOC word at its handle, written when the order takes the slot. A close
