@@ -292,7 +292,7 @@ class sur_model;
   endfunction
 
   function int wash_set(bit [25:0] key, int sub);
-    return sub ? sur_rfold(key, 26, 12) : sur_fold(key, 26, 12);
+    return sub ? sur_rfold(key, 26, cfg.wash_w) : sur_fold(key, 26, cfg.wash_w);
   endfunction
 
   function bit [3:0] index_ways_of(int sub, int set);
@@ -306,11 +306,11 @@ class sur_model;
   endfunction
 
   function int wash_place(int sub, int set, int way);
-    return (sub * SUR_WASH_SETS + set) * SUR_WASH_WAYS + way;
+    return (sub * cfg.wash_sets + set) * SUR_WASH_WAYS + way;
   endfunction
 
   function bit [7:0] wash_ways_of(int sub, int set);
-    int slot = sub * SUR_WASH_SETS + set;
+    int slot = sub * cfg.wash_sets + set;
     return wash_ways.exists(slot) ? wash_ways[slot] : '0;
   endfunction
 
@@ -1013,7 +1013,7 @@ class sur_model;
     went.way = sur_lowest_zero({8'hFF, ways[went.sub]});
     went.key = key;
     ways[went.sub][went.way] = 1'b1;
-    wash_ways[went.sub * SUR_WASH_SETS + went.set] = ways[went.sub];
+    wash_ways[went.sub * cfg.wash_sets + went.set] = ways[went.sub];
     wash[key] = went;
     wash_at[wash_place(went.sub, went.set, went.way)] = key;
     rewrite(SUR_TID_WASH, 16'(went.sub << 15 | went.set));
@@ -1546,7 +1546,7 @@ class sur_model;
     if (!any) begin
       bit [7:0] ways = wash_ways_of(went.sub, went.set);
       ways[went.way] = 1'b0;
-      wash_ways[went.sub * SUR_WASH_SETS + went.set] = ways;
+      wash_ways[went.sub * cfg.wash_sets + went.set] = ways;
       wash_at.delete(wash_place(went.sub, went.set, went.way));
       wash.delete(key);
     end

@@ -30,6 +30,7 @@
       SUR_TID_SYMBOL: return address >= cfg.symbols;
       SUR_TID_ORDER:  return address >= cfg.orders;
       SUR_TID_INDEX:  return address[12:0] >= cfg.index_sets;
+      SUR_TID_WASH:   return address[11:0] >= cfg.wash_sets;
       default:        return 1'b0;
     endcase
   endfunction
@@ -249,5 +250,5 @@
     wash_at.delete(place);
     ways = wash_ways_of(sub, set);
     ways[way] = 1'b0;
-    wash_ways[sub * SUR_WASH_SETS + set] = ways;
+    wash_ways[sub * cfg.wash_sets + set] = ways;
   endfunction

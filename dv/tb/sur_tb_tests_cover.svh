@@ -244,8 +244,8 @@ class sur_test_cover_wash extends sur_test_wash_set_full;
   // The 48 keys of top_wash_set_full, each on an account of its own. The keys that find both
   // sets full take the four policy values in turn, the first four as buys and the others as sells.
   task set_full();
-    bit [11:0]     sets0[2] = '{12'h100, 12'h203};
-    bit [11:0]     sets1[3] = '{12'h001, 12'h010, 12'h700};
+    int            sets0[2];
+    int            sets1[3];
     bit [25:0]     pair_keys[6][$];
     bit [25:0]     order_keys[$];
     int            taken0[2];
@@ -254,9 +254,8 @@ class sur_test_cover_wash extends sur_test_wash_set_full;
     int            full_count;
     bit            have_symbol[int];
 
-    for (int a = 0; a < 2; a++)
-      for (int b = 0; b < 3; b++)
-        keys_of(sets0[a], sets1[b], pair_keys[3 * a + b]);
+    if (!choose_sets(6, env.cfg.groups, sets0, sets1, pair_keys))
+      return;
     for (int i = 0; i < 8; i++)
       for (int p = 0; p < 6; p++)
         order_keys.push_back(pair_keys[p][i]);
@@ -413,6 +412,9 @@ class sur_test_cover_stall extends sur_evt_test;
         taken[1][set1] = 1'b1;
       end
     end
+    if (symbols.size() < ENTRIES)
+      error($sformatf("only %0d wash entries fit in bank 0 of sub-table 0 at %0d sets, expected %0d", symbols.size(),
+                      env.cfg.wash_sets, ENTRIES));
     env.wait_quiet();
     foreach (symbols[i]) begin
       place(buy(accounts[i % ACCOUNTS], symbols[i]), SUR_RSN_NONE, "first resting buy of an entry", order);

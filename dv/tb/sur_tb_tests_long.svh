@@ -596,7 +596,7 @@ class sur_test_long extends sur_long_test;
           round++;
         end
       round = 0;
-      for (int set = SUR_WASH_SETS - 1; round < 4; set--)
+      for (int set = env.cfg.wash_sets - 1; round < 4; set--)
         if (set != env.model.wash_set(hot_wash, sub) && set != env.model.wash_set(zero_wash, sub)) begin
           add_word(round, SUR_TID_WASH, sub << 15 | set);
           round++;

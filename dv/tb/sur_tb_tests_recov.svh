@@ -294,13 +294,21 @@ class sur_test_tbl_writes extends sur_recov_test;
     end
 
     // beyond the reduced depth: launches, changes nothing
-    tables    = '{SUR_TID_ORDER, SUR_TID_ORDER, SUR_TID_INDEX, SUR_TID_INDEX};
-    writes    = '{1'b1, 1'b0, 1'b1, 1'b1};
-    addresses = '{16'(env.cfg.orders), 16'(env.cfg.orders), 16'(env.cfg.index_sets),
-                  16'(16'h8000 | env.cfg.index_sets)};
+    tables.delete();
+    writes.delete();
+    addresses.delete();
+    if (env.cfg.orders < SUR_ORDERS) begin
+      tables    = '{SUR_TID_ORDER, SUR_TID_ORDER, SUR_TID_INDEX, SUR_TID_INDEX};
+      writes    = '{1'b1, 1'b0, 1'b1, 1'b1};
+      addresses = '{16'(env.cfg.orders), 16'(env.cfg.orders), 16'(env.cfg.index_sets),
+                    16'(16'h8000 | env.cfg.index_sets)};
+    end
+    if (env.cfg.wash_sets < SUR_WASH_SETS) begin
+      tables    = {tables, SUR_TID_WASH, SUR_TID_WASH, SUR_TID_WASH};
+      writes    = {writes, 1'b1, 1'b0, 1'b1};
+      addresses = {addresses, 16'(env.cfg.wash_sets), 16'(16'h8000 | env.cfg.wash_sets), 16'(SUR_WASH_SETS - 1)};
+    end
     foreach (tables[i]) begin
-      if (env.cfg.orders == SUR_ORDERS)
-        break;
       env.wait_quiet();
       env.axil.table_cmd(tables[i], writes[i], addresses[i], '0, 12, writes[i] ? 0 : 1, cmd);
       status_is(cmd, 5'b10000, $sformatf("table %0d %s beyond the configured depth at 0x%04h", tables[i],

@@ -277,7 +277,7 @@ class sur_test_scrub_traffic extends sur_scrub_test;
       for (int set = env.cfg.pos_sets - 1; set >= 0 && pos_free[sub] < 0; set--)
         if (!pos_used.exists(sub << 16 | set))
           pos_free[sub] = set;
-      for (int set = SUR_WASH_SETS - 1; set >= 0 && wash_free[sub] < 0; set--)
+      for (int set = env.cfg.wash_sets - 1; set >= 0 && wash_free[sub] < 0; set--)
         if (!wash_used.exists(sub << 16 | set))
           wash_free[sub] = set;
       free_set[sub] = env.cfg.index_sets - 1 - sub;

@@ -194,36 +194,87 @@ class sur_test_wash_side extends sur_wash_test;
   endtask
 endclass
 
-// WASH_SET_FULL at full size: two sets of sub-table 0 and three of sub-table 1 filled by keys that
-// have one candidate in each, then more keys of the same sets
+// WASH_SET_FULL: two sets of sub-table 0 and three of sub-table 1 filled by keys that have one
+// candidate in each, then more keys of the same sets
 class sur_test_wash_set_full extends sur_wash_test;
   function new(sur_env env);
     super.new(env);
   endfunction
 
-  function bit [11:0] rotate(bit [11:0] value, int turn);
-    return turn == 0 ? value : 12'((value << turn) | (value >> (12 - turn)));
-  endfunction
-
-  // The eight keys whose sets are a in sub-table 0 and b in sub-table 1
-  function void keys_of(bit [11:0] a, bit [11:0] b, ref bit [25:0] keys[$]);
-    for (int high = 0; high < 4; high++)
-      for (int middle = 0; middle < 4096; middle++) begin
-        bit [11:0] low;
+  // Keys of the configured groups and symbols whose set in sub-table 0 is set0, by their set in
+  // sub-table 1. The low chunk of a key lies in the symbol, so it can be solved for set0.
+  function void keys_of(int set0, int first_group, int group_limit, ref bit [25:0] keys[int][$]);
+    int width = env.cfg.wash_w;
+    int highs = env.cfg.symbols >> width;
+    if (highs == 0)
+      highs = 1;
+    for (int group = first_group; group < group_limit; group++)
+      for (int high = 0; high < highs; high++) begin
         bit [25:0] key;
-        if ((12'(middle) ^ rotate(12'(middle), 1)) != (a ^ b ^ 12'(high) ^ rotate(12'(high), 2)))
+        key        = {12'(group), 14'(high << width)};
+        key[13:0]  = 14'(high << width | (set0 ^ sur_fold(key, 26, width)));
+        if (key[13:0] >= env.cfg.symbols)
           continue;
-        low = a ^ 12'(middle) ^ 12'(high);
-        key = {2'(high), 12'(middle), low};
-        if (sur_fold(key, 26, 12) != a || sur_rfold(key, 26, 12) != b)
-          error($sformatf("key 0x%07h was built for sets 0x%03h and 0x%03h", key, a, b));
-        keys.push_back(key);
+        if (sur_fold(key, 26, width) != set0)
+          error($sformatf("key 0x%07h was built for set 0x%03h of sub-table 0", key, set0));
+        keys[sur_rfold(key, 26, width)].push_back(key);
       end
   endfunction
 
+  // Two empty sets of sub-table 0 and three of sub-table 1 such that each pair has eight keys.
+  // At full size these are sets 0x100 and 0x203, and 0x001, 0x010 and 0x700.
+  function bit choose_sets(int first_group, int group_limit, output int sets0[2], output int sets1[3],
+                           output bit [25:0] pair_keys[6][$]);
+    int        mask = env.cfg.wash_sets - 1;
+    int        wanted[3] = '{'h001, 'h010, 'h700};
+    int        order[$];
+    int        found;
+    bit [25:0] keys0[int][$];
+    bit [25:0] keys1[int][$];
+
+    sets0[0] = 'h100 & mask;
+    while (env.model.wash_ways_of(0, sets0[0]) != 0)
+      sets0[0] = (sets0[0] + 1) & mask;
+    sets0[1] = 'h203 & mask;
+    while (sets0[1] == sets0[0] || env.model.wash_ways_of(0, sets0[1]) != 0)
+      sets0[1] = (sets0[1] + 1) & mask;
+    keys_of(sets0[0], first_group, group_limit, keys0);
+    keys_of(sets0[1], first_group, group_limit, keys1);
+
+    foreach (wanted[i])
+      order.push_back(wanted[i] & mask);
+    for (int set = 0; set <= mask; set++)
+      order.push_back(set);
+    found = 0;
+    foreach (order[i]) begin
+      int set = order[i];
+      bit seen = 1'b0;
+      for (int b = 0; b < found; b++)
+        seen |= sets1[b] == set;
+      if (seen || env.model.wash_ways_of(1, set) != 0 || !keys0.exists(set) || !keys1.exists(set) ||
+          keys0[set].size() < 8 || keys1[set].size() < 8)
+        continue;
+      sets1[found] = set;
+      found++;
+      if (found == 3)
+        break;
+    end
+    if (found < 3) begin
+      error($sformatf("only %0d sets of sub-table 1 share eight keys with sets 0x%03h and 0x%03h", found, sets0[0],
+                      sets0[1]));
+      return 1'b0;
+    end
+    for (int b = 0; b < 3; b++)
+      for (int i = 0; i < 8; i++) begin
+        pair_keys[b].push_back(keys0[sets1[b]][i]);
+        pair_keys[3 + b].push_back(keys1[sets1[b]][i]);
+      end
+    return 1'b1;
+  endfunction
+
   task body();
-    bit [11:0]       sets0[2] = '{12'h100, 12'h203};
-    bit [11:0]       sets1[3] = '{12'h001, 12'h010, 12'h700};
+    int              sets0[2];
+    int              sets1[3];
     bit [25:0]       pair_keys[6][$];
     bit [25:0]       order_keys[$];
     int              taken0[2];
@@ -239,13 +290,10 @@ class sur_test_wash_set_full extends sur_wash_test;
     if (sur_fold({12'd9, 14'd7}, 26, 12) != 12'h023 || sur_rfold({12'd9, 14'd7}, 26, 12) != 12'h04F)
       error("the wash key of group 9 and symbol 7 does not hash to sets 0x023 and 0x04F");
 
-    for (int a = 0; a < 2; a++)
-      for (int b = 0; b < 3; b++) begin
-        keys_of(sets0[a], sets1[b], pair_keys[3 * a + b]);
-        if (pair_keys[3 * a + b].size() != 8)
-          error($sformatf("%0d keys for sets 0x%03h and 0x%03h, expected 8", pair_keys[3 * a + b].size(), sets0[a],
-                          sets1[b]));
-      end
+    // each key has an account of the same number as its group
+    if (!choose_sets(0, env.cfg.groups < env.cfg.accounts ? env.cfg.groups : env.cfg.accounts, sets0, sets1,
+                     pair_keys))
+      return;
     for (int i = 0; i < 8; i++)
       for (int p = 0; p < 6; p++)
         order_keys.push_back(pair_keys[p][i]);

@@ -7,7 +7,8 @@ module tb_top #(
   parameter SYMBOLS    = 16384,
   parameter ORDERS     = 32768,
   parameter INDEX_SETS = 8192,
-  parameter POS_SETS   = 16384
+  parameter POS_SETS   = 16384,
+  parameter WASH_SETS  = 4096
 );
 
   import sur_tb_pkg::*;
@@ -51,7 +52,8 @@ module tb_top #(
     .SYMBOLS    (SYMBOLS),
     .ORDERS     (ORDERS),
     .INDEX_SETS (INDEX_SETS),
-    .POS_SETS   (POS_SETS)
+    .POS_SETS   (POS_SETS),
+    .WASH_SETS  (WASH_SETS)
   ) u_dut (
     .clk            (clk),
     .rst_n          (u_if.rst_n),
@@ -107,7 +109,7 @@ module tb_top #(
     sur_cfg  cfg;
     sur_test test;
     longint  max_cycles;
-    cfg = new(ACCOUNTS, GROUPS, LIMITS, SYMBOLS, ORDERS, INDEX_SETS, POS_SETS);
+    cfg = new(ACCOUNTS, GROUPS, LIMITS, SYMBOLS, ORDERS, INDEX_SETS, POS_SETS, WASH_SETS);
     if (cfg.test_name == "model_check") begin
       sur_model_check check;
       check = new(cfg);
@@ -133,8 +135,8 @@ module tb_top #(
     end
     max_cycles = 2_000_000;
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    $display("test %s: ACCOUNTS %0d, SYMBOLS %0d, ORDERS %0d, INDEX_SETS %0d, POS_SETS %0d", cfg.test_name,
-             ACCOUNTS, SYMBOLS, ORDERS, INDEX_SETS, POS_SETS);
+    $display("test %s: ACCOUNTS %0d, SYMBOLS %0d, ORDERS %0d, INDEX_SETS %0d, POS_SETS %0d, WASH_SETS %0d",
+             cfg.test_name, ACCOUNTS, SYMBOLS, ORDERS, INDEX_SETS, POS_SETS, WASH_SETS);
     fork
       test.body();
       begin
