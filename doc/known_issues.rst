@@ -247,9 +247,9 @@ Checks not run
   minutes and 218.3 min of CPU (tools README, section Run times), against the 10 minutes or so that lint, elab and
   the mutants leave it. About 60 min of that CPU time goes before any test does its own work: each of the 55
   top-level runs spends some 45 s compiling and sweeping the tables after reset, and the unit tests take 17 min.
-  The init sweep takes about 8,200 cycles even at reduced sizes, because ``tb_top`` does not size the wash store,
-  and the reference model takes the store's size from the RTL's constant, so a smaller store needs the model
-  changed as well. More simulator threads per run cost CPU time on a loaded machine and saved no wall time, and
+  The init sweep takes about 8,200 cycles at full size. Runs that reduce the wash store with the account and
+  symbol tables sweep in about 1,030 cycles at the layout sizes and about 520 at 512 accounts and symbols, but
+  runs that keep 16,384 accounts or symbols still take about 8,200. More simulator threads per run cost CPU time on a loaded machine and saved no wall time, and
   running several tests in one simulator process would save only the compile, about 6 s a run. The longest runs
   are ``top_long`` (1,028 s of CPU in the last full run), ``top_place_orders``, ``top_evt_random``,
   ``top_wash_s5`` and ``top_long_hot``. For the step to fit, no run may take more than about 8 minutes of CPU and

@@ -192,8 +192,8 @@ Tests
                                cancels, group moves, duplicate ids across sessions, the
                                order states behind ``ORDER_CLOSING``, priorities among the
                                limit checks, and read-back of every table.
-   ``top_full``                Reduced sizes (``ORDERS`` 64, ``INDEX_SETS`` and ``POS_SETS``
-                               16). Nine index keys with the same two buckets back to back,
+   ``top_full``                Reduced sizes (``ORDERS`` 64, ``INDEX_SETS``, ``POS_SETS`` and
+                               ``WASH_SETS`` 16). Nine index keys with the same two buckets back to back,
                                nine positions with the same two sets, then every handle used.
                                Expects ``INDEX_FULL``, ``POSITION_FULL`` and ``ORDERS_FULL``,
                                checks the index way of every record, and reads beyond the
@@ -424,6 +424,10 @@ Tests
                                back. The expected placement is worked out in the test from
                                the two-choice rule, so eight of them get
                                ``WASH_SET_FULL``, and an existing entry still takes orders.
+                               The test picks its sets and keys for the configured wash
+                               store, groups and symbols.
+   ``top_wash_set_full_256``   The same at the sizes of the layout, where the wash store has
+                               2 x 256 sets.
    ``top_wash_policy``         The crossing rules at equal and nearby prices, market orders
                                crossing and crossed, the own account and another account of
                                the group, another group, and replaces. ``REJECT_NEW``, value
@@ -766,8 +770,8 @@ Sizes and shortened runs
 
 A test that runs the full-size gate in the suite runs at the reduced sizes of the layout
 (``syn/layout_params.f``) in ``make coverage``, with the symbol table whole because
-``top_wash_s5`` names symbols up to 16,383. The wash store keeps its full size, because
-``tb_top`` does not size it. Tests that give ``-G`` values in the suite keep them. The
+``top_wash_s5`` names symbols up to 16,383. The wash store keeps its full size there,
+because the full-size tests have not been run on a wash store of 256 sets. Tests that give ``-G`` values in the suite keep them. The
 reason is speed: the full-size gate built with ``-O0`` ran at about 40 cycles per
 second, and every run starts with an init sweep of about 8,200 cycles.
 

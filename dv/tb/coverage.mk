@@ -14,8 +14,8 @@ COVERAGE_UNIT_TESTS ?= mem_crc mem_ecc
 COVERAGE_TOGGLE     := sur_crc32 sur_ecc_enc
 
 # Table sizes of the runs that use the full-size gate in the suite: the layout's reduced sizes,
-# but with the symbol table whole, because tests name symbols up to 16,383. The wash store
-# keeps its full size in every build, since the testbench does not size it.
+# but with the symbol table whole, because tests name symbols up to 16,383. The wash store keeps
+# its full size, since the full-size tests have not been run on a wash store of 256 sets.
 COVERAGE_SIZES := -GACCOUNTS=1024 -GGROUPS=256 -GLIMITS=256 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=1024
 
 # Runs that differ from the suite's run in more than the sizes. The test plan (section

@@ -19,7 +19,7 @@ TESTS += top_full
 top_full_FILES := dv/tb/sur_tb.f
 top_full_TOP := tb_top
 top_full_C := dv/c/sur_dpi.c
-top_full_ARGS := +test=full -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
+top_full_ARGS := +test=full -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16 -GWASH_SETS=16
 top_full_SEEDS := 1
 
 TESTS += top_random
@@ -78,7 +78,7 @@ TESTS += top_reset_sweep
 top_reset_sweep_FILES := dv/tb/sur_tb.f
 top_reset_sweep_TOP := tb_top
 top_reset_sweep_C := dv/c/sur_dpi.c
-top_reset_sweep_ARGS := +test=reset -GACCOUNTS=128 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=1024 -GORDERS=256 -GINDEX_SETS=64 -GPOS_SETS=64
+top_reset_sweep_ARGS := +test=reset -GACCOUNTS=128 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=1024 -GORDERS=256 -GINDEX_SETS=64 -GPOS_SETS=64 -GWASH_SETS=32
 top_reset_sweep_SEEDS := 1
 
 TESTS += top_event_port
@@ -129,6 +129,14 @@ top_wash_set_full_TOP := tb_top
 top_wash_set_full_C := dv/c/sur_dpi.c
 top_wash_set_full_ARGS := +test=wash_set_full
 top_wash_set_full_SEEDS := 1
+
+# the same at the sizes of the layout, where the wash store has 256 sets
+TESTS += top_wash_set_full_256
+top_wash_set_full_256_FILES := dv/tb/sur_tb.f
+top_wash_set_full_256_TOP := tb_top
+top_wash_set_full_256_C := dv/c/sur_dpi.c
+top_wash_set_full_256_ARGS := +test=wash_set_full -GACCOUNTS=1024 -GGROUPS=256 -GLIMITS=256 -GSYMBOLS=1024 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=1024 -GWASH_SETS=256
+top_wash_set_full_256_SEEDS := 1
 
 TESTS += top_wash_policy
 top_wash_policy_FILES := dv/tb/sur_tb.f
@@ -252,7 +260,7 @@ TESTS += top_evt_lifecycle
 top_evt_lifecycle_FILES := dv/tb/sur_tb.f
 top_evt_lifecycle_TOP := tb_top
 top_evt_lifecycle_C := dv/c/sur_dpi.c
-top_evt_lifecycle_ARGS := +test=evt_lifecycle -GORDERS=256 -GINDEX_SETS=64 -GPOS_SETS=64
+top_evt_lifecycle_ARGS := +test=evt_lifecycle -GORDERS=256 -GINDEX_SETS=64 -GPOS_SETS=64 -GWASH_SETS=32
 top_evt_lifecycle_SEEDS := 1
 
 TESTS += top_evt_fill_replace
@@ -281,7 +289,7 @@ TESTS += top_evt_recycle
 top_evt_recycle_FILES := dv/tb/sur_tb.f
 top_evt_recycle_TOP := tb_top
 top_evt_recycle_C := dv/c/sur_dpi.c
-top_evt_recycle_ARGS := +test=evt_recycle -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
+top_evt_recycle_ARGS := +test=evt_recycle -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16 -GWASH_SETS=16
 top_evt_recycle_SEEDS := 1
 
 TESTS += top_evt_reset
@@ -304,11 +312,11 @@ TESTS += top_model_check
 top_model_check_FILES := dv/tb/sur_tb.f
 top_model_check_TOP := tb_top
 top_model_check_C := dv/c/sur_dpi.c
-top_model_check_ARGS := +test=model_check -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
+top_model_check_ARGS := +test=model_check -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16 -GWASH_SETS=16
 top_model_check_SEEDS := 1
 
 # scrub and exact ECC counts, on reduced tables so that a pass is short
-SCRUB_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=256 -GINDEX_SETS=64 -GPOS_SETS=64
+SCRUB_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=256 -GINDEX_SETS=64 -GPOS_SETS=64 -GWASH_SETS=32
 
 TESTS += top_scrub_tables
 top_scrub_tables_FILES := dv/tb/sur_tb.f
@@ -322,7 +330,7 @@ TESTS += top_scrub_traffic
 top_scrub_traffic_FILES := dv/tb/sur_tb.f
 top_scrub_traffic_TOP := tb_top
 top_scrub_traffic_C := dv/c/sur_dpi.c
-top_scrub_traffic_ARGS := +test=scrub_traffic -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256
+top_scrub_traffic_ARGS := +test=scrub_traffic -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256 -GWASH_SETS=256
 top_scrub_traffic_SEEDS := 1
 
 TESTS += top_ecc_multi
@@ -337,7 +345,7 @@ TESTS += top_ecc_stall
 top_ecc_stall_FILES := dv/tb/sur_tb.f
 top_ecc_stall_TOP := tb_top
 top_ecc_stall_C := dv/c/sur_dpi.c
-top_ecc_stall_ARGS := +test=ecc_stall -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256
+top_ecc_stall_ARGS := +test=ecc_stall -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256 -GWASH_SETS=256
 top_ecc_stall_SEEDS := 1
 
 TESTS += top_reset_scrub
@@ -353,7 +361,7 @@ TESTS += top_tbl_writes
 top_tbl_writes_FILES := dv/tb/sur_tb.f
 top_tbl_writes_TOP := tb_top
 top_tbl_writes_C := dv/c/sur_dpi.c
-top_tbl_writes_ARGS := +test=tbl_writes -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
+top_tbl_writes_ARGS := +test=tbl_writes -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16 -GWASH_SETS=16
 top_tbl_writes_SEEDS := 1
 
 TESTS += top_dbe_recovery
@@ -367,7 +375,7 @@ TESTS += top_reason_counts
 top_reason_counts_FILES := dv/tb/sur_tb.f
 top_reason_counts_TOP := tb_top
 top_reason_counts_C := dv/c/sur_dpi.c
-top_reason_counts_ARGS := +test=reason_counts -GORDERS=128 -GINDEX_SETS=32 -GPOS_SETS=16
+top_reason_counts_ARGS := +test=reason_counts -GORDERS=128 -GINDEX_SETS=32 -GPOS_SETS=16 -GWASH_SETS=16
 top_reason_counts_SEEDS := 1
 
 # M2: an index key used again 1 to 12 slots after the close of its order, in a full bucket pair too
@@ -375,7 +383,7 @@ TESTS += top_close_reuse
 top_close_reuse_FILES := dv/tb/sur_tb.f
 top_close_reuse_TOP := tb_top
 top_close_reuse_C := dv/c/sur_dpi.c
-top_close_reuse_ARGS := +test=close_reuse -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
+top_close_reuse_ARGS := +test=close_reuse -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16 -GWASH_SETS=16
 top_close_reuse_SEEDS := 1
 
 # control port: responses, table registers written while busy, the edges of reset and of the
@@ -389,7 +397,7 @@ top_axil_SEEDS := 1
 
 # One account and symbol at full order rate with an event in every free slot, on reduced tables
 # that hold the keys of the run
-LONG_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256
+LONG_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256 -GWASH_SETS=256
 
 TESTS += top_long_hot
 top_long_hot_FILES := dv/tb/sur_tb.f
@@ -405,23 +413,24 @@ TESTS += top_index_overtaken
 top_index_overtaken_FILES := dv/tb/sur_tb.f
 top_index_overtaken_TOP := tb_top
 top_index_overtaken_C := dv/c/sur_dpi.c
-top_index_overtaken_ARGS := +test=index_overtaken -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16
+top_index_overtaken_ARGS := +test=index_overtaken -GORDERS=64 -GINDEX_SETS=16 -GPOS_SETS=16 -GWASH_SETS=16
 top_index_overtaken_SEEDS := 1
 
 # Cover points that no other test reaches. The wash keys name groups and symbols up to the
-# full-size depths, so only the order tables are reduced.
+# full-size depths, so only the order, index, position and wash tables are reduced.
 TESTS += top_cover_wash
 top_cover_wash_FILES := dv/tb/sur_tb.f
 top_cover_wash_TOP := tb_top
 top_cover_wash_C := dv/c/sur_dpi.c
-top_cover_wash_ARGS := +test=cover_wash -GORDERS=512 -GINDEX_SETS=128 -GPOS_SETS=64
+top_cover_wash_ARGS := +test=cover_wash -GORDERS=512 -GINDEX_SETS=128 -GPOS_SETS=64 -GWASH_SETS=64
 top_cover_wash_SEEDS := 1
 
+# The wash payload case needs 24 sets of sub-table 0 in one bank, so the wash store keeps 128 sets.
 TESTS += top_cover_stall
 top_cover_stall_FILES := dv/tb/sur_tb.f
 top_cover_stall_TOP := tb_top
 top_cover_stall_C := dv/c/sur_dpi.c
-top_cover_stall_ARGS := +test=cover_stall -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=512 -GINDEX_SETS=128 -GPOS_SETS=128
+top_cover_stall_ARGS := +test=cover_stall -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=512 -GINDEX_SETS=128 -GPOS_SETS=128 -GWASH_SETS=128
 top_cover_stall_SEEDS := 1
 
 TESTS += top_cover_ecc
@@ -435,5 +444,5 @@ TESTS += top_cover_limits
 top_cover_limits_FILES := dv/tb/sur_tb.f
 top_cover_limits_TOP := tb_top
 top_cover_limits_C := dv/c/sur_dpi.c
-top_cover_limits_ARGS := +test=cover_limits -GORDERS=512 -GINDEX_SETS=128 -GPOS_SETS=64
+top_cover_limits_ARGS := +test=cover_limits -GORDERS=512 -GINDEX_SETS=128 -GPOS_SETS=64 -GWASH_SETS=64
 top_cover_limits_SEEDS := 1
