@@ -238,7 +238,7 @@ gate_reset_x_ARGS   = $(GATE_SIM_ARGS) $(gate_sizes)
 gate_sanitizer_TOP   := tb_top
 gate_sanitizer_FILES := $(GATE)/tb.f
 gate_sanitizer_C     := dv/c/sur_dpi.c
-gate_sanitizer_ARGS   = $(GATE_SIM_ARGS) +test=sanitizer $(filter-out -GWASH_SETS=%,$(gate_sizes))
+gate_sanitizer_ARGS   = $(GATE_SIM_ARGS) +test=sanitizer $(gate_sizes)
 
 gate_row = $(1)$(tab)$($(1)_TOP)$(tab)$(CURDIR)/$($(1)_FILES)$(tab)$($(1)_C)$(tab)1$(tab)$(GATE_TIMEOUT)$(tab)$(tab)$($(1)_ARGS)
 

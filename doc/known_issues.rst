@@ -131,10 +131,10 @@ is wrapped in ``dv/gate/sur_top_gate.sv``, so the testbench runs unchanged, with
   idle, so no stall bin is hit at gate level.
 - The error injection of ``tb_top`` reaches into the RAM instances by their RTL paths. The gate-level build defines
   ``SUR_MEM_PATHS_STUB``, so a test that injects errors cannot run on a netlist.
-- The reference model fixes the wash store at 4,096 sets (``SUR_WASH_SETS``), and ``tb_top`` has no wash-set
-  parameter. At layout size the netlist has 256 sets, so a test that fills wash sets would see the model and the
-  netlist disagree. ``sanitizer`` passed at 256 sets, and its symbols rotate so that no side of a wash entry
-  fills up.
+- ``make gate-sim`` now gives ``tb_top`` the netlist's wash-store size (``WASH_SETS``) with the other sizes. The
+  netlist runs below were made before that, when the testbench modeled 4,096 sets against a netlist of 256, and
+  they have not been repeated since. ``sanitizer`` passed at 256 sets then, and its symbols rotate so that no side
+  of a wash entry fills up.
 - Only ``sanitizer`` and ``gate_reset_x`` have been run on a netlist, each on the full-size netlist of ``make synth
   SYNTH_RUNS=full`` and on the layout-size netlist of ``make synth SYNTH_RUNS=layout``, both from the RTL of 755f634.
   Both passed on both. To show that ``gate_reset_x`` can fail, it was run by hand on a copy of the layout-size RTL
