@@ -51,6 +51,9 @@ Testbench
                                outcomes worked out by hand (alarm codes and detail words,
                                order states, exposure and position figures) on top of the
                                model.
+   ``sur_tb_tests_reuse.svh``  An index key used again 1 to 12 slots after the close of
+                               its order, for every kind of close, in buckets with room
+                               and in a full bucket pair.
    ``sur_top_chk.sv``          Assertions bound onto the ports: payloads held while
                                valid waits, AXI4-Lite handshakes, nothing active in
                                reset, no stream transfer before the init sweep ends,

@@ -17,7 +17,7 @@ package sur_tb_pkg;
 `include "sur_tb_tests_thr.svh"
 `include "sur_tb_tests_scrub.svh"
 `include "sur_tb_tests_recov.svh"
-`include "sur_tb_tests_m2.svh"
+`include "sur_tb_tests_reuse.svh"
 `include "sur_tb_tests_axil.svh"
 `include "sur_tb_tests_long.svh"
 `include "sur_tb_tests_cover.svh"
