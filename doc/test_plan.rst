@@ -196,8 +196,9 @@ Tests
                                order states behind ``ORDER_CLOSING``, priorities among the
                                limit checks, and read-back of every table.
    ``top_full``                Reduced sizes (``ORDERS`` 64, ``INDEX_SETS``, ``POS_SETS`` and
-                               ``WASH_SETS`` 16). Nine index keys with the same two buckets back to back,
-                               nine positions with the same two sets, then every handle used.
+                               ``WASH_SETS`` 16). Nine index keys with the same two buckets
+                               back to back, nine positions with the same two sets, then
+                               every handle used.
                                Expects ``INDEX_FULL``, ``POSITION_FULL`` and ``ORDERS_FULL``,
                                checks the index way of every record, and reads beyond the
                                configured depths (launched, ``BAD_CMD``).
@@ -282,7 +283,7 @@ Tests
                                record (nothing locked) and from the exposure (the account
                                locked until cleared), and ``EV_STALE`` once a handle comes
                                round again. ``ORDERS`` 256, ``INDEX_SETS`` and
-                               ``POS_SETS`` 64.
+                               ``POS_SETS`` 64, ``WASH_SETS`` 32.
    ``top_evt_fill_replace``    The worked example of the specification step by step (buy
                                100 at 10.00, replace to 10.05, fill 40 of the original,
                                replace ack at 60, 603,000,000 reserved) with EXPOSURE and
@@ -309,20 +310,20 @@ Tests
                                for 12,000 cycles while fills and unsolicited cancels close
                                twelve orders, read back before the release, and the orders
                                held at ingress forwarded after it.
-   ``top_evt_recycle``         ``ORDERS`` 64, ``INDEX_SETS`` and ``POS_SETS`` 16. 200 rounds
-                               that open orders up to 60 live and close a random part of
-                               them by fills, cancel acks, unsolicited cancels and
-                               exchange rejects. Every token on egress is checked against
-                               the free list as the specification builds it (fresh
-                               handles first, then in order of freeing, each generation
-                               one higher), and answers of closed orders must raise
-                               ``EV_STALE`` with the live token or ``EV_UNKNOWN``.
-   ``top_close_reuse``         ``ORDERS`` 64, ``INDEX_SETS`` and ``POS_SETS`` 16. Orders
-                               closed by every kind of close (a FILL of the leaves, the
-                               CANCEL_ACK of a cancel, EXCH_REJECT, UNSOL_CANCEL and the
-                               REPLACE_ACK that closes the original), each followed by a new
-                               order with the freed key launched 1 to 12 slots after the
-                               close. First with room in the buckets, then in four bucket
+   ``top_evt_recycle``         ``ORDERS`` 64, ``INDEX_SETS``, ``POS_SETS`` and ``WASH_SETS``
+                               16. 200 rounds that open orders up to 60 live and close a
+                               random part of them by fills, cancel acks, unsolicited cancels
+                               and exchange rejects. Every token on egress is checked against
+                               the free list as the specification builds it (fresh handles
+                               first, then in order of freeing, each generation one higher),
+                               and answers of closed orders must raise ``EV_STALE`` with the
+                               live token or ``EV_UNKNOWN``.
+   ``top_close_reuse``         ``ORDERS`` 64, ``INDEX_SETS``, ``POS_SETS`` and ``WASH_SETS``
+                               16. Orders closed by every kind of close (a FILL of the
+                               leaves, the CANCEL_ACK of a cancel, EXCH_REJECT, UNSOL_CANCEL
+                               and the REPLACE_ACK that closes the original), each followed
+                               by a new order with the freed key launched 1 to 12 slots after
+                               the close. First with room in the buckets, then in four bucket
                                pairs that hold seven live keys each, where the new order
                                takes the same key or another key of the pair and a key right
                                behind it gets ``INDEX_FULL``. The ports do not show when an
@@ -486,14 +487,15 @@ Tests
                                command, so orders find its errors: single-bit errors
                                pass, and a double-bit error rejects with ``ECC`` until
                                the bits are restored and the lock is cleared.
-   ``top_index_overtaken``     ``ORDERS`` 64, ``INDEX_SETS`` and ``POS_SETS`` 16. An order in
-                               way 0 of an index bucket, a double-bit error planted in that
-                               way, and an EXCH_REJECT that closes the order and so rewrites
-                               the way. A cancel or replace of another order with a key in
-                               the bucket, or a new order with such a key, launches 1 to 12
-                               slots after the close. From 1 to 11 slots it is rejected with
-                               ``ECC``, its account is locked and one ``ECC_DOUBLE`` alarm
-                               names the bucket. At 12 slots it is checked as usual.
+   ``top_index_overtaken``     ``ORDERS`` 64, ``INDEX_SETS``, ``POS_SETS`` and ``WASH_SETS``
+                               16. An order in way 0 of an index bucket, a double-bit error
+                               planted in that way, and an EXCH_REJECT that closes the order
+                               and so rewrites the way. A cancel or replace of another order
+                               with a key in the bucket, or a new order with such a key,
+                               launches 1 to 12 slots after the close. From 1 to 11 slots it
+                               is rejected with ``ECC``, its account is locked and one
+                               ``ECC_DOUBLE`` alarm names the bucket. At 12 slots it is
+                               checked as usual.
    ``top_cover_wash``          Every wash outcome under each policy value and on both sides.
                                The 17th buy and the 17th sell price under each policy.
                                ``WASH_PENDING`` under each value, after the group's policy was
