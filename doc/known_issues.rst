@@ -131,10 +131,10 @@ is wrapped in ``dv/gate/sur_top_gate.sv``, so the testbench runs unchanged, with
   idle, so no stall bin is hit at gate level.
 - The error injection of ``tb_top`` reaches into the RAM instances by their RTL paths. The gate-level build defines
   ``SUR_MEM_PATHS_STUB``, so a test that injects errors cannot run on a netlist.
-- The reference model fixes the wash store at 4,096 sets (``SUR_WASH_SETS``), and ``tb_top`` has no wash-set
-  parameter. At layout size the netlist has 256 sets, so a test that fills wash sets would see the model and the
-  netlist disagree. ``sanitizer`` passed at 256 sets, and its symbols rotate so that no side of a wash entry
-  fills up.
+- ``make gate-sim`` now gives ``tb_top`` the netlist's wash-store size (``WASH_SETS``) with the other sizes. The
+  netlist runs below were made before that, when the testbench modeled 4,096 sets against a netlist of 256, and
+  they have not been repeated since. ``sanitizer`` passed at 256 sets then, and its symbols rotate so that no side
+  of a wash entry fills up.
 - Only ``sanitizer`` and ``gate_reset_x`` have been run on a netlist, each on the full-size netlist of ``make synth
   SYNTH_RUNS=full`` and on the layout-size netlist of ``make synth SYNTH_RUNS=layout``, both from the RTL of 755f634.
   Both passed on both. To show that ``gate_reset_x`` can fail, it was run by hand on a copy of the layout-size RTL
@@ -247,9 +247,9 @@ Checks not run
   minutes and 218.3 min of CPU (tools README, section Run times), against the 10 minutes or so that lint, elab and
   the mutants leave it. About 60 min of that CPU time goes before any test does its own work: each of the 55
   top-level runs spends some 45 s compiling and sweeping the tables after reset, and the unit tests take 17 min.
-  The init sweep takes about 8,200 cycles even at reduced sizes, because ``tb_top`` does not size the wash store,
-  and the reference model takes the store's size from the RTL's constant, so a smaller store needs the model
-  changed as well. More simulator threads per run cost CPU time on a loaded machine and saved no wall time, and
+  The init sweep takes about 8,200 cycles at full size. Runs that reduce the wash store with the account and
+  symbol tables sweep in about 1,030 cycles at the layout sizes and about 520 at 512 accounts and symbols, but
+  runs that keep 16,384 accounts or symbols still take about 8,200. More simulator threads per run cost CPU time on a loaded machine and saved no wall time, and
   running several tests in one simulator process would save only the compile, about 6 s a run. The longest runs
   are ``top_long`` (1,028 s of CPU in the last full run), ``top_place_orders``, ``top_evt_random``,
   ``top_wash_s5`` and ``top_long_hot``. For the step to fit, no run may take more than about 8 minutes of CPU and
