@@ -1127,6 +1127,56 @@ so it is rejected with ``ECC``, its account is locked and an ``ECC_DOUBLE``
 alarm names the bucket. A cancel that launches once the write has landed reads
 the rewritten way and is checked as usual.
 
+An order finds the WASH entry of its group and symbol through the tags of its
+two candidate sets. The eight tags of a set are one word for counting, so each
+set gives at most one finding. A tag that reads with a double-bit error matches
+no key, whichever of its bits failed. When that tag is the one of the way that
+holds the entry, the order does not find the entry, reads no payload word and
+counts no error of it. It is rejected with ``ECC`` all the same, because its tag
+word is double. Events, retires and WASH commands name their way and read the
+payload word there whatever its tag holds. The table below gives the rule for a
+double-bit error in the tag of the way that holds an entry.
+
+.. table:: Double-bit error in the tag of an entry's way
+
+   ============  ========================  =======================  ========================
+   Operation     Words read and counted    Payload word read        Decision
+   ============  ========================  =======================  ========================
+   NEW, REPLACE  The tag words of both     None. The entry is not   Rejected with ``ECC``.
+                 candidate sets of the     found, and the errors
+                 entry's group and symbol  of its payload word are
+                                           not counted.
+   Other order   The tag words of both     The order's own entry,   Rejected with ``ECC``.
+                 sets of a NEW or REPLACE  when a tag that reads
+                 of another key, one of    without a double-bit
+                 them the bad tag's set    error matches its key
+   Close,        The handle's WASH_LOC     The word that WASH_LOC   Applied as usual. A
+   mark clear    word and the payload      names                    close that frees the
+                 word it names, no tag                              last slot writes a zero
+                                                                    tag, which replaces the
+                                                                    bad one.
+   ORDER write   As a close                As a close               As a close. The record
+                                                                    and the WASH_LOC word
+                                                                    are written as usual.
+   WASH read     The tag word of the       The named way's word     Both are returned as
+                 named set and the named                            stored, with
+                 way's payload word                                 ``TBL_STATUS.DOUBLE``.
+   WASH write    As a WASH read            The named way's word     Every way of the set is
+                                                                    emptied, with
+                                                                    ``TBL_STATUS.DOUBLE``.
+   ============  ========================  =======================  ========================
+
+A tag that a write of an operation ahead replaces before the order decides is
+counted as read and decides nothing, as for any other word. As an example, the
+entry of group 9 and symbol 7 is in way 2 of set 0x023 of sub-table 0, and that
+tag holds a double-bit error. A close of the entry's last slot launches, and a
+buy of group 9 and symbol 7 launches one cycle later. The buy reads the bad tag
+and reports a double-bit error for the tag word of set 0x023 of sub-table 0.
+When the close commits, it writes a zero tag into way 2 before the buy decides,
+so the buy finds no entry and, if no other tag of its two sets reads with a
+double-bit error, it is checked as usual and creates the entry again when it is
+accepted. When the close does not commit, the buy is rejected with ``ECC``.
+
 An execution report whose handle is below ``ORDERS`` reads the words after its
 record whether the record is live or not, and it counts and reports their errors
 in either case. Those words decide ``ECC_DOUBLE`` only when they are used. The
