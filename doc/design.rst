@@ -214,6 +214,16 @@ the cycle after the scrub grant on, parked or direct, and a double-bit word is n
 takes the ``err_*`` port with ``err_scrub`` set in a cycle without an operation report and without
 ``scrub_hold``, so it shows one cycle after such a cycle.
 
+Some words are spread over several tables, such as the eight tags of a wash set, one table per way. Their scrub
+must read every part in one cycle and give one finding, so the tables can join their walks. ``scrub_ready`` says
+that the walk could take its address in this cycle, and the walk takes it only with ``scrub_join``, which the unit
+drives with the AND of the ready flags of every table of the word. The decode stage gives this table's flags on
+``scrub_part_*`` and takes the flags of the whole word on ``scrub_word_*``. A part is written back only when the
+word is single, so a corrected part of a double word stays as it is. With ``SCRUB_REPORTS`` at 0 the table
+reports no scrub finding on ``err_*``, and its queue holds write-backs only. Every part of a single word is then
+written back, also a clean one, and the unit forms one finding from the result port of the parts. A table on its
+own ties ``scrub_join`` high and its ``scrub_part_*`` to its ``scrub_word_*``, and reports as before.
+
 Forwarding
 ----------
 
@@ -708,6 +718,15 @@ view. It is stored in two tables per sub-table, one per side, because a single 3
 buffer wider than the lint and the RAM tiling expect. Both halves are read and written together, and a word counts
 as double when either half failed. All tables sweep to zero after reset, the payload tables in 8,192 cycles.
 
+The scrub walks a tag word and a payload word as one word each, with one finding and a write-back of the whole
+word or of none of it (see `The banked table, sur_tbl`_). The eight tag tables of a sub-table join their walks,
+so a set is taken only in a cycle in which its bank is idle in all eight. The two payload halves see the same
+reads, writes and drains, and they write back together, so their walks stay in step without a join. We keep the
+join off the payload tables on purpose, because their read address is the tightest path of the unit (below), and
+the checker of ``sur_wsh_pay`` holds the halves to one walk. The scrub findings leave the result port of the
+tables without waiting for ``scrub_hold``, so the report queue keeps room for the four scrubs that each walk can
+have in flight when the hold shows.
+
 A tag can be written without a read, because each way has its own table. An entry is created by writing its tag
 and removed by writing a zero tag into that way, and the payload word is written in the same cycle.
 
@@ -848,9 +867,13 @@ Payload word        an order whose entry exists, a WASH read,    WASH, ``{s, set
 WASH_LOC word       an event with close or unmark                WASH_LOC, handle
 ==================  ===========================================  =====================  ===================
 
-An event whose WASH_LOC word has a double-bit error does not use a payload word. The findings of one operation go
-into a 32-entry queue in the order of the table above, and one report leaves per cycle. The queue asks for a stall
-at four entries, so the operations in flight when the stall takes effect still find room, and no report is dropped.
+An event whose WASH_LOC word has a double-bit error does not use a payload word.
+
+The findings of one operation go into the unit's ``sur_ecc_q`` in the order of the table above, with the five
+scrub findings of a cycle (one per tag word, payload word and WASH_LOC walk), and one report leaves per cycle. The
+queue asks for a stall at four entries and raises ``scrub_hold`` at two scrub findings. It has 128 entries, which
+covers the 100 that can arrive: the four of the stall mark, four sources for each of the 16 cycles of operations
+still in flight, the two of the scrub mark and six findings per scrub walk. No report is dropped.
 
 Throttles
 ---------

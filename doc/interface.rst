@@ -1355,9 +1355,12 @@ pass takes at least 65,536 cycles, and no pass ends while any walk is stopped.
 A walk that has stopped goes on where it stood once a cycle or bank is left
 idle.
 
+A word that is stored in parts, such as the eight tags of a WASH set or the two
+halves of a WASH payload word, is scrubbed as one word. Its parts are read in one
+cycle and give one finding, with the table and address that an operation reports.
 A scrub read with a single-bit error writes the corrected word back through an
 idle bank, unless an operation wrote the same address after the scrub read, and
-a double-bit word is never written back. Its finding is counted, captured and
+no part of a double-bit word is ever written back. Its finding is counted, captured and
 reported like any other, and it locks nothing. The scrub never holds an order or
 an event: a scrub finding enters its unit's report queue (see `Reports`_) only
 when the queue stays below its mark with it, and the walk of that table waits

@@ -8,9 +8,7 @@ known failure and does not fail the run, and it leaves this list when it passes.
 Failing tests
 -------------
 
-- ``wsh_scrub_word``: the scrub of the wash store reports per table, so a payload word with errors in both of its
-  halves, or a set whose tags hold errors in two ways, gives two findings in one pass where an operation that reads
-  the same word gives one (specification, section ECC).
+None at present.
 
 Features not built
 ------------------

@@ -290,6 +290,9 @@ module sur_map #(
   wire [SCRUB_TABLES-1:0] scrub_laps;
   wire unused_all_seen;
   wire unused_scrub_valid;
+  wire unused_scrub_ready;
+  wire scrub_part_single;
+  wire scrub_part_double;
   wire [LOCK_AW-1:0] unused_scrub_addr;
   wire unused_scrub_single;
   wire unused_scrub_double;
@@ -550,6 +553,12 @@ module sur_map #(
       .scrub_en         (csr_scrub_en),
       .scrub_hold       (scrub_hold),
       .scrub_lap        (lock_scrub_lap),
+      .scrub_ready      (unused_scrub_ready),
+      .scrub_join       (1'b1),
+      .scrub_part_single(scrub_part_single),
+      .scrub_part_double(scrub_part_double),
+      .scrub_word_single(scrub_part_single),
+      .scrub_word_double(scrub_part_double),
       .scrub_valid      (unused_scrub_valid),
       .scrub_result_addr(unused_scrub_addr),
       .scrub_single     (unused_scrub_single),

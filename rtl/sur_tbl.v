@@ -9,7 +9,9 @@
 // the request, with the buffer lookup and bank grant in the first cycle, the
 // bank access in the second and the merge and decode in the third. With
 // scrub_en the table walks its own addresses through idle banks, and after
-// reset an init sweep writes every word to zero.
+// reset an init sweep writes every word to zero. Tables that hold the parts of
+// one word walk together: each takes its address only with scrub_join, and the
+// write-back follows the flags of the whole word on scrub_word_*.
 module sur_tbl (
   clk,
   rst_n,
@@ -25,6 +27,12 @@ module sur_tbl (
   scrub_en,
   scrub_hold,
   scrub_lap,
+  scrub_ready,
+  scrub_join,
+  scrub_part_single,
+  scrub_part_double,
+  scrub_word_single,
+  scrub_word_double,
   scrub_valid,
   scrub_result_addr,
   scrub_single,
@@ -43,6 +51,8 @@ module sur_tbl (
   parameter DATA_W = 128;
   parameter BUF_DEPTH = 32;
   parameter LATE_WRITES = 14;
+  // 0: scrub findings leave on the result port only, not on err_*
+  parameter SCRUB_REPORTS = 1;
 
   localparam AW = $clog2(DEPTH);
   localparam LANES = (DATA_W + 63) / 64;
@@ -69,6 +79,14 @@ module sur_tbl (
   input scrub_en;
   input scrub_hold;
   output scrub_lap;
+  // A table on its own ties scrub_join high and its part flags to its word
+  // flags.
+  output scrub_ready;
+  input scrub_join;
+  output scrub_part_single;
+  output scrub_part_double;
+  input scrub_word_single;
+  input scrub_word_double;
   // result of every scrub read
   output scrub_valid;
   output [AW-1:0] scrub_result_addr;
@@ -155,6 +173,7 @@ module sur_tbl (
   reg                     scrub_lap_q;
   wire                    scrub_hit;
   wire                    scrub_room;
+  wire                    scrub_ready_now;
   wire                    scrub_take;
   wire                    stall;
 
@@ -305,16 +324,17 @@ module sur_tbl (
   // Bank arbitration in priority order: the read, the direct write, one
   // drain, the scrub write-back, then the scrub read. A read that hits the
   // buffer leaves its bank to the others.
-  assign bank_read      = {BANKS{rd_go & ~rd_hit}} & bank_select(rd_bank);
-  assign wr_collide     = bank_read[wr_bank];
-  assign wr_park        = wr_go & ~wr_hit & wr_collide;
-  assign bank_write     = {BANKS{wr_go & ~wr_hit & ~wr_collide}} & bank_select(wr_bank);
-  assign bank_drain     = drain_ready & ~bank_read & ~bank_write;
-  assign bank_writeback = {BANKS{wb_valid}} & bank_select(wb_bank) & ~bank_read & ~bank_write & ~drain_ready;
-  assign bank_idle      = ~(bank_read | bank_write | bank_drain | bank_writeback);
+  assign bank_read       = {BANKS{rd_go & ~rd_hit}} & bank_select(rd_bank);
+  assign wr_collide      = bank_read[wr_bank];
+  assign wr_park         = wr_go & ~wr_hit & wr_collide;
+  assign bank_write      = {BANKS{wr_go & ~wr_hit & ~wr_collide}} & bank_select(wr_bank);
+  assign bank_drain      = drain_ready & ~bank_read & ~bank_write;
+  assign bank_writeback  = {BANKS{wb_valid}} & bank_select(wb_bank) & ~bank_read & ~bank_write & ~drain_ready;
+  assign bank_idle       = ~(bank_read | bank_write | bank_drain | bank_writeback);
 
-  assign scrub_take     = scrub_req & init_done_q & scrub_room & (scrub_hit | bank_idle[scrub_bank]);
-  assign bank_scrub     = {BANKS{scrub_take & ~scrub_hit}} & bank_select(scrub_bank);
+  assign scrub_ready_now = scrub_req & init_done_q & scrub_room & (scrub_hit | bank_idle[scrub_bank]);
+  assign scrub_take      = scrub_ready_now & scrub_join;
+  assign bank_scrub      = {BANKS{scrub_take & ~scrub_hit}} & bank_select(scrub_bank);
 
   // banks
   genvar g;
@@ -547,6 +567,7 @@ module sur_tbl (
   // scrub
   sur_tbl_scrub #(
       .AW     (AW),
+      .REPORTS(SCRUB_REPORTS),
       .DATA_W (DATA_W),
       .CHECK_W(CHECK_W),
       .BANKS  (BANKS),
@@ -567,6 +588,10 @@ module sur_tbl (
       .result_single  (scrub_single),
       .result_double  (scrub_double),
       .result_syndrome(scrub_syndrome),
+      .part_single    (scrub_part_single),
+      .part_double    (scrub_part_double),
+      .word_single    (scrub_word_single),
+      .word_double    (scrub_word_double),
       .wb_valid       (wb_valid),
       .wb_row         (wb_row),
       .wb_bank        (wb_bank),
@@ -609,6 +634,7 @@ module sur_tbl (
   assign err_syndrome = err_syndrome_q;
   assign err_scrub    = err_scrub_q;
   assign scrub_lap    = scrub_lap_q;
+  assign scrub_ready  = scrub_ready_now;
   assign stall_req    = stall;
   assign init_done    = init_done_q;
 

@@ -8,8 +8,14 @@
 // idle bank. Every write issued from the cycle of the scrub read on is compared
 // with the scrub address, and a match drops the write-back so that a stale word
 // never reaches the bank.
+//
+// A word may be spread over several tables that walk together. The decode
+// flags of this table's part leave on part_*, and the flags of the whole word
+// come back on word_*, which decide the write-back. With REPORTS at 0 the
+// queue holds write-backs only and the findings are taken from the result.
 module sur_tbl_scrub #(
     parameter AW      = 14,
+    parameter REPORTS = 1,
     parameter DATA_W  = 128,
     parameter CHECK_W = 16,
     parameter BANKS   = 4,
@@ -30,6 +36,10 @@ module sur_tbl_scrub #(
   result_single,
   result_double,
   result_syndrome,
+  part_single,
+  part_double,
+  word_single,
+  word_double,
   wb_valid,
   wb_row,
   wb_bank,
@@ -66,6 +76,12 @@ module sur_tbl_scrub #(
   output reg result_double;
   output reg [CHECK_W-1:0] result_syndrome;
 
+  // decode flags of this part and of the whole word
+  output part_single;
+  output part_double;
+  input word_single;
+  input word_double;
+
   // write-back of a corrected word
   output wb_valid;
   output [AW-BANK_W-1:0] wb_row;
@@ -86,6 +102,7 @@ module sur_tbl_scrub #(
   localparam PTR_W = 2;
   localparam COUNT_W = 3;
   localparam [COUNT_W-1:0] QUEUE_LAST = QUEUE - 1;
+  localparam [0:0] REPORT_ON = REPORTS[0];
 
   // stage 0: bank access
   reg                         s0_valid;
@@ -207,8 +224,13 @@ module sur_tbl_scrub #(
   );
 
   // A buffer hit never read the bank, so it is reported clean.
-  assign s2_error     = s2_valid & ~s2_hit & (s2_single | s2_double);
-  assign s2_writeback = s2_keep_next & s2_single & ~s2_double;
+  assign part_single  = s2_valid & ~s2_hit & s2_single & ~s2_double;
+  assign part_double  = s2_valid & ~s2_hit & s2_double;
+  assign s2_writeback = s2_keep_next & word_single & ~word_double;
+
+  // Without reports every part of a single word is written back, also a
+  // clean one, so the tables of a word keep the same bank use.
+  assign s2_error     = REPORT_ON ? (part_single | part_double) : (s2_valid & ~s2_hit & s2_writeback);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,7 +250,7 @@ module sur_tbl_scrub #(
 
   // queue head
   assign head_overwritten = queue_overwritten[head];
-  assign report_valid = queue_valid[head] & queue_report[head];
+  assign report_valid = REPORT_ON & queue_valid[head] & queue_report[head];
   assign report_addr = queue_addr[head*AW+:AW];
   assign report_double = queue_double[head];
   assign report_syndrome = queue_syndrome[head*CHECK_W+:CHECK_W];
@@ -236,7 +258,7 @@ module sur_tbl_scrub #(
   assign wb_row = queue_addr[head*AW+BANK_W+:AW-BANK_W];
   assign wb_bank = queue_bank[head*BANK_W+:BANK_W];
   assign head_done        = queue_valid[head]
-                          & (~queue_report[head] | report_grant)
+                          & (~REPORT_ON | ~queue_report[head] | report_grant)
                           & (~queue_writeback[head] | wb_grant | head_overwritten);
 
   sur_ecc_enc #(
@@ -280,7 +302,7 @@ module sur_tbl_scrub #(
         queue_valid[tail]                     <= 1'b1;
         queue_report[tail]                    <= 1'b1;
         queue_writeback[tail]                 <= s2_writeback;
-        queue_double[tail]                    <= s2_double;
+        queue_double[tail]                    <= part_double;
         queue_addr[tail*AW+:AW]               <= s2_addr;
         queue_bank[tail*BANK_W+:BANK_W]       <= s2_bank;
         queue_syndrome[tail*CHECK_W+:CHECK_W] <= s2_syndrome;

@@ -165,6 +165,9 @@ module sur_thr #(
   wire                           table_scrub_lap;
   wire                           table_err_scrub;
   wire                           unused_scrub_valid;
+  wire                           unused_scrub_ready;
+  wire                           scrub_part_single;
+  wire                           scrub_part_double;
   wire    [              AW-1:0] unused_scrub_addr;
   wire                           unused_scrub_single;
   wire                           unused_scrub_double;
@@ -330,6 +333,12 @@ module sur_thr #(
       .scrub_en         (csr_scrub_en),
       .scrub_hold       (ecc_hold),
       .scrub_lap        (table_scrub_lap),
+      .scrub_ready      (unused_scrub_ready),
+      .scrub_join       (1'b1),
+      .scrub_part_single(scrub_part_single),
+      .scrub_part_double(scrub_part_double),
+      .scrub_word_single(scrub_part_single),
+      .scrub_word_double(scrub_part_double),
       .scrub_valid      (unused_scrub_valid),
       .scrub_result_addr(unused_scrub_addr),
       .scrub_single     (unused_scrub_single),

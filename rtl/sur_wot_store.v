@@ -80,6 +80,7 @@ module sur_wot_store (
   /* verilator lint_off UNUSEDSIGNAL */
   wire                    rec_rd_valid;
   wire                    rec_scrub_valid;
+  wire                    rec_scrub_ready;
   wire [          AW-1:0] rec_scrub_addr;
   wire                    rec_scrub_single;
   wire                    rec_scrub_double;
@@ -87,12 +88,17 @@ module sur_wot_store (
   wire [ REC_CHECK_W-1:0] rec_err_syndrome;
   wire                    pend_rd_valid;
   wire                    pend_scrub_valid;
+  wire                    pend_scrub_ready;
   wire [          AW-1:0] pend_scrub_addr;
   wire                    pend_scrub_single;
   wire                    pend_scrub_double;
   wire [PEND_CHECK_W-1:0] pend_scrub_syndrome;
   wire [PEND_CHECK_W-1:0] pend_err_syndrome;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                    rec_part_single;
+  wire                    rec_part_double;
+  wire                    pend_part_single;
+  wire                    pend_part_double;
 
   sur_tbl #(
       .DEPTH      (ORDERS),
@@ -114,6 +120,12 @@ module sur_wot_store (
       .scrub_en         (scrub_en),
       .scrub_hold       (scrub_hold),
       .scrub_lap        (rec_scrub_lap),
+      .scrub_ready      (rec_scrub_ready),
+      .scrub_join       (1'b1),
+      .scrub_part_single(rec_part_single),
+      .scrub_part_double(rec_part_double),
+      .scrub_word_single(rec_part_single),
+      .scrub_word_double(rec_part_double),
       .scrub_valid      (rec_scrub_valid),
       .scrub_result_addr(rec_scrub_addr),
       .scrub_single     (rec_scrub_single),
@@ -148,6 +160,12 @@ module sur_wot_store (
       .scrub_en         (scrub_en),
       .scrub_hold       (scrub_hold),
       .scrub_lap        (pend_scrub_lap),
+      .scrub_ready      (pend_scrub_ready),
+      .scrub_join       (1'b1),
+      .scrub_part_single(pend_part_single),
+      .scrub_part_double(pend_part_double),
+      .scrub_word_single(pend_part_single),
+      .scrub_word_double(pend_part_double),
       .scrub_valid      (pend_scrub_valid),
       .scrub_result_addr(pend_scrub_addr),
       .scrub_single     (pend_scrub_single),

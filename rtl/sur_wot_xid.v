@@ -150,6 +150,9 @@ module sur_wot_xid #(
   wire                       table_err_double;
   wire    [     CHECK_W-1:0] unused_err_syndrome;
   wire                       unused_scrub_valid;
+  wire                       unused_scrub_ready;
+  wire                       scrub_part_single;
+  wire                       scrub_part_double;
   wire    [          AW-1:0] unused_scrub_addr;
   wire                       unused_scrub_single;
   wire                       unused_scrub_double;
@@ -330,6 +333,12 @@ module sur_wot_xid #(
       .scrub_en         (scrub_en),
       .scrub_hold       (scrub_hold),
       .scrub_lap        (scrub_lap),
+      .scrub_ready      (unused_scrub_ready),
+      .scrub_join       (1'b1),
+      .scrub_part_single(scrub_part_single),
+      .scrub_part_double(scrub_part_double),
+      .scrub_word_single(scrub_part_single),
+      .scrub_word_double(scrub_part_double),
       .scrub_valid      (unused_scrub_valid),
       .scrub_result_addr(unused_scrub_addr),
       .scrub_single     (unused_scrub_single),

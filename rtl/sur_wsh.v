@@ -321,13 +321,13 @@ module sur_wsh #(
   // scrub findings and laps of the tables
   wire                              scrub_hold;
   wire [                  TAGS-1:0] tag_lap;
-  wire [                  TAGS-1:0] tag_err_valid;
-  wire [                  TAGS-1:0] tag_err_double;
-  wire [            TAGS*SET_W-1:0] tag_err_set;
+  wire [                       1:0] tag_err_valid;
+  wire [                       1:0] tag_err_double;
+  wire [               2*SET_W-1:0] tag_err_set;
   wire [                       3:0] pay_lap;
-  wire [                       3:0] pay_err_valid;
-  wire [                       3:0] pay_err_double;
-  wire [              4*PAY_AW-1:0] pay_err_addr;
+  wire [                       1:0] pay_err_valid;
+  wire [                       1:0] pay_err_double;
+  wire [              2*PAY_AW-1:0] pay_err_addr;
   wire                              loc_lap;
   wire                              loc_err_valid;
   wire                              loc_err_double;

@@ -4,8 +4,9 @@
 // the read flags, in a fixed order: the tags of sub-table 0 (or of the sub-table
 // a WASH read or clear names), the tags of sub-table 1, the payload word and the
 // WASH_LOC word. They are registered and enter the report queue at P11 with the
-// scrub findings of all 21 tables of the unit. The scrub lap pulses once every table has finished a walk
-// since the previous pulse.
+// scrub findings, one per word: the tag word of each sub-table, the payload word
+// of each sub-table and the WASH_LOC word. The scrub lap pulses once every
+// table has finished a walk since the previous pulse.
 module sur_wsh_ecc (
   clk,
   rst_n,
@@ -58,18 +59,23 @@ module sur_wsh_ecc (
   localparam WAY_W = SUR_WASH_WAY_W;
   localparam TAGS = 2 * WAYS;
   localparam PAYS = 4;
+  localparam WORDS = 2;
   localparam PAY_AW = SET_W + WAY_W;
   localparam ADDR_PAD_W = 15 - SET_W;
   localparam HANDLE_PAD_W = 16 - HANDLE_AW;
 
   // report queue
   localparam SOURCES = 4;
-  localparam SCRUBS = TAGS + PAYS + 1;
+  localparam SCRUBS = 2 * WORDS + 1;
   localparam STALL_LEVEL = 4;
   localparam SCRUB_LEVEL = 2;
   // The findings register holds one more operation's findings behind the stall.
   localparam REGISTERED = 1;
-  localparam ROOM = STALL_LEVEL + SOURCES * (SUR_TBL_LATE + 1 + REGISTERED) + SCRUB_LEVEL + 2 * SCRUBS;
+  // The tag and payload findings leave the scrub pipeline of their tables
+  // without a hold, so the scrubs taken before the hold shows still arrive.
+  localparam SCRUB_FLIGHT = 4;
+  localparam ROOM = STALL_LEVEL + SOURCES * (SUR_TBL_LATE + 1 + REGISTERED) + SCRUB_LEVEL + (2 + SCRUB_FLIGHT) * SCRUBS;
+  localparam LAPS = TAGS + PAYS + 1;
   localparam DEPTH = 1 << $clog2(ROOM);
 
   input clk;
@@ -92,15 +98,15 @@ module sur_wsh_ecc (
   input loc_single10;
   input loc_double10;
   input [TAGS-1:0] tag_lap;
-  input [TAGS-1:0] tag_err_valid;
-  input [TAGS-1:0] tag_err_double;
-  input [TAGS*SET_W-1:0] tag_err_set;
+  input [WORDS-1:0] tag_err_valid;
+  input [WORDS-1:0] tag_err_double;
+  input [WORDS*SET_W-1:0] tag_err_set;
   input [PAYS-1:0] pay_lap;
-  input [PAYS-1:0] pay_err_valid;
-  input [PAYS-1:0] pay_err_double;
+  input [WORDS-1:0] pay_err_valid;
+  input [WORDS-1:0] pay_err_double;
   // the way bits of a payload address are not part of a report address
   /* verilator lint_off UNUSEDSIGNAL */
-  input [PAYS*PAY_AW-1:0] pay_err_addr;
+  input [WORDS*PAY_AW-1:0] pay_err_addr;
   /* verilator lint_on UNUSEDSIGNAL */
   input loc_lap;
   input loc_err_valid;
@@ -135,7 +141,7 @@ module sur_wsh_ecc (
   reg [SOURCES*SUR_ER_W-1:0] op_data_q;
   wire [SCRUBS-1:0] scrub_valid;
   wire [SCRUBS*SUR_ER_W-1:0] scrub_data;
-  wire [SCRUBS-1:0] laps;
+  wire [LAPS-1:0] laps;
   wire [SUR_ER_W-1:0] out_data;
   wire queue_lost;
   wire unused_all_seen;
@@ -174,19 +180,19 @@ module sur_wsh_ecc (
     op_data_q <= op_data;
   end
 
-  // scrub findings: tags, payload halves, WASH_LOC
+  // scrub findings: tag words, payload words, WASH_LOC
   generate
-    for (g = 0; g < TAGS; g = g + 1) begin : gen_tag_scrub
-      localparam SUB = g / WAYS;
+    for (g = 0; g < WORDS; g = g + 1) begin : gen_tag_scrub
+      localparam SUB = g;
       localparam [0:0] SUB_CODE = SUB[0];
       assign scrub_data[g*SUR_ER_W+:SUR_ER_W] = report(
           tag_err_double[g], SUR_TID_WASH, wash_addr(SUB_CODE, tag_err_set[g*SET_W+:SET_W])
       );
     end
-    for (g = 0; g < PAYS; g = g + 1) begin : gen_pay_scrub
-      localparam SUB = g / 2;
+    for (g = 0; g < WORDS; g = g + 1) begin : gen_pay_scrub
+      localparam SUB = g;
       localparam [0:0] SUB_CODE = SUB[0];
-      assign scrub_data[(TAGS+g)*SUR_ER_W+:SUR_ER_W] = report(
+      assign scrub_data[(WORDS+g)*SUR_ER_W+:SUR_ER_W] = report(
           pay_err_double[g], SUR_TID_WASH, wash_addr(SUB_CODE, pay_err_addr[g*PAY_AW+WAY_W+:SET_W])
       );
     end
@@ -228,7 +234,7 @@ module sur_wsh_ecc (
   assign laps           = {loc_lap, pay_lap, tag_lap};
 
   sur_lap_join #(
-      .WIDTH(SCRUBS)
+      .WIDTH(LAPS)
   ) u_lap_join (
       .clk     (clk),
       .rst_n   (rst_n),

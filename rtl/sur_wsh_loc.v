@@ -54,6 +54,9 @@ module sur_wsh_loc (
   /* verilator lint_off UNUSEDSIGNAL */
   wire               unused_rd_valid;
   wire               unused_scrub_valid;
+  wire               unused_scrub_ready;
+  wire               scrub_part_single;
+  wire               scrub_part_double;
   wire [     AW-1:0] unused_scrub_addr;
   wire               unused_scrub_single;
   wire               unused_scrub_double;
@@ -81,6 +84,12 @@ module sur_wsh_loc (
       .scrub_en         (scrub_en),
       .scrub_hold       (scrub_hold),
       .scrub_lap        (scrub_lap),
+      .scrub_ready      (unused_scrub_ready),
+      .scrub_join       (1'b1),
+      .scrub_part_single(scrub_part_single),
+      .scrub_part_double(scrub_part_double),
+      .scrub_word_single(scrub_part_single),
+      .scrub_word_double(scrub_part_double),
       .scrub_valid      (unused_scrub_valid),
       .scrub_result_addr(unused_scrub_addr),
       .scrub_single     (unused_scrub_single),

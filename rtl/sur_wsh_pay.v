@@ -2,9 +2,13 @@
 //
 // The two halves of a word are read and written together, which keeps the write
 // buffer's word within what the lint and the RAM tiling expect. A word is single
-// when a half was corrected and neither failed. Every table walks its own
-// addresses for the scrub and reports its scrub findings on its own. The place
-// of a read travels with it, so the word leaves with the place it was read from.
+// when a half was corrected and neither failed. The place of a read travels
+// with it, so the word leaves with the place it was read from.
+//
+// The scrub also treats the halves as one word, with one finding per word and
+// a write-back of both halves or neither. The halves see the same reads, writes
+// and write-backs, so their walks stay in step without a join, which keeps the
+// join off the payload read address.
 module sur_wsh_pay (
   clk,
   rst_n,
@@ -56,9 +60,9 @@ module sur_wsh_pay (
   input scrub_en;
   input scrub_hold;
   output [TABLES-1:0] scrub_lap;
-  output [TABLES-1:0] scrub_err_valid;
-  output [TABLES-1:0] scrub_err_double;
-  output [TABLES*AW-1:0] scrub_err_addr;
+  output [1:0] scrub_err_valid;
+  output [1:0] scrub_err_double;
+  output [2*AW-1:0] scrub_err_addr;
   output stall_req;
   output init_done;
 
@@ -73,6 +77,16 @@ module sur_wsh_pay (
   wire [TABLES-1:0] table_stall;
   wire [TABLES-1:0] table_init_done;
 
+  // scrub of each half, then of each word
+  wire [TABLES-1:0] scrub_ready;
+  wire [TABLES-1:0] part_single;
+  wire [TABLES-1:0] part_double;
+  wire [TABLES-1:0] result_single;
+  wire [TABLES-1:0] result_double;
+  wire [TABLES*AW-1:0] result_addr;
+  wire [1:0] word_single;
+  wire [1:0] word_double;
+
   genvar g;
 
   generate
@@ -81,24 +95,23 @@ module sur_wsh_pay (
       localparam HALF = g % 2;
       localparam [0:0] SUB_CODE = SUB[0];
 
-      wire                          err_valid;
-      wire                          err_scrub;
-
       /* verilator lint_off UNUSEDSIGNAL */
       wire                          unused_rd_valid;
       wire                          unused_scrub_valid;
-      wire [                AW-1:0] unused_scrub_addr;
-      wire                          unused_scrub_single;
-      wire                          unused_scrub_double;
       wire [8*((HALF_W+63)/64)-1:0] unused_scrub_syndrome;
+      wire                          unused_err_valid;
+      wire [                AW-1:0] unused_err_addr;
+      wire                          unused_err_double;
       wire [8*((HALF_W+63)/64)-1:0] unused_err_syndrome;
+      wire                          unused_err_scrub;
       /* verilator lint_on UNUSEDSIGNAL */
 
       sur_tbl #(
-          .DEPTH      (WASH_SETS * WAYS),
-          .DATA_W     (HALF_W),
-          .BUF_DEPTH  (SUR_TBL_BUF),
-          .LATE_WRITES(SUR_TBL_LATE)
+          .DEPTH        (WASH_SETS * WAYS),
+          .DATA_W       (HALF_W),
+          .BUF_DEPTH    (SUR_TBL_BUF),
+          .LATE_WRITES  (SUR_TBL_LATE),
+          .SCRUB_REPORTS(0)
       ) u_tbl (
           .clk              (clk),
           .rst_n            (rst_n),
@@ -114,21 +127,40 @@ module sur_wsh_pay (
           .scrub_en         (scrub_en),
           .scrub_hold       (scrub_hold),
           .scrub_lap        (scrub_lap[g]),
+          .scrub_ready      (scrub_ready[g]),
+          .scrub_join       (1'b1),
+          .scrub_part_single(part_single[g]),
+          .scrub_part_double(part_double[g]),
+          .scrub_word_single(word_single[SUB]),
+          .scrub_word_double(word_double[SUB]),
           .scrub_valid      (unused_scrub_valid),
-          .scrub_result_addr(unused_scrub_addr),
-          .scrub_single     (unused_scrub_single),
-          .scrub_double     (unused_scrub_double),
+          .scrub_result_addr(result_addr[g*AW+:AW]),
+          .scrub_single     (result_single[g]),
+          .scrub_double     (result_double[g]),
           .scrub_syndrome   (unused_scrub_syndrome),
-          .err_valid        (err_valid),
-          .err_addr         (scrub_err_addr[g*AW+:AW]),
-          .err_double       (scrub_err_double[g]),
+          .err_valid        (unused_err_valid),
+          .err_addr         (unused_err_addr),
+          .err_double       (unused_err_double),
           .err_syndrome     (unused_err_syndrome),
-          .err_scrub        (err_scrub),
+          .err_scrub        (unused_err_scrub),
           .stall_req        (table_stall[g]),
           .init_done        (table_init_done[g])
       );
+    end
 
-      assign scrub_err_valid[g] = err_valid & err_scrub;
+    for (g = 0; g < 2; g = g + 1) begin : gen_word
+      // scrub_ready is for the checker, which holds the halves to one walk
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [1:0] unused_ready = scrub_ready[2*g+:2];
+      wire [AW-1:0] unused_result_addr = result_addr[(2*g+1)*AW+:AW];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign word_double[g]           = |part_double[2*g+:2];
+      assign word_single[g]           = (|part_single[2*g+:2]) & ~word_double[g];
+
+      assign scrub_err_valid[g]       = |(result_single[2*g+:2] | result_double[2*g+:2]);
+      assign scrub_err_double[g]      = |result_double[2*g+:2];
+      assign scrub_err_addr[g*AW+:AW] = result_addr[2*g*AW+:AW];
     end
   endgenerate
 

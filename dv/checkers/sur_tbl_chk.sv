@@ -4,6 +4,7 @@ module sur_tbl_chk #(
   parameter DATA_W      = 128,
   parameter BUF_DEPTH   = 32,
   parameter LATE_WRITES = 14,
+  parameter SCRUB_REPORTS = 1,
   parameter AW          = $clog2(DEPTH),
   parameter LANES       = (DATA_W + 63) / 64
 ) (
@@ -21,6 +22,10 @@ module sur_tbl_chk #(
   input                        scrub_en,
   input                        scrub_hold,
   input                        scrub_lap,
+  input                        scrub_ready,
+  input                        scrub_join,
+  input                        scrub_word_single,
+  input                        scrub_word_double,
   input                        scrub_valid,
   input                        err_valid,
   input [AW-1:0]               err_addr,
@@ -172,6 +177,15 @@ module sur_tbl_chk #(
   // scrub reports leave only after a cycle without scrub_hold, and never beside a read report
   a_scrub_report_hold: assert property (err_scrub |-> err_valid && $past(!scrub_hold));
 
+  // a joined walk takes its address only with every table of its word, and
+  // without reports its findings leave on the result port alone
+  a_take_joined:      assert property (scrub_take |-> scrub_ready && scrub_join);
+  a_ready_when_taken: assert property (scrub_ready && scrub_join |-> scrub_take);
+  a_word_flags:       assert property (!(scrub_word_single && scrub_word_double));
+  if (SCRUB_REPORTS == 0) begin : gen_results_only
+    a_no_scrub_report: assert property (!err_scrub);
+  end
+
   // the scrub write-back drop rule relies on this
   a_no_write_on_scrub_read: assert property (|bank_scrub |-> !(write_go && wr_addr == scrub_addr));
 
@@ -233,7 +247,8 @@ bind sur_tbl sur_tbl_chk #(
   .DEPTH(DEPTH),
   .DATA_W(DATA_W),
   .BUF_DEPTH(BUF_DEPTH),
-  .LATE_WRITES(LATE_WRITES)
+  .LATE_WRITES(LATE_WRITES),
+  .SCRUB_REPORTS(SCRUB_REPORTS)
 ) tbl_checker (
   .clk(clk),
   .rst_n(rst_n),
@@ -249,6 +264,10 @@ bind sur_tbl sur_tbl_chk #(
   .scrub_en(scrub_en),
   .scrub_hold(scrub_hold),
   .scrub_lap(scrub_lap),
+  .scrub_ready(scrub_ready),
+  .scrub_join(scrub_join),
+  .scrub_word_single(scrub_word_single),
+  .scrub_word_double(scrub_word_double),
   .scrub_valid(scrub_valid),
   .err_valid(err_valid),
   .err_addr(err_addr),

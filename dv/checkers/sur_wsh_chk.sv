@@ -129,6 +129,69 @@ module sur_wsh_ecc_chk (
 
 endmodule
 
+// The ways of a tag sub-table walk as one: every result of the sub-table comes
+// in one cycle and names one set, and the word is single or double, not both.
+module sur_wsh_tags_chk #(
+  parameter SET_W = 12,
+  parameter WAYS  = 8
+) (
+  input                      clk,
+  input                      rst_n,
+  input [2*WAYS-1:0]         result_valid,
+  input [2*WAYS*SET_W-1:0]   result_set,
+  input [1:0]                join_walk,
+  input [2*WAYS-1:0]         scrub_ready,
+  input [1:0]                word_single,
+  input [1:0]                word_double
+);
+
+  for (genvar s = 0; s < 2; s++) begin : gen_sub
+    wire [WAYS-1:0] valid = result_valid[s*WAYS +: WAYS];
+
+    a_results_together: assert property (@(posedge clk) disable iff (!rst_n)
+      valid == '0 || valid == '1);
+
+    a_join_all_ready: assert property (@(posedge clk) disable iff (!rst_n)
+      join_walk[s] == (&scrub_ready[s*WAYS +: WAYS]));
+
+    a_word_one_kind: assert property (@(posedge clk) disable iff (!rst_n)
+      !(word_single[s] && word_double[s]));
+
+    for (genvar w = 1; w < WAYS; w++) begin : gen_way
+      a_result_same_set: assert property (@(posedge clk) disable iff (!rst_n)
+        valid[0] |-> result_set[(s*WAYS+w)*SET_W +: SET_W] == result_set[s*WAYS*SET_W +: SET_W]);
+    end
+  end
+
+endmodule
+
+// The payload halves of a sub-table share every read, write and write-back, so
+// their walks stay in step without a join.
+module sur_wsh_pay_chk #(
+  parameter AW = 15
+) (
+  input              clk,
+  input              rst_n,
+  input [3:0]        scrub_ready,
+  input [4*AW-1:0]   result_addr,
+  input [3:0]        result_single,
+  input [3:0]        result_double,
+  input [1:0]        scrub_err_valid
+);
+
+  for (genvar s = 0; s < 2; s++) begin : gen_sub
+    a_halves_ready: assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_ready[2*s] == scrub_ready[2*s+1]);
+
+    a_halves_address: assert property (@(posedge clk) disable iff (!rst_n)
+      result_addr[2*s*AW +: AW] == result_addr[(2*s+1)*AW +: AW]);
+
+    a_one_finding: assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_err_valid[s] == |{result_single[2*s +: 2], result_double[2*s +: 2]});
+  end
+
+endmodule
+
 bind sur_wsh sur_wsh_chk #(
   .SET_W(SET_W),
   .FOC_W(FOC_W)
@@ -177,4 +240,30 @@ bind sur_wsh_ecc sur_wsh_ecc_chk u_ecc_chk (
   .clk(clk),
   .rst_n(rst_n),
   .queue_lost(queue_lost)
+);
+
+bind sur_wsh_tags sur_wsh_tags_chk #(
+  .SET_W(SET_W),
+  .WAYS(WAYS)
+) u_tags_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .result_valid(result_valid),
+  .result_set(result_set),
+  .join_walk(join_walk),
+  .scrub_ready(scrub_ready),
+  .word_single(word_single),
+  .word_double(word_double)
+);
+
+bind sur_wsh_pay sur_wsh_pay_chk #(
+  .AW(AW)
+) u_pay_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .scrub_ready(scrub_ready),
+  .result_addr(result_addr),
+  .result_single(result_single),
+  .result_double(result_double),
+  .scrub_err_valid(scrub_err_valid)
 );

@@ -14,6 +14,12 @@ module table_pins (
   scrub_en,
   scrub_hold,
   scrub_lap,
+  scrub_ready,
+  scrub_join,
+  scrub_part_single,
+  scrub_part_double,
+  scrub_word_single,
+  scrub_word_double,
   scrub_valid,
   scrub_result_addr,
   scrub_single,
@@ -48,6 +54,12 @@ module table_pins (
   input scrub_en;
   input scrub_hold;
   output scrub_lap;
+  output scrub_ready;
+  input scrub_join;
+  output scrub_part_single;
+  output scrub_part_double;
+  input scrub_word_single;
+  input scrub_word_double;
   output scrub_valid;
   output [AW-1:0] scrub_result_addr;
   output scrub_single;

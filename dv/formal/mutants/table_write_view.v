@@ -14,6 +14,12 @@ module sur_tbl (
   scrub_en,
   scrub_hold,
   scrub_lap,
+  scrub_ready,
+  scrub_join,
+  scrub_part_single,
+  scrub_part_double,
+  scrub_word_single,
+  scrub_word_double,
   scrub_valid,
   scrub_result_addr,
   scrub_single,
@@ -32,6 +38,7 @@ module sur_tbl (
   parameter DATA_W = 128;
   parameter BUF_DEPTH = 32;
   parameter LATE_WRITES = 14;
+  parameter SCRUB_REPORTS = 1;
 
   localparam AW = $clog2(DEPTH);
   localparam LANES = (DATA_W + 63) / 64;
@@ -50,6 +57,12 @@ module sur_tbl (
   input scrub_en;
   input scrub_hold;
   output scrub_lap;
+  output scrub_ready;
+  input scrub_join;
+  output scrub_part_single;
+  output scrub_part_double;
+  input scrub_word_single;
+  input scrub_word_double;
   output scrub_valid;
   output [AW-1:0] scrub_result_addr;
   output scrub_single;
@@ -85,6 +98,12 @@ module sur_tbl (
     .scrub_en(scrub_en),
     .scrub_hold(scrub_hold),
     .scrub_lap(scrub_lap),
+    .scrub_ready(scrub_ready),
+    .scrub_join(scrub_join),
+    .scrub_part_single(scrub_part_single),
+    .scrub_part_double(scrub_part_double),
+    .scrub_word_single(scrub_word_single),
+    .scrub_word_double(scrub_word_double),
     .scrub_valid(scrub_valid),
     .scrub_result_addr(scrub_result_addr),
     .scrub_single(scrub_single),

@@ -11,6 +11,11 @@ module tb_sur_tbl;
 
   tbl_if tif (.clk(clk));
 
+  // a table on its own: it joins its own walk and its part is the word
+  logic scrub_ready;
+  logic scrub_part_single;
+  logic scrub_part_double;
+
   sur_tbl #(
     .DEPTH(DEPTH),
     .DATA_W(DATA_W),
@@ -31,6 +36,12 @@ module tb_sur_tbl;
     .scrub_en(tif.scrub_en),
     .scrub_hold(tif.scrub_hold),
     .scrub_lap(tif.scrub_lap),
+    .scrub_ready(scrub_ready),
+    .scrub_join(1'b1),
+    .scrub_part_single(scrub_part_single),
+    .scrub_part_double(scrub_part_double),
+    .scrub_word_single(scrub_part_single),
+    .scrub_word_double(scrub_part_double),
     .scrub_valid(tif.scrub_valid),
     .scrub_result_addr(tif.scrub_result_addr),
     .scrub_single(tif.scrub_single),

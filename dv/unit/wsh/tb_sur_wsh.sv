@@ -2355,6 +2355,15 @@ module tb_sur_wsh;
     if (rst_n && wsh_scrub_lap === 1'b1)
       scrub_laps++;
 
+  // A tag word is the eight ways of a set, a payload word both halves of a way.
+  function automatic bit [35:0] word_id(int kind, int sub, int set, int way, int handle);
+    case (kind)
+      0: return {2'd0, sub[0], 3'd0, set[11:0], 3'd0, 15'd0};
+      1: return {2'd1, sub[0], 3'd0, set[11:0], way[2:0], 15'd0};
+      default: return {2'd2, 19'd0, handle[14:0]};
+    endcase
+  endfunction
+
   task automatic scenario_scrub();
     typedef struct {
       int kind;
@@ -2366,6 +2375,7 @@ module tb_sur_wsh;
     } word_t;
     word_t     singles[$];
     word_t     doubles[$];
+    bit        counted[bit [35:0]];
     int        earlier[bit [20:0]];
     bit [20:0] key;
     int        laps;
@@ -2377,7 +2387,9 @@ module tb_sur_wsh;
     random_left = 1000;
     settle();
 
-    // one set with a single in every tag table, so 16 findings share a cycle
+    // One set with a single in every tag table. The eight ways of a
+    // sub-table make one word, so the two sub-tables give one finding each,
+    // in the same cycle at rest.
     begin
       int set = $urandom % WASH_SETS;
       for (int sub = 0; sub < 2; sub++)
@@ -2392,7 +2404,7 @@ module tb_sur_wsh;
     doubles.push_back('{1, 0, $urandom % WASH_SETS, $urandom % WAYS, 1, 0});
     doubles.push_back('{2, 0, 0, 0, 0, $urandom % ORDERS});
 
-    // one flip per word: drop repeats
+    // one flip per table word, and no single in a word with a double
     foreach (singles[i]) begin
       word_t w = singles[i];
       bit    seen = 0;
@@ -2400,8 +2412,8 @@ module tb_sur_wsh;
         if (singles[j] == w)
           seen = 1;
       foreach (doubles[j])
-        if (doubles[j].kind == w.kind && doubles[j].sub == w.sub && doubles[j].set == w.set
-            && doubles[j].way == w.way && doubles[j].handle == w.handle)
+        if (word_id(doubles[j].kind, doubles[j].sub, doubles[j].set, doubles[j].way, doubles[j].handle)
+            == word_id(w.kind, w.sub, w.set, w.way, w.handle))
           seen = 1;
       if (seen)
         singles[i].kind = -1;
@@ -2436,14 +2448,19 @@ module tb_sur_wsh;
     if (hold_cycles == 0)
       error("scrub_hold never rose");
     $display("scrub: at most %0d findings in one cycle, scrub_hold for %0d cycles", most_findings, hold_cycles);
-    if (most_findings < 4)
-      error($sformatf("at most %0d findings in one cycle, expected 4 or more", most_findings));
+    if (most_findings < 2)
+      error($sformatf("at most %0d findings in one cycle, expected 2 or more", most_findings));
 
-    // what the scrub reported, word by word
+    // what the scrub reported, one finding per word
     foreach (singles[i]) begin
-      word_t w = singles[i];
+      word_t     w = singles[i];
+      bit [35:0] id;
       if (w.kind < 0)
         continue;
+      id = word_id(w.kind, w.sub, w.set, w.way, w.handle);
+      if (counted.exists(id))
+        continue;
+      counted[id] = 1;
       key = (w.kind == 2) ? {1'b0, TID_WASH_LOC, 16'(w.handle)}
                           : {1'b0, TID_WASH, w.sub[0], 3'd0, 12'(w.set)};
       reports_expected[key]++;
