@@ -867,7 +867,11 @@ Payload word        an order whose entry exists, a WASH read,    WASH, ``{s, set
 WASH_LOC word       an event with close or unmark                WASH_LOC, handle
 ==================  ===========================================  =====================  ===================
 
-An event whose WASH_LOC word has a double-bit error does not use a payload word.
+An event whose WASH_LOC word has a double-bit error does not use a payload word. A tag that reads with a
+double-bit error matches no key, whichever of its bits failed, so an order whose entry sits in that way finds no
+entry and reads no payload word. The order is rejected with ``ECC`` for its tag word in any case. A removal by
+the event at P10 writes a zero tag into its way before the order at P9 decides, so the second result of that
+order leaves a double-bit error of that way out, as it does for a way that a WASH clear at P10 empties.
 
 The findings of one operation go into the unit's ``sur_ecc_q`` in the order of the table above, with the five
 scrub findings of a cycle (one per tag word, payload word and WASH_LOC walk), and one report leaves per cycle. The

@@ -304,10 +304,6 @@ Weaknesses
 - The outside review of the wash store tables and the throttles (design review) did not read ``sur_wot_hash``,
   which places the wash keys, or ``sur_lap_join``, nor ``sur_csr``, whose ``THR_INTERVAL`` write pulse
   ``sur_thr`` relies on.
-- A double-bit error in the valid bit or key of the tag of the way that holds an order's wash entry hides the
-  entry, so the order reads no payload word and counts none of its errors, while the specification (section Words an operation uses) lists
-  that payload word without a rule for its tag. The order is rejected with ``ECC`` either way. The unit bench of
-  ``sur_wsh`` follows the RTL.
 - The refill counter of the throttles wraps after 2^32 refills, and a bucket whose mark is exactly that many
   refills old reads as if none had passed (specification, section Token buckets). With ``THR_INTERVAL`` = 5 that
   happens to an account or session idle for 21.5 s, and for as many intervals as its depth the bucket then holds

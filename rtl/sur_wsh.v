@@ -474,8 +474,10 @@ module sur_wsh #(
   generate
     for (g = 0; g < TAGS; g = g + 1) begin : gen_tag_word
       wire [TAG_W-1:0] word = tag_rd_word[g*TAG_W+:TAG_W];
+      // A tag with a double-bit error matches no key, whichever bits failed.
+      wire readable = word[TAG_VALID] & ~tag_rd_double[g];
       assign tag_rd_valid[g] = word[TAG_VALID];
-      assign tag_rd_match[g] = word[TAG_VALID] & (word[TAG_KEY+:KEY_W] == cur_op[ST_TAG_DATA*OP_W+OP_SYMBOL+:KEY_W]);
+      assign tag_rd_match[g] = readable & (word[TAG_KEY+:KEY_W] == cur_op[ST_TAG_DATA*OP_W+OP_SYMBOL+:KEY_W]);
     end
   endgenerate
 

@@ -375,7 +375,9 @@ module sur_wsh_decide (
   wire found9_b = found9 & ~(remove9 & same9) & ~gone9;
   wire [TAGS-1:0] freed9;
   wire [TAGS-1:0] wiped9;
-  wire dbe9_b = check_order & ((|(check_tag_dbe & ~wiped9)) | (found9_b & check_pay_dbe & ~hit9));
+  // A removal at P10 writes a zero tag before the order decides, so a bad tag
+  // in that way decides nothing.
+  wire dbe9_b = check_order & ((|(check_tag_dbe & ~wiped9 & ~freed9)) | (found9_b & check_pay_dbe & ~hit9));
 
   generate
     for (g = 0; g < TAGS; g = g + 1) begin : gen_freed

@@ -2563,6 +2563,116 @@ module tb_sur_wsh;
     check_reports();
   endtask
 
+  // A double-bit error in the tag of the way that holds an entry. The tag
+  // matches no key whichever two bits failed, check bits included, so an order
+  // on the key reads no payload word, counts none of its errors and is
+  // rejected with ECC, and so is an order of another key on the same set. A
+  // close or retire names its way through WASH_LOC and works as usual. The
+  // last slot then goes by a close, a close with the order one cycle behind
+  // it, a retire or a WASH clear, and the order after it is checked as usual.
+  function automatic int seen_since(int earlier[bit [20:0]], bit [20:0] key);
+    return (reports_seen.exists(key) ? reports_seen[key] : 0) - (earlier.exists(key) ? earlier[key] : 0);
+  endfunction
+
+  task automatic scenario_tag_dbe();
+    for (int round = 0; round < 16; round++) begin
+      bit [11:0]      group = 1400 + round;
+      bit [KEY_W-1:0] key = wash_key(group, 16'd9);
+      int             first = push(make_order(group, 16'd9, 1, 1000, SUR_POLICY_CANCEL_OLD));
+      int             last = push(make_order(group, 16'd9, 1, 1010, SUR_POLICY_CANCEL_OLD));
+      int             probe;
+      int             neighbour;
+      int             after;
+      int             data_bits = tag_data_bits();
+      int             check_bits = tag_word_bits() - data_bits;
+      int             bit_a;
+      int             bit_b;
+      int             earlier[bit [20:0]];
+      bit [20:0]      tag_double;
+      bit [20:0]      pay_single;
+      int             side = $urandom % 2;
+      loc_t           loc;
+      settle();
+      if (!find_entry(key, loc))
+        $fatal(1, "tag_dbe: no entry");
+      tag_double = {1'b1, TID_WASH, loc.sub, 3'd0, 12'(loc.set)};
+      pay_single = {1'b0, TID_WASH, loc.sub, 3'd0, 12'(loc.set)};
+
+      // two data bits, two check bits, or one of each
+      case (round % 3)
+        0: begin
+          bit_a = $urandom % data_bits;
+          do bit_b = $urandom % data_bits; while (bit_b == bit_a);
+        end
+        1: begin
+          bit_a = data_bits + $urandom % check_bits;
+          do bit_b = data_bits + $urandom % check_bits; while (bit_b == bit_a);
+        end
+        default: begin
+          bit_a = $urandom % data_bits;
+          bit_b = data_bits + $urandom % check_bits;
+        end
+      endcase
+      inject_tag(loc.sub, loc.set, loc.way, bit_a, bit_b);
+      tag_error[loc.sub][loc.set][loc.way] = 2;
+      flip_payload(loc.sub, loc.set, loc.way, side, 0);
+      payload_error[loc.sub][loc.set][loc.way][side] = 1;
+
+      // a crossing buy on the key and an order of another key on the set
+      earlier = reports_seen;
+      probe = push(make_order(group, 16'd9, 0, 1020, SUR_POLICY_CANCEL_OLD));
+      blanks(4);
+      neighbour = push(order_on_key(key_in_set_of(loc.sub, loc.set), 0, 990, SUR_POLICY_CANCEL_OLD));
+      settle();
+      if (expects[probe].reason != SUR_RSN_ECC || expects[neighbour].reason != SUR_RSN_ECC)
+        error($sformatf("tag_dbe: the model gives reasons %02h and %02h, not ECC", expects[probe].reason,
+                        expects[neighbour].reason));
+      if (seen_since(earlier, tag_double) != 2)
+        error($sformatf("tag_dbe: %0d findings of the bad tag word, 2 expected", seen_since(earlier, tag_double)));
+      if (seen_since(earlier, pay_single) != 0)
+        error($sformatf("tag_dbe: an order counted the hidden payload word %0d times",
+                        seen_since(earlier, pay_single)));
+
+      // A close of the first order reads the payload word that WASH_LOC
+      // names, whatever its tag holds, and frees the slot.
+      earlier = reports_seen;
+      void'(push(make_close(first)));
+      settle();
+      if (seen_since(earlier, pay_single) != 1 || seen_since(earlier, tag_double) != 0)
+        error("tag_dbe: the close did not count exactly its payload word");
+      if (!slots[loc.sub][loc.set][loc.way][1][1].valid || slots[loc.sub][loc.set][loc.way][1][0].valid)
+        error("tag_dbe: the close did not free its slot in the model");
+
+      // the last slot, and an order on the key after it
+      case (round % 4)
+        0: begin
+          void'(push(make_close(last)));
+          settle();
+          after = push(make_order(group, 16'd9, 0, 990, SUR_POLICY_CANCEL_OLD));
+        end
+        1: begin
+          void'(push(make_close(last)));
+          after = push(make_order(group, 16'd9, 0, 990, SUR_POLICY_CANCEL_OLD));
+        end
+        2: begin
+          void'(push(retire_of(last)));
+          settle();
+          after = push(make_order(group, 16'd9, 0, 990, SUR_POLICY_CANCEL_OLD));
+        end
+        default: begin
+          void'(push(make_clear(loc.sub, loc.set, loc.way)));
+          settle();
+          after = push(make_order(group, 16'd9, 0, 990, SUR_POLICY_CANCEL_OLD));
+        end
+      endcase
+      settle();
+      if (tag_error[loc.sub][loc.set][loc.way] != 0)
+        error("tag_dbe: the bad tag was not written");
+      if (expects[after].reason != SUR_RSN_NONE)
+        error($sformatf("tag_dbe: the order after the last slot has reason %02h", expects[after].reason));
+    end
+  endtask
+
   // Errors planted while the pipeline is idle, then random traffic that reads
   // and rewrites the faulty words, with the findings compared after each round
   task automatic scenario_ecc_traffic();
@@ -2681,6 +2791,7 @@ module tb_sur_wsh;
       "ecc":         scenario_ecc();
       "ecc_word":    scenario_ecc_word();
       "scrub_word":  scenario_scrub_word();
+      "tag_dbe":     scenario_tag_dbe();
       "ecc_traffic": scenario_ecc_traffic();
       "reset":       scenario_reset();
       "stall":       scenario_stall();

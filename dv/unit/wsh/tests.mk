@@ -173,3 +173,11 @@ wsh_ecc_traffic_TOP := tb_sur_wsh
 wsh_ecc_traffic_C :=
 wsh_ecc_traffic_ARGS := +scenario=ecc_traffic
 wsh_ecc_traffic_SEEDS := 1 2 3
+
+# a double-bit error in the tag of the way that holds an entry
+TESTS += wsh_tag_dbe
+wsh_tag_dbe_FILES := dv/unit/wsh/wsh.f
+wsh_tag_dbe_TOP := tb_sur_wsh
+wsh_tag_dbe_C :=
+wsh_tag_dbe_ARGS := +scenario=tag_dbe
+wsh_tag_dbe_SEEDS := 1 2
