@@ -640,9 +640,10 @@ Findings
        word, give two findings in a pass, where an operation that reads the same word gives one, and the
        specification counts a word once for each read with an error.
      - Low
-     - Not fixed. The halves walk in step, but the tag ways do not, because a tag write goes to one way, so a join
-       needs a walk shared by the tables of a set. Listed in the known issues.
-     - ``wsh_scrub_word`` (known failure)
+     - Fixed in ``sur_tbl`` and ``sur_wsh``: the eight tag tables of a sub-table join their walks, the halves
+       write back together and stay in step, and the unit forms one finding per word from the scrub results. A
+       part of a double word is no longer written back.
+     - ``wsh_scrub_word``, ``wsh_scrub``
    * - W3
      - The unit bench's model of ``sur_wsh`` expected one finding per way of a set and per payload half for an
        operation, where the RTL and the specification give one per word. It also took a mark clear of a slot
@@ -662,9 +663,10 @@ Findings
        says of the account record that it must read without a double-bit error for the words it names, but gives
        no such rule for the tag.
      - Low
-     - None in the RTL. The specification needs the rule that the payload word is used only when the tag of its
-       way reads without a double-bit error. Listed in the known issues, and the unit model follows the RTL.
-     - ``wsh_ecc_traffic``
+     - The specification (Words an operation uses) now gives the rule for every operation. In ``sur_wsh`` a tag
+       that reads with a double-bit error matches no key whichever bits failed, and the result of an order with
+       the removal at P10 leaves out the error of the removed way.
+     - ``wsh_tag_dbe``, ``wsh_ecc_traffic``
    * - T1
      - The refill counter wraps after 2^32 refills, and a bucket whose mark is exactly that many refills old reads
        as if none had passed. With ``THR_INTERVAL`` = 5 that happens to an account idle for 21.5 s, and for as
