@@ -304,6 +304,14 @@ Weaknesses
 - The outside review of the wash store tables and the throttles (design review) did not read ``sur_wot_hash``,
   which places the wash keys, or ``sur_lap_join``, nor ``sur_csr``, whose ``THR_INTERVAL`` write pulse
   ``sur_thr`` relies on.
+- The eight tag tables of each wash sub-table join their scrub walks, which puts the AND of their ready flags
+  between the read lookup of every tag table and its bank grant. ``make synth SYNTH_RUNS=sur_wsh`` at 680d40f meets
+  the clock on the estimate of the layout with +25 ps, against +13 ps for the RTL of d0bf4e7 run on the same day.
+  Timed as written, its worst slack is -290 ps against -445 ps, but its total negative slack is -345,303 ps against
+  -171,006 ps, so more endpoints miss before repair. Which endpoints they are has not been sorted out, and
+  ``sur_wsh`` has not been laid out with the joined walk.
+- The two payload halves of a wash sub-table walk in step because they see the same reads, writes and write-backs,
+  and not through a join. Only the assertions of ``sur_wsh_pay_chk`` check this, in simulation.
 - The refill counter of the throttles wraps after 2^32 refills, and a bucket whose mark is exactly that many
   refills old reads as if none had passed (specification, section Token buckets). With ``THR_INTERVAL`` = 5 that
   happens to an account or session idle for 21.5 s, and for as many intervals as its depth the bucket then holds
