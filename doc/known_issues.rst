@@ -8,9 +8,7 @@ known failure and does not fail the run, and it leaves this list when it passes.
 Failing tests
 -------------
 
-- ``wsh_scrub_word``: the scrub of the wash store reports per table, so a payload word with errors in both of its
-  halves, or a set whose tags hold errors in two ways, gives two findings in one pass where an operation that reads
-  the same word gives one (specification, section ECC).
+None at present.
 
 Features not built
 ------------------
@@ -306,10 +304,14 @@ Weaknesses
 - The outside review of the wash store tables and the throttles (design review) did not read ``sur_wot_hash``,
   which places the wash keys, or ``sur_lap_join``, nor ``sur_csr``, whose ``THR_INTERVAL`` write pulse
   ``sur_thr`` relies on.
-- A double-bit error in the valid bit or key of the tag of the way that holds an order's wash entry hides the
-  entry, so the order reads no payload word and counts none of its errors, while the specification (section Words an operation uses) lists
-  that payload word without a rule for its tag. The order is rejected with ``ECC`` either way. The unit bench of
-  ``sur_wsh`` follows the RTL.
+- The eight tag tables of each wash sub-table join their scrub walks, which puts the AND of their ready flags
+  between the read lookup of every tag table and its bank grant. ``make synth SYNTH_RUNS=sur_wsh`` at 680d40f meets
+  the clock on the estimate of the layout with +25 ps, against +13 ps for the RTL of d0bf4e7 run on the same day.
+  Timed as written, its worst slack is -290 ps against -445 ps, but its total negative slack is -345,303 ps against
+  -171,006 ps, so more endpoints miss before repair. Which endpoints they are has not been sorted out, and
+  ``sur_wsh`` has not been laid out with the joined walk.
+- The two payload halves of a wash sub-table walk in step because they see the same reads, writes and write-backs,
+  and not through a join. Only the assertions of ``sur_wsh_pay_chk`` check this, in simulation.
 - The refill counter of the throttles wraps after 2^32 refills, and a bucket whose mark is exactly that many
   refills old reads as if none had passed (specification, section Token buckets). With ``THR_INTERVAL`` = 5 that
   happens to an account or session idle for 21.5 s, and for as many intervals as its depth the bucket then holds

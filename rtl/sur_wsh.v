@@ -321,13 +321,13 @@ module sur_wsh #(
   // scrub findings and laps of the tables
   wire                              scrub_hold;
   wire [                  TAGS-1:0] tag_lap;
-  wire [                  TAGS-1:0] tag_err_valid;
-  wire [                  TAGS-1:0] tag_err_double;
-  wire [            TAGS*SET_W-1:0] tag_err_set;
+  wire [                       1:0] tag_err_valid;
+  wire [                       1:0] tag_err_double;
+  wire [               2*SET_W-1:0] tag_err_set;
   wire [                       3:0] pay_lap;
-  wire [                       3:0] pay_err_valid;
-  wire [                       3:0] pay_err_double;
-  wire [              4*PAY_AW-1:0] pay_err_addr;
+  wire [                       1:0] pay_err_valid;
+  wire [                       1:0] pay_err_double;
+  wire [              2*PAY_AW-1:0] pay_err_addr;
   wire                              loc_lap;
   wire                              loc_err_valid;
   wire                              loc_err_double;
@@ -474,8 +474,10 @@ module sur_wsh #(
   generate
     for (g = 0; g < TAGS; g = g + 1) begin : gen_tag_word
       wire [TAG_W-1:0] word = tag_rd_word[g*TAG_W+:TAG_W];
+      // A tag with a double-bit error matches no key, whichever bits failed.
+      wire readable = word[TAG_VALID] & ~tag_rd_double[g];
       assign tag_rd_valid[g] = word[TAG_VALID];
-      assign tag_rd_match[g] = word[TAG_VALID] & (word[TAG_KEY+:KEY_W] == cur_op[ST_TAG_DATA*OP_W+OP_SYMBOL+:KEY_W]);
+      assign tag_rd_match[g] = readable & (word[TAG_KEY+:KEY_W] == cur_op[ST_TAG_DATA*OP_W+OP_SYMBOL+:KEY_W]);
     end
   endgenerate
 
