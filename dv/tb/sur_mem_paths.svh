@@ -33,6 +33,10 @@
   if ((a) & 16'h8000) tb_top.u_dut.u_wsh.u_tags.gen_way[8].u_tbl.inject((a) & 16'h7FFF, x, y); \
   else tb_top.u_dut.u_wsh.u_tags.gen_way[0].u_tbl.inject((a) & 16'h7FFF, x, y)
 `define SUR_MEM_BITS_WASH               tb_top.u_dut.u_wsh.u_tags.gen_way[0].u_tbl.WORD_W
+// The wash store by way: tag table 8 x sub-table + way, addressed by set, and payload table
+// 2 x sub-table + side, addressed by set x ways + way.
+`define SUR_MEM_WASH_TAG(i)             tb_top.u_dut.u_wsh.u_tags.gen_way[i].u_tbl
+`define SUR_MEM_WASH_PAYLOAD(i)         tb_top.u_dut.u_wsh.u_pay.gen_pay[i].u_tbl
 `define SUR_MEM_INJECT_WASH_LOC(a, x, y) tb_top.u_dut.u_wsh.u_loc.u_tbl.inject(a, x, y)
 `define SUR_MEM_BITS_WASH_LOC           tb_top.u_dut.u_wsh.u_loc.u_tbl.WORD_W
 `define SUR_MEM_INJECT_BUCKET(a, x, y)  tb_top.u_dut.u_thr.u_table.inject(a, x, y)

@@ -238,6 +238,25 @@ class sur_env;
     bits = req.bits;
   endtask
 
+  // The tag of one way of a wash set, or with payload set that way's payload word on one side
+  task inject_wash(bit payload, bit sub, int set, int way, bit side, int bit_a, int bit_b, output bit ok,
+                   output int bits);
+    sur_mem_req req = new();
+    req.table_id = SUR_TID_WASH;
+    req.address  = sub << 15 | set;
+    req.way      = way;
+    req.payload  = payload;
+    req.side     = side;
+    req.bit_a    = bit_a;
+    req.bit_b    = bit_b;
+    req.query    = 1'b0;
+    mem_box.put(req);
+    while (!req.done)
+      @(posedge vif.clk);
+    ok   = req.ok;
+    bits = req.bits;
+  endtask
+
   task mem_bits(bit [3:0] table_id, output int bits);
     sur_mem_req req = new();
     req.table_id = table_id;

@@ -161,6 +161,10 @@ class sur_mem_req;
   int address;
   int bit_a;
   int bit_b;
+  // WASH only: the way of the tag, or with payload set the payload word of that way and side
+  int way;
+  bit payload;
+  bit side;
   bit query;
   bit ok;
   int bits;

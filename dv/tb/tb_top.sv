@@ -147,6 +147,41 @@ module tb_top #(
   end
 
 `ifndef SUR_MEM_PATHS_STUB
+  // the tag of one way, or its payload word on one side
+  task automatic inject_wash(sur_mem_req req);
+    int sub;
+    int set;
+    sub = (req.address >> 15) & 1;
+    set = req.address & 16'h7FFF;
+    if (req.payload) begin
+      case (2 * sub + req.side)
+        0: `SUR_MEM_WASH_PAYLOAD(0).inject(set * SUR_WASH_WAYS + req.way, req.bit_a, req.bit_b);
+        1: `SUR_MEM_WASH_PAYLOAD(1).inject(set * SUR_WASH_WAYS + req.way, req.bit_a, req.bit_b);
+        2: `SUR_MEM_WASH_PAYLOAD(2).inject(set * SUR_WASH_WAYS + req.way, req.bit_a, req.bit_b);
+        default: `SUR_MEM_WASH_PAYLOAD(3).inject(set * SUR_WASH_WAYS + req.way, req.bit_a, req.bit_b);
+      endcase
+    end else begin
+      case (SUR_WASH_WAYS * sub + req.way)
+        0:  `SUR_MEM_WASH_TAG(0).inject(set, req.bit_a, req.bit_b);
+        1:  `SUR_MEM_WASH_TAG(1).inject(set, req.bit_a, req.bit_b);
+        2:  `SUR_MEM_WASH_TAG(2).inject(set, req.bit_a, req.bit_b);
+        3:  `SUR_MEM_WASH_TAG(3).inject(set, req.bit_a, req.bit_b);
+        4:  `SUR_MEM_WASH_TAG(4).inject(set, req.bit_a, req.bit_b);
+        5:  `SUR_MEM_WASH_TAG(5).inject(set, req.bit_a, req.bit_b);
+        6:  `SUR_MEM_WASH_TAG(6).inject(set, req.bit_a, req.bit_b);
+        7:  `SUR_MEM_WASH_TAG(7).inject(set, req.bit_a, req.bit_b);
+        8:  `SUR_MEM_WASH_TAG(8).inject(set, req.bit_a, req.bit_b);
+        9:  `SUR_MEM_WASH_TAG(9).inject(set, req.bit_a, req.bit_b);
+        10: `SUR_MEM_WASH_TAG(10).inject(set, req.bit_a, req.bit_b);
+        11: `SUR_MEM_WASH_TAG(11).inject(set, req.bit_a, req.bit_b);
+        12: `SUR_MEM_WASH_TAG(12).inject(set, req.bit_a, req.bit_b);
+        13: `SUR_MEM_WASH_TAG(13).inject(set, req.bit_a, req.bit_b);
+        14: `SUR_MEM_WASH_TAG(14).inject(set, req.bit_a, req.bit_b);
+        default: `SUR_MEM_WASH_TAG(15).inject(set, req.bit_a, req.bit_b);
+      endcase
+    end
+  endtask
+
   // read-back of the tables the control port reads
   task automatic peek_table(sur_mem_req req);
     bit            valid;
@@ -252,9 +287,12 @@ module tb_top #(
           end
         end
         SUR_TID_WASH: begin
-          req.bits = `SUR_MEM_BITS_WASH;
+          req.bits = req.payload ? `SUR_MEM_WASH_PAYLOAD(0).WORD_W : `SUR_MEM_BITS_WASH;
           if (!req.query) begin
-            `SUR_MEM_INJECT_WASH(req.address, req.bit_a, req.bit_b);
+            if (req.payload || req.way != 0) inject_wash(req);
+            else begin
+              `SUR_MEM_INJECT_WASH(req.address, req.bit_a, req.bit_b);
+            end
           end
         end
         SUR_TID_WASH_LOC: begin
