@@ -125,6 +125,7 @@ class sur_model;
   bit [25:0]          wash_at[int];
   bit [25:0]          wash_loc_key[int];
   int                 wash_loc_slot[int];
+  bit [15:0]          wash_loc_place[int];
   bit [31:0]          execid_filter[int];
   int                 execid_next[int];
 
@@ -139,6 +140,12 @@ class sur_model;
 
   // injected memory errors: 1 single, 2 double, by {table, address}
   int fault[int];
+  // the way of a WASH tag word that holds its error, by {table, address}, way 0 when absent
+  int tag_way[int];
+
+  // The payload word of a wash way is kept under an unused table id, at {sub-table, set, way}.
+  // Its findings report as WASH at the set, like the tags.
+  localparam bit [3:0] PAYLOAD = 4'd14;
 
   // Errors that a write has replaced, by {table, address}. Operations close behind the writer
   // still read the old word, because their read comes before the write lands.
@@ -211,6 +218,7 @@ class sur_model;
     wash_at.delete();
     wash_loc_key.delete();
     wash_loc_slot.delete();
+    wash_loc_place.delete();
     execid_filter.delete();
     execid_next.delete();
     event_beats.delete();
@@ -218,6 +226,7 @@ class sur_model;
     replace_reject_handle  = '0;
     event_cycle            = 0;
     fault.delete();
+    tag_way.delete();
     overtaken_kind.delete();
     overtaken_launch.delete();
     overtaken_by_event.delete();
@@ -334,6 +343,42 @@ class sur_model;
       fault[fault_key(table_id, address)] = kind;
   endfunction
 
+  function bit [15:0] payload_address(bit sub, int set, int way);
+    return 16'(sub << 15 | set << 3 | way);
+  endfunction
+
+  function void inject_payload(bit sub, int set, int way, int kind);
+    inject(PAYLOAD, payload_address(sub, set, way), kind);
+  endfunction
+
+  // an error in the tag of one way, which counts for the tag word of the whole set
+  function void inject_tag(bit sub, int set, int way, int kind);
+    int key = fault_key(SUR_TID_WASH, 16'(sub << 15 | set));
+    inject(SUR_TID_WASH, 16'(sub << 15 | set), kind);
+    if (fault.exists(key))
+      tag_way[key] = way;
+    else
+      tag_way.delete(key);
+  endfunction
+
+  function int bad_tag_way(bit sub, int set);
+    int key = fault_key(SUR_TID_WASH, 16'(sub << 15 | set));
+    return tag_way.exists(key) ? tag_way[key] : 0;
+  endfunction
+
+  // A tag that reads with a double-bit error matches no key, so the entry in its way is not found.
+  function bit tag_hides(sur_wash_entry went);
+    return fault_at(SUR_TID_WASH, 16'(went.sub << 15 | went.set)) == 2 &&
+           bad_tag_way(went.sub, went.set) == went.way;
+  endfunction
+
+  // the table and address a finding names
+  function bit [19:0] reported(bit [3:0] table_id, bit [15:0] address);
+    if (table_id == PAYLOAD)
+      return {SUR_TID_WASH, address[15], 3'd0, address[14:3]};
+    return {table_id, address};
+  endfunction
+
   // A write with fresh check bits removes any error of the word. The operations that read it
   // before the write lands still count the old error.
   function void rewrite(bit [3:0] table_id, bit [15:0] address);
@@ -351,6 +396,18 @@ class sur_model;
     fault.delete(key);
   endfunction
 
+  // A tag write replaces the error of its set's tag word only in the way that holds it.
+  function void rewrite_tag(bit sub, int set, int way);
+    if (bad_tag_way(sub, set) != way)
+      return;
+    rewrite(SUR_TID_WASH, 16'(sub << 15 | set));
+    tag_way.delete(fault_key(SUR_TID_WASH, 16'(sub << 15 | set)));
+  endfunction
+
+  function void rewrite_payload(sur_wash_entry went);
+    rewrite(PAYLOAD, payload_address(went.sub, went.set, went.way));
+  endfunction
+
   // Operations that a write at P11 can overtake, by the stage at which each table is read (the
   // design's forwarding table). ACCOUNT, LIMIT, GROUP and SYMBOL are written only by commands at
   // the stage where orders read them.
@@ -362,6 +419,7 @@ class sur_model;
       SUR_TID_EXPOSURE: return 6;
       SUR_TID_POSITION: return 6;
       SUR_TID_WASH:     return 9;
+      PAYLOAD:          return 6;
       SUR_TID_WASH_LOC: return 11;
       SUR_TID_BUCKET:   return 6;
       SUR_TID_EXECID:   return 11;
@@ -436,10 +494,11 @@ class sur_model;
   function bit [127:0] memory_beat(bit double_error, bit [3:0] table_id, bit [15:0] address, bit [31:0] stamp);
     return report_beat(double_error ? SUR_RJ_ALARM : SUR_RJ_NOTICE,
                        double_error ? SUR_RSN_ECC_DOUBLE : SUR_RSN_ECC_SINGLE, '0, '0, stamp, '0,
-                       {12'd0, table_id, address});
+                       {12'd0, reported(table_id, address)});
   endfunction
 
   function void capture_error(bit double_error, bit [3:0] table_id, bit [15:0] address);
+    {table_id, address} = reported(table_id, address);
     if (double_error) begin
       if (ecc_doubles != 32'hFFFF_FFFF)
         ecc_doubles++;
@@ -690,11 +749,16 @@ class sur_model;
           tables.push_back(SUR_TID_BUCKET);
           addresses.push_back(account);
         end
-        if (account_ok && !account_double && symbol_ok)
+        if (account_ok && !account_double && symbol_ok) begin
           for (int sub = 0; sub < 2; sub++) begin
             tables.push_back(SUR_TID_WASH);
             addresses.push_back(16'(sub << 15 | wash_set(wkey, sub)));
           end
+          if (went != null && !tag_hides(went)) begin
+            tables.push_back(PAYLOAD);
+            addresses.push_back(payload_address(went.sub, went.set, went.way));
+          end
+        end
       end
       if (!is_new) begin
         for (int sub = 0; sub < 2; sub++) begin
@@ -873,6 +937,8 @@ class sur_model;
             cancel.earliest                     = verdict_cycle;
             verdict.cancels.push_back(cancel);
           end
+        if (policy == SUR_POLICY_CANCEL_OLD || policy == SUR_POLICY_BOTH)
+          rewrite_payload(went);
         return policy == SUR_POLICY_CANCEL_OLD ? SUR_RSN_WASH_RETRY : SUR_RSN_WASH_CROSS;
       end
     end
@@ -932,10 +998,12 @@ class sur_model;
           went.slot_price[side_base + slot]   = market ? 64'd0 : price;
           went.slot_market[side_base + slot]  = market;
           went.slot_pending[side_base + slot] = 1'b0;
-          wash_loc_key[handle]  = wkey;
-          wash_loc_slot[handle] = side_base + slot;
+          wash_loc_key[handle]   = wkey;
+          wash_loc_slot[handle]  = side_base + slot;
+          wash_loc_place[handle] = payload_address(went.sub, went.set, went.way);
           break;
         end
+      rewrite_payload(went);
 
       thr.accept(account, desc, launch_ns);
       rewrite(SUR_TID_BUCKET, account);
@@ -1016,7 +1084,7 @@ class sur_model;
     wash_ways[went.sub * SUR_WASH_SETS + went.set] = ways[went.sub];
     wash[key] = went;
     wash_at[wash_place(went.sub, went.set, went.way)] = key;
-    rewrite(SUR_TID_WASH, 16'(went.sub << 15 | went.set));
+    rewrite_tag(went.sub, went.set, went.way);
     return went;
   endfunction
 
@@ -1252,13 +1320,13 @@ class sur_model;
         tables.push_back(SUR_TID_EXECID);
         addresses.push_back(16'(sur_fold(exec_id, 32, 11)));
       end
+      // the payload word at the place in WASH_LOC, whatever the tag of that way holds
       if (report_closes(data, op, named)) begin
         tables.push_back(SUR_TID_WASH_LOC);
         addresses.push_back(16'(handle));
-        if (wash_loc_key.exists(handle) && wash.exists(wash_loc_key[handle])) begin
-          sur_wash_entry went = wash[wash_loc_key[handle]];
-          tables.push_back(SUR_TID_WASH);
-          addresses.push_back(16'(went.sub << 15 | went.set));
+        if (wash_loc_place.exists(handle) && fault_at(SUR_TID_WASH_LOC, 16'(handle)) != 2) begin
+          tables.push_back(PAYLOAD);
+          addresses.push_back(wash_loc_place[handle]);
         end
       end
       after_double = event_reads(tables, addresses, stamp);
@@ -1456,7 +1524,7 @@ class sur_model;
       sur_wash_entry went = wash[wash_loc_key[handle]];
       if (went.slot_pending[wash_loc_slot[handle]]) begin
         went.slot_pending[wash_loc_slot[handle]] = 1'b0;
-        rewrite(SUR_TID_WASH, 16'(went.sub << 15 | went.set));
+        rewrite_payload(went);
       end
     end
   endfunction
@@ -1533,6 +1601,7 @@ class sur_model;
     index = wash_loc_slot[handle];
     wash_loc_key.delete(handle);
     wash_loc_slot.delete(handle);
+    wash_loc_place.delete(handle);
     if (!wash.exists(key))
       return;
     went = wash[key];
@@ -1549,8 +1618,9 @@ class sur_model;
       wash_ways[went.sub * SUR_WASH_SETS + went.set] = ways;
       wash_at.delete(wash_place(went.sub, went.set, went.way));
       wash.delete(key);
+      rewrite_tag(went.sub, went.set, went.way);
     end
-    rewrite(SUR_TID_WASH, 16'(went.sub << 15 | went.set));
+    rewrite_payload(went);
   endfunction
 
   `include "sur_tb_model_tbl.svh"
@@ -1606,6 +1676,12 @@ class sur_model;
           tables.push_back(SUR_TID_POSITION);
           addresses.push_back(16'(sub << 15 | pos_set(pkey, sub)));
         end
+      end
+      SUR_TID_WASH: begin
+        tables.push_back(SUR_TID_WASH);
+        addresses.push_back(address);
+        tables.push_back(PAYLOAD);
+        addresses.push_back(payload_address(address[15], address[11:0], cmd.data[SUR_WR_SEL_WAY +: 3]));
       end
       default: begin
         tables.push_back(cmd.table_id);

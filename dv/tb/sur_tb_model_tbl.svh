@@ -51,15 +51,8 @@
       if (kind == 0)
         continue;
       capture_error(kind == 2, tables[i], addresses[i]);
-      if (kind == 2) begin
-        cmd.status_exp[SUR_TBL_ST_DOUBLE] = 1'b1;
-        cmd.alarms.push_back(report_beat(SUR_RJ_ALARM, SUR_RSN_ECC_DOUBLE, '0, '0, stamp, '0,
-                                         {12'd0, tables[i], addresses[i]}));
-      end else begin
-        cmd.status_exp[SUR_TBL_ST_SINGLE] = 1'b1;
-        cmd.alarms.push_back(report_beat(SUR_RJ_NOTICE, SUR_RSN_ECC_SINGLE, '0, '0, stamp, '0,
-                                         {12'd0, tables[i], addresses[i]}));
-      end
+      cmd.status_exp[kind == 2 ? SUR_TBL_ST_DOUBLE : SUR_TBL_ST_SINGLE] = 1'b1;
+      cmd.alarms.push_back(memory_beat(kind == 2, tables[i], addresses[i], stamp));
     end
   endfunction
 
@@ -70,6 +63,8 @@
     bit [15:0] addresses[$];
     int        kinds[$];
     int        loc_entry;
+    int        way;
+    bit        loc_double;
     bit [27:0] pkey;
     bit [67:0] ikey;
 
@@ -80,10 +75,17 @@
     cmd.alarms.delete();
 
     // words read
+    way = cmd.data[SUR_WR_SEL_WAY +: 3];
     case (cmd.table_id)
-      SUR_TID_EXPOSURE, SUR_TID_INDEX, SUR_TID_WASH: begin
+      SUR_TID_EXPOSURE, SUR_TID_INDEX: begin
         tables.push_back(cmd.table_id);
         addresses.push_back(address);
+      end
+      SUR_TID_WASH: begin
+        tables.push_back(SUR_TID_WASH);
+        addresses.push_back(address);
+        tables.push_back(PAYLOAD);
+        addresses.push_back(payload_address(address[15], address[11:0], way));
       end
       // a retire reads the index buckets of the key it names, not the record it overwrites
       SUR_TID_ORDER: begin
@@ -102,13 +104,21 @@
       end
       default: ;
     endcase
+    // a retire reads WASH_LOC and the payload word it names, as a close does
     loc_entry = -1;
     if (cmd.table_id == SUR_TID_ORDER && wash_loc_key.exists(address)) begin
       loc_entry = tables.size();
       tables.push_back(SUR_TID_WASH_LOC);
       addresses.push_back(address);
+      if (wash_loc_place.exists(address) && fault_at(SUR_TID_WASH_LOC, address) != 2) begin
+        tables.push_back(PAYLOAD);
+        addresses.push_back(wash_loc_place[address]);
+      end
     end
     tbl_findings(cmd, tables, addresses, kinds);
+    loc_double = 1'b0;
+    for (int i = loc_entry; i >= 0 && i < kinds.size(); i++)
+      loc_double |= kinds[i] == 2;
 
     case (cmd.table_id)
       SUR_TID_EXPOSURE: begin
@@ -116,15 +126,16 @@
         rewrite(SUR_TID_EXPOSURE, address);
       end
       SUR_TID_POSITION: position_write(cmd, pkey, kinds);
-      SUR_TID_ORDER:    retire_handle(address, cmd.data, loc_entry >= 0 && kinds[loc_entry] == 2);
+      SUR_TID_ORDER:    retire_handle(address, cmd.data, loc_double);
       SUR_TID_INDEX:    if (kinds[0] == 2) index_clear_way0(address[15], address[12:0]);
       SUR_TID_WASH: begin
         if (kinds[0] == 2) begin
-          for (int way = 0; way < SUR_WASH_WAYS; way++)
-            wash_clear_way(address[15], address[11:0], way);
+          for (int other = 0; other < SUR_WASH_WAYS; other++)
+            wash_clear_way(address[15], address[11:0], other);
           rewrite(SUR_TID_WASH, address);
+          tag_way.delete(fault_key(SUR_TID_WASH, address));
         end else begin
-          wash_clear_way(address[15], address[11:0], cmd.data[SUR_WR_SEL_WAY +: 3]);
+          wash_clear_way(address[15], address[11:0], way);
         end
       end
       SUR_TID_BUCKET: begin
@@ -209,6 +220,7 @@
       free_wash_slot(handle);
     wash_loc_key.delete(handle);
     wash_loc_slot.delete(handle);
+    wash_loc_place.delete(handle);
     rewrite(SUR_TID_WASH_LOC, 16'(handle));
 
     rec         = new();
@@ -238,11 +250,14 @@
     rewrite(SUR_TID_INDEX, 16'(sub << 15 | set));
   endfunction
 
-  // The slots of an emptied way stay with their orders, which free nothing when they close.
+  // The slots of an emptied way stay with their orders, which free nothing when they close. The
+  // tag and the payload word of the way are written whether it held an entry or not.
   function void wash_clear_way(bit sub, int set, int way);
     int       place;
     bit [7:0] ways;
     place = wash_place(sub, set, way);
+    rewrite_tag(sub, set, way);
+    rewrite(PAYLOAD, payload_address(sub, set, way));
     if (!wash_at.exists(place))
       return;
     wash.delete(wash_at[place]);
