@@ -901,6 +901,382 @@ class sur_test_reason_counts extends sur_recov_test;
   endtask
 endclass
 
+// A double-bit error in the tag of the way that holds a wash entry. Five keys share both candidate
+// sets, so the entry of group 9 and symbol 7 goes into way 2 of its set in sub-table 0, behind the
+// entries of four other groups in ways 0 and 1 of both sets.
+class sur_test_wash_tag_double extends sur_recov_test;
+  localparam int PROBE = 95;
+
+  bit [11:0] groups[5];
+  int        symbols[5];
+  bit [25:0] keys[5];
+  bit        subs[5];
+  int        ways[5];
+  int        set0;
+  bit [31:0] tag_word;
+  bit [31:0] singles_mark;
+  bit [31:0] doubles_mark;
+  longint    tlast_cycles[$];
+
+  function new(sur_env env);
+    super.new(env);
+    // Each change of group and symbol below leaves both fold and rfold of the 26-bit wash key of
+    // group 9 and symbol 7 alone, which setup() checks.
+    groups  = '{12'd9, 12'd9 ^ 12'h3FF, 12'd9 ^ 12'h400, 12'd9 ^ 12'h7FF, 12'd9 ^ 12'h801};
+    symbols = '{7, 7 ^ 'h3FFF, 7 ^ 'h3002, 7 ^ 'h0FFD, 7 ^ 'h2004};
+    subs    = '{1'b0, 1'b0, 1'b1, 1'b0, 1'b1};
+    ways    = '{2, 0, 0, 1, 1};
+  endfunction
+
+  function int account_of(int key);
+    return 90 + key;
+  endfunction
+
+  task watch_tlast();
+    forever begin
+      @(posedge env.vif.clk);
+      if (env.vif.rst_n === 1'b1 && env.vif.s_ord_tvalid === 1'b1 && env.vif.s_ord_tready === 1'b1 &&
+          env.vif.s_ord_tlast === 1'b1)
+        tlast_cycles.push_back(longint'(env.vif.cycle));
+    end
+  endtask
+
+  // tables and one resting buy on each other key, placed in the order that fills ways 0 and 1
+  task setup(output bit ok);
+    sur_evt_order resting;
+    ok = 1'b0;
+    env.reset();
+    env.wait_init();
+    env.axil.max_delay = 0;
+    foreach (groups[i]) begin
+      env.put_group(groups[i], SUR_POLICY_REJECT_NEW);
+      env.simple_account(account_of(i), groups[i], 1);
+      env.simple_symbol(symbols[i], 0, 0, 10_000_000, 1000);
+    end
+    env.simple_account(PROBE, groups[0], 1);
+    env.axil.max_delay = 3;
+    env.write_reg(SUR_REG_IRQ_ENABLE, 32'hF);
+    start_log();
+    egress_log.delete();
+    reject_log.delete();
+    evt_cycles.delete();
+    tlast_cycles.delete();
+    singles_mark = '0;
+    doubles_mark = '0;
+    foreach (keys[i]) begin
+      keys[i] = env.model.wash_key(groups[i], symbols[i]);
+      if (env.model.wash_set(keys[i], 0) != env.model.wash_set(keys[0], 0) ||
+          env.model.wash_set(keys[i], 1) != env.model.wash_set(keys[0], 1)) begin
+        error($sformatf("group %0d and symbol %0d do not share the wash sets of group 9 and symbol 7", groups[i],
+                        symbols[i]));
+        return;
+      end
+    end
+    set0     = env.model.wash_set(keys[0], 0);
+    tag_word = {12'd0, SUR_TID_WASH, 16'(set0)};
+    for (int i = 1; i < 5; i++)
+      place(buy(account_of(i), symbols[i]), SUR_RSN_NONE, $sformatf("resting buy of group %0d", groups[i]), resting);
+    ok = 1'b1;
+    alarm_log.delete();
+  endtask
+
+  // The model's place of an entry, which the WASH read of its way then checks against the gate
+  task entry_at(int key, bit sub, int way, output bit ok);
+    sur_wash_entry went;
+    sur_cmd        cmd;
+    ok = 1'b0;
+    env.wait_quiet();
+    if (!env.model.wash.exists(keys[key])) begin
+      error($sformatf("no wash entry for group %0d and symbol %0d", groups[key], symbols[key]));
+      return;
+    end
+    went = env.model.wash[keys[key]];
+    if (went.sub != sub || went.way != way) begin
+      error($sformatf("the entry of group %0d and symbol %0d is in sub-table %0d, way %0d, not %0d and %0d",
+                      groups[key], symbols[key], went.sub, went.way, sub, way));
+      return;
+    end
+    env.table_read(SUR_TID_WASH, 16'(went.sub << 15 | went.set), cmd, 16'(went.way));
+    ok = 1'b1;
+  endtask
+
+  task plant_tag(int way, int bit_a, int bit_b);
+    bit ok;
+    int bits;
+    env.wait_quiet();
+    env.inject_wash(1'b0, 1'b0, set0, way, 1'b0, bit_a, bit_b, ok, bits);
+    if (!ok || bits == 0) begin
+      error("no RAM path for the wash tags");
+      return;
+    end
+    env.model.inject_tag(1'b0, set0, way, bit_b < 0 ? 1 : 2);
+  endtask
+
+  // a single-bit error in the buy half of a payload word
+  task plant_payload(int way, int bit_index);
+    bit ok;
+    int bits;
+    env.wait_quiet();
+    env.inject_wash(1'b1, 1'b0, set0, way, 1'b0, bit_index, -1, ok, bits);
+    if (!ok || bits == 0) begin
+      error("no RAM path for the wash payload");
+      return;
+    end
+    env.model.inject_payload(1'b0, set0, way, 1);
+  endtask
+
+  // ECC_SINGLES and ECC_DOUBLES against hand-worked counts since the last call
+  task ecc_counts(int singles, int doubles, string what);
+    bit [31:0] single_count;
+    bit [31:0] double_count;
+    settle();
+    env.axil.read_ok(SUR_REG_ECC_SINGLES, single_count);
+    env.axil.read_ok(SUR_REG_ECC_DOUBLES, double_count);
+    if (single_count - singles_mark != singles || double_count - doubles_mark != doubles)
+      error($sformatf("%s: %0d single-bit and %0d double-bit findings, expected %0d and %0d", what,
+                      single_count - singles_mark, double_count - doubles_mark, singles, doubles));
+    singles_mark = single_count;
+    doubles_mark = double_count;
+  endtask
+
+  // alarms since the last check, in any order
+  task alarms_are(string what, bit [7:0] codes[$]);
+    bit [7:0] seen[$];
+    settle();
+    foreach (alarm_log[i])
+      seen.push_back(alarm_log[i][SUR_R_REASON +: 8]);
+    seen.sort();
+    codes.sort();
+    if (seen != codes)
+      error($sformatf("%s: %0d alarms, expected %0d", what, seen.size(), codes.size()));
+    alarm_log.delete();
+  endtask
+
+  function int verdict_of(sur_order_fields fields);
+    for (int i = egress_log.size() - 1; i >= 0; i--)
+      if (egress_log[i].data[SUR_G_MSG +: 8] != SUR_EGR_GATE_CANCEL &&
+          egress_log[i].data[SUR_G_CLORDID_LO +: 32] == fields.clordid[31:0] && egress_log[i].dest == fields.session)
+        return SUR_RSN_NONE;
+    for (int i = reject_log.size() - 1; i >= 0; i--)
+      if (reject_log[i][SUR_R_CLORDID +: 64] == fields.clordid && reject_log[i][SUR_R_SESSION +: 4] == fields.session)
+        return reject_log[i][SUR_R_REASON +: 8];
+    return -1;
+  endfunction
+
+  task orders_and_commands();
+    sur_evt_order first;
+    sur_evt_order second;
+    sur_evt_order again;
+    sur_cmd       cmd;
+    bit [511:0]   data;
+    bit           ok;
+
+    setup(ok);
+    if (!ok)
+      return;
+    place(buy(account_of(0), symbols[0], 100, 10_000_000), SUR_RSN_NONE, "first buy of group 9", first);
+    place(buy(account_of(0), symbols[0], 100, 9_990_000), SUR_RSN_NONE, "second buy of group 9", second);
+    foreach (keys[i]) begin
+      entry_at(i, subs[i], ways[i], ok);
+      if (!ok)
+        return;
+    end
+    $display("[%0d] entry of group 9 and symbol 7 in way 2 of set 0x%03h of sub-table 0", env.vif.cycle, set0);
+
+    // single-bit errors in the tag and in the payload word, each read once through the control port
+    plant_tag(2, 8, -1);
+    env.table_read(SUR_TID_WASH, 16'(set0), cmd, 16'd2);
+    status_is(cmd, 5'b00100, "WASH read of way 2 over a single-bit error in its tag");
+    plant_tag(2, 8, -1);
+    plant_payload(2, 100);
+    env.table_read(SUR_TID_WASH, 16'(set0), cmd, 16'd2);
+    status_is(cmd, 5'b00100, "WASH read of way 2 over a single-bit error in its payload word");
+    ecc_counts(2, 0, "single-bit errors read through the control port");
+
+    plant_tag(2, 4, 5);
+    plant_payload(0, 200);
+    ecc_counts(0, 0, "after planting");
+
+    // orders on the key: the entry is not found, and its payload error is not counted
+    expect_order(buy(PROBE, symbols[0], 100, 10_000_000), SUR_RSN_ECC, "new order on the key behind the bad tag");
+    expect_one("new order", SUR_RSN_ECC_DOUBLE, tag_word);
+    ecc_counts(0, 1, "new order");
+    lock_is(PROBE, 1'b1, "account of the new order");
+    expect_order(env.replace_of(first.fields, 100, 10_010_000), SUR_RSN_ECC, "replace of the first buy");
+    expect_one("replace", SUR_RSN_ECC_DOUBLE, tag_word);
+    ecc_counts(0, 1, "replace");
+    lock_is(account_of(0), 1'b1, "account of the replace");
+    order_state(first, SUR_ST_SENT, "the first buy after its replace was refused");
+
+    // other keys of the set find their own entries and count their own payload words
+    expect_order(buy(account_of(1), symbols[1]), SUR_RSN_ECC, "order whose entry is in way 0 of the set");
+    expect_one("order of way 0", SUR_RSN_ECC_DOUBLE, tag_word);
+    ecc_counts(1, 1, "order of way 0, with a single-bit error in its own payload word");
+    expect_order(buy(account_of(2), symbols[2]), SUR_RSN_ECC, "order whose entry is in sub-table 1");
+    expect_one("order of sub-table 1", SUR_RSN_ECC_DOUBLE, tag_word);
+    ecc_counts(0, 1, "order of sub-table 1");
+
+    // WASH reads: the tag word of the set and the payload word of the named way
+    env.table_read(SUR_TID_WASH, 16'(set0), cmd, 16'd2);
+    status_is(cmd, 5'b00110, "WASH read of way 2");
+    env.table_read(SUR_TID_WASH, 16'(set0), cmd, 16'd0);
+    status_is(cmd, 5'b00110, "WASH read of way 0");
+    alarms_are("WASH reads", '{SUR_RSN_ECC_DOUBLE, SUR_RSN_ECC_DOUBLE});
+    ecc_counts(2, 2, "WASH reads");
+
+    // a close reads the payload word that WASH_LOC names and no tag
+    deliver(report(SUR_EV_CANCEL_ACK, first, 0));
+    expect_none("CANCEL_ACK of the first buy");
+    ecc_counts(1, 0, "CANCEL_ACK of the first buy");
+    order_state(first, SUR_ST_FREE, "the first buy after its CANCEL_ACK");
+    exposure_is(account_of(0), 999_000_000, 0, 0, 1, "after the CANCEL_ACK");
+
+    // the retire of the last slot removes the entry and writes a zero tag over the bad one
+    plant_payload(2, 300);
+    retire(second, cmd);
+    status_is(cmd, 5'b00100, "retire of the second buy");
+    expect_none("retire");
+    ecc_counts(1, 0, "retire");
+    env.peek_mem(SUR_TID_ORDER, second.handle(), data, ok);
+    if (ok && (data[SUR_ORD_STATE +: 3] != SUR_ST_FREE || data[SUR_ORD_GEN +: 17] != second.token[31:15] + 17'd1))
+      error($sformatf("the retired record holds state %0d and generation %0d", data[SUR_ORD_STATE +: 3],
+                      data[SUR_ORD_GEN +: 17]));
+    env.peek_mem(SUR_TID_EXPOSURE, account_of(0), data, ok);
+    if (ok && data[SUR_EXP_WORKING +: 16] != 1)
+      error($sformatf("the retire changed the working count to %0d", data[SUR_EXP_WORKING +: 16]));
+    if (env.model.fault_at(SUR_TID_WASH, 16'(set0)) != 0)
+      error("the model still holds the tag error after the entry was removed");
+    env.table_read(SUR_TID_WASH, 16'(set0), cmd, 16'd2);
+    status_is(cmd, 5'b00000, "WASH read of way 2 after the retire");
+    if (cmd.read_obs[SUR_WR_VALID])
+      error("way 2 still holds an entry after the retire of its last slot");
+
+    env.clear_lock(PROBE);
+    env.clear_lock(account_of(0));
+    place(buy(PROBE, symbols[0], 100, 10_000_000), SUR_RSN_NONE, "new order on the key after the retire", again);
+    entry_at(0, 1'b0, 2, ok);
+    ecc_counts(0, 0, "orders after the retire");
+
+    // a WASH write over the bad tag empties every way of the set
+    plant_tag(2, 26, 27);
+    plant_payload(2, 400);
+    write_cmd(SUR_TID_WASH, 16'(set0), 512'(2), 1, cmd);
+    status_is(cmd, 5'b00110, "WASH write of way 2");
+    expect_one("WASH write", SUR_RSN_ECC_DOUBLE, tag_word);
+    ecc_counts(1, 1, "WASH write");
+    for (int i = 0; i < 5; i++)
+      if (!subs[i])
+        forget_wash(keys[i]);
+    for (int way = 0; way < 3; way++) begin
+      env.table_read(SUR_TID_WASH, 16'(set0), cmd, 16'(way));
+      if (cmd.read_obs[SUR_WR_VALID])
+        error($sformatf("way %0d of the set still holds an entry after the WASH write", way));
+    end
+    env.clear_lock(account_of(1));
+    expect_order(buy(PROBE, symbols[0], 100, 9_980_000), SUR_RSN_NONE, "order on the key after the WASH write");
+    expect_order(buy(account_of(1), symbols[1]), SUR_RSN_NONE, "order of way 0 after the WASH write");
+    entry_at(0, 1'b0, 0, ok);
+    ecc_counts(0, 0, "orders after the WASH write");
+    read_tables();
+    read_all_orders();
+    env.check_registers();
+  endtask
+
+  // The example of the specification: a fill that closes the entry's last slot, and a buy of the
+  // key whose last beat follows the fill beat by gap cycles. The first gap at which the buy's stamp
+  // counts the fill puts the fill one slot ahead of the buy. Each gap starts from a reset.
+  task try_gap(int gap, bit commit, output bit counted);
+    sur_evt_order    rest;
+    sur_order_fields buy_fields;
+    bit [255:0]      close;
+    int              ops_before;
+    int              evt_mark;
+    int              ord_mark;
+    longint          stamp;
+    int              reason;
+    string           what;
+    bit              ok;
+
+    counted = 1'b0;
+    setup(ok);
+    if (!ok)
+      return;
+    place(buy(account_of(0), symbols[0], 100, 10_000_000), SUR_RSN_NONE, "the only buy of group 9", rest);
+    entry_at(0, 1'b0, 2, ok);
+    if (!ok)
+      return;
+    what = $sformatf("buy %0d cycles after a %s", gap, commit ? "closing fill" : "fill that does not commit");
+    plant_tag(2, 0, 30);
+    ecc_counts(0, 0, {what, ": before"});
+    buy_fields = buy(PROBE, symbols[0], 100, 10_000_000);
+    close      = fill(rest, 100, commit ? 0 : 5);
+    ops_before = env.sb.evt_ops_accepted;
+    evt_mark   = evt_cycles.size();
+    ord_mark   = tlast_cycles.size();
+    if (gap >= 1) begin
+      post(close);
+      env.wait_cycles(gap - 1);
+      expect_order(buy_fields, -1, what);
+    end else begin
+      expect_order(buy_fields, -1, what);
+      env.wait_cycles(1);
+      post(close);
+    end
+    settle();
+    stamp   = stamp_of(buy_fields);
+    counted = stamp >= 0 && stamp[15:0] != 16'(ops_before);
+    reason  = verdict_of(buy_fields);
+    if (evt_cycles.size() > evt_mark && tlast_cycles.size() > ord_mark)
+      $display("[%0d] %s: last beat %0d cycles after the fill beat, fill %s, verdict %s", env.vif.cycle, what,
+               tlast_cycles[ord_mark] - evt_cycles[evt_mark], counted ? "ahead" : "behind",
+               reason < 0 ? "none" : sur_reason_name(reason));
+    if (counted && commit && reason != SUR_RSN_NONE)
+      error($sformatf("%s: the fill was ahead and freed the last slot, but the buy got %s", what,
+                      sur_reason_name(reason)));
+    if ((!counted || !commit) && reason != SUR_RSN_ECC)
+      error($sformatf("%s: the bad tag was still in place, but the buy got %s", what, sur_reason_name(reason)));
+    if (commit)
+      alarms_are(what, '{SUR_RSN_ECC_DOUBLE});
+    else
+      alarms_are(what, '{SUR_RSN_ECC_DOUBLE, SUR_RSN_EV_LEAVES});
+    ecc_counts(0, 1, what);
+    read_books();
+    env.check_registers();
+  endtask
+
+  task close_ahead_of_buy();
+    bit counted;
+    int first_ahead;
+    first_ahead = -1;
+    for (int gap = 0; gap <= 8 && (first_ahead < 0 || gap <= first_ahead + 3); gap++) begin
+      try_gap(gap, 1'b1, counted);
+      if (counted && first_ahead < 0)
+        first_ahead = gap;
+      if (!counted && first_ahead >= 0)
+        error($sformatf("the fill was ahead of a buy %0d cycles after it but not of one %0d cycles after", first_ahead,
+                        gap));
+    end
+    if (first_ahead <= 0) begin
+      error($sformatf("no gap put the fill one slot ahead of the buy (first gap with the fill ahead: %0d)",
+                      first_ahead));
+      return;
+    end
+    $display("[%0d] the fill launches one slot ahead of a buy whose last beat comes %0d cycles after it",
+             env.vif.cycle, first_ahead);
+    try_gap(first_ahead, 1'b0, counted);
+    if (!counted)
+      error("the fill that does not commit was not ahead of the buy");
+  endtask
+
+  task body();
+    fork
+      watch_tlast();
+    join_none
+    orders_and_commands();
+    close_ahead_of_buy();
+  endtask
+endclass
+
 function automatic sur_test sur_make_recov_test(string name, sur_env env);
   case (name)
     "tbl_writes": begin
@@ -913,6 +1289,10 @@ function automatic sur_test sur_make_recov_test(string name, sur_env env);
     end
     "reason_counts": begin
       sur_test_reason_counts test = new(env);
+      return test;
+    end
+    "wash_tag_double": begin
+      sur_test_wash_tag_double test = new(env);
       return test;
     end
     default: return null;

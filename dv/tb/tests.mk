@@ -363,6 +363,14 @@ top_dbe_recovery_C := dv/c/sur_dpi.c
 top_dbe_recovery_ARGS := +test=dbe_recovery
 top_dbe_recovery_SEEDS := 1
 
+# a double-bit error in the tag of the way that holds a wash entry
+TESTS += top_wash_tag_double
+top_wash_tag_double_FILES := dv/tb/sur_tb.f
+top_wash_tag_double_TOP := tb_top
+top_wash_tag_double_C := dv/c/sur_dpi.c
+top_wash_tag_double_ARGS := +test=wash_tag_double
+top_wash_tag_double_SEEDS := 1
+
 TESTS += top_reason_counts
 top_reason_counts_FILES := dv/tb/sur_tb.f
 top_reason_counts_TOP := tb_top
