@@ -11,6 +11,18 @@ Failing tests
 - ``wsh_scrub_word``: the scrub of the wash store reports per table, so a payload word with errors in both of its
   halves, or a set whose tags hold errors in two ways, gives two findings in one pass where an operation that reads
   the same word gives one (specification, section ECC).
+- ``top_wash_tag_double``: the gate departs from the specification in two places.
+
+  - The entry of group 9 and symbol 7 is in way 2 of set 0x023 of sub-table 0, and that tag holds a double-bit
+    error. A fill closes the entry's last slot, and a buy of the same key launches one slot later. The gate
+    rejects the buy with ``ECC`` and locks its account. The specification (section Words an operation uses) has
+    the buy checked as usual and accepted, because the close writes a zero tag into way 2 before the buy
+    decides. With the buy two to four slots behind the fill, the gate accepts it as specified.
+  - A single-bit error in a wash payload word that a table command reads is counted and reported, but
+    ``TBL_STATUS.SINGLE`` stays clear when the command also finds the tag word of the set double (WASH read and
+    WASH write) and for a retire (ORDER write), whose other words read clean. A WASH read that finds only the
+    payload error sets it. The specification (section Effect of an error) sets ``SINGLE`` for every command
+    that corrects an error.
 
 Features not built
 ------------------
@@ -306,10 +318,12 @@ Weaknesses
 - The outside review of the wash store tables and the throttles (design review) did not read ``sur_wot_hash``,
   which places the wash keys, or ``sur_lap_join``, nor ``sur_csr``, whose ``THR_INTERVAL`` write pulse
   ``sur_thr`` relies on.
-- A double-bit error in the valid bit or key of the tag of the way that holds an order's wash entry hides the
-  entry, so the order reads no payload word and counts none of its errors, while the specification (section Words an operation uses) lists
-  that payload word without a rule for its tag. The order is rejected with ``ECC`` either way. The unit bench of
-  ``sur_wsh`` follows the RTL.
+- The reference model reads the wash payload word of a close only while the handle still holds its slot. An
+  execution report on a handle whose order has closed reads the place that its stale WASH_LOC word names, and the
+  model does not count an error planted there. No test plants one.
+- The design lets a payload write ahead of an operation clear the error flags of the word it reads (design,
+  section Wash pipeline), while the specification counts an error in a word that a write ahead replaces. The
+  model follows the specification, and no test plants a payload error under a write one to six slots ahead.
 - The refill counter of the throttles wraps after 2^32 refills, and a bucket whose mark is exactly that many
   refills old reads as if none had passed (specification, section Token buckets). With ``THR_INTERVAL`` = 5 that
   happens to an account or session idle for 21.5 s, and for as many intervals as its depth the bucket then holds
