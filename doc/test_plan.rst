@@ -395,6 +395,15 @@ Tests
                                lock is cleared, then the recovery write, the lock cleared,
                                and a new order checked as usual. A reset separates the
                                kinds.
+   ``top_wash_tag_double``     A double-bit error in the tag of the way that holds the
+                               entry of group 9 and symbol 7, with single-bit errors in
+                               payload words. A new order and a replace on the key
+                               (``ECC``, no payload finding), orders of two other keys of
+                               the set (``ECC``, their own payload words counted), a
+                               CANCEL_ACK and a retire (applied, the payload word counted),
+                               WASH reads and a WASH write. Then a fill that closes the last
+                               slot and a buy of the key 0 to 4 cycles after it, and a fill
+                               that does not commit.
    ``top_reason_counts``       Every verdict reason but ``WASH_SET_FULL`` and every event
                                alarm code, with the reject stream held so that alarms are
                                dropped, then ``REASON_COUNT[r]`` for every *r* up to 0x49 and
