@@ -8,7 +8,11 @@ known failure and does not fail the run, and it leaves this list when it passes.
 Failing tests
 -------------
 
-None at present.
+- ``top_wash_tag_double``: a single-bit error in a wash payload word that a table command reads is counted and
+  reported, but ``TBL_STATUS.SINGLE`` stays clear when the command also finds the tag word of the set double (WASH
+  read and WASH write) and for a retire (ORDER write), whose other words read clean. A WASH read that finds only the
+  payload error sets it. The specification (section Effect of an error) sets ``SINGLE`` for every command that
+  corrects an error.
 
 Features not built
 ------------------
@@ -312,6 +316,12 @@ Weaknesses
   ``sur_wsh`` has not been laid out with the joined walk.
 - The two payload halves of a wash sub-table walk in step because they see the same reads, writes and write-backs,
   and not through a join. Only the assertions of ``sur_wsh_pay_chk`` check this, in simulation.
+- The reference model reads the wash payload word of a close only while the handle still holds its slot. An
+  execution report on a handle whose order has closed reads the place that its stale WASH_LOC word names, and the
+  model does not count an error planted there. No test plants one.
+- The design lets a payload write ahead of an operation clear the error flags of the word it reads (design,
+  section Wash pipeline), while the specification counts an error in a word that a write ahead replaces. The
+  model follows the specification, and no test plants a payload error under a write one to six slots ahead.
 - The refill counter of the throttles wraps after 2^32 refills, and a bucket whose mark is exactly that many
   refills old reads as if none had passed (specification, section Token buckets). With ``THR_INTERVAL`` = 5 that
   happens to an account or session idle for 21.5 s, and for as many intervals as its depth the bucket then holds
