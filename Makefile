@@ -28,9 +28,12 @@ BUILD         := build
 JOBS    ?= $(shell nproc)
 TIMEOUT ?= 1800
 
-# Test fragments. The top-level tests come first, so that the longest runs
-# start early among those with the same time limit.
+# Test fragments. TESTS is the CI tier. The long and full-size runs go to
+# REGRESS_TESTS, which make regress runs on top of it. The top-level tests come
+# first, so that the longest runs start early among those with the same time
+# limit.
 TESTS :=
+REGRESS_TESTS :=
 include $(wildcard dv/tb/tests.mk) $(sort $(wildcard dv/unit/*/tests.mk))
 
 # Targets outside CI, and the proofs of the mutant table
@@ -42,12 +45,16 @@ include dv/tb/coverage.mk
 MUTANT_TABLE := dv/mutants.tsv
 MUTANT_UNITS := arith crc32 csr ecc evt exp fifo ing lap map mul ram rec rst tbl thr top vdt wot wsh
 
-.PHONY: all help lint test elab synth synth-one pnr pnr-one pnr-layout pnr-equiv pnr-table mutants versions clean
+.PHONY: all help lint test regress regress-test elab synth synth-one pnr pnr-one pnr-layout pnr-equiv pnr-table \
+        mutants versions clean
 all: lint test elab
 
 help:
 	@echo "make lint              Verilator and slang on both builds and the testbenches"
-	@echo "make test [TESTS=...]  simulation regression (JOBS=$(JOBS), TIMEOUT=$(TIMEOUT) s per run)"
+	@echo "make test [TESTS=...]  the CI tier of the simulation tests, or any tests named"
+	@echo "                       (JOBS=$(JOBS), TIMEOUT=$(TIMEOUT) s per run)"
+	@echo "make regress           the CI tier with the long and full-size runs (outside CI)"
+	@echo "make regress-test      the tests of make regress alone"
 	@echo "make elab              design rule check of the elaborated design"
 	@echo "make synth             synthesis and timing at full size, layout size and per unit"
 	@echo "                       (SYNTH_RUNS=\"sur_map ...\" picks runs)"
@@ -101,8 +108,8 @@ require_file = test -f $(1) || { echo "$(1) is missing"; exit 1; }
 full_sources   = $(call require_file,$(RTL_LIST)) && $(call require_file,$(MODEL_LIST))
 layout_sources = $(full_sources) && $(call require_file,$(LAYOUT_PARAMS))
 
-# One lint per testbench and file list, however many tests share them
-TB_LINT := $(addprefix lint-tb/,$(sort $(foreach t,$(TESTS),$($(t)_TOP)@$($(t)_FILES))))
+# One lint per testbench and file list, however many tests of either tier share them
+TB_LINT := $(addprefix lint-tb/,$(sort $(foreach t,$(TESTS) $(REGRESS_TESTS),$($(t)_TOP)@$($(t)_FILES))))
 .PHONY: lint-verilator-full lint-verilator-layout lint-slang-full lint-slang-layout $(TB_LINT)
 
 lint: lint-format lint-verilator-full lint-slang-full lint-verilator-layout lint-slang-layout $(TB_LINT)
@@ -145,30 +152,48 @@ define newline
 endef
 tab := $(shell printf '\t')
 test_row = $(1)$(tab)$($(1)_TOP)$(tab)$($(1)_FILES)$(tab)$($(1)_C)$(tab)$(or $($(1)_SEEDS),1)$(tab)$(or $($(1)_TIMEOUT),$(TIMEOUT))$(tab)$($(1)_RANDOM_START)$(tab)$($(1)_ARGS)
-incomplete_tests = $(strip $(foreach t,$(TESTS),$(if $(and $($(t)_TOP),$($(t)_FILES)),,$(t))))
+incomplete_tests = $(strip $(foreach t,$(1),$(if $(and $($(t)_TOP),$($(t)_FILES)),,$(t))))
 
 # The runner starts runs by time limit, longest first, and then in manifest
 # order. These runs took longest in the last full regression, so they go first
 # to keep any of them from being left for the end.
-TESTS_FIRST := top_model_check top_ecc top_dbe_recovery top_evt_recycle top_random_start \
-               top_evt_lifecycle top_random top_scrub_traffic top_scrub_tables top_throughput \
-               top_review top_throughput_spread top_wash_deadlock top_full top_reset top_thr_repeat \
-               top_reason_counts wsh_full_size exp_place_full
-test_order = $(foreach t,$(TESTS_FIRST),$(filter $(t),$(TESTS))) $(filter-out $(TESTS_FIRST),$(TESTS))
-MANIFEST := $(BUILD)/test/manifest.tsv
+TESTS_FIRST := top_long top_long_hot top_model_check top_place_orders top_wash_s5 top_ecc top_evt_random \
+               top_dbe_recovery top_evt_recycle top_scrub_tables top_scrub_traffic top_random_start \
+               top_cover_ecc top_random top_evt_lifecycle exp_place_full top_evt_fill_replace \
+               top_wash_deadlock top_evt_watermark top_thr_interval
+test_order = $(foreach t,$(TESTS_FIRST),$(filter $(t),$(1))) $(filter-out $(TESTS_FIRST),$(1))
+
+# The CI tier, or the tests named by TESTS, and the tests of make regress
+MANIFEST         := $(BUILD)/test/manifest.tsv
+REGRESS_MANIFEST := $(BUILD)/test/regress.tsv
 
 $(BUILD)/test:
 	@mkdir -p $@
 
-.PHONY: $(MANIFEST)
+# $(call write_manifest,file,tests)
+define write_manifest
+	@$(if $(strip $(2)),true,echo "FAIL  test: no tests are defined (TESTS is empty)"; exit 1)
+	@$(if $(call incomplete_tests,$(2)),echo "FAIL  test: no _TOP or _FILES for $(call incomplete_tests,$(2))"; exit 1,true)
+	$(file >$(1),$(foreach t,$(call test_order,$(2)),$(call test_row,$(t))$(newline)))
+endef
+
+.PHONY: $(MANIFEST) $(REGRESS_MANIFEST)
 $(MANIFEST): | $(BUILD)/test
-	@$(if $(strip $(TESTS)),true,echo "FAIL  test: no tests are defined (TESTS is empty)"; exit 1)
-	@$(if $(incomplete_tests),echo "FAIL  test: no _TOP or _FILES for $(incomplete_tests)"; exit 1,true)
-	$(file >$@,$(foreach t,$(test_order),$(call test_row,$(t))$(newline)))
+	$(call write_manifest,$@,$(TESTS))
+
+$(REGRESS_MANIFEST): | $(BUILD)/test
+	$(call write_manifest,$@,$(TESTS) $(filter-out $(TESTS),$(REGRESS_TESTS)))
+
+run_manifest = python3 scripts/run_tests --manifest $(1) --hook $(SIM_RUN) --jobs $(JOBS) \
+  --out $(BUILD)/test --known $(KNOWN_ISSUES)
 
 test: $(MANIFEST)
-	@python3 scripts/run_tests --manifest $(MANIFEST) --hook $(SIM_RUN) --jobs $(JOBS) \
-	  --out $(BUILD)/test --known $(KNOWN_ISSUES)
+	@$(call run_manifest,$(MANIFEST))
+
+regress: regress-test
+
+regress-test: $(REGRESS_MANIFEST)
+	@$(call run_manifest,$(REGRESS_MANIFEST))
 
 # Elaboration
 

@@ -1,10 +1,14 @@
 # Top-level tests of sur_top, one testbench selected by +test=NAME
 
+# Table sizes of the CI runs, those of the layout build. The wash store keeps its
+# full size because the testbench does not size it.
+REDUCED_SIZES := -GACCOUNTS=1024 -GGROUPS=256 -GLIMITS=256 -GSYMBOLS=1024 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=1024
+
 TESTS += top_sanitizer
 top_sanitizer_FILES := dv/tb/sur_tb.f
 top_sanitizer_TOP := tb_top
 top_sanitizer_C := dv/c/sur_dpi.c
-top_sanitizer_ARGS := +test=sanitizer
+top_sanitizer_ARGS := +test=sanitizer $(REDUCED_SIZES)
 top_sanitizer_SEEDS := 1
 
 TESTS += top_reasons
@@ -26,7 +30,7 @@ TESTS += top_random
 top_random_FILES := dv/tb/sur_tb.f
 top_random_TOP := tb_top
 top_random_C := dv/c/sur_dpi.c
-top_random_ARGS := +test=random +orders=5000
+top_random_ARGS := +test=random +orders=5000 $(REDUCED_SIZES)
 top_random_SEEDS := 1
 
 # random start state of every register of the gate; seed 7 is kept for the reset it showed
@@ -34,7 +38,7 @@ TESTS += top_random_start
 top_random_start_FILES := dv/tb/sur_tb.f
 top_random_start_TOP := tb_top
 top_random_start_C := dv/c/sur_dpi.c
-top_random_start_ARGS := +test=random_start
+top_random_start_ARGS := +test=random_start $(REDUCED_SIZES)
 top_random_start_SEEDS := 1 7
 top_random_start_RANDOM_START := sur_top
 
@@ -42,35 +46,35 @@ TESTS += top_throughput
 top_throughput_FILES := dv/tb/sur_tb.f
 top_throughput_TOP := tb_top
 top_throughput_C := dv/c/sur_dpi.c
-top_throughput_ARGS := +test=throughput
+top_throughput_ARGS := +test=throughput $(REDUCED_SIZES)
 top_throughput_SEEDS := 1
 
 TESTS += top_throughput_spread
 top_throughput_spread_FILES := dv/tb/sur_tb.f
 top_throughput_spread_TOP := tb_top
 top_throughput_spread_C := dv/c/sur_dpi.c
-top_throughput_spread_ARGS := +test=throughput_spread
+top_throughput_spread_ARGS := +test=throughput_spread $(REDUCED_SIZES)
 top_throughput_spread_SEEDS := 1
 
 TESTS += top_review
 top_review_FILES := dv/tb/sur_tb.f
 top_review_TOP := tb_top
 top_review_C := dv/c/sur_dpi.c
-top_review_ARGS := +test=review
+top_review_ARGS := +test=review $(REDUCED_SIZES)
 top_review_SEEDS := 1
 
 TESTS += top_limit_inflight
 top_limit_inflight_FILES := dv/tb/sur_tb.f
 top_limit_inflight_TOP := tb_top
 top_limit_inflight_C := dv/c/sur_dpi.c
-top_limit_inflight_ARGS := +test=limit_inflight
+top_limit_inflight_ARGS := +test=limit_inflight $(REDUCED_SIZES)
 top_limit_inflight_SEEDS := 1
 
 TESTS += top_reset
 top_reset_FILES := dv/tb/sur_tb.f
 top_reset_TOP := tb_top
 top_reset_C := dv/c/sur_dpi.c
-top_reset_ARGS := +test=reset
+top_reset_ARGS := +test=reset $(REDUCED_SIZES)
 top_reset_SEEDS := 1
 
 # fewer accounts than symbols, so that MAP ends its sweep well before ARITH
@@ -85,19 +89,19 @@ TESTS += top_event_port
 top_event_port_FILES := dv/tb/sur_tb.f
 top_event_port_TOP := tb_top
 top_event_port_C := dv/c/sur_dpi.c
-top_event_port_ARGS := +test=event_port
+top_event_port_ARGS := +test=event_port $(REDUCED_SIZES)
 top_event_port_SEEDS := 1
 
 TESTS += top_ecc
 top_ecc_FILES := dv/tb/sur_tb.f
 top_ecc_TOP := tb_top
 top_ecc_C := dv/c/sur_dpi.c
-top_ecc_ARGS := +test=ecc
+top_ecc_ARGS := +test=ecc $(REDUCED_SIZES)
 top_ecc_SEEDS := 1
 
 # The target run: 100,000 packets, 5% corrupted, with an event in every free slot and the scrub
 # finding the errors planted under traffic
-TESTS += top_long
+REGRESS_TESTS += top_long
 top_long_FILES := dv/tb/sur_tb.f
 top_long_TOP := tb_top
 top_long_C := dv/c/sur_dpi.c
@@ -106,7 +110,7 @@ top_long_SEEDS := 1
 top_long_TIMEOUT := 3600
 
 # B1: every handle taken by random IDs, accounts and symbols at full size, then one order more
-TESTS += top_place_orders
+REGRESS_TESTS += top_place_orders
 top_place_orders_FILES := dv/tb/sur_tb.f
 top_place_orders_TOP := tb_top
 top_place_orders_C := dv/c/sur_dpi.c
@@ -120,7 +124,7 @@ TESTS += top_wash_side
 top_wash_side_FILES := dv/tb/sur_tb.f
 top_wash_side_TOP := tb_top
 top_wash_side_C := dv/c/sur_dpi.c
-top_wash_side_ARGS := +test=wash_side
+top_wash_side_ARGS := +test=wash_side $(REDUCED_SIZES)
 top_wash_side_SEEDS := 1
 
 TESTS += top_wash_set_full
@@ -134,14 +138,14 @@ TESTS += top_wash_policy
 top_wash_policy_FILES := dv/tb/sur_tb.f
 top_wash_policy_TOP := tb_top
 top_wash_policy_C := dv/c/sur_dpi.c
-top_wash_policy_ARGS := +test=wash_policy
+top_wash_policy_ARGS := +test=wash_policy $(REDUCED_SIZES)
 top_wash_policy_SEEDS := 1
 
 TESTS += top_wash_pending
 top_wash_pending_FILES := dv/tb/sur_tb.f
 top_wash_pending_TOP := tb_top
 top_wash_pending_C := dv/c/sur_dpi.c
-top_wash_pending_ARGS := +test=wash_pending
+top_wash_pending_ARGS := +test=wash_pending $(REDUCED_SIZES)
 top_wash_pending_SEEDS := 1
 
 # S3: the resting order leaves egress ahead of its gate cancel
@@ -149,11 +153,11 @@ TESTS += top_wash_s3
 top_wash_s3_FILES := dv/tb/sur_tb.f
 top_wash_s3_TOP := tb_top
 top_wash_s3_C := dv/c/sur_dpi.c
-top_wash_s3_ARGS := +test=wash_s3
+top_wash_s3_ARGS := +test=wash_s3 $(REDUCED_SIZES)
 top_wash_s3_SEEDS := 1
 
 # S5: 32,768 group and symbol pairs at full size, about five minutes
-TESTS += top_wash_s5
+REGRESS_TESTS += top_wash_s5
 top_wash_s5_FILES := dv/tb/sur_tb.f
 top_wash_s5_TOP := tb_top
 top_wash_s5_C := dv/c/sur_dpi.c
@@ -165,21 +169,21 @@ TESTS += top_wash_table
 top_wash_table_FILES := dv/tb/sur_tb.f
 top_wash_table_TOP := tb_top
 top_wash_table_C := dv/c/sur_dpi.c
-top_wash_table_ARGS := +test=wash_table
+top_wash_table_ARGS := +test=wash_table $(REDUCED_SIZES)
 top_wash_table_SEEDS := 1
 
 TESTS += top_wash_deadlock
 top_wash_deadlock_FILES := dv/tb/sur_tb.f
 top_wash_deadlock_TOP := tb_top
 top_wash_deadlock_C := dv/c/sur_dpi.c
-top_wash_deadlock_ARGS := +test=wash_deadlock
+top_wash_deadlock_ARGS := +test=wash_deadlock $(REDUCED_SIZES)
 top_wash_deadlock_SEEDS := 1
 
 TESTS += top_wash_throughput
 top_wash_throughput_FILES := dv/tb/sur_tb.f
 top_wash_throughput_TOP := tb_top
 top_wash_throughput_C := dv/c/sur_dpi.c
-top_wash_throughput_ARGS := +test=wash_throughput
+top_wash_throughput_ARGS := +test=wash_throughput $(REDUCED_SIZES)
 top_wash_throughput_SEEDS := 1
 
 # S1, R3, R5 and L4 need drop-copy events
@@ -187,28 +191,28 @@ TESTS += top_wash_s1
 top_wash_s1_FILES := dv/tb/sur_tb.f
 top_wash_s1_TOP := tb_top
 top_wash_s1_C := dv/c/sur_dpi.c
-top_wash_s1_ARGS := +test=wash_s1
+top_wash_s1_ARGS := +test=wash_s1 $(REDUCED_SIZES)
 top_wash_s1_SEEDS := 1
 
 TESTS += top_wash_r3
 top_wash_r3_FILES := dv/tb/sur_tb.f
 top_wash_r3_TOP := tb_top
 top_wash_r3_C := dv/c/sur_dpi.c
-top_wash_r3_ARGS := +test=wash_r3
+top_wash_r3_ARGS := +test=wash_r3 $(REDUCED_SIZES)
 top_wash_r3_SEEDS := 1
 
 TESTS += top_wash_r5
 top_wash_r5_FILES := dv/tb/sur_tb.f
 top_wash_r5_TOP := tb_top
 top_wash_r5_C := dv/c/sur_dpi.c
-top_wash_r5_ARGS := +test=wash_r5
+top_wash_r5_ARGS := +test=wash_r5 $(REDUCED_SIZES)
 top_wash_r5_SEEDS := 1
 
 TESTS += top_wash_l4
 top_wash_l4_FILES := dv/tb/sur_tb.f
 top_wash_l4_TOP := tb_top
 top_wash_l4_C := dv/c/sur_dpi.c
-top_wash_l4_ARGS := +test=wash_l4
+top_wash_l4_ARGS := +test=wash_l4 $(REDUCED_SIZES)
 top_wash_l4_SEEDS := 1
 
 # Throttles, the repeat window and the kill switches. All but top_thr_kill need sur_thr in sur_top.
@@ -216,35 +220,35 @@ TESTS += top_thr_session
 top_thr_session_FILES := dv/tb/sur_tb.f
 top_thr_session_TOP := tb_top
 top_thr_session_C := dv/c/sur_dpi.c
-top_thr_session_ARGS := +test=thr_session
+top_thr_session_ARGS := +test=thr_session $(REDUCED_SIZES)
 top_thr_session_SEEDS := 1
 
 TESTS += top_thr_account
 top_thr_account_FILES := dv/tb/sur_tb.f
 top_thr_account_TOP := tb_top
 top_thr_account_C := dv/c/sur_dpi.c
-top_thr_account_ARGS := +test=thr_account
+top_thr_account_ARGS := +test=thr_account $(REDUCED_SIZES)
 top_thr_account_SEEDS := 1
 
 TESTS += top_thr_repeat
 top_thr_repeat_FILES := dv/tb/sur_tb.f
 top_thr_repeat_TOP := tb_top
 top_thr_repeat_C := dv/c/sur_dpi.c
-top_thr_repeat_ARGS := +test=thr_repeat
+top_thr_repeat_ARGS := +test=thr_repeat $(REDUCED_SIZES)
 top_thr_repeat_SEEDS := 1
 
 TESTS += top_thr_kill
 top_thr_kill_FILES := dv/tb/sur_tb.f
 top_thr_kill_TOP := tb_top
 top_thr_kill_C := dv/c/sur_dpi.c
-top_thr_kill_ARGS := +test=thr_kill
+top_thr_kill_ARGS := +test=thr_kill $(REDUCED_SIZES)
 top_thr_kill_SEEDS := 1
 
 TESTS += top_thr_interval
 top_thr_interval_FILES := dv/tb/sur_tb.f
 top_thr_interval_TOP := tb_top
 top_thr_interval_C := dv/c/sur_dpi.c
-top_thr_interval_ARGS := +test=thr_interval
+top_thr_interval_ARGS := +test=thr_interval $(REDUCED_SIZES)
 top_thr_interval_SEEDS := 1
 
 # Events and the order lifecycle
@@ -259,21 +263,21 @@ TESTS += top_evt_fill_replace
 top_evt_fill_replace_FILES := dv/tb/sur_tb.f
 top_evt_fill_replace_TOP := tb_top
 top_evt_fill_replace_C := dv/c/sur_dpi.c
-top_evt_fill_replace_ARGS := +test=evt_fill_replace
+top_evt_fill_replace_ARGS := +test=evt_fill_replace $(REDUCED_SIZES)
 top_evt_fill_replace_SEEDS := 1
 
 TESTS += top_evt_group_move
 top_evt_group_move_FILES := dv/tb/sur_tb.f
 top_evt_group_move_TOP := tb_top
 top_evt_group_move_C := dv/c/sur_dpi.c
-top_evt_group_move_ARGS := +test=evt_group_move
+top_evt_group_move_ARGS := +test=evt_group_move $(REDUCED_SIZES)
 top_evt_group_move_SEEDS := 1
 
 TESTS += top_evt_watermark
 top_evt_watermark_FILES := dv/tb/sur_tb.f
 top_evt_watermark_TOP := tb_top
 top_evt_watermark_C := dv/c/sur_dpi.c
-top_evt_watermark_ARGS := +test=evt_watermark
+top_evt_watermark_ARGS := +test=evt_watermark $(REDUCED_SIZES)
 top_evt_watermark_SEEDS := 1
 
 # reduced tables, so that handles come round again thousands of times
@@ -288,19 +292,19 @@ TESTS += top_evt_reset
 top_evt_reset_FILES := dv/tb/sur_tb.f
 top_evt_reset_TOP := tb_top
 top_evt_reset_C := dv/c/sur_dpi.c
-top_evt_reset_ARGS := +test=evt_reset
+top_evt_reset_ARGS := +test=evt_reset $(REDUCED_SIZES)
 top_evt_reset_SEEDS := 1
 
 TESTS += top_evt_random
 top_evt_random_FILES := dv/tb/sur_tb.f
 top_evt_random_TOP := tb_top
 top_evt_random_C := dv/c/sur_dpi.c
-top_evt_random_ARGS := +test=evt_random +orders=20000
+top_evt_random_ARGS := +test=evt_random +orders=20000 $(REDUCED_SIZES)
 top_evt_random_SEEDS := 1
 top_evt_random_TIMEOUT := 2400
 
 # the reference model alone against the specification's worked examples and the exchange agent
-TESTS += top_model_check
+REGRESS_TESTS += top_model_check
 top_model_check_FILES := dv/tb/sur_tb.f
 top_model_check_TOP := tb_top
 top_model_check_C := dv/c/sur_dpi.c
@@ -360,7 +364,7 @@ TESTS += top_dbe_recovery
 top_dbe_recovery_FILES := dv/tb/sur_tb.f
 top_dbe_recovery_TOP := tb_top
 top_dbe_recovery_C := dv/c/sur_dpi.c
-top_dbe_recovery_ARGS := +test=dbe_recovery
+top_dbe_recovery_ARGS := +test=dbe_recovery $(REDUCED_SIZES)
 top_dbe_recovery_SEEDS := 1
 
 TESTS += top_reason_counts
@@ -391,7 +395,7 @@ top_axil_SEEDS := 1
 # that hold the keys of the run
 LONG_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256
 
-TESTS += top_long_hot
+REGRESS_TESTS += top_long_hot
 top_long_hot_FILES := dv/tb/sur_tb.f
 top_long_hot_TOP := tb_top
 top_long_hot_C := dv/c/sur_dpi.c
