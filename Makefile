@@ -41,19 +41,19 @@ include dv/formal/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/tb/coverage.mk
 
-# Mutants of these units run in CI
+# Units whose mutants run
 MUTANT_TABLE := dv/mutants.tsv
 MUTANT_UNITS := arith crc32 csr ecc evt exp fifo ing lap map mul ram rec rst tbl thr top vdt wot wsh
 
 .PHONY: all help lint test regress regress-test elab synth synth-one pnr pnr-one pnr-layout pnr-equiv pnr-table \
-        mutants versions clean
+        mutants mutants-all versions clean
 all: lint test elab
 
 help:
 	@echo "make lint              Verilator and slang on both builds and the testbenches"
 	@echo "make test [TESTS=...]  the CI tier of the simulation tests, or any tests named"
 	@echo "                       (JOBS=$(JOBS), TIMEOUT=$(TIMEOUT) s per run)"
-	@echo "make regress           the CI tier with the long and full-size runs (outside CI)"
+	@echo "make regress           the CI tier, the long and full-size runs, and every mutant (outside CI)"
 	@echo "make regress-test      the tests of make regress alone"
 	@echo "make elab              design rule check of the elaborated design"
 	@echo "make synth             synthesis and timing at full size, layout size and per unit"
@@ -68,7 +68,8 @@ help:
 	@echo "make eq-synth          synthesis of each unit and the proof that its netlist equals the RTL (outside CI)"
 	@echo "make eq-one            proof of one netlist (EQ_NAME, EQ_TOP, EQ_NETLIST, [EQ_STAGES, EQ_PARAMS])"
 	@echo "make coverage          line, branch and cover-point coverage of the top-level tests under Verilator"
-	@echo "make mutants           mutants of the units in MUTANT_UNITS"
+	@echo "make mutants           mutants of the CI tier of the units in MUTANT_UNITS"
+	@echo "make mutants-all       every mutant of those units, each with its own test (outside CI)"
 	@echo "make mutants-eqy       equivalence proofs of the mutants that no test can kill"
 	@echo "make formal            property proofs at reduced sizes (SymbiYosys)"
 	@echo "make versions          tool versions"
@@ -190,7 +191,7 @@ run_manifest = python3 scripts/run_tests --manifest $(1) --hook $(SIM_RUN) --job
 test: $(MANIFEST)
 	@$(call run_manifest,$(MANIFEST))
 
-regress: regress-test
+regress: regress-test mutants-all
 
 regress-test: $(REGRESS_MANIFEST)
 	@$(call run_manifest,$(REGRESS_MANIFEST))
@@ -211,10 +212,18 @@ elab-layout:
 
 # Mutants
 
+# make mutants runs the rows of the ci tier against the CI tier's tests, so that
+# a ci row naming a test of make regress alone is reported, not run.
+mutants_run = python3 scripts/mutants_run --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" \
+  --hook $(SIM_RUN) --jobs $(JOBS) --out $(BUILD)/mutants
+
 mutants: $(MANIFEST)
 	@python3 scripts/mutants_check $(MUTANT_TABLE)
-	@python3 scripts/mutants_run --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" \
-	  --manifest $(MANIFEST) --hook $(SIM_RUN) --jobs $(JOBS) --out $(BUILD)/mutants
+	@$(mutants_run) --tier ci --manifest $(MANIFEST)
+
+mutants-all: $(REGRESS_MANIFEST)
+	@python3 scripts/mutants_check $(MUTANT_TABLE)
+	@$(mutants_run) --manifest $(REGRESS_MANIFEST)
 
 # Synthesis
 

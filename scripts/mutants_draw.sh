@@ -9,6 +9,7 @@ usage: mutants_draw.sh [-n COUNT] [-t UNIT=TEST]... [-o TABLE] RTL_FILE...
   them in control logic, and appends one fault per line to TABLE
   (default dv/mutants.tsv). The unit of a file is the word after sur_ in
   its name, and -t names the test that must catch the faults of a unit.
+  New rows are in the ci tier.
 END
   exit 2
 }
@@ -32,10 +33,12 @@ done
 
 if [ ! -s "$table" ]; then
   {
-    echo "# Deliberate test bugs. Each row is a one-line fault that the named test must catch."
-    echo "# They are applied to a copy of the RTL, never to the product. A row leaves only if it"
-    echo "# does not build or its line is gone, and a waiver needs its reason in the last column."
-    printf 'id\tunit\tfile\tline\told\tnew\ttest\twaiver\n'
+    echo "# Deliberate test bugs. Each row is a one-line fault that the named test must catch,"
+    echo "# run at the smallest size that catches it. Rows of tier ci run in make mutants and"
+    echo "# those of tier regress only in make mutants-all. They are applied to a copy of the RTL,"
+    echo "# never to the product. A row leaves only if it does not build or its line is gone, and"
+    echo "# a waiver needs its reason in the last column."
+    printf 'id\tunit\tfile\tline\told\tnew\ttest\ttier\twaiver\n'
   } > "$table"
 fi
 
@@ -202,7 +205,7 @@ while IFS=$'\t' read -r file line choice text; do
   unit=${base#sur_}
   unit=${unit%%_*}
   id=$(printf 'M%03d' "$next_id")
-  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$id" "$unit" "$file" "$line" "$text" "$new_text" \
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\tci\t\n' "$id" "$unit" "$file" "$line" "$text" "$new_text" \
     "${unit_test[$unit]:--}" >> "$table"
   echo "$id  $file:$line  ${choice#*:}"
   next_id=$((next_id + 1))
