@@ -242,18 +242,31 @@ Checks not run
   simulation and Equivalence of synthesized netlists below.
 - The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``. They model
   neither the wash store nor the throttles.
-- CI time. The aim is half an hour for all of CI and 20 minutes for lint, test, elab and the mutants on eight
-  cores, and it is not met. On an idle machine ``.ci/run`` passed in 51.7 minutes, and ``make test`` took 28.1
-  minutes and 218.3 min of CPU (tools README, section Run times), against the 10 minutes or so that lint, elab and
-  the mutants leave it. About 60 min of that CPU time goes before any test does its own work: each of the 55
-  top-level runs spends some 45 s compiling and sweeping the tables after reset, and the unit tests take 17 min.
-  The init sweep takes about 8,200 cycles even at reduced sizes, because ``tb_top`` does not size the wash store,
-  and the reference model takes the store's size from the RTL's constant, so a smaller store needs the model
-  changed as well. More simulator threads per run cost CPU time on a loaded machine and saved no wall time, and
-  running several tests in one simulator process would save only the compile, about 6 s a run. The longest runs
-  are ``top_long`` (1,028 s of CPU in the last full run), ``top_place_orders``, ``top_evt_random``,
-  ``top_wash_s5`` and ``top_long_hot``. For the step to fit, no run may take more than about 8 minutes of CPU and
-  the suite must come to about 65 minutes of CPU.
+- CI time. The steps of ``.ci/run`` were timed one after another on two cores of the
+  eight-core machine (``taskset -c 0,1``, ``JOBS=2``), each in a clean clone, while other jobs
+  kept the other six cores busy. Lint, elab, formal and the mutant proofs ran at d0bf4e7, and
+  the tests and mutants at 5c95263. The two commits differ only in the test lists, the mutant
+  table's tier column and ``.ci/run``, so the first four steps do the same work at both.
+
+  ================================  =========  ================================================
+  Step                              Wall time  Result
+  ================================  =========  ================================================
+  ``make lint``                     113 s      passed
+  ``make test JOBS=2``              949 s      225 passed, 0 failed, ``wsh_scrub_word`` a known
+                                               failure; 30.4 min of CPU, longest run
+                                               ``top_ecc`` (112 s)
+  ``make elab``                     3 s        passed
+  ``make formal FORMAL_JOBS=2``     54 s       all 7 proved
+  ``make mutants JOBS=2``           283 s      73 killed, 16 proved equivalent, 2 waived
+  ``make mutants-eqy JOBS=2``       704 s      all 18 proofs passed, 583 s of it in the proof
+                                               of M031 (``vdt_reject_view``)
+  ================================  =========  ================================================
+
+  Together the steps took 2,106 s (35.1 minutes), without the package install. On two cores
+  the test step is bound by its CPU time, and the mutant proofs by the proof of M031, which
+  runs on one core whatever the job count. CI has not been timed on eight cores since the
+  tests were split into tiers. Every top-level run still spends about 8,200 cycles in the init
+  sweep at the reduced sizes, because ``tb_top`` does not size the wash store.
 - An earlier form of ``top_long``, which read every position back through the control port, timed out at 3,600 s
   in a ``make test JOBS=4`` on a loaded machine, after the simulator printed a note that it was starting anew
   without its tuning (tools README, section Run times). Its traffic had passed with no stall. ``top_long`` and

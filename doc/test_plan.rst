@@ -542,13 +542,15 @@ Design-review cases
    L5    ``top_ecc``: a double-bit error in a lock word, then lock clears.
    L6    ``top_sanitizer``, ``top_random``: packets of three to five beats.
    B1    ``exp_place_full``: 65,536 positions with random keys at full size, none
-         refused, every one read back. ``top_place_orders``: 32,768 orders with
-         random IDs, accounts and symbols at full size, all accepted, then one
-         more that gets ``ORDERS_FULL``. ``top_full`` for full buckets and sets at
-         reduced sizes.
-   B3    ``top_long`` and ``top_throughput``: no ingress stall, in ``top_long``
-         with an event in every free slot. ``top_long_hot``: the same with every
-         order on one key.
+         refused, every one read back. ``top_place_orders`` (regress tier): 32,768
+         orders with random IDs, accounts and symbols at full size, all accepted,
+         then one more that gets ``ORDERS_FULL``. ``top_full`` for full buckets and
+         sets at reduced sizes.
+   B3    ``top_throughput`` and ``top_scrub_traffic``: no ingress stall, in
+         ``top_scrub_traffic`` with the exchange model answering in the free slots.
+         ``top_long`` (regress tier) with an event in every free slot for 100,000
+         packets, and ``top_long_hot`` (regress tier) the same with every order on
+         one key.
    B5    ``top_limit_inflight``: no stall while limits change at full load.
    S1    ``top_wash_s1``: ``WASH_RETRY`` with one gate cancel, ``WASH_PENDING`` on a
          resend, and the resend forwarded after the cancel ack. ``top_wash_policy``
@@ -558,7 +560,9 @@ Design-review cases
          order for every gate cancel of every test.
    S4    ``top_evt_fill_replace``: a fill of 40 before and after a replace, and the
          replace ack at 60 releasing 40 times the new price.
-   S5    ``top_wash_s5``: 32,768 group and symbol pairs at full size, none refused.
+   S5    ``wsh_full_size``: the full-size wash store in the unit, many groups and
+         symbols. ``top_wash_s5`` (regress tier): 32,768 group and symbol pairs at
+         full size, none refused.
    M1    ``top_wash_l4`` and ``top_evt_lifecycle``: cancel rejects with and without
          the gate flag.
    M2    ``top_close_reuse``: protocol model case 2, a close followed by a new order
@@ -870,6 +874,54 @@ the positions are read a way at a time. The environment serves them as ``peek_me
 ``top_evt_random`` compare their books this way at the end of the run, which costs no
 cycles, while ``top_long_hot`` and the directed tests still read them through the
 control port, one table command at a time.
+
+Tiers and sizes
+---------------
+
+``make test`` runs the CI tier, which holds every unit test, every case of the design
+review (section Design-review cases) and every top-level test but the long runs.
+``make regress`` runs the CI tier and the regress tier, which holds the long and
+full-size runs, and is not part of CI. ``make test TESTS=top_long`` runs a test of
+either tier.
+
+Most top-level tests of the CI tier run at ``REDUCED_SIZES`` (``dv/tb/tests.mk``), the
+depths of the layout build. The wash store keeps its full size in every run, because
+``tb_top`` does not size it yet.
+
+.. table:: Top-level tests by tier and size
+
+   ========  ==============================================  ================================================
+   Tier      Tests                                           Sizes
+   ========  ==============================================  ================================================
+   CI        ``top_reasons``, ``top_wash_set_full``          Full size. The keys of ``top_wash_set_full`` name
+                                                             symbols above 1,023, so it fails at the reduced
+                                                             sizes.
+   CI        ``top_full``, ``top_evt_recycle``,              ``ORDERS`` 64, ``INDEX_SETS`` and ``POS_SETS``
+             ``top_close_reuse``, ``top_tbl_writes``,        16
+             ``top_index_overtaken``
+   CI        ``top_scrub_tables``, ``top_ecc_multi``,        ``ACCOUNTS`` 512, ``GROUPS`` and ``LIMITS`` 128,
+             ``top_reset_scrub``, ``top_axil``,              ``SYMBOLS`` 512, ``ORDERS`` 256, ``INDEX_SETS``
+             ``top_cover_ecc``                               and ``POS_SETS`` 64
+   CI        ``top_scrub_traffic``, ``top_ecc_stall``        As above, with ``ORDERS`` 2,048, ``INDEX_SETS``
+                                                             512 and ``POS_SETS`` 256
+   CI        ``top_reset_sweep``, ``top_evt_lifecycle``,     Their own, given with each test in the table of
+             ``top_reason_counts``, ``top_cover_wash``,      tests
+             ``top_cover_stall``, ``top_cover_limits``
+   CI        every other top-level test                      ``REDUCED_SIZES``: ``ACCOUNTS`` and ``SYMBOLS``
+                                                             1,024, ``GROUPS`` and ``LIMITS`` 256, ``ORDERS``
+                                                             2,048, ``INDEX_SETS`` 512, ``POS_SETS`` 1,024
+   regress   ``top_long``, ``top_place_orders``,             Full size
+             ``top_wash_s5``
+   regress   ``top_long_hot``                                As ``top_scrub_traffic``
+   regress   ``top_model_check``                             ``ORDERS`` 64, ``INDEX_SETS`` and ``POS_SETS``
+                                                             16
+   ========  ==============================================  ================================================
+
+At the reduced sizes the random runs fill the order table, because more than 2,048 of
+their orders are open at a time. ``top_random`` met ``ORDERS_FULL`` for 471 of
+its 5,030 packets and ``top_evt_random`` for 3,427 of 20,107, where at full size
+neither met it, so fewer of their orders reach the later checks. The full-size flow of
+both is in ``top_long``, which is in the regress tier.
 
 Limits of the model
 ===================
