@@ -36,6 +36,9 @@ TESTS :=
 REGRESS_TESTS :=
 include $(wildcard dv/tb/tests.mk) $(sort $(wildcard dv/unit/*/tests.mk))
 
+# Both tiers, each test once even where TESTS names a test of make regress
+ALL_TESTS = $(TESTS) $(filter-out $(TESTS),$(REGRESS_TESTS))
+
 # Targets outside CI, and the proofs of the mutant table
 include dv/formal/mutants/mutants.mk
 include dv/formal/formal.mk
@@ -110,7 +113,7 @@ full_sources   = $(call require_file,$(RTL_LIST)) && $(call require_file,$(MODEL
 layout_sources = $(full_sources) && $(call require_file,$(LAYOUT_PARAMS))
 
 # One lint per testbench and file list, however many tests of either tier share them
-TB_LINT := $(addprefix lint-tb/,$(sort $(foreach t,$(TESTS) $(REGRESS_TESTS),$($(t)_TOP)@$($(t)_FILES))))
+TB_LINT := $(addprefix lint-tb/,$(sort $(foreach t,$(ALL_TESTS),$($(t)_TOP)@$($(t)_FILES))))
 .PHONY: lint-verilator-full lint-verilator-layout lint-slang-full lint-slang-layout $(TB_LINT)
 
 lint: lint-format lint-verilator-full lint-slang-full lint-verilator-layout lint-slang-layout $(TB_LINT)
@@ -183,7 +186,7 @@ $(MANIFEST): | $(BUILD)/test
 	$(call write_manifest,$@,$(TESTS))
 
 $(REGRESS_MANIFEST): | $(BUILD)/test
-	$(call write_manifest,$@,$(TESTS) $(filter-out $(TESTS),$(REGRESS_TESTS)))
+	$(call write_manifest,$@,$(ALL_TESTS))
 
 run_manifest = python3 scripts/run_tests --manifest $(1) --hook $(SIM_RUN) --jobs $(JOBS) \
   --out $(BUILD)/test --known $(KNOWN_ISSUES)

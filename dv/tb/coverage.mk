@@ -1,7 +1,7 @@
 # Line, branch and cover-point coverage of the suite's tests under Verilator
 
 COVERAGE_FILES   := dv/tb/sur_tb.f
-COVERAGE_TESTS   ?= $(foreach t,$(TESTS) $(REGRESS_TESTS),$(if $(filter $(COVERAGE_FILES),$($(t)_FILES)),$(t)))
+COVERAGE_TESTS   ?= $(foreach t,$(ALL_TESTS),$(if $(filter $(COVERAGE_FILES),$($(t)_FILES)),$(t)))
 COVERAGE_EXCLUDE := dv/tb/coverage_exclude.tsv
 COVERAGE_GOAL    := 90
 COVERAGE_TIMEOUT ?= 420
