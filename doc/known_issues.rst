@@ -262,7 +262,10 @@ Checks not run
                                                of M031 (``vdt_reject_view``)
   ================================  =========  ================================================
 
-  Together the steps took 2,106 s (35.1 minutes), without the package install. On two cores
+  Together the steps took 2,106 s (35.1 minutes), without the package install. The whole
+  ``.ci/run`` then passed in 2,148 s (35.8 minutes) in a clean clone at 7bdadef, pinned to the
+  same two cores with ``CI=true`` and an empty ``HOME``, package install included. Its
+  ``make test`` took 16.8 minutes and 32.1 min of CPU, with the same results. On two cores
   the test step is bound by its CPU time, and the mutant proofs by the proof of M031, which
   runs on one core whatever the job count. CI has not been timed on eight cores since the
   tests were split into tiers. Every top-level run still spends about 8,200 cycles in the init
