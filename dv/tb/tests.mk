@@ -172,11 +172,12 @@ top_wash_s5_ARGS := +test=wash_s5
 top_wash_s5_SEEDS := 1
 top_wash_s5_TIMEOUT := 2400
 
+# the specification's example of the wash key of group 9 and symbol 7 needs the full wash store
 TESTS += top_wash_table
 top_wash_table_FILES := dv/tb/sur_tb.f
 top_wash_table_TOP := tb_top
 top_wash_table_C := dv/c/sur_dpi.c
-top_wash_table_ARGS := +test=wash_table $(REDUCED_SIZES)
+top_wash_table_ARGS := +test=wash_table $(REDUCED_SIZES) -GWASH_SETS=4096
 top_wash_table_SEEDS := 1
 
 TESTS += top_wash_deadlock
