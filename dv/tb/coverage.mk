@@ -1,26 +1,42 @@
 # Line, branch and cover-point coverage of the suite's tests under Verilator
 
 COVERAGE_FILES   := dv/tb/sur_tb.f
-COVERAGE_TESTS   ?= $(foreach t,$(TESTS),$(if $(filter $(COVERAGE_FILES),$($(t)_FILES)),$(t)))
 COVERAGE_EXCLUDE := dv/tb/coverage_exclude.tsv
 COVERAGE_GOAL    := 90
 COVERAGE_TIMEOUT ?= 420
 COVERAGE_JOBS    ?= $(JOBS)
 COV              := $(BUILD)/cov
 
+# Top-level tests left out. Both need the full-size tables: top_wash_s5 names symbols up to
+# 16,383 and every one of the 4,096 groups, and top_place_orders puts 2,048 accounts in 256
+# groups.
+COVERAGE_LEFT_OUT := top_wash_s5 top_place_orders
+COVERAGE_TESTS    ?= $(filter-out $(COVERAGE_LEFT_OUT),$(foreach t,$(TESTS),$(if $(filter $(COVERAGE_FILES),$($(t)_FILES)),$(t))))
+
 # The XOR networks of sur_crc32 and sur_ecc_enc are continuous assignments, which have no line
 # or branch points, so their unit tests also run with toggle coverage, read for those two only.
 COVERAGE_UNIT_TESTS ?= mem_crc mem_ecc
 COVERAGE_TOGGLE     := sur_crc32 sur_ecc_enc
 
-# Table sizes of the runs that use the full-size gate in the suite: the layout's reduced sizes,
-# but with the symbol table whole, because tests name symbols up to 16,383. The wash store
-# keeps its full size in every build, since the testbench does not size it.
-COVERAGE_SIZES := -GACCOUNTS=1024 -GGROUPS=256 -GLIMITS=256 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=1024
+# Table sizes of the top-level tests. The depths change little in the C++ beyond the number of
+# macros a RAM wrapper tiles, but every parameter set costs a build of about 16 minutes of CPU,
+# so nearly all tests share one set. It holds the 1,920 working orders of top_throughput_spread,
+# and has fewer accounts than symbols, so that the account sweep of sur_map ends before the
+# symbol sweep of sur_arith as in top_reset_sweep.
+COVERAGE_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=1024 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256
 
-# Runs that differ from the suite's run in more than the sizes. The test plan (section
-# Coverage) gives the reason for each.
+# Tests that keep their own sizes: the order tables of 64 handles that top_full and its kin fill
+# up, and the full-size groups and symbols that the wash keys of the two cover tests name
+COVERAGE_OWN_SIZES := top_full top_evt_recycle top_model_check top_tbl_writes top_close_reuse \
+  top_index_overtaken top_cover_wash top_cover_limits
+
+# top_wash_set_full builds wash keys of every group and symbol that hash to chosen sets, so it
+# joins the two cover tests, whose order tables are the only ones reduced.
+top_wash_set_full_COVERAGE_ARGS := +test=wash_set_full $(filter -G%,$(top_cover_wash_ARGS))
+
+# Shortened runs. The test plan (section Coverage) gives the reason for each.
 top_long_COVERAGE_ARGS       := +test=long +orders=6000 +max_cycles=400000 $(COVERAGE_SIZES)
+top_long_hot_COVERAGE_ARGS   := +test=long_hot +orders=6000 +max_cycles=400000 $(COVERAGE_SIZES)
 top_evt_random_COVERAGE_ARGS := +test=evt_random +orders=4000 $(COVERAGE_SIZES)
 top_ecc_COVERAGE_ARGS        := +test=ecc +ecc_bit_step=9 $(COVERAGE_SIZES)
 
@@ -39,7 +55,8 @@ COVERAGE_RUNARGS   := +verilator+error+limit+10000 +verilator+coverage+file+cove
 
 space := $(subst ,, )
 cov_top    = $(filter $(COVERAGE_FILES),$($(1)_FILES))
-cov_args   = $(or $($(1)_COVERAGE_ARGS),$(if $(and $(call cov_top,$(1)),$(if $(filter -G%,$($(1)_ARGS)),,full)),$($(1)_ARGS) $(COVERAGE_SIZES),$($(1)_ARGS)))
+cov_resize = $(and $(call cov_top,$(1)),$(if $(filter $(1),$(COVERAGE_OWN_SIZES)),,yes))
+cov_args   = $(or $($(1)_COVERAGE_ARGS),$(if $(call cov_resize,$(1)),$(filter-out -G%,$($(1)_ARGS)) $(COVERAGE_SIZES),$($(1)_ARGS)))
 cov_params = $(sort $(filter -G%,$(call cov_args,$(1))))
 cov_flags  = $(if $(call cov_top,$(1)),,--coverage-toggle)
 cov_key    = $($(1)_TOP)$(subst $(space),,$(subst =,,$(subst -G,_,$(call cov_params,$(1)))))
@@ -64,7 +81,7 @@ coverage: coverage-start
 	@echo "coverage: $(words $(COVERAGE_KEYS)) builds and $(words $(COVERAGE_RUNS)) runs of $(words $(COVERAGE_ALL)) tests, $(COVERAGE_JOBS) jobs"
 	@start=$$(date +%s); $(MAKE) -j$(COVERAGE_JOBS) coverage-runs; \
 	  python3 scripts/coverage_report --runs $(COV)/runs.tsv --cov $(COV) --exclude $(COVERAGE_EXCLUDE) \
-	    --known $(KNOWN_ISSUES) --toggle "$(COVERAGE_TOGGLE)" --goal $(COVERAGE_GOAL) \
+	    --known $(KNOWN_ISSUES) --toggle "$(COVERAGE_TOGGLE)" --goal $(COVERAGE_GOAL) --left-out "$(COVERAGE_LEFT_OUT)" \
 	    --seconds $$(( $$(date +%s) - start ))
 
 coverage-runs: $(COVERAGE_RUNS)
