@@ -59,22 +59,38 @@ cov_resize = $(and $(call cov_top,$(1)),$(if $(filter $(1),$(COVERAGE_OWN_SIZES)
 cov_args   = $(or $($(1)_COVERAGE_ARGS),$(if $(call cov_resize,$(1)),$(filter-out -G%,$($(1)_ARGS)) $(COVERAGE_SIZES),$($(1)_ARGS)))
 cov_params = $(sort $(filter -G%,$(call cov_args,$(1))))
 cov_flags  = $(if $(call cov_top,$(1)),,--coverage-toggle)
-cov_key    = $($(1)_TOP)$(subst $(space),,$(subst =,,$(subst -G,_,$(call cov_params,$(1)))))
+cov_bench  = $(if $(call cov_top,$(1)),,_$(notdir $(basename $($(1)_FILES))))
+cov_key    = $($(1)_TOP)$(call cov_bench,$(1))$(subst $(space),,$(subst =,,$(subst -G,_,$(call cov_params,$(1)))))
 cov_seeds  = $(or $($(1)_SEEDS),1)
 cov_runs   = $(foreach s,$(call cov_seeds,$(1)),$(COV)/run/$(1)/seed$(s)/result)
 COVERAGE_ALL  := $(COVERAGE_TESTS) $(COVERAGE_UNIT_TESTS)
 COVERAGE_KEYS := $(sort $(foreach t,$(COVERAGE_ALL),$(call cov_key,$(t))))
 COVERAGE_RUNS := $(foreach t,$(COVERAGE_ALL),$(call cov_runs,$(t)))
 
-.PHONY: coverage coverage-start coverage-runs coverage-force
-coverage-force:
+# Builds and runs are kept between calls. A build is made again when a source or its command
+# changes, and a run when its build or its arguments change or when it did not pass. The stamp
+# files hold the command and the arguments and are written only when these change.
+COVERAGE_SOURCES := $(shell find rtl dv -type f \( -name '*.v' -o -name '*.vh' -o -name '*.sv' -o -name '*.svh' \
+  -o -name '*.f' -o -name '*.c' -o -name '*.h' \))
+cov_build_cmd = $(COVERAGE_VERILATOR) $(call cov_flags,$(1)) --top-module $($(1)_TOP) -f $($(1)_FILES) $($(1)_C) \
+  $(call cov_params,$(1)) $(COVERAGE_CXX)
+cov_run_cmd   = $(filter-out -G%,$(call cov_args,$(1))) +verilator+seed+$(2) $(COVERAGE_RUNARGS) \
+  $(if $($(1)_RANDOM_START),+verilator+rand+reset+2) timeout $(or $($(1)_COVERAGE_TIMEOUT),$(COVERAGE_TIMEOUT))
+cov_stamp     = printf '%s\n' '$(strip $(2))' | cmp -s - $(1) || printf '%s\n' '$(strip $(2))' > $(1);
+cov_first     = $(firstword $(foreach t,$(COVERAGE_ALL),$(if $(filter $(1),$(call cov_key,$(t))),$(t))))
+
+.PHONY: coverage coverage-start coverage-runs
 
 coverage-start:
 	@$(if $(strip $(COVERAGE_TESTS)),true,echo "FAIL  coverage: no tests of $(COVERAGE_FILES)"; exit 1)
 	@$(if $(strip $(foreach t,$(COVERAGE_UNIT_TESTS),$(if $($(t)_FILES),,$(t)))),echo "FAIL  coverage: no unit test $(foreach t,$(COVERAGE_UNIT_TESTS),$(if $($(t)_FILES),,$(t)))"; exit 1,true)
 	@command -v verilator >/dev/null && command -v verilator_coverage >/dev/null || \
 	  { echo "FAIL  coverage: verilator or verilator_coverage is missing"; exit 1; }
-	@rm -rf $(COV) && mkdir -p $(COV)
+	@mkdir -p $(COV)/run && rm -rf $(COV)/coverage.dat $(COV)/coverage.info $(COV)/annotated $(COV)/summary.txt
+	@find $(COV)/run -name result -exec grep -L '^PASS' {} + | xargs -r rm -f
+	@$(foreach k,$(COVERAGE_KEYS),$(call cov_stamp,$(COV)/$(k).cmd,$(call cov_build_cmd,$(call cov_first,$(k)))))
+	@$(foreach t,$(COVERAGE_ALL),$(foreach s,$(call cov_seeds,$(t)),mkdir -p $(COV)/run/$(t)/seed$(s) && \
+	  $(call cov_stamp,$(COV)/run/$(t)/seed$(s)/args,$(call cov_run_cmd,$(t),$(s)))))
 
 coverage: coverage-start
 	$(file >$(COV)/runs.tsv,$(foreach t,$(COVERAGE_ALL),$(foreach s,$(call cov_seeds,$(t)),$(t)$(tab)$(s)$(tab)$(call cov_key,$(t))$(tab)$($(t)_ARGS)$(tab)$(call cov_args,$(t))$(newline))))
@@ -86,11 +102,12 @@ coverage: coverage-start
 
 coverage-runs: $(COVERAGE_RUNS)
 
-# One build per testbench and parameter set. The build log ends with Verilator's own figures
+# One build per testbench and parameter set. A unit testbench is named by its file list as well,
+# because some unit tests give their sizes there. The build log ends with Verilator's own figures
 # and the processor time of the C++ compile. The -O0 objects need the precompiled header's
 # source under the name of the -O1 header, which they cannot use.
 define coverage_build
-$(COV)/$(1)/$($(2)_TOP): coverage-force
+$(COV)/$(1)/$($(2)_TOP): $(COV)/$(1).cmd $(COVERAGE_SOURCES)
 	@mkdir -p $(COV)/$(1)
 	@start=$$$$(date +%s); \
 	if $(COVERAGE_VERILATOR) $(call cov_flags,$(2)) --top-module $($(2)_TOP) -f $($(2)_FILES) $($(2)_C) \
@@ -107,12 +124,12 @@ $(COV)/$(1)/$($(2)_TOP): coverage-force
 	  exit 1; \
 	fi
 endef
-$(foreach k,$(COVERAGE_KEYS),$(eval $(call coverage_build,$(k),$(firstword $(foreach t,$(COVERAGE_ALL),$(if $(filter $(k),$(call cov_key,$(t))),$(t)))))))
+$(foreach k,$(COVERAGE_KEYS),$(eval $(call coverage_build,$(k),$(call cov_first,$(k)))))
 
 # One run per test and seed. The result file holds PASS or FAIL with the time or the reason.
 # A random start state is Verilator's own: every variable at a random value drawn from the seed.
 define coverage_run
-$(COV)/run/$(1)/seed$(2)/result: $(COV)/$(call cov_key,$(1))/$($(1)_TOP)
+$(COV)/run/$(1)/seed$(2)/result: $(COV)/$(call cov_key,$(1))/$($(1)_TOP) $(COV)/run/$(1)/seed$(2)/args
 	@mkdir -p $$(@D)
 	@cd $$(@D) && start=$$$$(date +%s); \
 	timeout $(or $($(1)_COVERAGE_TIMEOUT),$(COVERAGE_TIMEOUT)) $(CURDIR)/$(COV)/$(call cov_key,$(1))/$($(1)_TOP) \
