@@ -20,22 +20,28 @@ COVERAGE_TOGGLE     := sur_crc32 sur_ecc_enc
 
 # Table sizes of the top-level tests. The depths change little in the C++ beyond the number of
 # macros a RAM wrapper tiles, but every parameter set costs a build of about 16 minutes of CPU,
-# so nearly all tests share one set. It holds the 1,920 working orders of top_throughput_spread,
+# so most tests share one set. It holds the 1,920 working orders of top_throughput_spread,
 # and has fewer accounts than symbols, so that the account sweep of sur_map ends before the
 # symbol sweep of sur_arith as in top_reset_sweep.
 COVERAGE_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=1024 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256
 
 # Tests that keep their own sizes: the order tables of 64 handles that top_full and its kin fill
-# up, and the full-size groups and symbols that the wash keys of the two cover tests name
+# up, the position and index sets that top_reason_counts fills, and the full-size groups and
+# symbols that the wash keys of the two cover tests name
 COVERAGE_OWN_SIZES := top_full top_evt_recycle top_model_check top_tbl_writes top_close_reuse \
-  top_index_overtaken top_cover_wash top_cover_limits
+  top_index_overtaken top_reason_counts top_cover_wash top_cover_limits
 
-# top_wash_set_full builds wash keys of every group and symbol that hash to chosen sets, so it
-# joins the two cover tests, whose order tables are the only ones reduced.
-top_wash_set_full_COVERAGE_ARGS := +test=wash_set_full $(filter -G%,$(top_cover_wash_ARGS))
+# Tests that need full-size accounts, groups or symbols join the two cover tests, whose order
+# tables are the only ones reduced. top_wash_set_full builds wash keys of every group and symbol,
+# top_dbe_recovery and top_long name accounts beyond 512, and top_evt_lifecycle waits until a
+# handle comes round again, which took longer than the time limit at 2,048 handles.
+COVERAGE_KEY_SIZES := $(filter -G%,$(top_cover_wash_ARGS))
+top_wash_set_full_COVERAGE_ARGS := +test=wash_set_full $(COVERAGE_KEY_SIZES)
+top_dbe_recovery_COVERAGE_ARGS  := +test=dbe_recovery $(COVERAGE_KEY_SIZES)
+top_evt_lifecycle_COVERAGE_ARGS := +test=evt_lifecycle $(COVERAGE_KEY_SIZES)
 
 # Shortened runs. The test plan (section Coverage) gives the reason for each.
-top_long_COVERAGE_ARGS       := +test=long +orders=6000 +max_cycles=400000 $(COVERAGE_SIZES)
+top_long_COVERAGE_ARGS       := +test=long +orders=6000 +max_cycles=400000 $(COVERAGE_KEY_SIZES)
 top_long_hot_COVERAGE_ARGS   := +test=long_hot +orders=6000 +max_cycles=400000 $(COVERAGE_SIZES)
 top_evt_random_COVERAGE_ARGS := +test=evt_random +orders=4000 $(COVERAGE_SIZES)
 top_ecc_COVERAGE_ARGS        := +test=ecc +ecc_bit_step=9 $(COVERAGE_SIZES)
