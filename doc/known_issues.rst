@@ -216,20 +216,20 @@ drop was not looked at.
 Checks not run
 --------------
 
-- Coverage is not in CI, and ``make coverage`` has not run to the end. The Verilator build of the gate makes about
-  120 MB of C++ per parameter set, which took over 16 minutes of processor time to compile at the layout sizes,
-  and the suite's top-level tests use nine parameter sets. The target's build ran at 230 cycles per second of
-  processor time (``top_sanitizer``, 9,250 cycles in 40 s), so the init sweep alone takes about 36 s of every run,
-  and the target is estimated at well over the 15 minutes that CI can give it on eight cores. The figures are in
-  the test plan (section Coverage).
-- The best coverage figures so far come from two runs at the layout sizes with a symbol table of 1,024,
-  ``top_sanitizer`` and ``top_reasons``, both passed, merged with the unit tests ``mem_crc`` and ``mem_ecc``:
-  85.7% of line points (538 of 628), 77.8% of branch points (1,010 of 1,298) and 85 of 213 cover bins. These are
-  not figures of ``make coverage``, and the other top-level tests have not run under Verilator at reduced sizes.
-  Every toggle point of ``sur_crc32`` and ``sur_ecc_enc`` was hit in the unit tests. Those two modules are XOR
-  networks of continuous assignments, which have no line or branch points, and the constant functions that shape
-  them are excluded with their reasons in ``dv/tb/coverage_exclude.tsv``. The bins that no run of ``make test``
-  hit are listed in section Coverage.
+- Coverage is not in CI. ``make coverage`` ran to the end once, at commit ``31551d3``, in 3,610 s of wall time and
+  5,128 s of user CPU with three jobs on a loaded machine, and it reached 97.7% of line points (629 of 644) and
+  95.8% of branch points (1,259 of 1,314), against a goal of 90% each. The target still failed, and the figures
+  are those of part of the suite. Only the common parameter set was built, because the builds of the two other
+  sets were stopped to let it finish, so their nine tests did not run. Four runs of the common set failed
+  (``top_long``, ``top_dbe_recovery``, ``top_evt_lifecycle`` and ``top_reason_counts``), and those tests have
+  since moved to other sets, which have not run. 18 of 213 cover bins were hit by no run, most of them bins of
+  the tests that did not run. The test plan (section Coverage) gives the sets, the figures by module and the
+  lines not reached.
+- ``top_wash_s5`` and ``top_place_orders`` are left out of ``make coverage``, because they need the full-size
+  tables, so their traffic adds nothing to the coverage figures.
+- The unit testbench of ``sur_wsh`` cannot be built under Verilator 5.052, which stops with an internal error
+  at the ``typedef`` of ``word_t`` inside a task of ``tb_sur_wsh.sv``. The benches of ``sur_tbl`` and ``sur_thr``
+  were built and passed a run each, and no unit bench other than ``mem_crc`` and ``mem_ecc`` is in the coverage.
 - ``make formal`` proves five of its seven properties in full (SECDED, the report queue, the free list, the
   allocator and the drain of the event queue). The table read is proved only to depth 14 and the verdict at c24
   to depth 27 (test plan, section Property proofs), because PDR did not decide them within 15 and 20 minutes.
@@ -266,8 +266,8 @@ Coverage
 ``make test`` prints the hits of every cover bin at the end of each run (test plan, section Cover points).
 Over one run of each test named in the test plan's table of cover points, every bin was hit except these.
 
-- ``cg_stall.cp_unit`` for ``sur_arith`` and ``sur_thr``. No run raised either stall request. ``sur_thr`` has one
-  banked table, BUCKET, which only new orders and replaces read and write, at most one every two cycles, so its
+- ``cg_stall.cp_unit.arith`` and ``cg_stall.cp_unit.thr``. No run raised the stall request of ``sur_arith`` or
+  ``sur_thr``. ``sur_thr`` has one banked table, BUCKET, which only new orders and replaces read and write, at most one every two cycles, so its
   bank takes at most one access a cycle and the write buffer drains as fast as it fills. ``top_cover_stall``
   confirms this for one case: its orders use 64 accounts whose words share one bank, and ``sur_thr`` never asked
   for a stall while ``sur_exp`` did. ``sur_arith`` keeps its SYMBOL and reference words in record tables, which

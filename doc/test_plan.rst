@@ -744,54 +744,97 @@ fails it.
 Coverage
 ========
 
-``make coverage`` runs every test of ``dv/tb/tests.mk`` under Verilator with line,
+``make coverage`` runs the top-level tests of ``dv/tb/tests.mk`` under Verilator with line,
 branch and user coverage, so a new top-level test joins it by being added there. It
 builds the testbench once per parameter set, in parallel, and runs each test with the
 suite's seeds and plusargs. A run fails as in ``make test``: an error, a non-zero exit,
 a missing ``TEST PASSED`` line or a time-out (``COVERAGE_TIMEOUT``, 420 s). Verilator has
 no random start state for one module, so ``top_random_start`` starts every variable of
-the testbench at a random value from the seed.
+the testbench at a random value from the seed. Builds and passed runs are kept in
+``build/cov``, and a later call makes again only a build whose sources or command changed
+and a run whose build or arguments changed or that did not pass. ``rm -rf build/cov``
+starts afresh. The target is not in CI.
 
 The unit tests ``mem_crc`` and ``mem_ecc`` also run, with toggle coverage. ``sur_crc32``
 and ``sur_ecc_enc`` are XOR networks of continuous assignments, and Verilator gives
 continuous assignments no line or branch points. In the coverage data of ``mem_crc``
 their only line and branch points lie in the constant functions, which run at
 elaboration and are excluded. Their logic is therefore measured by toggle points
-instead, merged over the instances of the unit tests: all 1,152 toggle points of
-``sur_crc32`` and all 1,088 of ``sur_ecc_enc`` were hit, and the report fails if one is
-not.
+instead, merged over the instances of the unit tests, and the report fails when one of
+them is not hit. Other unit tests can be added in ``COVERAGE_UNIT_TESTS``. A unit
+testbench is built once per file list, because some unit tests set their sizes there.
 
-Sizes and shortened runs
-------------------------
+Parameter sets
+--------------
 
-A test that runs the full-size gate in the suite runs at the reduced sizes of the layout
-(``syn/layout_params.f``) in ``make coverage``, with the symbol table whole because
-``top_wash_s5`` names symbols up to 16,383. The wash store keeps its full size, because
-``tb_top`` does not size it. Tests that give ``-G`` values in the suite keep them. The
-reason is speed: the full-size gate built with ``-O0`` ran at about 40 cycles per
-second, and every run starts with an init sweep of about 8,200 cycles.
+A Verilator build of ``tb_top`` makes about 130 MB of C++ at any table sizes, and it
+takes about 16 minutes of processor time to compile. Most of that code is the wash store,
+which ``tb_top`` does not size, and the table depths change little more than the number of
+macros a RAM wrapper tiles. The cost of the target is therefore set by the number of
+parameter sets. Most top-level tests share one common set, and the others keep the
+suite's sizes or take those of the cover tests.
 
-.. table:: Runs that ``make coverage`` changes
+.. table:: Parameter sets of ``make coverage``
 
-   =========================  ==================================  =========================================
-   Test                       Suite                               ``make coverage``
-   =========================  ==================================  =========================================
-   every test without ``-G``  full size                           layout sizes, symbol table whole
-   ``top_long``               100,000 packets                     6,000 packets, layout sizes
-   ``top_evt_random``         20,000 packets                      4,000 packets, layout sizes
-   ``top_ecc``                every bit of each table's word      every ninth bit (``+ecc_bit_step=9``)
-   =========================  ==================================  =========================================
+   ==================  ===========================================  ===================================
+   Set                 Sizes                                        Tests
+   ==================  ===========================================  ===================================
+   common              ACCOUNTS 512, GROUPS 128, LIMITS 128,        every other top-level test (42)
+                       SYMBOLS 1,024, ORDERS 2,048, INDEX_SETS
+                       512, POS_SETS 256
+   small order tables  ORDERS 64, INDEX_SETS 16, POS_SETS 16,       ``top_full``, ``top_evt_recycle``,
+                       the rest at full size                        ``top_model_check``,
+                                                                    ``top_tbl_writes``,
+                                                                    ``top_close_reuse``,
+                                                                    ``top_index_overtaken``
+   full-size keys      ORDERS 512, INDEX_SETS 128, POS_SETS 64,     ``top_cover_wash``,
+                       the rest at full size                        ``top_cover_limits``,
+                                                                    ``top_wash_set_full``,
+                                                                    ``top_dbe_recovery``,
+                                                                    ``top_evt_lifecycle``, ``top_long``
+   reason counts       ORDERS 128, INDEX_SETS 32, POS_SETS 16,      ``top_reason_counts``
+                       the rest at full size
+   ==================  ===========================================  ===================================
+
+The common set holds the 1,920 working orders of ``top_throughput_spread``, and it has
+fewer accounts than symbols, so that the account sweep of ``sur_map`` ends before the
+symbol sweep of ``sur_arith`` as in ``top_reset_sweep``. It replaces the suite's own sizes
+of the tests that give smaller ones. A first try with 256 handles (``SCRUB_SIZES``)
+showed which tests need more: ``top_throughput_spread``, ``top_limit_inflight``,
+``top_thr_account`` and ``top_evt_watermark`` ran out of handles, and
+``top_wash_set_full`` met unknown symbols, because it builds wash keys of every group
+and symbol that hash to chosen sets. The run of the common set (section Results below)
+showed four more. ``top_dbe_recovery`` and ``top_long`` name accounts beyond 512,
+``top_evt_lifecycle`` waits until a handle comes round again, which took longer than
+the time limit at 2,048 handles, and ``top_reason_counts`` must fill its position and
+index sets. The tests of the small order tables keep the suite's sizes because they fill
+those tables.
+
+Two top-level tests are left out, because they need the full-size tables.
+``top_wash_s5`` names symbols up to 16,383 and every one of the 4,096 groups, and
+``top_place_orders`` puts 2,048 accounts into 256 groups. Both remain in ``make test``.
+
+.. table:: Runs that ``make coverage`` shortens
+
+   ==================  ==================================  =========================================
+   Test                Suite                               ``make coverage``
+   ==================  ==================================  =========================================
+   ``top_long``        100,000 packets, full size          6,000 packets
+   ``top_long_hot``    100,000 packets                     6,000 packets
+   ``top_evt_random``  20,000 packets, full size           4,000 packets
+   ``top_ecc``         every bit of each table's word      every ninth bit (``+ecc_bit_step=9``)
+   ==================  ==================================  =========================================
 
 The shortened runs keep their mix of traffic and checks, and only the count is smaller.
 
 Build and speed
 ---------------
 
-Verilator turns the gate into about 100 MB of C++, most of it in the tiled RAMs, write
+Verilator turns the gate into about 130 MB of C++, most of it in the tiled RAMs, write
 buffers and scrubbers of the wash store, whose code is made once per instance. The
-figures below were measured on the eight-core machine while other jobs kept its load
-between 22 and 35 and its memory full, so wall times are several times those of an idle
-machine, and processor times are the better guide. Every build was at the layout sizes.
+figures of the first table were measured at the layout sizes while other jobs kept the
+machine's load between 22 and 35, so their wall times are several times those of an
+idle machine, and processor times are the better guide.
 
 .. table:: Coverage builds of ``tb_top`` at the layout sizes
 
@@ -810,19 +853,19 @@ machine, and processor times are the better guide. Every build was at the layout
    ``-O0`` (the target's build)
    ===============================  ======  =====================================  ==============================
 
-The gcc times are partial sums, because some builds were stopped and resumed: for the
-second build 648 s for 176 of its 286 objects, and for the third 921 s for 193 of 287.
 With expansion to 8 words, 60% of the run time went to the combinational code of the
 write buffers (``sur_tbl_wbuf``), mostly those of the wash store, whose read and drain
 selects replicate a select bit across a 1,840-bit word. With expansion to 64 words that
 share fell below 10%, and the copying of wide words and the scrubbers of the wash
-store lead the profile. ``top_reasons`` ran 22,900 cycles in 273 s of CPU on the second
-build and in 94 s on the third.
+store lead the profile. The gcc times are partial sums, because some builds were
+stopped and resumed: for the second build 648 s for 176 of its 286 objects, and for the
+third 921 s for 193 of 287. ``top_reasons`` ran 22,900 cycles in 273 s of CPU on the
+second build and in 94 s on the third.
 
-At 230 cycles per second, the init sweep alone costs every run about 36 s of CPU, and
-the nine parameter sets of the suite cost nine builds. The whole target is therefore
-estimated at well over the 15 minutes that CI can give it on eight cores, and it is
-not in CI (known issues, section Checks not run).
+The target's build at the sizes of ``SCRUB_SIZES`` gave 130 MB of C++ in 1,307 files.
+Verilator took 66 s of CPU, the scrubbers at ``-O0`` 89 s and the rest at ``-O1`` 839 s,
+464 s of wall time with three jobs. On that build ``top_sanitizer`` ran in 16 s,
+``top_reasons`` in 51 s and ``top_random`` in 93 s.
 
 Exclusions and pass rule
 ------------------------
@@ -841,6 +884,78 @@ A miss of the 90% goal that is listed in the known issues (section Coverage) as
 ``coverage line`` or ``coverage branch`` with its best figure is printed as ``UNMET`` and
 does not fail the target, in the same way as a known failing test in ``make test``. The
 report is in ``build/cov/summary.txt``, with annotated sources in ``build/cov/annotated``.
+
+Results
+-------
+
+``make coverage`` ran to the end once, at commit ``31551d3``, with ``COVERAGE_JOBS=3`` on
+six cores that other jobs kept at a load between 12 and 21. It took 3,610 s of wall time
+and 5,128 s of user CPU. At that commit the tests used three parameter sets, and the
+common set held ``top_long``, ``top_dbe_recovery``, ``top_evt_lifecycle`` and
+``top_reason_counts``. The builds of the two other sets were stopped part-way, so that
+the build of the common set could take all three jobs, and their nine tests did not
+run. The build of the common set took 2,571 s of wall time (Verilator 49 s of CPU, the
+scrubbers 70 s and the rest 1,018 s).
+
+Of the 53 runs made, 49 passed. ``top_long`` and ``top_dbe_recovery`` named accounts
+beyond 512, ``top_evt_lifecycle`` timed out at 420 s, and ``top_reason_counts`` filled
+no position set at 256 position sets. These four now run on the sets of the table
+above, which have not run yet. The report merges the data of every run that wrote
+some, so the three failed runs that ended also count.
+
+.. table:: Coverage of ``make coverage`` at ``31551d3``
+
+   ===========  ====================  ======================  ==========================
+   Measure      Hit                   Share                   Goal
+   ===========  ====================  ======================  ==========================
+   lines        629 of 644            97.7%                   90%
+   branches     1,259 of 1,314        95.8%                   90%
+   cover bins   195 of 213            91.5%                   every bin hit or listed
+   toggles      every point of ``sur_crc32`` (1,152) and ``sur_ecc_enc`` (1,088)
+   ===========  ====================  ======================  ==========================
+
+Both goals were met. Every module reached all its line and branch points except those below, which hold
+the 15 line points and 55 branch points that no run reached.
+
+.. table:: Points not reached at ``31551d3``, by module
+
+   ======================  ==============  ===============  ==================================
+   Module                  Lines missed    Branches missed  Source lines (branch lines)
+   ======================  ==============  ===============  ==================================
+   ``sur_wot_commit``      1 of 23         9 of 84          265 (514 to 517, 563, 623, 624)
+   ``sur_wot_launch``      none            7 of 30          (111, 151, 152, 158, 159)
+   ``sur_ram_sp``          1 of 20         6 of 26          238 (126, 161, 239, 410, 411)
+   ``sur_rec_ram``         3 of 20         3 of 50          275, 295, 304 (238, 296)
+   ``sur_exp_pos``         0 of 36         5 of 122         (559, 660, 661, 674, 675)
+   ``sur_wot_free``        0 of 16         4 of 58          (156, 308, 348, 350)
+   ``sur_thr_merge``       0 of 11         3 of 26          (304, 336, 337)
+   ``sur_exp``             1 of 17         2 of 48          369 (173, 306)
+   ``sur_wsh``             1 of 7          2 of 42          803 (352, 813)
+   ``sur_wsh_decide``      1 of 25         2 of 56          169 (363, 507)
+   ``sur_csr_ecc``         1 of 17         1 of 20          152 (200)
+   ``sur_wot_view``        1 of 3          1 of 14          128 (161)
+   ``sur_tbl``             0 of 19         2 of 32          (438, 443)
+   ``sur_thr_check``       0 of 12         2 of 32          (197, 257)
+   ``sur_wot_xid``         0 of 20         2 of 26          (201, 265)
+   ``sur_arith``           1 of 27         0 of 36          605
+   ``sur_csr_cmd``         1 of 28         0 of 26          201
+   ``sur_map``             1 of 27         0 of 46          835
+   ``sur_wot_alloc``       1 of 6          0 of 8           100
+   ``sur_wot_evcheck``     1 of 15         0 of 24          131
+   ``sur_evt``             0 of 29         1 of 52          (308)
+   ``sur_thr``             0 of 18         1 of 20          (241)
+   ``sur_vdt``             0 of 38         1 of 78          (732)
+   ``sur_wsh_view``        0 of 2          1 of 22          (100)
+   ======================  ==============  ===============  ==================================
+
+The 18 cover bins that no run hit are mostly those of tests that did not run: the
+``set_full`` outcome of ``cg_wash`` in all its crosses (``top_cover_wash``,
+``top_wash_set_full``), the REJECT_NEW and value-3 crosses with ``pending`` and the
+value-3 cross with ``side_full``, the sell bin of the limit case (``top_cover_limits``),
+the writes of tables 6 and 7 and of other table numbers (``top_tbl_writes``), and the
+reasons ``INDEX_FULL`` and ``WASH_SET_FULL`` (``top_reason_counts``, ``top_full``,
+``top_wash_set_full``). The ``sur_arith`` and ``sur_thr`` bins of ``cg_stall`` were
+not hit by any test (known issues, section Coverage).
 
 Running
 =======
