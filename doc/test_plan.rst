@@ -901,7 +901,7 @@ Of the 53 runs made, 49 passed. ``top_long`` and ``top_dbe_recovery`` named acco
 beyond 512, ``top_evt_lifecycle`` timed out at 420 s, and ``top_reason_counts`` filled
 no position set at 256 position sets. These four now run on the sets of the table
 above, which have not run yet. The report merges the data of every run that wrote
-some, so the three failed runs that ended also count.
+some, so ``top_long`` and ``top_reason_counts``, which failed but ended, also count.
 
 .. table:: Coverage of ``make coverage`` at ``31551d3``
 
