@@ -1,26 +1,48 @@
 # Line, branch and cover-point coverage of the suite's tests under Verilator
 
 COVERAGE_FILES   := dv/tb/sur_tb.f
-COVERAGE_TESTS   ?= $(foreach t,$(ALL_TESTS),$(if $(filter $(COVERAGE_FILES),$($(t)_FILES)),$(t)))
 COVERAGE_EXCLUDE := dv/tb/coverage_exclude.tsv
 COVERAGE_GOAL    := 90
 COVERAGE_TIMEOUT ?= 420
 COVERAGE_JOBS    ?= $(JOBS)
 COV              := $(BUILD)/cov
 
+# Top-level tests left out. Both need the full-size tables: top_wash_s5 names symbols up to
+# 16,383 and every one of the 4,096 groups, and top_place_orders puts 2,048 accounts in 256
+# groups.
+COVERAGE_LEFT_OUT := top_wash_s5 top_place_orders
+COVERAGE_TESTS    ?= $(filter-out $(COVERAGE_LEFT_OUT),$(foreach t,$(ALL_TESTS),$(if $(filter $(COVERAGE_FILES),$($(t)_FILES)),$(t))))
+
 # The XOR networks of sur_crc32 and sur_ecc_enc are continuous assignments, which have no line
 # or branch points, so their unit tests also run with toggle coverage, read for those two only.
 COVERAGE_UNIT_TESTS ?= mem_crc mem_ecc
 COVERAGE_TOGGLE     := sur_crc32 sur_ecc_enc
 
-# Table sizes of the runs that use the full-size gate in the suite: the layout's reduced sizes,
-# but with the symbol table whole, because tests name symbols up to 16,383. The wash store keeps
-# its full size, since the full-size tests have not been run on a wash store of 256 sets.
-COVERAGE_SIZES := -GACCOUNTS=1024 -GGROUPS=256 -GLIMITS=256 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=1024
+# Table sizes of the top-level tests. The depths change little in the C++ beyond the number of
+# macros a RAM wrapper tiles, but every parameter set costs a build of about 16 minutes of CPU,
+# so most tests share one set. It holds the 1,920 working orders of top_throughput_spread,
+# and has fewer accounts than symbols, so that the account sweep of sur_map ends before the
+# symbol sweep of sur_arith as in top_reset_sweep.
+COVERAGE_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=1024 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256
 
-# Runs that differ from the suite's run in more than the sizes. The test plan (section
-# Coverage) gives the reason for each.
-top_long_COVERAGE_ARGS       := +test=long +orders=6000 +max_cycles=400000 $(COVERAGE_SIZES)
+# Tests that keep their own sizes: the order tables of 64 handles that top_full and its kin fill
+# up, the position and index sets that top_reason_counts fills, and the full-size groups and
+# symbols that the wash keys of the two cover tests name
+COVERAGE_OWN_SIZES := top_full top_evt_recycle top_model_check top_tbl_writes top_close_reuse \
+  top_index_overtaken top_reason_counts top_cover_wash top_cover_limits
+
+# Tests that need full-size accounts, groups or symbols join the two cover tests, whose order
+# tables are the only ones reduced. top_wash_set_full builds wash keys of every group and symbol,
+# top_dbe_recovery and top_long name accounts beyond 512, and top_evt_lifecycle waits until a
+# handle comes round again, which took longer than the time limit at 2,048 handles.
+COVERAGE_KEY_SIZES := $(filter -G%,$(top_cover_wash_ARGS))
+top_wash_set_full_COVERAGE_ARGS := +test=wash_set_full $(COVERAGE_KEY_SIZES)
+top_dbe_recovery_COVERAGE_ARGS  := +test=dbe_recovery $(COVERAGE_KEY_SIZES)
+top_evt_lifecycle_COVERAGE_ARGS := +test=evt_lifecycle $(COVERAGE_KEY_SIZES)
+
+# Shortened runs. The test plan (section Coverage) gives the reason for each.
+top_long_COVERAGE_ARGS       := +test=long +orders=6000 +max_cycles=400000 $(COVERAGE_KEY_SIZES)
+top_long_hot_COVERAGE_ARGS   := +test=long_hot +orders=6000 +max_cycles=400000 $(COVERAGE_SIZES)
 top_evt_random_COVERAGE_ARGS := +test=evt_random +orders=4000 $(COVERAGE_SIZES)
 top_ecc_COVERAGE_ARGS        := +test=ecc +ecc_bit_step=9 $(COVERAGE_SIZES)
 
@@ -39,41 +61,59 @@ COVERAGE_RUNARGS   := +verilator+error+limit+10000 +verilator+coverage+file+cove
 
 space := $(subst ,, )
 cov_top    = $(filter $(COVERAGE_FILES),$($(1)_FILES))
-cov_args   = $(or $($(1)_COVERAGE_ARGS),$(if $(and $(call cov_top,$(1)),$(if $(filter -G%,$($(1)_ARGS)),,full)),$($(1)_ARGS) $(COVERAGE_SIZES),$($(1)_ARGS)))
+cov_resize = $(and $(call cov_top,$(1)),$(if $(filter $(1),$(COVERAGE_OWN_SIZES)),,yes))
+cov_args   = $(or $($(1)_COVERAGE_ARGS),$(if $(call cov_resize,$(1)),$(filter-out -G%,$($(1)_ARGS)) $(COVERAGE_SIZES),$($(1)_ARGS)))
 cov_params = $(sort $(filter -G%,$(call cov_args,$(1))))
 cov_flags  = $(if $(call cov_top,$(1)),,--coverage-toggle)
-cov_key    = $($(1)_TOP)$(subst $(space),,$(subst =,,$(subst -G,_,$(call cov_params,$(1)))))
+cov_bench  = $(if $(call cov_top,$(1)),,_$(notdir $(basename $($(1)_FILES))))
+cov_key    = $($(1)_TOP)$(call cov_bench,$(1))$(subst $(space),,$(subst =,,$(subst -G,_,$(call cov_params,$(1)))))
 cov_seeds  = $(or $($(1)_SEEDS),1)
 cov_runs   = $(foreach s,$(call cov_seeds,$(1)),$(COV)/run/$(1)/seed$(s)/result)
 COVERAGE_ALL  := $(COVERAGE_TESTS) $(COVERAGE_UNIT_TESTS)
 COVERAGE_KEYS := $(sort $(foreach t,$(COVERAGE_ALL),$(call cov_key,$(t))))
 COVERAGE_RUNS := $(foreach t,$(COVERAGE_ALL),$(call cov_runs,$(t)))
 
-.PHONY: coverage coverage-start coverage-runs coverage-force
-coverage-force:
+# Builds and runs are kept between calls. A build is made again when a source or its command
+# changes, and a run when its build or its arguments change or when it did not pass. The stamp
+# files hold the command and the arguments and are written only when these change.
+COVERAGE_SOURCES := $(shell find rtl dv -type f \( -name '*.v' -o -name '*.vh' -o -name '*.sv' -o -name '*.svh' \
+  -o -name '*.f' -o -name '*.c' -o -name '*.h' \))
+cov_build_cmd = $(COVERAGE_VERILATOR) $(call cov_flags,$(1)) --top-module $($(1)_TOP) -f $($(1)_FILES) $($(1)_C) \
+  $(call cov_params,$(1)) $(COVERAGE_CXX)
+cov_run_cmd   = $(filter-out -G%,$(call cov_args,$(1))) +verilator+seed+$(2) $(COVERAGE_RUNARGS) \
+  $(if $($(1)_RANDOM_START),+verilator+rand+reset+2) timeout $(or $($(1)_COVERAGE_TIMEOUT),$(COVERAGE_TIMEOUT))
+cov_stamp     = printf '%s\n' '$(strip $(2))' | cmp -s - $(1) || printf '%s\n' '$(strip $(2))' > $(1);
+cov_first     = $(firstword $(foreach t,$(COVERAGE_ALL),$(if $(filter $(1),$(call cov_key,$(t))),$(t))))
+
+.PHONY: coverage coverage-start coverage-runs
 
 coverage-start:
 	@$(if $(strip $(COVERAGE_TESTS)),true,echo "FAIL  coverage: no tests of $(COVERAGE_FILES)"; exit 1)
 	@$(if $(strip $(foreach t,$(COVERAGE_UNIT_TESTS),$(if $($(t)_FILES),,$(t)))),echo "FAIL  coverage: no unit test $(foreach t,$(COVERAGE_UNIT_TESTS),$(if $($(t)_FILES),,$(t)))"; exit 1,true)
 	@command -v verilator >/dev/null && command -v verilator_coverage >/dev/null || \
 	  { echo "FAIL  coverage: verilator or verilator_coverage is missing"; exit 1; }
-	@rm -rf $(COV) && mkdir -p $(COV)
+	@mkdir -p $(COV)/run && rm -rf $(COV)/coverage.dat $(COV)/coverage.info $(COV)/annotated $(COV)/summary.txt
+	@find $(COV)/run -name result -exec grep -L '^PASS' {} + | xargs -r rm -f
+	@$(foreach k,$(COVERAGE_KEYS),$(call cov_stamp,$(COV)/$(k).cmd,$(call cov_build_cmd,$(call cov_first,$(k)))))
+	@$(foreach t,$(COVERAGE_ALL),$(foreach s,$(call cov_seeds,$(t)),mkdir -p $(COV)/run/$(t)/seed$(s) && \
+	  $(call cov_stamp,$(COV)/run/$(t)/seed$(s)/args,$(call cov_run_cmd,$(t),$(s)))))
 
 coverage: coverage-start
 	$(file >$(COV)/runs.tsv,$(foreach t,$(COVERAGE_ALL),$(foreach s,$(call cov_seeds,$(t)),$(t)$(tab)$(s)$(tab)$(call cov_key,$(t))$(tab)$($(t)_ARGS)$(tab)$(call cov_args,$(t))$(newline))))
 	@echo "coverage: $(words $(COVERAGE_KEYS)) builds and $(words $(COVERAGE_RUNS)) runs of $(words $(COVERAGE_ALL)) tests, $(COVERAGE_JOBS) jobs"
 	@start=$$(date +%s); $(MAKE) -j$(COVERAGE_JOBS) coverage-runs; \
 	  python3 scripts/coverage_report --runs $(COV)/runs.tsv --cov $(COV) --exclude $(COVERAGE_EXCLUDE) \
-	    --known $(KNOWN_ISSUES) --toggle "$(COVERAGE_TOGGLE)" --goal $(COVERAGE_GOAL) \
+	    --known $(KNOWN_ISSUES) --toggle "$(COVERAGE_TOGGLE)" --goal $(COVERAGE_GOAL) --left-out "$(COVERAGE_LEFT_OUT)" \
 	    --seconds $$(( $$(date +%s) - start ))
 
 coverage-runs: $(COVERAGE_RUNS)
 
-# One build per testbench and parameter set. The build log ends with Verilator's own figures
+# One build per testbench and parameter set. A unit testbench is named by its file list as well,
+# because some unit tests give their sizes there. The build log ends with Verilator's own figures
 # and the processor time of the C++ compile. The -O0 objects need the precompiled header's
 # source under the name of the -O1 header, which they cannot use.
 define coverage_build
-$(COV)/$(1)/$($(2)_TOP): coverage-force
+$(COV)/$(1)/$($(2)_TOP): $(COV)/$(1).cmd $(COVERAGE_SOURCES)
 	@mkdir -p $(COV)/$(1)
 	@start=$$$$(date +%s); \
 	if $(COVERAGE_VERILATOR) $(call cov_flags,$(2)) --top-module $($(2)_TOP) -f $($(2)_FILES) $($(2)_C) \
@@ -90,12 +130,12 @@ $(COV)/$(1)/$($(2)_TOP): coverage-force
 	  exit 1; \
 	fi
 endef
-$(foreach k,$(COVERAGE_KEYS),$(eval $(call coverage_build,$(k),$(firstword $(foreach t,$(COVERAGE_ALL),$(if $(filter $(k),$(call cov_key,$(t))),$(t)))))))
+$(foreach k,$(COVERAGE_KEYS),$(eval $(call coverage_build,$(k),$(call cov_first,$(k)))))
 
 # One run per test and seed. The result file holds PASS or FAIL with the time or the reason.
 # A random start state is Verilator's own: every variable at a random value drawn from the seed.
 define coverage_run
-$(COV)/run/$(1)/seed$(2)/result: $(COV)/$(call cov_key,$(1))/$($(1)_TOP)
+$(COV)/run/$(1)/seed$(2)/result: $(COV)/$(call cov_key,$(1))/$($(1)_TOP) $(COV)/run/$(1)/seed$(2)/args
 	@mkdir -p $$(@D)
 	@cd $$(@D) && start=$$$$(date +%s); \
 	timeout $(or $($(1)_COVERAGE_TIMEOUT),$(COVERAGE_TIMEOUT)) $(CURDIR)/$(COV)/$(call cov_key,$(1))/$($(1)_TOP) \
