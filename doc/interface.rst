@@ -1007,9 +1007,66 @@ refill. ``THR_INTERVAL`` = 0 stops the refill. Only the refill is late: the laun
 time of an operation is still ``time_ns`` of its own launch cycle.
 
 Each bucket stores a deficit *D* and a refill mark *S*, both zero after reset, so
-every bucket starts full. An operation launched when the counter reads *R* sees
-``D' = max(0, D - ((R - S) mod 2^32))`` and has a token when ``D'`` is below the
-depth. Taking a token stores ``D = D' + 1`` and ``S = R``.
+every bucket starts full. An operation launched when the counter reads *R* finds
+the mark ``a = (R - S) mod 2^32`` refills old and sees the deficit *D'* below.
+It has a token when ``D'`` is below the depth. Taking a token stores
+``D = D' + 1`` and ``S = R``.
+
+.. table:: Deficit seen by an operation
+
+   ========================  ======================================================
+   Age *a* of the mark       Deficit ``D'``
+   ========================  ======================================================
+   0 to 2^31 - 1             ``max(0, D - a)``
+   2^31 to 2^32 - 1          0, a full bucket
+   ========================  ======================================================
+
+Because *R* wraps after 2^32 refills, a mark left alone would come round to an
+age of 0 again. The gate prevents that by rewriting every old bucket as full
+(``D = 0``, ``S = R``) long before its mark wraps, so a bucket idle for any time
+reads full. A bucket with ``D = 0`` reads full at every age and is left as it is.
+A bucket is old when *D* is not 0 and its mark is 3 × 2^30 or more refills old
+by the *R* of the cycle in which it is checked. An operation that reads it then
+or later was launched at most a few refills earlier, when the mark was already
+far past 2^31 refills old, so it sees a full bucket whether the rewrite has
+landed or not, and a rewrite never changes what an operation sees. With
+``THR_INTERVAL`` = 5 a mark becomes old after 16.1 s, and it would wrap after
+21.5 s.
+
+The session buckets are checked in every cycle, and an old one is rewritten in
+that cycle unless an order takes a token from it in the same cycle. The account
+buckets are rewritten by a walk of the BUCKET table from account 0 up to
+``ACCOUNTS`` - 1 and round again, which runs whether ``CTRL.SCRUB_EN`` is set or
+not.
+
+- While ``SCRUB_EN`` is set, the scrub walk of BUCKET (see `Scrub`_) rewrites
+  every old bucket that it reads. Its reports stay as that section gives them,
+  and a rewrite takes an idle bank ahead of the next scrub read, as a scrub
+  write-back does.
+- While ``SCRUB_EN`` is clear, a second walk with a position of its own reads
+  the BUCKET words through the same idle banks and reports nothing. Each walk
+  keeps its position while the other runs, so the scrub resumes where it was
+  stopped.
+- A rewrite keeps the repeat fingerprint and is written through an idle bank, as
+  a scrub write-back is. It is dropped when an operation writes the account
+  after the walk read it, because that write stores a new mark or a full bucket.
+  A walk that finds the account in the write buffer leaves it to its next round.
+- A word with a double-bit error is never rewritten, and its orders fail
+  ``ECC`` until a BUCKET write resets it (see `Recovery`_). With ``SCRUB_EN`` clear, a
+  word with a single-bit error is rewritten with the same error in place, so the
+  next read of it finds and reports the error as before. With ``SCRUB_EN`` set,
+  it is corrected and reported like every scrub finding.
+
+Like the scrub, the walk uses only banks and cycles that no operation uses, so
+it never holds an order. At rest it takes one account a cycle, or one in four
+cycles at the least while it rewrites, so it visits every account bucket within
+4 × ``ACCOUNTS`` cycles: 65,536 cycles at full size and 4,096 cycles at
+``ACCOUNTS`` = 1,024. Under load it waits, as the scrub does, for a cycle in
+which the bank of its address is idle. A bucket stays old for at least 2^30
+refills before its mark could wrap, which is 2^30 cycles (3.4 s) at the fastest
+refill of one a cycle and 5.4 s at ``THR_INTERVAL`` = 5. Only a bank kept busy in
+every cycle for that long, by orders in every slot on accounts of that bank,
+could hold the walk past it.
 
 A new order or replace takes a session token when its session bucket is on and no
 reason of lower code than ``THROTTLE_SESS`` applies. If the bucket has no token,
@@ -1262,7 +1319,9 @@ it holds. Scrub reads see every write issued before them, including those still
 in a write buffer. Clearing ``SCRUB_EN`` stops each walk where it is, and setting
 it again resumes it there. A pass ends when every table has walked all of its
 addresses since the previous pass ended, and ``SCRUB_PASSES`` counts passes. Scrub
-does not launch in the slot pipeline and does not count in the stamp.
+does not launch in the slot pipeline and does not count in the stamp. The
+BUCKET walk also rewrites old token buckets (see `Token buckets`_), and a
+second walk of BUCKET does that while ``SCRUB_EN`` is clear.
 
 How fast a walk goes depends on the kind of table and on the traffic, as the
 table below gives. A banked table (LOCK, EXPOSURE, POSITION, INDEX, ORDER with
