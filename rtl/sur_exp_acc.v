@@ -196,6 +196,7 @@ module sur_exp_acc (
   wire                                table_rd_double;
   wire                                table_wr_en;
   wire    [8*((SUR_EXP_W+63)/64)-1:0] unused_scrub_syndrome;
+  wire    [            SUR_EXP_W-1:0] unused_walk_data;
   wire    [8*((SUR_EXP_W+63)/64)-1:0] unused_err_syndrome;
   wire    [                   AW-1:0] unused_scrub_addr;
   wire                                unused_scrub_valid;
@@ -307,6 +308,10 @@ module sur_exp_acc (
       .scrub_single     (unused_scrub_single),
       .scrub_double     (unused_scrub_double),
       .scrub_syndrome   (unused_scrub_syndrome),
+      .walk_en          (1'b0),
+      .walk_data        (unused_walk_data),
+      .rewrite          (1'b0),
+      .rewrite_data     ({SUR_EXP_W{1'b0}}),
       .err_valid        (err_valid),
       .err_addr         (err_addr),
       .err_double       (err_double),

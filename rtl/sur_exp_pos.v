@@ -391,6 +391,7 @@ module sur_exp_pos (
     for (g = 0; g < 2; g = g + 1) begin : gen_sub
       localparam [0:0] SUB = g;
       wire [8*((SET_DATA_W+63)/64)-1:0] unused_scrub_syndrome;
+      wire [SET_DATA_W-1:0] unused_walk_data;
       wire [8*((SET_DATA_W+63)/64)-1:0] unused_err_syndrome;
       wire [SET_W-1:0] unused_scrub_addr;
       wire unused_scrub_valid;
@@ -424,6 +425,10 @@ module sur_exp_pos (
           .scrub_single     (unused_scrub_single),
           .scrub_double     (unused_scrub_double),
           .scrub_syndrome   (unused_scrub_syndrome),
+          .walk_en          (1'b0),
+          .walk_data        (unused_walk_data),
+          .rewrite          (1'b0),
+          .rewrite_data     ({SET_DATA_W{1'b0}}),
           .err_valid        (err_valid[g]),
           .err_addr         (err_addr[g*SET_W+:SET_W]),
           .err_double       (err_double[g]),

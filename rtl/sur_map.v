@@ -294,6 +294,7 @@ module sur_map #(
   wire unused_scrub_single;
   wire unused_scrub_double;
   wire [7:0] unused_scrub_syndrome;
+  wire [LOCK_BITS-1:0] unused_walk_data;
   wire [7:0] unused_err_syndrome;
   wire [SUR_DESC_KEEP_W-SUR_ACCT_FIELD_W-1:0] unused_desc;
   wire [SUR_CTL_DATA_W-SUR_LIM_W-1:0] unused_ctl_data;
@@ -555,6 +556,10 @@ module sur_map #(
       .scrub_single     (unused_scrub_single),
       .scrub_double     (unused_scrub_double),
       .scrub_syndrome   (unused_scrub_syndrome),
+      .walk_en          (1'b0),
+      .walk_data        (unused_walk_data),
+      .rewrite          (1'b0),
+      .rewrite_data     ({LOCK_BITS{1'b0}}),
       .err_valid        (lock_err_valid),
       .err_addr         (lock_err_addr),
       .err_double       (lock_err_double),

@@ -9,7 +9,9 @@
 // the request, with the buffer lookup and bank grant in the first cycle, the
 // bank access in the second and the merge and decode in the third. With
 // scrub_en the table walks its own addresses through idle banks, and after
-// reset an init sweep writes every word to zero.
+// reset an init sweep writes every word to zero. With walk_en and scrub_en
+// low, a second walk with its own position reads through the same port
+// without reporting, so that the owner can rewrite words (rewrite).
 module sur_tbl (
   clk,
   rst_n,
@@ -30,6 +32,10 @@ module sur_tbl (
   scrub_single,
   scrub_double,
   scrub_syndrome,
+  walk_en,
+  walk_data,
+  rewrite,
+  rewrite_data,
   err_valid,
   err_addr,
   err_double,
@@ -75,6 +81,14 @@ module sur_tbl (
   output scrub_single;
   output scrub_double;
   output [8*LANES-1:0] scrub_syndrome;
+
+  // Second walk and owner rewrites. walk_data is the decoded word of either
+  // walk in its decode cycle, and rewrite in that cycle writes rewrite_data
+  // back as a scrub write-back.
+  input walk_en;
+  output [DATA_W-1:0] walk_data;
+  input rewrite;
+  input [DATA_W-1:0] rewrite_data;
 
   // error reports, of operation reads and (err_scrub) of scrub reads
   output err_valid;
@@ -152,6 +166,10 @@ module sur_tbl (
   wire                    wr_park;
   wire                    scrub_req;
   reg  [          AW-1:0] scrub_addr;
+  reg  [          AW-1:0] parked_addr;
+  reg                     scrub_mode_q;
+  wire                    walk_on;
+  wire                    walk_swap;
   reg                     scrub_lap_q;
   wire                    scrub_hit;
   wire                    scrub_room;
@@ -236,19 +254,32 @@ module sur_tbl (
 
   assign init_word = {init_check, {DATA_W{1'b0}}};
 
-  // scrub walk, from address 0 up and round again
+  // Scrub walk and second walk, each from address 0 up and round again.
+  // Whichever runs holds its position in scrub_addr and the other waits in
+  // parked_addr, so the walk address stays a plain register. A change of
+  // walk swaps the two and takes no address in that cycle.
   localparam [31:0] LAST_WORD = DEPTH - 1;
   localparam [AW-1:0] LAST_ADDR = LAST_WORD[AW-1:0];
 
-  assign scrub_req = scrub_en & ~scrub_hold;
+  assign walk_on   = scrub_en | walk_en;
+  assign walk_swap = walk_on & (scrub_en != scrub_mode_q);
+  assign scrub_req = walk_on & ~walk_swap & ~scrub_hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scrub_addr  <= {AW{1'b0}};
-      scrub_lap_q <= 1'b0;
+      scrub_addr   <= {AW{1'b0}};
+      parked_addr  <= {AW{1'b0}};
+      scrub_mode_q <= 1'b1;
+      scrub_lap_q  <= 1'b0;
     end else begin
-      scrub_lap_q <= scrub_take & (scrub_addr == LAST_ADDR);
-      if (scrub_take) scrub_addr <= (scrub_addr == LAST_ADDR) ? {AW{1'b0}} : scrub_addr + 1'b1;
+      scrub_lap_q <= scrub_take & scrub_mode_q & (scrub_addr == LAST_ADDR);
+      if (walk_swap) begin
+        scrub_addr   <= parked_addr;
+        parked_addr  <= scrub_addr;
+        scrub_mode_q <= scrub_en;
+      end else if (scrub_take) begin
+        scrub_addr <= (scrub_addr == LAST_ADDR) ? {AW{1'b0}} : scrub_addr + 1'b1;
+      end
     end
   end
 
@@ -555,6 +586,7 @@ module sur_tbl (
       .clk            (clk),
       .rst_n          (rst_n),
       .take           (scrub_take),
+      .take_scrub     (scrub_mode_q),
       .take_hit       (scrub_hit),
       .take_addr      (scrub_addr),
       .take_bank      (scrub_bank),
@@ -567,6 +599,9 @@ module sur_tbl (
       .result_single  (scrub_single),
       .result_double  (scrub_double),
       .result_syndrome(scrub_syndrome),
+      .walk_data      (walk_data),
+      .rewrite        (rewrite),
+      .rewrite_data   (rewrite_data),
       .wb_valid       (wb_valid),
       .wb_row         (wb_row),
       .wb_bank        (wb_bank),

@@ -7,7 +7,9 @@
 // single-bit error, until the corrected word has been written back into an
 // idle bank. Every write issued from the cycle of the scrub read on is compared
 // with the scrub address, and a match drops the write-back so that a stale word
-// never reaches the bank.
+// never reaches the bank. The owner can ask for a decoded word to be written
+// back changed (rewrite), and the same pipeline serves the table's second walk,
+// which reports nothing and leaves errors in place.
 module sur_tbl_scrub #(
     parameter AW      = 14,
     parameter DATA_W  = 128,
@@ -18,6 +20,7 @@ module sur_tbl_scrub #(
   clk,
   rst_n,
   take,
+  take_scrub,
   take_hit,
   take_addr,
   take_bank,
@@ -30,6 +33,9 @@ module sur_tbl_scrub #(
   result_single,
   result_double,
   result_syndrome,
+  walk_data,
+  rewrite,
+  rewrite_data,
   wb_valid,
   wb_row,
   wb_bank,
@@ -47,6 +53,7 @@ module sur_tbl_scrub #(
 
   // scrub read taken by the table
   input take;
+  input take_scrub;
   input take_hit;
   input [AW-1:0] take_addr;
   input [BANK_W-1:0] take_bank;
@@ -65,6 +72,11 @@ module sur_tbl_scrub #(
   output reg result_single;
   output reg result_double;
   output reg [CHECK_W-1:0] result_syndrome;
+
+  // owner rewrite of the decoded word
+  output [DATA_W-1:0] walk_data;
+  input rewrite;
+  input [DATA_W-1:0] rewrite_data;
 
   // write-back of a corrected word
   output wb_valid;
@@ -89,12 +101,14 @@ module sur_tbl_scrub #(
 
   // stage 0: bank access
   reg                         s0_valid;
+  reg                         s0_scrub;
   reg                         s0_hit;
   reg     [           AW-1:0] s0_addr;
   reg     [       BANK_W-1:0] s0_bank;
 
   // stage 1: bank read data
   reg                         s1_valid;
+  reg                         s1_scrub;
   reg                         s1_keep;
   reg                         s1_hit;
   reg     [           AW-1:0] s1_addr;
@@ -102,6 +116,7 @@ module sur_tbl_scrub #(
 
   // stage 2: decode
   reg                         s2_valid;
+  reg                         s2_scrub;
   reg                         s2_hit;
   reg                         s2_keep;
   reg     [           AW-1:0] s2_addr;
@@ -113,6 +128,11 @@ module sur_tbl_scrub #(
   reg     [        QUEUE-1:0] queue_report;
   reg     [        QUEUE-1:0] queue_writeback;
   reg     [        QUEUE-1:0] queue_double;
+  reg     [        QUEUE-1:0] queue_keep_error;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [        QUEUE-1:0] queue_rewrite;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg     [     QUEUE*AW-1:0] queue_addr;
   reg     [ QUEUE*BANK_W-1:0] queue_bank;
   reg     [ QUEUE*DATA_W-1:0] queue_data;
@@ -126,8 +146,12 @@ module sur_tbl_scrub #(
   wire                        s2_single;
   wire                        s2_double;
   wire    [      2*LANES-1:0] unused_lane_flags;
+  wire                        s2_read;
   wire                        s2_error;
+  wire                        s2_rewrite;
+  wire                        s2_push;
   wire                        s2_writeback;
+  wire    [       DATA_W-1:0] s2_data;
   wire                        s0_keep;
   wire                        s1_keep_next;
   wire                        s2_keep_next;
@@ -135,6 +159,7 @@ module sur_tbl_scrub #(
   wire                        head_overwritten;
   wire                        head_done;
   wire    [      CHECK_W-1:0] wb_check;
+  wire    [      CHECK_W-1:0] wb_error;
   wire    [      COUNT_W-1:0] in_flight;
 
   integer                     i;
@@ -157,30 +182,36 @@ module sur_tbl_scrub #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s0_valid <= 1'b0;
+      s0_scrub <= 1'b0;
       s0_hit   <= 1'b0;
       s0_addr  <= {AW{1'b0}};
       s0_bank  <= {BANK_W{1'b0}};
       s1_valid <= 1'b0;
+      s1_scrub <= 1'b0;
       s1_keep  <= 1'b0;
       s1_hit   <= 1'b0;
       s1_addr  <= {AW{1'b0}};
       s1_bank  <= {BANK_W{1'b0}};
       s2_valid <= 1'b0;
+      s2_scrub <= 1'b0;
       s2_hit   <= 1'b0;
       s2_keep  <= 1'b0;
       s2_addr  <= {AW{1'b0}};
       s2_bank  <= {BANK_W{1'b0}};
     end else begin
       s0_valid <= take;
+      s0_scrub <= take_scrub;
       s0_hit   <= take_hit;
       s0_addr  <= take_addr;
       s0_bank  <= take_bank;
       s1_valid <= s0_valid;
+      s1_scrub <= s0_scrub;
       s1_keep  <= s0_keep;
       s1_hit   <= s0_hit;
       s1_addr  <= s0_addr;
       s1_bank  <= s0_bank;
       s2_valid <= s1_valid;
+      s2_scrub <= s1_scrub;
       s2_hit   <= s1_hit;
       s2_keep  <= s1_keep_next;
       s2_addr  <= s1_addr;
@@ -206,9 +237,20 @@ module sur_tbl_scrub #(
       .double     (s2_double)
   );
 
-  // A buffer hit never read the bank, so it is reported clean.
-  assign s2_error     = s2_valid & ~s2_hit & (s2_single | s2_double);
-  assign s2_writeback = s2_keep_next & s2_single & ~s2_double;
+  // A buffer hit never read the bank, so it is reported clean and never
+  // rewritten. Only the scrub reports and corrects.
+  assign s2_read = s2_valid & ~s2_hit;
+  assign s2_error = s2_read & s2_scrub & (s2_single | s2_double);
+  assign s2_rewrite = s2_read & rewrite & ~s2_double;
+  assign s2_push = s2_error | s2_rewrite & s2_keep_next;
+  assign s2_writeback = s2_keep_next & (s2_rewrite | s2_scrub & s2_single & ~s2_double);
+  assign walk_data = s2_fixed;
+
+  // The second walk rewrites a word with its error in place: the stored bits
+  // differ from the new data as they did from the corrected data, and the
+  // check bits take the old syndrome at write-back, so a read finds the same
+  // error and corrects it to the new data.
+  assign s2_data = !s2_rewrite ? s2_fixed : s2_scrub ? rewrite_data : rewrite_data ^ s2_word[DATA_W-1:0] ^ s2_fixed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,11 +260,11 @@ module sur_tbl_scrub #(
       result_double   <= 1'b0;
       result_syndrome <= {CHECK_W{1'b0}};
     end else begin
-      result_valid    <= s2_valid;
+      result_valid    <= s2_valid & s2_scrub;
       result_addr     <= s2_addr;
-      result_single   <= s2_valid & ~s2_hit & s2_single;
-      result_double   <= s2_valid & ~s2_hit & s2_double;
-      result_syndrome <= {CHECK_W{s2_valid & ~s2_hit}} & s2_syndrome;
+      result_single   <= s2_valid & s2_scrub & ~s2_hit & s2_single;
+      result_double   <= s2_valid & s2_scrub & ~s2_hit & s2_double;
+      result_syndrome <= {CHECK_W{s2_valid & s2_scrub & ~s2_hit}} & s2_syndrome;
     end
   end
 
@@ -246,7 +288,8 @@ module sur_tbl_scrub #(
       .check(wb_check)
   );
 
-  assign wb_word = {wb_check, queue_data[head*DATA_W+:DATA_W]};
+  assign wb_error = {CHECK_W{queue_keep_error[head]}} & queue_syndrome[head*CHECK_W+:CHECK_W];
+  assign wb_word = {wb_check ^ wb_error, queue_data[head*DATA_W+:DATA_W]};
 
   // Every scrub in flight may still push, so a new one is taken only while
   // the queue has room for all of them.
@@ -256,16 +299,18 @@ module sur_tbl_scrub #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_valid     <= {QUEUE{1'b0}};
-      queue_report    <= {QUEUE{1'b0}};
-      queue_writeback <= {QUEUE{1'b0}};
-      queue_double    <= {QUEUE{1'b0}};
-      queue_addr      <= {QUEUE * AW{1'b0}};
-      queue_bank      <= {QUEUE * BANK_W{1'b0}};
-      queue_syndrome  <= {QUEUE * CHECK_W{1'b0}};
-      head            <= {PTR_W{1'b0}};
-      tail            <= {PTR_W{1'b0}};
-      count           <= {COUNT_W{1'b0}};
+      queue_valid      <= {QUEUE{1'b0}};
+      queue_report     <= {QUEUE{1'b0}};
+      queue_writeback  <= {QUEUE{1'b0}};
+      queue_double     <= {QUEUE{1'b0}};
+      queue_keep_error <= {QUEUE{1'b0}};
+      queue_rewrite    <= {QUEUE{1'b0}};
+      queue_addr       <= {QUEUE * AW{1'b0}};
+      queue_bank       <= {QUEUE * BANK_W{1'b0}};
+      queue_syndrome   <= {QUEUE * CHECK_W{1'b0}};
+      head             <= {PTR_W{1'b0}};
+      tail             <= {PTR_W{1'b0}};
+      count            <= {COUNT_W{1'b0}};
     end else begin
       queue_writeback <= queue_writeback & ~queue_overwritten;
       if (report_grant) begin
@@ -276,23 +321,25 @@ module sur_tbl_scrub #(
         queue_writeback[head] <= 1'b0;
         head                  <= head + 1'b1;
       end
-      if (s2_error) begin
+      if (s2_push) begin
         queue_valid[tail]                     <= 1'b1;
-        queue_report[tail]                    <= 1'b1;
+        queue_report[tail]                    <= s2_error;
         queue_writeback[tail]                 <= s2_writeback;
         queue_double[tail]                    <= s2_double;
+        queue_keep_error[tail]                <= ~s2_scrub;
+        queue_rewrite[tail]                   <= s2_rewrite;
         queue_addr[tail*AW+:AW]               <= s2_addr;
         queue_bank[tail*BANK_W+:BANK_W]       <= s2_bank;
         queue_syndrome[tail*CHECK_W+:CHECK_W] <= s2_syndrome;
         tail                                  <= tail + 1'b1;
       end
-      count <= count + {{(COUNT_W - 1) {1'b0}}, s2_error} - {{(COUNT_W - 1) {1'b0}}, head_done};
+      count <= count + {{(COUNT_W - 1) {1'b0}}, s2_push} - {{(COUNT_W - 1) {1'b0}}, head_done};
     end
   end
 
   always @(posedge clk) begin
-    if (s2_error) begin
-      queue_data[tail*DATA_W+:DATA_W] <= s2_fixed;
+    if (s2_push) begin
+      queue_data[tail*DATA_W+:DATA_W] <= s2_data;
     end
   end
 

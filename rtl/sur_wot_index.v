@@ -80,6 +80,7 @@ module sur_wot_index (
       wire                          unused_scrub_single;
       wire                          unused_scrub_double;
       wire [8*((WORD_W+63)/64)-1:0] unused_scrub_syndrome;
+      wire [            WORD_W-1:0] unused_walk_data;
       wire [8*((WORD_W+63)/64)-1:0] unused_err_syndrome;
       /* verilator lint_on UNUSEDSIGNAL */
 
@@ -111,6 +112,10 @@ module sur_wot_index (
           .scrub_single     (unused_scrub_single),
           .scrub_double     (unused_scrub_double),
           .scrub_syndrome   (unused_scrub_syndrome),
+          .walk_en          (1'b0),
+          .walk_data        (unused_walk_data),
+          .rewrite          (1'b0),
+          .rewrite_data     ({WORD_W{1'b0}}),
           .err_valid        (err_valid[g]),
           .err_addr         (error_set),
           .err_double       (err_double[g]),

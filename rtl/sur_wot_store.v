@@ -84,6 +84,7 @@ module sur_wot_store (
   wire                    rec_scrub_single;
   wire                    rec_scrub_double;
   wire [ REC_CHECK_W-1:0] rec_scrub_syndrome;
+  wire [   SUR_ORD_W-1:0] unused_rec_walk_data;
   wire [ REC_CHECK_W-1:0] rec_err_syndrome;
   wire                    pend_rd_valid;
   wire                    pend_scrub_valid;
@@ -91,6 +92,7 @@ module sur_wot_store (
   wire                    pend_scrub_single;
   wire                    pend_scrub_double;
   wire [PEND_CHECK_W-1:0] pend_scrub_syndrome;
+  wire [      PEND_W-1:0] unused_pend_walk_data;
   wire [PEND_CHECK_W-1:0] pend_err_syndrome;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -119,6 +121,10 @@ module sur_wot_store (
       .scrub_single     (rec_scrub_single),
       .scrub_double     (rec_scrub_double),
       .scrub_syndrome   (rec_scrub_syndrome),
+      .walk_en          (1'b0),
+      .walk_data        (unused_rec_walk_data),
+      .rewrite          (1'b0),
+      .rewrite_data     ({SUR_ORD_W{1'b0}}),
       .err_valid        (rec_err_valid),
       .err_addr         (rec_err_addr),
       .err_double       (rec_err_double),
@@ -153,6 +159,10 @@ module sur_wot_store (
       .scrub_single     (pend_scrub_single),
       .scrub_double     (pend_scrub_double),
       .scrub_syndrome   (pend_scrub_syndrome),
+      .walk_en          (1'b0),
+      .walk_data        (unused_pend_walk_data),
+      .rewrite          (1'b0),
+      .rewrite_data     ({PEND_W{1'b0}}),
       .err_valid        (pend_err_valid),
       .err_addr         (pend_err_addr),
       .err_double       (pend_err_double),

@@ -154,6 +154,7 @@ module sur_wot_xid #(
   wire                       unused_scrub_single;
   wire                       unused_scrub_double;
   wire    [     CHECK_W-1:0] unused_scrub_syndrome;
+  wire    [   SUR_XID_W-1:0] unused_walk_data;
 
   // writes issued while the read is in flight, newest first
   reg                        hist_valid_q          [              0:HISTORY-1];
@@ -335,6 +336,10 @@ module sur_wot_xid #(
       .scrub_single     (unused_scrub_single),
       .scrub_double     (unused_scrub_double),
       .scrub_syndrome   (unused_scrub_syndrome),
+      .walk_en          (1'b0),
+      .walk_data        (unused_walk_data),
+      .rewrite          (1'b0),
+      .rewrite_data     ({SUR_XID_W{1'b0}}),
       .err_valid        (table_err_valid),
       .err_addr         (table_err_addr),
       .err_double       (table_err_double),

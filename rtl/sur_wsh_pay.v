@@ -91,6 +91,7 @@ module sur_wsh_pay (
       wire                          unused_scrub_single;
       wire                          unused_scrub_double;
       wire [8*((HALF_W+63)/64)-1:0] unused_scrub_syndrome;
+      wire [            HALF_W-1:0] unused_walk_data;
       wire [8*((HALF_W+63)/64)-1:0] unused_err_syndrome;
       /* verilator lint_on UNUSEDSIGNAL */
 
@@ -119,6 +120,10 @@ module sur_wsh_pay (
           .scrub_single     (unused_scrub_single),
           .scrub_double     (unused_scrub_double),
           .scrub_syndrome   (unused_scrub_syndrome),
+          .walk_en          (1'b0),
+          .walk_data        (unused_walk_data),
+          .rewrite          (1'b0),
+          .rewrite_data     ({HALF_W{1'b0}}),
           .err_valid        (err_valid),
           .err_addr         (scrub_err_addr[g*AW+:AW]),
           .err_double       (scrub_err_double[g]),

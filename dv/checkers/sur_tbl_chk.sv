@@ -19,6 +19,7 @@ module sur_tbl_chk #(
   input [AW-1:0]               wr_addr,
   input [DATA_W-1:0]           wr_data,
   input                        scrub_en,
+  input                        walk_en,
   input                        scrub_hold,
   input                        scrub_lap,
   input                        scrub_valid,
@@ -33,6 +34,13 @@ module sur_tbl_chk #(
   input                        init_active,
   input                        scrub_take,
   input [AW-1:0]               scrub_addr,
+  input [AW-1:0]               parked_addr,
+  input                        scrub_mode,
+  input                        walk_swap,
+  input                        rewrite_head,
+  input                        rewrite_push,
+  input [AW-1:0]               rewrite_addr,
+  input [DATA_W-1:0]           rewrite_data,
   input                        read_hit,
   input [3:0]                  bank_read,
   input [3:0]                  bank_write,
@@ -90,6 +98,8 @@ module sur_tbl_chk #(
   logic              reset_seen;
   logic [DATA_W-1:0] expect_writeback;
   logic [AW-1:0]     writeback_addr;
+  bit                written_since_walk [DEPTH];
+  logic [DATA_W-1:0] rewritten [DEPTH];
   logic              duplicate_entry;
   int                occupied;
 
@@ -114,6 +124,23 @@ module sur_tbl_chk #(
         expect_addr[s] <= expect_addr[s-1];
       end
       if (write_go) shadow[wr_addr] <= wr_data;
+      if (|bank_writeback && rewrite_head) shadow[writeback_addr] <= rewritten[writeback_addr];
+    end
+  end
+
+  // owner rewrites as they enter the write-back queue
+  always @(posedge clk) begin
+    if (rewrite_push) rewritten[rewrite_addr] <= rewrite_data;
+  end
+
+  // Writes since the last walk read of each word. A write in the cycle of
+  // the walk read cannot reach the same word (a_no_write_on_scrub_read).
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int a = 0; a < DEPTH; a++) written_since_walk[a] <= 1'b0;
+    end else begin
+      if (scrub_take) written_since_walk[scrub_addr] <= 1'b0;
+      if (write_go) written_since_walk[wr_addr] <= 1'b1;
     end
   end
 
@@ -162,12 +189,20 @@ module sur_tbl_chk #(
   a_rd_range:         assert property (rd_en |-> int'(rd_addr) < DEPTH);
   a_wr_range:         assert property (wr_en |-> int'(wr_addr) < DEPTH);
 
-  // the walk: in order, only with scrub_en and without scrub_hold, a lap pulse after the last address
+  // The walks: in order, the scrub walk only with scrub_en and the second walk only with walk_en and
+  // without scrub_en, neither with scrub_hold, and a lap pulse after the last address of the scrub walk.
+  // A change of walk swaps the two positions and takes nothing.
   a_scrub_range:      assert property (int'(scrub_addr) < DEPTH);
-  a_take_allowed:     assert property (scrub_take |-> scrub_en && !scrub_hold);
+  a_parked_range:     assert property (int'(parked_addr) < DEPTH);
+  a_take_allowed:     assert property (scrub_take |-> (scrub_en || walk_en) && !scrub_hold);
+  a_take_mode:        assert property (scrub_take |-> scrub_mode == scrub_en && !walk_swap);
   a_walk_step:        assert property (scrub_take |=> int'(scrub_addr) == (int'($past(scrub_addr)) + 1) % DEPTH);
-  a_walk_stays:       assert property (!scrub_take |=> $stable(scrub_addr));
-  a_lap:              assert property (scrub_lap == $past(scrub_take && int'(scrub_addr) == DEPTH - 1));
+  a_walk_stays:       assert property (!scrub_take && !walk_swap |=> $stable(scrub_addr) && $stable(scrub_mode));
+  a_walk_swap:        assert property (walk_swap |=> scrub_addr == $past(parked_addr) && parked_addr == $past(scrub_addr)
+                                                    && scrub_mode == $past(scrub_en));
+  a_parked_stays:     assert property (!walk_swap |=> $stable(parked_addr));
+  a_no_walk_no_swap:  assert property (!walk_en |-> scrub_mode);
+  a_lap:              assert property (scrub_lap == $past(scrub_take && scrub_mode && int'(scrub_addr) == DEPTH - 1));
 
   // scrub reports leave only after a cycle without scrub_hold, and never beside a read report
   a_scrub_report_hold: assert property (err_scrub |-> err_valid && $past(!scrub_hold));
@@ -210,12 +245,13 @@ module sur_tbl_chk #(
   a_rd_known:      assert property (rd_valid |-> !$isunknown({rd_data, rd_single, rd_double}));
   a_control_known: assert property (reset_seen |-> !$isunknown({rd_valid, scrub_lap, scrub_valid, err_valid, err_scrub,
                                                                  stall_req, init_done}));
-  a_scrub_latency: assert property (scrub_take |-> ##SCRUB_LATENCY scrub_valid);
-  a_scrub_issued:  assert property (scrub_valid |-> $past(scrub_take, SCRUB_LATENCY));
+  a_scrub_latency: assert property (scrub_take && scrub_mode |-> ##SCRUB_LATENCY scrub_valid);
+  a_scrub_issued:  assert property (scrub_valid |-> $past(scrub_take && scrub_mode, SCRUB_LATENCY));
 
   // data
   a_read_after_write: assert property (rd_valid && !rd_double |-> rd_data == expect_data[SUR_TBL_RD_LAT-1]);
-  a_writeback_fresh:  assert property (|bank_writeback |-> wb_word[DATA_W-1:0] == expect_writeback);
+  a_writeback_fresh:  assert property (|bank_writeback && !rewrite_head |-> wb_word[DATA_W-1:0] == expect_writeback);
+  a_rewrite_fresh:    assert property (|bank_writeback && rewrite_head |-> !written_since_walk[writeback_addr]);
 
   // Redundant with the shadow, but the write of the cycle before a read is the
   // tightest case of a two-cycle read, so it gets a check of its own.
@@ -247,6 +283,7 @@ bind sur_tbl sur_tbl_chk #(
   .wr_addr(wr_addr),
   .wr_data(wr_data),
   .scrub_en(scrub_en),
+  .walk_en(walk_en),
   .scrub_hold(scrub_hold),
   .scrub_lap(scrub_lap),
   .scrub_valid(scrub_valid),
@@ -259,6 +296,13 @@ bind sur_tbl sur_tbl_chk #(
   .init_active(init_active),
   .scrub_take(scrub_take),
   .scrub_addr(scrub_addr),
+  .parked_addr(parked_addr),
+  .scrub_mode(scrub_mode_q),
+  .walk_swap(walk_swap),
+  .rewrite_head(scrub.queue_rewrite[scrub.head]),
+  .rewrite_push(scrub.s2_rewrite && scrub.s2_push),
+  .rewrite_addr(scrub.s2_addr),
+  .rewrite_data(rewrite_data),
   .read_hit(rd_hit),
   .bank_read(bank_read),
   .bank_write(bank_write),

@@ -26,6 +26,7 @@ module tbl_proof #(
   logic [DATA_W-1:0] rd_data;
   logic [AW-1:0]     scrub_result_addr, err_addr;
   logic [7:0]        scrub_syndrome, err_syndrome;
+  logic [DATA_W-1:0] walk_data;
 
   sur_tbl #(
     .DEPTH(DEPTH), .DATA_W(DATA_W), .BUF_DEPTH(BUF_DEPTH), .LATE_WRITES(LATE_WRITES)
@@ -34,7 +35,8 @@ module tbl_proof #(
     .rd_single(rd_single), .rd_double(rd_double), .wr_en(wr_en), .wr_addr(wr_addr), .wr_data(wr_data),
     .scrub_en(scrub_en), .scrub_hold(scrub_hold), .scrub_lap(scrub_lap), .scrub_valid(scrub_valid),
     .scrub_result_addr(scrub_result_addr), .scrub_single(scrub_single), .scrub_double(scrub_double),
-    .scrub_syndrome(scrub_syndrome), .err_valid(err_valid), .err_addr(err_addr), .err_double(err_double),
+    .scrub_syndrome(scrub_syndrome), .walk_en(1'b0), .walk_data(walk_data), .rewrite(1'b0),
+    .rewrite_data({DATA_W{1'b0}}), .err_valid(err_valid), .err_addr(err_addr), .err_double(err_double),
     .err_syndrome(err_syndrome), .err_scrub(err_scrub), .stall_req(stall_req), .init_done(init_done)
   );
 
