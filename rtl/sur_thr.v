@@ -8,7 +8,10 @@
 // them and picks by the final reason of the order two ahead at P9, and this
 // module takes the tokens and writes at P11. A BUCKET clear writes the word's
 // reset value at P11, and the orders up to two behind it take that value in
-// place of their read.
+// place of their read. Buckets whose mark is far past 2^31 refills old are
+// rewritten as full before the refill counter can wrap onto their mark, the
+// session buckets in the cycle they become old and the account buckets by a
+// walk of the table that runs with the scrub on or off.
 module sur_thr #(
     parameter ACCOUNTS = 16384
 ) (
@@ -103,6 +106,11 @@ module sur_thr #(
   localparam PRINT_W = SUR_BK_W - SUR_BK_SYMBOL;
   localparam CW = SUR_BUCKET_W;
   localparam AGE_W = 3 * SUR_TIME_W / 2 + 1;
+
+  // An operation sees a full bucket once its mark is 2^31 refills old. We
+  // rewrite a bucket from 3 x 2^30 on, far enough past that for every
+  // operation in flight, and 2^30 refills before the counter wraps onto it.
+  localparam [CW-1:0] OLD_AGE = {2'b11, {(CW - 2) {1'b0}}};
 
   // report queue: one table
   localparam ECC_STALL_LEVEL = 4;
@@ -223,6 +231,13 @@ module sur_thr #(
   wire                           print_take11;
   wire                           clear11;
 
+  // old buckets
+  reg     [    SUR_SESSIONS-1:0] session_old;
+  wire    [        SUR_BK_W-1:0] walk_data;
+  wire                           walk_old;
+  wire    [        SUR_BK_W-1:0] walk_rewrite_data;
+  reg     [              CW-1:0] age_count_q;
+
   // report queue and scrub pass
   wire    [        SUR_ER_W-1:0] ecc_entry;
   wire    [        SUR_ER_W-1:0] ecc_out;
@@ -234,6 +249,17 @@ module sur_thr #(
   wire                           ecc_lost;
   /* verilator lint_on UNUSEDSIGNAL */
   reg                            scrub_lap_q;
+
+  // A bucket with a deficit whose mark is at least 3 x 2^30 refills old
+  function old_bucket;
+    input [BUCKET_PART_W-1:0] bucket;
+    input [CW-1:0] count;
+    reg [CW-1:0] age;
+    begin
+      age        = count - bucket[SUR_BK_MARK+:CW];
+      old_bucket = (bucket[SUR_BK_DEFICIT+:CW] != {CW{1'b0}}) & (age >= OLD_AGE);
+    end
+  endfunction
 
   // P0 decode
   assign order_p0 = op_valid_p0 & ((op_kind_p0 == SUR_OP_NEW) | (op_kind_p0 == SUR_OP_REPLACE));
@@ -335,6 +361,10 @@ module sur_thr #(
       .scrub_single     (unused_scrub_single),
       .scrub_double     (unused_scrub_double),
       .scrub_syndrome   (unused_scrub_syndrome),
+      .walk_en          (1'b1),
+      .walk_data        (walk_data),
+      .rewrite          (walk_old),
+      .rewrite_data     (walk_rewrite_data),
       .err_valid        (table_err_valid),
       .err_addr         (table_err_addr),
       .err_double       (table_err_double),
@@ -527,13 +557,42 @@ module sur_thr #(
     account_take11 ? taken_bucket11 : base11_q[BUCKET_PART_W-1:0]
   };
 
+  // The old-bucket checks take R a cycle late from a copy, which keeps their
+  // seventeen subtracts off the increment path of the refill counter. One
+  // refill less is still far from both 2^31 and the wrap.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_count_q <= {CW{1'b0}};
+    end else begin
+      age_count_q <= count_q;
+    end
+  end
+
+  // Session buckets. An old bucket is rewritten full in the cycle it is
+  // found, unless a token is taken from it in that cycle.
+  always @* begin
+    for (i = 0; i < SUR_SESSIONS; i = i + 1) session_old[i] = old_bucket(session_q[i], age_count_q);
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < SUR_SESSIONS; i = i + 1) session_q[i] <= {BUCKET_PART_W{1'b0}};
-    end else if (session_take11) begin
-      session_q[session11] <= session_bucket11;
+    end else begin
+      for (i = 0; i < SUR_SESSIONS; i = i + 1) begin
+        if (session_take11 && session11 == i[SUR_SESSION_W-1:0]) begin
+          session_q[i] <= session_bucket11;
+        end else if (session_old[i]) begin
+          session_q[i] <= {age_count_q, {CW{1'b0}}};
+        end
+      end
     end
   end
+
+  // Account buckets. Both walks of the table show each word they read in its
+  // decode cycle, and an old bucket goes back full with its fingerprint. The
+  // table drops the rewrite if any write to the account follows the read.
+  assign walk_old          = old_bucket(walk_data[BUCKET_PART_W-1:0], age_count_q);
+  assign walk_rewrite_data = {walk_data[SUR_BK_W-1:BUCKET_PART_W], age_count_q, {CW{1'b0}}};
 
   // P11 write history for the P8 merge, newest in the low entry
   always @(posedge clk or negedge rst_n) begin

@@ -144,14 +144,15 @@ module sur_thr_merge #(
   output [CW-1:0] account_depth9;
   output [SUR_TIME_W-1:0] window9;
 
-  // Deficit after the refill since the mark
+  // Deficit after the refill since the mark. A mark 2^31 or more refills
+  // old gives a full bucket.
   function [CW-1:0] deficit_of;
     input [BUCKET_PART_W-1:0] bucket;
     input [CW-1:0] count;
     reg [CW-1:0] gained;
     begin
       gained = count - bucket[SUR_BK_MARK+:CW];
-      if (bucket[SUR_BK_DEFICIT+:CW] > gained) deficit_of = bucket[SUR_BK_DEFICIT+:CW] - gained;
+      if (!gained[CW-1] && bucket[SUR_BK_DEFICIT+:CW] > gained) deficit_of = bucket[SUR_BK_DEFICIT+:CW] - gained;
       else deficit_of = {CW{1'b0}};
     end
   endfunction

@@ -1,6 +1,8 @@
 // Assertions bound into sur_thr
 
-module sur_thr_chk (
+module sur_thr_chk #(
+  parameter PRINT_W = 175
+) (
   input        clk,
   input        rst_n,
   input        op_valid_p0,
@@ -21,10 +23,18 @@ module sur_thr_chk (
   input [3:0]  thr_ecc_table,
   input        init_rise,
   input [31:0] count_q,
+  input [31:0] age_count_q,
   input        clear_p11,
   input        thr_ctl_done,
   input [3:0]  thr_ctl_status,
-  input        ecc_lost
+  input        ecc_lost,
+  input [16*64-1:0] session_buckets,
+  input [15:0] session_take,
+  input        walk_rewrite,
+  input [63:0] walk_bucket,
+  input [63:0] rewrite_bucket,
+  input [PRINT_W-1:0] walk_print,
+  input [PRINT_W-1:0] rewrite_print
 );
 
 `include "sur_defs.vh"
@@ -88,9 +98,44 @@ module sur_thr_chk (
   a_ecc_lost: assert property (@(posedge clk) disable iff (!rst_n)
     !ecc_lost);
 
+  // Old buckets are rewritten full, with the mark at the R copy. A rewrite must
+  // land only where every operation already sees a full bucket, which is from a
+  // mark 2^31 refills old, with room for the refills of the operations in flight.
+  localparam logic [31:0] REWRITE_AGE = 32'hC000_0000;
+  localparam logic [31:0] FULL_AGE    = 32'h8000_0000 + 32'd64;
+
+  function automatic bit old_bucket(input [63:0] bucket, input [31:0] count);
+    return bucket[31:0] != 32'd0 && count - bucket[63:32] >= REWRITE_AGE;
+  endfunction
+
+  function automatic bit reads_full(input [63:0] bucket, input [31:0] count);
+    return count - bucket[63:32] >= FULL_AGE;
+  endfunction
+
+  for (genvar s = 0; s < 16; s++) begin : gen_session
+    a_session_rewrite: assert property (@(posedge clk) disable iff (!rst_n)
+      old_bucket(session_buckets[s*64 +: 64], age_count_q) && !session_take[s]
+      |=> session_buckets[s*64 +: 64] == {$past(age_count_q), 32'd0});
+
+    a_session_kept: assert property (@(posedge clk) disable iff (!rst_n)
+      !old_bucket(session_buckets[s*64 +: 64], age_count_q) && !session_take[s]
+      |=> $stable(session_buckets[s*64 +: 64]));
+
+    a_session_full: assert property (@(posedge clk) disable iff (!rst_n)
+      old_bucket(session_buckets[s*64 +: 64], age_count_q) |-> reads_full(session_buckets[s*64 +: 64], count_q));
+  end
+
+  a_walk_rewrite: assert property (@(posedge clk) disable iff (!rst_n)
+    walk_rewrite |-> walk_bucket[31:0] != 32'd0 && reads_full(walk_bucket, count_q));
+
+  a_walk_word: assert property (@(posedge clk) disable iff (!rst_n)
+    walk_rewrite |-> rewrite_bucket == {age_count_q, 32'd0} && rewrite_print == walk_print);
+
 endmodule
 
-bind sur_thr sur_thr_chk u_thr_chk (
+bind sur_thr sur_thr_chk #(
+  .PRINT_W(SUR_BK_W - 64)
+) u_thr_chk (
   .clk(clk),
   .rst_n(rst_n),
   .op_valid_p0(op_valid_p0),
@@ -111,8 +156,18 @@ bind sur_thr sur_thr_chk u_thr_chk (
   .thr_ecc_table(thr_ecc_table),
   .init_rise(init_rise),
   .count_q(count_q),
+  .age_count_q(age_count_q),
   .clear_p11(rec_q[11][R_CLEAR]),
   .thr_ctl_done(thr_ctl_done),
   .thr_ctl_status(thr_ctl_status),
-  .ecc_lost(ecc_lost)
+  .ecc_lost(ecc_lost),
+  .session_buckets({session_q[15], session_q[14], session_q[13], session_q[12], session_q[11], session_q[10],
+                    session_q[9], session_q[8], session_q[7], session_q[6], session_q[5], session_q[4],
+                    session_q[3], session_q[2], session_q[1], session_q[0]}),
+  .session_take({16{session_take11}} & (16'd1 << session11)),
+  .walk_rewrite(u_table.scrub.s2_rewrite),
+  .walk_bucket(walk_data[63:0]),
+  .rewrite_bucket(walk_rewrite_data[63:0]),
+  .walk_print(walk_data[SUR_BK_W-1:64]),
+  .rewrite_print(walk_rewrite_data[SUR_BK_W-1:64])
 );
