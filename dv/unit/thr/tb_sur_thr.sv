@@ -177,6 +177,24 @@ module tb_sur_thr;
   int  scrub_laps;
   int  last_clear [ACCOUNTS];
 
+  // refill counter jumps and pokes of session buckets, applied at the next falling edge
+  logic [31:0] jump_by;
+  bit          jump_set;
+  logic [31:0] jump_value;
+  bit          poke_session;
+  logic [3:0]  poke_index;
+  logic [63:0] poke_bucket;
+  bit          age_model;
+  int          walk_checked;
+  int          walk_rewrites;
+  int          saturated_tokens;
+  int          wrap_tokens;
+  bit          watch_poke;
+  logic [31:0] poked_mark;
+  bit          watch_wrap;
+  int          wrap_account;
+  int          wrap_session;
+
   // ---------------------------------------------------------------------------
   // Registers as sur_csr drives them
   // ---------------------------------------------------------------------------
@@ -226,6 +244,12 @@ module tb_sur_thr;
   bit          m_done_before;
   int          m_refill_total;
 
+  // buckets the model wrote full as 2^31 old, with what they held before
+  bit          aged_session [SUR_SESSIONS];
+  bit          aged_account [ACCOUNTS];
+  bucket_t     aged_from_session [SUR_SESSIONS];
+  bucket_t     aged_from_account [ACCOUNTS];
+
   // BUCKET words holding an injected error: 0 clean, 1 single, 2 double
   int          bad_word [ACCOUNTS];
 
@@ -245,10 +269,34 @@ module tb_sur_thr;
     return op.account < ACCOUNTS;
   endfunction
 
+  // a mark 2^31 or more refills old reads as a full bucket
   function automatic logic [31:0] deficit_now(bucket_t b, logic [31:0] refills);
     logic [31:0] gained;
     gained = refills - b.mark;
+    if (gained[31])
+      return 32'd0;
     return b.deficit > gained ? b.deficit - gained : 32'd0;
+  endfunction
+
+  // A bucket stays full from the refill that makes its mark 2^31 old until
+  // its next take, however long that is. The model writes it full a little
+  // later, when every operation in flight sees it full as well, so that its
+  // own 32-bit marks never wrap.
+  localparam logic [31:0] MODEL_AGE = 32'h8000_0000 + 32'd64;
+
+  function automatic void model_age();
+    foreach (m_session[s])
+      if (m_session[s].deficit != 0 && m_refills - m_session[s].mark >= MODEL_AGE) begin
+        aged_session[s] = 1'b1;
+        aged_from_session[s] = m_session[s];
+        m_session[s] = '{deficit: 0, mark: m_refills};
+      end
+    foreach (m_account[a])
+      if (m_account[a].deficit != 0 && m_refills - m_account[a].mark >= MODEL_AGE) begin
+        aged_account[a] = 1'b1;
+        aged_from_account[a] = m_account[a];
+        m_account[a] = '{deficit: 0, mark: m_refills};
+      end
   endfunction
 
   function automatic bit has_token(bucket_t b, logic [31:0] refills, logic [31:0] depth);
@@ -333,6 +381,7 @@ module tb_sur_thr;
         doubles_cleared++;
       m_account[op.account] = '{deficit: 0, mark: 0};
       m_print[op.account] = '{symbol: 0, side: 0, qty: 0, price: 0, time_value: 0};
+      aged_account[op.account] = 1'b0;
       last_clear[op.account] = cycle;
       return 1'b1;
     end
@@ -341,6 +390,7 @@ module tb_sur_thr;
     if (reg_sess_depth != 0
         && (op.final_reason == SUR_RSN_NONE || op.final_reason > SUR_RSN_THROTTLE_SESS)) begin
       m_session[op.session] = take(m_session[op.session], op.refills);
+      aged_session[op.session] = 1'b0;
       if (op.final_reason != SUR_RSN_NONE)
         taken_by_rejected++;
     end
@@ -349,6 +399,7 @@ module tb_sur_thr;
     if (reg_acct_depth != 0
         && (op.final_reason == SUR_RSN_NONE || op.final_reason > SUR_RSN_THROTTLE_ACCT)) begin
       m_account[op.account] = take(m_account[op.account], op.refills);
+      aged_account[op.account] = 1'b0;
       wrote = 1'b1;
     end
     if (op.final_reason == SUR_RSN_NONE) begin
@@ -392,10 +443,13 @@ module tb_sur_thr;
   endfunction
 
   function automatic void model_reset();
-    foreach (m_session[s])
+    foreach (m_session[s]) begin
       m_session[s] = '{deficit: 0, mark: 0};
+      aged_session[s] = 1'b0;
+    end
     foreach (m_account[a]) begin
       m_account[a] = '{deficit: 0, mark: 0};
+      aged_account[a] = 1'b0;
       m_print[a] = '{symbol: 0, side: 0, qty: 0, price: 0, time_value: 0};
       bad_word[a] = 0;
     end
@@ -531,6 +585,11 @@ module tb_sur_thr;
       fail($sformatf("op %0d account %0d: dbe %b, expected %b", id, ops[id].account, thr_dbe_p10,
                      own == SUR_RSN_ECC));
     reason_count[own]++;
+    if (watch_poke && ops[id].session == poke_index && own != SUR_RSN_THROTTLE_SESS
+        && ops[id].refills - poked_mark >= 32'h8000_0000 && ops[id].refills - poked_mark <= 32'h8000_000A)
+      saturated_tokens++;
+    if (watch_wrap && ops[id].session == wrap_session && ops[id].account == wrap_account && own == SUR_RSN_NONE)
+      wrap_tokens++;
     if (known(ops[id]) && cycle - last_clear[ops[id].account] < 6 && own == SUR_RSN_NONE)
       accepted_after_clear++;
     ops[id].final_reason = own != SUR_RSN_NONE && (ops[id].other == SUR_RSN_NONE || own < ops[id].other)
@@ -587,6 +646,38 @@ module tb_sur_thr;
     int          id;
     bit          wrote;
     logic [63:0] time_value;
+    // The refill counter and the session buckets are registers, so a
+    // write between the clock edges moves them as a jump of time would.
+    if (jump_set) begin
+      jump_by  = jump_value - m_refills;
+      jump_set = 1'b0;
+    end
+    if (jump_by != 0 || poke_session) begin
+      $assertkill(0, dut.u_thr_chk);
+      if (jump_by != 0) begin
+        dut.count_q = dut.count_q + jump_by;
+        m_refills   = m_refills + jump_by;
+      end
+      if (poke_session) begin
+        dut.session_q[poke_index] = poke_bucket;
+        m_session[poke_index] = '{deficit: poke_bucket[31:0], mark: poke_bucket[63:32]};
+      end
+      jump_by = 0;
+      poke_session = 1'b0;
+      fork
+        begin
+          repeat (2)
+            @(negedge clk);
+          $asserton(0, dut.u_thr_chk);
+        end
+      join_none
+    end
+    if (age_model) begin
+      model_age();
+      if (evt_init_done && dut.count_q !== m_refills)
+        fail($sformatf("refill counter %0h, model %0h", dut.count_q, m_refills));
+    end
+
     for (int k = LAST_STAGE + 1; k > 0; k--)
       stage[k] = stage[k-1];
     stage[0] = -1;
@@ -1281,6 +1372,186 @@ module tb_sur_thr;
     run_orders(count);
   endtask
 
+  // set the refill counter at the next falling edge
+  task automatic set_refills(logic [31:0] value);
+    jump_value = value;
+    jump_set = 1'b1;
+    wait (!jump_set && jump_by == 0);
+    @(negedge clk);
+  endtask
+
+  function automatic logic [SUR_BK_W-SUR_BK_SYMBOL-1:0] print_word(print_t p);
+    return {p.time_value, p.price, p.qty, p.side == SUR_SIDE_SELL, p.symbol[SUR_SYM_W-1:0]};
+  endfunction
+
+  // A bucket the model has not aged holds what the model holds. An aged one
+  // holds what it held before until its mark is 3 x 2^30 old, and once the
+  // walk has passed since then it is full.
+  function automatic void check_bucket(string name, logic [63:0] seen, bucket_t model, bit aged,
+                                       bucket_t earlier, bit walked);
+    walk_checked++;
+    if (!aged) begin
+      if (seen !== {model.mark, model.deficit})
+        fail($sformatf("%s: bucket deficit %0d mark %0h, expected deficit %0d mark %0h", name, seen[31:0],
+                       seen[63:32], model.deficit, model.mark));
+      return;
+    end
+    if (m_refills - earlier.mark >= 32'hC000_0000 && walked) begin
+      if (seen[31:0] !== 32'd0)
+        fail($sformatf("%s: old bucket deficit %0d mark %0h not rewritten (refills %0h)", name, seen[31:0],
+                       seen[63:32], m_refills));
+      else
+        walk_rewrites++;
+    end else if (m_refills - earlier.mark < 32'hC000_0000 && seen !== {earlier.mark, earlier.deficit})
+      fail($sformatf("%s: bucket deficit %0d mark %0h rewritten before its mark was 3 x 2^30 old", name,
+                     seen[31:0], seen[63:32]));
+  endfunction
+
+  task automatic check_buckets(int accounts [$]);
+    logic [SUR_BK_W-1:0] data;
+    bit single;
+    bit double;
+    foreach (accounts[k]) begin
+      int a;
+      a = accounts[k];
+      `THR_BUCKET_TABLE.peek(a, data, single, double);
+      if (bad_word[a] == 2) begin
+        if (!double)
+          fail($sformatf("account %0d: the double-bit error is gone", a));
+        continue;
+      end
+      if (single !== (bad_word[a] == 1) || double)
+        fail($sformatf("account %0d: single %b double %b, expected an error %0d", a, single, double, bad_word[a]));
+      check_bucket($sformatf("account %0d", a), data[63:0], m_account[a], aged_account[a], aged_from_account[a],
+                   1'b1);
+      if (data[SUR_BK_W-1:SUR_BK_SYMBOL] !== print_word(m_print[a]))
+        fail($sformatf("account %0d: fingerprint changed", a));
+    end
+    foreach (m_session[s])
+      check_bucket($sformatf("session %0d", s), dut.session_q[s], m_session[s], aged_session[s],
+                   aged_from_session[s], 1'b1);
+  endtask
+
+  // Marks pushed past 3 x 2^30 and round to the wrap by setting the refill
+  // counter, once under the scrub walk and once under the second walk with
+  // ECC errors in old words. Buckets that take tokens after the first jump
+  // must be left alone. Then a session bucket with a deficit above 2^31 shows
+  // the read turning full at exactly 2^31.
+  task automatic run_old_marks(int count);
+    op_t op;
+    int used [$];
+    int target;
+    int single_account;
+    int double_account;
+    logic [31:0] mark;
+    mix.sessions = 4;
+    mix.symbols = 2;
+    mix.qty_values = 2;
+    mix.price_values = 2;
+    mix.unknown_pct = 0;
+    mix.lower_pct = 5;
+    mix.higher_pct = 10;
+    age_model = 1'b1;
+    target = ACCOUNTS - 1;
+    for (int a = 0; a < 12; a++)
+      used.push_back(a);
+    used.push_back(target);
+    for (int round = 0; round < 2; round++) begin
+      // traffic on accounts 0 to 7 leaves deficits and fingerprints
+      write_interval(9);
+      set_quiet(3, 2, 0);
+      @(negedge clk);
+      csr_scrub_en = round == 0;
+      mix.accounts = 8;
+      run_orders(count / 4);
+      // With no refill for a while, two orders on the last account and session 3 empty
+      // its bucket and leave every mark they write at one value of R.
+      write_interval(2000);
+      drain();
+      for (int k = 0; k < 3; k++) begin
+        op = new_op(SUR_OP_NEW);
+        op.account = target;
+        op.session = 3;
+        op.other = SUR_RSN_NONE;
+        push_order(op);
+      end
+      drain();
+      mark = m_account[target].mark;
+      if (m_account[target].deficit != 2 || m_session[3].deficit != 3 || m_session[3].mark != mark)
+        fail($sformatf("round %0d: target buckets not empty (account %0d, session %0d)", round,
+                       m_account[target].deficit, m_session[3].deficit));
+      single_account = -1;
+      double_account = -1;
+      if (round == 1) begin
+        hold = 1'b1;
+        foreach (used[k])
+          if (used[k] < 8 && m_account[used[k]].deficit != 0 && bad_word[used[k]] == 0) begin
+            if (single_account < 0)
+              single_account = used[k];
+            else if (double_account < 0)
+              double_account = used[k];
+          end
+        if (single_account >= 0)
+          inject_bucket(single_account, 1'b0);
+        if (double_account >= 0)
+          inject_bucket(double_account, 1'b1);
+        @(posedge clk);
+        hold = 1'b0;
+      end
+
+      // every mark 3 x 2^30 or more refills old
+      set_refills(m_refills + 32'hC000_0000 + $urandom_range(0, 1000));
+      // fresh tokens on accounts 8 to 11 while the walk goes round
+      for (int k = 0; k < 12; k++) begin
+        op = new_op(SUR_OP_NEW);
+        op.account = 8 + k % 4;
+        op.session = k % 3;
+        op.other = SUR_RSN_NONE;
+        push_order(op);
+      end
+      wait_cycles(4 * ACCOUNTS);
+      drain();
+      check_buckets(used);
+
+      // the target's mark comes round to 0 refills old
+      set_refills(mark);
+      watch_wrap = 1'b1;
+      wrap_account = target;
+      wrap_session = 3;
+      for (int k = 0; k < 3; k++) begin
+        op = new_op(SUR_OP_NEW);
+        op.account = target;
+        op.session = 3;
+        op.other = SUR_RSN_NONE;
+        push_order(op);
+      end
+      drain();
+      watch_wrap = 1'b0;
+      write_interval(9);
+      mix.accounts = 12;
+      run_orders(count / 4);
+      drain();
+    end
+
+    // a session deficit above 2^31 with its mark just short of 2^31 refills old
+    set_quiet(40, 0, 0);
+    poked_mark = m_refills - 32'h7FFF_FFF8;
+    poke_index = 0;
+    poke_bucket = {poked_mark, 32'h8000_0032};
+    poke_session = 1'b1;
+    wait (!poke_session);
+    watch_poke = 1'b1;
+    for (int k = 0; k < 40; k++) begin
+      op = new_op(SUR_OP_NEW);
+      op.session = 0;
+      op.account = $urandom_range(0, 7);
+      op.other = SUR_RSN_NONE;
+      push_order(op);
+    end
+    drain();
+    watch_poke = 1'b0;
+  endtask
+
   task automatic run_random(int count);
     write_interval($urandom_range(20, 100));
     set_quiet($urandom_range(1, 5), $urandom_range(1, 4), $urandom_range(50, 800));
@@ -1373,6 +1644,9 @@ module tb_sur_thr;
       "scrub": require(singles_seen > 0 && doubles_seen > 0 && reason_count[SUR_RSN_ECC] > 0,
                        "scrub reports and orders on the scrubbed words");
       "reset": require(resets > 0 && final_count[SUR_RSN_THROTTLE_SESS] > 0, "resets under traffic");
+      "old_marks": require(walk_rewrites > 4 && wrap_tokens >= 2 && saturated_tokens > 0
+                           && final_count[SUR_RSN_THROTTLE_SESS] > 0,
+                           "old buckets rewritten, tokens across the wrap and at 2^31");
       "wrap": require(wraps > 0 && m_refill_total > 0 && final_count[SUR_RSN_REPEAT] > 0,
                       "time wrap with refills and repeats");
       "random": require(final_count[SUR_RSN_THROTTLE_SESS] > 0 && final_count[SUR_RSN_THROTTLE_ACCT] > 0
@@ -1451,6 +1725,16 @@ module tb_sur_thr;
     doubles_cleared = 0;
     accepted_after_clear = 0;
     scrub_laps = 0;
+    jump_by = 0;
+    jump_set = 1'b0;
+    poke_session = 1'b0;
+    age_model = 1'b0;
+    walk_checked = 0;
+    walk_rewrites = 0;
+    saturated_tokens = 0;
+    wrap_tokens = 0;
+    watch_poke = 1'b0;
+    watch_wrap = 1'b0;
     foreach (last_clear[a])
       last_clear[a] = -100;
     default_mix();
@@ -1509,6 +1793,7 @@ module tb_sur_thr;
       "ecc": run_ecc(count);
       "clear": run_clear(count);
       "scrub": run_scrub(count);
+      "old_marks": run_old_marks(count);
       "reset": run_reset(count);
       "wrap": run_wrap(count);
       "random": run_random(count);
@@ -1536,6 +1821,9 @@ module tb_sur_thr;
     $display("session tokens taken by rejected orders %0d, cancels under a kill switch %0d, interval writes %0d, resets %0d, time wraps %0d, reports single %0d double %0d",
              taken_by_rejected, cancels_under_kill, interval_writes, resets, wraps, singles_seen,
              doubles_seen);
+    if (age_model)
+      $display("old marks: %0d buckets checked, %0d rewrites seen, %0d tokens across the wrap, %0d tokens at 2^31",
+               walk_checked, walk_rewrites, wrap_tokens, saturated_tokens);
     if (errors == 0)
       $display("TEST PASSED");
     else

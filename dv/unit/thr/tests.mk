@@ -129,3 +129,18 @@ thr_scrub_TOP := tb_sur_thr
 thr_scrub_C :=
 thr_scrub_ARGS := +scenario=scrub +count=500 +cross
 thr_scrub_SEEDS := 1
+
+# marks 3 x 2^30 old and at the wrap, by setting the refill counter, under both walks, and the read at 2^31
+TESTS += thr_old_marks
+thr_old_marks_FILES := dv/unit/thr/thr.f
+thr_old_marks_TOP := tb_sur_thr
+thr_old_marks_C :=
+thr_old_marks_ARGS := +scenario=old_marks +count=800
+thr_old_marks_SEEDS := 1 2
+
+TESTS += thr_old_marks_full
+thr_old_marks_full_FILES := dv/unit/thr/thr_full.f
+thr_old_marks_full_TOP := tb_sur_thr
+thr_old_marks_full_C :=
+thr_old_marks_full_ARGS := +scenario=old_marks +count=400
+thr_old_marks_full_SEEDS := 1
