@@ -194,6 +194,9 @@ module tb_sur_thr;
   bit          watch_wrap;
   int          wrap_account;
   int          wrap_session;
+  int          walk_laps;
+  int          walk_lap_start;
+  int          walk_lap_longest;
 
   // ---------------------------------------------------------------------------
   // Registers as sur_csr drives them
@@ -1679,6 +1682,16 @@ module tb_sur_thr;
     end
   end
 
+  // laps of the second walk of BUCKET, for the walk time the specification gives
+  always @(posedge clk)
+    if (rst_n && `THR_BUCKET_TABLE.scrub_take && !`THR_BUCKET_TABLE.scrub_mode_q
+        && `THR_BUCKET_TABLE.scrub_addr == ACCOUNTS - 1) begin
+      if (walk_laps > 0 && cycle - walk_lap_start > walk_lap_longest)
+        walk_lap_longest = cycle - walk_lap_start;
+      walk_laps++;
+      walk_lap_start = cycle;
+    end
+
   initial begin
     string scenario;
     int count;
@@ -1735,6 +1748,9 @@ module tb_sur_thr;
     wrap_tokens = 0;
     watch_poke = 1'b0;
     watch_wrap = 1'b0;
+    walk_laps = 0;
+    walk_lap_start = 0;
+    walk_lap_longest = 0;
     foreach (last_clear[a])
       last_clear[a] = -100;
     default_mix();
@@ -1822,8 +1838,8 @@ module tb_sur_thr;
              taken_by_rejected, cancels_under_kill, interval_writes, resets, wraps, singles_seen,
              doubles_seen);
     if (age_model)
-      $display("old marks: %0d buckets checked, %0d rewrites seen, %0d tokens across the wrap, %0d tokens at 2^31",
-               walk_checked, walk_rewrites, wrap_tokens, saturated_tokens);
+      $display("old marks: %0d buckets checked, %0d rewrites seen, %0d tokens across the wrap, %0d tokens at 2^31, %0d laps of the second walk, the longest %0d cycles",
+               walk_checked, walk_rewrites, wrap_tokens, saturated_tokens, walk_laps, walk_lap_longest);
     if (errors == 0)
       $display("TEST PASSED");
     else
