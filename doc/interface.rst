@@ -1023,13 +1023,14 @@ It has a token when ``D'`` is below the depth. Taking a token stores
 
 Because *R* wraps after 2^32 refills, a mark left alone would come round to an
 age of 0 again. The gate prevents that by rewriting every old bucket as full
-(``D = 0``, ``S = R``) long before its mark wraps, so a bucket idle for any time
-reads full. A bucket with ``D = 0`` reads full at every age and is left as it is.
-A bucket is old when *D* is not 0 and its mark is 3 × 2^30 or more refills old
-by the *R* of the cycle in which it is checked. An operation that reads it then
-or later was launched at most a few refills earlier, when the mark was already
-far past 2^31 refills old, so it sees a full bucket whether the rewrite has
-landed or not, and a rewrite never changes what an operation sees. With
+long before its mark wraps, so a bucket idle for any time reads full. A bucket
+with ``D = 0`` reads full at every age and is left as it is. The check of a
+bucket takes the value *R'* that *R* had in the cycle before. A bucket is old
+when *D* is not 0 and ``(R' - S) mod 2^32`` is 3 × 2^30 or more, and it is
+rewritten with ``D = 0`` and ``S = R'``. An operation that reads it then or
+later was launched at most a few refills earlier, when the mark was already far
+past 2^31 refills old, so it sees a full bucket whether the rewrite has landed
+or not, and a rewrite never changes what an operation sees. With
 ``THR_INTERVAL`` = 5 a mark becomes old after 16.1 s, and it would wrap after
 21.5 s.
 
