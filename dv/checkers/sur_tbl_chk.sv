@@ -191,14 +191,15 @@ module sur_tbl_chk #(
 
   // The walks: in order, the scrub walk only with scrub_en and the second walk only with walk_en and
   // without scrub_en, neither with scrub_hold, and a lap pulse after the last address of the scrub walk.
-  // A change of walk swaps the two positions and takes nothing.
+  // A change of walk swaps the two positions and takes nothing. The swap checks start in a cycle out of
+  // reset, because a swap asked for in the cycle that reset ends does not happen.
   a_scrub_range:      assert property (int'(scrub_addr) < DEPTH);
   a_parked_range:     assert property (int'(parked_addr) < DEPTH);
   a_take_allowed:     assert property (scrub_take |-> (scrub_en || walk_en) && !scrub_hold);
   a_take_mode:        assert property (scrub_take |-> scrub_mode == scrub_en && !walk_swap);
   a_walk_step:        assert property (scrub_take |=> int'(scrub_addr) == (int'($past(scrub_addr)) + 1) % DEPTH);
   a_walk_stays:       assert property (!scrub_take && !walk_swap |=> $stable(scrub_addr) && $stable(scrub_mode));
-  a_walk_swap:        assert property (walk_swap |=> scrub_addr == $past(parked_addr) && parked_addr == $past(scrub_addr)
+  a_walk_swap:        assert property (rst_n && walk_swap |=> scrub_addr == $past(parked_addr) && parked_addr == $past(scrub_addr)
                                                     && scrub_mode == $past(scrub_en));
   a_parked_stays:     assert property (!walk_swap |=> $stable(parked_addr));
   a_no_walk_no_swap:  assert property (!walk_en |-> scrub_mode);
