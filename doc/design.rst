@@ -214,6 +214,17 @@ the cycle after the scrub grant on, parked or direct, and a double-bit word is n
 takes the ``err_*`` port with ``err_scrub`` set in a cycle without an operation report and without
 ``scrub_hold``, so it shows one cycle after such a cycle.
 
+A second walk can use the same scrub port while ``scrub_en`` is low and ``walk_en`` is high. It has a position
+of its own. Whichever walk runs keeps its address in the walk register and the other one waits in a parked
+register, and a change of walk swaps the two in a cycle that takes no address, so the scrub always resumes where it
+stopped. The second walk reports nothing and corrects nothing. Either walk shows the decoded word on ``walk_data``
+in its decode cycle, and the owner can answer in that cycle with ``rewrite`` and a new word, which enters the
+write-back queue under the same drop rule as a corrected word. A word with a double-bit error is never rewritten.
+When the second walk rewrites a word that has a single-bit error, the error stays: the data bits are written as the
+new data XOR the bits that were flipped, and the check bits as the code of those bits XOR the old syndrome, so the
+next read finds the same syndrome and corrects to the new data. Only ``sur_thr`` uses the second walk and the
+rewrite, for BUCKET (see `Old buckets`_), and every other table ties ``walk_en`` and ``rewrite`` low.
+
 Forwarding
 ----------
 
@@ -576,6 +587,9 @@ addresses from 0 upwards and round again while it is set and its unit's ``scrub_
 - The free list in ``sur_wot_alloc`` keeps eight check bits with each entry and walks the entries it holds, in
   cycles in which the allocator does not read or write the list.
 
+The BUCKET table of ``sur_thr`` also walks while ``CTRL.SCRUB_EN`` is clear, with a second walk that reports
+nothing, to rewrite old token buckets (see `Old buckets`_). Its scrub walk keeps its own position meanwhile.
+
 Each unit pulses its ``*_scrub_lap`` output when every one of its tables has pulsed ``scrub_lap`` since the unit's
 previous pulse, and ``sur_csr`` counts a pass in ``SCRUB_PASSES`` when all six units have pulsed since the previous
 pass.
@@ -857,7 +871,8 @@ Throttles
 
 ``sur_thr`` owns the session and account token buckets, the repeat fingerprints and the kill switches. The account
 bucket and fingerprint share one BUCKET word per account (``SUR_BK_*``), read at P5 and written at P11 like the
-exposure and position tables. The session buckets and the refill counter are flops.
+exposure and position tables. The session buckets and the refill counter are flops. Buckets whose mark grows
+old are rewritten full before the counter can wrap onto it (see `Old buckets`_).
 
 =========================  ===  ===========  ===================================================================
 Port                       Dir  Width        Meaning
@@ -973,6 +988,36 @@ As an example, take ``THR_ACCT`` = 1 and two orders A and B of one account launc
 unchanged. Both read a full bucket at P5. When B is at P9, A is at P11 with a final reason of NONE and takes the token
 (``D = 1``). B picks the version with A's new bucket, finds ``D' = 1``, which is not below 1, and fails
 ``THROTTLE_ACCT``.
+
+Old buckets
+~~~~~~~~~~~
+
+*R* wraps after 2^32 refills, about 21.5 s at ``THR_INTERVAL`` = 5, and a mark that old would read as if no refill
+had passed. Every deficit that ``sur_thr_merge`` works out is therefore 0 when bit 31 of ``R - S`` is set, so a
+mark 2^31 or more refills old reads full, and the unit rewrites a bucket full before its mark can come round. A
+bucket is old when its deficit is not 0 and ``R' - S`` is 3 × 2^30 or more, and it is then written with ``D = 0``
+and ``S = R'``. *R'* is ``age_count_q``, a copy of ``count_q`` one cycle late. With the seventeen subtracts on
+``count_q`` itself, the unit run of synthesis gave -141 ps unrepaired on the path from ``next_q`` into ``count_q``,
+against -29 ps before, and with the copy it gave +17 ps.
+
+- The 16 session buckets are checked in every cycle, and an old one is rewritten in that cycle unless
+  ``session_take11`` writes it.
+- The account buckets are rewritten by the walks of the BUCKET table. ``u_table`` has ``walk_en`` tied high, so
+  its second walk runs whenever ``csr_scrub_en`` is low and the scrub walk takes over while it is high. In the
+  decode cycle of either walk we compare the word with *R'* and ask for a rewrite that keeps the fingerprint. A
+  write of the account after the walk's read drops it.
+
+Nothing in the pipeline merges a rewrite. An order that reads the word before the rewrite lands was launched at
+most a dozen refills before the check, when the mark was already far past 2^31 refills old, so it works out
+``D' = 0`` from the old word, and an order that reads it after finds ``D = 0``. The history, the session
+snapshot and the outcome cases stay as they were. At rest the second walk takes one account a cycle. In
+``thr_old_marks_full`` its longest lap was 16,387 cycles at full size, and at 64 accounts under traffic 76
+cycles, against the 4 × ``ACCOUNTS`` that the specification allows.
+
+As an example, take ``THR_INTERVAL`` = 5 and an account that emptied its bucket and then went quiet. After
+13.4 s its mark is 2^31 refills old and every order reads the bucket full. After 16.1 s it is old, and the walk
+rewrites it within a lap, some 50 us at full size. Without that, its mark would come round at 21.5 s and the
+next order would find the bucket empty.
 
 ECC
 ~~~

@@ -15,7 +15,10 @@ Failing tests
 Features not built
 ------------------
 
-None of the specification at present. The reference model does not model the scrub rate that the specification
+None of the specification at present. The throttle class of the reference model (``sur_tb_thr_model.svh``) does
+not yet read a mark 2^31 or more refills old as full (specification, section Token buckets), and no top-level test
+brings a mark to that age. The unit bench of ``sur_thr`` models the rule, and ``thr_old_marks`` runs without the
+cross-check against that class. The reference model does not model the scrub rate that the specification
 gives (section Scrub). It treats ``SCRUB_PASSES`` as unknown and waits for the passes it needs. ``top_long`` prints
 the passes and the cycle at which each planted error was found, but checks them against no rate.
 
@@ -310,10 +313,10 @@ Weaknesses
   entry, so the order reads no payload word and counts none of its errors, while the specification (section Words an operation uses) lists
   that payload word without a rule for its tag. The order is rejected with ``ECC`` either way. The unit bench of
   ``sur_wsh`` follows the RTL.
-- The refill counter of the throttles wraps after 2^32 refills, and a bucket whose mark is exactly that many
-  refills old reads as if none had passed (specification, section Token buckets). With ``THR_INTERVAL`` = 5 that
-  happens to an account or session idle for 21.5 s, and for as many intervals as its depth the bucket then holds
-  fewer tokens than it should. No test reaches 2^32 refills.
+- The walks that rewrite old token buckets take an account only through an idle bank of BUCKET, as the scrub does
+  (specification, section Token buckets). An account bucket stays old for 2^30 refills before its mark could wrap,
+  at least 3.4 s, and only orders in every slot on accounts of one bank, each writing BUCKET, could hold that bank
+  for so long. The unit tests set the refill counter instead of waiting, and no test holds a bank busy.
 - The full-size order placement and S5 tests load their 4,096 accounts through table commands at about 12 cycles
   each, which is the floor of one command at a time.
 - The assertions of ``sur_rec_ram`` start at the first falling edge of its reset. The unit testbenches of
