@@ -112,7 +112,12 @@ The multipliers are the other kind of miss. The first stage of ``sur_mul`` multi
 operand chunks as 17x17 signed numbers in one cycle, and each operand bit reaches every multiplier of its chunk
 on an unbuffered net, which the estimate counts as buffered.
 
-The refill counter of ``sur_thr`` was seen at -637 ps unrepaired in its unit run before, and is at -483 ps now.
+The refill counter of ``sur_thr`` was seen at -637 ps unrepaired in its unit run before, and at -483 ps at
+f2a5645. With the rewrites of old buckets (RTL of 9e4895e, ``make synth-one RUN=sur_thr:sur_thr
+SYNTH_SDC=syn/sur_thr.sdc``) the same path from ``csr_thr_interval_we`` into ``next_q`` gave -340 ps (33
+endpoints), ``next_q`` into ``count_q`` +17 ps (-29 ps at f2a5645) and the estimate +113 ps. The rewrites add
+no logic to the first path and only the load of a copy register to the second, so the gain on them is not a
+repair, and the counter still misses.
 Synthesis builds one 64-bit ripple adder for the load of *N* (``time_q`` plus the interval) and its step (``N``
 plus the interval). Its operand mux is steered by ``evt_init_done`` and ``csr_thr_interval_we``, inputs at 15% of
 the period, through one select net of 65 loads. In the full-size netlist the same counter meets with +50 ps,
