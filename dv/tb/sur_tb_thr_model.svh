@@ -12,17 +12,20 @@ class sur_thr_line;
   bit [31:0] sess_mark[16];
   bit [31:0] acct_deficit[int];
   bit [31:0] acct_mark[int];
+  // cycle of the deposit of R from which an account bucket with a deficit has been old
+  longint    acct_old_since[int];
 
   function sur_thr_line copy();
     sur_thr_line line = new();
-    line.refills      = refills;
-    line.next_refill  = next_refill;
-    line.interval     = interval;
-    line.writes_done  = writes_done;
-    line.sess_deficit = sess_deficit;
-    line.sess_mark    = sess_mark;
-    line.acct_deficit = acct_deficit;
-    line.acct_mark    = acct_mark;
+    line.refills        = refills;
+    line.next_refill    = next_refill;
+    line.interval       = interval;
+    line.writes_done    = writes_done;
+    line.sess_deficit   = sess_deficit;
+    line.sess_mark      = sess_mark;
+    line.acct_deficit   = acct_deficit;
+    line.acct_mark      = acct_mark;
+    line.acct_old_since = acct_old_since;
     return line;
   endfunction
 
@@ -44,10 +47,17 @@ class sur_thr_line;
     return 1'b1;
   endfunction
 
-  // D' of a bucket at the counter value of this line
+  // D' of a bucket at the counter value of this line. A mark 2^31 or more refills old reads full.
   function bit [31:0] deficit_now(bit [31:0] deficit, bit [31:0] mark);
-    bit [31:0] gained = refills - mark;
-    return deficit > gained ? deficit - gained : 32'd0;
+    bit [31:0] age = refills - mark;
+    if (age[31])
+      return 32'd0;
+    return deficit > age ? deficit - age : 32'd0;
+  endfunction
+
+  function bit is_old(bit [31:0] deficit, bit [31:0] mark);
+    bit [31:0] age = refills - mark;
+    return deficit != 0 && age >= 32'hC000_0000;
   endfunction
 
   function bit sess_token(int session, bit [31:0] depth);
@@ -72,6 +82,37 @@ class sur_thr_line;
   function void take_acct(int account);
     acct_deficit[account] = acct_now(account) + 1;
     acct_mark[account]    = refills;
+    acct_old_since.delete(account);
+  endfunction
+
+  // R written by the testbench in the given cycle. While R counts up by one at most, rewriting an
+  // old bucket as full never changes what an operation sees, so the rewrites are only made here,
+  // as the gate will have made them by now: a session bucket in the cycle it turned old, an account
+  // bucket once the walk has had walk_cycles since the deposit that made it old. Returns the
+  // account buckets whose rewrite the model cannot place.
+  function int deposit(bit [31:0] value, longint cycle, longint walk_cycles);
+    int unplaced = 0;
+    foreach (sess_deficit[s])
+      if (is_old(sess_deficit[s], sess_mark[s])) begin
+        sess_deficit[s] = '0;
+        sess_mark[s]    = refills;
+      end
+    foreach (acct_deficit[a])
+      if (is_old(acct_deficit[a], acct_mark[a])) begin
+        if (acct_old_since.exists(a) && cycle - acct_old_since[a] >= walk_cycles) begin
+          acct_deficit[a] = '0;
+          acct_mark[a]    = refills;
+        end else begin
+          unplaced++;
+        end
+      end
+
+    refills = value;
+    acct_old_since.delete();
+    foreach (acct_deficit[a])
+      if (is_old(acct_deficit[a], acct_mark[a]))
+        acct_old_since[a] = cycle;
+    return unplaced;
   endfunction
 
   // the clock edge at the end of a cycle, with the time_ns of the cycle before it
@@ -108,6 +149,11 @@ class sur_thr_model;
   sur_thr_write    writes[$];
   int              writes_seen;
   sur_thr_line     lines[$];
+
+  // deposits of R not yet reached by the fold
+  longint          deposit_cycle[$];
+  bit [31:0]       deposit_value[$];
+  longint          deposit_walk[$];
 
   // repeat fingerprints by account
   bit [15:0] print_symbol[int];
@@ -148,6 +194,9 @@ class sur_thr_model;
     time_before = 0;
     writes.delete();
     writes_seen = 0;
+    deposit_cycle.delete();
+    deposit_value.delete();
+    deposit_walk.delete();
     print_symbol.delete();
     print_side.delete();
     print_qty.delete();
@@ -182,8 +231,43 @@ class sur_thr_model;
     writes.push_back(write);
   endfunction
 
+  // The testbench wrote R between the edges that open and close the cycle. The gate's walk of
+  // BUCKET visits every account within walk_cycles at rest.
+  function void refills_deposited(longint cycle, bit [31:0] value, longint walk_cycles);
+    if (time_base >= 0 && cycle < time_base)
+      thr_error($sformatf("deposit of R at %0d lies before cycle %0d, already folded", cycle, time_base));
+    deposit_cycle.push_back(cycle);
+    deposit_value.push_back(value);
+    deposit_walk.push_back(walk_cycles);
+    take_deposits();
+  endfunction
+
+  function void take_deposits();
+    while (deposit_cycle.size() > 0 && time_base >= 0 && deposit_cycle[0] <= time_base) begin
+      longint    cycle = deposit_cycle.pop_front();
+      bit [31:0] value = deposit_value.pop_front();
+      longint    walk  = deposit_walk.pop_front();
+      foreach (lines[i]) begin
+        int unplaced = lines[i].deposit(value, cycle, walk);
+        if (unplaced != 0)
+          thr_error($sformatf("deposit of R at %0d: %0d old account buckets may not have been rewritten yet",
+                              cycle, unplaced));
+      end
+    end
+  endfunction
+
+  // whether some refill history has R at this value at the start of the cycle
+  function bit refills_agree(longint cycle, bit [31:0] value);
+    advance_to(cycle);
+    foreach (lines[i])
+      if (lines[i].refills == value)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Folds every cycle before the launch cycle into the lines.
   function void advance_to(longint launch_cycle);
+    take_deposits();
     while (time_base >= 0 && time_base < launch_cycle) begin
       sur_thr_line next_lines[$];
       longint unsigned time_ns;
@@ -210,6 +294,7 @@ class sur_thr_model;
       lines = next_lines;
       time_before = time_ns;
       time_base++;
+      take_deposits();
       // writes that every line has taken are dropped
       while (writes.size() > 0) begin
         bit all_done = 1'b1;
