@@ -62,3 +62,8 @@
 `define SUR_MEM_PEEK_POSITION_WAY(sub, set, way, v, acct, sym, d) \
   tb_top.u_dut.u_exp.u_pos.peek_way(sub, set, way, v, acct, sym, d)
 `define SUR_MEM_POSITION_WAYS           tb_top.u_dut.u_exp.u_pos.WAYS
+
+// The refill counter R of the token buckets, which a test may read or deposit, and the
+// assertion that R moves by one at most
+`define SUR_THR_REFILLS                 tb_top.u_dut.u_thr.count_q
+`define SUR_THR_REFILL_STEP             tb_top.u_dut.u_thr.u_thr_chk.a_refill_step

@@ -171,6 +171,10 @@ class sur_mem_req;
   int position_account[$];
   int position_symbol[$];
   bit [191:0] position_record[$];
+  // the refill counter of the token buckets, read or deposited
+  bit refills_read;
+  bit refills_deposit;
+  bit [31:0] refills;
 endclass
 
 // fold and rfold of the hashed tables

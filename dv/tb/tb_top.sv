@@ -191,6 +191,20 @@ module tb_top #(
       req.bits = 0;
 `ifndef SUR_MEM_PATHS_STUB
       req.ok = 1'b1;
+      if (req.refills_read || req.refills_deposit) begin
+        // A deposit is the jump that the refill-step assertion rules out, so that assertion is
+        // killed across the one edge that would compare the deposit with the value before it.
+        if (req.refills_deposit) begin
+          $assertkill(0, `SUR_THR_REFILL_STEP);
+          `SUR_THR_REFILLS = req.refills;
+          @(posedge clk);
+          #1;
+          $asserton(0, `SUR_THR_REFILL_STEP);
+        end
+        req.refills = `SUR_THR_REFILLS;
+        req.done    = 1'b1;
+        continue;
+      end
       if (req.peek) begin
         peek_table(req);
         req.done = 1'b1;
