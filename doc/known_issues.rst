@@ -11,13 +11,21 @@ Failing tests
 - ``wsh_scrub_word``: the scrub of the wash store reports per table, so a payload word with errors in both of its
   halves, or a set whose tags hold errors in two ways, gives two findings in one pass where an operation that reads
   the same word gives one (specification, section ECC).
+- ``top_thr_wrap``: old token buckets are not rewritten as full yet (specification, section Token buckets). The
+  test deposits the refill counter one refill past the marks of a session and two accounts that were emptied
+  2^32 + 1 refills earlier. Each of them then gives one token and fails ``THROTTLE_SESS`` or ``THROTTLE_ACCT``
+  where the model expects a full bucket, with ``CTRL.SCRUB_EN`` clear and set alike. The cases before the wrap
+  pass: marks 2^31 refills old read full, and so do marks 3 x 2^30 refills old after a walk of BUCKET, while a
+  bucket emptied after that deposit keeps its deficit.
 
 Features not built
 ------------------
 
-None of the specification at present. The reference model does not model the scrub rate that the specification
-gives (section Scrub). It treats ``SCRUB_PASSES`` as unknown and waits for the passes it needs. ``top_long`` prints
-the passes and the cycle at which each planted error was found, but checks them against no rate.
+The rewrite of old token buckets by the session check and the walk of BUCKET (specification, section Token
+buckets), for which ``top_thr_wrap`` fails. The reference model does not model the scrub rate that the
+specification gives (section Scrub). It treats ``SCRUB_PASSES`` as unknown and waits for the passes it needs.
+``top_long`` prints the passes and the cycle at which each planted error was found, but checks them against no
+rate.
 
 Targets measured in part
 ------------------------
@@ -310,10 +318,12 @@ Weaknesses
   entry, so the order reads no payload word and counts none of its errors, while the specification (section Words an operation uses) lists
   that payload word without a rule for its tag. The order is rejected with ``ECC`` either way. The unit bench of
   ``sur_wsh`` follows the RTL.
-- The refill counter of the throttles wraps after 2^32 refills, and a bucket whose mark is exactly that many
-  refills old reads as if none had passed (specification, section Token buckets). With ``THR_INTERVAL`` = 5 that
-  happens to an account or session idle for 21.5 s, and for as many intervals as its depth the bucket then holds
-  fewer tokens than it should. No test reaches 2^32 refills.
+- ``top_thr_wrap`` reaches old marks by depositing the refill counter from the testbench, and the checker's
+  assertion that the counter moves by one at most is killed across each deposit. The reference model makes the
+  rewrites of old buckets only at such a deposit, because while the counter counts they change nothing that an
+  operation sees. It takes an old account bucket as rewritten once 4 x ``ACCOUNTS`` cycles have passed since the
+  deposit that made it old, and reports an error for one that turned old without a deposit. No test runs the walk
+  of BUCKET under load, meets a write-buffer entry or an ECC error with it, or checks that it stays off the ports.
 - The full-size order placement and S5 tests load their 4,096 accounts through table commands at about 12 cycles
   each, which is the floor of one command at a time.
 - The assertions of ``sur_rec_ram`` start at the first falling edge of its reset. The unit testbenches of

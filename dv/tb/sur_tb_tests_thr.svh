@@ -385,6 +385,170 @@ class sur_test_thr_interval extends sur_thr_test;
   endtask
 endclass
 
+// Buckets left idle past 2^31 refills, past the rewrite of old marks and past the wrap of R, with
+// the scrub on and off. R is deposited from the testbench, so no real time needs to pass.
+class sur_test_thr_wrap extends sur_thr_test;
+  localparam int SESS_DEPTH = 8;
+  localparam int ACCT_DEPTH = 4;
+  localparam int WALK_SLACK = 256;
+
+  // A session and two accounts emptied together, with a full session that checks the accounts
+  // and two full accounts that check the session
+  typedef struct {
+    int session;
+    int accounts[2];
+    int check_session;
+    int check_accounts[2];
+  } bucket_set_t;
+
+  int next_session;
+  int spread[$];
+
+  function new(sur_env env);
+    super.new(env);
+  endfunction
+
+  // R itself, between two clock edges
+  task refills_access(bit deposit, bit [31:0] value, output bit [31:0] seen, output longint cycle);
+    sur_mem_req req = new();
+    req.refills_read    = !deposit;
+    req.refills_deposit = deposit;
+    req.refills         = value;
+    @(posedge env.vif.clk);
+    #1;
+    cycle = longint'(env.vif.cycle);
+    env.mem_box.put(req);
+    wait (req.done);
+    if (!req.ok)
+      error("this build has no path to the refill counter");
+    seen = req.refills;
+  endtask
+
+  task read_refills(output bit [31:0] value);
+    longint cycle;
+    env.wait_quiet();
+    refills_access(1'b0, '0, value, cycle);
+    if (!env.model.thr.refills_agree(cycle, value))
+      error($sformatf("R reads 0x%08h at %0d, which no refill history of the model has", value, cycle));
+  endtask
+
+  task deposit(bit [31:0] value, string note);
+    bit [31:0] seen;
+    longint    cycle;
+    env.wait_quiet();
+    refills_access(1'b1, value, seen, cycle);
+    env.model.thr.refills_deposited(cycle, value, 4 * env.cfg.accounts);
+    $display("[%0d] R deposited as 0x%08h, %s", cycle, value, note);
+    env.wait_cycles(2);
+    read_refills(seen);
+  endtask
+
+  function bucket_set_t take_set();
+    bucket_set_t set;
+    set.session       = next_session++;
+    set.check_session = next_session++;
+    foreach (set.accounts[i])
+      set.accounts[i] = spread.pop_front();
+    foreach (set.check_accounts[i])
+      set.check_accounts[i] = spread.pop_front();
+    return set;
+  endfunction
+
+  task empty(bucket_set_t set, string note);
+    for (int i = 0; i < SESS_DEPTH; i++)
+      expect_order(fresh(set.session, set.accounts[i % 2]), SUR_RSN_NONE, $sformatf("%s, emptied, token %0d", note, i));
+  endtask
+
+  task expect_full(bucket_set_t set, string note);
+    for (int i = 0; i < SESS_DEPTH; i++)
+      expect_order(fresh(set.session, set.check_accounts[i % 2]), SUR_RSN_NONE,
+                   $sformatf("%s, session %0d token %0d", note, set.session, i));
+    foreach (set.accounts[k])
+      for (int i = 0; i < ACCT_DEPTH; i++)
+        expect_order(fresh(set.check_session, set.accounts[k]), SUR_RSN_NONE,
+                     $sformatf("%s, account %0d token %0d", note, set.accounts[k], i));
+    env.wait_quiet();
+  endtask
+
+  // Fewer tokens than the depth. The refills since the set was emptied stay below it.
+  task expect_deficit(bucket_set_t set, string note);
+    int earlier;
+    env.wait_quiet();
+    earlier = env.sb.reason_seen[SUR_RSN_THROTTLE_SESS];
+    for (int i = 0; i < SESS_DEPTH; i++)
+      env.send(fresh(set.session, set.check_accounts[i % 2]), -1, $sformatf("%s, session %0d", note, set.session));
+    env.wait_quiet();
+    if (env.sb.reason_seen[SUR_RSN_THROTTLE_SESS] == earlier)
+      error($sformatf("%s: session %0d gave %0d tokens, a full bucket", note, set.session, SESS_DEPTH));
+    foreach (set.accounts[k]) begin
+      earlier = env.sb.reason_seen[SUR_RSN_THROTTLE_ACCT];
+      for (int i = 0; i < ACCT_DEPTH; i++)
+        env.send(fresh(set.check_session, set.accounts[k]), -1, $sformatf("%s, account %0d", note, set.accounts[k]));
+      env.wait_quiet();
+      if (env.sb.reason_seen[SUR_RSN_THROTTLE_ACCT] == earlier)
+        error($sformatf("%s: account %0d gave %0d tokens, a full bucket", note, set.accounts[k], ACCT_DEPTH));
+    end
+  endtask
+
+  task round(bit scrub);
+    bucket_set_t wrapped;
+    bucket_set_t aged;
+    bucket_set_t walked;
+    bucket_set_t recent;
+    bit [31:0]   first;
+    bit [31:0]   last;
+    string       label = scrub ? "SCRUB_EN set" : "SCRUB_EN clear";
+
+    // the ends of the table and accounts spread over its banks
+    setup();
+    spread = '{0, env.cfg.accounts - 1};
+    for (int k = 1; k < 31; k++)
+      spread.push_back((k * 331) % env.cfg.accounts);
+    foreach (spread[i])
+      env.simple_account(spread[i], 1 + i % 4, 1);
+    next_session = 0;
+    wrapped = take_set();
+    aged    = take_set();
+    walked  = take_set();
+    recent  = take_set();
+    env.set_scrub(scrub);
+    env.write_reg(SUR_REG_THR_INTERVAL, 32'd10_000);
+    env.write_reg(SUR_REG_THR_SESS, SESS_DEPTH);
+    env.write_reg(SUR_REG_THR_ACCT, ACCT_DEPTH);
+    env.wait_cycles(7000);
+
+    // every mark of the three sets lies between first and last
+    read_refills(first);
+    empty(aged, $sformatf("%s, aged", label));
+    empty(walked, $sformatf("%s, walked", label));
+    empty(wrapped, $sformatf("%s, wrapped", label));
+    read_refills(last);
+    $display("[%0d] %s: sets emptied at R 0x%08h to 0x%08h", env.vif.cycle, label, first, last);
+
+    deposit(last + 32'h8000_0000, "2^31 refills past the marks");
+    expect_full(aged, $sformatf("%s, 2^31 refills old", label));
+
+    // Old from here. The walk of BUCKET has 4 x ACCOUNTS cycles at rest to rewrite the accounts.
+    deposit(last + 32'hC000_0000, "3 x 2^30 refills past the marks");
+    empty(recent, $sformatf("%s, recent", label));
+    env.wait_quiet();
+    env.wait_cycles(4 * env.cfg.accounts + WALK_SLACK);
+    expect_deficit(recent, $sformatf("%s, recent after the walk", label));
+    expect_full(walked, $sformatf("%s, 3 x 2^30 refills old after the walk", label));
+
+    deposit(last + 32'd1, "2^32 + 1 refills past the newest mark");
+    expect_full(wrapped, $sformatf("%s, 2^32 refills old", label));
+  endtask
+
+  task body();
+    round(1'b0);
+    round(1'b1);
+    env.wait_quiet();
+    env.set_scrub(1'b0);
+    finish_thr(6, 0);
+  endtask
+endclass
+
 function automatic sur_test sur_make_thr_test(string name, sur_env env);
   case (name)
     "thr_session": begin
@@ -405,6 +569,10 @@ function automatic sur_test sur_make_thr_test(string name, sur_env env);
     end
     "thr_interval": begin
       sur_test_thr_interval test = new(env);
+      return test;
+    end
+    "thr_wrap": begin
+      sur_test_thr_wrap test = new(env);
       return test;
     end
     default: return null;
