@@ -17,10 +17,7 @@ Failing tests
 Features not built
 ------------------
 
-None of the specification at present. The throttle class of the reference model (``sur_tb_thr_model.svh``) does
-not yet read a mark 2^31 or more refills old as full (specification, section Token buckets), and no top-level test
-brings a mark to that age. The unit bench of ``sur_thr`` models the rule, and ``thr_old_marks`` runs without the
-cross-check against that class. The reference model does not model the scrub rate that the specification
+None of the specification at present. The reference model does not model the scrub rate that the specification
 gives (section Scrub). It treats ``SCRUB_PASSES`` as unknown and waits for the passes it needs. ``top_long`` prints
 the passes and the cycle at which each planted error was found, but checks them against no rate.
 
@@ -334,6 +331,15 @@ Weaknesses
   (specification, section Token buckets). An account bucket stays old for 2^30 refills before its mark could wrap,
   at least 3.4 s, and only orders in every slot on accounts of one bank, each writing BUCKET, could hold that bank
   for so long. The unit tests set the refill counter instead of waiting, and no test holds a bank busy.
+- ``top_thr_wrap`` reaches old marks by depositing the refill counter from the testbench, and the checker's
+  assertion that the counter moves by one at most is killed across each deposit. The reference model makes the
+  rewrites of old buckets only at such a deposit, because while the counter counts they change nothing that an
+  operation sees. It takes an old account bucket as rewritten once 4 x ``ACCOUNTS`` cycles have passed since the
+  deposit that made it old, and reports an error for one that turned old without a deposit. No test runs the walk
+  of BUCKET under load, meets a write-buffer entry or an ECC error with it, or checks that it stays off the ports.
+- ``thr_old_marks`` runs without the cross-check against the throttle class of the reference model. The class
+  reads old marks as full, but the unit bench of ``sur_thr`` does not tell it of its deposits of the refill
+  counter, which only ``top_thr_wrap`` does.
 - The full-size order placement and S5 tests load their 4,096 accounts through table commands at about 12 cycles
   each, which is the floor of one command at a time.
 - The assertions of ``sur_rec_ram`` start at the first falling edge of its reset. The unit testbenches of
