@@ -12,8 +12,8 @@
 // reset an init sweep writes every word to zero. Tables that hold the parts of
 // one word walk together: each takes its address only with scrub_join, and the
 // write-back follows the flags of the whole word on scrub_word_*. With walk_en
-// and scrub_en low, a second walk with its own position reads through the same
-// port without reporting, so that the owner can rewrite words (rewrite).
+// high and scrub_en low, a second walk with its own position reads through the
+// same port without reporting, so that the owner can rewrite words (rewrite).
 module sur_tbl (
   clk,
   rst_n,
