@@ -111,7 +111,12 @@ The multipliers are the other kind of miss. The first stage of ``sur_mul`` multi
 operand chunks as 17x17 signed numbers in one cycle, and each operand bit reaches every multiplier of its chunk
 on an unbuffered net, which the estimate counts as buffered.
 
-The refill counter of ``sur_thr`` was seen at -637 ps unrepaired in its unit run before, and is at -483 ps now.
+The refill counter of ``sur_thr`` was seen at -637 ps unrepaired in its unit run before, and at -483 ps at
+f2a5645. With the rewrites of old buckets (RTL of 9e4895e, ``make synth-one RUN=sur_thr:sur_thr
+SYNTH_SDC=syn/sur_thr.sdc``) the same path from ``csr_thr_interval_we`` into ``next_q`` gave -340 ps (33
+endpoints), ``next_q`` into ``count_q`` +17 ps (-29 ps at f2a5645) and the estimate +113 ps. The rewrites add
+no logic to the first path and only the load of a copy register to the second, so the gain on them is not a
+repair, and the counter still misses.
 Synthesis builds one 64-bit ripple adder for the load of *N* (``time_q`` plus the interval) and its step (``N``
 plus the interval). Its operand mux is steered by ``evt_init_done`` and ``csr_thr_interval_we``, inputs at 15% of
 the period, through one select net of 65 loads. In the full-size netlist the same counter meets with +50 ps,
@@ -338,10 +343,19 @@ Weaknesses
 - The design lets a payload write ahead of an operation clear the error flags of the word it reads (design,
   section Wash pipeline), while the specification counts an error in a word that a write ahead replaces. The
   model follows the specification, and no test plants a payload error under a write one to six slots ahead.
-- The refill counter of the throttles wraps after 2^32 refills, and a bucket whose mark is exactly that many
-  refills old reads as if none had passed (specification, section Token buckets). With ``THR_INTERVAL`` = 5 that
-  happens to an account or session idle for 21.5 s, and for as many intervals as its depth the bucket then holds
-  fewer tokens than it should. No test reaches 2^32 refills.
+- The walks that rewrite old token buckets take an account only through an idle bank of BUCKET, as the scrub does
+  (specification, section Token buckets). An account bucket stays old for 2^30 refills before its mark could wrap,
+  at least 3.4 s, and only orders in every slot on accounts of one bank, each writing BUCKET, could hold that bank
+  for so long. The unit tests set the refill counter instead of waiting, and no test holds a bank busy.
+- ``top_thr_wrap`` reaches old marks by depositing the refill counter from the testbench, and the checker's
+  assertion that the counter moves by one at most is killed across each deposit. The reference model makes the
+  rewrites of old buckets only at such a deposit, because while the counter counts they change nothing that an
+  operation sees. It takes an old account bucket as rewritten once 4 x ``ACCOUNTS`` cycles have passed since the
+  deposit that made it old, and reports an error for one that turned old without a deposit. No test runs the walk
+  of BUCKET under load, meets a write-buffer entry or an ECC error with it, or checks that it stays off the ports.
+- ``thr_old_marks`` runs without the cross-check against the throttle class of the reference model. The class
+  reads old marks as full, but the unit bench of ``sur_thr`` does not tell it of its deposits of the refill
+  counter, which only ``top_thr_wrap`` does.
 - The full-size order placement and S5 tests load their 4,096 accounts through table commands at about 12 cycles
   each, which is the floor of one command at a time.
 - The assertions of ``sur_rec_ram`` start at the first falling edge of its reset. The unit testbenches of

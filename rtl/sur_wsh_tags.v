@@ -95,6 +95,7 @@ module sur_wsh_tags (
       wire                          unused_err_valid;
       wire [             SET_W-1:0] unused_err_addr;
       wire                          unused_err_double;
+      wire [            WORD_W-1:0] unused_walk_data;
       wire [8*((WORD_W+63)/64)-1:0] unused_err_syndrome;
       wire                          unused_err_scrub;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -134,6 +135,10 @@ module sur_wsh_tags (
           .scrub_single     (result_single[g]),
           .scrub_double     (result_double[g]),
           .scrub_syndrome   (unused_scrub_syndrome),
+          .walk_en          (1'b0),
+          .walk_data        (unused_walk_data),
+          .rewrite          (1'b0),
+          .rewrite_data     ({WORD_W{1'b0}}),
           .err_valid        (unused_err_valid),
           .err_addr         (unused_err_addr),
           .err_double       (unused_err_double),
