@@ -360,6 +360,20 @@ Tests
                                model, and every notice that never came is one that
                                ``NOTICE_DROPS`` counted, because the model does not predict
                                drops at the notice queue.
+   ``top_thr_session``         Session buckets: a bucket emptied, tokens kept by orders that a
+                               later check rejects, the refill, and the bucket turned off.
+   ``top_thr_account``         Account buckets, alone and behind the session bucket.
+   ``top_thr_repeat``          A repeated order inside and outside ``REPEAT_NS``.
+   ``top_thr_kill``            Each kill switch set and cleared between orders, with cancels
+                               passing all three.
+   ``top_thr_interval``        ``THR_INTERVAL`` written between bursts of random traffic, with
+                               both buckets and the repeat window on.
+   ``top_thr_wrap``            Session and account buckets left idle past 2^31 refills, past
+                               the rewrite of old marks (3 x 2^30 refills and a walk of every
+                               account) and past the wrap of the refill counter, with the
+                               scrub off and then on, and a bucket emptied after the rewrite
+                               that keeps its deficit. The testbench deposits the counter, so
+                               no real time passes.
    ``top_reset_scrub``         A reset in mid-traffic with the scrub and the three throttles
                                on, an ID read and a CTRL write issued in the first cycle
                                after ``rst_n`` rises, then the sweep and traffic again.
