@@ -618,7 +618,7 @@ ORDER retire         sur_wot,   sur_wot removes the index entry of the key in ``
                      sur_wsh    handle, writes the record ``FREE`` with the generation in ``ctl_data_p0`` plus one
                                 and clears the pending word, and never gives the handle back to the allocator;
                                 sur_wsh frees the handle's slot through its WASH_LOC word as a close does and
-                                writes that word to zero
+                                writes that word to zero. ``TBL_STATUS`` takes the error bits of both units.
 INDEX clear          sur_wot    writes each way of the bucket that read with a double-bit error as taken, with a
                                 key that hashes to the next set, so no request matches it until the close of the
                                 order whose record names the way empties it
@@ -677,7 +677,9 @@ Port                       Dir  Width        Meaning
 ``wsh_stall``              out  1            A write buffer or a WASH clear asks for a stall.
 ``wsh_init_done``          out  1            The init sweep of the unit's tables has ended.
 ``wsh_ctl_*``              out  1, 512, 4    Done, data and status ``{bad, not found, single, double}`` of a
-                                             WASH read, at P11.
+                                             WASH read or clear, at P11. For a retire the single and double
+                                             bits alone are valid, and ``sur_csr`` adds them to the status of
+                                             ``sur_wot``.
 ``wsh_ecc_*``              out  1, 1, 4, 16  One ECC report a cycle, table ``WASH`` or ``WASH_LOC``.
 =========================  ===  ===========  ===================================================================
 

@@ -197,6 +197,9 @@ module sur_csr_cmd (
         owner_done   = wot_ctl_done;
         owner_rdata  = wot_ctl_rdata;
         owner_status = wot_ctl_status;
+        // A retire also reads the handle's WASH_LOC and payload words, and
+        // sur_wsh gives their findings at the same P11 as sur_wot's done.
+        if (tbl_table == SUR_TID_ORDER && tbl_write) owner_status[1:0] = wot_ctl_status[1:0] | wsh_ctl_status[1:0];
       end
       SUR_TID_BUCKET: begin
         owner_done   = thr_ctl_done;

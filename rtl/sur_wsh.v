@@ -829,8 +829,16 @@ module sur_wsh #(
   wire ctl11 = op11[OP_READ] & ~op11[OP_BAD];
   wire read11 = ctl11 & ~op11[OP_CLEAR];
   wire [TAGS-1:0] ways11 = {{WAYS{op11[OP_CTL_SUB]}}, {WAYS{~op11[OP_CTL_SUB]}}};
-  wire read_dbe11 = (|(cur_tdbe[ST_LAST*TAGS+:TAGS] & ways11)) | pw_dbe11;
-  wire read_sbe11 = ((|(cur_tsbe[ST_LAST*TAGS+:TAGS] & ways11)) | pw_sbe11) & ~read_dbe11;
+
+  // Status of a WASH command or a retire. The tag word of the set, the
+  // payload word and the WASH_LOC word each give one finding, so a single in
+  // one word shows beside a double in another.
+  wire tag_dbe11 = |(cur_tdbe[ST_LAST*TAGS+:TAGS] & ways11);
+  wire tag_sbe11 = (|(cur_tsbe[ST_LAST*TAGS+:TAGS] & ways11)) & ~tag_dbe11;
+  wire pay_sbe11 = pw_sbe11 & ~pw_dbe11;
+  wire cmd11 = ctl11 | retire11;
+  wire status_dbe11 = (ctl11 & tag_dbe11) | (cmd11 & pw_dbe11) | (retire11 & cur_ldbe[ST_LAST]);
+  wire status_sbe11 = (ctl11 & tag_sbe11) | (cmd11 & pay_sbe11) | (retire11 & cur_lsbe[ST_LAST]);
 
   assign wsh_ctl_done = op11[OP_READ];
   assign wsh_ctl_rdata = {SUR_CTL_DATA_W{read11}} & {
@@ -840,7 +848,9 @@ module sur_wsh #(
     cur_taken[ST_LAST*TAGS+sel11],
     cur_rkey[ST_LAST*KEY_W+:KEY_W]
   };
-  assign wsh_ctl_status = {op11[OP_BAD], 1'b0, ctl11 & read_sbe11, ctl11 & read_dbe11};
+
+  // A retire is answered by sur_wot, and sur_csr adds these findings to its status.
+  assign wsh_ctl_status = {op11[OP_READ] & op11[OP_BAD], 1'b0, status_sbe11, status_dbe11};
 
   // ECC reports at P10, of the words the operation uses, and the scrub
   wire read10 = op10[OP_READ] & ~op10[OP_BAD];
