@@ -22,7 +22,14 @@ module sur_wsh_chk #(
   input [SET_W-1:0] tag_rd_set1,
   input [1:0]  pay_rd_en,
   input [FOC_W-1:0] p5_focus,
-  input        sweep_busy
+  input        sweep_busy,
+  input        cmd11,
+  input [3:0]  found_valid,
+  input [3:0]  found_double,
+  input        word_overtaken11,
+  input        pay_wr_en,
+  input [FOC_W-1:0] pay_wr_focus,
+  input [FOC_W-1:0] focus11
 );
 
   localparam [4:0] OP_NEW     = 5'd1;
@@ -65,6 +72,43 @@ module sur_wsh_chk #(
 
   a_read_status: assert property (@(posedge clk) disable iff (!rst_n)
     wsh_ctl_done && wsh_ctl_status[3] |-> wsh_ctl_status[1:0] == 2'b00);
+
+  // Status of a WASH command or a retire against its findings, one a word,
+  // which reach the report queue in the same cycle. A finding of a word that a
+  // write replaced after the read is counted but leaves the status.
+  wire [3:0] found_single = found_valid & ~found_double;
+
+  // payload writes of the last six cycles, which the view puts over the read
+  reg  [5:0] pay_hit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pay_hit <= '0;
+    else pay_hit <= {pay_hit[4:0], pay_wr_en};
+  end
+
+  reg [6*FOC_W-1:0] pay_focus_hist;
+  always @(posedge clk) pay_focus_hist <= {pay_focus_hist[5*FOC_W-1:0], pay_wr_focus};
+
+  wire pay_overtaken11;
+  assign pay_overtaken11 = |{pay_hit[0] && pay_focus_hist[0*FOC_W +: FOC_W] == focus11,
+                             pay_hit[1] && pay_focus_hist[1*FOC_W +: FOC_W] == focus11,
+                             pay_hit[2] && pay_focus_hist[2*FOC_W +: FOC_W] == focus11,
+                             pay_hit[3] && pay_focus_hist[3*FOC_W +: FOC_W] == focus11,
+                             pay_hit[4] && pay_focus_hist[4*FOC_W +: FOC_W] == focus11,
+                             pay_hit[5] && pay_focus_hist[5*FOC_W +: FOC_W] == focus11};
+
+  a_status_only_commands: assert property (@(posedge clk) disable iff (!rst_n)
+    !cmd11 |-> wsh_ctl_status[1:0] == 2'b00);
+
+  a_status_double_found: assert property (@(posedge clk) disable iff (!rst_n)
+    cmd11 && wsh_ctl_status[0] |-> |(found_valid & found_double));
+
+  a_status_single_found: assert property (@(posedge clk) disable iff (!rst_n)
+    cmd11 && wsh_ctl_status[1] |-> |found_valid);
+
+  a_status_findings: assert property (@(posedge clk) disable iff (!rst_n)
+    cmd11 && !word_overtaken11 && !pay_overtaken11
+    |-> wsh_ctl_status[1:0] == {|found_single, |(found_valid & found_double)});
 
   // Only ingress operations launch while a cleared set is swept. Events,
   // WASH reads and retires would find the old payload words.
@@ -214,7 +258,15 @@ bind sur_wsh sur_wsh_chk #(
   .tag_rd_set1(tag_rd_set1),
   .pay_rd_en(pay_rd_en),
   .p5_focus(p5_focus),
-  .sweep_busy(|sweep_ways)
+  .sweep_busy(|sweep_ways),
+  .cmd11(cmd11),
+  .found_valid(u_ecc.op_valid_q),
+  .found_double({u_ecc.op_data_q[3*SUR_ER_W+SUR_ER_DOUBLE], u_ecc.op_data_q[2*SUR_ER_W+SUR_ER_DOUBLE],
+                 u_ecc.op_data_q[SUR_ER_W+SUR_ER_DOUBLE], u_ecc.op_data_q[SUR_ER_DOUBLE]}),
+  .word_overtaken11((ctl11 && |(cur_tovr[ST_LAST*TAGS +: TAGS] & ways11)) || (retire11 && cur_lovr[ST_LAST])),
+  .pay_wr_en(pay_wr_en),
+  .pay_wr_focus(pay_wr_focus),
+  .focus11(cur_focus[ST_LAST*FOC_W +: FOC_W])
 );
 
 bind sur_wsh_decide sur_wsh_decide_chk u_decide_chk (
