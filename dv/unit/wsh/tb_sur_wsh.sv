@@ -687,7 +687,7 @@ module tb_sur_wsh;
     end
     note_tags(sub, set, single, double);
     note_payload('{sub: sub, set: set, way: op.read_way}, single, double);
-    e.status = {2'b00, single && !double, double};
+    e.status = {2'b00, single, double};
     e.entry_valid = tags[sub][set][op.read_way].valid;
     e.key = tags[sub][set][op.read_way].key;
     e.slot_word = slot_bits(slots[sub][set][op.read_way][op.read_sell][op.read_slot]);
@@ -720,7 +720,7 @@ module tb_sur_wsh;
     end
     note_read(TID_WASH, op.ctl_addr, tag_kind, tag_read, single, double);
     note_payload('{sub: sub, set: set, way: op.read_way}, single, double);
-    e.status = {2'b00, single && !double, double};
+    e.status = {2'b00, single, double};
     for (int way = 0; way < WAYS; way++) begin
       if (way == op.read_way || tag_kind == 2) begin
         tags[sub][set][way] = '{default: 0};
@@ -778,6 +778,7 @@ module tb_sur_wsh;
         end
       end
     end
+    e.status = {2'b00, single, double};
     locs[handle] = '{default: 0};
     wrote_loc(handle);
     retired_at[handle] = cycle;
@@ -1179,6 +1180,10 @@ module tb_sur_wsh;
           error($sformatf("%s: WASH read %04h: unused bits not zero", what, e.op.ctl_addr));
       end
     end
+    // sur_wot answers a retire, and sur_csr takes the error bits from here
+    if (e.op.kind == SUR_OP_CTL_ORDER_RETIRE && wsh_ctl_status[1:0] !== e.status[1:0])
+      error($sformatf("%s: retire of handle %04h status %02b, expected %02b", what, e.op.ctl_addr,
+                      wsh_ctl_status[1:0], e.status[1:0]));
     if (marked) begin
       if (wsh_cancel_mask_p11 !== e.mask)
         error($sformatf("%s: cancel mask %04h, expected %04h", what, wsh_cancel_mask_p11, e.mask));
@@ -2633,6 +2638,15 @@ module tb_sur_wsh;
         error($sformatf("tag_dbe: an order counted the hidden payload word %0d times",
                         seen_since(earlier, pay_single)));
 
+      // A WASH read of the way counts both words and sets both status bits.
+      earlier = reports_seen;
+      probe = push(make_read(loc.sub, loc.set, loc.way, side, 0));
+      settle();
+      if (expects[probe].status != 4'b0011)
+        error($sformatf("tag_dbe: the model gives the WASH read status %04b", expects[probe].status));
+      if (seen_since(earlier, pay_single) != 1 || seen_since(earlier, tag_double) != 1)
+        error("tag_dbe: the WASH read did not count exactly its two words");
+
       // A close of the first order reads the payload word that WASH_LOC
       // names, whatever its tag holds, and frees the slot.
       earlier = reports_seen;
@@ -2655,13 +2669,21 @@ module tb_sur_wsh;
           after = push(make_order(group, 16'd9, 0, 990, SUR_POLICY_CANCEL_OLD));
         end
         2: begin
-          void'(push(retire_of(last)));
+          flip_payload(loc.sub, loc.set, loc.way, side, 0);
+          payload_error[loc.sub][loc.set][loc.way][side] = 1;
+          probe = push(retire_of(last));
           settle();
+          if (expects[probe].status[1:0] != 2'b10)
+            error($sformatf("tag_dbe: the model gives the retire status %02b", expects[probe].status[1:0]));
           after = push(make_order(group, 16'd9, 0, 990, SUR_POLICY_CANCEL_OLD));
         end
         default: begin
-          void'(push(make_clear(loc.sub, loc.set, loc.way)));
+          flip_payload(loc.sub, loc.set, loc.way, side, 0);
+          payload_error[loc.sub][loc.set][loc.way][side] = 1;
+          probe = push(make_clear(loc.sub, loc.set, loc.way));
           settle();
+          if (expects[probe].status != 4'b0011)
+            error($sformatf("tag_dbe: the model gives the WASH clear status %04b", expects[probe].status));
           after = push(make_order(group, 16'd9, 0, 990, SUR_POLICY_CANCEL_OLD));
         end
       endcase
