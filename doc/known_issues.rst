@@ -8,11 +8,7 @@ known failure and does not fail the run, and it leaves this list when it passes.
 Failing tests
 -------------
 
-- ``top_wash_tag_double``: a single-bit error in a wash payload word that a table command reads is counted and
-  reported, but ``TBL_STATUS.SINGLE`` stays clear when the command also finds the tag word of the set double (WASH
-  read and WASH write) and for a retire (ORDER write), whose other words read clean. A WASH read that finds only the
-  payload error sets it. The specification (section Effect of an error) sets ``SINGLE`` for every command that
-  corrects an error.
+None at present.
 
 Features not built
 ------------------
