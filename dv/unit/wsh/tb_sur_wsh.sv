@@ -1180,8 +1180,9 @@ module tb_sur_wsh;
           error($sformatf("%s: WASH read %04h: unused bits not zero", what, e.op.ctl_addr));
       end
     end
-    // sur_wot answers a retire, and sur_csr takes the error bits from here
-    if (e.op.kind == SUR_OP_CTL_ORDER_RETIRE && wsh_ctl_status[1:0] !== e.status[1:0])
+    // sur_wot answers a retire, and sur_csr takes the error bits from here.
+    // They are not compared while errors go in that the model does not know.
+    if (e.op.kind == SUR_OP_CTL_ORDER_RETIRE && !skip_reports && wsh_ctl_status[1:0] !== e.status[1:0])
       error($sformatf("%s: retire of handle %04h status %02b, expected %02b", what, e.op.ctl_addr,
                       wsh_ctl_status[1:0], e.status[1:0]));
     if (marked) begin
