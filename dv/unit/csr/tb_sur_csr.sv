@@ -834,6 +834,9 @@ module tb_sur_csr;
       int u = owner_of(m_tbl_table);
       m_busy = 0;
       m_tbl_status_bits = {s.done_status[u][3:0], 1'b0};
+      // a retire adds the error bits of the wash store
+      if (m_tbl_table == SUR_TID_ORDER && m_tbl_write)
+        m_tbl_status_bits[2:1] |= s.done_status[WSH][1:0];
       if (!m_tbl_write)
         m_tbl_data = s.done_rdata[u];
       commands_done++;
@@ -1115,6 +1118,8 @@ module tb_sur_csr;
   always @(posedge clk) begin
     evt_ctl_ack <= 1'b0;
     unit_done <= '0;
+    // the wash store drives its error bits only in the done cycle of a command
+    unit_status[WSH] <= '0;
     if (rst_n) begin
       if (csr_ctl_req && !evt_ctl_ack && ack_wait < 0)
         ack_wait = ($urandom_range(0, 20) == 0) ? $urandom_range(0, 300)
@@ -1141,6 +1146,8 @@ module tb_sur_csr;
         unit_done[done_unit] <= 1'b1;
         unit_rdata[done_unit] <= record;
         unit_status[done_unit] <= status;
+        if (done_unit == WOT)
+          unit_status[WSH] <= {2'b00, $urandom_range(0, 9) == 0, $urandom_range(0, 9) == 0};
         done_wait = -1;
       end else if (done_wait > 0) begin
         done_wait--;
