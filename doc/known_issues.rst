@@ -315,6 +315,11 @@ Weaknesses
 - The reference model reads the wash payload word of a close only while the handle still holds its slot. An
   execution report on a handle whose order has closed reads the place that its stale WASH_LOC word names, and the
   model does not count an error planted there. No test plants one.
+- The status of a WASH command or a retire follows the words as the command decides on them. A finding in a word
+  that a write ahead replaced after the read is counted and reported, but sets neither ``TBL_STATUS.SINGLE`` nor
+  ``DOUBLE``, and the specification does not say which the status should give (section Words an operation uses).
+  The unit testbench of ``sur_wsh`` models the status this way, while the top-level model issues table commands only while
+  the gate is quiet.
 - The design lets a payload write ahead of an operation clear the error flags of the word it reads (design,
   section Wash pipeline), while the specification counts an error in a word that a write ahead replaces. The
   model follows the specification, and no test plants a payload error under a write one to six slots ahead.
