@@ -56,7 +56,7 @@ help:
 	@echo "make lint              Verilator and slang on both builds and the testbenches"
 	@echo "make test [TESTS=...]  the CI tier of the simulation tests, or any tests named"
 	@echo "                       (JOBS=$(JOBS), TIMEOUT=$(TIMEOUT) s per run)"
-	@echo "make regress           the CI tier, the long and full-size runs, and every mutant (outside CI)"
+	@echo "make regress           the CI tier, the long and full-size runs, every mutant and the mutant proofs (outside CI)"
 	@echo "make regress-test      the tests of make regress alone"
 	@echo "make elab              design rule check of the elaborated design"
 	@echo "make synth             synthesis and timing at full size, layout size and per unit"
@@ -194,7 +194,7 @@ run_manifest = python3 scripts/run_tests --manifest $(1) --hook $(SIM_RUN) --job
 test: $(MANIFEST)
 	@$(call run_manifest,$(MANIFEST))
 
-regress: regress-test mutants-all
+regress: regress-test mutants-all mutants-eqy
 
 regress-test: $(REGRESS_MANIFEST)
 	@$(call run_manifest,$(REGRESS_MANIFEST))

@@ -25,6 +25,10 @@ module table_pins (
   scrub_single,
   scrub_double,
   scrub_syndrome,
+  walk_en,
+  walk_data,
+  rewrite,
+  rewrite_data,
   err_valid,
   err_addr,
   err_double,
@@ -65,6 +69,10 @@ module table_pins (
   output scrub_single;
   output scrub_double;
   output [8*LANES-1:0] scrub_syndrome;
+  input walk_en;
+  output [DATA_W-1:0] walk_data;
+  input rewrite;
+  input [DATA_W-1:0] rewrite_data;
   output err_valid;
   output [AW-1:0] err_addr;
   output err_double;

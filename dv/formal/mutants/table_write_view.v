@@ -25,6 +25,10 @@ module sur_tbl (
   scrub_single,
   scrub_double,
   scrub_syndrome,
+  walk_en,
+  walk_data,
+  rewrite,
+  rewrite_data,
   err_valid,
   err_addr,
   err_double,
@@ -68,6 +72,10 @@ module sur_tbl (
   output scrub_single;
   output scrub_double;
   output [8*LANES-1:0] scrub_syndrome;
+  input walk_en;
+  output [DATA_W-1:0] walk_data;
+  input rewrite;
+  input [DATA_W-1:0] rewrite_data;
   output err_valid;
   output [AW-1:0] err_addr;
   output err_double;
@@ -79,6 +87,7 @@ module sur_tbl (
   // The table drops its write data when no write is made, so we pass it on
   // as zero then and a stale data register does not show as a difference.
   wire [DATA_W-1:0] write_seen = wr_en ? wr_data : {DATA_W{1'b0}};
+  wire [DATA_W-1:0] rewrite_seen = rewrite ? rewrite_data : {DATA_W{1'b0}};
 
   table_pins #(
     .DEPTH(DEPTH),
@@ -109,6 +118,10 @@ module sur_tbl (
     .scrub_single(scrub_single),
     .scrub_double(scrub_double),
     .scrub_syndrome(scrub_syndrome),
+    .walk_en(walk_en),
+    .walk_data(walk_data),
+    .rewrite(rewrite),
+    .rewrite_data(rewrite_seen),
     .err_valid(err_valid),
     .err_addr(err_addr),
     .err_double(err_double),
