@@ -265,7 +265,7 @@ TESTS += top_thr_wrap
 top_thr_wrap_FILES := dv/tb/sur_tb.f
 top_thr_wrap_TOP := tb_top
 top_thr_wrap_C := dv/c/sur_dpi.c
-top_thr_wrap_ARGS := +test=thr_wrap -GACCOUNTS=1024 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256
+top_thr_wrap_ARGS := +test=thr_wrap -GACCOUNTS=1024 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=512 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256 -GWASH_SETS=256
 top_thr_wrap_SEEDS := 1
 
 # Events and the order lifecycle
