@@ -1,4 +1,4 @@
 // sur_exp at layout size
--GACCOUNTS=1024
+-GACCOUNTS=128
 -GSYMBOLS=1024
 -GPOS_SETS=1024

@@ -1,3 +1,3 @@
 // sur_wot at layout size
--GORDERS=2048
--GINDEX_SETS=512
+-GORDERS=1024
+-GINDEX_SETS=256
