@@ -20,7 +20,7 @@ MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram_256x64 fakera
 export ADDITIONAL_LEFS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(HALO_$(BLOCK)),2 2)
 
 # Final timing per corner and routed nets, read by pnr/pnr_table
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/final_checks.tcl
@@ -32,6 +32,12 @@ CORE_UTILIZATION_DEFAULT = 40
 PLACE_DENSITY_DEFAULT    = 0.60
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(BLOCK)),$(CORE_UTILIZATION_DEFAULT))
 export PLACE_DENSITY    = $(or $(DENSITY_$(BLOCK)),$(PLACE_DENSITY_DEFAULT))
+
+# The free list of sur_wot sits in eight fakeregfile_128x64, whose 210 signal
+# pins line one 33.6 um edge on M4. With the 2 um halo the placer put that edge
+# next to another macro, and the router left 1,173 violations within 1 um of
+# these macros, so the block gets room for the pins.
+HALO_sur_wot = 6 6
 
 # Hold repair after the tree without the cap on new buffers, and a margin for
 # the routed wires against the estimate of placement
