@@ -35,8 +35,8 @@ export PLACE_DENSITY    = $(or $(DENSITY_$(BLOCK)),$(PLACE_DENSITY_DEFAULT))
 
 # The free list of sur_wot sits in eight fakeregfile_128x64, whose 210 signal
 # pins line one 33.6 um edge on M4. With the 2 um halo the placer put that edge
-# next to another macro, and the router left 1,173 violations within 1 um of
-# these macros, so the block gets room for the pins.
+# next to another macro and the router left 1,173 violations there. With 6 um
+# it still leaves 762 at two of them, so routing does not close yet.
 HALO_sur_wot = 6 6
 
 # Hold repair after the tree without the cap on new buffers, and a margin for
