@@ -169,30 +169,22 @@ not reached. These three passes say less than the others.
 Layout
 ------
 
-``make pnr`` lays out the blocks of the README's layout table one at a time (section Layout there). These were
-not laid out:
+``make pnr`` lays out the blocks of the README's layout table one at a time (section Layout there). ``sur_wot``
+and ``sur_exp`` have been run through the same flow as well (below), but neither passes yet. These blocks have
+not been laid out:
 
 ==========  ========================================================================================================
 Block       Reason
 ==========  ========================================================================================================
-sur_top     At the sizes of ``syn/layout_params.f`` the three units below alone come to about 3.5 million cells,
-            far past what one layout can do in the time we have on our machines. It has not been laid out with the
-            units as macros either, because not every unit has a layout.
-sur_exp     567,689 cells and 113,677 registers at the sizes of ``pnr/params/sur_exp.f`` (``make synth-one
-            RUN=sur_exp:sur_exp:pnr/params/sur_exp.f``), several times the largest block laid out.
-sur_wot     428,698 cells and 83,914 registers at the sizes of ``pnr/params/sur_wot.f`` (``make synth-one
-            RUN=sur_wot:sur_wot:pnr/params/sur_wot.f``). Synthesis also misses the clock there by 178 ps on its
-            estimate under the chip's port budget, for which the unit has no constraints of its own yet (section
-            Timing).
+sur_top     At the sizes of ``syn/layout_params.f`` the wash, order and exposure units alone come to about 3.5
+            million cells, far past what one layout can do in the time we have on our machines. It has not been
+            laid out with the units as macros either, because not every unit has a layout.
 sur_wsh     2,515,554 cells, 529,286 registers and 264 macros at the sizes of ``pnr/params/sur_wsh.f`` (``make
             synth-one RUN=sur_wsh:sur_wsh:pnr/params/sur_wsh.f SYNTH_SDC=syn/sur_wsh.sdc``), with the synthesis
             estimate 124 ps short of the clock. Which parts make up the size was not examined.
 sur_tbl     Not a unit of the chip. Every table unit holds its own copies, and those of ``sur_map`` and
             ``sur_thr`` are laid out inside them.
 ==========  ========================================================================================================
-
-Because of this, the macro kinds ``fakeram7_2048x39``, ``fakeram_256x128`` and ``fakeregfile_128x64`` have no
-layout, and neither have the order, exposure and wash pipelines.
 
 The layout constraints time a unit's ports from the clock's arrival at one of its own registers, the first by
 name, at each corner (README, section Layout). This stands for a sending or receiving register in another unit on
@@ -212,6 +204,114 @@ nothing of the clock tree's glitches.
 The power grid lacks vias between M4 and M5 beside macros in three blocks (PDN-0110 in the grid's log): 165 in
 ``sur_arith``, 55 in ``sur_vdt`` and 55 in ``sur_thr``. The grid is checked by nothing but the router's DRC, and IR
 drop was not looked at.
+
+Order and exposure units
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bank of ``sur_tbl`` holds a quarter of the table, and ``sur_ram_sp`` builds it in flops when it has 4,096 bits or
+less. The depths in ``pnr/params/sur_wot.f`` and ``pnr/params/sur_exp.f`` keep every table of the two units in
+macros. The least depth that does so follows from the word, data and check bits together:
+
+=========  ========  =====  ====================  ==========  ============  ===================================
+Table      Unit      Word   Least depth (bank)    Depth used  Bank (bits)   Macros
+=========  ========  =====  ====================  ==========  ============  ===================================
+INDEX      sur_wot   100    256 sets (64 words)   256         64 x 100      32 ``fakeram_256x128``
+ORDER      sur_wot   432    64 (16 words)         1,024       256 x 432     8 ``fakeram7_256x256``
+Pending    sur_wot   25     1,024 (256 words)     1,024       256 x 25      4 ``fakeram7_256x32``
+Free list  sur_wot   40     any                   1,024       1,024 x 40    8 ``fakeregfile_128x64``
+EXECID     sur_wot   158    fixed                 2,048       512 x 158     40 ``fakeram7_256x32``
+EXPOSURE   sur_exp   252    128 (32 words)        128         32 x 252      4 ``fakeram7_256x256``
+POSITION   sur_exp   996    32 sets (8 words)     1,024       256 x 996     32 ``fakeram7_256x256``
+=========  ========  =====  ====================  ==========  ============  ===================================
+
+``ORDERS`` sizes both the order records and the pending words, and the pending word sets its floor, because 512
+orders give banks of 128 x 25 = 3,200 bits. The free list is a ``sur_ram_1r1w``, which has no flop form. The
+EXECID filter has 2,048 sets at every size (``SUR_EXECID_SETS``), so it cannot shrink, and it stays in macros.
+``SYMBOLS`` sizes no table of ``sur_exp`` and stays at 1,024.
+
+``POS_SETS`` stays at 1,024 because synthesis misses the clock on its estimate below that, which stops ``make
+pnr-one``. With ``ACCOUNTS`` at 128 it missed by 149 ps at 32 sets, 225 ps at 256 and 184 ps at 512, each time
+on the path from ``wot_ev_close_p9`` into the P10 record of ``u_pos`` (``own_record10_q``), and met with 37 ps at
+1,024. Every one of those depths has the same 32 POSITION macros.
+
+The earlier depths (``ORDERS`` 2,048, ``INDEX_SETS`` 512, ``ACCOUNTS`` 1,024) already kept every table in macros,
+112 in ``sur_wot`` and 36 in ``sur_exp``. The size of the two units does not come from flop banks but from their
+write buffers, whose 32 entries the specification fixes at every depth. Synthesis attributes 61% of the gates of
+``sur_wot`` to its eleven ``sur_tbl_wbuf``, and the three of ``sur_exp`` hold 31,872 register bits. Smaller depths
+therefore save little. The depths below are ``ORDERS`` and ``INDEX_SETS`` for ``sur_wot`` and ``ACCOUNTS`` and
+``POS_SETS`` for ``sur_exp``:
+
+========  ====================  =========  =========  ======  ==========  ==========
+Unit      Depths                    Cells  Registers  Macros  Area (um2)  Slack (ps)
+========  ====================  =========  =========  ======  ==========  ==========
+sur_wot   2,048 / 512             427,807     83,914     112     172,229        -105
+sur_wot   1,024 / 256             420,567     83,191      92     145,770        -133
+sur_exp   1,024 / 1,024           567,689    113,677      36     184,062         +63
+sur_exp   128 / 32                558,703    112,732      36     183,138        -149
+sur_exp   128 / 1,024             567,386    113,527      36     183,930         +37
+========  ====================  =========  =========  ======  ==========  ==========
+
+These are ``make synth-one`` runs under the constraints that ``make pnr-one`` uses (``syn/sur_wot.sdc`` for
+``sur_wot``), and the slack is that of the synthesis estimate.
+
+Results
+~~~~~~~
+
+``make pnr-one`` ran for each block at the depths above, one after the other, on three cores of the shared
+machine. The figures are those of ``make pnr-table PNR_BLOCKS="sur_wot sur_exp"``:
+
+=======================  ===========================  =========================================
+Figure                   sur_wot                      sur_exp
+=======================  ===========================  =========================================
+Size                     ORDERS=1024, INDEX_SETS=256  ACCOUNTS=128, SYMBOLS=1024, POS_SETS=1024
+Cells                    -                            846912
+Macros                   -                            36
+Die (um2)                -                            466253
+Setup WC WNS / TNS (ps)  - / 0                        231 / 0
+Hold WC (ps)             -                            26
+Setup BC WNS / TNS (ps)  - / 0                        944 / 0
+Hold BC (ps)             -                            -13
+DRC                      -                            0
+Unrouted                 -                            0
+Time (min)               32.5                         31.2
+Equivalence              not run                      equivalent in 33.1 min
+=======================  ===========================  =========================================
+
+``sur_exp`` meets every criterion except hold at the fast corner, where 36 endpoints fail by up to 13.4 ps (242
+ps in all). They are all write-data pins (``wd_in``) of two POSITION macros of sub-table 1, column 3 of banks 1
+and 2. The worst path runs from the pin register ``wdata_q[814]`` of bank 1 through one inverter to ``wd_in[46]``
+and arrives at 478 ps. It is needed at 491 ps, which is the macro's clock at 386 ps plus the 60 ps of uncertainty
+and the macro's 50 ps hold time, less 4.6 ps of pessimism. The register's clock comes 13.8 ps before the
+macro's. After global routing hold repair had left no path below its 15 ps margin, so these paths lost some 28
+ps between that estimate and the extraction of the routed wires. Hold repair added 138,111 buffers in the flow's
+own pass after the tree, where it stopped at the flow's cap, 11,068 in ``pnr/hold.tcl`` and 6,973 after global
+routing, which is why the routed block has 846,912 cells against 567,386 in synthesis.
+
+``sur_wot`` was not laid out by ``make pnr-one``, which stops after synthesis because the estimate misses the
+clock by 133 ps, on the path from ``u_pipe.st_valid[10]`` to ``u_decide.u_event.rec_we_q[1]``. To see how far
+the block gets, the flow half of ``make pnr-layout`` was run by hand on that netlist, with the same command and
+settings, and then ``make pnr-equiv``. Routing does not close in either run:
+
+- With the 2 um macro halo of every block, detailed routing ended with 1,242 violations, 1,173 of them within
+  1 um of the free list's ``fakeregfile_128x64`` macros, whose 210 signal pins line one edge on M4 and faced
+  another macro 2 um away, and the flow stopped on unrouted nets after 41.6 minutes. On the estimate of global
+  routing the block had 643,773 cells on a die of 370,816 um2 and met setup by 133 ps and hold by 15 ps.
+- With a 6 um halo (``HALO_sur_wot`` in ``pnr/config.mk``) the free-list macros sit apart, but 762 of the 764
+  violations left are at the pin edges of two of them (``rows[2]`` and ``rows[3]``), which the router reports as
+  pins hemmed in by obstructions or supply wires. Extraction then refused the layout for 7 nets that touch
+  another net's metal (RCX-0577), so the run has no timing after extraction, and ``pnr/pnr_table`` gives no cells
+  or slacks for it. On the estimate of global routing it had 658,327 cells and met setup by 231 ps and hold by
+  15 ps. The flow took 32.5 minutes.
+
+The proof of the routed netlist (``make pnr-equiv BLOCK=sur_wot``) was stopped undecided after 23 minutes, to
+end these runs in time, and ``pnr/pnr_table`` counts it as not run. Hold repair added 106,188, 8,912 and 12,292 buffers in the same three passes as in
+``sur_exp``. The power grid of ``sur_wot`` lacks 263 vias between M4 and M5 beside macros (PDN-0110), and that of
+``sur_exp`` none. Placing the free-list macros by hand, clear of the supply straps, was not tried.
+
+The macro kinds ``fakeram_256x128`` and ``fakeregfile_128x64`` have now been placed and routed in ``sur_wot``,
+though not yet without violations, and ``sur_exp`` holds only ``fakeram7_256x256``, which the README's blocks
+already have. ``fakeram7_2048x39`` still has no layout, since no table picks it at the layout depths, and the wash
+pipeline has none either.
 
 Checks not run
 --------------
