@@ -66,10 +66,15 @@ what is missing, failing or not yet measured.
 
 ## Measured results
 
+The simulation figures come from one `make regress` at commit dbbda07, on six cores of the eight-core machine: 237
+tests passed, none failed and none is listed as failing, and of the 91 mutants 73 were killed, 16 proved equivalent
+and 2 waived. The make target in each row runs that figure alone. Synthesis, layout, gate-level and equivalence
+figures name their own commits.
+
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Ingress stalls while both outputs are ready | none | 0 in 201,189 cycles with a beat offered, 100,636 packets with 5% corrupted, an event operation in every free slot and the scrub on | `make test TESTS=top_long` |
-| Same, every order on one account and symbol | none | 0 in 200,000 cycles with a beat offered, 100,000 orders, cancels and replaces on one account and symbol from 16 sessions, buys below sells, with an event operation in each of the 99,999 free slots; 80,688 accepted, 12,381 `WASH_SIDE_FULL`, every verdict at c24 | `make test TESTS=top_long_hot` |
+| Same, every order on one account and symbol | none | 0 in 200,000 cycles with a beat offered, 100,000 orders, cancels and replaces on one account and symbol from 16 sessions, buys below sells, with an event operation in each of the 99,999 free slots; 81,153 accepted, 11,917 `WASH_SIDE_FULL`, every verdict at c24 | `make test TESTS=top_long_hot` |
 | Same, events in every other slot | none | 0 stalls, and every free slot carried an event operation: 99,951 of 99,951 in `top_long` (99,161 drop-copy beats over the run, 610 more slots kept for record reads) and 99,999 of 99,999 in `top_long_hot`, with no operation waiting in a free slot without launching; `top_evt_watermark` fills the 32-beat mark and stops ingress as specified | `make test TESTS="top_long top_long_hot top_evt_watermark"` |
 | Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,636 verdicts with an event in every free slot, and over 100,000 on one account and symbol | `make test TESTS="top_long top_long_hot"` |
 | 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed: 100,636 verdicts (73,002 rejects), 9,468 alarms and notices and 887 gate cancels as the model's, under a noisy drop copy in every free slot (9,836 garbage, repeated, stale or unknown reports among 99,161); the exposure of all 64 accounts and 15,305 positions equal to the model's, compared through the memory read-back | `make test TESTS=top_long` |
@@ -79,10 +84,12 @@ what is missing, failing or not yet measured.
 | Several errors in one operation | every finding counted | 13 in one order, 4 in one cancel, 6 in one fill, all counted, none dropped | `make test TESTS=top_ecc_multi` |
 | ECC reports past their mark | ingress stalls, every finding counted | 512 orders back to back with three singles each: ingress stalled in 935 of 1,959 offered cycles, all 1,536 findings counted, 492 notices dropped and counted in `NOTICE_DROPS` | `make test TESTS=top_ecc_stall` |
 | Recovery from a double-bit error without a reset | | every kind of word restored or retired by a table write, and the next order on the account checked as usual | `make test TESTS=top_dbe_recovery` |
+| Double-bit error in the tag of a wash entry's way | | orders on the key rejected with `ECC` and no payload finding, orders of other keys of the set with their own payload words counted, closes and retires applied with the payload word counted, WASH commands with `TBL_STATUS` as specified, and a buy zero to four cycles behind the close of the entry's last slot decided as specified | `make test TESTS=top_wash_tag_double` |
+| Token buckets after a long idle time | | full after marks 2^31 refills old, after the rewrite of old marks and past the wrap of the 32-bit refill counter, with the scrub off and on; a bucket emptied after the rewrite keeps its deficit | `make test TESTS=top_thr_wrap` |
 | Unit properties proved at reduced sizes | | seven properties proved: five in full (SECDED, report queue, free list, allocator, event-queue drain), the table read bounded to depth 14 and the verdict at c24 bounded to depth 27; 69 s for the whole run on eight cores | `make formal FORMAL_JOBS=7` |
 | Working orders on distinct group and symbol pairs | 32K working orders | 32,768 at full size on 32,768 pairs, none refused | `make test TESTS=top_wash_s5` |
 | Control-port responses | within `SUR_AXIL_WAIT` (16) cycles | longest wait seen with the master ready 3 cycles for a write and 2 for a read; table-register writes while a command is busy answered at once, `SLVERR` as specified | `make test TESTS="top_axil csr_directed"` |
-| Init sweep after reset | | 8,196 cycles at full size | `make test TESTS=top_sanitizer` (log) |
+| Init sweep after reset | | 8,196 cycles at full size and 1,031 at the reduced sizes of the CI tier | `make test TESTS="top_reasons top_sanitizer"` (log) |
 | Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
 | Synthesized gate in gate-level simulation | passes one top-level test | full size, 3,469,860 cells and 651,514 registers, with the ASAP7 cell models and our macro models: the `sanitizer` test passed, 130 verdicts all at 24 cycles, in 734 s (322 s of CPU); at layout size (3,761,649 cells) in 213 s | `make gate-sim GATE_NETLIST=build/synth/full/netlist.v GATE_PARAMS=` after `make synth SYNTH_RUNS=full`; at layout size `make gate-sim` after `make synth SYNTH_RUNS=layout` |
 | Control outputs after reset from an unknown start | every control output known | the same full-size netlist from X, with every input unknown until reset: every valid, ready and `irq` low through reset and the two synchronizer cycles and 0 or 1 in every cycle after, the ID read answered during the init sweep, and the sweep ended 8,195 cycles after `rst_n` rose; 721 s (305 s of CPU); at layout size the same in 174 s with a sweep of 1,027 cycles | `make gate-sim GATE_TESTS=gate_reset_x`, netlists as above |
@@ -139,10 +146,24 @@ time on a shared eight-core machine with three cores given to the flow.
 These blocks hold the queue macros `fakeregfile_64x64` (`sur_evt`) and `fakeregfile_32x46` (`sur_vdt`) and the
 table macros `fakeram7_256x32`, `fakeram_256x64` and `fakeram7_256x256` (`sur_arith`, `sur_map`, `sur_thr`), so
 both macro wrappers, their tiling and their read steering are laid out at least once. They cover ingress, the
-launch, the symbol, account and verdict units, the throttles and the control port. The order, exposure and wash
-units and `sur_top` itself were not laid out, which leaves the macro kinds `fakeram7_2048x39`, `fakeram_256x128`
-and `fakeregfile_128x64` without a layout (`doc/known_issues.rst`, section Layout). No path fails timing in the
-blocks laid out, so none is listed for a change of the RTL.
+launch, the symbol, account and verdict units, the throttles and the control port. No path fails timing in them,
+so none is listed for a change of the RTL. The RTL of `sur_thr` and of every banked table has changed since
+2a25453 (the second walk of BUCKET and the joined scrub walk of the wash store), and these layouts have not been
+run again.
+
+`sur_exp` and `sur_wot` were laid out on the RTL of d0bf4e7 with the settings now in `pnr/` (depths in
+`pnr/params/` at which every table of the two blocks stays in macros), and they do not pass yet. Their size comes from the write buffers of their banked
+tables, which do not shrink with depth.
+
+| Block | Size | Cells | Macros | Die (um2) | Setup WC WNS / TNS (ps) | Hold WC (ps) | Setup BC WNS / TNS (ps) | Hold BC (ps) | DRC | Unrouted | Time (min) | Equivalence |
+|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
+| sur_exp | ACCOUNTS=128, SYMBOLS=1024, POS_SETS=1024 | 846912 | 36 | 466253 | 231 / 0 | 26 | 944 / 0 | -13 | 0 | 0 | 31.2 | equivalent in 33.1 min |
+| sur_wot | ORDERS=1024, INDEX_SETS=256 | - | 92 | - | - | - | - | - | 764 | 7 shorted | 32.5 | not run |
+
+`sur_exp` misses hold at the fast corner by 13 ps on 36 write-data pins of two POSITION macros. `sur_wot` missed
+the synthesis estimate by 133 ps, and its routing left 764 DRC violations, nearly all beside the free-list macros
+`fakeregfile_128x64`, whose 210 signal pins sit on one edge. `sur_wsh` and `sur_top` were not laid out, and
+`fakeram7_2048x39` has no layout yet (`doc/known_issues.rst`, section Layout).
 
 ## Documents
 
@@ -174,8 +195,9 @@ and undriven or multiply driven nets.
 The simulation tests come in two tiers. `make test` runs the CI tier: every unit test and every top-level test but
 the long ones, in the simulator on fixed seeds with assertions on. A top-level test of this tier runs at the table
 sizes of the layout build (`REDUCED_SIZES` in `dv/tb/tests.mk`) unless it gives sizes of its own. `top_reasons` and
-`top_wash_set_full` run at full size. `make regress` runs the CI tier, the long and full-size runs (`top_long`,
-`top_long_hot`, `top_place_orders`, `top_wash_s5` and `top_model_check`) and every mutant, and is not part of CI. A
+`top_wash_set_full` and `top_wash_tag_double` run at full size. `make regress` runs the CI tier, the long and full-size runs (`top_long`,
+`top_long_hot`, `top_place_orders`, `top_wash_s5` and `top_model_check`), every mutant and the mutant proofs, and is
+not part of CI. A
 fragment adds a test to the CI tier with `TESTS +=` and to the regress tier alone with `REGRESS_TESTS +=`, and
 `make test TESTS="top_long top_random"` runs any tests of either tier. A test run ends with one line
 `N passed, N failed`, and tests named as failing in `doc/known_issues.rst` still run but do not fail it. The test
