@@ -7,10 +7,10 @@ COVERAGE_TIMEOUT ?= 420
 COVERAGE_JOBS    ?= $(JOBS)
 COV              := $(BUILD)/cov
 
-# Top-level tests left out. Both need the full-size tables: top_wash_s5 names symbols up to
-# 16,383 and every one of the 4,096 groups, and top_place_orders puts 2,048 accounts in 256
-# groups.
-COVERAGE_LEFT_OUT := top_wash_s5 top_place_orders
+# Top-level tests left out. top_wash_s5 and top_place_orders run for up to 2,400 s in the suite,
+# far beyond the time limit here. top_wash_set_full_256 is top_wash_set_full at the layout sizes,
+# which runs here at the sizes of the cover tests.
+COVERAGE_LEFT_OUT := top_wash_s5 top_place_orders top_wash_set_full_256
 COVERAGE_TESTS    ?= $(filter-out $(COVERAGE_LEFT_OUT),$(foreach t,$(ALL_TESTS),$(if $(filter $(COVERAGE_FILES),$($(t)_FILES)),$(t))))
 
 # The XOR networks of sur_crc32 and sur_ecc_enc are continuous assignments, which have no line
@@ -18,27 +18,33 @@ COVERAGE_TESTS    ?= $(filter-out $(COVERAGE_LEFT_OUT),$(foreach t,$(ALL_TESTS),
 COVERAGE_UNIT_TESTS ?= mem_crc mem_ecc
 COVERAGE_TOGGLE     := sur_crc32 sur_ecc_enc
 
-# Table sizes of the top-level tests. The depths change little in the C++ beyond the number of
-# macros a RAM wrapper tiles, but every parameter set costs a build of about 16 minutes of CPU,
-# so most tests share one set. It holds the 1,920 working orders of top_throughput_spread,
-# and has fewer accounts than symbols, so that the account sweep of sur_map ends before the
-# symbol sweep of sur_arith as in top_reset_sweep.
-COVERAGE_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=1024 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256
+# Table sizes of the top-level tests. Nearly all the C++ of a build is the wash store, which grows
+# with WASH_SETS, so every set but one shrinks it as the suite does, to half its INDEX_SETS. Most
+# tests share one set. It holds the 1,920 working orders of top_throughput_spread, and has fewer
+# accounts than symbols, so that the account sweep of sur_map ends before the symbol sweep of
+# sur_arith as in top_reset_sweep.
+COVERAGE_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=1024 -GORDERS=2048 -GINDEX_SETS=512 \
+  -GPOS_SETS=256 -GWASH_SETS=256
 
 # Tests that keep their own sizes: the order tables of 64 handles that top_full and its kin fill
-# up, the position and index sets that top_reason_counts fills, and the full-size groups and
-# symbols that the wash keys of the two cover tests name
+# up, the position and index sets that top_reason_counts fills, the full-size groups and symbols
+# that the wash keys of the two cover tests name, and the full-size wash store whose sets
+# top_wash_tag_double solves its keys for
 COVERAGE_OWN_SIZES := top_full top_evt_recycle top_model_check top_tbl_writes top_close_reuse \
-  top_index_overtaken top_reason_counts top_cover_wash top_cover_limits
+  top_index_overtaken top_reason_counts top_cover_wash top_cover_limits top_wash_tag_double
 
-# Tests that need full-size accounts, groups or symbols join the two cover tests, whose order
-# tables are the only ones reduced. top_wash_set_full builds wash keys of every group and symbol,
-# top_dbe_recovery and top_long name accounts beyond 512, and top_evt_lifecycle waits until a
-# handle comes round again, which took longer than the time limit at 2,048 handles.
+# Tests that need full-size accounts, groups or symbols join the two cover tests, whose order,
+# index, position and wash tables are the only ones reduced. top_wash_set_full builds wash keys
+# of every group and symbol, top_dbe_recovery and top_long name accounts beyond 512, and
+# top_evt_lifecycle waits until a handle comes round again, which took longer than the time limit
+# at 2,048 handles. top_wash_table checks the specification's example key, which needs the full
+# wash store, so it runs at full size with top_wash_tag_double.
 COVERAGE_KEY_SIZES := $(filter -G%,$(top_cover_wash_ARGS))
-top_wash_set_full_COVERAGE_ARGS := +test=wash_set_full $(COVERAGE_KEY_SIZES)
-top_dbe_recovery_COVERAGE_ARGS  := +test=dbe_recovery $(COVERAGE_KEY_SIZES)
-top_evt_lifecycle_COVERAGE_ARGS := +test=evt_lifecycle $(COVERAGE_KEY_SIZES)
+top_wash_set_full_COVERAGE_ARGS  := +test=wash_set_full $(COVERAGE_KEY_SIZES)
+top_dbe_recovery_COVERAGE_ARGS   := +test=dbe_recovery $(COVERAGE_KEY_SIZES)
+top_evt_lifecycle_COVERAGE_ARGS  := +test=evt_lifecycle $(COVERAGE_KEY_SIZES)
+top_evt_lifecycle_COVERAGE_TIMEOUT := 900
+top_wash_table_COVERAGE_ARGS     := +test=wash_table
 
 # Shortened runs. The test plan (section Coverage) gives the reason for each.
 top_long_COVERAGE_ARGS       := +test=long +orders=6000 +max_cycles=400000 $(COVERAGE_KEY_SIZES)
@@ -106,7 +112,12 @@ coverage: coverage-start
 	    --known $(KNOWN_ISSUES) --toggle "$(COVERAGE_TOGGLE)" --goal $(COVERAGE_GOAL) --left-out "$(COVERAGE_LEFT_OUT)" \
 	    --seconds $$(( $$(date +%s) - start ))
 
-coverage-runs: $(COVERAGE_RUNS)
+# Builds start ahead of the runs, the longest first: the one of the full-size wash store takes
+# several times the processor time of the others.
+cov_build_of    = $(COV)/$(call cov_key,$(1))/$($(1)_TOP)
+COVERAGE_BUILDS := $(call cov_build_of,top_wash_table) $(foreach k,$(COVERAGE_KEYS),$(call cov_build_of,$(call cov_first,$(k))))
+
+coverage-runs: $(COVERAGE_BUILDS) $(COVERAGE_RUNS)
 
 # One build per testbench and parameter set. A unit testbench is named by its file list as well,
 # because some unit tests give their sizes there. The build log ends with Verilator's own figures
