@@ -112,17 +112,20 @@ coverage: coverage-start
 	    --known $(KNOWN_ISSUES) --toggle "$(COVERAGE_TOGGLE)" --goal $(COVERAGE_GOAL) --left-out "$(COVERAGE_LEFT_OUT)" \
 	    --seconds $$(( $$(date +%s) - start ))
 
-# Builds start ahead of the runs, the longest first: the one of the full-size wash store takes
-# several times the processor time of the others.
-cov_build_of    = $(COV)/$(call cov_key,$(1))/$($(1)_TOP)
-COVERAGE_BUILDS := $(call cov_build_of,top_wash_table) $(foreach k,$(COVERAGE_KEYS),$(call cov_build_of,$(call cov_first,$(k))))
+# Runs are made set by set: the common set first, because it holds most tests, then the full
+# size, the longest build, and the rest. Make starts a build when the first run of its set comes
+# up, so with two jobs the two long builds start together.
+COVERAGE_FIRST := $(call cov_key,top_sanitizer) $(call cov_key,top_wash_table)
+COVERAGE_ORDER := $(COVERAGE_FIRST) $(filter-out $(COVERAGE_FIRST),$(COVERAGE_KEYS))
+COVERAGE_RUNS_ORDERED := $(foreach k,$(COVERAGE_ORDER),$(foreach t,$(COVERAGE_ALL),$(if $(filter $(k),$(call cov_key,$(t))),$(call cov_runs,$(t)))))
 
-coverage-runs: $(COVERAGE_BUILDS) $(COVERAGE_RUNS)
+coverage-runs: $(COVERAGE_RUNS_ORDERED)
 
 # One build per testbench and parameter set. A unit testbench is named by its file list as well,
 # because some unit tests give their sizes there. The build log ends with Verilator's own figures
 # and the processor time of the C++ compile. The -O0 objects need the precompiled header's
-# source under the name of the -O1 header, which they cannot use.
+# source under the name of the -O1 header, which they cannot use. The copy keeps the header's
+# time, so that a build resumed after a stop compiles only the objects still missing.
 define coverage_build
 $(COV)/$(1)/$($(2)_TOP): $(COV)/$(1).cmd $(COVERAGE_SOURCES)
 	@mkdir -p $(COV)/$(1)
@@ -130,7 +133,7 @@ $(COV)/$(1)/$($(2)_TOP): $(COV)/$(1).cmd $(COVERAGE_SOURCES)
 	if $(COVERAGE_VERILATOR) $(call cov_flags,$(2)) --top-module $($(2)_TOP) -f $($(2)_FILES) $($(2)_C) \
 	     $(call cov_params,$(2)) -LDFLAGS -lz --Mdir $(COV)/$(1) -o $($(2)_TOP) > $(COV)/$(1).log 2>&1 && \
 	   scrubbers=$$$$(cd $(COV)/$(1) && ls | sed -n 's/^\(V$($(2)_TOP)_sur_tbl_scrub__.*__[0-9]*\)\.cpp$$$$/\1.o/p') && \
-	   cp $(COV)/$(1)/V$($(2)_TOP)__pch.h $(COV)/$(1)/V$($(2)_TOP)__pch.h.fast && \
+	   cp -p $(COV)/$(1)/V$($(2)_TOP)__pch.h $(COV)/$(1)/V$($(2)_TOP)__pch.h.fast && \
 	   { [ -z "$$$$scrubbers" ] || /usr/bin/time -f 'c++ -O0 %e s wall, %U s user' -a -o $(COV)/$(1).log \
 	     $$(MAKE) -C $(COV)/$(1) -f V$($(2)_TOP).mk $(COVERAGE_CXX) OPT_FAST=-O0 $$$$scrubbers >> $(COV)/$(1).log 2>&1; } && \
 	   /usr/bin/time -f 'c++ %e s wall, %U s user' -a -o $(COV)/$(1).log \
