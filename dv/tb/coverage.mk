@@ -28,26 +28,27 @@ COVERAGE_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=1024 -GORDE
 
 # Tests that keep their own sizes: the order tables of 64 handles that top_full and its kin fill
 # up, the position and index sets that top_reason_counts fills, the full-size groups and symbols
-# that the wash keys of the two cover tests name, and the full-size wash store whose sets
-# top_wash_tag_double solves its keys for
+# that the wash keys of the two cover tests name, and the full size of top_wash_tag_double, which
+# solves its keys for the sets of the full wash store, and of top_wash_set_full, which met
+# POSITION_FULL at 64 position sets
 COVERAGE_OWN_SIZES := top_full top_evt_recycle top_model_check top_tbl_writes top_close_reuse \
-  top_index_overtaken top_reason_counts top_cover_wash top_cover_limits top_wash_tag_double
+  top_index_overtaken top_reason_counts top_cover_wash top_cover_limits top_wash_tag_double \
+  top_wash_set_full
 
 # Tests that need full-size accounts, groups or symbols join the two cover tests, whose order,
-# index, position and wash tables are the only ones reduced. top_wash_set_full builds wash keys
-# of every group and symbol, top_dbe_recovery and top_long name accounts beyond 512, and
-# top_evt_lifecycle waits until a handle comes round again, which took longer than the time limit
-# at 2,048 handles. top_wash_table checks the specification's example key, which needs the full
-# wash store, so it runs at full size with top_wash_tag_double.
+# index, position and wash tables are the only ones reduced. top_dbe_recovery names accounts
+# beyond 512, and top_evt_lifecycle waits until a handle comes round again, which took
+# longer than the time limit at 2,048 handles. top_wash_table checks the specification's example key, which needs the full
+# wash store, so it runs at full size with top_wash_tag_double, and so does top_long, which plants
+# errors in order words beyond 512 handles.
 COVERAGE_KEY_SIZES := $(filter -G%,$(top_cover_wash_ARGS))
-top_wash_set_full_COVERAGE_ARGS  := +test=wash_set_full $(COVERAGE_KEY_SIZES)
 top_dbe_recovery_COVERAGE_ARGS   := +test=dbe_recovery $(COVERAGE_KEY_SIZES)
 top_evt_lifecycle_COVERAGE_ARGS  := +test=evt_lifecycle $(COVERAGE_KEY_SIZES)
 top_evt_lifecycle_COVERAGE_TIMEOUT := 900
 top_wash_table_COVERAGE_ARGS     := +test=wash_table
 
 # Shortened runs. The test plan (section Coverage) gives the reason for each.
-top_long_COVERAGE_ARGS       := +test=long +orders=6000 +max_cycles=400000 $(COVERAGE_KEY_SIZES)
+top_long_COVERAGE_ARGS       := +test=long +orders=6000 +max_cycles=400000
 top_long_hot_COVERAGE_ARGS   := +test=long_hot +orders=6000 +max_cycles=400000 $(COVERAGE_SIZES)
 top_evt_random_COVERAGE_ARGS := +test=evt_random +orders=4000 $(COVERAGE_SIZES)
 top_ecc_COVERAGE_ARGS        := +test=ecc +ecc_bit_step=9 $(COVERAGE_SIZES)
