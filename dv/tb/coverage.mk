@@ -147,12 +147,13 @@ $(COV)/$(1)/$($(2)_TOP): $(COV)/$(1).cmd $(COVERAGE_SOURCES)
 endef
 $(foreach k,$(COVERAGE_KEYS),$(eval $(call coverage_build,$(k),$(call cov_first,$(k)))))
 
-# One run per test and seed. The result file holds PASS or FAIL with the time or the reason.
+# One run per test and seed. The result file holds PASS or FAIL with the time or the reason. The
+# data of an earlier run is removed first, because a run that aborts writes none.
 # A random start state is Verilator's own: every variable at a random value drawn from the seed.
 define coverage_run
 $(COV)/run/$(1)/seed$(2)/result: $(COV)/$(call cov_key,$(1))/$($(1)_TOP) $(COV)/run/$(1)/seed$(2)/args
 	@mkdir -p $$(@D)
-	@cd $$(@D) && start=$$$$(date +%s); \
+	@cd $$(@D) && rm -f coverage.dat && start=$$$$(date +%s); \
 	timeout $(or $($(1)_COVERAGE_TIMEOUT),$(COVERAGE_TIMEOUT)) $(CURDIR)/$(COV)/$(call cov_key,$(1))/$($(1)_TOP) \
 	  $(filter-out -G%,$(call cov_args,$(1))) +verilator+seed+$(2) $(COVERAGE_RUNARGS) \
 	  $(if $($(1)_RANDOM_START),+verilator+rand+reset+2) > run.log 2>&1; code=$$$$?; \
