@@ -218,17 +218,15 @@ drop was not looked at.
 Checks not run
 --------------
 
-- Coverage is not in CI. ``make coverage`` ran to the end once, at commit ``31551d3``, in 3,610 s of wall time and
-  5,128 s of user CPU with three jobs on a loaded machine, and it reached 97.7% of line points (629 of 644) and
-  95.8% of branch points (1,259 of 1,314), against a goal of 90% each. The target still failed, and the figures
-  are those of part of the suite. Only the common parameter set was built, because the builds of the two other
-  sets were stopped to let it finish, so their nine tests did not run. Four runs of the common set failed
-  (``top_long``, ``top_dbe_recovery``, ``top_evt_lifecycle`` and ``top_reason_counts``), and those tests have
-  since moved to other sets, which have not run. 18 of 213 cover bins were hit by no run, most of them bins of
-  the tests that did not run. The test plan (section Coverage) gives the sets, the figures by module and the
-  lines not reached.
+- Coverage is not in CI. ``make coverage`` ran to the end at commit ``806cccb`` (test plan, section Coverage,
+  Results), with 60 of its 63 runs passed and 98.6% of line points and 98.3% of branch points reached, against a
+  goal of 90% each. The target still fails, on three runs. ``top_wash_tag_double`` is the known failing test
+  above. ``top_long`` ended its traffic but Verilator then stopped with ``DIDNOTCONVERGE``, and
+  ``top_model_check`` passed its checks but ``tb_top`` then reported its test name as unknown and hit a null
+  pointer. Neither was looked into further.
 - ``top_wash_s5`` and ``top_place_orders`` are left out of ``make coverage``, because they need the full-size
-  tables, so their traffic adds nothing to the coverage figures.
+  tables and run for up to 2,400 s. ``top_wash_set_full_256`` is left out too, because it is
+  ``top_wash_set_full`` at the layout sizes.
 - The unit testbench of ``sur_wsh`` cannot be built under Verilator 5.052, which stops with an internal error
   at the ``typedef`` of ``word_t`` inside a task of ``tb_sur_wsh.sv``. The benches of ``sur_tbl`` and ``sur_thr``
   were built and passed a run each, and no unit bench other than ``mem_crc`` and ``mem_ecc`` is in the coverage.
@@ -291,6 +289,12 @@ Over one run of each test named in the test plan's table of cover points, every 
   for a stall while ``sur_exp`` did. ``sur_arith`` keeps its SYMBOL and reference words in record tables, which
   have no write buffer (design, section Tables and macros), so only its ECC report queue can raise the request, and no test
   was written to fill that queue.
+
+- ``cg_wash.x_policy_outcome.cancel_old_x_set_full`` and ``cg_wash.x_policy_outcome.both_x_set_full``.
+  ``top_cover_wash`` runs at 64 wash sets, and there all eight of its ``WASH_SET_FULL`` verdicts fall on groups of
+  policy value 3, in ``make test`` and in ``make coverage`` alike, although the test means to give them the four
+  policies in turn. ``top_wash_set_full`` meets the outcome under REJECT_NEW only, so CANCEL_OLD and BOTH are met
+  by no test.
 
 The ``cg_stall`` bin of ``sur_map`` was hit only by its ECC report queue (``top_ecc_stall``), which raises the same
 request as a write buffer. LOCK is written only when an account is locked or unlocked, and no test writes 17 LOCK

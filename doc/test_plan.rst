@@ -768,8 +768,9 @@ Coverage
 
 ``make coverage`` runs the top-level tests of ``dv/tb/tests.mk`` under Verilator with line,
 branch and user coverage, so a new top-level test joins it by being added there. It
-builds the testbench once per parameter set, in parallel, and runs each test with the
-suite's seeds and plusargs. A run fails as in ``make test``: an error, a non-zero exit,
+builds the testbench once per parameter set, in parallel and ahead of the runs, the
+full-size build first because it is the longest, and runs each test with the suite's seeds
+and plusargs. A run fails as in ``make test``: an error, a non-zero exit,
 a missing ``TEST PASSED`` line or a time-out (``COVERAGE_TIMEOUT``, 420 s). Verilator has
 no random start state for one module, so ``top_random_start`` starts every variable of
 the testbench at a random value from the seed. Builds and passed runs are kept in
@@ -789,33 +790,36 @@ testbench is built once per file list, because some unit tests set their sizes t
 Parameter sets
 --------------
 
-A Verilator build of ``tb_top`` makes about 130 MB of C++ at any table sizes, and it
-takes about 16 minutes of processor time to compile. Most of that code is the wash store
-at its full size, and the table depths change little more than the number of
-macros a RAM wrapper tiles. The cost of the target is therefore set by the number of
-parameter sets. Most top-level tests share one common set, and the others keep the
-suite's sizes or take those of the cover tests.
+Most of the C++ that Verilator makes of ``tb_top`` is the wash store, whose tiled RAMs,
+write buffers and scrubbers are made once per instance and grow with ``WASH_SETS``. The
+other table depths change little more than the number of macros a RAM wrapper tiles.
+Every set but the full-size one therefore shrinks the wash store as the suite does, to
+half its ``INDEX_SETS`` and at least 16 sets, and most tests share one common set,
+because each set costs a build.
 
 .. table:: Parameter sets of ``make coverage``
 
    ==================  ===========================================  ===================================
    Set                 Sizes                                        Tests
    ==================  ===========================================  ===================================
-   common              ACCOUNTS 512, GROUPS 128, LIMITS 128,        every other top-level test (42)
+   common              ACCOUNTS 512, GROUPS 128, LIMITS 128,        every other top-level test (41)
                        SYMBOLS 1,024, ORDERS 2,048, INDEX_SETS
-                       512, POS_SETS 256
+                       512, POS_SETS 256, WASH_SETS 256
    small order tables  ORDERS 64, INDEX_SETS 16, POS_SETS 16,       ``top_full``, ``top_evt_recycle``,
-                       the rest at full size                        ``top_model_check``,
+                       WASH_SETS 16, the rest at full size          ``top_model_check``,
                                                                     ``top_tbl_writes``,
                                                                     ``top_close_reuse``,
                                                                     ``top_index_overtaken``
    full-size keys      ORDERS 512, INDEX_SETS 128, POS_SETS 64,     ``top_cover_wash``,
-                       the rest at full size                        ``top_cover_limits``,
-                                                                    ``top_wash_set_full``,
+                       WASH_SETS 64, the rest at full size          ``top_cover_limits``,
                                                                     ``top_dbe_recovery``,
-                                                                    ``top_evt_lifecycle``, ``top_long``
+                                                                    ``top_evt_lifecycle``
    reason counts       ORDERS 128, INDEX_SETS 32, POS_SETS 16,      ``top_reason_counts``
-                       the rest at full size
+                       WASH_SETS 16, the rest at full size
+   full size           every table at full size, WASH_SETS 4,096    ``top_wash_table``,
+                                                                    ``top_wash_tag_double``,
+                                                                    ``top_wash_set_full``,
+                                                                    ``top_long``
    ==================  ===========================================  ===================================
 
 The common set holds the 1,920 working orders of ``top_throughput_spread``, and it has
@@ -823,18 +827,30 @@ fewer accounts than symbols, so that the account sweep of ``sur_map`` ends befor
 symbol sweep of ``sur_arith`` as in ``top_reset_sweep``. It replaces the suite's own sizes
 of the tests that give smaller ones. A first try with 256 handles (``SCRUB_SIZES``)
 showed which tests need more: ``top_throughput_spread``, ``top_limit_inflight``,
-``top_thr_account`` and ``top_evt_watermark`` ran out of handles, and
-``top_wash_set_full`` met unknown symbols, because it builds wash keys of every group
-and symbol that hash to chosen sets. The run of the common set (section Results below)
-showed four more. ``top_dbe_recovery`` and ``top_long`` name accounts beyond 512,
-``top_evt_lifecycle`` waits until a handle comes round again, which took longer than
-the time limit at 2,048 handles, and ``top_reason_counts`` must fill its position and
-index sets. The tests of the small order tables keep the suite's sizes because they fill
-those tables.
+``top_thr_account`` and ``top_evt_watermark`` ran out of handles. The other sets hold the
+tests that the common set cannot run:
 
-Two top-level tests are left out, because they need the full-size tables.
-``top_wash_s5`` names symbols up to 16,383 and every one of the 4,096 groups, and
-``top_place_orders`` puts 2,048 accounts into 256 groups. Both remain in ``make test``.
+- ``top_full`` and the other tests of the small order tables keep the suite's sizes,
+  because they fill those tables.
+- ``top_reason_counts`` keeps its own sizes, because it must fill its position and
+  index sets, and at 256 position sets it filled none.
+- ``top_wash_set_full`` builds wash keys of every group and symbol that hash to chosen
+  sets, and met unknown symbols at 1,024. At the sizes of the cover tests it met
+  ``POSITION_FULL`` at 64 position sets, so it runs at full size.
+- ``top_dbe_recovery`` names accounts beyond 512, and ``top_evt_lifecycle`` waits until
+  a handle comes round again, which took longer than 420 s at 2,048 handles. Both run
+  at the sizes of the cover tests, and ``top_evt_lifecycle`` has a time limit of 900 s.
+- ``top_long`` names accounts beyond 512 and plants errors in order words beyond 512
+  handles, so it runs at full size.
+- ``top_wash_table`` checks the specification's example key of group 9 and symbol 7,
+  which needs the full wash store, and ``top_wash_tag_double`` changes group and symbol
+  so that the key keeps its sets at full size. Both run at full size, in the one build
+  that keeps the full wash store.
+
+Three top-level tests are left out. ``top_wash_s5`` and ``top_place_orders`` need the
+full-size tables and have a time limit of 2,400 s in the suite, far beyond that of
+``make coverage``. ``top_wash_set_full_256`` is ``top_wash_set_full`` at the layout
+sizes, which already runs here. All three remain in ``make test`` or ``make regress``.
 
 .. table:: Runs that ``make coverage`` shortens
 
@@ -843,7 +859,7 @@ Two top-level tests are left out, because they need the full-size tables.
    ==================  ==================================  =========================================
    ``top_long``        100,000 packets, full size          6,000 packets
    ``top_long_hot``    100,000 packets                     6,000 packets
-   ``top_evt_random``  20,000 packets, full size           4,000 packets
+   ``top_evt_random``  20,000 packets                      4,000 packets
    ``top_ecc``         every bit of each table's word      every ninth bit (``+ecc_bit_step=9``)
    ==================  ==================================  =========================================
 
@@ -864,7 +880,7 @@ idle machine, and processor times are the better guide.
    Verilator options                C++     Build                                  Speed (``top_sanitizer``)
    ===============================  ======  =====================================  ==============================
    wide expansion to 64 words,      124 MB  Verilator 2.5 min; gcc at ``-O1`` did  not run
-   functions split at 20,000                not finish one scrubber file in 36 min
+   functions split at 20,000                not finish a scrubber file in 36 min
    statements
    wide expansion to 8 words,       96 MB   Verilator 79 s of CPU; gcc at ``-O1``  81 cycles per second of CPU
    functions split at 2,000                 about 18 min of CPU                    (9,250 cycles in 114 s)
@@ -889,6 +905,31 @@ Verilator took 66 s of CPU, the scrubbers at ``-O0`` 89 s and the rest at ``-O1`
 464 s of wall time with three jobs. On that build ``top_sanitizer`` ran in 16 s,
 ``top_reasons`` in 51 s and ``top_random`` in 93 s.
 
+The wash store now follows ``WASH_SETS``, and the builds of the second run of the
+target (section Results) gave the C++ below. What is left at 16 or 64 wash sets is the
+rest of the gate and the testbench, so the sets below 256 cost about the same.
+
+.. table:: C++ of the coverage builds of ``tb_top`` by ``WASH_SETS``
+
+   ==================  ==========  =======  ======  ============================================
+   Set                 WASH_SETS   C++      Files   C++ compile at ``-O1``, CPU
+   ==================  ==========  =======  ======  ============================================
+   full size           4,096       158 MB   1,370   813 s for the objects left after a stop,
+                                                    about four fifths of them
+   common              256         68 MB    1,257   659 s, likewise
+   full-size keys      64          65 MB    1,248   663 s, resumed after a stop
+   small order tables  16          64 MB    1,243   780 s, resumed after a stop
+   reason counts       16          64 MB    1,247   790 s in one go
+   ==================  ==========  =======  ======  ============================================
+
+The scrubbers at ``-O0`` took 49 s of CPU in the build of the reason counts. The
+figures are those of a loaded machine, so they say more about the sets against each
+other than about an idle one.
+
+On the common set ``top_sanitizer`` ran in 4 s and ``top_reasons`` in 29 s, against
+16 s and 51 s on the full wash store at ``SCRUB_SIZES``. Both were measured on a shared
+machine, so the comparison is rough.
+
 Exclusions and pass rule
 ------------------------
 
@@ -910,74 +951,81 @@ report is in ``build/cov/summary.txt``, with annotated sources in ``build/cov/an
 Results
 -------
 
-``make coverage`` ran to the end once, at commit ``31551d3``, with ``COVERAGE_JOBS=3`` on
-six cores that other jobs kept at a load between 12 and 21. It took 3,610 s of wall time
-and 5,128 s of user CPU. At that commit the tests used three parameter sets, and the
-common set held ``top_long``, ``top_dbe_recovery``, ``top_evt_lifecycle`` and
-``top_reason_counts``. The builds of the two other sets were stopped part-way, so that
-the build of the common set could take all three jobs, and their nine tests did not
-run. The build of the common set took 2,571 s of wall time (Verilator 49 s of CPU, the
-scrubbers 70 s and the rest 1,018 s).
+``make coverage`` ran to the end at commit ``806cccb``, with ``COVERAGE_JOBS=2`` on six
+cores that other jobs kept at a load between 5 and 15 whenever it was read. The builds
+were started at ``73ce9ad`` and, like most runs, finished at ``4c5b339``, which differs
+only in the order of the runs. The call was stopped twice and started again, keeping its
+builds, so that the runs of the common set went ahead of the three smaller builds. Its
+last start ended after 2,057 s with 59 of 63 runs passed. A last call at ``806cccb`` ran
+again the four runs that had failed, with ``top_wash_set_full`` and ``top_long`` now at
+full size, in 148 s. From the first start to the end the target took about 72 minutes
+of wall time. The build times that the target printed, each from the last start of its
+build, were 742 s to 928 s for the three smaller sets, 1,358 s for the common set and
+1,524 s for the full size.
 
-Of the 53 runs made, 49 passed. ``top_long`` and ``top_dbe_recovery`` named accounts
-beyond 512, ``top_evt_lifecycle`` timed out at 420 s, and ``top_reason_counts`` filled
-no position set at 256 position sets. These four now run on the sets of the table
-above, which have not run yet. The report merges the data of every run that wrote
-some, so ``top_long`` and ``top_reason_counts``, which failed but ended, also count.
+Of the 63 runs, 60 passed and these three failed.
 
-.. table:: Coverage of ``make coverage`` at ``31551d3``
+.. table:: Runs that failed at ``806cccb``
+
+   =======================  ==================================================================
+   Test                     Reason
+   =======================  ==================================================================
+   ``top_wash_tag_double``  A known failing test (known issues, section Failing tests), with
+                            the same 8 errors as in ``make test``.
+   ``top_long``             At full size Verilator stopped after the last packet with
+                            ``DIDNOTCONVERGE`` (inactive region). At the sizes of the cover
+                            tests it planted an error outside the order table.
+   ``top_model_check``      The reference model's check printed ``TEST PASSED``, and then
+                            ``tb_top`` reported the unknown test ``model_check`` and a null
+                            pointer under Verilator.
+   =======================  ==================================================================
+
+.. table:: Coverage of ``make coverage`` at ``806cccb``
 
    ===========  ====================  ======================  ==========================
    Measure      Hit                   Share                   Goal
    ===========  ====================  ======================  ==========================
-   lines        629 of 644            97.7%                   90%
-   branches     1,259 of 1,314        95.8%                   90%
-   cover bins   195 of 213            91.5%                   every bin hit or listed
-   toggles      every point of ``sur_crc32`` (1,152) and ``sur_ecc_enc`` (1,088)
+   lines        635 of 644            98.6%                   90%
+   branches     1,296 of 1,318        98.3%                   90%
+   cover bins   209 of 213            98.1%                   every bin hit or listed
+   toggles      2,240 of 2,240        100%                    every point hit
    ===========  ====================  ======================  ==========================
 
-Both goals were met. Every module reached all its line and branch points except those below, which hold
-the 15 line points and 55 branch points that no run reached.
+The toggle points are those of ``sur_crc32`` (1,152) and ``sur_ecc_enc`` (1,088). Both
+goals were met. Every module reached all its line and branch points except those
+below, which hold the 9 line points and 22 branch points that no run reached, and
+``build/cov/annotated`` shows the lines. The report merges the data of every run that
+wrote some, failed runs included. ``top_model_check`` and ``top_long`` at full size wrote
+none, but the data of the earlier run of ``top_long`` at the sizes of the cover tests,
+which stopped at its first planted error, was left in its folder and is merged. The
+target now removes that data before a run.
 
-.. table:: Points not reached at ``31551d3``, by module
+.. table:: Points not reached at ``806cccb``, by module
 
-   ======================  ==============  ===============  ==================================
-   Module                  Lines missed    Branches missed  Source lines (branch lines)
-   ======================  ==============  ===============  ==================================
-   ``sur_wot_commit``      1 of 23         9 of 84          265 (514 to 517, 563, 623, 624)
-   ``sur_wot_launch``      none            7 of 30          (111, 151, 152, 158, 159)
-   ``sur_ram_sp``          1 of 20         6 of 26          238 (126, 161, 239, 410, 411)
-   ``sur_rec_ram``         3 of 20         3 of 50          275, 295, 304 (238, 296)
-   ``sur_exp_pos``         0 of 36         5 of 122         (559, 660, 661, 674, 675)
-   ``sur_wot_free``        0 of 16         4 of 58          (156, 308, 348, 350)
-   ``sur_thr_merge``       0 of 11         3 of 26          (304, 336, 337)
-   ``sur_exp``             1 of 17         2 of 48          369 (173, 306)
-   ``sur_wsh``             1 of 7          2 of 42          803 (352, 813)
-   ``sur_wsh_decide``      1 of 25         2 of 56          169 (363, 507)
-   ``sur_csr_ecc``         1 of 17         1 of 20          152 (200)
-   ``sur_wot_view``        1 of 3          1 of 14          128 (161)
-   ``sur_tbl``             0 of 19         2 of 32          (438, 443)
-   ``sur_thr_check``       0 of 12         2 of 32          (197, 257)
-   ``sur_wot_xid``         0 of 20         2 of 26          (201, 265)
-   ``sur_arith``           1 of 27         0 of 36          605
-   ``sur_csr_cmd``         1 of 28         0 of 26          201
-   ``sur_map``             1 of 27         0 of 46          835
-   ``sur_wot_alloc``       1 of 6          0 of 8           100
-   ``sur_wot_evcheck``     1 of 15         0 of 24          131
-   ``sur_evt``             0 of 29         1 of 52          (308)
-   ``sur_thr``             0 of 18         1 of 20          (241)
-   ``sur_vdt``             0 of 38         1 of 78          (732)
-   ``sur_wsh_view``        0 of 2          1 of 22          (100)
-   ======================  ==============  ===============  ==================================
+   ======================  ==============  ===============
+   Module                  Lines missed    Branches missed
+   ======================  ==============  ===============
+   ``sur_ram_sp``          1 of 20         4 of 26
+   ``sur_wot_free``        0 of 16         4 of 58
+   ``sur_thr_merge``       0 of 11         3 of 26
+   ``sur_rec_ram``         3 of 20         2 of 52
+   ``sur_tbl``             0 of 19         2 of 32
+   ``sur_csr_ecc``         1 of 17         1 of 20
+   ``sur_evt``             0 of 29         1 of 52
+   ``sur_exp_pos``         0 of 36         1 of 122
+   ``sur_thr_check``       0 of 12         1 of 32
+   ``sur_vdt``             0 of 38         1 of 78
+   ``sur_wsh_decide``      0 of 25         1 of 56
+   ``sur_wsh_view``        0 of 2          1 of 22
+   ``sur_arith``           1 of 27         0 of 36
+   ``sur_exp``             1 of 17         0 of 48
+   ``sur_map``             1 of 27         0 of 46
+   ``sur_wot_alloc``       1 of 6          0 of 8
+   ======================  ==============  ===============
 
-The 18 cover bins that no run hit are mostly those of tests that did not run: the
-``set_full`` outcome of ``cg_wash`` in all its crosses (``top_cover_wash``,
-``top_wash_set_full``), the REJECT_NEW and value-3 crosses with ``pending`` and the
-value-3 cross with ``side_full``, the sell bin of the limit case (``top_cover_limits``),
-the writes of tables 6 and 7 and of other table numbers (``top_tbl_writes``), and the
-reasons ``INDEX_FULL`` and ``WASH_SET_FULL`` (``top_reason_counts``, ``top_full``,
-``top_wash_set_full``). The ``sur_arith`` and ``sur_thr`` bins of ``cg_stall`` were
-not hit by any test (known issues, section Coverage).
+Four cover bins were hit by no run: the ``sur_arith`` and ``sur_thr`` bins of
+``cg_stall`` and the crosses of ``set_full`` with CANCEL_OLD and BOTH in ``cg_wash``. The
+known issues (section Coverage) give the reasons.
 
 Running
 =======
