@@ -7,10 +7,10 @@ COVERAGE_TIMEOUT ?= 420
 COVERAGE_JOBS    ?= $(JOBS)
 COV              := $(BUILD)/cov
 
-# Top-level tests left out. Both need the full-size tables: top_wash_s5 names symbols up to
-# 16,383 and every one of the 4,096 groups, and top_place_orders puts 2,048 accounts in 256
-# groups.
-COVERAGE_LEFT_OUT := top_wash_s5 top_place_orders
+# Top-level tests left out. top_wash_s5 and top_place_orders run for up to 2,400 s in the suite,
+# far beyond the time limit here. top_wash_set_full_256 is top_wash_set_full at the layout sizes,
+# which runs here at the sizes of the cover tests.
+COVERAGE_LEFT_OUT := top_wash_s5 top_place_orders top_wash_set_full_256
 COVERAGE_TESTS    ?= $(filter-out $(COVERAGE_LEFT_OUT),$(foreach t,$(ALL_TESTS),$(if $(filter $(COVERAGE_FILES),$($(t)_FILES)),$(t))))
 
 # The XOR networks of sur_crc32 and sur_ecc_enc are continuous assignments, which have no line
@@ -18,30 +18,37 @@ COVERAGE_TESTS    ?= $(filter-out $(COVERAGE_LEFT_OUT),$(foreach t,$(ALL_TESTS),
 COVERAGE_UNIT_TESTS ?= mem_crc mem_ecc
 COVERAGE_TOGGLE     := sur_crc32 sur_ecc_enc
 
-# Table sizes of the top-level tests. The depths change little in the C++ beyond the number of
-# macros a RAM wrapper tiles, but every parameter set costs a build of about 16 minutes of CPU,
-# so most tests share one set. It holds the 1,920 working orders of top_throughput_spread,
-# and has fewer accounts than symbols, so that the account sweep of sur_map ends before the
-# symbol sweep of sur_arith as in top_reset_sweep.
-COVERAGE_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=1024 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=256
+# Table sizes of the top-level tests. Nearly all the C++ of a build is the wash store, which grows
+# with WASH_SETS, so every set but one shrinks it as the suite does, to half its INDEX_SETS. Most
+# tests share one set. It holds the 1,920 working orders of top_throughput_spread, and has fewer
+# accounts than symbols, so that the account sweep of sur_map ends before the symbol sweep of
+# sur_arith as in top_reset_sweep.
+COVERAGE_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=1024 -GORDERS=2048 -GINDEX_SETS=512 \
+  -GPOS_SETS=256 -GWASH_SETS=256
 
 # Tests that keep their own sizes: the order tables of 64 handles that top_full and its kin fill
-# up, the position and index sets that top_reason_counts fills, and the full-size groups and
-# symbols that the wash keys of the two cover tests name
+# up, the position and index sets that top_reason_counts fills, the full-size groups and symbols
+# that the wash keys of the two cover tests name, and the full size of top_wash_tag_double, which
+# solves its keys for the sets of the full wash store, and of top_wash_set_full, which met
+# POSITION_FULL at 64 position sets
 COVERAGE_OWN_SIZES := top_full top_evt_recycle top_model_check top_tbl_writes top_close_reuse \
-  top_index_overtaken top_reason_counts top_cover_wash top_cover_limits
+  top_index_overtaken top_reason_counts top_cover_wash top_cover_limits top_wash_tag_double \
+  top_wash_set_full
 
-# Tests that need full-size accounts, groups or symbols join the two cover tests, whose order
-# tables are the only ones reduced. top_wash_set_full builds wash keys of every group and symbol,
-# top_dbe_recovery and top_long name accounts beyond 512, and top_evt_lifecycle waits until a
-# handle comes round again, which took longer than the time limit at 2,048 handles.
+# Tests that need full-size accounts, groups or symbols join the two cover tests, whose order,
+# index, position and wash tables are the only ones reduced. top_dbe_recovery names accounts
+# beyond 512, and top_evt_lifecycle waits until a handle comes round again, which took
+# longer than the time limit at 2,048 handles. top_wash_table checks the specification's example key, which needs the full
+# wash store, so it runs at full size with top_wash_tag_double, and so does top_long, which plants
+# errors in order words beyond 512 handles.
 COVERAGE_KEY_SIZES := $(filter -G%,$(top_cover_wash_ARGS))
-top_wash_set_full_COVERAGE_ARGS := +test=wash_set_full $(COVERAGE_KEY_SIZES)
-top_dbe_recovery_COVERAGE_ARGS  := +test=dbe_recovery $(COVERAGE_KEY_SIZES)
-top_evt_lifecycle_COVERAGE_ARGS := +test=evt_lifecycle $(COVERAGE_KEY_SIZES)
+top_dbe_recovery_COVERAGE_ARGS   := +test=dbe_recovery $(COVERAGE_KEY_SIZES)
+top_evt_lifecycle_COVERAGE_ARGS  := +test=evt_lifecycle $(COVERAGE_KEY_SIZES)
+top_evt_lifecycle_COVERAGE_TIMEOUT := 900
+top_wash_table_COVERAGE_ARGS     := +test=wash_table
 
 # Shortened runs. The test plan (section Coverage) gives the reason for each.
-top_long_COVERAGE_ARGS       := +test=long +orders=6000 +max_cycles=400000 $(COVERAGE_KEY_SIZES)
+top_long_COVERAGE_ARGS       := +test=long +orders=6000 +max_cycles=400000
 top_long_hot_COVERAGE_ARGS   := +test=long_hot +orders=6000 +max_cycles=400000 $(COVERAGE_SIZES)
 top_evt_random_COVERAGE_ARGS := +test=evt_random +orders=4000 $(COVERAGE_SIZES)
 top_ecc_COVERAGE_ARGS        := +test=ecc +ecc_bit_step=9 $(COVERAGE_SIZES)
@@ -106,12 +113,20 @@ coverage: coverage-start
 	    --known $(KNOWN_ISSUES) --toggle "$(COVERAGE_TOGGLE)" --goal $(COVERAGE_GOAL) --left-out "$(COVERAGE_LEFT_OUT)" \
 	    --seconds $$(( $$(date +%s) - start ))
 
-coverage-runs: $(COVERAGE_RUNS)
+# Runs are made set by set: the common set first, because it holds most tests, then the full
+# size, the longest build, and the rest. Make starts a build when the first run of its set comes
+# up, so with two jobs the two long builds start together.
+COVERAGE_FIRST := $(call cov_key,top_sanitizer) $(call cov_key,top_wash_table)
+COVERAGE_ORDER := $(COVERAGE_FIRST) $(filter-out $(COVERAGE_FIRST),$(COVERAGE_KEYS))
+COVERAGE_RUNS_ORDERED := $(foreach k,$(COVERAGE_ORDER),$(foreach t,$(COVERAGE_ALL),$(if $(filter $(k),$(call cov_key,$(t))),$(call cov_runs,$(t)))))
+
+coverage-runs: $(COVERAGE_RUNS_ORDERED)
 
 # One build per testbench and parameter set. A unit testbench is named by its file list as well,
 # because some unit tests give their sizes there. The build log ends with Verilator's own figures
 # and the processor time of the C++ compile. The -O0 objects need the precompiled header's
-# source under the name of the -O1 header, which they cannot use.
+# source under the name of the -O1 header, which they cannot use. The copy keeps the header's
+# time, so that a build resumed after a stop compiles only the objects still missing.
 define coverage_build
 $(COV)/$(1)/$($(2)_TOP): $(COV)/$(1).cmd $(COVERAGE_SOURCES)
 	@mkdir -p $(COV)/$(1)
@@ -119,7 +134,7 @@ $(COV)/$(1)/$($(2)_TOP): $(COV)/$(1).cmd $(COVERAGE_SOURCES)
 	if $(COVERAGE_VERILATOR) $(call cov_flags,$(2)) --top-module $($(2)_TOP) -f $($(2)_FILES) $($(2)_C) \
 	     $(call cov_params,$(2)) -LDFLAGS -lz --Mdir $(COV)/$(1) -o $($(2)_TOP) > $(COV)/$(1).log 2>&1 && \
 	   scrubbers=$$$$(cd $(COV)/$(1) && ls | sed -n 's/^\(V$($(2)_TOP)_sur_tbl_scrub__.*__[0-9]*\)\.cpp$$$$/\1.o/p') && \
-	   cp $(COV)/$(1)/V$($(2)_TOP)__pch.h $(COV)/$(1)/V$($(2)_TOP)__pch.h.fast && \
+	   cp -p $(COV)/$(1)/V$($(2)_TOP)__pch.h $(COV)/$(1)/V$($(2)_TOP)__pch.h.fast && \
 	   { [ -z "$$$$scrubbers" ] || /usr/bin/time -f 'c++ -O0 %e s wall, %U s user' -a -o $(COV)/$(1).log \
 	     $$(MAKE) -C $(COV)/$(1) -f V$($(2)_TOP).mk $(COVERAGE_CXX) OPT_FAST=-O0 $$$$scrubbers >> $(COV)/$(1).log 2>&1; } && \
 	   /usr/bin/time -f 'c++ %e s wall, %U s user' -a -o $(COV)/$(1).log \
@@ -132,12 +147,13 @@ $(COV)/$(1)/$($(2)_TOP): $(COV)/$(1).cmd $(COVERAGE_SOURCES)
 endef
 $(foreach k,$(COVERAGE_KEYS),$(eval $(call coverage_build,$(k),$(call cov_first,$(k)))))
 
-# One run per test and seed. The result file holds PASS or FAIL with the time or the reason.
+# One run per test and seed. The result file holds PASS or FAIL with the time or the reason. The
+# data of an earlier run is removed first, because a run that aborts writes none.
 # A random start state is Verilator's own: every variable at a random value drawn from the seed.
 define coverage_run
 $(COV)/run/$(1)/seed$(2)/result: $(COV)/$(call cov_key,$(1))/$($(1)_TOP) $(COV)/run/$(1)/seed$(2)/args
 	@mkdir -p $$(@D)
-	@cd $$(@D) && start=$$$$(date +%s); \
+	@cd $$(@D) && rm -f coverage.dat && start=$$$$(date +%s); \
 	timeout $(or $($(1)_COVERAGE_TIMEOUT),$(COVERAGE_TIMEOUT)) $(CURDIR)/$(COV)/$(call cov_key,$(1))/$($(1)_TOP) \
 	  $(filter-out -G%,$(call cov_args,$(1))) +verilator+seed+$(2) $(COVERAGE_RUNARGS) \
 	  $(if $($(1)_RANDOM_START),+verilator+rand+reset+2) > run.log 2>&1; code=$$$$?; \
