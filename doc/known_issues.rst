@@ -321,8 +321,8 @@ Checks not run
 
 - Coverage is not in CI. ``make coverage`` ran to the end at commit ``806cccb`` (test plan, section Coverage,
   Results), with 60 of its 63 runs passed and 98.6% of line points and 98.3% of branch points reached, against a
-  goal of 90% each. The target still fails, on three runs. ``top_wash_tag_double`` is the known failing test
-  above. ``top_long`` ended its traffic but Verilator then stopped with ``DIDNOTCONVERGE``, and
+  goal of 90% each. The target still fails, on three runs. ``top_wash_tag_double`` failed on ``TBL_STATUS.SINGLE``
+  as it did in ``make test`` before the fix of the wash store's status, which came after this run. ``top_long`` ended its traffic but Verilator then stopped with ``DIDNOTCONVERGE``, and
   ``top_model_check`` passed its checks but ``tb_top`` then reported its test name as unknown and hit a null
   pointer. Neither was looked into further.
 - ``top_wash_s5`` and ``top_place_orders`` are left out of ``make coverage``, because they need the full-size

@@ -984,8 +984,9 @@ Of the 63 runs, 60 passed and these three failed.
    =======================  ==================================================================
    Test                     Reason
    =======================  ==================================================================
-   ``top_wash_tag_double``  A known failing test (known issues, section Failing tests), with
-                            the same 8 errors as in ``make test``.
+   ``top_wash_tag_double``  The same 8 errors as in ``make test`` at that commit, on
+                            ``TBL_STATUS.SINGLE``. The fix of the wash store's status came
+                            after this run, and the test passes since.
    ``top_long``             At full size Verilator stopped after the last packet with
                             ``DIDNOTCONVERGE`` (inactive region). At the sizes of the cover
                             tests it planted an error outside the order table.
