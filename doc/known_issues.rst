@@ -32,13 +32,6 @@ Targets measured in part
   the specification's launch rule such a command (an EXPOSURE, POSITION or ORDER read, for example) waits behind the
   events, and after ``SUR_CTL_STARVE`` cycles it takes a packet's slot, which holds order ingress for that cycle. The
   long runs send no table command while the orders flow.
-- Run time of the long runs. The aim is about 10 minutes of processor time for each. On this machine, shared with
-  other simulations at a load average of about 30 on eight cores, ``make test`` printed 824.6 s of processor time
-  for ``top_long`` (1,199 s wall), 614.8 s for ``top_long_hot`` and 424.6 s for ``top_evt_random``, each run alone
-  (``make test TESTS=top_long`` and so on). ``top_long`` is past the aim. A second run of it gave the same log but
-  took 1,533.1 s of processor time (2,450 s wall), after the simulator restarted its run partway (see Weaknesses).
-  Before its books were compared through the memory read-back it took 21 minutes, 13 of them reading positions
-  through the control port. Whether it fits 10 minutes on an idle machine has not been measured.
 
 Timing
 ------
@@ -47,7 +40,10 @@ Every run of ``make synth`` meets the 3,125 ps clock on the synthesis estimate o
 reduced size and unit by unit (design, section Area and timing after synthesis, and the README). The full-size
 run was made at commit 90df0c9, the reduced-size run and the unit runs at f2a5645 and the ``sur_wsh`` unit run at
 29f39e5. The three commits have the same RTL and differ only in unit constraints, the synthesis summary and
-documents. What misses is the netlist timed as written, with an ideal clock and no buffers added, which the
+documents. The RTL has changed since in every banked table (the second walk and the joined scrub walk),
+``sur_thr`` and ``sur_wsh``. Unit runs of ``make synth`` on that RTL, before the two changes were merged, gave
+``sur_wsh`` +25 ps (at 680d40f), ``sur_thr`` +113 ps and ``sur_tbl`` +23 ps on the estimate. The full-size and
+reduced-size runs and the other unit runs have not been repeated on the merged RTL. What misses is the netlist timed as written, with an ideal clock and no buffers added, which the
 summary of ``make synth`` gives as the unrepaired slack. These runs have data pins of registers that miss that
 way.
 
@@ -343,34 +339,6 @@ Checks not run
   simulation and Equivalence of synthesized netlists below.
 - The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``. They model
   neither the wash store nor the throttles.
-- CI time. The steps of ``.ci/run`` were timed one after another on two cores of the
-  eight-core machine (``taskset -c 0,1``, ``JOBS=2``), each in a clean clone, while other jobs
-  kept the other six cores busy. Lint, elab, formal and the mutant proofs ran at d0bf4e7, and
-  the tests and mutants at 5c95263. The two commits differ only in the test lists, the mutant
-  table's tier column and ``.ci/run``, so the first four steps do the same work at both.
-
-  ================================  =========  ================================================
-  Step                              Wall time  Result
-  ================================  =========  ================================================
-  ``make lint``                     113 s      passed
-  ``make test JOBS=2``              949 s      225 passed, 0 failed, ``wsh_scrub_word`` a known
-                                               failure; 30.4 min of CPU, longest run
-                                               ``top_ecc`` (112 s)
-  ``make elab``                     3 s        passed
-  ``make formal FORMAL_JOBS=2``     54 s       all 7 proved
-  ``make mutants JOBS=2``           283 s      73 killed, 16 proved equivalent, 2 waived
-  ``make mutants-eqy JOBS=2``       704 s      all 18 proofs passed, 583 s of it in the proof
-                                               of M031 (``vdt_reject_view``)
-  ================================  =========  ================================================
-
-  Together the steps took 2,106 s (35.1 minutes), without the package install. The whole
-  ``.ci/run`` then passed in 2,148 s (35.8 minutes) in a clean clone at 7bdadef, pinned to the
-  same two cores with ``CI=true`` and an empty ``HOME``, package install included. Its
-  ``make test`` took 16.8 minutes and 32.1 min of CPU, with the same results. On two cores
-  the test step is bound by its CPU time, and the mutant proofs by the proof of M031, which
-  runs on one core whatever the job count. CI has not been timed on eight cores since the
-  tests were split into tiers. Every top-level run still spends about 8,200 cycles in the init
-  sweep at the reduced sizes, because ``tb_top`` does not size the wash store.
 - An earlier form of ``top_long``, which read every position back through the control port, timed out at 3,600 s
   in a ``make test JOBS=4`` on a loaded machine, after the simulator printed a note that it was starting anew
   without its tuning (tools README, section Run times). Its traffic had passed with no stall. ``top_long`` and
