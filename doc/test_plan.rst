@@ -1046,14 +1046,22 @@ Running
 =======
 
 ``make test TESTS=top_random`` runs one test, and ``make test TESTS=top_long`` the long
-one. The runs of one testbench and parameter set share one build of the simulator, so
-the top-level tests compile once for each set of ``-G`` values. The seed is the simulator's. Useful plusargs are ``+orders=N``, ``+ready`` (no
+one. Unit runs of one testbench and parameter set share one build of the simulator. A
+top-level run compiles its own, because its DPI-C code keeps the simulator from keeping
+a build, and the compile takes a few seconds. The seed is the simulator's. Useful plusargs are ``+orders=N``, ``+ready`` (no
 backpressure), ``+corrupt_pct=N``, ``+cross_pct=N``, ``+max_errors=N`` and ``+verbose``,
 and for the event tests ``+hot_pct=N`` (share of new orders on the hot account and
 symbol), ``+noise`` and ``+rounds=N`` (``top_evt_recycle``). The reduced
 sizes are parameters of ``tb_top`` given with ``-G`` (``-GORDERS=64``). A random start
 state is a test variant: ``top_random_start_RANDOM_START := sur_top`` makes the run
 script start every register of ``sur_top`` at a random value drawn from the seed.
+
+``make regress`` ran at dbbda07: all 237 tests of both tiers passed with none listed as
+failing (11.0 minutes on six cores), and of the 91 mutants 73 were killed, 16 proved
+equivalent and 2 waived. Its mutant proofs failed there on two stand-ins of the banked
+table that lacked the ports of its second walk. The stand-ins were fixed at 4b320a8,
+with no change to the RTL or the testbench, and all 18 proofs then passed in
+``.ci/run`` at c57e8b8.
 
 Error injection uses ``dv/tb/sur_mem_paths.svh``. For each table *T* it defines
 ``SUR_MEM_INJECT_T(address, bit_a, bit_b)``, a statement that calls ``inject()`` on the

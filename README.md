@@ -66,9 +66,11 @@ what is missing, failing or not yet measured.
 
 ## Measured results
 
-The simulation figures come from one `make regress` at commit dbbda07, on six cores of the eight-core machine: 237
+The simulation figures come from `make regress` at commit dbbda07, on six cores of the eight-core machine: 237
 tests passed, none failed and none is listed as failing, and of the 91 mutants 73 were killed, 16 proved equivalent
-and 2 waived. The make target in each row runs that figure alone. Synthesis, layout, gate-level and equivalence
+and 2 waived. Two of its mutant proofs failed there on stand-ins that lacked new ports of the banked table, and all
+18 passed in `.ci/run` at c57e8b8 once the stand-ins were fixed, with the RTL and testbench unchanged (test plan,
+section Running). The make target in each row runs that figure alone. Synthesis, layout, gate-level and equivalence
 figures name their own commits.
 
 | Figure | Requirement | Measured | Make target |
