@@ -96,7 +96,7 @@ figures name their own commits.
 | Synthesized gate in gate-level simulation | passes one top-level test | full size, 3,469,860 cells and 651,514 registers, with the ASAP7 cell models and our macro models: the `sanitizer` test passed, 130 verdicts all at 24 cycles, in 734 s (322 s of CPU); at layout size (3,761,649 cells) in 213 s | `make gate-sim GATE_NETLIST=build/synth/full/netlist.v GATE_PARAMS=` after `make synth SYNTH_RUNS=full`; at layout size `make gate-sim` after `make synth SYNTH_RUNS=layout` |
 | Control outputs after reset from an unknown start | every control output known | the same full-size netlist from X, with every input unknown until reset: every valid, ready and `irq` low through reset and the two synchronizer cycles and 0 or 1 in every cycle after, the ID read answered during the init sweep, and the sweep ended 8,195 cycles after `rst_n` rose; 721 s (305 s of CPU); at layout size the same in 174 s with a sweep of 1,027 cycles | `make gate-sim GATE_TESTS=gate_reset_x`, netlists as above |
 | Synthesized netlists equal to the RTL | | 9 of 11 units proved (`sur_evt`, `sur_ing`, `sur_arith`, `sur_csr`, `sur_vdt`, `sur_tbl`, `sur_map`, `sur_thr`, `sur_wot`), in 11 s to 1,281 s each, three of them with x of the RTL left open; `sur_exp` no answer within 3,600 s; `sur_wsh` and the whole gate not proved (`doc/known_issues.rst`) | `make eq-synth`, run unit by unit as `make synth-one RUN=UNIT:UNIT SYNTH_STAGES=1` and `make eq-one` |
-| CI time | half an hour for all of CI; `.ci/run` within 75 minutes on two cores and 25 on eight | passed in 32.7 minutes in a clean clone pinned to two cores (`taskset -c 0,1`) at c57e8b8, of which `make test` took 12.8 minutes and 24.6 min of CPU; on eight cores CI8_FIGURE (tools README, section Run times) | `.ci/run` |
+| CI time | half an hour for all of CI; `.ci/run` within 75 minutes on two cores and 25 on eight | passed in 32.7 minutes in a clean clone pinned to two cores (`taskset -c 0,1`) at c57e8b8, of which `make test` took 12.8 minutes and 24.6 min of CPU; on all eight it passed in 18.4 minutes at c252ca2, with `make test` at 3.3 minutes (tools README, section Run times) | `.ci/run` |
 | Line and branch coverage of the RTL under every top-level test | 90% each | 98.6% of line points (635 of 644) and 98.3% of branch points (1,296 of 1,318), 209 of 213 cover bins, at reduced sizes in five parameter sets at 806cccb; the target itself fails on three of its 63 runs, and `top_wash_s5` and `top_place_orders` are left out (known issues, section Checks not run) | `make coverage` |
 | Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +161 ps at full size (3.47 M cells, 651,514 registers, 4,697 macros, 14.17 mm2), at commit 90df0c9, latest path from the commit register of `sur_vdt` into the exposure record of `sur_exp` at P10; met at reduced size with +110 ps and by every unit run at f2a5645 (`sur_wsh` at 29f39e5, the same RTL), `sur_wot` with its own constraints (design, section Area and timing after synthesis); timed as written without buffers, -385 ps at full size and misses in six other runs (known issues, section Timing); seven units laid out (section Layout); the RTL of the banked tables, `sur_thr` and `sur_wsh` has changed since, and of these runs only the unit runs of `sur_wsh`, `sur_thr` and `sur_tbl` were repeated, before the changes were merged, and met (known issues, section Timing) | `make synth SYNTH_RUNS=full`, `make synth` |
 | Area at full size, synthesis | none (the requirements estimate about 11 mm2 in about 4,000 macros) | 14.17 mm2, of it 13.66 mm2 in 4,697 macros and 10.53 mm2 the wash store; 63% of the 651,514 registers sit in table write buffers (design, section Area and timing after synthesis) | `make synth SYNTH_RUNS=full` |
@@ -213,7 +213,7 @@ it and its tier: `make mutants` runs the rows of tier `ci` against the CI tier, 
 five minutes on two cores. `make mutants-eqy` runs the equivalence proofs of the rows that no test can kill.
 
 On two cores (`taskset -c 0,1`) `.ci/run` passed in 32.7 minutes in a clean clone at c57e8b8, of which `make test`
-took 12.8 minutes, and on eight cores CI8_SHORT (tools README, section Run times).
+took 12.8 minutes, and on eight cores in 18.4 minutes at c252ca2 (tools README, section Run times).
 
 `make coverage` runs every top-level test under Verilator with line, branch and cover-point coverage, one build
 per parameter set at reduced sizes, and fails below 90% line or branch coverage or on a failed run (test plan,
