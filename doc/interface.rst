@@ -142,7 +142,7 @@ and is taken from beat 1. ``tuser[4]`` flags an error detected upstream.
    Bytes  Bits       Field             Kinds  Values
    =====  =========  ================  =====  ===========================================
    0      [7:0]      message type      all    1 new, 2 cancel, 3 replace
-   1      [15:8]     side              N C R  1 buy, 2 sell
+   1      [15:8]     side              N C R  1 buy, 2 sell, 3 sell short
    2      [23:16]    order type        N R    1 limit, 2 market
    3      [27:24]    lot code          N R    0 to 3, see `Lot and tick rules`_
    3      [31:28]    tick code         N R    0 to 4
@@ -223,8 +223,8 @@ that a message does not use are zero.
    Bits       Field           Content
    =========  ==============  ===========================================================
    [7:0]      message         1 NEW, 2 CANCEL, 3 REPLACE, 4 GATE_CANCEL
-   [15:8]     side            1 buy, 2 sell. From the descriptor. GATE_CANCEL: the
-                              resting order's side.
+   [15:8]     side            1 buy, 2 sell, 3 sell short. From the descriptor.
+                              GATE_CANCEL: the resting order's side code.
    [23:16]    order type      NEW and REPLACE: from the descriptor. Zero for CANCEL and
                               GATE_CANCEL.
    [63:32]    token           NEW: the new order's token. CANCEL: the target's token.
@@ -356,12 +356,21 @@ visible. It matters only for the cases listed in `Requests that meet`_.
 Checks and reason codes
 =======================
 
-Every packet gets one verdict. When several checks fail, the reason with the
-lowest code is reported. Each check applies to the kinds marked N (new), C (cancel)
-or R (replace), and a check that a kind skips never fails. The sanitizer checks
-(codes 0x01 to 0x0D) look at the packet alone. Every later check (codes 0x10 to
-0x32) is evaluated against the state reached by every operation launched before
-the packet, so one fixed priority covers both groups.
+Every packet gets one verdict. When several checks fail, the reason that ranks
+first is reported. The rank is the numeric order of the codes, except that
+``LOCATE`` (0x33) and ``LONG_SALE`` (0x34) rank directly after ``POSITION``
+(0x2A) and ahead of ``INDEX_FULL`` (0x2B) and every later code:
+
+.. code-block:: text
+
+   0x01 ... 0x2A, 0x33, 0x34, 0x2B ... 0x32
+
+The two codes were appended in release 1.1 so that no code changed its meaning.
+Each check applies to the kinds marked N (new), C (cancel) or R (replace), and a
+check that a kind skips never fails. The sanitizer checks (codes 0x01 to 0x0D)
+look at the packet alone. Every later check (codes 0x10 to 0x34) is evaluated
+against the state reached by every operation launched before the packet, so one
+fixed priority covers both groups.
 
 Sanitizer checks
 ----------------
@@ -395,7 +404,7 @@ Reason codes
    0x04  CRC              all    Bytes 60 to 63 differ from the CRC-32 of bytes 0 to 59.
    0x05  SEQUENCE         all    Bytes 4 to 7 differ from the expected sequence number.
    0x06  MSG_TYPE         all    Byte 0 is not 1, 2 or 3.
-   0x07  SIDE             N C R  Byte 1 is not 1 or 2.
+   0x07  SIDE             N C R  Byte 1 is not 1, 2 or 3.
    0x08  ORDER_TYPE       N R    Byte 2 is not 1 or 2.
    0x09  QTY_ZERO         N R    The quantity is 0.
    0x0A  QTY_RANGE        N R    Bit 31 of the quantity is set.
@@ -415,8 +424,8 @@ Reason codes
    0x17  SYMBOL_RULE      N R    The lot or tick code differs from the symbol record's.
    0x18  UNKNOWN_ORDER    C R    No live order has the key (session, original client order
                                  ID).
-   0x19  ORDER_MISMATCH   C R    The target's account, side or symbol (replace: also order
-                                 type) differs.
+   0x19  ORDER_MISMATCH   C R    The target's account, side code or symbol (replace: also
+                                 order type) differs.
    0x1A  ORDER_CLOSING    C R    The target is ``CANCEL_SENT``, ``REPLACE_SENT`` or an
                                  unconfirmed replacement.
    0x1B  DUPLICATE_ID     N R    A live order has the key (session, client order ID).
@@ -449,9 +458,12 @@ Reason codes
    0x31  WASH_CROSS       N R    The order crosses a resting order, policy REJECT_NEW or
                                  BOTH.
    0x32  WASH_RETRY       N R    The order crosses a resting order, policy CANCEL_OLD.
+   0x33  LOCATE           N R    A short sale would take the open short above the locate.
+   0x34  LONG_SALE        N R    A long sale of an account under the long-sale rule would
+                                 sell more than the account holds.
    ====  ===============  =====  ==========================================================
 
-Codes 0x0E, 0x0F and 0x33 to 0x3F are unused. The codes of the alarm and notice
+Codes 0x0E, 0x0F and 0x35 to 0x3F are unused. The codes of the alarm and notice
 beats are listed in `Alarms`_ and `ECC`_. The exact rules behind the codes from
 0x12 onwards are given in the sections that follow. Every sum and product in these
 checks is computed with enough bits that nothing wraps.
@@ -563,13 +575,59 @@ exposure record and the position record hold the running totals (layouts in
    ``CREDIT``          credit use + open buy + open sell + *N* > credit limit
    ``POSITION``        buy: net + position open buy quantity + *Q* > max position. Sell:
                        -net + position open sell quantity + *Q* > max position.
+   ``LOCATE``          sell short and open short + *Q* > locate
+   ``LONG_SALE``       sell (side 2), the account record's long-sale flag set, and
+                       net - (open sell quantity - open short) - *Q* < 0
    ==================  ==================================================================
 
-All limits are unsigned except max position and the net position, which are
-signed. The position totals are those of the (account, symbol) pair, and a pair
-without a position entry counts as zero. A replace is checked like a new order
-with its own quantity and notional, on top of the original order's reservation,
-which stays in place until the exchange answers.
+All limits are unsigned except max position, the net position and the locate,
+which are signed. The position totals are those of the (account, symbol) pair,
+and a pair without a position entry counts as zero, its locate included, so a
+short sale on such a pair fails ``LOCATE``. A sell short (side 3) is a sell for
+``OPEN_SELL``, ``CREDIT`` and ``POSITION`` and for wash matching. A replace is
+checked like a new order with its own quantity and notional, on top of the
+original order's reservation, open quantities and open short, which stay in
+place until the exchange answers.
+
+Short sales
+-----------
+
+A short sale is a sell of shares that the account has borrowed or arranged to
+borrow. Software gives each (account, symbol) pair a locate, the number of
+located shares still available, and the gate keeps the pair's open short, the
+sum of the leaves of its live short sales. Both are fields of the pair's
+position entry. A short sale passes ``LOCATE`` while its quantity fits between
+the open short and the locate.
+
+The locate is signed, because fills consume it and nothing but software adds to
+it. Every fill of a short sale lowers the locate by its whole fill quantity,
+with no floor, so an overfill, or a fill after software lowered the locate
+below the open short, leaves the locate below zero and the deficit visible. A
+later ``LOCATE`` command of +50 on a locate of -50 brings it to 0, and funds no
+new short sale. The locate saturates at -2^47 and 2^47-1, and nowhere else.
+
+The marking of an order is its side code, and it never changes. A cancel or
+replace must give its target's side code exactly, so a cancel with side 2 of a
+short sale fails ``ORDER_MISMATCH``, and a replace cannot turn a short sale into
+a long one or back. The order record, its wash slot and a gate cancel of it
+carry a short bit, and every egress beat of a short sale, gate cancels included,
+gives side 3.
+
+An account whose record has the long-sale flag set may sell long (side 2) only
+from shares it holds: its net position less the quantity of its live long sells
+(open sell quantity less open short) must cover the order. The flag is clear
+after the init sweep, and ``LONG_SALE`` then never fails. Short sales are not
+subject to ``LONG_SALE``, and long sales are not subject to ``LOCATE``.
+
+Lowering a locate below the open short leaves the working short sales alone
+and rejects new short sales until closes, or software, bring the open short
+back under it. Fills lower both by the same amount and so never close that gap.
+
+Example. Locate 150 and a short sale S1 of 100 working, so the open short is
+100. A fill of 100 on S1 closes it, lowers the open short to 0 and the locate
+to 50. A new short sale S2 of 100 that launches in the next cycle sees the
+state after the fill and fails ``LOCATE`` (0 + 100 > 50). The same holds for a
+``LOCATE`` command of -100 that launches just ahead of S2.
 
 Working orders
 ==============
@@ -680,8 +738,9 @@ queues gate cancels (see `Wash matching`_). An accepted packet has these effects
             sell grows by the notional and the working count by one. When the count was
             0, the working group is set to the account record's group. The position entry
             of (account, symbol) is created if absent, and its open buy or open sell
-            quantity grows by the quantity. A wash slot is inserted and the account's
-            repeat fingerprint is updated. Egress NEW.
+            quantity grows by the quantity, and for a short sale its open short too. The
+            record's short bit is set for a short sale. A wash slot is inserted and the
+            account's repeat fingerprint is updated. Egress NEW.
    CANCEL   The target's state becomes ``CANCEL_SENT``. Nothing else changes. Egress
             CANCEL with the target's token.
    REPLACE  The replacement is inserted exactly like a NEW, under the replace's client
@@ -695,7 +754,8 @@ queues gate cancels (see `Wash matching`_). An accepted packet has these effects
 
 Closing an order, which only events do, releases its remaining reservation from
 open buy or open sell, lowers the working count by one, lowers the position's
-open quantity on its side by its leaves, removes its index entry, frees its wash
+open quantity on its side by its leaves (and for a short sale the open short by
+its leaves too), removes its index entry, frees its wash
 slot if the slot still holds its handle, sets the state to ``FREE``, increments
 the generation and appends the handle to the free list. The other record fields
 keep their last values.
@@ -846,11 +906,13 @@ The effects behind the table are these.
   from the reservation and from open buy or open sell, and lowers the position's
   open quantity on the order's side by *q*. It adds *q* to the net position for a
   buy and subtracts it for a sell, and adds ``q * p`` to credit use, saturating at
-  2^64-1. Leaves that reach zero close the order.
+  2^64-1. Leaves that reach zero close the order. A FILL of a short sale also
+  lowers the open short by the part of *q* that the leaves cover (all of *q*, or
+  the leaves for an overfill) and the locate by the whole *q*.
 - The second REPLACE_ACK operation sets the replacement's leaves from *L* to the
   event's leaves *L'*, releases ``(L - L') * price`` from the reservation and
-  from open buy or open sell, lowers the position's open quantity by ``L - L'``,
-  clears the replacement flag and sets the state to ``WORKING``. When *L'* is 0
+  from open buy or open sell, lowers the position's open quantity (and for a
+  short sale the open short) by ``L - L'``, clears the replacement flag and sets the state to ``WORKING``. When *L'* is 0
   it closes the replacement.
 - The first REPLACE_REJECT operation closes the replacement. The second sets the
   original (token 2) to ``WORKING`` only when the first was applied, the original
@@ -923,15 +985,16 @@ and it never forwards an order that would cross a live order of its own group on
 the opposite side. The wash store has 2 x ``WASH_SETS`` sets x 8 ways, placed by
 two-choice hashing. At full size that is 2 x 4,096 sets (32,768 group and symbol
 pairs with slack). Each entry has 16 slots per side, and each slot holds a live
-order's token, session, price, a market flag and a cancel-pending mark. The group
-is the account record's group at launch.
+order's token, session, price, a market flag, a cancel-pending mark and a short
+bit. A short sale takes a slot on the sell side. The group is the account
+record's group at launch.
 
 Every live order keeps the place of its slot (sub-table, set and way of its entry)
 in a WASH_LOC word at its handle, written when the order takes the slot. A close
 reads that word to find the slot, so events need neither the group nor the entry's
 key.
 
-.. table:: Wash slot (102 bits)
+.. table:: Wash slot (103 bits)
 
    ========  ===========  ============================================================
    Bits      Field        Content
@@ -942,6 +1005,7 @@ key.
    [6:3]     session      The order's session.
    [38:7]    token        The order's token.
    [101:39]  price        The descriptor's limit price, 0 for a market order.
+   [102]     short        The order is a short sale.
    ========  ===========  ============================================================
 
 Every accepted new order and every accepted replacement takes a slot on its side
@@ -973,8 +1037,10 @@ order while a crossing order of its group rests. When any crossing slot is
 already marked cancel-pending, the order is rejected with ``WASH_PENDING`` under
 every policy, and no cancel is sent, not even for the crossing slots that are not
 marked. Cancels are sent only when the order's final reason is ``WASH_RETRY``, or
-``WASH_CROSS`` under BOTH. An order rejected for any reason of lower code sends
-none. ``WASH_SET_FULL`` and ``WASH_SIDE_FULL`` are decided for the slot the order
+``WASH_CROSS`` under BOTH. An order rejected for any reason that ranks ahead of
+these sends none, ``LOCATE`` and ``LONG_SALE`` included, so a short sale that
+fails ``LOCATE`` and would cross a resting buy under CANCEL_OLD is rejected with
+``LOCATE``, marks no slot and cancels nothing. ``WASH_SET_FULL`` and ``WASH_SIDE_FULL`` are decided for the slot the order
 would take, and cancel-pending slots count as taken.
 
 The retry rule of CANCEL_OLD works as follows. The client gets ``WASH_RETRY``
@@ -1096,9 +1162,9 @@ Repeated orders
 ---------------
 
 Every account keeps the fingerprint of its last accepted new order or
-replacement: symbol, side, quantity, price as in the descriptor (0 for market
-orders) and the launch time *t*. An order launched at *T* fails ``REPEAT`` when
-its symbol, side, quantity and price equal the fingerprint and
+replacement: symbol, side code, quantity, price as in the descriptor (0 for
+market orders) and the launch time *t*. An order launched at *T* fails ``REPEAT``
+when its symbol, side code, quantity and price equal the fingerprint and
 ``(T - t) mod 2^64 < REPEAT_NS``. ``REPEAT_NS`` = 0, its reset value, turns the
 check off. The fingerprint is zero after reset and cannot match, because its
 quantity is 0.
@@ -1175,7 +1241,8 @@ record is live with a matching generation (for the words after it).
    REF_PRICE         none. The reference fields of the SYMBOL word are written without
                      being read.
    Garbage event     none
-   Table command     the addressed word (LOCK: its word, POSITION: both sets, INDEX:
+   Table command     the addressed word (LOCK: its word, POSITION and LOCATE: both
+                     POSITION sets of the pair, INDEX:
                      the four ways of the bucket, WASH: the set's tag word and the
                      named way's payload word). BUCKET and EXECID writes use none,
                      and an ORDER write uses the two INDEX buckets of the key it
@@ -1352,6 +1419,8 @@ checked as usual.
    BUCKET      Writes the account's word to its reset value: a full bucket and a
                zero repeat fingerprint.
    EXECID      Empties the set and sets its round-robin pointer to way 0.
+   LOCATE      Never recovers a word. It writes nothing when the pair is not
+               found beside a candidate set that reads with a double-bit error.
    ==========  =====================================================================
 
 An ORDER write retires the handle in ``TBL_ADDR``, whatever its record holds.
@@ -1635,6 +1704,28 @@ accepts every listed outcome.
         command is busy
    28   ``TBL_DATA`` written while a write  ``OKAY`` at once. The busy command keeps the
         command is busy                     record it captured.
+   29   ``LOCATE`` command and orders on    Serial. An order with the command in its stamp
+        its pair                            sees the new locate, any other the old one.
+   30   Fill of a short sale and a new      Serial. The new short sale sees the open short
+        short sale of the pair in the next  and the locate that the fill left (see `Short
+        slot                                sales`_).
+   31   ``LOCATE`` command and a fill of    Serial. Both change the locate, and the order
+        the pair in adjacent slots          of the two decides only what an order between
+                                            them sees.
+   32   ``LOCATE`` command on a pair that   Serial. When the order launched first, the
+        has no entry and an order that      command adds to the entry that the order
+        creates it, in adjacent slots       created, and when the command launched first,
+                                            the order finds the entry that it created.
+                                            Either way the pair has one entry.
+   33   Locate lowered below the open       The working short sales are not touched. New
+        short while short sales are in      short sales launched after the command fail
+        flight                              ``LOCATE`` until the open short is back under
+                                            the locate.
+   34   Replace of a short sale and a fill  Serial, as case 2. The replacement is checked
+        of the original in adjacent slots   against the open short and locate that the
+                                            fill left or that it will meet, and the
+                                            original's open short stays until the replace
+                                            ack or reject.
    ===  ==================================  ==============================================
 
 
@@ -1662,7 +1753,7 @@ values.
    Offset  Name             Access  Reset       Content
    ======  ===============  ======  ==========  ===========================================
    0x0000  ID               RO      0x53505452  ASCII "SPTR".
-   0x0004  VERSION          RO      0x00010000  Version 1.0.
+   0x0004  VERSION          RO      0x00010100  Version 1.1.
    0x0008  CTRL             RW      0           Control bits.
    0x000C  STATUS           RO      0           Status bits.
    0x0010  SESSION_KILL     RW      0           Bit *s* kills session *s*, bits [15:0].
@@ -1725,7 +1816,8 @@ values.
    TBL_STATUS  [0]    BUSY         The command has not finished.
    TBL_STATUS  [1]    DOUBLE       The command found a double-bit error.
    TBL_STATUS  [2]    SINGLE       The command corrected a single-bit error.
-   TBL_STATUS  [3]    NOT_FOUND    A POSITION read found no entry.
+   TBL_STATUS  [3]    NOT_FOUND    A POSITION read found no entry, or a POSITION write
+                                   or LOCATE found neither the pair nor room for it.
    TBL_STATUS  [4]    BAD_CMD      The command was refused.
    ==========  =====  ===========  ========================================================
 
@@ -1810,7 +1902,43 @@ records back to back therefore polls ``BUSY`` only before ``TBL_CMD``.
    BUCKET    11  no    reset   account. A write sets the word to its reset value and
                                ignores the data.
    EXECID    12  no    empty   set. A write empties the set and ignores the data.
+   LOCATE    14  no    adds    account. ``TBL_DATA`` bits [47:0] hold a signed delta
+                               and ``TBL_DATA[15]`` bits [15:0] the symbol, as for a
+                               POSITION write. See `Locate command`_.
    ========  ==  ====  ======  ==========================================================
+
+Locate command
+--------------
+
+A LOCATE command adds its delta to the locate of one (account, symbol) pair, as
+one operation in the slot pipeline on the pair's position word, so it is atomic
+between operations. A delta is used rather than a new value because fills
+consume the locate while software works, and a read followed by a write would
+lose them. The sum saturates at -2^47 and 2^47-1. The command never rebuilds a
+word that it cannot read, because a delta carries no record to restore.
+
+.. table:: Outcomes of a LOCATE command
+
+   ============================================  ===========================================
+   Position sets of the pair                     Outcome
+   ============================================  ===========================================
+   The pair is found in a set that reads         The locate becomes locate + delta, and every
+   without a double-bit error                    other field stays. ``DOUBLE`` is set when
+                                                 the other set reads with a double-bit error.
+   Not found, no set with a double-bit error,    The entry is created where a new key is
+   room in a set                                 placed (see `Working orders`_), with the
+                                                 delta as its locate and every other field
+                                                 zero.
+   Not found, a set reads with a double-bit      ``DOUBLE``. Nothing is written.
+   error
+   Not found, both sets full                     ``NOT_FOUND``. Nothing is written.
+   ============================================  ===========================================
+
+A pair held only in a set that reads with a double-bit error counts as not
+found. ``SINGLE`` is set when a word was corrected, and every finding is
+reported as for any operation. Restoring a damaged set remains the POSITION
+write's job. A POSITION read returns the locate and the open short with the
+rest of the record, and a POSITION write sets them with it.
 
 Atomic limit update
 -------------------
@@ -1838,6 +1966,8 @@ bit 0. Unlisted bits read as zero and are ignored on write.
    ACCOUNT   [1]        kill             Account kill switch.
    ACCOUNT   [13:2]     group            Beneficial-owner group.
    ACCOUNT   [25:14]    limit            Index of its limit record.
+   ACCOUNT   [26]       long sale        Long sales must be covered by the net position
+                                         (``LONG_SALE``).
    LIMIT     [31:0]     max quantity     Maximum order quantity.
    LIMIT     [95:32]    max notional     Maximum order notional.
    LIMIT     [159:96]   max open buy     Maximum open buy notional.
@@ -1863,7 +1993,10 @@ bit 0. Unlisted bits read as zero and are ignored on write.
    POSITION  [63:0]     net              Executed net position in shares, signed, buys
                                          positive.
    POSITION  [127:64]   open buy         Sum of the leaves of live buys.
-   POSITION  [191:128]  open sell        Sum of the leaves of live sells.
+   POSITION  [191:128]  open sell        Sum of the leaves of live sells, short sales
+                                         included.
+   POSITION  [239:192]  locate           Located shares still available, signed.
+   POSITION  [287:240]  open short       Sum of the leaves of live short sales.
    ORDER     [2:0]      state            Order state code.
    ORDER     [19:3]     generation       Generation of the handle.
    ORDER     [23:20]    session          Session.
@@ -1871,6 +2004,7 @@ bit 0. Unlisted bits read as zero and are ignored on write.
    ORDER     [25]       market           1 for a market order.
    ORDER     [26]       replacement      A replacement not yet confirmed by its replace
                                          ack.
+   ORDER     [27]       short            A short sale (side code 3). Side is then 1.
    ORDER     [47:32]    account          Account.
    ORDER     [63:48]    symbol           Symbol.
    ORDER     [79:64]    link             Handle of the other order of a replace, set when
@@ -1884,7 +2018,7 @@ bit 0. Unlisted bits read as zero and are ignored on write.
    ORDER     [383:320]  client order ID  Client order ID.
    WASH      [25:0]     key              ``{group[11:0], symbol[13:0]}`` of the entry.
    WASH      [26]       entry valid      The way holds an entry.
-   WASH      [133:32]   slot             The selected slot, as in `Wash matching`_.
+   WASH      [134:32]   slot             The selected slot, as in `Wash matching`_.
    ========  =========  ===============  ==================================================
 
 Reset

@@ -18,11 +18,13 @@ module sur_exp (
   ctl_data_p0,
   map_group_p5,
   map_limits_p5,
+  map_long_sale_p5,
   ari_notional_p9,
   wot_ev_valid_p4,
   wot_ev_account_p4,
   wot_ev_symbol_p4,
   wot_ev_sell_p4,
+  wot_ev_short_p4,
   wot_ev_close_p9,
   wot_ev_leaves_p9,
   wot_ev_reserved_p9,
@@ -62,12 +64,14 @@ module sur_exp (
   input [SUR_CTL_DATA_W-1:0] ctl_data_p0;
   input [SUR_GROUP_W-1:0] map_group_p5;
   input [SUR_LIM_W-1:0] map_limits_p5;
+  input map_long_sale_p5;
   /* verilator lint_on UNUSEDSIGNAL */
   input [SUR_NOTIONAL_W-1:0] ari_notional_p9;
   input wot_ev_valid_p4;
   input [SUR_ACCT_FIELD_W-1:0] wot_ev_account_p4;
   input [SUR_SYM_FIELD_W-1:0] wot_ev_symbol_p4;
   input wot_ev_sell_p4;
+  input wot_ev_short_p4;
   input [1:0] wot_ev_close_p9;
   input [2*SUR_QTY_W-1:0] wot_ev_leaves_p9;
   input [2*SUR_NOTIONAL_W-1:0] wot_ev_reserved_p9;

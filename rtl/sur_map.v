@@ -39,6 +39,7 @@ module sur_map #(
   map_group_p5,
   map_policy_p5,
   map_limits_p5,
+  map_long_sale_p5,
   map_fail_p10,
   map_reason_p10,
   map_dbe_p10,
@@ -82,6 +83,7 @@ module sur_map #(
   output [SUR_GROUP_W-1:0] map_group_p5;
   output [SUR_POLICY_W-1:0] map_policy_p5;
   output [SUR_LIM_W-1:0] map_limits_p5;
+  output map_long_sale_p5;
   output map_fail_p10;
   output [SUR_REASON_W-1:0] map_reason_p10;
   output map_dbe_p10;
@@ -828,21 +830,22 @@ module sur_map #(
   );
 
   // outputs
-  assign map_group_p5   = group_p5;
-  assign map_policy_p5  = policy_p5;
-  assign map_limits_p5  = limits_p5;
-  assign map_fail_p10   = map_fail_q;
-  assign map_reason_p10 = map_reason_q;
-  assign map_dbe_p10    = map_dbe_q;
-  assign map_stall      = lock_stall | report_stall;
-  assign map_init_done  = account_init_done & limit_init_done & group_init_done & lock_init_done;
-  assign map_ctl_done   = ctl_done_q;
-  assign map_ctl_rdata  = {{(SUR_CTL_DATA_W - SUR_LIM_W) {1'b0}}, ctl_rdata_q};
-  assign map_ctl_status = ctl_status_q;
-  assign map_ecc_valid  = report_valid;
-  assign map_ecc_double = report_out[SUR_ER_DOUBLE];
-  assign map_ecc_table  = report_out[SUR_ER_TABLE+:SUR_TID_W];
-  assign map_ecc_addr   = report_out[SUR_ER_ADDR+:16];
+  assign map_group_p5     = group_p5;
+  assign map_policy_p5    = policy_p5;
+  assign map_limits_p5    = limits_p5;
+  assign map_long_sale_p5 = 1'b0;
+  assign map_fail_p10     = map_fail_q;
+  assign map_reason_p10   = map_reason_q;
+  assign map_dbe_p10      = map_dbe_q;
+  assign map_stall        = lock_stall | report_stall;
+  assign map_init_done    = account_init_done & limit_init_done & group_init_done & lock_init_done;
+  assign map_ctl_done     = ctl_done_q;
+  assign map_ctl_rdata    = {{(SUR_CTL_DATA_W - SUR_LIM_W) {1'b0}}, ctl_rdata_q};
+  assign map_ctl_status   = ctl_status_q;
+  assign map_ecc_valid    = report_valid;
+  assign map_ecc_double   = report_out[SUR_ER_DOUBLE];
+  assign map_ecc_table    = report_out[SUR_ER_TABLE+:SUR_TID_W];
+  assign map_ecc_addr     = report_out[SUR_ER_ADDR+:16];
 
 `ifndef SYNTHESIS
   // Read-back of an account's lock bit for testbenches, on a quiet table

@@ -143,6 +143,7 @@ module sur_top #(
   wire [SUR_GROUP_W-1:0] map_group_p5;
   wire [SUR_POLICY_W-1:0] map_policy_p5;
   wire [SUR_LIM_W-1:0] map_limits_p5;
+  wire map_long_sale_p5;
   wire map_fail_p10;
   wire [SUR_REASON_W-1:0] map_reason_p10;
   wire map_dbe_p10;
@@ -168,6 +169,7 @@ module sur_top #(
   wire [SUR_ACCT_FIELD_W-1:0] wot_ev_account_p4;
   wire [SUR_SYM_FIELD_W-1:0] wot_ev_symbol_p4;
   wire wot_ev_sell_p4;
+  wire wot_ev_short_p4;
   wire [SUR_NOTIONAL_W-1:0] wot_ev_amount_p9;
   wire [1:0] wot_ev_close_p9;
   wire [2*SUR_QTY_W-1:0] wot_ev_leaves_p9;
@@ -379,6 +381,7 @@ module sur_top #(
       .map_group_p5       (map_group_p5),
       .map_policy_p5      (map_policy_p5),
       .map_limits_p5      (map_limits_p5),
+      .map_long_sale_p5   (map_long_sale_p5),
       .map_fail_p10       (map_fail_p10),
       .map_reason_p10     (map_reason_p10),
       .map_dbe_p10        (map_dbe_p10),
@@ -451,6 +454,7 @@ module sur_top #(
       .wot_ev_account_p4 (wot_ev_account_p4),
       .wot_ev_symbol_p4  (wot_ev_symbol_p4),
       .wot_ev_sell_p4    (wot_ev_sell_p4),
+      .wot_ev_short_p4   (wot_ev_short_p4),
       .wot_ev_amount_p9  (wot_ev_amount_p9),
       .wot_ev_close_p9   (wot_ev_close_p9),
       .wot_ev_leaves_p9  (wot_ev_leaves_p9),
@@ -489,11 +493,13 @@ module sur_top #(
       .ctl_data_p0       (ctl_data_p0),
       .map_group_p5      (map_group_p5),
       .map_limits_p5     (map_limits_p5),
+      .map_long_sale_p5  (map_long_sale_p5),
       .ari_notional_p9   (ari_notional_p9),
       .wot_ev_valid_p4   (wot_ev_valid_p4),
       .wot_ev_account_p4 (wot_ev_account_p4),
       .wot_ev_symbol_p4  (wot_ev_symbol_p4),
       .wot_ev_sell_p4    (wot_ev_sell_p4),
+      .wot_ev_short_p4   (wot_ev_short_p4),
       .wot_ev_close_p9   (wot_ev_close_p9),
       .wot_ev_leaves_p9  (wot_ev_leaves_p9),
       .wot_ev_reserved_p9(wot_ev_reserved_p9),

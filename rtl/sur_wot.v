@@ -36,6 +36,7 @@ module sur_wot #(
   wot_ev_account_p4,
   wot_ev_symbol_p4,
   wot_ev_sell_p4,
+  wot_ev_short_p4,
   wot_ev_amount_p9,
   wot_ev_close_p9,
   wot_ev_leaves_p9,
@@ -86,6 +87,7 @@ module sur_wot #(
   output [SUR_ACCT_FIELD_W-1:0] wot_ev_account_p4;
   output [SUR_SYM_FIELD_W-1:0] wot_ev_symbol_p4;
   output wot_ev_sell_p4;
+  output wot_ev_short_p4;
   output [SUR_NOTIONAL_W-1:0] wot_ev_amount_p9;
   output [1:0] wot_ev_close_p9;
   output [2*SUR_QTY_W-1:0] wot_ev_leaves_p9;
@@ -395,6 +397,7 @@ module sur_wot #(
   assign wot_ev_account_p4 = k_rec[SUR_ORD_ACCOUNT+:SUR_ACCT_FIELD_W];
   assign wot_ev_symbol_p4  = k_rec[SUR_ORD_SYMBOL+:SUR_SYM_FIELD_W];
   assign wot_ev_sell_p4    = k_rec[SUR_ORD_SIDE];
+  assign wot_ev_short_p4   = k_rec[SUR_ORD_SHORT];
 
   // amount: record price times the fill quantity or the new leaves, P6 to P9
   localparam M = ST_EV_PRICE;

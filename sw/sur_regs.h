@@ -32,7 +32,7 @@
 
 #define SUR_TBL_DATA_WORDS    16u
 #define SUR_ID_VALUE          0x53505452u
-#define SUR_VERSION_VALUE     0x00010000u
+#define SUR_VERSION_VALUE     0x00010100u
 
 #define SUR_CTRL_GLOBAL_KILL  (1u << 0)
 #define SUR_CTRL_SCRUB_EN     (1u << 1)
@@ -66,13 +66,24 @@
 #define SUR_TID_WASH      10u
 #define SUR_TID_BUCKET    11u
 #define SUR_TID_EXECID    12u
+#define SUR_TID_LOCATE    14u
 
 /* Further table identifiers, seen only in ERR_INFO and in ECC alarm details */
 #define SUR_TID_FREE      9u
 #define SUR_TID_WASH_LOC  13u
 
-/* POSITION write: the symbol sits in TBL_DATA[15] bits [15:0] */
+/* POSITION write and LOCATE: the symbol sits in TBL_DATA[15] bits [15:0] */
 #define SUR_TBL_DATA_POS_SYMBOL 15u
+
+/* LOCATE: signed delta in TBL_DATA bits [47:0], saturating sum */
+#define SUR_LOCATE_BITS   48u
+#define SUR_LOCATE_MAX    ((1LL << 47) - 1)
+#define SUR_LOCATE_MIN    (-(1LL << 47))
+
+/* Reason codes that rank out of numeric order: directly after POSITION (0x2A) */
+#define SUR_RSN_POSITION  0x2Au
+#define SUR_RSN_LOCATE    0x33u
+#define SUR_RSN_LONG_SALE 0x34u
 
 /* REASON_COUNT of the alarm and notice codes */
 #define SUR_CODE_EV_FIRST   0x40u

@@ -21,6 +21,8 @@ localparam SUR_SEQ_W = 32;
 localparam SUR_EXECID_W = 32;
 localparam SUR_BP_W = 16;
 localparam SUR_POSITION_W = 64;
+localparam SUR_LOCATE_W = 48;
+localparam SUR_OPEN_SHORT_W = 48;
 localparam SUR_COUNT_W = 16;
 localparam SUR_REASON_W = 8;
 localparam SUR_STAMP_W = 32;
@@ -31,6 +33,10 @@ localparam SUR_STATE_W = 3;
 
 // Notional range: an order notional at or above 2^63 is rejected
 localparam SUR_NOTIONAL_MAX_LOG2 = 63;
+
+// Locate: a signed count that saturates at its own extremes
+localparam [SUR_LOCATE_W-1:0] SUR_LOCATE_MAX = {1'b0, {(SUR_LOCATE_W - 1) {1'b1}}};
+localparam [SUR_LOCATE_W-1:0] SUR_LOCATE_MIN = {1'b1, {(SUR_LOCATE_W - 1) {1'b0}}};
 
 // Table sizes at full size (top-level parameter defaults)
 localparam SUR_ACCOUNTS = 16384;
@@ -99,7 +105,7 @@ localparam [SUR_OP_W-1:0] SUR_OP_EV_UNSOL_CANCEL = 5'd16;
 localparam [SUR_OP_W-1:0] SUR_OP_EV_REF_PRICE = 5'd17;
 localparam [SUR_OP_W-1:0] SUR_OP_EV_BAD = 5'd18;
 localparam [SUR_OP_W-1:0] SUR_OP_EV_REPL_RESTORE = 5'd19;
-// Slot table commands take the kinds 20 to 29. A write acts at P11 and takes its
+// Slot table commands take the kinds 20 to 30. A write acts at P11 and takes its
 // address and data from ctl_addr_p0 and ctl_data_p0, which hold still from the
 // launch until the command is done. SUR_OP_CTL_CLEAR acts on the table that
 // ctl_table_p0 names: INDEX, WASH, BUCKET or EXECID.
@@ -114,7 +120,8 @@ localparam [SUR_OP_W-1:0] SUR_OP_CTL_EXP_READ = 5'd26;
 localparam [SUR_OP_W-1:0] SUR_OP_CTL_POS_READ = 5'd27;
 localparam [SUR_OP_W-1:0] SUR_OP_CTL_ORDER_READ = 5'd28;
 localparam [SUR_OP_W-1:0] SUR_OP_CTL_WASH_READ = 5'd29;
-localparam [SUR_OP_W-1:0] SUR_OP_CTL_LAST = 5'd29;
+localparam [SUR_OP_W-1:0] SUR_OP_CTL_LOCATE = 5'd30;
+localparam [SUR_OP_W-1:0] SUR_OP_CTL_LAST = 5'd30;
 
 // Descriptor message types, sides, order types
 localparam [7:0] SUR_MSG_NEW = 8'd1;
@@ -122,6 +129,7 @@ localparam [7:0] SUR_MSG_CANCEL = 8'd2;
 localparam [7:0] SUR_MSG_REPLACE = 8'd3;
 localparam [7:0] SUR_SIDE_BUY = 8'd1;
 localparam [7:0] SUR_SIDE_SELL = 8'd2;
+localparam [7:0] SUR_SIDE_SHORT = 8'd3;
 localparam [7:0] SUR_ORD_LIMIT = 8'd1;
 localparam [7:0] SUR_ORD_MARKET = 8'd2;
 
@@ -206,7 +214,9 @@ localparam SUR_R_DETAIL = 96;
 localparam SUR_STAMP_EVT = 0;
 localparam SUR_STAMP_CTL = 16;
 
-// Reason codes. Among several failed checks the lowest code is reported.
+// Reason codes. Among several failed checks the one that ranks first is
+// reported: the numeric order, except that LOCATE and LONG_SALE rank directly
+// after POSITION.
 localparam [SUR_REASON_W-1:0] SUR_RSN_NONE = 8'h00;
 localparam [SUR_REASON_W-1:0] SUR_RSN_TRUNCATED = 8'h01;
 localparam [SUR_REASON_W-1:0] SUR_RSN_TOO_LONG = 8'h02;
@@ -256,6 +266,8 @@ localparam [SUR_REASON_W-1:0] SUR_RSN_WASH_SIDE_FULL = 8'h2F;
 localparam [SUR_REASON_W-1:0] SUR_RSN_WASH_PENDING = 8'h30;
 localparam [SUR_REASON_W-1:0] SUR_RSN_WASH_CROSS = 8'h31;
 localparam [SUR_REASON_W-1:0] SUR_RSN_WASH_RETRY = 8'h32;
+localparam [SUR_REASON_W-1:0] SUR_RSN_LOCATE = 8'h33;
+localparam [SUR_REASON_W-1:0] SUR_RSN_LONG_SALE = 8'h34;
 
 // Alarm and notice codes on the reject stream
 localparam [SUR_REASON_W-1:0] SUR_RSN_EV_GARBAGE = 8'h40;
@@ -297,6 +309,7 @@ localparam [SUR_TID_W-1:0] SUR_TID_WASH = 4'd10;
 localparam [SUR_TID_W-1:0] SUR_TID_BUCKET = 4'd11;
 localparam [SUR_TID_W-1:0] SUR_TID_EXECID = 4'd12;
 localparam [SUR_TID_W-1:0] SUR_TID_WASH_LOC = 4'd13;
+localparam [SUR_TID_W-1:0] SUR_TID_LOCATE = 4'd14;
 
 // ECC report entry, one finding: into sur_ecc_q and from each unit to sur_csr_ecc
 localparam SUR_ER_DOUBLE = 0;
@@ -304,8 +317,10 @@ localparam SUR_ER_TABLE = 1;
 localparam SUR_ER_ADDR = 5;
 localparam SUR_ER_W = 21;
 
-// Position write: the symbol sits in TBL_DATA[15] bits [15:0]
+// Position write and LOCATE: the symbol sits in TBL_DATA[15] bits [15:0], and
+// the LOCATE delta in bits [47:0]
 localparam SUR_PW_SYMBOL = 480;
+localparam SUR_LC_DELTA = 0;
 
 // Control operations: data bus and address widths
 localparam SUR_CTL_DATA_W = 512;
@@ -316,7 +331,8 @@ localparam SUR_ACC_VALID = 0;
 localparam SUR_ACC_KILL = 1;
 localparam SUR_ACC_GROUP = 2;
 localparam SUR_ACC_LIMIT = 14;
-localparam SUR_ACC_W = 26;
+localparam SUR_ACC_LONG_SALE = 26;
+localparam SUR_ACC_W = 27;
 
 // Limit record
 localparam SUR_LIM_MAX_QTY = 0;
@@ -354,7 +370,9 @@ localparam SUR_EXP_W = 220;
 localparam SUR_POS_NET = 0;
 localparam SUR_POS_OPEN_BUY = 64;
 localparam SUR_POS_OPEN_SELL = 128;
-localparam SUR_POS_W = 192;
+localparam SUR_POS_LOCATE = 192;
+localparam SUR_POS_OPEN_SHORT = 240;
+localparam SUR_POS_W = 288;
 
 // Order record (software view)
 localparam SUR_ORD_STATE = 0;
@@ -363,6 +381,7 @@ localparam SUR_ORD_SESSION = 20;
 localparam SUR_ORD_SIDE = 24;
 localparam SUR_ORD_IS_MARKET = 25;
 localparam SUR_ORD_REPLACEMENT = 26;
+localparam SUR_ORD_SHORT = 27;
 localparam SUR_ORD_ACCOUNT = 32;
 localparam SUR_ORD_SYMBOL = 48;
 localparam SUR_ORD_LINK = 64;
@@ -390,7 +409,8 @@ localparam SUR_WS_SESSION = 3;
 localparam SUR_WS_TOKEN = 7;
 localparam SUR_WS_PRICE = 39;
 localparam SUR_WS_PRICE_W = 63;
-localparam SUR_WS_W = 102;
+localparam SUR_WS_SHORT = 102;
+localparam SUR_WS_W = 103;
 
 // WASH table read: selection in TBL_DATA, result layout
 localparam SUR_WR_SEL_WAY = 0;
@@ -403,17 +423,19 @@ localparam SUR_WR_SLOT = 32;
 // Gate cancel of one crossing slot, as the wash matcher hands it to the verdict unit
 localparam SUR_GC_TOKEN = 0;
 localparam SUR_GC_SESSION = 32;
-localparam SUR_GC_W = 36;
+localparam SUR_GC_SHORT = 36;
+localparam SUR_GC_W = 37;
 
 // Account bucket word: token bucket and repeat fingerprint of one account
 localparam SUR_BK_DEFICIT = 0;
 localparam SUR_BK_MARK = 32;
 localparam SUR_BK_SYMBOL = 64;
 localparam SUR_BK_SIDE = 78;
-localparam SUR_BK_QTY = 79;
-localparam SUR_BK_PRICE = 111;
-localparam SUR_BK_TIME = 175;
-localparam SUR_BK_W = 239;
+localparam SUR_BK_SIDE_W = 2;
+localparam SUR_BK_QTY = 80;
+localparam SUR_BK_PRICE = 112;
+localparam SUR_BK_TIME = 176;
+localparam SUR_BK_W = 240;
 localparam SUR_BUCKET_W = 32;
 
 // Execution-ID filter set: four ways of valid bit and ID, then the round-robin way

@@ -35,7 +35,7 @@ localparam SUR_TBL_DATA_WORDS = 16;
 localparam SUR_REASON_COUNTERS = 256;
 
 localparam [31:0] SUR_ID_VALUE = 32'h5350_5452;
-localparam [31:0] SUR_VERSION_VALUE = 32'h0001_0000;
+localparam [31:0] SUR_VERSION_VALUE = 32'h0001_0100;
 
 // CTRL bits
 localparam SUR_CTRL_GLOBAL_KILL = 0;
