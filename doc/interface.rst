@@ -1170,8 +1170,9 @@ record is live with a matching generation (for the words after it).
                      EXECID set (not for the second operation of a REPLACE_ACK or
                      REPLACE_REJECT), and for a report that closes its order or
                      clears a wash mark, the WASH_LOC word of the handle and the WASH
-                     entry it names. The second REPLACE_REJECT operation uses only the
-                     original's ORDER record.
+                     entry it names (see the table of wash words per report below).
+                     The second REPLACE_REJECT operation uses only the original's
+                     ORDER record.
    REF_PRICE         none. The reference fields of the SYMBOL word are written without
                      being read.
    Garbage event     none
@@ -1251,11 +1252,102 @@ so the buy finds no entry and, if no other tag of its two sets reads with a
 double-bit error, it is checked as usual and creates the entry again when it is
 accepted. When the close does not commit, the buy is rejected with ``ECC``.
 
+The payload word of a wash entry is read early, and the writes of the six operations
+launched just ahead of the reader have not landed when it reads. The reader is a NEW
+or REPLACE whose entry exists, an execution report that closes its order or clears
+its mark, a WASH command or an ORDER write. The place it reads is the one it has
+after every operation launched six or more slots ahead: for an order, the way whose
+tag holds its key, for an event or an ORDER write, the place in its WASH_LOC word,
+and for a WASH command, the named way. The word it reads is the one left by the
+operations launched seven or more slots ahead. The table below gives the rule for an
+error in that word, by the distance *d* in slots from the launch of the writer to
+the launch of the reader.
+
+.. table:: Error in a payload word that a write ahead replaces
+
+   ==========  ===================================  ===============  ===================
+   *d*         Word read                            Error counted    Double-bit error
+   ==========  ===================================  ===============  ===================
+   1 to 5      The old word at the reader's place.  Yes, at the      Decides nothing.
+               An entry that the writer creates is  place read.
+               not yet seen, so no word of it is
+               read. An entry that the writer
+               removes is still read.
+   6           The old word at the reader's place.  Yes, at the      Decides nothing.
+               An entry that the writer creates is  place read.
+               read, and one that it removes is
+               not.
+   7 or more   The word as written.                 No error is      Not found.
+                                                    found.
+   ==========  ===================================  ===============  ===================
+
+The error counted is the one in the word that the read returned, with the table
+and address of the place read, also when the reader has lost that place or
+moved to another one before its decision. The reader decides on its entry as
+every operation ahead of it left it, which is serial execution: an order whose
+entry was removed ahead finds no entry, and one whose entry was created ahead
+sees the word the creator wrote. A double-bit error that the read found decides
+only when no write of an operation ahead replaced the word.
+
+As an example, a sell of group 9 and symbol 7 rests alone in the entry in way 2 of
+set 0x023 of sub-table 0, and the payload word of that way holds a single-bit error
+(a double-bit error would stop the close below). A CANCEL_ACK closes the sell,
+counts the error and removes the entry, and a buy of group 9 and symbol 7 launches
+three slots after it. The buy reads the old word, so ``ECC_SINGLES`` grows by one
+more and a second ``ECC_SINGLE`` notice names WASH address 0x0023. The buy then
+finds no entry, is checked as usual and creates the entry again when it is accepted.
+A buy launched six slots after the CANCEL_ACK already sees the entry removed and
+reads no payload word, and one launched seven or more slots after it counts nothing
+either.
+
+A WASH command, and an ORDER write for its WASH_LOC and payload words, give in
+``TBL_STATUS`` every finding that they count in those words, each word on its own,
+also in a word that a write ahead replaced after the read: ``SINGLE`` for a
+single-bit finding and ``DOUBLE`` for a double-bit one. A double-bit error in such a
+word decides nothing, so a WASH read returns the word as written, a WASH write
+empties the named way only, unless the tag word of the set still reads with a
+double-bit error after the writes ahead, and an ORDER write frees the handle's slot
+as usual. Software therefore finds every finding of its command in ``TBL_STATUS``,
+in the counters and in ``ERR_INFO`` alike.
+
 An execution report whose handle is below ``ORDERS`` reads the words after its
-record whether the record is live or not, and it counts and reports their errors
-in either case. Those words decide ``ECC_DOUBLE`` only when they are used. The
-account and symbol that name them are those of the record, which a ``FREE``
-record keeps from its last order.
+record whether the record is live or not, and it counts and reports their errors in
+either case. Those words decide ``ECC_DOUBLE`` only when they are used. The account
+and symbol that name them are those of the record, which a ``FREE`` record keeps
+from its last order. The WASH_LOC word and the payload word are the exception. An
+execution report reads the WASH_LOC word of its handle, and the payload word at the
+place that word names, only when it closes its order or clears its mark. It does so
+when its ORDER record, and its EXECID set when it uses one, read without a
+double-bit error and it passes the checks from ``EV_UNKNOWN`` to ``EV_STATE``. A
+double-bit error in its EXPOSURE or POSITION words does not change this. Such a
+report counts both words, the payload word only when the WASH_LOC word reads without
+a double-bit error, and every other report reads and counts neither.
+
+.. table:: Wash words read and counted per execution report
+
+   ===============================  ================================================
+   Report                           WASH_LOC word and payload word
+   ===============================  ================================================
+   FILL of the leaves or more,      Both, when the report passes its checks
+   CANCEL_ACK, UNSOL_CANCEL,
+   EXCH_REJECT
+   REPLACE_ACK                      Both for the first operation. For the second,
+                                    both when its leaves are 0.
+   REPLACE_REJECT                   Both for the first operation, none for the
+                                    second.
+   CANCEL_REJECT of a gate cancel   Both, when the report passes its checks
+   ACK, FILL below the leaves,      None
+   CANCEL_REJECT of a client
+   cancel
+   Report that fails one of those   None
+   checks
+   ===============================  ================================================
+
+A report on a closed handle fails ``EV_UNKNOWN`` (or ``EV_STALE`` once the
+handle serves a newer order), so it reads neither the handle's WASH_LOC word,
+which still names the place of the closed order, nor the payload word there. An
+error in that word is counted when an operation that uses it reads it, or when
+the scrub does.
 
 The free list holds each freed handle with eight check bits. It is read ahead of
 allocation, so no order uses it, and a finding counts when the entry is read
