@@ -188,7 +188,6 @@ module sur_wsh #(
   reg  [          ST_LAST*TAGS-1:0] st_taken;
   reg  [          ST_LAST*TAGS-1:0] st_match;
   reg  [          ST_LAST*TAGS-1:0] st_tovr;
-  reg  [          ST_LAST*TAGS-1:0] st_tsbe;
   reg  [          ST_LAST*TAGS-1:0] st_trsbe;
   reg  [          ST_LAST*TAGS-1:0] st_trdbe;
   reg  [          ST_LAST*TAGS-1:0] st_tdbe;
@@ -196,7 +195,6 @@ module sur_wsh #(
   reg  [ST_LAST*SUR_WASH_LOC_W-1:0] st_loc;
   reg  [               ST_LAST-1:0] st_lovr;
   reg  [               ST_LAST-1:0] st_lgone;
-  reg  [               ST_LAST-1:0] st_lsbe;
   reg  [               ST_LAST-1:0] st_lrsbe;
   reg  [               ST_LAST-1:0] st_lrdbe;
   reg  [               ST_LAST-1:0] st_ldbe;
@@ -210,7 +208,6 @@ module sur_wsh #(
   wire [           STAGES*TAGS-1:0] cur_taken;
   wire [           STAGES*TAGS-1:0] cur_match;
   wire [           STAGES*TAGS-1:0] cur_tovr;
-  wire [           STAGES*TAGS-1:0] cur_tsbe;
   wire [           STAGES*TAGS-1:0] cur_trsbe;
   wire [           STAGES*TAGS-1:0] cur_trdbe;
   wire [           STAGES*TAGS-1:0] cur_tdbe;
@@ -218,7 +215,6 @@ module sur_wsh #(
   wire [ STAGES*SUR_WASH_LOC_W-1:0] cur_loc;
   wire [                STAGES-1:0] cur_lovr;
   wire [                STAGES-1:0] cur_lgone;
-  wire [                STAGES-1:0] cur_lsbe;
   wire [                STAGES-1:0] cur_lrsbe;
   wire [                STAGES-1:0] cur_lrdbe;
   wire [                STAGES-1:0] cur_ldbe;
@@ -231,7 +227,6 @@ module sur_wsh #(
   wire [          ST_LAST*TAGS-1:0] nxt_taken;
   wire [          ST_LAST*TAGS-1:0] nxt_match;
   wire [          ST_LAST*TAGS-1:0] nxt_tovr;
-  wire [          ST_LAST*TAGS-1:0] nxt_tsbe;
   wire [          ST_LAST*TAGS-1:0] nxt_trsbe;
   wire [          ST_LAST*TAGS-1:0] nxt_trdbe;
   wire [          ST_LAST*TAGS-1:0] nxt_tdbe;
@@ -239,7 +234,6 @@ module sur_wsh #(
   wire [ST_LAST*SUR_WASH_LOC_W-1:0] nxt_loc;
   wire [               ST_LAST-1:0] nxt_lovr;
   wire [               ST_LAST-1:0] nxt_lgone;
-  wire [               ST_LAST-1:0] nxt_lsbe;
   wire [               ST_LAST-1:0] nxt_lrsbe;
   wire [               ST_LAST-1:0] nxt_lrdbe;
   wire [               ST_LAST-1:0] nxt_ldbe;
@@ -284,11 +278,12 @@ module sur_wsh #(
   wire [                WORD_W-1:0] pw9;
   wire [                WORD_W-1:0] pw10;
   wire [                WORD_W-1:0] pw11;
-  wire                              pw_sbe11;
   wire                              pw_dbe9;
-  wire                              pw_dbe11;
   wire                              pw_read_sbe;
   wire                              pw_read_dbe;
+  wire [                 FOC_W-1:0] pw_read_place;
+  wire                              pw_read_sbe11;
+  wire                              pw_read_dbe11;
   wire                              pw_dbe10;
 
   // commit bus at P11
@@ -380,7 +375,6 @@ module sur_wsh #(
   assign cur_taken = {st_taken, {TAGS{1'b0}}};
   assign cur_match = {st_match, {TAGS{1'b0}}};
   assign cur_tovr = {st_tovr, {TAGS{1'b0}}};
-  assign cur_tsbe = {st_tsbe, {TAGS{1'b0}}};
   assign cur_trsbe = {st_trsbe, {TAGS{1'b0}}};
   assign cur_trdbe = {st_trdbe, {TAGS{1'b0}}};
   assign cur_tdbe = {st_tdbe, {TAGS{1'b0}}};
@@ -388,7 +382,6 @@ module sur_wsh #(
   assign cur_loc = {st_loc, {SUR_WASH_LOC_W{1'b0}}};
   assign cur_lovr = {st_lovr, 1'b0};
   assign cur_lgone = {st_lgone, 1'b0};
-  assign cur_lsbe = {st_lsbe, 1'b0};
   assign cur_lrsbe = {st_lrsbe, 1'b0};
   assign cur_lrdbe = {st_lrdbe, 1'b0};
   assign cur_ldbe = {st_ldbe, 1'b0};
@@ -499,7 +492,6 @@ module sur_wsh #(
       wire [TAGS-1:0] take_read = {TAGS{tag_data}} & ~in_ovr;
       wire [TAGS-1:0] base_taken = (take_read & tag_rd_valid) | (~take_read & cur_taken[k*TAGS+:TAGS]);
       wire [TAGS-1:0] base_match = (take_read & tag_rd_match) | (~take_read & cur_match[k*TAGS+:TAGS]);
-      wire [TAGS-1:0] base_sbe = (take_read & tag_rd_single) | (~take_read & cur_tsbe[k*TAGS+:TAGS]);
       wire [TAGS-1:0] base_dbe = (take_read & tag_rd_double) | (~take_read & cur_tdbe[k*TAGS+:TAGS]);
       wire [TAGS-1:0] tag_hit;
       wire [TAGS-1:0] after_match;
@@ -528,7 +520,6 @@ module sur_wsh #(
                                      & ((base_taken & ~tag_hit) | (tag_hit & {TAGS{bus_tag_word[TAG_VALID]}}));
       assign nxt_match[k*TAGS+:TAGS] = {TAGS{tag_tracked}} & after_match;
       assign nxt_tovr[k*TAGS+:TAGS] = {TAGS{tag_tracked}} & (in_ovr | tag_hit);
-      assign nxt_tsbe[k*TAGS+:TAGS] = {TAGS{tag_tracked}} & base_sbe & ~tag_hit;
 
       // Findings are reported as read, also when a write overtook the word.
       assign nxt_trsbe[k*TAGS+:TAGS] = {TAGS{tag_tracked}} & (tag_data ? tag_rd_single : cur_trsbe[k*TAGS+:TAGS]);
@@ -551,7 +542,6 @@ module sur_wsh #(
       // it names. An event that learns of it after its payload read has no
       // word to act on, so it loses its place.
       assign nxt_lgone[k] = cur_lgone[k] | (loc_hit & retire11 & (k > ST_PAY_READ));
-      assign nxt_lsbe[k] = ~loc_hit & (((k == ST_LOC_DATA) & ~cur_lovr[k]) ? loc_rd_single : cur_lsbe[k]);
       assign nxt_lrsbe[k] = (k == ST_LOC_DATA) ? loc_rd_single : cur_lrsbe[k];
       assign nxt_lrdbe[k] = (k == ST_LOC_DATA) ? loc_rd_double : cur_lrdbe[k];
       assign nxt_ldbe[k] = after_ldbe;
@@ -593,7 +583,6 @@ module sur_wsh #(
       st_taken  <= {ST_LAST * TAGS{1'b0}};
       st_match  <= {ST_LAST * TAGS{1'b0}};
       st_tovr   <= {ST_LAST * TAGS{1'b0}};
-      st_tsbe   <= {ST_LAST * TAGS{1'b0}};
       st_trsbe  <= {ST_LAST * TAGS{1'b0}};
       st_trdbe  <= {ST_LAST * TAGS{1'b0}};
       st_tdbe   <= {ST_LAST * TAGS{1'b0}};
@@ -601,7 +590,6 @@ module sur_wsh #(
       st_loc    <= {ST_LAST * SUR_WASH_LOC_W{1'b0}};
       st_lovr   <= {ST_LAST{1'b0}};
       st_lgone  <= {ST_LAST{1'b0}};
-      st_lsbe   <= {ST_LAST{1'b0}};
       st_lrsbe  <= {ST_LAST{1'b0}};
       st_lrdbe  <= {ST_LAST{1'b0}};
       st_ldbe   <= {ST_LAST{1'b0}};
@@ -612,7 +600,6 @@ module sur_wsh #(
       st_taken  <= nxt_taken;
       st_match  <= nxt_match;
       st_tovr   <= nxt_tovr;
-      st_tsbe   <= nxt_tsbe;
       st_trsbe  <= nxt_trsbe;
       st_trdbe  <= nxt_trdbe;
       st_tdbe   <= nxt_tdbe;
@@ -620,7 +607,6 @@ module sur_wsh #(
       st_loc    <= nxt_loc;
       st_lovr   <= nxt_lovr;
       st_lgone  <= nxt_lgone;
-      st_lsbe   <= nxt_lsbe;
       st_lrsbe  <= nxt_lrsbe;
       st_lrdbe  <= nxt_lrdbe;
       st_ldbe   <= nxt_ldbe;
@@ -673,27 +659,28 @@ module sur_wsh #(
       .FOC_W (FOC_W),
       .WORD_W(WORD_W)
   ) u_view (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .read_valid (pay_rd_valid),
-      .read_focus (pay_rd_place),
-      .read_word  (pay_rd_data),
-      .read_single(pay_rd_single),
-      .read_double(pay_rd_double),
-      .bus_valid  (pay_wr_en),
-      .bus_focus  (pay_wr_focus),
-      .bus_word   (pay_wr_word),
-      .focus      (nxt_focus[ST_PAY_DATA*FOC_W+:3*FOC_W]),
-      .fvalid     (nxt_fvalid[ST_PAY_DATA+:3]),
-      .view9      (pw9),
-      .view10     (pw10),
-      .view11     (pw11),
-      .view_sbe11 (pw_sbe11),
-      .view_dbe9  (pw_dbe9),
-      .view_dbe11 (pw_dbe11),
-      .read_sbe10 (pw_read_sbe),
-      .read_dbe10 (pw_read_dbe),
-      .dbe10      (pw_dbe10)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .read_valid  (pay_rd_valid),
+      .read_focus  (pay_rd_place),
+      .read_word   (pay_rd_data),
+      .read_single (pay_rd_single),
+      .read_double (pay_rd_double),
+      .bus_valid   (pay_wr_en),
+      .bus_focus   (pay_wr_focus),
+      .bus_word    (pay_wr_word),
+      .focus       (nxt_focus[ST_PAY_DATA*FOC_W+:3*FOC_W]),
+      .fvalid      (nxt_fvalid[ST_PAY_DATA+:3]),
+      .view9       (pw9),
+      .view10      (pw10),
+      .view11      (pw11),
+      .view_dbe9   (pw_dbe9),
+      .read_sbe10  (pw_read_sbe),
+      .read_dbe10  (pw_read_dbe),
+      .read_place10(pw_read_place),
+      .read_sbe11  (pw_read_sbe11),
+      .read_dbe11  (pw_read_dbe11),
+      .dbe10       (pw_dbe10)
   );
 
   // ---------------------------------------------------------------------
@@ -830,15 +817,15 @@ module sur_wsh #(
   wire read11 = ctl11 & ~op11[OP_CLEAR];
   wire [TAGS-1:0] ways11 = {{WAYS{op11[OP_CTL_SUB]}}, {WAYS{~op11[OP_CTL_SUB]}}};
 
-  // Status of a WASH command or a retire. The tag word of the set, the
-  // payload word and the WASH_LOC word each give one finding, so a single in
-  // one word shows beside a double in another.
-  wire tag_dbe11 = |(cur_tdbe[ST_LAST*TAGS+:TAGS] & ways11);
-  wire tag_sbe11 = (|(cur_tsbe[ST_LAST*TAGS+:TAGS] & ways11)) & ~tag_dbe11;
-  wire pay_sbe11 = pw_sbe11 & ~pw_dbe11;
+  // Status of a WASH command or a retire, from its findings as read. The tag
+  // word of the set, the payload word and the WASH_LOC word each give one
+  // finding, so a single in one word shows beside a double in another, and a
+  // word that a write ahead replaced still shows what the read found.
+  wire tag_dbe11 = |(cur_trdbe[ST_LAST*TAGS+:TAGS] & ways11);
+  wire tag_sbe11 = (|(cur_trsbe[ST_LAST*TAGS+:TAGS] & ways11)) & ~tag_dbe11;
   wire cmd11 = ctl11 | retire11;
-  wire status_dbe11 = (ctl11 & tag_dbe11) | (cmd11 & pw_dbe11) | (retire11 & cur_ldbe[ST_LAST]);
-  wire status_sbe11 = (ctl11 & tag_sbe11) | (cmd11 & pay_sbe11) | (retire11 & cur_lsbe[ST_LAST]);
+  wire status_dbe11 = (ctl11 & tag_dbe11) | (cmd11 & pw_read_dbe11) | (retire11 & cur_lrdbe[ST_LAST]);
+  wire status_sbe11 = (ctl11 & tag_sbe11) | (cmd11 & pw_read_sbe11) | (retire11 & cur_lrsbe[ST_LAST]);
 
   assign wsh_ctl_done = op11[OP_READ];
   assign wsh_ctl_rdata = {SUR_CTL_DATA_W{read11}} & {
@@ -854,7 +841,6 @@ module sur_wsh #(
 
   // ECC reports at P10, of the words the operation uses, and the scrub
   wire read10 = op10[OP_READ] & ~op10[OP_BAD];
-  wire [FOC_W-1:0] rfocus10 = cur_focus[ST_DECIDE*FOC_W+:FOC_W];
 
   sur_wsh_ecc #(
       .WASH_SETS(WASH_SETS),
@@ -872,11 +858,11 @@ module sur_wsh #(
       .handle10      (op10[OP_HANDLE+:SUR_HANDLE_W]),
       .tag_single10  (cur_trsbe[ST_DECIDE*TAGS+:TAGS]),
       .tag_double10  (cur_trdbe[ST_DECIDE*TAGS+:TAGS]),
-      .pay_used10    ((applies10 | read10 | used10) & cur_fvalid[ST_DECIDE]),
+      .pay_used10    (applies10 | read10 | used10),
       .pay_single10  (pw_read_sbe),
       .pay_double10  (pw_read_dbe),
-      .pay_sub10     (rfocus10[FOC_SUB]),
-      .pay_set10     (rfocus10[FOC_SET+:SET_W]),
+      .pay_sub10     (pw_read_place[FOC_SUB]),
+      .pay_set10     (pw_read_place[FOC_SET+:SET_W]),
       .loc_single10  (cur_lrsbe[ST_DECIDE]),
       .loc_double10  (cur_lrdbe[ST_DECIDE]),
       .tag_lap       (tag_lap),

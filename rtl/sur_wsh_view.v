@@ -4,10 +4,11 @@
 // P8 the read that left at P5 is replaced by the newest of the writes issued
 // since (three in history and the one of this cycle) that hit the same place,
 // and at P9 and P10 the registered view by the write of the cycle. Writes are
-// whole words, so a hit also clears the error flags. A stage with no entry
-// sees an empty word. The views and their flags are registered into the next
-// stage. The read flags of P10 are those of the read itself, kept also when a
-// write overtook the word, for the reports.
+// whole words, so a hit also clears the error flags that decide. A stage with
+// no entry sees an empty word. The views and their flags are registered into
+// the next stage. The flags and the place of the read itself go down beside
+// them to P10 and P11, also when a write overtook the word or the operation
+// lost the place, because every read counts what it found.
 module sur_wsh_view (
   clk,
   rst_n,
@@ -24,11 +25,12 @@ module sur_wsh_view (
   view9,
   view10,
   view11,
-  view_sbe11,
   view_dbe9,
-  view_dbe11,
   read_sbe10,
   read_dbe10,
+  read_place10,
+  read_sbe11,
+  read_dbe11,
   dbe10
 );
 
@@ -50,21 +52,23 @@ module sur_wsh_view (
   output [WORD_W-1:0] view9;
   output [WORD_W-1:0] view10;
   output [WORD_W-1:0] view11;
-  output view_sbe11;
   output view_dbe9;
-  output view_dbe11;
   output read_sbe10;
   output read_dbe10;
+  output [FOC_W-1:0] read_place10;
+  output read_sbe11;
+  output read_dbe11;
   // a double at P10 after the write of the cycle, for the event's decision
   output dbe10;
 
   reg  [WORD_W-1:0] view9_q;
   reg  [WORD_W-1:0] view10_q;
   reg  [WORD_W-1:0] view11_q;
-  reg  [       2:0] sbe_q;
-  reg  [       2:0] dbe_q;
-  reg  [       1:0] read_sbe_q;
-  reg  [       1:0] read_dbe_q;
+  reg  [       1:0] dbe_q;
+  reg  [       2:0] read_sbe_q;
+  reg  [       2:0] read_dbe_q;
+  reg  [ FOC_W-1:0] read_place9;
+  reg  [ FOC_W-1:0] read_place10_q;
   reg               hist0_valid;
   reg               hist1_valid;
   reg               hist2_valid;
@@ -77,7 +81,6 @@ module sur_wsh_view (
   wire [WORD_W-1:0] word8;
   wire [WORD_W-1:0] word9;
   wire [WORD_W-1:0] word10;
-  wire [       2:0] sbe;
   wire [       2:0] dbe;
 
   wire [ FOC_W-1:0] focus8 = focus[0+:FOC_W];
@@ -98,7 +101,6 @@ module sur_wsh_view (
                : hit1_8 ? hist1_word
                : hit2_8 ? hist2_word
                : use_read8 ? read_word : {WORD_W{1'b0}};
-  assign sbe[0] = fvalid[0] & ~any8 & use_read8 & read_single;
   assign dbe[0] = fvalid[0] & ~any8 & use_read8 & read_double;
 
   // P9 and P10
@@ -106,29 +108,28 @@ module sur_wsh_view (
   wire bus10 = bus_valid & (bus_focus == focus10);
 
   assign word9  = ~fvalid[1] ? {WORD_W{1'b0}} : bus9 ? bus_word : view9_q;
-  assign sbe[1] = fvalid[1] & ~bus9 & sbe_q[0];
   assign dbe[1] = fvalid[1] & ~bus9 & dbe_q[0];
 
   assign word10 = ~fvalid[2] ? {WORD_W{1'b0}} : bus10 ? bus_word : view10_q;
-  assign sbe[2] = fvalid[2] & ~bus10 & sbe_q[1];
   assign dbe[2] = fvalid[2] & ~bus10 & dbe_q[1];
 
   // views of the next stages and the three writes before the current one
   always @(posedge clk) begin
-    view9_q    <= word8;
-    view10_q   <= word9;
-    view11_q   <= word10;
-    hist0_word <= bus_word;
-    hist1_word <= hist0_word;
-    hist2_word <= hist1_word;
+    view9_q        <= word8;
+    view10_q       <= word9;
+    view11_q       <= word10;
+    hist0_word     <= bus_word;
+    hist1_word     <= hist0_word;
+    hist2_word     <= hist1_word;
+    read_place9    <= read_focus;
+    read_place10_q <= read_place9;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sbe_q       <= 3'b000;
-      dbe_q       <= 3'b000;
-      read_sbe_q  <= 2'b00;
-      read_dbe_q  <= 2'b00;
+      dbe_q       <= 2'b00;
+      read_sbe_q  <= 3'b000;
+      read_dbe_q  <= 3'b000;
       hist0_valid <= 1'b0;
       hist1_valid <= 1'b0;
       hist2_valid <= 1'b0;
@@ -136,10 +137,9 @@ module sur_wsh_view (
       hist1_focus <= {FOC_W{1'b0}};
       hist2_focus <= {FOC_W{1'b0}};
     end else begin
-      sbe_q       <= sbe;
-      dbe_q       <= dbe;
-      read_sbe_q  <= {fvalid[1] & read_sbe_q[0], fvalid[0] & use_read8 & read_single};
-      read_dbe_q  <= {fvalid[1] & read_dbe_q[0], fvalid[0] & use_read8 & read_double};
+      dbe_q       <= dbe[1:0];
+      read_sbe_q  <= {read_sbe_q[1:0], read_valid & read_single};
+      read_dbe_q  <= {read_dbe_q[1:0], read_valid & read_double};
       hist0_valid <= bus_valid;
       hist1_valid <= hist0_valid;
       hist2_valid <= hist1_valid;
@@ -149,14 +149,15 @@ module sur_wsh_view (
     end
   end
 
-  assign view9      = view9_q;
-  assign view10     = view10_q;
-  assign view11     = view11_q;
-  assign view_sbe11 = sbe_q[2];
-  assign view_dbe9  = dbe_q[0];
-  assign view_dbe11 = dbe_q[2];
-  assign read_sbe10 = read_sbe_q[1];
-  assign read_dbe10 = read_dbe_q[1];
-  assign dbe10      = dbe[2];
+  assign view9        = view9_q;
+  assign view10       = view10_q;
+  assign view11       = view11_q;
+  assign view_dbe9    = dbe_q[0];
+  assign read_sbe10   = read_sbe_q[1];
+  assign read_dbe10   = read_dbe_q[1];
+  assign read_place10 = read_place10_q;
+  assign read_sbe11   = read_sbe_q[2];
+  assign read_dbe11   = read_dbe_q[2];
+  assign dbe10        = dbe[2];
 
 endmodule

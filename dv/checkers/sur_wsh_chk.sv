@@ -26,10 +26,18 @@ module sur_wsh_chk #(
   input        cmd11,
   input [3:0]  found_valid,
   input [3:0]  found_double,
-  input        word_overtaken11,
+  input        pay_rd_valid,
+  input [FOC_W-1:0] pay_rd_place,
+  input        pay_rd_single,
+  input        pay_rd_double,
+  input        pay_used10,
+  input        pay_found10,
+  input        pay_found_double10,
+  input [15:0] pay_found_addr10,
+  input        pay_dbe9,
+  input        pay_dbe10,
   input        pay_wr_en,
-  input [FOC_W-1:0] pay_wr_focus,
-  input [FOC_W-1:0] focus11
+  input [FOC_W-1:0] pay_wr_focus
 );
 
   localparam [4:0] OP_NEW     = 5'd1;
@@ -74,28 +82,9 @@ module sur_wsh_chk #(
     wsh_ctl_done && wsh_ctl_status[3] |-> wsh_ctl_status[1:0] == 2'b00);
 
   // Status of a WASH command or a retire against its findings, one a word,
-  // which reach the report queue in the same cycle. A finding of a word that a
-  // write replaced after the read is counted but leaves the status.
+  // which reach the report queue in the same cycle. A word that a write
+  // replaced after the read still gives what the read found.
   wire [3:0] found_single = found_valid & ~found_double;
-
-  // payload writes of the last six cycles, which the view puts over the read
-  reg  [5:0] pay_hit;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pay_hit <= '0;
-    else pay_hit <= {pay_hit[4:0], pay_wr_en};
-  end
-
-  reg [6*FOC_W-1:0] pay_focus_hist;
-  always @(posedge clk) pay_focus_hist <= {pay_focus_hist[5*FOC_W-1:0], pay_wr_focus};
-
-  wire pay_overtaken11;
-  assign pay_overtaken11 = |{pay_hit[0] && pay_focus_hist[0*FOC_W +: FOC_W] == focus11,
-                             pay_hit[1] && pay_focus_hist[1*FOC_W +: FOC_W] == focus11,
-                             pay_hit[2] && pay_focus_hist[2*FOC_W +: FOC_W] == focus11,
-                             pay_hit[3] && pay_focus_hist[3*FOC_W +: FOC_W] == focus11,
-                             pay_hit[4] && pay_focus_hist[4*FOC_W +: FOC_W] == focus11,
-                             pay_hit[5] && pay_focus_hist[5*FOC_W +: FOC_W] == focus11};
 
   a_status_only_commands: assert property (@(posedge clk) disable iff (!rst_n)
     !cmd11 |-> wsh_ctl_status[1:0] == 2'b00);
@@ -107,8 +96,65 @@ module sur_wsh_chk #(
     cmd11 && wsh_ctl_status[1] |-> |found_valid);
 
   a_status_findings: assert property (@(posedge clk) disable iff (!rst_n)
-    cmd11 && !word_overtaken11 && !pay_overtaken11
-    |-> wsh_ctl_status[1:0] == {|found_single, |(found_valid & found_double)});
+    cmd11 |-> wsh_ctl_status[1:0] == {|found_single, |(found_valid & found_double)});
+
+  // payload reads from their data at P8 to P10, and the writes since each read
+  reg [1:0]         read_on;
+  reg [3:0]         read_kind;
+  reg [2*FOC_W-1:0] read_place;
+  reg [4:0]         wr_on;
+  reg [5*FOC_W-1:0] wr_place;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_on <= '0;
+      wr_on   <= '0;
+    end else begin
+      read_on <= {read_on[0], pay_rd_valid};
+      wr_on   <= {wr_on[3:0], pay_wr_en};
+    end
+  end
+
+  always @(posedge clk) begin
+    read_kind  <= {read_kind[1:0], pay_rd_double, pay_rd_single};
+    read_place <= {read_place[FOC_W-1:0], pay_rd_place};
+    wr_place   <= {wr_place[4*FOC_W-1:0], pay_wr_focus};
+  end
+
+  wire [FOC_W-1:0] place9 = read_place[0 +: FOC_W];
+  wire [FOC_W-1:0] place10 = read_place[FOC_W +: FOC_W];
+  wire [15:0] place10_addr = {place10[FOC_W-1], {(16 - (FOC_W - 3)) {1'b0}}, place10[FOC_W-2:3]};
+
+  // a write that hit the place read, from the cycle of the read (P5) on
+  logic overtaken9;
+  logic overtaken10;
+
+  always_comb begin
+    overtaken9  = 1'b0;
+    overtaken10 = pay_wr_en && pay_wr_focus == place10;
+    for (int i = 0; i <= 4; i++) begin
+      if (i <= 3 && wr_on[i] && wr_place[i*FOC_W +: FOC_W] == place9) overtaken9 = 1'b1;
+      if (wr_on[i] && wr_place[i*FOC_W +: FOC_W] == place10) overtaken10 = 1'b1;
+    end
+  end
+
+  // Every read counts what it found at the place read, also when a write
+  // replaced the word or the operation lost the place.
+  a_pay_counted: assert property (@(posedge clk) disable iff (!rst_n)
+    pay_used10 |-> pay_found10 == (read_on[1] && |read_kind[3:2]));
+
+  a_pay_counted_as_read: assert property (@(posedge clk) disable iff (!rst_n)
+    pay_found10 |-> pay_found_double10 == read_kind[3] && pay_found_addr10 == place10_addr);
+
+  a_pay_only_used: assert property (@(posedge clk) disable iff (!rst_n)
+    !pay_used10 |-> !pay_found10);
+
+  // A double that a write ahead replaced decides nothing.
+  a_pay_dbe9_read: assert property (@(posedge clk) disable iff (!rst_n)
+    pay_dbe9 |-> read_on[0] && read_kind[1] && !overtaken9);
+
+  a_pay_dbe10_read: assert property (@(posedge clk) disable iff (!rst_n)
+    pay_dbe10 |-> read_on[1] && read_kind[3] && !overtaken10);
 
   // Only ingress operations launch while a cleared set is swept. Events,
   // WASH reads and retires would find the old payload words.
@@ -263,10 +309,18 @@ bind sur_wsh sur_wsh_chk #(
   .found_valid(u_ecc.op_valid_q),
   .found_double({u_ecc.op_data_q[3*SUR_ER_W+SUR_ER_DOUBLE], u_ecc.op_data_q[2*SUR_ER_W+SUR_ER_DOUBLE],
                  u_ecc.op_data_q[SUR_ER_W+SUR_ER_DOUBLE], u_ecc.op_data_q[SUR_ER_DOUBLE]}),
-  .word_overtaken11((ctl11 && |(cur_tovr[ST_LAST*TAGS +: TAGS] & ways11)) || (retire11 && cur_lovr[ST_LAST])),
+  .pay_rd_valid(pay_rd_valid),
+  .pay_rd_place(pay_rd_place),
+  .pay_rd_single(pay_rd_single),
+  .pay_rd_double(pay_rd_double),
+  .pay_used10(u_ecc.pay_used10),
+  .pay_found10(u_ecc.op_valid[2]),
+  .pay_found_double10(u_ecc.op_double[2]),
+  .pay_found_addr10(u_ecc.op_data[2*SUR_ER_W+SUR_ER_ADDR +: 16]),
+  .pay_dbe9(pw_dbe9),
+  .pay_dbe10(pw_dbe10),
   .pay_wr_en(pay_wr_en),
-  .pay_wr_focus(pay_wr_focus),
-  .focus11(cur_focus[ST_LAST*FOC_W +: FOC_W])
+  .pay_wr_focus(pay_wr_focus)
 );
 
 bind sur_wsh_decide sur_wsh_decide_chk u_decide_chk (
