@@ -174,6 +174,7 @@ module tb_sur_wsh;
     bit                     unmark;
     bit [3:0]               status;
     bit                     entry_valid;
+    bit                     data_bad;
     bit [KEY_W-1:0]         key;
     bit [SUR_WS_W-1:0]      slot_word;
     op_t                    op;
@@ -288,11 +289,19 @@ module tb_sur_wsh;
   endfunction
 
   // A finding is reported as the read saw the word (seen) and decides as the
-  // word stands after every operation ahead (kind).
+  // word stands after every operation ahead (kind). TBL_STATUS gives what
+  // the read saw, word by word.
+  bit status_single;
+  bit status_double;
+
   function automatic void note_read(bit [3:0] table_id, int address, int kind, int seen, inout bit single,
                                     inout bit double);
     if (seen != 0)
       reports_expected[{seen == 2, table_id, address[15:0]}]++;
+    if (seen == 1)
+      status_single = 1;
+    if (seen == 2)
+      status_double = 1;
     if (kind == 1)
       single = 1;
     if (kind == 2)
@@ -311,6 +320,18 @@ module tb_sur_wsh;
                                                                      : seen;
     end
     note_read(TID_WASH, {loc.sub, 3'd0, loc.set}, kind, seen, single, double);
+  endfunction
+
+  // A read of a word that the operation no longer has by its decision counts
+  // what it saw and decides nothing.
+  function automatic void note_payload_read(loc_t loc);
+    int seen = 0;
+    bit single = 0;
+    bit double = 0;
+    for (int side = 0; side < 2; side++)
+      seen = (payload_seen(loc.sub, loc.set, loc.way, side) > seen) ? payload_seen(loc.sub, loc.set, loc.way, side)
+                                                                     : seen;
+    note_read(TID_WASH, {loc.sub, 3'd0, loc.set}, 0, seen, single, double);
   endfunction
 
   function automatic void note_tags(int sub, int set, inout bit single, inout bit double);
@@ -333,14 +354,59 @@ module tb_sur_wsh;
 
   int tag_prior[2][WASH_SETS][WAYS];
   int tag_written[2][WASH_SETS][WAYS];
-  int created_at[2][WASH_SETS][WAYS];
   int payload_prior[2][WASH_SETS][WAYS][2];
   int payload_written[2][WASH_SETS][WAYS];
   int loc_prior[ORDERS];
   int retired_at[ORDERS];
+  loc_t retired_loc[ORDERS];
   int loc_written[ORDERS];
 
+  // Tag changes of the last cycles, for the place an order reads its payload
+  // word at: the tags as left by the operations six or more slots ahead.
+  localparam PAYLOAD_READ_AHEAD = 6;
+
+  typedef struct {
+    int   cycle;
+    tag_t old_tag;
+    int   old_error;
+  } tag_change_t;
+
+  tag_t        tag_shadow[2][WASH_SETS][WAYS];
+  tag_change_t tag_changes[2][WASH_SETS][WAYS][$];
+
+  function automatic void log_tag(int sub, int set, int way);
+    while (tag_changes[sub][set][way].size() > 0 && cycle - tag_changes[sub][set][way][0].cycle > 20)
+      void'(tag_changes[sub][set][way].pop_front());
+    tag_changes[sub][set][way].push_back('{cycle: cycle, old_tag: tag_shadow[sub][set][way],
+                                           old_error: tag_error[sub][set][way]});
+    tag_shadow[sub][set][way] = tags[sub][set][way];
+  endfunction
+
+  function automatic bit find_entry_read(bit [KEY_W-1:0] key, output loc_t loc);
+    for (int sub = 0; sub < 2; sub++) begin
+      int set = hash_set(key, sub);
+      for (int way = 0; way < WAYS; way++) begin
+        tag_t tag = tags[sub][set][way];
+        int   error = tag_error[sub][set][way];
+        for (int i = tag_changes[sub][set][way].size() - 1; i >= 0; i--) begin
+          if (cycle - tag_changes[sub][set][way][i].cycle >= PAYLOAD_READ_AHEAD)
+            break;
+          tag = tag_changes[sub][set][way][i].old_tag;
+          error = tag_changes[sub][set][way][i].old_error;
+        end
+        // a tag with a double-bit error matches no key
+        if (tag.valid && tag.key == key && error != 2) begin
+          loc = '{sub: sub, set: set, way: way};
+          return 1;
+        end
+      end
+    end
+    loc = '{default: 0};
+    return 0;
+  endfunction
+
   function automatic void wrote_tag(int sub, int set, int way);
+    log_tag(sub, set, way);
     if (tag_error[sub][set][way] != 0) begin
       tag_prior[sub][set][way] = tag_error[sub][set][way];
       tag_written[sub][set][way] = cycle;
@@ -432,10 +498,11 @@ module tb_sur_wsh;
       for (int set = 0; set < WASH_SETS; set++)
         for (int way = 0; way < WAYS; way++) begin
           tags[sub][set][way] = '{default: 0};
+          tag_shadow[sub][set][way] = '{default: 0};
+          tag_changes[sub][set][way].delete();
           tag_error[sub][set][way] = 0;
           payload_error[sub][set][way] = '{0, 0};
           tag_written[sub][set][way] = -100;
-          created_at[sub][set][way] = -100;
           payload_written[sub][set][way] = -100;
           for (int side = 0; side < 2; side++)
             for (int slot = 0; slot < SLOTS; slot++)
@@ -478,13 +545,19 @@ module tb_sur_wsh;
     if (op.known && op.symbol < SYMBOLS) begin
       for (int sub = 0; sub < 2; sub++)
         note_tags(sub, hash_set(key, sub), single, double);
-      // The payload word is read at P5 at the entry the tags show then. A
-      // double-bit error in the tag of the entry's own way hides the key, and
-      // an entry created less than six cycles earlier is not written yet, so
-      // in both cases no payload word is read.
-      found = find_entry(key, loc);
-      if (found && tag_error[loc.sub][loc.set][loc.way] != 2 && cycle - created_at[loc.sub][loc.set][loc.way] > 5)
-        note_payload(loc, single, double);
+      // The payload word is read at the entry that the tags show after the
+      // operations six or more slots ahead, and it counts what it saw there.
+      // The order decides on its entry after every operation ahead. A
+      // double-bit error in the tag of the entry's own way hides the key.
+      begin
+        loc_t read_loc;
+        bit   read_found = find_entry_read(key, read_loc);
+        found = find_entry(key, loc);
+        if (read_found && found && read_loc == loc && tag_error[loc.sub][loc.set][loc.way] != 2)
+          note_payload(loc, single, double);
+        else if (read_found)
+          note_payload_read(read_loc);
+      end
 
       if (double) begin
         e.fail = 1;
@@ -539,7 +612,6 @@ module tb_sur_wsh;
           if (!tags[loc.sub][loc.set][way].valid)
             loc.way = way;
         tags[loc.sub][loc.set][loc.way] = '{valid: 1, key: key};
-        created_at[loc.sub][loc.set][loc.way] = cycle;
         wrote_tag(loc.sub, loc.set, loc.way);
         for (int side = 0; side < 2; side++)
           for (int slot = 0; slot < SLOTS; slot++)
@@ -624,13 +696,15 @@ module tb_sur_wsh;
     e.unmark = op.unmark;
 
     // An event up to five cycles behind the retire of its handle learns of
-    // the zero WASH_LOC word after its payload read, and has no place.
+    // the zero WASH_LOC word after its payload read, and has no place. It
+    // counts what it read at the place the handle held.
     gone = (handle < ORDERS) && (cycle - retired_at[handle] <= 5);
     if (op.close || op.unmark) begin
       note_read(TID_WASH_LOC, handle, loc_error[handle], loc_seen(handle), single, double);
-      if (!double && !gone) begin
+      if (!double && !gone)
         note_payload(locs[handle], single, double);
-      end
+      else if (!double)
+        note_payload_read(retired_loc[handle]);
     end
     e.dbe = double;
     e.commit = op.apply && !double;
@@ -685,9 +759,12 @@ module tb_sur_wsh;
       e.status = 4'b1000;
       return e;
     end
+    status_single = 0;
+    status_double = 0;
     note_tags(sub, set, single, double);
     note_payload('{sub: sub, set: set, way: op.read_way}, single, double);
-    e.status = {2'b00, single, double};
+    e.status = {2'b00, status_single, status_double};
+    e.data_bad = double;
     e.entry_valid = tags[sub][set][op.read_way].valid;
     e.key = tags[sub][set][op.read_way].key;
     e.slot_word = slot_bits(slots[sub][set][op.read_way][op.read_sell][op.read_slot]);
@@ -718,9 +795,11 @@ module tb_sur_wsh;
       if (tag_seen(sub, set, way) > tag_read)
         tag_read = tag_seen(sub, set, way);
     end
+    status_single = 0;
+    status_double = 0;
     note_read(TID_WASH, op.ctl_addr, tag_kind, tag_read, single, double);
     note_payload('{sub: sub, set: set, way: op.read_way}, single, double);
-    e.status = {2'b00, single, double};
+    e.status = {2'b00, status_single, status_double};
     for (int way = 0; way < WAYS; way++) begin
       if (way == op.read_way || tag_kind == 2) begin
         tags[sub][set][way] = '{default: 0};
@@ -754,6 +833,8 @@ module tb_sur_wsh;
     if (op.ctl_addr[15] || handle >= ORDERS)
       return e;
     retire_count++;
+    status_single = 0;
+    status_double = 0;
     note_read(TID_WASH_LOC, handle, loc_error[handle], loc_seen(handle), single, double);
     if (!double) begin
       loc_t loc = locs[handle];
@@ -778,7 +859,8 @@ module tb_sur_wsh;
         end
       end
     end
-    e.status = {2'b00, single, double};
+    e.status = {2'b00, status_single, status_double};
+    retired_loc[handle] = locs[handle];
     locs[handle] = '{default: 0};
     wrote_loc(handle);
     retired_at[handle] = cycle;
@@ -1126,9 +1208,17 @@ module tb_sur_wsh;
     return kind == SUR_OP_NEW || kind == SUR_OP_REPLACE || kind == SUR_OP_CANCEL || kind == SUR_OP_BAD;
   endfunction
 
+  // what the unit gave each operation, for the directed checks
+  bit [7:0] reason_of[int];
+  bit       dbe_of[int];
+  bit [3:0] status_of[int];
+  int       launch_cycle[int];
+
   task automatic check_p10(int id);
     expect_t e = expects[id];
     string   what = $sformatf("op %0d kind %0d", id, e.op.kind);
+    reason_of[id] = wsh_fail_p10 ? wsh_reason_p10 : 8'h00;
+    dbe_of[id] = wsh_dbe_p10;
     if (e.order) begin
       if (wsh_fail_p10 !== e.fail || (e.fail && wsh_reason_p10 !== e.reason))
         error($sformatf("%s: fail %0b reason %02h, expected %0b %02h", what, wsh_fail_p10, wsh_reason_p10,
@@ -1154,6 +1244,7 @@ module tb_sur_wsh;
   task automatic check_p11(int id, bit marked);
     expect_t e = expects[id];
     string   what = $sformatf("op %0d kind %0d", id, e.op.kind);
+    status_of[id] = wsh_ctl_status;
     if (wsh_ctl_done !== e.read)
       error($sformatf("%s: ctl_done %0b, expected %0b", what, wsh_ctl_done, e.read));
     if (e.read) begin
@@ -1161,7 +1252,7 @@ module tb_sur_wsh;
       if (wsh_ctl_status !== e.status)
         error($sformatf("%s: WASH %s %04h status %04b, expected %04b", what, e.clear ? "clear" : "read",
                         e.op.ctl_addr, wsh_ctl_status, e.status));
-      if (!e.clear && !e.status[3] && !e.status[0]) begin
+      if (!e.clear && !e.status[3] && !e.data_bad) begin
         if (data[SUR_WR_VALID] !== e.entry_valid)
           error($sformatf("%s: WASH read %04h way %0d entry valid %0b, expected %0b", what, e.op.ctl_addr,
                           e.op.read_way, data[SUR_WR_VALID], e.entry_valid));
@@ -1253,6 +1344,7 @@ module tb_sur_wsh;
         if (is_order_kind(op.kind))
           last_order_cycle = cycle;
         expects.push_back(model(id, op));
+        launch_cycle[id] = cycle;
         stage[0] = id;
         launched++;
         drive_launch(expects[id].op);
@@ -2315,6 +2407,157 @@ module tb_sur_wsh;
       hold_cycles++;
   end
 
+  // Payload errors under a write one to six slots ahead, and seven as the
+  // control. The reader counts what it read and a double-bit error that the
+  // write replaced decides nothing.
+  function automatic loc_t next_place(bit [KEY_W-1:0] key);
+    loc_t place;
+    int   set0 = hash_set(key, 0);
+    int   set1 = hash_set(key, 1);
+    if (find_entry(key, place))
+      return place;
+    place.sub = (taken(1, set1) < taken(0, set0)) ? 1 : 0;
+    place.set = place.sub ? set1 : set0;
+    for (int way = WAYS - 1; way >= 0; way--)
+      if (!tags[place.sub][place.set][way].valid)
+        place.way = way;
+    return place;
+  endfunction
+
+  function automatic int reports_of(bit double, loc_t place);
+    bit [20:0] key = {double, TID_WASH, place.sub, 3'd0, place.set};
+    return reports_seen.exists(key) ? reports_seen[key] : 0;
+  endfunction
+
+  function automatic string place_name(loc_t place);
+    return $sformatf("sub-table %0d set %0d way %0d", place.sub, place.set, place.way);
+  endfunction
+
+  int write_ahead_cases;
+
+  // The writer creates the entry of its key in a way whose payload word holds
+  // the error, which it does not read. The reader is a WASH read of that way,
+  // an order on the key that crosses the writer, or a retire or a close of a
+  // closed handle whose WASH_LOC word still names the way.
+  task automatic write_ahead_create(int distance, int kind, int reader);
+    bit [KEY_W-1:0] key = key_in_set_of(0, $urandom % WASH_SETS);
+    loc_t           place;
+    int             stale = -1;
+    int             writer;
+    int             probe;
+    int             count_before;
+    int             expected;
+    bit [1:0]       status;
+    string          what;
+
+    if (reader >= 2) begin
+      stale = push(order_on_key(key, 1, 1000, SUR_POLICY_REJECT_NEW));
+      settle();
+      void'(push(make_close(stale)));
+      settle();
+    end
+    place = next_place(key);
+    if (reader >= 2 && locs[op_token[stale][14:0]] != place)
+      $fatal(1, "write ahead: WASH_LOC of the closed handle names another way");
+
+    flip_payload(place.sub, place.set, place.way, 0, kind == 2);
+    payload_error[place.sub][place.set][place.way][0] = kind;
+    count_before = reports_of(kind == 2, place);
+
+    writer = push(order_on_key(key, 0, 1000, SUR_POLICY_REJECT_NEW));
+    blanks(distance - 1);
+    case (reader)
+      0: probe = push(make_read(place.sub, place.set, place.way, 0, 0));
+      1: probe = push(order_on_key(key, 1, 900, SUR_POLICY_REJECT_NEW));
+      2: probe = push(retire_of(stale));
+      default: begin
+        op_t op = make_close(stale);
+        op.force_flags = 1;
+        probe = push(op);
+      end
+    endcase
+    settle();
+    write_ahead_cases++;
+
+    // An order does not see an entry created one to five slots ahead, so it
+    // reads no payload word of it.
+    what = $sformatf("write ahead: %s error, reader %0d at %0d slots, %s", (kind == 2) ? "double" : "single",
+                     reader, distance, place_name(place));
+    if (launch_cycle[probe] - launch_cycle[writer] != distance)
+      error($sformatf("%s: launched %0d slots behind", what, launch_cycle[probe] - launch_cycle[writer]));
+    expected = (distance <= 6 && !(reader == 1 && distance <= 5)) ? 1 : 0;
+    if (reports_of(kind == 2, place) - count_before != expected)
+      error($sformatf("%s: %0d findings, expected %0d", what, reports_of(kind == 2, place) - count_before, expected));
+    status = (expected == 0) ? 2'b00 : (kind == 2) ? 2'b01 : 2'b10;
+    if ((reader == 0 || reader == 2) && status_of[probe][1:0] !== status)
+      error($sformatf("%s: status %02b, expected %02b", what, status_of[probe][1:0], status));
+    if (reader == 1 && reason_of[probe] !== SUR_RSN_WASH_CROSS)
+      error($sformatf("%s: reason %02h, expected WASH_CROSS", what, reason_of[probe]));
+    if (reader == 3 && dbe_of[probe] !== 1'b0)
+      error($sformatf("%s: the event decided on a replaced double-bit error", what));
+
+    void'(push(make_close(writer)));
+    settle();
+  endtask
+
+  // The example of the specification: a close removes the entry whose word
+  // holds the error and an order on the key comes behind it. A double-bit
+  // error stops the close, so the order then decides on it.
+  task automatic write_ahead_remove(int distance, int kind);
+    bit [KEY_W-1:0] key = key_in_set_of(0, $urandom % WASH_SETS);
+    int             resting = push(order_on_key(key, 1, 1000, SUR_POLICY_REJECT_NEW));
+    loc_t           place;
+    int             closer;
+    int             probe;
+    int             count_before;
+    int             expected;
+    string          what;
+
+    settle();
+    place = locs[op_token[resting][14:0]];
+    flip_payload(place.sub, place.set, place.way, 1, kind == 2);
+    payload_error[place.sub][place.set][place.way][1] = kind;
+    count_before = reports_of(kind == 2, place);
+
+    closer = push(make_close(resting));
+    blanks(distance - 1);
+    probe = push(order_on_key(key, 0, 1010, SUR_POLICY_REJECT_NEW));
+    settle();
+    write_ahead_cases++;
+
+    what = $sformatf("write ahead: close, %s error, order at %0d slots, %s", (kind == 2) ? "double" : "single",
+                     distance, place_name(place));
+    if (launch_cycle[probe] - launch_cycle[closer] != distance)
+      error($sformatf("%s: launched %0d slots behind", what, launch_cycle[probe] - launch_cycle[closer]));
+    expected = (kind == 2) ? 2 : (distance <= 5) ? 2 : 1;
+    if (reports_of(kind == 2, place) - count_before != expected)
+      error($sformatf("%s: %0d findings, expected %0d", what, reports_of(kind == 2, place) - count_before, expected));
+    if (reason_of[probe] !== ((kind == 2) ? SUR_RSN_ECC : SUR_RSN_NONE))
+      error($sformatf("%s: reason %02h", what, reason_of[probe]));
+
+    if (kind == 2) begin
+      void'(push(make_clear(place.sub, place.set, place.way)));
+    end else begin
+      void'(push(make_close(probe)));
+    end
+    settle();
+  endtask
+
+  task automatic scenario_write_ahead();
+    for (int distance = 1; distance <= 7; distance++) begin
+      for (int kind = 1; kind <= 2; kind++) begin
+        for (int reader = 0; reader < 4; reader++) begin
+          // orders are two slots apart at least
+          if (!(reader == 1 && distance == 1))
+            write_ahead_create(distance, kind, reader);
+        end
+        write_ahead_remove(distance, kind);
+      end
+    end
+    if (write_ahead_cases != 7 * 2 * 5 - 2)
+      error($sformatf("write ahead: %0d cases run", write_ahead_cases));
+  endtask
+
   task automatic scenario_burst();
     bit [KEY_W-1:0] key = key_in_set_of(0, $urandom % WASH_SETS);
     int             first = push(order_on_key(key, 1, 1000, SUR_POLICY_REJECT_NEW));
@@ -2823,6 +3066,7 @@ module tb_sur_wsh;
       "retire":      scenario_retire();
       "burst":       scenario_burst();
       "overtaken":   scenario_overtaken();
+      "write_ahead": scenario_write_ahead();
       "scrub":       scenario_scrub();
       "random":      scenario_random(count);
       "spread": begin

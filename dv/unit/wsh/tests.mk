@@ -181,3 +181,10 @@ wsh_tag_dbe_TOP := tb_sur_wsh
 wsh_tag_dbe_C :=
 wsh_tag_dbe_ARGS := +scenario=tag_dbe
 wsh_tag_dbe_SEEDS := 1 2
+
+TESTS += wsh_write_ahead
+wsh_write_ahead_FILES := dv/unit/wsh/wsh.f
+wsh_write_ahead_TOP := tb_sur_wsh
+wsh_write_ahead_C :=
+wsh_write_ahead_ARGS := +scenario=write_ahead
+wsh_write_ahead_SEEDS := 1 2
