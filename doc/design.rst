@@ -699,7 +699,7 @@ Port                       Dir  Width        Meaning
 ``wsh_ctl_*``              out  1, 512, 4    Done, data and status ``{bad, not found, single, double}`` of a
                                              WASH read or clear, at P11. For a retire the single and double
                                              bits alone are valid, and ``sur_csr`` adds them to the status of
-                                             ``sur_wot``.
+                                             ``sur_wot``. Both give the findings as read.
 ``wsh_ecc_*``              out  1, 1, 4, 16  One ECC report a cycle, table ``WASH`` or ``WASH_LOC``.
 =========================  ===  ===========  ===================================================================
 
@@ -843,7 +843,12 @@ inserting order against its own.
 
 Payload hits compare places, not keys. An event knows only the place, and a place changes hands only by a
 removal followed by a creation, both of which are writes that the stages see. A hit also clears the error flags of
-the view, because the word the operation now uses was written, not read.
+the view, because the word the operation now uses was written, not read, so a double-bit error under a write ahead
+decides nothing. The report does not follow the view. ``sur_wsh_view`` keeps the flags and the place of the read
+itself beside the view down to P10 and P11, and the report and the status of a WASH command or a retire take those,
+so a read counts what it found also when a write ahead replaced the word or the operation lost its place before P10.
+An order whose entry an operation one to five slots ahead removes has read the old word at P5 and counts its error,
+and one whose entry is created that close ahead of it reads no payload word.
 
 At P9 the view includes every operation up to the one at P11. The operation at P10 is not yet decided, and it is
 never an order when an order is at P9. It can be an event that closes a slot, removes the entry or clears a mark.
@@ -885,7 +890,7 @@ Word                Used by                                      Table, address 
 Tags of sub-table   an order with a known key (both sets), a     WASH, ``{s, set}``     any way of the set
 *s*                 WASH read (its set)
 Payload word        an order whose entry exists, a WASH read,    WASH, ``{s, set}``     either side half
-                    an event with close or unmark
+                    an event with close or unmark                of the place read
 WASH_LOC word       an event with close or unmark                WASH_LOC, handle
 ==================  ===========================================  =====================  ===================
 

@@ -405,17 +405,17 @@ Weaknesses
   ``sur_wsh`` has not been laid out with the joined walk.
 - The two payload halves of a wash sub-table walk in step because they see the same reads, writes and write-backs,
   and not through a join. Only the assertions of ``sur_wsh_pay_chk`` check this, in simulation.
-- The reference model reads the wash payload word of a close only while the handle still holds its slot. An
-  execution report on a handle whose order has closed reads the place that its stale WASH_LOC word names, and the
-  model does not count an error planted there. No test plants one.
-- The status of a WASH command or a retire follows the words as the command decides on them. A finding in a word
-  that a write ahead replaced after the read is counted and reported, but sets neither ``TBL_STATUS.SINGLE`` nor
-  ``DOUBLE``, and the specification does not say which the status should give (section Words an operation uses).
-  The unit testbench of ``sur_wsh`` models the status this way, while the top-level model issues table commands only while
-  the gate is quiet.
-- The design lets a payload write ahead of an operation clear the error flags of the word it reads (design,
-  section Wash pipeline), while the specification counts an error in a word that a write ahead replaces. The
-  model follows the specification, and no test plants a payload error under a write one to six slots ahead.
+- The specification counts the WASH_LOC word and the payload word of an execution report only when the report
+  closes its order or clears its mark, with its record checks passed, so a report on a closed handle reads neither
+  (section Words an operation uses), and the RTL does this. The reference model counts the WASH_LOC word of every
+  report whose type and fields close, also one that fails ``EV_UNKNOWN`` or a later check, and counts the payload
+  word only while the handle still holds its slot. No top-level test plants an error in those words under such a
+  report.
+- A payload read counts the error of the word it read under a write one to six slots ahead, at the place it read
+  (specification, section Words an operation uses). ``wsh_write_ahead`` checks this at every distance in the unit,
+  but no top-level test plants a payload error under a write ahead. The reference model counts at the entry of the
+  serial state, so for an order whose entry an operation one to five slots ahead removes (the RTL counts the old
+  word) or creates (the RTL reads no word) it would differ from the RTL until it follows the specification.
 - The walks that rewrite old token buckets take an account only through an idle bank of BUCKET, as the scrub does
   (specification, section Token buckets). An account bucket stays old for 2^30 refills before its mark could wrap,
   at least 3.4 s, and only orders in every slot on accounts of one bank, each writing BUCKET, could hold that bank
