@@ -147,10 +147,6 @@ module sur_tbl_scrub #(
   reg     [        QUEUE-1:0] queue_writeback;
   reg     [        QUEUE-1:0] queue_double;
   reg     [        QUEUE-1:0] queue_keep_error;
-  // read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg     [        QUEUE-1:0] queue_rewrite;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg     [     QUEUE*AW-1:0] queue_addr;
   reg     [ QUEUE*BANK_W-1:0] queue_bank;
   reg     [ QUEUE*DATA_W-1:0] queue_data;
@@ -330,7 +326,6 @@ module sur_tbl_scrub #(
       queue_writeback  <= {QUEUE{1'b0}};
       queue_double     <= {QUEUE{1'b0}};
       queue_keep_error <= {QUEUE{1'b0}};
-      queue_rewrite    <= {QUEUE{1'b0}};
       queue_addr       <= {QUEUE * AW{1'b0}};
       queue_bank       <= {QUEUE * BANK_W{1'b0}};
       queue_syndrome   <= {QUEUE * CHECK_W{1'b0}};
@@ -353,7 +348,6 @@ module sur_tbl_scrub #(
         queue_writeback[tail]                 <= s2_writeback;
         queue_double[tail]                    <= part_double;
         queue_keep_error[tail]                <= ~s2_scrub;
-        queue_rewrite[tail]                   <= s2_rewrite;
         queue_addr[tail*AW+:AW]               <= s2_addr;
         queue_bank[tail*BANK_W+:BANK_W]       <= s2_bank;
         queue_syndrome[tail*CHECK_W+:CHECK_W] <= s2_syndrome;

@@ -45,7 +45,9 @@ module sur_tbl_chk #(
   input [AW-1:0]               parked_addr,
   input                        scrub_mode,
   input                        walk_swap,
-  input                        rewrite_head,
+  input                        scrub_push,
+  input [1:0]                  scrub_head,
+  input [1:0]                  scrub_tail,
   input                        rewrite_push,
   input [AW-1:0]               rewrite_addr,
   input [DATA_W-1:0]           rewrite_data,
@@ -110,6 +112,8 @@ module sur_tbl_chk #(
   logic [DATA_W-1:0] rewritten [DEPTH];
   logic              duplicate_entry;
   int                occupied;
+  logic [3:0]        queue_rewrite;
+  logic              rewrite_head;
 
   assign read_go  = rd_en && init_done;
   assign write_go = wr_en && init_done;
@@ -140,6 +144,14 @@ module sur_tbl_chk #(
   always @(posedge clk) begin
     if (rewrite_push) rewritten[rewrite_addr] <= rewrite_data;
   end
+
+  // which entries of the scrub queue are rewrites
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) queue_rewrite <= '0;
+    else if (scrub_push) queue_rewrite[scrub_tail] <= rewrite_push;
+  end
+
+  assign rewrite_head = queue_rewrite[scrub_head];
 
   // Writes since the last walk read of each word. A write in the cycle of
   // the walk read cannot reach the same word (a_no_write_on_scrub_read).
@@ -334,7 +346,9 @@ bind sur_tbl sur_tbl_chk #(
   .parked_addr(parked_addr),
   .scrub_mode(scrub_mode_q),
   .walk_swap(walk_swap),
-  .rewrite_head(scrub.queue_rewrite[scrub.head]),
+  .scrub_push(scrub.s2_push),
+  .scrub_head(scrub.head),
+  .scrub_tail(scrub.tail),
   .rewrite_push(scrub.s2_rewrite && scrub.s2_push),
   .rewrite_addr(scrub.s2_addr),
   .rewrite_data(rewrite_data),
