@@ -337,6 +337,9 @@ Checks not run
   table (section Layout below). Gate-level simulation (``make gate-sim``) and the equivalence proofs of synthesized
   netlists (``make eq-synth``, ``make eq-one``) run outside CI, and what they gave is in the sections Gate-level
   simulation and Equivalence of synthesized netlists below.
+- slang's checks for open ports are off in ``make lint``, because a ``sur_tbl`` with ``SCRUB_ALONE`` leaves seven
+  of its ports open and slang cannot waive a port by name. Verilator still flags a missing pin on every RTL instance
+  except those seven ports of ``sur_tbl``, but an open input of a testbench instance is no longer flagged.
 - The Murphi models (``make model``) run outside CI, because they need the Debian package ``rumur``. They model
   neither the wash store nor the throttles.
 - An earlier form of ``top_long``, which read every position back through the control port, timed out at 3,600 s

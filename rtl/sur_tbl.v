@@ -59,6 +59,9 @@ module sur_tbl (
   parameter LATE_WRITES = 14;
   // 0: scrub findings leave on the result port only, not on err_*
   parameter SCRUB_REPORTS = 1;
+  // 1: the table joins no walk and has no second walk, so scrub_join,
+  // scrub_word_*, walk_en, rewrite and rewrite_data may be left open
+  parameter SCRUB_ALONE = 0;
 
   localparam AW = $clog2(DEPTH);
   localparam LANES = (DATA_W + 63) / 64;
@@ -85,8 +88,8 @@ module sur_tbl (
   input scrub_en;
   input scrub_hold;
   output scrub_lap;
-  // A table on its own ties scrub_join high and its part flags to its word
-  // flags.
+  // A table on its own sets SCRUB_ALONE, or ties scrub_join high and its part
+  // flags to its word flags.
   output scrub_ready;
   input scrub_join;
   output scrub_part_single;
@@ -195,6 +198,14 @@ module sur_tbl (
   wire                    scrub_take;
   wire                    stall;
 
+  // walk partners and owner
+  wire                    walk_joined;
+  wire                    word_single;
+  wire                    word_double;
+  wire                    second_walk;
+  wire                    rewrite_go;
+  wire [      DATA_W-1:0] rewrite_word;
+
   // bank use in the request cycle
   wire [       BANKS-1:0] bank_read;
   wire [       BANKS-1:0] bank_write;
@@ -280,7 +291,29 @@ module sur_tbl (
   localparam [31:0] LAST_WORD = DEPTH - 1;
   localparam [AW-1:0] LAST_ADDR = LAST_WORD[AW-1:0];
 
-  assign walk_on   = scrub_en | walk_en;
+  // walk partners and owner, or the table's own flags when it is alone
+  generate
+    if (SCRUB_ALONE) begin : gen_alone
+      // left open by the instance
+      wire unused_open = scrub_join ^ scrub_word_single ^ scrub_word_double ^ walk_en ^ rewrite ^ (|rewrite_data);
+
+      assign walk_joined  = 1'b1;
+      assign word_single  = scrub_part_single;
+      assign word_double  = scrub_part_double;
+      assign second_walk  = 1'b0;
+      assign rewrite_go   = 1'b0;
+      assign rewrite_word = {DATA_W{1'b0}};
+    end else begin : gen_shared
+      assign walk_joined  = scrub_join;
+      assign word_single  = scrub_word_single;
+      assign word_double  = scrub_word_double;
+      assign second_walk  = walk_en;
+      assign rewrite_go   = rewrite;
+      assign rewrite_word = rewrite_data;
+    end
+  endgenerate
+
+  assign walk_on   = scrub_en | second_walk;
   assign walk_swap = walk_on & (scrub_en != scrub_mode_q);
   assign scrub_req = walk_on & ~walk_swap & ~scrub_hold;
 
@@ -364,7 +397,7 @@ module sur_tbl (
   assign bank_idle       = ~(bank_read | bank_write | bank_drain | bank_writeback);
 
   assign scrub_ready_now = scrub_req & init_done_q & scrub_room & (scrub_hit | bank_idle[scrub_bank]);
-  assign scrub_take      = scrub_ready_now & scrub_join;
+  assign scrub_take      = scrub_ready_now & walk_joined;
   assign bank_scrub      = {BANKS{scrub_take & ~scrub_hit}} & bank_select(scrub_bank);
 
   // banks
@@ -622,11 +655,11 @@ module sur_tbl (
       .result_syndrome(scrub_syndrome),
       .part_single    (scrub_part_single),
       .part_double    (scrub_part_double),
-      .word_single    (scrub_word_single),
-      .word_double    (scrub_word_double),
+      .word_single    (word_single),
+      .word_double    (word_double),
       .walk_data      (walk_data),
-      .rewrite        (rewrite),
-      .rewrite_data   (rewrite_data),
+      .rewrite        (rewrite_go),
+      .rewrite_data   (rewrite_word),
       .wb_valid       (wb_valid),
       .wb_row         (wb_row),
       .wb_bank        (wb_bank),

@@ -304,6 +304,8 @@ module sur_tbl_chk #(
 
 endmodule
 
+// The walk inputs are taken as the table uses them, because a table with
+// SCRUB_ALONE leaves them open.
 bind sur_tbl sur_tbl_chk #(
   .DEPTH(DEPTH),
   .DATA_W(DATA_W),
@@ -323,17 +325,17 @@ bind sur_tbl sur_tbl_chk #(
   .wr_addr(wr_addr),
   .wr_data(wr_data),
   .scrub_en(scrub_en),
-  .walk_en(walk_en),
+  .walk_en(second_walk),
   .scrub_hold(scrub_hold),
   .scrub_lap(scrub_lap),
   .scrub_ready(scrub_ready),
-  .scrub_join(scrub_join),
+  .scrub_join(walk_joined),
   .scrub_part_single(scrub_part_single),
   .scrub_part_double(scrub_part_double),
-  .scrub_word_single(scrub_word_single),
-  .scrub_word_double(scrub_word_double),
+  .scrub_word_single(word_single),
+  .scrub_word_double(word_double),
   .scrub_valid(scrub_valid),
-  .rewrite(rewrite),
+  .rewrite(rewrite_go),
   .err_valid(err_valid),
   .err_addr(err_addr),
   .err_double(err_double),
@@ -351,7 +353,7 @@ bind sur_tbl sur_tbl_chk #(
   .scrub_tail(scrub.tail),
   .rewrite_push(scrub.s2_rewrite && scrub.s2_push),
   .rewrite_addr(scrub.s2_addr),
-  .rewrite_data(rewrite_data),
+  .rewrite_data(rewrite_word),
   .read_hit(rd_hit),
   .bank_read(bank_read),
   .bank_write(bank_write),

@@ -43,6 +43,7 @@ module sur_tbl (
   parameter BUF_DEPTH = 32;
   parameter LATE_WRITES = 14;
   parameter SCRUB_REPORTS = 1;
+  parameter SCRUB_ALONE = 0;
 
   localparam AW = $clog2(DEPTH);
   localparam LANES = (DATA_W + 63) / 64;
@@ -84,10 +85,18 @@ module sur_tbl (
   output stall_req;
   output init_done;
 
+  // A table alone takes its own part flags and leaves the other walk ports
+  // open, so both sides of the miter must see the same constants there.
+  wire join_seen = SCRUB_ALONE ? 1'b1 : scrub_join;
+  wire word_single_seen = SCRUB_ALONE ? scrub_part_single : scrub_word_single;
+  wire word_double_seen = SCRUB_ALONE ? scrub_part_double : scrub_word_double;
+  wire walk_seen = SCRUB_ALONE ? 1'b0 : walk_en;
+  wire rewrite_go = SCRUB_ALONE ? 1'b0 : rewrite;
+
   // The table drops its write data when no write is made, so we pass it on
   // as zero then and a stale data register does not show as a difference.
   wire [DATA_W-1:0] write_seen = wr_en ? wr_data : {DATA_W{1'b0}};
-  wire [DATA_W-1:0] rewrite_seen = rewrite ? rewrite_data : {DATA_W{1'b0}};
+  wire [DATA_W-1:0] rewrite_seen = rewrite_go ? rewrite_data : {DATA_W{1'b0}};
 
   table_pins #(
     .DEPTH(DEPTH),
@@ -108,19 +117,19 @@ module sur_tbl (
     .scrub_hold(scrub_hold),
     .scrub_lap(scrub_lap),
     .scrub_ready(scrub_ready),
-    .scrub_join(scrub_join),
+    .scrub_join(join_seen),
     .scrub_part_single(scrub_part_single),
     .scrub_part_double(scrub_part_double),
-    .scrub_word_single(scrub_word_single),
-    .scrub_word_double(scrub_word_double),
+    .scrub_word_single(word_single_seen),
+    .scrub_word_double(word_double_seen),
     .scrub_valid(scrub_valid),
     .scrub_result_addr(scrub_result_addr),
     .scrub_single(scrub_single),
     .scrub_double(scrub_double),
     .scrub_syndrome(scrub_syndrome),
-    .walk_en(walk_en),
+    .walk_en(walk_seen),
     .walk_data(walk_data),
-    .rewrite(rewrite),
+    .rewrite(rewrite_go),
     .rewrite_data(rewrite_seen),
     .err_valid(err_valid),
     .err_addr(err_addr),

@@ -11,7 +11,8 @@ module tb_sur_tbl;
 
   tbl_if tif (.clk(clk));
 
-  // a table on its own: it joins its own walk and its part is the word
+  // A table on its own joins its own walk and its part is the word. With
+  // SCRUB_ALONE the table must ignore those inputs, so we drive them wrong.
   logic scrub_ready;
   logic scrub_part_single;
   logic scrub_part_double;
@@ -20,7 +21,8 @@ module tb_sur_tbl;
     .DEPTH(DEPTH),
     .DATA_W(DATA_W),
     .BUF_DEPTH(BUF_DEPTH),
-    .LATE_WRITES(LATE_WRITES)
+    .LATE_WRITES(LATE_WRITES),
+    .SCRUB_ALONE(SCRUB_ALONE)
   ) dut (
     .clk(clk),
     .rst_n(tif.rst_n),
@@ -37,20 +39,20 @@ module tb_sur_tbl;
     .scrub_hold(tif.scrub_hold),
     .scrub_lap(tif.scrub_lap),
     .scrub_ready(scrub_ready),
-    .scrub_join(1'b1),
+    .scrub_join(!SCRUB_ALONE),
     .scrub_part_single(scrub_part_single),
     .scrub_part_double(scrub_part_double),
-    .scrub_word_single(scrub_part_single),
-    .scrub_word_double(scrub_part_double),
+    .scrub_word_single(SCRUB_ALONE ? !scrub_part_single : scrub_part_single),
+    .scrub_word_double(SCRUB_ALONE ? !scrub_part_double : scrub_part_double),
     .scrub_valid(tif.scrub_valid),
     .scrub_result_addr(tif.scrub_result_addr),
     .scrub_single(tif.scrub_single),
     .scrub_double(tif.scrub_double),
     .scrub_syndrome(tif.scrub_syndrome),
-    .walk_en(1'b0),
+    .walk_en(SCRUB_ALONE),
     .walk_data(),
-    .rewrite(1'b0),
-    .rewrite_data({DATA_W{1'b0}}),
+    .rewrite(SCRUB_ALONE),
+    .rewrite_data({DATA_W{SCRUB_ALONE}}),
     .err_valid(tif.err_valid),
     .err_addr(tif.err_addr),
     .err_double(tif.err_double),

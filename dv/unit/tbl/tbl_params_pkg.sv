@@ -5,6 +5,9 @@
 `ifndef TBL_DATA_W
 `define TBL_DATA_W 128
 `endif
+`ifndef TBL_SCRUB_ALONE
+`define TBL_SCRUB_ALONE 0
+`endif
 
 package tbl_params_pkg;
 `include "sur_defs.vh"
@@ -13,6 +16,7 @@ package tbl_params_pkg;
   localparam int DATA_W      = `TBL_DATA_W;
   localparam int BUF_DEPTH   = 32;
   localparam int LATE_WRITES = 14;
+  localparam bit SCRUB_ALONE = `TBL_SCRUB_ALONE;
   localparam int AW          = $clog2(DEPTH);
   localparam int LANES       = (DATA_W + 63) / 64;
   localparam int CHECK_W     = 8 * LANES;

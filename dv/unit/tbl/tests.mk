@@ -92,3 +92,32 @@ tbl_scrub_walk_TOP := tb_sur_tbl
 tbl_scrub_walk_C :=
 tbl_scrub_walk_ARGS := +scenario=scrub_walk
 tbl_scrub_walk_SEEDS := 1 2
+
+# SCRUB_ALONE, with the walk inputs it ignores driven against it
+TESTS += tbl_random_alone
+tbl_random_alone_FILES := dv/unit/tbl/tbl_alone.f
+tbl_random_alone_TOP := tb_sur_tbl
+tbl_random_alone_C :=
+tbl_random_alone_ARGS := +scenario=random
+tbl_random_alone_SEEDS := 1
+
+TESTS += tbl_scrub_race_alone
+tbl_scrub_race_alone_FILES := dv/unit/tbl/tbl_alone.f
+tbl_scrub_race_alone_TOP := tb_sur_tbl
+tbl_scrub_race_alone_C :=
+tbl_scrub_race_alone_ARGS := +scenario=scrub_race
+tbl_scrub_race_alone_SEEDS := 1
+
+TESTS += tbl_ecc_alone
+tbl_ecc_alone_FILES := dv/unit/tbl/tbl_alone.f
+tbl_ecc_alone_TOP := tb_sur_tbl
+tbl_ecc_alone_C :=
+tbl_ecc_alone_ARGS := +scenario=ecc
+tbl_ecc_alone_SEEDS := 1
+
+TESTS += tbl_scrub_walk_alone
+tbl_scrub_walk_alone_FILES := dv/unit/tbl/tbl_alone.f
+tbl_scrub_walk_alone_TOP := tb_sur_tbl
+tbl_scrub_walk_alone_C :=
+tbl_scrub_walk_alone_ARGS := +scenario=scrub_walk
+tbl_scrub_walk_alone_SEEDS := 1
