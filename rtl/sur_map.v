@@ -291,13 +291,10 @@ module sur_map #(
   wire unused_all_seen;
   wire unused_scrub_valid;
   wire unused_scrub_ready;
-  wire scrub_part_single;
-  wire scrub_part_double;
   wire [LOCK_AW-1:0] unused_scrub_addr;
   wire unused_scrub_single;
   wire unused_scrub_double;
   wire [7:0] unused_scrub_syndrome;
-  wire [LOCK_BITS-1:0] unused_walk_data;
   wire [7:0] unused_err_syndrome;
   wire [SUR_DESC_KEEP_W-SUR_ACCT_FIELD_W-1:0] unused_desc;
   wire [SUR_CTL_DATA_W-SUR_LIM_W-1:0] unused_ctl_data;
@@ -538,7 +535,8 @@ module sur_map #(
       .DEPTH      (LOCK_WORDS),
       .DATA_W     (LOCK_BITS),
       .BUF_DEPTH  (SUR_TBL_BUF),
-      .LATE_WRITES(SUR_TBL_LATE)
+      .LATE_WRITES(SUR_TBL_LATE),
+      .SCRUB_ALONE(1)
   ) u_lock (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -555,20 +553,11 @@ module sur_map #(
       .scrub_hold       (scrub_hold),
       .scrub_lap        (lock_scrub_lap),
       .scrub_ready      (unused_scrub_ready),
-      .scrub_join       (1'b1),
-      .scrub_part_single(scrub_part_single),
-      .scrub_part_double(scrub_part_double),
-      .scrub_word_single(scrub_part_single),
-      .scrub_word_double(scrub_part_double),
       .scrub_valid      (unused_scrub_valid),
       .scrub_result_addr(unused_scrub_addr),
       .scrub_single     (unused_scrub_single),
       .scrub_double     (unused_scrub_double),
       .scrub_syndrome   (unused_scrub_syndrome),
-      .walk_en          (1'b0),
-      .walk_data        (unused_walk_data),
-      .rewrite          (1'b0),
-      .rewrite_data     ({LOCK_BITS{1'b0}}),
       .err_valid        (lock_err_valid),
       .err_addr         (lock_err_addr),
       .err_double       (lock_err_double),
