@@ -391,13 +391,10 @@ module sur_exp_pos (
     for (g = 0; g < 2; g = g + 1) begin : gen_sub
       localparam [0:0] SUB = g;
       wire [8*((SET_DATA_W+63)/64)-1:0] unused_scrub_syndrome;
-      wire [SET_DATA_W-1:0] unused_walk_data;
       wire [8*((SET_DATA_W+63)/64)-1:0] unused_err_syndrome;
       wire [SET_W-1:0] unused_scrub_addr;
       wire unused_scrub_valid;
       wire unused_scrub_ready;
-      wire scrub_part_single;
-      wire scrub_part_double;
       wire unused_scrub_single;
       wire unused_scrub_double;
 
@@ -407,7 +404,8 @@ module sur_exp_pos (
           .DEPTH      (POS_SETS),
           .DATA_W     (SET_DATA_W),
           .BUF_DEPTH  (SUR_TBL_BUF),
-          .LATE_WRITES(SUR_TBL_LATE)
+          .LATE_WRITES(SUR_TBL_LATE),
+          .SCRUB_ALONE(1)
       ) u_table (
           .clk              (clk),
           .rst_n            (rst_n),
@@ -424,20 +422,11 @@ module sur_exp_pos (
           .scrub_hold       (scrub_hold),
           .scrub_lap        (scrub_lap[g]),
           .scrub_ready      (unused_scrub_ready),
-          .scrub_join       (1'b1),
-          .scrub_part_single(scrub_part_single),
-          .scrub_part_double(scrub_part_double),
-          .scrub_word_single(scrub_part_single),
-          .scrub_word_double(scrub_part_double),
           .scrub_valid      (unused_scrub_valid),
           .scrub_result_addr(unused_scrub_addr),
           .scrub_single     (unused_scrub_single),
           .scrub_double     (unused_scrub_double),
           .scrub_syndrome   (unused_scrub_syndrome),
-          .walk_en          (1'b0),
-          .walk_data        (unused_walk_data),
-          .rewrite          (1'b0),
-          .rewrite_data     ({SET_DATA_W{1'b0}}),
           .err_valid        (err_valid[g]),
           .err_addr         (err_addr[g*SET_W+:SET_W]),
           .err_double       (err_double[g]),
