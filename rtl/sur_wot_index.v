@@ -77,13 +77,10 @@ module sur_wot_index (
       wire                          unused_rd_valid;
       wire                          unused_scrub_valid;
       wire                          unused_scrub_ready;
-      wire                          scrub_part_single;
-      wire                          scrub_part_double;
       wire [             SET_W-1:0] unused_scrub_addr;
       wire                          unused_scrub_single;
       wire                          unused_scrub_double;
       wire [8*((WORD_W+63)/64)-1:0] unused_scrub_syndrome;
-      wire [            WORD_W-1:0] unused_walk_data;
       wire [8*((WORD_W+63)/64)-1:0] unused_err_syndrome;
       /* verilator lint_on UNUSEDSIGNAL */
 
@@ -94,7 +91,8 @@ module sur_wot_index (
           .DEPTH      (INDEX_SETS),
           .DATA_W     (WORD_W),
           .BUF_DEPTH  (SUR_TBL_BUF),
-          .LATE_WRITES(SUR_TBL_LATE)
+          .LATE_WRITES(SUR_TBL_LATE),
+          .SCRUB_ALONE(1)
       ) u_tbl (
           .clk              (clk),
           .rst_n            (rst_n),
@@ -111,20 +109,11 @@ module sur_wot_index (
           .scrub_hold       (scrub_hold),
           .scrub_lap        (scrub_lap[g]),
           .scrub_ready      (unused_scrub_ready),
-          .scrub_join       (1'b1),
-          .scrub_part_single(scrub_part_single),
-          .scrub_part_double(scrub_part_double),
-          .scrub_word_single(scrub_part_single),
-          .scrub_word_double(scrub_part_double),
           .scrub_valid      (unused_scrub_valid),
           .scrub_result_addr(unused_scrub_addr),
           .scrub_single     (unused_scrub_single),
           .scrub_double     (unused_scrub_double),
           .scrub_syndrome   (unused_scrub_syndrome),
-          .walk_en          (1'b0),
-          .walk_data        (unused_walk_data),
-          .rewrite          (1'b0),
-          .rewrite_data     ({WORD_W{1'b0}}),
           .err_valid        (err_valid[g]),
           .err_addr         (error_set),
           .err_double       (err_double[g]),

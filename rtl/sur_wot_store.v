@@ -85,7 +85,6 @@ module sur_wot_store (
   wire                    rec_scrub_single;
   wire                    rec_scrub_double;
   wire [ REC_CHECK_W-1:0] rec_scrub_syndrome;
-  wire [   SUR_ORD_W-1:0] unused_rec_walk_data;
   wire [ REC_CHECK_W-1:0] rec_err_syndrome;
   wire                    pend_rd_valid;
   wire                    pend_scrub_valid;
@@ -94,19 +93,15 @@ module sur_wot_store (
   wire                    pend_scrub_single;
   wire                    pend_scrub_double;
   wire [PEND_CHECK_W-1:0] pend_scrub_syndrome;
-  wire [      PEND_W-1:0] unused_pend_walk_data;
   wire [PEND_CHECK_W-1:0] pend_err_syndrome;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                    rec_part_single;
-  wire                    rec_part_double;
-  wire                    pend_part_single;
-  wire                    pend_part_double;
 
   sur_tbl #(
       .DEPTH      (ORDERS),
       .DATA_W     (SUR_ORD_W),
       .BUF_DEPTH  (SUR_TBL_BUF),
-      .LATE_WRITES(SUR_TBL_LATE)
+      .LATE_WRITES(SUR_TBL_LATE),
+      .SCRUB_ALONE(1)
   ) u_rec (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -123,20 +118,11 @@ module sur_wot_store (
       .scrub_hold       (scrub_hold),
       .scrub_lap        (rec_scrub_lap),
       .scrub_ready      (rec_scrub_ready),
-      .scrub_join       (1'b1),
-      .scrub_part_single(rec_part_single),
-      .scrub_part_double(rec_part_double),
-      .scrub_word_single(rec_part_single),
-      .scrub_word_double(rec_part_double),
       .scrub_valid      (rec_scrub_valid),
       .scrub_result_addr(rec_scrub_addr),
       .scrub_single     (rec_scrub_single),
       .scrub_double     (rec_scrub_double),
       .scrub_syndrome   (rec_scrub_syndrome),
-      .walk_en          (1'b0),
-      .walk_data        (unused_rec_walk_data),
-      .rewrite          (1'b0),
-      .rewrite_data     ({SUR_ORD_W{1'b0}}),
       .err_valid        (rec_err_valid),
       .err_addr         (rec_err_addr),
       .err_double       (rec_err_double),
@@ -150,7 +136,8 @@ module sur_wot_store (
       .DEPTH      (ORDERS),
       .DATA_W     (PEND_W),
       .BUF_DEPTH  (SUR_TBL_BUF),
-      .LATE_WRITES(SUR_TBL_LATE)
+      .LATE_WRITES(SUR_TBL_LATE),
+      .SCRUB_ALONE(1)
   ) u_pend (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -167,20 +154,11 @@ module sur_wot_store (
       .scrub_hold       (scrub_hold),
       .scrub_lap        (pend_scrub_lap),
       .scrub_ready      (pend_scrub_ready),
-      .scrub_join       (1'b1),
-      .scrub_part_single(pend_part_single),
-      .scrub_part_double(pend_part_double),
-      .scrub_word_single(pend_part_single),
-      .scrub_word_double(pend_part_double),
       .scrub_valid      (pend_scrub_valid),
       .scrub_result_addr(pend_scrub_addr),
       .scrub_single     (pend_scrub_single),
       .scrub_double     (pend_scrub_double),
       .scrub_syndrome   (pend_scrub_syndrome),
-      .walk_en          (1'b0),
-      .walk_data        (unused_pend_walk_data),
-      .rewrite          (1'b0),
-      .rewrite_data     ({PEND_W{1'b0}}),
       .err_valid        (pend_err_valid),
       .err_addr         (pend_err_addr),
       .err_double       (pend_err_double),

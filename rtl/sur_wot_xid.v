@@ -151,13 +151,10 @@ module sur_wot_xid #(
   wire    [     CHECK_W-1:0] unused_err_syndrome;
   wire                       unused_scrub_valid;
   wire                       unused_scrub_ready;
-  wire                       scrub_part_single;
-  wire                       scrub_part_double;
   wire    [          AW-1:0] unused_scrub_addr;
   wire                       unused_scrub_single;
   wire                       unused_scrub_double;
   wire    [     CHECK_W-1:0] unused_scrub_syndrome;
-  wire    [   SUR_XID_W-1:0] unused_walk_data;
 
   // writes issued while the read is in flight, newest first
   reg                        hist_valid_q          [              0:HISTORY-1];
@@ -318,7 +315,8 @@ module sur_wot_xid #(
       .DEPTH      (SETS),
       .DATA_W     (SUR_XID_W),
       .BUF_DEPTH  (SUR_TBL_BUF),
-      .LATE_WRITES(SUR_TBL_LATE)
+      .LATE_WRITES(SUR_TBL_LATE),
+      .SCRUB_ALONE(1)
   ) u_table (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -335,20 +333,11 @@ module sur_wot_xid #(
       .scrub_hold       (scrub_hold),
       .scrub_lap        (scrub_lap),
       .scrub_ready      (unused_scrub_ready),
-      .scrub_join       (1'b1),
-      .scrub_part_single(scrub_part_single),
-      .scrub_part_double(scrub_part_double),
-      .scrub_word_single(scrub_part_single),
-      .scrub_word_double(scrub_part_double),
       .scrub_valid      (unused_scrub_valid),
       .scrub_result_addr(unused_scrub_addr),
       .scrub_single     (unused_scrub_single),
       .scrub_double     (unused_scrub_double),
       .scrub_syndrome   (unused_scrub_syndrome),
-      .walk_en          (1'b0),
-      .walk_data        (unused_walk_data),
-      .rewrite          (1'b0),
-      .rewrite_data     ({SUR_XID_W{1'b0}}),
       .err_valid        (table_err_valid),
       .err_addr         (table_err_addr),
       .err_double       (table_err_double),
