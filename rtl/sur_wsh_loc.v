@@ -46,30 +46,28 @@ module sur_wsh_loc (
   output stall_req;
   output init_done;
 
-  wire                      err_valid;
-  wire                      err_scrub;
+  wire               err_valid;
+  wire               err_scrub;
 
   // operation findings are reported by the unit for the events that use the
   // word, so the report port serves the scrub
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                      unused_rd_valid;
-  wire                      unused_scrub_valid;
-  wire                      unused_scrub_ready;
-  wire                      scrub_part_single;
-  wire                      scrub_part_double;
-  wire [            AW-1:0] unused_scrub_addr;
-  wire                      unused_scrub_single;
-  wire                      unused_scrub_double;
-  wire [       CHECK_W-1:0] unused_scrub_syndrome;
-  wire [       CHECK_W-1:0] unused_err_syndrome;
-  wire [SUR_WASH_LOC_W-1:0] unused_walk_data;
+  wire               unused_rd_valid;
+  wire               unused_scrub_valid;
+  wire               unused_scrub_ready;
+  wire [     AW-1:0] unused_scrub_addr;
+  wire               unused_scrub_single;
+  wire               unused_scrub_double;
+  wire [CHECK_W-1:0] unused_scrub_syndrome;
+  wire [CHECK_W-1:0] unused_err_syndrome;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sur_tbl #(
       .DEPTH      (ORDERS),
       .DATA_W     (SUR_WASH_LOC_W),
       .BUF_DEPTH  (SUR_TBL_BUF),
-      .LATE_WRITES(SUR_TBL_LATE)
+      .LATE_WRITES(SUR_TBL_LATE),
+      .SCRUB_ALONE(1)
   ) u_tbl (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -86,20 +84,11 @@ module sur_wsh_loc (
       .scrub_hold       (scrub_hold),
       .scrub_lap        (scrub_lap),
       .scrub_ready      (unused_scrub_ready),
-      .scrub_join       (1'b1),
-      .scrub_part_single(scrub_part_single),
-      .scrub_part_double(scrub_part_double),
-      .scrub_word_single(scrub_part_single),
-      .scrub_word_double(scrub_part_double),
       .scrub_valid      (unused_scrub_valid),
       .scrub_result_addr(unused_scrub_addr),
       .scrub_single     (unused_scrub_single),
       .scrub_double     (unused_scrub_double),
       .scrub_syndrome   (unused_scrub_syndrome),
-      .walk_en          (1'b0),
-      .walk_data        (unused_walk_data),
-      .rewrite          (1'b0),
-      .rewrite_data     ({SUR_WASH_LOC_W{1'b0}}),
       .err_valid        (err_valid),
       .err_addr         (scrub_err_addr),
       .err_double       (scrub_err_double),
