@@ -222,7 +222,7 @@ drives with the AND of the ready flags of every table of the word. The decode st
 word is single, so a corrected part of a double word stays as it is. With ``SCRUB_REPORTS`` at 0 the table
 reports no scrub finding on ``err_*``, and its queue holds write-backs only. Every part of a single word is then
 written back, also a clean one, and the unit forms one finding from the result port of the parts. A table on its
-own ties ``scrub_join`` high and its ``scrub_part_*`` to its ``scrub_word_*``, and reports as before.
+own takes its own part flags as the word flags and needs no join (`Walk ports`_).
 
 A second walk can use the same scrub port while ``scrub_en`` is low and ``walk_en`` is high. It has a position
 of its own. Whichever walk runs keeps its address in the walk register and the other one waits in a parked
@@ -233,13 +233,39 @@ write-back queue under the same drop rule as a corrected word. A word with a dou
 When the second walk rewrites a word that has a single-bit error, the error stays: the data bits are written as the
 new data XOR the bits that were flipped, and the check bits as the code of those bits XOR the old syndrome, so the
 next read finds the same syndrome and corrects to the new data. Only ``sur_thr`` uses the second walk and the
-rewrite, for BUCKET (see `Old buckets`_), and every other table ties ``walk_en`` and ``rewrite`` low.
+rewrite, for BUCKET (see `Old buckets`_).
 
 The joined walk and the second walk share the decode stage and the write-back queue, and they may meet only in a
 table that walks alone. The part flags come from the scrub walk only, so a read of the second walk never counts
 as a finding and never asks for the write-back of a corrected word. BUCKET joins no walk. A table whose word
 flags come from other tables, or that reports only through the result port, ties ``walk_en`` and ``rewrite``
 low, and the checker of the table asserts both rules.
+
+Walk ports
+~~~~~~~~~~
+
+Most tables join no walk and have no second walk. They set ``SCRUB_ALONE`` to 1 and leave the ports of both
+open, and the table then uses the values in the second column. BUCKET walks alone too, but it needs the second
+walk, so it keeps ``SCRUB_ALONE`` at 0, ties ``scrub_join`` high and feeds ``scrub_part_*`` back into
+``scrub_word_*`` itself. The tag and payload tables of the wash store join a word and tie ``walk_en`` and
+``rewrite`` low.
+
+=====================  ==================================  ===============================================
+Port                   With ``SCRUB_ALONE`` at 1           With ``SCRUB_ALONE`` at 0
+=====================  ==================================  ===============================================
+``scrub_join``         open, taken as high                 AND of ``scrub_ready`` of the word, or high
+``scrub_part_*``       open, fed back to the word flags    flags of this table's part
+``scrub_word_*``       open                                flags of the whole word
+``walk_en``            open, taken as low                  second walk while ``scrub_en`` is low
+``walk_data``          open                                decoded word of either walk
+``rewrite``            open, taken as low                  rewrite of the decoded word
+``rewrite_data``       open                                new word of the rewrite
+=====================  ==================================  ===============================================
+
+``SCRUB_ALONE`` is set in LOCK, EXPOSURE, POSITION, INDEX, ORDER, the pending table, EXECID and WASH_LOC. The
+checker of the table reads the values that the table uses, so its rules hold for both settings, and the
+``tbl_*_alone`` unit tests drive the open inputs against a table with ``SCRUB_ALONE`` set to show that it
+ignores them.
 
 Forwarding
 ----------
