@@ -45,7 +45,9 @@ module sur_tbl_chk #(
   input [AW-1:0]               parked_addr,
   input                        scrub_mode,
   input                        walk_swap,
-  input                        rewrite_head,
+  input                        scrub_push,
+  input [1:0]                  scrub_head,
+  input [1:0]                  scrub_tail,
   input                        rewrite_push,
   input [AW-1:0]               rewrite_addr,
   input [DATA_W-1:0]           rewrite_data,
@@ -110,6 +112,8 @@ module sur_tbl_chk #(
   logic [DATA_W-1:0] rewritten [DEPTH];
   logic              duplicate_entry;
   int                occupied;
+  logic [3:0]        queue_rewrite;
+  logic              rewrite_head;
 
   assign read_go  = rd_en && init_done;
   assign write_go = wr_en && init_done;
@@ -140,6 +144,14 @@ module sur_tbl_chk #(
   always @(posedge clk) begin
     if (rewrite_push) rewritten[rewrite_addr] <= rewrite_data;
   end
+
+  // which entries of the scrub queue are rewrites
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) queue_rewrite <= '0;
+    else if (scrub_push) queue_rewrite[scrub_tail] <= rewrite_push;
+  end
+
+  assign rewrite_head = queue_rewrite[scrub_head];
 
   // Writes since the last walk read of each word. A write in the cycle of
   // the walk read cannot reach the same word (a_no_write_on_scrub_read).
@@ -292,6 +304,8 @@ module sur_tbl_chk #(
 
 endmodule
 
+// The walk inputs are taken as the table uses them, because a table with
+// SCRUB_ALONE leaves them open.
 bind sur_tbl sur_tbl_chk #(
   .DEPTH(DEPTH),
   .DATA_W(DATA_W),
@@ -311,17 +325,17 @@ bind sur_tbl sur_tbl_chk #(
   .wr_addr(wr_addr),
   .wr_data(wr_data),
   .scrub_en(scrub_en),
-  .walk_en(walk_en),
+  .walk_en(second_walk),
   .scrub_hold(scrub_hold),
   .scrub_lap(scrub_lap),
   .scrub_ready(scrub_ready),
-  .scrub_join(scrub_join),
+  .scrub_join(walk_joined),
   .scrub_part_single(scrub_part_single),
   .scrub_part_double(scrub_part_double),
-  .scrub_word_single(scrub_word_single),
-  .scrub_word_double(scrub_word_double),
+  .scrub_word_single(word_single),
+  .scrub_word_double(word_double),
   .scrub_valid(scrub_valid),
-  .rewrite(rewrite),
+  .rewrite(rewrite_go),
   .err_valid(err_valid),
   .err_addr(err_addr),
   .err_double(err_double),
@@ -334,10 +348,12 @@ bind sur_tbl sur_tbl_chk #(
   .parked_addr(parked_addr),
   .scrub_mode(scrub_mode_q),
   .walk_swap(walk_swap),
-  .rewrite_head(scrub.queue_rewrite[scrub.head]),
+  .scrub_push(scrub.s2_push),
+  .scrub_head(scrub.head),
+  .scrub_tail(scrub.tail),
   .rewrite_push(scrub.s2_rewrite && scrub.s2_push),
   .rewrite_addr(scrub.s2_addr),
-  .rewrite_data(rewrite_data),
+  .rewrite_data(rewrite_word),
   .read_hit(rd_hit),
   .bank_read(bank_read),
   .bank_write(bank_write),
