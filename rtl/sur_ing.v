@@ -440,7 +440,7 @@ module sur_ing (
   assign failed[SUR_RSN_CRC]         = (c1_crc != c1_crc_field);
   assign failed[SUR_RSN_SEQUENCE]    = !seq_match;
   assign failed[SUR_RSN_MSG_TYPE]    = !(is_new || is_cancel || is_replace);
-  assign failed[SUR_RSN_SIDE]        = !(side == SUR_SIDE_BUY || side == SUR_SIDE_SELL);
+  assign failed[SUR_RSN_SIDE]        = !(side == SUR_SIDE_BUY || side == SUR_SIDE_SELL || side == SUR_SIDE_SHORT);
   assign failed[SUR_RSN_ORDER_TYPE]  = is_entry && !(is_limit || is_market);
   assign failed[SUR_RSN_QTY_ZERO]    = is_entry && (qty == {SUR_QTY_W{1'b0}});
   assign failed[SUR_RSN_QTY_RANGE]   = is_entry && qty[SUR_QTY_W-1];

@@ -19,6 +19,9 @@ module sur_ing_chk (
 
   logic packet_end;
   logic in_packet;
+  logic [7:0] first_side;
+  logic [7:0] side_c1;
+  logic [7:0] side_c2;
 
   assign packet_end = s_ord_tvalid && s_ord_tready && s_ord_tlast;
 
@@ -27,6 +30,14 @@ module sur_ing_chk (
       in_packet <= 1'b0;
     else if (s_ord_tvalid && s_ord_tready)
       in_packet <= !s_ord_tlast;
+  end
+
+  // side byte of each packet, from its first beat, lined up with its launch
+  always_ff @(posedge clk) begin
+    if (s_ord_tvalid && s_ord_tready && !in_packet)
+      first_side <= s_ord_tdata[SUR_D_SIDE +: 8];
+    side_c1 <= in_packet ? first_side : s_ord_tdata[SUR_D_SIDE +: 8];
+    side_c2 <= side_c1;
   end
 
   default clocking @(posedge clk); endclocking
@@ -48,6 +59,12 @@ module sur_ing_chk (
   a_bad_has_reason: assert property (ing_valid_c2 |-> (ing_kind_c2 == SUR_OP_BAD) ==
                                                       (ing_reason_c2 != SUR_RSN_NONE));
   a_reason_range:   assert property (ing_valid_c2 |-> ing_reason_c2 <= SUR_RSN_PRICE);
+
+  // side codes 1 to 3 pass, any other fails SIDE or an earlier check
+  a_side_passed:    assert property (ing_valid_c2 && ing_kind_c2 != SUR_OP_BAD |->
+                                     side_c2 inside {SUR_SIDE_BUY, SUR_SIDE_SELL, SUR_SIDE_SHORT});
+  a_side_checked:   assert property (ing_valid_c2 && ing_reason_c2 > SUR_RSN_SIDE |->
+                                     side_c2 inside {SUR_SIDE_BUY, SUR_SIDE_SELL, SUR_SIDE_SHORT});
 
   // busy covers a partial packet, c0 and c1
   a_busy_rule:      assert property (ing_busy == (in_packet || packet_end || $past(packet_end)));

@@ -79,6 +79,7 @@ module tb_sur_ing;
   int unsigned     errors;
   int unsigned     reason_seen[256];
   int unsigned     kind_seen[32];
+  int unsigned     side_passed[4];
 
   // flow control and software writes, set per phase
   int unsigned     gap_percent;
@@ -139,7 +140,7 @@ module tb_sur_ing;
     lot        = $urandom_range(0, 3);
     tick       = $urandom_range(0, 4);
     desc[SUR_D_MSG +: 8]        = msg[7:0];
-    desc[SUR_D_SIDE +: 8]       = 8'($urandom_range(1, 2));
+    desc[SUR_D_SIDE +: 8]       = 8'($urandom_range(1, 3));
     desc[SUR_D_ORD_TYPE +: 8]   = order_type[7:0];
     desc[SUR_D_LOT_CODE +: 4]   = lot[3:0];
     desc[SUR_D_TICK_CODE +: 4]  = tick[3:0];
@@ -167,7 +168,7 @@ module tb_sur_ing;
     repeat (picks) begin
       case ($urandom_range(0, 15))
         0:  desc[SUR_D_MSG +: 8] = ($urandom_range(0, 1) == 0) ? 8'd0 : 8'($urandom_range(4, 255));
-        1:  desc[SUR_D_SIDE +: 8] = ($urandom_range(0, 1) == 0) ? 8'd0 : 8'($urandom_range(3, 255));
+        1:  desc[SUR_D_SIDE +: 8] = ($urandom_range(0, 1) == 0) ? 8'd0 : 8'($urandom_range(4, 255));
         2:  desc[SUR_D_ORD_TYPE +: 8] = ($urandom_range(0, 1) == 0) ? 8'd0 : 8'($urandom_range(3, 255));
         3:  desc[SUR_D_QTY +: 32] = 32'd0;
         4:  desc[SUR_D_QTY +: 32] = desc[SUR_D_QTY +: 32] | 32'h8000_0000;
@@ -350,7 +351,7 @@ module tb_sur_ing;
       model_seq[session]++;
       if (msg < 1 || msg > 3)
         verdict.reason = SUR_RSN_MSG_TYPE;
-      else if (side != 1 && side != 2)
+      else if (side < 1 || side > 3)
         verdict.reason = SUR_RSN_SIDE;
       else if (entry && order_type != 1 && order_type != 2)
         verdict.reason = SUR_RSN_ORDER_TYPE;
@@ -470,6 +471,8 @@ module tb_sur_ing;
                  verdict.desc));
         reason_seen[verdict.reason]++;
         kind_seen[verdict.kind]++;
+        if (verdict.kind != SUR_OP_BAD)
+          side_passed[verdict.desc[SUR_D_SIDE +: 2]]++;
         packets_checked++;
       end else if (ing_valid_c2 !== 1'b0) begin
         fail($sformatf("cycle %0d: unexpected launch %0d reason %0d", cycle, ing_kind_c2, ing_reason_c2));
@@ -616,6 +619,9 @@ module tb_sur_ing;
     for (int kind = SUR_OP_NEW; kind <= SUR_OP_BAD; kind++)
       if (kind_seen[kind] == 0)
         fail($sformatf("kind %0d never seen", kind));
+    for (int side = SUR_SIDE_BUY; side <= SUR_SIDE_SHORT; side++)
+      if (side_passed[side] == 0)
+        fail($sformatf("no packet with side %0d passed", side));
     $display("packets sent %0d, verdicts checked %0d, accepted %0d, cycles %0d", packets_sent,
              packets_checked, reason_seen[0], cycle);
     for (int code = 0; code <= SUR_RSN_PRICE; code++)
