@@ -197,6 +197,7 @@ module sur_map #(
   reg [SUR_GROUP_W-1:0] group_p5;
   reg [SUR_POLICY_W-1:0] policy_p5;
   reg [SUR_LIM_W-1:0] limits_p5;
+  reg [5:3] long_sale_at;
 
   // lock path
   wire [10:1] lock_use_at;
@@ -510,8 +511,10 @@ module sur_map #(
     end
   end
 
+  // long-sale flag from the order's own account read, beside the limits
   always @(posedge clk) begin
-    limits_p5 <= limit_record_p4;
+    limits_p5    <= limit_record_p4;
+    long_sale_at <= {long_sale_at[4:3], account_record_p2[SUR_ACC_LONG_SALE]};
   end
 
   // lock path
@@ -833,7 +836,7 @@ module sur_map #(
   assign map_group_p5     = group_p5;
   assign map_policy_p5    = policy_p5;
   assign map_limits_p5    = limits_p5;
-  assign map_long_sale_p5 = 1'b0;
+  assign map_long_sale_p5 = long_sale_at[5];
   assign map_fail_p10     = map_fail_q;
   assign map_reason_p10   = map_reason_q;
   assign map_dbe_p10      = map_dbe_q;

@@ -12,12 +12,15 @@ module sur_map_chk (
   input        map_dbe_p10,
   input        map_group_known_p2,
   input        map_account_kill_p3,
+  input        map_long_sale_p5,
   input        map_init_done,
   input        map_ctl_done,
   input [3:0]  map_ctl_status,
   input        map_ecc_valid,
 
   // internal state of the unit
+  input        order_p2,
+  input        account_long_sale_p2,
   input        account_result,
   input        record_result,
   input        lock_result,
@@ -61,6 +64,9 @@ module sur_map_chk (
   a_dbe_is_ecc:        assert property (map_dbe_p10 |-> map_reason_p10 == SUR_RSN_ECC);
 
   // events never fail here, and one that locks writes its word whatever the verdict unit decides
+  // the long-sale flag of the account record an order read, three cycles later
+  a_long_sale:         assert property (order_p2 |-> ##3 map_long_sale_p5 == $past(account_long_sale_p2, 3));
+
   a_event_passes:      assert property (event_p10 |-> !map_fail_p10 && !map_dbe_p10);
   a_event_locks:       assert property (event_lock_p10 && lock_use_p10 |=> lock_write_always);
 
@@ -84,6 +90,7 @@ module sur_map_chk (
   a_outputs_known:     assert property (!$isunknown({map_fail_p10, map_reason_p10, map_dbe_p10,
                                                      map_ctl_done, map_ecc_valid, map_init_done,
                                                      map_group_known_p2, map_account_kill_p3}));
+  a_long_sale_known:   assert property (order_p2 |-> ##3 !$isunknown(map_long_sale_p5));
 
 endmodule
 
@@ -100,6 +107,9 @@ bind sur_map sur_map_chk u_chk (
   .map_dbe_p10        (map_dbe_p10),
   .map_group_known_p2 (map_group_known_p2),
   .map_account_kill_p3(map_account_kill_p3),
+  .map_long_sale_p5   (map_long_sale_p5),
+  .order_p2           (order_at[2]),
+  .account_long_sale_p2(account_record_p2[SUR_ACC_LONG_SALE]),
   .map_init_done      (map_init_done),
   .map_ctl_done       (map_ctl_done),
   .map_ctl_status     (map_ctl_status),

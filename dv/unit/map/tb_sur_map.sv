@@ -43,6 +43,7 @@ module tb_sur_map;
   wire  [SUR_GROUP_W-1:0]      map_group_p5;
   wire  [SUR_POLICY_W-1:0]     map_policy_p5;
   wire  [SUR_LIM_W-1:0]        map_limits_p5;
+  wire                         map_long_sale_p5;
   wire                         map_fail_p10;
   wire  [SUR_REASON_W-1:0]     map_reason_p10;
   wire                         map_dbe_p10;
@@ -88,6 +89,7 @@ module tb_sur_map;
     .map_group_p5(map_group_p5),
     .map_policy_p5(map_policy_p5),
     .map_limits_p5(map_limits_p5),
+    .map_long_sale_p5(map_long_sale_p5),
     .map_fail_p10(map_fail_p10),
     .map_reason_p10(map_reason_p10),
     .map_dbe_p10(map_dbe_p10),
@@ -146,6 +148,8 @@ module tb_sur_map;
     logic [SUR_POLICY_W-1:0]   policy;
     bit                        limits_known;
     logic [SUR_LIM_W-1:0]      limits;
+    bit                        long_sale_known;
+    bit                        long_sale;
     int                        ctl_stage;   // 0 when no control result is due
     logic [SUR_LIM_W-1:0]      ctl_rdata;
     bit                        ctl_rdata_known;
@@ -174,13 +178,16 @@ module tb_sur_map;
   int                   cycle = 0;
   int                   errors = 0;
   int                   reason_seen [256];
+  int                   long_sale_seen [2];
   int                   ctl_busy_until = 0;
   bit                   stall_seen [RING];
 
-  function automatic logic [SUR_ACC_W-1:0] make_account(bit valid, bit kill, int group, int limit);
+  function automatic logic [SUR_ACC_W-1:0] make_account(bit valid, bit kill, int group, int limit,
+                                                       bit long_sale = 0);
     logic [SUR_ACC_W-1:0] record = '0;
     record[SUR_ACC_VALID] = valid;
     record[SUR_ACC_KILL] = kill;
+    record[SUR_ACC_LONG_SALE] = long_sale;
     record[SUR_ACC_GROUP +: SUR_GROUP_W] = group[SUR_GROUP_W-1:0];
     record[SUR_ACC_LIMIT +: SUR_LIMIT_W] = limit[SUR_LIMIT_W-1:0];
     return record;
@@ -234,6 +241,8 @@ module tb_sur_map;
         e.account_group = record[SUR_ACC_GROUP +: SUR_GROUP_W];
         e.kill_known = clean && new_or_replace;
         e.kill = record[SUR_ACC_KILL];
+        e.long_sale_known = clean;
+        e.long_sale = record[SUR_ACC_LONG_SALE];
         if (clean) begin
           e.group_known = new_or_replace;
           e.group = record[SUR_ACC_GROUP +: SUR_GROUP_W];
@@ -414,6 +423,11 @@ module tb_sur_map;
       fail($sformatf("policy %0d, want %0d", map_policy_p5, at5.policy));
     if (at5.limits_known && map_limits_p5 !== at5.limits)
       fail($sformatf("limits %h, want %h", map_limits_p5, at5.limits));
+    if (at5.long_sale_known) begin
+      if (map_long_sale_p5 !== at5.long_sale)
+        fail($sformatf("long-sale flag %b, want %b", map_long_sale_p5, at5.long_sale));
+      long_sale_seen[at5.long_sale]++;
+    end
 
     foreach (pending[n]) begin
       int age = slot(cycle - n);
@@ -675,7 +689,8 @@ module tb_sur_map;
     for (int n = 0; n < ACCOUNTS; n++)
       step(side(SUR_TID_ACCOUNT, 1, n,
                 SUR_LIM_W'(make_account($urandom_range(0, 15) != 0, $urandom_range(0, 15) == 0,
-                                        $urandom_range(0, 4095), $urandom_range(0, 4095)))));
+                                        $urandom_range(0, 4095), $urandom_range(0, 4095),
+                                        $urandom_range(0, 3) == 0))));
     idle_cycles(12);
   endtask
 
@@ -708,6 +723,24 @@ module tb_sur_map;
       step(order(100, SUR_RSN_NONE));
       step(side(SUR_TID_ACCOUNT, 1, 100, SUR_LIM_W'(make_account(1, 0, 7, 9))));
     end
+    // The long-sale flag changes between two orders exactly as the limits do,
+    // and an ACCOUNT read returns it.
+    for (int round = 0; round < 8; round++) begin
+      bit flag = round % 2;
+      step(side(SUR_TID_ACCOUNT, 1, 100, SUR_LIM_W'(make_account(1, 0, 7, 9, !flag))));
+      idle_cycles(round % 3);
+      step(order(100, SUR_RSN_NONE, (round % 4 < 2) ? SUR_OP_NEW : SUR_OP_REPLACE));
+      e = pending[slot(cycle - 1)];
+      if (e.long_sale !== !flag)
+        fail("order before the ACCOUNT write does not expect the old long-sale flag");
+      step(side(SUR_TID_ACCOUNT, 1, 100, SUR_LIM_W'(make_account(1, 0, 7, 9, flag))));
+      step(order(100, SUR_RSN_NONE));
+      e = pending[slot(cycle - 1)];
+      if (e.long_sale !== flag)
+        fail("order after the ACCOUNT write does not expect the new long-sale flag");
+      step(side(SUR_TID_ACCOUNT, 0, 100));
+    end
+    step(side(SUR_TID_ACCOUNT, 1, 100, SUR_LIM_W'(make_account(1, 0, 7, 9))));
     // reads of each table, and addresses beyond them
     step(side(SUR_TID_LIMIT, 0, 9));
     step(side(SUR_TID_GROUP, 0, 7));
@@ -1226,7 +1259,8 @@ module tb_sur_map;
                  : (table_pick == 0) ? account : $urandom_range(0, size - 1);
         logic [SUR_LIM_W-1:0] data = (table_pick == 0)
           ? SUR_LIM_W'(make_account($urandom_range(0, 9) != 0, $urandom_range(0, 9) == 0,
-                                    $urandom_range(0, 4095), $urandom_range(0, 4095)))
+                                    $urandom_range(0, 4095), $urandom_range(0, 4095),
+                                    $urandom_range(0, 1)))
           : (table_pick == 1) ? random_limits() : SUR_LIM_W'($urandom_range(0, 3));
         r = side(table_id, $urandom_range(0, 2) != 0, addr, data);
         // a one-stage control operation may share its slot with an event
@@ -1342,6 +1376,9 @@ module tb_sur_map;
     foreach (reports_due[key])
       fail($sformatf("%0d reports of %b %0d %0d never came", reports_due[key], key[20], key[19:16],
                      key[15:0]));
+
+    if (scenario inside {"directed", "random"} && (long_sale_seen[0] == 0 || long_sale_seen[1] == 0))
+      fail($sformatf("long-sale flag seen clear %0d and set %0d times", long_sale_seen[0], long_sale_seen[1]));
 
     $display("reasons seen:");
     for (int n = 0; n < 256; n++)
