@@ -18,6 +18,7 @@ module sur_wot_commit (
   c_account,
   c_symbol,
   c_sell,
+  c_short,
   c_market,
   c_rec,
   c_pend,
@@ -50,6 +51,7 @@ module sur_wot_commit (
   l_account,
   l_symbol,
   l_sell,
+  l_short,
   l_market,
   l_qty,
   l_rec,
@@ -143,6 +145,7 @@ module sur_wot_commit (
   input [SUR_ACCT_FIELD_W-1:0] c_account;
   input [SUR_SYM_FIELD_W-1:0] c_symbol;
   input c_sell;
+  input c_short;
   input c_market;
   input [SUR_ORD_W-1:0] c_rec;
   input [PEND_W-1:0] c_pend;
@@ -179,6 +182,7 @@ module sur_wot_commit (
   input [SUR_ACCT_FIELD_W-1:0] l_account;
   input [SUR_SYM_FIELD_W-1:0] l_symbol;
   input l_sell;
+  input l_short;
   input l_market;
   input [SUR_QTY_W-1:0] l_qty;
   input [SUR_ORD_W-1:0] l_rec;
@@ -264,6 +268,15 @@ module sur_wot_commit (
       else if ((is_new && found_a) || (!is_new && found_b)) order_reason = SUR_RSN_DUPLICATE_ID;
       else if (is_insert && full) order_reason = SUR_RSN_INDEX_FULL;
       else if (is_insert && !free) order_reason = SUR_RSN_ORDERS_FULL;
+    end
+  endfunction
+
+  // side code of an order: 3 for a short sale, else 2 for a sell and 1 for a buy
+  function [1:0] side_code;
+    input sell;
+    input short;
+    begin
+      side_code = short ? 2'd3 : sell ? 2'd2 : 2'd1;
     end
   endfunction
 
@@ -355,6 +368,8 @@ module sur_wot_commit (
   // P9: checks, once as is and once with the operation at P10 applied
   // ---------------------------------------------------------------------
 
+  wire [               1:0] c_side;
+  wire [               1:0] c_rec_side;
   wire                      c_mismatch;
   wire                      c_closing;
   wire                      c_free;
@@ -370,9 +385,12 @@ module sur_wot_commit (
   reg  [   SUR_PRICE_W-1:0] order_price;
   reg  [SUR_NOTIONAL_W-1:0] order_notional;
 
+  assign c_side = side_code(c_sell, c_short);
+  assign c_rec_side = side_code(c_rec[SUR_ORD_SIDE], c_rec[SUR_ORD_SHORT]);
+
   assign c_mismatch = (c_rec[SUR_ORD_ACCOUNT +: SUR_ACCT_FIELD_W] != c_account)
                     | (c_rec[SUR_ORD_SYMBOL +: SUR_SYM_FIELD_W] != c_symbol)
-                    | (c_rec[SUR_ORD_SIDE] != c_sell)
+                    | (c_rec_side != c_side)
                     | ((c_kind == SUR_OP_REPLACE) & (c_rec[SUR_ORD_IS_MARKET] != c_market));
 
   // A replacement stays closing until its replace ack clears the flag.
@@ -409,9 +427,10 @@ module sur_wot_commit (
       wire [SUR_ORD_W-1:0] rec = a_rec[g*SUR_ORD_W+:SUR_ORD_W];
       wire [PEND_W-1:0] pend = a_pend[g*PEND_W+:PEND_W];
       wire closed = d_v_close[g];
+      wire [1:0] rec_side = side_code(rec[SUR_ORD_SIDE], rec[SUR_ORD_SHORT]);
       wire                 mismatch = (rec[SUR_ORD_ACCOUNT +: SUR_ACCT_FIELD_W] != c_account)
                                     | (rec[SUR_ORD_SYMBOL +: SUR_SYM_FIELD_W] != c_symbol)
-                                    | (rec[SUR_ORD_SIDE] != c_sell)
+                                    | (rec_side != c_side)
                                     | ((c_kind == SUR_OP_REPLACE) & (rec[SUR_ORD_IS_MARKET] != c_market));
       wire closing = pend[PEND_VALID] | rec[SUR_ORD_REPLACEMENT];
       wire live = (rec[SUR_ORD_STATE+:SUR_STATE_W] != SUR_ST_FREE);
@@ -574,6 +593,7 @@ module sur_wot_commit (
       bus_rec_data[SUR_ORD_GEN+:SUR_GEN_W]            = spare_gen;
       bus_rec_data[SUR_ORD_SESSION+:SUR_SESSION_W]    = l_new_key[SUR_CLORDID_W+:SUR_SESSION_W];
       bus_rec_data[SUR_ORD_SIDE]                      = l_sell;
+      bus_rec_data[SUR_ORD_SHORT]                     = l_short;
       bus_rec_data[SUR_ORD_IS_MARKET]                 = l_market;
       bus_rec_data[SUR_ORD_REPLACEMENT]               = l_replace;
       bus_rec_data[SUR_ORD_ACCOUNT+:SUR_ACCT_FIELD_W] = l_account;

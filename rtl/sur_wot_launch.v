@@ -159,7 +159,8 @@ module sur_wot_launch #(
   assign p0_op[OP_SET1+:SET_W] = p0_clear ? clear_set : p0_b_set1;
   assign p0_op[OP_ACCOUNT+:SUR_ACCT_FIELD_W] = op_desc_p0[SUR_D_ACCOUNT+:SUR_ACCT_FIELD_W];
   assign p0_op[OP_SYMBOL+:SUR_SYM_FIELD_W] = op_desc_p0[SUR_D_SYMBOL+:SUR_SYM_FIELD_W];
-  assign p0_op[OP_SELL] = (op_desc_p0[SUR_D_SIDE+:8] == SUR_SIDE_SELL);
+  assign p0_op[OP_SELL] = (op_desc_p0[SUR_D_SIDE+:8] == SUR_SIDE_SELL) | (op_desc_p0[SUR_D_SIDE+:8] == SUR_SIDE_SHORT);
+  assign p0_op[OP_SHORT] = (op_desc_p0[SUR_D_SIDE+:8] == SUR_SIDE_SHORT);
   assign p0_op[OP_MARKET] = (op_desc_p0[SUR_D_ORD_TYPE+:8] == SUR_ORD_MARKET);
   assign p0_op[OP_QTY+:SUR_QTY_W] = op_desc_p0[SUR_D_QTY+:SUR_QTY_W];
   assign p0_op[OP_GEN+:SUR_GEN_W] = p0_token[SUR_HANDLE_W+:SUR_GEN_W];

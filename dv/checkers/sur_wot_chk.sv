@@ -7,6 +7,7 @@ module sur_wot_chk #(
   input        rst_n,
   input        op_valid_p0,
   input  [4:0] op_kind_p0,
+  input  [7:0] op_side_p0,
   input        wot_init_done,
   input        wot_fail_p10,
   input  [7:0] wot_reason_p10,
@@ -24,6 +25,9 @@ module sur_wot_chk #(
   input [63:0] ari_notional_p9,
   input [63:0] ari_price_p9,
   input [383:0] bus_rec_data,
+  input        target_p11,
+  input        target_sell,
+  input        target_short,
   input        check_target,
   input        check_replacement,
   input        rd_order,
@@ -84,6 +88,21 @@ module sur_wot_chk #(
   p_record_reservation: assert property (@(posedge clk) disable iff (!rst_n)
     bus_take |-> bus_rec_data[319:256] == $past(ari_notional_p9, 2));
 
+  // A new record is a sell for side codes 2 and 3 and a short sale for 3, and
+  // a cancel or replace passes only with its target's side code.
+  function automatic [7:0] side_code(input sell, input short);
+    side_code = short ? 8'd3 : sell ? 8'd2 : 8'd1;
+  endfunction
+
+  p_record_sell: assert property (@(posedge clk) disable iff (!rst_n)
+    bus_take |-> bus_rec_data[24] == $past(op_side_p0 == 8'd2 || op_side_p0 == 8'd3, 11));
+
+  p_record_short: assert property (@(posedge clk) disable iff (!rst_n)
+    bus_take |-> bus_rec_data[27] == $past(op_side_p0 == 8'd3, 11));
+
+  p_target_side: assert property (@(posedge clk) disable iff (!rst_n)
+    target_p11 && !$past(wot_fail_p10) |-> side_code(target_sell, target_short) == $past(op_side_p0, 11));
+
   // a cancel or replace never passes when its target is an unconfirmed replacement
   p_replacement_closing: assert property (@(posedge clk) disable iff (!rst_n)
     check_target && check_replacement |=> wot_fail_p10);
@@ -128,6 +147,7 @@ bind sur_wot sur_wot_chk #(
   .rst_n(rst_n),
   .op_valid_p0(op_valid_p0),
   .op_kind_p0(op_kind_p0),
+  .op_side_p0(op_desc_p0[SUR_D_SIDE+:8]),
   .wot_init_done(wot_init_done),
   .wot_fail_p10(wot_fail_p10),
   .wot_reason_p10(wot_reason_p10),
@@ -145,6 +165,10 @@ bind sur_wot sur_wot_chk #(
   .ari_notional_p9(ari_notional_p9),
   .ari_price_p9(ari_price_p9),
   .bus_rec_data(bus_rec_data),
+  .target_p11(cur_valid[ST_LAST] && (cur_kind[ST_LAST*SUR_OP_W+:SUR_OP_W] == SUR_OP_CANCEL
+                                     || cur_kind[ST_LAST*SUR_OP_W+:SUR_OP_W] == SUR_OP_REPLACE)),
+  .target_sell(cur_rec[ST_LAST*SUR_ORD_W+SUR_ORD_SIDE]),
+  .target_short(cur_rec[ST_LAST*SUR_ORD_W+SUR_ORD_SHORT]),
   .check_target(cur_valid[ST_CHECK] && (u_decide.c_kind == SUR_OP_CANCEL || u_decide.c_kind == SUR_OP_REPLACE)),
   .check_replacement(u_decide.c_found_a && u_decide.c_live && u_decide.c_rec[SUR_ORD_REPLACEMENT]
                      && u_decide.a_rec[SUR_ORD_REPLACEMENT] && u_decide.a_rec[SUR_ORD_W + SUR_ORD_REPLACEMENT]),

@@ -44,6 +44,7 @@ module tb_sur_wot;
   wire [15:0]                 wot_ev_account_p4;
   wire [15:0]                 wot_ev_symbol_p4;
   wire                        wot_ev_sell_p4;
+  wire                        wot_ev_short_p4;
   wire [63:0]                 wot_ev_amount_p9;
   wire [1:0]                  wot_ev_close_p9;
   wire [63:0]                 wot_ev_leaves_p9;
@@ -88,6 +89,7 @@ module tb_sur_wot;
     .wot_ev_account_p4(wot_ev_account_p4),
     .wot_ev_symbol_p4(wot_ev_symbol_p4),
     .wot_ev_sell_p4(wot_ev_sell_p4),
+    .wot_ev_short_p4(wot_ev_short_p4),
     .wot_ev_amount_p9(wot_ev_amount_p9),
     .wot_ev_close_p9(wot_ev_close_p9),
     .wot_ev_leaves_p9(wot_ev_leaves_p9),
@@ -147,6 +149,9 @@ module tb_sur_wot;
     bit                gate;
     bit                fill_fields;
     bit                by_key;
+    // reason given by hand, checked against the model at launch
+    bit                check_want;
+    bit [7:0]          want;
   } op_t;
 
   typedef struct {
@@ -173,6 +178,7 @@ module tb_sur_wot;
     bit [15:0]          account;
     bit [15:0]          symbol;
     bit                 sell;
+    bit                 short;
     bit                 check_amount;
     bit [63:0]          amount;
   } expect_t;
@@ -189,6 +195,7 @@ module tb_sur_wot;
   int      reason_seen[256];
   int      event_reason_seen[256];
   int      events_applied;
+  int      short_keys_seen;
 
   // random mix state
   bit [63:0] pool[$];
@@ -215,6 +222,7 @@ module tb_sur_wot;
     bit [16:0] gen;
     bit [3:0]  session;
     bit        sell;
+    bit        short;
     bit        market;
     bit        replacement;
     bit [15:0] account;
@@ -367,6 +375,7 @@ module tb_sur_wot;
     data[SUR_ORD_GEN +: 17]        = r.gen;
     data[SUR_ORD_SESSION +: 4]     = r.session;
     data[SUR_ORD_SIDE]             = r.sell;
+    data[SUR_ORD_SHORT]            = r.short;
     data[SUR_ORD_IS_MARKET]        = r.market;
     data[SUR_ORD_REPLACEMENT]      = r.replacement;
     data[SUR_ORD_ACCOUNT +: 16]    = r.account;
@@ -413,7 +422,8 @@ module tb_sur_wot;
     bit [67:0] key_b;
     bit [14:0] target;
     bit        found;
-    bit        sell = (op.side == SUR_SIDE_SELL);
+    bit        sell = (op.side == SUR_SIDE_SELL) || (op.side == SUR_SIDE_SHORT);
+    bit        short = (op.side == SUR_SIDE_SHORT);
     bit        market = (op.order_type == SUR_ORD_MARKET);
     key_b = {op.session, op.client_id};
     key_a = (op.kind == SUR_OP_NEW) ? key_b : {op.session, op.orig_id};
@@ -436,7 +446,7 @@ module tb_sur_wot;
           bit [1:0]  way;
           insert(key_a, h, sub, way);
           records[h] = '{state: SUR_ST_SENT, gen: token[31:15], session: op.session, sell: sell,
-                         market: market, replacement: 0, account: op.account, symbol: op.symbol,
+                         short: short, market: market, replacement: 0, account: op.account, symbol: op.symbol,
                          link: 0, sub: sub, way: way, qty: op.qty, leaves: op.qty,
                          price: order_price(op), reserved: order_notional(op),
                          client_id: op.client_id, exec_id: 0};
@@ -455,7 +465,7 @@ module tb_sur_wot;
           e.reason = SUR_RSN_ECC;
         else if (!found || r.state == SUR_ST_FREE)
           e.reason = SUR_RSN_UNKNOWN_ORDER;
-        else if (r.account != op.account || r.symbol != op.symbol || r.sell != sell
+        else if (r.account != op.account || r.symbol != op.symbol || r.sell != sell || r.short != short
                  || (replace && r.market != market))
           e.reason = SUR_RSN_ORDER_MISMATCH;
         else if (r.state == SUR_ST_CANCEL_SENT || r.state == SUR_ST_REPLACE_SENT || r.replacement)
@@ -483,7 +493,7 @@ module tb_sur_wot;
           bit [1:0]  way;
           insert(key_b, h, sub, way);
           records[h] = '{state: SUR_ST_SENT, gen: token[31:15], session: op.session, sell: sell,
-                         market: market, replacement: 1, account: op.account, symbol: op.symbol,
+                         short: short, market: market, replacement: 1, account: op.account, symbol: op.symbol,
                          link: target, sub: sub, way: way, qty: op.qty, leaves: op.qty,
                          price: order_price(op), reserved: order_notional(op),
                          client_id: op.client_id, exec_id: 0};
@@ -626,6 +636,7 @@ module tb_sur_wot;
     e.account = r.account;
     e.symbol = r.symbol;
     e.sell = r.sell;
+    e.short = r.short;
     // a take launched one to seven cycles ahead commits from P4 on
     e.early = h < ORDERS && r.state != SUR_ST_FREE && cycle - take_cycle[h] >= 1
               && cycle - take_cycle[h] <= 7;
@@ -875,6 +886,9 @@ module tb_sur_wot;
         end
         force_ecc = ecc_double_at.exists(launched);
         expects.push_back(model(o));
+        if (o.check_want && expects[launched].reason != o.want)
+          error($sformatf("op %0d: the model gives reason %02h, the scenario %02h", launched,
+                          expects[launched].reason, o.want));
         if (ecc_single_at.exists(launched))
           expects[launched].read_status[1] = 1'b1;
         if (ecc_read_double_at.exists(launched)) begin
@@ -952,10 +966,14 @@ module tb_sur_wot;
         e = expects[stage_op[4]];
         if (wot_ev_valid_p4 !== e.keys)
           error($sformatf("op %0d: event keys valid %0d, expected %0d", stage_op[4], wot_ev_valid_p4, e.keys));
-        if (e.keys && !e.early && !e.keys_unchecked && {wot_ev_account_p4, wot_ev_symbol_p4, wot_ev_sell_p4}
-                                  !== {e.account, e.symbol, e.sell})
-          error($sformatf("op %0d: event keys %0d %0d %0d, expected %0d %0d %0d", stage_op[4],
-                          wot_ev_account_p4, wot_ev_symbol_p4, wot_ev_sell_p4, e.account, e.symbol, e.sell));
+        if (e.keys && !e.early && !e.keys_unchecked
+            && {wot_ev_account_p4, wot_ev_symbol_p4, wot_ev_sell_p4, wot_ev_short_p4}
+               !== {e.account, e.symbol, e.sell, e.short})
+          error($sformatf("op %0d: event keys %0d %0d %0d %0d, expected %0d %0d %0d %0d", stage_op[4],
+                          wot_ev_account_p4, wot_ev_symbol_p4, wot_ev_sell_p4, wot_ev_short_p4, e.account,
+                          e.symbol, e.sell, e.short));
+        if (e.keys && !e.early && !e.keys_unchecked && e.short)
+          short_keys_seen++;
       end else if (wot_ev_valid_p4 !== 0) begin
         error("event keys without an operation");
       end
@@ -1320,6 +1338,88 @@ module tb_sur_wot;
     settle();
   endtask
 
+  function automatic op_t with_side(op_t op, bit [7:0] side, bit [7:0] want);
+    op.side = side;
+    op.check_want = 1;
+    op.want = want;
+    return op;
+  endfunction
+
+  task automatic read_key(bit [3:0] session, bit [63:0] id, bit short);
+    bit [14:0] h;
+    if (!lookup({session, id}, h))
+      error($sformatf("short sale: key %h not in the model", id));
+    else if (records[h].short != short || (short && !records[h].sell))
+      error($sformatf("short sale: model record %0d has sell %0d short %0d", h, records[h].sell,
+                      records[h].short));
+    else
+      after(1, make_read(h));
+  endtask
+
+  // Short sales: the record keeps the marking, a cancel or replace must give
+  // the target's side code exactly, and every report of a short sale carries
+  // the short bit to P4.
+  task automatic scenario_short_sale();
+    bit [63:0] short_id = fresh_id();
+    bit [63:0] sell_id = fresh_id();
+    bit [63:0] buy_id = fresh_id();
+    bit [63:0] replacement = fresh_id();
+    bit [14:0] live;
+    int        keys_before = short_keys_seen;
+
+    after(2, with_side(make_new(4'd6, short_id), SUR_SIDE_SHORT, SUR_RSN_NONE));
+    after(2, with_side(make_new(4'd6, sell_id), SUR_SIDE_SELL, SUR_RSN_NONE));
+    after(2, with_side(make_new(4'd6, buy_id), SUR_SIDE_BUY, SUR_RSN_NONE));
+    settle();
+    run_ops();
+    read_key(4'd6, short_id, 1);
+    read_key(4'd6, sell_id, 0);
+    read_key(4'd6, buy_id, 0);
+
+    // every other side code misses, at once and at a distance
+    for (int distance = 2; distance <= 6; distance += 4) begin
+      after(distance, with_side(make_cancel(4'd6, short_id), SUR_SIDE_SELL, SUR_RSN_ORDER_MISMATCH));
+      after(distance, with_side(make_cancel(4'd6, short_id), SUR_SIDE_BUY, SUR_RSN_ORDER_MISMATCH));
+      after(distance, with_side(make_replace(4'd6, short_id, fresh_id()), SUR_SIDE_SELL,
+                                SUR_RSN_ORDER_MISMATCH));
+      after(distance, with_side(make_cancel(4'd6, sell_id), SUR_SIDE_SHORT, SUR_RSN_ORDER_MISMATCH));
+      after(distance, with_side(make_replace(4'd6, sell_id, fresh_id()), SUR_SIDE_SHORT,
+                                SUR_RSN_ORDER_MISMATCH));
+      after(distance, with_side(make_cancel(4'd6, buy_id), SUR_SIDE_SHORT, SUR_RSN_ORDER_MISMATCH));
+    end
+    settle();
+
+    // an ack, then a replace that keeps the marking
+    ops.push_back(make_report(SUR_OP_EV_ACK, 4'd6, short_id));
+    after(2, with_side(make_replace(4'd6, short_id, replacement), SUR_SIDE_SHORT, SUR_RSN_NONE));
+    settle();
+    run_ops();
+    read_key(4'd6, replacement, 1);
+
+    // replace ack, then cancels of the replacement around a fill, while it lives
+    ops.push_back(make_report(SUR_OP_EV_REPL_CLOSE, 4'd6, short_id));
+    ops.push_back(make_report(SUR_OP_EV_REPL_SET, 4'd6, replacement));
+    settle();
+    run_ops();
+    if (lookup({4'd6, replacement}, live)) begin
+      after(2, with_side(make_cancel(4'd6, replacement), SUR_SIDE_SELL, SUR_RSN_ORDER_MISMATCH));
+      ops.push_back(make_report(SUR_OP_EV_FILL, 4'd6, replacement));
+      settle();
+      run_ops();
+    end
+    if (lookup({4'd6, replacement}, live)) begin
+      after(2, with_side(make_cancel(4'd6, replacement), SUR_SIDE_SHORT, SUR_RSN_NONE));
+      settle();
+      ops.push_back(make_report(SUR_OP_EV_CANCEL_ACK, 4'd6, replacement));
+    end
+    after(2, with_side(make_cancel(4'd6, sell_id), SUR_SIDE_SELL, SUR_RSN_NONE));
+    settle();
+    run_ops();
+    close_live();
+    if (short_keys_seen - keys_before < 4)
+      error($sformatf("short sale: %0d reports showed the short bit", short_keys_seen - keys_before));
+  endtask
+
   // let every operation in flight commit before the next step
   task automatic settle();
     after(14, blank());
@@ -1382,7 +1482,10 @@ module tb_sur_wot;
       end
       op.account = 7 + ($urandom % 20 == 0);
       op.symbol = 11 + ($urandom % 20 == 0);
-      op.side = ($urandom % 20 == 0) ? SUR_SIDE_SELL : SUR_SIDE_BUY;
+      op.side = ($urandom % 20 == 0) ? SUR_SIDE_SELL : ($urandom % 20 == 0) ? SUR_SIDE_SHORT : SUR_SIDE_BUY;
+      // a cancel or replace of a live order mostly gives its side code
+      if (which >= 40 && have_live && id == records[live].client_id && $urandom % 4 != 0)
+        op.side = records[live].short ? SUR_SIDE_SHORT : records[live].sell ? SUR_SIDE_SELL : SUR_SIDE_BUY;
       op.order_type = ($urandom % 20 == 0) ? SUR_ORD_MARKET : SUR_ORD_LIMIT;
       op.qty = 1 + $urandom % 1000;
       op.price = (op.order_type == SUR_ORD_MARKET) ? 64'd0 : 64'(1 + $urandom % 5000) * 64'd10_000;
@@ -2085,6 +2188,7 @@ module tb_sur_wot;
       "retire":             scenario_retire();
       "index_clear":        scenario_index_clear();
       "scrub":              scenario_scrub();
+      "short_sale":         scenario_short_sale();
       default:              $fatal(1, "unknown scenario %s", scenario);
     endcase
     run_ops();

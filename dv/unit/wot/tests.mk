@@ -119,3 +119,10 @@ wot_scrub_TOP := tb_sur_wot
 wot_scrub_C :=
 wot_scrub_ARGS := +scenario=scrub
 wot_scrub_SEEDS := 1
+
+TESTS += wot_short_sale
+wot_short_sale_FILES := dv/unit/wot/wot.f
+wot_short_sale_TOP := tb_sur_wot
+wot_short_sale_C :=
+wot_short_sale_ARGS := +scenario=short_sale
+wot_short_sale_SEEDS := 1

@@ -51,6 +51,7 @@ module tb_sur_wot_evt;
   logic [15:0]                 wot_ev_account_p4;
   logic [15:0]                 wot_ev_symbol_p4;
   logic                        wot_ev_sell_p4;
+  logic                        wot_ev_short_p4;
   logic [63:0]                 wot_ev_amount_p9;
   logic [1:0]                  wot_ev_close_p9;
   logic [63:0]                 wot_ev_leaves_p9;
@@ -95,6 +96,7 @@ module tb_sur_wot_evt;
     .wot_ev_account_p4  (wot_ev_account_p4),
     .wot_ev_symbol_p4   (wot_ev_symbol_p4),
     .wot_ev_sell_p4     (wot_ev_sell_p4),
+    .wot_ev_short_p4    (wot_ev_short_p4),
     .wot_ev_amount_p9   (wot_ev_amount_p9),
     .wot_ev_close_p9    (wot_ev_close_p9),
     .wot_ev_leaves_p9   (wot_ev_leaves_p9),
@@ -124,6 +126,7 @@ module tb_sur_wot_evt;
     int          gen;
     int          session;
     bit          sell;
+    bit          short;
     int          account;
     int          symbol;
     bit [63:0]   clordid;
@@ -174,6 +177,7 @@ module tb_sur_wot_evt;
     int          account;
     int          symbol;
     bit          sell;
+    bit          short;
     bit [31:0]   qty;
     bit [63:0]   price;
     bit          other_reject;
@@ -573,6 +577,7 @@ module tb_sur_wot_evt;
         r.repl = op.kind == SUR_OP_REPLACE;
         r.session = op.session;
         r.sell = op.sell;
+        r.short = op.short;
         r.account = op.account;
         r.symbol = op.symbol;
         r.clordid = op.clordid;
@@ -764,7 +769,7 @@ module tb_sur_wot_evt;
     desc = '0;
     desc[SUR_D_MSG +: 8] = op.kind == SUR_OP_NEW ? SUR_MSG_NEW : op.kind == SUR_OP_CANCEL ? SUR_MSG_CANCEL :
                            SUR_MSG_REPLACE;
-    desc[SUR_D_SIDE +: 8] = op.sell ? SUR_SIDE_SELL : SUR_SIDE_BUY;
+    desc[SUR_D_SIDE +: 8] = op.short ? SUR_SIDE_SHORT : op.sell ? SUR_SIDE_SELL : SUR_SIDE_BUY;
     desc[SUR_D_ORD_TYPE +: 8] = SUR_ORD_LIMIT;
     desc[SUR_D_ACCOUNT +: 16] = 16'(op.account);
     desc[SUR_D_SYMBOL +: 16] = 16'(op.symbol);
@@ -1066,6 +1071,9 @@ module tb_sur_wot_evt;
     checks_v1++;
   endtask
 
+  // reports checked at P4, by short bit and kind
+  int short_keys [2][32];
+
   task automatic check_p4(int index);
     op_t  op;
     int   h;
@@ -1080,9 +1088,12 @@ module tb_sur_wot_evt;
     if (wot_ev_valid_p4 !== expected)
       fail($sformatf("op %0d kind %0d: ev_valid %b, expected %b", index, op.kind, wot_ev_valid_p4, expected));
     else if (expected && (wot_ev_account_p4 !== 16'(m.rec[h].account) || wot_ev_symbol_p4 !== 16'(m.rec[h].symbol)
-                          || wot_ev_sell_p4 !== m.rec[h].sell))
-      fail($sformatf("op %0d kind %0d: keys %0d %0d %b, expected %0d %0d %b", index, op.kind, wot_ev_account_p4,
-                     wot_ev_symbol_p4, wot_ev_sell_p4, m.rec[h].account, m.rec[h].symbol, m.rec[h].sell));
+                          || wot_ev_sell_p4 !== m.rec[h].sell || wot_ev_short_p4 !== m.rec[h].short))
+      fail($sformatf("op %0d kind %0d: keys %0d %0d %b %b, expected %0d %0d %b %b", index, op.kind,
+                     wot_ev_account_p4, wot_ev_symbol_p4, wot_ev_sell_p4, wot_ev_short_p4, m.rec[h].account,
+                     m.rec[h].symbol, m.rec[h].sell, m.rec[h].short));
+    else if (expected)
+      short_keys[m.rec[h].short][op.kind]++;
   endtask
 
   always @(posedge clk) begin
@@ -1129,13 +1140,16 @@ module tb_sur_wot_evt;
 
   function automatic int new_order();
     op_t op = blank();
+    int  side;
     op.kind = SUR_OP_NEW;
     op.session = $urandom_range(0, SUR_SESSIONS - 1);
     clordid_next = clordid_next + 64'h0000_0001_0000_0003;
     op.clordid = clordid_next;
     op.account = $urandom_range(0, 999);
     op.symbol = $urandom_range(0, 999);
-    op.sell = $urandom_range(0, 1);
+    side = $urandom_range(SUR_SIDE_BUY, SUR_SIDE_SHORT);
+    op.sell = side != SUR_SIDE_BUY;
+    op.short = side == SUR_SIDE_SHORT;
     op.qty = $urandom_range(2, 500);
     op.price = $urandom_range(1, 100000);
     return push(op);
@@ -1150,6 +1164,7 @@ module tb_sur_wot_evt;
     op.account = ops[target].account;
     op.symbol = ops[target].symbol;
     op.sell = ops[target].sell;
+    op.short = ops[target].short;
     if (kind == SUR_OP_REPLACE) begin
       clordid_next = clordid_next + 64'h0000_0001_0000_0003;
       op.clordid = clordid_next;
@@ -1452,6 +1467,7 @@ module tb_sur_wot_evt;
     for (int k = 0; k < rounds; k++) begin
       a = new_order();
       ops[a].sell = 1'b0;
+      ops[a].short = 1'b0;
       ops[a].qty = 100;
       ops[a].price = 64'd10_000_000;
       settle();
@@ -1699,6 +1715,15 @@ module tb_sur_wot_evt;
       "ecc": require(reason_count[SUR_RSN_ECC_DOUBLE] > 0 && xid_reports_seen == xid_reports_expected
                      && xid_reports_seen > 0, $sformatf("double-bit EXECID errors, %0d of %0d reports",
                                                         xid_reports_seen, xid_reports_expected));
+      "random", "lifecycle", "replace", "fill_replace": begin
+        require(short_keys[1][SUR_OP_EV_FILL] > 0 && short_keys[0][SUR_OP_EV_FILL] > 0,
+                "fills of short sales and of other orders");
+        require(short_keys[1][SUR_OP_EV_CANCEL_ACK] + short_keys[1][SUR_OP_EV_EXCH_REJECT]
+                + short_keys[1][SUR_OP_EV_UNSOL_CANCEL] > 0, "closes of short sales");
+        if (scenario != "lifecycle")
+          require(short_keys[1][SUR_OP_EV_REPL_CLOSE] > 0 && short_keys[1][SUR_OP_EV_REPL_SET] > 0,
+                  "replace acks of short sales");
+      end
       "recycle": require(reason_count[SUR_RSN_EV_STALE] > 0 && reason_count[SUR_RSN_EV_UNKNOWN] > 0,
                          "stale and unknown tokens");
       default: ;

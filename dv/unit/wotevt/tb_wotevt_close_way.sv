@@ -36,6 +36,7 @@ module tb_wotevt_close_way;
   logic [15:0]                wot_ev_account_p4;
   logic [15:0]                wot_ev_symbol_p4;
   logic                       wot_ev_sell_p4;
+  logic                       wot_ev_short_p4;
   logic [63:0]                wot_ev_amount_p9;
   logic [1:0]                 wot_ev_close_p9;
   logic [63:0]                wot_ev_leaves_p9;
@@ -81,6 +82,7 @@ module tb_wotevt_close_way;
     .wot_ev_account_p4  (wot_ev_account_p4),
     .wot_ev_symbol_p4   (wot_ev_symbol_p4),
     .wot_ev_sell_p4     (wot_ev_sell_p4),
+    .wot_ev_short_p4    (wot_ev_short_p4),
     .wot_ev_amount_p9   (wot_ev_amount_p9),
     .wot_ev_close_p9    (wot_ev_close_p9),
     .wot_ev_leaves_p9   (wot_ev_leaves_p9),
