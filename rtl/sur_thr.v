@@ -270,10 +270,11 @@ module sur_thr #(
   assign account_field_p0 = clear_p0 ? ctl_addr_p0[SUR_ACCT_FIELD_W-1:0] : op_desc_p0[SUR_D_ACCOUNT+:SUR_ACCT_FIELD_W];
   assign account_ok_p0 = {1'b0, account_field_p0} < ACCOUNT_LIMIT;
   assign market_p0 = op_desc_p0[SUR_D_ORD_TYPE+:8] == SUR_ORD_MARKET;
+  // Orders reach us only with side 1 to 3, so the low bits are the side code.
   assign key_p0 = {
     market_p0 ? {SUR_PRICE_W{1'b0}} : op_desc_p0[SUR_D_PRICE+:SUR_PRICE_W],
     op_desc_p0[SUR_D_QTY+:SUR_QTY_W],
-    op_desc_p0[SUR_D_SIDE+:8] == SUR_SIDE_SELL,
+    op_desc_p0[SUR_D_SIDE+:SUR_BK_SIDE_W],
     op_desc_p0[SUR_D_SYMBOL+:SUR_SYM_W]
   };
 

@@ -7,12 +7,15 @@ module sur_thr_chk #(
   input        rst_n,
   input        op_valid_p0,
   input        order_p0,
+  input [7:0]  side_p0,
   input        order_p1,
   input        order_p10,
   input        read_p8,
   input        table_rd_valid,
   input        table_wr_en,
   input        write_allowed_p11,
+  input        print_take_p11,
+  input [1:0]  print_side_p11,
   input        thr_fail_p10,
   input [7:0]  thr_reason_p10,
   input        thr_dbe_p10,
@@ -77,6 +80,11 @@ module sur_thr_chk #(
   a_write_order: assert property (@(posedge clk) disable iff (!rst_n)
     table_wr_en |-> write_allowed_p11);
 
+  // an accepted order leaves its own side code in the fingerprint
+  a_print_side: assert property (@(posedge clk) disable iff (!rst_n)
+    print_take_p11 |-> print_side_p11 == $past(side_p0[1:0], 11)
+                       && $past(side_p0, 11) inside {SUR_SIDE_BUY, SUR_SIDE_SELL, SUR_SIDE_SHORT});
+
   a_ecc_table: assert property (@(posedge clk) disable iff (!rst_n)
     thr_ecc_valid |-> (thr_ecc_table == SUR_TID_BUCKET && !$isunknown(thr_ecc_double)));
 
@@ -140,12 +148,15 @@ bind sur_thr sur_thr_chk #(
   .rst_n(rst_n),
   .op_valid_p0(op_valid_p0),
   .order_p0(order_p0),
+  .side_p0(op_desc_p0[SUR_D_SIDE+:8]),
   .order_p1(rec_q[1][R_ORDER]),
   .order_p10(rec_q[10][R_ORDER]),
   .read_p8(rec_q[8][R_ORDER] & rec_q[8][R_ACCOUNT_OK]),
   .table_rd_valid(table_rd_valid),
   .table_wr_en(table_wr_en),
   .write_allowed_p11((rec_q[11][R_ORDER] | rec_q[11][R_CLEAR]) & rec_q[11][R_ACCOUNT_OK]),
+  .print_take_p11(print_take11),
+  .print_side_p11(table_wr_data[SUR_BK_SIDE+:SUR_BK_SIDE_W]),
   .thr_fail_p10(thr_fail_p10),
   .thr_reason_p10(thr_reason_p10),
   .thr_dbe_p10(thr_dbe_p10),

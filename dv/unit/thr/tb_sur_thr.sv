@@ -856,7 +856,7 @@ module tb_sur_thr;
     op.session      = $urandom_range(0, mix.sessions - 1);
     op.account      = $urandom_range(0, mix.accounts - 1);
     op.symbol       = $urandom_range(0, mix.symbols - 1);
-    op.side         = $urandom_range(0, 1) ? SUR_SIDE_BUY : SUR_SIDE_SELL;
+    op.side         = $urandom_range(SUR_SIDE_BUY, SUR_SIDE_SHORT);
     op.market       = $urandom_range(0, 4) == 0;
     op.qty          = 100 * $urandom_range(1, mix.qty_values);
     op.price        = op.market ? 64'd0 : 64'd1_000_000 * $urandom_range(1, mix.price_values);
@@ -1079,6 +1079,40 @@ module tb_sur_thr;
         push_order(op);
       end
     end
+    // The fingerprint keeps the side code, so a short sale repeats only a
+    // short sale: of the sides 3, 2, 3, 3, 2, 2 a nanosecond apart, the
+    // fourth and the sixth repeat.
+    set_quiet(0, 0, 64'd1 << 20);
+    for (int round = 0; round < 4; round++) begin
+      int repeats_before;
+      logic [7:0] sides [6] = '{SUR_SIDE_SHORT, SUR_SIDE_SELL, SUR_SIDE_SHORT, SUR_SIDE_SHORT, SUR_SIDE_SELL,
+                                SUR_SIDE_SELL};
+      first = new_op(SUR_OP_NEW);
+      first.account = round;
+      first.qty = 100 * (40 + round);
+      first.other = SUR_RSN_NONE;
+      first.account_kill = 1'b0;
+      first.fixed_time = 1'b1;
+      first.time_value = 64'd1_000_000 * (round + 1);
+      drain();
+      repeats_before = final_count[SUR_RSN_REPEAT];
+      foreach (sides[k]) begin
+        op = first;
+        op.kind = k % 2 ? SUR_OP_REPLACE : SUR_OP_NEW;
+        op.side = sides[k];
+        op.time_value = first.time_value + k;
+        push_order(op);
+      end
+      drain();
+      if (final_count[SUR_RSN_REPEAT] - repeats_before != 2)
+        fail($sformatf("side codes, round %0d: %0d repeats, expected 2", round,
+                       final_count[SUR_RSN_REPEAT] - repeats_before));
+      if (m_print[first.account].side != SUR_SIDE_SELL)
+        fail($sformatf("side codes, round %0d: fingerprint side %0d in the model", round,
+                       m_print[first.account].side));
+      check_buckets('{first.account});
+    end
+
     set_quiet(0, 0, 0);
     run_orders(count / 8);
   endtask
@@ -1384,7 +1418,7 @@ module tb_sur_thr;
   endtask
 
   function automatic logic [SUR_BK_W-SUR_BK_SYMBOL-1:0] print_word(print_t p);
-    return {p.time_value, p.price, p.qty, p.side == SUR_SIDE_SELL, p.symbol[SUR_SYM_W-1:0]};
+    return {p.time_value, p.price, p.qty, p.side[SUR_BK_SIDE_W-1:0], p.symbol[SUR_SYM_W-1:0]};
   endfunction
 
   // A bucket the model has not aged holds what the model holds. An aged one
