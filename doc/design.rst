@@ -68,8 +68,9 @@ combines them.
        of a replace) and reads the order record and pending word of the handle.
    * - c7
      - P5
-     - ``sur_map`` hands the group, policy and limits to the other units. ``sur_arith`` starts the notional
-       product and compares the quantity limit. ``sur_exp`` reads the exposure record and both position sets.
+     - ``sur_map`` hands the group, policy, limits and long-sale flag to the other units. ``sur_arith`` starts the
+       notional product and compares the quantity limit. ``sur_exp`` reads the exposure record and both position
+       sets.
    * - c8
      - P6
      - ``sur_map`` reads the lock word and ``sur_arith`` compares the collar.
@@ -131,7 +132,7 @@ The tables at full size are these. The word is data plus check bits, and the mac
 ==========  =============  ==========  =========  ===========================  ======  =====  ========================
 Table       Owner          Depth       Word       Organisation                 Read    Write  Macros
 ==========  =============  ==========  =========  ===========================  ======  =====  ========================
-ACCOUNT     sur_map        16,384      26 + 8     sur_rec_ram, 2 banks         P0      P0     8 fakeram7_2048x39
+ACCOUNT     sur_map        16,384      27 + 8     sur_rec_ram, 2 banks         P0      P0     8 fakeram7_2048x39
 LIMIT       sur_map        4,096       368 + 48   sur_rec_ram, 1 bank          P2      P2     22 fakeram7_2048x39
 GROUP       sur_map        4,096       2 + 8      sur_rec_ram, 1 bank          P2      P2     2 fakeram7_2048x39
 SYMBOL      sur_arith      16,384      25 + 8     sur_rec_ram, 2 banks         P0      P0     8 fakeram7_2048x39
@@ -145,6 +146,11 @@ Pending     sur_wot        32,768      17 + 8     sur_tbl                      P
 Free list   sur_wot_free   32,768      32 + 8     sur_ram_1r1w, read ahead             P11    256 fakeregfile_128x64
 EXECID      sur_wot_xid    2,048       134 + 24   sur_tbl                      P0      P11    40 fakeram7_256x32
 ==========  =============  ==========  =========  ===========================  ======  =====  ========================
+
+The long-sale flag of release 1.1 took bit 26 of the ACCOUNT record. The 35-bit word still fits one column of
+``fakeram7_2048x39`` at full size and one of ``fakeram_256x64`` at the 1,024 accounts of the layout runs, the same
+macros as before, with four bits to spare in the first. The side code of the fingerprint grew the BUCKET word by
+one bit (see `Buckets and fingerprints`_).
 
 An index word holds a valid bit, the 68-bit key and the handle. A position word is one set, four ways of valid bit,
 28-bit key, net position and the two open quantities. The pending word is described under `Working-order table`_.
@@ -246,9 +252,13 @@ Forwarding
 
 ACCOUNT and SYMBOL are read and written at P0, LIMIT and GROUP at P2. Only the side-channel commands write them, and
 those do not launch in a packet's cycle, so an order launched after the command reads the new record in full and one
-launched before it the old one. These tables need no forwarding. The other tables are read before P11 and written at
-P11, and each operation must see the writes of the operations ahead of it that commit between its read and its
-decision. The third column counts those operations.
+launched before it the old one. These tables need no forwarding. ``sur_map`` carries the long-sale flag of the
+account record it read at P2 down to P5 in three registers, where ``map_long_sale_p5`` meets ``map_limits_p5``. An
+order therefore sees a flag and limits that are each exactly as the last ACCOUNT or LIMIT write before its launch
+left them.
+
+The other tables are read before P11 and written at P11, and each operation must see the writes of the operations
+ahead of it that commit between its read and its decision. The third column counts those operations.
 
 =================  ======  ==========  =========================================================
 Table              Read    Ahead       Forwarded in
@@ -297,6 +307,14 @@ A cancel or replace does not rewrite its target's 384-bit record. It sets the ta
 replace flag and the replacement's handle), which keeps each operation at one write per table. A replace writes the
 replacement's record and index entry and the original's pending word. An ORDER read folds the pending word into the
 state and link that software sees, and a close clears it.
+
+A short sale (side code 3) is a sell everywhere in ``sur_wot``. The launch decode sets the sell field of the
+operation for side codes 2 and 3 and a short field for 3, and an accepted new order or replacement writes both into
+its record (bits ``SUR_ORD_SIDE`` and ``SUR_ORD_SHORT``). A cancel or replace compares side codes rather than the
+sell bit. The record's code is 3 when its short bit is set, else 2 or 1 by its side bit, so a cancel with side 2 of
+a short sale fails ``ORDER_MISMATCH``, and a replace can never change an order's marking. Events leave both bits as
+they are, so ``wot_ev_short_p4`` gives ``sur_exp`` the marking of every report's record, fills, closes and replace
+acks included, and an ORDER read returns the bit. A retire writes a zero record, short bit included.
 
 Orders are at least two cycles apart, so when an order is at P9 the operation at P10 is never an order. Only a close
 there can change the order's result, by removing a key, freeing a way or returning a handle. ``sur_wot`` therefore
@@ -960,12 +978,18 @@ Buckets and fingerprints
 
 A bucket is a deficit *D* and a mark *S* of 32 bits each. The session buckets are 16 pairs of flops. The account bucket
 sits in the low 64 bits of the account's BUCKET word, and the fingerprint of the account's last accepted order (the low
-14 bits of the symbol, a sell flag, quantity, price and launch time) in the 175 bits above it. The price of a market
-order is stored as 0. The BUCKET table is a ``sur_tbl`` of ``ACCOUNTS`` words of 239 data and 32 check bits, and an
-order reads the word of its account at P5 when the account is below ``ACCOUNTS``, and the data arrives at P8.
+14 bits of the symbol, the two-bit side code, quantity, price and launch time) in the 176 bits above it. The price of a
+market order is stored as 0. The side code is the low two bits of the descriptor's side byte, which is 1 to 3 for
+every order that reaches the unit, so a short sale repeats only a short sale, and a long sell only a long sell. The
+BUCKET table is a ``sur_tbl`` of ``ACCOUNTS`` words of 240 data and 32 check bits, and an order reads the word of its
+account at P5 when the account is below ``ACCOUNTS``, and the data arrives at P8.
+
+The 272-bit word fills seven columns of ``fakeram7_2048x39`` (273 bits) in each bank at full size, 56 macros in all,
+and five columns of ``fakeram_256x64`` per bank at the layout size, 20 in all. These are the kinds that the
+271-bit word had before the side code grew, and one data bit is left before a full-size bank needs an eighth column.
 
 The unit works out ``D' = max(0, D - (R - S))`` for the order's session and account and checks ``D'`` against
-``THR_SESS`` and ``THR_ACCT``. The repeat check compares the 111 key bits with the fingerprint, requires a nonzero
+``THR_SESS`` and ``THR_ACCT``. The repeat check compares the 112 key bits with the fingerprint, requires a nonzero
 stored quantity and compares ``(T - t) mod 2^64`` with ``REPEAT_NS``, where *T* is the order's ``op_time_p0``. The
 kill switches take ``CTRL.GLOBAL_KILL`` and the session's ``SESSION_KILL`` bit at P0, and the account's kill flag at
 P3.
