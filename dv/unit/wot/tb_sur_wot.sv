@@ -2199,7 +2199,10 @@ module tb_sur_wot;
       if (reason_seen[r] > 0)
         $display("  reason %02h: %0d", r, reason_seen[r]);
     end
-    $display("  %0d execution reports applied", events_applied);
+    $display("  %0d execution reports applied, %0d reports of short sales checked at P4", events_applied,
+             short_keys_seen);
+    if (scenario == "random" && short_keys_seen == 0)
+      error("no report of a short sale was checked at P4");
     for (int r = 0; r < 256; r++) begin
       if (event_reason_seen[r] > 0)
         $display("  event alarm %02h: %0d", r, event_reason_seen[r]);
