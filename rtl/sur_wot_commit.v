@@ -271,7 +271,7 @@ module sur_wot_commit (
     end
   endfunction
 
-  // side code of an order: 3 for a short sale, else 2 for a sell and 1 for a buy
+  // side code, 3 for a short sale, 2 for another sell and 1 for a buy
   function [1:0] side_code;
     input sell;
     input short;
