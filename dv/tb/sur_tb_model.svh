@@ -153,6 +153,26 @@ class sur_model;
   longint overtaken_launch[int];
   bit     overtaken_by_event[int];
 
+  // Wash entries created or removed, with the launch of the operation that did it. An order
+  // reads the payload word at the place its entry had six slots before its launch.
+  bit [25:0] wash_move_key[$];
+  longint    wash_move_launch[$];
+  bit        wash_move_created[$];
+  bit [15:0] wash_move_place[$];
+
+  // Cycles from the acceptance of an event beat to the launch of its first operation. The gate
+  // gives no launch cycle at its ports, so 1 (the earliest) unless a test has measured it.
+  int event_latency;
+  // Cycles from a TBL_CMD write to the cycle from which the command may launch, -1 when not
+  // measured. WASH commands and ORDER writes then take their launch from it, as the packets
+  // around them allow.
+  int     cmd_latency;
+  longint last_packet_launch;
+  longint next_packet_launch;
+  int     events_since_packet;
+  // slot distance of the last timed command from the write ahead of it on its payload word
+  longint cmd_launch_seen;
+
   // launch cycle of the operation being processed, for the overtaken words
   longint op_launch;
   bit     op_event;
@@ -168,6 +188,8 @@ class sur_model;
   function new(sur_cfg cfg);
     this.cfg = cfg;
     thr = new();
+    event_latency = 1;
+    cmd_latency   = -1;
     reset();
   endfunction
 
@@ -230,6 +252,14 @@ class sur_model;
     overtaken_kind.delete();
     overtaken_launch.delete();
     overtaken_by_event.delete();
+    wash_move_key.delete();
+    wash_move_launch.delete();
+    wash_move_created.delete();
+    wash_move_place.delete();
+    last_packet_launch  = -100;
+    next_packet_launch  = -1;
+    events_since_packet = 0;
+    cmd_launch_seen     = -1;
     op_observed = -1;
     op_launch = 0;
     op_event  = 1'b0;
@@ -448,6 +478,36 @@ class sur_model;
       overtaken_launch.delete(expired[i]);
       overtaken_by_event.delete(expired[i]);
     end
+    while (wash_move_launch.size() > 0 && (!timed || launch - wash_move_launch[0] > 16)) begin
+      void'(wash_move_key.pop_front());
+      void'(wash_move_launch.pop_front());
+      void'(wash_move_created.pop_front());
+      void'(wash_move_place.pop_front());
+    end
+  endfunction
+
+  function void wash_moved(sur_wash_entry went, bit created);
+    if (!op_timed)
+      return;
+    wash_move_key.push_back(went.key);
+    wash_move_launch.push_back(op_launch);
+    wash_move_created.push_back(created);
+    wash_move_place.push_back(payload_address(went.sub, went.set, went.way));
+  endfunction
+
+  // The payload word an order reads for its key, -1 for none. The place is the one the entry had
+  // after the operations launched six or more slots ahead, so an entry created one to five slots
+  // ahead is not read yet and one removed in that window is still read where it was.
+  function int payload_read_place(bit [25:0] key, sur_wash_entry went);
+    int place;
+    place = went != null && !tag_hides(went) ? int'(payload_address(went.sub, went.set, went.way)) : -1;
+    for (int i = wash_move_key.size() - 1; i >= 0; i--) begin
+      longint distance = op_launch - wash_move_launch[i];
+      if (wash_move_key[i] != key || distance < 1 || distance > 5)
+        continue;
+      place = wash_move_created[i] ? -1 : int'(wash_move_place[i]);
+    end
+    return place;
   endfunction
 
   // Error kind the current operation reads in a word, 0 for none. decides is 0 for an overtaken
@@ -754,9 +814,9 @@ class sur_model;
             tables.push_back(SUR_TID_WASH);
             addresses.push_back(16'(sub << 15 | wash_set(wkey, sub)));
           end
-          if (went != null && !tag_hides(went)) begin
+          if (payload_read_place(wkey, went) >= 0) begin
             tables.push_back(PAYLOAD);
-            addresses.push_back(payload_address(went.sub, went.set, went.way));
+            addresses.push_back(16'(payload_read_place(wkey, went)));
           end
         end
       end
@@ -1001,6 +1061,7 @@ class sur_model;
           wash_loc_key[handle]   = wkey;
           wash_loc_slot[handle]  = side_base + slot;
           wash_loc_place[handle] = payload_address(went.sub, went.set, went.way);
+          rewrite(SUR_TID_WASH_LOC, 16'(handle));
           break;
         end
       rewrite_payload(went);
@@ -1085,6 +1146,7 @@ class sur_model;
     wash[key] = went;
     wash_at[wash_place(went.sub, went.set, went.way)] = key;
     rewrite_tag(went.sub, went.set, went.way);
+    wash_moved(went, 1'b1);
     return went;
   endfunction
 
@@ -1121,6 +1183,8 @@ class sur_model;
       desc[511:256] = packet.beats[1].data;
 
     begin_op(packet.last_cycle + SUR_LAUNCH_CYCLE, 1'b0, 1'b1);
+    last_packet_launch  = op_launch;
+    events_since_packet = 0;
     op_observed = observed_reason;
     reason = sanitize(packet, desc, session);
     if (reason == SUR_RSN_NONE)
@@ -1176,7 +1240,8 @@ class sur_model;
     symbol  = data[SUR_E_SYMBOL +: 16];
     price   = data[SUR_E_PRICE +: 64];
     // the event launches at the earliest in the cycle after its last beat
-    begin_op(event_cycle + op, 1'b1, 1'b1);
+    begin_op(event_cycle + event_latency + op - 1, 1'b1, 1'b1);
+    events_since_packet++;
     evt_count++;
     current_op = op;
     if (garbage) begin
@@ -1253,10 +1318,6 @@ class sur_model;
     bit [31:0]    leaves;
     bit [31:0]    exec_id;
     bit [31:0]    fill_qty;
-    bit [31:0]    expect_leaves;
-    bit           check_leaves;
-    bit           sent_r;
-    bit           allowed;
     bit           in_range;
     bit           live;
     sur_order_rec rec;
@@ -1264,6 +1325,9 @@ class sur_model;
     bit [15:0]    addresses[$];
     bit           order_double;
     bit           after_double;
+    bit           execid_double;
+    bit [7:0]     failure;
+    bit [31:0]    detail;
 
     current_op = op;
     kind     = data[SUR_E_TYPE +: 8];
@@ -1298,6 +1362,9 @@ class sur_model;
       replace_reject_applied = 1'b0;
 
     // words read: the record, then the words named by it
+    order_double  = 1'b0;
+    after_double  = 1'b0;
+    execid_double = 1'b0;
     if (in_range) begin
       sur_order_rec named;
       bit [27:0]    pkey;
@@ -1316,35 +1383,40 @@ class sur_model;
         tables.push_back(SUR_TID_POSITION);
         addresses.push_back(16'(sub << 15 | pos_set(pkey, sub)));
       end
+      after_double = event_reads(tables, addresses, stamp);
       if (op == 1) begin
+        tables.delete();
+        addresses.delete();
         tables.push_back(SUR_TID_EXECID);
         addresses.push_back(16'(sur_fold(exec_id, 32, 11)));
+        execid_double = event_reads(tables, addresses, stamp);
       end
-      // the payload word at the place in WASH_LOC, whatever the tag of that way holds
-      if (report_closes(data, op, named)) begin
-        tables.push_back(SUR_TID_WASH_LOC);
-        addresses.push_back(16'(handle));
-        if (wash_loc_place.exists(handle) && fault_at(SUR_TID_WASH_LOC, 16'(handle)) != 2) begin
-          tables.push_back(PAYLOAD);
-          addresses.push_back(wash_loc_place[handle]);
-        end
+    end
+    failure = report_failure(data, op, rec, live, token, detail);
+
+    // WASH_LOC and the payload word at the place it names, whatever the tag of that way holds,
+    // only for a report that passed its checks and closes its order or clears its mark
+    if (in_range && !order_double && !execid_double && failure == 0 && report_closes(data, op, rec)) begin
+      tables.delete();
+      addresses.delete();
+      tables.push_back(SUR_TID_WASH_LOC);
+      addresses.push_back(16'(handle));
+      if (wash_loc_place.exists(handle) && fault_at(SUR_TID_WASH_LOC, 16'(handle)) != 2) begin
+        tables.push_back(PAYLOAD);
+        addresses.push_back(wash_loc_place[handle]);
       end
-      after_double = event_reads(tables, addresses, stamp);
-      if (order_double)
-        return;
-      if (after_double && live && rec.gen == token[31:15]) begin
-        set_lock(rec.account);
-        return;
-      end
+      after_double |= event_reads(tables, addresses, stamp);
+    end
+    if (order_double)
+      return;
+    if ((after_double || execid_double) && live && rec.gen == token[31:15]) begin
+      set_lock(rec.account);
+      return;
     end
 
     // checks in their priority
-    if (!live) begin
-      return_alarm(data, stamp, SUR_RSN_EV_UNKNOWN, '0);
-      return;
-    end
-    if (rec.gen != token[31:15]) begin
-      return_alarm(data, stamp, SUR_RSN_EV_STALE, token_of(handle));
+    if (failure == SUR_RSN_EV_UNKNOWN || failure == SUR_RSN_EV_STALE) begin
+      return_alarm(data, stamp, failure, detail);
       return;
     end
     // Free case of Requests that meet (row 25), which no exchange causes: the test must not either.
@@ -1353,42 +1425,8 @@ class sur_model;
       model_error($sformatf("stimulus: the %s accepted at %0d names token 0x%08h, created by a packet whose c24 is %0d",
                             sur_event_name(kind), event_cycle, token, rec.created_c24));
     end
-    if (rec.session != data[SUR_E_SESSION +: 4] || !id_matches(data, op, rec)) begin
-      return_alarm(data, stamp, SUR_RSN_EV_MISMATCH, rec.clordid[31:0]);
-      return;
-    end
-
-    check_leaves  = 1'b1;
-    expect_leaves = rec.leaves;
-    case (kind)
-      SUR_EV_FILL: begin
-        check_leaves  = fill_qty <= rec.leaves;
-        expect_leaves = rec.leaves - fill_qty;
-      end
-      SUR_EV_CANCEL_ACK, SUR_EV_UNSOL_CANCEL, SUR_EV_EXCH_REJECT: expect_leaves = '0;
-      SUR_EV_REPLACE_ACK: check_leaves = op == 2;
-      SUR_EV_REPLACE_REJ: check_leaves = 1'b0;
-      default: ;
-    endcase
-    if (check_leaves && (kind == SUR_EV_REPLACE_ACK ? leaves > rec.leaves : leaves != expect_leaves)) begin
-      return_alarm(data, stamp, SUR_RSN_EV_LEAVES, rec.leaves);
-      return;
-    end
-    if (exec_id == rec.exec_id || (!(kind == SUR_EV_REPLACE_ACK && op == 2) && execid_seen(exec_id))) begin
-      return_alarm(data, stamp, SUR_RSN_EV_DUP_EXEC, exec_id);
-      return;
-    end
-
-    sent_r = rec.state == SUR_ST_SENT && rec.replacement;
-    case (kind)
-      SUR_EV_ACK:         allowed = !sent_r && rec.state != SUR_ST_WORKING;
-      SUR_EV_CANCEL_REJ:  allowed = 1'b1;
-      SUR_EV_REPLACE_ACK: allowed = op == 1 ? rec.state == SUR_ST_REPLACE_SENT : sent_r;
-      SUR_EV_REPLACE_REJ: allowed = sent_r;
-      default:            allowed = !sent_r;
-    endcase
-    if (!allowed) begin
-      return_alarm(data, stamp, SUR_RSN_EV_STATE, {28'd0, rec.replacement, rec.state});
+    if (failure != 0) begin
+      return_alarm(data, stamp, failure, detail);
       return;
     end
 
@@ -1425,6 +1463,69 @@ class sur_model;
       end
       default: close_order(handle);
     endcase
+  endfunction
+
+  // The first of the checks from EV_UNKNOWN to EV_STATE that the report fails, 0 when it passes
+  function bit [7:0] report_failure(bit [255:0] data, int op, sur_order_rec rec, bit live, bit [31:0] token,
+                                    output bit [31:0] detail);
+    bit [7:0]  kind;
+    bit [31:0] leaves;
+    bit [31:0] exec_id;
+    bit [31:0] fill_qty;
+    bit [31:0] expect_leaves;
+    bit        check_leaves;
+    bit        sent_r;
+    bit        allowed;
+    kind     = data[SUR_E_TYPE +: 8];
+    leaves   = data[SUR_E_LEAVES +: 32];
+    exec_id  = data[SUR_E_EXEC_ID +: 32];
+    fill_qty = data[SUR_E_FILL_QTY +: 32];
+    detail   = '0;
+    if (!live)
+      return SUR_RSN_EV_UNKNOWN;
+    if (rec.gen != token[31:15]) begin
+      detail = token_of(token[14:0]);
+      return SUR_RSN_EV_STALE;
+    end
+    if (rec.session != data[SUR_E_SESSION +: 4] || !id_matches(data, op, rec)) begin
+      detail = rec.clordid[31:0];
+      return SUR_RSN_EV_MISMATCH;
+    end
+
+    check_leaves  = 1'b1;
+    expect_leaves = rec.leaves;
+    case (kind)
+      SUR_EV_FILL: begin
+        check_leaves  = fill_qty <= rec.leaves;
+        expect_leaves = rec.leaves - fill_qty;
+      end
+      SUR_EV_CANCEL_ACK, SUR_EV_UNSOL_CANCEL, SUR_EV_EXCH_REJECT: expect_leaves = '0;
+      SUR_EV_REPLACE_ACK: check_leaves = op == 2;
+      SUR_EV_REPLACE_REJ: check_leaves = 1'b0;
+      default: ;
+    endcase
+    if (check_leaves && (kind == SUR_EV_REPLACE_ACK ? leaves > rec.leaves : leaves != expect_leaves)) begin
+      detail = rec.leaves;
+      return SUR_RSN_EV_LEAVES;
+    end
+    if (exec_id == rec.exec_id || (!(kind == SUR_EV_REPLACE_ACK && op == 2) && execid_seen(exec_id))) begin
+      detail = exec_id;
+      return SUR_RSN_EV_DUP_EXEC;
+    end
+
+    sent_r = rec.state == SUR_ST_SENT && rec.replacement;
+    case (kind)
+      SUR_EV_ACK:         allowed = !sent_r && rec.state != SUR_ST_WORKING;
+      SUR_EV_CANCEL_REJ:  allowed = 1'b1;
+      SUR_EV_REPLACE_ACK: allowed = op == 1 ? rec.state == SUR_ST_REPLACE_SENT : sent_r;
+      SUR_EV_REPLACE_REJ: allowed = sent_r;
+      default:            allowed = !sent_r;
+    endcase
+    if (!allowed) begin
+      detail = {28'd0, rec.replacement, rec.state};
+      return SUR_RSN_EV_STATE;
+    end
+    return 0;
   endfunction
 
   function void return_alarm(bit [255:0] data, bit [31:0] stamp, bit [7:0] code, bit [31:0] detail);
@@ -1619,6 +1720,7 @@ class sur_model;
       wash_at.delete(wash_place(went.sub, went.set, went.way));
       wash.delete(key);
       rewrite_tag(went.sub, went.set, went.way);
+      wash_moved(went, 1'b0);
     end
     rewrite_payload(went);
   endfunction
@@ -1645,6 +1747,8 @@ class sur_model;
     bit [15:0]  addresses[$];
     bit         single_found;
     bit         double_found;
+    bit         double_kept;
+    longint     launch;
     int         kind;
     bit [27:0]  pkey;
 
@@ -1693,7 +1797,11 @@ class sur_model;
       tables.delete();
     single_found = 1'b0;
     double_found = 1'b0;
-    begin_op(0, 1'b0, 1'b0);
+    double_kept  = 1'b0;
+    launch = cmd_launch(cmd);
+    begin_op(launch >= 0 ? launch : 0, 1'b0, launch >= 0);
+    if (launch >= 0)
+      cmd_launch_seen = launch;
     foreach (tables[i]) begin
       bit decides;
       kind = word_error(tables[i], addresses[i], decides);
@@ -1704,6 +1812,7 @@ class sur_model;
         double_found = 1'b1;
       else
         single_found = 1'b1;
+      double_kept |= kind == 2 && decides;
       cmd.alarms.push_back(memory_beat(kind == 2, tables[i], addresses[i], {16'(ctl_count), 16'(evt_count)}));
     end
     cmd.status_exp[SUR_TBL_ST_SINGLE] = single_found;
@@ -1797,8 +1906,9 @@ class sur_model;
         end
         default: ;
       endcase
-      // A double-bit error returns the word as stored, except that a lock word reads as locked.
-      if (double_found && cmd.table_id != SUR_TID_LOCK)
+      // A double-bit error returns the word as stored, except that a lock word reads as locked and
+      // a word that a write ahead replaced reads as written.
+      if (double_kept && cmd.table_id != SUR_TID_LOCK)
         cmd.read_mask = '0;
     end
     tbl_status = cmd.status_exp;

@@ -35,20 +35,49 @@
     endcase
   endfunction
 
+  // Launch of a WASH command or ORDER write between two packets, -1 when it is not known. It may
+  // launch from accepted + cmd_latency on, in the first cycle that no packet takes.
+  function longint cmd_launch(sur_cmd cmd);
+    longint launch;
+    if (cmd_latency < 0 || next_packet_launch < 0 || events_since_packet != 0 ||
+        !(cmd.table_id == SUR_TID_WASH || (cmd.table_id == SUR_TID_ORDER && cmd.write)))
+      return -1;
+    launch = (cmd.aw_cycle > cmd.w_cycle ? cmd.aw_cycle : cmd.w_cycle) + cmd_latency;
+    if (launch == last_packet_launch)
+      launch++;
+    if (launch < last_packet_launch || launch >= next_packet_launch) begin
+      model_error($sformatf("table %0d command written at %0d: launch %0d is not between the packets at %0d and %0d",
+                            cmd.table_id, cmd.w_cycle, launch, last_packet_launch, next_packet_launch));
+      return -1;
+    end
+    return launch;
+  endfunction
+
   function bit tbl_write_new(bit [3:0] table_id);
     return table_id inside {SUR_TID_EXPOSURE, SUR_TID_POSITION, SUR_TID_ORDER, SUR_TID_INDEX, SUR_TID_WASH,
                             SUR_TID_BUCKET, SUR_TID_EXECID};
   endfunction
 
   // Counts and reports the errors of the words a command reads. Returns the kind per word.
-  function void tbl_findings(sur_cmd cmd, bit [3:0] tables[$], bit [15:0] addresses[$], output int kinds[$]);
+  // A double-bit finding in a word that a write ahead replaced keeps kind 2 in kinds but is left out
+  // of deciding.
+  function void tbl_findings(sur_cmd cmd, bit [3:0] tables[$], bit [15:0] addresses[$], bit timed,
+                             output int kinds[$], output bit deciding[$]);
     bit [31:0] stamp;
     int        kind;
+    bit        decides;
     stamp = {16'(ctl_count), 16'(evt_count)};
     kinds.delete();
+    deciding.delete();
     foreach (tables[i]) begin
-      kind = fault_at(tables[i], addresses[i]);
+      if (timed) begin
+        kind = word_error(tables[i], addresses[i], decides);
+      end else begin
+        kind    = fault_at(tables[i], addresses[i]);
+        decides = 1'b1;
+      end
       kinds.push_back(kind);
+      deciding.push_back(kind == 2 && decides);
       if (kind == 0)
         continue;
       capture_error(kind == 2, tables[i], addresses[i]);
@@ -63,9 +92,12 @@
     bit [3:0]  tables[$];
     bit [15:0] addresses[$];
     int        kinds[$];
+    bit        deciding[$];
     int        loc_entry;
     int        way;
     bit        loc_double;
+    bit        timed;
+    longint    launch;
     bit [27:0] pkey;
     bit [67:0] ikey;
 
@@ -74,6 +106,12 @@
     cmd.read_exp   = '0;
     cmd.read_mask  = '0;
     cmd.alarms.delete();
+    launch = cmd_launch(cmd);
+    timed  = launch >= 0;
+    if (timed) begin
+      begin_op(launch, 1'b0, 1'b1);
+      cmd_launch_seen = launch;
+    end
 
     // words read
     way = cmd.data[SUR_WR_SEL_WAY +: 3];
@@ -116,10 +154,10 @@
         addresses.push_back(wash_loc_place[address]);
       end
     end
-    tbl_findings(cmd, tables, addresses, kinds);
+    tbl_findings(cmd, tables, addresses, timed, kinds, deciding);
     loc_double = 1'b0;
     for (int i = loc_entry; i >= 0 && i < kinds.size(); i++)
-      loc_double |= kinds[i] == 2;
+      loc_double |= deciding[i];
 
     case (cmd.table_id)
       SUR_TID_EXPOSURE: begin
@@ -130,7 +168,7 @@
       SUR_TID_ORDER:    retire_handle(address, cmd.data, loc_double);
       SUR_TID_INDEX:    if (kinds[0] == 2) index_clear_way0(address[15], address[12:0]);
       SUR_TID_WASH: begin
-        if (kinds[0] == 2) begin
+        if (deciding[0]) begin
           for (int other = 0; other < SUR_WASH_WAYS; other++)
             wash_clear_way(address[15], address[11:0], other);
           rewrite(SUR_TID_WASH, address);
@@ -261,6 +299,7 @@
     rewrite(PAYLOAD, payload_address(sub, set, way));
     if (!wash_at.exists(place))
       return;
+    wash_moved(wash[wash_at[place]], 1'b0);
     wash.delete(wash_at[place]);
     wash_at.delete(place);
     ways = wash_ways_of(sub, set);

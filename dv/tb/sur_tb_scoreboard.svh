@@ -320,6 +320,7 @@ class sur_scoreboard;
   // Brings the model up to (ctl, evt) before the packet that carries that stamp.
   function void bring_model_to(int unsigned ctl, int unsigned evt, sur_packet packet, longint verdict_cycle,
                                longint unsigned launch_ns);
+    model.next_packet_launch = packet.last_cycle + SUR_LAUNCH_CYCLE;
     while (cmd_applied < ctl) begin
       sur_cmd cmd;
       if (cmd_applied >= cmds.size()) begin
@@ -333,6 +334,7 @@ class sur_scoreboard;
                         verdict_cycle, cmd.index, cmd.w_cycle));
       apply_one_cmd(cmd, launch_ns, evt, 1'b1);
     end
+    model.next_packet_launch = -1;
     if (cmd_applied < cmds.size() && cmds[cmd_applied].busy_clear_cycle >= 0 &&
         cmds[cmd_applied].busy_clear_cycle < packet.first_cycle)
       error($sformatf("packet %0d (first beat at %0d) does not count table command %0d, whose BUSY cleared by %0d",
