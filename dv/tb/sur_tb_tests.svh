@@ -2028,6 +2028,7 @@ function automatic sur_test sur_make_test(string name, sur_env env);
       if (test == null) test = sur_make_m2_test(name, env);
       if (test == null) test = sur_make_axil_test(name, env);
       if (test == null) test = sur_make_cover_test(name, env);
+      if (test == null) test = sur_make_wash_rules_test(name, env);
       return test;
     end
   endcase

@@ -467,3 +467,12 @@ top_cover_limits_TOP := tb_top
 top_cover_limits_C := dv/c/sur_dpi.c
 top_cover_limits_ARGS := +test=cover_limits -GORDERS=512 -GINDEX_SETS=128 -GPOS_SETS=64 -GWASH_SETS=64
 top_cover_limits_SEEDS := 1
+
+# Wash payload errors under a write one to eight slots ahead, WASH commands and retires behind such
+# a write while orders flow, and the wash words that each kind of execution report reads
+TESTS += top_wash_overtaken
+top_wash_overtaken_FILES := dv/tb/sur_tb.f
+top_wash_overtaken_TOP := tb_top
+top_wash_overtaken_C := dv/c/sur_dpi.c
+top_wash_overtaken_ARGS := +test=wash_overtaken $(REDUCED_SIZES)
+top_wash_overtaken_SEEDS := 1

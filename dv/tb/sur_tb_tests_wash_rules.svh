@@ -1,0 +1,405 @@
+// Top-level tests of the wash store's error rules
+`ifndef SUR_TB_TESTS_WASH_RULES_SVH
+`define SUR_TB_TESTS_WASH_RULES_SVH
+
+// Payload errors planted under a write ahead, with hand-worked counts on top of the model
+virtual class sur_wash_rules_test extends sur_test_close_reuse;
+  localparam int FIRST_SYMBOL = 440;
+  localparam int SYMBOL_COUNT = 120;
+  localparam int FILLER       = 431;
+  localparam int MAX_DISTANCE = 8;
+
+  bit [31:0] singles_mark;
+  bit [31:0] doubles_mark;
+  int        next_symbol;
+
+  function new(sur_env env);
+    super.new(env);
+    next_symbol = FIRST_SYMBOL;
+  endfunction
+
+  task start_rules();
+    sur_symbol_info infos[$];
+    env.reset();
+    env.wait_init();
+    evt_setup(16);
+    env.axil.max_delay = 0;
+    for (int s = 0; s < SYMBOL_COUNT; s++) begin
+      sur_symbol_info info = new();
+      info.id        = FIRST_SYMBOL + s;
+      info.lot       = 0;
+      info.tick      = 0;
+      info.ref_price = 10_000_000;
+      info.collar    = 1000;
+      infos.push_back(info);
+    end
+    env.put_symbols(infos);
+    env.write_reg(SUR_REG_IRQ_ENABLE, 32'hF);
+    fork
+      watch_tlast();
+    join_none
+    calibrate();
+    env.model.event_latency = event_latency;
+    mark_counts();
+  endtask
+
+  function int fresh_symbol();
+    if (next_symbol >= FIRST_SYMBOL + SYMBOL_COUNT) begin
+      error("out of symbols for the trials");
+      return FIRST_SYMBOL;
+    end
+    return next_symbol++;
+  endfunction
+
+  function bit [25:0] key_of(int symbol);
+    return env.model.wash_key(12'd1, 16'(symbol));
+  endfunction
+
+  function bit [31:0] wash_detail(bit sub, int set);
+    return {12'd0, SUR_TID_WASH, 16'(sub << 15 | set)};
+  endfunction
+
+  // where the entry of a key lives, or where a new entry of it will be placed
+  function void place_of(bit [25:0] key, output bit sub, output int set, output int way);
+    bit [7:0] ways[2];
+    if (env.model.wash.exists(key)) begin
+      sub = env.model.wash[key].sub;
+      set = env.model.wash[key].set;
+      way = env.model.wash[key].way;
+      return;
+    end
+    for (int i = 0; i < 2; i++)
+      ways[i] = env.model.wash_ways_of(i, env.model.wash_set(key, i));
+    sub = sur_popcount({8'd0, ways[1]}) < sur_popcount({8'd0, ways[0]});
+    set = env.model.wash_set(key, sub);
+    way = sur_lowest_zero({8'hFF, ways[sub]});
+  endfunction
+
+  // one error in the payload word of a way, single or double, in the buy or sell half
+  task plant_payload(bit sub, int set, int way, bit side, int kind);
+    bit ok;
+    int bits;
+    env.wait_quiet();
+    env.inject_wash(1'b1, sub, set, way, side, 40, kind == 2 ? 41 : -1, ok, bits);
+    if (!ok || bits == 0) begin
+      error("no RAM path for the wash payload");
+      return;
+    end
+    env.model.inject_payload(sub, set, way, kind);
+  endtask
+
+  task plant_word(bit [3:0] table_id, bit [15:0] address, int kind);
+    bit ok;
+    int bits;
+    env.wait_quiet();
+    env.inject_mem(table_id, address, 6, kind == 2 ? 7 : -1, ok, bits);
+    if (!ok || bits == 0) begin
+      error($sformatf("no RAM path for table %0d", table_id));
+      return;
+    end
+    env.model.inject(table_id, address, kind);
+  endtask
+
+  task mark_counts();
+    settle();
+    env.axil.read_ok(SUR_REG_ECC_SINGLES, singles_mark);
+    env.axil.read_ok(SUR_REG_ECC_DOUBLES, doubles_mark);
+  endtask
+
+  task ecc_counts(int singles, int doubles, string what);
+    bit [31:0] single_count;
+    bit [31:0] double_count;
+    settle();
+    env.axil.read_ok(SUR_REG_ECC_SINGLES, single_count);
+    env.axil.read_ok(SUR_REG_ECC_DOUBLES, double_count);
+    if (single_count - singles_mark != singles || double_count - doubles_mark != doubles)
+      error($sformatf("%s: %0d single-bit and %0d double-bit findings, expected %0d and %0d", what,
+                      single_count - singles_mark, double_count - doubles_mark, singles, doubles));
+    singles_mark = single_count;
+    doubles_mark = double_count;
+  endtask
+
+  task clear_capture();
+    env.write_reg(SUR_REG_ERR_INFO, 32'd1);
+  endtask
+
+  // ERR_INFO and ERR_ADDR against the first finding expected since the last clear, none for -1
+  task capture_is(int double_error, bit [31:0] detail, string what);
+    bit [31:0] info;
+    bit [31:0] address;
+    settle();
+    env.axil.read_ok(SUR_REG_ERR_INFO, info);
+    env.axil.read_ok(SUR_REG_ERR_ADDR, address);
+    if (double_error < 0) begin
+      if (info[0])
+        error($sformatf("%s: ERR_INFO 0x%02h holds a finding, none expected", what, info));
+    end else if (info[0] != 1'b1 || info[1] != double_error[0] || info[7:4] != detail[19:16] ||
+                 address[15:0] != detail[15:0]) begin
+      error($sformatf("%s: ERR_INFO 0x%02h, ERR_ADDR 0x%04h, expected a %s finding of table %0d at 0x%04h", what,
+                      info, address, double_error ? "double-bit" : "single-bit", detail[19:16], detail[15:0]));
+    end
+  endtask
+
+  task close_out(sur_evt_order order);
+    if (order != null && order.token != 0)
+      post(report(SUR_EV_UNSOL_CANCEL, order, 0));
+  endtask
+endclass
+
+// A write one to eight slots ahead of a reader on a wash payload word with an error: a close that
+// removes the entry ahead of an order, a close ahead of a close, an order that creates the entry
+// ahead of an order, and an order that adds a slot ahead of a close
+class sur_test_wash_overtaken extends sur_wash_rules_test;
+  localparam int REMOVED  = 0;
+  localparam int CLOSES   = 1;
+  localparam int CREATED  = 2;
+  localparam int ADDED    = 3;
+  localparam int SHAPES   = 4;
+
+  string shape_name[SHAPES] = '{"close removing the entry, order behind", "close, close behind",
+                                "order creating the entry, order behind", "order adding a slot, close behind"};
+  int    covered[SHAPES][3][MAX_DISTANCE + 1];
+  int    bias[SHAPES];
+
+  function new(sur_env env);
+    super.new(env);
+    foreach (bias[i])
+      bias[i] = 0;
+  endfunction
+
+  function string kind_text(int kind);
+    return kind == 2 ? "double-bit" : "single-bit";
+  endfunction
+
+  // distance in slots from an event beat's launch to a packet's launch
+  function int event_to_packet(int evt_mark, int ord_mark);
+    if (evt_cycles.size() <= evt_mark || tlast_cycles.size() <= ord_mark)
+      return -100;
+    return int'(tlast_cycles[ord_mark] + SUR_LAUNCH_CYCLE - evt_cycles[evt_mark] - event_latency);
+  endfunction
+
+  // The sell rests alone in its entry with a single-bit error in the payload word. Its CANCEL_ACK
+  // counts the error and removes the entry, and a buy of the group and symbol follows. Within five
+  // slots the buy still reads the old word where the entry was and counts the error again.
+  task removed_try(int distance, output int seen);
+    sur_evt_order    rest;
+    sur_order_fields reader;
+    bit [25:0]       key;
+    bit              sub;
+    int              set;
+    int              way;
+    int              symbol;
+    int              evt_mark;
+    int              ord_mark;
+    string           what;
+
+    symbol = fresh_symbol();
+    key    = key_of(symbol);
+    place(sell(11, symbol), SUR_RSN_NONE, "sell alone in its entry", rest);
+    place_of(key, sub, set, way);
+    plant_payload(sub, set, way, 1'b1, 1);
+    clear_capture();
+    mark_counts();
+    reader   = buy(12, symbol);
+    evt_mark = evt_cycles.size();
+    ord_mark = tlast_cycles.size();
+    what     = $sformatf("buy %0d slots after the CANCEL_ACK that removed its entry", distance);
+    pair_up(report(SUR_EV_CANCEL_ACK, rest, 0), reader, distance + event_latency - 2 + bias[REMOVED],
+            SUR_RSN_NONE, what);
+    verdicts();
+    seen = event_to_packet(evt_mark, ord_mark);
+    what = $sformatf("buy %0d slots after the CANCEL_ACK that removed its entry", seen);
+    ecc_counts(seen >= 1 && seen <= 5 ? 2 : 1, 0, what);
+    capture_is(0, wash_detail(sub, set), what);
+    if (env.model.fault_at(sur_model::PAYLOAD, env.model.payload_address(sub, set, way)) != 0)
+      error({what, ": the model still holds the payload error"});
+    close_out(tracked(reader, what));
+    launched();
+    expect_none(what);
+  endtask
+
+  // Two sells share the entry, whose payload word has a single-bit error. The CANCEL_ACK of the
+  // first counts it and rewrites the word, and that of the second follows, with fillers between
+  // them so that the second launches the given number of slots after the first.
+  task closes_try(int distance, output int seen);
+    sur_evt_order first;
+    sur_evt_order second;
+    bit [25:0]    key;
+    bit           sub;
+    int           set;
+    int           way;
+    int           symbol;
+    int           evt_mark;
+    string        what;
+
+    symbol = fresh_symbol();
+    key    = key_of(symbol);
+    place(sell(11, symbol), SUR_RSN_NONE, "first sell of the entry", first);
+    place(sell(12, symbol, 100, 10_010_000), SUR_RSN_NONE, "second sell of the entry", second);
+    place_of(key, sub, set, way);
+    plant_payload(sub, set, way, 1'b0, 1);
+    clear_capture();
+    mark_counts();
+    evt_mark = evt_cycles.size();
+    post(report(SUR_EV_CANCEL_ACK, first, 0));
+    for (int i = 1; i < distance; i++)
+      post(ref_price(FILLER, 10_000_000 + i));
+    post(report(SUR_EV_CANCEL_ACK, second, 0));
+    settle();
+    seen = evt_cycles.size() > evt_mark + distance ? int'(evt_cycles[evt_mark + distance] - evt_cycles[evt_mark]) : -100;
+    what = $sformatf("CANCEL_ACK %0d slots after the CANCEL_ACK of the other sell", seen);
+    ecc_counts(seen >= 1 && seen <= 6 ? 2 : 1, 0, what);
+    capture_is(0, wash_detail(sub, set), what);
+    order_state(second, SUR_ST_FREE, what);
+    if (env.model.wash.exists(key))
+      error({what, ": the entry is still in the model"});
+    expect_none(what);
+  endtask
+
+  // A buy creates the entry in a way whose payload word holds an error from before, and a sell of
+  // the group and symbol that does not cross it follows. Only at six slots does the sell read the
+  // old word of the new entry, and a double-bit error there decides nothing.
+  task created_try(int distance, int kind, output int seen);
+    sur_evt_order    creator;
+    sur_evt_order    follower;
+    sur_order_fields writer;
+    sur_order_fields reader;
+    bit [25:0]       key;
+    bit              sub;
+    int              set;
+    int              way;
+    int              symbol;
+    int              ord_mark;
+    bit              counted;
+    string           what;
+
+    symbol = fresh_symbol();
+    key    = key_of(symbol);
+    place_of(key, sub, set, way);
+    plant_payload(sub, set, way, 1'b0, kind);
+    clear_capture();
+    mark_counts();
+    alarm_log.delete();
+    writer   = buy(11, symbol);
+    reader   = sell(12, symbol, 100, 10_010_000);
+    ord_mark = tlast_cycles.size();
+    expect_order(writer, SUR_RSN_NONE, "buy that creates the entry");
+    expect_order(reader, SUR_RSN_NONE, "sell behind the creating buy", distance - 2 + bias[CREATED]);
+    verdicts();
+    seen    = tlast_cycles.size() > ord_mark + 1 ? int'(tlast_cycles[ord_mark + 1] - tlast_cycles[ord_mark]) : -100;
+    counted = seen == 6;
+    what    = $sformatf("sell %0d slots after the buy that created its entry over a %s error", seen,
+                        kind_text(kind));
+    ecc_counts(counted && kind == 1 ? 1 : 0, counted && kind == 2 ? 1 : 0, what);
+    if (counted && kind == 2)
+      expect_one(what, SUR_RSN_ECC_DOUBLE, wash_detail(sub, set));
+    else
+      expect_none(what);
+    capture_is(counted ? kind - 1 : -1, wash_detail(sub, set), what);
+    if (!env.model.wash.exists(key) || env.model.wash[key].sub != sub || env.model.wash[key].way != way)
+      error({what, ": the entry is not where the model placed it"});
+    creator  = tracked(writer, what);
+    follower = tracked(reader, what);
+    close_out(creator);
+    close_out(follower);
+    launched();
+    expect_none(what);
+  endtask
+
+  // A sell rests with a single-bit error in its payload word. A second sell adds its slot, counting
+  // the error and rewriting the word, and the CANCEL_ACK of the first follows it.
+  task added_try(int distance, output int seen);
+    sur_evt_order    rest;
+    sur_order_fields writer;
+    bit [25:0]       key;
+    bit              sub;
+    int              set;
+    int              way;
+    int              symbol;
+    int              evt_mark;
+    int              ord_mark;
+    int              wait_cycles;
+    string           what;
+
+    symbol = fresh_symbol();
+    key    = key_of(symbol);
+    place(sell(11, symbol), SUR_RSN_NONE, "resting sell", rest);
+    place_of(key, sub, set, way);
+    plant_payload(sub, set, way, 1'b1, 1);
+    clear_capture();
+    mark_counts();
+    writer   = sell(12, symbol, 100, 10_010_000);
+    evt_mark = evt_cycles.size();
+    ord_mark = tlast_cycles.size();
+    expect_order(writer, SUR_RSN_NONE, "sell that adds a slot");
+    while (tlast_cycles.size() <= ord_mark)
+      @(posedge env.vif.clk);
+    wait_cycles = distance - event_latency + 1 + bias[ADDED];
+    if (wait_cycles > 0)
+      env.wait_cycles(wait_cycles);
+    post(report(SUR_EV_CANCEL_ACK, rest, 0));
+    verdicts();
+    settle();
+    seen = -event_to_packet(evt_mark, ord_mark);
+    what = $sformatf("CANCEL_ACK %0d slots after a sell added its slot", seen);
+    ecc_counts(seen >= 1 && seen <= 6 ? 2 : 1, 0, what);
+    capture_is(0, wash_detail(sub, set), what);
+    order_state(rest, SUR_ST_FREE, what);
+    close_out(tracked(writer, what));
+    launched();
+    expect_none(what);
+  endtask
+
+  task sweep(int shape, int kind, int first);
+    for (int distance = first; distance <= MAX_DISTANCE; distance++)
+      for (int tries = 0; tries < 3 && covered[shape][kind][distance] == 0; tries++) begin
+        int seen;
+        case (shape)
+          REMOVED: removed_try(distance, seen);
+          CLOSES:  closes_try(distance, seen);
+          CREATED: created_try(distance, kind, seen);
+          default: added_try(distance, seen);
+        endcase
+        if (seen >= 1 && seen <= MAX_DISTANCE)
+          covered[shape][kind][seen]++;
+        if (seen != distance) begin
+          $display("[%0d] %s: aimed at %0d slots, the reader launched %0d after the writer", env.vif.cycle,
+                   shape_name[shape], distance, seen);
+          if (seen > -100)
+            bias[shape] += distance - seen;
+        end
+      end
+    for (int distance = first; distance <= MAX_DISTANCE; distance++)
+      if (covered[shape][kind][distance] == 0)
+        error($sformatf("%s, %s error: no reader %0d slots behind the writer", shape_name[shape], kind_text(kind),
+                        distance));
+  endtask
+
+  task body();
+    start_rules();
+    sweep(REMOVED, 1, 1);
+    $display("[%0d] orders behind a close that removed their entry", env.vif.cycle);
+    sweep(CLOSES, 1, 1);
+    $display("[%0d] closes behind a close", env.vif.cycle);
+    // two packets launch at least two cycles apart
+    sweep(CREATED, 1, 2);
+    sweep(CREATED, 2, 2);
+    $display("[%0d] orders behind the order that created their entry", env.vif.cycle);
+    sweep(ADDED, 1, 1);
+    $display("[%0d] closes behind an order that added a slot", env.vif.cycle);
+    read_books();
+    env.check_registers();
+  endtask
+endclass
+
+function automatic sur_test sur_make_wash_rules_test(string name, sur_env env);
+  case (name)
+    "wash_overtaken": begin
+      sur_test_wash_overtaken test = new(env);
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction
+
+`endif
