@@ -392,10 +392,413 @@ class sur_test_wash_overtaken extends sur_wash_rules_test;
   endtask
 endclass
 
+// Every kind of execution report with errors planted in the WASH_LOC word of its handle and in
+// the payload word it names. Reports that read both words get single-bit errors and must count
+// two findings, and reports that read neither get double-bit errors and must apply as usual.
+class sur_test_wash_report_words extends sur_wash_rules_test;
+  bit [3:0]  planted_table[$];
+  bit [15:0] planted_address[$];
+
+  function new(sur_env env);
+    super.new(env);
+  endfunction
+
+  function void payload_at(int handle, output bit sub, output int set, output int way);
+    bit [15:0] place = env.model.wash_loc_place[handle];
+    sub = place[15];
+    set = place[14:3];
+    way = place[2:0];
+  endfunction
+
+  // errors in the WASH_LOC word of the handle and in the payload word it names, 0 for none
+  task plant_words(sur_evt_order order, int loc_kind, int payload_kind);
+    bit sub;
+    int set;
+    int way;
+    if (!env.model.wash_loc_place.exists(order.handle())) begin
+      error($sformatf("handle %0d holds no wash slot in the model", order.handle()));
+      return;
+    end
+    payload_at(order.handle(), sub, set, way);
+    if (loc_kind != 0) begin
+      plant_word(SUR_TID_WASH_LOC, 16'(order.handle()), loc_kind);
+      planted_table.push_back(SUR_TID_WASH_LOC);
+      planted_address.push_back(16'(order.handle()));
+    end
+    if (payload_kind != 0) begin
+      plant_payload(sub, set, way, 1'b0, payload_kind);
+      planted_table.push_back(sur_model::PAYLOAD);
+      planted_address.push_back(env.model.payload_address(sub, set, way));
+    end
+  endtask
+
+  // Flips back the planted bits of every word that no write has replaced since
+  task restore();
+    bit ok;
+    int bits;
+    env.wait_quiet();
+    foreach (planted_table[i]) begin
+      bit [15:0] address = planted_address[i];
+      int        kind    = env.model.fault_at(planted_table[i], address);
+      if (kind == 0)
+        continue;
+      if (planted_table[i] == sur_model::PAYLOAD)
+        env.inject_wash(1'b1, address[15], address[14:3], address[2:0], 1'b0, 40, kind == 2 ? 41 : -1, ok, bits);
+      else
+        env.inject_mem(planted_table[i], address, 6, kind == 2 ? 7 : -1, ok, bits);
+      env.model.inject(planted_table[i], address, kind);
+    end
+    planted_table.delete();
+    planted_address.delete();
+    clear_capture();
+    mark_counts();
+  endtask
+
+  // The order in which the findings of one operation are captured is not specified, so with two
+  // findings ERR_INFO may hold either.
+  task capture_among(bit [31:0] first, bit [31:0] second, string what);
+    bit [31:0] info;
+    bit [31:0] address;
+    settle();
+    env.axil.read_ok(SUR_REG_ERR_INFO, info);
+    env.axil.read_ok(SUR_REG_ERR_ADDR, address);
+    if (info[1:0] != 2'b01 ||
+        ({info[7:4], address[15:0]} != first[19:0] && {info[7:4], address[15:0]} != second[19:0]))
+      error($sformatf("%s: ERR_INFO 0x%02h, ERR_ADDR 0x%04h, expected a single-bit finding at 0x%05h or 0x%05h", what,
+                      info, address, first[19:0], second[19:0]));
+  endtask
+
+  function bit [31:0] loc_detail(sur_evt_order order);
+    return {12'd0, SUR_TID_WASH_LOC, 16'(order.handle())};
+  endfunction
+
+  function bit [31:0] payload_detail(sur_evt_order order);
+    bit [15:0] place = env.model.wash_loc_place.exists(order.handle()) ? env.model.wash_loc_place[order.handle()] : '0;
+    return wash_detail(place[15], place[14:3]);
+  endfunction
+
+  task working(int account, int symbol, longint price, output sur_evt_order order, input bit sell_side = 1'b0);
+    place(sell_side ? sell(account, symbol, 100, price) : buy(account, symbol, 100, price), SUR_RSN_NONE,
+          "order for a report", order);
+    deliver(report(SUR_EV_ACK, order, 100));
+  endtask
+
+  // A report that must read and count both words (single-bit errors), then close its order
+  task both_words(string what, bit [255:0] data, sur_evt_order order, bit [7:0] alarms[$]);
+    bit [31:0] loc_word;
+    bit [31:0] payload_word;
+    plant_words(order, 1, 1);
+    loc_word     = loc_detail(order);
+    payload_word = payload_detail(order);
+    clear_capture();
+    mark_counts();
+    alarm_log.delete();
+    post(data);
+    expect_alarms(what, alarms);
+    ecc_counts(2, 0, what);
+    capture_among(loc_word, payload_word, what);
+    order_state(order, SUR_ST_FREE, what);
+    restore();
+  endtask
+
+  task closing_rows();
+    sur_evt_order order;
+    bit [7:0]     none[$];
+    int           symbol;
+
+    symbol = fresh_symbol();
+    working(11, symbol, 10_000_000, order);
+    both_words("FILL of the leaves", fill(order, 100, 0), order, none);
+    working(11, symbol, 10_000_000, order);
+    both_words("FILL above the leaves", fill(order, 150, 0), order, '{SUR_RSN_EV_OVERFILL});
+    working(11, symbol, 10_000_000, order);
+    both_words("CANCEL_ACK", report(SUR_EV_CANCEL_ACK, order, 0), order, none);
+    working(11, symbol, 10_000_000, order);
+    both_words("UNSOL_CANCEL", report(SUR_EV_UNSOL_CANCEL, order, 0), order, none);
+    place(buy(11, symbol), SUR_RSN_NONE, "order the exchange rejects", order);
+    both_words("EXCH_REJECT", report(SUR_EV_EXCH_REJECT, order, 0), order, none);
+  endtask
+
+  // A report that must read neither word (double-bit errors), with the alarms it raises itself
+  task no_words(string what, bit [255:0] data, sur_evt_order order, bit [7:0] alarms[$], int state);
+    plant_words(order, 2, 2);
+    mark_counts();
+    alarm_log.delete();
+    post(data);
+    expect_alarms(what, alarms);
+    ecc_counts(0, 0, what);
+    if (state >= 0)
+      order_state(order, 3'(state), what);
+    restore();
+  endtask
+
+  task quiet_rows();
+    sur_evt_order order;
+    bit [255:0]   data;
+    bit [7:0]     none[$];
+    int           symbol;
+
+    symbol = fresh_symbol();
+    place(buy(11, symbol), SUR_RSN_NONE, "order to ack", order);
+    no_words("ACK", report(SUR_EV_ACK, order, 100), order, none, SUR_ST_WORKING);
+    no_words("FILL below the leaves", fill(order, 40, 60), order, none, SUR_ST_WORKING);
+    order_leaves(order, 60, "FILL below the leaves");
+    expect_order(env.cancel_of(order.fields), SUR_RSN_NONE, "client cancel");
+    env.wait_quiet();
+    no_words("CANCEL_REJECT of a client cancel", cancel_reject(order, 60, 1'b0), order, none, SUR_ST_WORKING);
+
+    // reports that fail a check read neither word, even those that would close the order
+    no_words("CANCEL_ACK with the wrong leaves", report(SUR_EV_CANCEL_ACK, order, 5), order, '{SUR_RSN_EV_LEAVES},
+             SUR_ST_WORKING);
+    data = report(SUR_EV_CANCEL_ACK, order, 0);
+    data[SUR_E_CLORDID_LO +: 32] = ~data[SUR_E_CLORDID_LO +: 32];
+    no_words("CANCEL_ACK with the wrong client order ID", data, order, '{SUR_RSN_EV_MISMATCH}, SUR_ST_WORKING);
+    data = fill(order, 10, 50);
+    deliver(data);
+    data = report(SUR_EV_CANCEL_ACK, order, 0);
+    data[SUR_E_EXEC_ID +: 32] = next_exec - 2;
+    no_words("CANCEL_ACK with the execution ID of the last fill", data, order, '{SUR_RSN_EV_DUP_EXEC},
+             SUR_ST_WORKING);
+    close_out(order);
+    launched();
+    expect_none("quiet rows closed");
+  endtask
+
+  // REPLACE_ACK and REPLACE_REJECT: both words of the order that the first operation closes, and
+  // of the replacement only when the second closes it
+  task replace_rows();
+    sur_evt_order    original;
+    sur_evt_order    replacement;
+    sur_order_fields request;
+    bit [7:0]        none[$];
+    int              symbol;
+    string           what;
+
+    symbol = fresh_symbol();
+
+    what = "REPLACE_ACK with leaves";
+    working(11, symbol, 10_000_000, original);
+    request = env.replace_of(original.fields, 100, 10_010_000);
+    place(request, SUR_RSN_NONE, "replace", replacement);
+    replacement.fields = request;
+    plant_words(original, 1, 1);
+    plant_words(replacement, 2, 0);
+    mark_counts();
+    alarm_log.delete();
+    post(replace_ack(original, replacement, 100));
+    expect_alarms(what, none);
+    ecc_counts(2, 0, what);
+    order_state(original, SUR_ST_FREE, what);
+    order_state(replacement, SUR_ST_WORKING, what);
+    restore();
+    close_out(replacement);
+    launched();
+
+    // The second operation launches one slot after the first, which rewrote the payload word, so
+    // it counts the old word once more.
+    what = "REPLACE_ACK with leaves 0";
+    working(11, symbol, 10_000_000, original);
+    request = env.replace_of(original.fields, 100, 10_010_000);
+    place(request, SUR_RSN_NONE, "replace", replacement);
+    replacement.fields = request;
+    plant_words(original, 1, 1);
+    plant_words(replacement, 1, 0);
+    mark_counts();
+    alarm_log.delete();
+    post(replace_ack(original, replacement, 0));
+    expect_alarms(what, none);
+    ecc_counts(4, 0, what);
+    order_state(original, SUR_ST_FREE, what);
+    order_state(replacement, SUR_ST_FREE, what);
+    restore();
+
+    what = "REPLACE_REJECT";
+    working(11, symbol, 10_000_000, original);
+    request = env.replace_of(original.fields, 100, 10_010_000);
+    place(request, SUR_RSN_NONE, "replace", replacement);
+    replacement.fields = request;
+    plant_words(replacement, 1, 1);
+    plant_words(original, 2, 0);
+    mark_counts();
+    alarm_log.delete();
+    post(replace_reject(original, replacement));
+    expect_alarms(what, none);
+    ecc_counts(2, 0, what);
+    order_state(replacement, SUR_ST_FREE, what);
+    order_state(original, SUR_ST_WORKING, what);
+    restore();
+
+    // a report on the SENT replacement fails EV_STATE
+    request = env.replace_of(original.fields, 100, 10_020_000);
+    place(request, SUR_RSN_NONE, "second replace", replacement);
+    replacement.fields = request;
+    no_words("CANCEL_ACK of an unconfirmed replacement", report(SUR_EV_CANCEL_ACK, replacement, 0), replacement,
+             '{SUR_RSN_EV_STATE}, SUR_ST_SENT);
+    post(replace_reject(original, replacement));
+    close_out(original);
+    launched();
+    expect_none("replace rows closed");
+  endtask
+
+  // A gate CANCEL_REJECT reads both words whether the slot is marked or not
+  task gate_rows();
+    sur_evt_order rest;
+    bit [7:0]     none[$];
+    int           symbol;
+    string        what;
+
+    symbol = fresh_symbol();
+    what   = "CANCEL_REJECT of a gate cancel, slot not marked";
+    working(11, symbol, 10_000_000, rest);
+    plant_words(rest, 1, 1);
+    mark_counts();
+    alarm_log.delete();
+    post(cancel_reject(rest, 100, 1'b1));
+    expect_alarms(what, none);
+    ecc_counts(2, 0, what);
+    order_state(rest, SUR_ST_WORKING, what);
+    restore();
+    close_out(rest);
+    launched();
+
+    // group 2 cancels the resting sell that a buy crosses
+    what = "CANCEL_REJECT of a gate cancel, slot marked";
+    symbol = fresh_symbol();
+    place(sell(21, symbol), SUR_RSN_NONE, "resting sell of group 2", rest);
+    expect_order(buy(22, symbol), SUR_RSN_WASH_RETRY, "crossing buy of group 2");
+    env.wait_quiet();
+    plant_words(rest, 1, 1);
+    mark_counts();
+    alarm_log.delete();
+    post(cancel_reject(rest, 100, 1'b1));
+    expect_alarms(what, none);
+    ecc_counts(2, 0, what);
+    expect_order(buy(22, symbol), SUR_RSN_WASH_RETRY, "crossing buy after the mark was cleared");
+    env.wait_quiet();
+    restore();
+    deliver(report(SUR_EV_CANCEL_ACK, rest, 0));
+    expect_none("gate rows closed");
+  endtask
+
+  // Double-bit errors in the other words of a closing report: the WASH_LOC and payload words are
+  // still read after a bad EXPOSURE word, but not after a bad EXECID set, and the payload word is
+  // not read behind a bad WASH_LOC word.
+  task double_rows();
+    sur_evt_order order;
+    bit [255:0]   data;
+    int           symbol;
+    string        what;
+
+    symbol = fresh_symbol();
+    what   = "CANCEL_ACK over a double-bit EXPOSURE word";
+    working(12, symbol, 10_000_000, order);
+    plant_words(order, 1, 1);
+    plant_word(SUR_TID_EXPOSURE, 16'd12, 2);
+    planted_table.push_back(SUR_TID_EXPOSURE);
+    planted_address.push_back(16'd12);
+    mark_counts();
+    alarm_log.delete();
+    post(report(SUR_EV_CANCEL_ACK, order, 0));
+    expect_one(what, SUR_RSN_ECC_DOUBLE, {12'd0, SUR_TID_EXPOSURE, 16'd12});
+    ecc_counts(2, 1, what);
+    order_state(order, SUR_ST_WORKING, what);
+    restore();
+    env.clear_lock(12);
+
+    what = "CANCEL_ACK over a double-bit EXECID set";
+    data = report(SUR_EV_CANCEL_ACK, order, 0);
+    plant_words(order, 1, 1);
+    plant_word(SUR_TID_EXECID, 16'(sur_fold(data[SUR_E_EXEC_ID +: 32], 32, 11)), 2);
+    planted_table.push_back(SUR_TID_EXECID);
+    planted_address.push_back(16'(sur_fold(data[SUR_E_EXEC_ID +: 32], 32, 11)));
+    mark_counts();
+    alarm_log.delete();
+    post(data);
+    expect_one(what, SUR_RSN_ECC_DOUBLE, {12'd0, SUR_TID_EXECID, 16'(sur_fold(data[SUR_E_EXEC_ID +: 32], 32, 11))});
+    ecc_counts(0, 1, what);
+    order_state(order, SUR_ST_WORKING, what);
+    restore();
+    env.clear_lock(12);
+
+    what = "CANCEL_ACK over a double-bit WASH_LOC word";
+    plant_words(order, 2, 1);
+    mark_counts();
+    alarm_log.delete();
+    post(report(SUR_EV_CANCEL_ACK, order, 0));
+    expect_one(what, SUR_RSN_ECC_DOUBLE, {12'd0, SUR_TID_WASH_LOC, 16'(order.handle())});
+    ecc_counts(0, 1, what);
+    order_state(order, SUR_ST_WORKING, what);
+    restore();
+    env.clear_lock(12);
+    deliver(report(SUR_EV_CANCEL_ACK, order, 0));
+    expect_none("double rows closed");
+  endtask
+
+  // A closed handle keeps the WASH_LOC word of its last order, which still names the payload word
+  // of the entry where that order rested. Reports on the handle fail EV_UNKNOWN and read neither.
+  task closed_rows();
+    sur_evt_order order;
+    sur_evt_order other;
+    bit [15:0]    place;
+    bit [7:0]     none[$];
+    bit           ok;
+    int           bits;
+    int           symbol;
+    string        what;
+
+    symbol = fresh_symbol();
+    working(11, symbol, 10_000_000, order);
+    working(12, symbol, 10_010_000, other);
+    place = env.model.wash_loc_place[order.handle()];
+    deliver(report(SUR_EV_CANCEL_ACK, order, 0));
+    expect_none("close before the stale rows");
+
+    what = "CANCEL_ACK on a closed handle";
+    plant_word(SUR_TID_WASH_LOC, 16'(order.handle()), 2);
+    planted_table.push_back(SUR_TID_WASH_LOC);
+    planted_address.push_back(16'(order.handle()));
+    plant_payload(place[15], place[14:3], place[2:0], 1'b0, 2);
+    planted_table.push_back(sur_model::PAYLOAD);
+    planted_address.push_back(place);
+    mark_counts();
+    alarm_log.delete();
+    post(report(SUR_EV_CANCEL_ACK, order, 0));
+    post(fill(order, 100, 0));
+    post(cancel_reject(order, 100, 1'b1));
+    expect_alarms(what, '{SUR_RSN_EV_UNKNOWN, SUR_RSN_EV_UNKNOWN, SUR_RSN_EV_UNKNOWN});
+    ecc_counts(0, 0, what);
+    restore();
+    deliver(report(SUR_EV_CANCEL_ACK, other, 0));
+    expect_none("closed rows closed");
+  endtask
+
+  task body();
+    start_rules();
+    closing_rows();
+    $display("[%0d] closing reports", env.vif.cycle);
+    quiet_rows();
+    $display("[%0d] reports that close nothing or fail a check", env.vif.cycle);
+    replace_rows();
+    $display("[%0d] replace answers", env.vif.cycle);
+    gate_rows();
+    $display("[%0d] gate cancel rejects", env.vif.cycle);
+    double_rows();
+    $display("[%0d] double-bit errors beside the wash words", env.vif.cycle);
+    closed_rows();
+    $display("[%0d] reports on a closed handle", env.vif.cycle);
+    read_books();
+    env.check_registers();
+  endtask
+endclass
+
 function automatic sur_test sur_make_wash_rules_test(string name, sur_env env);
   case (name)
     "wash_overtaken": begin
       sur_test_wash_overtaken test = new(env);
+      return test;
+    end
+    "wash_report_words": begin
+      sur_test_wash_report_words test = new(env);
       return test;
     end
     default: return null;

@@ -476,3 +476,10 @@ top_wash_overtaken_TOP := tb_top
 top_wash_overtaken_C := dv/c/sur_dpi.c
 top_wash_overtaken_ARGS := +test=wash_overtaken $(REDUCED_SIZES)
 top_wash_overtaken_SEEDS := 1
+
+TESTS += top_wash_report_words
+top_wash_report_words_FILES := dv/tb/sur_tb.f
+top_wash_report_words_TOP := tb_top
+top_wash_report_words_C := dv/c/sur_dpi.c
+top_wash_report_words_ARGS := +test=wash_report_words $(REDUCED_SIZES)
+top_wash_report_words_SEEDS := 1
