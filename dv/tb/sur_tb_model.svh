@@ -170,7 +170,7 @@ class sur_model;
   longint last_packet_launch;
   longint next_packet_launch;
   int     events_since_packet;
-  // slot distance of the last timed command from the write ahead of it on its payload word
+  // launch of the last WASH command or ORDER write, -1 when it was not placed
   longint cmd_launch_seen;
 
   // launch cycle of the operation being processed, for the overtaken words
@@ -1800,8 +1800,6 @@ class sur_model;
     double_kept  = 1'b0;
     launch = cmd_launch(cmd);
     begin_op(launch >= 0 ? launch : 0, 1'b0, launch >= 0);
-    if (launch >= 0)
-      cmd_launch_seen = launch;
     foreach (tables[i]) begin
       bit decides;
       kind = word_error(tables[i], addresses[i], decides);

@@ -39,8 +39,10 @@
   // launch from accepted + cmd_latency on, in the first cycle that no packet takes.
   function longint cmd_launch(sur_cmd cmd);
     longint launch;
-    if (cmd_latency < 0 || next_packet_launch < 0 || events_since_packet != 0 ||
-        !(cmd.table_id == SUR_TID_WASH || (cmd.table_id == SUR_TID_ORDER && cmd.write)))
+    if (!(cmd.table_id == SUR_TID_WASH || (cmd.table_id == SUR_TID_ORDER && cmd.write)))
+      return -1;
+    cmd_launch_seen = -1;
+    if (cmd_latency < 0 || next_packet_launch < 0 || events_since_packet != 0)
       return -1;
     launch = (cmd.aw_cycle > cmd.w_cycle ? cmd.aw_cycle : cmd.w_cycle) + cmd_latency;
     if (launch == last_packet_launch)
@@ -50,6 +52,7 @@
                             cmd.table_id, cmd.w_cycle, launch, last_packet_launch, next_packet_launch));
       return -1;
     end
+    cmd_launch_seen = launch;
     return launch;
   endfunction
 
@@ -108,10 +111,8 @@
     cmd.alarms.delete();
     launch = cmd_launch(cmd);
     timed  = launch >= 0;
-    if (timed) begin
+    if (timed)
       begin_op(launch, 1'b0, 1'b1);
-      cmd_launch_seen = launch;
-    end
 
     // words read
     way = cmd.data[SUR_WR_SEL_WAY +: 3];
