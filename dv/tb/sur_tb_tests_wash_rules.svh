@@ -791,10 +791,289 @@ class sur_test_wash_report_words extends sur_wash_rules_test;
   endtask
 endclass
 
+// WASH reads, WASH writes and ORDER retires launched between the packets of a train, one to
+// eight slots after an order that rewrote the payload word they read
+class sur_test_wash_cmd_overtaken extends sur_wash_rules_test;
+  localparam int READ_ADDED    = 0;
+  localparam int READ_CREATED  = 1;
+  localparam int WRITE_ADDED   = 2;
+  localparam int WRITE_CREATED = 3;
+  localparam int RETIRE_ADDED  = 4;
+  localparam int KINDS         = 5;
+  localparam int TRAIN         = 9;
+  localparam int STRANGER      = 900;
+
+  string kind_name[KINDS] = '{"WASH read behind an order adding a slot",
+                              "WASH read behind an order creating the entry",
+                              "WASH write behind an order adding a slot",
+                              "WASH write behind an order creating the entry",
+                              "retire behind an order adding a slot"};
+  int    covered[KINDS][MAX_DISTANCE + 1];
+  bit    armed;
+  bit    fire;
+  int    cmd_latency;
+
+  function new(sur_env env);
+    super.new(env);
+    armed       = 1'b0;
+    fire        = 1'b0;
+    cmd_latency = -1;
+  endfunction
+
+  // A table command with its TBL_DATA and TBL_ADDR written ahead, and its TBL_CMD write held
+  // until fire is set
+  task command_held(bit [3:0] table_id, bit write, bit [15:0] addr, bit [511:0] data, int write_words,
+                    int read_words, sur_cmd cmd);
+    sur_regwr wr;
+    cmd.table_id = table_id;
+    cmd.write    = write;
+    cmd.addr     = addr;
+    cmd.data     = data;
+    cmd.words    = read_words;
+    env.axil.lock.get();
+    env.axil.wait_read_done();
+    for (int w = 0; w < write_words; w++) begin
+      wr = new();
+      env.axil.write_raw(SUR_REG_TBL_DATA + 16'(4 * w), data[32 * w +: 32], 4'hF, wr);
+    end
+    wr = new();
+    env.axil.write_raw(SUR_REG_TBL_ADDR, {16'd0, addr}, 4'hF, wr);
+    env.model.reg_write(SUR_REG_TBL_ADDR, {16'd0, addr}, 4'hF);
+    armed = 1'b1;
+    wait (fire);
+    fire  = 1'b0;
+    armed = 1'b0;
+    env.sb.cmd_issued(cmd);
+    wr = new();
+    env.axil.write_raw(SUR_REG_TBL_CMD, {23'd0, write, 4'd0, table_id}, 4'hF, wr);
+    env.model.tbl_cmd_write({23'd0, write, 4'd0, table_id});
+    cmd.aw_cycle = wr.aw_cycle;
+    cmd.w_cycle  = wr.w_cycle;
+    if (wr.resp != 2'b00)
+      error($sformatf("TBL_CMD write answered %0d", wr.resp));
+    env.axil.wait_cmd(cmd);
+  endtask
+
+  function sur_order_fields stranger();
+    return env.order(STRANGER % 16, STRANGER, FIRST_SYMBOL);
+  endfunction
+
+  // The first gap from the TBL_CMD write to the last beat of an order at which the order's stamp
+  // counts the command, on a quiet gate. The command may launch from that gap plus one on.
+  task calibrate_commands();
+    int first;
+    first = -1;
+    for (int offset = -1; offset <= 6; offset++) begin
+      sur_cmd          cmd;
+      sur_order_fields probe;
+      int              ord_mark;
+      int              ctl_before;
+      longint          stamp;
+      int              gap;
+      probe      = stranger();
+      ctl_before = env.sb.cmds_launched;
+      ord_mark   = tlast_cycles.size();
+      cmd        = new();
+      fork
+        command_held(SUR_TID_WASH, 1'b0, 16'd0, 512'd0, 1, 5, cmd);
+      join_none
+      wait (armed);
+      @(posedge env.vif.clk);
+      if (offset < 0) begin
+        expect_order(probe, SUR_RSN_ACCOUNT_UNKNOWN, "probe ahead of a command");
+        env.wait_cycles(1);
+        fire = 1'b1;
+      end else begin
+        fire = 1'b1;
+        env.wait_cycles(offset);
+        expect_order(probe, SUR_RSN_ACCOUNT_UNKNOWN, "probe behind a command");
+      end
+      verdicts();
+      env.wait_quiet();
+      stamp = stamp_of(probe);
+      if (stamp < 0 || tlast_cycles.size() <= ord_mark) begin
+        error("command calibration: no verdict seen");
+        continue;
+      end
+      gap = int'(tlast_cycles[ord_mark] - (cmd.aw_cycle > cmd.w_cycle ? cmd.aw_cycle : cmd.w_cycle));
+      if (stamp[31:16] != 16'(ctl_before) && first < 0)
+        first = gap;
+      else if (stamp[31:16] == 16'(ctl_before) && first >= 0)
+        error($sformatf("command calibration: a command %0d cycles ahead is not counted, one %0d ahead is", gap, first));
+    end
+    if (first < 0) begin
+      error("command calibration: no command launched ahead of an order whose last beat came 7 cycles later");
+    end else begin
+      cmd_latency = first + 1;
+      env.model.cmd_latency = cmd_latency;
+      $display("[%0d] a table command may launch %0d cycles after its TBL_CMD write", env.vif.cycle, cmd_latency);
+    end
+  endtask
+
+  function bit [511:0] retire_data(sur_evt_order order);
+    bit [511:0] data = '0;
+    data[SUR_ORD_SESSION +: 4]  = order.fields.session;
+    data[SUR_ORD_CLORDID +: 64] = order.fields.clordid;
+    data[SUR_ORD_GEN +: 17]     = order.token[31:15];
+    return data;
+  endfunction
+
+  // One trial: an error in the payload word, the writer and a train of rejected orders behind it,
+  // with the TBL_CMD write offset cycles after the writer is queued (before it, when negative).
+  // shifted puts one idle cycle after the writer, so that the command can take an even distance.
+  task one_try(int kind, int offset, bit shifted, output int seen);
+    sur_evt_order    rest;
+    sur_evt_order    added;
+    sur_order_fields writer;
+    sur_cmd          cmd;
+    bit [25:0]       key;
+    bit              sub;
+    int              set;
+    int              way;
+    int              symbol;
+    int              ord_mark;
+    int              planted;
+    bit              creates;
+    bit              counted;
+    longint          writer_launch;
+    string           what;
+
+    creates = kind == READ_CREATED || kind == WRITE_CREATED;
+    planted = creates ? 2 : 1;
+    symbol  = fresh_symbol();
+    key     = key_of(symbol);
+    rest    = null;
+    if (!creates)
+      place(sell(11, symbol), SUR_RSN_NONE, "resting sell", rest);
+    place_of(key, sub, set, way);
+    plant_payload(sub, set, way, 1'b1, planted);
+    clear_capture();
+    mark_counts();
+    alarm_log.delete();
+
+    writer = creates ? buy(11, symbol) : sell(12, symbol, 100, 10_010_000);
+    cmd    = new();
+    case (kind)
+      RETIRE_ADDED: fork
+        command_held(SUR_TID_ORDER, 1'b1, 16'(rest.handle()), retire_data(rest), 12, 0, cmd);
+      join_none
+      READ_ADDED, READ_CREATED: fork
+        command_held(SUR_TID_WASH, 1'b0, 16'(sub << 15 | set), 512'(way), 1, 5, cmd);
+      join_none
+      default: fork
+        command_held(SUR_TID_WASH, 1'b1, 16'(sub << 15 | set), 512'(way), 1, 0, cmd);
+      join_none
+    endcase
+    wait (armed);
+    @(posedge env.vif.clk);
+    ord_mark = tlast_cycles.size();
+    if (offset < 0) begin
+      fire = 1'b1;
+      env.wait_cycles(-offset);
+    end
+    expect_order(writer, SUR_RSN_NONE, "writer of the payload word");
+    for (int i = 0; i < TRAIN; i++)
+      expect_order(stranger(), SUR_RSN_ACCOUNT_UNKNOWN, "train behind the writer", i == 0 && shifted ? 1 : 0);
+    if (offset >= 0) begin
+      env.wait_cycles(offset);
+      fire = 1'b1;
+    end
+    verdicts();
+    env.wait_quiet();
+    wait (cmd.done);
+    env.wait_quiet();
+
+    writer_launch = tlast_cycles[ord_mark] + SUR_LAUNCH_CYCLE;
+    seen          = env.model.cmd_launch_seen >= writer_launch ? int'(env.model.cmd_launch_seen - writer_launch) : -100;
+    counted       = seen >= 1 && seen <= 6;
+    what          = $sformatf("%s, %0d slots behind, %s error", kind_name[kind], seen,
+                              planted == 2 ? "double-bit" : "single-bit");
+    if (env.model.cmd_launch_seen < 0)
+      error($sformatf("%s: the command did not fall between two packets of the train", kind_name[kind]));
+    else if (seen < 1)
+      $display("[%0d] %s: the command launched ahead of the writer", env.vif.cycle, kind_name[kind]);
+    else if (cmd.status_obs[SUR_TBL_ST_SINGLE] != (counted && planted == 1) ||
+        cmd.status_obs[SUR_TBL_ST_DOUBLE] != (counted && planted == 2))
+      error($sformatf("%s: TBL_STATUS 0x%02h", what, cmd.status_obs));
+    if (seen >= 1) begin
+      ecc_counts((creates ? 0 : 1) + (counted && planted == 1 ? 1 : 0), counted && planted == 2 ? 1 : 0, what);
+      if (counted && planted == 2)
+        expect_one(what, SUR_RSN_ECC_DOUBLE, wash_detail(sub, set));
+      else
+        expect_none(what);
+    end else begin
+      mark_counts();
+      alarm_log.delete();
+    end
+
+    // the orders left, with the slots of an emptied way gone from the wash check
+    if (kind == WRITE_ADDED || kind == WRITE_CREATED)
+      env.sb.forwarded.delete(key);
+    if (rest != null && kind != RETIRE_ADDED)
+      close_out(rest);
+    close_out(tracked(writer, what));
+    launched();
+    expect_none(what);
+    if (kind == RETIRE_ADDED)
+      order_state(rest, SUR_ST_FREE, what);
+  endtask
+
+  task sweep(int kind);
+    // queued at T, the writer launches at T + 4 and the command from T + offset + 1 + cmd_latency
+    for (int shifted = 0; shifted < 2; shifted++)
+      for (int offset = 4 - cmd_latency; offset <= 4 - cmd_latency + MAX_DISTANCE; offset++) begin
+        int seen;
+        bit wanted;
+        wanted = 1'b0;
+        for (int distance = 1; distance <= MAX_DISTANCE; distance++)
+          wanted |= covered[kind][distance] == 0;
+        if (!wanted)
+          break;
+        one_try(kind, offset, shifted[0], seen);
+        if (seen >= 1 && seen <= MAX_DISTANCE)
+          covered[kind][seen]++;
+      end
+    for (int distance = 1; distance <= MAX_DISTANCE; distance++)
+      if (covered[kind][distance] == 0)
+        error($sformatf("%s: no command %0d slots behind the writer", kind_name[kind], distance));
+  endtask
+
+  task body();
+    start_rules();
+    calibrate_commands();
+    if (cmd_latency < 0)
+      return;
+    for (int kind = 0; kind < KINDS; kind++) begin
+      sweep(kind);
+      $display("[%0d] %s", env.vif.cycle, kind_name[kind]);
+    end
+    read_tables();
+    env.check_registers();
+  endtask
+
+  // A retire leaves the exposure and position of its order as they are, so they are compared with
+  // the model only, not with the live orders.
+  task read_tables();
+    sur_cmd cmd;
+    env.wait_quiet();
+    foreach (env.accounts[account])
+      env.table_read(SUR_TID_EXPOSURE, 16'(account), cmd);
+    foreach (env.model.pos[key]) begin
+      bit [27:0] pair = key;
+      env.table_read(SUR_TID_POSITION, 16'(pair[13:0]), cmd, 16'(pair[27:14]));
+    end
+    env.wait_quiet();
+  endtask
+endclass
+
 function automatic sur_test sur_make_wash_rules_test(string name, sur_env env);
   case (name)
     "wash_overtaken": begin
       sur_test_wash_overtaken test = new(env);
+      return test;
+    end
+    "wash_cmd_overtaken": begin
+      sur_test_wash_cmd_overtaken test = new(env);
       return test;
     end
     "wash_report_words": begin

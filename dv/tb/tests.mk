@@ -483,3 +483,10 @@ top_wash_report_words_TOP := tb_top
 top_wash_report_words_C := dv/c/sur_dpi.c
 top_wash_report_words_ARGS := +test=wash_report_words $(REDUCED_SIZES)
 top_wash_report_words_SEEDS := 1
+
+TESTS += top_wash_cmd_overtaken
+top_wash_cmd_overtaken_FILES := dv/tb/sur_tb.f
+top_wash_cmd_overtaken_TOP := tb_top
+top_wash_cmd_overtaken_C := dv/c/sur_dpi.c
+top_wash_cmd_overtaken_ARGS := +test=wash_cmd_overtaken $(REDUCED_SIZES)
+top_wash_cmd_overtaken_SEEDS := 1
