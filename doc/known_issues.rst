@@ -8,7 +8,11 @@ known failure and does not fail the run, and it leaves this list when it passes.
 Failing tests
 -------------
 
-None at present.
+These fail against the RTL of this branch, which predates the wash store's rules for a payload word that a write
+ahead replaces (specification, section Words an operation uses).
+
+- ``top_wash_overtaken``: a buy two to five slots behind the CANCEL_ACK that removed its entry does not count the error of the old payload word, which the specification counts up to five slots.
+- ``top_wash_cmd_overtaken``: a WASH read, WASH write or retire one to six slots behind a payload write counts the finding but sets neither ``TBL_STATUS.SINGLE`` nor ``DOUBLE``.
 
 Features not built
 ------------------
@@ -405,17 +409,19 @@ Weaknesses
   ``sur_wsh`` has not been laid out with the joined walk.
 - The two payload halves of a wash sub-table walk in step because they see the same reads, writes and write-backs,
   and not through a join. Only the assertions of ``sur_wsh_pay_chk`` check this, in simulation.
-- The reference model reads the wash payload word of a close only while the handle still holds its slot. An
-  execution report on a handle whose order has closed reads the place that its stale WASH_LOC word names, and the
-  model does not count an error planted there. No test plants one.
-- The status of a WASH command or a retire follows the words as the command decides on them. A finding in a word
-  that a write ahead replaced after the read is counted and reported, but sets neither ``TBL_STATUS.SINGLE`` nor
-  ``DOUBLE``, and the specification does not say which the status should give (section Words an operation uses).
-  The unit testbench of ``sur_wsh`` models the status this way, while the top-level model issues table commands only while
-  the gate is quiet.
-- The design lets a payload write ahead of an operation clear the error flags of the word it reads (design,
-  section Wash pipeline), while the specification counts an error in a word that a write ahead replaces. The
-  model follows the specification, and no test plants a payload error under a write one to six slots ahead.
+- The reference model reads the WASH_LOC word of a retire, and the payload word it names, only while the handle
+  holds a wash slot. The specification has an ORDER write use the handle's WASH_LOC word as a close does, and a
+  handle that is free when it is retired keeps a stale WASH_LOC word (or a zero one that names way 0 of set 0),
+  but it does not say whether that word is read. No test plants an error there.
+- A WASH command or a retire is placed in launch order only when it falls between two packets of a train and
+  the test has measured the cycles from its ``TBL_CMD`` write to its launch (``top_wash_cmd_overtaken``). Other
+  tests send table commands while the gate is quiet, and the model then takes them as never overtaken.
+- A double-bit error in the payload word of a retire under a write ahead is not tested. Every order or event
+  that writes the word of a live slot reads it first and stops on the error, so only a WASH write or another
+  retire could replace it, and two table commands cannot launch within six slots of each other.
+- The unit testbench of ``sur_wsh`` models the status of a WASH command or a retire from the words as the
+  command decides on them, so a finding in a word that a write ahead replaced sets neither ``TBL_STATUS.SINGLE``
+  nor ``DOUBLE`` there. The specification now gives every finding in the status.
 - The walks that rewrite old token buckets take an account only through an idle bank of BUCKET, as the scrub does
   (specification, section Token buckets). An account bucket stays old for 2^30 refills before its mark could wrap,
   at least 3.4 s, and only orders in every slot on accounts of one bank, each writing BUCKET, could hold that bank

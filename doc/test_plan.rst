@@ -54,6 +54,11 @@ Testbench
    ``sur_tb_tests_reuse.svh``  An index key used again 1 to 12 slots after the close of
                                its order, for every kind of close, in buckets with room
                                and in a full bucket pair.
+   Wash-rule tests             ``sur_tb_tests_wash_rules.svh``, the rules of the wash
+                               store for payload words that a write ahead replaces and
+                               for the wash words of each execution report, with counts,
+                               captures and status worked out by hand on top of the
+                               model.
    ``sur_top_chk.sv``          Assertions bound onto the ports: payloads held while
                                valid waits, AXI4-Lite handshakes, nothing active in
                                reset, no stream transfer before the init sweep ends,
@@ -519,6 +524,46 @@ Tests
                                is rejected with ``ECC``, its account is locked and one
                                ``ECC_DOUBLE`` alarm names the bucket. At 12 slots it is
                                checked as usual.
+   ``top_wash_overtaken``      An error in the payload word of a wash entry, met 1 to 8 slots
+                               behind the write that replaced it. The event latency is measured
+                               first as in ``top_close_reuse``. A CANCEL_ACK counts a
+                               single-bit error and removes the entry, and a buy of the key
+                               follows. From 1 to 5 slots the buy counts the error again at the
+                               old place, and it still finds no entry. A CANCEL_ACK follows the
+                               CANCEL_ACK of the other sell of the entry, spaced by reference
+                               prices, and counts the error again up to 6 slots. A buy creates
+                               the entry in a way whose payload word holds a single-bit or
+                               double-bit error, and a sell of the key follows 2 to 8 slots
+                               later. Only at 6 slots does the sell count the error, and the
+                               double-bit error decides nothing. A sell adds its slot and the
+                               CANCEL_ACK of the resting sell follows 1 to 8 slots later.
+                               ``ECC_SINGLES``, ``ECC_DOUBLES``, ``ERR_INFO``, ``ERR_ADDR`` and
+                               the alarms are checked by hand after every case.
+   ``top_wash_cmd_overtaken``  WASH reads, WASH writes and retires whose TBL_CMD write falls
+                               in a train of rejected orders, 1 to 8 slots behind an order that
+                               rewrote their payload word, once with the train back to back and
+                               once with one idle cycle after the writer, so that both odd and
+                               even distances occur. The writer adds a slot over a single-bit
+                               error or creates the entry over a double-bit error. The cycles
+                               from the TBL_CMD write to the first cycle in which a command may
+                               launch are measured first on the quiet gate. Up to 6 slots the
+                               status must give ``SINGLE`` or ``DOUBLE`` for the finding that
+                               the counters show, a WASH read returns the word as written and a
+                               WASH write empties only the named way.
+   ``top_wash_report_words``   Each row of the specification's table of wash words per report,
+                               with errors planted in the WASH_LOC word of the handle and in
+                               the payload word it names. Closing FILLs (of the leaves and
+                               above), CANCEL_ACK, UNSOL_CANCEL, EXCH_REJECT, REPLACE_ACK with
+                               and without leaves, REPLACE_REJECT and gate CANCEL_REJECTs, with
+                               the slot marked or not, count single-bit errors in both words.
+                               ACK, a partial FILL, a client CANCEL_REJECT and reports that
+                               fail ``EV_LEAVES``, ``EV_MISMATCH``, ``EV_DUP_EXEC`` or
+                               ``EV_STATE`` meet double-bit errors there and must apply or
+                               alarm as usual. A double-bit EXPOSURE word leaves both reads in
+                               place, a double-bit EXECID set removes them, and a double-bit
+                               WASH_LOC word hides the payload word. Reports on a closed
+                               handle, whose stale WASH_LOC word and the payload word it names
+                               hold double-bit errors, raise ``EV_UNKNOWN`` only.
    ``top_cover_wash``          Every wash outcome under each policy value and on both sides.
                                The 17th buy and the 17th sell price under each policy.
                                ``WASH_PENDING`` under each value, after the group's policy was
@@ -1139,12 +1184,19 @@ window. It models the findings of the scrub, but not its rate, so it waits for t
 passes it needs and treats ``SCRUB_PASSES`` as unknown. It does not model a memory error
 in a symbol record met by a reference price, and it fails a test that meets it. A word
 that a write ahead replaced is counted by the readers within the reach of the design's
-forwarding table; for an event the model takes its launch as the cycle after its last
-beat, so an event that waited in the queue can be placed early, and table commands are
-taken as never overtaken, which the tests keep true by sending them while the gate is
-quiet. At rest an event launches one cycle later than the model places it, so an order
-one slot past the INDEX window of a close may still read the way the close rewrote. There
-the model takes the gate's answer, because a bad INDEX way decides. An error in the free list is found by the scrub, because the cycle in which the
+forwarding table. An order reads the payload word of its wash entry at the place the
+entry had six slots before its launch, so the model keeps the entries created and
+removed in the last 16 cycles. The model takes the launch of an event as the cycle after
+its last beat, unless a test has measured the latency at rest (the tests of
+``sur_tb_tests_wash_rules.svh`` do), so an event that waited in the queue can be placed
+early. Table commands are taken as never overtaken, which the tests keep true by sending
+them while the gate is quiet. The exception is a WASH command or an ORDER write in a test
+that has measured the command latency. It takes the first cycle from its TBL_CMD write
+plus that latency that no packet takes, which must lie between the packets whose stamps
+enclose it, or the model fails the test. At rest an event launches one cycle later than
+the model places it by default, so an order one slot past the INDEX window of a close may
+still read the way the close rewrote. There the model takes the gate's answer, because a
+bad INDEX way decides. An error in the free list is found by the scrub, because the cycle in which the
 allocator reads ahead is not visible at the ports. With a
 double-bit error in a position set, ``NOT_FOUND`` of a POSITION read is not checked,
 because it depends on the stored word. A free slot or a way without an entry is
