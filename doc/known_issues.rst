@@ -418,7 +418,8 @@ Weaknesses
   tests send table commands while the gate is quiet, and the model then takes them as never overtaken.
 - A double-bit error in the payload word of a retire under a write ahead is not tested. Every order or event
   that writes the word of a live slot reads it first and stops on the error, so only a WASH write or another
-  retire could replace it, and two table commands cannot launch within six slots of each other.
+  retire could replace it, and a second table command is taken only once the first has committed and cleared
+  ``BUSY``.
 - The unit testbench of ``sur_wsh`` models the status of a WASH command or a retire from the words as the
   command decides on them, so a finding in a word that a write ahead replaced sets neither ``TBL_STATUS.SINGLE``
   nor ``DOUBLE`` there. The specification now gives every finding in the status.
