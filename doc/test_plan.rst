@@ -535,8 +535,9 @@ Tests
                                the entry in a way whose payload word holds a single-bit or
                                double-bit error, and a sell of the key follows 2 to 8 slots
                                later. Only at 6 slots does the sell count the error, and the
-                               double-bit error decides nothing. A sell adds its slot and the
-                               CANCEL_ACK of the resting sell follows 1 to 8 slots later.
+                               double-bit error decides nothing. A sell adds its slot, and the
+                               CANCEL_ACK of the resting sell follows 1 to 8 slots later or a
+                               replace of it 2 to 8 slots later.
                                ``ECC_SINGLES``, ``ECC_DOUBLES``, ``ERR_INFO``, ``ERR_ADDR`` and
                                the alarms are checked by hand after every case.
    ``top_wash_cmd_overtaken``  WASH reads, WASH writes and retires whose TBL_CMD write falls

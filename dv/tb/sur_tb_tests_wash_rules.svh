@@ -154,10 +154,12 @@ class sur_test_wash_overtaken extends sur_wash_rules_test;
   localparam int CLOSES   = 1;
   localparam int CREATED  = 2;
   localparam int ADDED    = 3;
-  localparam int SHAPES   = 4;
+  localparam int REPLACED = 4;
+  localparam int SHAPES   = 5;
 
   string shape_name[SHAPES] = '{"close removing the entry, order behind", "close, close behind",
-                                "order creating the entry, order behind", "order adding a slot, close behind"};
+                                "order creating the entry, order behind", "order adding a slot, close behind",
+                                "order adding a slot, replace behind"};
   int    covered[SHAPES][3][MAX_DISTANCE + 1];
   int    bias[SHAPES];
 
@@ -350,6 +352,47 @@ class sur_test_wash_overtaken extends sur_wash_rules_test;
     expect_none(what);
   endtask
 
+  // A sell rests with a single-bit error in its payload word, a second sell adds its slot, and a
+  // replace of the first follows it.
+  task replaced_try(int distance, output int seen);
+    sur_evt_order    rest;
+    sur_evt_order    replacement;
+    sur_order_fields writer;
+    sur_order_fields reader;
+    bit [25:0]       key;
+    bit              sub;
+    int              set;
+    int              way;
+    int              symbol;
+    int              ord_mark;
+    string           what;
+
+    symbol = fresh_symbol();
+    key    = key_of(symbol);
+    place(sell(11, symbol), SUR_RSN_NONE, "resting sell", rest);
+    place_of(key, sub, set, way);
+    plant_payload(sub, set, way, 1'b1, 1);
+    clear_capture();
+    mark_counts();
+    writer   = sell(12, symbol, 100, 10_010_000);
+    reader   = env.replace_of(rest.fields, 100, 10_020_000);
+    ord_mark = tlast_cycles.size();
+    expect_order(writer, SUR_RSN_NONE, "sell that adds a slot");
+    expect_order(reader, SUR_RSN_NONE, "replace behind it", distance - 2 + bias[REPLACED]);
+    verdicts();
+    seen = tlast_cycles.size() > ord_mark + 1 ? int'(tlast_cycles[ord_mark + 1] - tlast_cycles[ord_mark]) : -100;
+    what = $sformatf("replace %0d slots after a sell added its slot", seen);
+    ecc_counts(seen >= 1 && seen <= 6 ? 2 : 1, 0, what);
+    capture_is(0, wash_detail(sub, set), what);
+    replacement = tracked(reader, what);
+    if (replacement != null)
+      post(replace_ack(rest, replacement, 100));
+    close_out(replacement);
+    close_out(tracked(writer, what));
+    launched();
+    expect_none(what);
+  endtask
+
   task sweep(int shape, int kind, int first);
     for (int distance = first; distance <= MAX_DISTANCE; distance++)
       for (int tries = 0; tries < 3 && covered[shape][kind][distance] == 0; tries++) begin
@@ -358,7 +401,8 @@ class sur_test_wash_overtaken extends sur_wash_rules_test;
           REMOVED: removed_try(distance, seen);
           CLOSES:  closes_try(distance, seen);
           CREATED: created_try(distance, kind, seen);
-          default: added_try(distance, seen);
+          ADDED:   added_try(distance, seen);
+          default: replaced_try(distance, seen);
         endcase
         if (seen >= 1 && seen <= MAX_DISTANCE)
           covered[shape][kind][seen]++;
@@ -387,6 +431,8 @@ class sur_test_wash_overtaken extends sur_wash_rules_test;
     $display("[%0d] orders behind the order that created their entry", env.vif.cycle);
     sweep(ADDED, 1, 1);
     $display("[%0d] closes behind an order that added a slot", env.vif.cycle);
+    sweep(REPLACED, 1, 2);
+    $display("[%0d] replaces behind an order that added a slot", env.vif.cycle);
     read_books();
     env.check_registers();
   endtask
