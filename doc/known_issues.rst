@@ -408,17 +408,17 @@ Weaknesses
   ``sur_wsh`` has not been laid out with the joined walk.
 - The two payload halves of a wash sub-table walk in step because they see the same reads, writes and write-backs,
   and not through a join. Only the assertions of ``sur_wsh_pay_chk`` check this, in simulation.
-- The specification counts the WASH_LOC word and the payload word of an execution report only when the report
-  closes its order or clears its mark, with its record checks passed, so a report on a closed handle reads neither
-  (section Words an operation uses), and the RTL does this. The reference model counts the WASH_LOC word of every
-  report whose type and fields close, also one that fails ``EV_UNKNOWN`` or a later check, and counts the payload
-  word only while the handle still holds its slot. No top-level test plants an error in those words under such a
-  report.
-- A payload read counts the error of the word it read under a write one to six slots ahead, at the place it read
-  (specification, section Words an operation uses). ``wsh_write_ahead`` checks this at every distance in the unit,
-  but no top-level test plants a payload error under a write ahead. The reference model counts at the entry of the
-  serial state, so for an order whose entry an operation one to five slots ahead removes (the RTL counts the old
-  word) or creates (the RTL reads no word) it would differ from the RTL until it follows the specification.
+- The reference model reads the WASH_LOC word of a retire, and the payload word it names, only while the handle
+  holds a wash slot. The specification has an ORDER write use the handle's WASH_LOC word as a close does, and a
+  handle that is free when it is retired keeps a stale WASH_LOC word (or a zero one that names way 0 of set 0),
+  but it does not say whether that word is read. No test plants an error there.
+- A WASH command or a retire is placed in launch order only when it falls between two packets of a train and
+  the test has measured the cycles from its ``TBL_CMD`` write to its launch (``top_wash_cmd_overtaken``). Other
+  tests send table commands while the gate is quiet, and the model then takes them as never overtaken.
+- A double-bit error in the payload word of a retire under a write ahead is not tested. Every order or event
+  that writes the word of a live slot reads it first and stops on the error, so only a WASH write or another
+  retire could replace it, and a second table command is taken only once the first has committed and cleared
+  ``BUSY``.
 - The walks that rewrite old token buckets take an account only through an idle bank of BUCKET, as the scrub does
   (specification, section Token buckets). An account bucket stays old for 2^30 refills before its mark could wrap,
   at least 3.4 s, and only orders in every slot on accounts of one bank, each writing BUCKET, could hold that bank

@@ -467,3 +467,26 @@ top_cover_limits_TOP := tb_top
 top_cover_limits_C := dv/c/sur_dpi.c
 top_cover_limits_ARGS := +test=cover_limits -GORDERS=512 -GINDEX_SETS=128 -GPOS_SETS=64 -GWASH_SETS=64
 top_cover_limits_SEEDS := 1
+
+# Wash payload errors under a write one to eight slots ahead, WASH commands and retires behind such
+# a write while orders flow, and the wash words that each kind of execution report reads
+TESTS += top_wash_overtaken
+top_wash_overtaken_FILES := dv/tb/sur_tb.f
+top_wash_overtaken_TOP := tb_top
+top_wash_overtaken_C := dv/c/sur_dpi.c
+top_wash_overtaken_ARGS := +test=wash_overtaken $(REDUCED_SIZES)
+top_wash_overtaken_SEEDS := 1
+
+TESTS += top_wash_report_words
+top_wash_report_words_FILES := dv/tb/sur_tb.f
+top_wash_report_words_TOP := tb_top
+top_wash_report_words_C := dv/c/sur_dpi.c
+top_wash_report_words_ARGS := +test=wash_report_words $(REDUCED_SIZES)
+top_wash_report_words_SEEDS := 1
+
+TESTS += top_wash_cmd_overtaken
+top_wash_cmd_overtaken_FILES := dv/tb/sur_tb.f
+top_wash_cmd_overtaken_TOP := tb_top
+top_wash_cmd_overtaken_C := dv/c/sur_dpi.c
+top_wash_cmd_overtaken_ARGS := +test=wash_cmd_overtaken $(REDUCED_SIZES)
+top_wash_cmd_overtaken_SEEDS := 1
