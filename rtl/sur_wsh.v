@@ -152,7 +152,8 @@ module sur_wsh #(
   localparam OP_SET0 = OP_POLICY + SUR_POLICY_W;
   localparam OP_SET1 = OP_SET0 + SET_W;
   localparam OP_PRICE = OP_SET1 + SET_W;
-  localparam OP_W = OP_PRICE + SUR_WS_PRICE_W;
+  localparam OP_SHORT = OP_PRICE + SUR_WS_PRICE_W;
+  localparam OP_W = OP_SHORT + 1;
 
   localparam [31:0] SYMBOLS_WORD = SYMBOLS;
   localparam [31:0] ORDERS_WORD = ORDERS;
@@ -354,7 +355,7 @@ module sur_wsh #(
   assign p0_op[OP_ORDER] = p0_order;
   assign p0_op[OP_EVENT] = p0_event | p0_retire;
   assign p0_op[OP_READ] = p0_read | p0_clear;
-  assign p0_op[OP_SELL] = (op_desc_p0[SUR_D_SIDE+:8] == SUR_SIDE_SELL);
+  assign p0_op[OP_SELL] = (op_desc_p0[SUR_D_SIDE+:8] == SUR_SIDE_SELL) | (op_desc_p0[SUR_D_SIDE+:8] == SUR_SIDE_SHORT);
   assign p0_op[OP_MARKET] = (op_desc_p0[SUR_D_ORD_TYPE+:8] == SUR_ORD_MARKET);
   assign p0_op[OP_KNOWN] = 1'b0;
   assign p0_op[OP_SYM_OK] = ({16'd0, op_desc_p0[SUR_D_SYMBOL+:SUR_SYM_FIELD_W]} < SYMBOLS_WORD);
@@ -375,6 +376,7 @@ module sur_wsh #(
   assign p0_op[OP_SET1+:SET_W] = ctl_addr_p0[SET_W-1:0];
   assign p0_op[OP_PRICE+:SUR_WS_PRICE_W] = (op_desc_p0[SUR_D_ORD_TYPE+:8] == SUR_ORD_MARKET)
                                          ? {SUR_WS_PRICE_W{1'b0}} : op_desc_p0[SUR_D_PRICE+:SUR_WS_PRICE_W];
+  assign p0_op[OP_SHORT] = (op_desc_p0[SUR_D_SIDE+:8] == SUR_SIDE_SHORT);
 
   assign cur_op = {st_op, p0_op};
   assign cur_taken = {st_taken, {TAGS{1'b0}}};
@@ -583,6 +585,7 @@ module sur_wsh #(
       assign next_op[OP_SET0+:SET_W] = set0;
       assign next_op[OP_SET1+:SET_W] = set1;
       assign next_op[OP_PRICE+:SUR_WS_PRICE_W] = op[OP_PRICE+:SUR_WS_PRICE_W];
+      assign next_op[OP_SHORT] = op[OP_SHORT];
       assign nxt_op[k*OP_W+:OP_W] = next_op;
     end
   endgenerate
@@ -756,6 +759,7 @@ module sur_wsh #(
       .commit_order        (op11[OP_ORDER] & op11[OP_KNOWN]),
       .commit_sell         (op11[OP_SELL]),
       .commit_market       (op11[OP_MARKET]),
+      .commit_short        (op11[OP_SHORT]),
       .commit_session      (op11[OP_SESSION+:SUR_SESSION_W]),
       .commit_price        (op11[OP_PRICE+:SUR_WS_PRICE_W]),
       .commit_key          (op11[OP_SYMBOL+:KEY_W]),

@@ -42,6 +42,7 @@ module sur_wsh_decide (
   commit_order,
   commit_sell,
   commit_market,
+  commit_short,
   commit_session,
   commit_price,
   commit_key,
@@ -125,6 +126,7 @@ module sur_wsh_decide (
   input commit_order;
   input commit_sell;
   input commit_market;
+  input commit_short;
   input [SUR_SESSION_W-1:0] commit_session;
   input [SUR_WS_PRICE_W-1:0] commit_price;
   input [KEY_W-1:0] commit_key;
@@ -480,6 +482,7 @@ module sur_wsh_decide (
   assign new_slot11[SUR_WS_SESSION+:SUR_SESSION_W] = commit_session;
   assign new_slot11[SUR_WS_TOKEN+:SUR_TOKEN_W]     = wot_token_p11;
   assign new_slot11[SUR_WS_PRICE+:SUR_WS_PRICE_W]  = commit_price;
+  assign new_slot11[SUR_WS_SHORT]                  = commit_short;
 
   integer slot_index;
 
@@ -515,13 +518,14 @@ module sur_wsh_decide (
     for (g = 0; g < SIDE_SLOTS; g = g + 1) begin : gen_cancel
       localparam BUY_SLOT = g;
       localparam SELL_SLOT = SIDE_SLOTS + g;
-      // a gate cancel carries only the session and token
+      // a gate cancel carries only the session, token and short bit
       /* verilator lint_off UNUSEDSIGNAL */
       wire [SUR_WS_W-1:0] slot = commit_sell ? commit_word[BUY_SLOT*SUR_WS_W+:SUR_WS_W] : commit_word[SELL_SLOT*SUR_WS_W+:SUR_WS_W];
       /* verilator lint_on UNUSEDSIGNAL */
       assign wsh_cancel_mask_p11[g] = commit_sell ? w11_mark[BUY_SLOT] : w11_mark[SELL_SLOT];
       assign wsh_cancel_slots_p11[g*SUR_GC_W+SUR_GC_TOKEN+:SUR_TOKEN_W] = slot[SUR_WS_TOKEN+:SUR_TOKEN_W];
       assign wsh_cancel_slots_p11[g*SUR_GC_W+SUR_GC_SESSION+:SUR_SESSION_W] = slot[SUR_WS_SESSION+:SUR_SESSION_W];
+      assign wsh_cancel_slots_p11[g*SUR_GC_W+SUR_GC_SHORT] = slot[SUR_WS_SHORT];
     end
   endgenerate
 

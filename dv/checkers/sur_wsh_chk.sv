@@ -117,7 +117,10 @@ module sur_wsh_chk #(
 
 endmodule
 
-module sur_wsh_decide_chk (
+module sur_wsh_decide_chk #(
+  parameter WORD_W   = 3296,
+  parameter CANCEL_W = 592
+) (
   input        clk,
   input        rst_n,
   input        insert11,
@@ -133,8 +136,40 @@ module sur_wsh_decide_chk (
   input        clear11,
   input        bus_tag_we,
   input        bus_tag_any,
-  input        bus_pay_any
+  input        bus_pay_any,
+  input [WORD_W-1:0] bus_pay_word,
+  input        commit_sell,
+  input        commit_short,
+  input [15:0] cancel_mask,
+  input [CANCEL_W-1:0] cancel_slots
 );
+
+`include "sur_defs.vh"
+
+  localparam SIDE_SLOTS = SUR_WASH_SLOTS;
+
+  function automatic logic [2*SIDE_SLOTS-1:0] short_bits(logic [WORD_W-1:0] word);
+    for (int i = 0; i < 2 * SIDE_SLOTS; i++)
+      short_bits[i] = word[i*SUR_WS_W+SUR_WS_SHORT];
+  endfunction
+
+  function automatic logic [SIDE_SLOTS-1:0] cancel_short_bits(logic [CANCEL_W-1:0] slots);
+    for (int i = 0; i < SIDE_SLOTS; i++)
+      cancel_short_bits[i] = slots[i*SUR_GC_W+SUR_GC_SHORT];
+  endfunction
+
+  wire [2*SIDE_SLOTS-1:0] bus_short = short_bits(bus_pay_word);
+
+  // short sales rest on the sell side only, and an insert gives its slot the order's short bit
+  a_short_sell_side: assert property (@(posedge clk) disable iff (!rst_n)
+    bus_pay_we |-> bus_short[SIDE_SLOTS-1:0] == '0);
+
+  a_short_insert: assert property (@(posedge clk) disable iff (!rst_n)
+    insert11 |-> ((bus_short & w11_ins) != '0) == commit_short);
+
+  // a gate cancel of a short sale comes only from a crossing buy
+  a_cancel_short_buy: assert property (@(posedge clk) disable iff (!rst_n)
+    (cancel_mask & cancel_short_bits(cancel_slots)) != '0 |-> !commit_sell);
 
   // an insert writes the WASH_LOC word with its slot, a retire writes it alone
   a_loc_with_payload: assert property (@(posedge clk) disable iff (!rst_n)
@@ -269,7 +304,10 @@ bind sur_wsh sur_wsh_chk #(
   .focus11(cur_focus[ST_LAST*FOC_W +: FOC_W])
 );
 
-bind sur_wsh_decide sur_wsh_decide_chk u_decide_chk (
+bind sur_wsh_decide sur_wsh_decide_chk #(
+  .WORD_W  (WORD_W),
+  .CANCEL_W(SIDE_SLOTS * SUR_GC_W)
+) u_decide_chk (
   .clk(clk),
   .rst_n(rst_n),
   .insert11(insert11),
@@ -285,7 +323,12 @@ bind sur_wsh_decide sur_wsh_decide_chk u_decide_chk (
   .clear11(clear11),
   .bus_tag_we(bus_tag_we),
   .bus_tag_any(|bus_tag_word),
-  .bus_pay_any(|bus_pay_word)
+  .bus_pay_any(|bus_pay_word),
+  .bus_pay_word(bus_pay_word),
+  .commit_sell(commit_sell),
+  .commit_short(commit_short),
+  .cancel_mask(wsh_cancel_mask_p11),
+  .cancel_slots(wsh_cancel_slots_p11)
 );
 
 bind sur_wsh_ecc sur_wsh_ecc_chk u_ecc_chk (

@@ -132,6 +132,7 @@ module tb_sur_wsh;
     bit [SUR_OP_W-1:0] kind;
     bit [3:0]          session;
     bit                sell;
+    bit                short;
     bit                market;
     bit [63:0]         price;
     bit [15:0]         symbol;
@@ -202,6 +203,7 @@ module tb_sur_wsh;
     bit [3:0]  session;
     bit [31:0] token;
     bit [62:0] price;
+    bit        short;
   } slot_t;
 
   typedef struct {
@@ -284,6 +286,7 @@ module tb_sur_wsh;
     word[SUR_WS_SESSION+:SUR_SESSION_W]   = s.session;
     word[SUR_WS_TOKEN+:SUR_TOKEN_W]       = s.token;
     word[SUR_WS_PRICE+:SUR_WS_PRICE_W]    = s.price;
+    word[SUR_WS_SHORT]                    = s.short;
     return word;
   endfunction
 
@@ -549,7 +552,8 @@ module tb_sur_wsh;
         if (!slots[loc.sub][loc.set][loc.way][own][slot].valid)
           free_slot = slot;
       slots[loc.sub][loc.set][loc.way][own][free_slot] =
-          '{valid: 1, pending: 0, market: op.market, session: op.session, token: e.token, price: price};
+          '{valid: 1, pending: 0, market: op.market, session: op.session, token: e.token, price: price,
+            short: op.short};
       wrote_payload(loc.sub, loc.set, loc.way);
       locs[e.token[14:0]] = loc;
       wrote_loc(e.token[14:0]);
@@ -565,6 +569,7 @@ module tb_sur_wsh;
           slot_t resting = slots[loc.sub][loc.set][loc.way][other][slot];
           e.slots[slot*SUR_GC_W+SUR_GC_TOKEN+:SUR_TOKEN_W] = resting.token;
           e.slots[slot*SUR_GC_W+SUR_GC_SESSION+:SUR_SESSION_W] = resting.session;
+          e.slots[slot*SUR_GC_W+SUR_GC_SHORT] = resting.short;
           slots[loc.sub][loc.set][loc.way][other][slot].pending = 1;
         end
       end
@@ -968,6 +973,7 @@ module tb_sur_wsh;
                : price_low + $urandom % price_span + (sell ? price_span / 4 : 0);
     op_t op = make_order(group, symbol, sell, ticks, group_policy[group]);
     op.kind = ($urandom % 4 == 0) ? SUR_OP_REPLACE : SUR_OP_NEW;
+    op.short = sell && ($urandom % 3 == 0);
     op.other_fail = ($urandom % 100 < other_fail_weight);
     if ($urandom % 200 == 0) begin
       op.known = 0;
@@ -1079,7 +1085,7 @@ module tb_sur_wsh;
     if (op.kind == SUR_OP_NEW || op.kind == SUR_OP_REPLACE || op.kind == SUR_OP_CANCEL) begin
       desc[SUR_D_MSG+:8] = (op.kind == SUR_OP_NEW) ? SUR_MSG_NEW
                          : (op.kind == SUR_OP_CANCEL) ? SUR_MSG_CANCEL : SUR_MSG_REPLACE;
-      desc[SUR_D_SIDE+:8] = op.sell ? SUR_SIDE_SELL : SUR_SIDE_BUY;
+      desc[SUR_D_SIDE+:8] = !op.sell ? SUR_SIDE_BUY : op.short ? SUR_SIDE_SHORT : SUR_SIDE_SELL;
       desc[SUR_D_ORD_TYPE+:8] = op.market ? SUR_ORD_MARKET : SUR_ORD_LIMIT;
       desc[SUR_D_SYMBOL+:16] = op.symbol;
       desc[SUR_D_QTY+:32] = 100;
@@ -1521,6 +1527,34 @@ module tb_sur_wsh;
         read_entry(group, 16'd9);
         settle();
       end
+    end
+  endtask
+
+  // short sales rest on the sell side with the short bit, which their slots,
+  // gate cancels and WASH reads carry
+  task automatic scenario_short();
+    for (int policy = 0; policy < 3; policy++) begin
+      bit [11:0] group = 400 + policy;
+      op_t       order;
+      order = make_order(group, 16'd5, 1, 1000, policy);
+      order.short = 1;
+      void'(push(order));
+      void'(push(make_order(group, 16'd5, 1, 1010, policy)));
+      void'(push(make_order(group, 16'd5, 0, 1020, policy)));
+      read_entry(group, 16'd5);
+      settle();
+      void'(push(make_order(group, 16'd6, 0, 1000, policy)));
+      order = make_order(group, 16'd6, 1, 990, policy);
+      order.short = 1;
+      order.other_fail = 1;
+      void'(push(order));
+      order.other_fail = 0;
+      void'(push(order));
+      order = make_order(group, 16'd6, 1, 1010, policy);
+      order.short = 1;
+      void'(push(order));
+      read_entry(group, 16'd6);
+      settle();
     end
   endtask
 
@@ -2808,6 +2842,7 @@ module tb_sur_wsh;
       "equal_price": scenario_equal_price();
       "market":      scenario_market();
       "policy":      scenario_policy();
+      "short":       scenario_short();
       "pending":     scenario_pending();
       "close":       scenario_close();
       "entry":       scenario_entry();

@@ -42,6 +42,13 @@ wsh_policy_C :=
 wsh_policy_ARGS := +scenario=policy
 wsh_policy_SEEDS := 1
 
+TESTS += wsh_short
+wsh_short_FILES := dv/unit/wsh/wsh.f
+wsh_short_TOP := tb_sur_wsh
+wsh_short_C :=
+wsh_short_ARGS := +scenario=short
+wsh_short_SEEDS := 1
+
 TESTS += wsh_pending
 wsh_pending_FILES := dv/unit/wsh/wsh.f
 wsh_pending_TOP := tb_sur_wsh
