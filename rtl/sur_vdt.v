@@ -128,8 +128,9 @@ module sur_vdt (
   localparam CONTEXT_QUEUE = 32;
 
   // Credit is registered, so it keeps room for a packet that completes in the
-  // cycle after the decision.
-  localparam CREDIT_MARGIN = 1;
+  // cycle after the decision. One more is kept because ing_busy stands for a
+  // single packet while one-beat packets can be at c0 and c1 in the same cycle.
+  localparam CREDIT_MARGIN = 2;
 
   localparam EGR_BEAT_W = 256;
   localparam REJ_BEAT_W = 128;
