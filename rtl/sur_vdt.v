@@ -300,15 +300,27 @@ module sur_vdt (
   // P10: decision, P11: commit and reason
   // ---------------------------------------------------------------------------
 
-  // lowest nonzero code of two
-  function [SUR_REASON_W-1:0] lower;
-    input [SUR_REASON_W-1:0] first;
-    input [SUR_REASON_W-1:0] second;
+  // A reason code with its rank above it. LOCATE and LONG_SALE were appended
+  // as 0x33 and 0x34 but rank directly after POSITION, so they move down to
+  // 0x2B and 0x2C and the codes from 0x2B to 0x32 move up by two. NONE ranks
+  // last. Each unit's code is ranked once, and the merge compares ranks only.
+  localparam RANKED_W = 2 * SUR_REASON_W;
+  localparam [SUR_REASON_W-1:0] RANK_NONE = {SUR_REASON_W{1'b1}};
+
+  function [RANKED_W-1:0] ranked;
+    input [SUR_REASON_W-1:0] code;
     begin
-      if (first == SUR_RSN_NONE) lower = second;
-      else if (second == SUR_RSN_NONE || first < second) lower = first;
-      else lower = second;
+      if (code == SUR_RSN_NONE) ranked = {RANK_NONE, code};
+      else if (code == SUR_RSN_LOCATE || code == SUR_RSN_LONG_SALE) ranked = {code - 8'h08, code};
+      else if (code > SUR_RSN_POSITION && code < SUR_RSN_LOCATE) ranked = {code + 8'h02, code};
+      else ranked = {code, code};
     end
+  endfunction
+
+  function [RANKED_W-1:0] first;
+    input [RANKED_W-1:0] one;
+    input [RANKED_W-1:0] other;
+    first = (other[RANKED_W-1:SUR_REASON_W] < one[RANKED_W-1:SUR_REASON_W]) ? other : one;
   endfunction
 
   wire                    event_commit;
@@ -317,30 +329,33 @@ module sur_vdt (
   wire                    commit;
   wire                    accept;
   wire                    mark;
-  wire [SUR_REASON_W-1:0] front_reason;
-  wire [SUR_REASON_W-1:0] table_reason;
-  wire [SUR_REASON_W-1:0] gate_reason;
-  wire [SUR_REASON_W-1:0] late_reason;
-  wire [SUR_REASON_W-1:0] early_reason;
+  wire [    RANKED_W-1:0] front_reason;
+  wire [    RANKED_W-1:0] table_reason;
+  wire [    RANKED_W-1:0] gate_reason;
+  wire [    RANKED_W-1:0] early_reason;
+  wire [    RANKED_W-1:0] other_reason;
+  wire [    RANKED_W-1:0] merged_reason;
   wire [SUR_REASON_W-1:0] final_reason;
 
   // exp_fail_p10 arrives late in the cycle, so it only meets the last gate
-  assign other_fail   = map_fail_p10 || ari_fail_p10 || wot_fail_p10 || thr_fail_p10;
-  assign unit_fail    = other_fail || wsh_fail_p10 || exp_fail_p10;
-  assign commit       = ctl_at[SUR_P_DECIDE] || (clean_at[SUR_P_DECIDE] && !unit_fail) || event_commit;
-  assign accept       = clean_at[SUR_P_DECIDE] && !unit_fail;
+  assign other_fail    = map_fail_p10 || ari_fail_p10 || wot_fail_p10 || thr_fail_p10;
+  assign unit_fail     = other_fail || wsh_fail_p10 || exp_fail_p10;
+  assign commit        = ctl_at[SUR_P_DECIDE] || (clean_at[SUR_P_DECIDE] && !unit_fail) || event_commit;
+  assign accept        = clean_at[SUR_P_DECIDE] && !unit_fail;
 
-  // The wash reasons are the highest codes, so an order that no other unit
-  // failed ends with the reason of sur_wsh and sends its gate cancels.
-  assign mark         = entry_at[SUR_P_DECIDE] && wsh_cancel_p10 && !other_fail && !exp_fail_p10;
+  // Every reason of the other units ranks ahead of the wash reasons, LOCATE
+  // and LONG_SALE included. An order that no other unit failed therefore ends
+  // with the reason of sur_wsh, and only then do its gate cancels go out.
+  assign mark          = entry_at[SUR_P_DECIDE] && wsh_cancel_p10 && !other_fail && !exp_fail_p10;
 
-  // lowest of seven reasons in three levels
-  assign front_reason = lower(sanitizer_line[SANITIZER_W-1-:SUR_REASON_W], map_reason_p10);
-  assign table_reason = lower(ari_reason_p10, wot_reason_p10);
-  assign gate_reason  = lower(wsh_reason_p10, thr_reason_p10);
-  assign early_reason = lower(front_reason, table_reason);
-  assign late_reason  = lower(gate_reason, exp_reason_p10);
-  assign final_reason = (verdict_at[SUR_P_DECIDE] && !accept) ? lower(early_reason, late_reason) : SUR_RSN_NONE;
+  // first of seven reasons, the late one of sur_exp at the last compare
+  assign front_reason  = first(ranked(sanitizer_line[SANITIZER_W-1-:SUR_REASON_W]), ranked(map_reason_p10));
+  assign table_reason  = first(ranked(ari_reason_p10), ranked(wot_reason_p10));
+  assign gate_reason   = first(ranked(wsh_reason_p10), ranked(thr_reason_p10));
+  assign early_reason  = first(front_reason, table_reason);
+  assign other_reason  = first(early_reason, gate_reason);
+  assign merged_reason = first(other_reason, ranked(exp_reason_p10));
+  assign final_reason  = (verdict_at[SUR_P_DECIDE] && !accept) ? merged_reason[SUR_REASON_W-1:0] : SUR_RSN_NONE;
 
   // Events: only sur_wot can refuse one, and a double-bit error elsewhere
   // counts once the record was found live. Other unit results are ignored.

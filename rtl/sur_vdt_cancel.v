@@ -132,13 +132,17 @@ module sur_vdt_cancel (
     end
   end
 
-  // GATE_CANCEL beat, on the resting order's side
-  reg [EGR_BEAT_W-1:0] beat;
+  // GATE_CANCEL beat with the resting order's side code. A resting short sale
+  // keeps its own code 3, which the crossing order's side cannot tell.
+  reg  [EGR_BEAT_W-1:0] beat;
+  wire [           7:0] resting_side;
+
+  assign resting_side = slot[SUR_GC_SHORT] ? SUR_SIDE_SHORT : order_head[O_BUY] ? SUR_SIDE_SELL : SUR_SIDE_BUY;
 
   always @* begin
     beat                                = {EGR_BEAT_W{1'b0}};
     beat[SUR_G_MSG+:8]                  = SUR_EGR_GATE_CANCEL;
-    beat[SUR_G_SIDE+:8]                 = order_head[O_BUY] ? SUR_SIDE_SELL : SUR_SIDE_BUY;
+    beat[SUR_G_SIDE+:8]                 = resting_side;
     beat[SUR_G_TOKEN+:SUR_TOKEN_W]      = slot[SUR_GC_TOKEN+:SUR_TOKEN_W];
     beat[SUR_G_SYMBOL+:SUR_SYM_FIELD_W] = order_head[O_SYMBOL+:SUR_SYM_FIELD_W];
   end

@@ -26,6 +26,8 @@ module sur_vdt_chk (
   input [7:0]   thr_reason_p10,
   input         vdt_mark_p11,
   input         vdt_commit_p11,
+  input [7:0]   vdt_reason_p11,
+  input [16*37-1:0] wsh_cancel_slots_p11,
   input         vdt_alarm_valid,
   input [7:0]   vdt_alarm_code,
   input [15:0]  wsh_cancel_mask_p11,
@@ -71,7 +73,9 @@ module sur_vdt_chk (
   input         cancel_push_p11,
   input         cancel_order_push,
   input         cancel_full,
-  input         cancel_order_full
+  input         cancel_order_full,
+  input [7:0]   sanitizer_p10,
+  input         accept
 );
 
 `include "sur_defs.vh"
@@ -98,6 +102,16 @@ module sur_vdt_chk (
   owed_t  owes;
   longint cycle;
 
+  // the slots of the marked orders in the order their gate cancels leave
+  typedef struct {
+    logic [31:0] token;
+    logic [3:0]  session;
+    logic        short_sale;
+  } gate_slot_t;
+
+  gate_slot_t gate_slots[$];
+  gate_slot_t gate_slot;
+
   // The bookkeeping starts once the unit has been reset. After a random start
   // with the reset low and no edge on it, this block runs at the first rising
   // edge still seeing rst_n high and the registers at their start values,
@@ -115,16 +129,31 @@ module sur_vdt_chk (
       accepted.delete();
       rejected.delete();
       owing.delete();
+      gate_slots.delete();
       cycle = 0;
     end else if (reset_applied) begin
       cycle++;
-      if (cancel_push_p11)
+      if (cancel_push_p11) begin
         owing.push_back('{$countones(wsh_cancel_mask_p11), cycle + SUR_P_VERDICT - SUR_P_COMMIT});
+        for (int slot = 0; slot < SUR_WASH_SLOTS; slot++)
+          if (wsh_cancel_mask_p11[slot])
+            gate_slots.push_back('{wsh_cancel_slots_p11[slot*SUR_GC_W+SUR_GC_TOKEN +: 32],
+                                   wsh_cancel_slots_p11[slot*SUR_GC_W+SUR_GC_SESSION +: 4],
+                                   wsh_cancel_slots_p11[slot*SUR_GC_W+SUR_GC_SHORT]});
+      end
       if (m_egr_tvalid && m_egr_tready && m_egr_tdata[SUR_G_MSG +: 8] == SUR_EGR_GATE_CANCEL) begin
         if (owing.size() == 0) begin
           $error("gate cancel without a marked order");
         end else begin
           owes = owing[0];
+          gate_slot = gate_slots.pop_front();
+          if (m_egr_tdata[SUR_G_TOKEN +: 32] != gate_slot.token || m_egr_tdest != gate_slot.session)
+            $error("gate cancel for token %h, expected %h", m_egr_tdata[SUR_G_TOKEN +: 32], gate_slot.token);
+          // side 3 exactly for a resting short sale
+          if ((m_egr_tdata[SUR_G_SIDE +: 8] == SUR_SIDE_SHORT) != gate_slot.short_sale ||
+              !(m_egr_tdata[SUR_G_SIDE +: 8] inside {SUR_SIDE_BUY, SUR_SIDE_SELL, SUR_SIDE_SHORT}))
+            $error("gate cancel side %0d for a slot with short bit %0b", m_egr_tdata[SUR_G_SIDE +: 8],
+                   gate_slot.short_sale);
           if (cycle <= owes.c24)
             $error("gate cancel on egress %0d cycles before the c24 of its order", owes.c24 - cycle + 1);
           owes.owed--;
@@ -213,6 +242,42 @@ module sur_vdt_chk (
                                   wsh_reason_p10 inside {SUR_RSN_WASH_CROSS, SUR_RSN_WASH_RETRY});
   a_mark_reject: assert property (vdt_mark_p11 |-> !accept_p11);
 
+  // an order marks its slots exactly when the reason of sur_wsh is its final reason
+  a_mark_reason: assert property (vdt_mark_p11 |-> vdt_reason_p11 inside {SUR_RSN_WASH_CROSS, SUR_RSN_WASH_RETRY});
+  a_mark_final:  assert property (entry_at[SUR_P_DECIDE] && wsh_cancel_p10 |=>
+                                  vdt_mark_p11 == (vdt_reason_p11 == $past(wsh_reason_p10)));
+
+  // The final reason ranks first among the reasons of the order. The rank is
+  // the place of the code in the list below.
+  function automatic int rank_of(logic [7:0] code);
+    logic [7:0] order[$];
+    for (int c = 1; c <= SUR_RSN_POSITION; c++)
+      order.push_back(8'(c));
+    order.push_back(SUR_RSN_LOCATE);
+    order.push_back(SUR_RSN_LONG_SALE);
+    for (int c = SUR_RSN_POSITION + 1; c <= SUR_RSN_WASH_RETRY; c++)
+      order.push_back(8'(c));
+    foreach (order[i])
+      if (order[i] == code)
+        return i;
+    return 1000 + code;
+  endfunction
+
+  function automatic logic [7:0] ranked_first(logic [7:0] codes[7]);
+    logic [7:0] best = SUR_RSN_NONE;
+    foreach (codes[i])
+      if (codes[i] != SUR_RSN_NONE && (best == SUR_RSN_NONE || rank_of(codes[i]) < rank_of(best)))
+        best = codes[i];
+    return best;
+  endfunction
+
+  logic [7:0] reasons_p10[7];
+  assign reasons_p10 = '{sanitizer_p10, map_reason_p10, ari_reason_p10, wot_reason_p10, exp_reason_p10,
+                         wsh_reason_p10, thr_reason_p10};
+
+  a_rank:        assert property (verdict_at[SUR_P_DECIDE] && !accept |=>
+                                  vdt_reason_p11 == $past(ranked_first(reasons_p10)));
+
   // one verdict per launched order, formed at P21 and counted at P22
   a_one_verdict: assert property (is_order |-> ##(SUR_P_VERDICT - 1) verdict);
   a_verdict_src: assert property (verdict |-> $past(is_order, SUR_P_VERDICT - 1));
@@ -280,6 +345,8 @@ bind sur_vdt sur_vdt_chk u_chk (
   .thr_reason_p10  (thr_reason_p10),
   .vdt_mark_p11    (vdt_mark_p11),
   .vdt_commit_p11  (vdt_commit_p11),
+  .vdt_reason_p11  (vdt_reason_p11),
+  .wsh_cancel_slots_p11 (wsh_cancel_slots_p11),
   .vdt_alarm_valid (vdt_alarm_valid),
   .vdt_alarm_code  (vdt_alarm_code),
   .wsh_cancel_mask_p11 (wsh_cancel_mask_p11),
@@ -323,5 +390,7 @@ bind sur_vdt sur_vdt_chk u_chk (
   .cancel_push_p11 (cancel_push_p11),
   .cancel_order_push (cancel_order_push),
   .cancel_full     (cancel_full),
-  .cancel_order_full (cancel_order_full)
+  .cancel_order_full (cancel_order_full),
+  .sanitizer_p10   (sanitizer_line[SANITIZER_W-1-:SUR_REASON_W]),
+  .accept          (accept)
 );

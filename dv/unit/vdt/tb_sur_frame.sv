@@ -311,7 +311,7 @@ module tb_sur_frame;
     tick       = $urandom_range(0, 4);
     order_type = $urandom_range(1, 2);
     desc[SUR_D_MSG +: 8]       = entries_only ? ($urandom_range(0, 1) ? 8'd1 : 8'd3) : 8'($urandom_range(1, 3));
-    desc[SUR_D_SIDE +: 8]      = 8'($urandom_range(1, 2));
+    desc[SUR_D_SIDE +: 8]      = 8'($urandom_range(1, 3));
     desc[SUR_D_ORD_TYPE +: 8]  = 8'(order_type);
     desc[SUR_D_LOT_CODE +: 4]  = 4'(lot);
     desc[SUR_D_TICK_CODE +: 4] = 4'(tick);
@@ -495,6 +495,7 @@ module tb_sur_frame;
 
   // stub units, in the order map, arith, wot, exp, wsh, thr
   localparam int UNITS    = 6;
+  localparam int UNIT_EXP = 3;
   localparam int UNIT_WSH = 4;
   localparam int UNIT_THR = 5;
 
@@ -549,6 +550,7 @@ module tb_sur_frame;
   bit          egress_load_at[int unsigned];
   int unsigned last_cancel_load;
   int unsigned cancels_out;
+  int unsigned short_cancels;
   int unsigned cancels_first;
   int unsigned cancels_behind;
   int unsigned marks;
@@ -565,14 +567,38 @@ module tb_sur_frame;
   int unsigned notices_skipped;
   int unsigned drop_pulses;
 
-  function automatic logic [SUR_REASON_W-1:0] lowest(plan_t plan);
+  // reasons in the order they rank
+  function automatic int rank_of(logic [SUR_REASON_W-1:0] code);
+    if (code == SUR_RSN_LOCATE)
+      return SUR_RSN_POSITION + 1;
+    if (code == SUR_RSN_LONG_SALE)
+      return SUR_RSN_POSITION + 2;
+    if (code > SUR_RSN_POSITION)
+      return code + 2;
+    return code;
+  endfunction
+
+  function automatic logic [SUR_REASON_W-1:0] ranked_first(plan_t plan);
     logic [SUR_REASON_W-1:0] reason;
     reason = '0;
     for (int unit = 0; unit < UNITS; unit++)
-      if (plan.fails[unit] && (reason == 0 || plan.reasons[unit] < reason))
+      if (plan.fails[unit] && (reason == 0 || rank_of(plan.reasons[unit]) < rank_of(reason)))
         reason = plan.reasons[unit];
     return reason;
   endfunction
+
+  // reason pairs for the rank phase, one pair per order
+  typedef struct {
+    int                      first_unit;
+    logic [SUR_REASON_W-1:0] first_reason;
+    int                      second_unit;
+    logic [SUR_REASON_W-1:0] second_reason;
+    bit                      cancel;
+  } pair_t;
+
+  pair_t       pairs[$];
+  int unsigned pairs_launched;
+  logic [SUR_REASON_W-1:0] rank_moved[2] = '{SUR_RSN_LOCATE, SUR_RSN_LONG_SALE};
 
   // Outcome of the event on the launch bus as the stub units report it, and the
   // alarm the interface rules give for it (checks in priority order, double-bit
@@ -681,6 +707,8 @@ module tb_sur_frame;
     cancel_t gate;
     int      slot;
     logic [255:0] gate_beat;
+    bit      paired;
+    pair_t   pair;
     event_op_t event_op;
 
     if (rst_n) begin
@@ -793,6 +821,8 @@ module tb_sur_frame;
           plan.fails[unit]   = 1'($urandom_range(0, 1));
           plan.reasons[unit] = 8'($urandom_range(SUR_RSN_ECC, SUR_RSN_POSITION_FULL));
         end
+        if ($urandom_range(0, 3) == 0)
+          plan.reasons[UNIT_EXP] = $urandom_range(0, 1) ? SUR_RSN_LOCATE : SUR_RSN_LONG_SALE;
         if (plan.fails == 0)
           plan.fails[$urandom_range(0, UNITS - 1)] = 1'b1;
         plan.reasons[UNIT_WSH] = ($urandom_range(0, 4) == 0) ? SUR_RSN_ECC :
@@ -801,12 +831,31 @@ module tb_sur_frame;
                                  8'($urandom_range(SUR_RSN_THROTTLE_SESS, SUR_RSN_REPEAT));
       end
 
-      // gate cancels, and a mask and slots that must be ignored when no order is marked
+      // every order of the rank phase fails with one pair of reasons
+      paired = clean && pairs.size() > 0;
+      if (paired) begin
+        pair = pairs.pop_front();
+        plan.fails = '0;
+        plan.fails[pair.first_unit]    = 1'b1;
+        plan.reasons[pair.first_unit]  = pair.first_reason;
+        plan.fails[pair.second_unit]   = 1'b1;
+        plan.reasons[pair.second_unit] = pair.second_reason;
+        pairs_launched++;
+      end
+
+      // Gate cancels, and a mask and slots that must be ignored when no order is
+      // marked. Resting sells can be short sales.
       for (int index = 0; index < SUR_WASH_SLOTS; index++)
-        plan.slots[SUR_GC_W*index +: SUR_GC_W] = {4'($urandom), 32'($urandom)};
+        plan.slots[SUR_GC_W*index +: SUR_GC_W] = {
+          1'(op_desc_p0[SUR_D_SIDE +: 8] == SUR_SIDE_BUY && $urandom_range(0, 2) == 0), 4'($urandom), 32'($urandom)
+        };
       plan.mask = 16'($urandom);
       cancel_odds = (ready_watch || cancel_mix < cancel_percent) ? cancel_percent : cancel_mix;
-      if (entry && $urandom_range(0, 99) < cancel_odds) begin
+      if (paired) begin
+        plan.cancel = entry && pair.cancel;
+        if (plan.cancel)
+          plan.mask = 16'($urandom_range(1, 16'hFFFF));
+      end else if (entry && $urandom_range(0, 99) < cancel_odds) begin
         plan.fails[UNIT_WSH]   = 1'b1;
         plan.reasons[UNIT_WSH] = $urandom_range(0, 1) ? SUR_RSN_WASH_RETRY : SUR_RSN_WASH_CROSS;
         plan.cancel            = 1'b1;
@@ -843,7 +892,7 @@ module tb_sur_frame;
       end
       if (op_valid_p0 && op_kind_p0 == SUR_OP_CTL_WASH_READ)
         wash_reads++;
-      plan.reason = !is_order ? 8'd0 : (op_reason_p0 != 0) ? op_reason_p0 : plan.commit ? 8'd0 : lowest(plan);
+      plan.reason = !is_order ? 8'd0 : (op_reason_p0 != 0) ? op_reason_p0 : plan.commit ? 8'd0 : ranked_first(plan);
       plan.token      = $urandom;
       plan.orig_token = $urandom;
       plans[now] = plan;
@@ -961,7 +1010,7 @@ module tb_sur_frame;
               slot = index;
           gate_beat = '0;
           gate_beat[7:0]     = SUR_EGR_GATE_CANCEL;
-          gate_beat[15:8]    = gate.side;
+          gate_beat[15:8]    = (slot >= 0 && gate.slots[SUR_GC_W*slot + SUR_GC_SHORT]) ? SUR_SIDE_SHORT : gate.side;
           gate_beat[63:32]   = m_egr_tdata[63:32];
           gate_beat[127:112] = gate.symbol;
           if (slot < 0)
@@ -989,6 +1038,8 @@ module tb_sur_frame;
             else
               cancels_behind++;
           end
+          if (m_egr_tdata[15:8] == SUR_SIDE_SHORT)
+            short_cancels++;
           last_cancel_load = now - 1;
           if (slot >= 0)
             gate.left[slot] = 1'b0;
@@ -1192,6 +1243,31 @@ module tb_sur_frame;
     if (cancels_first == 0)
       fail("no gate cancel left in the cycle after c24");
 
+    // LOCATE and LONG_SALE against every other code in every pair of units,
+    // with gate cancels offered whenever sur_wsh has a cancelling reason
+    foreach (rank_moved[moved])
+      for (int code = SUR_RSN_ECC; code <= SUR_RSN_LONG_SALE; code++)
+        for (int first_unit = 0; first_unit < UNITS; first_unit++)
+          for (int second_unit = 0; second_unit < UNITS; second_unit++)
+            if (code != rank_moved[moved] && first_unit != second_unit)
+              pairs.push_back('{first_unit, rank_moved[moved], second_unit, 8'(code),
+                                second_unit == UNIT_WSH && code inside {SUR_RSN_WASH_CROSS, SUR_RSN_WASH_RETRY}});
+    entries_only   = 1;
+    fail_percent   = 0;
+    bad_percent    = 0;
+    gap_percent    = 10;
+    cancel_percent = 0;
+    // packets that ingress refuses take no pair, so the phase runs until every pair went out
+    for (int round = 0; round < 32 && pairs.size() > 0; round++) begin
+      to_generate = pairs.size();
+      drain("rank pairs");
+    end
+    if (pairs.size() != 0)
+      fail($sformatf("%0d reason pairs never launched", pairs.size()));
+    $display("rank pairs: %0d orders", pairs_launched);
+    entries_only   = 0;
+    bad_percent    = 5;
+
     // back-to-back orders with cancels between verdicts that go first
     gap_percent    = 0;
     fail_percent   = 20;
@@ -1390,6 +1466,9 @@ module tb_sur_frame;
       fail("no event met a double-bit error");
     if (alarms_skipped == 0)
       fail("no alarm was dropped at a full notice queue");
+    $display("gate cancels of short sales: %0d", short_cancels);
+    if (short_cancels == 0)
+      fail("no gate cancel of a short sale");
     if (errors == 0)
       $display("TEST PASSED");
     else
