@@ -323,6 +323,13 @@ module sur_vdt (
     first = (other[RANKED_W-1:SUR_REASON_W] < one[RANKED_W-1:SUR_REASON_W]) ? other : one;
   endfunction
 
+  function [SUR_REASON_W-1:0] first_code;
+    input [RANKED_W-1:0] one;
+    input [RANKED_W-1:0] other;
+    first_code = (other[RANKED_W-1:SUR_REASON_W] < one[RANKED_W-1:SUR_REASON_W]) ?
+                 other[SUR_REASON_W-1:0] : one[SUR_REASON_W-1:0];
+  endfunction
+
   wire                    event_commit;
   wire                    other_fail;
   wire                    unit_fail;
@@ -334,7 +341,7 @@ module sur_vdt (
   wire [    RANKED_W-1:0] gate_reason;
   wire [    RANKED_W-1:0] early_reason;
   wire [    RANKED_W-1:0] other_reason;
-  wire [    RANKED_W-1:0] merged_reason;
+  wire [SUR_REASON_W-1:0] merged_reason;
   wire [SUR_REASON_W-1:0] final_reason;
 
   // exp_fail_p10 arrives late in the cycle, so it only meets the last gate
@@ -354,8 +361,8 @@ module sur_vdt (
   assign gate_reason   = first(ranked(wsh_reason_p10), ranked(thr_reason_p10));
   assign early_reason  = first(front_reason, table_reason);
   assign other_reason  = first(early_reason, gate_reason);
-  assign merged_reason = first(other_reason, ranked(exp_reason_p10));
-  assign final_reason  = (verdict_at[SUR_P_DECIDE] && !accept) ? merged_reason[SUR_REASON_W-1:0] : SUR_RSN_NONE;
+  assign merged_reason = first_code(other_reason, ranked(exp_reason_p10));
+  assign final_reason  = (verdict_at[SUR_P_DECIDE] && !accept) ? merged_reason : SUR_RSN_NONE;
 
   // Events: only sur_wot can refuse one, and a double-bit error elsewhere
   // counts once the record was found live. Other unit results are ignored.
