@@ -172,6 +172,10 @@ module sur_csr_cmd (
         cmd_kind = SUR_OP_CTL_CLEAR;
         cmd_bad  = !cmd_write || (cmd_addr >= EXECID_DEPTH);
       end
+      SUR_TID_LOCATE: begin
+        cmd_kind = SUR_OP_CTL_LOCATE;
+        cmd_bad  = !cmd_write || (cmd_addr >= ACCOUNT_DEPTH);
+      end
       default:         cmd_bad = 1'b1;
     endcase
   end
@@ -188,7 +192,7 @@ module sur_csr_cmd (
         owner_rdata  = ari_ctl_rdata;
         owner_status = ari_ctl_status;
       end
-      SUR_TID_EXPOSURE, SUR_TID_POSITION: begin
+      SUR_TID_EXPOSURE, SUR_TID_POSITION, SUR_TID_LOCATE: begin
         owner_done   = exp_ctl_done;
         owner_rdata  = exp_ctl_rdata;
         owner_status = exp_ctl_status;

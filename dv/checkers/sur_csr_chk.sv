@@ -180,7 +180,9 @@ module sur_csr_chk (
     || (csr_ctl_table == SUR_TID_BUCKET && csr_ctl_write && csr_ctl_addr < SUR_ACCOUNTS
         && csr_ctl_kind == SUR_OP_CTL_CLEAR)
     || (csr_ctl_table == SUR_TID_EXECID && csr_ctl_write && csr_ctl_addr < SUR_EXECID_SETS
-        && csr_ctl_kind == SUR_OP_CTL_CLEAR))
+        && csr_ctl_kind == SUR_OP_CTL_CLEAR)
+    || (csr_ctl_table == SUR_TID_LOCATE && csr_ctl_write && csr_ctl_addr < SUR_ACCOUNTS
+        && csr_ctl_kind == SUR_OP_CTL_LOCATE))
     else $error("%m: table %0d write %0d launched with kind %0d", csr_ctl_table, csr_ctl_write,
                 csr_ctl_kind);
 

@@ -261,7 +261,7 @@ module tb_sur_csr;
   function automatic int owner_of(logic [3:0] table_id);
     case (table_id)
       SUR_TID_SYMBOL: return ARI;
-      SUR_TID_EXPOSURE, SUR_TID_POSITION: return EXP;
+      SUR_TID_EXPOSURE, SUR_TID_POSITION, SUR_TID_LOCATE: return EXP;
       SUR_TID_ORDER, SUR_TID_INDEX, SUR_TID_EXECID: return WOT;
       SUR_TID_WASH: return WSH;
       SUR_TID_BUCKET: return THR;
@@ -277,6 +277,7 @@ module tb_sur_csr;
       SUR_TID_ORDER: return write ? SUR_OP_CTL_ORDER_RETIRE : SUR_OP_CTL_ORDER_READ;
       SUR_TID_WASH: return write ? SUR_OP_CTL_CLEAR : SUR_OP_CTL_WASH_READ;
       SUR_TID_INDEX, SUR_TID_BUCKET, SUR_TID_EXECID: return SUR_OP_CTL_CLEAR;
+      SUR_TID_LOCATE: return SUR_OP_CTL_LOCATE;
       default: return SUR_OP_NONE;
     endcase
   endfunction
@@ -294,9 +295,10 @@ module tb_sur_csr;
       SUR_TID_INDEX: return !write || int'(addr[14:0]) >= SUR_INDEX_SETS;
       SUR_TID_BUCKET: depth = SUR_ACCOUNTS;
       SUR_TID_EXECID: depth = SUR_EXECID_SETS;
+      SUR_TID_LOCATE: depth = SUR_ACCOUNTS;
       default: return 1;
     endcase
-    if (!write && table_id inside {SUR_TID_BUCKET, SUR_TID_EXECID})
+    if (!write && table_id inside {SUR_TID_BUCKET, SUR_TID_EXECID, SUR_TID_LOCATE})
       return 1;
     return int'(addr) >= depth;
   endfunction
@@ -1102,6 +1104,8 @@ module tb_sur_csr;
   int done_unit;
   bit ack_hold = 0;
   bit done_hold = 0;
+  int forced_status = -1;
+  logic [7:0] rank_moved [2] = '{SUR_RSN_LOCATE, SUR_RSN_LONG_SALE};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1143,6 +1147,8 @@ module tb_sur_csr;
         status[1] = ($urandom_range(0, 9) == 0);
         status[2] = ($urandom_range(0, 9) == 0);
         status[3] = ($urandom_range(0, 19) == 0);
+        if (forced_status >= 0)
+          status = 4'(forced_status);
         unit_done[done_unit] <= 1'b1;
         unit_rdata[done_unit] <= record;
         unit_status[done_unit] <= status;
@@ -1332,6 +1338,85 @@ module tb_sur_csr;
     while (data[SUR_TBL_ST_BUSY]);
   endtask
 
+  // LOCATE commands: the launch with the account, delta and symbol, each
+  // outcome of sur_exp in TBL_STATUS, TBL_DATA kept, and refused reads
+  task automatic locate_commands();
+    logic [31:0] data;
+    logic [1:0] resp;
+    int outcomes [$] = '{0, 1, 2, 4, 3, 5};
+    foreach (outcomes[n]) begin
+      logic [15:0] account = 16'($urandom_range(0, SUR_ACCOUNTS - 1));
+      logic [47:0] delta = {$urandom, $urandom};
+      logic [15:0] symbol = 16'($urandom);
+      logic [31:0] kept = $urandom;
+      bit launched = 0;
+      forced_status = outcomes[n];
+      axi_write(SUR_REG_TBL_ADDR, {16'd0, account});
+      axi_write(SUR_REG_TBL_DATA, delta[31:0]);
+      axi_write(SUR_REG_TBL_DATA + 16'd4, {kept[15:0], delta[47:32]});
+      axi_write(SUR_REG_TBL_DATA + 16'd60, {16'd0, symbol});
+      axi_write(SUR_REG_TBL_CMD, {23'd0, 1'b1, 4'd0, SUR_TID_LOCATE}, 4'hF, 0);
+      fork
+        repeat (40) begin
+          @(negedge clk);
+          if (csr_ctl_req && !launched) begin
+            launched = 1;
+            if (csr_ctl_kind !== SUR_OP_CTL_LOCATE || csr_ctl_table !== SUR_TID_LOCATE || csr_ctl_write !== 1'b1 ||
+                csr_ctl_addr[15:0] !== account || csr_ctl_data[SUR_LC_DELTA +: 48] !== delta ||
+                csr_ctl_data[SUR_PW_SYMBOL +: 16] !== symbol)
+              fail($sformatf("LOCATE launched as kind %0d table %0d address %h delta %h symbol %h", csr_ctl_kind,
+                             csr_ctl_table, csr_ctl_addr, csr_ctl_data[SUR_LC_DELTA +: 48],
+                             csr_ctl_data[SUR_PW_SYMBOL +: 16]));
+          end
+        end
+        flush_writes();
+      join
+      wait_command();
+      axi_read(SUR_REG_TBL_STATUS, data, resp);
+      if (!launched || data[4:0] !== {1'b0, 4'(outcomes[n]), 1'b0})
+        fail($sformatf("LOCATE with outcome %04b: launched %b, TBL_STATUS %05b", 4'(outcomes[n]), launched,
+                       data[4:0]));
+      axi_read(SUR_REG_TBL_DATA + 16'd4, data, resp);
+      if (data !== {kept[15:0], delta[47:32]})
+        fail($sformatf("TBL_DATA[1] %h after a LOCATE command, written %h", data, {kept[15:0], delta[47:32]}));
+    end
+    forced_status = -1;
+
+    // a read of the write-only table never launches
+    for (int n = 0; n < 2; n++) begin
+      axi_write(SUR_REG_TBL_ADDR, {16'd0, 16'(n == 0 ? 7 : SUR_ACCOUNTS)});
+      axi_write(SUR_REG_TBL_CMD, {23'd0, 1'b0, 4'd0, SUR_TID_LOCATE}, 4'hF, 0);
+      flush_writes();
+      idle(2);
+      if (csr_ctl_req)
+        fail("LOCATE read launched");
+      axi_read(SUR_REG_TBL_STATUS, data, resp);
+      if (data[4:0] !== 5'b10000)
+        fail($sformatf("LOCATE read: TBL_STATUS %05b, want BAD_CMD alone", data[4:0]));
+    end
+  endtask
+
+  // The counters of the reasons added in 1.1, and VERSION 1.1
+  task automatic locate_counters();
+    logic [31:0] data;
+    logic [1:0] resp;
+    axi_read(SUR_REG_VERSION, data, resp);
+    if (data !== 32'h0001_0100)
+      fail($sformatf("VERSION %h, want 00010100", data));
+    foreach (rank_moved[n]) begin
+      axi_write(SUR_REG_REASON_COUNT + 16'(4 * rank_moved[n]), 32'd0);
+      flush_writes();
+      count_hot = rank_moved[n];
+      count_mode = 2;
+      idle(25);
+      count_mode = 0;
+      idle(8);
+      axi_read(SUR_REG_REASON_COUNT + 16'(4 * rank_moved[n]), data, resp);
+      if (data < 25)
+        fail($sformatf("REASON_COUNT[%h] %0d after 25 counts", rank_moved[n], data));
+    end
+  endtask
+
   // Every register written with random data and read back, partial strobes,
   // W1C, WC and unmapped offsets
   task automatic access_types();
@@ -1369,6 +1454,7 @@ module tb_sur_csr;
     depth[SUR_TID_INDEX] = SUR_INDEX_SETS;
     depth[SUR_TID_BUCKET] = SUR_ACCOUNTS;
     depth[SUR_TID_EXECID] = SUR_EXECID_SETS;
+    depth[SUR_TID_LOCATE] = SUR_ACCOUNTS;
     for (int table_id = 0; table_id < 16; table_id++) begin
       for (int pick = 0; pick < 6; pick++) begin
         logic [15:0] addr;
@@ -1393,7 +1479,8 @@ module tb_sur_csr;
     logic [1:0] resp;
     for (int n = 0; n < commands; n++) begin
       int pick = $urandom_range(0, 19);
-      logic [3:0] table_id = (pick < 2) ? 4'($urandom) : (pick < 5) ? SUR_TID_WASH : 4'($urandom_range(0, 12));
+      logic [3:0] table_id = (pick < 2) ? 4'($urandom) : (pick < 5) ? SUR_TID_WASH :
+                             (pick < 7) ? SUR_TID_LOCATE : 4'($urandom_range(0, 12));
       logic write = $urandom_range(0, 1);
       logic [15:0] addr = ($urandom_range(0, 5) == 0) ? 16'($urandom) : 16'($urandom_range(0, 4095));
       if (table_id == SUR_TID_WASH && $urandom_range(0, 1) == 0)
@@ -1744,7 +1831,11 @@ module tb_sur_csr;
       '{SUR_TID_EXECID, 1, 16'd2048, 1, SUR_OP_NONE},
       '{SUR_TID_EXECID, 0, 16'd3, 1, SUR_OP_NONE},
       '{SUR_TID_WASH_LOC, 1, 16'd3, 1, SUR_OP_NONE},
-      '{SUR_TID_WASH_LOC, 0, 16'd3, 1, SUR_OP_NONE}
+      '{SUR_TID_WASH_LOC, 0, 16'd3, 1, SUR_OP_NONE},
+      '{SUR_TID_LOCATE, 1, 16'd16383, 0, SUR_OP_CTL_LOCATE},
+      '{SUR_TID_LOCATE, 1, 16'd16384, 1, SUR_OP_NONE},
+      '{SUR_TID_LOCATE, 1, 16'hFFFF, 1, SUR_OP_NONE},
+      '{SUR_TID_LOCATE, 0, 16'd7, 1, SUR_OP_NONE}
     };
     logic [31:0] data;
     logic [1:0] resp;
@@ -2158,6 +2249,8 @@ module tb_sur_csr;
       access_types();
       table_edges();
       command_decode();
+      locate_commands();
+      locate_counters();
       busy_writes();
       table_commands(300);
       reason_counters();
