@@ -155,7 +155,7 @@ Array               Owner          Entries       Macros
 Event queue         sur_evt        64 x 258      5 fakeregfile_64x64
 Context queue       sur_vdt        32 x 257      6 fakeregfile_32x46
 Egress queue        sur_vdt        32 x 292      7 fakeregfile_32x46
-Gate-cancel slots   sur_vdt        32 x 592      13 fakeregfile_32x46
+Gate-cancel slots   sur_vdt        32 x 608      14 fakeregfile_32x46
 Gate-cancel fields  sur_vdt        32 x 49       flops
 Reject queue        sur_vdt        32 x 128      flops
 Notice queue        sur_vdt        2 x 32 x 128  6 fakeregfile_32x46
@@ -384,10 +384,17 @@ packet in a 32-entry context queue from P0 to P21. A verdict waits only behind e
 no pipeline stage waits on an output.
 
 ``sur_vdt`` merges the results of six units at P10 and registers the final reason of each order for P11, where
-``sur_thr`` takes its tokens by it. The final reason is the lowest of the sanitizer reason and all unit reasons,
-and it is ``NONE`` for an accepted order and for every operation that is not an order. The same reason rides the
-result line to the reject beat and the reason counters. These ports were added for the wash matcher and the
-throttles.
+``sur_thr`` takes its tokens by it. The final reason is the one of the sanitizer reason and all unit reasons that
+ranks first, and it is ``NONE`` for an accepted order and for every operation that is not an order. The same reason
+rides the result line to the reject beat and the reason counters. These ports were added for the wash matcher and
+the throttles.
+
+The rank is the numeric order of the codes, except that ``LOCATE`` (0x33) and ``LONG_SALE`` (0x34) come directly
+after ``POSITION`` (0x2A). A small function in ``sur_vdt`` turns each unit's code into a rank once, by moving 0x33
+and 0x34 down to 0x2B and 0x2C, the codes from 0x2B to 0x32 up by two, and ``NONE`` to 0xFF. The merge is then a
+tree of plain 8-bit compares that carries the code beside its rank. The code of ``sur_exp`` arrives late in the
+cycle, so it meets the others only at the last compare. For example, an order that ``sur_exp`` rejects with
+``LOCATE`` and ``sur_wot`` with ``INDEX_FULL`` (0x2B) ends with ``LOCATE``, although its code is higher.
 
 =========================  ===  ===========  ===================================================================
 Port                       Dir  Width        Meaning
@@ -398,38 +405,45 @@ Port                       Dir  Width        Meaning
 ``thr_fail_p10``,          in   1, 8         Fail flag and lowest reason of ``sur_thr``.
 ``thr_reason_p10``
 ``wsh_cancel_mask_p11``    in   16           Crossing slots that get a gate cancel, read with ``vdt_mark_p11``.
-``wsh_cancel_slots_p11``   in   16 x 36      Token and session of each slot (``SUR_GC_*``).
+``wsh_cancel_slots_p11``   in   16 x 37      Token, session and short bit of each slot (``SUR_GC_*``).
 ``vdt_mark_p11``           out  1            The order at P11 sends gate cancels, from a register.
 ``vdt_reason_p11``         out  8            Final reason of the order at P11, from a register.
 =========================  ===  ===========  ===================================================================
 
 An order is marked when it is a clean new order or replacement, no unit other than ``sur_wsh`` failed it and
-``wsh_cancel_p10`` is set. The wash codes are the highest, so the final reason of a marked order is the one of
-``sur_wsh``. At P11 its mask and slots go into the gate-cancel queue (``sur_vdt_cancel``), one entry per order, and
-a flag rides the result line. At P21 the order's side, symbol and stamp follow into a second queue of the same
-depth, and both queues are popped together with the entry's last cancel. An order with an empty mask takes no
-entry. The head entry is eligible from the cycle after its P21 push, which is c24 of the order, so its first
-cancel is on the port at c25 at the earliest. A cancel enters the egress output register only in a cycle in which
-the egress queue is empty and no accepted verdict is at P21, so verdicts always go first. The cancels of one entry
-leave lowest slot first, one in each cycle that verdicts leave free.
+``wsh_cancel_p10`` is set. Every reason of another unit ranks ahead of the wash reasons, ``LOCATE`` and
+``LONG_SALE`` included, so the final reason of a marked order is the one of ``sur_wsh``, and an order that another
+unit rejects marks nothing. A short sale that fails ``LOCATE`` and crosses a resting buy under CANCEL_OLD is
+therefore rejected with ``LOCATE`` and sends no cancel, although ``sur_wsh`` found ``WASH_RETRY``. The checker of
+``sur_vdt`` holds the mark to the final reason in both directions. At P11 the mask and slots go into the gate-cancel
+queue (``sur_vdt_cancel``), one entry per order, and a flag rides the result line. At P21 the order's side, symbol
+and stamp follow into a second queue of the same depth, and both queues are popped together with the entry's last
+cancel. A GATE_CANCEL beat gives side 3 when the slot's short bit is set and otherwise the side opposite the
+crossing order, which treats side 3 as a sell. An order with an empty mask takes no entry. The head entry is
+eligible from the cycle after its P21 push, which is c24 of the order, so its first cancel is on the port at c25 at
+the earliest. A cancel enters the egress output register only in a cycle in which the egress queue is empty and no
+accepted verdict is at P21, so verdicts always go first. The cancels of one entry leave lowest slot first, one in
+each cycle that verdicts leave free.
 
 For example, take both outputs ready, an order marked with three crossing slots whose last beat was taken in cycle
 100, and two accepted orders taken in cycles 102 and 104. The marked order's reject is on its port in cycle 124 and
 its cancels in cycles 125, 127 and 129, because the two verdicts are on the egress port in cycles 126 and 128.
 
-The slot queue is 32 x 592 bits in register-file macros behind ``sur_fifo``, and the order queue 32 x 49 bits in
-flops. The context queue no longer carries the sanitizer reason (32 x 257), because that reason rides a shift line
-of its own to P10.
+The slot queue is 32 x 608 bits in 14 register-file macros behind ``sur_fifo``, one more than before the short bits,
+and the order queue 32 x 49 bits in flops. The context queue no longer carries the sanitizer reason (32 x 257),
+because that reason rides a shift line of its own to P10.
 
 The ingress credit counts the packets launched and not yet at P21, plus one at c2 and one more while a packet is
 being assembled or is in c0 or c1. It is granted while that count plus the entries of the egress queue, and that
-count plus the entries of the reject queue, are each at most 31. The gate-cancel queue takes its entry at P11, so
+count plus the entries of the reject queue, are each at most 30. The gate-cancel queue takes its entry at P11, so
 its own count is of the packets not yet at P11, again plus those two, and that count plus its entries must also be
-at most 31. The credit is a register, and the one entry left over covers the packet that completes in the cycle
-after it is computed. Each packet holds an entry in every queue, because its stream and its cancels are known only
-at P10. With both outputs ready, about a dozen packets are in flight and the credit stays granted while the
-cancels leave as fast as they come. Egress carries at most one beat a cycle, so a stream in which every order sends
-16 cancels is held by the credit to one order every 16 cycles.
+at most 30. The credit is a register, so one of the two entries left over covers the packet that completes in the
+cycle after it is computed. The other covers one-beat packets in back-to-back cycles, because a packet at c0 and one
+at c1 then show as a single ``ing_busy``. With one entry left over, the reject queue of ``vdt_frame`` seed 2 took a
+beat while full in its credit-limit phase. Each packet holds an entry in every queue, because its stream and its
+cancels are known only at P10. With both outputs ready, about a dozen packets are in flight and the credit stays
+granted while the cancels leave as fast as they come. Egress carries at most one beat a cycle, so a stream in which
+every order sends 16 cancels is held by the credit to one order every 16 cycles.
 
 Alarms and notices wait in the 64-entry notice queue. A notice of ``sur_csr`` and an event alarm can arrive in the
 same cycle, so the queue is built as two banks of 32 that take beats in turn, and both beats of a cycle go in
@@ -473,14 +487,14 @@ the master ready in every test.
 The verdict counters are the part that needed thought. A verdict can be counted in every cycle, because one-beat
 packets can arrive back to back, and a read-modify-write counter in single-port SRAM then has no cycle left for
 software, so a read or clear queued behind the counts would wait for as long as the burst lasts. The 64 verdict
-counters (codes below 0x40) and the eight event alarm counters of ``sur_csr_count`` are therefore flops, about 2,300
-of them, each with its own saturating incrementer, so the reason of a count only picks an enable. A read selects its
-counter in the cycle after the address is taken, and a clear writes it in the cycle of the write, so neither waits
-for the counts. A clear and a count of the same counter in one cycle leave 1. In the ``sur_csr`` run of
-``make synth`` (commit 696084a), the unit meets the clock with 215 ps to spare on the layout estimate, at 28,323
-cells and 5,478 registers, and its latest path lies in the ECC report intake. The counters' paths have 320 ps
-unrepaired. With one incrementer shared behind a 64-way mux, the count's reason had been the unit's latest path, at
-69 ps.
+counters (codes below 0x40, ``LOCATE`` and ``LONG_SALE`` among them) and the eight event alarm counters of
+``sur_csr_count`` are therefore flops, about 2,300 of them, each with its own saturating incrementer, so the reason
+of a count only picks an enable. A read selects its counter in the cycle after the address is taken, and a clear
+writes it in the cycle of the write, so neither waits for the counts. A clear and a count of the same counter in one
+cycle leave 1. In the ``sur_csr`` run of ``make synth`` (commit 696084a), the unit meets the clock with 215 ps to
+spare on the layout estimate, at 28,323 cells and 5,478 registers, and its latest path lies in the ECC report
+intake. The counters' paths have 320 ps unrepaired. With one incrementer shared behind a 64-way mux, the count's
+reason had been the unit's latest path, at 69 ps.
 
 A ``TBL_CMD`` write copies ``TBL_ADDR`` and ``TBL_DATA`` (16 and 512 bits) into the command along with its table,
 write bit and kind, and the copy drives ``ctl_*_p0`` until the command is done. Software can write ``TBL_ADDR`` at
@@ -502,10 +516,15 @@ command names SYMBOL. The unit reads or writes the record at that table's stage 
 or P4. A SYMBOL write stamps the record with ``time_ns`` of its launch cycle. These commands touch no ``sur_tbl``,
 so a table stall does not hold them.
 
-Commands on LOCK, EXPOSURE, POSITION and ORDER launch as slot operations of kinds ``SUR_OP_CTL_*`` in a cycle that
-no packet or event claims. They pass through the same stages as orders, so they see the state through the same
-forwarding, and they always commit. Their data is taken at P11. A lock clear writes the lock word at P11, so slot
-commands are held by a table stall like events.
+Commands on LOCK, EXPOSURE, POSITION, ORDER and LOCATE launch as slot operations of kinds ``SUR_OP_CTL_*`` in a
+cycle that no packet or event claims. They pass through the same stages as orders, so they see the state through the
+same forwarding, and they always commit. Their data is taken at P11. A lock clear writes the lock word at P11, so
+slot commands are held by a table stall like events.
+
+LOCATE (table 14) takes writes only. It launches as ``SUR_OP_CTL_LOCATE`` with ``ctl_table_p0`` at 14, the account
+in the address and the delta and symbol in the data, and takes a slot of its own like a POSITION write. A LOCATE
+read, or an address at or beyond 16,384, sets ``BAD_CMD`` without a launch. ``sur_exp`` answers the command, and
+its ``DOUBLE``, ``SINGLE`` and ``NOT_FOUND`` bits go into ``TBL_STATUS`` as given.
 
 A command that waits is counted from its request. At 253 cycles (``SUR_CTL_STARVE - SUR_LAUNCH_CYCLE - 1``)
 ``sur_evt`` holds order ingress, so that no packet reaches c2 by the time the count reaches 256. From then on the
@@ -692,8 +711,8 @@ Port                       Dir  Width        Meaning
 ``wsh_cancel_p10``         out  1            Gate cancels go out if ``wsh_reason_p10`` is the final reason.
 ``wsh_cancel_mask_p11``    out  16           The crossing slots that get a gate cancel, valid with
                                              ``vdt_mark_p11``.
-``wsh_cancel_slots_p11``   out  16 x 36      Token and session of each slot (``SUR_GC_*``), slot *i* at
-                                             ``[36i +: 36]``.
+``wsh_cancel_slots_p11``   out  16 x 37      Token, session and short bit of each slot (``SUR_GC_*``), slot
+                                             *i* at ``[37i +: 37]``.
 ``wsh_stall``              out  1            A write buffer or a WASH clear asks for a stall.
 ``wsh_init_done``          out  1            The init sweep of the unit's tables has ended.
 ``wsh_ctl_*``              out  1, 512, 4    Done, data and status ``{bad, not found, single, double}`` of a
@@ -729,16 +748,19 @@ Tags        16 sur_tbl, one per sub-table      4,096       entry valid, key   P2
             *i* = 8 x sub-table + way)
 Payload     4 sur_tbl, one per sub-table and   32,768      16 slots of one    P5      P11
             side (``gen_pay[2*sub+side]``),                side
-            address ``{set, way}``                         (1,632 + 208)
+            address ``{set, way}``                         (1,648 + 208)
 WASH_LOC    sur_tbl by handle (``u_loc``)      ``ORDERS``  ``{sub-table,      P0      P11
                                                            set, way}``
                                                            (16 + 8)
 ==========  =================================  ==========  =================  ======  =====
 
 The payload of an entry is 32 slots of ``SUR_WS_W`` bits, buy slots 0 to 15 and sell slots 16 to 31 in the unit's
-view. It is stored in two tables per sub-table, one per side, because a single 3,264-bit word would make a write
-buffer wider than the lint and the RAM tiling expect. Both halves are read and written together, and a word counts
-as double when either half failed. All tables sweep to zero after reset, the payload tables in 8,192 cycles.
+view. It is stored in two tables per sub-table, one per side, because a single 3,296-bit word would make a write
+buffer wider than the lint and the RAM tiling expect. The short bit of release 1.1 took a half from 1,632 to 1,648
+bits. Its check bits stay at 26 lanes of 8, and the tiling of a bank is as before, 2 x 8 fakeram7_256x256 at the
+layout size of 256 sets and 4 x 48 fakeram7_2048x39 at full size (read from the elaborated ``sur_ram_sp`` of both
+versions). Both halves are read and written together, and a word counts as double when either half failed. All
+tables sweep to zero after reset, the payload tables in 8,192 cycles.
 
 The scrub walks a tag word and a payload word as one word each, with one finding and a write-back of the whole
 word or of none of it (see `The banked table, sur_tbl`_). The eight tag tables of a sub-table join their walks,
@@ -833,7 +855,7 @@ of fields. We forward by the following keys.
   the operation no longer has is dropped, and an operation with no place sees an empty word.
 
 The checks at P9 and the writes worked out at P10 do not wait for that replacement. ``vdt_commit_p11`` arrives late
-in the cycle, and a 3,264-bit mux in front of the price compares would put it on the longest path of the unit. We
+in the cycle, and a 3,296-bit mux in front of the price compares would put it on the longest path of the unit. We
 use the fact that the operation at P11 and the operation at P9 or P10 saw the same earlier writes. When the write
 hits, the register view differs from the written word only in the valid and pending bits that the write changes
 and in the slot that it inserts. The compares therefore run on the register view, one more compare covers the new
@@ -866,12 +888,14 @@ of section Requests that meet).
 Slot rules
 ~~~~~~~~~~
 
-A buy crosses a valid sell slot with a price at or below its own, a sell a valid buy slot at or above. A market
-order crosses every opposing slot, and a market slot, stored with price 0, crosses every order of the other side.
-An order takes the lowest free slot of its side, and a new entry goes into the candidate set with fewer taken ways
-(sub-table 0 on a tie), in its lowest free way. A close frees the slot whose token carries the closing handle and
-leaves the entry alone when no slot does, so a stale WASH_LOC word is harmless. When the freed slot was the last
-valid slot of both sides the entry is removed. An unmark clears the pending bit of that slot only.
+A buy crosses a valid sell slot with a price at or below its own, a sell a valid buy slot at or above. A short sale
+(side 3) is a sell here. It takes a sell slot with its short bit set, and the bit goes with the slot into the
+gate-cancel entry and the WASH read. A market order crosses every opposing slot, and a market slot, stored with
+price 0, crosses every order of the other side. An order takes the lowest free slot of its side, and a new entry
+goes into the candidate set with fewer taken ways (sub-table 0 on a tie), in its lowest free way. A close frees the
+slot whose token carries the closing handle and leaves the entry alone when no slot does, so a stale WASH_LOC word
+is harmless. When the freed slot was the last valid slot of both sides the entry is removed. An unmark clears the
+pending bit of that slot only.
 
 ECC reports
 ~~~~~~~~~~~

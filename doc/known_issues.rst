@@ -119,6 +119,12 @@ step precomputed as well -435 ps from ``csr_thr_interval`` through the ripple ad
 the load kept out of the 64-bit carry chain, in the way the repeat window of ``sur_thr_merge`` splits its age into
 halves (design, section Buckets and fingerprints).
 
+The short-sale changes of ``sur_wsh``, ``sur_vdt`` and ``sur_csr`` (the short bit in the wash slot and the
+gate-cancel entry, the merge of reasons by rank, the LOCATE command) have not been through ``make synth``. The rank
+merge puts a small code-to-rank function in front of each compare of the verdict, and the code of ``sur_exp`` meets
+one compare where it met two before. Which of the two weighs more is not known. The figures of ``sur_wsh`` and
+``sur_vdt`` above come from the RTL before these changes.
+
 Gate-level simulation
 ---------------------
 
