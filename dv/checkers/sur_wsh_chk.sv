@@ -12,6 +12,7 @@ module sur_wsh_chk #(
   input        wsh_fail_p10,
   input  [7:0] wsh_reason_p10,
   input        wsh_cancel_p10,
+  input  [1:0] policy10,
   input        wsh_ctl_done,
   input  [3:0] wsh_ctl_status,
   input        bus_tag_we,
@@ -54,6 +55,10 @@ module sur_wsh_chk #(
 
   a_cancel_reason: assert property (@(posedge clk) disable iff (!rst_n)
     wsh_cancel_p10 |-> (wsh_reason_p10 == 8'h31) || (wsh_reason_p10 == 8'h32));
+
+  // cancels go with WASH_RETRY under CANCEL_OLD and with WASH_CROSS under BOTH only
+  a_cancel_policy: assert property (@(posedge clk) disable iff (!rst_n)
+    wsh_cancel_p10 |-> (wsh_reason_p10 == 8'h32 && policy10 == 2'd1) || (wsh_reason_p10 == 8'h31 && policy10 == 2'd2));
 
   // The tag and payload read addresses come from logic, not registers, in the
   // cycle of the read.
@@ -283,6 +288,7 @@ bind sur_wsh sur_wsh_chk #(
   .wsh_fail_p10(wsh_fail_p10),
   .wsh_reason_p10(wsh_reason_p10),
   .wsh_cancel_p10(wsh_cancel_p10),
+  .policy10(op10[OP_POLICY +: SUR_POLICY_W]),
   .wsh_ctl_done(wsh_ctl_done),
   .wsh_ctl_status(wsh_ctl_status),
   .bus_tag_we(bus_tag_we),
