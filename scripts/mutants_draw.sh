@@ -4,24 +4,28 @@ set -euo pipefail
 
 usage() {
   cat >&2 <<'END'
-usage: mutants_draw.sh [-n COUNT] [-t UNIT=TEST]... [-o TABLE] RTL_FILE...
+usage: mutants_draw.sh [-n COUNT] [-t UNIT=TEST]... [-o TABLE] [-s COMMIT] RTL_FILE...
   Draws COUNT lines (default 6) with shuf across the files, about half of
   them in control logic, and appends one fault per line to TABLE
   (default dv/mutants.tsv). The unit of a file is the word after sur_ in
   its name, and -t names the test that must catch the faults of a unit.
-  New rows are in the ci tier.
+  With -s only the lines added or changed since COMMIT are drawn from, so
+  that a feature's new logic gets rows of its own. New rows are in the ci
+  tier.
 END
   exit 2
 }
 
 count=6
 table=dv/mutants.tsv
+since=""
 declare -A unit_test=()
-while getopts "n:t:o:h" option; do
+while getopts "n:t:o:s:h" option; do
   case "$option" in
     n) count=$OPTARG ;;
     t) unit_test[${OPTARG%%=*}]=${OPTARG#*=} ;;
     o) table=$OPTARG ;;
+    s) since=$OPTARG ;;
     *) usage ;;
   esac
 done
@@ -156,6 +160,19 @@ for file in "$@"; do
   awk -v file="$file" -v operators="$work/operators" -f "$work/faults.awk" -f "$work/candidates.awk" \
     "$file" >> "$work/candidates"
 done
+
+# Lines changed since a commit, as file and line
+if [ -n "$since" ]; then
+  for file in "$@"; do
+    git diff -U0 "$since" -- "$file" | sed -n 's/^@@ -[0-9,]* +\([0-9]*\),*\([0-9]*\) @@.*/\1 \2/p' |
+      while read -r start length; do
+        for ((line = start; line < start + ${length:-1}; line++)); do printf '%s\t%d\n' "$file" "$line"; done
+      done
+  done > "$work/changed"
+  awk -F'\t' 'NR == FNR { keep[$1 "\t" $2] = 1; next } ($1 "\t" $2) in keep' "$work/changed" "$work/candidates" \
+    > "$work/kept"
+  mv "$work/kept" "$work/candidates"
+fi
 [ -s "$work/candidates" ] || { echo "mutants_draw: no candidate lines in $*" >&2; exit 1; }
 
 # Draw the lines
