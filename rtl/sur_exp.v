@@ -7,7 +7,8 @@
 // and fill from the figures sur_wot hands over at P9. The results of P9 come
 // in two versions, with and without the operation one ahead, so the loop
 // through sur_vdt at P10 is a two-way mux on vdt_commit_p11. The EXPOSURE and
-// POSITION table writes run down the same pipeline and write at P11.
+// POSITION table writes and the LOCATE command run down the same pipeline and
+// write at P11.
 module sur_exp (
   clk,
   rst_n,
@@ -64,8 +65,8 @@ module sur_exp (
   input [SUR_CTL_DATA_W-1:0] ctl_data_p0;
   input [SUR_GROUP_W-1:0] map_group_p5;
   input [SUR_LIM_W-1:0] map_limits_p5;
-  input map_long_sale_p5;
   /* verilator lint_on UNUSEDSIGNAL */
+  input map_long_sale_p5;
   input [SUR_NOTIONAL_W-1:0] ari_notional_p9;
   input wot_ev_valid_p4;
   input [SUR_ACCT_FIELD_W-1:0] wot_ev_account_p4;
@@ -122,7 +123,9 @@ module sur_exp (
   localparam T_SET = 10;
   localparam T_EXP_WRITE = 11;
   localparam T_POS_WRITE = 12;
-  localparam T_QTY = 13;
+  localparam T_SHORT = 13;
+  localparam T_LOCATE = 14;
+  localparam T_QTY = 15;
   localparam T_KEY = T_QTY + SUR_QTY_W;
   localparam T_SET0 = T_KEY + KEY_W;
   localparam T_SET1 = T_SET0 + SET_W;
@@ -137,7 +140,8 @@ module sur_exp (
   localparam F_REPORT = 5;
   localparam F_EXP_WRITE = 6;
   localparam F_POS_WRITE = 7;
-  localparam FLAG_W = 8;
+  localparam F_LOCATE = 8;
+  localparam FLAG_W = 9;
 
   // set in sub-table 0: XOR of the SET_W-bit chunks of the key
   function [SET_W-1:0] fold;
@@ -187,6 +191,7 @@ module sur_exp (
   wire                               pos_read_p0;
   wire                               exp_write_p0;
   wire                               pos_write_p0;
+  wire                               locate_p0;
   wire                               control_p0;
   wire    [    SUR_ACCT_FIELD_W-1:0] account_field_p0;
   wire    [     SUR_SYM_FIELD_W-1:0] symbol_field_p0;
@@ -238,6 +243,7 @@ module sur_exp (
   wire                               pos_own_double_p9;
   wire                               pos_chain_double_p9;
   wire                               pos_found_p11;
+  wire                               pos_missing_p11;
   wire                               pos_write_p11;
   wire    [           SUR_POS_W-1:0] pos_record_p11;
   wire                               pos_double_p11;
@@ -284,6 +290,7 @@ module sur_exp (
   wire                               pos_read11;
   wire                               exp_write11;
   wire                               pos_write11;
+  wire                               locate11;
   wire                               account_ok11;
   wire                               symbol_ok11;
   wire                               pos_ok11;
@@ -302,12 +309,13 @@ module sur_exp (
   assign pos_read_p0 = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_POS_READ);
   assign exp_write_p0 = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_EXP_WRITE);
   assign pos_write_p0 = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_POS_WRITE);
-  assign control_p0 = exp_read_p0 | pos_read_p0 | exp_write_p0 | pos_write_p0;
+  assign locate_p0 = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_LOCATE);
+  assign control_p0 = exp_read_p0 | pos_read_p0 | exp_write_p0 | pos_write_p0 | locate_p0;
 
   assign account_field_p0 = control_p0 ? ctl_addr_p0[SUR_ACCT_FIELD_W-1:0]
                                        : op_desc_p0[SUR_D_ACCOUNT +: SUR_ACCT_FIELD_W];
   assign symbol_field_p0 = pos_read_p0 ? ctl_data_p0[SUR_SYM_FIELD_W-1:0]
-                         : pos_write_p0 ? ctl_data_p0[SUR_PW_SYMBOL+:SUR_SYM_FIELD_W]
+                         : (pos_write_p0 | locate_p0) ? ctl_data_p0[SUR_PW_SYMBOL+:SUR_SYM_FIELD_W]
                          : op_desc_p0[SUR_D_SYMBOL+:SUR_SYM_FIELD_W];
   assign side_p0 = op_desc_p0[SUR_D_SIDE+:8];
   assign key_p0 = {symbol_field_p0[SUR_SYM_W-1:0], account_field_p0[SUR_ACCT_W-1:0]};
@@ -336,6 +344,7 @@ module sur_exp (
       next_p5[T_SET]         = report_p4 & top_p4[T_SET];
       next_p5[T_BUY]         = ~wot_ev_sell_p4;
       next_p5[T_SELL]        = wot_ev_sell_p4;
+      next_p5[T_SHORT]       = wot_ev_short_p4;
       next_p5[T_ACCOUNT_OK]  = {1'b0, wot_ev_account_p4} < ACCOUNT_LIMIT;
       next_p5[T_SYMBOL_OK]   = {1'b0, wot_ev_symbol_p4} < SYMBOL_LIMIT;
       next_p5[T_KEY+:KEY_W]  = event_key_p4;
@@ -354,13 +363,15 @@ module sur_exp (
         fold(key_p0),
         key_p0,
         qty_p0,
+        locate_p0,
+        order_p0 & (side_p0 == SUR_SIDE_SHORT),
         pos_write_p0,
         exp_write_p0,
         set_p0,
         fill_p0,
         effect_p0,
         report_p0,
-        side_p0 == SUR_SIDE_SELL,
+        (side_p0 == SUR_SIDE_SELL) | (side_p0 == SUR_SIDE_SHORT),
         side_p0 == SUR_SIDE_BUY,
         symbol_ok_p0,
         account_ok_p0,
@@ -409,6 +420,7 @@ module sur_exp (
       for (i = READ_STAGE + 1; i <= SUR_P_COMMIT; i = i + 1) flag_q[i] <= {FLAG_W{1'b0}};
     end else begin
       flag_q[READ_STAGE+1] <= {
+        read_rec[T_LOCATE],
         read_rec[T_POS_WRITE],
         read_rec[T_EXP_WRITE],
         read_rec[T_REPORT],
@@ -475,8 +487,8 @@ module sur_exp (
   ) u_pos (
       .clk(clk),
       .rst_n(rst_n),
-      .read_valid((read_rec[T_ORDER] | read_rec[T_POS_READ] | read_rec[T_POS_WRITE] | read_rec[T_REPORT])
-                  & read_rec[T_ACCOUNT_OK] & read_rec[T_SYMBOL_OK]),
+      .read_valid((read_rec[T_ORDER] | read_rec[T_POS_READ] | read_rec[T_POS_WRITE] | read_rec[T_LOCATE]
+                   | read_rec[T_REPORT]) & read_rec[T_ACCOUNT_OK] & read_rec[T_SYMBOL_OK]),
       .read_reserve(read_rec[T_ORDER] & read_rec[T_ACCOUNT_OK] & read_rec[T_SYMBOL_OK]),
       .read_event(read_rec[T_EFFECT] & read_rec[T_ACCOUNT_OK] & read_rec[T_SYMBOL_OK]),
       .read_fill(read_rec[T_FILL]),
@@ -486,10 +498,14 @@ module sur_exp (
       .read_set1(read_rec[T_SET1+:SET_W]),
       .read_buy(read_rec[T_BUY]),
       .read_sell(read_rec[T_SELL]),
+      .read_short(read_rec[T_SHORT]),
       .read_qty(read_rec[T_QTY+:SUR_QTY_W]),
       .read_write(read_rec[T_POS_WRITE] & read_rec[T_ACCOUNT_OK] & read_rec[T_SYMBOL_OK]),
+      .read_locate(read_rec[T_LOCATE] & read_rec[T_ACCOUNT_OK] & read_rec[T_SYMBOL_OK]),
       .write_data(ctl_data_p0[SUR_POS_W-1:0]),
+      .locate_delta(ctl_data_p0[SUR_LC_DELTA+:SUR_LOCATE_W]),
       .max_position_p5(map_limits_p5[SUR_LIM_MAX_POSITION+:SUR_POSITION_W]),
+      .long_sale_p5(map_long_sale_p5),
       .close_p9(wot_ev_close_p9),
       .leaves_p9(wot_ev_leaves_p9),
       .commit_p11(vdt_commit_p11),
@@ -498,6 +514,7 @@ module sur_exp (
       .own_double_p9(pos_own_double_p9),
       .chain_double_p9(pos_chain_double_p9),
       .found_p11(pos_found_p11),
+      .missing_p11(pos_missing_p11),
       .write_p11(pos_write_p11),
       .record_p11(pos_record_p11),
       .double_p11(pos_double_p11),
@@ -559,13 +576,15 @@ module sur_exp (
   assign pos_read11 = flags11[F_POS_READ];
   assign exp_write11 = flags11[F_EXP_WRITE];
   assign pos_write11 = flags11[F_POS_WRITE];
+  assign locate11 = flags11[F_LOCATE];
   assign account_ok11 = flags11[F_ACCOUNT_OK];
   assign symbol_ok11 = flags11[F_SYMBOL_OK];
-  assign pos_ok11 = (pos_read11 | pos_write11) & account_ok11 & symbol_ok11;
+  assign pos_ok11 = (pos_read11 | pos_write11 | locate11) & account_ok11 & symbol_ok11;
 
-  // A read of a symbol at or above SYMBOLS finds no entry, and a write there
-  // is refused.
-  assign exp_ctl_done = exp_read11 | pos_read11 | exp_write11 | pos_write11;
+  // A read of a symbol at or above SYMBOLS finds no entry, and a write or
+  // LOCATE there is refused. A LOCATE that finds neither the pair nor room
+  // ends NOT_FOUND, but one that stops at a double-bit error ends DOUBLE alone.
+  assign exp_ctl_done = exp_read11 | pos_read11 | exp_write11 | pos_write11 | locate11;
   assign exp_ctl_rdata =
       (exp_read11 & account_ok11) ? {{(SUR_CTL_DATA_W - SUR_EXP_W){1'b0}}, acc_record_p11}
     : (pos_read11 & pos_ok11) ? {{(SUR_CTL_DATA_W - SUR_POS_W){1'b0}}, pos_record_p11}
@@ -573,8 +592,9 @@ module sur_exp (
   assign exp_ctl_status[0] = (exp_read11 | exp_write11) ? account_ok11 & acc_double_p11 : pos_ok11 & pos_double_p11;
   assign exp_ctl_status[1] = (exp_read11 | exp_write11) ? account_ok11 & acc_single_p11 : pos_ok11 & pos_single_p11;
   assign exp_ctl_status[2] = (pos_read11 & account_ok11 & ~(pos_ok11 & pos_found_p11))
-                           | (pos_write11 & pos_ok11 & ~pos_write_p11);
-  assign exp_ctl_status[3] = ~account_ok11 | (pos_write11 & ~symbol_ok11);
+                           | (pos_write11 & pos_ok11 & ~pos_write_p11)
+                           | (locate11 & pos_ok11 & pos_missing_p11);
+  assign exp_ctl_status[3] = ~account_ok11 | ((pos_write11 | locate11) & ~symbol_ok11);
 
   // ECC reports: the exposure table at the account, then sub-tables 0 and 1
   // of the positions with the sub-table in bit 15 and the set below. Every

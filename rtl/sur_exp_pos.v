@@ -1,14 +1,17 @@
 // Account-symbol positions of sur_exp
 //
 // Positions are placed by two-choice hashing: two sub-tables, each a sur_tbl of
-// POS_SETS words, and each word one set of four ways (valid, key, net, open buy
-// quantity, open sell quantity). An operation reads both candidate sets, merges
-// the sets that operations ahead of it wrote, and at P9 finds its key or the way
-// a new key takes, on the merged state and on the state after the operation one
-// ahead. P10 picks one by that operation's commit and builds the set to write.
+// POS_SETS words, and each word one set of four ways (valid, key and the
+// position record: net, open buy, open sell, locate and open short). An
+// operation reads both candidate sets, merges the sets that operations ahead
+// of it wrote, and at P9 finds its key or the way a new key takes, on the
+// merged state and on the state after the operation one ahead. P10 picks one
+// by that operation's commit and builds the set to write.
 // An execution report only changes a key it finds and never claims a way. A
 // POSITION write claims a way as an order does, or rewrites a set that reads
-// with a double-bit error from scratch.
+// with a double-bit error from scratch. A LOCATE command adds to the locate
+// of a key it finds in a clean set, or claims a way when no set has a
+// double-bit error, and otherwise writes nothing.
 module sur_exp_pos (
   clk,
   rst_n,
@@ -22,10 +25,14 @@ module sur_exp_pos (
   read_set1,
   read_buy,
   read_sell,
+  read_short,
   read_qty,
   read_write,
+  read_locate,
   write_data,
+  locate_delta,
   max_position_p5,
+  long_sale_p5,
   close_p9,
   leaves_p9,
   commit_p11,
@@ -34,6 +41,7 @@ module sur_exp_pos (
   own_double_p9,
   chain_double_p9,
   found_p11,
+  missing_p11,
   write_p11,
   record_p11,
   double_p11,
@@ -70,7 +78,9 @@ module sur_exp_pos (
   localparam W_NET = W_KEY + KEY_W;
   localparam W_BUY = W_NET + SUR_POSITION_W;
   localparam W_SELL = W_BUY + SUR_POSITION_W;
-  localparam WAY_W = W_SELL + SUR_POSITION_W;
+  localparam W_LOCATE = W_SELL + SUR_POSITION_W;
+  localparam W_SHORT = W_LOCATE + SUR_LOCATE_W;
+  localparam WAY_W = W_SHORT + SUR_OPEN_SHORT_W;
   localparam SET_DATA_W = WAYS * WAY_W;
 
   // pipeline record
@@ -82,7 +92,9 @@ module sur_exp_pos (
   localparam R_BUY = 5;
   localparam R_SELL = 6;
   localparam R_WRITE = 7;
-  localparam R_QTY = 8;
+  localparam R_SHORT = 8;
+  localparam R_LOCATE = 9;
+  localparam R_QTY = 10;
   localparam R_KEY = R_QTY + SUR_QTY_W;
   localparam R_SET0 = R_KEY + KEY_W;
   localparam R_SET1 = R_SET0 + SET_W;
@@ -91,6 +103,9 @@ module sur_exp_pos (
   // Position sums are signed and two bits wider than a 64-bit field plus
   // its sign, so -net + open quantity + quantity cannot wrap.
   localparam SUM_W = SUR_POSITION_W + 3;
+
+  // locate less open short, and a locate with its delta before saturation
+  localparam LOCATE_SUM_W = SUR_LOCATE_W + 2;
 
   input clk;
   input rst_n;
@@ -104,10 +119,14 @@ module sur_exp_pos (
   input [SET_W-1:0] read_set1;
   input read_buy;
   input read_sell;
+  input read_short;
   input [SUR_QTY_W-1:0] read_qty;
   input read_write;
+  input read_locate;
   input [SUR_POS_W-1:0] write_data;
+  input [SUR_LOCATE_W-1:0] locate_delta;
   input [SUR_POSITION_W-1:0] max_position_p5;
+  input long_sale_p5;
   input [1:0] close_p9;
   input [2*SUR_QTY_W-1:0] leaves_p9;
   input commit_p11;
@@ -116,6 +135,7 @@ module sur_exp_pos (
   output own_double_p9;
   output chain_double_p9;
   output found_p11;
+  output missing_p11;
   output write_p11;
   output [SUR_POS_W-1:0] record_p11;
   output double_p11;
@@ -187,7 +207,7 @@ module sur_exp_pos (
 
   // buy: net + open buy; sell: -net + open sell
   function signed [SUM_W-1:0] exposure_of;
-    input [SUR_POS_W-1:0] record;
+    input [SUR_POS_LOCATE-1:0] record;
     input buy;
     begin
       if (buy)
@@ -205,20 +225,60 @@ module sur_exp_pos (
     end
   endfunction
 
-  // position record (net, open buy, open sell) plus the low bits of two's
-  // complement deltas, the open quantity of the side moved by two operands
-  // and a carry
+  // locate less open short
+  function signed [LOCATE_SUM_W-1:0] locate_room_of;
+    input [SUR_LOCATE_W-1:0] locate;
+    input [SUR_OPEN_SHORT_W-1:0] open_short;
+    begin
+      locate_room_of = {{(LOCATE_SUM_W - SUR_LOCATE_W) {locate[SUR_LOCATE_W-1]}}, locate}
+          - {{(LOCATE_SUM_W - SUR_OPEN_SHORT_W) {1'b0}}, open_short};
+    end
+  endfunction
+
+  // shares held for long sales: net less the open sell quantity of long sales
+  function signed [SUM_W-1:0] holding_of;
+    input [SUR_POSITION_W-1:0] net;
+    input [SUR_POSITION_W-1:0] open_sell;
+    input [SUR_OPEN_SHORT_W-1:0] open_short;
+    begin
+      holding_of = widen_signed(net) + $signed({{(SUM_W - SUR_OPEN_SHORT_W) {1'b0}}, open_short}) - widen(open_sell);
+    end
+  endfunction
+
+  // locate plus a signed delta, held at the ends of its range
+  function [SUR_LOCATE_W-1:0] locate_after;
+    input [SUR_LOCATE_W-1:0] locate;
+    input [SUR_LOCATE_W:0] delta;
+    reg signed [LOCATE_SUM_W-1:0] sum;
+    begin
+      sum = $signed({{(LOCATE_SUM_W - SUR_LOCATE_W) {locate[SUR_LOCATE_W-1]}}, locate}) +
+          $signed({{(LOCATE_SUM_W - SUR_LOCATE_W - 1) {delta[SUR_LOCATE_W]}}, delta});
+      if (sum[LOCATE_SUM_W-1] && !(&sum[LOCATE_SUM_W-2:SUR_LOCATE_W-1])) locate_after = SUR_LOCATE_MIN;
+      else if (!sum[LOCATE_SUM_W-1] && (|sum[LOCATE_SUM_W-2:SUR_LOCATE_W-1])) locate_after = SUR_LOCATE_MAX;
+      else locate_after = sum[SUR_LOCATE_W-1:0];
+    end
+  endfunction
+
+  // position record plus the low bits of two's complement deltas: the open
+  // quantity of the side, and for a short sale the open short too, moved by
+  // two operands and a carry, and the locate replaced
   function [SUR_POS_W-1:0] apply;
     input [SUR_POS_W-1:0] record;
     input [SUR_POSITION_W-1:0] delta_net;
     input buy;
     input sell;
+    input short;
     input [SUR_POSITION_W-1:0] first;
     input [SUR_POSITION_W-1:0] second;
     input carry;
+    input [SUR_LOCATE_W-1:0] locate;
     begin
-      apply                              = record;
-      apply[SUR_POS_NET+:SUR_POSITION_W] = record[SUR_POS_NET+:SUR_POSITION_W] + delta_net;
+      apply                               = record;
+      apply[SUR_POS_NET+:SUR_POSITION_W]  = record[SUR_POS_NET+:SUR_POSITION_W] + delta_net;
+      apply[SUR_POS_LOCATE+:SUR_LOCATE_W] = locate;
+      if (short)
+        apply[SUR_POS_OPEN_SHORT+:SUR_OPEN_SHORT_W] = record[SUR_POS_OPEN_SHORT+:SUR_OPEN_SHORT_W]
+            + first[SUR_OPEN_SHORT_W-1:0] + second[SUR_OPEN_SHORT_W-1:0] + {{(SUR_OPEN_SHORT_W - 1) {1'b0}}, carry};
       if (buy)
         apply[SUR_POS_OPEN_BUY+:SUR_POSITION_W] = record[SUR_POS_OPEN_BUY+:SUR_POSITION_W] + first + second + {
           {(SUR_POSITION_W - 1) {1'b0}}, carry
@@ -247,6 +307,7 @@ module sur_exp_pos (
   // pipeline
   reg         [         REC_W-1:0] rec_q              [FIRST_STAGE:SUR_P_COMMIT];
   reg         [SUR_POSITION_W-1:0] max_position_q     [                     6:8];
+  reg                              long_sale_q        [                     6:9];
 
   // write record of the operation at P11 and the writes after it
   reg                              write_q;
@@ -257,6 +318,7 @@ module sur_exp_pos (
   reg         [     SUR_POS_W-1:0] write_record_q;
   reg                              write_wipe_q;
   reg                              found11_q;
+  reg                              missing11_q;
   reg                              double11_q;
   reg                              single11_q;
   reg                              hist_valid_q       [             0:HISTORY-1];
@@ -334,6 +396,21 @@ module sur_exp_pos (
   wire        [SUR_POSITION_W-1:0] net_delta9;
   wire        [     SUR_POS_W-1:0] own_record9;
   wire        [     SUR_POS_W-1:0] chain_record9;
+  wire                             checks9;
+  wire                             long9;
+  wire signed [  LOCATE_SUM_W-1:0] locate_qty9;
+  wire signed [         SUM_W-1:0] long_qty9;
+  wire                             own_locate9;
+  wire                             chain_locate9;
+  wire                             own_long9;
+  wire                             chain_long9;
+  wire                             own_claim9;
+  wire                             chain_claim9;
+  wire                             own_add9;
+  wire                             chain_add9;
+  wire        [    SUR_LOCATE_W:0] locate_delta9;
+  wire        [  SUR_LOCATE_W-1:0] own_locate_next9;
+  wire        [  SUR_LOCATE_W-1:0] chain_locate_next9;
 
   // P10
   reg         [    SET_DATA_W-1:0] merged10_q         [                     0:1];
@@ -343,6 +420,8 @@ module sur_exp_pos (
   reg         [     SUR_POS_W-1:0] chain_record10_q;
   reg                              own_found10_q;
   reg                              chain_found10_q;
+  reg                              own_missing10_q;
+  reg                              chain_missing10_q;
   reg                              own_wipe10_q;
   reg                              chain_wipe10_q;
   reg         [               1:0] double10_q;
@@ -353,6 +432,7 @@ module sur_exp_pos (
   wire        [     SUR_POS_W-1:0] record10;
   wire                             ahead_set10;
   wire                             found10;
+  wire                             missing10;
   wire                             wipe10;
   wire        [    SET_DATA_W-1:0] base_data10;
   reg         [    SET_DATA_W-1:0] write_data10;
@@ -367,6 +447,8 @@ module sur_exp_pos (
         read_set0,
         read_key,
         read_qty,
+        read_locate,
+        read_short,
         read_write,
         read_sell,
         read_buy,
@@ -384,6 +466,10 @@ module sur_exp_pos (
     max_position_q[6] <= max_position_p5;
     max_position_q[7] <= max_position_q[6];
     max_position_q[8] <= max_position_q[7];
+    long_sale_q[6]    <= long_sale_p5;
+    long_sale_q[7]    <= long_sale_q[6];
+    long_sale_q[8]    <= long_sale_q[7];
+    long_sale_q[9]    <= long_sale_q[8];
   end
 
   // sub-tables
@@ -500,8 +586,9 @@ module sur_exp_pos (
 
   // Room under the position limit. An operation one ahead on the same key
   // changes the record we check, not the room.
-  assign ahead_key8 = (ahead8[R_RESERVE] | ahead8[R_EVENT] | ahead8[R_WRITE]) & (ahead8[R_KEY+:KEY_W] == key8);
-  assign room8      = widen_signed(max_position_q[8]) - $signed({{(SUM_W - SUR_QTY_W) {1'b0}}, rec8[R_QTY+:SUR_QTY_W]});
+  assign ahead_key8 = (ahead8[R_RESERVE] | ahead8[R_EVENT] | ahead8[R_WRITE] | ahead8[R_LOCATE])
+                    & (ahead8[R_KEY+:KEY_W] == key8);
+  assign room8 = widen_signed(max_position_q[8]) - $signed({{(SUM_W - SUR_QTY_W) {1'b0}}, rec8[R_QTY+:SUR_QTY_W]});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -560,7 +647,7 @@ module sur_exp_pos (
   assign ahead_location9 = commit_p11 ? chain_location10_q : own_location10_q;
   assign ahead_found9 = commit_p11 ? chain_found10_q : own_found10_q;
   assign ahead_wipe9 = commit_p11 ? chain_wipe10_q : own_wipe10_q;
-  assign ahead_writes9 = rec10[R_RESERVE] | (rec10[R_WRITE] & ahead_found9);
+  assign ahead_writes9 = rec10[R_RESERVE] | ((rec10[R_WRITE] | rec10[R_LOCATE]) & ahead_found9);
   assign ahead_set9 = ahead_writes9 & ahead_set9_q[ahead_location9[LOC_W-1]];
   assign ahead_key9 = ahead_key9_q & (rec10[R_RESERVE] | ahead_found9);
   assign ahead_slot9 = slot_of(ahead_location9);
@@ -606,21 +693,58 @@ module sur_exp_pos (
   assign ahead_record9 = commit_p11 ? chain_record10_q : own_record10_q;
   assign chain_start9 = ahead_key9 ? ahead_record9 : hit_kept9 ? hit_record9 : {SUR_POS_W{1'b0}};
 
-  assign own_position9 = room9_q < exposure_of(base_record9, rec9[R_BUY]);
-  assign chain_position9 = room9_q < exposure_of(chain_start9, rec9[R_BUY]);
+  assign own_position9 = room9_q < exposure_of(base_record9[SUR_POS_LOCATE-1:0], rec9[R_BUY]);
+  assign chain_position9 = room9_q < exposure_of(chain_start9[SUR_POS_LOCATE-1:0], rec9[R_BUY]);
 
-  wire checks9 = rec9[R_VALID] & rec9[R_RESERVE];
+  // Short sales: open short + Q > locate. Long sales under the long-sale
+  // rule: net - (open sell - open short) - Q < 0. Both compare the start
+  // record with Q alone, as the position check does.
+  assign long9 = long_sale_q[9] & rec9[R_SELL] & ~rec9[R_SHORT];
+  assign locate_qty9 = {{(LOCATE_SUM_W - SUR_QTY_W) {1'b0}}, rec9[R_QTY+:SUR_QTY_W]};
+  assign long_qty9 = {{(SUM_W - SUR_QTY_W) {1'b0}}, rec9[R_QTY+:SUR_QTY_W]};
+
+  assign own_locate9 = rec9[R_SHORT] & (locate_room_of(
+      base_record9[SUR_POS_LOCATE+:SUR_LOCATE_W], base_record9[SUR_POS_OPEN_SHORT+:SUR_OPEN_SHORT_W]
+  ) < locate_qty9);
+  assign chain_locate9 = rec9[R_SHORT] & (locate_room_of(
+      chain_start9[SUR_POS_LOCATE+:SUR_LOCATE_W], chain_start9[SUR_POS_OPEN_SHORT+:SUR_OPEN_SHORT_W]
+  ) < locate_qty9);
+  assign own_long9 = long9 & (holding_of(
+      base_record9[SUR_POS_NET+:SUR_POSITION_W],
+      base_record9[SUR_POS_OPEN_SELL+:SUR_POSITION_W],
+      base_record9[SUR_POS_OPEN_SHORT+:SUR_OPEN_SHORT_W]
+  ) < long_qty9);
+  assign chain_long9 = long9 & (holding_of(
+      chain_start9[SUR_POS_NET+:SUR_POSITION_W],
+      chain_start9[SUR_POS_OPEN_SELL+:SUR_POSITION_W],
+      chain_start9[SUR_POS_OPEN_SHORT+:SUR_OPEN_SHORT_W]
+  ) < long_qty9);
+
+  assign checks9 = rec9[R_VALID] & rec9[R_RESERVE];
 
   assign chain_hit9 = hit_kept9 | ahead_key9;
 
+  // LOCATE and LONG_SALE rank directly after POSITION.
   assign own_reason_p9 = !checks9 ? SUR_RSN_NONE
                        : own_position9 ? SUR_RSN_POSITION
+                       : own_locate9 ? SUR_RSN_LOCATE
+                       : own_long9 ? SUR_RSN_LONG_SALE
                        : own_full9 ? SUR_RSN_POSITION_FULL
                        : SUR_RSN_NONE;
   assign chain_reason_p9 = !checks9 ? SUR_RSN_NONE
                          : chain_position9 ? SUR_RSN_POSITION
+                         : chain_locate9 ? SUR_RSN_LOCATE
+                         : chain_long9 ? SUR_RSN_LONG_SALE
                          : chain_full9 ? SUR_RSN_POSITION_FULL
                          : SUR_RSN_NONE;
+
+  // A LOCATE uses a key found in a set without a double-bit error, or claims
+  // the free way when no set has one. A key seen only in a set with a
+  // double-bit error counts as not found, so the command writes nothing.
+  assign own_claim9 = hit9 & ~own_double_sub9[own_pick9[LOC_W-1]];
+  assign chain_claim9 = chain_hit9 & ~chain_double_sub9[chain_pick9[LOC_W-1]];
+  assign own_add9 = own_claim9 | ~(own_full9 | own_double_p9);
+  assign chain_add9 = chain_claim9 | ~(chain_full9 | chain_double_p9);
 
   // An order adds its quantity on its side. An event lowers the open
   // quantity by the leaves when it closes, by the fill quantity or by the
@@ -651,11 +775,35 @@ module sur_exp_pos (
     end
   endgenerate
 
+  // A fill of a short sale takes its whole quantity from the locate, and a
+  // LOCATE adds its delta.
+  assign locate_delta9 = rec9[R_LOCATE] ? {locate_delta[SUR_LOCATE_W-1], locate_delta}
+                       : (fill9 & rec9[R_SHORT]) ? {(SUR_LOCATE_W + 1) {1'b0}} - {{(SUR_LOCATE_W + 1 - SUR_QTY_W) {1'b0}}, rec9[R_QTY+:SUR_QTY_W]}
+                       : {(SUR_LOCATE_W + 1) {1'b0}};
+  assign own_locate_next9 = locate_after(base_record9[SUR_POS_LOCATE+:SUR_LOCATE_W], locate_delta9);
+  assign chain_locate_next9 = locate_after(chain_start9[SUR_POS_LOCATE+:SUR_LOCATE_W], locate_delta9);
+
   assign own_record9 = apply(
-      base_record9, net_delta9, rec9[R_BUY], rec9[R_SELL], gen_delta[0].first, gen_delta[0].second, gen_delta[0].carry
+      base_record9,
+      net_delta9,
+      rec9[R_BUY],
+      rec9[R_SELL],
+      rec9[R_SHORT],
+      gen_delta[0].first,
+      gen_delta[0].second,
+      gen_delta[0].carry,
+      own_locate_next9
   );
   assign chain_record9 = apply(
-      chain_start9, net_delta9, rec9[R_BUY], rec9[R_SELL], gen_delta[1].first, gen_delta[1].second, gen_delta[1].carry
+      chain_start9,
+      net_delta9,
+      rec9[R_BUY],
+      rec9[R_SELL],
+      rec9[R_SHORT],
+      gen_delta[1].first,
+      gen_delta[1].second,
+      gen_delta[1].carry,
+      chain_locate_next9
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -664,6 +812,8 @@ module sur_exp_pos (
       chain_location10_q <= {LOC_W{1'b0}};
       own_found10_q      <= 1'b0;
       chain_found10_q    <= 1'b0;
+      own_missing10_q    <= 1'b0;
+      chain_missing10_q  <= 1'b0;
       own_wipe10_q       <= 1'b0;
       chain_wipe10_q     <= 1'b0;
       double10_q         <= 2'b00;
@@ -671,8 +821,10 @@ module sur_exp_pos (
     end else begin
       own_location10_q   <= own_location9;
       chain_location10_q <= chain_location9;
-      own_found10_q      <= rec9[R_WRITE] ? ~own_full9 | own_wipe9 : hit9;
-      chain_found10_q    <= rec9[R_WRITE] ? ~chain_full9 | chain_wipe9 : chain_hit9;
+      own_found10_q      <= rec9[R_WRITE] ? ~own_full9 | own_wipe9 : rec9[R_LOCATE] ? own_add9 : hit9;
+      chain_found10_q    <= rec9[R_WRITE] ? ~chain_full9 | chain_wipe9 : rec9[R_LOCATE] ? chain_add9 : chain_hit9;
+      own_missing10_q    <= own_full9 & ~own_double_p9;
+      chain_missing10_q  <= chain_full9 & ~chain_double_p9;
       own_wipe10_q       <= own_wipe9;
       chain_wipe10_q     <= chain_wipe9;
       double10_q         <= own_double_sub9;
@@ -694,6 +846,7 @@ module sur_exp_pos (
   assign location10       = commit_p11 ? chain_location10_q : own_location10_q;
   assign record10         = commit_p11 ? chain_record10_q : own_record10_q;
   assign found10          = commit_p11 ? chain_found10_q : own_found10_q;
+  assign missing10        = commit_p11 ? chain_missing10_q : own_missing10_q;
   assign wipe10           = commit_p11 ? chain_wipe10_q : own_wipe10_q;
   assign set10            = location10[LOC_W-1] ? rec10[R_SET1+:SET_W] : rec10[R_SET0+:SET_W];
   assign ahead_set10      = commit_p11 & write_q & (write_sub_q == location10[LOC_W-1]) & (write_set_q == set10);
@@ -707,11 +860,9 @@ module sur_exp_pos (
     write_data10 = base_data10;
     for (w = 0; w < WAYS; w = w + 1) begin
       if (location10[WAY_BITS-1:0] == w[WAY_BITS-1:0]) begin
-        write_data10[w*WAY_W+W_VALID]                = 1'b1;
-        write_data10[w*WAY_W+W_KEY+:KEY_W]           = rec10[R_KEY+:KEY_W];
-        write_data10[w*WAY_W+W_NET+:SUR_POSITION_W]  = record10[SUR_POS_NET+:SUR_POSITION_W];
-        write_data10[w*WAY_W+W_BUY+:SUR_POSITION_W]  = record10[SUR_POS_OPEN_BUY+:SUR_POSITION_W];
-        write_data10[w*WAY_W+W_SELL+:SUR_POSITION_W] = record10[SUR_POS_OPEN_SELL+:SUR_POSITION_W];
+        write_data10[w*WAY_W+W_VALID]          = 1'b1;
+        write_data10[w*WAY_W+W_KEY+:KEY_W]     = rec10[R_KEY+:KEY_W];
+        write_data10[w*WAY_W+W_NET+:SUR_POS_W] = record10;
       end
     end
   end
@@ -724,17 +875,19 @@ module sur_exp_pos (
       write_way_q  <= {WAY_BITS{1'b0}};
       write_wipe_q <= 1'b0;
       found11_q    <= 1'b0;
+      missing11_q  <= 1'b0;
       double11_q   <= 1'b0;
       single11_q   <= 1'b0;
     end else begin
-      write_q      <= rec10[R_VALID] & (rec10[R_RESERVE] | ((rec10[R_EVENT] | rec10[R_WRITE]) & found10));
-      write_sub_q  <= location10[LOC_W-1];
-      write_set_q  <= set10;
-      write_way_q  <= location10[WAY_BITS-1:0];
+      write_q <= rec10[R_VALID] & (rec10[R_RESERVE] | ((rec10[R_EVENT] | rec10[R_WRITE] | rec10[R_LOCATE]) & found10));
+      write_sub_q <= location10[LOC_W-1];
+      write_set_q <= set10;
+      write_way_q <= location10[WAY_BITS-1:0];
       write_wipe_q <= wipe10;
-      found11_q    <= found10;
-      double11_q   <= |(double10_q & ~ahead_write10);
-      single11_q   <= |(single10_q & ~ahead_write10);
+      found11_q <= found10;
+      missing11_q <= missing10;
+      double11_q <= |(double10_q & ~ahead_write10);
+      single11_q <= |(single10_q & ~ahead_write10);
     end
   end
 
@@ -768,11 +921,12 @@ module sur_exp_pos (
     for (i = 1; i < HISTORY; i = i + 1) hist_data_q[i] <= hist_data_q[i-1];
   end
 
-  assign found_p11  = found11_q;
-  assign write_p11  = write_q;
-  assign record_p11 = found11_q ? write_record_q : {SUR_POS_W{1'b0}};
-  assign double_p11 = double11_q;
-  assign single_p11 = single11_q;
+  assign found_p11   = found11_q;
+  assign missing_p11 = missing11_q;
+  assign write_p11   = write_q;
+  assign record_p11  = found11_q ? write_record_q : {SUR_POS_W{1'b0}};
+  assign double_p11  = double11_q;
+  assign single_p11  = single11_q;
 
 `ifndef SYNTHESIS
   // Read-back of one way for testbenches, on a quiet table
@@ -783,7 +937,7 @@ module sur_exp_pos (
     output valid;
     output [SUR_ACCT_W-1:0] account;
     output [SUR_SYM_W-1:0] symbol;
-    output [3*SUR_POSITION_W-1:0] record;
+    output [SUR_POS_W-1:0] record;
     reg [SET_DATA_W-1:0] word;
     reg [WAY_W-1:0] entry;
     begin
@@ -793,7 +947,7 @@ module sur_exp_pos (
       valid   = entry[W_VALID];
       account = entry[W_KEY+:SUR_ACCT_W];
       symbol  = entry[W_KEY+SUR_ACCT_W+:SUR_SYM_W];
-      record  = {entry[W_SELL+:SUR_POSITION_W], entry[W_BUY+:SUR_POSITION_W], entry[W_NET+:SUR_POSITION_W]};
+      record  = entry[W_NET+:SUR_POS_W];
     end
   endtask
 `endif
