@@ -30,7 +30,8 @@ module sur_exp_chk (
   wire control_p0 = op_valid_p0 & ((op_kind_p0 == SUR_OP_CTL_EXP_READ)
                                  | (op_kind_p0 == SUR_OP_CTL_POS_READ)
                                  | (op_kind_p0 == SUR_OP_CTL_EXP_WRITE)
-                                 | (op_kind_p0 == SUR_OP_CTL_POS_WRITE));
+                                 | (op_kind_p0 == SUR_OP_CTL_POS_WRITE)
+                                 | (op_kind_p0 == SUR_OP_CTL_LOCATE));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n)
@@ -147,4 +148,108 @@ bind sur_exp_pos sur_exp_table_chk #(
   .returned(table_rd_valid),
   .write(table_wr_en),
   .commit_p11(commit_p11)
+);
+
+// LOCATE outcomes and the open short of short sales
+module sur_exp_pos_chk #(
+  parameter POS_W = 288,
+  parameter REC_W = 64,
+  parameter R_VALID = 0,
+  parameter R_RESERVE = 1,
+  parameter R_EVENT = 2,
+  parameter R_SHORT = 8,
+  parameter R_LOCATE = 9
+) (
+  input             clk,
+  input             rst_n,
+  input [REC_W-1:0] rec9,
+  input [REC_W-1:0] rec10,
+  input [REC_W-1:0] rec11,
+  input [POS_W-1:0] own_start9,
+  input [POS_W-1:0] chain_start9,
+  input [POS_W-1:0] own_record9,
+  input [POS_W-1:0] chain_record9,
+  input             commit_p11,
+  input [1:0]       write,
+  input             found_p11,
+  input             missing_p11,
+  input             double_p11
+);
+
+`include "sur_defs.vh"
+
+  reg own_kept10_q;
+  reg chain_kept10_q;
+
+  wire locate11 = rec11[R_VALID] & rec11[R_LOCATE];
+
+  // The open short stays within the open sell quantity, unless it was above
+  // it before or a field wrapped because software wrote figures that the
+  // live orders do not add up to.
+  function automatic bit short_kept(input [POS_W-1:0] start, input [POS_W-1:0] result, input bit event_op);
+    logic [63:0] start_sell;
+    logic [63:0] result_sell;
+    logic [63:0] start_short;
+    logic [63:0] result_short;
+    bit wrapped;
+    start_sell   = start[SUR_POS_OPEN_SELL +: 64];
+    result_sell  = result[SUR_POS_OPEN_SELL +: 64];
+    start_short  = 64'(start[SUR_POS_OPEN_SHORT +: SUR_OPEN_SHORT_W]);
+    result_short = 64'(result[SUR_POS_OPEN_SHORT +: SUR_OPEN_SHORT_W]);
+    wrapped = event_op ? (result_sell > start_sell || result_short > start_short)
+                       : (result_sell < start_sell || result_short < start_short);
+    return start_short > start_sell || wrapped || result_short <= result_sell;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_kept10_q   <= 1'b1;
+      chain_kept10_q <= 1'b1;
+    end else begin
+      own_kept10_q   <= short_kept(own_start9, own_record9, rec9[R_EVENT]);
+      chain_kept10_q <= short_kept(chain_start9, chain_record9, rec9[R_EVENT]);
+    end
+  end
+
+  // orders and events of short sales, in the version the commit picks
+  a_short_within_sell: assert property (@(posedge clk) disable iff (!rst_n)
+    (rec10[R_VALID] && (rec10[R_RESERVE] || (rec10[R_EVENT] && rec10[R_SHORT])))
+      |-> (commit_p11 ? chain_kept10_q : own_kept10_q));
+
+  // a LOCATE that ends NOT_FOUND, or stops at a double-bit error, writes nothing
+  a_locate_not_found: assert property (@(posedge clk) disable iff (!rst_n)
+    (locate11 && !found_p11) |-> write == 2'b00);
+
+  a_locate_double: assert property (@(posedge clk) disable iff (!rst_n)
+    (locate11 && !found_p11) |-> (missing_p11 != double_p11));
+
+  // with no double-bit error and room, a LOCATE always writes
+  a_locate_writes: assert property (@(posedge clk) disable iff (!rst_n)
+    (locate11 && commit_p11 && !double_p11 && !missing_p11) |-> write != 2'b00);
+
+endmodule
+
+bind sur_exp_pos sur_exp_pos_chk #(
+  .POS_W(SUR_POS_W),
+  .REC_W(REC_W),
+  .R_VALID(R_VALID),
+  .R_RESERVE(R_RESERVE),
+  .R_EVENT(R_EVENT),
+  .R_SHORT(R_SHORT),
+  .R_LOCATE(R_LOCATE)
+) u_pos_short_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .rec9(rec9),
+  .rec10(rec10),
+  .rec11(rec_q[SUR_P_COMMIT]),
+  .own_start9(base_record9),
+  .chain_start9(chain_start9),
+  .own_record9(own_record9),
+  .chain_record9(chain_record9),
+  .commit_p11(commit_p11),
+  .write(table_wr_en),
+  .found_p11(found11_q),
+  .missing_p11(missing11_q),
+  .double_p11(double11_q)
 );
