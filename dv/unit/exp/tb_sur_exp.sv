@@ -23,10 +23,13 @@ module tb_sur_exp;
   localparam int LAST_STAGE  = SUR_P_COMMIT;
   localparam int CYCLE_LIMIT = 2_000_000;
   localparam int EXP_DATA_W  = SUR_EXP_W;
-  localparam int POS_WAY_W   = 1 + KEY_W + 3 * SUR_POSITION_W;
+  localparam int POS_WAY_W   = 1 + KEY_W + SUR_POS_W;
+  localparam int RECORD_W    = 320;
   localparam int POS_DATA_W  = SUR_POS_WAYS * POS_WAY_W;
   localparam logic [63:0] NO_LIMIT = '1;
   localparam logic [63:0] NO_POSITION_LIMIT = {1'b0, {63{1'b1}}};
+  localparam longint LOCATE_MAX = (64'sd1 <<< (SUR_LOCATE_W - 1)) - 1;
+  localparam longint LOCATE_MIN = -(64'sd1 <<< (SUR_LOCATE_W - 1));
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -41,11 +44,13 @@ module tb_sur_exp;
   logic [SUR_CTL_DATA_W-1:0]   ctl_data_p0;
   logic [SUR_GROUP_W-1:0]      map_group_p5;
   logic [SUR_LIM_W-1:0]        map_limits_p5;
+  logic                        map_long_sale_p5;
   logic [SUR_NOTIONAL_W-1:0]   ari_notional_p9;
   logic                        wot_ev_valid_p4;
   logic [15:0]                 wot_ev_account_p4;
   logic [15:0]                 wot_ev_symbol_p4;
   logic                        wot_ev_sell_p4;
+  logic                        wot_ev_short_p4;
   logic [1:0]                  wot_ev_close_p9;
   logic [63:0]                 wot_ev_leaves_p9;
   logic [127:0]                wot_ev_reserved_p9;
@@ -80,11 +85,13 @@ module tb_sur_exp;
     .ctl_data_p0     (ctl_data_p0),
     .map_group_p5    (map_group_p5),
     .map_limits_p5   (map_limits_p5),
+    .map_long_sale_p5   (map_long_sale_p5),
     .ari_notional_p9 (ari_notional_p9),
     .wot_ev_valid_p4    (wot_ev_valid_p4),
     .wot_ev_account_p4  (wot_ev_account_p4),
     .wot_ev_symbol_p4   (wot_ev_symbol_p4),
     .wot_ev_sell_p4     (wot_ev_sell_p4),
+    .wot_ev_short_p4    (wot_ev_short_p4),
     .wot_ev_close_p9    (wot_ev_close_p9),
     .wot_ev_leaves_p9   (wot_ev_leaves_p9),
     .wot_ev_reserved_p9 (wot_ev_reserved_p9),
@@ -118,6 +125,10 @@ module tb_sur_exp;
     logic [15:0]         account;
     logic [15:0]         symbol;
     bit                  buy;
+    // side 3, a sell with buy clear
+    bit                  short;
+    // the account record's long-sale flag
+    bit                  long_sale;
     logic [31:0]         qty;
     logic [11:0]         group;
     logic [63:0]         max_buy;
@@ -137,9 +148,12 @@ module tb_sur_exp;
     int                  handle;
     bit                  key_valid;
     logic [31:0]         leaves;
-    // table writes: the record written, and the status expected at P11
-    logic [255:0]        record;
+    // table writes: the record written (LOCATE: the delta in its low bits),
+    // and the status expected at P11
+    logic [RECORD_W-1:0] record;
     logic [3:0]          status;
+    // the reason seen at P10
+    logic [7:0]          reason;
   } op_t;
 
   // order records as sur_wot keeps them, one per accepted order
@@ -147,6 +161,7 @@ module tb_sur_exp;
     logic [15:0] account;
     logic [15:0] symbol;
     bit          buy;
+    bit          short;
     logic [31:0] leaves;
     logic [63:0] price;
     logic [63:0] reserved;
@@ -180,6 +195,8 @@ module tb_sur_exp;
     logic signed [63:0] net;
     logic [63:0]        buy;
     logic [63:0]        sell;
+    longint             locate;
+    logic [47:0]        short;
     bit                 sub;
   } position_t;
 
@@ -196,6 +213,7 @@ module tb_sur_exp;
   int           t_orders [ACCOUNTS];
   logic [127:0] t_credit [ACCOUNTS];
   logic signed [127:0] t_net [int];
+  longint       t_locate [int];
   int           event_count [string];
 
   // words holding an injected error: 0 clean, 1 single, 2 double
@@ -227,7 +245,7 @@ module tb_sur_exp;
   endfunction
 
   function automatic bit is_write(logic [SUR_OP_W-1:0] kind);
-    return kind == SUR_OP_CTL_EXP_WRITE || kind == SUR_OP_CTL_POS_WRITE;
+    return kind == SUR_OP_CTL_EXP_WRITE || kind == SUR_OP_CTL_POS_WRITE || kind == SUR_OP_CTL_LOCATE;
   endfunction
 
   function automatic bit is_control(logic [SUR_OP_W-1:0] kind);
@@ -278,6 +296,8 @@ module tb_sur_exp;
     logic signed [127:0] net;
     logic signed [127:0] open_buy;
     logic signed [127:0] open_sell;
+    logic signed [127:0] open_short;
+    logic signed [127:0] locate;
     logic signed [127:0] qty;
     logic signed [127:0] limit;
     bit found;
@@ -311,6 +331,12 @@ module tb_sur_exp;
     limit = $signed(op.max_position);
     if (op.buy ? (net + open_buy + qty > limit) : (-net + open_sell + qty > limit))
       return SUR_RSN_POSITION;
+    open_short = found ? $signed({80'd0, m_pos[key].short}) : 0;
+    locate = found ? 128'(m_pos[key].locate) : 0;
+    if (op.short && open_short + qty > locate)
+      return SUR_RSN_LOCATE;
+    if (!op.buy && !op.short && op.long_sale && net - (open_sell - open_short) - qty < 0)
+      return SUR_RSN_LONG_SALE;
     if (!found && m_taken[0][fold(key)] == SUR_POS_WAYS && m_taken[1][rfold(key)] == SUR_POS_WAYS)
       return SUR_RSN_POSITION_FULL;
     return SUR_RSN_NONE;
@@ -359,6 +385,16 @@ module tb_sur_exp;
       return 1'b0;
     key = key_of(r.account, r.symbol);
     return bad_pos[0][fold(key)] == 2 || bad_pos[1][rfold(key)] == 2;
+  endfunction
+
+  // a locate plus a delta, held at the ends of its range
+  function automatic longint locate_sum(longint locate, longint delta);
+    longint sum = locate + delta;
+    return sum > LOCATE_MAX ? LOCATE_MAX : sum < LOCATE_MIN ? LOCATE_MIN : sum;
+  endfunction
+
+  function automatic longint locate_field(logic [RECORD_W-1:0] record);
+    return longint'($signed(record[SUR_POS_LOCATE +: SUR_LOCATE_W]));
   endfunction
 
   // effects of a committed report: release, position and credit
@@ -415,9 +451,16 @@ module tb_sur_exp;
       m_pos[key].buy -= open;
     else
       m_pos[key].sell -= open;
+    if (r.short)
+      m_pos[key].short -= 48'(open);
     if (op.kind == SUR_OP_EV_FILL) begin
       m_pos[key].net += r.buy ? 64'(op.qty) : -64'(op.qty);
       t_net[key] += r.buy ? 128'(op.qty) : -128'(op.qty);
+    end
+    if (op.kind == SUR_OP_EV_FILL && r.short) begin
+      m_pos[key].locate = locate_sum(m_pos[key].locate, -longint'(op.qty));
+      t_locate[key] = locate_sum(t_locate[key], -longint'(op.qty));
+      event_count[m_pos[key].locate < 0 ? "short_fill_deficit" : "short_fill"]++;
     end
     bad_pos[m_pos[key].sub][set_of(key, m_pos[key].sub)] = 0;
   endfunction
@@ -440,7 +483,7 @@ module tb_sur_exp;
     int target;
     op = ops[id];
     ops[id].status = 4'b0000;
-    if (!account_ok(op) || (op.kind == SUR_OP_CTL_POS_WRITE && !symbol_ok(op))) begin
+    if (!account_ok(op) || (op.kind != SUR_OP_CTL_EXP_WRITE && !symbol_ok(op))) begin
       ops[id].status[3] = 1'b1;
       write_count["refused"]++;
       return;
@@ -469,6 +512,10 @@ module tb_sur_exp;
     ops[id].status[1] = single[0] || single[1];
     found = m_pos.exists(key);
     free = m_taken[0][set[0]] < SUR_POS_WAYS || m_taken[1][set[1]] < SUR_POS_WAYS;
+    if (op.kind == SUR_OP_CTL_LOCATE) begin
+      apply_locate(id, key, set, double, found, free);
+      return;
+    end
     // a pair not found may hide in a set with a double-bit error, so that
     // set is rewritten before a free way is taken
     if (found)
@@ -499,9 +546,11 @@ module tb_sur_exp;
     end
     if (!found) begin
       m_taken[target][set[target]]++;
-      m_pos[key] = '{net: 0, buy: 0, sell: 0, sub: target};
+      m_pos[key] = '{net: 0, buy: 0, sell: 0, locate: 0, short: 0, sub: target};
       if (!t_net.exists(key))
         t_net[key] = 0;
+      if (!t_locate.exists(key))
+        t_locate[key] = 0;
       write_count["new"]++;
     end else begin
       write_count["replace"]++;
@@ -509,6 +558,39 @@ module tb_sur_exp;
     m_pos[key].net  = op.record[SUR_POS_NET +: 64];
     m_pos[key].buy  = op.record[SUR_POS_OPEN_BUY +: 64];
     m_pos[key].sell = op.record[SUR_POS_OPEN_SELL +: 64];
+    m_pos[key].locate = locate_field(op.record);
+    m_pos[key].short = op.record[SUR_POS_OPEN_SHORT +: SUR_OPEN_SHORT_W];
+    bad_pos[target][set[target]] = 0;
+  endfunction
+
+  // A LOCATE adds its delta where it finds the pair in a clean set, creates
+  // the entry where an order would when no set has a double-bit error, and
+  // otherwise writes nothing.
+  function automatic void apply_locate(int id, int key, int set [2], bit double [2], bit found, bit free);
+    longint delta;
+    int target;
+    delta = longint'($signed(ops[id].record[SUR_LC_DELTA +: SUR_LOCATE_W]));
+    if (found && !double[m_pos[key].sub]) begin
+      target = m_pos[key].sub;
+      m_pos[key].locate = locate_sum(m_pos[key].locate, delta);
+      t_locate[key] = locate_sum(t_locate[key], delta);
+      write_count[double[!target] ? "locate_beside_double" : "locate_add"]++;
+    end else if (double[0] || double[1]) begin
+      write_count[found ? "locate_in_double" : "locate_double"]++;
+      return;
+    end else if (free) begin
+      target = m_taken[1][set[1]] < m_taken[0][set[0]];
+      m_taken[target][set[target]]++;
+      m_pos[key] = '{net: 0, buy: 0, sell: 0, locate: delta, short: 0, sub: target};
+      if (!t_net.exists(key))
+        t_net[key] = 0;
+      t_locate[key] = delta;
+      write_count["locate_new"]++;
+    end else begin
+      ops[id].status[2] = 1'b1;
+      write_count["locate_not_found"]++;
+      return;
+    end
     bad_pos[target][set[target]] = 0;
   endfunction
 
@@ -532,7 +614,7 @@ module tb_sur_exp;
     else
       m_sell[account] += op.notional;
     t_orders[account]++;
-    records.push_back('{account: op.account, symbol: op.symbol, buy: op.buy, leaves: op.qty,
+    records.push_back('{account: op.account, symbol: op.symbol, buy: op.buy, short: op.short, leaves: op.qty,
                         price: op.price, reserved: op.notional, live: 1'b1});
     bad_exp[account] = 0;
     if (!symbol_ok(op))
@@ -543,14 +625,21 @@ module tb_sur_exp;
       if (m_taken[sub][set_of(key, sub)] >= SUR_POS_WAYS)
         fail($sformatf("model: order on full key %07h committed", key));
       m_taken[sub][set_of(key, sub)]++;
-      m_pos[key] = '{net: 0, buy: 0, sell: 0, sub: sub};
+      m_pos[key] = '{net: 0, buy: 0, sell: 0, locate: 0, short: 0, sub: sub};
       t_net[key] = 0;
+      t_locate[key] = 0;
     end
     if (op.buy)
       m_pos[key].buy += op.qty;
     else
       m_pos[key].sell += op.qty;
+    if (op.short)
+      m_pos[key].short += 48'(op.qty);
     bad_pos[m_pos[key].sub][set_of(key, m_pos[key].sub)] = 0;
+  endfunction
+
+  function automatic int tally(int counts [string], string name);
+    return counts.exists(name) ? counts[name] : 0;
   endfunction
 
   function automatic void fail(string message);
@@ -568,7 +657,7 @@ module tb_sur_exp;
       desc[w*32 +: 32] = $urandom;
     desc[SUR_D_MSG +: 8]     = op.kind == SUR_OP_CANCEL ? SUR_MSG_CANCEL
                              : op.kind == SUR_OP_REPLACE ? SUR_MSG_REPLACE : SUR_MSG_NEW;
-    desc[SUR_D_SIDE +: 8]    = op.buy ? SUR_SIDE_BUY : SUR_SIDE_SELL;
+    desc[SUR_D_SIDE +: 8]    = op.short ? SUR_SIDE_SHORT : op.buy ? SUR_SIDE_BUY : SUR_SIDE_SELL;
     desc[SUR_D_ACCOUNT +: 16] = op.account;
     desc[SUR_D_SYMBOL +: 16] = op.symbol;
     desc[SUR_D_QTY +: 32]    = op.qty;
@@ -588,6 +677,7 @@ module tb_sur_exp;
       wot_ev_account_p4 = 'x;
       wot_ev_symbol_p4  = 'x;
       wot_ev_sell_p4    = 1'bx;
+      wot_ev_short_p4   = 1'bx;
       return;
     end
     if (!ops[id].key_valid) begin
@@ -595,6 +685,7 @@ module tb_sur_exp;
       wot_ev_account_p4 = $urandom;
       wot_ev_symbol_p4  = $urandom;
       wot_ev_sell_p4    = $urandom;
+      wot_ev_short_p4   = $urandom;
       return;
     end
     r = records[ops[id].handle];
@@ -602,6 +693,7 @@ module tb_sur_exp;
     wot_ev_account_p4 = r.account;
     wot_ev_symbol_p4  = r.symbol;
     wot_ev_sell_p4    = !r.buy;
+    wot_ev_short_p4   = r.short;
   endtask
 
   // sur_wot at P9: close, leaves and reservation as the record stands and
@@ -652,6 +744,9 @@ module tb_sur_exp;
       if (ops[id].kind == SUR_OP_CTL_POS_WRITE) begin
         ctl_data_p0[SUR_PW_SYMBOL +: 16] = ops[id].symbol;
         ctl_data_p0[SUR_POS_W-1:0] = ops[id].record[SUR_POS_W-1:0];
+      end else if (ops[id].kind == SUR_OP_CTL_LOCATE) begin
+        ctl_data_p0[SUR_PW_SYMBOL +: 16] = ops[id].symbol;
+        ctl_data_p0[SUR_LC_DELTA +: SUR_LOCATE_W] = ops[id].record[SUR_LC_DELTA +: SUR_LOCATE_W];
       end else if (ops[id].kind == SUR_OP_CTL_EXP_WRITE) begin
         ctl_data_p0[SUR_EXP_W-1:0] = ops[id].record[SUR_EXP_W-1:0];
       end else begin
@@ -667,10 +762,12 @@ module tb_sur_exp;
     for (int w = 0; w < (SUR_LIM_W + 31) / 32; w++)
       limits[w*32 +: 32] = $urandom;
     if (id < 0) begin
-      map_group_p5  = 'x;
-      map_limits_p5 = 'x;
+      map_group_p5     = 'x;
+      map_limits_p5    = 'x;
+      map_long_sale_p5 = 1'bx;
       return;
     end
+    map_long_sale_p5 = ops[id].long_sale;
     limits[SUR_LIM_MAX_BUY +: 64]      = ops[id].max_buy;
     limits[SUR_LIM_MAX_SELL +: 64]     = ops[id].max_sell;
     limits[SUR_LIM_CREDIT +: 64]       = ops[id].credit;
@@ -718,7 +815,8 @@ module tb_sur_exp;
       if (bad_exp[op.account] != 0)
         ecc_expected.push_back(report_of(bad_exp[op.account] == 2, SUR_TID_EXPOSURE, op.account));
     end
-    if ((is_order(op.kind) || op.kind inside {SUR_OP_CTL_POS_READ, SUR_OP_CTL_POS_WRITE} || is_report(op.kind))
+    if ((is_order(op.kind) || op.kind inside {SUR_OP_CTL_POS_READ, SUR_OP_CTL_POS_WRITE, SUR_OP_CTL_LOCATE}
+         || is_report(op.kind))
         && symbol_ok(op)) begin
       key = key_of(op.account, op.symbol);
       if (dut.u_pos.read_valid !== 1'b1 || dut.u_pos.read_set0 !== fold(key)
@@ -754,6 +852,7 @@ module tb_sur_exp;
       return;
     end
     expected = expect_reason(ops[id]);
+    ops[id].reason = exp_reason_p10;
     if (exp_reason_p10 !== expected || exp_fail_p10 !== (expected != SUR_RSN_NONE))
       fail($sformatf("op %0d kind %0d account %0d symbol %0d: reason %02h fail %b, expected %02h",
                      id, ops[id].kind, ops[id].account, ops[id].symbol, exp_reason_p10,
@@ -811,6 +910,8 @@ module tb_sur_exp;
         expected_data[SUR_POS_NET +: 64]       = m_pos[key].net;
         expected_data[SUR_POS_OPEN_BUY +: 64]  = m_pos[key].buy;
         expected_data[SUR_POS_OPEN_SELL +: 64] = m_pos[key].sell;
+        expected_data[SUR_POS_LOCATE +: SUR_LOCATE_W] = m_pos[key].locate[SUR_LOCATE_W-1:0];
+        expected_data[SUR_POS_OPEN_SHORT +: SUR_OPEN_SHORT_W] = m_pos[key].short;
       end else begin
         expected_status[2] = 1'b1;
       end
@@ -829,7 +930,7 @@ module tb_sur_exp;
                      op.kind, op.account, op.symbol, exp_ctl_status, expected_status));
     if (!expected_status[0] && exp_ctl_rdata !== expected_data)
       fail($sformatf("op %0d kind %0d account %0d symbol %0d: data %h, expected %h", id, op.kind,
-                     op.account, op.symbol, exp_ctl_rdata[255:0], expected_data[255:0]));
+                     op.account, op.symbol, exp_ctl_rdata[SUR_POS_W-1:0], expected_data[SUR_POS_W-1:0]));
   endfunction
 
   // operations that meet in consecutive slots, the later one at P9
@@ -923,6 +1024,8 @@ module tb_sur_exp;
     op.account      = 0;
     op.symbol       = 0;
     op.buy          = 1'b1;
+    op.short        = 1'b0;
+    op.long_sale    = 1'b0;
     op.qty          = 100;
     op.group        = 0;
     op.max_buy      = NO_LIMIT;
@@ -941,6 +1044,7 @@ module tb_sur_exp;
     op.leaves       = 0;
     op.record       = '0;
     op.status       = 4'b0000;
+    op.reason       = SUR_RSN_NONE;
     return op;
   endfunction
 
@@ -1571,35 +1675,77 @@ module tb_sur_exp;
     return op;
   endfunction
 
+  function automatic op_t locate_op(int account, int symbol, longint delta);
+    op_t op = blank_op();
+    op.kind    = SUR_OP_CTL_LOCATE;
+    op.account = account;
+    op.symbol  = symbol;
+    op.record[SUR_LC_DELTA +: SUR_LOCATE_W] = delta[SUR_LOCATE_W-1:0];
+    return op;
+  endfunction
+
+  // a short sale's quantity at or just past the locate still free
+  function automatic logic [31:0] near_locate(int key);
+    longint room = m_pos[key].locate - longint'(m_pos[key].short) + $urandom_range(0, 2) - 1;
+    return room < 1 ? 32'd1 : room > 1000000 ? 32'd1000000 : 32'(room);
+  endfunction
+
   // Orders and reports back to back over a few accounts and symbols, with
   // limits put around the serial state, so that every check and every
   // record hangs on the operations one and two ahead.
   task automatic run_events(int count, string mode);
     op_t op;
+    int a;
     int accounts [12];
     int symbols [12];
     int handle;
     int pick;
     int width;
+    int last_table;
+    bit long_sale [12];
     width = mode == "same_key" ? 1 : mode == "credit" ? 12 : 3;
     foreach (accounts[a])
       accounts[a] = $urandom_range(0, ACCOUNTS - 1);
     foreach (symbols[s])
       symbols[s] = $urandom_range(0, SYMBOLS - 1);
+    foreach (long_sale[a])
+      long_sale[a] = $urandom_range(0, 1);
+    last_table = -LAST_STAGE - 2;
     for (int i = 0; i < count; i++) begin
       wait_room();
       if ($urandom_range(0, 19) == 0)
         push_idle();
       pick = $urandom_range(0, 99);
       handle = pick < 35 ? -1 : pick_handle(-1);
+      // short sales: a third of the sells, the long-sale flag on half the
+      // accounts, and LOCATE commands on the same pairs, spaced as sur_csr
+      // spaces them
+      if (mode == "short" && pick >= 30 && pick < 35 && i - last_table <= LAST_STAGE + 1)
+        pick = 0;
       if (handle < 0) begin
-        op = priced_order(accounts[$urandom_range(0, width - 1)], symbols[$urandom_range(0, width - 1)],
-                          mode == "credit");
+        a = $urandom_range(0, width - 1);
+        op = priced_order(accounts[a], symbols[$urandom_range(0, width - 1)], mode == "credit");
         op.other_ok = $urandom_range(0, 9) != 0;
         if ($urandom_range(0, 2) == 0)
           edge_limits(op);
-        if (pick >= 30 && pick < 35)
-          op.kind = pick < 32 ? SUR_OP_CTL_EXP_READ : SUR_OP_CTL_POS_READ;
+        if (mode == "short") begin
+          op.long_sale = long_sale[a];
+          if (!op.buy && $urandom_range(0, 1))
+            op.short = 1'b1;
+          if (op.short && m_pos.exists(key_of(op.account, op.symbol)) && $urandom_range(0, 1))
+            op.qty = near_locate(key_of(op.account, op.symbol));
+          op.notional = 64'(op.qty) * op.price;
+        end
+        if (pick >= 30 && pick < 35) begin
+          last_table = i;
+          if (mode == "short" && pick < 34) begin
+            op = locate_op(op.account, op.symbol, longint'($urandom_range(0, 900)) - 300);
+            if ($urandom_range(0, 5) == 0)
+              op.symbol = symbols[$urandom_range(0, 11)];
+          end else begin
+            op.kind = pick < 32 ? SUR_OP_CTL_EXP_READ : SUR_OP_CTL_POS_READ;
+          end
+        end
       end else begin
         op = report_on(handle, mode);
       end
@@ -1722,6 +1868,339 @@ module tb_sur_exp;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Short sales
+  // ---------------------------------------------------------------------------
+
+  function automatic op_t side_order(int account, int symbol, int qty, int side, bit long_sale);
+    op_t op = blank_op();
+    op.account   = account;
+    op.symbol    = symbol;
+    op.qty       = qty;
+    op.buy       = side == 1;
+    op.short     = side == 3;
+    op.long_sale = long_sale;
+    op.price     = 10;
+    op.notional  = 64'(qty) * op.price;
+    return op;
+  endfunction
+
+  function automatic op_t fill_op(int handle, int qty);
+    op_t op = blank_op();
+    op.kind      = SUR_OP_EV_FILL;
+    op.handle    = handle;
+    op.key_valid = 1'b1;
+    op.qty       = qty;
+    op.price     = 10;
+    return op;
+  endfunction
+
+  // push an operation and give its index
+  function automatic int queue_op(op_t op);
+    if (!account_ok(op) || !symbol_ok(op))
+      op.other_ok = 1'b0;
+    ops.push_back(op);
+    pending.push_back(ops.size() - 1);
+    return ops.size() - 1;
+  endfunction
+
+  task automatic expect_seen(int id, logic [7:0] reason, string label);
+    if (ops[id].reason !== reason)
+      fail($sformatf("%s: reason %02h, expected %02h", label, ops[id].reason, reason));
+  endtask
+
+  task automatic expect_status(int id, logic [3:0] status, string label);
+    if (ops[id].status !== status)
+      fail($sformatf("%s: status %b, expected %b", label, ops[id].status, status));
+  endtask
+
+  // the handle an order took, after the pipeline has drained
+  function automatic int handle_of(int id);
+    for (int h = records.size() - 1; h >= 0; h--)
+      if (records[h].live && records[h].account == ops[id].account && records[h].symbol == ops[id].symbol
+          && records[h].leaves == ops[id].qty && records[h].short == ops[id].short)
+        return h;
+    return -1;
+  endfunction
+
+  // a symbol whose key has both candidate sets empty and clean
+  function automatic int fresh_symbol(int account);
+    int key;
+    for (int symbol = 100; symbol < SYMBOLS; symbol++) begin
+      key = key_of(account, symbol);
+      if (!m_pos.exists(key) && m_taken[0][fold(key)] == 0 && m_taken[1][rfold(key)] == 0
+          && bad_pos[0][fold(key)] == 0 && bad_pos[1][rfold(key)] == 0)
+        return symbol;
+    end
+    fail($sformatf("no symbol of account %0d has both position sets empty", account));
+    return 0;
+  endfunction
+
+  // Flips in the locate or open short of one way of a set, both in one
+  // 64-bit lane for a double.
+  task automatic inject_pos_short_fields(int sub, int set, int way, bit double);
+    int base;
+    int bit_a;
+    int bit_b;
+    base = way * POS_WAY_W + 1 + KEY_W + SUR_POS_LOCATE;
+    do begin
+      bit_a = base + $urandom_range(0, SUR_LOCATE_W + SUR_OPEN_SHORT_W - 1);
+      bit_b = base + $urandom_range(0, SUR_LOCATE_W + SUR_OPEN_SHORT_W - 1);
+    end while (bit_b == bit_a || bit_a / 64 != bit_b / 64);
+    if (!double)
+      bit_b = -1;
+    if (sub != 0)
+      dut.u_pos.gen_sub[1].u_table.inject(set, bit_a, bit_b);
+    else
+      dut.u_pos.gen_sub[0].u_table.inject(set, bit_a, bit_b);
+    bad_pos[sub][set] = double ? 2 : 1;
+  endtask
+
+  // The locate and long-sale checks, and the fills and LOCATE commands one
+  // slot ahead of an order that must see them.
+  task automatic run_short_cases();
+    op_t op;
+    int account;
+    int symbol;
+    int key;
+    int id [8];
+    int handle;
+    int keys [$];
+    int both [$];
+    int seed_key;
+    int set;
+    int sub;
+
+    // up to the locate and one past it, in consecutive slots
+    account = 30 % ACCOUNTS;
+    symbol = fresh_symbol(account);
+    id[0] = queue_op(locate_op(account, symbol, 150));
+    drain();
+    expect_status(id[0], 4'b0000, "LC1 LOCATE");
+    id[0] = queue_op(side_order(account, symbol, 100, 3, 1'b0));
+    id[1] = queue_op(side_order(account, symbol, 50, 3, 1'b0));
+    id[2] = queue_op(side_order(account, symbol, 1, 3, 1'b0));
+    id[3] = queue_op(side_order(account, symbol + 1, 1, 3, 1'b0));
+    drain();
+    expect_seen(id[0], SUR_RSN_NONE, "LC1 short 100");
+    expect_seen(id[1], SUR_RSN_NONE, "LC1 short 50 up to the locate");
+    expect_seen(id[2], SUR_RSN_LOCATE, "LC1 short 1 past the locate");
+    expect_seen(id[3], SUR_RSN_LOCATE, "LC1 short on a pair without an entry");
+
+    // the long-sale flag off and on; a short sale is not a long sale
+    account = 31 % ACCOUNTS;
+    symbol = fresh_symbol(account);
+    id[0] = queue_op(side_order(account, symbol, 100, 2, 1'b0));
+    id[1] = queue_op(side_order(account, symbol, 100, 2, 1'b1));
+    id[2] = queue_op(side_order(account, symbol, 300, 1, 1'b1));
+    drain();
+    expect_seen(id[0], SUR_RSN_NONE, "long sale, flag off");
+    expect_seen(id[1], SUR_RSN_LONG_SALE, "long sale, flag on, nothing held");
+    handle = handle_of(id[2]);
+    id[0] = queue_op(fill_op(handle, 300));
+    id[1] = queue_op(side_order(account, symbol, 200, 2, 1'b1));
+    id[2] = queue_op(side_order(account, symbol, 1, 2, 1'b1));
+    id[3] = queue_op(side_order(account, symbol, 50, 3, 1'b1));
+    drain();
+    expect_seen(id[1], SUR_RSN_NONE, "long sale covered by the fill just ahead");
+    expect_seen(id[2], SUR_RSN_LONG_SALE, "long sale one past the holding");
+    expect_seen(id[3], SUR_RSN_LOCATE, "short sale under the long-sale flag");
+    op = side_order(account, symbol, 1, 2, 1'b1);
+    op.max_position = 0;
+    id[1] = queue_op(op);
+    drain();
+    expect_seen(id[1], SUR_RSN_POSITION, "POSITION ranks ahead of LONG_SALE");
+
+    // LC2: a fill of 100 on S1, then S2 of 100 in the next slot
+    account = 32 % ACCOUNTS;
+    symbol = fresh_symbol(account);
+    id[0] = queue_op(locate_op(account, symbol, 150));
+    drain();
+    id[0] = queue_op(side_order(account, symbol, 100, 3, 1'b0));
+    drain();
+    handle = handle_of(id[0]);
+    id[0] = queue_op(fill_op(handle, 100));
+    id[1] = queue_op(side_order(account, symbol, 100, 3, 1'b0));
+    drain();
+    expect_seen(id[1], SUR_RSN_LOCATE, "LC2 short after a fill");
+    key = key_of(account, symbol);
+    if (m_pos[key].locate != 50 || m_pos[key].short != 0)
+      fail($sformatf("LC2: locate %0d open short %0d, expected 50 and 0", m_pos[key].locate, m_pos[key].short));
+
+    // LC2 with a LOCATE of -100 just ahead
+    account = 33 % ACCOUNTS;
+    symbol = fresh_symbol(account);
+    id[0] = queue_op(locate_op(account, symbol, 150));
+    drain();
+    id[0] = queue_op(side_order(account, symbol, 100, 3, 1'b0));
+    drain();
+    id[0] = queue_op(locate_op(account, symbol, -100));
+    id[1] = queue_op(side_order(account, symbol, 50, 3, 1'b0));
+    drain();
+    expect_seen(id[1], SUR_RSN_LOCATE, "LC2 short after a LOCATE of -100");
+    id[0] = queue_op(locate_op(account, symbol, 100));
+    id[1] = queue_op(side_order(account, symbol, 50, 3, 1'b0));
+    drain();
+    expect_seen(id[1], SUR_RSN_NONE, "short after a LOCATE of +100");
+
+    // an overfill just ahead closes the gap between open short and locate
+    account = 34 % ACCOUNTS;
+    symbol = fresh_symbol(account);
+    id[0] = queue_op(locate_op(account, symbol, 150));
+    drain();
+    id[0] = queue_op(side_order(account, symbol, 100, 3, 1'b0));
+    drain();
+    handle = handle_of(id[0]);
+    id[0] = queue_op(fill_op(handle, 150));
+    id[1] = queue_op(side_order(account, symbol, 10, 3, 1'b0));
+    drain();
+    expect_seen(id[1], SUR_RSN_LOCATE, "short after an overfill");
+
+    // LC4: the overfill leaves the locate at -50, and +50 funds nothing
+    account = 35 % ACCOUNTS;
+    symbol = fresh_symbol(account);
+    key = key_of(account, symbol);
+    id[0] = queue_op(locate_op(account, symbol, 100));
+    drain();
+    id[0] = queue_op(side_order(account, symbol, 100, 3, 1'b0));
+    drain();
+    handle = handle_of(id[0]);
+    id[0] = queue_op(fill_op(handle, 150));
+    drain();
+    if (m_pos[key].locate != -50 || m_pos[key].short != 0)
+      fail($sformatf("LC4: locate %0d open short %0d, expected -50 and 0", m_pos[key].locate, m_pos[key].short));
+    id[0] = queue_op(locate_op(account, symbol, 50));
+    id[1] = queue_op(side_order(account, symbol, 1, 3, 1'b0));
+    drain();
+    expect_seen(id[1], SUR_RSN_LOCATE, "LC4 short after +50 on -50");
+    push_read(SUR_OP_CTL_POS_READ, account, symbol);
+    drain();
+
+    // the locate held at both ends of its range, by commands and by a fill
+    account = 36 % ACCOUNTS;
+    symbol = fresh_symbol(account);
+    key = key_of(account, symbol);
+    id[0] = queue_op(locate_op(account, symbol, LOCATE_MAX));
+    drain();
+    id[0] = queue_op(locate_op(account, symbol, LOCATE_MAX));
+    drain();
+    if (m_pos[key].locate != LOCATE_MAX)
+      fail($sformatf("locate %0d after two steps of the maximum", m_pos[key].locate));
+    id[0] = queue_op(side_order(account, symbol, 100, 3, 1'b0));
+    drain();
+    handle = handle_of(id[0]);
+    id[0] = queue_op(locate_op(account, symbol, LOCATE_MIN));
+    drain();
+    id[0] = queue_op(locate_op(account, symbol, LOCATE_MIN));
+    drain();
+    id[0] = queue_op(fill_op(handle, 60));
+    drain();
+    if (m_pos[key].locate != LOCATE_MIN)
+      fail($sformatf("locate %0d after a fill at the minimum", m_pos[key].locate));
+    push_read(SUR_OP_CTL_POS_READ, account, symbol);
+    drain();
+
+    // LC5: a LOCATE on a pair not found beside a set with a double-bit error
+    account = 37 % ACCOUNTS;
+    symbol = fresh_symbol(account);
+    key = key_of(account, symbol);
+    hold = 1'b1;
+    inject_pos(0, fold(key), 1'b1);
+    @(posedge clk);
+    hold = 1'b0;
+    id[0] = queue_op(locate_op(account, symbol, 100));
+    drain();
+    expect_status(id[0], 4'b0001, "LC5 LOCATE beside a double");
+    if (m_pos.exists(key))
+      fail("LC5: the LOCATE created an entry");
+    id[0] = queue_op(side_order(account, symbol, 10, 3, 1'b0));
+    drain();
+    expect_seen(id[0], SUR_RSN_ECC, "LC5 short sale on the damaged set");
+
+    // a pair found in a clean set while its other set has a double-bit error
+    account = 38 % ACCOUNTS;
+    symbol = fresh_symbol(account);
+    key = key_of(account, symbol);
+    id[0] = queue_op(locate_op(account, symbol, 10));
+    drain();
+    sub = m_pos[key].sub;
+    hold = 1'b1;
+    inject_pos(!sub, set_of(key, !sub), 1'b1);
+    @(posedge clk);
+    hold = 1'b0;
+    id[0] = queue_op(locate_op(account, symbol, 5));
+    drain();
+    expect_status(id[0], 4'b0001, "LOCATE found beside a double");
+    if (m_pos[key].locate != 15)
+      fail($sformatf("LOCATE beside a double: locate %0d, expected 15", m_pos[key].locate));
+
+    // the pair held only in a set with a double-bit error: no write
+    hold = 1'b1;
+    inject_pos_short_fields(sub, set_of(key, sub), 0, 1'b1);
+    @(posedge clk);
+    hold = 1'b0;
+    id[0] = queue_op(locate_op(account, symbol, 5));
+    drain();
+    expect_status(id[0], 4'b0001, "LOCATE on a pair in a damaged set");
+    if (bad_pos[sub][set_of(key, sub)] != 2)
+      fail("LOCATE on a pair in a damaged set: the model wrote the set");
+
+    // single-bit errors in the locate and open short are corrected
+    account = 39 % ACCOUNTS;
+    symbol = fresh_symbol(account);
+    key = key_of(account, symbol);
+    id[0] = queue_op(locate_op(account, symbol, 400));
+    drain();
+    id[0] = queue_op(side_order(account, symbol, 100, 3, 1'b0));
+    drain();
+    sub = m_pos[key].sub;
+    hold = 1'b1;
+    inject_pos_short_fields(sub, set_of(key, sub), 0, 1'b0);
+    @(posedge clk);
+    hold = 1'b0;
+    id[0] = queue_op(side_order(account, symbol, 300, 3, 1'b0));
+    id[1] = queue_op(side_order(account, symbol, 1, 3, 1'b0));
+    drain();
+    expect_seen(id[0], SUR_RSN_NONE, "short up to the locate after a corrected flip");
+    expect_seen(id[1], SUR_RSN_LOCATE, "short past the locate after a corrected flip");
+    hold = 1'b1;
+    inject_pos_short_fields(sub, set_of(key, sub), 0, 1'b1);
+    @(posedge clk);
+    hold = 1'b0;
+    id[0] = queue_op(side_order(account, symbol, 1, 3, 1'b0));
+    drain();
+    expect_seen(id[0], SUR_RSN_ECC, "short on a double-bit error in the open short");
+    push_read(SUR_OP_CTL_POS_READ, account, symbol);
+    drain();
+    push_write(write_op(SUR_OP_CTL_POS_WRITE, account, symbol, true_position(key)), symbol);
+    drain();
+    push_read(SUR_OP_CTL_POS_READ, account, symbol);
+    drain();
+
+    // NOT_FOUND: both sets of the pair full
+    hash_kernel(2, both);
+    account = 40 % ACCOUNTS;
+    symbol = fresh_symbol(account);
+    seed_key = key_of(account, symbol);
+    keys.delete();
+    keys.push_back(seed_key);
+    for (int t = 0; t < 1000 && keys.size() < 2 * SUR_POS_WAYS + 1; t++) begin
+      key = seed_key ^ kernel_pick(both);
+      if (!(key inside {keys}) && (key >> SUR_ACCT_W) < SYMBOLS && !m_pos.exists(key))
+        keys.push_back(key);
+    end
+    if (keys.size() < 2 * SUR_POS_WAYS + 1)
+      fail("no nine keys share both position sets");
+    foreach (keys[k]) begin
+      id[0] = queue_op(locate_op(keys[k] & ((1 << SUR_ACCT_W) - 1), keys[k] >> SUR_ACCT_W, 20 + k));
+      drain();
+      expect_status(id[0], k < 2 * SUR_POS_WAYS ? 4'b0000 : 4'b0100, $sformatf("LOCATE %0d on shared sets", k));
+    end
+    if (write_count["locate_not_found"] == 0 || write_count["locate_double"] == 0
+        || write_count["locate_beside_double"] == 0 || write_count["locate_in_double"] == 0)
+      fail($sformatf("LOCATE outcomes not all reached: %p", write_count));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Table writes and scrub
   // ---------------------------------------------------------------------------
 
@@ -1732,7 +2211,7 @@ module tb_sur_exp;
     int bit_a;
     int bit_b;
     do begin
-      bit_a = $urandom_range(0, SUR_POS_WAYS - 1) * POS_WAY_W + 1 + KEY_W + $urandom_range(0, 3 * SUR_POSITION_W - 1);
+      bit_a = $urandom_range(0, SUR_POS_WAYS - 1) * POS_WAY_W + 1 + KEY_W + $urandom_range(0, SUR_POS_W - 1);
       bit_b = (bit_a / 64) * 64 + $urandom_range(0, 63);
     end while (bit_b == bit_a || bit_b >= POS_DATA_W || bit_b % POS_WAY_W < 1 + KEY_W);
     if (!double)
@@ -1745,8 +2224,8 @@ module tb_sur_exp;
   endtask
 
   // the exposure record that the live orders and the fills add up to
-  function automatic logic [255:0] true_exposure(int account, logic [11:0] group);
-    logic [255:0] record = '0;
+  function automatic logic [RECORD_W-1:0] true_exposure(int account, logic [11:0] group);
+    logic [RECORD_W-1:0] record = '0;
     int working = 0;
     foreach (records[h])
       if (records[h].live && records[h].account == account) begin
@@ -1763,27 +2242,30 @@ module tb_sur_exp;
   endfunction
 
   // the position record that the live orders and the fills add up to
-  function automatic logic [255:0] true_position(int key);
-    logic [255:0] record = '0;
+  function automatic logic [RECORD_W-1:0] true_position(int key);
+    logic [RECORD_W-1:0] record = '0;
     foreach (records[h])
       if (records[h].live && key_of(records[h].account, records[h].symbol) == key) begin
         if (records[h].buy)
           record[SUR_POS_OPEN_BUY +: 64] += records[h].leaves;
         else
           record[SUR_POS_OPEN_SELL +: 64] += records[h].leaves;
+        if (records[h].short)
+          record[SUR_POS_OPEN_SHORT +: SUR_OPEN_SHORT_W] += records[h].leaves;
       end
     record[SUR_POS_NET +: 64] = t_net.exists(key) ? t_net[key][63:0] : 64'd0;
+    record[SUR_POS_LOCATE +: SUR_LOCATE_W] = t_locate.exists(key) ? t_locate[key][SUR_LOCATE_W-1:0] : '0;
     return record;
   endfunction
 
-  function automatic logic [255:0] random_record();
-    logic [255:0] record;
-    for (int w = 0; w < 8; w++)
+  function automatic logic [RECORD_W-1:0] random_record();
+    logic [RECORD_W-1:0] record;
+    for (int w = 0; w < RECORD_W / 32; w++)
       record[w*32 +: 32] = $urandom;
     return record;
   endfunction
 
-  function automatic op_t write_op(logic [SUR_OP_W-1:0] kind, int account, int symbol, logic [255:0] record);
+  function automatic op_t write_op(logic [SUR_OP_W-1:0] kind, int account, int symbol, logic [RECORD_W-1:0] record);
     op_t op = blank_op();
     op.kind    = kind;
     op.account = account;
@@ -1958,6 +2440,7 @@ module tb_sur_exp;
           op.record[SUR_POS_OPEN_BUY +: 64] = $urandom_range(0, 5000);
           op.record[SUR_POS_OPEN_SELL +: 64] = $urandom_range(0, 5000);
           op.record[SUR_POS_NET +: 64] = $urandom_range(0, 1) ? 64'($urandom_range(0, 5000)) : -64'($urandom_range(0, 5000));
+          op.record[SUR_POS_OPEN_SHORT +: SUR_OPEN_SHORT_W] = $urandom_range(0, op.record[SUR_POS_OPEN_SELL +: 32]);
           push_write(op, symbol);
           push_read(SUR_OP_CTL_POS_READ, account, symbol);
           drain();
@@ -2246,6 +2729,7 @@ module tb_sur_exp;
     int r_working [ACCOUNTS];
     logic [127:0] q_buy [int];
     logic [127:0] q_sell [int];
+    logic [127:0] q_short [int];
     drain();
     if (ACCOUNTS <= 256) begin
       for (int a = 0; a < ACCOUNTS; a++)
@@ -2285,8 +2769,11 @@ module tb_sur_exp;
       if (!q_buy.exists(key)) begin
         q_buy[key] = 0;
         q_sell[key] = 0;
+        q_short[key] = 0;
       end
       r_working[records[h].account]++;
+      if (records[h].short)
+        q_short[key] += records[h].leaves;
       if (records[h].buy) begin
         r_buy[records[h].account] += records[h].reserved;
         q_buy[key] += records[h].leaves;
@@ -2306,7 +2793,12 @@ module tb_sur_exp;
       if (!q_buy.exists(key)) begin
         q_buy[key] = 0;
         q_sell[key] = 0;
+        q_short[key] = 0;
       end
+      if (128'(m_pos[key].short) != q_short[key])
+        fail($sformatf("key %07h: open short %0d, live short sales hold %0d", key, m_pos[key].short, q_short[key]));
+      if (m_pos[key].locate != t_locate[key])
+        fail($sformatf("key %07h: locate %0d, commands and fills sum to %0d", key, m_pos[key].locate, t_locate[key]));
       if ({64'd0, m_pos[key].buy} != q_buy[key] || {64'd0, m_pos[key].sell} != q_sell[key])
         fail($sformatf("key %07h: open quantities %0d/%0d, live orders hold %0d/%0d", key, m_pos[key].buy,
                        m_pos[key].sell, q_buy[key], q_sell[key]));
@@ -2424,6 +2916,8 @@ module tb_sur_exp;
       "ev_group_move": run_ev_group_move(count);
       "ev_ecc": run_ev_ecc(count);
       "writes": run_writes(count);
+      "short_cases": run_short_cases();
+      "ev_short": run_events(count, "short");
       "findings": run_findings(count);
       "scrub": run_scrub(count);
       default: fail($sformatf("unknown scenario %s", scenario));
@@ -2449,6 +2943,12 @@ module tb_sur_exp;
                event_count["saturate_product"], event_count["saturate_sum"]);
     if (write_count.size() != 0)
       $display("writes: %p", write_count);
+    $display("short sales: %0d orders failing LOCATE, %0d failing LONG_SALE, %0d fills of short sales (%0d leaving a deficit)",
+             reason_count[SUR_RSN_LOCATE], reason_count[SUR_RSN_LONG_SALE], tally(event_count, "short_fill"),
+             tally(event_count, "short_fill_deficit"));
+    if (scenario == "ev_short" && (reason_count[SUR_RSN_LOCATE] == 0 || reason_count[SUR_RSN_LONG_SALE] == 0
+                                   || tally(event_count, "short_fill") == 0 || tally(write_count, "locate_add") == 0))
+      fail("short sales never failed LOCATE or LONG_SALE, were never filled, or met no LOCATE");
     if (scenario == "ev_credit" && (event_count["saturate_product"] == 0 || event_count["saturate_sum"] == 0))
       fail("credit use never saturated by a product alone, or never by a sum");
     if (scenario == "ev_same_key" && (event_count["pair_record"] == 0 || event_count["pair_order"] == 0))

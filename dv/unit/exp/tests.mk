@@ -175,3 +175,26 @@ exp_symbols_random_TOP := tb_sur_exp
 exp_symbols_random_C :=
 exp_symbols_random_ARGS := +scenario=random +count=3000
 exp_symbols_random_SEEDS := 1
+
+# Short sales: the locate and long-sale checks, fills and LOCATE commands
+# one slot ahead, saturation, and LOCATE outcomes beside double-bit errors
+TESTS += exp_short_cases
+exp_short_cases_FILES := dv/unit/exp/exp.f
+exp_short_cases_TOP := tb_sur_exp
+exp_short_cases_C :=
+exp_short_cases_ARGS := +scenario=short_cases +count=1
+exp_short_cases_SEEDS := 1
+
+TESTS += exp_ev_short
+exp_ev_short_FILES := dv/unit/exp/exp_sets256.f
+exp_ev_short_TOP := tb_sur_exp
+exp_ev_short_C :=
+exp_ev_short_ARGS := +scenario=ev_short +count=6000
+exp_ev_short_SEEDS := 1 2
+
+TESTS += exp_ev_short_same_sets
+exp_ev_short_same_sets_FILES := dv/unit/exp/exp.f
+exp_ev_short_same_sets_TOP := tb_sur_exp
+exp_ev_short_same_sets_C :=
+exp_ev_short_same_sets_ARGS := +scenario=ev_short +count=4000
+exp_ev_short_same_sets_SEEDS := 1
