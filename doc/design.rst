@@ -342,6 +342,61 @@ positions, so no sum wraps. An event moves each open side by one three-input add
 the reservation less the amount, see `Event reconciler`_), and it writes a position only where it finds the key, so
 it never claims a way.
 
+Short sales
+^^^^^^^^^^^
+
+Release 1.1 widens the position record to 288 bits. The signed 48-bit locate and the 48-bit open short follow the
+open sell quantity, so a way grows to 317 bits and a set to 1,268 data bits and 160 check bits. At full size
+``sur_ram_sp`` now builds each bank of 4,096 words from 2 x 37 ``fakeram7_2048x39`` (592 macros for both
+sub-tables), and at the 1,024 sets of the layout and ``pnr/params`` each bank of 256 words from 6
+``fakeram7_256x256`` (48 macros). A bank now holds more than 4,096 bits at every depth from 16 sets up, so the
+position tables are never built in flops. The new fields travel with the rest of the record through the ECC, the
+write buffer, the P8 merge and the chained record, so a fill or a LOCATE command one slot ahead is seen exactly
+as a net or open quantity would be.
+
+Side 3 is a sell wherever a side matters (``OPEN_SELL``, ``CREDIT``, ``POSITION``), and it also sets a short flag
+that runs down the stage record. An event takes its short flag from ``wot_ev_short_p4`` at P4, as it takes its side.
+The two new checks compare the start record of each version with the order's quantity alone, as ``POSITION`` does:
+
+===============  ==============================================================  ==========================
+Check            Fails when                                                      Width
+===============  ==============================================================  ==========================
+``LOCATE``       short sale and locate - open short < *Q*                        50 bits, signed
+``LONG_SALE``    side 2, ``map_long_sale_p5`` set and                            67 bits, signed
+                 net + open short - open sell < *Q*
+===============  ==============================================================  ==========================
+
+The long-sale flag arrives at P5 with the limits and is delayed to P9. Among the reasons of ``sur_exp`` the order is
+``ECC``, the exposure reasons, ``POSITION``, ``LOCATE``, ``LONG_SALE``, then ``POSITION_FULL``. Both reasons feed
+the same registered pair as before, so the loop at P10 is unchanged. In the full-size run of ``make synth
+SYNTH_RUNS=sur_exp`` at eaede9f the worst slack was +44 ps, on the path from ``vdt_commit_p11`` into the P10 record
+of ``sur_exp_acc``, which the release did not change, and the decision register ``chain_fail10_q`` had 377 ps of
+slack before repair.
+
+The effects follow the open sell quantity. Whatever moves the open sell quantity of a short sale moves its open
+short by the same amount: the quantity of an accepted order, the leaves of a close, the part of *q* that a fill's
+leaves cover and ``L - L'`` of the second REPLACE_ACK operation. A fill of a short sale also subtracts the whole
+*q* from the locate. The locate sum is 50 bits wide and saturates at -2^47 and 2^47-1, so an overfill leaves the
+locate below zero. For example, with a locate of 100 and a short sale of 100 working, a fill of 150 leaves the open
+short at 0 and the locate at -50, and a LOCATE of +50 then brings the locate to 0, which funds nothing.
+
+The LOCATE command (``SUR_OP_CTL_LOCATE``) runs as a POSITION write does, with the account in ``ctl_addr_p0``, the
+symbol in ``ctl_data_p0`` at ``SUR_PW_SYMBOL`` and the delta at ``SUR_LC_DELTA``, which it reads at P9. It adds the
+delta to the chained record like a fill, so it never rebuilds a set. The kind alone selects it, because
+``sur_exp`` has no ``ctl_table_p0``.
+
+===========================================  ======================================  ======================================
+Candidate sets of the pair                   Write                                   Status
+===========================================  ======================================  ======================================
+Found in a set without a double-bit error    the way, locate + delta                 ``DOUBLE`` when the other set has one
+Not found, no double-bit error, a free way   a new way with the delta as its locate  none
+Not found, a double-bit error in either set  nothing                                 ``DOUBLE``
+Not found, both sets full                    nothing                                 ``NOT_FOUND``
+===========================================  ======================================  ======================================
+
+A key seen only in a set with a double-bit error counts as not found. ``SINGLE`` is set as for any command, and
+every finding goes to the report queue. An account or symbol out of range gives ``BAD_CMD`` as for a POSITION write.
+
 Locks
 ~~~~~
 

@@ -220,7 +220,7 @@ Pending    sur_wot   25     1,024 (256 words)     1,024       256 x 25      4 ``
 Free list  sur_wot   40     any                   1,024       1,024 x 40    8 ``fakeregfile_128x64``
 EXECID     sur_wot   158    fixed                 2,048       512 x 158     40 ``fakeram7_256x32``
 EXPOSURE   sur_exp   252    128 (32 words)        128         32 x 252      4 ``fakeram7_256x256``
-POSITION   sur_exp   996    32 sets (8 words)     1,024       256 x 996     32 ``fakeram7_256x256``
+POSITION   sur_exp   1,428  16 sets (4 words)     1,024       256 x 1,428   48 ``fakeram7_256x256``
 =========  ========  =====  ====================  ==========  ============  ===================================
 
 ``ORDERS`` sizes both the order records and the pending words, and the pending word sets its floor, because 512
@@ -231,7 +231,9 @@ EXECID filter has 2,048 sets at every size (``SUR_EXECID_SETS``), so it cannot s
 ``POS_SETS`` stays at 1,024 because synthesis misses the clock on its estimate below that, which stops ``make
 pnr-one``. With ``ACCOUNTS`` at 128 it missed by 149 ps at 32 sets, 225 ps at 256 and 184 ps at 512, each time
 on the path from ``wot_ev_close_p9`` into the P10 record of ``u_pos`` (``own_record10_q``), and met with 37 ps at
-1,024. Every one of those depths has the same 32 POSITION macros.
+1,024. Every one of those depths had the same 32 POSITION macros. Release 1.1 added the locate and open short to
+the position word, which made the POSITION word 1,428 bits with its check bits (996 before), so 1,024 sets now take
+48 macros. The synthesis and layout figures of this section are from before that change and were not repeated.
 
 The earlier depths (``ORDERS`` 2,048, ``INDEX_SETS`` 512, ``ACCOUNTS`` 1,024) already kept every table in macros,
 112 in ``sur_wot`` and 36 in ``sur_exp``. The size of the two units does not come from flop banks but from their
