@@ -2176,6 +2176,32 @@ module tb_sur_exp;
     push_read(SUR_OP_CTL_POS_READ, account, symbol);
     drain();
 
+    // a LOCATE and an order that both create the pair, in adjacent slots,
+    // either way round: one entry
+    account = 41 % ACCOUNTS;
+    symbol = fresh_symbol(account);
+    key = key_of(account, symbol);
+    id[0] = queue_op(locate_op(account, symbol, 100));
+    id[1] = queue_op(side_order(account, symbol, 100, 3, 1'b0));
+    drain();
+    expect_seen(id[1], SUR_RSN_NONE, "short right behind the LOCATE that created its pair");
+    if (m_taken[0][fold(key)] + m_taken[1][rfold(key)] != 1)
+      fail("LOCATE then order: the pair does not hold exactly one way");
+    symbol = fresh_symbol(account);
+    key = key_of(account, symbol);
+    id[0] = queue_op(side_order(account, symbol, 100, 1, 1'b0));
+    id[1] = queue_op(locate_op(account, symbol, 70));
+    id[2] = queue_op(side_order(account, symbol, 70, 3, 1'b0));
+    id[3] = queue_op(side_order(account, symbol, 1, 3, 1'b0));
+    drain();
+    expect_status(id[1], 4'b0000, "LOCATE right behind the order that created its pair");
+    expect_seen(id[2], SUR_RSN_NONE, "short up to a locate made one slot ahead");
+    expect_seen(id[3], SUR_RSN_LOCATE, "short past a locate made two slots ahead");
+    if (m_taken[0][fold(key)] + m_taken[1][rfold(key)] != 1 || m_pos[key].locate != 70)
+      fail("order then LOCATE: the pair does not hold one way with a locate of 70");
+    push_read(SUR_OP_CTL_POS_READ, account, symbol);
+    drain();
+
     // NOT_FOUND: both sets of the pair full
     hash_kernel(2, both);
     account = 40 % ACCOUNTS;
