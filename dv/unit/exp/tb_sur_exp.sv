@@ -2202,6 +2202,16 @@ module tb_sur_exp;
     push_read(SUR_OP_CTL_POS_READ, account, symbol);
     drain();
 
+    // refused: an account or a symbol out of range
+    id[0] = queue_op(locate_op(ACCOUNTS + 3, 5, 100));
+    drain();
+    expect_status(id[0], 4'b1000, "LOCATE of an account out of range");
+    if (SYMBOLS < 65536) begin
+      id[0] = queue_op(locate_op(3, SYMBOLS + 1, 100));
+      drain();
+      expect_status(id[0], 4'b1000, "LOCATE of a symbol out of range");
+    end
+
     // NOT_FOUND: both sets of the pair full
     hash_kernel(2, both);
     account = 40 % ACCOUNTS;

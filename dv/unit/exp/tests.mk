@@ -185,6 +185,13 @@ exp_short_cases_C :=
 exp_short_cases_ARGS := +scenario=short_cases +count=1
 exp_short_cases_SEEDS := 1
 
+TESTS += exp_short_cases_sets256
+exp_short_cases_sets256_FILES := dv/unit/exp/exp_sets256.f
+exp_short_cases_sets256_TOP := tb_sur_exp
+exp_short_cases_sets256_C :=
+exp_short_cases_sets256_ARGS := +scenario=short_cases +count=1
+exp_short_cases_sets256_SEEDS := 1
+
 TESTS += exp_ev_short
 exp_ev_short_FILES := dv/unit/exp/exp_sets256.f
 exp_ev_short_TOP := tb_sur_exp
