@@ -1955,6 +1955,32 @@ module tb_sur_exp;
     bad_pos[sub][set] = double ? 2 : 1;
   endtask
 
+  // A LOCATE alone, then again right behind an accepted order on a key of
+  // other sets, so that both versions of its outcome are used.
+  task automatic locate_both(int account, int symbol, longint delta, logic [3:0] status, string label);
+    op_t op;
+    int id;
+    int other;
+    id = queue_op(locate_op(account, symbol, delta));
+    drain();
+    expect_status(id, status, label);
+    other = key_of(account, 0);
+    for (int s = 0; s < 64; s++) begin
+      other = key_of(account, s);
+      if (fold(other) != fold(key_of(account, symbol)) && rfold(other) != rfold(key_of(account, symbol))
+          && bad_pos[0][fold(other)] == 0 && bad_pos[1][rfold(other)] == 0
+          && (m_pos.exists(other) || m_taken[0][fold(other)] < SUR_POS_WAYS || m_taken[1][rfold(other)] < SUR_POS_WAYS))
+        break;
+    end
+    op = side_order(account, other >> SUR_ACCT_W, 1, 1, 1'b0);
+    id = queue_op(op);
+    id = queue_op(locate_op(account, symbol, delta));
+    drain();
+    if (!ops[id - 1].commit)
+      fail($sformatf("%s: the order ahead was not accepted", label));
+    expect_status(id, status, {label, " behind an order"});
+  endtask
+
   // The locate and long-sale checks, and the fills and LOCATE commands one
   // slot ahead of an order that must see them.
   task automatic run_short_cases();
@@ -2107,9 +2133,7 @@ module tb_sur_exp;
     inject_pos(0, fold(key), 1'b1);
     @(posedge clk);
     hold = 1'b0;
-    id[0] = queue_op(locate_op(account, symbol, 100));
-    drain();
-    expect_status(id[0], 4'b0001, "LC5 LOCATE beside a double");
+    locate_both(account, symbol, 100, 4'b0001, "LC5 LOCATE beside a double");
     if (m_pos.exists(key))
       fail("LC5: the LOCATE created an entry");
     id[0] = queue_op(side_order(account, symbol, 10, 3, 1'b0));
@@ -2127,20 +2151,16 @@ module tb_sur_exp;
     inject_pos(!sub, set_of(key, !sub), 1'b1);
     @(posedge clk);
     hold = 1'b0;
-    id[0] = queue_op(locate_op(account, symbol, 5));
-    drain();
-    expect_status(id[0], 4'b0001, "LOCATE found beside a double");
-    if (m_pos[key].locate != 15)
-      fail($sformatf("LOCATE beside a double: locate %0d, expected 15", m_pos[key].locate));
+    locate_both(account, symbol, 5, 4'b0001, "LOCATE found beside a double");
+    if (m_pos[key].locate != 20)
+      fail($sformatf("LOCATE beside a double: locate %0d, expected 20", m_pos[key].locate));
 
     // the pair held only in a set with a double-bit error: no write
     hold = 1'b1;
     inject_pos_short_fields(sub, set_of(key, sub), 0, 1'b1);
     @(posedge clk);
     hold = 1'b0;
-    id[0] = queue_op(locate_op(account, symbol, 5));
-    drain();
-    expect_status(id[0], 4'b0001, "LOCATE on a pair in a damaged set");
+    locate_both(account, symbol, 5, 4'b0001, "LOCATE on a pair in a damaged set");
     if (bad_pos[sub][set_of(key, sub)] != 2)
       fail("LOCATE on a pair in a damaged set: the model wrote the set");
 
@@ -2227,10 +2247,39 @@ module tb_sur_exp;
     if (keys.size() < 2 * SUR_POS_WAYS + 1)
       fail("no nine keys share both position sets");
     foreach (keys[k]) begin
-      id[0] = queue_op(locate_op(keys[k] & ((1 << SUR_ACCT_W) - 1), keys[k] >> SUR_ACCT_W, 20 + k));
-      drain();
-      expect_status(id[0], k < 2 * SUR_POS_WAYS ? 4'b0000 : 4'b0100, $sformatf("LOCATE %0d on shared sets", k));
+      if (k < 2 * SUR_POS_WAYS) begin
+        id[0] = queue_op(locate_op(keys[k] & ((1 << SUR_ACCT_W) - 1), keys[k] >> SUR_ACCT_W, 20 + k));
+        drain();
+        expect_status(id[0], 4'b0000, $sformatf("LOCATE %0d on shared sets", k));
+      end else begin
+        locate_both(keys[k] & ((1 << SUR_ACCT_W) - 1), keys[k] >> SUR_ACCT_W, 20 + k, 4'b0100,
+                    "LOCATE on two full sets");
+      end
     end
+    // A LOCATE that creates its pair, and right behind it an order that
+    // creates another pair of the same sets: two ways.
+    account = 42 % ACCOUNTS;
+    symbol = fresh_symbol(account);
+    seed_key = key_of(account, symbol);
+    keys.delete();
+    keys.push_back(seed_key);
+    for (int t = 0; t < 1000 && keys.size() < 2 * SUR_POS_WAYS + 1; t++) begin
+      key = seed_key ^ kernel_pick(both);
+      if (!(key inside {keys}) && (key >> SUR_ACCT_W) < SYMBOLS && !m_pos.exists(key))
+        keys.push_back(key);
+    end
+    for (int k = 0; k + 1 < keys.size(); k += 2) begin
+      id[0] = queue_op(locate_op(keys[k] & ((1 << SUR_ACCT_W) - 1), keys[k] >> SUR_ACCT_W, 30));
+      id[1] = queue_op(side_order(keys[k+1] & ((1 << SUR_ACCT_W) - 1), keys[k+1] >> SUR_ACCT_W, 10, 1, 1'b0));
+      drain();
+      expect_status(id[0], 4'b0000, "LOCATE ahead of an order on the same sets");
+      expect_seen(id[1], SUR_RSN_NONE, "order behind a LOCATE on the same sets");
+    end
+    foreach (keys[k]) begin
+      push_read(SUR_OP_CTL_POS_READ, keys[k] & ((1 << SUR_ACCT_W) - 1), keys[k] >> SUR_ACCT_W);
+      drain();
+    end
+
     if (write_count["locate_not_found"] == 0 || write_count["locate_double"] == 0
         || write_count["locate_beside_double"] == 0 || write_count["locate_in_double"] == 0)
       fail($sformatf("LOCATE outcomes not all reached: %p", write_count));
