@@ -9,7 +9,7 @@ MUTANT_PROOFS := M003:exp_acc_history.sby M005:exp_pos_second_key.sby \
                  M064:rec_ram_decode_reset.sby M069:ecc_q_widths.sby \
                  M072:arith_notional_reset.sby M080:crc32_beat1.eqy M080:crc32_beat2.eqy \
                  M085:thr_match_reset.sby \
-                 M095:wot_view_pend_link.sby
+                 M095:wot_view_pend_link.sby M111:exp_locate_missing.sby
 
 .PHONY: mutants-eqy
 mutants-eqy:
