@@ -104,24 +104,23 @@ module tb_top #(
       env.sb.cov.stalls(u_dut.u_evt.backlog >= SUR_EVT_MARK, {u_dut.thr_stall, u_dut.wsh_stall, u_dut.exp_stall,
                                                               u_dut.wot_stall, u_dut.ari_stall, u_dut.map_stall});
 
-  // test
-  initial begin
-    sur_cfg  cfg;
+  // The reference model alone, against the worked examples and the exchange agent
+  task automatic run_model_check(sur_cfg cfg);
+    sur_model_check check;
+    check = new(cfg);
+    void'(check.run());
+    check.exchange_loop(u_if, 1500, 1'b0);
+    check.exchange_loop(u_if, 1000, 1'b1);
+    if (check.errors == 0)
+      $display("TEST PASSED");
+    else
+      $display("TEST FAILED");
+    $finish;
+  endtask
+
+  task automatic run_test(sur_cfg cfg);
     sur_test test;
     longint  max_cycles;
-    cfg = new(ACCOUNTS, GROUPS, LIMITS, SYMBOLS, ORDERS, INDEX_SETS, POS_SETS, WASH_SETS);
-    if (cfg.test_name == "model_check") begin
-      sur_model_check check;
-      check = new(cfg);
-      void'(check.run());
-      check.exchange_loop(u_if, 1500, 1'b0);
-      check.exchange_loop(u_if, 1000, 1'b1);
-      if (check.errors == 0)
-        $display("TEST PASSED");
-      else
-        $display("TEST FAILED");
-      $finish;
-    end
     env = new(cfg, u_if);
     env.start();
     test = sur_make_test(cfg.test_name, env);
@@ -132,6 +131,7 @@ module tb_top #(
     if (test == null) begin
       $error("unknown test '%s' (+test=NAME)", cfg.test_name);
       $finish;
+      return;
     end
     max_cycles = 2_000_000;
     void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -146,6 +146,17 @@ module tb_top #(
       end
     join_any
     env.finish();
+  endtask
+
+  // Test. Under the Verilator build a process goes on after its $finish, so the model check and
+  // the tests are kept in separate branches and nothing follows either.
+  initial begin
+    sur_cfg cfg;
+    cfg = new(ACCOUNTS, GROUPS, LIMITS, SYMBOLS, ORDERS, INDEX_SETS, POS_SETS, WASH_SETS);
+    if (cfg.test_name == "model_check")
+      run_model_check(cfg);
+    else
+      run_test(cfg);
   end
 
 `ifndef SUR_MEM_PATHS_STUB
