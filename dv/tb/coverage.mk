@@ -47,8 +47,10 @@ top_evt_lifecycle_COVERAGE_ARGS  := +test=evt_lifecycle $(COVERAGE_KEY_SIZES)
 top_evt_lifecycle_COVERAGE_TIMEOUT := 900
 top_wash_table_COVERAGE_ARGS     := +test=wash_table
 
-# Shortened runs. The test plan (section Coverage) gives the reason for each.
+# Shortened runs. The test plan (section Coverage) gives the reason for each. top_long at full size
+# took 387 s of wall time for 167 s of processor time on a loaded machine, so it gets 900 s.
 top_long_COVERAGE_ARGS       := +test=long +orders=6000 +max_cycles=400000
+top_long_COVERAGE_TIMEOUT    := 900
 top_long_hot_COVERAGE_ARGS   := +test=long_hot +orders=6000 +max_cycles=400000 $(COVERAGE_SIZES)
 top_evt_random_COVERAGE_ARGS := +test=evt_random +orders=4000 $(COVERAGE_SIZES)
 top_ecc_COVERAGE_ARGS        := +test=ecc +ecc_bit_step=9 $(COVERAGE_SIZES)
@@ -59,9 +61,13 @@ top_ecc_COVERAGE_ARGS        := +test=ecc +ecc_bit_step=9 $(COVERAGE_SIZES)
 # one function of about 26,000 lines in the scrubber of each wash table, which gcc did not finish
 # in 36 minutes at -O1, so the scrubbers are compiled at -O0 first. Settle and reset code runs
 # once and is built at -O0.
+#
+# The converge limit is raised from Verilator's 10,000 because the read-back tasks of the table
+# wrappers end with #0, and each #0 is one pass of the inactive region. The book check of top_long
+# reads every POSITION way in one time step, 131,072 at full size, and stopped with DIDNOTCONVERGE.
 COVERAGE_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
   --x-initial unique -Wno-fatal -Wno-lint -Wno-style -fno-inline --unroll-count 4 --unroll-stmts 200 \
-  --output-split 20000 --output-split-cfuncs 2000 --output-groups 64
+  --output-split 20000 --output-split-cfuncs 2000 --output-groups 64 --converge-limit 262144
 COVERAGE_OPT       ?= -O1
 COVERAGE_CXX       := OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COVERAGE_RUNARGS   := +verilator+error+limit+10000 +verilator+coverage+file+coverage.dat
