@@ -243,6 +243,8 @@ class sur_test_cover_wash extends sur_test_wash_set_full;
 
   // The 48 keys of top_wash_set_full, each on an account of its own. The keys that find both
   // sets full take the four policy values in turn, the first four as buys and the others as sells.
+  // Several keys share a group, so the policy is written just ahead of each such order, once the
+  // orders before it have their verdicts.
   task set_full();
     int            sets0[2];
     int            sets1[3];
@@ -253,6 +255,8 @@ class sur_test_cover_wash extends sur_test_wash_set_full;
     int            reasons[$];
     int            full_count;
     bit            have_symbol[int];
+    string         policies[4] = '{"reject_new", "cancel_old", "both", "value_3"};
+    string         sides[2] = '{"buy", "sell"};
 
     if (!choose_sets(6, env.cfg.groups, sets0, sets1, pair_keys))
       return;
@@ -295,10 +299,6 @@ class sur_test_cover_wash extends sur_test_wash_set_full;
       info.valid = 1'b1;
       info.kill  = 1'b0;
       env.put_account(info);
-      if (reasons[i] == SUR_RSN_WASH_SET_FULL) begin
-        env.put_group(group, full_count % 4);
-        full_count++;
-      end
       if (!have_symbol.exists(symbol)) begin
         env.simple_symbol(symbol, 0, 0, 100_000_000, 1000);
         have_symbol[symbol] = 1'b1;
@@ -312,6 +312,9 @@ class sur_test_cover_wash extends sur_test_wash_set_full;
       bit sell = 1'b0;
       if (reasons[i] == SUR_RSN_WASH_SET_FULL) begin
         sell = full_count >= 4;
+        env.wait_quiet();
+        env.put_group(order_keys[i][25:14], full_count % 4);
+        env.wait_quiet();
         full_count++;
       end
       expect_order(env.order(i % 16, 2000 + i, order_keys[i][13:0], sell, 100, 100_000_000), reasons[i],
@@ -319,7 +322,15 @@ class sur_test_cover_wash extends sur_test_wash_set_full;
     end
     if (full_count != 8)
       error($sformatf("%0d keys find both sets full, expected 8", full_count));
-    env.wait_quiet();
+    expect_gates(0, "keys that find both sets full");
+
+    // both sides under every policy value, counted by this run alone
+    foreach (policies[p])
+      if (env.sb.cov.hits[{"cg_wash.x_policy_outcome.", policies[p], ".set_full"}] == 0)
+        error($sformatf("no WASH_SET_FULL verdict under %s", policies[p]));
+    foreach (sides[s])
+      if (env.sb.cov.hits[{"cg_wash.x_outcome_side.set_full.", sides[s]}] == 0)
+        error($sformatf("no WASH_SET_FULL verdict of a %s", sides[s]));
   endtask
 
   task body();
