@@ -15,6 +15,9 @@
 `define SUR_MEM_BITS_GROUP              tb_top.u_dut.u_map.u_group.WORD_W
 `define SUR_MEM_INJECT_SYMBOL(a, x, y)  tb_top.u_dut.u_arith.u_symbol.inject(a, x, y)
 `define SUR_MEM_BITS_SYMBOL             tb_top.u_dut.u_arith.u_symbol.WORD_W
+// The reference fields of a SYMBOL word are a RAM of their own, with the same address
+`define SUR_MEM_INJECT_REFERENCE(a, x, y) tb_top.u_dut.u_arith.u_reference.inject(a, x, y)
+`define SUR_MEM_BITS_REFERENCE          tb_top.u_dut.u_arith.u_reference.WORD_W
 `define SUR_MEM_INJECT_LOCK(a, x, y)    tb_top.u_dut.u_map.u_lock.inject(a, x, y)
 `define SUR_MEM_BITS_LOCK               tb_top.u_dut.u_map.u_lock.WORD_W
 `define SUR_MEM_INJECT_EXPOSURE(a, x, y) tb_top.u_dut.u_exp.u_acc.u_table.inject(a, x, y)
@@ -71,3 +74,21 @@
 // assertion that R moves by one at most
 `define SUR_THR_REFILLS                 tb_top.u_dut.u_thr.count_q
 `define SUR_THR_REFILL_STEP             tb_top.u_dut.u_thr.u_thr_chk.a_refill_step
+
+// The stall request of single tables, at the mark of their write buffers
+`define SUR_TBL_STALL_EXPOSURE  tb_top.u_dut.u_exp.u_acc.u_table.stall_req
+`define SUR_TBL_STALL_POSITION  (tb_top.u_dut.u_exp.u_pos.gen_sub[0].u_table.stall_req || \
+                                 tb_top.u_dut.u_exp.u_pos.gen_sub[1].u_table.stall_req)
+`define SUR_TBL_STALL_INDEX     (tb_top.u_dut.u_wot.u_index.gen_way[0].u_tbl.stall_req || \
+                                 tb_top.u_dut.u_wot.u_index.gen_way[1].u_tbl.stall_req || \
+                                 tb_top.u_dut.u_wot.u_index.gen_way[2].u_tbl.stall_req || \
+                                 tb_top.u_dut.u_wot.u_index.gen_way[3].u_tbl.stall_req || \
+                                 tb_top.u_dut.u_wot.u_index.gen_way[4].u_tbl.stall_req || \
+                                 tb_top.u_dut.u_wot.u_index.gen_way[5].u_tbl.stall_req || \
+                                 tb_top.u_dut.u_wot.u_index.gen_way[6].u_tbl.stall_req || \
+                                 tb_top.u_dut.u_wot.u_index.gen_way[7].u_tbl.stall_req)
+`define SUR_TBL_STALL_ORDER     tb_top.u_dut.u_wot.u_store.u_rec.stall_req
+`define SUR_TBL_STALL_PENDING   tb_top.u_dut.u_wot.u_store.u_pend.stall_req
+`define SUR_TBL_STALL_EXECID    tb_top.u_dut.u_wot.u_xid.u_table.stall_req
+`define SUR_TBL_STALL_WASH_LOC  tb_top.u_dut.u_wsh.u_loc.u_tbl.stall_req
+`define SUR_TBL_STALL_BUCKET    tb_top.u_dut.u_thr.u_table.stall_req

@@ -132,6 +132,8 @@ class sur_env;
   int               groups[int];
 
   std::mailbox #(sur_mem_req) mem_box;
+  // cycles in which a single table asked for the write-buffer stall, counted by tb_top
+  int               table_stall_cycles[string];
   longint           reset_release_cycle;
   longint           init_cycles;
   bit               finished;
@@ -256,6 +258,32 @@ class sur_env;
     ok   = req.ok;
     bits = req.bits;
   endtask
+
+  // The reference word of a symbol, which SYMBOL keeps in a RAM of its own
+  task inject_reference(bit [15:0] symbol, int bit_a, int bit_b, output bit ok, output int bits);
+    sur_mem_req req = new();
+    req.table_id = SUR_TID_SYMBOL;
+    req.address  = symbol;
+    req.payload  = 1'b1;
+    req.bit_a    = bit_a;
+    req.bit_b    = bit_b;
+    req.query    = 1'b0;
+    mem_box.put(req);
+    while (!req.done)
+      @(posedge vif.clk);
+    ok   = req.ok;
+    bits = req.bits;
+  endtask
+
+  function void table_stall(string name);
+    if (!table_stall_cycles.exists(name))
+      table_stall_cycles[name] = 0;
+    table_stall_cycles[name]++;
+  endfunction
+
+  function int table_stalls(string name);
+    return table_stall_cycles.exists(name) ? table_stall_cycles[name] : 0;
+  endfunction
 
   task mem_bits(bit [3:0] table_id, output int bits);
     sur_mem_req req = new();

@@ -165,7 +165,8 @@ class sur_mem_req;
   int address;
   int bit_a;
   int bit_b;
-  // WASH only: the way of the tag, or with payload set the payload word of that way and side
+  // WASH: the way of the tag, or with payload set the payload word of that way and side.
+  // SYMBOL: with payload set, the reference word.
   int way;
   bit payload;
   bit side;

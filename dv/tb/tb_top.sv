@@ -104,6 +104,22 @@ module tb_top #(
       env.sb.cov.stalls(u_dut.u_evt.backlog >= SUR_EVT_MARK, {u_dut.thr_stall, u_dut.wsh_stall, u_dut.exp_stall,
                                                               u_dut.wot_stall, u_dut.ari_stall, u_dut.map_stall});
 
+`ifndef SUR_MEM_PATHS_STUB
+  // Stall requests of single tables. The unit's request merges those of all its tables and its
+  // report queue, so only these tell which write buffer reached its mark.
+  always @(posedge clk)
+    if (env != null && u_if.rst_n === 1'b1) begin
+      if (`SUR_TBL_STALL_EXPOSURE === 1'b1) env.table_stall("EXPOSURE");
+      if (`SUR_TBL_STALL_POSITION === 1'b1) env.table_stall("POSITION");
+      if (`SUR_TBL_STALL_INDEX === 1'b1) env.table_stall("INDEX");
+      if (`SUR_TBL_STALL_ORDER === 1'b1) env.table_stall("ORDER");
+      if (`SUR_TBL_STALL_PENDING === 1'b1) env.table_stall("PENDING");
+      if (`SUR_TBL_STALL_EXECID === 1'b1) env.table_stall("EXECID");
+      if (`SUR_TBL_STALL_WASH_LOC === 1'b1) env.table_stall("WASH_LOC");
+      if (`SUR_TBL_STALL_BUCKET === 1'b1) env.table_stall("BUCKET");
+    end
+`endif
+
   // The reference model alone, against the worked examples and the exchange agent
   task automatic run_model_check(sur_cfg cfg);
     sur_model_check check;
@@ -278,9 +294,16 @@ module tb_top #(
           end
         end
         SUR_TID_SYMBOL: begin
-          req.bits = `SUR_MEM_BITS_SYMBOL;
-          if (!req.query) begin
-            `SUR_MEM_INJECT_SYMBOL(req.address, req.bit_a, req.bit_b);
+          if (req.payload) begin
+            req.bits = `SUR_MEM_BITS_REFERENCE;
+            if (!req.query) begin
+              `SUR_MEM_INJECT_REFERENCE(req.address, req.bit_a, req.bit_b);
+            end
+          end else begin
+            req.bits = `SUR_MEM_BITS_SYMBOL;
+            if (!req.query) begin
+              `SUR_MEM_INJECT_SYMBOL(req.address, req.bit_a, req.bit_b);
+            end
           end
         end
         SUR_TID_LOCK: begin
