@@ -653,6 +653,375 @@ class sur_test_cover_limits extends sur_test;
   endtask
 endclass
 
+// Single-bit errors in the record and in the reference word of SYMBOL, met by orders back to back
+// and by table reads between them, first with one part of each word bad and then with both. A
+// word with both parts bad is one word with corrected lanes, so it counts one finding. The stall
+// cycles of the report queue of sur_arith are printed for both streams.
+class sur_test_cover_arith extends sur_scrub_test;
+  localparam int ACCOUNTS = 64;
+  localparam int SYMBOLS  = 8;
+  localparam int ORDERS   = 512;
+
+  function new(sur_env env);
+    super.new(env);
+  endfunction
+
+  task plant_symbol(int symbol, bit record, bit reference);
+    bit ok;
+    int bits;
+    if (record) begin
+      env.inject_mem(SUR_TID_SYMBOL, 16'(symbol), 1 + symbol % 7, -1, ok, bits);
+      if (!ok || bits == 0)
+        error("no RAM path for the SYMBOL record");
+    end
+    if (reference) begin
+      env.inject_reference(16'(symbol), 2 + symbol % 9, -1, ok, bits);
+      if (!ok || bits == 0)
+        error("no RAM path for the SYMBOL reference word");
+    end
+    env.model.inject(SUR_TID_SYMBOL, 16'(symbol), 1);
+  endtask
+
+  // orders on the symbols from first, each account on a new symbol every round, and table reads
+  // of those symbols in the slots between orders
+  task stream(int first, string label, output int stalls);
+    bit [31:0] counted;
+    string arith_bin = {"cg_stall.cp_unit.", env.sb.cov.unit_bin(1)};
+    int    singles   = env.model.ecc_singles;
+    bit    streaming = 1'b1;
+    stalls = env.sb.cov.hits[arith_bin];
+    env.mon.offered = 0;
+    env.mon.stalled = 0;
+    fork
+      begin
+        for (int i = 0; i < ORDERS; i++)
+          env.send(env.order(i % 16, i % ACCOUNTS, first + (i / ACCOUNTS) % SYMBOLS, 1'b0, 100, 100_000_000));
+        env.wait_quiet();
+        streaming = 1'b0;
+      end
+      for (int k = 0; streaming; k++) begin
+        sur_cmd cmd;
+        env.table_read(SUR_TID_SYMBOL, 16'(first + k % SYMBOLS), cmd);
+      end
+    join
+    env.wait_quiet();
+    env.report_throughput(label);
+    stalls = env.sb.cov.hits[arith_bin] - stalls;
+    env.axil.read_ok(SUR_REG_ECC_SINGLES, counted);
+    $display("[%0d] %s: %0d findings expected by the model, ECC_SINGLES %0d against the model's %0d, %0d cycles with the stall of sur_arith",
+             env.vif.cycle, label, env.model.ecc_singles - singles, counted, env.model.ecc_singles, stalls);
+  endtask
+
+  // Notices of a burst may be dropped, and each must then be counted in NOTICE_DROPS
+  task count_drops();
+    bit [31:0] drops;
+    int        missing = 0;
+    env.wait_cycles(500);
+    env.sb.drain();
+    env.axil.read_ok(SUR_REG_NOTICE_DROPS, drops);
+    for (int i = env.sb.notices_exp.size() - 1; i >= 0; i--)
+      if (env.sb.notices_exp[i].beat[SUR_R_REASON +: 8] == SUR_RSN_ECC_SINGLE) begin
+        missing++;
+        env.sb.notices_exp.delete(i);
+      end
+    $display("[%0d] %0d notices missing, NOTICE_DROPS %0d", env.vif.cycle, missing, drops);
+    if (drops != missing)
+      error($sformatf("NOTICE_DROPS reads %0d, but %0d notices never came", drops, missing));
+    if (drops != 0) begin
+      env.model.irq_status[SUR_IRQ_NOTICE_DROP] = 1'b1;
+      env.write_reg(SUR_REG_NOTICE_DROPS, 0);
+    end
+    check_counters();
+  endtask
+
+  task body();
+    int stalls;
+
+    env.reset();
+    env.wait_init();
+    env.write_reg(SUR_REG_IRQ_ENABLE, 32'hF);
+    env.axil.max_delay = 0;
+    for (int a = 0; a < ACCOUNTS; a++) begin
+      env.put_group(a, SUR_POLICY_REJECT_NEW);
+      env.simple_account(a, a, 1);
+    end
+    for (int s = 0; s < 2 * SYMBOLS; s++)
+      env.simple_symbol(200 + s, 0, 0, 100_000_000, 1000);
+    env.axil.max_delay = 3;
+    env.wait_quiet();
+    env.check_registers();
+
+    // the record of symbols 200, 202, ... and the reference word of 201, 203, ...
+    for (int s = 0; s < SYMBOLS; s++)
+      plant_symbol(200 + s, s % 2 == 0, s % 2 == 1);
+    stream(200, "one part of each word bad", stalls);
+    count_drops();
+
+    // Both parts of symbols 208 to 215. Only here the queue was seen at its mark, and only because
+    // each read of such a word was reported twice.
+    for (int s = SYMBOLS; s < 2 * SYMBOLS; s++)
+      plant_symbol(200 + s, 1'b1, 1'b1);
+    stream(200 + SYMBOLS, "both parts of each word bad", stalls);
+    if (stalls == 0)
+      $display("[%0d] sur_arith did not ask for a stall", env.vif.cycle);
+    count_drops();
+
+    env.check_registers();
+    env.check_exposures();
+  endtask
+endclass
+
+// Write buffers of POSITION, INDEX, the pending word, EXECID and BUCKET driven to their mark, one
+// table at a time. Each phase reads one bank of its table in every cycle and writes distinct
+// words of that bank, while the other tables of the unit see one word or a spread of banks, so
+// only the aimed table's buffer fills. tb_top counts the stall request of each table.
+class sur_test_cover_wbuf extends sur_test_cover_stall;
+  localparam int STREAM   = 32;
+  localparam int POS_ACCT = 20;
+  localparam int IDX_ACCT = 21;
+  localparam int XID_ACCT = 22;
+  localparam int PND_ACCT = 23;
+
+  int           symbols[$];
+  string        names[$];
+  int           stall_marks_of[string];
+
+  function new(sur_env env);
+    super.new(env);
+    names = '{"EXPOSURE", "POSITION", "INDEX", "ORDER", "PENDING", "EXECID", "WASH_LOC", "BUCKET"};
+  endfunction
+
+  function void mark_tables();
+    foreach (names[i])
+      stall_marks_of[names[i]] = env.table_stalls(names[i]);
+  endfunction
+
+  // stall cycles of every table since mark_tables(), and an error unless the aimed one stalled
+  function void tables_since(string label, string aimed);
+    string line = "";
+    foreach (names[i])
+      line = {line, $sformatf(" %s %0d", names[i], env.table_stalls(names[i]) - stall_marks_of[names[i]])};
+    $display("[%0d] %s: stall cycles by table:%s", env.vif.cycle, label, line);
+    if (env.table_stalls(aimed) == stall_marks_of[aimed])
+      error($sformatf("%s: the %s write buffer never reached its mark", label, aimed));
+  endfunction
+
+  function bit aligned_key(bit [67:0] key, bit taken[2][int]);
+    for (int sub = 0; sub < 2; sub++) begin
+      int set = env.model.index_set(key, sub);
+      if (bank_of(set) != 0 || taken[sub].exists(set))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function void take_key(bit [67:0] key, ref bit taken[2][int]);
+    for (int sub = 0; sub < 2; sub++)
+      taken[sub][env.model.index_set(key, sub)] = 1'b1;
+  endfunction
+
+  // POSITION: one account, so that its EXPOSURE word takes one buffer entry, on symbols whose two
+  // position sets lie in bank 0. Resting buys are filled in the free slots while new buys stream.
+  task position_phase();
+    sur_evt_order resting[$];
+    int           left[$];
+    bit           taken[2][int];
+    int           pairs = 2 * STREAM;
+    for (int symbol = 0; symbol < env.cfg.symbols && symbols.size() < pairs; symbol++) begin
+      bit [27:0] key  = env.model.pos_key(POS_ACCT, symbol);
+      int        set0 = env.model.pos_set(key, 0);
+      int        set1 = env.model.pos_set(key, 1);
+      if (bank_of(set0) == 0 && bank_of(set1) == 0 && !taken[0].exists(set0) && !taken[1].exists(set1)) begin
+        taken[0][set0] = 1'b1;
+        taken[1][set1] = 1'b1;
+        symbols.push_back(symbol);
+      end
+    end
+    if (symbols.size() < pairs)
+      error($sformatf("only %0d symbols have both position sets in bank 0, expected %0d", symbols.size(), pairs));
+    env.axil.max_delay = 0;
+    foreach (symbols[i])
+      env.simple_symbol(symbols[i], 0, 0, 10_000_000, 1000);
+    env.axil.max_delay = 3;
+    env.wait_quiet();
+
+    for (int i = 0; i < symbols.size() / 2; i++) begin
+      sur_evt_order order;
+      place(buy(POS_ACCT, symbols[i], 1000), SUR_RSN_NONE, "resting buy on an aligned position", order);
+      resting.push_back(order);
+      left.push_back(1000);
+    end
+    mark_tables();
+    for (int i = symbols.size() / 2; i < symbols.size(); i++) begin
+      int r = i % resting.size();
+      expect_order(buy(POS_ACCT, symbols[i]), SUR_RSN_NONE, "buy on an aligned position");
+      left[r]--;
+      post(fill(resting[r], 1, left[r]));
+    end
+    settle();
+    expect_none("fills of the aligned positions");
+    tables_since("buys and fills on one POSITION bank", "POSITION");
+  endtask
+
+  // INDEX: resting orders whose keys have both index sets in bank 0, then replaces back to back
+  // whose new keys do too. Each replace reads key A and key B in consecutive cycles, so bank 0 of
+  // every way is read in every cycle and the inserts of the new keys wait in the buffers.
+  task index_phase();
+    sur_evt_order resting[$];
+    bit           taken[2][int];
+    for (int i = 0; i < STREAM; i++) begin
+      sur_order_fields fields;
+      sur_evt_order    order;
+      do
+        fields = buy(IDX_ACCT, symbols[i % symbols.size()]);
+      while (!aligned_key(env.model.index_key(fields.session, fields.clordid), taken));
+      take_key(env.model.index_key(fields.session, fields.clordid), taken);
+      place(fields, SUR_RSN_NONE, "resting buy with an aligned index key", order);
+      resting.push_back(order);
+    end
+    mark_tables();
+    foreach (resting[i]) begin
+      sur_order_fields fields = env.replace_of(resting[i].fields, 100, 9_990_000);
+      while (!aligned_key(env.model.index_key(fields.session, fields.clordid), taken))
+        fields.clordid = env.sessions[fields.session].fresh_id();
+      take_key(env.model.index_key(fields.session, fields.clordid), taken);
+      expect_order(fields, SUR_RSN_NONE, "replace with an aligned index key");
+    end
+    env.wait_quiet();
+    tables_since("replaces on one INDEX bank", "INDEX");
+  endtask
+
+  // The pending word: cancels of distinct orders whose handles lie in bank 0, and in the free
+  // slots partial fills of one more such order. The fills read that handle's pending word and
+  // write only its record, which takes one buffer entry.
+  task pending_phase();
+    sur_order_fields placed[$];
+    sur_evt_order    targets[$];
+    sur_evt_order    filled;
+    int              left;
+    for (int i = 0; i < 8 * STREAM; i++) begin
+      placed.push_back(buy(PND_ACCT, symbols[i % symbols.size()], 1000));
+      expect_order(placed[$], SUR_RSN_NONE, "order for the pending phase");
+    end
+    env.wait_quiet();
+    foreach (placed[i]) begin
+      sur_evt_order order = live_order(placed[i]);
+      if (order != null && bank_of(order.handle()) == 0) begin
+        if (filled == null)
+          filled = order;
+        else if (targets.size() < STREAM)
+          targets.push_back(order);
+      end
+    end
+    if (filled == null || targets.size() < STREAM) begin
+      error($sformatf("only %0d orders with their handle in bank 0", targets.size() + (filled != null)));
+      return;
+    end
+    left = 1000;
+    mark_tables();
+    foreach (targets[i]) begin
+      expect_order(env.cancel_of(targets[i].fields), SUR_RSN_NONE, "cancel of a bank-0 handle");
+      left--;
+      post(fill(filled, 1, left));
+    end
+    settle();
+    expect_none("fills of one bank-0 handle");
+    tables_since("cancels on one pending-word bank", "PENDING");
+  endtask
+
+  // EXECID: partial fills of one order back to back, with execution IDs whose sets lie in bank 0
+  task execid_phase();
+    sur_evt_order order;
+    bit           taken[int];
+    bit [31:0]    exec_id = 32'h0200_0000;
+    int           left = 1000;
+    place(buy(XID_ACCT, symbols[0], 1000), SUR_RSN_NONE, "order for the EXECID phase", order);
+    mark_tables();
+    for (int i = 0; i < 2 * STREAM; i++) begin
+      int set;
+      do begin
+        exec_id++;
+        set = sur_fold(exec_id, 32, 11);
+      end while (bank_of(set) != 0 || taken.exists(set));
+      taken[set] = 1'b1;
+      next_exec = exec_id;
+      left--;
+      post(fill(order, 1, left));
+    end
+    settle();
+    expect_none("fills with aligned execution IDs");
+    tables_since("fills on one EXECID bank", "EXECID");
+  endtask
+
+  // BUCKET: orders back to back on accounts of bank 0, which read BUCKET at P5 and write it at P11
+  // in the same cycle, while BUCKET clears of other accounts of that bank take the cycles between
+  task bucket_phase();
+    int clear_accounts[$];
+    int stream_accounts[$];
+    bit streaming;
+    for (int account = 64; account < env.cfg.accounts && clear_accounts.size() < STREAM; account++)
+      if (bank_of(account) == 0) begin
+        if (stream_accounts.size() < STREAM)
+          stream_accounts.push_back(account);
+        else
+          clear_accounts.push_back(account);
+      end
+    if (clear_accounts.size() < STREAM)
+      error($sformatf("only %0d accounts of bank 0 for the BUCKET phase", stream_accounts.size() + clear_accounts.size()));
+    env.axil.max_delay = 0;
+    foreach (stream_accounts[i]) begin
+      env.put_group(16 + i, SUR_POLICY_REJECT_NEW);
+      env.simple_account(stream_accounts[i], 16 + i, 1);
+    end
+    env.axil.max_delay = 3;
+    env.wait_quiet();
+    mark_tables();
+    streaming = 1'b1;
+    fork
+      begin
+        for (int i = 0; i < 8 * STREAM; i++)
+          expect_order(buy(stream_accounts[i % stream_accounts.size()], symbols[(i / stream_accounts.size()) %
+                                                                                 symbols.size()]), -1,
+                       "order on a bank-0 BUCKET word");
+        env.wait_quiet();
+        streaming = 1'b0;
+      end
+      begin
+        int next = 0;
+        while (streaming) begin
+          env.table_write(SUR_TID_BUCKET, 16'(clear_accounts[next]), '0, 0);
+          next = (next + 1) % clear_accounts.size();
+        end
+      end
+    join
+    env.wait_quiet();
+    tables_since("orders and BUCKET clears on one bank", "BUCKET");
+  endtask
+
+  task body();
+    env.reset();
+    env.wait_init();
+    env.axil.max_delay = 0;
+    env.put_group(3, SUR_POLICY_REJECT_NEW);
+    env.simple_account(POS_ACCT, 3, 1);
+    env.simple_account(IDX_ACCT, 3, 1);
+    env.simple_account(XID_ACCT, 3, 1);
+    env.simple_account(PND_ACCT, 3, 1);
+    env.axil.max_delay = 3;
+    env.wait_quiet();
+    start_log();
+
+    position_phase();
+    index_phase();
+    pending_phase();
+    execid_phase();
+    bucket_phase();
+
+    read_books();
+    env.check_registers();
+  endtask
+endclass
+
 function automatic sur_test sur_make_cover_test(string name, sur_env env);
   case (name)
     "index_overtaken": begin
@@ -673,6 +1042,14 @@ function automatic sur_test sur_make_cover_test(string name, sur_env env);
     end
     "cover_limits": begin
       sur_test_cover_limits test = new(env);
+      return test;
+    end
+    "cover_arith": begin
+      sur_test_cover_arith test = new(env);
+      return test;
+    end
+    "cover_wbuf": begin
+      sur_test_cover_wbuf test = new(env);
       return test;
     end
     default: return null;

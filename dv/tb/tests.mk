@@ -467,3 +467,19 @@ top_cover_limits_TOP := tb_top
 top_cover_limits_C := dv/c/sur_dpi.c
 top_cover_limits_ARGS := +test=cover_limits -GORDERS=512 -GINDEX_SETS=128 -GPOS_SETS=64 -GWASH_SETS=64
 top_cover_limits_SEEDS := 1
+
+# single-bit errors in both RAMs of SYMBOL under orders back to back, against the report queue of sur_arith
+TESTS += top_cover_arith
+top_cover_arith_FILES := dv/tb/sur_tb.f
+top_cover_arith_TOP := tb_top
+top_cover_arith_C := dv/c/sur_dpi.c
+top_cover_arith_ARGS := +test=cover_arith $(REDUCED_SIZES)
+top_cover_arith_SEEDS := 1
+
+# traffic on one bank of POSITION, INDEX, the pending word, EXECID and BUCKET in turn
+TESTS += top_cover_wbuf
+top_cover_wbuf_FILES := dv/tb/sur_tb.f
+top_cover_wbuf_TOP := tb_top
+top_cover_wbuf_C := dv/c/sur_dpi.c
+top_cover_wbuf_ARGS := +test=cover_wbuf $(REDUCED_SIZES)
+top_cover_wbuf_SEEDS := 1
