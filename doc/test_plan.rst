@@ -525,7 +525,9 @@ Tests
                                changed under a slot that ``CANCEL_OLD`` marked. The key order of
                                ``top_wash_set_full`` on accounts of their own, where the eight
                                keys that find both sets full take the four policy values in
-                               turn, four as buys and four as sells.
+                               turn, four as buys and four as sells. Several keys share a
+                               group, so the policy is written just before each such order.
+                               No gate cancel may follow, whatever the policy.
    ``top_cover_stall``         64 accounts whose EXPOSURE words lie in one bank, one resting
                                order each, then 128 new orders back to back with a fill of a
                                resting order queued for every free slot. The bank takes a read
@@ -544,6 +546,25 @@ Tests
    ``top_cover_limits``        200 sells of one account back to back, with the open sell
                                limit lowered below the account's open sell after 60 of them
                                (meeting case 11 on the sell side).
+   ``top_cover_arith``         Single-bit errors in eight SYMBOL words, the record of four and
+                               the reference word of the other four, met by 512 orders back to
+                               back and by table reads of those words between them. Then the
+                               same on eight more words with both parts bad, each of which is
+                               one word and counts one finding. ``ECC_SINGLES``, the reason
+                               counter and ``NOTICE_DROPS`` must match the model after each
+                               stream. The stall cycles of ``sur_arith`` are printed.
+   ``top_cover_wbuf``          One table at a time, traffic that reads one bank in every cycle
+                               and writes distinct words of it: buys and fills of one account
+                               on symbols whose position sets lie in bank 0 (POSITION),
+                               replaces whose old and new keys have their index sets in bank 0
+                               (INDEX), cancels of orders whose handles lie in bank 0 with
+                               fills of one more such order between them (pending word),
+                               fills of one order with execution IDs whose sets lie in bank 0
+                               (EXECID), and orders on accounts of bank 0 with BUCKET clears of
+                               other such accounts between them (BUCKET). The other tables of
+                               each unit see one word or a spread of banks. Each phase must
+                               raise the stall request of its own table, which ``tb_top``
+                               reads per table.
    ==========================  ==============================================================
 
 Design-review cases
@@ -664,7 +685,11 @@ hand.
                                                                                                ``top_cover_stall``
    ``cg_stall.cp_unit``                    The stall request of ``sur_map``, ``sur_arith``,    ``top_cover_stall``
                                            ``sur_wot``, ``sur_exp``, ``sur_wsh`` and           (``sur_exp``, ``sur_wot``,
-                                           ``sur_thr``                                         ``sur_wsh``), see below
+                                           ``sur_thr``                                         ``sur_wsh``),
+                                                                                               ``top_cover_wbuf``
+                                                                                               (``sur_thr``),
+                                                                                               ``top_cover_arith``
+                                                                                               (``sur_arith``), see below
    ======================================  ==================================================  ===========================
 
 A verdict is sampled when the scoreboard matches it. The wash point takes every NEW and
@@ -684,6 +709,38 @@ TESTS=top_cover_stall`` it hit the ``sur_exp`` bin in 125 cycles, the ``sur_wot`
 and the ``sur_wsh`` bin in 13. The ``sur_map`` bin
 was hit only by the report queue (``top_ecc_stall``). The known issues (section Coverage)
 list the bins that no run reached.
+
+``tb_top`` also counts the cycles in which each write buffer of POSITION, INDEX, ORDER,
+the pending word, EXPOSURE, EXECID, WASH_LOC and BUCKET holds its own stall request
+(``env.table_stalls``), so a test can tell which table reached the mark. In one run of
+``make test TESTS=top_cover_wbuf`` every phase raised the request of its aimed table and
+of no other.
+
+.. table:: Stall cycles per table in ``top_cover_wbuf`` (``REDUCED_SIZES``)
+
+   ================  ==============  ======================================
+   Phase             Aimed table     Stall cycles of the aimed table
+   ================  ==============  ======================================
+   Position          POSITION        49
+   Replaces          INDEX           9
+   Cancels           pending word    12
+   Fills             EXECID          42
+   Orders, clears    BUCKET          7
+   ================  ==============  ======================================
+
+The BUCKET phase works because an order reads BUCKET at P5 and writes it at P11, both in
+odd cycles when the orders are two cycles apart. A write meets the read of a later order
+in its bank and waits in the buffer, and the buffer drains in the even cycles. A BUCKET
+clear launched between the orders writes at P11 in an even cycle and takes that cycle's
+drain, so each clear on an account of the same bank leaves one more entry behind. The
+test also passed at the sizes of the common coverage set (``POS_SETS`` 256, ``ACCOUNTS``
+512), with the same stall cycles.
+
+``top_cover_arith`` reaches the ``sur_arith`` bin only through a departure of the RTL
+(known issues, section Failing tests). With one part of each SYMBOL word bad, the 512
+orders and the table reads between them found 539 errors, which ``ECC_SINGLES`` counted
+as the model did, and ``sur_arith`` never asked for a stall. With both parts bad, every
+read was reported twice and the queue held ingress for 63 cycles.
 
 The reason histogram of ``top_long`` shows which reasons the random flow reaches.
 Reasons that need state the flow cannot build (the full conditions, ``ECC``,
@@ -785,7 +842,8 @@ branch and user coverage, so a new top-level test joins it by being added there.
 builds the testbench once per parameter set, in parallel and ahead of the runs, the
 full-size build first because it is the longest, and runs each test with the suite's seeds
 and plusargs. A run fails as in ``make test``: an error, a non-zero exit,
-a missing ``TEST PASSED`` line or a time-out (``COVERAGE_TIMEOUT``, 420 s). Verilator has
+a missing ``TEST PASSED`` line or a time-out (``COVERAGE_TIMEOUT``, 420 s, or 900 s for
+``top_long`` and ``top_evt_lifecycle``). Verilator has
 no random start state for one module, so ``top_random_start`` starts every variable of
 the testbench at a random value from the seed. Builds and passed runs are kept in
 ``build/cov``, and a later call makes again only a build whose sources or command changed
@@ -816,7 +874,7 @@ because each set costs a build.
    ==================  ===========================================  ===================================
    Set                 Sizes                                        Tests
    ==================  ===========================================  ===================================
-   common              ACCOUNTS 512, GROUPS 128, LIMITS 128,        every other top-level test (41)
+   common              ACCOUNTS 512, GROUPS 128, LIMITS 128,        every other top-level test (43)
                        SYMBOLS 1,024, ORDERS 2,048, INDEX_SETS
                        512, POS_SETS 256, WASH_SETS 256
    small order tables  ORDERS 64, INDEX_SETS 16, POS_SETS 16,       ``top_full``, ``top_evt_recycle``,
@@ -1039,8 +1097,34 @@ target now removes that data before a run.
    ======================  ==============  ===============
 
 Four cover bins were hit by no run: the ``sur_arith`` and ``sur_thr`` bins of
-``cg_stall`` and the crosses of ``set_full`` with CANCEL_OLD and BOTH in ``cg_wash``. The
-known issues (section Coverage) give the reasons.
+``cg_stall`` and the crosses of ``set_full`` with CANCEL_OLD and BOTH in ``cg_wash``.
+``top_cover_wash``, ``top_cover_wbuf`` and ``top_cover_arith`` now hit all four in
+``make test`` (section Cover points), and the target has not been run since.
+
+Fixes of the failed runs
+------------------------
+
+The two runs that failed in the testbench or the build were run again alone, each on a
+build of the full-size set, while other jobs kept the machine at a load of about 6.
+
+``top_long`` stopped in the book check at its end. The read-back tasks of the table
+wrappers, which the testbench calls through ``sur_mem_paths.svh``, wait ``#0`` before they
+take the output of their decoder, and Verilator counts every ``#0`` of one time step as
+one pass of its inactive region. The book check reads all 2 x 16,384 x 4 POSITION ways in
+one time step, and Verilator's limit is 10,000 passes. The inactive region has no trigger,
+so no signal failed to settle, and the passes do not run through the RTL's logic. The
+Verilator build that the target made gave ``DIDNOTCONVERGE`` in the inactive region after
+the ``RESULT`` line, as at ``806cccb``. The same build relinked with the limit at 262,144
+read back 64 accounts and 1,808 positions with no difference and passed in 387 s of wall
+time (167 s of processor time). On a small design ``--converge-limit`` changed nothing in
+the C++ but that constant.
+``make coverage`` now builds with that limit, and gives ``top_long`` 900 s.
+
+``top_model_check`` printed ``TEST PASSED`` and then went on, because under Verilator a
+process continues after its ``$finish``. It reached the test factory with the name
+``model_check``, reported it as unknown, and then called the body of a null test. The
+model check and the tests now run in separate tasks of ``tb_top``, and the run passed on
+the full-size build with no error. It also passed in ``make test TESTS=top_model_check``.
 
 Running
 =======
