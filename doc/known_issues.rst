@@ -8,7 +8,14 @@ known failure and does not fail the run, and it leaves this list when it passes.
 Failing tests
 -------------
 
-None at present.
+- ``top_cover_arith``: a SYMBOL word with single-bit errors in both its record and its reference word is reported as two findings, where the specification counts one (section ECC).
+
+In ``top_cover_arith`` eight SYMBOL words (symbols 208 to 215) were planted with one flipped bit in the record RAM
+and one in the reference RAM, and then met by 512 orders back to back and by table reads between them. The model
+expects one ``ECC_SINGLE`` notice and one count per read of such a word, 540 in all, because the specification
+counts a word as single when one or more of its lanes were corrected. ``ECC_SINGLES`` rose by 1,080, twice the
+model's figure, and the report queue of ``sur_arith`` held ingress for 63 cycles. The same stream on words with only
+one part bad counted 539 findings, as the model did, and raised no stall.
 
 Features not built
 ------------------
@@ -317,10 +324,11 @@ Checks not run
 
 - Coverage is not in CI. ``make coverage`` ran to the end at commit ``806cccb`` (test plan, section Coverage,
   Results), with 60 of its 63 runs passed and 98.6% of line points and 98.3% of branch points reached, against a
-  goal of 90% each. The target still fails, on three runs. ``top_wash_tag_double`` failed on ``TBL_STATUS.SINGLE``
-  as it did in ``make test`` before the fix of the wash store's status, which came after this run. ``top_long`` ended its traffic but Verilator then stopped with ``DIDNOTCONVERGE``, and
-  ``top_model_check`` passed its checks but ``tb_top`` then reported its test name as unknown and hit a null
-  pointer. Neither was looked into further.
+  goal of 90% each. ``top_wash_tag_double`` failed on ``TBL_STATUS.SINGLE`` as it did in ``make test`` before the
+  fix of the wash store's status, which came after this run. ``top_long`` stopped with ``DIDNOTCONVERGE`` and
+  ``top_model_check`` hit a null pointer after its checks, both in the testbench or the build. Both now pass when
+  run alone on the full-size coverage build (test plan, section Fixes of the failed runs), but the whole target
+  has not been run again, and its builds will all be made afresh because their command changed.
 - ``top_wash_s5`` and ``top_place_orders`` are left out of ``make coverage``, because they need the full-size
   tables and run for up to 2,400 s. ``top_wash_set_full_256`` is left out too, because it is
   ``top_wash_set_full`` at the layout sizes.
@@ -349,29 +357,29 @@ Coverage
 --------
 
 ``make test`` prints the hits of every cover bin at the end of each run (test plan, section Cover points).
-Over one run of each test named in the test plan's table of cover points, every bin was hit except these.
+Over one run of each test named in the test plan's table of cover points, every bin was hit, but one of them only
+through a departure of the RTL.
 
-- ``cg_stall.cp_unit.arith`` and ``cg_stall.cp_unit.thr``. No run raised the stall request of ``sur_arith`` or
-  ``sur_thr``. ``sur_thr`` has one banked table, BUCKET, which only new orders and replaces read and write, at most one every two cycles, so its
-  bank takes at most one access a cycle and the write buffer drains as fast as it fills. ``top_cover_stall``
-  confirms this for one case: its orders use 64 accounts whose words share one bank, and ``sur_thr`` never asked
-  for a stall while ``sur_exp`` did. ``sur_arith`` keeps its SYMBOL and reference words in record tables, which
-  have no write buffer (design, section Tables and macros), so only its ECC report queue can raise the request, and no test
-  was written to fill that queue.
+- ``cg_stall.cp_unit.arith`` was hit only in ``top_cover_arith``, by words whose two parts both had an error and
+  were reported twice (section Failing tests). ``sur_arith`` keeps SYMBOL and its reference words in record tables,
+  which have no write buffer, so only its ECC report queue can raise the request. Orders launch at most one every
+  two cycles and a table command takes a free slot, so at most one operation a cycle reads a SYMBOL word, and the
+  queue sends one report a cycle. With one finding a word, as the specification counts, the queue did not reach
+  its mark. Once the RTL counts one finding a word, we expect the bin to go unreached for that reason.
 
-- ``cg_wash.x_policy_outcome.cancel_old_x_set_full`` and ``cg_wash.x_policy_outcome.both_x_set_full``.
-  ``top_cover_wash`` runs at 64 wash sets, and there all eight of its ``WASH_SET_FULL`` verdicts fall on groups of
-  policy value 3, in ``make test`` and in ``make coverage`` alike, although the test means to give them the four
-  policies in turn. ``top_wash_set_full`` meets the outcome under REJECT_NEW only, so CANCEL_OLD and BOTH are met
-  by no test.
+``top_cover_wash`` now meets ``WASH_SET_FULL`` under each of the four policy values, on a buy and on a sell. At
+64 wash sets its eight set-full keys fell on groups shared with other keys, and the policy written last for the
+group was the one every such order saw, which was value 3. The test now writes the policy just before each of
+those orders.
 
-The ``cg_stall`` bin of ``sur_map`` was hit only by its ECC report queue (``top_ecc_stall``), which raises the same
-request as a write buffer. LOCK is written only when an account is locked or unlocked, and no test writes 17 LOCK
-words of one bank in flight. The write buffers of ``sur_exp`` (EXPOSURE), ``sur_wot`` (ORDER) and ``sur_wsh``
-were seen at their mark in ``top_cover_stall``, which plants no memory error. The stall request does not tell
-which table of a unit raised it, and the traffic of that test was aimed at one bank of EXPOSURE, of ORDER and of
-the wash payload. No test drives the banks of POSITION, INDEX, EXECID, the pending word or WASH_LOC hard enough for
-their buffers to reach the mark.
+The write buffers of POSITION, INDEX, the pending word, EXECID and BUCKET reach their mark in ``top_cover_wbuf``,
+which reads the stall request of each table and plants no memory error. LOCK and WASH_LOC have not been seen at
+their mark. LOCK is written only when an account is locked or unlocked, and no test writes 17 LOCK words of one
+bank in flight. WASH_LOC is written by an order that takes a wash slot, at P11 in the odd cycles of a stream two
+cycles apart, and read at P0 by an event that closes an order or clears a mark. Events between such orders read
+in the odd cycles too, so the even cycles leave the bank free to drain, and the buffer cannot grow faster than it
+drains. A retire command writes WASH_LOC in an even cycle and would take a drain, which we have not tried. The
+``sur_map`` bin of ``cg_stall`` was hit only by its ECC report queue (``top_ecc_stall``).
 
 Weaknesses
 ----------
