@@ -550,9 +550,10 @@ Tests
                                the reference word of the other four, met by 512 orders back to
                                back and by table reads of those words between them. Then the
                                same on eight more words with both parts bad, each of which is
-                               one word and counts one finding. ``ECC_SINGLES``, the reason
-                               counter and ``NOTICE_DROPS`` must match the model after each
-                               stream. The stall cycles of ``sur_arith`` are printed.
+                               one word and counts one finding. The reason counters and
+                               ``NOTICE_DROPS`` must match the model after each stream, and
+                               every register at the end. The stall cycles of ``sur_arith``
+                               are printed.
    ``top_cover_wbuf``          One table at a time, traffic that reads one bank in every cycle
                                and writes distinct words of it: buys and fills of one account
                                on symbols whose position sets lie in bank 0 (POSITION),
@@ -728,8 +729,8 @@ of no other.
    Orders, clears    BUCKET          7
    ================  ==============  ======================================
 
-The BUCKET phase works because an order reads BUCKET at P5 and writes it at P11, both in
-odd cycles when the orders are two cycles apart. A write meets the read of a later order
+The BUCKET phase is built on the stages that the design gives. An order reads BUCKET at
+P5 and writes it at P11, both in odd cycles when the orders are two cycles apart. A write meets the read of a later order
 in its bank and waits in the buffer, and the buffer drains in the even cycles. A BUCKET
 clear launched between the orders writes at P11 in an even cycle and takes that cycle's
 drain, so each clear on an account of the same bank leaves one more entry behind. The
