@@ -1127,6 +1127,11 @@ process continues after its ``$finish``. It reached the test factory with the na
 model check and the tests now run in separate tasks of ``tb_top``, and the run passed on
 the full-size build with no error. It also passed in ``make test TESTS=top_model_check``.
 
+Both were then made through the target's own rules, after ``make coverage-start``, with
+``make -j2 build/cov/run/top_long/seed1/result build/cov/run/top_model_check/seed1/result``.
+The full-size build took 770 s and that of the small order tables 660 s, and both runs
+passed, ``top_long`` in 172 s and ``top_model_check`` in 15 s.
+
 Running
 =======
 
