@@ -327,8 +327,8 @@ Checks not run
   goal of 90% each. ``top_wash_tag_double`` failed on ``TBL_STATUS.SINGLE`` as it did in ``make test`` before the
   fix of the wash store's status, which came after this run. ``top_long`` stopped with ``DIDNOTCONVERGE`` and
   ``top_model_check`` hit a null pointer after its checks, both in the testbench or the build. Both now pass when
-  run alone on the full-size coverage build (test plan, section Fixes of the failed runs), but the whole target
-  has not been run again, and its builds will all be made afresh because their command changed.
+  run alone through the target's rules (test plan, section Fixes of the failed runs), but the whole target has not
+  been run again, and the builds of its other three sets will be made afresh because their command changed.
 - ``top_wash_s5`` and ``top_place_orders`` are left out of ``make coverage``, because they need the full-size
   tables and run for up to 2,400 s. ``top_wash_set_full_256`` is left out too, because it is
   ``top_wash_set_full`` at the layout sizes.
