@@ -328,7 +328,8 @@ Checks not run
   fix of the wash store's status, which came after this run. ``top_long`` stopped with ``DIDNOTCONVERGE`` and
   ``top_model_check`` hit a null pointer after its checks, both in the testbench or the build. Both now pass when
   run alone through the target's rules (test plan, section Fixes of the failed runs), but the whole target has not
-  been run again, and the builds of its other three sets will be made afresh because their command changed.
+  been run again, and its builds must be made again because their command changed. The target will fail on the
+  run of ``top_cover_arith``, which fails in the same way as in ``make test`` (section Failing tests).
 - ``top_wash_s5`` and ``top_place_orders`` are left out of ``make coverage``, because they need the full-size
   tables and run for up to 2,400 s. ``top_wash_set_full_256`` is left out too, because it is
   ``top_wash_set_full`` at the layout sizes.

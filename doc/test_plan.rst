@@ -1132,6 +1132,13 @@ Both were then made through the target's own rules, after ``make coverage-start`
 The full-size build took 770 s and that of the small order tables 660 s, and both runs
 passed, ``top_long`` in 172 s and ``top_model_check`` in 15 s.
 
+The three cover tests were made the same way, on the builds of the common set (681 s)
+and of the full-size keys (676 s). ``top_cover_wash`` passed and hit ``set_full`` under
+each policy value twice. ``top_cover_wbuf`` passed with the stall cycles of the table
+above, except BUCKET at 5, and hit the ``sur_thr`` bin. ``top_cover_arith`` failed as in
+``make test`` and hit the ``sur_arith`` bin in 63 cycles, so ``make coverage`` will fail
+on that run until the RTL counts one finding a word.
+
 Running
 =======
 
