@@ -36,11 +36,13 @@ class sur_account_info;
   int limit;
   bit valid;
   bit kill;
+  bit long_sale;
 
   function bit [511:0] record();
     bit [511:0] data = '0;
     data[SUR_ACC_VALID]      = valid;
     data[SUR_ACC_KILL]       = kill;
+    data[SUR_ACC_LONG_SALE]  = long_sale;
     data[SUR_ACC_GROUP +: 12] = group;
     data[SUR_ACC_LIMIT +: 12] = limit;
     return data;
@@ -281,7 +283,7 @@ class sur_env;
   endtask
 
   // Every valid POSITION entry, by {symbol, account}
-  task peek_positions(output bit [191:0] records[bit [27:0]], output bit ok);
+  task peek_positions(output bit [SUR_POS_W-1:0] records[bit [27:0]], output bit ok);
     sur_mem_req req = new();
     req.table_id = SUR_TID_POSITION;
     req.peek     = 1'b1;
@@ -333,7 +335,7 @@ class sur_env;
       SUR_TID_SYMBOL:   words = 5;
       SUR_TID_LOCK:     words = 1;
       SUR_TID_EXPOSURE: words = 7;
-      SUR_TID_POSITION: words = 6;
+      SUR_TID_POSITION: words = 9;
       SUR_TID_ORDER:    words = 12;
       SUR_TID_WASH:     words = 5;
       default:          words = 16;
@@ -363,6 +365,14 @@ class sur_env;
   task put_symbol(sur_symbol_info info);
     symbols[info.id] = info;
     table_write(SUR_TID_SYMBOL, info.id, info.record(), 3);
+  endtask
+
+  // LOCATE: a signed delta to the pair's locate
+  task locate(int account, int symbol, longint delta, output sur_cmd cmd);
+    bit [511:0] data = '0;
+    data[SUR_LC_DELTA +: 48]  = 48'(delta);
+    data[SUR_PW_SYMBOL +: 16] = 16'(symbol);
+    axil.table_cmd(SUR_TID_LOCATE, 1'b1, 16'(account), data, SUR_TBL_DATA_WORDS, 0, cmd);
   endtask
 
   task clear_lock(int account);
@@ -582,7 +592,7 @@ class sur_env;
     for (int s = 0; s < 16; s++)
       axil.check_reg(SUR_REG_SEQ_EXPECT + 16'(4 * s), $sformatf("SEQ_EXPECT[%0d]", s));
     if (reason_counts)
-      for (int r = 0; r <= SUR_RSN_WASH_RETRY; r++)
+      for (int r = 0; r <= SUR_RSN_LONG_SALE; r++)
         axil.check_reg(SUR_REG_REASON_COUNT + 16'(4 * r), $sformatf("REASON_COUNT[0x%02h]", r));
   endtask
 
@@ -635,6 +645,10 @@ class sur_env;
       int        symbol    = key[27:14];
       bit [63:0] open_buy  = reads[key].read_obs[SUR_POS_OPEN_BUY +: 64];
       bit [63:0] open_sell = reads[key].read_obs[SUR_POS_OPEN_SELL +: 64];
+      bit [47:0] open_short = reads[key].read_obs[SUR_POS_OPEN_SHORT +: 48];
+      if (open_short != 48'(model.short_leaves_sum(account, symbol)))
+        error($sformatf("position of account %0d, symbol %0d holds open short %0d; its live short sales leave %0d",
+                        account, symbol, open_short, model.short_leaves_sum(account, symbol)));
       if (open_buy != model.leaves_sum(account, symbol, 1'b0) || open_sell != model.leaves_sum(account, symbol, 1'b1))
         error($sformatf("position of account %0d, symbol %0d holds open buy %0d, sell %0d; its live orders leave buy %0d, sell %0d",
                         account, symbol, open_buy, open_sell, model.leaves_sum(account, symbol, 1'b0),

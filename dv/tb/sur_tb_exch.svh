@@ -157,7 +157,7 @@ class sur_exchange;
         order.token           = data[SUR_G_TOKEN +: 32];
         order.session         = dest;
         order.clordid_lo      = data[SUR_G_CLORDID_LO +: 32];
-        order.sell            = data[SUR_G_SIDE +: 8] == SUR_SIDE_SELL;
+        order.sell            = data[SUR_G_SIDE +: 8] == SUR_SIDE_SELL || data[SUR_G_SIDE +: 8] == SUR_SIDE_SHORT;
         order.symbol          = data[SUR_G_SYMBOL +: 16];
         order.price           = data[SUR_G_PRICE +: 64];
         order.qty             = data[SUR_G_QTY +: 32];

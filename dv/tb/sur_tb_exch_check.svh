@@ -423,7 +423,8 @@ class sur_book_check;
   static task compare(sur_env env, string label);
     bit [63:0]  reserved[bit [16:0]];
     bit [63:0]  leaves[bit [28:0]];
-    bit [191:0] records[bit [27:0]];
+    bit [SUR_POS_W-1:0] records[bit [27:0]];
+    bit [63:0]  shorts[bit [27:0]];
     bit [511:0] data;
     int         differences;
     int         exposures;
@@ -431,6 +432,7 @@ class sur_book_check;
 
     env.wait_quiet();
     env.model.open_totals(reserved, leaves);
+    env.model.short_totals(shorts);
     differences = 0;
     exposures   = 0;
 
@@ -469,11 +471,21 @@ class sur_book_check;
       sur_position_rec want = env.model.pos[key];
       bit [63:0]       buy  = leaves.exists({1'b0, key}) ? leaves[{1'b0, key}] : 64'd0;
       bit [63:0]       sell = leaves.exists({1'b1, key}) ? leaves[{1'b1, key}] : 64'd0;
+      bit [63:0]       short_leaves;
       if (!records.exists(key)) begin
         differences++;
         if (differences <= 10)
           env.error($sformatf("%s: no position entry of account %0d, symbol %0d", label, key[13:0], key[27:14]));
         continue;
+      end
+      short_leaves = shorts.exists(key) ? shorts[key] : 64'd0;
+      if (records[key][SUR_POS_LOCATE +: 48] != want.locate || records[key][SUR_POS_OPEN_SHORT +: 48] != want.open_short ||
+          64'(want.open_short) != short_leaves) begin
+        differences++;
+        if (differences <= 10)
+          env.error($sformatf("%s: position of account %0d, symbol %0d holds locate %0d, open short %0d; model %0d, %0d; live short sales leave %0d",
+                              label, key[13:0], key[27:14], $signed(records[key][SUR_POS_LOCATE +: 48]),
+                              records[key][SUR_POS_OPEN_SHORT +: 48], want.locate, want.open_short, short_leaves));
       end
       if (records[key][SUR_POS_NET +: 64] != want.net || records[key][SUR_POS_OPEN_BUY +: 64] != want.open_buy ||
           records[key][SUR_POS_OPEN_SELL +: 64] != want.open_sell || want.open_buy != buy ||

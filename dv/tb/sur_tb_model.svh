@@ -5,6 +5,7 @@ class sur_order_rec;
   bit [16:0] gen;
   bit [3:0]  session;
   bit        sell;
+  bit        short_sale;
   bit        market;
   bit        replacement;
   bit [15:0] account;
@@ -30,6 +31,7 @@ class sur_order_rec;
     rec[SUR_ORD_SIDE]              = sell;
     rec[SUR_ORD_IS_MARKET]         = market;
     rec[SUR_ORD_REPLACEMENT]       = replacement;
+    rec[SUR_ORD_SHORT]             = short_sale;
     rec[SUR_ORD_ACCOUNT +: 16]     = account;
     rec[SUR_ORD_SYMBOL +: 16]      = symbol;
     rec[SUR_ORD_LINK +: 16]        = link;
@@ -52,7 +54,31 @@ class sur_position_rec;
   bit signed [63:0] net;
   bit [63:0]        open_buy;
   bit [63:0]        open_sell;
+  bit signed [47:0] locate;
+  bit [47:0]        open_short;
+
+  function bit [SUR_POS_W-1:0] pack();
+    bit [SUR_POS_W-1:0] rec;
+    rec = '0;
+    rec[SUR_POS_NET +: 64]        = net;
+    rec[SUR_POS_OPEN_BUY +: 64]   = open_buy;
+    rec[SUR_POS_OPEN_SELL +: 64]  = open_sell;
+    rec[SUR_POS_LOCATE +: 48]     = locate;
+    rec[SUR_POS_OPEN_SHORT +: 48] = open_short;
+    return rec;
+  endfunction
 endclass
+
+// Locate arithmetic: a signed 48-bit sum that saturates at both ends
+function automatic bit signed [47:0] sur_locate_add(bit signed [47:0] locate, bit signed [48:0] delta);
+  bit signed [49:0] sum;
+  sum = $signed({{2{locate[47]}}, locate}) + $signed({delta[48], delta});
+  if (sum > $signed(50'(SUR_LOCATE_MAX)))
+    return SUR_LOCATE_MAX;
+  if (sum < -$signed(50'h0_8000_0000_0000))
+    return SUR_LOCATE_MIN;
+  return sum[47:0];
+endfunction
 
 class sur_wash_entry;
   bit [25:0] key;
@@ -66,6 +92,7 @@ class sur_wash_entry;
   bit [63:0] slot_price[32];
   bit        slot_market[32];
   bit        slot_pending[32];
+  bit        slot_short[32];
 endclass
 
 typedef struct packed {
@@ -586,7 +613,7 @@ class sur_model;
     market = otype == SUR_ORD_MARKET;
     if (msg != SUR_MSG_NEW && msg != SUR_MSG_CANCEL && msg != SUR_MSG_REPLACE)
       return SUR_RSN_MSG_TYPE;
-    if (side != SUR_SIDE_BUY && side != SUR_SIDE_SELL)
+    if (side != SUR_SIDE_BUY && side != SUR_SIDE_SELL && side != SUR_SIDE_SHORT)
       return SUR_RSN_SIDE;
     if (msg == SUR_MSG_CANCEL)
       return SUR_RSN_NONE;
@@ -632,6 +659,7 @@ class sur_model;
     bit                 is_cancel;
     bit                 is_replace;
     bit                 sell;
+    bit                 short_sale;
     bit                 market;
     bit [3:0]           lot;
     bit [3:0]           tick;
@@ -682,7 +710,8 @@ class sur_model;
     is_new     = msg == SUR_MSG_NEW;
     is_cancel  = msg == SUR_MSG_CANCEL;
     is_replace = msg == SUR_MSG_REPLACE;
-    sell       = desc[SUR_D_SIDE +: 8] == SUR_SIDE_SELL;
+    short_sale = desc[SUR_D_SIDE +: 8] == SUR_SIDE_SHORT;
+    sell       = desc[SUR_D_SIDE +: 8] == SUR_SIDE_SELL || short_sale;
     market     = desc[SUR_D_ORD_TYPE +: 8] == SUR_ORD_MARKET;
     lot        = desc[SUR_D_LOT_CODE +: 4];
     tick       = desc[SUR_D_TICK_CODE +: 4];
@@ -797,7 +826,7 @@ class sur_model;
     if (!is_new) begin
       if (trec == null)
         return SUR_RSN_UNKNOWN_ORDER;
-      if (trec.account != account || trec.sell != sell || trec.symbol != symbol ||
+      if (trec.account != account || trec.sell != sell || trec.short_sale != short_sale || trec.symbol != symbol ||
           (is_replace && trec.market != market))
         return SUR_RSN_ORDER_MISMATCH;
       if (trec.state == SUR_ST_CANCEL_SENT || trec.state == SUR_ST_REPLACE_SENT ||
@@ -879,6 +908,10 @@ class sur_model;
       net = net + (prec == null ? 0 : $signed({64'd0, prec.open_buy})) + $signed({96'd0, qty});
     if (net > max_position)
       return SUR_RSN_POSITION;
+    if (short_sale && !locate_covers(prec, qty))
+      return SUR_RSN_LOCATE;
+    if (desc[SUR_D_SIDE +: 8] == SUR_SIDE_SELL && arec[SUR_ACC_LONG_SALE] && !long_sale_covered(prec, qty))
+      return SUR_RSN_LONG_SALE;
     if (index_ways_of(0, index_set(new_key, 0)) == 4'hF && index_ways_of(1, index_set(new_key, 1)) == 4'hF)
       return SUR_RSN_INDEX_FULL;
     if (free_list.size() == 0)
@@ -928,7 +961,8 @@ class sur_model;
             went.slot_pending[index] = 1'b1;
             cancel.data                         = '0;
             cancel.data[SUR_G_MSG +: 8]         = SUR_EGR_GATE_CANCEL;
-            cancel.data[SUR_G_SIDE +: 8]        = rest.sell ? SUR_SIDE_SELL : SUR_SIDE_BUY;
+            cancel.data[SUR_G_SIDE +: 8]        = went.slot_short[index] ? SUR_SIDE_SHORT :
+                                                  rest.sell ? SUR_SIDE_SELL : SUR_SIDE_BUY;
             cancel.data[SUR_G_TOKEN +: 32]      = went.slot_token[index];
             cancel.data[SUR_G_SYMBOL +: 16]     = rest.symbol;
             cancel.dest                         = went.slot_session[index];
@@ -953,6 +987,7 @@ class sur_model;
       rec.gen         = gen_of(handle);
       rec.session     = session;
       rec.sell        = sell;
+      rec.short_sale  = short_sale;
       rec.market      = market;
       rec.replacement = is_replace;
       rec.account     = account;
@@ -985,6 +1020,8 @@ class sur_model;
         prec.open_sell = prec.open_sell + qty;
       else
         prec.open_buy = prec.open_buy + qty;
+      if (short_sale)
+        prec.open_short = prec.open_short + qty;
       rewrite(SUR_TID_POSITION, 16'(prec.sub << 15 | prec.set));
 
       if (went == null)
@@ -998,6 +1035,7 @@ class sur_model;
           went.slot_price[side_base + slot]   = market ? 64'd0 : price;
           went.slot_market[side_base + slot]  = market;
           went.slot_pending[side_base + slot] = 1'b0;
+          went.slot_short[side_base + slot]   = short_sale;
           wash_loc_key[handle]   = wkey;
           wash_loc_slot[handle]  = side_base + slot;
           wash_loc_place[handle] = payload_address(went.sub, went.set, went.way);
@@ -1018,6 +1056,25 @@ class sur_model;
       end
     end
     return SUR_RSN_NONE;
+  endfunction
+
+  // short sales and long sales against the pair's position, a missing entry counting as zero
+
+  function bit locate_covers(sur_position_rec prec, bit [31:0] qty);
+    bit signed [49:0] need;
+    if (prec == null)
+      return qty == 0;
+    need = $signed({2'd0, prec.open_short}) + $signed({18'd0, qty});
+    return need <= $signed({{2{prec.locate[47]}}, prec.locate});
+  endfunction
+
+  function bit long_sale_covered(sur_position_rec prec, bit [31:0] qty);
+    bit signed [127:0] held;
+    if (prec == null)
+      return qty == 0;
+    held = $signed({{64{prec.net[63]}}, prec.net}) - ($signed({64'd0, prec.open_sell}) - $signed({80'd0, prec.open_short})) -
+           $signed({96'd0, qty});
+    return held >= 0;
   endfunction
 
   // A word with a double-bit error reads as all locked and is rewritten that way.
@@ -1064,6 +1121,8 @@ class sur_model;
     prec.net       = '0;
     prec.open_buy  = '0;
     prec.open_sell = '0;
+    prec.locate    = '0;
+    prec.open_short = '0;
     pos[key] = prec;
     return prec;
   endfunction
@@ -1471,6 +1530,10 @@ class sur_model;
         pos[pkey].open_buy = pos[pkey].open_buy - part;
         pos[pkey].net      = pos[pkey].net + $signed(64'(qty));
       end
+      if (rec.short_sale) begin
+        pos[pkey].open_short = pos[pkey].open_short - part;
+        pos[pkey].locate     = sur_locate_add(pos[pkey].locate, -$signed({17'd0, qty}));
+      end
       rewrite(SUR_TID_POSITION, 16'(pos[pkey].sub << 15 | pos[pkey].set));
     end else begin
       model_error($sformatf("fill of handle %0d without a position entry", handle));
@@ -1506,6 +1569,8 @@ class sur_model;
         pos[pkey].open_sell = pos[pkey].open_sell - part;
       else
         pos[pkey].open_buy = pos[pkey].open_buy - part;
+      if (rec.short_sale)
+        pos[pkey].open_short = pos[pkey].open_short - part;
       rewrite(SUR_TID_POSITION, 16'(pos[pkey].sub << 15 | pos[pkey].set));
     end
     rec.leaves      = leaves;
@@ -1566,6 +1631,8 @@ class sur_model;
         pos[pkey].open_sell = pos[pkey].open_sell - rec.leaves;
       else
         pos[pkey].open_buy = pos[pkey].open_buy - rec.leaves;
+      if (rec.short_sale)
+        pos[pkey].open_short = pos[pkey].open_short - rec.leaves;
     end
     // The close empties the way its record names, also when an INDEX write took the key
     // out of the map and left the way taken.
@@ -1771,9 +1838,7 @@ class sur_model;
         SUR_TID_POSITION: begin
           pkey = pos_key(address, cmd.data[15:0]);
           if (pos.exists(pkey)) begin
-            cmd.read_exp[SUR_POS_NET +: 64]       = pos[pkey].net;
-            cmd.read_exp[SUR_POS_OPEN_BUY +: 64]  = pos[pkey].open_buy;
-            cmd.read_exp[SUR_POS_OPEN_SELL +: 64] = pos[pkey].open_sell;
+            cmd.read_exp[SUR_POS_W-1:0] = pos[pkey].pack();
           end else begin
             cmd.status_exp[SUR_TBL_ST_NOT_FOUND] = 1'b1;
           end
@@ -1842,6 +1907,7 @@ class sur_model;
     word[SUR_WS_SESSION +: 4]           = went.slot_session[index];
     word[SUR_WS_TOKEN +: 32]            = went.slot_token[index];
     word[SUR_WS_PRICE +: SUR_WS_PRICE_W] = went.slot_price[index][SUR_WS_PRICE_W-1:0];
+    word[SUR_WS_SHORT]                  = went.slot_short[index];
     return word;
   endfunction
 
@@ -1976,6 +2042,30 @@ class sur_model;
       pair_key    = {rec.sell, pos_key(rec.account, rec.symbol)};
       reserved[account_key] = (reserved.exists(account_key) ? reserved[account_key] : 64'd0) +
                               64'(rec.leaves) * rec.price;
+      leaves[pair_key] = (leaves.exists(pair_key) ? leaves[pair_key] : 64'd0) + 64'(rec.leaves);
+    end
+  endfunction
+
+  // Leaves of the live short sales of one account and symbol
+  function bit [63:0] short_leaves_sum(int account, int symbol);
+    bit [63:0] sum;
+    sum = '0;
+    foreach (ord[handle])
+      if (ord[handle].state != SUR_ST_FREE && ord[handle].account == account && ord[handle].symbol == symbol &&
+          ord[handle].short_sale)
+        sum += ord[handle].leaves;
+    return sum;
+  endfunction
+
+  // Leaves of the live short sales by pair, in one pass over the records
+  function void short_totals(ref bit [63:0] leaves[bit [27:0]]);
+    leaves.delete();
+    foreach (ord[handle]) begin
+      sur_order_rec rec = ord[handle];
+      bit [27:0]    pair_key;
+      if (rec.state == SUR_ST_FREE || !rec.short_sale)
+        continue;
+      pair_key = pos_key(rec.account, rec.symbol);
       leaves[pair_key] = (leaves.exists(pair_key) ? leaves[pair_key] : 64'd0) + 64'(rec.leaves);
     end
   endfunction

@@ -16,6 +16,7 @@
       SUR_TID_WASH:     return address[14:12] != 0;
       SUR_TID_BUCKET:   return !write || address >= SUR_ACCOUNTS;
       SUR_TID_EXECID:   return !write || address >= SUR_EXECID_SETS;
+      SUR_TID_LOCATE:   return !write || address >= SUR_ACCOUNTS;
       default:          return 1'b1;
     endcase
   endfunction
@@ -23,7 +24,7 @@
   // within the full-size depth but beyond the configured one
   function bit tbl_beyond_depth(bit [3:0] table_id, bit [15:0] address);
     case (table_id)
-      SUR_TID_ACCOUNT, SUR_TID_LOCK, SUR_TID_EXPOSURE, SUR_TID_POSITION, SUR_TID_BUCKET:
+      SUR_TID_ACCOUNT, SUR_TID_LOCK, SUR_TID_EXPOSURE, SUR_TID_POSITION, SUR_TID_BUCKET, SUR_TID_LOCATE:
         return address >= cfg.accounts;
       SUR_TID_LIMIT:  return address >= cfg.limits;
       SUR_TID_GROUP:  return address >= cfg.groups;
@@ -37,7 +38,7 @@
 
   function bit tbl_write_new(bit [3:0] table_id);
     return table_id inside {SUR_TID_EXPOSURE, SUR_TID_POSITION, SUR_TID_ORDER, SUR_TID_INDEX, SUR_TID_WASH,
-                            SUR_TID_BUCKET, SUR_TID_EXECID};
+                            SUR_TID_BUCKET, SUR_TID_EXECID, SUR_TID_LOCATE};
   endfunction
 
   // Counts and reports the errors of the words a command reads. Returns the kind per word.
@@ -57,7 +58,7 @@
     end
   endfunction
 
-  // A write of EXPOSURE, POSITION, ORDER, INDEX, WASH, BUCKET or EXECID that launched
+  // A write of EXPOSURE, POSITION, ORDER, INDEX, WASH, BUCKET or EXECID, or a LOCATE, that launched
   function void apply_tbl_write(sur_cmd cmd);
     bit [15:0] address;
     bit [3:0]  tables[$];
@@ -96,7 +97,7 @@
           addresses.push_back(16'(sub << 15 | index_set(ikey, sub)));
         end
       end
-      SUR_TID_POSITION: begin
+      SUR_TID_POSITION, SUR_TID_LOCATE: begin
         pkey = pos_key(address, cmd.data[SUR_PW_SYMBOL +: 16]);
         for (int sub = 0; sub < 2; sub++) begin
           tables.push_back(SUR_TID_POSITION);
@@ -127,6 +128,7 @@
         rewrite(SUR_TID_EXPOSURE, address);
       end
       SUR_TID_POSITION: position_write(cmd, pkey, kinds);
+      SUR_TID_LOCATE:   locate_add(cmd, pkey, kinds);
       SUR_TID_ORDER:    retire_handle(address, cmd.data, loc_double);
       SUR_TID_INDEX:    if (kinds[0] == 2) index_clear_way0(address[15], address[12:0]);
       SUR_TID_WASH: begin
@@ -199,6 +201,31 @@
     prec.net       = cmd.data[SUR_POS_NET +: 64];
     prec.open_buy  = cmd.data[SUR_POS_OPEN_BUY +: 64];
     prec.open_sell = cmd.data[SUR_POS_OPEN_SELL +: 64];
+    prec.locate    = cmd.data[SUR_POS_LOCATE +: 48];
+    prec.open_short = cmd.data[SUR_POS_OPEN_SHORT +: 48];
+    rewrite(SUR_TID_POSITION, 16'(prec.sub << 15 | prec.set));
+  endfunction
+
+  // LOCATE: adds the delta where the pair is found in a readable set. A pair not found is created
+  // only when neither candidate set reads with a double-bit error, because a delta cannot rebuild
+  // a set.
+  function void locate_add(sur_cmd cmd, bit [27:0] pkey, int kinds[$]);
+    sur_position_rec  prec;
+    bit signed [47:0] delta;
+    delta = cmd.data[SUR_LC_DELTA +: 48];
+    prec  = pos.exists(pkey) ? pos[pkey] : null;
+    if (prec != null && kinds[prec.sub] == 2)
+      prec = null;
+    if (prec == null) begin
+      if (kinds[0] == 2 || kinds[1] == 2)
+        return;
+      if (pos_ways_of(0, pos_set(pkey, 0)) == 4'hF && pos_ways_of(1, pos_set(pkey, 1)) == 4'hF) begin
+        cmd.status_exp[SUR_TBL_ST_NOT_FOUND] = 1'b1;
+        return;
+      end
+      prec = insert_position(pkey);
+    end
+    prec.locate = sur_locate_add(prec.locate, {delta[47], delta});
     rewrite(SUR_TID_POSITION, 16'(prec.sub << 15 | prec.set));
   endfunction
 

@@ -723,7 +723,7 @@ class sur_scoreboard;
     bit [31:0]        seen[$];
     key    = model.wash_key(group, beat.data[SUR_G_SYMBOL +: 16]);
     token  = beat.data[SUR_G_TOKEN +: 32];
-    sell   = beat.data[SUR_G_SIDE +: 8] == SUR_SIDE_SELL;
+    sell   = beat.data[SUR_G_SIDE +: 8] == SUR_SIDE_SELL || beat.data[SUR_G_SIDE +: 8] == SUR_SIDE_SHORT;
     market = beat.data[SUR_G_ORD_TYPE +: 8] == SUR_ORD_MARKET;
     price  = beat.data[SUR_G_PRICE +: 64];
     if (forwarded.exists(key))

@@ -178,7 +178,7 @@ class sur_mem_req;
   bit [511:0] data;
   int position_account[$];
   int position_symbol[$];
-  bit [191:0] position_record[$];
+  bit [SUR_POS_W-1:0] position_record[$];
   // the refill counter of the token buckets, read or deposited
   bit refills_read;
   bit refills_deposit;

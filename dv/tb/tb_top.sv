@@ -189,7 +189,7 @@ module tb_top #(
     bit            valid;
     bit [    13:0] account;
     bit [    13:0] symbol;
-    bit [   191:0] record;
+    bit [SUR_POS_W-1:0] record;
     bit [   511:0] data;
     data = '0;
     case (req.table_id)
