@@ -198,12 +198,12 @@ class sur_test_sanitizer extends sur_test;
     expect_order(fields, SUR_RSN_SIDE, "new with side 0");
     fields = env.order(11, 42, 7);
     fields.msg  = SUR_MSG_CANCEL;
-    fields.side = 3;
-    expect_order(fields, SUR_RSN_SIDE, "cancel with side 3");
+    fields.side = 4;
+    expect_order(fields, SUR_RSN_SIDE, "cancel with side 4");
     fields = env.order(11, 42, 7);
     fields.msg  = SUR_MSG_REPLACE;
-    fields.side = 3;
-    expect_order(fields, SUR_RSN_SIDE, "replace with side 3");
+    fields.side = 4;
+    expect_order(fields, SUR_RSN_SIDE, "replace with side 4");
 
     // fields of new and replace
     fields = env.order(12, 42, 7);
@@ -643,7 +643,11 @@ class sur_traffic;
   bit        running;
   int        pair_count[bit [25:0]];
   int        corrupt_seen[8];
-  int        control_seen[11];
+  int        control_seen[12];
+  int        short_pct;
+  int        long_sale_pct;
+  int        locates_sent;
+  bit        locating;
   bit        spare_replacements;
   int        hot_pct;
   int        hot_account;
@@ -657,6 +661,9 @@ class sur_traffic;
     replace_pct = 10;
     market_pct  = 8;
     cross_pct   = 5;
+    short_pct   = 30;
+    long_sale_pct = 12;
+    locates_sent  = 0;
     control     = 1'b1;
     control_gap = 400;
     void'($value$plusargs("corrupt_pct=%d", corrupt_pct));
@@ -706,6 +713,7 @@ class sur_traffic;
       info.limit = $urandom_range(limits, 1);
       info.valid = $urandom_range(99) >= 3;
       info.kill  = 1'b0;
+      info.long_sale = $urandom_range(99) < long_sale_pct;
       env.put_account(info);
       account_ids.push_back(id);
     end
@@ -730,6 +738,10 @@ class sur_traffic;
       env.put_symbol(info);
       symbol_ids.push_back(id);
     end
+
+    // located shares on a few pairs, so that some short sales pass
+    for (int i = 0; i < 48; i++)
+      send_locate(1'b1);
     env.axil.max_delay = 3;
 
     // the hot account and symbol: the first that can take orders
@@ -772,8 +784,9 @@ class sur_traffic;
     if (hot_pct > 0 && $urandom_range(99) < hot_pct && hot_account >= 0 && hot_symbol >= 0) begin
       info = env.symbols[hot_symbol];
       sell = $urandom_range(99) < cross_pct ? !info.sell_only : info.sell_only;
-      return env.order(session, hot_account, hot_symbol, sell, int'(sur_lot_size(info.lot)) * $urandom_range(30, 1),
-                       random_price(info), $urandom_range(99) < market_pct);
+      fields = env.order(session, hot_account, hot_symbol, sell, int'(sur_lot_size(info.lot)) * $urandom_range(30, 1),
+                         random_price(info), $urandom_range(99) < market_pct);
+      return maybe_short(fields);
     end
     account = $urandom_range(99) < 3 ? int'($urandom_range(16'hFFFF)) : account_ids[$urandom_range(account_ids.size() - 1)];
     for (tries = 0; tries < 8; tries++) begin
@@ -791,6 +804,7 @@ class sur_traffic;
       sell = !sell;
     fields = env.order(session, account, symbol, sell, int'(sur_lot_size(info.lot)) * $urandom_range(30, 1),
                        random_price(info), $urandom_range(99) < market_pct);
+    void'(maybe_short(fields));
     if ($urandom_range(99) < 2)
       fields.symbol = $urandom_range(16'hFFFF);
     if ($urandom_range(99) < 2)
@@ -799,6 +813,52 @@ class sur_traffic;
       fields.clordid = recent(session).clordid;
     return fields;
   endfunction
+
+  // Some sells go out as short sales
+  function sur_order_fields maybe_short(sur_order_fields fields);
+    if (fields.side == SUR_SIDE_SELL && $urandom_range(99) < short_pct)
+      fields.side = SUR_SIDE_SHORT;
+    return fields;
+  endfunction
+
+  // A pair that a LOCATE may touch. The long runs keep some position sets clear.
+  virtual function bit locate_clear(int account, int symbol);
+    return 1'b1;
+  endfunction
+
+  // LOCATE on a known pair, or at rest on the hot pair too. Mostly grants, sometimes a cut.
+  task send_locate(bit grant = 1'b0);
+    int              account;
+    int              symbol;
+    longint          delta;
+    sur_cmd          cmd;
+    for (int tries = 0; tries < 8; tries++) begin
+      account = account_ids[$urandom_range(account_ids.size() - 1)];
+      symbol  = symbol_ids[$urandom_range(symbol_ids.size() - 1)];
+      if (hot_account >= 0 && $urandom_range(3) == 0) begin
+        account = hot_account;
+        symbol  = hot_symbol;
+      end
+      if (locate_clear(account, symbol))
+        break;
+      account = -1;
+    end
+    if (account < 0 || symbol < 0)
+      return;
+    delta = grant || $urandom_range(99) < 80 ? longint'($urandom_range(3000, 10)) : -longint'($urandom_range(400, 1));
+    env.locate(account, symbol, delta, cmd);
+    locates_sent++;
+  endtask
+
+  // LOCATE commands on their own, for the runs that send no other command under traffic
+  task locate_loop(int gap);
+    locating = 1'b1;
+    while (locating) begin
+      repeat ($urandom_range(gap, gap / 2)) @(posedge env.vif.clk);
+      if (locating)
+        send_locate();
+    end
+  endtask
 
   // A recent request of the session. +spare_replacements leaves replacements out as targets.
   function sur_order_fields recent(int session);
@@ -889,7 +949,7 @@ class sur_traffic;
   function void illegal_field(sur_order_fields fields);
     case ($urandom_range(10))
       0: fields.msg = $urandom_range(1) ? 8'd0 : 8'($urandom_range(255, 4));
-      1: fields.side = $urandom_range(1) ? 8'd0 : 8'($urandom_range(255, 3));
+      1: fields.side = $urandom_range(1) ? 8'd0 : 8'($urandom_range(255, 4));
       2: fields.otype = $urandom_range(1) ? 8'd0 : 8'($urandom_range(255, 3));
       3: fields.qty = 0;
       4: fields.qty = fields.qty | 32'h8000_0000;
@@ -944,7 +1004,7 @@ class sur_traffic;
       repeat ($urandom_range(control_gap, control_gap / 4)) @(posedge env.vif.clk);
       if (!running)
         break;
-      op = $urandom_range(10);
+      op = $urandom_range(11);
       control_seen[op]++;
       case (op)
         0, 1: env.put_limit(random_limit(limit_ids[$urandom_range(limit_ids.size() - 1)]));
@@ -965,6 +1025,7 @@ class sur_traffic;
         7: env.table_read(SUR_TID_ORDER, $urandom_range(env.model.accepted > 0 ? env.model.accepted : 1), cmd);
         8: env.table_read(SUR_TID_LOCK, account_ids[$urandom_range(account_ids.size() - 1)], cmd);
         9: env.table_read(SUR_TID_SYMBOL, symbol_ids[$urandom_range(symbol_ids.size() - 1)], cmd);
+        11: send_locate();
         default: begin
           bit [25:0]     key;
           sur_wash_entry went;
@@ -986,9 +1047,10 @@ class sur_traffic;
     $display("corrupted packets by kind (flip, truncated, truncated+good, too long, CRC, field, tuser, sequence): %0d %0d %0d %0d %0d %0d %0d %0d",
              corrupt_seen[0], corrupt_seen[1], corrupt_seen[2], corrupt_seen[3], corrupt_seen[4], corrupt_seen[5],
              corrupt_seen[6], corrupt_seen[7]);
-    $display("table commands during traffic (limit, account, symbol, exposure, position, order, lock, symbol read, wash read): %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+    $display("table commands during traffic (limit, account, symbol, exposure, position, order, lock, symbol read, wash read, locate): %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
              control_seen[0] + control_seen[1], control_seen[2], control_seen[3], control_seen[4] + control_seen[5],
-             control_seen[6], control_seen[7], control_seen[8], control_seen[9], control_seen[10]);
+             control_seen[6], control_seen[7], control_seen[8], control_seen[9], control_seen[10], control_seen[11]);
+    $display("LOCATE commands %0d in all", locates_sent);
   endfunction
 endclass
 

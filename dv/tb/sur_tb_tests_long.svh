@@ -222,7 +222,8 @@ class sur_slot_watch;
     launched    = events_rel - first_rel;
     intervals++;
 
-    if (first.control != second.control || first.control != control_start) begin
+    // A command launched between the two packets took a slot, so the interval is left out.
+    if (first.control != second.control) begin
       with_commands++;
       return;
     end
@@ -270,11 +271,13 @@ virtual class sur_long_test extends sur_test;
   longint        started;
   longint        cycles;
   string         label;
+  int            commands;
 
   function new(sur_env env, string label, int orders);
     super.new(env);
     this.label  = label;
     this.orders = orders;
+    commands    = 0;
     watch       = new(env);
     void'($value$plusargs("orders=%d", this.orders));
   endfunction
@@ -319,8 +322,10 @@ virtual class sur_long_test extends sur_test;
   task check_rate();
     env.report_throughput("ingress");
     watch.report(label);
-    if (env.mon.stalled != 0)
-      error($sformatf("ingress stalled in %0d cycles while both outputs were ready", env.mon.stalled));
+    // A command kept waiting by the events takes one packet slot, which stalls ingress for a cycle.
+    if (env.mon.stalled > commands)
+      error($sformatf("ingress stalled in %0d cycles while both outputs were ready, with %0d table commands sent",
+                      env.mon.stalled, commands));
     if (env.sb.latency_count == 0 || env.sb.latency_min != SUR_VERDICT_CYCLE ||
         env.sb.latency_max != SUR_VERDICT_CYCLE)
       error($sformatf("verdict latency from %0d to %0d cycles", env.sb.latency_min, env.sb.latency_max));
@@ -385,6 +390,15 @@ class sur_long_traffic extends sur_traffic;
           reserved(SUR_TID_WASH, sub << 15 | env.model.wash_set(wash_pair, sub)))
         return 1'b0;
     end
+    return 1'b1;
+  endfunction
+
+  // LOCATE reads only the pair's two position sets
+  virtual function bit locate_clear(int account, int symbol);
+    bit [27:0] pair = env.model.pos_key(account, symbol);
+    for (int sub = 0; sub < 2; sub++)
+      if (reserved(SUR_TID_POSITION, sub << 15 | env.model.pos_set(pair, sub)))
+        return 1'b0;
     return 1'b1;
   endfunction
 
@@ -758,6 +772,10 @@ class sur_test_long extends sur_long_test;
     env.exch.fill_permille = 200;
     start_traffic(1'b1, symbols);
     env.scrub_passes(passes_at[0], ok);
+    commands = -traffic.locates_sent;
+    fork
+      traffic.locate_loop(4000);
+    join_none
 
     // The exchange closes orders, so the cap of requests per group and symbol is cleared every
     // 2,000 packets. The errors of a quarter go in after its first 2,000 packets.
@@ -775,6 +793,8 @@ class sur_test_long extends sur_long_test;
       $display("[%0d] %s: quarter %0d sent, %0d event beats so far, SCRUB_PASSES %0d", env.vif.cycle, label,
                quarter, env.exch.reports, passes_at[quarter + 1]);
     end
+    traffic.locating = 1'b0;
+    commands += traffic.locates_sent;
     end_traffic();
     quarter_start[4] = started + cycles;
     traffic.report();
@@ -813,12 +833,29 @@ class sur_test_long_hot extends sur_long_test;
 
   int cancel_pct;
   int replace_pct;
+  int short_pct;
+  bit locating;
 
   function new(sur_env env);
     super.new(env, "long_hot", 100000);
     cancel_pct  = 5;
     replace_pct = 5;
+    short_pct   = 30;
   endfunction
+
+  // Grants and cuts of the hot pair's locate while the orders flow
+  task locate_loop();
+    sur_cmd cmd;
+    longint delta;
+    while (locating) begin
+      repeat ($urandom_range(4000, 2000)) @(posedge env.vif.clk);
+      if (!locating)
+        break;
+      delta = $urandom_range(99) < 75 ? longint'($urandom_range(20000, 100)) : -longint'($urandom_range(5000, 100));
+      commands++;
+      env.locate(ACCOUNT, SYMBOL, delta, cmd);
+    end
+  endtask
 
   function longint price_of(bit sell);
     longint offset = 1000 * longint'($urandom_range(100, 1));
@@ -829,6 +866,7 @@ class sur_test_long_hot extends sur_long_test;
     sur_limit_info   limit = new();
     sur_order_fields recent[$];
     int              symbols[$];
+    sur_cmd          cmd;
     env.reset();
     env.wait_init();
     env.axil.max_delay = 0;
@@ -836,6 +874,7 @@ class sur_test_long_hot extends sur_long_test;
     limit.max_position = 64'd1_000_000_000_000;
     env.simple_account(ACCOUNT, 1, 1, limit);
     env.simple_symbol(SYMBOL, 0, 0, 100_000_000, 1000);
+    env.locate(ACCOUNT, SYMBOL, 200_000, cmd);
     env.axil.max_delay = 3;
     symbols.push_back(SYMBOL);
 
@@ -850,6 +889,10 @@ class sur_test_long_hot extends sur_long_test;
     env.exch.full_fill_pct     = 60;
     env.exch.noise_pct         = 3;
     start_traffic(1'b1, symbols);
+    locating = 1'b1;
+    fork
+      locate_loop();
+    join_none
 
     for (int i = 0; i < orders; i++) begin
       int              session = $urandom_range(15);
@@ -862,10 +905,12 @@ class sur_test_long_hot extends sur_long_test;
         fields = env.cancel_of(recent[$urandom_range(recent.size() - 1)]);
       end else if (roll < cancel_pct + replace_pct && recent.size() > 0) begin
         sur_order_fields target = recent[$urandom_range(recent.size() - 1)];
-        fields = env.replace_of(target, 100 * $urandom_range(10, 1), price_of(target.side == SUR_SIDE_SELL));
+        fields = env.replace_of(target, 100 * $urandom_range(10, 1), price_of(target.side != SUR_SIDE_BUY));
       end else begin
         bit sell = $urandom_range(1);
         fields = env.order(session, ACCOUNT, SYMBOL, sell, 100 * $urandom_range(10, 1), price_of(sell));
+        if (sell && $urandom_range(99) < short_pct)
+          fields.side = SUR_SIDE_SHORT;
       end
       env.send(fields);
       if (fields.msg != SUR_MSG_CANCEL) begin
@@ -874,6 +919,7 @@ class sur_test_long_hot extends sur_long_test;
           void'(recent.pop_front());
       end
     end
+    locating = 1'b0;
     end_traffic();
     check_rate();
     $display("%s: %0d of %0d packets accepted, %0d WASH_SIDE_FULL", label, env.sb.reason_seen[SUR_RSN_NONE],
