@@ -21,5 +21,6 @@ package sur_tb_pkg;
 `include "sur_tb_tests_axil.svh"
 `include "sur_tb_tests_long.svh"
 `include "sur_tb_tests_cover.svh"
+`include "sur_tb_tests_locate.svh"
 
 endpackage

@@ -129,6 +129,8 @@ module tb_top #(
       test = sur_make_scrub_test(cfg.test_name, env);
     if (test == null)
       test = sur_make_long_test(cfg.test_name, env);
+    if (test == null)
+      test = sur_make_locate_test(cfg.test_name, env);
     if (test == null) begin
       $error("unknown test '%s' (+test=NAME)", cfg.test_name);
       $finish;
