@@ -282,6 +282,61 @@ cases E4 to E6.
        use.
      - ``evt_random`` and ``evt_pairs`` check sharing against the RTL's rule
 
+Short sales
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LC1
+     - A resting short sale crossed by a buy of its group under CANCEL_OLD. The gate cancel was built from the
+       wash slot, which held no side code, so it would go out with side 2 for an order the exchange knows as side
+       3. A client cancel with side 2 would match the record's sell bit and go out too.
+     - High
+     - The order record, the wash slot and the gate-cancel entry carry a short bit, and every egress beat of a
+       short sale gives side 3. A cancel or replace must give its target's side code exactly, else
+       ``ORDER_MISMATCH``.
+     - ``top_locate_wash``
+   * - LC2
+     - Locate 150 and a short sale S1 of 100 working. A fill of 100 closes S1, and S2 of 100 launches in the next
+       slot. If S2 meets the open short after the fill (0) but the locate before it (150), it passes where the
+       serial result is ``LOCATE`` (0 + 100 > 50). A ``LOCATE`` command of -100 one slot ahead of S2 has the same
+       hazard.
+     - High
+     - The locate and the open short are fields of the position word, changed by a fill and by the command in
+       one write and forwarded as one word, so a later order sees both after the same operation.
+     - ``top_locate_slots``
+   * - LC3
+     - A short sale that fails both ``LOCATE`` and ``WASH_RETRY``. With the new codes at 0x33 and 0x34 and the
+       lowest code winning, ``WASH_RETRY`` would be reported, so the slots would be marked and gate cancels sent
+       for an order that could never be forwarded.
+     - Medium
+     - ``LOCATE`` and ``LONG_SALE`` rank directly after ``POSITION``. An order rejected with either marks no slot
+       and sends no cancel.
+     - ``top_locate_wash``
+   * - LC4
+     - An overfill of a short sale, or a fill after software lowered the locate below the open short. A locate
+       floored at zero would forget the deficit, so a later grant of 50 would fund 50 shares that the account had
+       already sold short.
+     - High
+     - The locate is signed and a fill lowers it by its whole quantity with no floor. ``LOCATE`` adds a delta,
+       and the sum saturates at -2^47 and 2^47-1 only.
+     - ``top_locate_cmd``
+   * - LC5
+     - ``LOCATE`` on a pair that is not found while one candidate set reads with a double-bit error. Creating the
+       entry in the other set would leave a second entry of the pair in the damaged set once a POSITION write
+       restored it, and rebuilding the damaged set from a delta would lose the rest of the record.
+     - Medium
+     - The command ends with ``DOUBLE`` and writes nothing. It never rebuilds a word, and restoring a damaged set
+       stays the POSITION write's job.
+     - ``top_locate_cmd``
+
 Outside review of the event reconciler
 --------------------------------------
 

@@ -164,8 +164,12 @@ left open by the specification, so the replay gives a range. An operation whose 
 was taken in the cycle before may launch in the slot or one cycle later ("at the
 earliest"), and a cancel or replace that failed the sanitizer may or may not block its
 c6. The run prints the free slots, the share of them that carried an event operation,
-and the slots in which an operation had waited only one cycle and did not launch. No
-table command is sent during these runs, so none takes a slot.
+and the slots in which an operation had waited only one cycle and did not launch. The
+only table commands sent during these runs are ``LOCATE`` grants and cuts, a few
+thousand cycles apart. An interval whose two packets differ in the control half of
+their stamps had a command launch inside it, and it is left out of the count. A command
+that the events keep waiting takes a packet's slot, so the ingress check allows one
+stalled cycle per command sent.
 
 To fill every free slot without reaching the event mark of 32, the exchange model
 keeps a beat on the event port, and one more behind it, while fewer than six
@@ -208,7 +212,10 @@ Tests
                                sequence gaps), cancels and replaces, random and long
                                backpressure on both outputs, and table commands every few
                                hundred cycles: limit rewrites, kill toggles, reference
-                               changes and reads of every readable table.
+                               changes, reads of every readable table and LOCATE grants
+                               and cuts. About 30 % of the sells go out as short sales,
+                               48 pairs get a locate before the traffic, and one account
+                               in eight is under the long-sale rule.
    ``top_random_start``        1,500 packets of the same flow with every register of
                                ``sur_top`` started at a random value (seeds 1 and 7).
    ``top_long``                The target run at full size: 100,000 packets from 16 sessions
@@ -248,7 +255,9 @@ Tests
                                Prints the number accepted and requires at least half, with
                                the rate checks of ``top_long``. It reads its exposure and
                                position back through the control port. Tables as in
-                               ``top_scrub_traffic``.
+                               ``top_scrub_traffic``. 30 % of the sells are short sales,
+                               and a LOCATE grant or cut of the pair goes in every 2,000
+                               to 4,000 cycles under traffic.
    ``top_throughput``          2,000 orders back to back on one account and one symbol.
                                Requires no stall and a latency of exactly 24 cycles.
    ``top_throughput_spread``   The same on one account and 128 symbols, so that no wash side
@@ -544,6 +553,51 @@ Tests
    ``top_cover_limits``        200 sells of one account back to back, with the open sell
                                limit lowered below the account's open sell after 60 of them
                                (meeting case 11 on the sell side).
+   ``top_locate_limits``       Short sales up to the locate and one share past it, a pair
+                               with no position entry and one with a locate of zero, the
+                               rank of ``LOCATE`` behind ``DUPLICATE_ID``, ``OPEN_SELL`` and
+                               ``POSITION``, and the long-sale rule against a net position
+                               built by fills: an open buy holds nothing, a fill of a long
+                               sale moves net and open sell together, a close frees the
+                               holding, short sales neither need it nor use it up, and the
+                               flag cleared and set again by an ACCOUNT write.
+   ``top_locate_wash``         LC1: a resting short sale cancelled by a crossing buy under
+                               ``CANCEL_OLD``, whose gate cancel gives side 3. Cancels and
+                               replaces that give side 2 for a short sale or side 3 for a
+                               long sale fail ``ORDER_MISMATCH``. LC3: a short sale past
+                               its locate and a long sale with nothing held, both crossing a
+                               resting buy under ``CANCEL_OLD``, are rejected with
+                               ``LOCATE`` and ``LONG_SALE`` and send no cancel, and the next
+                               crossing order finds the slot unmarked.
+   ``top_locate_slots``        LC2 (meeting case 30): locate 150, S1 of 100 working, its
+                               fill of 100, and S2 of 100 sent 0 to 11 cycles after the
+                               fill, which fails ``LOCATE`` whatever its place. The same
+                               with a ``LOCATE`` of -100 sent 0 to 11 cycles ahead of S2 on a
+                               locate of 150 (case 29), where the stamp decides. A replace of
+                               a short sale checked on top of the original's open short, a
+                               fill of 50 sent 0 to 11 cycles ahead of a replace to 100 or
+                               101 (case 34), and a cut of the locate from 1,000 to 300
+                               landing among 12 short sales sent back to back (case 33),
+                               then closes until a short sale passes again. Every verdict
+                               of these cases is also checked against the stamp by hand.
+   ``top_locate_cmd``          ``LOCATE`` outcomes: created, found, and ``NOT_FOUND`` for
+                               the ninth of nine pairs sharing both position sets, where a
+                               short sale gets ``LOCATE`` and a buy ``POSITION_FULL``. LC4:
+                               an overfill of 150 on a short sale of 100 leaves the locate at
+                               -50, and +50 funds no share. Saturation at 2^47-1 and -2^47
+                               by command and by fill, a POSITION write and read of both new
+                               fields, a ``LOCATE`` read and addresses past the accounts
+                               refused. LC5: a pair not found beside a set with a
+                               double-bit error gets ``DOUBLE`` and no entry, a pair found
+                               beside one is updated with ``DOUBLE``, and a pair held only
+                               in the damaged set is left alone. ``POS_SETS`` 16.
+   ``top_locate_ecc``          Single-bit errors in the locate and open short of the way
+                               that holds a pair, read back corrected with ``SINGLE`` and
+                               met by short sales that pass, and double-bit errors in
+                               adjacent bits read back with ``DOUBLE`` and met by a short
+                               sale that fails ``ECC``. The CI tier tries eight bits of the
+                               two fields, and ``top_locate_ecc_all`` (regress tier) every
+                               one of their 96 bits.
    ==========================  ==============================================================
 
 Design-review cases
@@ -600,6 +654,15 @@ Design-review cases
    M2    ``top_close_reuse``: protocol model case 2, a close followed by a new order
          with the same key at every distance from 1 to 12 slots, and the variant with
          a full bucket pair, with the same key and with another key of the pair.
+   LC1   ``top_locate_wash``: the gate cancel of a resting short sale gives side 3,
+         and a client cancel with side 2 fails ``ORDER_MISMATCH``.
+   LC2   ``top_locate_slots``: a fill, and a ``LOCATE`` of -100, in the slots just
+         ahead of a new short sale on the same pair.
+   LC3   ``top_locate_wash``: ``LOCATE`` and ``LONG_SALE`` rank ahead of the wash
+         reasons and send no cancel.
+   LC4   ``top_locate_cmd``: an overfill leaves the locate negative, and a later grant
+         covers the deficit before it funds a share.
+   LC5   ``top_locate_cmd``: ``LOCATE`` beside a position set with a double-bit error.
    ====  ===========================================================================
 
 Cover points
@@ -1110,7 +1173,8 @@ takes about 1,030 cycles at ``REDUCED_SIZES`` against 8,196 at full size.
                                                              512 and ``POS_SETS`` 256
    CI        ``top_reset_sweep``, ``top_evt_lifecycle``,     Their own, given with each test in the table of
              ``top_reason_counts``, ``top_cover_wash``,      tests
-             ``top_cover_stall``, ``top_cover_limits``
+             ``top_cover_stall``, ``top_cover_limits``,
+             ``top_locate_cmd``
    CI        every other top-level test                      ``REDUCED_SIZES``: ``ACCOUNTS`` and ``SYMBOLS``
                                                              1,024, ``GROUPS`` and ``LIMITS`` 256, ``ORDERS``
                                                              2,048, ``INDEX_SETS`` 512, ``POS_SETS`` 1,024,
@@ -1120,6 +1184,7 @@ takes about 1,030 cycles at ``REDUCED_SIZES`` against 8,196 at full size.
    regress   ``top_long_hot``                                As ``top_scrub_traffic``
    regress   ``top_model_check``                             ``ORDERS`` 64, ``INDEX_SETS`` and ``POS_SETS``
                                                              16
+   regress   ``top_locate_ecc_all``                          ``REDUCED_SIZES``
    ========  ==============================================  ================================================
 
 At the reduced sizes the random runs fill the order table, because more than 2,048 of
@@ -1150,6 +1215,11 @@ double-bit error in a position set, ``NOT_FOUND`` of a POSITION read is not chec
 because it depends on the stored word. A free slot or a way without an entry is
 compared by its valid bit only, because the specification does not say that a removal
 clears the rest.
+
+Short sales take the sell side of the wash store, so they count toward the cap of the
+sell side. The locate grants of the random flow go to pairs of the set-up accounts and
+symbols, a quarter of them to the hot pair, and in ``top_long`` they avoid the position
+sets that hold planted errors, because a ``LOCATE`` reads both sets of its pair.
 
 The random flow keeps at most 15 requests per group, symbol and side, counting every
 request it sent, because in ``top_random`` no order closes. With the exchange agent

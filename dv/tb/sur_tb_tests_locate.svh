@@ -467,19 +467,23 @@ class sur_test_locate_cmd extends sur_locate_test;
     super.new(env);
   endfunction
 
-  // Nine pairs whose keys share both candidate sets, one symbol on many accounts
-  function void crowded(output int accounts[$]);
+  // Nine pairs whose keys share both candidate sets
+  function void crowded(output int accounts[$], output int symbols[$]);
     int        sets[2];
     bit [27:0] key;
     accounts.delete();
+    symbols.delete();
     key     = env.model.pos_key(100, 600);
     sets[0] = env.model.pos_set(key, 0);
     sets[1] = env.model.pos_set(key, 1);
-    for (int account = 100; account < env.cfg.accounts && accounts.size() < 9; account++) begin
-      key = env.model.pos_key(account, 600);
-      if (env.model.pos_set(key, 0) == sets[0] && env.model.pos_set(key, 1) == sets[1])
-        accounts.push_back(account);
-    end
+    for (int symbol = 600; symbol < 616; symbol++)
+      for (int account = 100; account < env.cfg.accounts && accounts.size() < 9; account++) begin
+        key = env.model.pos_key(account, symbol);
+        if (env.model.pos_set(key, 0) == sets[0] && env.model.pos_set(key, 1) == sets[1]) begin
+          accounts.push_back(account);
+          symbols.push_back(symbol);
+        end
+      end
   endfunction
 
   task flip(bit [15:0] address, int bit_a, int bit_b);
@@ -497,6 +501,7 @@ class sur_test_locate_cmd extends sur_locate_test;
     sur_cmd          cmd;
     bit [511:0]      data;
     int              accounts[$];
+    int              symbols[$];
     bit [27:0]       key;
     bit [15:0]       word;
 
@@ -505,24 +510,27 @@ class sur_test_locate_cmd extends sur_locate_test;
     locate_setup();
 
     // both sets full first, while no other entry is placed
-    crowded(accounts);
+    crowded(accounts, symbols);
     if (accounts.size() < 9) begin
-      error($sformatf("only %0d accounts share both position sets of symbol 600", accounts.size()));
+      error($sformatf("only %0d pairs share both position sets", accounts.size()));
       return;
     end
     env.axil.max_delay = 0;
-    env.simple_symbol(600, 0, 0, 10_000_000, 1000);
+    for (int symbol = 600; symbol < 616; symbol++)
+      env.simple_symbol(symbol, 0, 0, 10_000_000, 1000);
     foreach (accounts[i])
-      env.simple_account(accounts[i], 1, 1);
+      if (!env.accounts.exists(accounts[i]))
+        env.simple_account(accounts[i], 1, 1);
     env.axil.max_delay = 3;
     for (int i = 0; i < 8; i++)
-      locate(accounts[i], 600, 100 + i, 5'b0, $sformatf("pair %0d of the two sets", i));
-    locate(accounts[8], 600, 100, 5'b01000, "both sets full");
-    no_entry(accounts[8], 600, "NOT_FOUND writes nothing");
-    expect_order(short_sale(accounts[8], 600, 100), SUR_RSN_LOCATE, "short sale where no entry fits ranks LOCATE");
-    expect_order(buy(accounts[8], 600, 100), SUR_RSN_POSITION_FULL, "buy where no entry fits");
-    place(short_sale(accounts[3], 600, 103), SUR_RSN_NONE, "short sale up to a locate in a full set", order);
-    locate_is(accounts[3], 600, 103, 103, "short sale in a full set");
+      locate(accounts[i], symbols[i], 100 + i, 5'b0, $sformatf("pair %0d of the two sets", i));
+    locate(accounts[8], symbols[8], 100, 5'b01000, "both sets full");
+    no_entry(accounts[8], symbols[8], "NOT_FOUND writes nothing");
+    expect_order(short_sale(accounts[8], symbols[8], 100), SUR_RSN_LOCATE,
+                 "short sale where no entry fits ranks LOCATE");
+    expect_order(buy(accounts[8], symbols[8], 100), SUR_RSN_POSITION_FULL, "buy where no entry fits");
+    place(short_sale(accounts[3], symbols[3], 103), SUR_RSN_NONE, "short sale up to a locate in a full set", order);
+    locate_is(accounts[3], symbols[3], 103, 103, "short sale in a full set");
 
     // found and created
     locate(11, 500, 40, 5'b0, "created");
