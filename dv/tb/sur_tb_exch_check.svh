@@ -410,8 +410,123 @@ class sur_model_check;
       expect_value("event half of the garbage alarm's stamp", beats[0][SUR_R_STAMP +: 16], model.evt_count - 1);
     expect_value("IRQ_STATUS.ALARM", model.irq_status[SUR_IRQ_ALARM], 1);
 
+    locate_examples();
     $display("model check: %0d checks, %0d failed", checks, errors);
     return errors;
+  endfunction
+
+  function sur_cmd locate_cmd(bit [15:0] account, bit [15:0] symbol, longint delta);
+    sur_cmd cmd = new();
+    cmd.table_id = SUR_TID_LOCATE;
+    cmd.write    = 1'b1;
+    cmd.addr     = account;
+    cmd.data     = '0;
+    cmd.data[SUR_LC_DELTA +: 48]  = 48'(delta);
+    cmd.data[SUR_PW_SYMBOL +: 16] = symbol;
+    model.apply_cmd(cmd);
+    return cmd;
+  endfunction
+
+  function longint locate_of(bit [15:0] account, bit [15:0] symbol);
+    bit [27:0] key = model.pos_key(account, symbol);
+    return model.pos.exists(key) ? longint'(model.pos[key].locate) : -64'sd1 <<< 62;
+  endfunction
+
+  function longint open_short_of(bit [15:0] account, bit [15:0] symbol);
+    bit [27:0] key = model.pos_key(account, symbol);
+    return model.pos.exists(key) ? longint'(model.pos[key].open_short) : -1;
+  endfunction
+
+  // Short sales and locates (Short sales, Locate command)
+  function void locate_examples();
+    sur_order_fields s1;
+    sur_order_fields s2;
+    sur_order_fields fields;
+    sur_account_info acct = new();
+    sur_order_fields bought;
+    sur_symbol_info  sym = new();
+    bit [31:0]       t1;
+
+    model.reset();
+    foreach (sessions[s])
+      sessions[s] = new(s);
+    setup();
+    sym.ref_price = 64'd10_000_000;
+    for (int symbol = 8; symbol < 10; symbol++)
+      write(SUR_TID_SYMBOL, 16'(symbol), sym.record());
+
+    // the worked example: locate 150, S1 of 100, its fill of 100, S2 of 100
+    void'(locate_cmd(1, 7, 150));
+    expect_value("locate created by LOCATE", locate_of(1, 7), 150);
+    s1 = new_order(100, 10_000_000, 1'b1);
+    s1.side = SUR_SIDE_SHORT;
+    t1 = order(s1, SUR_RSN_NONE);
+    expect_value("open short with S1 working", open_short_of(1, 7), 100);
+    expect_value("egress side of a short sale", verdict.egr[SUR_G_SIDE +: 8], SUR_SIDE_SHORT);
+    event_in(fill(t1, s1, 100, 0, 10_000_000));
+    expect_value("locate after the fill", locate_of(1, 7), 50);
+    expect_value("open short after the fill", open_short_of(1, 7), 0);
+    s2 = new_order(100, 10_000_000, 1'b1);
+    s2.side = SUR_SIDE_SHORT;
+    void'(order(s2, SUR_RSN_LOCATE));
+    s2 = new_order(50, 10_000_000, 1'b1);
+    s2.side = SUR_SIDE_SHORT;
+    t1 = order(s2, SUR_RSN_NONE);
+
+    // the side code of a cancel, an overfill, and a grant that covers the deficit only
+    fields = s2.copy();
+    fields.msg     = SUR_MSG_CANCEL;
+    fields.origid  = s2.clordid;
+    fields.clordid = sessions[2].fresh_id();
+    fields.side    = SUR_SIDE_SELL;
+    void'(order(fields, SUR_RSN_ORDER_MISMATCH));
+    event_in(fill(t1, s2, 80, 0, 10_000_000));
+    expect_value("locate after an overfill", locate_of(1, 7), -30);
+    expect_value("open short after an overfill", open_short_of(1, 7), 0);
+    void'(locate_cmd(1, 7, 30));
+    s2 = new_order(1, 10_000_000, 1'b1);
+    s2.side = SUR_SIDE_SHORT;
+    void'(order(s2, SUR_RSN_LOCATE));
+
+    // saturation
+    void'(locate_cmd(1, 7, 64'sh7FFF_FFFF_FFFF));
+    void'(locate_cmd(1, 7, 1));
+    expect_value("locate at the top", locate_of(1, 7), 64'sh7FFF_FFFF_FFFF);
+    void'(locate_cmd(1, 7, -64'sh8000_0000_0000));
+    void'(locate_cmd(1, 7, -64'sh8000_0000_0000));
+    expect_value("locate at the floor", locate_of(1, 7), -64'sh8000_0000_0000);
+
+    // a pair with no entry, a LOCATE read refused
+    s2 = new_order(1, 10_000_000, 1'b1);
+    s2.side   = SUR_SIDE_SHORT;
+    s2.symbol = 8;
+    void'(order(s2, SUR_RSN_LOCATE));
+    expect_value("LOCATE read refused", model.cmd_refused(SUR_TID_LOCATE, 1'b0, 16'd1), 1);
+
+    // the long-sale rule, on a pair whose net no short sale has lowered
+    acct.id        = 1;
+    acct.group     = 1;
+    acct.limit     = 1;
+    acct.valid     = 1'b1;
+    acct.long_sale = 1'b1;
+    write(SUR_TID_ACCOUNT, 1, acct.record());
+    fields = new_order(10, 10_000_000, 1'b1);
+    fields.symbol = 9;
+    void'(order(fields, SUR_RSN_LONG_SALE));
+    bought = new_order(100, 10_000_000);
+    bought.symbol = 9;
+    t1 = order(bought, SUR_RSN_NONE);
+    fields = new_order(10, 10_000_000, 1'b1);
+    fields.symbol = 9;
+    void'(order(fields, SUR_RSN_LONG_SALE));
+    event_in(fill(t1, bought, 100, 0, 10_000_000));
+    fields = new_order(100, 10_000_000, 1'b1);
+    fields.symbol = 9;
+    void'(order(fields, SUR_RSN_NONE));
+    fields = new_order(1, 10_000_000, 1'b1);
+    fields.symbol = 9;
+    void'(order(fields, SUR_RSN_LONG_SALE));
+    expect_value("net of the short-sale pair", model.pos[model.pos_key(1, 7)].net, -180);
   endfunction
 endclass
 
