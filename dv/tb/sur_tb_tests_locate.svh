@@ -630,9 +630,9 @@ class sur_test_locate_cmd extends sur_locate_test;
 endclass
 
 // Memory errors in the locate and open short of the position word: single-bit errors corrected,
-// double-bit errors detected. The stored word holds the ways one after another, each as valid,
-// key and record (the design's table layout), so the new fields of way w start at bit
-// w * way bits + 29 + SUR_POS_LOCATE.
+// double-bit errors detected. The stored word holds the ways one after another, each a valid bit,
+// the 28-bit key and the record, so the new fields of way w start at bit
+// w * (29 + SUR_POS_W) + 29 + SUR_POS_LOCATE.
 class sur_test_locate_ecc extends sur_locate_test;
   int all_bits;
 
@@ -657,7 +657,6 @@ class sur_test_locate_ecc extends sur_locate_test;
     bit [27:0]    key;
     bit [15:0]    word;
     int           bits;
-    int           data_bits;
     int           way_bits;
     int           first;
     int           field_bits[$];
@@ -674,22 +673,18 @@ class sur_test_locate_ecc extends sur_locate_test;
     key  = env.model.pos_key(11, 500);
     word = 16'(env.model.pos[key].sub << 15 | env.model.pos[key].set);
 
-    // data bits of the word from its stored width, eight check bits to 64 data bits
     env.mem_bits(SUR_TID_POSITION, bits);
     if (bits == 0) begin
       error("sur_mem_paths.svh names no POSITION RAM");
       return;
     end
-    data_bits = bits;
-    while (data_bits + 8 * ((data_bits + 63) / 64) > bits)
-      data_bits--;
-    way_bits = data_bits / SUR_POS_WAYS;
-    first    = env.model.pos[key].way * way_bits + 29 + SUR_POS_LOCATE;
+    way_bits = 1 + 28 + SUR_POS_W;
+    first    = env.model.pos[key].way * way_bits + 1 + 28 + SUR_POS_LOCATE;
     for (int i = 0; i < 96; i++)
       if (all_bits || i % 16 == 0 || i == 47 || i == 95)
         field_bits.push_back(first + i);
-    $display("[%0d] %0d stored bits, %0d data bits, way %0d: locate and open short from bit %0d, %0d bits tried",
-             env.vif.cycle, bits, data_bits, env.model.pos[key].way, first, field_bits.size());
+    $display("[%0d] %0d stored bits, way %0d: locate and open short from bit %0d, %0d bits tried",
+             env.vif.cycle, bits, env.model.pos[key].way, first, field_bits.size());
 
     // single-bit errors: read back corrected, and an order on the pair passes
     // An accepted order writes the word back with fresh check bits, so its error is not flipped back.
@@ -708,9 +703,12 @@ class sur_test_locate_ecc extends sur_locate_test;
     end
     locate_is(11, 500, 5000, 700 + 10 * ((field_bits.size() + 3) / 4), "after the single-bit errors");
 
-    // double-bit errors: the read reports DOUBLE and a short sale on the pair fails ECC
+    // Double-bit errors go into an even bit and the odd one above it, so that both lie in one lane
+    // of check bits. The read reports DOUBLE and a short sale on the pair fails ECC.
     foreach (field_bits[i]) begin
-      int pair = field_bits[i] - (field_bits[i] - first) % 2;
+      int pair = field_bits[i] & ~1;
+      if (pair < first)
+        pair += 2;
       if (!all_bits && i % 2 == 1)
         continue;
       flip(word, pair, pair + 1);
