@@ -296,11 +296,12 @@ class sur_test_locate_slots extends sur_locate_test;
                       sur_reason_name(want), counted ? "operation ahead" : "operation behind", "in its stamp"));
   endtask
 
-  task wait_tbl_cmd_write();
+  // The last data word of a command is written a few cycles before its TBL_ADDR and TBL_CMD writes
+  task wait_last_data_word();
     do
       @(posedge env.vif.clk);
     while (!(env.vif.s_axil_awvalid === 1'b1 && env.vif.s_axil_awready === 1'b1 &&
-             env.vif.s_axil_awaddr == SUR_REG_TBL_CMD));
+             env.vif.s_axil_awaddr == SUR_REG_TBL_DATA + 16'(4 * (SUR_TBL_DATA_WORDS - 1))));
   endtask
 
   task body();
@@ -353,17 +354,17 @@ class sur_test_locate_slots extends sur_locate_test;
       fork
         env.locate(11, symbol, -100, cmd);
       join_none
-      wait_tbl_cmd_write();
+      wait_last_data_word();
       env.wait_cycles(gap);
       next = short_sale(11, symbol, 100);
-      expect_order(next, -1, $sformatf("S2 of 100, %0d cycles after the LOCATE write", gap));
+      expect_order(next, -1, $sformatf("S2 of 100, %0d cycles after the LOCATE data", gap));
       env.wait_quiet();
       env.wait_cycles(300);
       env.wait_quiet();
       seen    = stamp_of(next);
       counted = 16'(seen[31:16] - stamp[31:16]) > 0;
       ahead  += counted;
-      judge(next, counted, SUR_RSN_LOCATE, SUR_RSN_NONE, $sformatf("S2 %0d cycles after the LOCATE write", gap));
+      judge(next, counted, SUR_RSN_LOCATE, SUR_RSN_NONE, $sformatf("S2 %0d cycles after the LOCATE data", gap));
       locate_is(11, symbol, 50, counted ? 0 : 100, "after the LOCATE of -100");
     end
     if (ahead == 0)
@@ -411,10 +412,7 @@ class sur_test_locate_slots extends sur_locate_test;
     fork
       env.locate(21, 580, -700, cmd);
     join_none
-    do
-      @(posedge env.vif.clk);
-    while (!(env.vif.s_axil_awvalid === 1'b1 && env.vif.s_axil_awready === 1'b1 &&
-             env.vif.s_axil_awaddr == SUR_REG_TBL_DATA + 60));
+    wait_last_data_word();
     for (int i = 0; i < 12; i++) begin
       next = short_sale(21, 580, 100, 10_000_000 + 1000 * i);
       late.push_back(next);
