@@ -572,8 +572,10 @@ Tests
    ``top_locate_slots``        LC2 (meeting case 30): locate 150, S1 of 100 working, its
                                fill of 100, and S2 of 100 sent 0 to 11 cycles after the
                                fill, which fails ``LOCATE`` whatever its place. The same
-                               with a ``LOCATE`` of -100 sent 0 to 11 cycles ahead of S2 on a
-                               locate of 150 (case 29), where the stamp decides. A replace of
+                               with a ``LOCATE`` of -100 on a locate of 150 (case 29), S2
+                               sent 0 to 11 cycles after the command's last data word, so
+                               that the command launches on either side of S2 and the
+                               stamp decides. A replace of
                                a short sale checked on top of the original's open short, a
                                fill of 50 sent 0 to 11 cycles ahead of a replace to 100 or
                                101 (case 34), and a cut of the locate from 1,000 to 300
