@@ -1098,6 +1098,7 @@ class sur_test_random extends sur_test;
     env.egr_sink.mode = sur_sink::ALWAYS;
     env.rej_sink.mode = sur_sink::ALWAYS;
     env.check_exposures();
+    sur_book_check::compare(env, "random");
     for (int i = 0; i < 32; i++)
       read_position(traffic.account_ids[$urandom_range(traffic.account_ids.size() - 1)],
                     traffic.symbol_ids[$urandom_range(traffic.symbol_ids.size() - 1)]);
