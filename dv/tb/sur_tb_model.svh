@@ -1060,21 +1060,21 @@ class sur_model;
 
   // short sales and long sales against the pair's position, a missing entry counting as zero
 
+  // The sums are taken wide enough not to wrap, and the sign bit of the margin decides.
   function bit locate_covers(sur_position_rec prec, bit [31:0] qty);
-    bit signed [49:0] need;
+    bit [49:0] margin;
     if (prec == null)
       return qty == 0;
-    need = $signed({2'd0, prec.open_short}) + $signed({18'd0, qty});
-    return need <= $signed({{2{prec.locate[47]}}, prec.locate});
+    margin = {{2{prec.locate[47]}}, prec.locate} - {2'd0, prec.open_short} - {18'd0, qty};
+    return !margin[49];
   endfunction
 
   function bit long_sale_covered(sur_position_rec prec, bit [31:0] qty);
-    bit signed [127:0] held;
+    bit [127:0] held;
     if (prec == null)
       return qty == 0;
-    held = $signed({{64{prec.net[63]}}, prec.net}) - ($signed({64'd0, prec.open_sell}) - $signed({80'd0, prec.open_short})) -
-           $signed({96'd0, qty});
-    return held >= 0;
+    held = {{64{prec.net[63]}}, prec.net} - {64'd0, prec.open_sell} + {80'd0, prec.open_short} - {96'd0, qty};
+    return !held[127];
   endfunction
 
   // A word with a double-bit error reads as all locked and is rewritten that way.

@@ -96,6 +96,13 @@ virtual class sur_locate_test extends sur_evt_test;
     return -1;
   endfunction
 
+  // An event sent at once could launch ahead of the requests still in flight, so the gate is let
+  // go quiet first.
+  task answer(bit [255:0] data);
+    env.wait_quiet();
+    deliver(data);
+  endtask
+
   task read_stamp(output bit [31:0] stamp);
     env.wait_quiet();
     env.axil.read_ok(SUR_REG_STAMP, stamp);
@@ -171,7 +178,7 @@ class sur_test_locate_limits extends sur_locate_test;
     expect_order(sell(31, 504, 100), SUR_RSN_LONG_SALE, "long sale with no position");
     place(buy(31, 504, 300), SUR_RSN_NONE, "buy of 300", bought);
     expect_order(sell(31, 504, 100), SUR_RSN_LONG_SALE, "an open buy holds nothing yet");
-    deliver(fill(bought, 300, 0));
+    answer(fill(bought, 300, 0));
     place(sell(31, 504, 200), SUR_RSN_NONE, "long sale of 200 with 300 held", long_a);
     place(sell(31, 504, 100), SUR_RSN_NONE, "long sale up to the holding", long_b);
     expect_order(sell(31, 504, 1), SUR_RSN_LONG_SALE, "one share past the holding");
@@ -180,9 +187,9 @@ class sur_test_locate_limits extends sur_locate_test;
     expect_order(short_sale(31, 504, 100), SUR_RSN_LOCATE, "short sale of the flagged account, no locate");
     locate(31, 504, 100, 5'b0, "locate on the flagged pair");
     place(short_sale(31, 504, 100), SUR_RSN_NONE, "short sale of the flagged account", shorted);
-    deliver(fill(long_a, 50, 150));
+    answer(fill(long_a, 50, 150));
     expect_order(sell(31, 504, 1), SUR_RSN_LONG_SALE, "a fill moves net and open sell together");
-    deliver(report(SUR_EV_UNSOL_CANCEL, long_b, 0));
+    answer(report(SUR_EV_UNSOL_CANCEL, long_b, 0));
     expect_order(sell(31, 504, 100), SUR_RSN_NONE, "long sale once a close frees the holding");
     expect_order(sell(31, 504, 1), SUR_RSN_LONG_SALE, "the holding is used up again");
     locate_is(31, 504, 100, 100, "short sale working beside the long sales");
@@ -220,7 +227,7 @@ class sur_test_locate_wash extends sur_locate_test;
     // LC1: a resting short sale cancelled by a crossing buy under CANCEL_OLD
     locate(21, 510, 1000, 5'b0, "locate of the resting short sale");
     place(short_sale(21, 510, 100), SUR_RSN_NONE, "resting short sale at 10.00", resting);
-    deliver(report(SUR_EV_ACK, resting, 100));
+    answer(report(SUR_EV_ACK, resting, 100));
     cancels = gate_cancels();
     place(buy(22, 510, 100), SUR_RSN_WASH_RETRY, "buy of the group crossing the short sale", crossing);
     expect_gates(cancels + 1, "one gate cancel for the short sale");
@@ -244,14 +251,14 @@ class sur_test_locate_wash extends sur_locate_test;
     fields.side = SUR_SIDE_SHORT;
     expect_order(fields, SUR_RSN_ORDER_MISMATCH, "replace of a long sale with side 3");
     expect_order(env.cancel_of(resting.fields), SUR_RSN_NONE, "cancel of the short sale with side 3");
-    deliver(report(SUR_EV_CANCEL_ACK, resting, 0));
+    answer(report(SUR_EV_CANCEL_ACK, resting, 0));
     expect_order(buy(22, 510, 100), SUR_RSN_NONE, "buy once the short sale closed");
     locate_is(21, 510, 1000, 0, "short sale cancelled");
 
     // LC3: LOCATE ranks ahead of WASH_RETRY, so the order marks no slot and sends no cancel
     locate(21, 512, 50, 5'b0, "locate of 50");
     place(buy(22, 512, 100), SUR_RSN_NONE, "resting buy at 10.00", rest_buy);
-    deliver(report(SUR_EV_ACK, rest_buy, 100));
+    answer(report(SUR_EV_ACK, rest_buy, 100));
     cancels = gate_cancels();
     expect_order(short_sale(21, 512, 100), SUR_RSN_LOCATE, "short sale past its locate that crosses the buy");
     expect_order(sell(23, 512, 100), SUR_RSN_LONG_SALE, "long sale with nothing held that crosses the buy");
@@ -327,7 +334,7 @@ class sur_test_locate_slots extends sur_locate_test;
       symbol = 500 + gap;
       locate(11, symbol, 150, 5'b0, "locate of 150");
       place(short_sale(11, symbol, 100), SUR_RSN_NONE, "S1 of 100", first);
-      deliver(report(SUR_EV_ACK, first, 100));
+      answer(report(SUR_EV_ACK, first, 100));
       read_stamp(stamp);
       env.send_event(fill(first, 100, 0));
       env.wait_cycles(gap);
@@ -373,12 +380,12 @@ class sur_test_locate_slots extends sur_locate_test;
     // a replace of a short sale is checked on top of the original's open short
     locate(12, 540, 300, 5'b0, "locate of 300");
     place(short_sale(12, 540, 200), SUR_RSN_NONE, "short sale of 200", first);
-    deliver(report(SUR_EV_ACK, first, 200));
+    answer(report(SUR_EV_ACK, first, 200));
     expect_order(env.replace_of(first.fields, 150, 10_000_000), SUR_RSN_LOCATE, "replace to 150: 200 + 150 > 300");
     place(env.replace_of(first.fields, 100, 10_000_000), SUR_RSN_NONE, "replace to 100: 200 + 100 = 300",
           replacement);
     locate_is(12, 540, 300, 300, "original and replacement both held");
-    deliver(replace_ack(first, replacement, 100));
+    answer(replace_ack(first, replacement, 100));
     locate_is(12, 540, 300, 100, "replace ack releases the original");
 
     // a fill of the original in the slots around its replace (case 34)
@@ -386,7 +393,7 @@ class sur_test_locate_slots extends sur_locate_test;
       symbol = 550 + gap;
       locate(12, symbol, 300, 5'b0, "locate of 300");
       place(short_sale(12, symbol, 200), SUR_RSN_NONE, "short sale of 200", first);
-      deliver(report(SUR_EV_ACK, first, 200));
+      answer(report(SUR_EV_ACK, first, 200));
       env.send_event(fill(first, 50, 150));
       env.wait_cycles(gap);
       next = env.replace_of(first.fields, gap % 2 == 0 ? 100 : 101, 10_000_000);
@@ -398,7 +405,7 @@ class sur_test_locate_slots extends sur_locate_test;
         replacement = new();
         replacement.fields = next;
         replacement.token  = env.model.token_of(env.model.index_map[env.model.index_key(next.session, next.clordid)]);
-        deliver(replace_ack(first, replacement, 50));
+        answer(replace_ack(first, replacement, 50));
         locate_is(12, symbol, 250, 50, "replace acked with 50 left after the fill");
       end else begin
         locate_is(12, symbol, 250, 150, "replace refused, the original keeps 150");
@@ -445,7 +452,7 @@ class sur_test_locate_slots extends sur_locate_test;
       locate_is(21, 580, 300, open_short, "working short sales untouched by the cut");
       while (working.size() > 0 && open_short + 100 > 300) begin
         expect_order(short_sale(21, 580, 100, 9_000_000), SUR_RSN_LOCATE, "short sale while the open short is above");
-        deliver(report(SUR_EV_UNSOL_CANCEL, working.pop_front(), 0));
+        answer(report(SUR_EV_UNSOL_CANCEL, working.pop_front(), 0));
         open_short -= 100;
       end
       expect_order(short_sale(21, 580, 100, 9_000_000), SUR_RSN_NONE, "short sale once the open short is back under");
@@ -536,7 +543,7 @@ class sur_test_locate_cmd extends sur_locate_test;
     locate(11, 500, -15, 5'b0, "found");
     locate_is(11, 500, 25, 0, "delta added");
     place(buy(11, 500, 100), SUR_RSN_NONE, "buy on the pair", order);
-    deliver(fill(order, 100, 0));
+    answer(fill(order, 100, 0));
     locate(11, 500, 5, 5'b0, "found beside a net position");
     env.wait_quiet();
     env.table_read(SUR_TID_POSITION, 11, cmd, 500);
@@ -546,8 +553,8 @@ class sur_test_locate_cmd extends sur_locate_test;
     // LC4: an overfill leaves the locate negative, and +50 brings it to 0 only
     locate(12, 510, 100, 5'b0, "locate of 100");
     place(short_sale(12, 510, 100), SUR_RSN_NONE, "short sale of 100", order);
-    deliver(report(SUR_EV_ACK, order, 100));
-    deliver(fill(order, 150, 0));
+    answer(report(SUR_EV_ACK, order, 100));
+    answer(fill(order, 150, 0));
     locate_is(12, 510, -50, 0, "overfill of 150");
     locate(12, 510, 50, 5'b0, "+50 on a locate of -50");
     locate_is(12, 510, 0, 0, "deficit covered");
@@ -567,7 +574,7 @@ class sur_test_locate_cmd extends sur_locate_test;
     place(short_sale(12, 512, 1000), SUR_RSN_NONE, "short sale of 1000", order);
     locate(12, 512, LOCATE_MIN, 5'b0, "-2^47 with a short sale working");
     locate(12, 512, -1000, 5'b0, "to the floor");
-    deliver(fill(order, 400, 600));
+    answer(fill(order, 400, 600));
     locate_is(12, 512, LOCATE_MIN, 600, "a fill at the floor stays there");
 
     // a POSITION write sets the locate and open short, and a read returns them
