@@ -199,7 +199,7 @@ class sur_test_locate_limits extends sur_locate_test;
     expect_order(sell(31, 504, 1), SUR_RSN_NONE, "flag cleared");
     flagged_account(31, 1, 1, 1'b1);
     expect_order(sell(31, 504, 1), SUR_RSN_LONG_SALE, "flag set again");
-    expect_order(buy(31, 504, 100), SUR_RSN_NONE, "buys are not subject to the rule");
+    expect_order(buy(31, 504, 100, 9_900_000), SUR_RSN_NONE, "buys are not subject to the rule");
 
     finish_books();
   endtask
@@ -349,6 +349,7 @@ class sur_test_locate_slots extends sur_locate_test;
       judge(next, counted, SUR_RSN_LOCATE, SUR_RSN_LOCATE, $sformatf("S2 %0d cycles after the fill", gap));
       locate_is(11, symbol, 50, 0, "after the fill");
     end
+    $display("[%0d] LC2: %0d of %0d S2 launched behind the fill", env.vif.cycle, ahead, gaps);
     if (ahead == 0)
       error("no S2 launched behind the fill of S1");
 
@@ -374,6 +375,7 @@ class sur_test_locate_slots extends sur_locate_test;
       judge(next, counted, SUR_RSN_LOCATE, SUR_RSN_NONE, $sformatf("S2 %0d cycles after the LOCATE data", gap));
       locate_is(11, symbol, 50, counted ? 0 : 100, "after the LOCATE of -100");
     end
+    $display("[%0d] case 29: %0d of %0d S2 launched behind the LOCATE", env.vif.cycle, ahead, gaps);
     if (ahead == 0)
       error("no S2 launched behind the LOCATE");
 
@@ -447,6 +449,8 @@ class sur_test_locate_slots extends sur_locate_test;
           open_short += 100;
         end
       end
+      $display("[%0d] case 33: the cut landed ahead of %0d of %0d short sales, %0d of them working", env.vif.cycle,
+               behind, late.size(), working.size());
       if (behind == 0 || behind == late.size())
         error($sformatf("the cut landed behind %0d of %0d short sales, not among them", behind, late.size()));
       locate_is(21, 580, 300, open_short, "working short sales untouched by the cut");
@@ -585,7 +589,11 @@ class sur_test_locate_cmd extends sur_locate_test;
     env.table_write(SUR_TID_POSITION, 12, data, 16);
     locate_is(12, 513, -12345, 777, "POSITION write");
     locate(12, 513, 345, 5'b0, "found after a POSITION write");
-    locate_is(12, 513, -12000, 777, "");
+    locate_is(12, 513, -12000, 777, "LOCATE leaves the open short");
+    // no short sale of the pair is live, so the open short goes back to zero for the end-of-run check
+    data[SUR_POS_LOCATE +: 48]     = 48'(-12000);
+    data[SUR_POS_OPEN_SHORT +: 48] = '0;
+    env.table_write(SUR_TID_POSITION, 12, data, 16);
 
     // a read of LOCATE and an address past the accounts are refused
     data = '0;
