@@ -189,6 +189,7 @@ class sur_model;
 
   // totals for the summary
   int accepted;
+  int shorts_accepted;
   int rejected;
   int error_count;
 
@@ -989,6 +990,7 @@ class sur_model;
       rec.sell        = sell;
       rec.short_sale  = short_sale;
       rec.market      = market;
+      shorts_accepted += short_sale;
       rec.replacement = is_replace;
       rec.account     = account;
       rec.symbol      = symbol;

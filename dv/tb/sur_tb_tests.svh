@@ -648,6 +648,7 @@ class sur_traffic;
   int        long_sale_pct;
   int        locates_sent;
   bit        locating;
+  bit [31:0] located[$];
   bit        spare_replacements;
   int        hot_pct;
   int        hot_account;
@@ -788,6 +789,19 @@ class sur_traffic;
                          random_price(info), $urandom_range(99) < market_pct);
       return maybe_short(fields);
     end
+    // half the short sales go to pairs that were given a locate
+    if (located.size() > 0 && $urandom_range(99) < short_pct / 2) begin
+      bit [31:0] pair = located[$urandom_range(located.size() - 1)];
+      key = {12'(group_of(pair[31:16])), 14'(pair[15:0])};
+      if (!pair_count.exists(key) || pair_count[key] < 15) begin
+        pair_count[key] = pair_count.exists(key) ? pair_count[key] + 1 : 1;
+        info   = env.symbols[pair[15:0]];
+        fields = env.order(session, pair[31:16], pair[15:0], 1'b1, int'(sur_lot_size(info.lot)) * $urandom_range(30, 1),
+                           random_price(info), $urandom_range(99) < market_pct);
+        fields.side = SUR_SIDE_SHORT;
+        return fields;
+      end
+    end
     account = $urandom_range(99) < 3 ? int'($urandom_range(16'hFFFF)) : account_ids[$urandom_range(account_ids.size() - 1)];
     for (tries = 0; tries < 8; tries++) begin
       symbol = symbol_ids[$urandom_range(symbol_ids.size() - 1)];
@@ -848,6 +862,8 @@ class sur_traffic;
     delta = grant || $urandom_range(99) < 80 ? longint'($urandom_range(3000, 10)) : -longint'($urandom_range(400, 1));
     env.locate(account, symbol, delta, cmd);
     locates_sent++;
+    if (delta > 0)
+      located.push_back({16'(account), 16'(symbol)});
   endtask
 
   // LOCATE commands on their own, for the runs that send no other command under traffic
@@ -1050,7 +1066,7 @@ class sur_traffic;
     $display("table commands during traffic (limit, account, symbol, exposure, position, order, lock, symbol read, wash read, locate): %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
              control_seen[0] + control_seen[1], control_seen[2], control_seen[3], control_seen[4] + control_seen[5],
              control_seen[6], control_seen[7], control_seen[8], control_seen[9], control_seen[10], control_seen[11]);
-    $display("LOCATE commands %0d in all", locates_sent);
+    $display("LOCATE commands %0d in all, short sales forwarded %0d", locates_sent, env.model.shorts_accepted);
   endfunction
 endclass
 
