@@ -431,10 +431,9 @@ Weaknesses
   counter, which only ``top_thr_wrap`` does.
 - The full-size order placement and S5 tests load their 4,096 accounts through table commands at about 12 cycles
   each, which is the floor of one command at a time.
-- ``top_locate_ecc`` places its flips in the locate and open short by the layout of a position way that the
-  unit bench of ``sur_exp`` uses (valid bit, 28-bit key, then the record). The design document does not give the
-  layout of the 317-bit way yet. A different layout would still be corrected and detected, but the flips would
-  then land in other fields.
+- ``top_locate_ecc`` places its flips by the layout of a 317-bit position way (valid bit, 28-bit key, then the
+  record), and checks only that they are corrected or detected. It cannot see from the ports that a flip landed in
+  the locate or open short rather than in a neighbouring field.
 - The long runs now send ``LOCATE`` commands under traffic and allow one stalled ingress cycle per command. They
   are in the regress tier and were not run with this change.
 - The cover points of the top-level testbench do not yet bin side 3, ``LOCATE``, ``LONG_SALE`` or the outcomes of
