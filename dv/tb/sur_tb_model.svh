@@ -172,7 +172,7 @@ class sur_model;
 
   // The payload word of a wash way is kept under an unused table id, at {sub-table, set, way}.
   // Its findings report as WASH at the set, like the tags.
-  localparam bit [3:0] PAYLOAD = 4'd14;
+  localparam bit [3:0] PAYLOAD = 4'd15;
 
   // Errors that a write has replaced, by {table, address}. Operations close behind the writer
   // still read the old word, because their read comes before the write lands.

@@ -279,9 +279,9 @@ class sur_test_tbl_writes extends sur_recov_test;
     sur_cmd    cmd;
     // refused before launch
     tables    = '{SUR_TID_INDEX, SUR_TID_BUCKET, SUR_TID_EXECID, SUR_TID_FREE, SUR_TID_FREE, SUR_TID_WASH_LOC,
-                  4'd14, 4'd15, SUR_TID_INDEX, SUR_TID_INDEX, SUR_TID_EXPOSURE, SUR_TID_POSITION, SUR_TID_ORDER,
+                  SUR_TID_LOCATE, 4'd15, SUR_TID_INDEX, SUR_TID_INDEX, SUR_TID_EXPOSURE, SUR_TID_POSITION, SUR_TID_ORDER,
                   SUR_TID_BUCKET, SUR_TID_EXECID, SUR_TID_WASH, SUR_TID_EXPOSURE, SUR_TID_ORDER};
-    writes    = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1,
+    writes    = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1,
                   1'b0, 1'b0};
     addresses = '{16'd0, 16'd1, 16'd2, 16'd0, 16'd0, 16'd0, 16'd0, 16'd0, 16'h2000, 16'h4000, 16'(SUR_ACCOUNTS),
                   16'(SUR_ACCOUNTS), 16'(SUR_ORDERS), 16'(SUR_ACCOUNTS), 16'(SUR_EXECID_SETS), 16'h1000,
