@@ -213,9 +213,13 @@ Tests
                                backpressure on both outputs, and table commands every few
                                hundred cycles: limit rewrites, kill toggles, reference
                                changes, reads of every readable table and LOCATE grants
-                               and cuts. About 30 % of the sells go out as short sales,
-                               48 pairs get a locate before the traffic, and one account
-                               in eight is under the long-sale rule.
+                               and cuts. 48 pairs get a locate before the traffic. About
+                               30 % of the sells go out as short sales, and 15 % of the new
+                               orders are short sales on a pair that was given a locate,
+                               so some pass and some meet ``LOCATE``. One account in eight
+                               is under the long-sale rule. At the end the books are also
+                               compared through the memory read-back, locate and open
+                               short included.
    ``top_random_start``        1,500 packets of the same flow with every register of
                                ``sur_top`` started at a random value (seeds 1 and 7).
    ``top_long``                The target run at full size: 100,000 packets from 16 sessions
