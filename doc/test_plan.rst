@@ -262,6 +262,53 @@ Tests
                                ``top_scrub_traffic``. 30 % of the sells are short sales,
                                and a LOCATE grant or cut of the pair goes in every 2,000
                                to 4,000 cycles under traffic.
+   ``top_locate_limits``       Short sales up to the locate and one share past it, a pair
+                               with no position entry and one with a locate of zero, the
+                               rank of ``LOCATE`` behind ``DUPLICATE_ID``, ``OPEN_SELL`` and
+                               ``POSITION``, and the long-sale rule against a net position
+                               built by fills: an open buy holds nothing, a fill of a long
+                               sale moves net and open sell together, a close frees the
+                               holding, short sales neither need it nor use it up, and the
+                               flag cleared and set again by an ACCOUNT write.
+   ``top_locate_wash``         LC1: a resting short sale cancelled by a crossing buy under
+                               ``CANCEL_OLD``, whose gate cancel gives side 3. Cancels and
+                               replaces that give side 2 for a short sale or side 3 for a
+                               long sale fail ``ORDER_MISMATCH``. LC3: a short sale past
+                               its locate and a long sale with nothing held, both crossing a
+                               resting buy under ``CANCEL_OLD``, are rejected with
+                               ``LOCATE`` and ``LONG_SALE`` and send no cancel, and the next
+                               crossing order finds the slot unmarked.
+   ``top_locate_slots``        LC2 (meeting case 30): locate 150, S1 of 100 working, its
+                               fill of 100, and S2 of 100 sent 0 to 11 cycles after the
+                               fill, which fails ``LOCATE`` whatever its place. The same
+                               with a ``LOCATE`` of -100 on a locate of 150 (case 29), S2
+                               sent 0 to 11 cycles after the command's last data word, so
+                               that the command launches on either side of S2 and the
+                               stamp decides. A replace of
+                               a short sale checked on top of the original's open short, a
+                               fill of 50 sent 0 to 11 cycles ahead of a replace to 100 or
+                               101 (case 34), and a cut of the locate from 1,000 to 300
+                               landing among 12 short sales sent back to back (case 33),
+                               then closes until a short sale passes again. Every verdict
+                               of these cases is also checked against the stamp by hand.
+   ``top_locate_cmd``          ``LOCATE`` outcomes: created, found, and ``NOT_FOUND`` for
+                               the ninth of nine pairs sharing both position sets, where a
+                               short sale gets ``LOCATE`` and a buy ``POSITION_FULL``. LC4:
+                               an overfill of 150 on a short sale of 100 leaves the locate at
+                               -50, and +50 funds no share. Saturation at 2^47-1 and -2^47
+                               by command and by fill, a POSITION write and read of both new
+                               fields, a ``LOCATE`` read and addresses past the accounts
+                               refused. LC5: a pair not found beside a set with a
+                               double-bit error gets ``DOUBLE`` and no entry, a pair found
+                               beside one is updated with ``DOUBLE``, and a pair held only
+                               in the damaged set is left alone. ``POS_SETS`` 16.
+   ``top_locate_ecc``          Single-bit errors in the locate and open short of the way
+                               that holds a pair, read back corrected with ``SINGLE`` and
+                               met by short sales that pass, and double-bit errors in
+                               adjacent bits read back with ``DOUBLE`` and met by a short
+                               sale that fails ``ECC``. The CI tier tries eight bits of the
+                               two fields, and ``top_locate_ecc_all`` (regress tier) every
+                               one of their 96 bits.
    ``top_throughput``          2,000 orders back to back on one account and one symbol.
                                Requires no stall and a latency of exactly 24 cycles.
    ``top_throughput_spread``   The same on one account and 128 symbols, so that no wash side
@@ -557,53 +604,6 @@ Tests
    ``top_cover_limits``        200 sells of one account back to back, with the open sell
                                limit lowered below the account's open sell after 60 of them
                                (meeting case 11 on the sell side).
-   ``top_locate_limits``       Short sales up to the locate and one share past it, a pair
-                               with no position entry and one with a locate of zero, the
-                               rank of ``LOCATE`` behind ``DUPLICATE_ID``, ``OPEN_SELL`` and
-                               ``POSITION``, and the long-sale rule against a net position
-                               built by fills: an open buy holds nothing, a fill of a long
-                               sale moves net and open sell together, a close frees the
-                               holding, short sales neither need it nor use it up, and the
-                               flag cleared and set again by an ACCOUNT write.
-   ``top_locate_wash``         LC1: a resting short sale cancelled by a crossing buy under
-                               ``CANCEL_OLD``, whose gate cancel gives side 3. Cancels and
-                               replaces that give side 2 for a short sale or side 3 for a
-                               long sale fail ``ORDER_MISMATCH``. LC3: a short sale past
-                               its locate and a long sale with nothing held, both crossing a
-                               resting buy under ``CANCEL_OLD``, are rejected with
-                               ``LOCATE`` and ``LONG_SALE`` and send no cancel, and the next
-                               crossing order finds the slot unmarked.
-   ``top_locate_slots``        LC2 (meeting case 30): locate 150, S1 of 100 working, its
-                               fill of 100, and S2 of 100 sent 0 to 11 cycles after the
-                               fill, which fails ``LOCATE`` whatever its place. The same
-                               with a ``LOCATE`` of -100 on a locate of 150 (case 29), S2
-                               sent 0 to 11 cycles after the command's last data word, so
-                               that the command launches on either side of S2 and the
-                               stamp decides. A replace of
-                               a short sale checked on top of the original's open short, a
-                               fill of 50 sent 0 to 11 cycles ahead of a replace to 100 or
-                               101 (case 34), and a cut of the locate from 1,000 to 300
-                               landing among 12 short sales sent back to back (case 33),
-                               then closes until a short sale passes again. Every verdict
-                               of these cases is also checked against the stamp by hand.
-   ``top_locate_cmd``          ``LOCATE`` outcomes: created, found, and ``NOT_FOUND`` for
-                               the ninth of nine pairs sharing both position sets, where a
-                               short sale gets ``LOCATE`` and a buy ``POSITION_FULL``. LC4:
-                               an overfill of 150 on a short sale of 100 leaves the locate at
-                               -50, and +50 funds no share. Saturation at 2^47-1 and -2^47
-                               by command and by fill, a POSITION write and read of both new
-                               fields, a ``LOCATE`` read and addresses past the accounts
-                               refused. LC5: a pair not found beside a set with a
-                               double-bit error gets ``DOUBLE`` and no entry, a pair found
-                               beside one is updated with ``DOUBLE``, and a pair held only
-                               in the damaged set is left alone. ``POS_SETS`` 16.
-   ``top_locate_ecc``          Single-bit errors in the locate and open short of the way
-                               that holds a pair, read back corrected with ``SINGLE`` and
-                               met by short sales that pass, and double-bit errors in
-                               adjacent bits read back with ``DOUBLE`` and met by a short
-                               sale that fails ``ECC``. The CI tier tries eight bits of the
-                               two fields, and ``top_locate_ecc_all`` (regress tier) every
-                               one of their 96 bits.
    ==========================  ==============================================================
 
 Design-review cases

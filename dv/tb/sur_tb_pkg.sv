@@ -20,7 +20,7 @@ package sur_tb_pkg;
 `include "sur_tb_tests_reuse.svh"
 `include "sur_tb_tests_axil.svh"
 `include "sur_tb_tests_long.svh"
-`include "sur_tb_tests_cover.svh"
 `include "sur_tb_tests_locate.svh"
+`include "sur_tb_tests_cover.svh"
 
 endpackage

@@ -98,6 +98,51 @@ top_ecc_C := dv/c/sur_dpi.c
 top_ecc_ARGS := +test=ecc $(REDUCED_SIZES)
 top_ecc_SEEDS := 1
 
+# Short sales and locates
+TESTS += top_locate_limits
+top_locate_limits_FILES := dv/tb/sur_tb.f
+top_locate_limits_TOP := tb_top
+top_locate_limits_C := dv/c/sur_dpi.c
+top_locate_limits_ARGS := +test=locate_limits $(REDUCED_SIZES)
+top_locate_limits_SEEDS := 1
+
+TESTS += top_locate_wash
+top_locate_wash_FILES := dv/tb/sur_tb.f
+top_locate_wash_TOP := tb_top
+top_locate_wash_C := dv/c/sur_dpi.c
+top_locate_wash_ARGS := +test=locate_wash $(REDUCED_SIZES)
+top_locate_wash_SEEDS := 1
+
+TESTS += top_locate_slots
+top_locate_slots_FILES := dv/tb/sur_tb.f
+top_locate_slots_TOP := tb_top
+top_locate_slots_C := dv/c/sur_dpi.c
+top_locate_slots_ARGS := +test=locate_slots $(REDUCED_SIZES)
+top_locate_slots_SEEDS := 1
+
+# 16 position sets, so that nine pairs can share both candidate sets
+TESTS += top_locate_cmd
+top_locate_cmd_FILES := dv/tb/sur_tb.f
+top_locate_cmd_TOP := tb_top
+top_locate_cmd_C := dv/c/sur_dpi.c
+top_locate_cmd_ARGS := +test=locate_cmd -GACCOUNTS=1024 -GGROUPS=256 -GLIMITS=256 -GSYMBOLS=1024 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=16 -GWASH_SETS=256
+top_locate_cmd_SEEDS := 1
+
+TESTS += top_locate_ecc
+top_locate_ecc_FILES := dv/tb/sur_tb.f
+top_locate_ecc_TOP := tb_top
+top_locate_ecc_C := dv/c/sur_dpi.c
+top_locate_ecc_ARGS := +test=locate_ecc $(REDUCED_SIZES)
+top_locate_ecc_SEEDS := 1
+
+# every bit of the locate and open short
+REGRESS_TESTS += top_locate_ecc_all
+top_locate_ecc_all_FILES := dv/tb/sur_tb.f
+top_locate_ecc_all_TOP := tb_top
+top_locate_ecc_all_C := dv/c/sur_dpi.c
+top_locate_ecc_all_ARGS := +test=locate_ecc +all_bits $(REDUCED_SIZES)
+top_locate_ecc_all_SEEDS := 1
+
 # The target run: 100,000 packets, 5% corrupted, with an event in every free slot and the scrub
 # finding the errors planted under traffic
 REGRESS_TESTS += top_long
@@ -467,48 +512,3 @@ top_cover_limits_TOP := tb_top
 top_cover_limits_C := dv/c/sur_dpi.c
 top_cover_limits_ARGS := +test=cover_limits -GORDERS=512 -GINDEX_SETS=128 -GPOS_SETS=64 -GWASH_SETS=64
 top_cover_limits_SEEDS := 1
-
-# Short sales and locates
-TESTS += top_locate_limits
-top_locate_limits_FILES := dv/tb/sur_tb.f
-top_locate_limits_TOP := tb_top
-top_locate_limits_C := dv/c/sur_dpi.c
-top_locate_limits_ARGS := +test=locate_limits $(REDUCED_SIZES)
-top_locate_limits_SEEDS := 1
-
-TESTS += top_locate_wash
-top_locate_wash_FILES := dv/tb/sur_tb.f
-top_locate_wash_TOP := tb_top
-top_locate_wash_C := dv/c/sur_dpi.c
-top_locate_wash_ARGS := +test=locate_wash $(REDUCED_SIZES)
-top_locate_wash_SEEDS := 1
-
-TESTS += top_locate_slots
-top_locate_slots_FILES := dv/tb/sur_tb.f
-top_locate_slots_TOP := tb_top
-top_locate_slots_C := dv/c/sur_dpi.c
-top_locate_slots_ARGS := +test=locate_slots $(REDUCED_SIZES)
-top_locate_slots_SEEDS := 1
-
-# 16 position sets, so that nine pairs can share both candidate sets
-TESTS += top_locate_cmd
-top_locate_cmd_FILES := dv/tb/sur_tb.f
-top_locate_cmd_TOP := tb_top
-top_locate_cmd_C := dv/c/sur_dpi.c
-top_locate_cmd_ARGS := +test=locate_cmd -GACCOUNTS=1024 -GGROUPS=256 -GLIMITS=256 -GSYMBOLS=1024 -GORDERS=2048 -GINDEX_SETS=512 -GPOS_SETS=16 -GWASH_SETS=256
-top_locate_cmd_SEEDS := 1
-
-TESTS += top_locate_ecc
-top_locate_ecc_FILES := dv/tb/sur_tb.f
-top_locate_ecc_TOP := tb_top
-top_locate_ecc_C := dv/c/sur_dpi.c
-top_locate_ecc_ARGS := +test=locate_ecc $(REDUCED_SIZES)
-top_locate_ecc_SEEDS := 1
-
-# every bit of the locate and open short
-REGRESS_TESTS += top_locate_ecc_all
-top_locate_ecc_all_FILES := dv/tb/sur_tb.f
-top_locate_ecc_all_TOP := tb_top
-top_locate_ecc_all_C := dv/c/sur_dpi.c
-top_locate_ecc_all_ARGS := +test=locate_ecc +all_bits $(REDUCED_SIZES)
-top_locate_ecc_all_SEEDS := 1
