@@ -168,8 +168,8 @@ and the slots in which an operation had waited only one cycle and did not launch
 only table commands sent during these runs are ``LOCATE`` grants and cuts, a few
 thousand cycles apart. An interval whose two packets differ in the control half of
 their stamps had a command launch inside it, and it is left out of the count. A command
-that the events keep waiting takes a packet's slot, so the ingress check allows one
-stalled cycle per command sent.
+that the events keep waiting holds order ingress for the last few cycles before it
+starves, so the ingress check allows four stalled cycles per command sent.
 
 To fill every free slot without reaching the event mark of 32, the exchange model
 keeps a beat on the event port, and one more behind it, while fewer than six

@@ -673,6 +673,7 @@ class sur_test_locate_ecc extends sur_locate_test;
     int           way_bits;
     int           first;
     int           field_bits[$];
+    int           sent;
     bit           ok;
 
     env.reset();
@@ -680,6 +681,7 @@ class sur_test_locate_ecc extends sur_locate_test;
     env.write_reg(SUR_REG_IRQ_ENABLE, 32'hF);
     locate_setup();
 
+    sent = 0;
     locate(11, 500, 5000, 5'b0, "locate of 5000");
     place(short_sale(11, 500, 700), SUR_RSN_NONE, "short sale of 700", order);
     env.wait_quiet();
@@ -701,12 +703,14 @@ class sur_test_locate_ecc extends sur_locate_test;
 
     // single-bit errors: read back corrected, and an order on the pair passes
     // An accepted order writes the word back with fresh check bits, so its error is not flipped back.
+    // Eight orders at most, so that the sell side of the wash entry keeps room.
     foreach (field_bits[i]) begin
       flip(word, field_bits[i], -1);
       env.table_read(SUR_TID_POSITION, 11, cmd, 500);
       if (!cmd.status_obs[SUR_TBL_ST_SINGLE])
         error($sformatf("single-bit error at bit %0d not reported", field_bits[i]));
-      if (i % 4 == 0) begin
+      if (i % 4 == 0 && sent < 8) begin
+        sent++;
         expect_order(short_sale(11, 500, 10), SUR_RSN_NONE, $sformatf("short sale over a single-bit error at %0d",
                                                                          field_bits[i]));
         env.wait_quiet();
@@ -714,7 +718,7 @@ class sur_test_locate_ecc extends sur_locate_test;
         flip(word, field_bits[i], -1);
       end
     end
-    locate_is(11, 500, 5000, 700 + 10 * ((field_bits.size() + 3) / 4), "after the single-bit errors");
+    locate_is(11, 500, 5000, 700 + 10 * sent, "after the single-bit errors");
 
     // Double-bit errors go into an even bit and the odd one above it, so that both lie in one lane
     // of check bits. The read reports DOUBLE and a short sale on the pair fails ECC.
@@ -735,7 +739,7 @@ class sur_test_locate_ecc extends sur_locate_test;
       end
       flip(word, pair, pair + 1);
     end
-    locate_is(11, 500, 5000, 700 + 10 * ((field_bits.size() + 3) / 4), "after the double-bit errors");
+    locate_is(11, 500, 5000, 700 + 10 * sent, "after the double-bit errors");
     finish_books();
   endtask
 endclass

@@ -322,8 +322,9 @@ virtual class sur_long_test extends sur_test;
   task check_rate();
     env.report_throughput("ingress");
     watch.report(label);
-    // A command kept waiting by the events takes one packet slot, which stalls ingress for a cycle.
-    if (env.mon.stalled > commands)
+    // A command that the events keep waiting holds order ingress from its 253rd cycle until it
+    // launches at its 256th, so each command sent may stall ingress for up to four cycles.
+    if (env.mon.stalled > 4 * commands)
       error($sformatf("ingress stalled in %0d cycles while both outputs were ready, with %0d table commands sent",
                       env.mon.stalled, commands));
     if (env.sb.latency_count == 0 || env.sb.latency_min != SUR_VERDICT_CYCLE ||
