@@ -260,8 +260,9 @@ Tests
                                the rate checks of ``top_long``. It reads its exposure and
                                position back through the control port. Tables as in
                                ``top_scrub_traffic``. 30 % of the sells are short sales,
-                               and a LOCATE grant or cut of the pair goes in every 2,000
-                               to 4,000 cycles under traffic.
+                               a LOCATE grant or cut of the pair goes in every 2,000 to
+                               4,000 cycles under traffic, and the account is under the
+                               long-sale rule for the third quarter of the orders.
    ``top_locate_limits``       Short sales up to the locate and one share past it, a pair
                                with no position entry and one with a locate of zero, the
                                rank of ``LOCATE`` behind ``DUPLICATE_ID``, ``OPEN_SELL`` and

@@ -902,6 +902,13 @@ class sur_test_long_hot extends sur_long_test;
       progress(i);
       while (env.drv.queued > 32)
         @(posedge env.vif.clk);
+      // the long-sale rule on the account for the third quarter
+      if (i == orders / 2 || i == 3 * orders / 4) begin
+        sur_account_info info = env.accounts[ACCOUNT];
+        info.long_sale = i == orders / 2;
+        commands++;
+        env.put_account(info);
+      end
       if (roll < cancel_pct && recent.size() > 0) begin
         fields = env.cancel_of(recent[$urandom_range(recent.size() - 1)]);
       end else if (roll < cancel_pct + replace_pct && recent.size() > 0) begin
