@@ -451,6 +451,13 @@ Weaknesses
   counter, which only ``top_thr_wrap`` does.
 - The full-size order placement and S5 tests load their 4,096 accounts through table commands at about 12 cycles
   each, which is the floor of one command at a time.
+- ``top_locate_ecc`` places its flips by the layout of a 317-bit position way (valid bit, 28-bit key, then the
+  record), and checks only that they are corrected or detected. It cannot see from the ports that a flip landed in
+  the locate or open short rather than in a neighbouring field.
+- The long runs now send ``LOCATE`` commands under traffic and allow one stalled ingress cycle per command. They
+  are in the regress tier and were not run with this change.
+- The cover points of the top-level testbench do not yet bin side 3, ``LOCATE``, ``LONG_SALE`` or the outcomes of
+  the ``LOCATE`` command, and short sales count as buys in the wash cover point.
 - The assertions of ``sur_rec_ram`` start at the first falling edge of its reset. The unit testbenches of
   ``sur_map``, ``sur_arith`` and ``sur_rec_ram`` hold the reset low from time zero, so those assertions run only in
   the top-level tests. Starting them at the first clock edge in reset instead makes ``map_scrub`` fail on ``a_lap``,

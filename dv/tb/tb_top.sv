@@ -144,6 +144,8 @@ module tb_top #(
       test = sur_make_scrub_test(cfg.test_name, env);
     if (test == null)
       test = sur_make_long_test(cfg.test_name, env);
+    if (test == null)
+      test = sur_make_locate_test(cfg.test_name, env);
     if (test == null) begin
       $error("unknown test '%s' (+test=NAME)", cfg.test_name);
       $finish;
@@ -216,7 +218,7 @@ module tb_top #(
     bit            valid;
     bit [    13:0] account;
     bit [    13:0] symbol;
-    bit [   191:0] record;
+    bit [SUR_POS_W-1:0] record;
     bit [   511:0] data;
     data = '0;
     case (req.table_id)
