@@ -129,23 +129,23 @@ Its bank depth is a quarter of the table depth.
 The tables at full size are these. The word is data plus check bits, and the macros, counted over all banks, are those that
 ``sur_ram_sp`` or ``sur_ram_1r1w`` pick for the bank shape.
 
-==========  =============  ==========  =========  ===========================  ======  =====  ========================
-Table       Owner          Depth       Word       Organisation                 Read    Write  Macros
-==========  =============  ==========  =========  ===========================  ======  =====  ========================
-ACCOUNT     sur_map        16,384      27 + 8     sur_rec_ram, 2 banks         P0      P0     8 fakeram7_2048x39
-LIMIT       sur_map        4,096       368 + 48   sur_rec_ram, 1 bank          P2      P2     22 fakeram7_2048x39
-GROUP       sur_map        4,096       2 + 8      sur_rec_ram, 1 bank          P2      P2     2 fakeram7_2048x39
-SYMBOL      sur_arith      16,384      25 + 8     sur_rec_ram, 2 banks         P0      P0     8 fakeram7_2048x39
-Reference   sur_arith      16,384      129 + 24   sur_rec_ram, 2 banks         P0      P0     32 fakeram7_2048x39
-LOCK        sur_map        256         64 + 8     sur_tbl, 64 accounts a word  P6      P11    12 fakeram7_256x32
-EXPOSURE    sur_exp        16,384      220 + 32   sur_tbl                      P5      P11    64 fakeram7_256x256
-POSITION    sur_exp        2 x 16,384  884 + 112  2 sur_tbl, 4 ways a word     P5      P11    512 fakeram7_256x256
-INDEX       sur_wot        8 x 8,192   84 + 16    8 sur_tbl, 1 way a table     P0, P1  P11    96 fakeram7_2048x39
-ORDER       sur_wot        32,768      384 + 48   sur_tbl                      P4      P11    192 fakeram7_2048x39
-Pending     sur_wot        32,768      17 + 8     sur_tbl                      P4      P11    16 fakeram7_2048x39
-Free list   sur_wot_free   32,768      32 + 8     sur_ram_1r1w, read ahead             P11    256 fakeregfile_128x64
-EXECID      sur_wot_xid    2,048       134 + 24   sur_tbl                      P0      P11    40 fakeram7_256x32
-==========  =============  ==========  =========  ===========================  ======  =====  ========================
+==========  =============  ==========  ===========  ===========================  ======  =====  ========================
+Table       Owner          Depth       Word         Organisation                 Read    Write  Macros
+==========  =============  ==========  ===========  ===========================  ======  =====  ========================
+ACCOUNT     sur_map        16,384      27 + 8       sur_rec_ram, 2 banks         P0      P0     8 fakeram7_2048x39
+LIMIT       sur_map        4,096       368 + 48     sur_rec_ram, 1 bank          P2      P2     22 fakeram7_2048x39
+GROUP       sur_map        4,096       2 + 8        sur_rec_ram, 1 bank          P2      P2     2 fakeram7_2048x39
+SYMBOL      sur_arith      16,384      25 + 8       sur_rec_ram, 2 banks         P0      P0     8 fakeram7_2048x39
+Reference   sur_arith      16,384      129 + 24     sur_rec_ram, 2 banks         P0      P0     32 fakeram7_2048x39
+LOCK        sur_map        256         64 + 8       sur_tbl, 64 accounts a word  P6      P11    12 fakeram7_256x32
+EXPOSURE    sur_exp        16,384      220 + 32     sur_tbl                      P5      P11    64 fakeram7_256x256
+POSITION    sur_exp        2 x 16,384  1,268 + 160  2 sur_tbl, 4 ways a word     P5      P11    592 fakeram7_2048x39
+INDEX       sur_wot        8 x 8,192   84 + 16      8 sur_tbl, 1 way a table     P0, P1  P11    96 fakeram7_2048x39
+ORDER       sur_wot        32,768      384 + 48     sur_tbl                      P4      P11    192 fakeram7_2048x39
+Pending     sur_wot        32,768      17 + 8       sur_tbl                      P4      P11    16 fakeram7_2048x39
+Free list   sur_wot_free   32,768      32 + 8       sur_ram_1r1w, read ahead             P11    256 fakeregfile_128x64
+EXECID      sur_wot_xid    2,048       134 + 24     sur_tbl                      P0      P11    40 fakeram7_256x32
+==========  =============  ==========  ===========  ===========================  ======  =====  ========================
 
 The long-sale flag of release 1.1 took bit 26 of the ACCOUNT record. The 35-bit word still fits one column of
 ``fakeram7_2048x39`` at full size and one of ``fakeram_256x64`` at the 1,024 accounts of the layout runs, the same
@@ -153,7 +153,8 @@ macros as before, with four bits to spare in the first. The side code of the fin
 one bit (see `Buckets and fingerprints`_).
 
 An index word holds a valid bit, the 68-bit key and the handle. A position word is one set, four ways of valid bit,
-28-bit key, net position and the two open quantities. The pending word is described under `Working-order table`_.
+28-bit key, net position, the two open quantities, the locate and the open short. The pending word is described
+under `Working-order table`_.
 
 ==================  =============  ============  ======================
 Array               Owner          Entries       Macros
@@ -752,6 +753,9 @@ EXPOSURE write       sur_exp    writes the record from ``ctl_data_p0``
 POSITION write       sur_exp    writes the pair's way; else, when a candidate set reads with a double-bit error,
                                 that whole set (sub-table 0 first); else the place of a new key; ``NOT_FOUND`` when
                                 the pair has no way and neither set has a free way or an error
+LOCATE               sur_exp    adds the delta to the locate of the pair's way, saturating; else creates the pair
+                                at the place of a new key; writes nothing with ``DOUBLE`` when a candidate set
+                                reads with a double-bit error, or with ``NOT_FOUND`` when neither set has room
 ORDER retire         sur_wot,   sur_wot removes the index entry of the key in ``ctl_data_p0`` if it names the
                      sur_wsh    handle, writes the record ``FREE`` with the generation in ``ctl_data_p0`` plus one
                                 and clears the pending word, and never gives the handle back to the allocator;
