@@ -9,6 +9,8 @@
 // P5 the notional quantity * price (or quantity * bound) on the 64x32 one.
 // Every check ends in a flag, and the flags meet in one priority encoder at P9,
 // where the notional and the price it used also leave for the order record.
+// The two tables hold the parts of one SYMBOL word, so their scrub walks read
+// together and every read or scrub read gives at most one ECC finding.
 module sur_arith #(
     parameter SYMBOLS = 16384
 ) (
@@ -96,10 +98,9 @@ module sur_arith #(
   localparam STATIC_W = SUR_SYM_REF_VALID;
   localparam REFERENCE_W = SUR_SYM_REC_W - STATIC_W;
 
-  // ECC report queue: the static and reference words of a read, and the
-  // scrub findings of both tables
-  localparam REPORT_SOURCES = 2;
-  localparam REPORT_SCRUBS = 2;
+  // ECC report queue: one finding per read and one per scrub read
+  localparam REPORT_SOURCES = 1;
+  localparam REPORT_SCRUBS = 1;
   localparam REPORT_STALL = 6;
   localparam REPORT_SCRUB_LEVEL = 2;
   localparam REPORT_NEED = REPORT_STALL + REPORT_SOURCES * (SUR_TBL_LATE + 1) + REPORT_SCRUB_LEVEL + 2 * REPORT_SCRUBS;
@@ -137,6 +138,7 @@ module sur_arith #(
   wire reference_double_p2;
   wire record_single_p2;
   wire record_double_p2;
+  wire record_error_p2;
   wire static_init_done;
   wire reference_init_done;
   wire [SUR_PRICE_W-1:0] ref_price_p2;
@@ -199,15 +201,18 @@ module sur_arith #(
   wire unused_report_lost;
 
   // scrub walk of both tables
+  wire static_scrub_ready;
   wire static_scrub_lap;
   wire static_scrub_err_valid;
   wire [SYM_AW-1:0] static_scrub_err_addr;
   wire static_scrub_err_double;
+  wire reference_scrub_ready;
   wire reference_scrub_lap;
   wire reference_scrub_err_valid;
   wire [SYM_AW-1:0] reference_scrub_err_addr;
   wire reference_scrub_err_double;
   wire unused_all_seen;
+  wire [SYM_AW-1:0] unused_reference_scrub_addr;
 
   wire [SUR_DESC_KEEP_W-SUR_D_PRICE-SUR_PRICE_W-1:0] unused_desc_high;
   wire [SUR_D_ORD_TYPE-1:0] unused_desc_low;
@@ -287,6 +292,8 @@ module sur_arith #(
       .rd_double       (static_double_p2),
       .scrub_en        (csr_scrub_en),
       .scrub_hold      (scrub_hold),
+      .scrub_join      (reference_scrub_ready),
+      .scrub_ready     (static_scrub_ready),
       .scrub_lap       (static_scrub_lap),
       .scrub_err_valid (static_scrub_err_valid),
       .scrub_err_addr  (static_scrub_err_addr),
@@ -309,6 +316,8 @@ module sur_arith #(
       .rd_double       (reference_double_p2),
       .scrub_en        (csr_scrub_en),
       .scrub_hold      (scrub_hold),
+      .scrub_join      (static_scrub_ready),
+      .scrub_ready     (reference_scrub_ready),
       .scrub_lap       (reference_scrub_lap),
       .scrub_err_valid (reference_scrub_err_valid),
       .scrub_err_addr  (reference_scrub_err_addr),
@@ -319,6 +328,7 @@ module sur_arith #(
   assign record_p2        = {reference_p2, static_p2};
   assign record_single_p2 = (static_single_p2 | reference_single_p2) & ~record_double_p2;
   assign record_double_p2 = static_double_p2 | reference_double_p2;
+  assign record_error_p2  = static_single_p2 | reference_single_p2 | record_double_p2;
 
   assign ref_price_p2     = record_p2[SUR_SYM_REF_PRICE+:SUR_PRICE_W];
   assign collar_p2        = record_p2[SUR_SYM_COLLAR+:SUR_BP_W];
@@ -540,19 +550,17 @@ module sur_arith #(
     end
   end
 
-  // ECC reports, one per word in error. Both words of one read can fail, and
-  // the report port takes one per cycle, so the reports queue up and a full
-  // queue stalls the arbiter.
-  assign report_push = {reference_single_p2 | reference_double_p2, static_single_p2 | static_double_p2};
-  assign report_data = {
-    {key_at[2], SUR_TID_SYMBOL, reference_double_p2}, {key_at[2], SUR_TID_SYMBOL, static_double_p2}
-  };
+  // ECC reports, one per SYMBOL word in error whichever parts failed. The
+  // scrub findings of the two parts arrive in the same cycle with the same
+  // address, and a part without one shows a clear double flag.
+  assign report_push = record_error_p2;
+  assign report_data = {key_at[2], SUR_TID_SYMBOL, record_double_p2};
 
-  assign scrub_push = {reference_scrub_err_valid, static_scrub_err_valid};
+  assign scrub_push = static_scrub_err_valid | reference_scrub_err_valid;
   assign scrub_data = {
-    {{(16 - SYM_AW) {1'b0}}, reference_scrub_err_addr, SUR_TID_SYMBOL, reference_scrub_err_double},
-    {{(16 - SYM_AW) {1'b0}}, static_scrub_err_addr, SUR_TID_SYMBOL, static_scrub_err_double}
+    {(16 - SYM_AW) {1'b0}}, static_scrub_err_addr, SUR_TID_SYMBOL, static_scrub_err_double | reference_scrub_err_double
   };
+  assign unused_reference_scrub_addr = reference_scrub_err_addr;
 
   sur_ecc_q #(
       .SOURCES    (REPORT_SOURCES),

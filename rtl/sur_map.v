@@ -292,6 +292,7 @@ module sur_map #(
   wire lock_err_scrub;
   wire [SCRUB_TABLES-1:0] scrub_laps;
   wire unused_all_seen;
+  wire [2:0] unused_record_scrub_ready;
   wire unused_scrub_valid;
   wire unused_scrub_ready;
   wire [LOCK_AW-1:0] unused_scrub_addr;
@@ -404,6 +405,8 @@ module sur_map #(
       .rd_double       (account_double_p2),
       .scrub_en        (csr_scrub_en),
       .scrub_hold      (scrub_hold),
+      .scrub_join      (1'b1),
+      .scrub_ready     (unused_record_scrub_ready[0]),
       .scrub_lap       (account_scrub_lap),
       .scrub_err_valid (account_scrub_err_valid),
       .scrub_err_addr  (account_scrub_err_addr),
@@ -436,6 +439,8 @@ module sur_map #(
       .rd_double       (limit_double_p4),
       .scrub_en        (csr_scrub_en),
       .scrub_hold      (scrub_hold),
+      .scrub_join      (1'b1),
+      .scrub_ready     (unused_record_scrub_ready[1]),
       .scrub_lap       (limit_scrub_lap),
       .scrub_err_valid (limit_scrub_err_valid),
       .scrub_err_addr  (limit_scrub_err_addr),
@@ -458,6 +463,8 @@ module sur_map #(
       .rd_double       (group_double_p4),
       .scrub_en        (csr_scrub_en),
       .scrub_hold      (scrub_hold),
+      .scrub_join      (1'b1),
+      .scrub_ready     (unused_record_scrub_ready[2]),
       .scrub_lap       (group_scrub_lap),
       .scrub_err_valid (group_scrub_err_valid),
       .scrub_err_addr  (group_scrub_err_addr),

@@ -19,6 +19,8 @@ module sur_rec_ram (
   rd_double,
   scrub_en,
   scrub_hold,
+  scrub_join,
+  scrub_ready,
   scrub_lap,
   scrub_err_valid,
   scrub_err_addr,
@@ -55,6 +57,13 @@ module sur_rec_ram (
   // its last address, and each scrub finding shows for one cycle
   input scrub_en;
   input scrub_hold;
+  // A word stored in parts has one table per part, and their walks must read
+  // in the same cycles to give one finding per word. Each table shows on
+  // scrub_ready that it could take a scrub read now and takes one only while
+  // scrub_join says that every other part could as well. Tie scrub_join high
+  // for a table that holds whole words.
+  input scrub_join;
+  output scrub_ready;
   output scrub_lap;
   output scrub_err_valid;
   output [AW-1:0] scrub_err_addr;
@@ -154,7 +163,8 @@ module sur_rec_ram (
   // the port address and data still pass a single 2:1 mux.
   assign idle        = init_done_q & ~en;
   assign scrub_busy  = scrub_read_q | scrub_decode_valid | finding_valid | writeback_pending;
-  assign scrub_read  = idle & scrub_en & ~scrub_hold & ~scrub_busy;
+  assign scrub_ready = idle & ~scrub_busy;
+  assign scrub_read  = scrub_ready & scrub_join & scrub_en & ~scrub_hold;
   assign writeback   = idle & writeback_pending;
   assign side_access = scrub_read | writeback;
   assign side_addr   = writeback_pending ? finding_addr : scrub_addr;
@@ -460,11 +470,9 @@ module sur_rec_ram (
       scrub_err_addr_q   <= {AW{1'b0}};
       scrub_err_double_q <= 1'b0;
     end else begin
-      scrub_err_valid_q <= report_grant;
-      if (report_grant) begin
-        scrub_err_addr_q   <= finding_addr;
-        scrub_err_double_q <= finding_double;
-      end
+      scrub_err_valid_q  <= report_grant;
+      scrub_err_double_q <= report_grant & finding_double;
+      scrub_err_addr_q   <= finding_addr;
     end
   end
 

@@ -69,6 +69,8 @@ module mem_rec_scrub_env #(
     .rd_double(rd_double),
     .scrub_en(scrub_en),
     .scrub_hold(scrub_hold),
+    .scrub_join(1'b1),
+    .scrub_ready(),
     .scrub_lap(scrub_lap),
     .scrub_err_valid(scrub_err_valid),
     .scrub_err_addr(scrub_err_addr),
