@@ -1,6 +1,8 @@
 // Assertions bound into sur_arith
 module sur_arith_chk #(
-  parameter int SYMBOLS = 16384
+  parameter int SYMBOLS = 16384,
+  parameter int SOURCES = 1,
+  parameter int SCRUBS = 1
 ) (
   input                clk,
   input                rst_n,
@@ -20,7 +22,11 @@ module sur_arith_chk #(
   input [3:0]          ari_ecc_table,
   input [63:0]         ari_price_p9,
   input                ari_stall,
-  input                report_lost
+  input                report_lost,
+  input [SOURCES-1:0]  report_push,
+  input [SCRUBS-1:0]   scrub_push,
+  input                static_scrub_read,
+  input                reference_scrub_read
 );
 
 `include "sur_defs.vh"
@@ -65,6 +71,14 @@ module sur_arith_chk #(
   a_ctl_status:        assert property (ari_ctl_done |-> !ari_ctl_status[2]
                                                          && !(ari_ctl_status[0] && ari_ctl_status[1]));
 
+  // one finding per SYMBOL read, whichever of its parts failed, two cycles after the read
+  a_read_one_report:   assert property ($countones(report_push) <= 1);
+  a_read_report_cause: assert property (|report_push |-> $past(checked_p0 || symbol_ctl_p0, 2));
+
+  // the parts of a word are scrubbed in one read and give one finding
+  a_scrub_together:    assert property (static_scrub_read == reference_scrub_read);
+  a_scrub_one_report:  assert property ($countones(scrub_push) <= 1);
+
   a_ecc_table:         assert property (ari_ecc_valid |-> ari_ecc_table == SUR_TID_SYMBOL);
   a_report_room:       assert property (!report_lost);
   a_outputs_known:     assert property (!$isunknown({ari_fail_p10, ari_reason_p10, ari_dbe_p10,
@@ -74,25 +88,31 @@ module sur_arith_chk #(
 endmodule
 
 bind sur_arith sur_arith_chk #(
-  .SYMBOLS(SYMBOLS)
+  .SYMBOLS(SYMBOLS),
+  .SOURCES(REPORT_SOURCES),
+  .SCRUBS (REPORT_SCRUBS)
 ) u_chk (
-  .clk            (clk),
-  .rst_n          (rst_n),
-  .op_valid_p0    (op_valid_p0),
-  .op_kind_p0     (op_kind_p0),
-  .op_desc_p0     (op_desc_p0),
-  .ctl_valid_p0   (ctl_valid_p0),
-  .ctl_table_p0   (ctl_table_p0),
-  .ari_fail_p10   (ari_fail_p10),
-  .ari_reason_p10 (ari_reason_p10),
-  .ari_dbe_p10    (ari_dbe_p10),
-  .ari_init_done  (ari_init_done),
-  .ari_ctl_done   (ari_ctl_done),
-  .ari_ctl_status (ari_ctl_status),
-  .ari_ecc_valid  (ari_ecc_valid),
-  .ari_ecc_double (ari_ecc_double),
-  .ari_ecc_table  (ari_ecc_table),
-  .ari_price_p9   (ari_price_p9),
-  .ari_stall      (ari_stall),
-  .report_lost    (u_reports.lost)
+  .clk                  (clk),
+  .rst_n                (rst_n),
+  .op_valid_p0          (op_valid_p0),
+  .op_kind_p0           (op_kind_p0),
+  .op_desc_p0           (op_desc_p0),
+  .ctl_valid_p0         (ctl_valid_p0),
+  .ctl_table_p0         (ctl_table_p0),
+  .ari_fail_p10         (ari_fail_p10),
+  .ari_reason_p10       (ari_reason_p10),
+  .ari_dbe_p10          (ari_dbe_p10),
+  .ari_init_done        (ari_init_done),
+  .ari_ctl_done         (ari_ctl_done),
+  .ari_ctl_status       (ari_ctl_status),
+  .ari_ecc_valid        (ari_ecc_valid),
+  .ari_ecc_double       (ari_ecc_double),
+  .ari_ecc_table        (ari_ecc_table),
+  .ari_price_p9         (ari_price_p9),
+  .ari_stall            (ari_stall),
+  .report_lost          (u_reports.lost),
+  .report_push          (report_push),
+  .scrub_push           (scrub_push),
+  .static_scrub_read    (u_symbol.scrub_read),
+  .reference_scrub_read (u_reference.scrub_read)
 );

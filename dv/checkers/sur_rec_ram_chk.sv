@@ -12,6 +12,7 @@ module sur_rec_ram_chk #(
   input [DATA_W-1:0] wdata,
   input              scrub_en,
   input              scrub_hold,
+  input              scrub_join,
   input              scrub_lap,
   input              scrub_err_valid,
   input              init_done,
@@ -49,6 +50,7 @@ module sur_rec_ram_chk #(
 
   // the scrub uses only cycles without an access, and one of them at a time
   a_scrub_free:     assert property (scrub_read |-> init_done && !en && scrub_en && !scrub_hold);
+  a_scrub_joined:   assert property (scrub_read |-> scrub_join);
   a_writeback_free: assert property (writeback |-> init_done && !en);
   a_one_side:       assert property (!(scrub_read && writeback));
 
@@ -78,6 +80,7 @@ bind sur_rec_ram sur_rec_ram_chk #(
   .wdata(wdata),
   .scrub_en(scrub_en),
   .scrub_hold(scrub_hold),
+  .scrub_join(scrub_join),
   .scrub_lap(scrub_lap),
   .scrub_err_valid(scrub_err_valid),
   .init_done(init_done),
