@@ -165,11 +165,10 @@ module tb_sur_arith;
     return ref_price + (scaled >>> 13);
   endfunction
 
-  // one report per word in error, the static word first
+  // one report per read of a word in error, double when either part failed
   function automatic void expect_reports(int symbol);
-    for (int word = 0; word < 2; word++)
-      if (model_corrupt[symbol][word] != 0)
-        reports.push_back('{model_corrupt[symbol][word] == 2, symbol[15:0]});
+    if (model_corrupt[symbol][0] != 0 || model_corrupt[symbol][1] != 0)
+      reports.push_back('{model_corrupt[symbol][0] == 2 || model_corrupt[symbol][1] == 2, symbol[15:0]});
   endfunction
 
   function automatic expect_t model(request_t r, logic [63:0] now, logic [63:0] stale_ns);
@@ -744,6 +743,7 @@ module tb_sur_arith;
   task automatic reference_prices();
     logic [63:0] t = 64'd120_000_000;
     request_t r;
+    int stall_before;
     // a reference in the cycle before an order is seen by it
     write_symbol(56, make_record(1, 4'd0, 4'd0, 16'd100, 0, 64'd0), t);
     idle_cycles(2);
@@ -788,7 +788,7 @@ module tb_sur_arith;
     step(order(59, LIMIT, 32'd1, 64'd900, SUR_RSN_NONE), t + 1);
     inject(59, 0, 1);
     step(order(59, LIMIT, 32'd1, 64'd900, SUR_RSN_NONE), t + 1);
-    // errors in both words: two reports for each read
+    // errors in both words: one report for each read
     inject(59, 0, 0);
     step(order(59, LIMIT, 32'd1, 64'd900, SUR_RSN_NONE), t + 1);
     read_symbol(59, t + 1);
@@ -800,7 +800,8 @@ module tb_sur_arith;
     read_symbol(59, t + 3);
     write_symbol(59, make_record(1, 4'd0, 4'd0, 16'd100, 1, 64'd900), t + 4);
     step(order(59, LIMIT, 32'd1, 64'd900, SUR_RSN_NONE), t + 5);
-    // back-to-back reads with both words failing fill the report queue
+    // back-to-back reads with both words failing never stall
+    stall_before = stall_seen;
     for (int n = 0; n < 4; n++) begin
       inject(60 + n, 0, 0);
       idle_cycles(1);
@@ -813,8 +814,8 @@ module tb_sur_arith;
       read_symbol(60 + n, t);
     end
     idle_cycles(30);
-    if (stall_seen == 0)
-      fail("the report queue never asked for a stall");
+    if (stall_seen != stall_before)
+      fail("reads of words failing in both parts raised the stall");
   endtask
 
   task automatic random_traffic(int operations);
@@ -893,7 +894,8 @@ module tb_sur_arith;
 
   // ---------------------------------------------------------------------------
   // Scrub, with the record tables' scrub outputs driven from here: findings
-  // from both tables, held back while the report queue says so, and laps
+  // of one word from either part or both, held back while the report queue
+  // says so, and laps
 
   int   scrub_percent = 0;
   int   lap_percent = 0;
@@ -949,21 +951,19 @@ module tb_sur_arith;
     stub_laps <= '0;
     if (rst_n && scrub_forced) begin
       if (dut.scrub_hold !== 1'b1) begin
+        // both parts show the word's address, and a part without a
+        // finding shows a clear double flag
         if ($urandom_range(0, 99) < scrub_percent) begin
           automatic logic [SYM_AW-1:0] where = SYM_AW'($urandom_range(0, SYMBOLS - 1));
-          automatic bit two = $urandom_range(0, 1);
-          stub_static_valid <= 1'b1;
-          stub_static_double <= two;
+          automatic logic [1:0] parts = 2'($urandom_range(1, 3));
+          automatic logic [1:0] two = parts & 2'($urandom);
+          stub_static_valid <= parts[0];
+          stub_static_double <= two[0];
           stub_static_addr <= where;
-          scrub_reports.push_back('{two, 16'(where)});
-        end
-        if ($urandom_range(0, 99) < scrub_percent) begin
-          automatic logic [SYM_AW-1:0] where = SYM_AW'($urandom_range(0, SYMBOLS - 1));
-          automatic bit two = $urandom_range(0, 1);
-          stub_reference_valid <= 1'b1;
-          stub_reference_double <= two;
+          stub_reference_valid <= parts[1];
+          stub_reference_double <= two[1];
           stub_reference_addr <= where;
-          scrub_reports.push_back('{two, 16'(where)});
+          scrub_reports.push_back('{|two, 16'(where)});
         end
       end
       stub_laps <= {$urandom_range(0, 99) < lap_percent, ($urandom_range(0, 99) < lap_percent) || static_lap_once};
@@ -989,13 +989,25 @@ module tb_sur_arith;
     force_scrub();
     idle_cycles(2);
 
-    // every cycle from both tables: twice what the queue drains
+    // a finding in every cycle beside back-to-back reads of words in error
+    for (int n = 0; n < 4; n++) begin
+      inject(8 + n, n % 2 == 1, 0);
+      idle_cycles(1);
+      inject(8 + n, n / 2 == 1, 1);
+      idle_cycles(1);
+    end
     scrub_percent = 100;
-    idle_cycles(200);
+    for (int n = 0; n < 40; n++)
+      if (ari_stall === 1'b1)
+        idle_cycles(1);
+      else
+        read_symbol(8 + n % 4, op_time_p0 + 64'd3);
     scrub_percent = 0;
     idle_cycles(40);
     if (hold_cycles == 0)
-      fail("two scrub findings a cycle never raised the hold");
+      fail("scrub findings beside reads never raised the hold");
+    for (int n = 0; n < 4; n++)
+      write_symbol(8 + n, '0, op_time_p0 + 64'd3);
 
     // laps of one table only, then of both
     lap_percent = 0;
@@ -1018,6 +1030,70 @@ module tb_sur_arith;
       fail($sformatf("%0d scrub reports never came", scrub_reports.size()));
     release_scrub();
     csr_scrub_en = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Words failing in one part or both, met by orders, table reads and one walk
+
+  // faults of symbols 8 to 15, static part then reference part: 1 one bit, 2 two bits
+  localparam int PART_FAULTS [8][2] = '{'{1, 1}, '{2, 2}, '{1, 2}, '{2, 1}, '{1, 0}, '{0, 1}, '{2, 0}, '{0, 2}};
+
+  task automatic read_faulty_words(logic [63:0] now);
+    for (int round = 0; round < 4; round++)
+      for (int n = 0; n < 8; n++) begin
+        step(order(8 + n, (round % 2 == 1) ? MARKET : LIMIT, 32'd2, (round % 2 == 1) ? 64'd0 : 64'd5000), now);
+        read_symbol(8 + n, now);
+      end
+    idle_cycles(20);
+  endtask
+
+  task automatic part_errors();
+    logic [63:0] t = 64'd130_000_000;
+    int stall_before;
+    int laps = 0;
+    for (int symbol = 0; symbol < SYMBOLS; symbol++)
+      write_symbol(symbol, make_record(1, 4'd0, 4'd0, 16'd100, 1, 64'd5000), t);
+    idle_cycles(2);
+    for (int n = 0; n < 8; n++)
+      for (int word = 0; word < 2; word++)
+        if (PART_FAULTS[n][word] != 0) begin
+          inject(8 + n, PART_FAULTS[n][word] == 2, word);
+          idle_cycles(1);
+        end
+
+    stall_before = stall_seen;
+    read_faulty_words(t);
+    if (stall_seen != stall_before)
+      fail("reads of words failing in both parts raised the stall");
+
+    // One lap of the walks. Reference prices to clean symbols keep the
+    // reference table busy in cycles in which the static table is free.
+    for (int n = 0; n < 8; n++)
+      if (PART_FAULTS[n][0] != 0 || PART_FAULTS[n][1] != 0)
+        scrub_reports.push_back('{PART_FAULTS[n][0] == 2 || PART_FAULTS[n][1] == 2, 16'(8 + n)});
+    csr_scrub_en = 1'b1;
+    for (int n = 0; n < 4000 && laps == 0; n++) begin
+      case (n % 3)
+        0: step(reference(32 + n % 32, 64'd5000), t);
+        1: step(order(40 + n % 16, LIMIT, 32'd1, 64'd5000, SUR_RSN_NONE), t);
+        default: idle_cycles(1);
+      endcase
+      laps += (ari_scrub_lap === 1'b1);
+    end
+    csr_scrub_en = 1'b0;
+    idle_cycles(20);
+    if (laps == 0)
+      fail("the walks never ended a lap");
+    if (scrub_reports.size() != 0)
+      fail($sformatf("%0d scrub reports never came", scrub_reports.size()));
+
+    // single-bit words were written back, double-bit words still fail
+    for (int n = 0; n < 8; n++)
+      if (PART_FAULTS[n][0] != 2 && PART_FAULTS[n][1] != 2) begin
+        model_corrupt[8 + n][0] = 0;
+        model_corrupt[8 + n][1] = 0;
+      end
+    read_faulty_words(t + 1);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1064,6 +1140,8 @@ module tb_sur_arith;
       random_traffic(operations);
     end else if (scenario == "scrub") begin
       scrub_findings(operations);
+    end else if (scenario == "parts") begin
+      part_errors();
     end else begin
       fail($sformatf("unknown scenario %s", scenario));
     end

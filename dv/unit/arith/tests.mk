@@ -33,3 +33,10 @@ arith_scrub_TOP := tb_sur_arith
 arith_scrub_C :=
 arith_scrub_ARGS := +scenario=scrub +operations=5000
 arith_scrub_SEEDS := 1 2
+
+TESTS += arith_parts
+arith_parts_FILES := dv/unit/arith/arith.f
+arith_parts_TOP := tb_sur_arith
+arith_parts_C :=
+arith_parts_ARGS := +scenario=parts
+arith_parts_SEEDS := 1 2
