@@ -646,7 +646,9 @@ ECC reports
 
 A ``sur_tbl`` reports an operation read with a nonzero syndrome from its second read cycle on its ``err_*`` port,
 and a scrub finding on the same port with ``err_scrub`` set in a cycle without an operation report. A
-``sur_rec_ram`` gives operation findings on its read flags and scrub findings on ``scrub_err_*``. Each unit
+``sur_rec_ram`` gives operation findings on its read flags and scrub findings on ``scrub_err_*``. A SYMBOL read
+gives one finding however many of its two parts failed, double when either part is double, since ``sur_arith``
+ORs the flags of both tables before its queue (see `Scrub`_ for the scrub side). Each unit
 decides which operation findings count (the words an operation uses, see the interface specification, section
 Words an operation uses) and queues every finding, however many arrive in one cycle. One report per cycle
 leaves on the unit's ``*_ecc_*`` port to ``sur_csr_ecc``. A report is ``SUR_ER_W`` bits: the double flag, the
@@ -718,6 +720,14 @@ addresses from 0 upwards and round again while it is set and its unit's ``scrub_
   until that finding has been reported and its write-back done or dropped. The report shows on ``scrub_err_*``
   one cycle after a cycle with ``scrub_hold`` low. The walk therefore takes at most one address every three
   cycles, or every four when the word has an error.
+- A SYMBOL word is kept in two ``sur_rec_ram`` tables, the static part and the reference part, and ``sur_arith``
+  joins their walks. Each table shows ``scrub_ready`` when it could take a scrub read, and takes one only while
+  ``scrub_join`` (the other table's ``scrub_ready``) is high as well. Both parts are therefore read in one cycle,
+  their findings show on ``scrub_err_*`` in the same cycle, and ``sur_arith`` ORs the two valid flags and the two
+  double flags into one finding. A table shows a clear double flag and the address of its latest scrub read when
+  it has no finding, so the OR needs no select. Each table still decides the write-back of its own part, so a
+  corrected static part is written back even when the reference part of the word is double. The map tables tie
+  ``scrub_join`` high.
 - The free list in ``sur_wot_alloc`` keeps eight check bits with each entry and walks the entries it holds, in
   cycles in which the allocator does not read or write the list.
 
