@@ -367,8 +367,10 @@ Over one run of each test named in the test plan's table of cover points, every 
   bank takes at most one access a cycle and the write buffer drains as fast as it fills. ``top_cover_stall``
   confirms this for one case: its orders use 64 accounts whose words share one bank, and ``sur_thr`` never asked
   for a stall while ``sur_exp`` did. ``sur_arith`` keeps its SYMBOL and reference words in record tables, which
-  have no write buffer (design, section Tables and macros), so only its ECC report queue can raise the request, and no test
-  was written to fill that queue.
+  have no write buffer (design, section Tables and macros), so only its ECC report queue can raise the request. A
+  SYMBOL read or scrub read gives at most one finding, and the queue sends one report a cycle, so operation findings
+  gather only behind the few scrub findings that ``scrub_hold`` lets in, and the queue is not expected to reach its
+  mark of six.
 
 - ``cg_wash.x_policy_outcome.cancel_old_x_set_full`` and ``cg_wash.x_policy_outcome.both_x_set_full``.
   ``top_cover_wash`` runs at 64 wash sets, and there all eight of its ``WASH_SET_FULL`` verdicts fall on groups of
