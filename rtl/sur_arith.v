@@ -114,6 +114,8 @@ module sur_arith #(
   wire key_known_p0;
   wire [SUR_SYM_REC_W-1:0] write_record_p0;
   wire [REFERENCE_W-1:0] write_reference_p0;
+  wire static_access_p0;
+  wire reference_access_p0;
 
   // per-stage flags, bit n for the operation at Pn
   reg [9:1] checked_at;
@@ -277,13 +279,20 @@ module sur_arith #(
   end
 
   // symbol tables, P0
+  assign static_access_p0    = (new_or_replace_p0 | ctl_symbol_p0) & key_known_p0;
+  assign reference_access_p0 = (new_or_replace_p0 | ctl_symbol_p0 | reference_p0) & key_known_p0;
+
+  // The reference table sees every access of the static table, so in a cycle
+  // in which it is idle the static table is idle as well. Its join therefore
+  // takes the static walk's registers alone, which keeps the access decode off
+  // the scrub enable of the larger table.
   sur_rec_ram #(
       .DEPTH (SYMBOLS),
       .DATA_W(STATIC_W)
   ) u_symbol (
       .clk             (clk),
       .rst_n           (rst_n),
-      .en              ((new_or_replace_p0 | ctl_symbol_p0) & key_known_p0),
+      .en              (static_access_p0),
       .we              (ctl_symbol_p0 & ctl_write_p0),
       .addr            (key_p0[SYM_AW-1:0]),
       .wdata           (write_record_p0[STATIC_W-1:0]),
@@ -292,7 +301,7 @@ module sur_arith #(
       .rd_double       (static_double_p2),
       .scrub_en        (csr_scrub_en),
       .scrub_hold      (scrub_hold),
-      .scrub_join      (reference_scrub_ready),
+      .scrub_join      (reference_scrub_ready & ~reference_access_p0),
       .scrub_ready     (static_scrub_ready),
       .scrub_lap       (static_scrub_lap),
       .scrub_err_valid (static_scrub_err_valid),
@@ -307,7 +316,7 @@ module sur_arith #(
   ) u_reference (
       .clk             (clk),
       .rst_n           (rst_n),
-      .en              ((new_or_replace_p0 | ctl_symbol_p0 | reference_p0) & key_known_p0),
+      .en              (reference_access_p0),
       .we              ((ctl_symbol_p0 & ctl_write_p0) | reference_p0),
       .addr            (key_p0[SYM_AW-1:0]),
       .wdata           (write_reference_p0),

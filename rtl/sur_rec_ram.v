@@ -58,10 +58,10 @@ module sur_rec_ram (
   input scrub_en;
   input scrub_hold;
   // A word stored in parts has one table per part, and their walks must read
-  // in the same cycles to give one finding per word. Each table shows on
-  // scrub_ready that it could take a scrub read now and takes one only while
-  // scrub_join says that every other part could as well. Tie scrub_join high
-  // for a table that holds whole words.
+  // in the same cycles to give one finding per word. scrub_ready says that the
+  // walk has nothing in flight, and it comes from registers. The unit drives
+  // scrub_join high when every other part is ready and sees no access in this
+  // cycle. Tie scrub_join high for a table that holds whole words.
   input scrub_join;
   output scrub_ready;
   output scrub_lap;
@@ -163,8 +163,8 @@ module sur_rec_ram (
   // the port address and data still pass a single 2:1 mux.
   assign idle        = init_done_q & ~en;
   assign scrub_busy  = scrub_read_q | scrub_decode_valid | finding_valid | writeback_pending;
-  assign scrub_ready = idle & ~scrub_busy;
-  assign scrub_read  = scrub_ready & scrub_join & scrub_en & ~scrub_hold;
+  assign scrub_ready = ~scrub_busy;
+  assign scrub_read  = idle & scrub_ready & scrub_join & scrub_en & ~scrub_hold;
   assign writeback   = idle & writeback_pending;
   assign side_access = scrub_read | writeback;
   assign side_addr   = writeback_pending ? finding_addr : scrub_addr;
