@@ -721,13 +721,15 @@ addresses from 0 upwards and round again while it is set and its unit's ``scrub_
   one cycle after a cycle with ``scrub_hold`` low. The walk therefore takes at most one address every three
   cycles, or every four when the word has an error.
 - A SYMBOL word is kept in two ``sur_rec_ram`` tables, the static part and the reference part, and ``sur_arith``
-  joins their walks. Each table shows ``scrub_ready`` when it could take a scrub read, and takes one only while
-  ``scrub_join`` (the other table's ``scrub_ready``) is high as well. Both parts are therefore read in one cycle,
-  their findings show on ``scrub_err_*`` in the same cycle, and ``sur_arith`` ORs the two valid flags and the two
-  double flags into one finding. A table shows a clear double flag and the address of its latest scrub read when
-  it has no finding, so the OR needs no select. Each table still decides the write-back of its own part, so a
-  corrected static part is written back even when the reference part of the word is double. The map tables tie
-  ``scrub_join`` high.
+  joins their walks. Each table shows ``scrub_ready`` from registers when its walk has nothing in flight, and it
+  takes a scrub read only in a cycle without an access and with ``scrub_join`` high. The static table joins on the
+  reference table's ready flag and on the reference table seeing no access. The reference table joins on the static
+  table's ready flag alone, since every static access is a reference access too, which keeps the access decode off
+  the scrub enable of the larger table. Both parts are therefore read in one cycle, their findings show on
+  ``scrub_err_*`` in the same cycle, and ``sur_arith`` ORs the two valid flags and the two double flags into one
+  finding. A table shows a clear double flag and the address of its latest scrub read when it has no finding, so the
+  OR needs no select. Each table still decides the write-back of its own part, so a corrected static part is written
+  back even when the reference part of the word is double. The map tables tie ``scrub_join`` high.
 - The free list in ``sur_wot_alloc`` keeps eight check bits with each entry and walks the entries it holds, in
   cycles in which the allocator does not read or write the list.
 
