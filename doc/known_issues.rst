@@ -369,15 +369,14 @@ Coverage
 --------
 
 ``make test`` prints the hits of every cover bin at the end of each run (test plan, section Cover points).
-Over one run of each test named in the test plan's table of cover points, every bin was hit, but one of them only
-through a departure of the RTL.
+Over one run of each test named in the test plan's table of cover points, every bin was hit except one.
 
-- ``cg_stall.cp_unit.arith`` was hit only in ``top_cover_arith``, by words whose two parts both had an error and
-  were reported twice (section Failing tests). ``sur_arith`` keeps SYMBOL and its reference words in record tables,
-  which have no write buffer, so only its ECC report queue can raise the request. Orders launch at most one every
-  two cycles and a table command takes a free slot, so at most one operation a cycle reads a SYMBOL word, and the
-  queue sends one report a cycle. With one finding a word, as the specification counts, the queue did not reach
-  its mark. Once the RTL counts one finding a word, we expect the bin to go unreached for that reason.
+- ``cg_stall.cp_unit.arith``. ``sur_arith`` keeps its SYMBOL and reference words in record tables, which have no
+  write buffer (design, section Tables and macros), so only its ECC report queue can raise the stall request. A
+  SYMBOL read or scrub read gives at most one finding, and the queue sends one report a cycle, so operation findings
+  gather only behind the few scrub findings that ``scrub_hold`` lets in, and the queue is not expected to reach its
+  mark of six. ``top_cover_arith`` drives both parts of eight SYMBOL words bad under 512 orders back to back and
+  table reads between them, and it reached the mark only while ``sur_arith`` reported such a word twice.
 
 ``top_cover_wash`` now meets ``WASH_SET_FULL`` under each of the four policy values, on a buy and on a sell. At
 64 wash sets its eight set-full keys fell on groups shared with other keys, and the policy written last for the
