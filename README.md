@@ -60,8 +60,13 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 - Counters per reason code and per alarm code, scrub passes, and the interrupt.
 - Serial semantics: the result equals executing the operations one at a time in launch order, and every verdict
   carries the state stamp that lets a model replay it.
+- Short-sale locates (release 1.1): side code 3 marks a short sale, which must fit between the pair's open short
+  and its signed locate (`LOCATE`), and accounts under the long-sale rule sell long only from their net position
+  (`LONG_SALE`). Both checks rank directly after `POSITION`. Fills consume the locate, closes and replace acks
+  lower the open short, the `LOCATE` table command adds a signed delta atomically between operations, and every
+  egress beat of a short sale, gate cancels included, gives side 3.
 
-This is release 1.0 of the gate, and the `VERSION` register reads 1.0 (`0x00010000`). `doc/known_issues.rst` lists
+This is release 1.1 of the gate, and the `VERSION` register reads 1.1 (`0x00010100`). `doc/known_issues.rst` lists
 what is missing, failing or not yet measured.
 
 ## Measured results
