@@ -8,14 +8,7 @@ known failure and does not fail the run, and it leaves this list when it passes.
 Failing tests
 -------------
 
-- ``top_cover_arith``: a SYMBOL word with single-bit errors in both its record and its reference word is reported as two findings, where the specification counts one (section ECC).
-
-In ``top_cover_arith`` eight SYMBOL words (symbols 208 to 215) were planted with one flipped bit in the record RAM
-and one in the reference RAM, and then met by 512 orders back to back and by table reads between them. The model
-expects one ``ECC_SINGLE`` notice and one count per read of such a word, 540 in all, because the specification
-counts a word as single when one or more of its lanes were corrected. ``ECC_SINGLES`` rose by 1,080, twice the
-model's figure, and the report queue of ``sur_arith`` held ingress for 63 cycles. The same stream on words with only
-one part bad counted 539 findings, as the model did, and raised no stall.
+None at present.
 
 Features not built
 ------------------
@@ -336,8 +329,7 @@ Checks not run
   fix of the wash store's status, which came after this run. ``top_long`` stopped with ``DIDNOTCONVERGE`` and
   ``top_model_check`` hit a null pointer after its checks, both in the testbench or the build. Both now pass when
   run alone through the target's rules (test plan, section Fixes of the failed runs), but the whole target has not
-  been run again, and its builds must be made again because their command changed. The target will fail on the
-  run of ``top_cover_arith``, which fails in the same way as in ``make test`` (section Failing tests).
+  been run again, and its builds must be made again because their command changed.
 - ``top_wash_s5`` and ``top_place_orders`` are left out of ``make coverage``, because they need the full-size
   tables and run for up to 2,400 s. ``top_wash_set_full_256`` is left out too, because it is
   ``top_wash_set_full`` at the layout sizes.
