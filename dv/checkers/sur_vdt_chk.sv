@@ -263,20 +263,19 @@ module sur_vdt_chk (
     return 1000 + code;
   endfunction
 
-  function automatic logic [7:0] ranked_first(logic [7:0] codes[7]);
-    logic [7:0] best = SUR_RSN_NONE;
-    foreach (codes[i])
-      if (codes[i] != SUR_RSN_NONE && (best == SUR_RSN_NONE || rank_of(codes[i]) < rank_of(best)))
-        best = codes[i];
+  // the code of the two that ranks first, NONE only when both are NONE
+  function automatic logic [7:0] ranked_first(logic [7:0] best, logic [7:0] code);
+    if (code != SUR_RSN_NONE && (best == SUR_RSN_NONE || rank_of(code) < rank_of(best))) return code;
     return best;
   endfunction
 
-  logic [7:0] reasons_p10[7];
-  assign reasons_p10 = '{sanitizer_p10, map_reason_p10, ari_reason_p10, wot_reason_p10, exp_reason_p10,
-                         wsh_reason_p10, thr_reason_p10};
+  logic [7:0] expected_reason_p10;
+  assign expected_reason_p10 =
+      ranked_first(ranked_first(ranked_first(ranked_first(ranked_first(ranked_first(
+          sanitizer_p10, map_reason_p10), ari_reason_p10), wot_reason_p10), exp_reason_p10), wsh_reason_p10),
+          thr_reason_p10);
 
-  a_rank:        assert property (verdict_at[SUR_P_DECIDE] && !accept |=>
-                                  vdt_reason_p11 == $past(ranked_first(reasons_p10)));
+  a_rank:        assert property (verdict_at[SUR_P_DECIDE] && !accept |=> vdt_reason_p11 == $past(expected_reason_p10));
 
   // one verdict per launched order, formed at P21 and counted at P22
   a_one_verdict: assert property (is_order |-> ##(SUR_P_VERDICT - 1) verdict);
