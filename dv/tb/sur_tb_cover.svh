@@ -15,6 +15,14 @@ class sur_coverage;
   int unsigned fill_op;
   longint      fill_cycle;
 
+  // the pair of a short sale that a fill is about to meet
+  bit          fill_short;
+  bit [27:0]   fill_pair;
+
+  // the pair of a LOCATE command before the model applies it
+  bit          locate_existed;
+  bit          locate_own_double;
+
   // Hits of every bin as the testbench counts them, printed by summary(). The simulator of make
   // test gives a covergroup's figures only as totals, which summary() prints beside them.
   int    hits[string];
@@ -24,7 +32,7 @@ class sur_coverage;
     cp_reason: coverpoint reason {
       bins accepted    = {8'h00};
       bins sanitizer[] = {[8'h01:8'h0D]};
-      bins later[]     = {[8'h10:8'h32]};
+      bins later[]     = {[8'h10:8'h34]};
     }
     cp_kind: coverpoint msg {
       bins new_order = {SUR_MSG_NEW};
@@ -46,7 +54,7 @@ class sur_coverage;
   endgroup
 
   // Policy 3 acts as REJECT_NEW. A crossing order gets WASH_RETRY under CANCEL_OLD and WASH_CROSS
-  // otherwise, so both count as crossed here.
+  // otherwise, so both count as crossed here. A short sale is a sell.
   covergroup cg_wash with function sample(bit [1:0] policy, bit [7:0] reason, bit sell);
     cp_policy: coverpoint policy {
       bins reject_new = {SUR_POLICY_REJECT_NEW};
@@ -67,6 +75,34 @@ class sur_coverage;
     }
     x_policy_outcome: cross cp_policy, cp_outcome;
     x_outcome_side: cross cp_outcome, cp_side;
+  endgroup
+
+  // NEW, CANCEL and REPLACE with a legal side code, once the descriptor has passed its framing and CRC
+  covergroup cg_side with function sample(bit [7:0] msg, bit [7:0] side, bit accepted);
+    cp_kind: coverpoint msg {
+      bins new_order = {SUR_MSG_NEW};
+      bins cancel    = {SUR_MSG_CANCEL};
+      bins replace   = {SUR_MSG_REPLACE};
+    }
+    cp_side: coverpoint side {
+      bins buy   = {SUR_SIDE_BUY};
+      bins sell  = {SUR_SIDE_SELL};
+      bins short = {SUR_SIDE_SHORT};
+    }
+    cp_verdict: coverpoint accepted {
+      bins accepted = {1'b1};
+      bins rejected = {1'b0};
+    }
+    x_kind_side_verdict: cross cp_kind, cp_side, cp_verdict;
+  endgroup
+
+  // the side code of every gate cancel on egress
+  covergroup cg_gate with function sample(bit [7:0] side);
+    cp_side: coverpoint side {
+      bins buy   = {SUR_SIDE_BUY};
+      bins sell  = {SUR_SIDE_SELL};
+      bins short = {SUR_SIDE_SHORT};
+    }
   endgroup
 
   // alarms and notices on the reject stream, and the table of every memory-error report
@@ -101,6 +137,20 @@ class sur_coverage;
     x_table_write: cross cp_table, cp_write;
   endgroup
 
+  // Outcomes of the LOCATE command. A pair counts as found only in a set that reads without a
+  // double-bit error.
+  covergroup cg_locate with function sample(int outcome);
+    cp_outcome: coverpoint outcome {
+      bins found        = {0};
+      bins created      = {1};
+      bins found_double = {2};
+      bins double       = {3};
+      bins not_found    = {4};
+      bins bad_write    = {5};
+      bins bad_read     = {6};
+    }
+  endgroup
+
   covergroup cg_axil with function sample(bit write, bit [1:0] resp);
     cp_write: coverpoint write {
       bins read  = {1'b0};
@@ -123,6 +173,9 @@ class sur_coverage;
       bins buy_limit_below_exposure  = {4};
       bins sell_limit_below_exposure = {5};
       bins event_queue_mark          = {6};
+      bins locate_over_cross         = {7};
+      bins long_sale_over_cross      = {8};
+      bins fill_locate_below_zero    = {9};
     }
   endgroup
 
@@ -143,6 +196,9 @@ class sur_coverage;
     cg_wash    = new();
     cg_report  = new();
     cg_cmd     = new();
+    cg_side    = new();
+    cg_gate    = new();
+    cg_locate  = new();
     cg_axil    = new();
     cg_case    = new();
     cg_stall   = new();
@@ -154,17 +210,27 @@ class sur_coverage;
     declare_bins();
   endfunction
 
-  // A verdict. Reasons up to TUSER_ERROR are the framing ones.
+  // A verdict. Reasons up to TUSER_ERROR are the framing ones. The model is read for the wash
+  // entry of the packet's group, which a LOCATE or LONG_SALE reject leaves as it found it.
   function void verdict(sur_packet packet, bit [7:0] reason, int ctl_step, bit [1:0] policy, int unsigned evt,
-                        bit [31:0] orig_token);
+                        bit [31:0] orig_token, sur_model model, bit [11:0] group);
     bit [511:0] desc;
     bit [7:0]   msg;
+    bit [7:0]   side;
     desc = {packet.beats[packet.beats.size() > 1 ? 1 : 0].data, packet.beats[0].data};
     msg  = desc[SUR_D_MSG +: 8];
+    side = desc[SUR_D_SIDE +: 8];
     take_verdict(reason, msg, packet.beats.size(), ctl_step);
     if ((msg == SUR_MSG_NEW || msg == SUR_MSG_REPLACE) &&
         (reason == SUR_RSN_NONE || (reason >= SUR_RSN_WASH_SET_FULL && reason <= SUR_RSN_WASH_RETRY)))
-      take_wash(policy, reason, desc[SUR_D_SIDE +: 8] == SUR_SIDE_SELL);
+      take_wash(policy, reason, side == SUR_SIDE_SELL || side == SUR_SIDE_SHORT);
+    if (msg >= SUR_MSG_NEW && msg <= SUR_MSG_REPLACE && side >= SUR_SIDE_BUY && side <= SUR_SIDE_SHORT &&
+        (reason == SUR_RSN_NONE || reason > SUR_RSN_CRC))
+      take_side(msg, side, reason == SUR_RSN_NONE);
+
+    // short and long sales rejected ahead of a wash cross
+    if ((reason == SUR_RSN_LOCATE || reason == SUR_RSN_LONG_SALE) && crosses_resting(desc, model, group))
+      take_case(reason == SUR_RSN_LOCATE ? 7 : 8);
 
     if (reason == SUR_RSN_TRUNCATED)
       last_truncated_cycle = packet.last_cycle;
@@ -181,10 +247,51 @@ class sur_coverage;
     end
   endfunction
 
+  // An order that would cross a live order of the other side in its group's wash entry
+  function bit crosses_resting(bit [511:0] desc, sur_model model, bit [11:0] group);
+    bit [25:0]        key;
+    bit               sell;
+    bit               market;
+    bit signed [63:0] price;
+    sur_wash_entry    entry;
+    key = model.wash_key(group, desc[SUR_D_SYMBOL +: 16]);
+    if (!model.wash.exists(key))
+      return 1'b0;
+    entry  = model.wash[key];
+    sell   = desc[SUR_D_SIDE +: 8] != SUR_SIDE_BUY;
+    market = desc[SUR_D_ORD_TYPE +: 8] == SUR_ORD_MARKET;
+    price  = desc[SUR_D_PRICE +: 64];
+    for (int slot = 0; slot < 16; slot++) begin
+      int index = (sell ? 0 : 16) + slot;
+      if (!entry.slot_valid[index])
+        continue;
+      if (market || entry.slot_market[index])
+        return 1'b1;
+      if (sell ? $signed(entry.slot_price[index]) >= price : $signed(entry.slot_price[index]) <= price)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // An event operation before the model applies it
+  function void event_ahead(bit [255:0] data, sur_model model);
+    bit [31:0] token;
+    int        handle;
+    token      = data[SUR_E_TOKEN +: 32];
+    handle     = token[14:0];
+    fill_short = data[SUR_E_TYPE +: 8] == SUR_EV_FILL && model.ord.exists(handle) &&
+                 model.token_of(handle) == token && model.ord[handle].short_sale;
+    if (fill_short)
+      fill_pair = model.pos_key(model.ord[handle].account, model.ord[handle].symbol);
+  endfunction
+
   // An event operation as the model applies it, with its place in launch order
-  function void event_op(bit [255:0] data, int unsigned op_index, longint cycle);
+  function void event_op(bit [255:0] data, int unsigned op_index, longint cycle, sur_model model);
     if (data[SUR_E_TYPE +: 8] != SUR_EV_FILL)
       return;
+    if (fill_short && model.pos.exists(fill_pair) && model.pos[fill_pair].locate < 0)
+      take_case(9);
+    fill_short = 1'b0;
     fill_token = data[SUR_E_TOKEN +: 32];
     fill_op    = op_index;
     fill_cycle = cycle;
@@ -208,6 +315,23 @@ class sur_coverage;
 
   function void command(sur_cmd cmd);
     take_cmd(cmd.table_id, cmd.write, cmd.status_obs & 5'b11110);
+    if (cmd.table_id == SUR_TID_LOCATE && cmd.index < 0)
+      take_locate(cmd.write ? 5 : 6);
+  endfunction
+
+  // A launched command once the model has applied it. The found flags of a LOCATE were taken
+  // before, because the command may create the pair.
+  function void table_applied(sur_cmd cmd);
+    if (cmd.table_id != SUR_TID_LOCATE)
+      return;
+    if (cmd.status_exp[SUR_TBL_ST_BAD_CMD])
+      take_locate(5);
+    else if (cmd.status_exp[SUR_TBL_ST_DOUBLE])
+      take_locate(locate_existed && !locate_own_double ? 2 : 3);
+    else if (cmd.status_exp[SUR_TBL_ST_NOT_FOUND])
+      take_locate(4);
+    else
+      take_locate(locate_existed ? 0 : 1);
   endfunction
 
   // A table write about to be applied by the model. An ACCOUNT write that moves an account with
@@ -216,6 +340,12 @@ class sur_coverage;
   function void table_write(sur_cmd cmd, sur_model model, bit in_flight);
     if (!cmd.write)
       return;
+    if (cmd.table_id == SUR_TID_LOCATE) begin
+      bit [27:0] key = model.pos_key(cmd.addr, cmd.data[SUR_PW_SYMBOL +: 16]);
+      locate_existed    = model.pos.exists(key);
+      locate_own_double = locate_existed &&
+                          model.fault_at(SUR_TID_POSITION, 16'(model.pos[key].sub << 15 | model.pos[key].set)) == 2;
+    end
     if (cmd.table_id == SUR_TID_ACCOUNT) begin
       sur_exposure_t exposure = model.exposure_of(cmd.addr);
       bit [SUR_ACC_W-1:0] record = model.account_of(cmd.addr);
@@ -241,6 +371,10 @@ class sur_coverage;
     end
   endfunction
 
+  function void gate_cancel(bit [255:0] data);
+    take_gate(data[SUR_G_SIDE +: 8]);
+  endfunction
+
   function void axil(bit write, bit [1:0] resp);
     take_axil(write, resp);
   endfunction
@@ -260,7 +394,7 @@ class sur_coverage;
       return "accepted";
     if (reason >= 8'h01 && reason <= 8'h0D)
       return $sformatf("sanitizer[%02h]", reason);
-    if (reason >= 8'h10 && reason <= 8'h32)
+    if (reason >= 8'h10 && reason <= 8'h34)
       return $sformatf("later[%02h]", reason);
     return "";
   endfunction
@@ -333,10 +467,25 @@ class sur_coverage;
     endcase
   endfunction
 
+  function string side_bin(bit [7:0] side);
+    case (side)
+      SUR_SIDE_BUY:   return "buy";
+      SUR_SIDE_SELL:  return "sell";
+      SUR_SIDE_SHORT: return "short";
+      default:        return "";
+    endcase
+  endfunction
+
+  function string locate_bin(int outcome);
+    string names[7] = '{"found", "created", "found_double", "double", "not_found", "bad_write", "bad_read"};
+    return outcome >= 0 && outcome < 7 ? names[outcome] : "";
+  endfunction
+
   function string case_bin(int kind);
-    string names[7] = '{"truncated_then_descriptor", "fill_then_replace", "replace_then_fill", "group_move_working",
-                        "buy_limit_below_exposure", "sell_limit_below_exposure", "event_queue_mark"};
-    return kind >= 0 && kind < 7 ? names[kind] : "";
+    string names[10] = '{"truncated_then_descriptor", "fill_then_replace", "replace_then_fill", "group_move_working",
+                         "buy_limit_below_exposure", "sell_limit_below_exposure", "event_queue_mark",
+                         "locate_over_cross", "long_sale_over_cross", "fill_locate_below_zero"};
+    return kind >= 0 && kind < 10 ? names[kind] : "";
   endfunction
 
   function string unit_bin(int unit);
@@ -376,7 +525,7 @@ class sur_coverage;
     declare("cg_verdict.cp_reason.accepted");
     for (int r = 8'h01; r <= 8'h0D; r++)
       declare({"cg_verdict.cp_reason.", reason_bin(r)});
-    for (int r = 8'h10; r <= 8'h32; r++)
+    for (int r = 8'h10; r <= 8'h34; r++)
       declare({"cg_verdict.cp_reason.", reason_bin(r)});
     foreach (kinds[i])
       declare({"cg_verdict.cp_kind.", kinds[i]});
@@ -418,6 +567,21 @@ class sur_coverage;
       declare({"cg_cmd.x_table_write.", name, ".auto[0]"});
       declare({"cg_cmd.x_table_write.", name, ".auto[1]"});
     end
+    for (int k = SUR_MSG_NEW; k <= SUR_MSG_REPLACE; k++)
+      declare({"cg_side.cp_kind.", kind_bin(k)});
+    for (int side = SUR_SIDE_BUY; side <= SUR_SIDE_SHORT; side++)
+      declare({"cg_side.cp_side.", side_bin(side)});
+    declare("cg_side.cp_verdict.accepted");
+    declare("cg_side.cp_verdict.rejected");
+    for (int k = SUR_MSG_NEW; k <= SUR_MSG_REPLACE; k++)
+      for (int side = SUR_SIDE_BUY; side <= SUR_SIDE_SHORT; side++) begin
+        declare({"cg_side.x_kind_side_verdict.", kind_bin(k), ".", side_bin(side), ".accepted"});
+        declare({"cg_side.x_kind_side_verdict.", kind_bin(k), ".", side_bin(side), ".rejected"});
+      end
+    for (int side = SUR_SIDE_BUY; side <= SUR_SIDE_SHORT; side++)
+      declare({"cg_gate.cp_side.", side_bin(side)});
+    for (int outcome = 0; outcome < 7; outcome++)
+      declare({"cg_locate.cp_outcome.", locate_bin(outcome)});
     declare("cg_axil.cp_write.read");
     declare("cg_axil.cp_write.write");
     declare("cg_axil.cp_resp.okay");
@@ -426,7 +590,7 @@ class sur_coverage;
       declare({"cg_axil.x_write_resp.read.", f == 0 ? "okay" : "slverr"});
       declare({"cg_axil.x_write_resp.write.", f == 0 ? "okay" : "slverr"});
     end
-    for (int kind = 0; kind < 7; kind++)
+    for (int kind = 0; kind < 10; kind++)
       declare({"cg_case.cp_case.", case_bin(kind)});
     for (int unit = 0; unit < 6; unit++)
       declare({"cg_stall.cp_unit.", unit_bin(unit)});
@@ -472,6 +636,26 @@ class sur_coverage;
     cross_hit("cg_cmd.x_table_write", cmd_table_bin(table_id), write ? "auto[1]" : "auto[0]");
   endfunction
 
+  function void take_side(bit [7:0] msg, bit [7:0] side, bit accepted);
+    string verdict_name;
+    cg_side.sample(msg, side, accepted);
+    verdict_name = accepted ? "accepted" : "rejected";
+    hit("cg_side.cp_kind", kind_bin(msg));
+    hit("cg_side.cp_side", side_bin(side));
+    hit("cg_side.cp_verdict", verdict_name);
+    hit("cg_side.x_kind_side_verdict", {kind_bin(msg), ".", side_bin(side), ".", verdict_name});
+  endfunction
+
+  function void take_gate(bit [7:0] side);
+    cg_gate.sample(side);
+    hit("cg_gate.cp_side", side_bin(side));
+  endfunction
+
+  function void take_locate(int outcome);
+    cg_locate.sample(outcome);
+    hit("cg_locate.cp_outcome", locate_bin(outcome));
+  endfunction
+
   function void take_axil(bit write, bit [1:0] resp);
     string answer;
     cg_axil.sample(write, resp);
@@ -515,6 +699,12 @@ class sur_coverage;
       "cg_cmd.cp_write":          void'(cg_cmd.cp_write.get_coverage(covered, total));
       "cg_cmd.cp_status":         void'(cg_cmd.cp_status.get_coverage(covered, total));
       "cg_cmd.x_table_write":     void'(cg_cmd.x_table_write.get_coverage(covered, total));
+      "cg_side.cp_kind":          void'(cg_side.cp_kind.get_coverage(covered, total));
+      "cg_side.cp_side":          void'(cg_side.cp_side.get_coverage(covered, total));
+      "cg_side.cp_verdict":       void'(cg_side.cp_verdict.get_coverage(covered, total));
+      "cg_side.x_kind_side_verdict": void'(cg_side.x_kind_side_verdict.get_coverage(covered, total));
+      "cg_gate.cp_side":          void'(cg_gate.cp_side.get_coverage(covered, total));
+      "cg_locate.cp_outcome":     void'(cg_locate.cp_outcome.get_coverage(covered, total));
       "cg_axil.cp_write":         void'(cg_axil.cp_write.get_coverage(covered, total));
       "cg_axil.cp_resp":          void'(cg_axil.cp_resp.get_coverage(covered, total));
       "cg_axil.x_write_resp":     void'(cg_axil.x_write_resp.get_coverage(covered, total));

@@ -224,6 +224,7 @@ class sur_scoreboard;
   function void egress_in(sur_egr_obs beat);
     if (beat.data[SUR_G_MSG +: 8] == SUR_EGR_GATE_CANCEL) begin
       sur_gate_departure departure = new();
+      cov.gate_cancel(beat.data);
       departure.cycle    = beat.cycle;
       departure.previous = last_egr_any;
       departures.push_back(departure);
@@ -357,6 +358,7 @@ class sur_scoreboard;
     end
     cov.table_write(cmd, model, in_flight);
     model.apply_cmd(cmd);
+    cov.table_applied(cmd);
     cmd_applied++;
     foreach (cmd.alarms[i]) begin
       sur_notice_exp expect_alarm = new();
@@ -425,9 +427,11 @@ class sur_scoreboard;
       if (beat.last) begin
         bit garbage = beats != 1 || model.event_garbage(first.data, error_seen);
         model.event_cycle = beat.cycle;
+        if (!garbage)
+          cov.event_ahead(first.data, model);
         model.process_event_op(first.data, garbage, 1, stamp, time_of(beat.cycle + 1), launch_hi);
         if (!garbage)
-          cov.event_op(first.data, evt_applied, beat.cycle);
+          cov.event_op(first.data, evt_applied, beat.cycle, model);
         evt_applied++;
         if (model.event_ops(first.data, garbage) == 2)
           half_event = beat;
@@ -649,7 +653,7 @@ class sur_scoreboard;
     if (by_model)
       use_egr = verdict.accept;
     cov.verdict(packet, verdict.reason, int'(ctl - last_ctl), model.group_of(group)[SUR_GRP_POLICY +: 2], evt,
-                verdict.egr[SUR_G_ORIG_TOKEN +: 32]);
+                verdict.egr[SUR_G_ORIG_TOKEN +: 32], model, group);
     last_ctl = ctl;
     last_evt = evt;
 
