@@ -456,8 +456,6 @@ Weaknesses
   the locate or open short rather than in a neighbouring field.
 - The long runs now send ``LOCATE`` commands under traffic and allow one stalled ingress cycle per command. They
   are in the regress tier and were not run with this change.
-- The cover points of the top-level testbench do not yet bin side 3, ``LOCATE``, ``LONG_SALE`` or the outcomes of
-  the ``LOCATE`` command, and short sales count as buys in the wash cover point.
 - The assertions of ``sur_rec_ram`` start at the first falling edge of its reset. The unit testbenches of
   ``sur_map``, ``sur_arith`` and ``sur_rec_ram`` hold the reset low from time zero, so those assertions run only in
   the top-level tests. Starting them at the first clock edge in reset instead makes ``map_scrub`` fail on ``a_lap``,

@@ -768,7 +768,8 @@ hand.
    Cover point                             Bins                                                Tests seen to hit them
    ======================================  ==================================================  ===========================
    ``cg_verdict.cp_reason``                Accepted, each sanitizer reason (0x01 to 0x0D),     ``top_reason_counts``,
-                                           each later reason (0x10 to 0x32)                    ``top_cover_wash``
+                                           each later reason (0x10 to 0x34)                    ``top_cover_wash``,
+                                                                                               ``top_locate_limits``
    ``cg_verdict.cp_kind``                  New, cancel, replace, other message type            ``top_sanitizer``
    ``cg_verdict.cp_beats``                 Packets of 1, 2, 3, and 4 or more beats             ``top_sanitizer``
    ``cg_verdict.cp_ctl_step``              None, one, or more table commands launched between  ``top_evt_group_move``,
@@ -788,6 +789,15 @@ hand.
    ``cg_cmd.cp_status``                    Done, single, double, not found, refused            ``top_tbl_writes``,
                                                                                                ``top_scrub_tables``,
                                                                                                ``top_ecc``
+   ``cg_side.x_kind_side_verdict``         New, cancel and replace with side 1, 2 and 3, each  ``top_random``,
+                                           accepted and rejected                               ``top_locate_wash``,
+                                                                                               ``top_locate_slots``
+   ``cg_gate.cp_side``                     Gate cancels of a buy, a sell and a short sale      ``top_random``,
+                                                                                               ``top_locate_wash``
+   ``cg_locate.cp_outcome``                ``LOCATE`` found, created, found beside a set with  ``top_locate_cmd``
+                                           a double-bit error, not found beside one
+                                           (``DOUBLE``), ``NOT_FOUND``, and ``BAD_CMD`` on a
+                                           write and on a read
    ``cg_axil.x_write_resp``                ``OKAY`` and ``SLVERR`` of reads and of writes      ``top_axil``
    ``cg_case.cp_case``                     A truncated packet followed at once by a two-beat   ``top_sanitizer``
                                            descriptor
@@ -800,6 +810,11 @@ hand.
                                            The same below the open sell exposure               ``top_cover_limits``
                                            The event queue at its mark of 32 beats             ``top_evt_watermark``,
                                                                                                ``top_cover_stall``
+                                           A short sale rejected with ``LOCATE`` and a long    ``top_locate_wash``
+                                           sale rejected with ``LONG_SALE``, each crossing a
+                                           live order of its group (LC3)
+                                           A fill of a short sale that leaves the locate       ``top_locate_cmd``
+                                           below zero (LC4)
    ``cg_stall.cp_unit``                    The stall request of ``sur_map``, ``sur_arith``,    ``top_cover_stall``
                                            ``sur_wot``, ``sur_exp``, ``sur_wsh`` and           (``sur_exp``, ``sur_wot``,
                                            ``sur_thr``                                         ``sur_wsh``),
@@ -810,7 +825,13 @@ hand.
    ======================================  ==================================================  ===========================
 
 A verdict is sampled when the scoreboard matches it. The wash point takes every NEW and
-REPLACE that was forwarded or got a wash reason, with the policy of its account's group.
+REPLACE that was forwarded or got a wash reason, with the policy of its account's group,
+and counts a short sale as a sell. The side point takes every NEW, CANCEL and REPLACE with a
+side of 1 to 3 that passed the framing, ``tuser`` and CRC checks. The two LC3 bins read the
+model's wash entry of the order's group after the verdict, which a ``LOCATE`` or
+``LONG_SALE`` reject leaves unchanged. A ``LOCATE`` counts as found when the model held the
+pair before the command, in a set without a double-bit error, and as created otherwise
+unless it ended with ``DOUBLE``, ``NOT_FOUND`` or ``BAD_CMD``.
 ``WASH_CROSS`` and ``WASH_RETRY`` are one outcome (crossed), because the policy picks
 between them. The fill and replace bins take a fill whose event operation is next to the
 replace in launch order, with both last beats within three cycles. The two watermark
