@@ -826,18 +826,20 @@ hand.
 
 A verdict is sampled when the scoreboard matches it. The wash point takes every NEW and
 REPLACE that was forwarded or got a wash reason, with the policy of its account's group,
-and counts a short sale as a sell. The side point takes every NEW, CANCEL and REPLACE with a
-side of 1 to 3 that passed the framing, ``tuser`` and CRC checks. The two LC3 bins read the
-model's wash entry of the order's group after the verdict, which a ``LOCATE`` or
-``LONG_SALE`` reject leaves unchanged. A ``LOCATE`` counts as found when the model held the
-pair before the command, in a set without a double-bit error, and as created otherwise
-unless it ended with ``DOUBLE``, ``NOT_FOUND`` or ``BAD_CMD``.
-``WASH_CROSS`` and ``WASH_RETRY`` are one outcome (crossed), because the policy picks
-between them. The fill and replace bins take a fill whose event operation is next to the
+and counts a short sale as a sell. ``WASH_CROSS`` and ``WASH_RETRY`` are one outcome
+(crossed), because the policy picks between them. The fill and replace bins take a fill whose event operation is next to the
 replace in launch order, with both last beats within three cycles. The two watermark
 points read the gate's own flags (``backlog`` of ``sur_evt`` against ``SUR_EVT_MARK``,
 and each unit's stall request) from ``tb_top``, because the ports show all of them
 only as one ingress stall.
+
+The side point takes every NEW, CANCEL and REPLACE with a side of 1 to 3 that passed the
+framing, ``tuser`` and CRC checks. The two LC3 bins read the model's wash entry of the
+order's group after the verdict, which a ``LOCATE`` or ``LONG_SALE`` reject leaves as it
+was. A ``LOCATE`` counts as found when the model held the pair before the command in a set
+without a double-bit error, and as created when it ended with no status bit and the pair
+was new. In one run of each, ``top_random`` alone hit every bin of ``cg_side`` and
+``cg_gate``, and ``top_locate_cmd`` every bin of ``cg_locate``.
 
 A unit's stall request rises when one of its write buffers reaches the mark, but also when
 its ECC report queue passes its own mark, and in ``sur_wsh`` for the whole of a WASH table
