@@ -360,6 +360,10 @@ Checks not run
 Coverage
 --------
 
+Verilator 5.052 cannot elaborate ``tb_top`` at present, so ``make coverage`` cannot build it. It stops with an
+error at the assertion ``a_rank`` of ``sur_vdt_chk``, which takes ``$past`` of a function of an unpacked array
+(``CONST '8'h0' is not an unpacked array``). A Verilator lint of ``tb_top`` without that checker passed.
+
 ``make test`` prints the hits of every cover bin at the end of each run (test plan, section Cover points).
 Over one run of each test named in the test plan's table of cover points, every bin was hit except one.
 
@@ -447,8 +451,6 @@ Weaknesses
   the locate or open short rather than in a neighbouring field.
 - The long runs now send ``LOCATE`` commands under traffic and allow one stalled ingress cycle per command. They
   are in the regress tier and were not run with this change.
-- The cover points of the top-level testbench do not yet bin side 3, ``LOCATE``, ``LONG_SALE`` or the outcomes of
-  the ``LOCATE`` command, and short sales count as buys in the wash cover point.
 - The assertions of ``sur_rec_ram`` start at the first falling edge of its reset. The unit testbenches of
   ``sur_map``, ``sur_arith`` and ``sur_rec_ram`` hold the reset low from time zero, so those assertions run only in
   the top-level tests. Starting them at the first clock edge in reset instead makes ``map_scrub`` fail on ``a_lap``,
