@@ -360,10 +360,6 @@ Checks not run
 Coverage
 --------
 
-Verilator 5.052 cannot elaborate ``tb_top`` at present, so ``make coverage`` cannot build it. It stops with an
-error at the assertion ``a_rank`` of ``sur_vdt_chk``, which takes ``$past`` of a function of an unpacked array
-(``CONST '8'h0' is not an unpacked array``). A Verilator lint of ``tb_top`` without that checker passed.
-
 ``make test`` prints the hits of every cover bin at the end of each run (test plan, section Cover points).
 Over one run of each test named in the test plan's table of cover points, every bin was hit except one.
 
