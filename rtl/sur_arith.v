@@ -204,11 +204,17 @@ module sur_arith #(
 
   // scrub walk of both tables
   wire static_scrub_ready;
+  wire static_scrub_single;
+  wire static_scrub_double;
   wire static_scrub_lap;
   wire static_scrub_err_valid;
   wire [SYM_AW-1:0] static_scrub_err_addr;
   wire static_scrub_err_double;
   wire reference_scrub_ready;
+  wire reference_scrub_single;
+  wire reference_scrub_double;
+  wire word_scrub_single;
+  wire word_scrub_double;
   wire reference_scrub_lap;
   wire reference_scrub_err_valid;
   wire [SYM_AW-1:0] reference_scrub_err_addr;
@@ -290,57 +296,70 @@ module sur_arith #(
       .DEPTH (SYMBOLS),
       .DATA_W(STATIC_W)
   ) u_symbol (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .en              (static_access_p0),
-      .we              (ctl_symbol_p0 & ctl_write_p0),
-      .addr            (key_p0[SYM_AW-1:0]),
-      .wdata           (write_record_p0[STATIC_W-1:0]),
-      .rd_data         (static_p2),
-      .rd_single       (static_single_p2),
-      .rd_double       (static_double_p2),
-      .scrub_en        (csr_scrub_en),
-      .scrub_hold      (scrub_hold),
-      .scrub_join      (reference_scrub_ready & ~reference_access_p0),
-      .scrub_ready     (static_scrub_ready),
-      .scrub_lap       (static_scrub_lap),
-      .scrub_err_valid (static_scrub_err_valid),
-      .scrub_err_addr  (static_scrub_err_addr),
-      .scrub_err_double(static_scrub_err_double),
-      .init_done       (static_init_done)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .en               (static_access_p0),
+      .we               (ctl_symbol_p0 & ctl_write_p0),
+      .addr             (key_p0[SYM_AW-1:0]),
+      .wdata            (write_record_p0[STATIC_W-1:0]),
+      .rd_data          (static_p2),
+      .rd_single        (static_single_p2),
+      .rd_double        (static_double_p2),
+      .scrub_en         (csr_scrub_en),
+      .scrub_hold       (scrub_hold),
+      .scrub_join       (reference_scrub_ready & ~reference_access_p0),
+      .scrub_ready      (static_scrub_ready),
+      .scrub_part_single(static_scrub_single),
+      .scrub_part_double(static_scrub_double),
+      .scrub_word_single(word_scrub_single),
+      .scrub_word_double(word_scrub_double),
+      .scrub_lap        (static_scrub_lap),
+      .scrub_err_valid  (static_scrub_err_valid),
+      .scrub_err_addr   (static_scrub_err_addr),
+      .scrub_err_double (static_scrub_err_double),
+      .init_done        (static_init_done)
   );
 
   sur_rec_ram #(
       .DEPTH (SYMBOLS),
       .DATA_W(REFERENCE_W)
   ) u_reference (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .en              (reference_access_p0),
-      .we              ((ctl_symbol_p0 & ctl_write_p0) | reference_p0),
-      .addr            (key_p0[SYM_AW-1:0]),
-      .wdata           (write_reference_p0),
-      .rd_data         (reference_p2),
-      .rd_single       (reference_single_p2),
-      .rd_double       (reference_double_p2),
-      .scrub_en        (csr_scrub_en),
-      .scrub_hold      (scrub_hold),
-      .scrub_join      (static_scrub_ready),
-      .scrub_ready     (reference_scrub_ready),
-      .scrub_lap       (reference_scrub_lap),
-      .scrub_err_valid (reference_scrub_err_valid),
-      .scrub_err_addr  (reference_scrub_err_addr),
-      .scrub_err_double(reference_scrub_err_double),
-      .init_done       (reference_init_done)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .en               (reference_access_p0),
+      .we               ((ctl_symbol_p0 & ctl_write_p0) | reference_p0),
+      .addr             (key_p0[SYM_AW-1:0]),
+      .wdata            (write_reference_p0),
+      .rd_data          (reference_p2),
+      .rd_single        (reference_single_p2),
+      .rd_double        (reference_double_p2),
+      .scrub_en         (csr_scrub_en),
+      .scrub_hold       (scrub_hold),
+      .scrub_join       (static_scrub_ready),
+      .scrub_ready      (reference_scrub_ready),
+      .scrub_part_single(reference_scrub_single),
+      .scrub_part_double(reference_scrub_double),
+      .scrub_word_single(word_scrub_single),
+      .scrub_word_double(word_scrub_double),
+      .scrub_lap        (reference_scrub_lap),
+      .scrub_err_valid  (reference_scrub_err_valid),
+      .scrub_err_addr   (reference_scrub_err_addr),
+      .scrub_err_double (reference_scrub_err_double),
+      .init_done        (reference_init_done)
   );
 
-  assign record_p2        = {reference_p2, static_p2};
-  assign record_single_p2 = (static_single_p2 | reference_single_p2) & ~record_double_p2;
-  assign record_double_p2 = static_double_p2 | reference_double_p2;
-  assign record_error_p2  = static_single_p2 | reference_single_p2 | record_double_p2;
+  // Both parts decode their scrub read in the same cycle, and the word flags
+  // decide both write-backs, so no part of a double word is written back.
+  assign word_scrub_double = static_scrub_double | reference_scrub_double;
+  assign word_scrub_single = (static_scrub_single | reference_scrub_single) & ~word_scrub_double;
 
-  assign ref_price_p2     = record_p2[SUR_SYM_REF_PRICE+:SUR_PRICE_W];
-  assign collar_p2        = record_p2[SUR_SYM_COLLAR+:SUR_BP_W];
+  assign record_p2         = {reference_p2, static_p2};
+  assign record_single_p2  = (static_single_p2 | reference_single_p2) & ~record_double_p2;
+  assign record_double_p2  = static_double_p2 | reference_double_p2;
+  assign record_error_p2   = static_single_p2 | reference_single_p2 | record_double_p2;
+
+  assign ref_price_p2      = record_p2[SUR_SYM_REF_PRICE+:SUR_PRICE_W];
+  assign collar_p2         = record_p2[SUR_SYM_COLLAR+:SUR_BP_W];
 
   // record checks, P2
   always @(posedge clk or negedge rst_n) begin

@@ -293,6 +293,8 @@ module sur_map #(
   wire [SCRUB_TABLES-1:0] scrub_laps;
   wire unused_all_seen;
   wire [2:0] unused_record_scrub_ready;
+  wire [2:0] record_scrub_single;
+  wire [2:0] record_scrub_double;
   wire unused_scrub_valid;
   wire unused_scrub_ready;
   wire [LOCK_AW-1:0] unused_scrub_addr;
@@ -394,24 +396,28 @@ module sur_map #(
       .DEPTH (ACCOUNTS),
       .DATA_W(SUR_ACC_W)
   ) u_account (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .en              (account_access_p0),
-      .we              (ctl_account_p0 & ctl_write_p0),
-      .addr            (key_p0[ACC_AW-1:0]),
-      .wdata           (ctl_data_p0[SUR_ACC_W-1:0]),
-      .rd_data         (account_record_p2),
-      .rd_single       (account_single_p2),
-      .rd_double       (account_double_p2),
-      .scrub_en        (csr_scrub_en),
-      .scrub_hold      (scrub_hold),
-      .scrub_join      (1'b1),
-      .scrub_ready     (unused_record_scrub_ready[0]),
-      .scrub_lap       (account_scrub_lap),
-      .scrub_err_valid (account_scrub_err_valid),
-      .scrub_err_addr  (account_scrub_err_addr),
-      .scrub_err_double(account_scrub_err_double),
-      .init_done       (account_init_done)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .en               (account_access_p0),
+      .we               (ctl_account_p0 & ctl_write_p0),
+      .addr             (key_p0[ACC_AW-1:0]),
+      .wdata            (ctl_data_p0[SUR_ACC_W-1:0]),
+      .rd_data          (account_record_p2),
+      .rd_single        (account_single_p2),
+      .rd_double        (account_double_p2),
+      .scrub_en         (csr_scrub_en),
+      .scrub_hold       (scrub_hold),
+      .scrub_join       (1'b1),
+      .scrub_ready      (unused_record_scrub_ready[0]),
+      .scrub_part_single(record_scrub_single[0]),
+      .scrub_part_double(record_scrub_double[0]),
+      .scrub_word_single(record_scrub_single[0]),
+      .scrub_word_double(record_scrub_double[0]),
+      .scrub_lap        (account_scrub_lap),
+      .scrub_err_valid  (account_scrub_err_valid),
+      .scrub_err_addr   (account_scrub_err_addr),
+      .scrub_err_double (account_scrub_err_double),
+      .init_done        (account_init_done)
   );
 
   assign account_valid_p2 = account_record_p2[SUR_ACC_VALID];
@@ -428,48 +434,56 @@ module sur_map #(
       .DEPTH (LIMITS),
       .DATA_W(SUR_LIM_W)
   ) u_limit (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .en              (limit_access_p2),
-      .we              (ctl_limit_at[2] & ctl_write_at[2]),
-      .addr            (limit_addr_p2),
-      .wdata           (ctl_data_p2),
-      .rd_data         (limit_record_p4),
-      .rd_single       (limit_single_p4),
-      .rd_double       (limit_double_p4),
-      .scrub_en        (csr_scrub_en),
-      .scrub_hold      (scrub_hold),
-      .scrub_join      (1'b1),
-      .scrub_ready     (unused_record_scrub_ready[1]),
-      .scrub_lap       (limit_scrub_lap),
-      .scrub_err_valid (limit_scrub_err_valid),
-      .scrub_err_addr  (limit_scrub_err_addr),
-      .scrub_err_double(limit_scrub_err_double),
-      .init_done       (limit_init_done)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .en               (limit_access_p2),
+      .we               (ctl_limit_at[2] & ctl_write_at[2]),
+      .addr             (limit_addr_p2),
+      .wdata            (ctl_data_p2),
+      .rd_data          (limit_record_p4),
+      .rd_single        (limit_single_p4),
+      .rd_double        (limit_double_p4),
+      .scrub_en         (csr_scrub_en),
+      .scrub_hold       (scrub_hold),
+      .scrub_join       (1'b1),
+      .scrub_ready      (unused_record_scrub_ready[1]),
+      .scrub_part_single(record_scrub_single[1]),
+      .scrub_part_double(record_scrub_double[1]),
+      .scrub_word_single(record_scrub_single[1]),
+      .scrub_word_double(record_scrub_double[1]),
+      .scrub_lap        (limit_scrub_lap),
+      .scrub_err_valid  (limit_scrub_err_valid),
+      .scrub_err_addr   (limit_scrub_err_addr),
+      .scrub_err_double (limit_scrub_err_double),
+      .init_done        (limit_init_done)
   );
 
   sur_rec_ram #(
       .DEPTH (GROUPS),
       .DATA_W(SUR_GRP_W)
   ) u_group (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .en              (group_access_p2),
-      .we              (ctl_group_at[2] & ctl_write_at[2]),
-      .addr            (group_addr_p2),
-      .wdata           (ctl_data_p2[SUR_GRP_W-1:0]),
-      .rd_data         (group_record_p4),
-      .rd_single       (group_single_p4),
-      .rd_double       (group_double_p4),
-      .scrub_en        (csr_scrub_en),
-      .scrub_hold      (scrub_hold),
-      .scrub_join      (1'b1),
-      .scrub_ready     (unused_record_scrub_ready[2]),
-      .scrub_lap       (group_scrub_lap),
-      .scrub_err_valid (group_scrub_err_valid),
-      .scrub_err_addr  (group_scrub_err_addr),
-      .scrub_err_double(group_scrub_err_double),
-      .init_done       (group_init_done)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .en               (group_access_p2),
+      .we               (ctl_group_at[2] & ctl_write_at[2]),
+      .addr             (group_addr_p2),
+      .wdata            (ctl_data_p2[SUR_GRP_W-1:0]),
+      .rd_data          (group_record_p4),
+      .rd_single        (group_single_p4),
+      .rd_double        (group_double_p4),
+      .scrub_en         (csr_scrub_en),
+      .scrub_hold       (scrub_hold),
+      .scrub_join       (1'b1),
+      .scrub_ready      (unused_record_scrub_ready[2]),
+      .scrub_part_single(record_scrub_single[2]),
+      .scrub_part_double(record_scrub_double[2]),
+      .scrub_word_single(record_scrub_single[2]),
+      .scrub_word_double(record_scrub_double[2]),
+      .scrub_lap        (group_scrub_lap),
+      .scrub_err_valid  (group_scrub_err_valid),
+      .scrub_err_addr   (group_scrub_err_addr),
+      .scrub_err_double (group_scrub_err_double),
+      .init_done        (group_init_done)
   );
 
   always @(posedge clk) begin

@@ -21,6 +21,10 @@ module sur_rec_ram (
   scrub_hold,
   scrub_join,
   scrub_ready,
+  scrub_part_single,
+  scrub_part_double,
+  scrub_word_single,
+  scrub_word_double,
   scrub_lap,
   scrub_err_valid,
   scrub_err_addr,
@@ -61,9 +65,16 @@ module sur_rec_ram (
   // in the same cycles to give one finding per word. scrub_ready says that the
   // walk has nothing in flight, and it comes from registers. The unit drives
   // scrub_join high when every other part is ready and sees no access in this
-  // cycle. Tie scrub_join high for a table that holds whole words.
+  // cycle. The parts show their decode flags on scrub_part_* in the decode
+  // cycle, and the unit returns the flags of the whole word on scrub_word_*,
+  // which decide the write-back. A table that holds whole words ties
+  // scrub_join high and its part flags to its word flags.
   input scrub_join;
   output scrub_ready;
+  output scrub_part_single;
+  output scrub_part_double;
+  input scrub_word_single;
+  input scrub_word_double;
   output scrub_lap;
   output scrub_err_valid;
   output [AW-1:0] scrub_err_addr;
@@ -132,6 +143,7 @@ module sur_rec_ram (
   wire [2*LANES-1:0] unused_scrub_lanes;
   wire scrub_single;
   wire scrub_double;
+  wire part_correct;
   wire read_overwritten;
   wire decode_overwritten;
   wire finding_overwritten;
@@ -436,9 +448,15 @@ module sur_rec_ram (
       .double     (scrub_double)
   );
 
+  // A part is written back only when it is single itself and no part of its
+  // word is double.
+  assign scrub_part_single = scrub_decode_valid & scrub_single & ~scrub_double;
+  assign scrub_part_double = scrub_decode_valid & scrub_double;
+  assign part_correct      = scrub_part_single & scrub_word_single & ~scrub_word_double;
+
   // One finding is held until its report has left and its write-back is done
   // or dropped. The walk waits for both.
-  assign report_grant = finding_valid & ~scrub_hold;
+  assign report_grant      = finding_valid & ~scrub_hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -451,7 +469,7 @@ module sur_rec_ram (
         finding_valid     <= scrub_single | scrub_double;
         finding_double    <= scrub_double;
         finding_addr      <= scrub_decode_addr;
-        writeback_pending <= scrub_single & ~scrub_double & scrub_decode_keep & ~decode_overwritten;
+        writeback_pending <= part_correct & scrub_decode_keep & ~decode_overwritten;
       end else begin
         if (report_grant) finding_valid <= 1'b0;
         if (writeback | finding_overwritten) writeback_pending <= 1'b0;

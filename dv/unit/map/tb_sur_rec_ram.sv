@@ -33,19 +33,22 @@ module tb_sur_rec_ram;
   sur_rec_ram #(.DEPTH(12), .DATA_W(70), .ROW_LIMIT(16)) one_bank (
     .clk(clk), .rst_n(rst_n), .en(en[0]), .we(we[0]), .addr(addr[0][3:0]), .wdata(wdata[0]),
     .rd_data(rd_data[0]), .rd_single(rd_single[0]), .rd_double(rd_double[0]), .scrub_en(1'b0), .scrub_hold(1'b0),
-    .scrub_join(1'b1), .scrub_ready(), .scrub_lap(), .scrub_err_valid(), .scrub_err_addr(), .scrub_err_double(), .init_done(init_done[0])
+    .scrub_join(1'b1), .scrub_ready(),
+    .scrub_part_single(), .scrub_part_double(), .scrub_word_single(1'b0), .scrub_word_double(1'b0), .scrub_lap(), .scrub_err_valid(), .scrub_err_addr(), .scrub_err_double(), .init_done(init_done[0])
   );
 
   sur_rec_ram #(.DEPTH(25), .DATA_W(70), .ROW_LIMIT(16)) two_banks (
     .clk(clk), .rst_n(rst_n), .en(en[1]), .we(we[1]), .addr(addr[1][4:0]), .wdata(wdata[1]),
     .rd_data(rd_data[1]), .rd_single(rd_single[1]), .rd_double(rd_double[1]), .scrub_en(1'b0), .scrub_hold(1'b0),
-    .scrub_join(1'b1), .scrub_ready(), .scrub_lap(), .scrub_err_valid(), .scrub_err_addr(), .scrub_err_double(), .init_done(init_done[1])
+    .scrub_join(1'b1), .scrub_ready(),
+    .scrub_part_single(), .scrub_part_double(), .scrub_word_single(1'b0), .scrub_word_double(1'b0), .scrub_lap(), .scrub_err_valid(), .scrub_err_addr(), .scrub_err_double(), .init_done(init_done[1])
   );
 
   sur_rec_ram #(.DEPTH(60), .DATA_W(70), .ROW_LIMIT(16)) four_banks (
     .clk(clk), .rst_n(rst_n), .en(en[2]), .we(we[2]), .addr(addr[2]), .wdata(wdata[2]),
     .rd_data(rd_data[2]), .rd_single(rd_single[2]), .rd_double(rd_double[2]), .scrub_en(1'b0), .scrub_hold(1'b0),
-    .scrub_join(1'b1), .scrub_ready(), .scrub_lap(), .scrub_err_valid(), .scrub_err_addr(), .scrub_err_double(), .init_done(init_done[2])
+    .scrub_join(1'b1), .scrub_ready(),
+    .scrub_part_single(), .scrub_part_double(), .scrub_word_single(1'b0), .scrub_word_double(1'b0), .scrub_lap(), .scrub_err_valid(), .scrub_err_addr(), .scrub_err_double(), .init_done(init_done[2])
   );
 
   localparam int DEPTHS [3] = '{12, 25, 60};

@@ -52,6 +52,8 @@ module mem_rec_scrub_env #(
   logic [AW-1:0]     scrub_err_addr;
   logic              scrub_err_double;
   logic              init_done;
+  logic              scrub_part_single;
+  logic              scrub_part_double;
 
   sur_rec_ram #(
     .DEPTH(DEPTH),
@@ -71,6 +73,10 @@ module mem_rec_scrub_env #(
     .scrub_hold(scrub_hold),
     .scrub_join(1'b1),
     .scrub_ready(),
+    .scrub_part_single(scrub_part_single),
+    .scrub_part_double(scrub_part_double),
+    .scrub_word_single(scrub_part_single),
+    .scrub_word_double(scrub_part_double),
     .scrub_lap(scrub_lap),
     .scrub_err_valid(scrub_err_valid),
     .scrub_err_addr(scrub_err_addr),
