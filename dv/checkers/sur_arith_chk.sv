@@ -26,7 +26,13 @@ module sur_arith_chk #(
   input [SOURCES-1:0]  report_push,
   input [SCRUBS-1:0]   scrub_push,
   input                static_scrub_read,
-  input                reference_scrub_read
+  input                reference_scrub_read,
+  input                static_scrub_decode,
+  input                static_scrub_double,
+  input                static_writeback,
+  input                reference_scrub_decode,
+  input                reference_scrub_double,
+  input                reference_writeback
 );
 
 `include "sur_defs.vh"
@@ -79,6 +85,25 @@ module sur_arith_chk #(
   a_scrub_together:    assert property (static_scrub_read == reference_scrub_read);
   a_scrub_one_report:  assert property ($countones(scrub_push) <= 1);
 
+  // Each table holds one scrub read until its write-back is done or dropped,
+  // so the other part's flag of the latest decode belongs to that write-back.
+  logic static_other_double;
+  logic reference_other_double;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      static_other_double    <= 1'b0;
+      reference_other_double <= 1'b0;
+    end else begin
+      if (static_scrub_decode) static_other_double <= reference_scrub_decode && reference_scrub_double;
+      if (reference_scrub_decode) reference_other_double <= static_scrub_decode && static_scrub_double;
+    end
+  end
+
+  // no part of a double word is written back
+  a_static_kept:       assert property (static_writeback |-> !static_other_double);
+  a_reference_kept:    assert property (reference_writeback |-> !reference_other_double);
+
   a_ecc_table:         assert property (ari_ecc_valid |-> ari_ecc_table == SUR_TID_SYMBOL);
   a_report_room:       assert property (!report_lost);
   a_outputs_known:     assert property (!$isunknown({ari_fail_p10, ari_reason_p10, ari_dbe_p10,
@@ -92,27 +117,33 @@ bind sur_arith sur_arith_chk #(
   .SOURCES(REPORT_SOURCES),
   .SCRUBS (REPORT_SCRUBS)
 ) u_chk (
-  .clk                  (clk),
-  .rst_n                (rst_n),
-  .op_valid_p0          (op_valid_p0),
-  .op_kind_p0           (op_kind_p0),
-  .op_desc_p0           (op_desc_p0),
-  .ctl_valid_p0         (ctl_valid_p0),
-  .ctl_table_p0         (ctl_table_p0),
-  .ari_fail_p10         (ari_fail_p10),
-  .ari_reason_p10       (ari_reason_p10),
-  .ari_dbe_p10          (ari_dbe_p10),
-  .ari_init_done        (ari_init_done),
-  .ari_ctl_done         (ari_ctl_done),
-  .ari_ctl_status       (ari_ctl_status),
-  .ari_ecc_valid        (ari_ecc_valid),
-  .ari_ecc_double       (ari_ecc_double),
-  .ari_ecc_table        (ari_ecc_table),
-  .ari_price_p9         (ari_price_p9),
-  .ari_stall            (ari_stall),
-  .report_lost          (u_reports.lost),
-  .report_push          (report_push),
-  .scrub_push           (scrub_push),
-  .static_scrub_read    (u_symbol.scrub_read),
-  .reference_scrub_read (u_reference.scrub_read)
+  .clk                    (clk),
+  .rst_n                  (rst_n),
+  .op_valid_p0            (op_valid_p0),
+  .op_kind_p0             (op_kind_p0),
+  .op_desc_p0             (op_desc_p0),
+  .ctl_valid_p0           (ctl_valid_p0),
+  .ctl_table_p0           (ctl_table_p0),
+  .ari_fail_p10           (ari_fail_p10),
+  .ari_reason_p10         (ari_reason_p10),
+  .ari_dbe_p10            (ari_dbe_p10),
+  .ari_init_done          (ari_init_done),
+  .ari_ctl_done           (ari_ctl_done),
+  .ari_ctl_status         (ari_ctl_status),
+  .ari_ecc_valid          (ari_ecc_valid),
+  .ari_ecc_double         (ari_ecc_double),
+  .ari_ecc_table          (ari_ecc_table),
+  .ari_price_p9           (ari_price_p9),
+  .ari_stall              (ari_stall),
+  .report_lost            (u_reports.lost),
+  .report_push            (report_push),
+  .scrub_push             (scrub_push),
+  .static_scrub_read      (u_symbol.scrub_read),
+  .reference_scrub_read   (u_reference.scrub_read),
+  .static_scrub_decode    (u_symbol.scrub_decode_valid),
+  .static_scrub_double    (u_symbol.scrub_double),
+  .static_writeback       (u_symbol.writeback),
+  .reference_scrub_decode (u_reference.scrub_decode_valid),
+  .reference_scrub_double (u_reference.scrub_double),
+  .reference_writeback    (u_reference.writeback)
 );

@@ -1087,7 +1087,23 @@ module tb_sur_arith;
     if (scrub_reports.size() != 0)
       fail($sformatf("%0d scrub reports never came", scrub_reports.size()));
 
-    // single-bit words were written back, double-bit words still fail
+    // Single-bit words were written back. Every part of a double-bit word
+    // keeps its fault, also a single part beside a double one.
+    for (int n = 0; n < 8; n++) begin
+      automatic bit word_double = PART_FAULTS[n][0] == 2 || PART_FAULTS[n][1] == 2;
+      for (int word = 0; word < 2; word++) begin
+        automatic int want = word_double ? PART_FAULTS[n][word] : 0;
+        logic [REFERENCE_W-1:0] data;
+        logic single, double;
+        if (word == 0)
+          dut.u_symbol.peek(8 + n, data[STATIC_W-1:0], single, double);
+        else
+          dut.u_reference.peek(8 + n, data, single, double);
+        if ({double, single} != 2'(want))
+          fail($sformatf("symbol %0d part %0d reads single %b double %b after the walk, want fault %0d",
+                         8 + n, word, single, double, want));
+      end
+    end
     for (int n = 0; n < 8; n++)
       if (PART_FAULTS[n][0] != 2 && PART_FAULTS[n][1] != 2) begin
         model_corrupt[8 + n][0] = 0;
