@@ -729,8 +729,13 @@ addresses from 0 upwards and round again while it is set and its unit's ``scrub_
   the scrub enable of the larger table. Both parts are therefore read in one cycle, their findings show on
   ``scrub_err_*`` in the same cycle, and ``sur_arith`` ORs the two valid flags and the two double flags into one
   finding. A table shows a clear double flag and the address of its latest scrub read when it has no finding, so the
-  OR needs no select. Each table still decides the write-back of its own part, so a corrected static part is written
-  back even when the reference part of the word is double. The map tables tie ``scrub_join`` high.
+  OR needs no select. In the decode cycle each table also shows its own flags on ``scrub_part_*``, and
+  ``sur_arith`` returns the flags of the whole word on ``scrub_word_*``, double when either part is double. A part
+  is written back only when it is single itself and the word is single. For example, a word with a single static
+  part and a double reference part keeps both parts as they are, and a clean part beside a single one is not
+  rewritten. The other part's flags come from its scrub decoder and only reach the write-back register, so the
+  operation read path does not see them. The map tables tie ``scrub_join`` high and feed ``scrub_part_*`` back
+  into ``scrub_word_*``.
 - The free list in ``sur_wot_alloc`` keeps eight check bits with each entry and walks the entries it holds, in
   cycles in which the allocator does not read or write the list.
 
