@@ -387,6 +387,10 @@ drains. A retire command writes WASH_LOC in an even cycle and would take a drain
 Weaknesses
 ----------
 
+- The LOCK view of ``sur_map`` reports a lock word's error as the operation sees the word after every write ahead
+  of it, so a word that a lock write one slot ahead replaces reports nothing. The specification counts an error in
+  a word that a write ahead replaces before the decision (section Words an operation uses), as the wash store now
+  does. Found by reading ``sur_map``, not by a test, and not changed.
 - Two rows of the mutant table are waived as unobservable, which is the most the requirements allow: M013 and M039
   (the reset value of ``st_taken`` in ``sur_wsh``, rebuilt in the first cycle after reset before any operation can
   launch). A k-induction proof of M039 passed its base case at depth 4 and was stopped undecided after 15 minutes,
