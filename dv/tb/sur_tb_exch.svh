@@ -62,6 +62,7 @@ class sur_exchange;
 
   // full-rate pacing and the closing exchange
   bit     pace_on;
+  bit     hold;
   int     pace_backlog;
   int     fill_new_pct;
   int     close_live;
@@ -112,6 +113,7 @@ class sur_exchange;
     reports            = 0;
     noise_beats        = 0;
     pace_on            = 1'b0;
+    hold               = 1'b0;
     pace_backlog       = 6;
     fill_new_pct       = 0;
     close_live         = -1;
@@ -431,6 +433,7 @@ class sur_exchange;
   function void stop_auto();
     auto_on = 1'b0;
     pace_on = 1'b0;
+    hold    = 1'b0;
   endfunction
 
   // Waits until the automatic exchange has answered every request and the port took every beat
@@ -447,6 +450,8 @@ class sur_exchange;
 
   task auto_step();
     int pick;
+    if (hold)
+      return;
     if (pace_on) begin
       pace_step();
       return;

@@ -17,9 +17,26 @@ endclass
 // slot, and an event operation waits in it once its beat was taken at least one cycle before. The
 // event count of each verdict's stamp tells how many operations launched between two packets,
 // which the count checks against a replay of the launch rule.
+//
+// The watch also holds the exchange. From a TBL_CMD write until a status read shows BUSY clear,
+// no new event beat is offered, so the event queue drains and the command launches in a free slot
+// long before it could starve and take a packet's slot. The free slots of an interval that a hold
+// touches, or in which a command launched, are counted apart: each carried an event, carried a
+// command or was left for one.
 class sur_slot_watch;
   sur_env         env;
   bit             active;
+
+  // holds of the exchange
+  bit [15:0]      write_addr;
+  bit             aw_taken;
+  bit             w_taken;
+  bit [15:0]      read_addr;
+  longint         hold_from[$];
+  longint         hold_to[$];
+  longint         holds;
+  longint         stall_cycles[$];
+  bit             stall_held[$];
 
   longint         op_cycle[$];
   longint         op_base;
@@ -49,6 +66,11 @@ class sur_slot_watch;
   longint         bad;
   longint         unmatched;
   longint         with_commands;
+  longint         held_intervals;
+  longint         held_free;
+  longint         held_carried;
+  longint         command_slots;
+  longint         left_slots;
 
   function new(sur_env env);
     this.env = env;
@@ -84,15 +106,74 @@ class sur_slot_watch;
     bad           = 0;
     unmatched     = 0;
     with_commands = 0;
+    held_intervals = 0;
+    held_free      = 0;
+    held_carried   = 0;
+    command_slots  = 0;
+    left_slots     = 0;
+    aw_taken       = 1'b0;
+    w_taken        = 1'b0;
+    hold_from.delete();
+    hold_to.delete();
+    holds = 0;
+    stall_cycles.delete();
+    stall_held.delete();
+    env.exch.hold = 1'b0;
     active        = 1'b1;
     fork
       watch();
     join_none
   endtask
 
+  // Traffic is over, so the exchange may answer what is left even with a command pending
   function void stop();
     active = 1'b0;
     unmatched += by_last.size();
+    if (env.exch.hold)
+      hold_to[$] = longint'(env.vif.cycle);
+    env.exch.hold = 1'b0;
+  endfunction
+
+  // from the TBL_CMD write until a status read shows BUSY clear
+  function void hold_exchange(longint cycle);
+    if (env.vif.s_axil_awvalid === 1'b1 && env.vif.s_axil_awready === 1'b1) begin
+      write_addr = env.vif.s_axil_awaddr;
+      aw_taken   = 1'b1;
+    end
+    if (env.vif.s_axil_wvalid === 1'b1 && env.vif.s_axil_wready === 1'b1)
+      w_taken = 1'b1;
+    if (aw_taken && w_taken) begin
+      if ({write_addr[15:2], 2'b00} == SUR_REG_TBL_CMD && !env.exch.hold) begin
+        env.exch.hold = 1'b1;
+        hold_from.push_back(cycle);
+        hold_to.push_back(-1);
+        holds++;
+      end
+      aw_taken = 1'b0;
+      w_taken  = 1'b0;
+    end
+
+    if (env.vif.s_axil_arvalid === 1'b1 && env.vif.s_axil_arready === 1'b1)
+      read_addr = env.vif.s_axil_araddr;
+    if (env.vif.s_axil_rvalid === 1'b1 && env.vif.s_axil_rready === 1'b1 && env.exch.hold &&
+        (({read_addr[15:2], 2'b00} == SUR_REG_TBL_STATUS && !env.vif.s_axil_rdata[SUR_TBL_ST_BUSY]) ||
+         ({read_addr[15:2], 2'b00} == SUR_REG_STATUS && !env.vif.s_axil_rdata[SUR_STATUS_TBL_BUSY]))) begin
+      env.exch.hold = 1'b0;
+      hold_to[$]    = cycle;
+    end
+  endfunction
+
+  // A beat released at the end of a hold launches a few cycles later, so the slots just after a
+  // hold still count as held.
+  function bit held(longint from, longint to);
+    while (hold_to.size() > 1 && hold_to[0] >= 0 && hold_to[0] + 4 < from) begin
+      void'(hold_from.pop_front());
+      void'(hold_to.pop_front());
+    end
+    foreach (hold_from[i])
+      if (hold_from[i] <= to && (hold_to[i] < 0 || hold_to[i] + 4 >= from))
+        return 1'b1;
+    return 1'b0;
   endfunction
 
   task watch();
@@ -105,6 +186,13 @@ class sur_slot_watch;
 
   function void sample(longint cycle);
     sur_slot_packet packet;
+
+    hold_exchange(cycle);
+    if (env.vif.s_ord_tvalid === 1'b1 && env.vif.s_ord_tready !== 1'b1 && env.vif.m_egr_tready === 1'b1 &&
+        env.vif.m_rej_tready === 1'b1 && stall_cycles.size() < 10) begin
+      stall_cycles.push_back(cycle);
+      stall_held.push_back(env.exch.hold);
+    end
 
     // event operations by the cycle their last beat was taken
     if (env.vif.s_evt_tvalid === 1'b1 && env.vif.s_evt_tready === 1'b1) begin
@@ -210,6 +298,9 @@ class sur_slot_watch;
     longint launched;
     longint upper;
     longint lower;
+    longint commands_in;
+    longint open;
+    bit     was_held;
 
     if (!have_first) begin
       events_rel  = longint'(16'(first.events - events_start));
@@ -220,22 +311,42 @@ class sur_slot_watch;
     events_rel += longint'(16'(second.events - events_last));
     events_last = second.events;
     launched    = events_rel - first_rel;
+    commands_in = longint'(16'(second.control - first.control));
+    was_held    = commands_in != 0 || held(first.launch + 1, second.launch - 1);
     intervals++;
 
-    // A command launched between the two packets took a slot, so the interval is left out.
-    if (first.control != second.control) begin
+    open = 0;
+    for (longint cycle = first.launch + 1; cycle < second.launch; cycle++)
+      case (slot_kind(cycle))
+        0: begin
+          open++;
+          if (!was_held)
+            free_slots++;
+        end
+        1: blocked_slots++;
+        default: begin
+          open++;
+          if (!was_held)
+            unsure_slots++;
+        end
+      endcase
+    if (was_held) begin
+      held_intervals++;
+      held_free     += open;
+      held_carried  += launched;
+      command_slots += commands_in;
+      left_slots    += open > launched + commands_in ? open - launched - commands_in : 0;
+    end
+
+    // A command launched between the two packets took a slot that the replay cannot place.
+    if (commands_in != 0) begin
       with_commands++;
       return;
     end
-    for (longint cycle = first.launch + 1; cycle < second.launch; cycle++)
-      case (slot_kind(cycle))
-        0: free_slots++;
-        1: blocked_slots++;
-        default: unsure_slots++;
-      endcase
     upper = replay(first_rel, first.launch + 1, second.launch - 1, 1, 1'b1);
     lower = replay(first_rel, first.launch + 1, second.launch - 1, 2, 1'b0);
-    carried += launched;
+    if (!was_held)
+      carried += launched;
     waiting += upper;
     late    += upper > launched ? upper - launched : 0;
     if (launched < lower || launched > upper) begin
@@ -256,11 +367,20 @@ class sur_slot_watch;
     return free_slots + unsure_slots == 0 ? 0.0 : 100.0 * real'(carried) / real'(free_slots + unsure_slots);
   endfunction
 
+  function longint all_free();
+    return free_slots + unsure_slots + held_free;
+  endfunction
+
   function void report(string label);
-    $display("%s slots: %0d intervals between packets, %0d free slots (%0d more after a faulty cancel or replace), %0d kept for a record read; %0d carried an event operation (%0.2f%%), an operation waited in %0d, %0d of them only one cycle",
-             label, intervals, free_slots, unsure_slots, blocked_slots, carried, share(), waiting, late);
-    if (with_commands > 0)
-      $display("%s slots: %0d intervals with table commands not counted", label, with_commands);
+    $display("%s slots: %0d intervals between packets, %0d free slots in all, %0d kept for a record read",
+             label, intervals, all_free(), blocked_slots);
+    $display("%s slots: away from table commands %0d free slots (%0d more after a faulty cancel or replace), %0d carried an event operation (%0.2f%%), an operation waited in %0d, %0d of them only one cycle",
+             label, free_slots, unsure_slots, carried, share(), waiting, late);
+    $display("%s slots: %0d holds of the exchange for a table command, %0d intervals held or with a command launched (%0d with a command), %0d free slots in them; %0d carried an event operation, %0d a table command, %0d were left for a command",
+             label, holds, held_intervals, with_commands, held_free, held_carried, command_slots, left_slots);
+    foreach (stall_cycles[i])
+      $display("%s: ingress stalled at %0d with both outputs ready, %s", label, stall_cycles[i],
+               stall_held[i] ? "a table command pending" : "no table command pending");
   endfunction
 endclass
 
@@ -322,9 +442,7 @@ virtual class sur_long_test extends sur_test;
   task check_rate();
     env.report_throughput("ingress");
     watch.report(label);
-    // A command that the events keep waiting holds order ingress from its 253rd cycle until it
-    // launches at its 256th, so each command sent may stall ingress for up to four cycles.
-    if (env.mon.stalled > 4 * commands)
+    if (env.mon.stalled != 0)
       error($sformatf("ingress stalled in %0d cycles while both outputs were ready, with %0d table commands sent",
                       env.mon.stalled, commands));
     if (env.sb.latency_count == 0 || env.sb.latency_min != SUR_VERDICT_CYCLE ||
@@ -335,10 +453,10 @@ virtual class sur_long_test extends sur_test;
   endtask
 
   task result(string extra = "");
-    $display("RESULT %s orders=%0d packets=%0d accepted=%0d cycles=%0d events=%0d free_slots=%0d carried=%0d share=%0.2f late=%0d stalls_ready=%0d latency_min=%0d latency_max=%0d%s",
+    $display("RESULT %s orders=%0d packets=%0d accepted=%0d cycles=%0d events=%0d commands=%0d free_slots=%0d event_slots=%0d command_slots=%0d left_slots=%0d share=%0.2f late=%0d stalls_ready=%0d latency_min=%0d latency_max=%0d%s",
              label, orders, env.sb.packets_seen, env.sb.reason_seen[SUR_RSN_NONE], cycles, env.exch.reports,
-             watch.free_slots + watch.unsure_slots, watch.carried, watch.share(), watch.late, env.mon.stalled,
-             env.sb.latency_min, env.sb.latency_max, extra);
+             commands, watch.all_free(), watch.carried + watch.held_carried, watch.command_slots, watch.left_slots,
+             watch.share(), watch.late, env.mon.stalled, env.sb.latency_min, env.sb.latency_max, extra);
   endtask
 
   // Exposure of every account and every position the model holds, read through the control port
@@ -810,8 +928,9 @@ class sur_test_long extends sur_long_test;
     settle_found();
     if (env.sb.unmatched_memory_beats() > 0)
       error($sformatf("%0d memory-error beats that the model does not expect", env.sb.unmatched_memory_beats()));
-    result($sformatf(" scrub_passes=%0d planted=%0d found=%0d found_in_traffic=%0d", passes_at[4] - passes_at[0],
-                     plants.size(), plants.size() - unfound(), found_in_traffic(quarter_start)));
+    result($sformatf(" locates=%0d shorts=%0d scrub_passes=%0d planted=%0d found=%0d found_in_traffic=%0d", commands,
+                     env.model.shorts_accepted, passes_at[4] - passes_at[0], plants.size(), plants.size() - unfound(),
+                     found_in_traffic(quarter_start)));
     env.axil.check_reg(SUR_REG_NOTICE_DROPS, "NOTICE_DROPS");
     sur_book_check::compare(env, label);
     env.check_registers();
@@ -836,12 +955,14 @@ class sur_test_long_hot extends sur_long_test;
   int replace_pct;
   int short_pct;
   bit locating;
+  int locates;
 
   function new(sur_env env);
     super.new(env, "long_hot", 100000);
     cancel_pct  = 5;
     replace_pct = 5;
     short_pct   = 30;
+    locates     = 0;
   endfunction
 
   // Grants and cuts of the hot pair's locate while the orders flow
@@ -854,6 +975,7 @@ class sur_test_long_hot extends sur_long_test;
         break;
       delta = $urandom_range(99) < 75 ? longint'($urandom_range(20000, 100)) : -longint'($urandom_range(5000, 100));
       commands++;
+      locates++;
       env.locate(ACCOUNT, SYMBOL, delta, cmd);
     end
   endtask
@@ -932,9 +1054,11 @@ class sur_test_long_hot extends sur_long_test;
     check_rate();
     $display("%s: %0d of %0d packets accepted, %0d WASH_SIDE_FULL", label, env.sb.reason_seen[SUR_RSN_NONE],
              env.sb.packets_seen, env.sb.reason_seen[SUR_RSN_WASH_SIDE_FULL]);
+    $display("%s: LOCATE commands %0d under traffic, short sales forwarded %0d", label, locates,
+             env.model.shorts_accepted);
     if (env.sb.reason_seen[SUR_RSN_NONE] < orders / 2)
       error($sformatf("only %0d of %0d packets accepted", env.sb.reason_seen[SUR_RSN_NONE], orders));
-    result();
+    result($sformatf(" locates=%0d shorts=%0d", locates, env.model.shorts_accepted));
     read_books();
     env.check_registers();
   endtask
