@@ -168,13 +168,33 @@ rule over the slots in between and requires the count of the stamps. Two points 
 left open by the specification, so the replay gives a range. An operation whose beat
 was taken in the cycle before may launch in the slot or one cycle later ("at the
 earliest"), and a cancel or replace that failed the sanitizer may or may not block its
-c6. The run prints the free slots, the share of them that carried an event operation,
-and the slots in which an operation had waited only one cycle and did not launch. The
-only table commands sent during these runs are ``LOCATE`` grants and cuts, a few
-thousand cycles apart. An interval whose two packets differ in the control half of
-their stamps had a command launch inside it, and it is left out of the count. A command
-that the events keep waiting holds order ingress for the last few cycles before it
-starves, so the ingress check allows four stalled cycles per command sent.
+c6.
+
+The table commands sent during these runs are ``LOCATE`` grants and cuts, a few
+thousand cycles apart, and in ``top_long_hot`` also the two ``ACCOUNT`` writes of the
+long-sale rule. Under the launch rule a pending command waits behind the queued
+events, and once it starves it takes a packet's slot, which stalls order ingress. We
+keep that from happening the way a deployment can, by pacing the drop copy. From the
+``TBL_CMD`` write until a status read shows ``BUSY`` clear, the exchange model offers
+no new event beat. The event queue drains within a few free slots and the command
+launches in the next one, long before it could starve. The ingress check therefore
+requires zero stalled cycles while both outputs are ready, as in every other rate
+test.
+
+A hold leaves free slots empty, so the figures count them apart. An interval is held
+when a hold (or the four cycles after it, in which a released beat can still be on
+its way) overlaps it, or when its two packets differ in the control half of their
+stamps, which means that a command launched inside it. Every free slot of a held
+interval carried an event operation, carried the command, or was left for a command.
+The slots left include those between the launch and the status read that ends the
+hold, because the exchange model learns of the end only from that read.
+The replay check still runs on held intervals without a command launch, but not on
+those with one, because the replay cannot place the command. The run prints, away
+from the holds, the free slots, the share of them that carried an event operation
+and the slots in which an operation had waited only one cycle and did not launch.
+For the held intervals it prints the number of holds, the free slots, and how many of
+them carried events, commands and nothing. The first ten stalled cycles, if any, are
+printed with whether a command was pending.
 
 To fill every free slot without reaching the event mark of 32, the exchange model
 keeps a beat on the event port, and one more behind it, while fewer than six
@@ -253,8 +273,14 @@ Tests
                                position equal to the model's through the memory read-back.
                                It prints the cycle at which each planted error was found,
                                ``SCRUB_PASSES`` after each quarter, and a line
-                               ``RESULT long orders=... events=... share=...
-                               stalls_ready=... scrub_passes=... planted=... found=...``.
+                               ``LOCATE`` grants and cuts go in every 2,000 to 4,000 cycles
+                               under traffic, on pairs clear of the reserved words. At the
+                               end the locate and open short of every position must equal
+                               the model's. It prints a line ``RESULT long orders=...
+                               events=... commands=... free_slots=... event_slots=...
+                               command_slots=... left_slots=... share=...
+                               stalls_ready=... locates=... shorts=...
+                               scrub_passes=... planted=... found=...``.
    ``top_long_hot``            100,000 orders, cancels and replaces on one account and one
                                symbol from 16 sessions, buys below 100.00 and sells above
                                it, so none crosses, with the pacing of ``top_long``. The
@@ -267,7 +293,9 @@ Tests
                                ``top_scrub_traffic``. 30 % of the sells are short sales,
                                a LOCATE grant or cut of the pair goes in every 2,000 to
                                4,000 cycles under traffic, and the account is under the
-                               long-sale rule for the third quarter of the orders.
+                               long-sale rule for the third quarter of the orders. Its
+                               ``RESULT`` line is that of ``top_long`` up to
+                               ``latency_max``, then ``locates=... shorts=...``.
    ``top_locate_limits``       Short sales up to the locate and one share past it, a pair
                                with no position entry and one with a locate of zero, the
                                rank of ``LOCATE`` behind ``DUPLICATE_ID``, ``OPEN_SELL`` and
@@ -711,7 +739,8 @@ Design-review cases
          ``top_scrub_traffic`` with the exchange model answering in the free slots.
          ``top_long`` (regress tier) with an event in every free slot for 100,000
          packets, and ``top_long_hot`` (regress tier) the same with every order on
-         one key.
+         one key, both with ``LOCATE`` commands under traffic and the drop copy
+         held while each is pending.
    B5    ``top_limit_inflight``: no stall while limits change at full load.
    S1    ``top_wash_s1``: ``WASH_RETRY`` with one gate cancel, ``WASH_PENDING`` on a
          resend, and the resend forwarded after the cancel ack. ``top_wash_policy``
