@@ -70,6 +70,7 @@ class sur_slot_watch;
   longint         held_free;
   longint         held_carried;
   longint         command_slots;
+  longint         commands_beside;
   longint         left_slots;
 
   function new(sur_env env);
@@ -110,6 +111,7 @@ class sur_slot_watch;
     held_free      = 0;
     held_carried   = 0;
     command_slots  = 0;
+    commands_beside = 0;
     left_slots     = 0;
     aw_taken       = 1'b0;
     w_taken        = 1'b0;
@@ -330,12 +332,19 @@ class sur_slot_watch;
             unsure_slots++;
         end
       endcase
+    // A command may launch in a c6 kept from events for a record read, and an ACCOUNT, LIMIT,
+    // GROUP or SYMBOL write beside an event, so more operations than free slots is no error.
+    // Those commands are counted apart to keep the free slots of a held interval summing up.
     if (was_held) begin
+      longint beside = launched + commands_in > open ? launched + commands_in - open : 0;
+      if (beside > commands_in)
+        beside = commands_in;
       held_intervals++;
-      held_free     += open;
-      held_carried  += launched;
-      command_slots += commands_in;
-      left_slots    += open > launched + commands_in ? open - launched - commands_in : 0;
+      held_free       += open;
+      held_carried    += launched;
+      commands_beside += beside;
+      command_slots   += commands_in - beside;
+      left_slots      += open > launched + commands_in - beside ? open - launched - commands_in + beside : 0;
     end
 
     // A command launched between the two packets took a slot that the replay cannot place.
@@ -376,8 +385,9 @@ class sur_slot_watch;
              label, intervals, all_free(), blocked_slots);
     $display("%s slots: away from table commands %0d free slots (%0d more after a faulty cancel or replace), %0d carried an event operation (%0.2f%%), an operation waited in %0d, %0d of them only one cycle",
              label, free_slots, unsure_slots, carried, share(), waiting, late);
-    $display("%s slots: %0d holds of the exchange for a table command, %0d intervals held or with a command launched (%0d with a command), %0d free slots in them; %0d carried an event operation, %0d a table command, %0d were left for a command",
-             label, holds, held_intervals, with_commands, held_free, held_carried, command_slots, left_slots);
+    $display("%s slots: %0d holds of the exchange for a table command, %0d intervals held or with a command launched (%0d with a command), %0d free slots in them; %0d carried an event operation, %0d a table command, %0d were left for a command; %0d commands launched in a slot kept for a record read or beside an event",
+             label, holds, held_intervals, with_commands, held_free, held_carried, command_slots, left_slots,
+             commands_beside);
     foreach (stall_cycles[i])
       $display("%s: ingress stalled at %0d with both outputs ready, %s", label, stall_cycles[i],
                stall_held[i] ? "a table command pending" : "no table command pending");
@@ -453,10 +463,10 @@ virtual class sur_long_test extends sur_test;
   endtask
 
   task result(string extra = "");
-    $display("RESULT %s orders=%0d packets=%0d accepted=%0d cycles=%0d events=%0d commands=%0d free_slots=%0d event_slots=%0d command_slots=%0d left_slots=%0d share=%0.2f late=%0d stalls_ready=%0d latency_min=%0d latency_max=%0d%s",
+    $display("RESULT %s orders=%0d packets=%0d accepted=%0d cycles=%0d events=%0d commands=%0d free_slots=%0d event_slots=%0d command_slots=%0d commands_beside=%0d left_slots=%0d share=%0.2f late=%0d stalls_ready=%0d latency_min=%0d latency_max=%0d%s",
              label, orders, env.sb.packets_seen, env.sb.reason_seen[SUR_RSN_NONE], cycles, env.exch.reports,
-             commands, watch.all_free(), watch.carried + watch.held_carried, watch.command_slots, watch.left_slots,
-             watch.share(), watch.late, env.mon.stalled, env.sb.latency_min, env.sb.latency_max, extra);
+             commands, watch.all_free(), watch.carried + watch.held_carried, watch.command_slots, watch.commands_beside,
+             watch.left_slots, watch.share(), watch.late, env.mon.stalled, env.sb.latency_min, env.sb.latency_max, extra);
   endtask
 
   // Exposure of every account and every position the model holds, read through the control port
