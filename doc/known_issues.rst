@@ -35,10 +35,34 @@ Targets measured in part
   one account and symbol was found within that quarter. No walk was therefore seen to stop. The ports do not show
   whether one stopped for a while, and no test holds one key in every slot for long, which is what the
   specification names as the case in which a walk stops.
-- The no-stall figures with an event in every free slot hold while no table command needs a slot of its own. Under
-  the specification's launch rule such a command (an EXPOSURE, POSITION or ORDER read, for example) waits behind the
-  events, and after ``SUR_CTL_STARVE`` cycles it takes a packet's slot, which holds order ingress for that cycle. The
-  long runs send no table command while the orders flow.
+- The no-stall target with table commands under traffic is met by how the testbench drives the gate. Under the
+  specification's launch rule a pending command waits behind the queued events, and after ``SUR_CTL_STARVE``
+  cycles it takes a packet's slot, which holds order ingress. The long runs send ``LOCATE`` commands while the
+  orders flow (and ``top_long_hot`` also two ``ACCOUNT`` writes), and from each ``TBL_CMD`` write until a status
+  read shows ``BUSY`` clear the exchange model offers no new event beat, as a deployment can do at its drop-copy
+  source. In ``make test TESTS="top_long top_long_hot"`` at full length, ingress never stalled while both outputs
+  were ready, and every verdict came at c24. The holds cost event slots, as the table shows. No test sends table
+  commands under traffic with the drop copy left running at full rate, which is where the stall can happen.
+
+  ===================================  ===============  ===============
+  Figure                               ``top_long``     ``top_long_hot``
+  ===================================  ===============  ===============
+  Packets                              100,623          100,000
+  Stalled cycles, both outputs ready   0                0
+  ``LOCATE`` commands under traffic    64               64
+  Other table commands under traffic   0                2
+  Short sales forwarded                1,962            1,671
+  Free slots                           100,073          99,999
+  Free slots that carried an event     99,448           99,357
+  Free slots that carried a command    59               64
+  Free slots left for a command        566              578
+  Commands that took no free slot      5                2
+  ===================================  ===============  ===============
+
+  A command needs no free slot of its own when it launches in a c6 kept from events for a record read, or when an
+  ``ACCOUNT`` write launches beside an event. Away from the holds every free slot carried an event operation. At
+  the end the locate and open short of every position equalled the model's (13,472 positions through the memory
+  read-back in ``top_long``, the hot pair through the control port in ``top_long_hot``).
 
 Timing
 ------
@@ -454,8 +478,6 @@ Weaknesses
 - ``top_locate_ecc`` places its flips by the layout of a 317-bit position way (valid bit, 28-bit key, then the
   record), and checks only that they are corrected or detected. It cannot see from the ports that a flip landed in
   the locate or open short rather than in a neighbouring field.
-- The long runs now send ``LOCATE`` commands under traffic and allow one stalled ingress cycle per command. They
-  are in the regress tier and were not run with this change.
 - The cover points of the top-level testbench do not yet bin side 3, ``LOCATE``, ``LONG_SALE`` or the outcomes of
   the ``LOCATE`` command, and short sales count as buys in the wash cover point.
 - The assertions of ``sur_rec_ram`` start at the first falling edge of its reset. The unit testbenches of

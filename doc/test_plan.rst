@@ -187,7 +187,11 @@ its way) overlaps it, or when its two packets differ in the control half of thei
 stamps, which means that a command launched inside it. Every free slot of a held
 interval carried an event operation, carried the command, or was left for a command.
 The slots left include those between the launch and the status read that ends the
-hold, because the exchange model learns of the end only from that read.
+hold, because the exchange model learns of the end only from that read. A command
+does not always need a free slot of its own. It may launch in a c6 that is kept from
+events for a record read, and an ``ACCOUNT`` write may launch beside an event. When
+an interval holds more operations than free slots, the excess is counted as commands
+launched beside, so that the free slots of the held intervals add up exactly.
 The replay check still runs on held intervals without a command launch, but not on
 those with one, because the replay cannot place the command. The run prints, away
 from the holds, the free slots, the share of them that carried an event operation
@@ -278,8 +282,8 @@ Tests
                                end the locate and open short of every position must equal
                                the model's. It prints a line ``RESULT long orders=...
                                events=... commands=... free_slots=... event_slots=...
-                               command_slots=... left_slots=... share=...
-                               stalls_ready=... locates=... shorts=...
+                               command_slots=... commands_beside=... left_slots=...
+                               share=... stalls_ready=... locates=... shorts=...
                                scrub_passes=... planted=... found=...``.
    ``top_long_hot``            100,000 orders, cancels and replaces on one account and one
                                symbol from 16 sessions, buys below 100.00 and sells above
