@@ -339,7 +339,7 @@ module sur_exp_pos (
   reg         [         LOC_W-1:0] hit_location8;
   reg         [     SUR_POS_W-1:0] hit_record8;
   wire                             ahead_key8;
-  wire signed [         SUM_W-1:0] room8;
+  reg signed  [         SUM_W-1:0] room8_q;
 
   // P9
   reg         [    SET_DATA_W-1:0] merged9_q          [                     0:1];
@@ -574,10 +574,14 @@ module sur_exp_pos (
   end
 
   // Room under the position limit. An operation one ahead on the same key
-  // changes the record we check, not the room.
+  // changes the record we check, not the room. The room is taken from P7, so
+  // that its subtract does not share a cycle with the fan-out of the quantity.
   assign ahead_key8 = (ahead8[R_RESERVE] | ahead8[R_EVENT] | ahead8[R_WRITE] | ahead8[R_LOCATE])
                     & (ahead8[R_KEY+:KEY_W] == key8);
-  assign room8 = widen_signed(max_position_q[8]) - $signed({{(SUM_W - SUR_QTY_W) {1'b0}}, rec8[R_QTY+:SUR_QTY_W]});
+
+  always @(posedge clk) begin
+    room8_q <= widen_signed(max_position_q[7]) - $signed({{(SUM_W - SUR_QTY_W) {1'b0}}, rec_q[7][R_QTY+:SUR_QTY_W]});
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -606,7 +610,7 @@ module sur_exp_pos (
     merged9_q[0]  <= merged8[0];
     merged9_q[1]  <= merged8[1];
     hit_record9_q <= hit_record8;
-    room9_q       <= room8;
+    room9_q       <= room8_q;
   end
 
   // P9: the set written by the operation two ahead
