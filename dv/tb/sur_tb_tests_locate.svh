@@ -485,7 +485,8 @@ class sur_test_locate_cmd extends sur_locate_test;
     key     = env.model.pos_key(100, 600);
     sets[0] = env.model.pos_set(key, 0);
     sets[1] = env.model.pos_set(key, 1);
-    for (int symbol = 600; symbol < 616; symbol++)
+    // The search goes on past symbol 615 at small account counts, such as those of the coverage build.
+    for (int symbol = 600; symbol < env.cfg.symbols && accounts.size() < 9; symbol++)
       for (int account = 100; account < env.cfg.accounts && accounts.size() < 9; account++) begin
         key = env.model.pos_key(account, symbol);
         if (env.model.pos_set(key, 0) == sets[0] && env.model.pos_set(key, 1) == sets[1]) begin
