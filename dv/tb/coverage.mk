@@ -30,10 +30,12 @@ COVERAGE_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=1024 -GORDE
 # up, the position and index sets that top_reason_counts fills, the full-size groups and symbols
 # that the wash keys of the two cover tests name, and the full size of top_wash_tag_double, which
 # solves its keys for the sets of the full wash store, and of top_wash_set_full, which met
-# POSITION_FULL at 64 position sets
+# POSITION_FULL at 64 position sets. top_locate_cmd keeps the reduced sizes of the suite, because
+# among the 512 accounts of the common set only 6 pairs share both position sets of its first pair,
+# and it needs 9.
 COVERAGE_OWN_SIZES := top_full top_evt_recycle top_model_check top_tbl_writes top_close_reuse \
   top_index_overtaken top_reason_counts top_cover_wash top_cover_limits top_wash_tag_double \
-  top_wash_set_full
+  top_wash_set_full top_locate_cmd
 
 # Tests that need full-size accounts, groups or symbols join the two cover tests, whose order,
 # index, position and wash tables are the only ones reduced. top_dbe_recovery names accounts
