@@ -1345,6 +1345,33 @@ module tb_sur_wot;
     return op;
   endfunction
 
+  // A cancel reject clears the pending cancel, so a cancel or a replace in
+  // the next slot must find the order at work again. The random mix seldom
+  // puts the two that close together.
+  task automatic scenario_cancel_reject();
+    for (int i = 0; i < 2; i++) begin
+      bit [63:0] id = fresh_id();
+      bit [14:0] h;
+      op_t       behind = (i == 0) ? make_cancel(4'd11, id) : make_replace(4'd11, id, fresh_id());
+
+      after(2, make_new(4'd11, id));
+      settle();
+      ops.push_back(make_report(SUR_OP_EV_ACK, 4'd11, id));
+      after(2, make_cancel(4'd11, id));
+      settle();
+
+      ops.push_back(make_report(SUR_OP_EV_CANCEL_REJ, 4'd11, id));
+      after(1, with_side(behind, SUR_SIDE_BUY, SUR_RSN_NONE));
+      settle();
+      run_ops();
+      if (lookup({4'd11, id}, h))
+        after(1, make_read(h));
+      settle();
+      run_ops();
+      close_live();
+    end
+  endtask
+
   task automatic read_key(bit [3:0] session, bit [63:0] id, bit short);
     bit [14:0] h;
     if (!lookup({session, id}, h))
@@ -2189,6 +2216,7 @@ module tb_sur_wot;
       "index_clear":        scenario_index_clear();
       "scrub":              scenario_scrub();
       "short_sale":         scenario_short_sale();
+      "cancel_reject":      scenario_cancel_reject();
       default:              $fatal(1, "unknown scenario %s", scenario);
     endcase
     run_ops();

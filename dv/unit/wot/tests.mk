@@ -126,3 +126,10 @@ wot_short_sale_TOP := tb_sur_wot
 wot_short_sale_C :=
 wot_short_sale_ARGS := +scenario=short_sale
 wot_short_sale_SEEDS := 1
+
+TESTS += wot_cancel_reject
+wot_cancel_reject_FILES := dv/unit/wot/wot.f
+wot_cancel_reject_TOP := tb_sur_wot
+wot_cancel_reject_C :=
+wot_cancel_reject_ARGS := +scenario=cancel_reject
+wot_cancel_reject_SEEDS := 1
