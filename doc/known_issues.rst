@@ -60,16 +60,20 @@ Targets measured in part
 Timing
 ------
 
-Every run of ``make synth`` meets the 3,125 ps clock on the synthesis estimate of the layout, at full size, at
-reduced size and unit by unit (design, section Area and timing after synthesis, and the README). The full-size
-run was made at commit 90df0c9, the reduced-size run and the unit runs at f2a5645 and the ``sur_wsh`` unit run at
-29f39e5. The three commits have the same RTL and differ only in unit constraints, the synthesis summary and
-documents. The RTL has changed since in every banked table (the second walk and the joined scrub walk),
-``sur_thr`` and ``sur_wsh``. Unit runs of ``make synth`` on that RTL, before the two changes were merged, gave
-``sur_wsh`` +25 ps (at 680d40f), ``sur_thr`` +113 ps and ``sur_tbl`` +23 ps on the estimate. The full-size and
-reduced-size runs and the other unit runs have not been repeated on the merged RTL. What misses is the netlist timed as written, with an ideal clock and no buffers added, which the
-summary of ``make synth`` gives as the unrepaired slack. These runs have data pins of registers that miss that
-way.
+Every run of ``make synth`` meets the 3,125 ps clock on the synthesis estimate of the layout. On the RTL of
+release 1.1 (commit 9795bea) the full-size run met with +53 ps and the ``sur_exp`` unit run with +51 ps, and timed
+as written, with an ideal clock and no buffers added, every register endpoint of the full-size run met (+15 ps at
+the worst, from the table id of the command copy into the read-row select of the reference table of
+``sur_arith``). As written, the ``sur_exp`` unit run misses by 47 ps from the input ``vdt_commit_p11``, at the
+30% budget of its constraints, into the exposure records of P10 (205 endpoints below zero), which the full-size
+run, where the same ends are driven from a register, meets. The first ``sur_exp`` run of release 1.1, at c37b621,
+missed the estimate by 80 ps, from the quantity at P8 into the room under the position limit, and the room is now
+formed at P7. The reduced-size run and the other unit runs were last made on
+the RTL of release 1.0: the full-size run at commit 90df0c9, the reduced-size run and the unit runs at f2a5645 and
+the ``sur_wsh`` unit run at 29f39e5. Unit runs of ``make synth`` on the banked tables' second walk and joined scrub
+walk, before those changes were merged, gave ``sur_wsh`` +25 ps (at 680d40f), ``sur_thr`` +113 ps and ``sur_tbl``
++23 ps on the estimate. The table below gives what those release 1.0 runs left unmet as written, with no buffers
+added, which the summary of ``make synth`` gives as the unrepaired slack.
 
 ==============  ===================================  =============  ================================================
 Run             Make target                          Unrepaired     Latest endpoints

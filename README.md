@@ -80,13 +80,13 @@ figures name their own commits.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Ingress stalls while both outputs are ready | none | 0 in 201,189 cycles with a beat offered, 100,636 packets with 5% corrupted, an event operation in every free slot and the scrub on | `make test TESTS=top_long` |
-| Same, every order on one account and symbol | none | 0 in 200,000 cycles with a beat offered, 100,000 orders, cancels and replaces on one account and symbol from 16 sessions, buys below sells, with an event operation in each of the 99,999 free slots; 81,153 accepted, 11,917 `WASH_SIDE_FULL`, every verdict at c24 | `make test TESTS=top_long_hot` |
-| Same, events in every other slot | none | 0 stalls, and every free slot carried an event operation: 99,951 of 99,951 in `top_long` (99,161 drop-copy beats over the run, 610 more slots kept for record reads) and 99,999 of 99,999 in `top_long_hot`, with no operation waiting in a free slot without launching; `top_evt_watermark` fills the 32-beat mark and stops ingress as specified | `make test TESTS="top_long top_long_hot top_evt_watermark"` |
-| Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,636 verdicts with an event in every free slot, and over 100,000 on one account and symbol | `make test TESTS="top_long top_long_hot"` |
-| 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed: 100,636 verdicts (73,002 rejects), 9,468 alarms and notices and 887 gate cancels as the model's, under a noisy drop copy in every free slot (9,836 garbage, repeated, stale or unknown reports among 99,161); the exposure of all 64 accounts and 15,305 positions equal to the model's, compared through the memory read-back | `make test TESTS=top_long` |
+| Ingress stalls while both outputs are ready | none | 0 in 201,307 cycles, 100,623 packets with 5% corrupted, 1,962 short sales forwarded, an event operation in every free slot that no table command needed and the scrub on | `make test TESTS=top_long` |
+| Same, every order on one account and symbol | none | 0 in 200,032 cycles, 100,000 orders, cancels and replaces on one account and symbol from 16 sessions, buys below sells, 1,671 short sales forwarded and the long-sale rule on for a quarter of the run; 77,116 accepted, 4,168 `WASH_SIDE_FULL`, every verdict at c24 | `make test TESTS=top_long_hot` |
+| Same, events in every other slot, with `LOCATE` commands under traffic | none | 0 stalls with 64 `LOCATE` commands under traffic in each run. While a command is pending the test holds back the drop copy, so that the command takes a free slot and never starves (test plan, section Slot use). Of 100,073 free slots in `top_long`, 99,448 carried an event, 59 a command and 566 were left for a command, and 5 commands launched beside an event or in a slot kept for a record read; of 99,999 in `top_long_hot`, 99,357, 64 and 578, with 2 beside. Away from those holds every free slot carried an event operation. `top_evt_watermark` fills the 32-beat mark and stops ingress as specified | `make test TESTS="top_long top_long_hot top_evt_watermark"` |
+| Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,623 verdicts with events in the free slots, and over 100,000 on one account and symbol | `make test TESTS="top_long top_long_hot"` |
+| 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed: 100,623 verdicts (74,461 rejects), 9,380 alarms and notices and 3,387 gate cancels as the model's, under a noisy drop copy (9,787 garbage, repeated, stale or unknown reports among 98,865 beats); the exposure of all 64 accounts and 13,472 positions, with every locate and open short, equal to the model's, compared through the memory read-back | `make test TESTS=top_long` |
 | Single-bit and double-bit SRAM errors | every single corrected, every double detected | every bit of one word of each table that a table command reads corrected, 32 double-bit errors per word detected; index, wash key and bucket words through orders | `make test TESTS=top_ecc`, and the units' `*_ecc` tests |
-| Background scrub under traffic | never stalls an order or an event | 0 stalls in `top_long`, 100,000 orders with an event in every free slot and the scrub on: 2 passes ended in 201,227 cycles of traffic, and all 56 single-bit errors planted under traffic (14 words in each quarter, every table but ORDER, WASH_LOC and the free list, whose 3 went in at rest) were found during it, 16 to 57,269 cycles after they went in, written back and counted as the model's; `top_scrub_traffic`: 0 stalls in 1,600 offered cycles of 800 back-to-back orders | `make test TESTS="top_long top_scrub_traffic"` |
+| Background scrub under traffic | never stalls an order or an event | 0 stalls in `top_long`, 100,000 orders with the scrub on: 2 passes ended in 201,307 cycles of traffic, and all 56 single-bit errors planted under traffic (14 words in each quarter, every table but ORDER, WASH_LOC and the free list, whose 3 went in at rest) were found during it, 40 to 57,410 cycles after they went in, written back and counted as the model's; `top_scrub_traffic`: 0 stalls in 1,600 offered cycles of 800 back-to-back orders | `make test TESTS="top_long top_scrub_traffic"` |
 | Scrub of every table | every single corrected, no double written back | a single in a word of every table found once and gone on the next pass, two doubles found on every pass; counters, `ERR_INFO` and the interrupt as the model's | `make test TESTS=top_scrub_tables` |
 | Several errors in one operation | every finding counted | 13 in one order, 4 in one cancel, 6 in one fill, all counted, none dropped | `make test TESTS=top_ecc_multi` |
 | ECC reports past their mark | ingress stalls, every finding counted | 512 orders back to back with three singles each: ingress stalled in 935 of 1,959 offered cycles, all 1,536 findings counted, 492 notices dropped and counted in `NOTICE_DROPS` | `make test TESTS=top_ecc_stall` |
@@ -103,8 +103,8 @@ figures name their own commits.
 | Synthesized netlists equal to the RTL | | 9 of 11 units proved (`sur_evt`, `sur_ing`, `sur_arith`, `sur_csr`, `sur_vdt`, `sur_tbl`, `sur_map`, `sur_thr`, `sur_wot`), in 11 s to 1,281 s each, three of them with x of the RTL left open; `sur_exp` no answer within 3,600 s; `sur_wsh` and the whole gate not proved (`doc/known_issues.rst`) | `make eq-synth`, run unit by unit as `make synth-one RUN=UNIT:UNIT SYNTH_STAGES=1` and `make eq-one` |
 | CI time | half an hour for all of CI; `.ci/run` within 75 minutes on two cores and 25 on eight | passed in 32.7 minutes in a clean clone pinned to two cores (`taskset -c 0,1`) at c57e8b8, of which `make test` took 12.8 minutes and 24.6 min of CPU; on all eight it passed in 18.4 minutes at c252ca2, with `make test` at 3.3 minutes (tools README, section Run times) | `.ci/run` |
 | Line and branch coverage of the RTL under every top-level test | 90% each | 98.6% of line points (635 of 644) and 98.3% of branch points (1,296 of 1,318), 209 of 213 cover bins, at reduced sizes in five parameter sets at 806cccb; the target itself fails on three of its 63 runs, and `top_wash_s5` and `top_place_orders` are left out (known issues, section Checks not run) | `make coverage` |
-| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +161 ps at full size (3.47 M cells, 651,514 registers, 4,697 macros, 14.17 mm2), at commit 90df0c9, latest path from the commit register of `sur_vdt` into the exposure record of `sur_exp` at P10; met at reduced size with +110 ps and by every unit run at f2a5645 (`sur_wsh` at 29f39e5, the same RTL), `sur_wot` with its own constraints (design, section Area and timing after synthesis); timed as written without buffers, -385 ps at full size and misses in six other runs (known issues, section Timing); seven units laid out (section Layout); the RTL of the banked tables, `sur_thr` and `sur_wsh` has changed since, and of these runs only the unit runs of `sur_wsh`, `sur_thr` and `sur_tbl` were repeated, before the changes were merged, and met (known issues, section Timing) | `make synth SYNTH_RUNS=full`, `make synth` |
-| Area at full size, synthesis | none (the requirements estimate about 11 mm2 in about 4,000 macros) | 14.17 mm2, of it 13.66 mm2 in 4,697 macros and 10.53 mm2 the wash store; 63% of the 651,514 registers sit in table write buffers (design, section Area and timing after synthesis) | `make synth SYNTH_RUNS=full` |
+| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +53 ps at full size (3.64 M cells, 693,903 registers, 4,778 macros, 14.77 mm2) at commit 9795bea, the RTL of release 1.1, latest path from the commit register of `sur_vdt` into the chained position record of `sur_exp` at P10; timed as written without buffers every register endpoint of that run meets (+15 ps at the worst, the table id of the command copy into the read-row select of the reference table of `sur_arith`). The `sur_exp` unit run meets with +51 ps on the same RTL. The reduced-size run and the other unit runs were last made on the RTL of release 1.0 (known issues, section Timing); seven units laid out (section Layout) | `make synth SYNTH_RUNS=full`, `make synth SYNTH_RUNS=sur_exp` |
+| Area at full size, synthesis | none (the requirements estimate about 11 mm2 in about 4,000 macros) | 14.77 mm2 in 4,778 macros at commit 9795bea; the position tables grew from 512 to 592 macros with the locate and open short of release 1.1. The register split of the design document (section Area and timing after synthesis) is that of the release 1.0 run | `make synth SYNTH_RUNS=full` |
 
 ## Layout
 
