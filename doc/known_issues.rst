@@ -65,7 +65,7 @@ release 1.1 (commit 9795bea) the full-size run met with +53 ps and the ``sur_exp
 as written, with an ideal clock and no buffers added, every register endpoint of the full-size run met (+15 ps at
 the worst, from the table id of the command copy into the read-row select of the reference table of
 ``sur_arith``). As written, the ``sur_exp`` unit run misses by 47 ps from the input ``vdt_commit_p11``, at the
-30% budget of its constraints, into the exposure records of P10 (205 endpoints below zero), which the full-size
+30% budget of its constraints, into the exposure records of P10, which the full-size
 run, where the same ends are driven from a register, meets. The first ``sur_exp`` run of release 1.1, at c37b621,
 missed the estimate by 80 ps, from the quantity at P8 into the room under the position limit, and the room is now
 formed at P7. The reduced-size run and the other unit runs were last made on
