@@ -351,13 +351,13 @@ pipeline has none either.
 Checks not run
 --------------
 
-- Coverage is not in CI. ``make coverage`` ran to the end at commit ``806cccb`` (test plan, section Coverage,
-  Results), with 60 of its 63 runs passed and 98.6% of line points and 98.3% of branch points reached, against a
-  goal of 90% each. ``top_wash_tag_double`` failed on ``TBL_STATUS.SINGLE`` as it did in ``make test`` before the
-  fix of the wash store's status, which came after this run. ``top_long`` stopped with ``DIDNOTCONVERGE`` and
-  ``top_model_check`` hit a null pointer after its checks, both in the testbench or the build. Both now pass when
-  run alone through the target's rules (test plan, section Fixes of the failed runs), but the whole target has not
-  been run again, and its builds must be made again because their command changed.
+- Coverage is not in CI, and ``make coverage`` fails. It ran to the end at commit ``ece028c`` (test plan, section
+  Coverage, Results), with 73 of its 75 runs passed and 98.3% of line points and 98.5% of branch points reached,
+  against a goal of 90% each, and 248 of 254 cover bins hit. ``top_locate_cmd`` failed because the common set of the
+  coverage builds has too few accounts for its crowded position pairs, and it now keeps the suite's reduced sizes
+  there, which has not been run. ``top_wash_overtaken`` failed under Verilator, which did not place a reader one
+  slot behind its writer as the simulator does. This was not looked into. The ``DIDNOTCONVERGE`` of ``top_long``
+  and the null pointer of ``top_model_check`` of the run before are gone: both passed in this run.
 - ``top_wash_s5`` and ``top_place_orders`` are left out of ``make coverage``, because they need the full-size
   tables and run for up to 2,400 s. ``top_wash_set_full_256`` is left out too, because it is
   ``top_wash_set_full`` at the layout sizes.

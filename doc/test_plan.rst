@@ -1196,7 +1196,41 @@ report is in ``build/cov/summary.txt``, with annotated sources in ``build/cov/an
 Results
 -------
 
-``make coverage`` ran to the end at commit ``806cccb``, with ``COVERAGE_JOBS=2`` on six
+``make coverage`` ran to the end at commit ``ece028c``, the RTL of release 1.1 before the
+room under the position limit moved to P7, with ``JOBS=3`` beside ``make regress`` and a
+synthesis run. Its seven builds and 75 runs took 2,228 s. 73 runs passed and two failed,
+so the target fails.
+
+.. table:: Runs that failed at ``ece028c``
+
+   ==========================  ===============================================================
+   Test                        Reason
+   ==========================  ===============================================================
+   ``top_locate_cmd``          Among the 512 accounts of the common set it found only 6 pairs
+                               that share both position sets of its first pair, and it needs
+                               9. It now keeps the reduced sizes of the suite under
+                               ``make coverage``, which has not been run since.
+   ``top_wash_overtaken``      Under Verilator the test could not place a reader one slot
+                               behind the writer (order adding a slot, close behind), and
+                               stopped. Not looked into. It passes in ``make test``.
+   ==========================  ===============================================================
+
+.. table:: Coverage of ``make coverage`` at ``ece028c``
+
+   ===========  ====================  ======================  ==========================
+   Measure      Hit                   Share                   Goal
+   ===========  ====================  ======================  ==========================
+   lines        650 of 661            98.3%                   90%
+   branches     1,336 of 1,356        98.5%                   90%
+   cover bins   248 of 254            97.6%                   every bin hit or listed
+   ===========  ====================  ======================  ==========================
+
+Five of the six bins that no run hit are those that only ``top_locate_cmd`` hits in
+``make test`` (``fill_locate_below_zero`` and the ``double``, ``found_double``,
+``not_found`` and ``bad_write`` outcomes of ``cg_locate``). The sixth is the ``sur_arith``
+bin of ``cg_stall``, which is listed with its reason in the known issues.
+
+The run before it ended at commit ``806cccb``, with ``COVERAGE_JOBS=2`` on six
 cores that other jobs kept at a load between 5 and 15 whenever it was read. The builds
 were started at ``73ce9ad`` and, like most runs, finished at ``4c5b339``, which differs
 only in the order of the runs. The call was stopped twice and started again, keeping its
@@ -1325,12 +1359,13 @@ sizes are parameters of ``tb_top`` given with ``-G`` (``-GORDERS=64``). A random
 state is a test variant: ``top_random_start_RANDOM_START := sur_top`` makes the run
 script start every register of ``sur_top`` at a random value drawn from the seed.
 
-``make regress`` ran at dbbda07: all 237 tests of both tiers passed with none listed as
-failing (11.0 minutes on six cores), and of the 91 mutants 73 were killed, 16 proved
-equivalent and 2 waived. Its mutant proofs failed there on two stand-ins of the banked
-table that lacked the ports of its second walk. The stand-ins were fixed at 4b320a8,
-with no change to the RTL or the testbench, and all 18 proofs then passed in
-``.ci/run`` at c57e8b8.
+``make regress`` ran at 3e5173d, the RTL of release 1.1 (the commits after it change
+documents, a test's search for crowded position pairs and the coverage sizes of one
+test): all 261 tests of both tiers passed with none listed as failing (9.6 minutes with
+five jobs, while ``make coverage`` ran beside it with three), and of the 107 mutants 88
+were killed, 17 proved equivalent and 2 waived. The long runs in it are those of
+``top_long`` and ``top_long_hot`` with the drop copy held for table commands and zero
+stalls required.
 
 Error injection uses ``dv/tb/sur_mem_paths.svh``. For each table *T* it defines
 ``SUR_MEM_INJECT_T(address, bit_a, bit_b)``, a statement that calls ``inject()`` on the
