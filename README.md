@@ -71,12 +71,11 @@ what is missing, failing or not yet measured.
 
 ## Measured results
 
-The simulation figures come from `make regress` at commit dbbda07, on six cores of the eight-core machine: 237
-tests passed, none failed and none is listed as failing, and of the 91 mutants 73 were killed, 16 proved equivalent
-and 2 waived. Two of its mutant proofs failed there on stand-ins that lacked new ports of the banked table, and all
-18 passed in `.ci/run` at c57e8b8 once the stand-ins were fixed, with the RTL and testbench unchanged (test plan,
-section Running). The make target in each row runs that figure alone. Synthesis, layout, gate-level and equivalence
-figures name their own commits.
+The simulation figures come from `make regress` at commit 3e5173d, the RTL of release 1.1, with five jobs on the
+eight-core machine while `make coverage` ran beside it: 261 tests passed, none failed and none is listed as
+failing, and of the 107 mutants 88 were killed, 17 proved equivalent and 2 waived, with all 19 mutant proofs
+passed, in 20.8 minutes. The make target in each row runs that figure alone. Synthesis, layout, gate-level
+and equivalence figures name their own commits.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -86,7 +85,7 @@ figures name their own commits.
 | Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,623 verdicts with events in the free slots, and over 100,000 on one account and symbol | `make test TESTS="top_long top_long_hot"` |
 | 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed: 100,623 verdicts (74,461 rejects), 9,380 alarms and notices and 3,387 gate cancels as the model's, under a noisy drop copy (9,787 garbage, repeated, stale or unknown reports among 98,865 beats); the exposure of all 64 accounts and 13,472 positions, with every locate and open short, equal to the model's, compared through the memory read-back | `make test TESTS=top_long` |
 | Single-bit and double-bit SRAM errors | every single corrected, every double detected | every bit of one word of each table that a table command reads corrected, 32 double-bit errors per word detected; index, wash key and bucket words through orders | `make test TESTS=top_ecc`, and the units' `*_ecc` tests |
-| Background scrub under traffic | never stalls an order or an event | 0 stalls in `top_long`, 100,000 orders with the scrub on: 2 passes ended in 201,307 cycles of traffic, and all 56 single-bit errors planted under traffic (14 words in each quarter, every table but ORDER, WASH_LOC and the free list, whose 3 went in at rest) were found during it, 40 to 57,410 cycles after they went in, written back and counted as the model's; `top_scrub_traffic`: 0 stalls in 1,600 offered cycles of 800 back-to-back orders | `make test TESTS="top_long top_scrub_traffic"` |
+| Background scrub under traffic | never stalls an order or an event | 0 stalls in `top_long`, 100,000 orders with the scrub on: 2 passes ended in 201,307 cycles of traffic, and all 56 single-bit errors planted under traffic (14 words in each quarter, every table but ORDER, WASH_LOC and the free list, whose 3 went in at rest) were found during it, 40 to 74,438 cycles after they went in, written back and counted as the model's; `top_scrub_traffic`: 0 stalls in 1,600 offered cycles of 800 back-to-back orders | `make test TESTS="top_long top_scrub_traffic"` |
 | Scrub of every table | every single corrected, no double written back | a single in a word of every table found once and gone on the next pass, two doubles found on every pass; counters, `ERR_INFO` and the interrupt as the model's | `make test TESTS=top_scrub_tables` |
 | Several errors in one operation | every finding counted | 13 in one order, 4 in one cancel, 6 in one fill, all counted, none dropped | `make test TESTS=top_ecc_multi` |
 | ECC reports past their mark | ingress stalls, every finding counted | 512 orders back to back with three singles each: ingress stalled in 935 of 1,959 offered cycles, all 1,536 findings counted, 492 notices dropped and counted in `NOTICE_DROPS` | `make test TESTS=top_ecc_stall` |
@@ -155,8 +154,8 @@ table macros `fakeram7_256x32`, `fakeram_256x64` and `fakeram7_256x256` (`sur_ar
 both macro wrappers, their tiling and their read steering are laid out at least once. They cover ingress, the
 launch, the symbol, account and verdict units, the throttles and the control port. No path fails timing in them,
 so none is listed for a change of the RTL. The RTL of `sur_thr` and of every banked table has changed since
-2a25453 (the second walk of BUCKET and the joined scrub walk of the wash store), and these layouts have not been
-run again.
+2a25453 (the second walk of BUCKET and the joined scrub walk of the wash store), and so has the RTL of
+`sur_ing`, `sur_map`, `sur_arith`, `sur_vdt` and `sur_csr` with release 1.1. These layouts have not been run again.
 
 `sur_exp` and `sur_wot` were laid out on the RTL of d0bf4e7 with the settings now in `pnr/` (depths in
 `pnr/params/` at which every table of the two blocks stays in macros), and they do not pass yet. Their size comes from the write buffers of their banked
