@@ -21,10 +21,10 @@ Targets measured in part
 ------------------------
 
 - The scrub rate under full load. In the 100,000-order run of ``top_long`` (``make test TESTS=top_long``) at full
-  size, ``SCRUB_PASSES`` read 0, 1, 1 and 2 after the four quarters, so two passes ended in 201,227 cycles of
-  traffic, which is consistent with the floor of 65,536 cycles a pass that the specification gives. All 56 single-bit
-  errors planted under traffic were found during it, between 16 cycles (LOCK) and 57,269 cycles (ACCOUNT, whose walk
-  takes a word in about four cycles) after they went in, and every error of the quarter with every new order on
+  size, ``SCRUB_PASSES`` read 0, 1, 1 and 2 after the four quarters, so two passes ended in 201,307 cycles of
+  traffic (``make regress`` at 3e5173d), which is consistent with the floor of 65,536 cycles a pass that the
+  specification gives. All 56 single-bit errors planted under traffic were found during it, between 40 cycles
+  (LOCK) and 74,438 cycles (SYMBOL, whose two parts now walk together) after they went in, and every error of the quarter with every new order on
   one account and symbol was found within that quarter. No walk was therefore seen to stop. The ports do not show
   whether one stopped for a while, and no test holds one key in every slot for long, which is what the
   specification names as the case in which a walk stops.
