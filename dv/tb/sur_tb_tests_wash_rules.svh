@@ -334,8 +334,12 @@ class sur_test_wash_overtaken extends sur_wash_rules_test;
     evt_mark = evt_cycles.size();
     ord_mark = tlast_cycles.size();
     expect_order(writer, SUR_RSN_NONE, "sell that adds a slot");
-    while (tlast_cycles.size() <= ord_mark)
+    // The last beat is taken from the port, not from tlast_cycles: its watcher wakes on the same
+    // edge as this task, and under Verilator it ran later, which put every close a slot further.
+    do
       @(posedge env.vif.clk);
+    while (!(env.vif.rst_n === 1'b1 && env.vif.s_ord_tvalid === 1'b1 && env.vif.s_ord_tready === 1'b1 &&
+             env.vif.s_ord_tlast === 1'b1));
     wait_cycles = distance - event_latency + 1 + bias[ADDED];
     if (wait_cycles > 0)
       env.wait_cycles(wait_cycles);
