@@ -1212,7 +1212,10 @@ so the target fails.
                                ``make coverage``, which has not been run since.
    ``top_wash_overtaken``      Under Verilator the test could not place a reader one slot
                                behind the writer (order adding a slot, close behind), and
-                               stopped. Not looked into. It passes in ``make test``.
+                               stopped. It waited for the order's last beat on a list that
+                               another process fills on the same edge, which Verilator ran
+                               later. It now takes the beat from the port, and passed alone
+                               under the coverage build.
    ==========================  ===============================================================
 
 .. table:: Coverage of ``make coverage`` at ``ece028c``
