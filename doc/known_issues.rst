@@ -351,9 +351,6 @@ pipeline has none either.
 Checks not run
 --------------
 
-- The CI time on two cores was not measured on release 1.1. On eight cores ``.ci/run`` passed in 14.7 minutes at
-  3364832 (tools README, section Run times), and the last two-core run, at c57e8b8 with 232 tests, passed in 32.7
-  minutes against the limit of 75.
 - Coverage is not in CI, and ``make coverage`` fails. It ran to the end at commit ``ece028c`` (test plan, section
   Coverage, Results), with 73 of its 75 runs passed and 98.3% of line points and 98.5% of branch points reached,
   against a goal of 90% each, and 248 of 254 cover bins hit. ``top_locate_cmd`` failed because the common set of the
