@@ -351,16 +351,9 @@ pipeline has none either.
 Checks not run
 --------------
 
-- Coverage is not in CI, and ``make coverage`` fails. It ran to the end at commit ``ece028c`` (test plan, section
-  Coverage, Results), with 73 of its 75 runs passed and 98.3% of line points and 98.5% of branch points reached,
-  against a goal of 90% each, and 248 of 254 cover bins hit. ``top_locate_cmd`` failed because the common set of the
-  coverage builds has too few accounts for its crowded position pairs, and it now keeps the suite's reduced sizes
-  there, which has not been run. ``top_wash_overtaken`` failed under Verilator, which did not place a close one
-  slot behind an order that added a slot. The test waited for the order's last beat on a list that another process
-  fills on the same clock edge, and Verilator ran that process after the test, so every close came a slot late. The
-  test now takes the beat from the port, and passed alone under the coverage build and in ``make test``; the full
-  ``make coverage`` has not been run since. The ``DIDNOTCONVERGE`` of ``top_long``
-  and the null pointer of ``top_model_check`` of the run before are gone: both passed in this run.
+- Coverage is not in CI. ``make coverage`` passed at commit ``a28d54c`` (test plan, section Coverage, Results),
+  with all 75 runs passed, 98.6% of line points and 98.5% of branch points reached against a goal of 90% each, and
+  253 of 254 cover bins hit.
 - ``top_wash_s5`` and ``top_place_orders`` are left out of ``make coverage``, because they need the full-size
   tables and run for up to 2,400 s. ``top_wash_set_full_256`` is left out too, because it is
   ``top_wash_set_full`` at the layout sizes.

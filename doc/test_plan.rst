@@ -1196,7 +1196,24 @@ report is in ``build/cov/summary.txt``, with annotated sources in ``build/cov/an
 Results
 -------
 
-``make coverage`` ran to the end at commit ``ece028c``, the RTL of release 1.1 before the
+``make coverage`` passed at commit ``a28d54c``, the RTL of release 1.1, with ``JOBS=6``
+on six cores (``taskset -c 2-7``) while ``.ci/run`` ran on the other two. Its eight
+builds and 75 runs took 22.4 minutes, and every run passed.
+
+.. table:: Coverage of ``make coverage`` at ``a28d54c``
+
+   ===========  ====================  ======================  ==========================
+   Measure      Hit                   Share                   Goal
+   ===========  ====================  ======================  ==========================
+   lines        653 of 662            98.6%                   90%
+   branches     1,336 of 1,356        98.5%                   90%
+   cover bins   253 of 254            99.6%                   every bin hit or listed
+   ===========  ====================  ======================  ==========================
+
+The one bin that no run hit is the ``sur_arith`` bin of ``cg_stall``, which is listed
+with its reason in the known issues.
+
+Before it, ``make coverage`` ran to the end at commit ``ece028c``, the RTL of release 1.1 before the
 room under the position limit moved to P7, with ``JOBS=3`` beside ``make regress`` and a
 synthesis run. Its seven builds and 75 runs took 2,228 s. 73 runs passed and two failed,
 so the target fails.

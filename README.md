@@ -101,7 +101,7 @@ and equivalence figures name their own commits.
 | Control outputs after reset from an unknown start | every control output known | the same full-size netlist from X, with every input unknown until reset: every valid, ready and `irq` low through reset and the two synchronizer cycles and 0 or 1 in every cycle after, the ID read answered during the init sweep, and the sweep ended 8,195 cycles after `rst_n` rose; 721 s (305 s of CPU); at layout size the same in 174 s with a sweep of 1,027 cycles; release 1.0 netlists, not repeated on release 1.1 | `make gate-sim GATE_TESTS=gate_reset_x`, netlists as above |
 | Synthesized netlists equal to the RTL | | 9 of 11 units proved (`sur_evt`, `sur_ing`, `sur_arith`, `sur_csr`, `sur_vdt`, `sur_tbl`, `sur_map`, `sur_thr`, `sur_wot`), in 11 s to 1,281 s each, three of them with x of the RTL left open; `sur_exp` no answer within 3,600 s; `sur_wsh` and the whole gate not proved (`doc/known_issues.rst`); proofs of the release 1.0 RTL, not repeated on release 1.1 | `make eq-synth`, run unit by unit as `make synth-one RUN=UNIT:UNIT SYNTH_STAGES=1` and `make eq-one` |
 | CI time | half an hour for all of CI; `.ci/run` within 75 minutes on two cores and 25 on eight | passed in a clean clone with the RTL and tests of release 1.1: in 37.3 minutes pinned to two cores (`taskset -c 0,1`) at 4670143, with `make test` at 12.5 minutes (255 tests in 337 runs, 24.1 min of CPU), while `make coverage` ran on the other six; and in 14.7 minutes on all eight at 3364832, with `make test` at 3.9 minutes, while `make regress` finished beside it for its first five minutes (tools README, section Run times) | `.ci/run` |
-| Line and branch coverage of the RTL under every top-level test | 90% each | 98.3% of line points (650 of 661) and 98.5% of branch points (1,336 of 1,356), 248 of 254 cover bins, at reduced sizes in seven builds at ece028c; the target itself fails on two of its 75 runs (`top_locate_cmd` at the common sizes, since given its own, and `top_wash_overtaken` under Verilator), and `top_wash_s5` and `top_place_orders` are left out (known issues, section Checks not run) | `make coverage` |
+| Line and branch coverage of the RTL under every top-level test | 90% each | passed at a28d54c: 98.6% of line points (653 of 662) and 98.5% of branch points (1,336 of 1,356), 253 of 254 cover bins (the one left is listed with its reason), at reduced sizes in eight builds, all 75 runs passed in 22.4 minutes on six cores; `top_wash_s5` and `top_place_orders` are left out (known issues, section Checks not run) | `make coverage` |
 | Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +53 ps at full size (3.64 M cells, 693,903 registers, 4,778 macros, 14.77 mm2) at commit 9795bea, the RTL of release 1.1, latest path from the commit register of `sur_vdt` into the chained position record of `sur_exp` at P10; timed as written without buffers every register endpoint of that run meets (+15 ps at the worst, the table id of the command copy into the read-row select of the reference table of `sur_arith`). The `sur_exp` unit run meets with +51 ps on the same RTL. The reduced-size run and the other unit runs were last made on the RTL of release 1.0 (known issues, section Timing); seven units laid out (section Layout) | `make synth SYNTH_RUNS=full`, `make synth SYNTH_RUNS=sur_exp` |
 | Area at full size, synthesis | none (the requirements estimate about 11 mm2 in about 4,000 macros) | 14.77 mm2 in 4,778 macros at commit 9795bea; the position tables grew from 512 to 592 macros with the locate and open short of release 1.1. The register split of the design document (section Area and timing after synthesis) is that of the release 1.0 run | `make synth SYNTH_RUNS=full` |
 
@@ -222,8 +222,8 @@ in 14.7 minutes at 3364832 (tools README, section Run times).
 
 `make coverage` runs every top-level test under Verilator with line, branch and cover-point coverage, one build
 per parameter set at reduced sizes, and fails below 90% line or branch coverage or on a failed run (test plan,
-section Coverage). It runs outside CI, because its five Verilator builds and 63 runs took 72 minutes with two
-jobs on a loaded machine. `make synth`, `make synth-one`, `make pnr` and `make model` also run outside CI.
+section Coverage). It runs outside CI, because its eight Verilator builds and 75 runs took 22.4 minutes with
+six jobs on six cores, and about three times as long with two. `make synth`, `make synth-one`, `make pnr` and `make model` also run outside CI.
 
 Two more targets check synthesized netlists outside CI. `make gate-sim` runs `gate_sanitizer` (the `sanitizer` test
 of `tb_top`) and `gate_reset_x` (the gate started from X, `dv/gate/tb_gate_reset.sv`) on a netlist with the ASAP7
