@@ -223,7 +223,8 @@ in 14.7 minutes at 3364832 (tools README, section Run times).
 `make coverage` runs every top-level test under Verilator with line, branch and cover-point coverage, one build
 per parameter set at reduced sizes, and fails below 90% line or branch coverage or on a failed run (test plan,
 section Coverage). It runs outside CI, because its eight Verilator builds and 75 runs took 22.4 minutes with
-six jobs on six cores, and about three times as long with two. `make synth`, `make synth-one`, `make pnr` and `make model` also run outside CI.
+six jobs on six cores at a28d54c (the run before, at 806cccb, took 72 minutes with two jobs on a loaded
+machine). `make synth`, `make synth-one`, `make pnr` and `make model` also run outside CI.
 
 Two more targets check synthesized netlists outside CI. `make gate-sim` runs `gate_sanitizer` (the `sanitizer` test
 of `tb_top`) and `gate_reset_x` (the gate started from X, `dv/gate/tb_gate_reset.sv`) on a netlist with the ASAP7
