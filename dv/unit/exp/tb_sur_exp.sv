@@ -1922,6 +1922,14 @@ module tb_sur_exp;
     return -1;
   endfunction
 
+  // a pair given a locate, with a short sale of 100 accepted on it
+  task automatic working_short(int account, int symbol, longint locate, output int id);
+    id = queue_op(locate_op(account, symbol, locate));
+    drain();
+    id = queue_op(side_order(account, symbol, 100, 3, 1'b0));
+    drain();
+  endtask
+
   // a symbol whose key has both candidate sets empty and clean
   function automatic int fresh_symbol(int account);
     int key;
@@ -2039,10 +2047,7 @@ module tb_sur_exp;
     // LC2: a fill of 100 on S1, then S2 of 100 in the next slot
     account = 32 % ACCOUNTS;
     symbol = fresh_symbol(account);
-    id[0] = queue_op(locate_op(account, symbol, 150));
-    drain();
-    id[0] = queue_op(side_order(account, symbol, 100, 3, 1'b0));
-    drain();
+    working_short(account, symbol, 150, id[0]);
     handle = handle_of(id[0]);
     id[0] = queue_op(fill_op(handle, 100));
     id[1] = queue_op(side_order(account, symbol, 100, 3, 1'b0));
@@ -2055,10 +2060,7 @@ module tb_sur_exp;
     // LC2 with a LOCATE of -100 just ahead
     account = 33 % ACCOUNTS;
     symbol = fresh_symbol(account);
-    id[0] = queue_op(locate_op(account, symbol, 150));
-    drain();
-    id[0] = queue_op(side_order(account, symbol, 100, 3, 1'b0));
-    drain();
+    working_short(account, symbol, 150, id[0]);
     id[0] = queue_op(locate_op(account, symbol, -100));
     id[1] = queue_op(side_order(account, symbol, 50, 3, 1'b0));
     drain();
@@ -2071,10 +2073,7 @@ module tb_sur_exp;
     // an overfill just ahead closes the gap between open short and locate
     account = 34 % ACCOUNTS;
     symbol = fresh_symbol(account);
-    id[0] = queue_op(locate_op(account, symbol, 150));
-    drain();
-    id[0] = queue_op(side_order(account, symbol, 100, 3, 1'b0));
-    drain();
+    working_short(account, symbol, 150, id[0]);
     handle = handle_of(id[0]);
     id[0] = queue_op(fill_op(handle, 150));
     id[1] = queue_op(side_order(account, symbol, 10, 3, 1'b0));
@@ -2085,10 +2084,7 @@ module tb_sur_exp;
     account = 35 % ACCOUNTS;
     symbol = fresh_symbol(account);
     key = key_of(account, symbol);
-    id[0] = queue_op(locate_op(account, symbol, 100));
-    drain();
-    id[0] = queue_op(side_order(account, symbol, 100, 3, 1'b0));
-    drain();
+    working_short(account, symbol, 100, id[0]);
     handle = handle_of(id[0]);
     id[0] = queue_op(fill_op(handle, 150));
     drain();
@@ -2168,10 +2164,7 @@ module tb_sur_exp;
     account = 39 % ACCOUNTS;
     symbol = fresh_symbol(account);
     key = key_of(account, symbol);
-    id[0] = queue_op(locate_op(account, symbol, 400));
-    drain();
-    id[0] = queue_op(side_order(account, symbol, 100, 3, 1'b0));
-    drain();
+    working_short(account, symbol, 400, id[0]);
     sub = m_pos[key].sub;
     hold = 1'b1;
     inject_pos_short_fields(sub, set_of(key, sub), 0, 1'b0);
