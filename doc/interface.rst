@@ -122,7 +122,7 @@ write with only its address accepted) is lost, and the masters must be reset
 with the gate.
 
 When the internal reset ends, the gate starts the init sweep described in
-`Reset`_. The control port accepts transfers from the first cycle after the
+`Reset`_. The control port takes transfers from the second cycle after the
 internal reset ends, and its registers read their reset values. The stream input
 ports accept nothing until the sweep has ended: ``s_ord_tready`` and
 ``s_evt_tready`` stay low until ``STATUS.INIT_DONE`` reads 1. A table command
@@ -329,7 +329,7 @@ The state stamp of an operation is ``{control[15:0], events[15:0]}``. *events*
 counts the event operations launched before it, and *control* counts the table
 commands launched before it, both modulo 2^16 and both zero after reset. Every
 event beat counts, including garbage, and a replace ack or replace reject counts
-twice because it launches as two operations. A table command refused before launch (see `Table
+twice because it launches as two operations. A garbage event counts once, whatever its type. A table command refused before launch (see `Table
 commands`_) does not count. An operation's own launch is not included in its stamp. The
 stamp appears on ``m_egr_tuser``, in bits [63:32] of every reject stream beat, and
 ``STAMP`` reads the stamp that the next operation would get.
@@ -817,7 +817,8 @@ failing one is reported.
    with bit 31 set or a price of 0 or below, or a REF_PRICE has a symbol of
    ``SYMBOLS`` or above or a price of 0 or below. Beats with ``tlast`` = 0 are
    gathered into one packet up to the next ``tlast`` like an order packet, and the
-   packet raises one alarm. A garbage event still launches and counts in the
+   packet raises one alarm. Its alarm takes the session, type and token fields of
+   its first beat. A garbage event still launches and counts in the
    stamp, but reads and changes nothing.
 #. ``ECC_DOUBLE`` (0x49): a word that the operation uses has a double-bit error.
 #. ``EV_UNKNOWN`` (0x41): the token's handle is ``ORDERS`` or above, or its
@@ -1980,17 +1981,22 @@ records back to back therefore polls ``BUSY`` only before ``TBL_CMD``.
    ORDER     7   yes   retire  handle. For a ``FREE`` record a read gives only the state
                                and generation. A write retires the handle (see
                                `Recovery`_).
-   INDEX     8   no    block   sub-table in bit 15, set in bits [12:0]. A write makes
-                               each way of the bucket that reads with a double-bit
-                               error hold an entry that no request matches. The way
-                               stays taken until the order that held it closes, which
-                               empties it as usual, or until reset, and a way that
-                               held no order stays taken until reset.
-   WASH      10  yes   empty   sub-table in bit 15, set in bits [11:0]. ``TBL_DATA[0]``
-                               selects the way in bits [2:0], the side in bit 3 (0
-                               buy, 1 sell) and the slot in bits [7:4]. A write
-                               empties the selected way, or the whole set when its
-                               tag word reads with a double-bit error.
+   INDEX     8   no    block   sub-table in bit 15, set in bits [12:0]. Bits between
+                               the set and bit 15 must be 0, or the command is
+                               refused. A write makes each way of the bucket that
+                               reads with a double-bit error hold an entry that no
+                               request matches. The way stays taken until the order
+                               that held it closes, which empties it as usual, or
+                               until reset, and a way that held no order stays taken
+                               until reset.
+   WASH      10  yes   empty   sub-table in bit 15, set in bits [11:0]. Bits between
+                               the set and bit 15 must be 0, or the command is
+                               refused. ``TBL_DATA[0]`` selects the way in bits
+                               [2:0], the side in bit 3 (0 buy, 1 sell) and the slot
+                               in bits [7:4]. For an empty way only the entry-valid
+                               bit is defined, and for an empty slot only its valid
+                               bit. A write empties the selected way, or the whole
+                               set when its tag word reads with a double-bit error.
    BUCKET    11  no    reset   account. A write sets the word to its reset value and
                                ignores the data.
    EXECID    12  no    empty   set. A write empties the set and ignores the data.

@@ -182,7 +182,8 @@ module tb_gate_reset #(
     while (released_edges < SYNC_CYCLES)
       @(posedge clk);
 
-    // The control port answers from the first cycle after the internal reset
+    // The control port takes transfers from the second cycle after the internal
+    // reset ends
     axil_read(16'h0000, data, resp);
     if (data !== ID_VALUE || resp !== 2'b00)
       fail($sformatf("ID read 0x%08h resp %b during the init sweep, expected 0x%08h OKAY", data, resp, ID_VALUE));
