@@ -660,12 +660,23 @@ sub-table 0 when they are equal, in its lowest-numbered free way. The key is ful
 when both candidate sets are full. Two-choice placement lets random keys fill
 these tables to their nominal size without a full set.
 
-For a sub-table of 2^W sets and a key *k*, cut *k* into W-bit chunks from bit 0 up,
-with the last chunk padded with zeros. Then
+For a sub-table of 2^W sets and a key *k* of *n* bits, set bit *j* (0 to W-1)
+is the parity of *k* AND ``T[j+n-1:j]``, with bit 0 of ``T`` its least
+significant bit. Each hash is thus a product with a Toeplitz matrix over GF(2):
 
-- ``fold(k)`` is the XOR of the chunks and gives the set in sub-table 0, and
-- ``rfold(k)`` is the XOR of chunk *i* rotated left by (*i* mod W) bits and gives
+- ``hash0(k)`` takes ``T0`` = ``0x243F6A8885A308D313198A2E03707344`` and gives
+  the set in sub-table 0, and
+- ``hash1(k)`` takes ``T1`` = ``0xA4093822299F31D0082EFA98EC4E6C89`` and gives
   the set in sub-table 1.
+
+``T0`` holds the first 32 hexadecimal digits of the fraction of pi and ``T1`` the
+next 32 (``SUR_HASH_T0`` and ``SUR_HASH_T1``). Each set bit depends on about half
+of the key's bits, a different half in each bit and each hash, so keys that differ in a few
+low bits, such as one session's consecutive client order IDs or dense account,
+group and symbol numbers, spread over the sets of both sub-tables as random keys
+do. The execution-ID filter has one table and no placement choice, and takes
+``fold(k)``, the XOR of the key's W-bit chunks from bit 0 up, the last one padded
+with zeros.
 
 .. table:: Hashed tables
 
@@ -679,15 +690,15 @@ with the last chunk padded with zeros. Then
    Wash store     ``{group[11:0],            26     12  2 x 4,096 sets x 8 ways
                   symbol[13:0]}``
    Execution IDs  ``execution ID[31:0]``     32     11  2,048 sets x 4 ways, one table,
-                                                        ``fold`` only
+                                                        ``fold``
    =============  =========================  =====  ==  =================================
 
 At reduced sizes W is log2 of ``INDEX_SETS``, ``POS_SETS`` or ``WASH_SETS``, so a
 wash store of 256 sets has W = 8. As examples at full size, with
 the sets of sub-table 0 and sub-table 1 in that order, the index key of session 5
-and client order ID 0x0123456789ABCDEF has sets 0xFC9 and 0x5E1, the position key
-of account 42 and symbol 7 has 0x02D and 0x024, and the wash key of group 9 and
-symbol 7 has 0x023 and 0x04F.
+and client order ID 0x0123456789ABCDEF has sets 0x0D36 and 0x1913, the position
+key of account 42 and symbol 7 has 0x3C01 and 0x0D5A, and the wash key of group 9
+and symbol 7 has 0xA4E and 0x6F1. At W = 8 the same wash key has 0x4E and 0xF1.
 
 An index entry is removed when its order closes, and the record keeps the
 sub-table and way of its entry. A position entry is never removed, so the net

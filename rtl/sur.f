@@ -19,6 +19,7 @@ rtl/sur_ing.v
 rtl/sur_evt.v
 rtl/sur_map.v
 rtl/sur_arith.v
+rtl/sur_hash.v
 rtl/sur_wot_hash.v
 rtl/sur_wot_index.v
 rtl/sur_wot_snoop.v

@@ -54,6 +54,13 @@ localparam SUR_WASH_SLOTS = 16;
 localparam SUR_EXECID_SETS = 2048;
 localparam SUR_EXECID_WAYS = 4;
 
+// Hashed tables: bit j of the set in sub-table s is the parity of the key AND
+// bits [j+KEY_W-1:j] of SUR_HASH_Ts (interface, Hashing and two-choice
+// placement), KEY_W + SET_W at most 129. The first 64 hexadecimal digits of
+// the fraction of pi.
+localparam [127:0] SUR_HASH_T0 = 128'h243F6A8885A308D313198A2E03707344;
+localparam [127:0] SUR_HASH_T1 = 128'hA4093822299F31D0082EFA98EC4E6C89;
+
 // Queues and flow control
 localparam SUR_EVT_QUEUE = 64;
 localparam SUR_EVT_MARK = 32;
