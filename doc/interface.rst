@@ -662,7 +662,9 @@ these tables to their nominal size without a full set.
 
 For a sub-table of 2^W sets and a key *k* of *n* bits, set bit *j* (0 to W-1)
 is the parity of *k* AND ``T[j+n-1:j]``, with bit 0 of ``T`` its least
-significant bit. Each hash is thus a product with a Toeplitz matrix over GF(2):
+significant bit. Each hash is thus a product with a Toeplitz matrix over GF(2),
+and bit *j* does not depend on W, so a set at a reduced size is the low bits of
+the set at full size:
 
 - ``hash0(k)`` takes ``T0`` = ``0x243F6A8885A308D313198A2E03707344`` and gives
   the set in sub-table 0, and

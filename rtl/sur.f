@@ -20,7 +20,6 @@ rtl/sur_evt.v
 rtl/sur_map.v
 rtl/sur_arith.v
 rtl/sur_hash.v
-rtl/sur_wot_hash.v
 rtl/sur_wot_index.v
 rtl/sur_wot_snoop.v
 rtl/sur_wot_store.v

@@ -22,6 +22,7 @@ module sur_evt #(
   ing_reason_c2,
   ing_session_c2,
   ing_desc_c2,
+  ing_sets_c2,
   ing_busy,
   csr_ctl_req,
   csr_ctl_kind,
@@ -36,6 +37,7 @@ module sur_evt #(
   op_reason_p0,
   op_session_p0,
   op_desc_p0,
+  op_sets_p0,
   op_time_p0,
   op_stamp_p0,
   ctl_valid_p0,
@@ -64,6 +66,7 @@ module sur_evt #(
   input [SUR_REASON_W-1:0] ing_reason_c2;
   input [SUR_SESSION_W-1:0] ing_session_c2;
   input [SUR_DESC_KEEP_W-1:0] ing_desc_c2;
+  input [SUR_SETS_W-1:0] ing_sets_c2;
   /* verilator lint_off UNUSEDSIGNAL */
   // The fixed hold lead below already covers the orders in c0 and c1.
   input ing_busy;
@@ -81,6 +84,7 @@ module sur_evt #(
   output [SUR_REASON_W-1:0] op_reason_p0;
   output [SUR_SESSION_W-1:0] op_session_p0;
   output [SUR_DESC_KEEP_W-1:0] op_desc_p0;
+  output [SUR_SETS_W-1:0] op_sets_p0;
   output [SUR_TIME_W-1:0] op_time_p0;
   output [SUR_STAMP_W-1:0] op_stamp_p0;
   output ctl_valid_p0;
@@ -392,6 +396,7 @@ module sur_evt #(
                                         {SUR_SESSION_W{1'b0}};
   assign op_desc_p0    = ing_valid_c2 ? ing_desc_c2 :
                          launch_event ? {{HIGH_W{1'b0}}, staged_beat} : {SUR_DESC_KEEP_W{1'b0}};
+  assign op_sets_p0 = ing_valid_c2 ? ing_sets_c2 : {SUR_SETS_W{1'b0}};
   assign op_time_p0 = time_ns;
 
   // a side-channel operation beside an event counts before it

@@ -23,6 +23,7 @@ module sur_ing (
   ing_reason_c2,
   ing_session_c2,
   ing_desc_c2,
+  ing_sets_c2,
   ing_busy,
   ing_seq_expect
 );
@@ -46,6 +47,7 @@ module sur_ing (
   output [SUR_REASON_W-1:0] ing_reason_c2;
   output [SUR_SESSION_W-1:0] ing_session_c2;
   output [SUR_DESC_KEEP_W-1:0] ing_desc_c2;
+  output [SUR_SETS_W-1:0] ing_sets_c2;
   output ing_busy;
   output [SUR_SESSIONS*SUR_SEQ_W-1:0] ing_seq_expect;
 
@@ -490,11 +492,33 @@ module sur_ing (
   // c2: launch
   // ---------------------------------------------------------------------------
 
-  reg                       c2_valid;
-  reg [       SUR_OP_W-1:0] c2_kind;
-  reg [   SUR_REASON_W-1:0] c2_reason;
-  reg [  SUR_SESSION_W-1:0] c2_session;
-  reg [SUR_DESC_KEEP_W-1:0] c2_desc;
+  reg                        c2_valid;
+  reg  [       SUR_OP_W-1:0] c2_kind;
+  reg  [   SUR_REASON_W-1:0] c2_reason;
+  reg  [  SUR_SESSION_W-1:0] c2_session;
+  reg  [SUR_DESC_KEEP_W-1:0] c2_desc;
+  reg  [     SUR_SETS_W-1:0] c2_sets;
+  wire [     SUR_SETS_W-1:0] c1_sets;
+
+  // The index sets leave with the order, so that no hash sits between the
+  // launch mux and the index reads of sur_wot at P0.
+  sur_hash #(
+      .KEY_W(SUR_SESSION_W + SUR_CLORDID_W),
+      .SET_W(SUR_INDEX_SET_W)
+  ) u_hash_client (
+      .key ({c1_session, c1_desc[SUR_D_CLORDID+:SUR_CLORDID_W]}),
+      .set0(c1_sets[SUR_SETS_CLIENT+:SUR_INDEX_SET_W]),
+      .set1(c1_sets[SUR_SETS_CLIENT+SUR_INDEX_SET_W+:SUR_INDEX_SET_W])
+  );
+
+  sur_hash #(
+      .KEY_W(SUR_SESSION_W + SUR_CLORDID_W),
+      .SET_W(SUR_INDEX_SET_W)
+  ) u_hash_orig (
+      .key ({c1_session, c1_desc[SUR_D_ORIG_ID+:SUR_CLORDID_W]}),
+      .set0(c1_sets[SUR_SETS_ORIG+:SUR_INDEX_SET_W]),
+      .set1(c1_sets[SUR_SETS_ORIG+SUR_INDEX_SET_W+:SUR_INDEX_SET_W])
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) c2_valid <= 1'b0;
@@ -507,11 +531,13 @@ module sur_ing (
       c2_reason  <= SUR_RSN_NONE;
       c2_session <= {SUR_SESSION_W{1'b0}};
       c2_desc    <= {SUR_DESC_KEEP_W{1'b0}};
+      c2_sets    <= {SUR_SETS_W{1'b0}};
     end else if (c1_valid) begin
       c2_kind    <= kind;
       c2_reason  <= reason;
       c2_session <= c1_session;
       c2_desc    <= c1_desc;
+      c2_sets    <= c1_sets;
     end
   end
 
@@ -520,6 +546,7 @@ module sur_ing (
   assign ing_reason_c2  = c2_reason;
   assign ing_session_c2 = c2_session;
   assign ing_desc_c2    = c2_desc;
+  assign ing_sets_c2    = c2_sets;
   assign ing_busy       = !frame_idle || packet_end || c1_valid;
   assign ing_seq_expect = seq_expect;
 

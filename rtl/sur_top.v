@@ -115,6 +115,7 @@ module sur_top #(
   wire [SUR_REASON_W-1:0] op_reason_p0;
   wire [SUR_SESSION_W-1:0] op_session_p0;
   wire [SUR_DESC_KEEP_W-1:0] op_desc_p0;
+  wire [SUR_SETS_W-1:0] op_sets_p0;
   wire [SUR_TIME_W-1:0] op_time_p0;
   wire [SUR_STAMP_W-1:0] op_stamp_p0;
   wire ctl_valid_p0;
@@ -129,6 +130,7 @@ module sur_top #(
   wire [SUR_REASON_W-1:0] ing_reason_c2;
   wire [SUR_SESSION_W-1:0] ing_session_c2;
   wire [SUR_DESC_KEEP_W-1:0] ing_desc_c2;
+  wire [SUR_SETS_W-1:0] ing_sets_c2;
   wire ing_busy;
   wire [SUR_SESSIONS*SUR_SEQ_W-1:0] ing_seq_expect;
   wire evt_order_hold;
@@ -304,6 +306,7 @@ module sur_top #(
       .ing_reason_c2  (ing_reason_c2),
       .ing_session_c2 (ing_session_c2),
       .ing_desc_c2    (ing_desc_c2),
+      .ing_sets_c2    (ing_sets_c2),
       .ing_busy       (ing_busy),
       .ing_seq_expect (ing_seq_expect)
   );
@@ -324,6 +327,7 @@ module sur_top #(
       .ing_reason_c2 (ing_reason_c2),
       .ing_session_c2(ing_session_c2),
       .ing_desc_c2   (ing_desc_c2),
+      .ing_sets_c2   (ing_sets_c2),
       .ing_busy      (ing_busy),
       .csr_ctl_req   (csr_ctl_req),
       .csr_ctl_kind  (csr_ctl_kind),
@@ -338,6 +342,7 @@ module sur_top #(
       .op_reason_p0  (op_reason_p0),
       .op_session_p0 (op_session_p0),
       .op_desc_p0    (op_desc_p0),
+      .op_sets_p0    (op_sets_p0),
       .op_time_p0    (op_time_p0),
       .op_stamp_p0   (op_stamp_p0),
       .ctl_valid_p0  (ctl_valid_p0),
@@ -442,6 +447,7 @@ module sur_top #(
       .op_kind_p0        (op_kind_p0),
       .op_session_p0     (op_session_p0),
       .op_desc_p0        (op_desc_p0),
+      .op_sets_p0        (op_sets_p0),
       .ctl_table_p0      (ctl_table_p0),
       .ctl_addr_p0       (ctl_addr_p0),
       .ctl_data_p0       (ctl_data_p0),

@@ -23,6 +23,7 @@ module sur_wot #(
   op_kind_p0,
   op_session_p0,
   op_desc_p0,
+  op_sets_p0,
   ctl_table_p0,
   ctl_addr_p0,
   ctl_data_p0,
@@ -71,6 +72,7 @@ module sur_wot #(
   /* verilator lint_off UNUSEDSIGNAL */
   input [SUR_DESC_KEEP_W-1:0] op_desc_p0;
   /* verilator lint_on UNUSEDSIGNAL */
+  input [SUR_SETS_W-1:0] op_sets_p0;
   input [SUR_TID_W-1:0] ctl_table_p0;
   input [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
   // a retire takes its generation, session and client order ID
@@ -229,6 +231,7 @@ module sur_wot #(
       .op_kind_p0   (op_kind_p0),
       .op_session_p0(op_session_p0),
       .op_desc_p0   (op_desc_p0),
+      .op_sets_p0   (op_sets_p0),
       .ctl_table_p0 (ctl_table_p0),
       .ctl_addr_p0  (ctl_addr_p0),
       .ctl_data_p0  (ctl_data_p0),

@@ -7,6 +7,7 @@ module sur_wot_launch #(
   op_kind_p0,
   op_session_p0,
   op_desc_p0,
+  op_sets_p0,
   ctl_table_p0,
   ctl_addr_p0,
   ctl_data_p0,
@@ -40,6 +41,10 @@ module sur_wot_launch #(
   // only the fields an order or event keys on are used
   /* verilator lint_off UNUSEDSIGNAL */
   input [SUR_DESC_KEEP_W-1:0] op_desc_p0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // the index sets of an order's keys, hashed at ingress at full width
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [SUR_SETS_W-1:0] op_sets_p0;
   /* verilator lint_on UNUSEDSIGNAL */
   input [SUR_TID_W-1:0] ctl_table_p0;
   input [SUR_CTL_ADDR_W-1:0] ctl_addr_p0;
@@ -119,27 +124,13 @@ module sur_wot_launch #(
   assign p0_handle = p0_keyed ? {SUR_HANDLE_W{1'b0}} : p0_fixed_handle;
   assign p0_rec_addr = p0_fixed_handle[HANDLE_AW-1:0];
 
-  // Both keys are hashed and the kind picks among the sets, which keeps the
-  // kind decode out of the hash ahead of the index read.
-  sur_wot_hash #(
-      .KEY_W(KEY_W),
-      .SET_W(SET_W)
-  ) u_hash_client (
-      .key (p0_client_key),
-      .set0(p0_b_set0),
-      .set1(p0_b_set1)
-  );
+  // An order brings the sets of both its keys, and a retire hashes its own.
+  assign p0_b_set0 = op_sets_p0[SUR_SETS_CLIENT+:SET_W];
+  assign p0_b_set1 = op_sets_p0[SUR_SETS_CLIENT+SUR_INDEX_SET_W+:SET_W];
+  assign p0_orig_set0 = op_sets_p0[SUR_SETS_ORIG+:SET_W];
+  assign p0_orig_set1 = op_sets_p0[SUR_SETS_ORIG+SUR_INDEX_SET_W+:SET_W];
 
-  sur_wot_hash #(
-      .KEY_W(KEY_W),
-      .SET_W(SET_W)
-  ) u_hash_orig (
-      .key (p0_orig_key),
-      .set0(p0_orig_set0),
-      .set1(p0_orig_set1)
-  );
-
-  sur_wot_hash #(
+  sur_hash #(
       .KEY_W(KEY_W),
       .SET_W(SET_W)
   ) u_hash_retire (

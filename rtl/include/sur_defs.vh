@@ -61,6 +61,13 @@ localparam SUR_EXECID_WAYS = 4;
 localparam [127:0] SUR_HASH_T0 = 128'h243F6A8885A308D313198A2E03707344;
 localparam [127:0] SUR_HASH_T1 = 128'hA4093822299F31D0082EFA98EC4E6C89;
 
+// Index sets of an order's two keys, hashed at ingress at full width. Bit j of
+// a set does not depend on W, so a smaller index takes the low bits.
+localparam SUR_INDEX_SET_W = 13;
+localparam SUR_SETS_CLIENT = 0;
+localparam SUR_SETS_ORIG = 2 * SUR_INDEX_SET_W;
+localparam SUR_SETS_W = 4 * SUR_INDEX_SET_W;
+
 // Queues and flow control
 localparam SUR_EVT_QUEUE = 64;
 localparam SUR_EVT_MARK = 32;

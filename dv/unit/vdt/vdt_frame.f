@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/sur_crc32.v
 rtl/sur_ing_residue.v
+rtl/sur_hash.v
 rtl/sur_ing.v
 rtl/sur_ram_1r1w.v
 rtl/sur_fifo.v
