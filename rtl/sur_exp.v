@@ -96,7 +96,6 @@ module sur_exp (
   localparam AW = $clog2(ACCOUNTS);
   localparam SET_W = $clog2(POS_SETS);
   localparam KEY_W = SUR_SYM_W + SUR_ACCT_W;
-  localparam CHUNKS = (KEY_W + SET_W - 1) / SET_W;
   localparam READ_STAGE = SUR_P_FORWARD - 1 - SUR_TBL_RD_LAT;
   localparam [SUR_ACCT_FIELD_W:0] ACCOUNT_LIMIT = ACCOUNTS[SUR_ACCT_FIELD_W:0];
   localparam [SUR_SYM_FIELD_W:0] SYMBOL_LIMIT = SYMBOLS[SUR_SYM_FIELD_W:0];
@@ -143,46 +142,6 @@ module sur_exp (
   localparam F_LOCATE = 8;
   localparam FLAG_W = 9;
 
-  // set in sub-table 0: XOR of the SET_W-bit chunks of the key
-  function [SET_W-1:0] fold;
-    input [KEY_W-1:0] key;
-    reg [CHUNKS*SET_W-1:0] padded;
-    integer c;
-    begin
-      padded            = {CHUNKS * SET_W{1'b0}};
-      padded[KEY_W-1:0] = key;
-      fold              = {SET_W{1'b0}};
-      for (c = 0; c < CHUNKS; c = c + 1) fold = fold ^ padded[c*SET_W+:SET_W];
-    end
-  endfunction
-
-  // set in sub-table 1: chunk c rotated left by c mod SET_W before the XOR
-  function [SET_W-1:0] rfold;
-    input [KEY_W-1:0] key;
-    reg [CHUNKS*SET_W-1:0] padded;
-    reg [SET_W-1:0] rotated;
-    integer c;
-    integer b;
-    integer turn;
-    integer target;
-    begin
-      padded            = {CHUNKS * SET_W{1'b0}};
-      padded[KEY_W-1:0] = key;
-      rfold             = {SET_W{1'b0}};
-      turn              = 0;
-      for (c = 0; c < CHUNKS; c = c + 1) begin
-        for (b = 0; b < SET_W; b = b + 1) begin
-          target = b + turn;
-          if (target >= SET_W) target = target - SET_W;
-          rotated[target] = padded[c*SET_W+b];
-        end
-        rfold = rfold ^ rotated;
-        turn  = turn + 1;
-        if (turn == SET_W) turn = 0;
-      end
-    end
-  endfunction
-
   integer                            i;
 
   // P0 decode
@@ -197,6 +156,8 @@ module sur_exp (
   wire    [     SUR_SYM_FIELD_W-1:0] symbol_field_p0;
   wire    [                     7:0] side_p0;
   wire    [               KEY_W-1:0] key_p0;
+  wire    [               SET_W-1:0] set0_p0;
+  wire    [               SET_W-1:0] set1_p0;
   wire                               account_ok_p0;
   wire                               symbol_ok_p0;
   wire                               report_p0;
@@ -210,6 +171,8 @@ module sur_exp (
   wire                               event_p4;
   wire                               report_p4;
   wire    [               KEY_W-1:0] event_key_p4;
+  wire    [               SET_W-1:0] event_set0_p4;
+  wire    [               SET_W-1:0] event_set1_p4;
   reg     [               TOP_W-1:0] next_p5;
 
   // credit product of a fill
@@ -319,6 +282,15 @@ module sur_exp (
                          : op_desc_p0[SUR_D_SYMBOL+:SUR_SYM_FIELD_W];
   assign side_p0 = op_desc_p0[SUR_D_SIDE+:8];
   assign key_p0 = {symbol_field_p0[SUR_SYM_W-1:0], account_field_p0[SUR_ACCT_W-1:0]};
+
+  sur_hash #(
+      .KEY_W(KEY_W),
+      .SET_W(SET_W)
+  ) u_hash_order (
+      .key (key_p0),
+      .set0(set0_p0),
+      .set1(set1_p0)
+  );
   assign account_ok_p0 = {1'b0, account_field_p0} < ACCOUNT_LIMIT;
   assign symbol_ok_p0 = {1'b0, symbol_field_p0} < SYMBOL_LIMIT;
 
@@ -335,6 +307,15 @@ module sur_exp (
   assign report_p4 = event_p4 & wot_ev_valid_p4;
   assign event_key_p4 = {wot_ev_symbol_p4[SUR_SYM_W-1:0], wot_ev_account_p4[SUR_ACCT_W-1:0]};
 
+  sur_hash #(
+      .KEY_W(KEY_W),
+      .SET_W(SET_W)
+  ) u_hash_event (
+      .key (event_key_p4),
+      .set0(event_set0_p4),
+      .set1(event_set1_p4)
+  );
+
   always @* begin
     next_p5 = top_p4;
     if (event_p4) begin
@@ -348,8 +329,8 @@ module sur_exp (
       next_p5[T_ACCOUNT_OK]  = {1'b0, wot_ev_account_p4} < ACCOUNT_LIMIT;
       next_p5[T_SYMBOL_OK]   = {1'b0, wot_ev_symbol_p4} < SYMBOL_LIMIT;
       next_p5[T_KEY+:KEY_W]  = event_key_p4;
-      next_p5[T_SET0+:SET_W] = fold(event_key_p4);
-      next_p5[T_SET1+:SET_W] = rfold(event_key_p4);
+      next_p5[T_SET0+:SET_W] = event_set0_p4;
+      next_p5[T_SET1+:SET_W] = event_set1_p4;
     end
   end
 
@@ -359,8 +340,8 @@ module sur_exp (
       for (i = 1; i <= READ_STAGE; i = i + 1) top_q[i] <= {TOP_W{1'b0}};
     end else begin
       top_q[1] <= {
-        rfold(key_p0),
-        fold(key_p0),
+        set1_p0,
+        set0_p0,
         key_p0,
         qty_p0,
         locate_p0,

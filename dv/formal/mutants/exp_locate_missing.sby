@@ -14,7 +14,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -I @ROOT@/rtl/include --top sur_exp -G ACCOUNTS=16 -G POS_SETS=16 -G SYMBOLS=16 --blackboxed-module sur_tbl -v @ROOT@/dv/models/fakeram7_256x256.v -v @ROOT@/rtl/sur_ram_sp.v -v @ROOT@/rtl/sur_ram_1r1w.v -v @ROOT@/rtl/sur_fifo.v -v @ROOT@/rtl/sur_ecc_enc.v -v @ROOT@/rtl/sur_ecc_dec.v -v @ROOT@/rtl/sur_tbl_wbuf.v -v @ROOT@/rtl/sur_tbl_scrub.v -v @ROOT@/rtl/sur_mul.v -v @ROOT@/rtl/sur_exp_acc.v -v @ROOT@/rtl/sur_ecc_q.v -v @ROOT@/rtl/sur_lap_join.v @ROOT@/rtl/sur_tbl.v @ROOT@/rtl/sur_exp_pos.v @ROOT@/rtl/sur_exp.v
+read_slang -D SYNTHESIS -I @ROOT@/rtl/include --top sur_exp -G ACCOUNTS=16 -G POS_SETS=16 -G SYMBOLS=16 --blackboxed-module sur_tbl -v @ROOT@/dv/models/fakeram7_256x256.v -v @ROOT@/rtl/sur_ram_sp.v -v @ROOT@/rtl/sur_ram_1r1w.v -v @ROOT@/rtl/sur_fifo.v -v @ROOT@/rtl/sur_ecc_enc.v -v @ROOT@/rtl/sur_ecc_dec.v -v @ROOT@/rtl/sur_tbl_wbuf.v -v @ROOT@/rtl/sur_tbl_scrub.v -v @ROOT@/rtl/sur_mul.v -v @ROOT@/rtl/sur_exp_acc.v -v @ROOT@/rtl/sur_ecc_q.v -v @ROOT@/rtl/sur_lap_join.v -v @ROOT@/rtl/sur_hash.v @ROOT@/rtl/sur_tbl.v @ROOT@/rtl/sur_exp_pos.v @ROOT@/rtl/sur_exp.v
 hierarchy -top sur_exp
 proc
 flatten
@@ -24,7 +24,7 @@ expose -dff sur_exp/w:* sur_exp/w:u_pos.missing11_q %d
 rename sur_exp gold
 design -stash gold
 
-read_slang -D SYNTHESIS -I @ROOT@/rtl/include --top sur_exp -G ACCOUNTS=16 -G POS_SETS=16 -G SYMBOLS=16 --blackboxed-module sur_tbl -v @ROOT@/dv/models/fakeram7_256x256.v -v @ROOT@/rtl/sur_ram_sp.v -v @ROOT@/rtl/sur_ram_1r1w.v -v @ROOT@/rtl/sur_fifo.v -v @ROOT@/rtl/sur_ecc_enc.v -v @ROOT@/rtl/sur_ecc_dec.v -v @ROOT@/rtl/sur_tbl_wbuf.v -v @ROOT@/rtl/sur_tbl_scrub.v -v @ROOT@/rtl/sur_mul.v -v @ROOT@/rtl/sur_exp_acc.v -v @ROOT@/rtl/sur_ecc_q.v -v @ROOT@/rtl/sur_lap_join.v @ROOT@/rtl/sur_tbl.v @GATE@/sur_exp_pos.v @ROOT@/rtl/sur_exp.v
+read_slang -D SYNTHESIS -I @ROOT@/rtl/include --top sur_exp -G ACCOUNTS=16 -G POS_SETS=16 -G SYMBOLS=16 --blackboxed-module sur_tbl -v @ROOT@/dv/models/fakeram7_256x256.v -v @ROOT@/rtl/sur_ram_sp.v -v @ROOT@/rtl/sur_ram_1r1w.v -v @ROOT@/rtl/sur_fifo.v -v @ROOT@/rtl/sur_ecc_enc.v -v @ROOT@/rtl/sur_ecc_dec.v -v @ROOT@/rtl/sur_tbl_wbuf.v -v @ROOT@/rtl/sur_tbl_scrub.v -v @ROOT@/rtl/sur_mul.v -v @ROOT@/rtl/sur_exp_acc.v -v @ROOT@/rtl/sur_ecc_q.v -v @ROOT@/rtl/sur_lap_join.v -v @ROOT@/rtl/sur_hash.v @ROOT@/rtl/sur_tbl.v @GATE@/sur_exp_pos.v @ROOT@/rtl/sur_exp.v
 hierarchy -top sur_exp
 proc
 flatten

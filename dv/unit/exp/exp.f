@@ -14,6 +14,7 @@ rtl/sur_exp_acc.v
 rtl/sur_exp_pos.v
 rtl/sur_ecc_q.v
 rtl/sur_lap_join.v
+rtl/sur_hash.v
 rtl/sur_exp.v
 dv/checkers/sur_tbl_chk.sv
 dv/checkers/sur_fifo_chk.sv
