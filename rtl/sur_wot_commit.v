@@ -355,7 +355,7 @@ module sur_wot_commit (
   wire [        WAYS-1:0] d_clear_mask = clear_sub ? d_clear_ways[2*WAYS-1:WAYS] : d_clear_ways[WAYS-1:0];
   wire                    d_clearing = d_clear & (|d_clear_mask);
 
-  sur_wot_hash #(
+  sur_hash #(
       .KEY_W(KEY_W),
       .SET_W(SET_W)
   ) u_hash_close (

@@ -60,6 +60,7 @@ module sur_wot_xid #(
   localparam DATA_STAGE = SUR_P_RD_EXECID + SUR_TBL_RD_LAT;
   localparam CHECK_STAGE = SUR_P_FORWARD;
   localparam HISTORY = SUR_TBL_RD_LAT;
+  localparam ID_CHUNKS = (SUR_EXECID_W + AW - 1) / AW;
   localparam CHECK_W = 8 * ((SUR_XID_W + 63) / 64);
 
   localparam [31:0] SETS_WORD = SETS;
@@ -124,11 +125,9 @@ module sur_wot_xid #(
   wire                       clear_p0;
   wire    [SUR_EXECID_W-1:0] id_p0;
   wire    [          AW-1:0] set_p0;
-  wire    [          AW-1:0] fold_p0;
-  // sur_wot_hash gives a second, rotated fold that the sets do not use
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire    [          AW-1:0] unused_rotated_p0;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg     [          AW-1:0] fold_p0;
+  reg     [ID_CHUNKS*AW-1:0] id_padded_p0;
+  integer                    chunk;
 
   // pipeline
   reg     [       REC_W-1:0] rec_q                 [           1:SUR_P_COMMIT];
@@ -187,14 +186,12 @@ module sur_wot_xid #(
   assign table_rd_en = report_p0;
 
   // the set is the XOR of the AW-bit chunks of the execution ID
-  sur_wot_hash #(
-      .KEY_W(SUR_EXECID_W),
-      .SET_W(AW)
-  ) u_fold (
-      .key (id_p0),
-      .set0(fold_p0),
-      .set1(unused_rotated_p0)
-  );
+  always @* begin
+    id_padded_p0                   = {ID_CHUNKS * AW{1'b0}};
+    id_padded_p0[SUR_EXECID_W-1:0] = id_p0;
+    fold_p0                        = {AW{1'b0}};
+    for (chunk = 0; chunk < ID_CHUNKS; chunk = chunk + 1) fold_p0 = fold_p0 ^ id_padded_p0[chunk*AW+:AW];
+  end
 
   // A clear beyond the configured sets changes nothing.
   assign clear_kind_p0 = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_CLEAR) & (ctl_table_p0 == SUR_TID_EXECID);

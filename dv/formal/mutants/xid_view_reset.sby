@@ -13,7 +13,7 @@ depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -I @ROOT@/rtl/include --top sur_wot_xid -G SETS=64 --blackboxed-module table_pins -v @ROOT@/dv/formal/mutants/table_pins.v @ROOT@/dv/formal/mutants/table_write_view.v -v @ROOT@/rtl/sur_wot_hash.v @ROOT@/rtl/sur_wot_xid.v
+read_slang -D SYNTHESIS -I @ROOT@/rtl/include --top sur_wot_xid -G SETS=64 --blackboxed-module table_pins -v @ROOT@/dv/formal/mutants/table_pins.v @ROOT@/dv/formal/mutants/table_write_view.v @ROOT@/rtl/sur_wot_xid.v
 hierarchy -top sur_wot_xid
 proc
 flatten
@@ -23,7 +23,7 @@ expose -dff sur_wot_xid/w:* sur_wot_xid/w:view_q* sur_wot_xid/w:written_q sur_wo
 rename sur_wot_xid gold
 design -stash gold
 
-read_slang -D SYNTHESIS -I @ROOT@/rtl/include --top sur_wot_xid -G SETS=64 --blackboxed-module table_pins -v @ROOT@/dv/formal/mutants/table_pins.v @ROOT@/dv/formal/mutants/table_write_view.v -v @ROOT@/rtl/sur_wot_hash.v @GATE@/sur_wot_xid.v
+read_slang -D SYNTHESIS -I @ROOT@/rtl/include --top sur_wot_xid -G SETS=64 --blackboxed-module table_pins -v @ROOT@/dv/formal/mutants/table_pins.v @ROOT@/dv/formal/mutants/table_write_view.v @GATE@/sur_wot_xid.v
 hierarchy -top sur_wot_xid
 proc
 flatten

@@ -12,7 +12,7 @@ rtl/sur_tbl_wbuf.v
 rtl/sur_tbl_scrub.v
 rtl/sur_tbl.v
 rtl/sur_mul.v
-rtl/sur_wot_hash.v
+rtl/sur_hash.v
 rtl/sur_wot_index.v
 rtl/sur_wot_snoop.v
 rtl/sur_wot_store.v

@@ -104,7 +104,7 @@ module tb_wotevt_close_way;
   logic [SET_W-1:0] probe_set0;
   logic [SET_W-1:0] probe_set1;
 
-  sur_wot_hash #(
+  sur_hash #(
     .KEY_W (KEY_W),
     .SET_W (SET_W)
   ) u_probe (

@@ -7,7 +7,6 @@ rtl/sur_ecc_dec.v
 rtl/sur_tbl_wbuf.v
 rtl/sur_tbl_scrub.v
 rtl/sur_tbl.v
-rtl/sur_wot_hash.v
 rtl/sur_wot_xid.v
 dv/checkers/sur_tbl_chk.sv
 dv/unit/mem/mem_watchdog.sv
