@@ -426,7 +426,7 @@ module sur_wsh #(
   assign p2_key   = {map_group_p2, cur_op[ST_TAG_READ*OP_W+OP_SYMBOL+:SUR_SYM_W]};
   assign p2_known = cur_op[ST_TAG_READ*OP_W+OP_ORDER] & cur_op[ST_TAG_READ*OP_W+OP_SYM_OK] & map_group_known_p2;
 
-  sur_wot_hash #(
+  sur_hash #(
       .KEY_W(KEY_W),
       .SET_W(SET_W)
   ) u_hash (

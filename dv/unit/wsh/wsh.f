@@ -11,7 +11,7 @@ rtl/sur_lap_join.v
 rtl/sur_tbl_wbuf.v
 rtl/sur_tbl_scrub.v
 rtl/sur_tbl.v
-rtl/sur_wot_hash.v
+rtl/sur_hash.v
 -f rtl/sur_wsh.f
 dv/checkers/sur_tbl_chk.sv
 dv/checkers/sur_fifo_chk.sv
