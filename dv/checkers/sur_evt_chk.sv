@@ -7,6 +7,7 @@ module sur_evt_chk (
   input                       s_evt_tlast,
   input                       ing_valid_c2,
   input [4:0]                 ing_kind_c2,
+  input [51:0]                ing_sets_c2,
   input                       csr_ctl_req,
   input [4:0]                 csr_ctl_kind,
   input [3:0]                 csr_ctl_table,
@@ -16,6 +17,7 @@ module sur_evt_chk (
   input [4:0]                 op_kind_p0,
   input [7:0]                 op_reason_p0,
   input [319:0]               op_desc_p0,
+  input [51:0]                op_sets_p0,
   input [31:0]                op_stamp_p0,
   input                       ctl_valid_p0,
   input                       evt_ctl_ack,
@@ -84,6 +86,10 @@ module sur_evt_chk (
   a_no_early:      assert property (!evt_init_done |-> !op_valid_p0 && !ctl_valid_p0 && !evt_ctl_ack);
   a_one_launch:    assert property ($onehot0({ing_valid_c2, launch_event, slot_ctl}));
   a_launch_valid:  assert property (op_valid_p0 == (ing_valid_c2 || launch_event || slot_ctl));
+
+  // index sets travel with an order only
+  a_sets_order:    assert property (ing_valid_c2 |-> op_sets_p0 == ing_sets_c2);
+  a_sets_other:    assert property (!ing_valid_c2 |-> op_sets_p0 == '0);
 
   // control operations
   a_ack_request:   assert property (evt_ctl_ack |-> csr_ctl_req);
@@ -155,6 +161,7 @@ bind sur_evt sur_evt_chk u_chk (
   .s_evt_tlast    (s_evt_tlast),
   .ing_valid_c2   (ing_valid_c2),
   .ing_kind_c2    (ing_kind_c2),
+  .ing_sets_c2    (ing_sets_c2),
   .csr_ctl_req    (csr_ctl_req),
   .csr_ctl_kind   (csr_ctl_kind),
   .csr_ctl_table  (csr_ctl_table),
@@ -164,6 +171,7 @@ bind sur_evt sur_evt_chk u_chk (
   .op_kind_p0     (op_kind_p0),
   .op_reason_p0   (op_reason_p0),
   .op_desc_p0     (op_desc_p0),
+  .op_sets_p0     (op_sets_p0),
   .op_stamp_p0    (op_stamp_p0),
   .ctl_valid_p0   (ctl_valid_p0),
   .evt_ctl_ack    (evt_ctl_ack),

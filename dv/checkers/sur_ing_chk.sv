@@ -12,6 +12,9 @@ module sur_ing_chk (
   input                              ing_valid_c2,
   input [4:0]                        ing_kind_c2,
   input [7:0]                        ing_reason_c2,
+  input [3:0]                        ing_session_c2,
+  input [319:0]                      ing_desc_c2,
+  input [51:0]                       ing_sets_c2,
   input                              ing_busy
 );
 
@@ -24,6 +27,30 @@ module sur_ing_chk (
   logic [7:0] side_c2;
 
   assign packet_end = s_ord_tvalid && s_ord_tready && s_ord_tlast;
+
+  // index sets of both keys at full width: bit j is the parity of the key AND T[j+67:j]
+  localparam int KEY_W = SUR_SESSION_W + SUR_CLORDID_W;
+
+  function automatic logic [SUR_INDEX_SET_W-1:0] index_set(logic [KEY_W-1:0] key, logic [127:0] matrix);
+    logic [SUR_INDEX_SET_W-1:0] set;
+    for (int j = 0; j < SUR_INDEX_SET_W; j++)
+      set[j] = ^(key & matrix[j +: KEY_W]);
+    return set;
+  endfunction
+
+  localparam logic [127:0] T0 = 128'h243F6A8885A308D313198A2E03707344;
+  localparam logic [127:0] T1 = 128'hA4093822299F31D0082EFA98EC4E6C89;
+
+  logic [KEY_W-1:0]      client_key;
+  logic [KEY_W-1:0]      orig_key;
+  logic [SUR_SETS_W-1:0] sets_c2;
+
+  assign client_key = {ing_session_c2, ing_desc_c2[SUR_D_CLORDID +: SUR_CLORDID_W]};
+  assign orig_key   = {ing_session_c2, ing_desc_c2[SUR_D_ORIG_ID +: SUR_CLORDID_W]};
+  assign sets_c2[SUR_SETS_CLIENT +: SUR_INDEX_SET_W]                   = index_set(client_key, T0);
+  assign sets_c2[SUR_SETS_CLIENT + SUR_INDEX_SET_W +: SUR_INDEX_SET_W] = index_set(client_key, T1);
+  assign sets_c2[SUR_SETS_ORIG +: SUR_INDEX_SET_W]                     = index_set(orig_key, T0);
+  assign sets_c2[SUR_SETS_ORIG + SUR_INDEX_SET_W +: SUR_INDEX_SET_W]   = index_set(orig_key, T1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n)
@@ -66,6 +93,9 @@ module sur_ing_chk (
   a_side_checked:   assert property (ing_valid_c2 && ing_reason_c2 > SUR_RSN_SIDE |->
                                      side_c2 inside {SUR_SIDE_BUY, SUR_SIDE_SELL, SUR_SIDE_SHORT});
 
+  // index sets of the order on the c2 flops, whatever its kind
+  a_sets_c2:        assert property (ing_valid_c2 |-> ing_sets_c2 == sets_c2);
+
   // busy covers a partial packet, c0 and c1
   a_busy_rule:      assert property (ing_busy == (in_packet || packet_end || $past(packet_end)));
 
@@ -84,5 +114,8 @@ bind sur_ing sur_ing_chk u_chk (
   .ing_valid_c2   (ing_valid_c2),
   .ing_kind_c2    (ing_kind_c2),
   .ing_reason_c2  (ing_reason_c2),
+  .ing_session_c2 (ing_session_c2),
+  .ing_desc_c2    (ing_desc_c2),
+  .ing_sets_c2    (ing_sets_c2),
   .ing_busy       (ing_busy)
 );

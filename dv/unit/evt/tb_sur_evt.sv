@@ -27,6 +27,7 @@ module tb_sur_evt;
   logic [SUR_REASON_W-1:0]     ing_reason_c2 = '0;
   logic [SUR_SESSION_W-1:0]    ing_session_c2 = '0;
   logic [SUR_DESC_KEEP_W-1:0]  ing_desc_c2 = '0;
+  logic [SUR_SETS_W-1:0]       ing_sets_c2 = '0;
   logic                        ing_busy = 1'b0;
   logic                        csr_ctl_req = 1'b0;
   logic [SUR_OP_W-1:0]         csr_ctl_kind = '0;
@@ -41,6 +42,7 @@ module tb_sur_evt;
   wire  [SUR_REASON_W-1:0]     op_reason_p0;
   wire  [SUR_SESSION_W-1:0]    op_session_p0;
   wire  [SUR_DESC_KEEP_W-1:0]  op_desc_p0;
+  wire  [SUR_SETS_W-1:0]       op_sets_p0;
   wire  [SUR_TIME_W-1:0]       op_time_p0;
   wire  [SUR_STAMP_W-1:0]      op_stamp_p0;
   wire                         ctl_valid_p0;
@@ -69,6 +71,7 @@ module tb_sur_evt;
     .ing_reason_c2 (ing_reason_c2),
     .ing_session_c2(ing_session_c2),
     .ing_desc_c2   (ing_desc_c2),
+    .ing_sets_c2   (ing_sets_c2),
     .ing_busy      (ing_busy),
     .csr_ctl_req   (csr_ctl_req),
     .csr_ctl_kind  (csr_ctl_kind),
@@ -83,6 +86,7 @@ module tb_sur_evt;
     .op_reason_p0  (op_reason_p0),
     .op_session_p0 (op_session_p0),
     .op_desc_p0    (op_desc_p0),
+    .op_sets_p0    (op_sets_p0),
     .op_time_p0    (op_time_p0),
     .op_stamp_p0   (op_stamp_p0),
     .ctl_valid_p0  (ctl_valid_p0),
@@ -125,6 +129,10 @@ module tb_sur_evt;
   int           full_seen = 0;
   int           shared_seen = 0;
   int           launches_seen = 0;
+  int           sets_orders = 0;
+  int           sets_events = 0;
+  int           sets_commands = 0;
+  int           sets_idle = 0;
 
   function automatic void fail(string what);
     errors++;
@@ -272,6 +280,21 @@ module tb_sur_evt;
       fail("slot control operation not launched as given");
     if (ing_valid_c2 && evt_ctl_ack)
       fail("control operation beside an order");
+
+    // index sets pass with an order only
+    if (ing_valid_c2) begin
+      if (op_sets_p0 !== ing_sets_c2)
+        fail($sformatf("order sets %h, given %h", op_sets_p0, ing_sets_c2));
+      sets_orders++;
+    end else if (op_sets_p0 !== '0) begin
+      fail($sformatf("sets %h without an order (kind %0d, valid %b)", op_sets_p0, op_kind_p0, op_valid_p0));
+    end else if (event_launch) begin
+      sets_events++;
+    end else if (slot_ctl || side_ctl) begin
+      sets_commands++;
+    end else if (!op_valid_p0) begin
+      sets_idle++;
+    end
     if (op_valid_p0 && !init_at1)
       fail("launch before init");
     if (op_time_p0 !== time_ns)
@@ -478,6 +501,7 @@ module tb_sur_evt;
     ing_desc_c2 = {10{$urandom}};
     ing_reason_c2 = 8'($urandom);
     ing_session_c2 = 4'($urandom);
+    ing_sets_c2 = SUR_SETS_W'({$urandom, $urandom});
     if (rst_n && tbl_init_done && evt_init_done) begin
       if (order_gap > 0) begin
         order_gap--;
@@ -780,6 +804,12 @@ module tb_sur_evt;
              launches_seen, garbage_seen, packets_seen, pairs_seen, blocked_by_order_read, shared_seen, hold_seen);
     if (launches_seen == 0)
       fail("no event launched");
+    $display("index sets checked: %0d orders, %0d events, %0d commands, %0d idle cycles", sets_orders, sets_events,
+             sets_commands, sets_idle);
+    if (sets_events == 0 || sets_idle == 0)
+      fail("index sets never checked on an event or an idle cycle");
+    if (scenario inside {"pairs", "order_read", "reset", "random"} && (sets_orders == 0 || sets_commands == 0))
+      fail("index sets never checked on an order or a command");
     if (errors == 0)
       $display("TEST PASSED");
     else

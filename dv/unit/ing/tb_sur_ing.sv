@@ -28,6 +28,7 @@ module tb_sur_ing;
   logic [SUR_REASON_W-1:0]           ing_reason_c2;
   logic [SUR_SESSION_W-1:0]          ing_session_c2;
   logic [SUR_DESC_KEEP_W-1:0]        ing_desc_c2;
+  logic [SUR_SETS_W-1:0]             ing_sets_c2;
   logic                              ing_busy;
   logic [SUR_SESSIONS*SUR_SEQ_W-1:0] ing_seq_expect;
 
@@ -49,6 +50,7 @@ module tb_sur_ing;
     .ing_reason_c2  (ing_reason_c2),
     .ing_session_c2 (ing_session_c2),
     .ing_desc_c2    (ing_desc_c2),
+    .ing_sets_c2    (ing_sets_c2),
     .ing_busy       (ing_busy),
     .ing_seq_expect (ing_seq_expect)
   );
@@ -288,6 +290,7 @@ module tb_sur_ing;
     logic [SUR_REASON_W-1:0]    reason;
     logic [SUR_SESSION_W-1:0]   session;
     logic [SUR_DESC_KEEP_W-1:0] desc;
+    logic [SUR_SETS_W-1:0]      sets;
   } verdict_t;
 
   logic [31:0] model_seq[SUR_SESSIONS];
@@ -295,6 +298,38 @@ module tb_sur_ing;
   beat_t       finished[$];
   bit          finished_valid;
   verdict_t    expected[$];
+
+  // Index set of a {session, order ID} key: bit j is the parity of the key
+  // AND T[j+67:j], at full width
+  function automatic logic [SUR_INDEX_SET_W-1:0] index_set(logic [SUR_SESSION_W+SUR_CLORDID_W-1:0] key, int sub);
+    logic [127:0]                matrix = sub ? 128'hA4093822299F31D0082EFA98EC4E6C89
+                                              : 128'h243F6A8885A308D313198A2E03707344;
+    logic [SUR_INDEX_SET_W-1:0] set;
+    for (int j = 0; j < SUR_INDEX_SET_W; j++)
+      set[j] = ^(key & matrix[j +: SUR_SESSION_W + SUR_CLORDID_W]);
+    return set;
+  endfunction
+
+  // both sets of the client key, then both of the original key
+  function automatic logic [SUR_SETS_W-1:0] order_sets(logic [SUR_SESSION_W-1:0] session,
+                                                       logic [SUR_DESC_KEEP_W-1:0] desc);
+    logic [SUR_SESSION_W+SUR_CLORDID_W-1:0] client = {session, desc[SUR_D_CLORDID +: SUR_CLORDID_W]};
+    logic [SUR_SESSION_W+SUR_CLORDID_W-1:0] orig = {session, desc[SUR_D_ORIG_ID +: SUR_CLORDID_W]};
+    logic [SUR_SETS_W-1:0]                  sets;
+    sets[SUR_SETS_CLIENT +: SUR_INDEX_SET_W]                   = index_set(client, 0);
+    sets[SUR_SETS_CLIENT + SUR_INDEX_SET_W +: SUR_INDEX_SET_W] = index_set(client, 1);
+    sets[SUR_SETS_ORIG +: SUR_INDEX_SET_W]                     = index_set(orig, 0);
+    sets[SUR_SETS_ORIG + SUR_INDEX_SET_W +: SUR_INDEX_SET_W]   = index_set(orig, 1);
+    return sets;
+  endfunction
+
+  // the example of the specification: session 5, ID 0x0123456789ABCDEF
+  function automatic void check_hash_example();
+    logic [SUR_SESSION_W+SUR_CLORDID_W-1:0] key = {4'd5, 64'h0123_4567_89AB_CDEF};
+    if (index_set(key, 0) !== 13'h0D36 || index_set(key, 1) !== 13'h1913)
+      fail($sformatf("model hash: session 5 ID 0123456789ABCDEF gives %04h and %04h", index_set(key, 0),
+                     index_set(key, 1)));
+  endfunction
 
   function automatic verdict_t judge(beat_t beats[$]);
     verdict_t    verdict;
@@ -319,6 +354,7 @@ module tb_sur_ing;
     verdict.session = session[3:0];
     verdict.desc    = (beats.size() > 1) ? desc[SUR_DESC_KEEP_W-1:0] : {64'd0, beats[0].data};
     verdict.reason  = SUR_RSN_NONE;
+    verdict.sets    = order_sets(verdict.session, verdict.desc);
 
     user_error = 0;
     foreach (beats[index])
@@ -469,6 +505,9 @@ module tb_sur_ing;
           fail($sformatf("cycle %0d: launch kind %0d reason %0d session %0d desc %h, expected %s desc %h",
                  cycle, ing_kind_c2, ing_reason_c2, ing_session_c2, ing_desc_c2, describe(verdict),
                  verdict.desc));
+        else if (ing_sets_c2 !== verdict.sets)
+          fail($sformatf("cycle %0d: index sets %h, expected %h for %s", cycle, ing_sets_c2, verdict.sets,
+                 describe(verdict)));
         reason_seen[verdict.reason]++;
         kind_seen[verdict.kind]++;
         if (verdict.kind != SUR_OP_BAD)
@@ -546,6 +585,7 @@ module tb_sur_ing;
   initial begin
     if (!$value$plusargs("packets=%d", packets))
       packets = 20_000;
+    check_hash_example();
     for (int session = 0; session < SUR_SESSIONS; session++) begin
       planned_seq[session] = 1;
       model_seq[session]   = 1;

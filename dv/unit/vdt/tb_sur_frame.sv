@@ -41,6 +41,7 @@ module tb_sur_frame;
   logic [SUR_REASON_W-1:0]           op_reason_p0;
   logic [SUR_SESSION_W-1:0]          op_session_p0;
   logic [SUR_DESC_KEEP_W-1:0]        op_desc_p0;
+  logic [SUR_SETS_W-1:0]             op_sets_p0;
   logic [SUR_TIME_W-1:0]             op_time_p0;
   logic [SUR_STAMP_W-1:0]            op_stamp_p0;
   logic                              ctl_valid_p0;
@@ -53,6 +54,7 @@ module tb_sur_frame;
   logic [SUR_REASON_W-1:0]           ing_reason_c2;
   logic [SUR_SESSION_W-1:0]          ing_session_c2;
   logic [SUR_DESC_KEEP_W-1:0]        ing_desc_c2;
+  logic [SUR_SETS_W-1:0]             ing_sets_c2;
   logic                              ing_busy;
   logic [SUR_SESSIONS*SUR_SEQ_W-1:0] ing_seq_expect;
   logic                              evt_order_hold;
@@ -120,6 +122,7 @@ module tb_sur_frame;
     .ing_reason_c2  (ing_reason_c2),
     .ing_session_c2 (ing_session_c2),
     .ing_desc_c2    (ing_desc_c2),
+    .ing_sets_c2    (ing_sets_c2),
     .ing_busy       (ing_busy),
     .ing_seq_expect (ing_seq_expect)
   );
@@ -138,6 +141,7 @@ module tb_sur_frame;
     .ing_reason_c2  (ing_reason_c2),
     .ing_session_c2 (ing_session_c2),
     .ing_desc_c2    (ing_desc_c2),
+    .ing_sets_c2    (ing_sets_c2),
     .ing_busy       (ing_busy),
     .csr_ctl_req    (csr_ctl_req),
     .csr_ctl_kind   (csr_ctl_kind),
@@ -152,6 +156,7 @@ module tb_sur_frame;
     .op_reason_p0   (op_reason_p0),
     .op_session_p0  (op_session_p0),
     .op_desc_p0     (op_desc_p0),
+    .op_sets_p0     (op_sets_p0),
     .op_time_p0     (op_time_p0),
     .op_stamp_p0    (op_stamp_p0),
     .ctl_valid_p0   (ctl_valid_p0),
@@ -242,6 +247,29 @@ module tb_sur_frame;
       $display("TEST FAILED: stopped after %0d errors", errors);
       $finish;
     end
+  endfunction
+
+  // Index set of a {session, order ID} key at full width: bit j is the parity
+  // of the key AND T[j+67:j]
+  function automatic logic [SUR_INDEX_SET_W-1:0] index_set(logic [SUR_SESSION_W+SUR_CLORDID_W-1:0] key, int sub);
+    logic [127:0]                matrix = sub ? 128'hA4093822299F31D0082EFA98EC4E6C89
+                                              : 128'h243F6A8885A308D313198A2E03707344;
+    logic [SUR_INDEX_SET_W-1:0] set;
+    for (int j = 0; j < SUR_INDEX_SET_W; j++)
+      set[j] = ^(key & matrix[j +: SUR_SESSION_W + SUR_CLORDID_W]);
+    return set;
+  endfunction
+
+  function automatic logic [SUR_SETS_W-1:0] order_sets(logic [SUR_SESSION_W-1:0] session,
+                                                       logic [SUR_DESC_KEEP_W-1:0] desc);
+    logic [SUR_SESSION_W+SUR_CLORDID_W-1:0] client = {session, desc[SUR_D_CLORDID +: SUR_CLORDID_W]};
+    logic [SUR_SESSION_W+SUR_CLORDID_W-1:0] orig = {session, desc[SUR_D_ORIG_ID +: SUR_CLORDID_W]};
+    logic [SUR_SETS_W-1:0]                  sets;
+    sets[SUR_SETS_CLIENT +: SUR_INDEX_SET_W]                   = index_set(client, 0);
+    sets[SUR_SETS_CLIENT + SUR_INDEX_SET_W +: SUR_INDEX_SET_W] = index_set(client, 1);
+    sets[SUR_SETS_ORIG +: SUR_INDEX_SET_W]                     = index_set(orig, 0);
+    sets[SUR_SETS_ORIG + SUR_INDEX_SET_W +: SUR_INDEX_SET_W]   = index_set(orig, 1);
+    return sets;
   endfunction
 
   // knobs of the current phase
@@ -773,6 +801,8 @@ module tb_sur_frame;
         fail("order not launched in c2");
       if (ing_valid_c2 && (ctl_valid_p0 || evt_ctl_ack))
         fail("control operation beside an order");
+      if (op_sets_p0 !== (is_order ? order_sets(op_session_p0, op_desc_p0) : '0))
+        fail($sformatf("index sets %h with kind %0d, valid %b", op_sets_p0, op_kind_p0, op_valid_p0));
 
       // control operations
       if (evt_ctl_ack) begin
