@@ -244,13 +244,17 @@ module tb_sur_wsh;
   int        live_place[ORDERS];
   bit [31:0] op_token[int];
 
-  function automatic int hash_set(bit [KEY_W-1:0] key, int sub);
-    int value = 0;
-    for (int b = 0; b < KEY_W; b++) begin
-      if (key[b])
-        value ^= 1 << (((b % SET_W) + (sub ? (b / SET_W) : 0)) % SET_W);
-    end
+  // Toeplitz hash: set bit j is the parity of the key AND T[j+KEY_W-1:j]
+  function automatic int hash_bits(bit [KEY_W-1:0] key, int sub, int width);
+    bit [127:0] matrix = sub ? 128'hA4093822299F31D0082EFA98EC4E6C89 : 128'h243F6A8885A308D313198A2E03707344;
+    int         value = 0;
+    for (int j = 0; j < width; j++)
+      value |= int'(^(key & matrix[j+:KEY_W])) << j;
     return value;
+  endfunction
+
+  function automatic int hash_set(bit [KEY_W-1:0] key, int sub);
+    return hash_bits(key, sub, SET_W);
   endfunction
 
   function automatic bit [KEY_W-1:0] wash_key(bit [11:0] group, bit [15:0] symbol);
@@ -1419,35 +1423,85 @@ module tb_sur_wsh;
   // ---------------------------------------------------------------------
 
   // A key whose candidate sets are set0 and, when set1 is 0 or more, set1.
-  // Groups and symbols already used are skipped.
+  // Groups and symbols already used are skipped. The hash is linear, so a
+  // random key is moved onto the sets by adding the combination of group and
+  // symbol bits whose hash is the difference. Only symbol bits below the
+  // largest power of two within SYMBOLS are used, to keep the symbol in range.
+  localparam SYMBOL_BITS = $clog2(SYMBOLS + 1) - 1;
+
   bit used_key[bit [KEY_W-1:0]];
 
-  function automatic bit [KEY_W-1:0] key_in_sets(int set0, int set1);
-    for (int tries = 0; tries < 4000000; tries++) begin
-      bit [11:0]      group = $urandom;
-      bit [15:0]      symbol = $urandom % SYMBOLS;
-      bit [KEY_W-1:0] key = wash_key(group, symbol);
-      if (used_key.exists(key))
+  function automatic bit [31:0] set_pair(bit [KEY_W-1:0] key);
+    return {16'(hash_set(key, 1)), 16'(hash_set(key, 0))};
+  endfunction
+
+  function automatic bit move_to_sets(inout bit [KEY_W-1:0] key, input bit [31:0] target, input bit [31:0] mask);
+    bit [31:0]      rows[$];
+    bit [KEY_W-1:0] combos[$];
+    int             pivots[$];
+    bit [31:0]      rest;
+    bit [KEY_W-1:0] change = '0;
+
+    // basis of the hashes of single key bits, in echelon form
+    for (int b = 0; b < KEY_W; b++) begin
+      bit [31:0]      row;
+      bit [KEY_W-1:0] combo = '0;
+      if (b >= SYMBOL_BITS && b < SUR_SYM_W)
         continue;
-      if (hash_set(key, 0) == set0 && (set1 < 0 || hash_set(key, 1) == set1)) begin
+      combo[b] = 1'b1;
+      row = set_pair(combo) & mask;
+      foreach (rows[i])
+        if (row[pivots[i]]) begin
+          row ^= rows[i];
+          combo ^= combos[i];
+        end
+      if (row != 0) begin
+        for (int p = 0; p < 32; p++)
+          if (row[p]) begin
+            pivots.push_back(p);
+            break;
+          end
+        rows.push_back(row);
+        combos.push_back(combo);
+      end
+    end
+
+    rest = (set_pair(key) ^ target) & mask;
+    foreach (rows[i])
+      if (rest[pivots[i]]) begin
+        rest ^= rows[i];
+        change ^= combos[i];
+      end
+    if (rest != 0)
+      return 0;
+    key ^= change;
+    return 1;
+  endfunction
+
+  function automatic bit [KEY_W-1:0] key_on_sets(bit [31:0] target, bit [31:0] mask);
+    for (int tries = 0; tries < 1000; tries++) begin
+      bit [11:0]      group = $urandom;
+      bit [15:0]      symbol = $urandom % (1 << SYMBOL_BITS);
+      bit [KEY_W-1:0] key = wash_key(group, symbol);
+      if (!move_to_sets(key, target, mask))
+        break;
+      if (!used_key.exists(key)) begin
         used_key[key] = 1;
         return key;
       end
     end
-    $fatal(1, "no key found for sets %0d and %0d", set0, set1);
+    $fatal(1, "no key found for sets %03h and %03h of mask %08h", target[15:0], target[31:16], mask);
+  endfunction
+
+  function automatic bit [KEY_W-1:0] key_in_sets(int set0, int set1);
+    bit [31:0] target = {16'(set1), 16'(set0)};
+    bit [31:0] mask = {(set1 < 0) ? 16'h0 : 16'((1 << SET_W) - 1), 16'((1 << SET_W) - 1)};
+    return key_on_sets(target, mask);
   endfunction
 
   function automatic bit [KEY_W-1:0] key_in_set_of(int sub, int set);
-    for (int tries = 0; tries < 4000000; tries++) begin
-      bit [11:0]      group = $urandom;
-      bit [15:0]      symbol = $urandom % SYMBOLS;
-      bit [KEY_W-1:0] key = wash_key(group, symbol);
-      if (!used_key.exists(key) && hash_set(key, sub) == set) begin
-        used_key[key] = 1;
-        return key;
-      end
-    end
-    $fatal(1, "no key found for set %0d of sub-table %0d", set, sub);
+    bit [31:0] mask = 32'((1 << SET_W) - 1) << (16 * sub);
+    return key_on_sets(32'(set) << (16 * sub), mask);
   endfunction
 
   function automatic op_t order_on_key(bit [KEY_W-1:0] key, bit sell, int ticks, bit [1:0] policy);
@@ -2034,26 +2088,38 @@ module tb_sur_wsh;
     settle();
   endtask
 
-  // The example of the specification: group 9 and symbol 7 go to set 0x023
-  // of sub-table 0 or 0x04F of sub-table 1. A second key with the same two
-  // sets finds one way taken in sub-table 0 and goes to sub-table 1.
+  // The example of the specification: group 9 and symbol 7 have sets 0xA4E
+  // and 0x6F1 at W = 12, 0x4E and 0xF1 at W = 8, and the low W bits of the
+  // first pair at the size of this run.
+  function automatic void check_hash_example();
+    bit [KEY_W-1:0] key = wash_key(12'd9, 16'd7);
+    if (hash_bits(key, 0, 12) != 'hA4E || hash_bits(key, 1, 12) != 'h6F1)
+      $fatal(1, "model hash: group 9 symbol 7 gives %03h and %03h at W = 12",
+             hash_bits(key, 0, 12), hash_bits(key, 1, 12));
+    if (hash_bits(key, 0, 8) != 'h4E || hash_bits(key, 1, 8) != 'hF1)
+      $fatal(1, "model hash: group 9 symbol 7 gives %02h and %02h at W = 8",
+             hash_bits(key, 0, 8), hash_bits(key, 1, 8));
+    if (hash_set(key, 0) != ('hA4E & (WASH_SETS - 1)) || hash_set(key, 1) != ('h6F1 & (WASH_SETS - 1)))
+      $fatal(1, "model hash: group 9 symbol 7 gives %03h and %03h at W = %0d",
+             hash_set(key, 0), hash_set(key, 1), SET_W);
+  endfunction
+
+  // The example key in both its sets: a second key with the same two sets
+  // finds one way taken in sub-table 0 and goes to sub-table 1.
   task automatic placement_example();
     bit [KEY_W-1:0] first = wash_key(12'd9, 16'd7);
-    bit [KEY_W-1:0] second = '0;
-    if (hash_set(first, 0) != 'h023 || hash_set(first, 1) != 'h04F)
-      $fatal(1, "model hash: group 9 symbol 7 gives %03h and %03h", hash_set(first, 0), hash_set(first, 1));
-    for (int middle = 0; middle < 4096; middle++) begin
-      bit [KEY_W-1:0] key = {2'b00, middle[11:0], middle[11:0] ^ 12'h023};
-      if (key != first && hash_set(key, 0) == 'h023 && hash_set(key, 1) == 'h04F)
-        second = key;
-    end
+    bit [KEY_W-1:0] second;
+    int             set0 = hash_set(first, 0);
+    int             set1 = hash_set(first, 1);
+    used_key[first] = 1;
+    second = key_in_sets(set0, set1);
     void'(push(order_on_key(first, 0, 1000, SUR_POLICY_REJECT_NEW)));
     void'(push(order_on_key(second, 1, 1000, SUR_POLICY_REJECT_NEW)));
     void'(push(order_on_key(second, 0, 1000, SUR_POLICY_REJECT_NEW)));
     void'(push(order_on_key(first, 1, 900, SUR_POLICY_REJECT_NEW)));
     for (int way = 0; way < 2; way++) begin
-      void'(push(make_read(0, 'h023, way, 0, 0)));
-      void'(push(make_read(1, 'h04F, way, 1, 0)));
+      void'(push(make_read(0, set0, way, 0, 0)));
+      void'(push(make_read(1, set1, way, 1, 0)));
     end
     settle();
   endtask
@@ -3071,6 +3137,7 @@ module tb_sur_wsh;
       count = 5000;
     void'($value$plusargs("clear_weight=%d", clear_weight));
     void'($value$plusargs("retire_weight=%d", retire_weight));
+    check_hash_example();
     model_reset();
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -3105,8 +3172,7 @@ module tb_sur_wsh;
       "scrub":       scenario_scrub();
       "random":      scenario_random(count);
       "spread": begin
-        if (WASH_SETS == 4096)
-          placement_example();
+        placement_example();
         groups = 64;
         symbols = 32;
         scenario_random(count);
