@@ -626,10 +626,16 @@ module sur_wot_commit (
   assign wot_token_p11 = (l_new | l_replace) ? spare_token : l_target_token;
   assign wot_orig_token_p11 = l_replace ? l_target_token : {SUR_TOKEN_W{1'b0}};
 
-  // order read: the record as software sees it, with the pending state
+  // Order read: the record as software sees it, with the pending state. A
+  // close leaves the old fields in a FREE record, so such a record reads as
+  // its state and generation alone.
   always @* begin
     l_soft_rec = l_rec;
-    if (l_pend[PEND_VALID]) begin
+    if (l_rec[SUR_ORD_STATE+:SUR_STATE_W] == SUR_ST_FREE) begin
+      l_soft_rec                             = {SUR_ORD_W{1'b0}};
+      l_soft_rec[SUR_ORD_STATE+:SUR_STATE_W] = SUR_ST_FREE;
+      l_soft_rec[SUR_ORD_GEN+:SUR_GEN_W]     = l_rec[SUR_ORD_GEN+:SUR_GEN_W];
+    end else if (l_pend[PEND_VALID]) begin
       l_soft_rec[SUR_ORD_STATE+:SUR_STATE_W] = l_pend[PEND_REPLACE] ? SUR_ST_REPLACE_SENT : SUR_ST_CANCEL_SENT;
       if (l_pend[PEND_REPLACE]) l_soft_rec[SUR_ORD_LINK+:SUR_HANDLE_W] = l_pend[PEND_LINK+:SUR_HANDLE_W];
     end
