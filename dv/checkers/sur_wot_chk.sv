@@ -1,17 +1,25 @@
 // Assertions of the working-order table
 
 module sur_wot_chk #(
-  parameter ORDERS = 32768
+  parameter ORDERS     = 32768,
+  parameter INDEX_SETS = 8192
 ) (
   input        clk,
   input        rst_n,
   input        op_valid_p0,
   input  [4:0] op_kind_p0,
   input  [7:0] op_side_p0,
+  input  [3:0] op_session_p0,
+  input [63:0] op_client_id_p0,
+  input [63:0] op_orig_id_p0,
+  input [51:0] op_sets_p0,
   input        wot_init_done,
   input        wot_fail_p10,
   input  [7:0] wot_reason_p10,
   input        wot_ctl_done,
+  input [511:0] wot_ctl_rdata,
+  input        order_read_p11,
+  input  [2:0] order_read_state,
   input        idx_rd_en,
   input        rec_rd_en,
   input        bus_idx_we,
@@ -138,20 +146,54 @@ module sur_wot_chk #(
   p_reason_known: assert property (@(posedge clk) disable iff (!rst_n)
     !$isunknown({wot_fail_p10, wot_reason_p10, wot_ctl_done}));
 
+  // an ORDER read of a FREE record gives its state and generation alone
+  p_free_read: assert property (@(posedge clk) disable iff (!rst_n)
+    order_read_p11 && order_read_state == 3'd0 |-> wot_ctl_rdata[2:0] == 3'd0 && wot_ctl_rdata[511:20] == '0);
+
+  // Index sets of an order's keys. Set bit j is the parity of the key AND
+  // T[j+67:j], and the index takes the low SET_W bits of the 13-bit sets.
+  localparam SET_W = $clog2(INDEX_SETS);
+  localparam [127:0] HASH_T0 = 128'h243F6A8885A308D313198A2E03707344;
+  localparam [127:0] HASH_T1 = 128'hA4093822299F31D0082EFA98EC4E6C89;
+
+  function automatic [12:0] index_set(input [67:0] key, input [127:0] t);
+    for (int j = 0; j < 13; j++)
+      index_set[j] = ^(key & t[j+:68]);
+  endfunction
+
+  wire [12:0] client_set0 = index_set({op_session_p0, op_client_id_p0}, HASH_T0);
+  wire [12:0] client_set1 = index_set({op_session_p0, op_client_id_p0}, HASH_T1);
+  wire [12:0] orig_set0   = index_set({op_session_p0, op_orig_id_p0}, HASH_T0);
+  wire [12:0] orig_set1   = index_set({op_session_p0, op_orig_id_p0}, HASH_T1);
+
+  p_client_sets: assert property (@(posedge clk) disable iff (!rst_n)
+    order_p0 |-> op_sets_p0[0+:SET_W] == client_set0[SET_W-1:0] && op_sets_p0[13+:SET_W] == client_set1[SET_W-1:0]);
+
+  p_orig_sets: assert property (@(posedge clk) disable iff (!rst_n)
+    order_p0 |-> op_sets_p0[26+:SET_W] == orig_set0[SET_W-1:0] && op_sets_p0[39+:SET_W] == orig_set1[SET_W-1:0]);
+
 endmodule
 
 bind sur_wot sur_wot_chk #(
-  .ORDERS(ORDERS)
+  .ORDERS(ORDERS),
+  .INDEX_SETS(INDEX_SETS)
 ) u_wot_chk (
   .clk(clk),
   .rst_n(rst_n),
   .op_valid_p0(op_valid_p0),
   .op_kind_p0(op_kind_p0),
   .op_side_p0(op_desc_p0[SUR_D_SIDE+:8]),
+  .op_session_p0(op_session_p0),
+  .op_client_id_p0(op_desc_p0[SUR_D_CLORDID+:SUR_CLORDID_W]),
+  .op_orig_id_p0(op_desc_p0[SUR_D_ORIG_ID+:SUR_CLORDID_W]),
+  .op_sets_p0(op_sets_p0),
   .wot_init_done(wot_init_done),
   .wot_fail_p10(wot_fail_p10),
   .wot_reason_p10(wot_reason_p10),
   .wot_ctl_done(wot_ctl_done),
+  .wot_ctl_rdata(wot_ctl_rdata),
+  .order_read_p11(cur_valid[ST_LAST] && cur_kind[ST_LAST*SUR_OP_W+:SUR_OP_W] == SUR_OP_CTL_ORDER_READ),
+  .order_read_state(cur_rec[ST_LAST*SUR_ORD_W+SUR_ORD_STATE+:SUR_STATE_W]),
   .idx_rd_en(idx_rd_en),
   .rec_rd_en(rec_rd_en),
   .bus_idx_we(bus_idx_we),

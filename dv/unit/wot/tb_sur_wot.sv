@@ -30,6 +30,7 @@ module tb_sur_wot;
   reg  [SUR_OP_W-1:0]         op_kind_p0;
   reg  [SUR_SESSION_W-1:0]    op_session_p0;
   reg  [SUR_DESC_KEEP_W-1:0]  op_desc_p0;
+  reg  [SUR_SETS_W-1:0]       op_sets_p0;
   reg  [SUR_TID_W-1:0]        ctl_table_p0;
   reg  [SUR_CTL_ADDR_W-1:0]   ctl_addr_p0;
   reg  [SUR_CTL_DATA_W-1:0]   ctl_data_p0;
@@ -76,6 +77,7 @@ module tb_sur_wot;
     .op_kind_p0(op_kind_p0),
     .op_session_p0(op_session_p0),
     .op_desc_p0(op_desc_p0),
+    .op_sets_p0(op_sets_p0),
     .ctl_table_p0(ctl_table_p0),
     .ctl_addr_p0(ctl_addr_p0),
     .ctl_data_p0(ctl_data_p0),
@@ -152,6 +154,9 @@ module tb_sur_wot;
     // reason given by hand, checked against the model at launch
     bit                check_want;
     bit [7:0]          want;
+    // read data given by hand, checked against the model at launch
+    bit                check_data;
+    bit [SUR_ORD_W-1:0] want_data;
   } op_t;
 
   typedef struct {
@@ -262,31 +267,44 @@ module tb_sur_wot;
   int        take_cycle[ORDERS];
   bit        reject_applied;
 
-  // fold: XOR of the SET_W-bit chunks from bit 0 up, last chunk zero padded
-  function automatic int hash_fold(bit [67:0] key);
-    int value = 0;
-    for (int b = 0; b < KEY_W; b++) begin
-      if (key[b])
-        value ^= 1 << (b % SET_W);
-    end
-    return value;
-  endfunction
+  // Toeplitz hash of the index: set bit j is the parity of the key AND
+  // T[j+KEY_W-1:j], with T0 for sub-table 0 and T1 for sub-table 1
+  localparam bit [127:0] HASH_T0 = 128'h243F6A8885A308D313198A2E03707344;
+  localparam bit [127:0] HASH_T1 = 128'hA4093822299F31D0082EFA98EC4E6C89;
 
-  // rotated fold: chunk i rotated left by i mod SET_W
-  function automatic int hash_rfold(bit [67:0] key);
-    int value = 0;
-    for (int b = 0; b < KEY_W; b++) begin
-      int chunk = b / SET_W;
-      int bit_in_chunk = b % SET_W;
-      if (key[b])
-        value ^= 1 << ((bit_in_chunk + chunk) % SET_W);
+  function automatic int toeplitz(bit [67:0] key, int sub, int width);
+    bit [127:0] t = (sub == 0) ? HASH_T0 : HASH_T1;
+    int         value = 0;
+    for (int j = 0; j < width; j++) begin
+      bit [67:0] row = 68'(t >> j);
+      if (^(key & row))
+        value |= 1 << j;
     end
     return value;
   endfunction
 
   function automatic int bucket(bit [67:0] key, int sub);
-    return (sub == 0) ? hash_fold(key) : hash_rfold(key);
+    return toeplitz(key, sub, SET_W);
   endfunction
+
+  // both sets of both keys of an order at full width, as ingress sends them
+  function automatic bit [SUR_SETS_W-1:0] order_sets(bit [3:0] session, bit [63:0] client_id, bit [63:0] orig_id);
+    bit [SUR_SETS_W-1:0] sets = '0;
+    sets[SUR_SETS_CLIENT +: SUR_INDEX_SET_W]                   = 13'(toeplitz({session, client_id}, 0, 13));
+    sets[SUR_SETS_CLIENT + SUR_INDEX_SET_W +: SUR_INDEX_SET_W] = 13'(toeplitz({session, client_id}, 1, 13));
+    sets[SUR_SETS_ORIG +: SUR_INDEX_SET_W]                     = 13'(toeplitz({session, orig_id}, 0, 13));
+    sets[SUR_SETS_ORIG + SUR_INDEX_SET_W +: SUR_INDEX_SET_W]   = 13'(toeplitz({session, orig_id}, 1, 13));
+    return sets;
+  endfunction
+
+  // the example of the specification, at full width and at this index size
+  task automatic check_hash();
+    bit [67:0] key = {4'd5, 64'h0123_4567_89AB_CDEF};
+    if (toeplitz(key, 0, 13) != 'h0D36 || toeplitz(key, 1, 13) != 'h1913)
+      $fatal(1, "hash of the example key: %h %h, expected 0d36 1913", toeplitz(key, 0, 13), toeplitz(key, 1, 13));
+    if (bucket(key, 0) != ('h0D36 % INDEX_SETS) || bucket(key, 1) != ('h1913 % INDEX_SETS))
+      $fatal(1, "hash of the example key at %0d sets: %h %h", INDEX_SETS, bucket(key, 0), bucket(key, 1));
+  endtask
 
   function automatic bit lookup(bit [67:0] key, output bit [14:0] handle);
     for (int sub = 0; sub < 2; sub++) begin
@@ -369,10 +387,13 @@ module tb_sur_wot;
     $error("model: insert into a full bucket");
   endfunction
 
+  // an ORDER read, which gives only the state and generation of a FREE record
   function automatic bit [SUR_ORD_W-1:0] software_view(record_t r);
     bit [SUR_ORD_W-1:0] data = '0;
     data[SUR_ORD_STATE +: 3]       = r.state;
     data[SUR_ORD_GEN +: 17]        = r.gen;
+    if (r.state == SUR_ST_FREE)
+      return data;
     data[SUR_ORD_SESSION +: 4]     = r.session;
     data[SUR_ORD_SIDE]             = r.sell;
     data[SUR_ORD_SHORT]            = r.short;
@@ -804,6 +825,7 @@ module tb_sur_wot;
     op_kind_p0    <= op.kind;
     op_session_p0 <= op.session;
     op_desc_p0    <= desc;
+    op_sets_p0    <= is_order(op.kind) ? order_sets(op.session, op.client_id, op.orig_id) : '0;
     // a table command's fields stay on the bus until the next command
     if (op.kind >= SUR_OP_CTL_FIRST && op.kind <= SUR_OP_CTL_LAST) begin
       bit [SUR_CTL_DATA_W-1:0] data = '0;
@@ -889,6 +911,9 @@ module tb_sur_wot;
         if (o.check_want && expects[launched].reason != o.want)
           error($sformatf("op %0d: the model gives reason %02h, the scenario %02h", launched,
                           expects[launched].reason, o.want));
+        if (o.check_data && expects[launched].read_data !== o.want_data)
+          error($sformatf("op %0d: the model reads\n  %h\n  the scenario\n  %h", launched,
+                          expects[launched].read_data, o.want_data));
         if (ecc_single_at.exists(launched))
           expects[launched].read_status[1] = 1'b1;
         if (ecc_read_double_at.exists(launched)) begin
@@ -1131,11 +1156,16 @@ module tb_sur_wot;
     ops.push_back(op);
   endtask
 
+  // a random ID whose key hashes to the given pair of sets
   function automatic bit [63:0] id_in_buckets(bit [3:0] session, int set0, int set1);
     bit [63:0] id;
+    int        tries = 0;
     do begin
       id = fresh_id();
-    end while (hash_fold({session, id}) != set0 || hash_rfold({session, id}) != set1);
+      tries++;
+      if (tries > 64 * INDEX_SETS * INDEX_SETS)
+        $fatal(1, "no key of session %0d found in sets %0d and %0d", session, set0, set1);
+    end while (bucket({session, id}, 0) != set0 || bucket({session, id}, 1) != set1);
     return id;
   endfunction
 
@@ -1217,11 +1247,10 @@ module tb_sur_wot;
   // R2: two keys of one bucket pair never claim the same way
   task automatic scenario_bucket_pair();
     for (int distance = 2; distance <= 14; distance++) begin
-      // Both hashes keep the parity of the key, so half the pairs never
-      // occur. We take the pair of a random key.
+      // the pair of a random key
       bit [63:0] seed_id = fresh_id();
-      int set0 = hash_fold({4'd1, seed_id});
-      int set1 = hash_rfold({4'd1, seed_id});
+      int set0 = bucket({4'd1, seed_id}, 0);
+      int set1 = bucket({4'd1, seed_id}, 1);
       bit [63:0] first = id_in_buckets(4'd1, set0, set1);
       bit [63:0] second = id_in_buckets(4'd1, set0, set1);
       after(2, make_new(4'd1, first));
@@ -1370,6 +1399,93 @@ module tb_sur_wot;
       run_ops();
       close_live();
     end
+  endtask
+
+  // A FREE record reads as its state and generation with every other bit
+  // zero, after a cancel ack, after a close with a cancel pending and after a
+  // retire with a cancel pending, and also right behind the close.
+  function automatic op_t free_order(bit [63:0] id);
+    op_t op = make_new(4'd2, id);
+    op.account = 16'd1;
+    op.symbol = 16'd1;
+    op.qty = 100;
+    op.price = 64'd100_000_000;
+    return op;
+  endfunction
+
+  function automatic op_t free_cancel(bit [63:0] id);
+    op_t op = free_order(fresh_id());
+    op.kind = SUR_OP_CANCEL;
+    op.orig_id = id;
+    return op;
+  endfunction
+
+  function automatic op_t free_cancel_ack(bit [14:0] handle, bit [63:0] id, bit [31:0] exec_id);
+    op_t op = blank();
+    op.kind = SUR_OP_EV_CANCEL_ACK;
+    op.token = {17'd0, handle};
+    op.ev_session = 8'd2;
+    op.word2 = id[31:0];
+    op.ev_leaves = 0;
+    op.exec_id = exec_id;
+    op.apply = 1;
+    op.check_want = 1;
+    op.want = SUR_RSN_NONE;
+    return op;
+  endfunction
+
+  function automatic op_t read_free(bit [14:0] handle, bit [16:0] gen);
+    op_t op = make_read(handle);
+    op.check_data = 1;
+    op.want_data = '0;
+    op.want_data[SUR_ORD_GEN +: 17] = gen;
+    return op;
+  endfunction
+
+  task automatic scenario_free_read();
+    bit [63:0] ids[3] = '{64'hC000_0001, 64'hC000_0002, 64'hC000_0003};
+    bit [14:0] handles[3];
+    filler_reads = 0;
+
+    // three orders on handles 0 to 2, the first one with token 0
+    for (int i = 0; i < 3; i++)
+      after(2, with_side(free_order(ids[i]), SUR_SIDE_BUY, SUR_RSN_NONE));
+    settle();
+    run_ops();
+    for (int i = 0; i < 3; i++) begin
+      if (!lookup({4'd2, ids[i]}, handles[i]) || handles[i] != i)
+        error($sformatf("free read: order %0d not on handle %0d", i, i));
+    end
+
+    // the exchange cancels the first order
+    ops.push_back(free_cancel_ack(handles[0], ids[0], 32'd1));
+    after(1, read_free(handles[0], 17'd1));
+    settle();
+    after(1, read_free(handles[0], 17'd1));
+    settle();
+
+    // cancels pending on the other two
+    after(2, with_side(free_cancel(ids[1]), SUR_SIDE_BUY, SUR_RSN_NONE));
+    after(2, with_side(free_cancel(ids[2]), SUR_SIDE_BUY, SUR_RSN_NONE));
+    settle();
+    after(1, make_read(handles[1]));
+    after(1, make_read(handles[2]));
+    settle();
+
+    // a retire of the second order, with its key and generation
+    ops.push_back(make_retire(handles[1], 4'd2, ids[1], 17'd0));
+    settle();
+    after(1, read_free(handles[1], 17'd1));
+    settle();
+
+    // a cancel ack of the third order
+    ops.push_back(free_cancel_ack(handles[2], ids[2], 32'd2));
+    after(1, read_free(handles[2], 17'd1));
+    settle();
+    for (int i = 0; i < 3; i++)
+      after(1, read_free(handles[i], 17'd1));
+    settle();
+    run_ops();
   endtask
 
   task automatic read_key(bit [3:0] session, bit [63:0] id, bit short);
@@ -1797,7 +1913,7 @@ module tb_sur_wot;
       do begin
         id = fresh_id();
       end while (taken({4'd9, id}, 0) != 0);
-      set = hash_rfold({4'd9, id});
+      set = bucket({4'd9, id}, 1);
       inject_bucket(1, set, 3, 13, 60);
       bad_way[1][set][3] = 1;
       after(2, make_index_clear(1, set));
@@ -1832,8 +1948,8 @@ module tb_sur_wot;
     bit [63:0] id = fresh_id();
     bit [67:0] key = {4'd6, id};
     bit [14:0] h;
-    int        set0 = hash_fold(key);
-    int        set1 = hash_rfold(key);
+    int        set0 = bucket(key, 0);
+    int        set1 = bucket(key, 1);
     int        expected[bit [20:0]];
     filler_reads = 0;
     after(2, make_new(4'd6, id));
@@ -1931,7 +2047,7 @@ module tb_sur_wot;
     // a double-bit error stays, found again on every lap
     do begin
       probe = fresh_id();
-    end while (hash_fold({4'd7, probe}) != 3 % INDEX_SETS);
+    end while (bucket({4'd7, probe}, 0) != 3 % INDEX_SETS);
     inject_bucket(0, 3 % INDEX_SETS, 1, 5, 50);
     scrub_laps(2);
     if (!reports_at.exists({index_addr(0, 3 % INDEX_SETS), SUR_TID_INDEX, 1'b1})
@@ -1959,7 +2075,7 @@ module tb_sur_wot;
   task automatic run_ecc();
     bit [63:0] id = fresh_id();
     bit [63:0] other = fresh_id();
-    int        set0 = hash_fold({4'd6, id});
+    int        set0 = bucket({4'd6, id}, 0);
     int        handle_bank0 = bank_of(0, $clog2(ORDERS));
     int        handle_bank1 = bank_of(1, $clog2(ORDERS));
     filler_reads = 0;
@@ -2181,6 +2297,7 @@ module tb_sur_wot;
     op_kind_p0 = 0;
     op_session_p0 = 0;
     op_desc_p0 = 0;
+    op_sets_p0 = 0;
     ctl_addr_p0 = 0;
     ctl_table_p0 = 0;
     ctl_data_p0 = 0;
@@ -2189,6 +2306,7 @@ module tb_sur_wot;
     ari_notional_p9 = 0;
     vdt_commit_p11 = 0;
     rst_n = 0;
+    check_hash();
     if (!$value$plusargs("scenario=%s", scenario))
       scenario = "random";
     table_writes = $test$plusargs("table_writes");
@@ -2217,6 +2335,7 @@ module tb_sur_wot;
       "scrub":              scenario_scrub();
       "short_sale":         scenario_short_sale();
       "cancel_reject":      scenario_cancel_reject();
+      "free_read":          scenario_free_read();
       default:              $fatal(1, "unknown scenario %s", scenario);
     endcase
     run_ops();

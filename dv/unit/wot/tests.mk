@@ -133,3 +133,11 @@ wot_cancel_reject_TOP := tb_sur_wot
 wot_cancel_reject_C :=
 wot_cancel_reject_ARGS := +scenario=cancel_reject
 wot_cancel_reject_SEEDS := 1
+
+# ORDER reads of FREE records after a close and a retire
+TESTS += wot_free_read
+wot_free_read_FILES := dv/unit/wot/wot.f
+wot_free_read_TOP := tb_sur_wot
+wot_free_read_C :=
+wot_free_read_ARGS := +scenario=free_read
+wot_free_read_SEEDS := 1

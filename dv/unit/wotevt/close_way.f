@@ -31,5 +31,6 @@ rtl/sur_wot.v
 dv/checkers/sur_tbl_chk.sv
 dv/checkers/sur_fifo_chk.sv
 dv/checkers/sur_ecc_merge_chk.sv
+dv/checkers/sur_wot_chk.sv
 dv/checkers/sur_wot_free_chk.sv
 dv/unit/wotevt/tb_wotevt_close_way.sv

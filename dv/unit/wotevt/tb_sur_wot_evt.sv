@@ -30,6 +30,7 @@ module tb_sur_wot_evt;
   logic [SUR_OP_W-1:0]         op_kind_p0;
   logic [SUR_SESSION_W-1:0]    op_session_p0;
   logic [SUR_DESC_KEEP_W-1:0]  op_desc_p0;
+  logic [SUR_SETS_W-1:0]       op_sets_p0;
   logic [SUR_TID_W-1:0]        ctl_table_p0;
   logic [SUR_CTL_ADDR_W-1:0]   ctl_addr_p0;
   logic [SUR_CTL_DATA_W-1:0]   ctl_data_p0;
@@ -76,6 +77,7 @@ module tb_sur_wot_evt;
     .op_kind_p0         (op_kind_p0),
     .op_session_p0      (op_session_p0),
     .op_desc_p0         (op_desc_p0),
+    .op_sets_p0         (op_sets_p0),
     .ctl_table_p0       (ctl_table_p0),
     .ctl_addr_p0        (ctl_addr_p0),
     .ctl_data_p0        (ctl_data_p0),
@@ -355,6 +357,42 @@ module tb_sur_wot_evt;
     set.id[set.next] = id;
     set.next = (set.next + 1) % SUR_EXECID_WAYS;
     s.filter[f] = set;
+  endfunction
+
+  // Toeplitz hash of the index: set bit j is the parity of the key AND
+  // T[j+67:j], with T0 for sub-table 0 and T1 for sub-table 1
+  localparam bit [127:0] HASH_T0 = 128'h243F6A8885A308D313198A2E03707344;
+  localparam bit [127:0] HASH_T1 = 128'hA4093822299F31D0082EFA98EC4E6C89;
+
+  function automatic int toeplitz(bit [67:0] key, int sub, int width);
+    bit [127:0] t = (sub == 0) ? HASH_T0 : HASH_T1;
+    int         value = 0;
+    for (int j = 0; j < width; j++) begin
+      bit [67:0] row = 68'(t >> j);
+      if (^(key & row))
+        value |= 1 << j;
+    end
+    return value;
+  endfunction
+
+  // both sets of both keys of an order at full width, as ingress sends them
+  function automatic bit [SUR_SETS_W-1:0] order_sets(bit [3:0] session, bit [63:0] client_id, bit [63:0] orig_id);
+    bit [SUR_SETS_W-1:0] sets = '0;
+    sets[SUR_SETS_CLIENT +: SUR_INDEX_SET_W]                   = 13'(toeplitz({session, client_id}, 0, 13));
+    sets[SUR_SETS_CLIENT + SUR_INDEX_SET_W +: SUR_INDEX_SET_W] = 13'(toeplitz({session, client_id}, 1, 13));
+    sets[SUR_SETS_ORIG +: SUR_INDEX_SET_W]                     = 13'(toeplitz({session, orig_id}, 0, 13));
+    sets[SUR_SETS_ORIG + SUR_INDEX_SET_W +: SUR_INDEX_SET_W]   = 13'(toeplitz({session, orig_id}, 1, 13));
+    return sets;
+  endfunction
+
+  // the example of the specification, at full width and at this index size
+  function automatic void check_hash();
+    bit [67:0] key = {4'd5, 64'h0123_4567_89AB_CDEF};
+    if (toeplitz(key, 0, 13) != 'h0D36 || toeplitz(key, 1, 13) != 'h1913)
+      $fatal(1, "hash of the example key: %h %h, expected 0d36 1913", toeplitz(key, 0, 13), toeplitz(key, 1, 13));
+    if (toeplitz(key, 0, $clog2(INDEX_SETS)) != ('h0D36 % INDEX_SETS)
+        || toeplitz(key, 1, $clog2(INDEX_SETS)) != ('h1913 % INDEX_SETS))
+      $fatal(1, "hash of the example key at %0d sets", INDEX_SETS);
   endfunction
 
   function automatic bit [67:0] key_of(int session, bit [63:0] clordid);
@@ -786,6 +824,7 @@ module tb_sur_wot_evt;
     op_kind_p0 = SUR_OP_NONE;
     op_session_p0 = '0;
     op_desc_p0 = '0;
+    op_sets_p0 = '0;
     ctl_addr_p0 = '0;
     ctl_table_p0 = '0;
     ctl_data_p0 = '0;
@@ -832,6 +871,7 @@ module tb_sur_wot_evt;
       op_session_p0 = op.beat[SUR_E_SESSION +: SUR_SESSION_W];
       op_desc_p0 = '0;
       op_desc_p0[255:0] = op.beat;
+      op_sets_p0 = '0;
       if (inserts(op.kind) && poisoned.exists(fold(op.beat[SUR_E_EXEC_ID +: 32])))
         xid_reports_expected++;
       if (inserts(op.kind)) begin
@@ -842,6 +882,7 @@ module tb_sur_wot_evt;
     end else begin
       op_session_p0 = 4'(op.session);
       op_desc_p0 = order_desc(op);
+      op_sets_p0 = order_sets(4'(op.session), op_desc_p0[SUR_D_CLORDID +: 64], op_desc_p0[SUR_D_ORIG_ID +: 64]);
     end
     op_valid_p0 = 1'b1;
     op_kind_p0 = op.kind;
@@ -1655,6 +1696,7 @@ module tb_sur_wot_evt;
     last_order_cycle = -10;
     hold = 1'b0;
     stall_q = 1'b0;
+    check_hash();
     drive_idle();
     vdt_commit_p11 = 1'b0;
     ari_price_p9 = '0;

@@ -17,6 +17,7 @@ module tb_wotevt_close_way;
   logic [SUR_OP_W-1:0]        op_kind_p0;
   logic [SUR_SESSION_W-1:0]   op_session_p0;
   logic [SUR_DESC_KEEP_W-1:0] op_desc_p0;
+  logic [SUR_SETS_W-1:0]      op_sets_p0;
   logic [SUR_TID_W-1:0]       ctl_table_p0;
   logic [SUR_CTL_ADDR_W-1:0]  ctl_addr_p0;
   logic [SUR_CTL_DATA_W-1:0]  ctl_data_p0;
@@ -62,6 +63,7 @@ module tb_wotevt_close_way;
     .op_kind_p0         (op_kind_p0),
     .op_session_p0      (op_session_p0),
     .op_desc_p0         (op_desc_p0),
+    .op_sets_p0         (op_sets_p0),
     .ctl_table_p0       (ctl_table_p0),
     .ctl_addr_p0        (ctl_addr_p0),
     .ctl_data_p0        (ctl_data_p0),
@@ -99,19 +101,44 @@ module tb_wotevt_close_way;
     .wot_ecc_addr       (wot_ecc_addr)
   );
 
-  // key to bucket, the same hash as the unit's
-  logic [KEY_W-1:0] probe_key;
-  logic [SET_W-1:0] probe_set0;
-  logic [SET_W-1:0] probe_set1;
+  // Toeplitz hash of the index: set bit j is the parity of the key AND
+  // T[j+KEY_W-1:j], with T0 for sub-table 0 and T1 for sub-table 1
+  localparam bit [127:0] HASH_T0 = 128'h243F6A8885A308D313198A2E03707344;
+  localparam bit [127:0] HASH_T1 = 128'hA4093822299F31D0082EFA98EC4E6C89;
 
-  sur_hash #(
-    .KEY_W (KEY_W),
-    .SET_W (SET_W)
-  ) u_probe (
-    .key  (probe_key),
-    .set0 (probe_set0),
-    .set1 (probe_set1)
-  );
+  function automatic int toeplitz(logic [KEY_W-1:0] key, int sub, int width);
+    logic [127:0] t = (sub == 0) ? HASH_T0 : HASH_T1;
+    int           value = 0;
+    for (int j = 0; j < width; j++) begin
+      logic [KEY_W-1:0] row = KEY_W'(t >> j);
+      if (^(key & row))
+        value |= 1 << j;
+    end
+    return value;
+  endfunction
+
+  // both sets of both keys of an order at full width, as ingress sends them
+  function automatic logic [SUR_SETS_W-1:0] order_sets(logic [SUR_OP_W-1:0] kind, logic [SUR_DESC_KEEP_W-1:0] desc);
+    logic [SUR_SETS_W-1:0] sets = '0;
+    logic [KEY_W-1:0]      client = {4'd1, desc[SUR_D_CLORDID+:64]};
+    logic [KEY_W-1:0]      orig = {4'd1, desc[SUR_D_ORIG_ID+:64]};
+    if (kind != SUR_OP_NEW && kind != SUR_OP_CANCEL && kind != SUR_OP_REPLACE)
+      return sets;
+    sets[SUR_SETS_CLIENT+:SUR_INDEX_SET_W]                 = 13'(toeplitz(client, 0, 13));
+    sets[SUR_SETS_CLIENT+SUR_INDEX_SET_W+:SUR_INDEX_SET_W] = 13'(toeplitz(client, 1, 13));
+    sets[SUR_SETS_ORIG+:SUR_INDEX_SET_W]                   = 13'(toeplitz(orig, 0, 13));
+    sets[SUR_SETS_ORIG+SUR_INDEX_SET_W+:SUR_INDEX_SET_W]   = 13'(toeplitz(orig, 1, 13));
+    return sets;
+  endfunction
+
+  // the example of the specification, at full width and at this index size
+  function automatic void check_hash();
+    logic [KEY_W-1:0] key = {4'd5, 64'h0123_4567_89AB_CDEF};
+    if (toeplitz(key, 0, 13) != 'h0D36 || toeplitz(key, 1, 13) != 'h1913)
+      $fatal(1, "hash of the example key: %h %h, expected 0d36 1913", toeplitz(key, 0, 13), toeplitz(key, 1, 13));
+    if (toeplitz(key, 0, SET_W) != ('h0D36 % INDEX_SETS) || toeplitz(key, 1, SET_W) != ('h1913 % INDEX_SETS))
+      $fatal(1, "hash of the example key at %0d sets", INDEX_SETS);
+  endfunction
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -144,6 +171,7 @@ module tb_wotevt_close_way;
     op_kind_p0    = SUR_OP_NONE;
     op_session_p0 = '0;
     op_desc_p0    = '0;
+    op_sets_p0    = '0;
     ctl_table_p0  = '0;
     ctl_addr_p0   = '0;
     ctl_data_p0   = '0;
@@ -174,6 +202,7 @@ module tb_wotevt_close_way;
     op_kind_p0    = kind;
     op_session_p0 = 4'd1;
     op_desc_p0    = desc;
+    op_sets_p0    = order_sets(kind, desc);
     ctl_table_p0  = table_id;
     ctl_addr_p0   = address;
     @(negedge clk);
@@ -195,6 +224,7 @@ module tb_wotevt_close_way;
     op_kind_p0    = kind;
     op_session_p0 = 4'd1;
     op_desc_p0    = desc;
+    op_sets_p0    = order_sets(kind, desc);
     ctl_table_p0  = '0;
     ctl_addr_p0   = '0;
   endtask
@@ -247,21 +277,15 @@ module tb_wotevt_close_way;
 
     // a second key in the first one's sub-table 0 bucket
     first_id  = 64'h0000_0000_0000_1000;
-    probe_key = {4'd1, first_id};
-    #1;
-    bucket    = probe_set0;
+    bucket    = SET_W'(toeplitz({4'd1, first_id}, 0, SET_W));
     second_id = first_id;
     do begin
       second_id++;
-      probe_key = {4'd1, second_id};
-      #1;
-    end while (probe_set0 != bucket);
+    end while (toeplitz({4'd1, second_id}, 0, SET_W) != bucket);
     third_id = second_id;
     do begin
       third_id++;
-      probe_key = {4'd1, third_id};
-      #1;
-    end while (probe_set0 != bucket);
+    end while (toeplitz({4'd1, third_id}, 0, SET_W) != bucket);
     $display("ids %h, %h and %h share sub-table 0 set %0d", first_id, second_id, third_id, bucket);
 
     // the first order takes sub-table 0, way 0 of its empty bucket
@@ -360,6 +384,7 @@ module tb_wotevt_close_way;
   string scenario;
 
   initial begin
+    check_hash();
     idle();
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
