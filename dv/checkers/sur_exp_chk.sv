@@ -1,10 +1,24 @@
 // Assertions bound into sur_exp and its helpers
 
-module sur_exp_chk (
+module sur_exp_chk #(
+  parameter KEY_W = 28,
+  parameter SET_W = 14
+) (
   input              clk,
   input              rst_n,
   input              op_valid_p0,
   input [4:0]        op_kind_p0,
+  input [KEY_W-1:0]  key_p0,
+  input [SET_W-1:0]  set0_p0,
+  input [SET_W-1:0]  set1_p0,
+  input              report_p4,
+  input [KEY_W-1:0]  event_key_p4,
+  input [SET_W-1:0]  event_set0_p4,
+  input [SET_W-1:0]  event_set1_p4,
+  input              pos_read_valid,
+  input [KEY_W-1:0]  pos_read_key,
+  input [SET_W-1:0]  pos_read_set0,
+  input [SET_W-1:0]  pos_read_set1,
   input              vdt_commit_p11,
   input              exp_fail_p10,
   input [7:0]        exp_reason_p10,
@@ -25,6 +39,22 @@ module sur_exp_chk (
 
   localparam CTL_DELAY = SUR_P_COMMIT;
 
+  // Toeplitz matrices of sub-tables 0 and 1
+  localparam [127:0] HASH_T0 = 128'h243F6A8885A308D313198A2E03707344;
+  localparam [127:0] HASH_T1 = 128'hA4093822299F31D0082EFA98EC4E6C89;
+
+  // set bit j is the parity of the key AND T[j+KEY_W-1:j]
+  function automatic [SET_W-1:0] toeplitz(input [KEY_W-1:0] key, input [127:0] matrix);
+    for (int j = 0; j < SET_W; j++)
+      toeplitz[j] = ^(key & matrix[j +: KEY_W]);
+  endfunction
+
+  wire pos_key_p0 = op_valid_p0 & ((op_kind_p0 == SUR_OP_NEW)
+                                 | (op_kind_p0 == SUR_OP_REPLACE)
+                                 | (op_kind_p0 == SUR_OP_CTL_POS_READ)
+                                 | (op_kind_p0 == SUR_OP_CTL_POS_WRITE)
+                                 | (op_kind_p0 == SUR_OP_CTL_LOCATE));
+
   reg [CTL_DELAY:1] control_q;
 
   wire control_p0 = op_valid_p0 & ((op_kind_p0 == SUR_OP_CTL_EXP_READ)
@@ -39,6 +69,19 @@ module sur_exp_chk (
     else
       control_q <= {control_q[CTL_DELAY-1:1], control_p0};
   end
+
+  // position sets: an order or table command at P0, an event's key at P4,
+  // and the pair handed to the position table at its read
+  a_sets_p0: assert property (@(posedge clk) disable iff (!rst_n)
+    pos_key_p0 |-> (set0_p0 == toeplitz(key_p0, HASH_T0) && set1_p0 == toeplitz(key_p0, HASH_T1)));
+
+  a_sets_event_p4: assert property (@(posedge clk) disable iff (!rst_n)
+    report_p4 |-> (event_set0_p4 == toeplitz(event_key_p4, HASH_T0)
+                   && event_set1_p4 == toeplitz(event_key_p4, HASH_T1)));
+
+  a_sets_read: assert property (@(posedge clk) disable iff (!rst_n)
+    pos_read_valid |-> (pos_read_set0 == toeplitz(pos_read_key, HASH_T0)
+                        && pos_read_set1 == toeplitz(pos_read_key, HASH_T1)));
 
   // decision outputs
   a_fail_reason: assert property (@(posedge clk) disable iff (!rst_n)
@@ -107,11 +150,25 @@ module sur_exp_table_chk #(
 
 endmodule
 
-bind sur_exp sur_exp_chk u_exp_chk (
+bind sur_exp sur_exp_chk #(
+  .KEY_W(KEY_W),
+  .SET_W(SET_W)
+) u_exp_chk (
   .clk(clk),
   .rst_n(rst_n),
   .op_valid_p0(op_valid_p0),
   .op_kind_p0(op_kind_p0),
+  .key_p0(key_p0),
+  .set0_p0(set0_p0),
+  .set1_p0(set1_p0),
+  .report_p4(report_p4),
+  .event_key_p4(event_key_p4),
+  .event_set0_p4(event_set0_p4),
+  .event_set1_p4(event_set1_p4),
+  .pos_read_valid(u_pos.read_valid),
+  .pos_read_key(u_pos.read_key),
+  .pos_read_set0(u_pos.read_set0),
+  .pos_read_set1(u_pos.read_set1),
   .vdt_commit_p11(vdt_commit_p11),
   .exp_fail_p10(exp_fail_p10),
   .exp_reason_p10(exp_reason_p10),

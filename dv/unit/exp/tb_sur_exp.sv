@@ -215,6 +215,7 @@ module tb_sur_exp;
   logic signed [127:0] t_net [int];
   longint       t_locate [int];
   int           event_count [string];
+  int           pos_found_reads;
 
   // words holding an injected error: 0 clean, 1 single, 2 double
   int           bad_exp [ACCOUNTS];
@@ -256,29 +257,29 @@ module tb_sur_exp;
     return (int'(symbol[SUR_SYM_W-1:0]) << SUR_ACCT_W) | int'(account[SUR_ACCT_W-1:0]);
   endfunction
 
-  // sub-table 0: XOR of the SET_W-bit chunks of the key
-  function automatic int fold(int key);
-    int result = 0;
-    for (int b = 0; b < KEY_W; b += SET_W)
-      result ^= (key >> b) & (POS_SETS - 1);
-    return result;
+  // Toeplitz matrices of the two sub-tables
+  localparam logic [127:0] HASH_T [2] = '{128'h243F6A8885A308D313198A2E03707344,
+                                          128'hA4093822299F31D0082EFA98EC4E6C89};
+
+  // set bit j: parity of the key AND T[j+KEY_W-1:j]
+  function automatic int hash_at(int key, bit sub, int width);
+    logic [KEY_W-1:0] bits = KEY_W'(key);
+    int set = 0;
+    for (int j = 0; j < width; j++)
+      set |= int'(^(bits & HASH_T[sub][j +: KEY_W])) << j;
+    return set;
   endfunction
 
-  // sub-table 1: chunk i rotated left by i mod SET_W
-  function automatic int rfold(int key);
-    int result = 0;
-    int index = 0;
-    for (int b = 0; b < KEY_W; b += SET_W) begin
-      int chunk = (key >> b) & (POS_SETS - 1);
-      int turn = index % SET_W;
-      result ^= ((chunk << turn) | (chunk >> (SET_W - turn))) & (POS_SETS - 1);
-      index++;
-    end
-    return result;
+  function automatic int hash0(int key);
+    return hash_at(key, 1'b0, SET_W);
+  endfunction
+
+  function automatic int hash1(int key);
+    return hash_at(key, 1'b1, SET_W);
   endfunction
 
   function automatic int set_of(int key, bit sub);
-    return sub ? rfold(key) : fold(key);
+    return hash_at(key, sub, SET_W);
   endfunction
 
   function automatic bit account_ok(op_t op);
@@ -307,7 +308,7 @@ module tb_sur_exp;
     key = key_of(op.account, op.symbol);
     if (bad_exp[account] == 2)
       return SUR_RSN_ECC;
-    if (symbol_ok(op) && (bad_pos[0][fold(key)] == 2 || bad_pos[1][rfold(key)] == 2))
+    if (symbol_ok(op) && (bad_pos[0][hash0(key)] == 2 || bad_pos[1][hash1(key)] == 2))
       return SUR_RSN_ECC;
     if (m_working[account] > 0 && m_group[account] != op.group)
       return SUR_RSN_GROUP_MOVE;
@@ -337,7 +338,7 @@ module tb_sur_exp;
       return SUR_RSN_LOCATE;
     if (!op.buy && !op.short && op.long_sale && net - (open_sell - open_short) - qty < 0)
       return SUR_RSN_LONG_SALE;
-    if (!found && m_taken[0][fold(key)] == SUR_POS_WAYS && m_taken[1][rfold(key)] == SUR_POS_WAYS)
+    if (!found && m_taken[0][hash0(key)] == SUR_POS_WAYS && m_taken[1][hash1(key)] == SUR_POS_WAYS)
       return SUR_RSN_POSITION_FULL;
     return SUR_RSN_NONE;
   endfunction
@@ -384,7 +385,7 @@ module tb_sur_exp;
     if (r.symbol >= SYMBOLS)
       return 1'b0;
     key = key_of(r.account, r.symbol);
-    return bad_pos[0][fold(key)] == 2 || bad_pos[1][rfold(key)] == 2;
+    return bad_pos[0][hash0(key)] == 2 || bad_pos[1][hash1(key)] == 2;
   endfunction
 
   // a locate plus a delta, held at the ends of its range
@@ -621,7 +622,7 @@ module tb_sur_exp;
       return;
     key = key_of(op.account, op.symbol);
     if (!m_pos.exists(key)) begin
-      sub = m_taken[1][rfold(key)] < m_taken[0][fold(key)];
+      sub = m_taken[1][hash1(key)] < m_taken[0][hash0(key)];
       if (m_taken[sub][set_of(key, sub)] >= SUR_POS_WAYS)
         fail($sformatf("model: order on full key %07h committed", key));
       m_taken[sub][set_of(key, sub)]++;
@@ -819,10 +820,10 @@ module tb_sur_exp;
          || is_report(op.kind))
         && symbol_ok(op)) begin
       key = key_of(op.account, op.symbol);
-      if (dut.u_pos.read_valid !== 1'b1 || dut.u_pos.read_set0 !== fold(key)
-          || dut.u_pos.read_set1 !== rfold(key))
+      if (dut.u_pos.read_valid !== 1'b1 || dut.u_pos.read_set0 !== hash0(key)
+          || dut.u_pos.read_set1 !== hash1(key))
         fail($sformatf("op %0d key %07h: sets %0h %0h read, expected %0h %0h", id, key,
-                       dut.u_pos.read_set0, dut.u_pos.read_set1, fold(key), rfold(key)));
+                       dut.u_pos.read_set0, dut.u_pos.read_set1, hash0(key), hash1(key)));
       for (int s = 0; s < 2; s++) begin
         ops[id].read_pos[s] = bad_pos[s][set_of(key, s)];
         if (bad_pos[s][set_of(key, s)] != 0)
@@ -915,8 +916,8 @@ module tb_sur_exp;
       end else begin
         expected_status[2] = 1'b1;
       end
-      double = bad_pos[0][fold(key)] == 2 || bad_pos[1][rfold(key)] == 2;
-      single = bad_pos[0][fold(key)] == 1 || bad_pos[1][rfold(key)] == 1;
+      double = bad_pos[0][hash0(key)] == 2 || bad_pos[1][hash1(key)] == 2;
+      single = bad_pos[0][hash0(key)] == 1 || bad_pos[1][hash1(key)] == 1;
       expected_status[0] = double;
       expected_status[1] = single;
     end
@@ -925,6 +926,8 @@ module tb_sur_exp;
     if (expected_status[0] && op.kind == SUR_OP_CTL_POS_READ) begin
       expected_status[2] = exp_ctl_status[2];
     end
+    if (op.kind == SUR_OP_CTL_POS_READ && exp_ctl_status === 4'b0000)
+      pos_found_reads++;
     if (exp_ctl_status !== expected_status)
       fail($sformatf("op %0d kind %0d account %0d symbol %0d: status %b, expected %b", id,
                      op.kind, op.account, op.symbol, exp_ctl_status, expected_status));
@@ -1199,9 +1202,9 @@ module tb_sur_exp;
     end
   endtask
 
-  // Both hashes are XOR-linear in the key, so the keys that share the
-  // candidate sets of a key k are k XOR the kernel of the hash. We find a
-  // kernel basis over the key bits that name valid accounts and symbols.
+  // Both hashes are linear over GF(2), so the keys that share the candidate
+  // sets of a key k are k XOR the kernel of the hash. We find a kernel basis
+  // over the key bits that name valid accounts and symbols.
   function automatic void hash_kernel(int which, ref int basis[$]);
     int pivot [int];
     int pivot_combo [int];
@@ -1213,9 +1216,9 @@ module tb_sur_exp;
       if (p < SUR_ACCT_W && p >= ACCOUNT_AW)
         continue;
       case (which)
-        0: vector = fold(1 << p);
-        1: vector = rfold(1 << p);
-        default: vector = (fold(1 << p) << SET_W) | rfold(1 << p);
+        0: vector = hash0(1 << p);
+        1: vector = hash1(1 << p);
+        default: vector = (hash0(1 << p) << SET_W) | hash1(1 << p);
       endcase
       combo = 1 << p;
       while (vector != 0) begin
@@ -1276,6 +1279,12 @@ module tb_sur_exp;
       for (int k = 0; k < 3; k++) begin
         group.push_back(seed_key ^ kernel_pick(first));
         group.push_back(seed_key ^ kernel_pick(second));
+      end
+      foreach (group[k]) begin
+        if (k < 2 * SUR_POS_WAYS + 2 && (hash0(group[k]) != hash0(seed_key) || hash1(group[k]) != hash1(seed_key)))
+          fail($sformatf("set_share: key %07h does not share both sets of %07h", group[k], seed_key));
+        if (k >= 2 * SUR_POS_WAYS + 2 && hash0(group[k]) != hash0(seed_key) && hash1(group[k]) != hash1(seed_key))
+          fail($sformatf("set_share: key %07h shares no set of %07h", group[k], seed_key));
       end
       group.shuffle();
       foreach (group[k]) begin
@@ -1468,12 +1477,12 @@ module tb_sur_exp;
     single_full = 0;
     placed = 0;
     foreach (keys[k]) begin
-      if (!single_taken.exists(fold(k)))
-        single_taken[fold(k)] = 0;
-      if (single_taken[fold(k)] >= 2 * SUR_POS_WAYS)
+      if (!single_taken.exists(hash0(k)))
+        single_taken[hash0(k)] = 0;
+      if (single_taken[hash0(k)] >= 2 * SUR_POS_WAYS)
         single_full++;
       else
-        single_taken[fold(k)]++;
+        single_taken[hash0(k)]++;
     end
     foreach (keys[k])
       if (m_pos.exists(k))
@@ -1503,13 +1512,8 @@ module tb_sur_exp;
       if (seen.exists(key))
         continue;
       seen[key] = 1;
-      f = 0;
-      r = 0;
-      for (int b = 0, i = 0; b < KEY_W; b += 14, i++) begin
-        int chunk = (key >> b) & (FULL_SETS - 1);
-        f ^= chunk;
-        r ^= ((chunk << (i % 14)) | (chunk >> (14 - i % 14))) & (FULL_SETS - 1);
-      end
+      f = hash_at(key, 1'b0, $clog2(FULL_SETS));
+      r = hash_at(key, 1'b1, $clog2(FULL_SETS));
       if (!taken0.exists(f)) taken0[f] = 0;
       if (!taken1.exists(r)) taken1[r] = 0;
       if (!single.exists(f)) single[f] = 0;
@@ -1569,6 +1573,67 @@ module tb_sur_exp;
       fail($sformatf("%0d of %0d orders passed, %0d rejected", reason_count[SUR_RSN_NONE], count, rejected));
     if (m_pos.size() != count)
       fail($sformatf("%0d positions held, expected %0d", m_pos.size(), count));
+  endtask
+
+  // Dense keys: every pair of accounts 1..A and symbols 1..S, A x S the
+  // nominal half load of the table, opened in account-major or symbol-major
+  // order. None may be refused and every one must be found by a read.
+  task automatic run_dense(string major);
+    op_t op;
+    int half_load;
+    int accounts;
+    int symbols;
+    int outer;
+    int inner;
+    int found_before;
+    int first_order;
+    int refused;
+    half_load = POS_SETS * SUR_POS_WAYS;
+    accounts = 1 << ((SET_W + 3) / 2);
+    symbols = half_load / accounts;
+    if (accounts >= ACCOUNTS || symbols >= SYMBOLS || !(major inside {"account", "symbol"})) begin
+      fail($sformatf("dense: no block of %0d x %0d pairs in %0d accounts and %0d symbols, %s-major",
+                     accounts, symbols, ACCOUNTS, SYMBOLS, major));
+      return;
+    end
+    outer = major == "account" ? accounts : symbols;
+    inner = major == "account" ? symbols : accounts;
+
+    first_order = ops.size();
+    for (int o = 1; o <= outer; o++)
+      for (int i = 1; i <= inner; i++) begin
+        wait_room();
+        op = blank_op();
+        op.account = major == "account" ? o : i;
+        op.symbol = major == "account" ? i : o;
+        op.qty = 1 + (o + i) % 50;
+        op.notional = op.qty * 10;
+        push_op(op);
+      end
+    drain();
+    refused = 0;
+    for (int id = first_order; id < ops.size(); id++)
+      if (ops[id].reason == SUR_RSN_POSITION_FULL)
+        refused++;
+
+    found_before = pos_found_reads;
+    for (int a = 1; a <= accounts; a++)
+      for (int y = 1; y <= symbols; y++)
+        push_read(SUR_OP_CTL_POS_READ, a, y);
+    drain();
+
+    $display("dense: %0d accounts x %0d symbols, %s-major, in 2 x %0d sets x %0d ways: %0d placed, %0d refused as position full (%0d on the model), %0d found by a read",
+             accounts, symbols, major, POS_SETS, SUR_POS_WAYS, m_pos.size(), refused,
+             reason_count[SUR_RSN_POSITION_FULL], pos_found_reads - found_before);
+    if (refused != 0 || reason_count[SUR_RSN_POSITION_FULL] != 0 || reason_count[SUR_RSN_NONE] != half_load)
+      fail($sformatf("dense: %0d of %0d orders refused as position full, %0d on the model", refused, half_load,
+                     reason_count[SUR_RSN_POSITION_FULL]));
+    for (int a = 1; a <= accounts; a++)
+      for (int y = 1; y <= symbols; y++)
+        if (!m_pos.exists(key_of(a, y)))
+          fail($sformatf("dense: account %0d symbol %0d holds no position", a, y));
+    if (pos_found_reads - found_before != half_load)
+      fail($sformatf("dense: %0d of %0d pairs found by a read", pos_found_reads - found_before, half_load));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1832,7 +1897,7 @@ module tb_sur_exp;
         key = key_of(account, symbol);
         sub = $urandom_range(0, 1);
         tries++;
-      end while (tries < 10000 && (bad_exp[account] != 0 || bad_pos[0][fold(key)] != 0 || bad_pos[1][rfold(key)] != 0));
+      end while (tries < 10000 && (bad_exp[account] != 0 || bad_pos[0][hash0(key)] != 0 || bad_pos[1][hash1(key)] != 0));
       if (tries == 10000) begin
         fail($sformatf("ev_ecc: no clean account and sets left after %0d rounds", r));
         return;
@@ -1935,8 +2000,8 @@ module tb_sur_exp;
     int key;
     for (int symbol = 100; symbol < SYMBOLS; symbol++) begin
       key = key_of(account, symbol);
-      if (!m_pos.exists(key) && m_taken[0][fold(key)] == 0 && m_taken[1][rfold(key)] == 0
-          && bad_pos[0][fold(key)] == 0 && bad_pos[1][rfold(key)] == 0)
+      if (!m_pos.exists(key) && m_taken[0][hash0(key)] == 0 && m_taken[1][hash1(key)] == 0
+          && bad_pos[0][hash0(key)] == 0 && bad_pos[1][hash1(key)] == 0)
         return symbol;
     end
     fail($sformatf("no symbol of account %0d has both position sets empty", account));
@@ -1975,9 +2040,9 @@ module tb_sur_exp;
     other = key_of(account, 0);
     for (int s = 0; s < 64; s++) begin
       other = key_of(account, s);
-      if (fold(other) != fold(key_of(account, symbol)) && rfold(other) != rfold(key_of(account, symbol))
-          && bad_pos[0][fold(other)] == 0 && bad_pos[1][rfold(other)] == 0
-          && (m_pos.exists(other) || m_taken[0][fold(other)] < SUR_POS_WAYS || m_taken[1][rfold(other)] < SUR_POS_WAYS))
+      if (hash0(other) != hash0(key_of(account, symbol)) && hash1(other) != hash1(key_of(account, symbol))
+          && bad_pos[0][hash0(other)] == 0 && bad_pos[1][hash1(other)] == 0
+          && (m_pos.exists(other) || m_taken[0][hash0(other)] < SUR_POS_WAYS || m_taken[1][hash1(other)] < SUR_POS_WAYS))
         break;
     end
     op = side_order(account, other >> SUR_ACCT_W, 1, 1, 1'b0);
@@ -2126,7 +2191,7 @@ module tb_sur_exp;
     symbol = fresh_symbol(account);
     key = key_of(account, symbol);
     hold = 1'b1;
-    inject_pos(0, fold(key), 1'b1);
+    inject_pos(0, hash0(key), 1'b1);
     @(posedge clk);
     hold = 1'b0;
     locate_both(account, symbol, 100, 4'b0001, "LC5 LOCATE beside a double");
@@ -2198,7 +2263,7 @@ module tb_sur_exp;
     id[1] = queue_op(side_order(account, symbol, 100, 3, 1'b0));
     drain();
     expect_seen(id[1], SUR_RSN_NONE, "short right behind the LOCATE that created its pair");
-    if (m_taken[0][fold(key)] + m_taken[1][rfold(key)] != 1)
+    if (m_taken[0][hash0(key)] + m_taken[1][hash1(key)] != 1)
       fail("LOCATE then order: the pair does not hold exactly one way");
     symbol = fresh_symbol(account);
     key = key_of(account, symbol);
@@ -2210,7 +2275,7 @@ module tb_sur_exp;
     expect_status(id[1], 4'b0000, "LOCATE right behind the order that created its pair");
     expect_seen(id[2], SUR_RSN_NONE, "short up to a locate made one slot ahead");
     expect_seen(id[3], SUR_RSN_LOCATE, "short past a locate made two slots ahead");
-    if (m_taken[0][fold(key)] + m_taken[1][rfold(key)] != 1 || m_pos[key].locate != 70)
+    if (m_taken[0][hash0(key)] + m_taken[1][hash1(key)] != 1 || m_pos[key].locate != 70)
       fail("order then LOCATE: the pair does not hold one way with a locate of 70");
     push_read(SUR_OP_CTL_POS_READ, account, symbol);
     drain();
@@ -2234,7 +2299,8 @@ module tb_sur_exp;
     keys.push_back(seed_key);
     for (int t = 0; t < 1000 && keys.size() < 2 * SUR_POS_WAYS + 1; t++) begin
       key = seed_key ^ kernel_pick(both);
-      if (!(key inside {keys}) && (key >> SUR_ACCT_W) < SYMBOLS && !m_pos.exists(key))
+      if (!(key inside {keys}) && (key >> SUR_ACCT_W) < SYMBOLS && !m_pos.exists(key)
+          && hash0(key) == hash0(seed_key) && hash1(key) == hash1(seed_key))
         keys.push_back(key);
     end
     if (keys.size() < 2 * SUR_POS_WAYS + 1)
@@ -2258,7 +2324,8 @@ module tb_sur_exp;
     keys.push_back(seed_key);
     for (int t = 0; t < 1000 && keys.size() < 2 * SUR_POS_WAYS + 1; t++) begin
       key = seed_key ^ kernel_pick(both);
-      if (!(key inside {keys}) && (key >> SUR_ACCT_W) < SYMBOLS && !m_pos.exists(key))
+      if (!(key inside {keys}) && (key >> SUR_ACCT_W) < SYMBOLS && !m_pos.exists(key)
+          && hash0(key) == hash0(seed_key) && hash1(key) == hash1(seed_key))
         keys.push_back(key);
     end
     for (int k = 0; k + 1 < keys.size(); k += 2) begin
@@ -2359,8 +2426,8 @@ module tb_sur_exp;
     int other;
     for (int t = 0; t < 64; t++) begin
       other = $urandom_range(0, SYMBOLS < 64 ? SYMBOLS - 1 : 63);
-      if (other != symbol && (fold(key_of(account, other)) == fold(key)
-                              || rfold(key_of(account, other)) == rfold(key)))
+      if (other != symbol && (hash0(key_of(account, other)) == hash0(key)
+                              || hash1(key_of(account, other)) == hash1(key)))
         return other;
     end
     return symbol;
@@ -2421,8 +2488,8 @@ module tb_sur_exp;
     account = 453 % ACCOUNTS;
     symbol = 507 % SYMBOLS;
     key = key_of(account, symbol);
-    set = fold(key);
-    if (m_pos.exists(key) || m_taken[0][set] != 0 || m_taken[1][rfold(key)] != 0) begin
+    set = hash0(key);
+    if (m_pos.exists(key) || m_taken[0][set] != 0 || m_taken[1][hash1(key)] != 0) begin
       fail("hidden pair: its sets are not empty");
       return;
     end
@@ -2456,7 +2523,7 @@ module tb_sur_exp;
     op.record[SUR_POS_OPEN_BUY +: 64] = 100;
     push_op(op);
     drain();
-    if (bad_pos[0][set] != 0 || !m_pos.exists(key) || m_pos[key].sub != 0 || m_taken[1][rfold(key)] != 0)
+    if (bad_pos[0][set] != 0 || !m_pos.exists(key) || m_pos[key].sub != 0 || m_taken[1][hash1(key)] != 0)
       fail("hidden pair: the model did not rewrite the set of sub-table 0");
 
     // the set is clean again: a buy passes and the read finds the record
@@ -2610,11 +2677,11 @@ module tb_sur_exp;
         account = $urandom_range(0, ACCOUNTS - 1);
         symbol = $urandom_range(0, SYMBOLS < 64 ? SYMBOLS - 1 : 63);
         key = key_of(account, symbol);
-      end while (bad_exp[account] != 0 || bad_pos[0][fold(key)] != 0 || bad_pos[1][rfold(key)] != 0);
+      end while (bad_exp[account] != 0 || bad_pos[0][hash0(key)] != 0 || bad_pos[1][hash1(key)] != 0);
       hold = 1'b1;
       inject_exp(account, 1'b0);
-      inject_pos(0, fold(key), 1'b0);
-      inject_pos(1, rfold(key), 1'b0);
+      inject_pos(0, hash0(key), 1'b0);
+      inject_pos(1, hash1(key), 1'b0);
       @(posedge clk);
       hold = 1'b0;
       for (int i = 0; i < 16; i++) begin
@@ -2917,9 +2984,11 @@ module tb_sur_exp;
 
   initial begin
     string scenario;
+    string major;
     int count;
     errors = 0;
     cycle = 0;
+    pos_found_reads = 0;
     launched = 0;
     stall_cycles = 0;
     hold = 1'b0;
@@ -2970,8 +3039,9 @@ module tb_sur_exp;
     while (exp_init_done !== 1'b1)
       @(posedge clk);
     $display("init done after %0d cycles", cycle);
-    if (SET_W == 14 && (fold(key_of(42, 7)) != 'h02D || rfold(key_of(42, 7)) != 'h024))
-      fail("model hash differs from the worked example of the specification");
+    if (hash0(key_of(42, 7)) != ('h3C01 & (POS_SETS - 1)) || hash1(key_of(42, 7)) != ('h0D5A & (POS_SETS - 1)))
+      fail($sformatf("model hash of account 42 symbol 7: sets %0h %0h, expected the low %0d bits of 3c01 and d5a",
+                     hash0(key_of(42, 7)), hash1(key_of(42, 7)), SET_W));
 
     case (scenario)
       "same_key": run_same_key(count);
@@ -2986,6 +3056,11 @@ module tb_sur_exp;
       end
       "random": run_random(count);
       "place_full": run_place_full(count);
+      "dense": begin
+        if (!$value$plusargs("major=%s", major))
+          major = "account";
+        run_dense(major);
+      end
       "ev_fill": run_events(count, "fill");
       "ev_close": run_events(count, "close");
       "ev_credit": run_events(count, "credit");

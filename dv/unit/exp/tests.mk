@@ -205,3 +205,18 @@ exp_ev_short_same_sets_TOP := tb_sur_exp
 exp_ev_short_same_sets_C :=
 exp_ev_short_same_sets_ARGS := +scenario=ev_short +count=4000
 exp_ev_short_same_sets_SEEDS := 1
+
+# dense accounts and symbols at half load, full size: none refused, all read back
+TESTS += exp_dense_account
+exp_dense_account_FILES := dv/unit/exp/exp_full.f
+exp_dense_account_TOP := tb_sur_exp
+exp_dense_account_C :=
+exp_dense_account_ARGS := +scenario=dense +major=account
+exp_dense_account_SEEDS := 1
+
+TESTS += exp_dense_symbol
+exp_dense_symbol_FILES := dv/unit/exp/exp_full.f
+exp_dense_symbol_TOP := tb_sur_exp
+exp_dense_symbol_C :=
+exp_dense_symbol_ARGS := +scenario=dense +major=symbol
+exp_dense_symbol_SEEDS := 1
