@@ -46,7 +46,7 @@ include dv/tb/coverage.mk
 
 # Units whose mutants run
 MUTANT_TABLE := dv/mutants.tsv
-MUTANT_UNITS := arith crc32 csr ecc evt exp fifo ing lap map mul ram rec rst tbl thr top vdt wot wsh
+MUTANT_UNITS := arith crc32 csr ecc evt exp fifo hash ing lap map mul ram rec rst tbl thr top vdt wot wsh
 
 .PHONY: all help lint test regress regress-test elab synth synth-one pnr pnr-one pnr-layout pnr-equiv pnr-table \
         mutants mutants-all versions clean
