@@ -666,17 +666,18 @@ significant bit. Each hash is thus a product with a Toeplitz matrix over GF(2),
 and bit *j* does not depend on W, so a set at a reduced size is the low bits of
 the set at full size:
 
-- ``hash0(k)`` takes ``T0`` = ``0x243F6A8885A308D313198A2E03707344`` and gives
+- ``hash0(k)`` takes ``T0`` = ``0x3D28F89EF16DFF20153E21E78FB03D4A`` and gives
   the set in sub-table 0, and
-- ``hash1(k)`` takes ``T1`` = ``0xA4093822299F31D0082EFA98EC4E6C89`` and gives
+- ``hash1(k)`` takes ``T1`` = ``0xE6E39F2BDB83ADF7E93D5A68948140F7`` and gives
   the set in sub-table 1.
 
-``T0`` holds the first 32 hexadecimal digits of the fraction of pi and ``T1`` the
-next 32 (``SUR_HASH_T0`` and ``SUR_HASH_T1``). Each set bit depends on about half
-of the key's bits, a different half in each bit and each hash, so keys that differ in a few
-low bits, such as one session's consecutive client order IDs or dense account,
-group and symbol numbers, spread over the sets of both sub-tables as random keys
-do. The execution-ID filter has one table and no placement choice, and takes
+``T0`` holds the hexadecimal digits 4,193 to 4,224 of the fraction of pi and ``T1``
+the 32 digits after them (``SUR_HASH_T0`` and ``SUR_HASH_T1``). Each set bit depends
+on about half of the key's bits, a different half in each bit and each hash, so keys
+that differ in a few low bits, such as one session's consecutive client order IDs or
+dense account, group and symbol numbers, spread over the sets of both sub-tables as
+random keys do. The pair is also chosen so that such keys spread over the banks of
+each table (design document, section Hashed tables and banks). The execution-ID filter has one table and no placement choice, and takes
 ``fold(k)``, the XOR of the key's W-bit chunks from bit 0 up, the last one padded
 with zeros.
 
@@ -698,9 +699,9 @@ with zeros.
 At reduced sizes W is log2 of ``INDEX_SETS``, ``POS_SETS`` or ``WASH_SETS``, so a
 wash store of 256 sets has W = 8. As examples at full size, with
 the sets of sub-table 0 and sub-table 1 in that order, the index key of session 5
-and client order ID 0x0123456789ABCDEF has sets 0x0D36 and 0x1913, the position
-key of account 42 and symbol 7 has 0x3C01 and 0x0D5A, and the wash key of group 9
-and symbol 7 has 0xA4E and 0x6F1. At W = 8 the same wash key has 0x4E and 0xF1.
+and client order ID 0x0123456789ABCDEF has sets 0x19E8 and 0x0C92, the position
+key of account 42 and symbol 7 has 0x36F6 and 0x2DE4, and the wash key of group 9
+and symbol 7 has 0x5A5 and 0x8F4. At W = 8 the same wash key has 0xA5 and 0xF4.
 
 An index entry is removed when its order closes, and the record keeps the
 sub-table and way of its entry. A position entry is never removed, so the net

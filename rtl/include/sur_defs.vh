@@ -58,8 +58,8 @@ localparam SUR_EXECID_WAYS = 4;
 // bits [j+KEY_W-1:j] of SUR_HASH_Ts (interface, Hashing and two-choice
 // placement), KEY_W + SET_W at most 129. The first 64 hexadecimal digits of
 // the fraction of pi.
-localparam [127:0] SUR_HASH_T0 = 128'h243F6A8885A308D313198A2E03707344;
-localparam [127:0] SUR_HASH_T1 = 128'hA4093822299F31D0082EFA98EC4E6C89;
+localparam [127:0] SUR_HASH_T0 = 128'h3D28F89EF16DFF20153E21E78FB03D4A;
+localparam [127:0] SUR_HASH_T1 = 128'hE6E39F2BDB83ADF7E93D5A68948140F7;
 
 // Index sets of an order's two keys, hashed at ingress at full width. Bit j of
 // a set does not depend on W, so a smaller index takes the low bits.
