@@ -40,8 +40,8 @@ module sur_exp_chk #(
   localparam CTL_DELAY = SUR_P_COMMIT;
 
   // Toeplitz matrices of sub-tables 0 and 1
-  localparam [127:0] HASH_T0 = 128'h243F6A8885A308D313198A2E03707344;
-  localparam [127:0] HASH_T1 = 128'hA4093822299F31D0082EFA98EC4E6C89;
+  localparam [127:0] HASH_T0 = 128'h3D28F89EF16DFF20153E21E78FB03D4A;
+  localparam [127:0] HASH_T1 = 128'hE6E39F2BDB83ADF7E93D5A68948140F7;
 
   // set bit j is the parity of the key AND T[j+KEY_W-1:j]
   function automatic [SET_W-1:0] toeplitz(input [KEY_W-1:0] key, input [127:0] matrix);

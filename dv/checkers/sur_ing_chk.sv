@@ -38,8 +38,8 @@ module sur_ing_chk (
     return set;
   endfunction
 
-  localparam logic [127:0] T0 = 128'h243F6A8885A308D313198A2E03707344;
-  localparam logic [127:0] T1 = 128'hA4093822299F31D0082EFA98EC4E6C89;
+  localparam logic [127:0] T0 = 128'h3D28F89EF16DFF20153E21E78FB03D4A;
+  localparam logic [127:0] T1 = 128'hE6E39F2BDB83ADF7E93D5A68948140F7;
 
   logic [KEY_W-1:0]      client_key;
   logic [KEY_W-1:0]      orig_key;

@@ -153,8 +153,8 @@ module sur_wot_chk #(
   // Index sets of an order's keys. Set bit j is the parity of the key AND
   // T[j+67:j], and the index takes the low SET_W bits of the 13-bit sets.
   localparam SET_W = $clog2(INDEX_SETS);
-  localparam [127:0] HASH_T0 = 128'h243F6A8885A308D313198A2E03707344;
-  localparam [127:0] HASH_T1 = 128'hA4093822299F31D0082EFA98EC4E6C89;
+  localparam [127:0] HASH_T0 = 128'h3D28F89EF16DFF20153E21E78FB03D4A;
+  localparam [127:0] HASH_T1 = 128'hE6E39F2BDB83ADF7E93D5A68948140F7;
 
   function automatic [12:0] index_set(input [67:0] key, input [127:0] t);
     for (int j = 0; j < 13; j++)

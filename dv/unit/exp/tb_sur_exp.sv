@@ -258,8 +258,8 @@ module tb_sur_exp;
   endfunction
 
   // Toeplitz matrices of the two sub-tables
-  localparam logic [127:0] HASH_T [2] = '{128'h243F6A8885A308D313198A2E03707344,
-                                          128'hA4093822299F31D0082EFA98EC4E6C89};
+  localparam logic [127:0] HASH_T [2] = '{128'h3D28F89EF16DFF20153E21E78FB03D4A,
+                                          128'hE6E39F2BDB83ADF7E93D5A68948140F7};
 
   // set bit j: parity of the key AND T[j+KEY_W-1:j]
   function automatic int hash_at(int key, bit sub, int width);
@@ -3039,8 +3039,8 @@ module tb_sur_exp;
     while (exp_init_done !== 1'b1)
       @(posedge clk);
     $display("init done after %0d cycles", cycle);
-    if (hash0(key_of(42, 7)) != ('h3C01 & (POS_SETS - 1)) || hash1(key_of(42, 7)) != ('h0D5A & (POS_SETS - 1)))
-      fail($sformatf("model hash of account 42 symbol 7: sets %0h %0h, expected the low %0d bits of 3c01 and d5a",
+    if (hash0(key_of(42, 7)) != ('h36F6 & (POS_SETS - 1)) || hash1(key_of(42, 7)) != ('h2DE4 & (POS_SETS - 1)))
+      fail($sformatf("model hash of account 42 symbol 7: sets %0h %0h, expected the low %0d bits of 36f6 and 2de4",
                      hash0(key_of(42, 7)), hash1(key_of(42, 7)), SET_W));
 
     case (scenario)

@@ -302,8 +302,8 @@ module tb_sur_ing;
   // Index set of a {session, order ID} key: bit j is the parity of the key
   // AND T[j+67:j], at full width
   function automatic logic [SUR_INDEX_SET_W-1:0] index_set(logic [SUR_SESSION_W+SUR_CLORDID_W-1:0] key, int sub);
-    logic [127:0]                matrix = sub ? 128'hA4093822299F31D0082EFA98EC4E6C89
-                                              : 128'h243F6A8885A308D313198A2E03707344;
+    logic [127:0]                matrix = sub ? 128'hE6E39F2BDB83ADF7E93D5A68948140F7
+                                              : 128'h3D28F89EF16DFF20153E21E78FB03D4A;
     logic [SUR_INDEX_SET_W-1:0] set;
     for (int j = 0; j < SUR_INDEX_SET_W; j++)
       set[j] = ^(key & matrix[j +: SUR_SESSION_W + SUR_CLORDID_W]);
@@ -326,7 +326,7 @@ module tb_sur_ing;
   // the example of the specification: session 5, ID 0x0123456789ABCDEF
   function automatic void check_hash_example();
     logic [SUR_SESSION_W+SUR_CLORDID_W-1:0] key = {4'd5, 64'h0123_4567_89AB_CDEF};
-    if (index_set(key, 0) !== 13'h0D36 || index_set(key, 1) !== 13'h1913)
+    if (index_set(key, 0) !== 13'h19E8 || index_set(key, 1) !== 13'h0C92)
       fail($sformatf("model hash: session 5 ID 0123456789ABCDEF gives %04h and %04h", index_set(key, 0),
                      index_set(key, 1)));
   endfunction

@@ -252,8 +252,8 @@ module tb_sur_frame;
   // Index set of a {session, order ID} key at full width: bit j is the parity
   // of the key AND T[j+67:j]
   function automatic logic [SUR_INDEX_SET_W-1:0] index_set(logic [SUR_SESSION_W+SUR_CLORDID_W-1:0] key, int sub);
-    logic [127:0]                matrix = sub ? 128'hA4093822299F31D0082EFA98EC4E6C89
-                                              : 128'h243F6A8885A308D313198A2E03707344;
+    logic [127:0]                matrix = sub ? 128'hE6E39F2BDB83ADF7E93D5A68948140F7
+                                              : 128'h3D28F89EF16DFF20153E21E78FB03D4A;
     logic [SUR_INDEX_SET_W-1:0] set;
     for (int j = 0; j < SUR_INDEX_SET_W; j++)
       set[j] = ^(key & matrix[j +: SUR_SESSION_W + SUR_CLORDID_W]);

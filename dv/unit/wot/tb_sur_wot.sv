@@ -269,8 +269,8 @@ module tb_sur_wot;
 
   // Toeplitz hash of the index: set bit j is the parity of the key AND
   // T[j+KEY_W-1:j], with T0 for sub-table 0 and T1 for sub-table 1
-  localparam bit [127:0] HASH_T0 = 128'h243F6A8885A308D313198A2E03707344;
-  localparam bit [127:0] HASH_T1 = 128'hA4093822299F31D0082EFA98EC4E6C89;
+  localparam bit [127:0] HASH_T0 = 128'h3D28F89EF16DFF20153E21E78FB03D4A;
+  localparam bit [127:0] HASH_T1 = 128'hE6E39F2BDB83ADF7E93D5A68948140F7;
 
   function automatic int toeplitz(bit [67:0] key, int sub, int width);
     bit [127:0] t = (sub == 0) ? HASH_T0 : HASH_T1;
@@ -300,9 +300,9 @@ module tb_sur_wot;
   // the example of the specification, at full width and at this index size
   task automatic check_hash();
     bit [67:0] key = {4'd5, 64'h0123_4567_89AB_CDEF};
-    if (toeplitz(key, 0, 13) != 'h0D36 || toeplitz(key, 1, 13) != 'h1913)
-      $fatal(1, "hash of the example key: %h %h, expected 0d36 1913", toeplitz(key, 0, 13), toeplitz(key, 1, 13));
-    if (bucket(key, 0) != ('h0D36 % INDEX_SETS) || bucket(key, 1) != ('h1913 % INDEX_SETS))
+    if (toeplitz(key, 0, 13) != 'h19E8 || toeplitz(key, 1, 13) != 'h0C92)
+      $fatal(1, "hash of the example key: %h %h, expected 19e8 0c92", toeplitz(key, 0, 13), toeplitz(key, 1, 13));
+    if (bucket(key, 0) != ('h19E8 % INDEX_SETS) || bucket(key, 1) != ('h0C92 % INDEX_SETS))
       $fatal(1, "hash of the example key at %0d sets: %h %h", INDEX_SETS, bucket(key, 0), bucket(key, 1));
   endtask
 

@@ -246,7 +246,7 @@ module tb_sur_wsh;
 
   // Toeplitz hash: set bit j is the parity of the key AND T[j+KEY_W-1:j]
   function automatic int hash_bits(bit [KEY_W-1:0] key, int sub, int width);
-    bit [127:0] matrix = sub ? 128'hA4093822299F31D0082EFA98EC4E6C89 : 128'h243F6A8885A308D313198A2E03707344;
+    bit [127:0] matrix = sub ? 128'hE6E39F2BDB83ADF7E93D5A68948140F7 : 128'h3D28F89EF16DFF20153E21E78FB03D4A;
     int         value = 0;
     for (int j = 0; j < width; j++)
       value |= int'(^(key & matrix[j+:KEY_W])) << j;
@@ -2088,18 +2088,18 @@ module tb_sur_wsh;
     settle();
   endtask
 
-  // The example of the specification: group 9 and symbol 7 have sets 0xA4E
-  // and 0x6F1 at W = 12, 0x4E and 0xF1 at W = 8, and the low W bits of the
+  // The example of the specification: group 9 and symbol 7 have sets 0x5A5
+  // and 0x8F4 at W = 12, 0xA5 and 0xF4 at W = 8, and the low W bits of the
   // first pair at the size of this run.
   function automatic void check_hash_example();
     bit [KEY_W-1:0] key = wash_key(12'd9, 16'd7);
-    if (hash_bits(key, 0, 12) != 'hA4E || hash_bits(key, 1, 12) != 'h6F1)
+    if (hash_bits(key, 0, 12) != 'h5A5 || hash_bits(key, 1, 12) != 'h8F4)
       $fatal(1, "model hash: group 9 symbol 7 gives %03h and %03h at W = 12",
              hash_bits(key, 0, 12), hash_bits(key, 1, 12));
-    if (hash_bits(key, 0, 8) != 'h4E || hash_bits(key, 1, 8) != 'hF1)
+    if (hash_bits(key, 0, 8) != 'hA5 || hash_bits(key, 1, 8) != 'hF4)
       $fatal(1, "model hash: group 9 symbol 7 gives %02h and %02h at W = 8",
              hash_bits(key, 0, 8), hash_bits(key, 1, 8));
-    if (hash_set(key, 0) != ('hA4E & (WASH_SETS - 1)) || hash_set(key, 1) != ('h6F1 & (WASH_SETS - 1)))
+    if (hash_set(key, 0) != ('h5A5 & (WASH_SETS - 1)) || hash_set(key, 1) != ('h8F4 & (WASH_SETS - 1)))
       $fatal(1, "model hash: group 9 symbol 7 gives %03h and %03h at W = %0d",
              hash_set(key, 0), hash_set(key, 1), SET_W);
   endfunction
