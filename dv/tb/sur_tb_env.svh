@@ -12,10 +12,9 @@ class sur_session;
     next_id  = {8'hC1, 4'(id), 52'h0_0000_0000_1000};
   endfunction
 
-  // Consecutive ids fold into few index buckets, so the ids step by an odd constant instead.
   function bit [63:0] fresh_id();
     bit [63:0] id = next_id;
-    next_id = next_id + 64'h9E37_79B9_7F4A_7C15;
+    next_id++;
     return id;
   endfunction
 

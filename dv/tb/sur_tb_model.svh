@@ -343,7 +343,7 @@ class sur_model;
   endfunction
 
   function int index_set(bit [67:0] key, int sub);
-    return sub ? sur_rfold(key, 68, cfg.index_w) : sur_fold(key, 68, cfg.index_w);
+    return sur_hash(key, 68, cfg.index_w, sub);
   endfunction
 
   function bit [27:0] pos_key(bit [15:0] account, bit [15:0] symbol);
@@ -351,7 +351,7 @@ class sur_model;
   endfunction
 
   function int pos_set(bit [27:0] key, int sub);
-    return sub ? sur_rfold(key, 28, cfg.pos_w) : sur_fold(key, 28, cfg.pos_w);
+    return sur_hash(key, 28, cfg.pos_w, sub);
   endfunction
 
   function bit [25:0] wash_key(bit [11:0] group, bit [15:0] symbol);
@@ -359,7 +359,7 @@ class sur_model;
   endfunction
 
   function int wash_set(bit [25:0] key, int sub);
-    return sub ? sur_rfold(key, 26, cfg.wash_w) : sur_fold(key, 26, cfg.wash_w);
+    return sur_hash(key, 26, cfg.wash_w, sub);
   endfunction
 
   function bit [3:0] index_ways_of(int sub, int set);
@@ -1955,19 +1955,14 @@ class sur_model;
         end
         SUR_TID_WASH: cmd.read_exp = wash_read(address, cmd.data[7:0], cmd.read_mask);
         SUR_TID_ORDER: begin
-          if (ord.exists(address)) begin
-            cmd.read_exp[SUR_ORD_W-1:0] = ord[address].pack();
-            cmd.read_mask = '1;
-          end else begin
+          // a FREE record reads as its state and generation, every other bit zero
+          if (!ord.exists(address))
             cmd.read_exp[SUR_ORD_GEN +: 17] = gen_of(address);
-            cmd.read_mask[SUR_ORD_STATE +: 3] = '1;
-            cmd.read_mask[SUR_ORD_GEN +: 17]  = '1;
-          end
-          if (ord.exists(address) && ord[address].state == SUR_ST_FREE) begin
-            cmd.read_mask = '0;
-            cmd.read_mask[SUR_ORD_STATE +: 3] = '1;
-            cmd.read_mask[SUR_ORD_GEN +: 17]  = '1;
-          end
+          else if (ord[address].state == SUR_ST_FREE)
+            cmd.read_exp[SUR_ORD_GEN +: 17] = ord[address].gen;
+          else
+            cmd.read_exp[SUR_ORD_W-1:0] = ord[address].pack();
+          cmd.read_mask = '1;
         end
         default: ;
       endcase

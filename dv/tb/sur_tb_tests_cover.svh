@@ -241,17 +241,17 @@ class sur_test_cover_wash extends sur_test_wash_set_full;
     expect_gates(0, "crossing orders of a marked slot");
   endtask
 
-  // The 48 keys of top_wash_set_full, each on an account of its own. The keys that find both
+  // The keys of top_wash_set_full, each on an account of its own. The keys that find both
   // sets full take the four policy values in turn, the first four as buys and the others as sells.
   // Several keys share a group, so the policy is written just ahead of each such order, once the
   // orders before it have their verdicts.
   task set_full();
-    int            sets0[2];
-    int            sets1[3];
-    bit [25:0]     pair_keys[6][$];
+    int            sets0[SETS0];
+    int            sets1[SETS1];
+    bit [25:0]     pair_keys[SETS0 * SETS1][$];
     bit [25:0]     order_keys[$];
-    int            taken0[2];
-    int            taken1[3];
+    int            taken0[SETS0];
+    int            taken1[SETS1];
     int            reasons[$];
     int            full_count;
     bit            have_symbol[int];
@@ -260,19 +260,19 @@ class sur_test_cover_wash extends sur_test_wash_set_full;
 
     if (!choose_sets(6, env.cfg.groups, sets0, sets1, pair_keys))
       return;
-    for (int i = 0; i < 8; i++)
-      for (int p = 0; p < 6; p++)
+    for (int i = 0; i < PAIR_KEYS; i++)
+      foreach (pair_keys[p])
         order_keys.push_back(pair_keys[p][i]);
     for (int sub = 0; sub < 2; sub++)
-      for (int set = 0; set < (sub ? 3 : 2); set++)
+      for (int set = 0; set < (sub ? SETS1 : SETS0); set++)
         if (env.model.wash_ways_of(sub, sub ? sets1[set] : sets0[set]) != 0)
           error($sformatf("wash set 0x%03h of sub-table %0d is taken before the keys are sent",
                           sub ? sets1[set] : sets0[set], sub));
 
     full_count = 0;
     foreach (order_keys[i]) begin
-      int a = i % 6 / 3;
-      int b = i % 6 % 3;
+      int a = i % (SETS0 * SETS1) / SETS1;
+      int b = i % SETS1;
       if (taken0[a] == 8 && taken1[b] == 8) begin
         reasons.push_back(SUR_RSN_WASH_SET_FULL);
         full_count++;

@@ -928,10 +928,11 @@ class sur_test_wash_tag_double extends sur_recov_test;
 
   function new(sur_env env);
     super.new(env);
-    // Each change of group and symbol below leaves both fold and rfold of the 26-bit wash key of
-    // group 9 and symbol 7 alone, which setup() checks.
-    groups  = '{12'd9, 12'd9 ^ 12'h3FF, 12'd9 ^ 12'h400, 12'd9 ^ 12'h7FF, 12'd9 ^ 12'h801};
-    symbols = '{7, 7 ^ 'h3FFF, 7 ^ 'h3002, 7 ^ 'h0FFD, 7 ^ 'h2004};
+    // Both hashes are linear, and at W = 12 each change of group and symbol below hashes to zero
+    // in both sub-tables, so every key keeps sets 0x5A5 and 0x8F4 of group 9 and symbol 7. This
+    // holds at full size only, which setup() checks.
+    groups  = '{12'd9, 12'd9 ^ 12'h049, 12'd9 ^ 12'h092, 12'd9 ^ 12'hB0F, 12'd9 ^ 12'h0DB};
+    symbols = '{7, 7 ^ 'h19A1, 7 ^ 'h3342, 7 ^ 'h168B, 7 ^ 'h2AE3};
     subs    = '{1'b0, 1'b0, 1'b1, 1'b0, 1'b1};
     ways    = '{2, 0, 0, 1, 1};
   endfunction

@@ -194,91 +194,113 @@ class sur_test_wash_side extends sur_wash_test;
   endtask
 endclass
 
-// WASH_SET_FULL: two sets of sub-table 0 and three of sub-table 1 filled by keys that have one
+// WASH_SET_FULL: four sets of sub-table 0 and five of sub-table 1 filled by keys that have one
 // candidate in each, then more keys of the same sets
 class sur_test_wash_set_full extends sur_wash_test;
+  localparam int SETS0     = 4;
+  localparam int SETS1     = 5;
+  localparam int PAIR_KEYS = 4;
+
+  // hashes of the group and symbol halves of a key, by sub-table
+  int          first_group;
+  int unsigned group_hash[2][$];
+  int unsigned symbol_hash[2][$];
+  int          symbols_of[int][$];
+
   function new(sur_env env);
     super.new(env);
   endfunction
 
-  // Keys of the configured groups and symbols whose set in sub-table 0 is set0, by their set in
-  // sub-table 1. The low chunk of a key lies in the symbol, so it can be solved for set0.
-  function void keys_of(int set0, int first_group, int group_limit, ref bit [25:0] keys[int][$]);
+  // Both hashes are linear over GF(2), so the sets of {group, symbol} are the XOR of those of
+  // {group, 0} and {0, symbol}. The halves are hashed once and symbols indexed by their set in
+  // sub-table 0.
+  function void hash_halves(int first, int group_limit);
     int width = env.cfg.wash_w;
-    int highs = env.cfg.symbols >> width;
-    if (highs == 0)
-      highs = 1;
-    for (int group = first_group; group < group_limit; group++)
-      for (int high = 0; high < highs; high++) begin
-        bit [25:0] key;
-        key        = {12'(group), 14'(high << width)};
-        key[13:0]  = 14'(high << width | (set0 ^ sur_fold(key, 26, width)));
-        if (key[13:0] >= env.cfg.symbols)
-          continue;
-        if (sur_fold(key, 26, width) != set0)
-          error($sformatf("key 0x%07h was built for set 0x%03h of sub-table 0", key, set0));
-        keys[sur_rfold(key, 26, width)].push_back(key);
-      end
+    first_group = first;
+    for (int sub = 0; sub < 2; sub++) begin
+      group_hash[sub].delete();
+      symbol_hash[sub].delete();
+      for (int group = first; group < group_limit; group++)
+        group_hash[sub].push_back(sur_hash({12'(group), 14'd0}, 26, width, sub));
+      for (int symbol = 0; symbol < env.cfg.symbols; symbol++)
+        symbol_hash[sub].push_back(sur_hash({12'd0, 14'(symbol)}, 26, width, sub));
+    end
+    symbols_of.delete();
+    for (int symbol = 0; symbol < env.cfg.symbols; symbol++)
+      symbols_of[symbol_hash[0][symbol]].push_back(symbol);
   endfunction
 
-  // Two empty sets of sub-table 0 and three of sub-table 1 such that each pair has eight keys.
-  // At full size these are sets 0x100 and 0x203, and 0x001, 0x010 and 0x700.
-  function bit choose_sets(int first_group, int group_limit, output int sets0[2], output int sets1[3],
-                           output bit [25:0] pair_keys[6][$]);
-    int        mask = env.cfg.wash_sets - 1;
-    int        wanted[3] = '{'h001, 'h010, 'h700};
-    int        order[$];
-    int        found;
-    bit [25:0] keys0[int][$];
-    bit [25:0] keys1[int][$];
-
-    sets0[0] = 'h100 & mask;
-    while (env.model.wash_ways_of(0, sets0[0]) != 0)
-      sets0[0] = (sets0[0] + 1) & mask;
-    sets0[1] = 'h203 & mask;
-    while (sets0[1] == sets0[0] || env.model.wash_ways_of(0, sets0[1]) != 0)
-      sets0[1] = (sets0[1] + 1) & mask;
-    keys_of(sets0[0], first_group, group_limit, keys0);
-    keys_of(sets0[1], first_group, group_limit, keys1);
-
-    foreach (wanted[i])
-      order.push_back(wanted[i] & mask);
-    for (int set = 0; set <= mask; set++)
-      order.push_back(set);
-    found = 0;
-    foreach (order[i]) begin
-      int set = order[i];
-      bit seen = 1'b0;
-      for (int b = 0; b < found; b++)
-        seen |= sets1[b] == set;
-      if (seen || env.model.wash_ways_of(1, set) != 0 || !keys0.exists(set) || !keys1.exists(set) ||
-          keys0[set].size() < 8 || keys1[set].size() < 8)
+  // keys of the configured groups and symbols whose set in sub-table 0 is set0, by their set in sub-table 1
+  function void keys_of(int set0, ref bit [25:0] keys[int][$]);
+    keys.delete();
+    for (int g = 0; g < group_hash[0].size(); g++) begin
+      int unsigned wanted = set0 ^ group_hash[0][g];
+      if (!symbols_of.exists(wanted))
         continue;
-      sets1[found] = set;
-      found++;
-      if (found == 3)
-        break;
+      for (int i = 0; i < symbols_of[wanted].size(); i++) begin
+        int        symbol = symbols_of[wanted][i];
+        bit [25:0] key    = {12'(first_group + g), 14'(symbol)};
+        if (env.model.wash_set(key, 0) != set0)
+          error($sformatf("key 0x%07h was built for set 0x%03h of sub-table 0", key, set0));
+        keys[group_hash[1][g] ^ symbol_hash[1][symbol]].push_back(key);
+      end
     end
-    if (found < 3) begin
-      error($sformatf("only %0d sets of sub-table 1 share eight keys with sets 0x%03h and 0x%03h", found, sets0[0],
-                      sets0[1]));
+  endfunction
+
+  // Empty sets of sub-table 0 and 1 such that every pair has PAIR_KEYS keys. At full size a set of
+  // sub-table 0 shares keys with half the sets of sub-table 1, so sets of sub-table 0 that reach
+  // too few of the sets already common are passed over.
+  function bit choose_sets(int first, int group_limit, output int sets0[SETS0], output int sets1[SETS1],
+                           output bit [25:0] pair_keys[SETS0 * SETS1][$]);
+    bit [25:0] keys[SETS0][int][$];
+    int        common[$];
+    int        found;
+
+    hash_halves(first, group_limit);
+    found = 0;
+    for (int set = 0; set < env.cfg.wash_sets && found < SETS0; set++) begin
+      bit [25:0] candidates[int][$];
+      int        still[$];
+      if (env.model.wash_ways_of(0, set) != 0)
+        continue;
+      keys_of(set, candidates);
+      if (found == 0) begin
+        foreach (candidates[other])
+          if (env.model.wash_ways_of(1, other) == 0 && candidates[other].size() >= PAIR_KEYS)
+            still.push_back(other);
+      end else begin
+        foreach (common[i])
+          if (candidates.exists(common[i]) && candidates[common[i]].size() >= PAIR_KEYS)
+            still.push_back(common[i]);
+      end
+      if (still.size() < SETS1)
+        continue;
+      keys[found]  = candidates;
+      sets0[found] = set;
+      common       = still;
+      found++;
+    end
+    if (found < SETS0) begin
+      error($sformatf("only %0d sets of sub-table 0 share %0d keys with each of %0d sets of sub-table 1", found,
+                      PAIR_KEYS, SETS1));
       return 1'b0;
     end
-    for (int b = 0; b < 3; b++)
-      for (int i = 0; i < 8; i++) begin
-        pair_keys[b].push_back(keys0[sets1[b]][i]);
-        pair_keys[3 + b].push_back(keys1[sets1[b]][i]);
-      end
+    for (int b = 0; b < SETS1; b++)
+      sets1[b] = common[b];
+    for (int a = 0; a < SETS0; a++)
+      for (int b = 0; b < SETS1; b++)
+        for (int i = 0; i < PAIR_KEYS; i++)
+          pair_keys[a * SETS1 + b].push_back(keys[a][sets1[b]][i]);
     return 1'b1;
   endfunction
 
   task body();
-    int              sets0[2];
-    int              sets1[3];
-    bit [25:0]       pair_keys[6][$];
+    int              sets0[SETS0];
+    int              sets1[SETS1];
+    bit [25:0]       pair_keys[SETS0 * SETS1][$];
     bit [25:0]       order_keys[$];
-    int              taken0[2];
-    int              taken1[3];
+    int              taken0[SETS0];
+    int              taken1[SETS1];
     int              expect_full;
     int              accepted_key;
     bit              have_group[int];
@@ -286,16 +308,17 @@ class sur_test_wash_set_full extends sur_wash_test;
     sur_limit_info   limit;
     sur_cmd          slots[32];
 
-    // the example of the specification
-    if (sur_fold({12'd9, 14'd7}, 26, 12) != 12'h023 || sur_rfold({12'd9, 14'd7}, 26, 12) != 12'h04F)
-      error("the wash key of group 9 and symbol 7 does not hash to sets 0x023 and 0x04F");
+    // the examples of the specification
+    if (sur_hash({12'd9, 14'd7}, 26, 12, 0) != 'h5A5 || sur_hash({12'd9, 14'd7}, 26, 12, 1) != 'h8F4)
+      error("the wash key of group 9 and symbol 7 does not hash to sets 0x5A5 and 0x8F4 at W = 12");
+    if (sur_hash({12'd9, 14'd7}, 26, 8, 0) != 'hA5 || sur_hash({12'd9, 14'd7}, 26, 8, 1) != 'hF4)
+      error("the wash key of group 9 and symbol 7 does not hash to sets 0xA5 and 0xF4 at W = 8");
 
     // each key has an account of the same number as its group
-    if (!choose_sets(0, env.cfg.groups < env.cfg.accounts ? env.cfg.groups : env.cfg.accounts, sets0, sets1,
-                     pair_keys))
+    if (!choose_sets(0, env.cfg.groups < env.cfg.accounts ? env.cfg.groups : env.cfg.accounts, sets0, sets1, pair_keys))
       return;
-    for (int i = 0; i < 8; i++)
-      for (int p = 0; p < 6; p++)
+    for (int i = 0; i < PAIR_KEYS; i++)
+      foreach (pair_keys[p])
         order_keys.push_back(pair_keys[p][i]);
 
     env.reset();
@@ -328,8 +351,8 @@ class sur_test_wash_set_full extends sur_wash_test;
     expect_full = 0;
     accepted_key = -1;
     foreach (order_keys[i]) begin
-      int a = i % 6 / 3;
-      int b = i % 6 % 3;
+      int a = i % (SETS0 * SETS1) / SETS1;
+      int b = i % SETS1;
       int reason;
       if (taken0[a] == 8 && taken1[b] == 8) begin
         reason = SUR_RSN_WASH_SET_FULL;
@@ -347,8 +370,8 @@ class sur_test_wash_set_full extends sur_wash_test;
     end
     if (expect_full == 0)
       error("the key order fills no candidate pair");
-    $display("%0d keys on sets 0x%03h, 0x%03h and 0x%03h, 0x%03h, 0x%03h: %0d expected WASH_SET_FULL",
-             order_keys.size(), sets0[0], sets0[1], sets1[0], sets1[1], sets1[2], expect_full);
+    $display("%0d keys on sets %p of sub-table 0 and %p of sub-table 1: %0d expected WASH_SET_FULL",
+             order_keys.size(), sets0, sets1, expect_full);
 
     // an existing entry takes more orders however full its sets are
     expect_order(env.order(3, order_keys[accepted_key][25:14], order_keys[accepted_key][13:0], 1'b1, 100,
@@ -363,7 +386,8 @@ class sur_test_wash_set_full extends sur_wash_test;
     for (int way = 0; way < 8; way++)
       for (int sub = 0; sub < 2; sub++) begin
         sur_cmd cmd;
-        env.table_read(SUR_TID_WASH, 16'(sub << 15 | (sub ? sets1[way % 3] : sets0[way % 2])), cmd, 8'(way));
+        env.table_read(SUR_TID_WASH, 16'(sub << 15 | (sub ? sets1[way % SETS1] : sets0[way % SETS0])), cmd,
+                       8'(way));
       end
     env.check_registers();
   endtask
@@ -647,7 +671,7 @@ class sur_test_wash_table extends sur_wash_test;
     env.wait_init();
     wash_setup();
 
-    // the key of the specification's example: group 9 and symbol 7, sets 0x023 and 0x04F
+    // the key of the specification's example: group 9 and symbol 7, sets 0x5A5 and 0x8F4
     env.put_group(9, SUR_POLICY_REJECT_NEW);
     env.simple_account(90, 9, 1);
     env.simple_symbol(7, 0, 0, 100_000_000, 1000);
@@ -664,10 +688,10 @@ class sur_test_wash_table extends sur_wash_test;
     expect_order(limit_order(22, 301, 1'b0, -50), SUR_RSN_NONE, "buy below");
     env.wait_quiet();
 
-    env.table_read(SUR_TID_WASH, 16'h0023, cmd, 8'd0);
+    env.table_read(SUR_TID_WASH, 16'h05A5, cmd, 8'd0);
     env.wait_quiet();
     if (cmd.read_obs[SUR_WR_KEY +: 26] != {12'd9, 14'd7} || !cmd.read_obs[SUR_WR_VALID])
-      error($sformatf("set 0x023 way 0 of sub-table 0 reads key 0x%07h valid %0d, expected group 9 symbol 7",
+      error($sformatf("set 0x5A5 way 0 of sub-table 0 reads key 0x%07h valid %0d, expected group 9 symbol 7",
                       cmd.read_obs[SUR_WR_KEY +: 26], cmd.read_obs[SUR_WR_VALID]));
     read_entry(9, 7, slots);
     read_entry(1, 300, slots);
@@ -697,7 +721,7 @@ class sur_test_wash_table extends sur_wash_test;
       env.table_read(SUR_TID_WASH, 16'h8000 | 16'(way), cmd, 8'(way | 8'h18));
     end
     env.table_read(SUR_TID_WASH, 16'h1000, cmd, 8'd0);
-    env.table_write(SUR_TID_WASH, 16'h0023, '0, 1);
+    env.table_write(SUR_TID_WASH, 16'h05A5, '0, 1);
     env.wait_quiet();
     env.check_registers();
   endtask

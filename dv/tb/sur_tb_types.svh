@@ -186,7 +186,7 @@ class sur_mem_req;
   bit [31:0] refills;
 endclass
 
-// fold and rfold of the hashed tables
+// fold of the execution-ID filter: XOR of the w-bit chunks
 function automatic int unsigned sur_fold(bit [127:0] key, int width, int w);
   int unsigned acc;
   bit [127:0]  part;
@@ -198,26 +198,18 @@ function automatic int unsigned sur_fold(bit [127:0] key, int width, int w);
   return acc;
 endfunction
 
-function automatic int unsigned sur_rfold(bit [127:0] key, int width, int w);
-  int unsigned acc;
-  int unsigned chunk;
-  int unsigned mask;
-  int          turn;
-  int          index;
-  bit [127:0]  part;
-  acc   = 0;
-  mask  = (32'd1 << w) - 1;
-  index = 0;
-  for (int pos = 0; pos < width; pos += w) begin
-    part  = key >> pos;
-    chunk = part[31:0] & mask;
-    turn  = index % w;
-    if (turn != 0)
-      chunk = ((chunk << turn) | (chunk >> (w - turn))) & mask;
-    acc ^= chunk;
-    index++;
-  end
-  return acc;
+// set of a key in sub-table sub of a hashed table: bit j is the parity of the
+// key AND bits [j+width-1:j] of SUR_HASH_T0 or SUR_HASH_T1
+function automatic int unsigned sur_hash(bit [127:0] key, int width, int w, int sub);
+  bit [127:0]  toeplitz;
+  bit [127:0]  mask;
+  int unsigned set;
+  toeplitz = sub ? SUR_HASH_T1 : SUR_HASH_T0;
+  mask     = (width >= 128) ? '1 : ((128'd1 << width) - 1);
+  set      = 0;
+  for (int j = 0; j < w; j++)
+    set |= (^(key & (toeplitz >> j) & mask)) << j;
+  return set;
 endfunction
 
 function automatic int sur_popcount(bit [15:0] value);
