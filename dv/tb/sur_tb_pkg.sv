@@ -23,5 +23,7 @@ package sur_tb_pkg;
 `include "sur_tb_tests_locate.svh"
 `include "sur_tb_tests_cover.svh"
 `include "sur_tb_tests_wash_rules.svh"
+`include "sur_tb_tests_fill.svh"
+`include "sur_tb_tests_dense.svh"
 
 endpackage

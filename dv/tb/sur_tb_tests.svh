@@ -1210,6 +1210,13 @@ class sur_test_full extends sur_test;
     sur_cmd          cmd;
     sur_limit_info   limit;
 
+    // the examples of the specification at full size
+    if (sur_hash({4'd5, 64'h0123_4567_89AB_CDEF}, 68, 13, 0) != 'h19E8 ||
+        sur_hash({4'd5, 64'h0123_4567_89AB_CDEF}, 68, 13, 1) != 'h0C92)
+      error("the index key of session 5 and ID 0x0123456789ABCDEF does not hash to sets 0x19E8 and 0x0C92");
+    if (sur_hash({14'd7, 14'd42}, 28, 14, 0) != 'h36F6 || sur_hash({14'd7, 14'd42}, 28, 14, 1) != 'h2DE4)
+      error("the position key of account 42 and symbol 7 does not hash to sets 0x36F6 and 0x2DE4");
+
     env.reset();
     env.wait_init();
     for (int g = 1; g <= 8; g++)
@@ -2108,6 +2115,8 @@ function automatic sur_test sur_make_test(string name, sur_env env);
       if (test == null) test = sur_make_axil_test(name, env);
       if (test == null) test = sur_make_cover_test(name, env);
       if (test == null) test = sur_make_wash_rules_test(name, env);
+      if (test == null) test = sur_make_fill_test(name, env);
+      if (test == null) test = sur_make_dense_test(name, env);
       return test;
     end
   endcase

@@ -551,3 +551,79 @@ top_cover_wbuf_TOP := tb_top
 top_cover_wbuf_C := dv/c/sur_dpi.c
 top_cover_wbuf_ARGS := +test=cover_wbuf $(REDUCED_SIZES)
 top_cover_wbuf_SEEDS := 1
+
+# Hashed tables filled with dense keys: consecutive client order IDs in every session, accounts
+# each in a group of their own, and groups with one account each. Every order must be accepted.
+TESTS += top_fill_index
+top_fill_index_FILES := dv/tb/sur_tb.f
+top_fill_index_TOP := tb_top
+top_fill_index_C := dv/c/sur_dpi.c
+top_fill_index_ARGS := +test=fill_index $(REDUCED_SIZES)
+top_fill_index_SEEDS := 1
+
+REGRESS_TESTS += top_fill_index_full
+top_fill_index_full_FILES := dv/tb/sur_tb.f
+top_fill_index_full_TOP := tb_top
+top_fill_index_full_C := dv/c/sur_dpi.c
+top_fill_index_full_ARGS := +test=fill_index
+top_fill_index_full_SEEDS := 1
+
+# IDs 1 to 2,048 in every session, so every handle is taken; the 32 orders of a symbol keep to
+# one symbol, 1,024 of them, so that no wash side fills
+REGRESS_TESTS += top_fill_index_all
+top_fill_index_all_FILES := dv/tb/sur_tb.f
+top_fill_index_all_TOP := tb_top
+top_fill_index_all_C := dv/c/sur_dpi.c
+top_fill_index_all_ARGS := +test=fill_index +orders=32768
+top_fill_index_all_SEEDS := 1
+
+TESTS += top_fill_positions
+top_fill_positions_FILES := dv/tb/sur_tb.f
+top_fill_positions_TOP := tb_top
+top_fill_positions_C := dv/c/sur_dpi.c
+top_fill_positions_ARGS := +test=fill_positions $(REDUCED_SIZES)
+top_fill_positions_SEEDS := 1
+
+REGRESS_TESTS += top_fill_positions_full
+top_fill_positions_full_FILES := dv/tb/sur_tb.f
+top_fill_positions_full_TOP := tb_top
+top_fill_positions_full_C := dv/c/sur_dpi.c
+top_fill_positions_full_ARGS := +test=fill_positions +accounts=64
+top_fill_positions_full_SEEDS := 1
+
+REGRESS_TESTS += top_fill_positions_all
+top_fill_positions_all_FILES := dv/tb/sur_tb.f
+top_fill_positions_all_TOP := tb_top
+top_fill_positions_all_C := dv/c/sur_dpi.c
+top_fill_positions_all_ARGS := +test=fill_positions +accounts=4096
+top_fill_positions_all_SEEDS := 1
+
+TESTS += top_fill_wash
+top_fill_wash_FILES := dv/tb/sur_tb.f
+top_fill_wash_TOP := tb_top
+top_fill_wash_C := dv/c/sur_dpi.c
+top_fill_wash_ARGS := +test=fill_wash $(REDUCED_SIZES)
+top_fill_wash_SEEDS := 1
+
+# ORDER reads of handles closed by a CANCEL_ACK, a fill and a retire, and of handles never used
+TESTS += top_order_read_free
+top_order_read_free_FILES := dv/tb/sur_tb.f
+top_order_read_free_TOP := tb_top
+top_order_read_free_C := dv/c/sur_dpi.c
+top_order_read_free_ARGS := +test=order_read_free $(REDUCED_SIZES)
+top_order_read_free_SEEDS := 1
+
+# Orders back to back on dense accounts and symbols, with an event in every free slot
+TESTS += top_dense_traffic
+top_dense_traffic_FILES := dv/tb/sur_tb.f
+top_dense_traffic_TOP := tb_top
+top_dense_traffic_C := dv/c/sur_dpi.c
+top_dense_traffic_ARGS := +test=dense_traffic
+top_dense_traffic_SEEDS := 1
+
+TESTS += top_dense_traffic_reduced
+top_dense_traffic_reduced_FILES := dv/tb/sur_tb.f
+top_dense_traffic_reduced_TOP := tb_top
+top_dense_traffic_reduced_C := dv/c/sur_dpi.c
+top_dense_traffic_reduced_ARGS := +test=dense_traffic $(REDUCED_SIZES)
+top_dense_traffic_reduced_SEEDS := 1
