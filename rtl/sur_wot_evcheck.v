@@ -166,10 +166,6 @@ module sur_wot_evcheck (
     if (close) begin
       new_rec[SUR_ORD_STATE+:SUR_STATE_W] = SUR_ST_FREE;
       new_rec[SUR_ORD_GEN+:SUR_GEN_W]     = rec_gen + {{(SUR_GEN_W - 1) {1'b0}}, 1'b1};
-      if (is_fill | is_repl_set) begin
-        new_rec[SUR_ORD_LEAVES+:SUR_QTY_W]        = {SUR_QTY_W{1'b0}};
-        new_rec[SUR_ORD_RESERVED+:SUR_NOTIONAL_W] = {SUR_NOTIONAL_W{1'b0}};
-      end
     end else if (is_fill) begin
       new_rec[SUR_ORD_LEAVES+:SUR_QTY_W]        = fill_left;
       new_rec[SUR_ORD_RESERVED+:SUR_NOTIONAL_W] = rec[SUR_ORD_RESERVED+:SUR_NOTIONAL_W] - amount;

@@ -614,6 +614,12 @@ module tb_sur_ing;
     @(negedge clk);
     rst_n = 1'b1;
 
+    // the launch flops start cleared
+    if (ing_valid_c2 !== 1'b0 || ing_kind_c2 !== SUR_OP_NONE || ing_reason_c2 !== SUR_RSN_NONE
+        || ing_session_c2 !== '0 || ing_desc_c2 !== '0 || ing_sets_c2 !== '0)
+      fail($sformatf("after reset: valid %b kind %0d reason %0d session %0d, descriptor or sets not zero",
+                     ing_valid_c2, ing_kind_c2, ing_reason_c2, ing_session_c2));
+
     // sequence wrap on session 3
     csr_write(3, 32'hFFFF_FFFF);
     begin
