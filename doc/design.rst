@@ -42,12 +42,13 @@ combines them.
    * - c1
      -
      - ``sur_ing`` compares the CRC and the sequence number, finishes the field, lot and tick checks and picks the
-       lowest reason. A matching sequence number advances at the end of the cycle.
+       lowest reason. A matching sequence number advances at the end of the cycle. The index sets of the client
+       key and the original key are hashed from the c1 registers.
    * - c2
      - P0
      - ``sur_evt`` launches the packet ahead of anything else and attaches the stamp. ``sur_map`` reads the
-       account and ``sur_arith`` the symbol. ``sur_wot`` hashes both keys and reads both buckets of key A (the
-       client key of a new order, the original key of a cancel or replace). ``sur_exp`` forms the position key and
+       account and ``sur_arith`` the symbol. ``sur_wot`` reads both buckets of key A (the client key of a new
+       order, the original key of a cancel or replace) at the sets that came with the packet. ``sur_exp`` forms the position key and
        its two sets. ``sur_vdt`` pushes the beat fields of the packet into its context queue.
    * - c3
      - P1
@@ -274,6 +275,30 @@ checker of the table reads the values that the table uses, so its rules hold for
 ``tbl_*_alone`` unit tests drive the open inputs against a table with ``SCRUB_ALONE`` set to show that it
 ignores them.
 
+Hashed tables and banks
+-----------------------
+
+The index, the positions and the wash store place a key by two Toeplitz hashes (``sur_hash``, interface
+specification, section Hashing and two-choice placement). Both hashes are linear over GF(2), and so is the bank
+fold of ``sur_tbl``, so the bank of a key's set is a linear function of the key as well. A hash can spread
+consecutive keys over the sets perfectly and still put them all in one bank. Take the first 64 hexadecimal digits
+of pi as the two matrices, for example: the bank of a position set in sub-table 1 at full size then does not
+depend on the low five bits of the account, so 32 accounts in a row on one symbol write one bank, and with orders
+and fills in every slot that bank's write buffer fills and stalls ingress (``top_dense_traffic``).
+
+``scripts/hash_windows`` therefore picks the matrices from pi by a rule. Walking the fraction in steps of 32
+digits, a pair of windows qualifies when, for each table, each sub-table and every W from 6 to 14, 16 consecutive
+values of each field that software numbers densely (the low bits of the client order ID, the session, the
+account, the symbol and the group) fall on the four banks four times each. Of the first 399 pairs, three qualify,
+at digits 833, 4,193 and 11,489, and the script also places the dense key sets of the ``top_fill_*`` tests with
+each. We use the pair at digit 4,193, which has the fewest XOR inputs per set bit (at most 16 of the 28 position
+key bits and 15 of the 26 wash key bits) and finds no full set with dense keys even at about 1.4 times the
+nominal load.
+
+Ingress hashes the two index keys of an order in c1 (``ing_sets_c2``), because a 68-bit key gives XOR trees of up
+to 35 inputs, too deep for the cycle in front of the index read at P0. ``sur_exp`` registers the position sets
+at P0 and P4 before it uses them, and ``sur_wsh`` hashes the wash key at P2 in front of the tag read.
+
 Forwarding
 ----------
 
@@ -309,7 +334,7 @@ Working-order table
 ======================  =============================================================================
 Module                  Contents
 ======================  =============================================================================
-``sur_wot_launch``      P0: kinds, keys A and B, their bucket hashes and the index read of P0 and P1
+``sur_wot_launch``      P0: kinds, keys A and B, their buckets and the index read of P0 and P1
 ``sur_wot_pipe``        P0 to P10: the stage registers, the way compare and the merge of each table
                         read, with one ``sur_wot_snoop`` per stage
 ``sur_wot_view``        P9: the view with the operation at P10 applied, once per outcome of the commit
@@ -856,8 +881,8 @@ Wash store
 
 The wash store keeps one entry per group and symbol pair with live orders, keyed by ``{group[11:0],
 symbol[13:0]}``. It has two sub-tables of ``WASH_SETS`` sets and eight ways, and a key has one candidate set in
-each, ``fold`` in sub-table 0 and ``rfold`` in sub-table 1 (``sur_wot_hash`` with a 26-bit key and W =
-log2(``WASH_SETS``)). Group 9 and symbol 7 land in sets 0x023 and 0x04F at full size. The entry is split into a
+each, ``hash0`` in sub-table 0 and ``hash1`` in sub-table 1 (``sur_hash`` with a 26-bit key and W =
+log2(``WASH_SETS``)). Group 9 and symbol 7 land in sets 0x5A5 and 0x8F4 at full size. The entry is split into a
 tag and a payload word, in these tables.
 
 ==========  =================================  ==========  =================  ======  =====
@@ -921,8 +946,8 @@ event is in the WASH_LOC word of its handle, read at P0 and ready at P3, and a W
 P8.
 
 Two table inputs are not registers or a small mux of registers. The tag read address is the hash of
-``map_group_p2`` and the symbol, a two-level XOR of 12-bit chunks, like the index hash that ``sur_wot`` puts in
-front of its reads at P0. ``map_group_p2`` comes straight from the output register of the account table. The
+``map_group_p2`` and the symbol, where each set bit is an XOR of 12 to 14 of the 26 key bits, four levels of
+two-input gates. ``map_group_p2`` comes straight from the output register of the account table. The
 payload read address is the place found at P5, after the key compare and the tag forwarding of that cycle. Both
 feed only the buffer lookup and bank grant of ``sur_tbl``, which are registered in front of the macros, so every
 macro pin is still driven by a flop. Registering either address would move the payload data to P9 and leave no
@@ -1349,7 +1374,7 @@ Execution-ID filter
 
 ``sur_wot_xid`` holds the execution-ID filter, one ``sur_tbl`` of ``SUR_EXECID_SETS`` words (``SUR_XID_*``), each
 set four ways and the next way to replace. An execution report reads the set of ``fold`` of its execution ID at P0
-(``set0`` of ``sur_wot_hash``, the index hash of sub-table 0) and merges the P11 writes into its view up to P9, where it presents whether the ID is held, in two versions. The
+(the XOR of its 11-bit chunks, formed in ``sur_wot_xid`` itself) and merges the P11 writes into its view up to P9, where it presents whether the ID is held, in two versions. The
 operation at P11 inserts its ID when it commits and is a kind that inserts, which writes the ID into the next way
 and moves the pointer on.
 

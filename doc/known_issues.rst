@@ -21,10 +21,10 @@ Targets measured in part
 ------------------------
 
 - The scrub rate under full load. In the 100,000-order run of ``top_long`` (``make test TESTS=top_long``) at full
-  size, ``SCRUB_PASSES`` read 0, 1, 1 and 2 after the four quarters, so two passes ended in 201,307 cycles of
-  traffic (``make regress`` at 3e5173d), which is consistent with the floor of 65,536 cycles a pass that the
-  specification gives. All 56 single-bit errors planted under traffic were found during it, between 40 cycles
-  (LOCK) and 74,438 cycles (SYMBOL, whose two parts now walk together) after they went in, and every error of the quarter with every new order on
+  size, ``SCRUB_PASSES`` read 0, 1, 1 and 2 after the four quarters, so two passes ended in 201,368 cycles of
+  traffic (``make regress`` at 0164e81), which is consistent with the floor of 65,536 cycles a pass that the
+  specification gives. All 56 single-bit errors planted under traffic were found during it, between 72 cycles
+  (LOCK) and 73,614 cycles (SYMBOL, whose two parts walk together) after they went in, and every error of the quarter with every new order on
   one account and symbol was found within that quarter. No walk was therefore seen to stop. The ports do not show
   whether one stopped for a while, and no test holds one key in every slot for long, which is what the
   specification names as the case in which a walk stops.
@@ -40,40 +40,44 @@ Targets measured in part
   ===================================  ===============  ===============
   Figure                               ``top_long``     ``top_long_hot``
   ===================================  ===============  ===============
-  Packets                              100,623          100,000
+  Packets                              100,643          100,000
   Stalled cycles, both outputs ready   0                0
-  ``LOCATE`` commands under traffic    64               64
+  ``LOCATE`` commands under traffic    61               64
   Other table commands under traffic   0                2
-  Short sales forwarded                1,962            1,671
-  Free slots                           100,073          99,999
-  Free slots that carried an event     99,448           99,357
-  Free slots that carried a command    59               64
-  Free slots left for a command        566              578
+  Short sales forwarded                1,992            1,671
+  Free slots                           100,116          99,999
+  Free slots that carried an event     99,513           99,357
+  Free slots that carried a command    56               64
+  Free slots left for a command        547              578
   Commands that took no free slot      5                2
   ===================================  ===============  ===============
 
   A command needs no free slot of its own when it launches in a c6 kept from events for a record read, or when an
   ``ACCOUNT`` write launches beside an event. Away from the holds every free slot carried an event operation. At
-  the end the locate and open short of every position equalled the model's (13,472 positions through the memory
+  the end the locate and open short of every position equalled the model's (13,548 positions through the memory
   read-back in ``top_long``, the hot pair through the control port in ``top_long_hot``).
 
 Timing
 ------
 
-Every run of ``make synth`` meets the 3,125 ps clock on the synthesis estimate of the layout. On the RTL of
-release 1.1 (commit 9795bea) the full-size run met with +53 ps and the ``sur_exp`` unit run with +51 ps, and timed
-as written, with an ideal clock and no buffers added, every register endpoint of the full-size run met (+15 ps at
-the worst, from the table id of the command copy into the read-row select of the reference table of
-``sur_arith``). As written, the ``sur_exp`` unit run misses by 47 ps from the input ``vdt_commit_p11``, at the
-30% budget of its constraints, into the exposure records of P10, which the full-size
-run, where the same ends are driven from a register, meets. The first ``sur_exp`` run of release 1.1, at c37b621,
-missed the estimate by 80 ps, from the quantity at P8 into the room under the position limit, and the room is now
-formed at P7. The reduced-size run and the other unit runs were last made on
-the RTL of release 1.0: the full-size run at commit 90df0c9, the reduced-size run and the unit runs at f2a5645 and
-the ``sur_wsh`` unit run at 29f39e5. Unit runs of ``make synth`` on the banked tables' second walk and joined scrub
-walk, before those changes were merged, gave ``sur_wsh`` +25 ps (at 680d40f), ``sur_thr`` +113 ps and ``sur_tbl``
-+23 ps on the estimate. The table below gives what those release 1.0 runs left unmet as written, with no buffers
-added, which the summary of ``make synth`` gives as the unrepaired slack.
+The full-size run of ``make synth`` meets the 3,125 ps clock on the synthesis estimate of the layout: with +126 ps
+at 0164e81, the current RTL (3,639,245 cells, 694,050 registers, 4,778 macros), on the path from the retire flag of
+the commit stage of ``sur_wot`` into the P10 exposure record of ``sur_exp``, and with +116 ps at d749da1. Timed as
+written, with an ideal clock and no buffers added, the run at 0164e81 misses by 599 ps from the table kind of the
+command copy (``u_csr.u_cmd.tbl_kind``) into the read-row select of the reference table of ``sur_arith`` (8
+endpoints), the path that the table below gives for release 1.0, and by 271 ps at macro pins. The unrepaired
+figure of this path swings from run to run: the run of release 1.1 (9795bea) met it with +15 ps, and the run at
+d749da1 had its worst register endpoint elsewhere, -83 ps into the amount multiplier of ``sur_wot``.
+
+The unit runs of the units that the hash changed, at d749da1: ``sur_ing`` +732 ps, ``sur_exp`` +106 ps and
+``sur_wot`` +71 ps. ``sur_wsh`` misses by 58 ps, from ``vdt_commit_p11`` at its 15% budget
+into the stall request of a payload table's write buffer. The tag read address behind its hash has +195 ps, and
+the same run on the RTL before the change (db0b75a) missed by 101 ps from ``vdt_commit_p11`` into ``wsh_dbe_p10``.
+The ``sur_wot`` run swings with small changes elsewhere in the unit on one path, from ``op_kind_p0`` at its 26%
+budget into the stall request of an index table's write buffer: +111 ps at db0b75a, +92 ps at 2a7f209, +71 ps at
+d749da1 and -156 ps at 0164e81. In the full-size netlist the same ends start at registers. The layout-size run and
+the unit runs of the other units were last made on the RTL of release 1.0, at f2a5645. The table below gives what those release 1.0 runs left unmet as written, with
+no buffers added, which the summary of ``make synth`` gives as the unrepaired slack.
 
 ==============  ===================================  =============  ================================================
 Run             Make target                          Unrepaired     Latest endpoints
@@ -147,11 +151,9 @@ step precomputed as well -435 ps from ``csr_thr_interval`` through the ripple ad
 the load kept out of the 64-bit carry chain, in the way the repeat window of ``sur_thr_merge`` splits its age into
 halves (design, section Buckets and fingerprints).
 
-The short-sale changes of ``sur_wsh``, ``sur_vdt`` and ``sur_csr`` (the short bit in the wash slot and the
-gate-cancel entry, the merge of reasons by rank, the LOCATE command) have not been through ``make synth``. The rank
-merge puts a small code-to-rank function in front of each compare of the verdict, and the code of ``sur_exp`` meets
-one compare where it met two before. Which of the two weighs more is not known. The figures of ``sur_wsh`` and
-``sur_vdt`` above come from the RTL before these changes.
+The short-sale changes of ``sur_vdt`` and ``sur_csr`` (the short bit in the gate-cancel entry, the merge of reasons
+by rank, the LOCATE command) have been through the full-size run but not through unit runs of their own, so the
+figures of ``sur_vdt`` above come from the RTL before these changes.
 
 Gate-level simulation
 ---------------------
@@ -185,10 +187,18 @@ of the twelve report FIFOs of its ECC merge, whose flop arrays have depths that 
 RTL reads x past their end where the netlist reads any value. The pointers wrap at the last entry, so that read is
 not reached. These three passes say less than the others.
 
-- Nine of the eleven units are proved: ``sur_evt``, ``sur_ing``, ``sur_arith``, ``sur_csr``, ``sur_vdt``,
-  ``sur_tbl``, ``sur_map``, ``sur_thr`` and ``sur_wot``. Each was synthesized by ``make synth-one RUN=UNIT:UNIT
-  SYNTH_STAGES=1`` and proved with the arguments of ``make eq-one``, one at a time, so the figures are not of one
-  ``make eq-synth`` run. Only ``sur_evt`` and ``sur_ing`` went through ``make eq-synth`` itself.
+- Nine of the eleven units were proved on the RTL of release 1.0: ``sur_evt``, ``sur_ing``, ``sur_arith``,
+  ``sur_csr``, ``sur_vdt``, ``sur_tbl``, ``sur_map``, ``sur_thr`` and ``sur_wot``. Each was synthesized by ``make
+  synth-one RUN=UNIT:UNIT SYNTH_STAGES=1`` and proved with the arguments of ``make eq-one``, one at a time, so the
+  figures are not of one ``make eq-synth`` run. Only ``sur_evt`` and ``sur_ing`` went through ``make eq-synth``
+  itself.
+- Of the units that the Toeplitz hash changed, ``make eq-synth`` proved ``sur_ing`` at d749da1 (51 s) and
+  ``sur_evt`` at 5f74e13, whose RTL has not changed since (5 s, with x of the RTL open in one place). The proof of
+  ``sur_wot`` at d749da1 ended with no answer after 1,253 s, on a machine that a layout, a second proof and the
+  regression shared: the checker found no relation between the registers and left out the stages' ladder, which
+  had passed its share of time and memory. On the same RTL with the earlier hash matrices (d4ade3d) it proved
+  equal in 446 s. ``sur_wot`` is therefore not proved on the current RTL, and neither is its last change
+  (0164e81). ``sur_exp`` and ``sur_wsh`` were not run again.
 - ``sur_exp`` (658,899 cells) gave no answer within the one-hour budget, on a machine that gave it under half a
   core. An undecided proof fails, so ``make eq-synth`` fails on it.
 - ``sur_wsh`` has not been proved. Its unit run with stages was stopped after 21 minutes, to leave the machine to
@@ -343,6 +353,29 @@ end these runs in time, and ``pnr/pnr_table`` counts it as not run. Hold repair 
 ``sur_exp``. The power grid of ``sur_wot`` lacks 263 vias between M4 and M5 beside macros (PDN-0110), and that of
 ``sur_exp`` none. Placing the free-list macros by hand, clear of the supply straps, was not tried.
 
+On the Toeplitz hash
+~~~~~~~~~~~~~~~~~~~~
+
+The hash of the tables and the FREE read (RTL of d749da1) changed ``sur_ing``, ``sur_evt``, ``sur_wot``,
+``sur_exp`` and ``sur_wsh``. ``sur_ing`` and ``sur_evt`` were laid out again and pass (README, section Layout), and
+``sur_wsh`` has no layout (above). ``sur_wot`` and ``sur_exp`` were run again at the depths above, and neither
+passes:
+
+- ``make pnr-one BLOCK=sur_wot`` stops after synthesis, whose estimate misses by 99 ps, from the stage kind
+  ``u_pipe.st_kind`` into the event record ``u_decide.u_event.rec_q``. The flow half of ``make pnr-layout`` was run
+  by hand on that netlist with the 6 um halo. It routed in 14.6 minutes and left 668 violations, 665 of them within
+  5 um of a free-list macro (``fakeregfile_128x64``) and 38 of them shorts, and extraction refused the layout for
+  37 nets that touch another net's metal (RCX-0577), so there is no timing after extraction and no proof of the
+  routed netlist. The last change of ``sur_wot_evcheck`` (0164e81) was not laid out.
+- ``make pnr-one BLOCK=sur_exp`` stops after synthesis too, whose estimate misses by 180 ps, from
+  ``wot_ev_close_p9`` at the 30% port budget into the chained position record of P10 (``u_pos.chain_record10_q``).
+  On the RTL before the change (db0b75a) the same run missed by 29 ps, into ``u_acc.chain_record10_q``, so the
+  block did not pass this step on release 1.1 either. The flow half run by hand on that netlist met setup at both
+  corners after extraction (+157 ps at the slow one) and hold at the slow corner (+37 ps), with no DRC violation
+  and every net routed, in 28.2 minutes, on 1,158,354 cells and 52 macros in a die of 654,944 um2. Hold at the fast
+  corner missed by 7.2 ps at three P9 merge registers of the positions (``u_pos.merged9_q``).
+  HOLD_RESULT_PLACEHOLDER
+
 The macro kinds ``fakeram_256x128`` and ``fakeregfile_128x64`` have now been placed and routed in ``sur_wot``,
 though not yet without violations, and ``sur_exp`` holds only ``fakeram7_256x256``, which the README's blocks
 already have. ``fakeram7_2048x39`` still has no layout, since no table picks it at the layout depths, and the wash
@@ -354,8 +387,9 @@ Checks not run
 - Coverage is not in CI. ``make coverage`` passed at commit ``a28d54c`` (test plan, section Coverage, Results),
   with all 75 runs passed, 98.6% of line points and 98.5% of branch points reached against a goal of 90% each, and
   253 of 254 cover bins hit.
-- ``top_wash_s5`` and ``top_place_orders`` are left out of ``make coverage``, because they need the full-size
-  tables and run for up to 2,400 s. ``top_wash_set_full_256`` is left out too, because it is
+- ``top_wash_s5``, ``top_place_orders``, ``top_fill_index_all`` and ``top_fill_positions_all`` are left out of
+  ``make coverage``, because they need the full-size tables and run for minutes in the simulator of ``make
+  test``, far longer under coverage. ``top_wash_set_full_256`` is left out too, because it is
   ``top_wash_set_full`` at the layout sizes.
 - The unit testbench of ``sur_wsh`` cannot be built under Verilator 5.052, which stops with an internal error
   at the ``typedef`` of ``word_t`` inside a task of ``tb_sur_wsh.sv``. The benches of ``sur_tbl`` and ``sur_thr``
@@ -433,8 +467,8 @@ Weaknesses
   does not give the rate, and the model does not predict which notices are lost.
 - A retired handle stays out of the allocator until reset (as specified), so every retire of an order still held
   costs one handle.
-- The outside review of the wash store tables and the throttles (design review) did not read ``sur_wot_hash``,
-  which places the wash keys, or ``sur_lap_join``, nor ``sur_csr``, whose ``THR_INTERVAL`` write pulse
+- The outside review of the wash store tables and the throttles (design review) did not read the set hash
+  that places the wash keys (``sur_hash``), or ``sur_lap_join``, nor ``sur_csr``, whose ``THR_INTERVAL`` write pulse
   ``sur_thr`` relies on.
 - The eight tag tables of each wash sub-table join their scrub walks, which puts the AND of their ready flags
   between the read lookup of every tag table and its bank grant. ``make synth SYNTH_RUNS=sur_wsh`` at 680d40f meets

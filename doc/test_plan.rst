@@ -235,6 +235,38 @@ Tests
                                Expects ``INDEX_FULL``, ``POSITION_FULL`` and ``ORDERS_FULL``,
                                checks the index way of every record, and reads beyond the
                                configured depths (launched, ``BAD_CMD``).
+   ``top_fill_index``          2,048 NEW orders back to back on account 1, where packet *i*
+                               has session *i* mod 16 and client order ID floor(*i*/16) + 1,
+                               so every session numbers its orders 1, 2, 3, and 16 buys at
+                               99.00 and 16 sells at 101.00 go to each symbol, so nothing
+                               crosses. Every order must be accepted, with no
+                               ``INDEX_FULL``. ``top_fill_index_full`` sends the same stream
+                               at full size and ``top_fill_index_all`` 32,768 orders (IDs 1
+                               to 2,048 in each session), which take every handle.
+   ``top_fill_positions``      Accounts 1 to 256, each in a group of its own, send one NEW of
+                               1 share at 100.00 in each of symbols 1 to 8, with random client
+                               order IDs and the sessions in turn. Every order must be
+                               accepted, with no ``POSITION_FULL``, and every position is read
+                               back. ``top_fill_positions_full`` and
+                               ``top_fill_positions_all`` send 64 x 8 and 4,096 x 8 at full
+                               size.
+   ``top_fill_wash``           64 groups of one account each send one NEW in each of symbols 1
+                               to 32 (2,048 group and symbol pairs). Every order must be
+                               accepted, with no ``WASH_SET_FULL``.
+   ``top_order_read_free``     Handles closed by a CANCEL_ACK, by a fill to zero leaves and by
+                               an ORDER write, read back through ``TBL_CMD``: each reads as
+                               ``FREE`` with its generation and zero in every other bit, and
+                               two handles never used read all zero.
+   ``top_dense_traffic``       At full size, one order every two cycles on dense keys, with
+                               the exchange filling each order so that an event launches in
+                               nearly every free slot: accounts 1 to 1,024 on symbol 1, then
+                               account 1 on symbols 1 to 1,024, then 64 accounts by 64
+                               symbols in symbol-major order. No ingress stall is allowed
+                               while both outputs are ready, every verdict is checked, and
+                               the books are read back at the end.
+                               ``top_dense_traffic_reduced`` runs the same stream at
+                               ``REDUCED_SIZES`` up to account and symbol 1,023, where
+                               ``POSITION_FULL`` is allowed past the nominal load.
    ``top_random``              5,000 packets from 16 sessions, 5 % corrupted (bit flips,
                                truncation, truncation followed by a good packet, missing
                                ``tlast``, bad CRC, illegal fields, ``tuser`` errors,
@@ -544,11 +576,12 @@ Tests
                                replacement and an order that would also cross. A full side
                                sends no cancel, and a cancel-pending slot counts as taken.
                                Another group and another symbol are not affected.
-   ``top_wash_set_full``       At full size, 48 keys built so that each has one of two sets
-                               of sub-table 0 and one of three of sub-table 1, sent back to
-                               back. The expected placement is worked out in the test from
-                               the two-choice rule, so eight of them get
-                               ``WASH_SET_FULL``, and an existing entry still takes orders.
+   ``top_wash_set_full``       At full size, 80 keys built so that each has one of four sets
+                               of sub-table 0 and one of five of sub-table 1, four keys on
+                               each pair, sent back to back. The 72 ways take 72 of them, the
+                               expected placement is worked out in the test from the
+                               two-choice rule, eight get ``WASH_SET_FULL``, and an existing
+                               entry still takes orders.
                                The test picks its sets and keys for the configured wash
                                store, groups and symbols.
    ``top_wash_set_full_256``   The same at the sizes of the layout, where the wash store has
@@ -572,7 +605,7 @@ Tests
                                cycles of it loading 4,096 accounts at one command every
                                12 cycles.
    ``top_wash_table``          WASH reads through ``TBL_CMD``: the key word of the
-                               specification's example (group 9, symbol 7 in set 0x023),
+                               specification's example (group 9, symbol 7 in set 0x5A5),
                                every slot of several entries with a market slot and a
                                pending slot checked field by field, empty ways of both
                                sub-tables, and a write and an address beyond the depth
@@ -1064,7 +1097,12 @@ because each set costs a build.
    full size           every table at full size, WASH_SETS 4,096    ``top_wash_table``,
                                                                     ``top_wash_tag_double``,
                                                                     ``top_wash_set_full``,
-                                                                    ``top_long``
+                                                                    ``top_long``,
+                                                                    ``top_dense_traffic``
+   suite's reduced     ``REDUCED_SIZES``                            ``top_locate_cmd``,
+                                                                    ``top_fill_positions``,
+                                                                    ``top_fill_wash``,
+                                                                    ``top_dense_traffic_reduced``
    ==================  ===========================================  ===================================
 
 The common set holds the 1,920 working orders of ``top_throughput_spread``, and it has
@@ -1077,6 +1115,9 @@ tests that the common set cannot run:
 
 - ``top_full`` and the other tests of the small order tables keep the suite's sizes,
   because they fill those tables.
+- ``top_fill_positions`` and ``top_fill_wash`` place 2,048 positions, the nominal load of
+  the suite's 1,024 position sets and every way of the common set's 256, and the dense
+  traffic runs name accounts and symbols up to 1,023, so they keep the suite's sizes.
 - ``top_reason_counts`` keeps its own sizes, because it must fill its position and
   index sets, and at 256 position sets it filled none.
 - ``top_wash_set_full`` builds wash keys of every group and symbol that hash to chosen
@@ -1092,10 +1133,12 @@ tests that the common set cannot run:
   so that the key keeps its sets at full size. Both run at full size, in the one build
   that keeps the full wash store.
 
-Three top-level tests are left out. ``top_wash_s5`` and ``top_place_orders`` need the
+Five top-level tests are left out. ``top_wash_s5`` and ``top_place_orders`` need the
 full-size tables and have a time limit of 2,400 s in the suite, far beyond that of
-``make coverage``. ``top_wash_set_full_256`` is ``top_wash_set_full`` at the layout
-sizes, which already runs here. All three remain in ``make test`` or ``make regress``.
+``make coverage``, and so do ``top_fill_index_all`` and ``top_fill_positions_all`` with
+their 32,768 orders, whose smaller forms run here. ``top_wash_set_full_256`` is
+``top_wash_set_full`` at the layout sizes, which already runs here. All five remain in
+``make regress`` or ``make test``.
 
 .. table:: Runs that ``make coverage`` shortens
 
@@ -1379,13 +1422,10 @@ sizes are parameters of ``tb_top`` given with ``-G`` (``-GORDERS=64``). A random
 state is a test variant: ``top_random_start_RANDOM_START := sur_top`` makes the run
 script start every register of ``sur_top`` at a random value drawn from the seed.
 
-``make regress`` ran at 3e5173d, the RTL of release 1.1 (the commits after it change
-documents, a test's search for crowded position pairs and the coverage sizes of one
-test): all 261 tests of both tiers passed with none listed as failing (9.6 minutes with
-five jobs, while ``make coverage`` ran beside it with three), and of the 107 mutants 88
-were killed, 17 proved equivalent and 2 waived. The long runs in it are those of
-``top_long`` and ``top_long_hot`` with the drop copy held for table commands and zero
-stalls required.
+``make regress`` ran at 0164e81, the current RTL: all 274 tests of both tiers passed with none listed as failing
+(12.9 minutes for the tests with four jobs, while layouts and proofs shared the machine), and of the 112 mutants
+94 were killed, 16 proved equivalent and 2 waived. The long runs in it are those of ``top_long`` and
+``top_long_hot`` with the drop copy held for table commands and zero stalls required.
 
 Error injection uses ``dv/tb/sur_mem_paths.svh``. For each table *T* it defines
 ``SUR_MEM_INJECT_T(address, bit_a, bit_b)``, a statement that calls ``inject()`` on the
@@ -1423,7 +1463,7 @@ takes about 1,030 cycles at ``REDUCED_SIZES`` against 8,196 at full size.
    Tier      Tests                                           Sizes
    ========  ==============================================  ================================================
    CI        ``top_reasons``, ``top_wash_set_full``,         Full size. ``top_wash_set_full_256`` runs the
-             ``top_wash_tag_double``                         set-full case at ``REDUCED_SIZES``.
+             ``top_wash_tag_double``, ``top_dense_traffic``  set-full case at ``REDUCED_SIZES``.
    CI        ``top_full``, ``top_evt_recycle``,              ``ORDERS`` 64, ``INDEX_SETS`` and ``POS_SETS``
              ``top_close_reuse``, ``top_tbl_writes``,        16
              ``top_index_overtaken``
@@ -1441,7 +1481,10 @@ takes about 1,030 cycles at ``REDUCED_SIZES`` against 8,196 at full size.
                                                              2,048, ``INDEX_SETS`` 512, ``POS_SETS`` 1,024,
                                                              ``WASH_SETS`` 256
    regress   ``top_long``, ``top_place_orders``,             Full size
-             ``top_wash_s5``
+             ``top_wash_s5``, ``top_fill_index_full``,
+             ``top_fill_index_all``,
+             ``top_fill_positions_full``,
+             ``top_fill_positions_all``
    regress   ``top_long_hot``                                As ``top_scrub_traffic``
    regress   ``top_model_check``                             ``ORDERS`` 64, ``INDEX_SETS`` and ``POS_SETS``
                                                              16

@@ -40,6 +40,9 @@ export PLACE_DENSITY    = $(or $(DENSITY_$(BLOCK)),$(PLACE_DENSITY_DEFAULT))
 HALO_sur_wot = 6 6
 
 # Hold repair after the tree without the cap on new buffers, and a margin for
-# the routed wires against the estimate of placement
+# the routed wires against the estimate of placement. With 15 ps, sur_exp
+# left short paths into its P9 position merge registers up to 7 ps short of
+# hold at the fast corner after routing, so it repairs with 40 ps.
+HOLD_MARGIN_sur_exp = 40
 export POST_CTS_TCL      = $(PNR_HOME)/hold.tcl
-export HOLD_SLACK_MARGIN = 15
+export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(BLOCK)),15)

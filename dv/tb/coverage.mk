@@ -8,9 +8,11 @@ COVERAGE_JOBS    ?= $(JOBS)
 COV              := $(BUILD)/cov
 
 # Top-level tests left out. top_wash_s5 and top_place_orders run for up to 2,400 s in the suite,
-# far beyond the time limit here. top_wash_set_full_256 is top_wash_set_full at the layout sizes,
-# which runs here at the sizes of the cover tests.
-COVERAGE_LEFT_OUT := top_wash_s5 top_place_orders top_wash_set_full_256
+# far beyond the time limit here, and so do the 32,768-order fill runs, whose smaller forms run
+# here. top_wash_set_full_256 is top_wash_set_full at the layout sizes, which runs here at the
+# sizes of the cover tests.
+COVERAGE_LEFT_OUT := top_wash_s5 top_place_orders top_wash_set_full_256 top_fill_index_all \
+  top_fill_positions_all
 COVERAGE_TESTS    ?= $(filter-out $(COVERAGE_LEFT_OUT),$(foreach t,$(ALL_TESTS),$(if $(filter $(COVERAGE_FILES),$($(t)_FILES)),$(t))))
 
 # The XOR networks of sur_crc32 and sur_ecc_enc are continuous assignments, which have no line
@@ -32,10 +34,13 @@ COVERAGE_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=1024 -GORDE
 # solves its keys for the sets of the full wash store, and of top_wash_set_full, which met
 # POSITION_FULL at 64 position sets. top_locate_cmd keeps the reduced sizes of the suite, because
 # among the 512 accounts of the common set only 6 pairs share both position sets of its first pair,
-# and it needs 9.
+# and it needs 9. top_fill_positions and top_fill_wash place 2,048 positions, the nominal load of
+# the 1,024 position sets of the suite and all the ways of the common set's 256, and the dense
+# traffic runs name accounts and symbols up to 1,023.
 COVERAGE_OWN_SIZES := top_full top_evt_recycle top_model_check top_tbl_writes top_close_reuse \
   top_index_overtaken top_reason_counts top_cover_wash top_cover_limits top_wash_tag_double \
-  top_wash_set_full top_locate_cmd
+  top_wash_set_full top_locate_cmd top_fill_positions top_fill_wash top_dense_traffic \
+  top_dense_traffic_reduced
 
 # Tests that need full-size accounts, groups or symbols join the two cover tests, whose order,
 # index, position and wash tables are the only ones reduced. top_dbe_recovery names accounts
@@ -56,6 +61,7 @@ top_long_COVERAGE_TIMEOUT    := 900
 top_long_hot_COVERAGE_ARGS   := +test=long_hot +orders=6000 +max_cycles=400000 $(COVERAGE_SIZES)
 top_evt_random_COVERAGE_ARGS := +test=evt_random +orders=4000 $(COVERAGE_SIZES)
 top_ecc_COVERAGE_ARGS        := +test=ecc +ecc_bit_step=9 $(COVERAGE_SIZES)
+top_dense_traffic_COVERAGE_TIMEOUT := 900
 
 # Keep inlining off and loops rolled, or the gate makes hundreds of MB of C++. Keep Verilator's
 # wide expansion (64 words): with --expand-limit 8 the write buffers of the wash store replicate

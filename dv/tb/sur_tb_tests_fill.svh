@@ -28,7 +28,7 @@ class sur_fill_tally;
     $display("[%0d] %s: %0d orders, reasons seen:", env.vif.cycle, what, orders);
     for (int r = 0; r < 256; r++)
       if (seen(r) > 0 || r inside {SUR_RSN_INDEX_FULL, SUR_RSN_POSITION_FULL, SUR_RSN_WASH_SET_FULL})
-        $display("  %-15s %0d", sur_reason_name(r), seen(r));
+        $display("  %s %0d", sur_reason_name(r), seen(r));
     others = 0;
     for (int r = 1; r < 256; r++)
       others += seen(r);

@@ -38,7 +38,9 @@ reject with one reason code. Every verdict leaves exactly 24 cycles after the la
 - Reference-price collars by cross-multiplication, stale and missing references, and the full 96-bit notional,
   rejected when it does not fit the accumulators.
 - Working orders indexed by session and client order ID with two-choice hashing, tokens with generations, duplicate,
-  unknown and closing orders, and table-full rejects.
+  unknown and closing orders, and table-full rejects. The index, the positions and the wash store place keys by
+  Toeplitz hashes, so one session's consecutive client order IDs and dense account, group and symbol numbers fill
+  them to their nominal sizes, spread over the banks of each table, as random keys do.
 - Exposure, credit, working-order count and position per account and account-symbol, reserved on accept, with the
   same key allowed in every cycle.
 - Wash-trade matching against up to 16 opposing working prices per group and symbol in one cycle, in a store of
@@ -71,21 +73,21 @@ what is missing, failing or not yet measured.
 
 ## Measured results
 
-The simulation figures come from `make regress` at commit 3e5173d, the RTL of release 1.1, with five jobs on the
-eight-core machine while `make coverage` ran beside it: 261 tests passed, none failed and none is listed as
-failing, and of the 107 mutants 88 were killed, 17 proved equivalent and 2 waived, with all 19 mutant proofs
-passed, in 20.8 minutes. The make target in each row runs that figure alone. Synthesis, layout, gate-level
-and equivalence figures name their own commits.
+The simulation figures come from `make regress` at commit 0164e81, the current RTL, with four jobs on the
+eight-core machine while layouts and proofs shared it: 274 tests of both tiers passed, none failed and none is
+listed as failing (12.9 minutes for the tests), and of the 112 mutants 94 were killed, 16 proved equivalent and 2
+waived, with all 19 mutant proofs passed. The make target in each row runs that figure alone. Synthesis, layout,
+gate-level and equivalence figures name their own commits.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Ingress stalls while both outputs are ready | none | 0 in 201,307 cycles, 100,623 packets with 5% corrupted, 1,962 short sales forwarded, an event operation in every free slot that no table command needed and the scrub on | `make test TESTS=top_long` |
+| Ingress stalls while both outputs are ready | none | 0 in 201,368 cycles, 100,643 packets with 5% corrupted, 1,992 short sales forwarded, an event operation in every free slot that no table command needed and the scrub on | `make test TESTS=top_long` |
 | Same, every order on one account and symbol | none | 0 in 200,032 cycles, 100,000 orders, cancels and replaces on one account and symbol from 16 sessions, buys below sells, 1,671 short sales forwarded and the long-sale rule on for a quarter of the run; 77,116 accepted, 4,168 `WASH_SIDE_FULL`, every verdict at c24 | `make test TESTS=top_long_hot` |
-| Same, events in every other slot, with `LOCATE` commands under traffic | none | 0 stalls with 64 `LOCATE` commands under traffic in each run. While a command is pending the test holds back the drop copy, so that the command takes a free slot and never starves (test plan, section Slot use). Of 100,073 free slots in `top_long`, 99,448 carried an event, 59 a command and 566 were left for a command, and 5 commands launched beside an event or in a slot kept for a record read; of 99,999 in `top_long_hot`, 99,357, 64 and 578, with 2 beside. Away from those holds every free slot carried an event operation. `top_evt_watermark` fills the 32-beat mark and stops ingress as specified | `make test TESTS="top_long top_long_hot top_evt_watermark"` |
-| Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,623 verdicts with events in the free slots, and over 100,000 on one account and symbol | `make test TESTS="top_long top_long_hot"` |
-| 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed: 100,623 verdicts (74,461 rejects), 9,380 alarms and notices and 3,387 gate cancels as the model's, under a noisy drop copy (9,787 garbage, repeated, stale or unknown reports among 98,865 beats); the exposure of all 64 accounts and 13,472 positions, with every locate and open short, equal to the model's, compared through the memory read-back | `make test TESTS=top_long` |
+| Same, events in every other slot, with `LOCATE` commands under traffic | none | 0 stalls with 61 `LOCATE` commands under traffic in `top_long` and 64 in `top_long_hot`. While a command is pending the test holds back the drop copy, so that the command takes a free slot and never starves (test plan, section Slot use). Of 100,116 free slots in `top_long`, 99,513 carried an event, 56 a command and 547 were left for a command, and 5 commands launched beside an event or in a slot kept for a record read; of 99,999 in `top_long_hot`, 99,357, 64 and 578, with 2 beside. Away from those holds every free slot carried an event operation. `top_evt_watermark` fills the 32-beat mark and stops ingress as specified | `make test TESTS="top_long top_long_hot top_evt_watermark"` |
+| Verdict latency after the last beat | exactly 24 cycles | 24 minimum, 24 maximum over 100,643 verdicts with events in the free slots, and over 100,000 on one account and symbol | `make test TESTS="top_long top_long_hot"` |
+| 100,000 descriptors, 5% corrupted | no faulty descriptor forwarded, every reason as the model's, exposures exact | passed: 100,643 verdicts (74,394 rejects), 9,305 alarms and notices and 3,177 gate cancels as the model's, under a noisy drop copy (9,689 garbage, repeated, stale or unknown reports among 98,857 beats); the exposure of all 64 accounts and 13,548 positions, with every locate and open short, equal to the model's, compared through the memory read-back | `make test TESTS=top_long` |
 | Single-bit and double-bit SRAM errors | every single corrected, every double detected | every bit of one word of each table that a table command reads corrected, 32 double-bit errors per word detected; index, wash key and bucket words through orders | `make test TESTS=top_ecc`, and the units' `*_ecc` tests |
-| Background scrub under traffic | never stalls an order or an event | 0 stalls in `top_long`, 100,000 orders with the scrub on: 2 passes ended in 201,307 cycles of traffic, and all 56 single-bit errors planted under traffic (14 words in each quarter, every table but ORDER, WASH_LOC and the free list, whose 3 went in at rest) were found during it, 40 to 74,438 cycles after they went in, written back and counted as the model's; `top_scrub_traffic`: 0 stalls in 1,600 offered cycles of 800 back-to-back orders | `make test TESTS="top_long top_scrub_traffic"` |
+| Background scrub under traffic | never stalls an order or an event | 0 stalls in `top_long`, 100,000 orders with the scrub on: 2 passes ended in 201,368 cycles of traffic, and all 56 single-bit errors planted under traffic (14 words in each quarter, every table but ORDER, WASH_LOC and the free list, whose 3 went in at rest) were found during it, 72 to 73,614 cycles after they went in, written back and counted as the model's; `top_scrub_traffic`: 0 stalls in 1,600 offered cycles of 800 back-to-back orders | `make test TESTS="top_long top_scrub_traffic"` |
 | Scrub of every table | every single corrected, no double written back | a single in a word of every table found once and gone on the next pass, two doubles found on every pass; counters, `ERR_INFO` and the interrupt as the model's | `make test TESTS=top_scrub_tables` |
 | Several errors in one operation | every finding counted | 13 in one order, 4 in one cancel, 6 in one fill, all counted, none dropped | `make test TESTS=top_ecc_multi` |
 | ECC reports past their mark | ingress stalls, every finding counted | 512 orders back to back with three singles each: ingress stalled in 935 of 1,959 offered cycles, all 1,536 findings counted, 492 notices dropped and counted in `NOTICE_DROPS` | `make test TESTS=top_ecc_stall` |
@@ -94,6 +96,8 @@ and equivalence figures name their own commits.
 | Token buckets after a long idle time | | full after marks 2^31 refills old, after the rewrite of old marks and past the wrap of the 32-bit refill counter, with the scrub off and on; a bucket emptied after the rewrite keeps its deficit | `make test TESTS=top_thr_wrap` |
 | Unit properties proved at reduced sizes | | seven properties proved: five in full (SECDED, report queue, free list, allocator, event-queue drain), the table read bounded to depth 14 and the verdict at c24 bounded to depth 27; 69 s for the whole run on eight cores | `make formal FORMAL_JOBS=7` |
 | Working orders on distinct group and symbol pairs | 32K working orders | 32,768 at full size on 32,768 pairs, none refused | `make test TESTS=top_wash_s5` |
+| Dense keys at the nominal sizes | 32K working orders and 64K positions, every key placed (specification, section Hashing and two-choice placement) | 32,768 orders numbered 1 to 2,048 in each of the 16 sessions at full size, all accepted; 32,768 positions of 4,096 accounts on 8 symbols at full size, all accepted; at the reduced sizes 2,048 consecutive IDs, 256 accounts on 8 symbols and 64 groups on 32 symbols, none refused; in the position unit alone 65,536 pairs of 256 accounts and 256 symbols at full size in either order, none refused | `make test TESTS="top_fill_index_all top_fill_positions_all top_fill_index top_fill_positions top_fill_wash exp_dense_account exp_dense_symbol"` |
+| Ingress stalls on dense keys with events in every free slot | none | 0 in 32,801 cycles at full size: 16,384 orders on accounts 1 to 1,024 of one symbol, on symbols 1 to 1,024 of one account and on 64 accounts by 64 symbols, with an event in 16,383 of the 16,383 free slots and every verdict at c24 | `make test TESTS=top_dense_traffic` |
 | Control-port responses | within `SUR_AXIL_WAIT` (16) cycles | longest wait seen with the master ready 3 cycles for a write and 2 for a read; table-register writes while a command is busy answered at once, `SLVERR` as specified | `make test TESTS="top_axil csr_directed"` |
 | Init sweep after reset | | 8,196 cycles at full size and 1,031 at the reduced sizes of the CI tier | `make test TESTS="top_reasons top_sanitizer"` (log) |
 | Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
@@ -102,8 +106,8 @@ and equivalence figures name their own commits.
 | Synthesized netlists equal to the RTL | | 9 of 11 units proved (`sur_evt`, `sur_ing`, `sur_arith`, `sur_csr`, `sur_vdt`, `sur_tbl`, `sur_map`, `sur_thr`, `sur_wot`), in 11 s to 1,281 s each, three of them with x of the RTL left open; `sur_exp` no answer within 3,600 s; `sur_wsh` and the whole gate not proved (`doc/known_issues.rst`); proofs of the release 1.0 RTL, not repeated on release 1.1 | `make eq-synth`, run unit by unit as `make synth-one RUN=UNIT:UNIT SYNTH_STAGES=1` and `make eq-one` |
 | CI time | half an hour for all of CI; `.ci/run` within 75 minutes on two cores and 25 on eight | passed in a clean clone with the RTL and tests of release 1.1: in 37.3 minutes pinned to two cores (`taskset -c 0,1`) at 4670143, with `make test` at 12.5 minutes (255 tests in 337 runs, 24.1 min of CPU), while `make coverage` ran on the other six; and in 14.7 minutes on all eight at 3364832, with `make test` at 3.9 minutes, while `make regress` finished beside it for its first five minutes (tools README, section Run times) | `.ci/run` |
 | Line and branch coverage of the RTL under every top-level test | 90% each | passed at a28d54c: 98.6% of line points (653 of 662) and 98.5% of branch points (1,336 of 1,356), 253 of 254 cover bins (the one left is listed with its reason), at reduced sizes in eight builds, all 75 runs passed in 22.4 minutes on six cores; `top_wash_s5` and `top_place_orders` are left out (known issues, section Checks not run) | `make coverage` |
-| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +53 ps at full size (3.64 M cells, 693,903 registers, 4,778 macros, 14.77 mm2) at commit 9795bea, the RTL of release 1.1, latest path from the commit register of `sur_vdt` into the chained position record of `sur_exp` at P10; timed as written without buffers every register endpoint of that run meets (+15 ps at the worst, the table id of the command copy into the read-row select of the reference table of `sur_arith`). The `sur_exp` unit run meets with +51 ps on the same RTL. The reduced-size run and the other unit runs were last made on the RTL of release 1.0 (known issues, section Timing); seven units laid out (section Layout) | `make synth SYNTH_RUNS=full`, `make synth SYNTH_RUNS=sur_exp` |
-| Area at full size, synthesis | none (the requirements estimate about 11 mm2 in about 4,000 macros) | 14.77 mm2 in 4,778 macros at commit 9795bea; the position tables grew from 512 to 592 macros with the locate and open short of release 1.1. The register split of the design document (section Area and timing after synthesis) is that of the release 1.0 run | `make synth SYNTH_RUNS=full` |
+| Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +126 ps at full size (3.64 M cells, 694,050 registers, 4,778 macros, 14.77 mm2) at commit 0164e81, latest path from the retire flag of the commit stage of `sur_wot` into the P10 exposure record of `sur_exp`; timed as written without buffers the same run misses by 599 ps from the table kind of the command copy into the read-row select of the reference table of `sur_arith` (known issues, section Timing). Unit runs at d749da1: `sur_ing` +732 ps, `sur_exp` +106 ps, `sur_wot` +71 ps (-156 ps at 0164e81), `sur_wsh` -58 ps. The reduced-size run and the other unit runs were last made on the RTL of release 1.0; seven units laid out, two of them on the current RTL (section Layout) | `make synth SYNTH_RUNS=full`, `make synth SYNTH_RUNS="sur_ing sur_wot sur_exp sur_wsh"` |
+| Area at full size, synthesis | none (the requirements estimate about 11 mm2 in about 4,000 macros) | 14.77 mm2 in 4,778 macros at commit 0164e81; the position tables grew from 512 to 592 macros with the locate and open short of release 1.1. The register split of the design document (section Area and timing after synthesis) is that of the release 1.0 run | `make synth SYNTH_RUNS=full` |
 
 ## Layout
 
@@ -133,13 +137,14 @@ Tables keep their RTL and macro wrappers at a smaller depth (`pnr/params/`, the 
 Units without tables are laid out at full size.
 
 The table gives each block as `make pnr-layout` and `make pnr-equiv` left it (the two halves of `make pnr-one`),
-at commit 2a25453, in the form that `pnr/pnr_table` writes to `build/pnr/table.md`. Slacks are the worst of the
+in the form that `pnr/pnr_table` writes to `build/pnr/table.md`: `sur_ing` at commit d749da1 and `sur_evt` at
+5f74e13, whose RTL has not changed since, both with the Toeplitz hash of the tables, and the others at 2a25453. Slacks are the worst of the
 block at each corner after extraction, and TNS sums the negative ones.
 
 | Block | Size | Cells | Macros | Die (um2) | Setup WC WNS / TNS (ps) | Hold WC (ps) | Setup BC WNS / TNS (ps) | Hold BC (ps) | DRC | Unrouted | Time (min) | Equivalence |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| sur_evt | full | 10136 | 5 | 4966 | 683 / 0 | 27 | 942 / 0 | 10 | 0 | 0 | 4.6 | equivalent in 0.2 min |
-| sur_ing | full | 15800 | 0 | 4337 | 998 / 0 | 48 | 1096 / 0 | 13 | 0 | 0 | 5.0 | equivalent in 5.0 min |
+| sur_evt | full | 9747 | 5 | 4979 | 701 / 0 | 22 | 953 / 0 | 11 | 0 | 0 | 0.8 | equivalent in 0.0 min |
+| sur_ing | full | 17556 | 0 | 4972 | 996 / 0 | 35 | 1095 / 0 | 13 | 0 | 0 | 0.9 | equivalent in 0.8 min |
 | sur_arith | SYMBOLS=1024 | 40327 | 24 | 34433 | 684 / 0 | 45 | 1493 / 0 | 9 | 0 | 0 | 14.8 | equivalent in 1.9 min |
 | sur_vdt | full | 70600 | 32 | 22998 | 821 / 0 | 27 | 1496 / 0 | 10 | 0 | 0 | 12.8 | equivalent in 1.9 min |
 | sur_map | ACCOUNTS=1024, GROUPS=256, LIMITS=256 | 92443 | 6 | 43463 | 1213 / 0 | 32 | 1634 / 0 | 9 | 0 | 0 | 9.1 | equivalent in 3.2 min |
@@ -154,8 +159,8 @@ table macros `fakeram7_256x32`, `fakeram_256x64` and `fakeram7_256x256` (`sur_ar
 both macro wrappers, their tiling and their read steering are laid out at least once. They cover ingress, the
 launch, the symbol, account and verdict units, the throttles and the control port. No path fails timing in them,
 so none is listed for a change of the RTL. The RTL of `sur_thr` and of every banked table has changed since
-2a25453 (the second walk of BUCKET and the joined scrub walk of the wash store), and so has the RTL of
-`sur_ing`, `sur_map`, `sur_arith`, `sur_vdt` and `sur_csr` with release 1.1. These layouts have not been run again.
+2a25453 (the second walk of BUCKET and the joined scrub walk of the wash store), and so has the RTL of `sur_map`,
+`sur_arith`, `sur_vdt` and `sur_csr` with release 1.1. These layouts have not been run again.
 
 `sur_exp` and `sur_wot` were laid out on the RTL of d0bf4e7 with the settings now in `pnr/` (depths in
 `pnr/params/` at which every table of the two blocks stays in macros), and they do not pass yet. Their size comes from the write buffers of their banked
