@@ -257,17 +257,10 @@ module tb_sur_exp;
     return (int'(symbol[SUR_SYM_W-1:0]) << SUR_ACCT_W) | int'(account[SUR_ACCT_W-1:0]);
   endfunction
 
-  // Toeplitz matrices of the two sub-tables
-  localparam logic [127:0] HASH_T [2] = '{128'h3D28F89EF16DFF20153E21E78FB03D4A,
-                                          128'hE6E39F2BDB83ADF7E93D5A68948140F7};
+  `include "hash_ref.svh"
 
-  // set bit j: parity of the key AND T[j+KEY_W-1:j]
   function automatic int hash_at(int key, bit sub, int width);
-    logic [KEY_W-1:0] bits = KEY_W'(key);
-    int set = 0;
-    for (int j = 0; j < width; j++)
-      set |= int'(^(bits & HASH_T[sub][j +: KEY_W])) << j;
-    return set;
+    return hash_ref(KEY_W'(key), KEY_W, width, sub);
   endfunction
 
   function automatic int hash0(int key);

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/mem
 rtl/sur_crc32.v
 rtl/sur_ing_residue.v
 rtl/sur_hash.v

@@ -299,36 +299,16 @@ module tb_sur_ing;
   bit          finished_valid;
   verdict_t    expected[$];
 
-  // Index set of a {session, order ID} key: bit j is the parity of the key
-  // AND T[j+67:j], at full width
-  function automatic logic [SUR_INDEX_SET_W-1:0] index_set(logic [SUR_SESSION_W+SUR_CLORDID_W-1:0] key, int sub);
-    logic [127:0]                matrix = sub ? 128'hE6E39F2BDB83ADF7E93D5A68948140F7
-                                              : 128'h3D28F89EF16DFF20153E21E78FB03D4A;
-    logic [SUR_INDEX_SET_W-1:0] set;
-    for (int j = 0; j < SUR_INDEX_SET_W; j++)
-      set[j] = ^(key & matrix[j +: SUR_SESSION_W + SUR_CLORDID_W]);
-    return set;
-  endfunction
+  `include "hash_ref.svh"
 
-  // both sets of the client key, then both of the original key
   function automatic logic [SUR_SETS_W-1:0] order_sets(logic [SUR_SESSION_W-1:0] session,
                                                        logic [SUR_DESC_KEEP_W-1:0] desc);
-    logic [SUR_SESSION_W+SUR_CLORDID_W-1:0] client = {session, desc[SUR_D_CLORDID +: SUR_CLORDID_W]};
-    logic [SUR_SESSION_W+SUR_CLORDID_W-1:0] orig = {session, desc[SUR_D_ORIG_ID +: SUR_CLORDID_W]};
-    logic [SUR_SETS_W-1:0]                  sets;
-    sets[SUR_SETS_CLIENT +: SUR_INDEX_SET_W]                   = index_set(client, 0);
-    sets[SUR_SETS_CLIENT + SUR_INDEX_SET_W +: SUR_INDEX_SET_W] = index_set(client, 1);
-    sets[SUR_SETS_ORIG +: SUR_INDEX_SET_W]                     = index_set(orig, 0);
-    sets[SUR_SETS_ORIG + SUR_INDEX_SET_W +: SUR_INDEX_SET_W]   = index_set(orig, 1);
-    return sets;
+    return order_sets_ref(session, desc[SUR_D_CLORDID+:SUR_CLORDID_W], desc[SUR_D_ORIG_ID+:SUR_CLORDID_W]);
   endfunction
 
-  // the example of the specification: session 5, ID 0x0123456789ABCDEF
   function automatic void check_hash_example();
-    logic [SUR_SESSION_W+SUR_CLORDID_W-1:0] key = {4'd5, 64'h0123_4567_89AB_CDEF};
-    if (index_set(key, 0) !== 13'h19E8 || index_set(key, 1) !== 13'h0C92)
-      fail($sformatf("model hash: session 5 ID 0123456789ABCDEF gives %04h and %04h", index_set(key, 0),
-                     index_set(key, 1)));
+    if (!index_example_ok(SUR_INDEX_SET_W))
+      fail("the hash of the specification's example key is off");
   endfunction
 
   function automatic verdict_t judge(beat_t beats[$]);

@@ -249,28 +249,7 @@ module tb_sur_frame;
     end
   endfunction
 
-  // Index set of a {session, order ID} key at full width: bit j is the parity
-  // of the key AND T[j+67:j]
-  function automatic logic [SUR_INDEX_SET_W-1:0] index_set(logic [SUR_SESSION_W+SUR_CLORDID_W-1:0] key, int sub);
-    logic [127:0]                matrix = sub ? 128'hE6E39F2BDB83ADF7E93D5A68948140F7
-                                              : 128'h3D28F89EF16DFF20153E21E78FB03D4A;
-    logic [SUR_INDEX_SET_W-1:0] set;
-    for (int j = 0; j < SUR_INDEX_SET_W; j++)
-      set[j] = ^(key & matrix[j +: SUR_SESSION_W + SUR_CLORDID_W]);
-    return set;
-  endfunction
-
-  function automatic logic [SUR_SETS_W-1:0] order_sets(logic [SUR_SESSION_W-1:0] session,
-                                                       logic [SUR_DESC_KEEP_W-1:0] desc);
-    logic [SUR_SESSION_W+SUR_CLORDID_W-1:0] client = {session, desc[SUR_D_CLORDID +: SUR_CLORDID_W]};
-    logic [SUR_SESSION_W+SUR_CLORDID_W-1:0] orig = {session, desc[SUR_D_ORIG_ID +: SUR_CLORDID_W]};
-    logic [SUR_SETS_W-1:0]                  sets;
-    sets[SUR_SETS_CLIENT +: SUR_INDEX_SET_W]                   = index_set(client, 0);
-    sets[SUR_SETS_CLIENT + SUR_INDEX_SET_W +: SUR_INDEX_SET_W] = index_set(client, 1);
-    sets[SUR_SETS_ORIG +: SUR_INDEX_SET_W]                     = index_set(orig, 0);
-    sets[SUR_SETS_ORIG + SUR_INDEX_SET_W +: SUR_INDEX_SET_W]   = index_set(orig, 1);
-    return sets;
-  endfunction
+  `include "hash_ref.svh"
 
   // knobs of the current phase
   int unsigned gap_percent;
@@ -801,7 +780,8 @@ module tb_sur_frame;
         fail("order not launched in c2");
       if (ing_valid_c2 && (ctl_valid_p0 || evt_ctl_ack))
         fail("control operation beside an order");
-      if (op_sets_p0 !== (is_order ? order_sets(op_session_p0, op_desc_p0) : '0))
+      if (op_sets_p0 !== (is_order ? order_sets_ref(op_session_p0, op_desc_p0[SUR_D_CLORDID+:SUR_CLORDID_W],
+                                                op_desc_p0[SUR_D_ORIG_ID+:SUR_CLORDID_W]) : '0))
         fail($sformatf("index sets %h with kind %0d, valid %b", op_sets_p0, op_kind_p0, op_valid_p0));
 
       // control operations

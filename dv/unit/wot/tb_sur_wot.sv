@@ -267,43 +267,15 @@ module tb_sur_wot;
   int        take_cycle[ORDERS];
   bit        reject_applied;
 
-  // Toeplitz hash of the index: set bit j is the parity of the key AND
-  // T[j+KEY_W-1:j], with T0 for sub-table 0 and T1 for sub-table 1
-  localparam bit [127:0] HASH_T0 = 128'h3D28F89EF16DFF20153E21E78FB03D4A;
-  localparam bit [127:0] HASH_T1 = 128'hE6E39F2BDB83ADF7E93D5A68948140F7;
-
-  function automatic int toeplitz(bit [67:0] key, int sub, int width);
-    bit [127:0] t = (sub == 0) ? HASH_T0 : HASH_T1;
-    int         value = 0;
-    for (int j = 0; j < width; j++) begin
-      bit [67:0] row = 68'(t >> j);
-      if (^(key & row))
-        value |= 1 << j;
-    end
-    return value;
-  endfunction
+  `include "hash_ref.svh"
 
   function automatic int bucket(bit [67:0] key, int sub);
-    return toeplitz(key, sub, SET_W);
+    return hash_ref(key, 68, SET_W, sub);
   endfunction
 
-  // both sets of both keys of an order at full width, as ingress sends them
-  function automatic bit [SUR_SETS_W-1:0] order_sets(bit [3:0] session, bit [63:0] client_id, bit [63:0] orig_id);
-    bit [SUR_SETS_W-1:0] sets = '0;
-    sets[SUR_SETS_CLIENT +: SUR_INDEX_SET_W]                   = 13'(toeplitz({session, client_id}, 0, 13));
-    sets[SUR_SETS_CLIENT + SUR_INDEX_SET_W +: SUR_INDEX_SET_W] = 13'(toeplitz({session, client_id}, 1, 13));
-    sets[SUR_SETS_ORIG +: SUR_INDEX_SET_W]                     = 13'(toeplitz({session, orig_id}, 0, 13));
-    sets[SUR_SETS_ORIG + SUR_INDEX_SET_W +: SUR_INDEX_SET_W]   = 13'(toeplitz({session, orig_id}, 1, 13));
-    return sets;
-  endfunction
-
-  // the example of the specification, at full width and at this index size
   task automatic check_hash();
-    bit [67:0] key = {4'd5, 64'h0123_4567_89AB_CDEF};
-    if (toeplitz(key, 0, 13) != 'h19E8 || toeplitz(key, 1, 13) != 'h0C92)
-      $fatal(1, "hash of the example key: %h %h, expected 19e8 0c92", toeplitz(key, 0, 13), toeplitz(key, 1, 13));
-    if (bucket(key, 0) != ('h19E8 % INDEX_SETS) || bucket(key, 1) != ('h0C92 % INDEX_SETS))
-      $fatal(1, "hash of the example key at %0d sets: %h %h", INDEX_SETS, bucket(key, 0), bucket(key, 1));
+    if (!index_example_ok(13) || !index_example_ok(SET_W))
+      $fatal(1, "the hash of the specification's example key is off at %0d sets", INDEX_SETS);
   endtask
 
   function automatic bit lookup(bit [67:0] key, output bit [14:0] handle);
@@ -825,7 +797,7 @@ module tb_sur_wot;
     op_kind_p0    <= op.kind;
     op_session_p0 <= op.session;
     op_desc_p0    <= desc;
-    op_sets_p0    <= is_order(op.kind) ? order_sets(op.session, op.client_id, op.orig_id) : '0;
+    op_sets_p0    <= is_order(op.kind) ? order_sets_ref(op.session, op.client_id, op.orig_id) : '0;
     // a table command's fields stay on the bus until the next command
     if (op.kind >= SUR_OP_CTL_FIRST && op.kind <= SUR_OP_CTL_LAST) begin
       bit [SUR_CTL_DATA_W-1:0] data = '0;

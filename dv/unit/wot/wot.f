@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/mem
 -f dv/models/models.f
 rtl/sur_ram_sp.v
 rtl/sur_ram_1r1w.v

@@ -359,40 +359,11 @@ module tb_sur_wot_evt;
     s.filter[f] = set;
   endfunction
 
-  // Toeplitz hash of the index: set bit j is the parity of the key AND
-  // T[j+67:j], with T0 for sub-table 0 and T1 for sub-table 1
-  localparam bit [127:0] HASH_T0 = 128'h3D28F89EF16DFF20153E21E78FB03D4A;
-  localparam bit [127:0] HASH_T1 = 128'hE6E39F2BDB83ADF7E93D5A68948140F7;
+  `include "hash_ref.svh"
 
-  function automatic int toeplitz(bit [67:0] key, int sub, int width);
-    bit [127:0] t = (sub == 0) ? HASH_T0 : HASH_T1;
-    int         value = 0;
-    for (int j = 0; j < width; j++) begin
-      bit [67:0] row = 68'(t >> j);
-      if (^(key & row))
-        value |= 1 << j;
-    end
-    return value;
-  endfunction
-
-  // both sets of both keys of an order at full width, as ingress sends them
-  function automatic bit [SUR_SETS_W-1:0] order_sets(bit [3:0] session, bit [63:0] client_id, bit [63:0] orig_id);
-    bit [SUR_SETS_W-1:0] sets = '0;
-    sets[SUR_SETS_CLIENT +: SUR_INDEX_SET_W]                   = 13'(toeplitz({session, client_id}, 0, 13));
-    sets[SUR_SETS_CLIENT + SUR_INDEX_SET_W +: SUR_INDEX_SET_W] = 13'(toeplitz({session, client_id}, 1, 13));
-    sets[SUR_SETS_ORIG +: SUR_INDEX_SET_W]                     = 13'(toeplitz({session, orig_id}, 0, 13));
-    sets[SUR_SETS_ORIG + SUR_INDEX_SET_W +: SUR_INDEX_SET_W]   = 13'(toeplitz({session, orig_id}, 1, 13));
-    return sets;
-  endfunction
-
-  // the example of the specification, at full width and at this index size
   function automatic void check_hash();
-    bit [67:0] key = {4'd5, 64'h0123_4567_89AB_CDEF};
-    if (toeplitz(key, 0, 13) != 'h19E8 || toeplitz(key, 1, 13) != 'h0C92)
-      $fatal(1, "hash of the example key: %h %h, expected 19e8 0c92", toeplitz(key, 0, 13), toeplitz(key, 1, 13));
-    if (toeplitz(key, 0, $clog2(INDEX_SETS)) != ('h19E8 % INDEX_SETS)
-        || toeplitz(key, 1, $clog2(INDEX_SETS)) != ('h0C92 % INDEX_SETS))
-      $fatal(1, "hash of the example key at %0d sets", INDEX_SETS);
+    if (!index_example_ok(13) || !index_example_ok($clog2(INDEX_SETS)))
+      $fatal(1, "the hash of the specification's example key is off at %0d sets", INDEX_SETS);
   endfunction
 
   function automatic bit [67:0] key_of(int session, bit [63:0] clordid);
@@ -882,7 +853,7 @@ module tb_sur_wot_evt;
     end else begin
       op_session_p0 = 4'(op.session);
       op_desc_p0 = order_desc(op);
-      op_sets_p0 = order_sets(4'(op.session), op_desc_p0[SUR_D_CLORDID +: 64], op_desc_p0[SUR_D_ORIG_ID +: 64]);
+      op_sets_p0 = order_sets_ref(4'(op.session), op_desc_p0[SUR_D_CLORDID +: 64], op_desc_p0[SUR_D_ORIG_ID +: 64]);
     end
     op_valid_p0 = 1'b1;
     op_kind_p0 = op.kind;

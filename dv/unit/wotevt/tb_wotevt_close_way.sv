@@ -101,43 +101,22 @@ module tb_wotevt_close_way;
     .wot_ecc_addr       (wot_ecc_addr)
   );
 
-  // Toeplitz hash of the index: set bit j is the parity of the key AND
-  // T[j+KEY_W-1:j], with T0 for sub-table 0 and T1 for sub-table 1
-  localparam bit [127:0] HASH_T0 = 128'h3D28F89EF16DFF20153E21E78FB03D4A;
-  localparam bit [127:0] HASH_T1 = 128'hE6E39F2BDB83ADF7E93D5A68948140F7;
+  `include "hash_ref.svh"
 
   function automatic int toeplitz(logic [KEY_W-1:0] key, int sub, int width);
-    logic [127:0] t = (sub == 0) ? HASH_T0 : HASH_T1;
-    int           value = 0;
-    for (int j = 0; j < width; j++) begin
-      logic [KEY_W-1:0] row = KEY_W'(t >> j);
-      if (^(key & row))
-        value |= 1 << j;
-    end
-    return value;
+    return hash_ref(key, KEY_W, width, sub);
   endfunction
 
-  // both sets of both keys of an order at full width, as ingress sends them
+  // both sets of both keys of an order, as ingress sends them
   function automatic logic [SUR_SETS_W-1:0] order_sets(logic [SUR_OP_W-1:0] kind, logic [SUR_DESC_KEEP_W-1:0] desc);
-    logic [SUR_SETS_W-1:0] sets = '0;
-    logic [KEY_W-1:0]      client = {4'd1, desc[SUR_D_CLORDID+:64]};
-    logic [KEY_W-1:0]      orig = {4'd1, desc[SUR_D_ORIG_ID+:64]};
     if (kind != SUR_OP_NEW && kind != SUR_OP_CANCEL && kind != SUR_OP_REPLACE)
-      return sets;
-    sets[SUR_SETS_CLIENT+:SUR_INDEX_SET_W]                 = 13'(toeplitz(client, 0, 13));
-    sets[SUR_SETS_CLIENT+SUR_INDEX_SET_W+:SUR_INDEX_SET_W] = 13'(toeplitz(client, 1, 13));
-    sets[SUR_SETS_ORIG+:SUR_INDEX_SET_W]                   = 13'(toeplitz(orig, 0, 13));
-    sets[SUR_SETS_ORIG+SUR_INDEX_SET_W+:SUR_INDEX_SET_W]   = 13'(toeplitz(orig, 1, 13));
-    return sets;
+      return '0;
+    return order_sets_ref(4'd1, desc[SUR_D_CLORDID+:64], desc[SUR_D_ORIG_ID+:64]);
   endfunction
 
-  // the example of the specification, at full width and at this index size
   function automatic void check_hash();
-    logic [KEY_W-1:0] key = {4'd5, 64'h0123_4567_89AB_CDEF};
-    if (toeplitz(key, 0, 13) != 'h19E8 || toeplitz(key, 1, 13) != 'h0C92)
-      $fatal(1, "hash of the example key: %h %h, expected 19e8 0c92", toeplitz(key, 0, 13), toeplitz(key, 1, 13));
-    if (toeplitz(key, 0, SET_W) != ('h19E8 % INDEX_SETS) || toeplitz(key, 1, SET_W) != ('h0C92 % INDEX_SETS))
-      $fatal(1, "hash of the example key at %0d sets", INDEX_SETS);
+    if (!index_example_ok(13) || !index_example_ok(SET_W))
+      $fatal(1, "the hash of the specification's example key is off at %0d sets", INDEX_SETS);
   endfunction
 
   initial clk = 1'b0;

@@ -244,13 +244,10 @@ module tb_sur_wsh;
   int        live_place[ORDERS];
   bit [31:0] op_token[int];
 
-  // Toeplitz hash: set bit j is the parity of the key AND T[j+KEY_W-1:j]
+  `include "hash_ref.svh"
+
   function automatic int hash_bits(bit [KEY_W-1:0] key, int sub, int width);
-    bit [127:0] matrix = sub ? 128'hE6E39F2BDB83ADF7E93D5A68948140F7 : 128'h3D28F89EF16DFF20153E21E78FB03D4A;
-    int         value = 0;
-    for (int j = 0; j < width; j++)
-      value |= int'(^(key & matrix[j+:KEY_W])) << j;
-    return value;
+    return hash_ref(key, KEY_W, width, sub);
   endfunction
 
   function automatic int hash_set(bit [KEY_W-1:0] key, int sub);
