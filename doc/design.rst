@@ -930,7 +930,7 @@ no order behind it.
 The stall is taken at ingress and at launch, so an order that was already past ingress can still launch one or two
 cycles behind the clear. That order sees the emptied set through its tags and may create an entry in one of its
 ways. It writes the whole payload word of that way, so the way drops out of the sweep. As an example, a clear that
-names way 2 of set 0x023 in sub-table 0, with a double-bit error in the tag of way 5, writes all eight tags and
+names way 2 of set 0x5A5 in sub-table 0, with a double-bit error in the tag of way 5, writes all eight tags and
 way 2's payload at its P11. When an order behind it creates its entry in way 0 of that set one cycle later, the
 sweep writes ways 1, 3, 4, 5, 6 and 7 in the six cycles after that.
 

@@ -1325,10 +1325,10 @@ double-bit error in the tag of the way that holds an entry.
 
 A tag that a write of an operation ahead replaces before the order decides is
 counted as read and decides nothing, as for any other word. As an example, the
-entry of group 9 and symbol 7 is in way 2 of set 0x023 of sub-table 0, and that
+entry of group 9 and symbol 7 is in way 2 of set 0x5A5 of sub-table 0, and that
 tag holds a double-bit error. A close of the entry's last slot launches, and a
 buy of group 9 and symbol 7 launches one cycle later. The buy reads the bad tag
-and reports a double-bit error for the tag word of set 0x023 of sub-table 0.
+and reports a double-bit error for the tag word of set 0x5A5 of sub-table 0.
 When the close commits, it writes a zero tag into way 2 before the buy decides,
 so the buy finds no entry and, if no other tag of its two sets reads with a
 double-bit error, it is checked as usual and creates the entry again when it is
@@ -1372,11 +1372,11 @@ sees the word the creator wrote. A double-bit error that the read found decides
 only when no write of an operation ahead replaced the word.
 
 As an example, a sell of group 9 and symbol 7 rests alone in the entry in way 2 of
-set 0x023 of sub-table 0, and the payload word of that way holds a single-bit error
+set 0x5A5 of sub-table 0, and the payload word of that way holds a single-bit error
 (a double-bit error would stop the close below). A CANCEL_ACK closes the sell,
 counts the error and removes the entry, and a buy of group 9 and symbol 7 launches
 three slots after it. The buy reads the old word, so ``ECC_SINGLES`` grows by one
-more and a second ``ECC_SINGLE`` notice names WASH address 0x0023. The buy then
+more and a second ``ECC_SINGLE`` notice names WASH address 0x05A5. The buy then
 finds no entry, is checked as usual and creates the entry again when it is accepted.
 A buy launched six slots after the CANCEL_ACK already sees the entry removed and
 reads no payload word, and one launched seven or more slots after it counts nothing

@@ -386,7 +386,8 @@ Checks not run
 
 - Coverage is not in CI. ``make coverage`` passed at commit ``a28d54c`` (test plan, section Coverage, Results),
   with all 75 runs passed, 98.6% of line points and 98.5% of branch points reached against a goal of 90% each, and
-  253 of 254 cover bins hit.
+  253 of 254 cover bins hit. It has not been run since the Toeplitz hash, the FREE read and the dense-key tests,
+  whose sizes under it (``dv/tb/coverage.mk``) were chosen but not tried.
 - ``top_wash_s5``, ``top_place_orders``, ``top_fill_index_all`` and ``top_fill_positions_all`` are left out of
   ``make coverage``, because they need the full-size tables and run for minutes in the simulator of ``make
   test``, far longer under coverage. ``top_wash_set_full_256`` is left out too, because it is
@@ -445,6 +446,19 @@ drains. A retire command writes WASH_LOC in an even cycle and would take a drain
 Weaknesses
 ----------
 
+- Both table hashes are linear over GF(2), so two keys that differ by a vector on which both hashes are zero share
+  both sets. For the 26-bit wash key at full size every key has seven such partners (``top_wash_tag_double`` uses
+  four of them), and keys chosen that way fill one pair of sets at any load. Dense keys do not meet this in the
+  sets that ``scripts/hash_windows`` and the ``top_fill_*`` tests place.
+- The bank rule of the hash matrices (design, section Hashed tables and banks) covers 16 consecutive values of a
+  field. Keys that step by a power of two, such as client order IDs that count from bit 4 up, are not covered, and
+  no test sends them under traffic.
+- The full-size positions were filled at the top level with 32,768 pairs (``top_fill_positions_all``), half their
+  nominal 64K. The 65,536 dense pairs at full size were placed in the position unit alone (``exp_dense_account``,
+  ``exp_dense_symbol``), and by the model of ``scripts/hash_windows`` for 4,096 accounts by 16 symbols and 1,024 by
+  64.
+- The slot watch of the long tests (``sur_tb_tests_long.svh``), which ``top_dense_traffic`` also uses, replays the
+  launch rule without the write-buffer stall, so a run that stalls reports slot errors beside its stall count.
 - The LOCK view of ``sur_map`` reports a lock word's error as the operation sees the word after every write ahead
   of it, so a word that a lock write one slot ahead replaces reports nothing. The specification counts an error in
   a word that a write ahead replaces before the decision (section Words an operation uses), as the wash store now

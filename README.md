@@ -105,7 +105,7 @@ gate-level and equivalence figures name their own commits.
 | Control outputs after reset from an unknown start | every control output known | the same full-size netlist from X, with every input unknown until reset: every valid, ready and `irq` low through reset and the two synchronizer cycles and 0 or 1 in every cycle after, the ID read answered during the init sweep, and the sweep ended 8,195 cycles after `rst_n` rose; 721 s (305 s of CPU); at layout size the same in 174 s with a sweep of 1,027 cycles; release 1.0 netlists, not repeated on release 1.1 | `make gate-sim GATE_TESTS=gate_reset_x`, netlists as above |
 | Synthesized netlists equal to the RTL | | on the RTL of the Toeplitz hash, `sur_ing` proved at d749da1 in 51 s and `sur_evt` at 5f74e13 (its RTL since) in 5 s with x of the RTL left open in one place; `sur_wot` gave no answer after 1,253 s at d749da1, on a loaded machine, so it is not proved on the current RTL; `sur_arith`, `sur_csr`, `sur_vdt`, `sur_tbl`, `sur_map` and `sur_thr` proved on the release 1.0 RTL and not repeated since; `sur_exp` no answer within 3,600 s on release 1.0; `sur_wsh` and the whole gate not proved (`doc/known_issues.rst`) | `make eq-synth EQ_UNITS="sur_ing sur_evt sur_wot"`; the release 1.0 proofs unit by unit as `make synth-one RUN=UNIT:UNIT SYNTH_STAGES=1` and `make eq-one` |
 | CI time | half an hour for all of CI; `.ci/run` within 75 minutes on two cores and 25 on eight | passed in a clean clone with the RTL and tests of release 1.1: in 37.3 minutes pinned to two cores (`taskset -c 0,1`) at 4670143, with `make test` at 12.5 minutes (255 tests in 337 runs, 24.1 min of CPU), while `make coverage` ran on the other six; and in 14.7 minutes on all eight at 3364832, with `make test` at 3.9 minutes, while `make regress` finished beside it for its first five minutes (tools README, section Run times) | `.ci/run` |
-| Line and branch coverage of the RTL under every top-level test | 90% each | passed at a28d54c: 98.6% of line points (653 of 662) and 98.5% of branch points (1,336 of 1,356), 253 of 254 cover bins (the one left is listed with its reason), at reduced sizes in eight builds, all 75 runs passed in 22.4 minutes on six cores; `top_wash_s5` and `top_place_orders` are left out (known issues, section Checks not run) | `make coverage` |
+| Line and branch coverage of the RTL under every top-level test | 90% each | passed at a28d54c: 98.6% of line points (653 of 662) and 98.5% of branch points (1,336 of 1,356), 253 of 254 cover bins (the one left is listed with its reason), at reduced sizes in eight builds, all 75 runs passed in 22.4 minutes on six cores; `top_wash_s5`, `top_place_orders` and the two 32,768-order fill runs are left out (known issues, section Checks not run); not run since the Toeplitz hash and the FREE read | `make coverage` |
 | Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +126 ps at full size (3.64 M cells, 694,050 registers, 4,778 macros, 14.77 mm2) at commit 0164e81, latest path from the retire flag of the commit stage of `sur_wot` into the P10 exposure record of `sur_exp`; timed as written without buffers the same run misses by 599 ps from the table kind of the command copy into the read-row select of the reference table of `sur_arith` (known issues, section Timing). Unit runs at d749da1: `sur_ing` +732 ps, `sur_exp` +106 ps, `sur_wot` +71 ps (-156 ps at 0164e81), `sur_wsh` -58 ps. The reduced-size run and the other unit runs were last made on the RTL of release 1.0; seven units laid out, two of them on the current RTL (section Layout) | `make synth SYNTH_RUNS=full`, `make synth SYNTH_RUNS="sur_ing sur_wot sur_exp sur_wsh"` |
 | Area at full size, synthesis | none (the requirements estimate about 11 mm2 in about 4,000 macros) | 14.77 mm2 in 4,778 macros at commit 0164e81; the position tables grew from 512 to 592 macros with the locate and open short of release 1.1. The register split of the design document (section Area and timing after synthesis) is that of the release 1.0 run | `make synth SYNTH_RUNS=full` |
 
