@@ -1259,7 +1259,8 @@ takes one entry, the garbage flag set. The queue head is staged, and a REPLACE_A
 stage only after its second launch. On the launch bus an event carries its beat in ``op_desc_p0[255:0]``, with one
 change: bits [63:32] hold the token of the order the operation acts on and bits [95:64] the other token of a
 two-operation event, so the second operation has its tokens swapped. ``op_reason_p0`` is ``EV_GARBAGE`` for
-``SUR_OP_EV_BAD`` and ``NONE`` otherwise.
+``SUR_OP_EV_BAD`` and ``NONE`` otherwise. An order carries the index sets of its two keys on ``op_sets_p0``
+(``SUR_SETS_W`` bits, from ``ing_sets_c2``), which is zero for every other operation.
 
 ================  =====================  ========================
 Event             Operations             Acts on
