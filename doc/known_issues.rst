@@ -197,8 +197,8 @@ not reached. These three passes say less than the others.
   ``sur_wot`` at d749da1 ended with no answer after 1,253 s, on a machine that a layout, a second proof and the
   regression shared: the checker found no relation between the registers and left out the stages' ladder, which
   had passed its share of time and memory. On the same RTL with the earlier hash matrices (d4ade3d) it proved
-  equal in 446 s. ``sur_wot`` is therefore not proved on the current RTL, and neither is its last change
-  (0164e81). ``sur_exp`` and ``sur_wsh`` were not run again.
+  equal in 446 s. At 0164e81 it again ended with no answer, after 1,038 s, so ``sur_wot`` is not proved on the
+  current RTL. ``sur_exp`` and ``sur_wsh`` were not run again.
 - ``sur_exp`` (658,899 cells) gave no answer within the one-hour budget, on a machine that gave it under half a
   core. An undecided proof fails, so ``make eq-synth`` fails on it.
 - ``sur_wsh`` has not been proved. Its unit run with stages was stopped after 21 minutes, to leave the machine to
@@ -206,8 +206,8 @@ not reached. These three passes say less than the others.
 - The whole gate has not been proved. At layout size it has 3.76 M cells, and its synthesis run needs about 10 GB.
   The one run with stages at that size was ended by the out-of-memory killer at 10.0 GB on the shared machine, so
   there are no stages to guide a proof of the gate.
-- No routed netlist has been proved. ``make eq-one`` takes one, with ``EQ_IGNORE`` for cells without function, but
-  that has not been tried.
+- Routed netlists are proved only through ``make pnr-equiv`` (section Layout). ``make eq-one`` also takes one,
+  with ``EQ_IGNORE`` for cells without function, but that has not been tried.
 
 Layout
 ------
@@ -373,8 +373,11 @@ passes:
   block did not pass this step on release 1.1 either. The flow half run by hand on that netlist met setup at both
   corners after extraction (+157 ps at the slow one) and hold at the slow corner (+37 ps), with no DRC violation
   and every net routed, in 28.2 minutes, on 1,158,354 cells and 52 macros in a die of 654,944 um2. Hold at the fast
-  corner missed by 7.2 ps at three P9 merge registers of the positions (``u_pos.merged9_q``).
-  HOLD_RESULT_PLACEHOLDER
+  corner missed by 7.2 ps at three P9 merge registers of the positions (``u_pos.merged9_q``). With the hold
+  margin of ``sur_exp`` raised to 40 ps (``pnr/config.mk``) the same netlist met setup and hold at both corners
+  (+236 ps and +16 ps at the slow corner, +778 ps and +13 ps at the fast one) with no DRC violation, on 1,401,420
+  cells, in 28.0 minutes. Its last step, the copy of the merged GDS, failed because the disk was full, after the
+  routed netlist and the reports were written, so that layout has no GDS. The routed netlist was proved equal to the RTL in 1,111 s (``make pnr-equiv BLOCK=sur_exp``).
 
 The macro kinds ``fakeram_256x128`` and ``fakeregfile_128x64`` have now been placed and routed in ``sur_wot``,
 though not yet without violations, and ``sur_exp`` holds only ``fakeram7_256x256``, which the README's blocks

@@ -103,8 +103,8 @@ gate-level and equivalence figures name their own commits.
 | Write-buffer floor, bank-aligned stream of distinct keys | | 0.4998 operations per cycle | `make test TESTS=tbl_aligned` |
 | Synthesized gate in gate-level simulation | passes one top-level test | full size, 3,469,860 cells and 651,514 registers, with the ASAP7 cell models and our macro models: the `sanitizer` test passed, 130 verdicts all at 24 cycles, in 734 s (322 s of CPU); at layout size (3,761,649 cells) in 213 s; these netlists are of release 1.0, and the gate-level runs were not repeated on release 1.1 | `make gate-sim GATE_NETLIST=build/synth/full/netlist.v GATE_PARAMS=` after `make synth SYNTH_RUNS=full`; at layout size `make gate-sim` after `make synth SYNTH_RUNS=layout` |
 | Control outputs after reset from an unknown start | every control output known | the same full-size netlist from X, with every input unknown until reset: every valid, ready and `irq` low through reset and the two synchronizer cycles and 0 or 1 in every cycle after, the ID read answered during the init sweep, and the sweep ended 8,195 cycles after `rst_n` rose; 721 s (305 s of CPU); at layout size the same in 174 s with a sweep of 1,027 cycles; release 1.0 netlists, not repeated on release 1.1 | `make gate-sim GATE_TESTS=gate_reset_x`, netlists as above |
-| Synthesized netlists equal to the RTL | | on the RTL of the Toeplitz hash, `sur_ing` proved at d749da1 in 51 s and `sur_evt` at 5f74e13 (its RTL since) in 5 s with x of the RTL left open in one place; `sur_wot` gave no answer after 1,253 s at d749da1, on a loaded machine, so it is not proved on the current RTL; `sur_arith`, `sur_csr`, `sur_vdt`, `sur_tbl`, `sur_map` and `sur_thr` proved on the release 1.0 RTL and not repeated since; `sur_exp` no answer within 3,600 s on release 1.0; `sur_wsh` and the whole gate not proved (`doc/known_issues.rst`) | `make eq-synth EQ_UNITS="sur_ing sur_evt sur_wot"`; the release 1.0 proofs unit by unit as `make synth-one RUN=UNIT:UNIT SYNTH_STAGES=1` and `make eq-one` |
-| CI time | half an hour for all of CI; `.ci/run` within 75 minutes on two cores and 25 on eight | passed in a clean clone with the RTL and tests of release 1.1: in 37.3 minutes pinned to two cores (`taskset -c 0,1`) at 4670143, with `make test` at 12.5 minutes (255 tests in 337 runs, 24.1 min of CPU), while `make coverage` ran on the other six; and in 14.7 minutes on all eight at 3364832, with `make test` at 3.9 minutes, while `make regress` finished beside it for its first five minutes (tools README, section Run times) | `.ci/run` |
+| Synthesized netlists equal to the RTL | | on the RTL of the Toeplitz hash, `sur_ing` proved at d749da1 in 51 s and `sur_evt` at 5f74e13 (its RTL since) in 5 s with x of the RTL left open in one place; `sur_wot` gave no answer after 1,253 s at d749da1 and after 1,038 s at 0164e81, on a loaded machine, so it is not proved on the current RTL; `sur_arith`, `sur_csr`, `sur_vdt`, `sur_tbl`, `sur_map` and `sur_thr` proved on the release 1.0 RTL and not repeated since; `sur_exp` no answer within 3,600 s on release 1.0; `sur_wsh` and the whole gate not proved (`doc/known_issues.rst`) | `make eq-synth EQ_UNITS="sur_ing sur_evt sur_wot"`; the release 1.0 proofs unit by unit as `make synth-one RUN=UNIT:UNIT SYNTH_STAGES=1` and `make eq-one` |
+| CI time | half an hour for all of CI; `.ci/run` within 75 minutes on two cores and 25 on eight | passed in a clean clone (empty `HOME`, `CI=true`) in 14.8 minutes on all eight cores at 3e8c14d, with `make test` at 4.7 minutes (264 tests in 346 runs, 25.9 min of CPU), while a layout ran beside it on three; and in 33.3 minutes pinned to two cores (`taskset -c 0,1`) at 60d2281, with `make test` at 14.2 minutes (27.3 min of CPU), while a proof and a synthesis run used other cores (tools README, section Run times) | `.ci/run` |
 | Line and branch coverage of the RTL under every top-level test | 90% each | passed at a28d54c: 98.6% of line points (653 of 662) and 98.5% of branch points (1,336 of 1,356), 253 of 254 cover bins (the one left is listed with its reason), at reduced sizes in eight builds, all 75 runs passed in 22.4 minutes on six cores; `top_wash_s5`, `top_place_orders` and the two 32,768-order fill runs are left out (known issues, section Checks not run); not run since the Toeplitz hash and the FREE read | `make coverage` |
 | Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | met with +126 ps at full size (3.64 M cells, 694,050 registers, 4,778 macros, 14.77 mm2) at commit 0164e81, latest path from the retire flag of the commit stage of `sur_wot` into the P10 exposure record of `sur_exp`; timed as written without buffers the same run misses by 599 ps from the table kind of the command copy into the read-row select of the reference table of `sur_arith` (known issues, section Timing). Unit runs at d749da1: `sur_ing` +732 ps, `sur_exp` +106 ps, `sur_wot` +71 ps (-156 ps at 0164e81), `sur_wsh` -58 ps. The reduced-size run and the other unit runs were last made on the RTL of release 1.0; seven units laid out, two of them on the current RTL (section Layout) | `make synth SYNTH_RUNS=full`, `make synth SYNTH_RUNS="sur_ing sur_wot sur_exp sur_wsh"` |
 | Area at full size, synthesis | none (the requirements estimate about 11 mm2 in about 4,000 macros) | 14.77 mm2 in 4,778 macros at commit 0164e81; the position tables grew from 512 to 592 macros with the locate and open short of release 1.1. The register split of the design document (section Area and timing after synthesis) is that of the release 1.0 run | `make synth SYNTH_RUNS=full` |
@@ -162,20 +162,24 @@ so none is listed for a change of the RTL. The RTL of `sur_thr` and of every ban
 2a25453 (the second walk of BUCKET and the joined scrub walk of the wash store), and so has the RTL of `sur_map`,
 `sur_arith`, `sur_vdt` and `sur_csr` with release 1.1. These layouts have not been run again.
 
-`sur_exp` and `sur_wot` were laid out on the RTL of d749da1 with the settings in `pnr/` (depths in `pnr/params/`
-at which every table of the two blocks stays in macros), by the flow half of `make pnr-layout` run by hand,
-because the synthesis estimates at those depths miss the clock and `make pnr-one` stops there. They do not pass
-yet. Their size comes from the write buffers of their banked tables, which do not shrink with depth.
+`sur_exp` and `sur_wot` were laid out on the RTL of d749da1 (`sur_exp` is unchanged since) with the settings in
+`pnr/` (depths in `pnr/params/` at which every table of the two blocks stays in macros), by the flow half of
+`make pnr-layout` run by hand, because the synthesis estimates at those depths miss the clock and `make pnr-one`
+stops there. Their size comes from the write buffers of their banked tables, which do not shrink with depth.
 
 | Block | Size | Cells | Macros | Die (um2) | Setup WC WNS / TNS (ps) | Hold WC (ps) | Setup BC WNS / TNS (ps) | Hold BC (ps) | DRC | Unrouted | Time (min) | Equivalence |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| sur_exp | ACCOUNTS=128, SYMBOLS=1024, POS_SETS=1024 | 1158354 | 52 | 654944 | 157 / 0 | 37 | 762 / 0 | -7 | 0 | 0 | 28.2 | not run |
+| sur_exp | ACCOUNTS=128, SYMBOLS=1024, POS_SETS=1024 | 1401420 | 52 | 654944 | 236 / 0 | 16 | 778 / 0 | 13 | 0 | 0 | 28.0 | equivalent in 18.5 min |
 | sur_wot | ORDERS=1024, INDEX_SETS=256 | - | 92 | - | - | - | - | - | 668 | 38 shorts | 14.6 | not run |
 
-`sur_exp` misses hold at the fast corner by 7 ps at three P9 merge registers of the positions, and its synthesis
-estimate misses by 180 ps on the P10 loop from `wot_ev_close_p9` at the port budget. `sur_wot` misses the
+`sur_exp` meets setup and hold at both corners after extraction with the 40 ps hold margin of `pnr/config.mk`,
+has no DRC violation and its routed netlist is proved equal to the RTL, so it meets the criteria above
+(with 15 ps it missed hold at the fast corner by 7 ps at three P9 merge registers of the positions), although its
+synthesis estimate misses by 180 ps on the P10 loop from `wot_ev_close_p9` at the port budget. The flow's last
+step, the copy of the merged GDS, failed for lack of disk space after the routed netlist and the reports were
+written. `sur_wot` misses the
 synthesis estimate by 99 ps, and its routing left 668 DRC violations, 665 of them within 5 um of the free-list
-macros `fakeregfile_128x64`, whose 210 signal pins sit on one edge. EXP_ATTEMPT_PLACEHOLDER `sur_wsh` and `sur_top`
+macros `fakeregfile_128x64`, whose 210 signal pins sit on one edge. `sur_wsh` and `sur_top`
 were not laid out, and `fakeram7_2048x39` has no layout yet (`doc/known_issues.rst`, section Layout).
 
 ## Documents
@@ -221,11 +225,11 @@ plan (section Running) lists the tiers and their sizes.
 a copy of the RTL, and runs the test that must catch it. Each row names its test at the smallest size that catches
 it and its tier: `make mutants` runs the rows of tier `ci` against the CI tier, and `make mutants-all`, which
 `make regress` runs, takes every row. Every row is in tier `ci` at present, because the whole table of 91 rows ran
-in under five minutes on two cores. The 107 rows of release 1.1 have been timed only on eight cores, inside
-`.ci/run`. `make mutants-eqy` runs the equivalence proofs of the rows that no test can kill.
+in under five minutes on two cores, and all 112 rows now run inside the 33.3 minutes of `.ci/run` on two
+cores. `make mutants-eqy` runs the equivalence proofs of the rows that no test can kill.
 
-On two cores (`taskset -c 0,1`) `.ci/run` passed in 37.3 minutes in a clean clone at 4670143, and on eight cores
-in 14.7 minutes at 3364832 (tools README, section Run times).
+On two cores (`taskset -c 0,1`) `.ci/run` passed in 33.3 minutes in a clean clone at 60d2281, and on eight cores
+in 14.8 minutes at 3e8c14d (tools README, section Run times).
 
 `make coverage` runs every top-level test under Verilator with line, branch and cover-point coverage, one build
 per parameter set at reduced sizes, and fails below 90% line or branch coverage or on a failed run (test plan,
