@@ -213,7 +213,8 @@ Layout
 ------
 
 ``make pnr`` lays out the blocks of the README's layout table one at a time (section Layout there). ``sur_wot``
-and ``sur_exp`` have been run through the same flow as well (below), but neither passes yet. These blocks have
+and ``sur_exp`` have been run through the same flow as well (below). ``sur_wot`` does not pass, and ``sur_exp``
+passes only with its flow half run by hand. These blocks have
 not been laid out:
 
 ==========  ========================================================================================================
@@ -358,8 +359,8 @@ On the Toeplitz hash
 
 The hash of the tables and the FREE read (RTL of d749da1) changed ``sur_ing``, ``sur_evt``, ``sur_wot``,
 ``sur_exp`` and ``sur_wsh``. ``sur_ing`` and ``sur_evt`` were laid out again and pass (README, section Layout), and
-``sur_wsh`` has no layout (above). ``sur_wot`` and ``sur_exp`` were run again at the depths above, and neither
-passes:
+``sur_wsh`` has no layout (above). ``sur_wot`` and ``sur_exp`` were run again at the depths above. Neither
+passes ``make pnr-one``, and ``sur_exp`` meets the layout criteria only when its flow half is run by hand:
 
 - ``make pnr-one BLOCK=sur_wot`` stops after synthesis, whose estimate misses by 99 ps, from the stage kind
   ``u_pipe.st_kind`` into the event record ``u_decide.u_event.rec_q``. The flow half of ``make pnr-layout`` was run
