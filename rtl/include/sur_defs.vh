@@ -56,8 +56,8 @@ localparam SUR_EXECID_WAYS = 4;
 
 // Hashed tables: bit j of the set in sub-table s is the parity of the key AND
 // bits [j+KEY_W-1:j] of SUR_HASH_Ts (interface, Hashing and two-choice
-// placement), KEY_W + SET_W at most 129. The first 64 hexadecimal digits of
-// the fraction of pi.
+// placement), KEY_W + SET_W at most 129. The hexadecimal digits 4,193 to
+// 4,256 of the fraction of pi, picked by scripts/hash_windows.
 localparam [127:0] SUR_HASH_T0 = 128'h3D28F89EF16DFF20153E21E78FB03D4A;
 localparam [127:0] SUR_HASH_T1 = 128'hE6E39F2BDB83ADF7E93D5A68948140F7;
 
