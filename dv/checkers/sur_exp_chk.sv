@@ -39,14 +39,10 @@ module sur_exp_chk #(
 
   localparam CTL_DELAY = SUR_P_COMMIT;
 
-  // Toeplitz matrices of sub-tables 0 and 1
-  localparam [127:0] HASH_T0 = 128'h3D28F89EF16DFF20153E21E78FB03D4A;
-  localparam [127:0] HASH_T1 = 128'hE6E39F2BDB83ADF7E93D5A68948140F7;
+  `include "sur_hash_ref.svh"
 
-  // set bit j is the parity of the key AND T[j+KEY_W-1:j]
-  function automatic [SET_W-1:0] toeplitz(input [KEY_W-1:0] key, input [127:0] matrix);
-    for (int j = 0; j < SET_W; j++)
-      toeplitz[j] = ^(key & matrix[j +: KEY_W]);
+  function automatic [SET_W-1:0] toeplitz(input [KEY_W-1:0] key, input int sub);
+    return SET_W'(hash_ref(key, KEY_W, SET_W, sub));
   endfunction
 
   wire pos_key_p0 = op_valid_p0 & ((op_kind_p0 == SUR_OP_NEW)
@@ -73,15 +69,15 @@ module sur_exp_chk #(
   // position sets: an order or table command at P0, an event's key at P4,
   // and the pair handed to the position table at its read
   a_sets_p0: assert property (@(posedge clk) disable iff (!rst_n)
-    pos_key_p0 |-> (set0_p0 == toeplitz(key_p0, HASH_T0) && set1_p0 == toeplitz(key_p0, HASH_T1)));
+    pos_key_p0 |-> (set0_p0 == toeplitz(key_p0, 0) && set1_p0 == toeplitz(key_p0, 1)));
 
   a_sets_event_p4: assert property (@(posedge clk) disable iff (!rst_n)
-    report_p4 |-> (event_set0_p4 == toeplitz(event_key_p4, HASH_T0)
-                   && event_set1_p4 == toeplitz(event_key_p4, HASH_T1)));
+    report_p4 |-> (event_set0_p4 == toeplitz(event_key_p4, 0)
+                   && event_set1_p4 == toeplitz(event_key_p4, 1)));
 
   a_sets_read: assert property (@(posedge clk) disable iff (!rst_n)
-    pos_read_valid |-> (pos_read_set0 == toeplitz(pos_read_key, HASH_T0)
-                        && pos_read_set1 == toeplitz(pos_read_key, HASH_T1)));
+    pos_read_valid |-> (pos_read_set0 == toeplitz(pos_read_key, 0)
+                        && pos_read_set1 == toeplitz(pos_read_key, 1)));
 
   // decision outputs
   a_fail_reason: assert property (@(posedge clk) disable iff (!rst_n)

@@ -28,29 +28,12 @@ module sur_ing_chk (
 
   assign packet_end = s_ord_tvalid && s_ord_tready && s_ord_tlast;
 
-  // index sets of both keys at full width: bit j is the parity of the key AND T[j+67:j]
-  localparam int KEY_W = SUR_SESSION_W + SUR_CLORDID_W;
+  `include "sur_hash_ref.svh"
 
-  function automatic logic [SUR_INDEX_SET_W-1:0] index_set(logic [KEY_W-1:0] key, logic [127:0] matrix);
-    logic [SUR_INDEX_SET_W-1:0] set;
-    for (int j = 0; j < SUR_INDEX_SET_W; j++)
-      set[j] = ^(key & matrix[j +: KEY_W]);
-    return set;
-  endfunction
-
-  localparam logic [127:0] T0 = 128'h3D28F89EF16DFF20153E21E78FB03D4A;
-  localparam logic [127:0] T1 = 128'hE6E39F2BDB83ADF7E93D5A68948140F7;
-
-  logic [KEY_W-1:0]      client_key;
-  logic [KEY_W-1:0]      orig_key;
   logic [SUR_SETS_W-1:0] sets_c2;
 
-  assign client_key = {ing_session_c2, ing_desc_c2[SUR_D_CLORDID +: SUR_CLORDID_W]};
-  assign orig_key   = {ing_session_c2, ing_desc_c2[SUR_D_ORIG_ID +: SUR_CLORDID_W]};
-  assign sets_c2[SUR_SETS_CLIENT +: SUR_INDEX_SET_W]                   = index_set(client_key, T0);
-  assign sets_c2[SUR_SETS_CLIENT + SUR_INDEX_SET_W +: SUR_INDEX_SET_W] = index_set(client_key, T1);
-  assign sets_c2[SUR_SETS_ORIG +: SUR_INDEX_SET_W]                     = index_set(orig_key, T0);
-  assign sets_c2[SUR_SETS_ORIG + SUR_INDEX_SET_W +: SUR_INDEX_SET_W]   = index_set(orig_key, T1);
+  assign sets_c2 = order_sets_ref(ing_session_c2, ing_desc_c2[SUR_D_CLORDID +: SUR_CLORDID_W],
+                                  ing_desc_c2[SUR_D_ORIG_ID +: SUR_CLORDID_W]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n)

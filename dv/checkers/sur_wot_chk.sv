@@ -153,18 +153,14 @@ module sur_wot_chk #(
   // Index sets of an order's keys. Set bit j is the parity of the key AND
   // T[j+67:j], and the index takes the low SET_W bits of the 13-bit sets.
   localparam SET_W = $clog2(INDEX_SETS);
-  localparam [127:0] HASH_T0 = 128'h3D28F89EF16DFF20153E21E78FB03D4A;
-  localparam [127:0] HASH_T1 = 128'hE6E39F2BDB83ADF7E93D5A68948140F7;
+  `include "sur_defs.vh"
+  `include "sur_hash_ref.svh"
 
-  function automatic [12:0] index_set(input [67:0] key, input [127:0] t);
-    for (int j = 0; j < 13; j++)
-      index_set[j] = ^(key & t[j+:68]);
-  endfunction
-
-  wire [12:0] client_set0 = index_set({op_session_p0, op_client_id_p0}, HASH_T0);
-  wire [12:0] client_set1 = index_set({op_session_p0, op_client_id_p0}, HASH_T1);
-  wire [12:0] orig_set0   = index_set({op_session_p0, op_orig_id_p0}, HASH_T0);
-  wire [12:0] orig_set1   = index_set({op_session_p0, op_orig_id_p0}, HASH_T1);
+  wire [51:0] order_sets = order_sets_ref(op_session_p0, op_client_id_p0, op_orig_id_p0);
+  wire [12:0] client_set0 = order_sets[0+:13];
+  wire [12:0] client_set1 = order_sets[13+:13];
+  wire [12:0] orig_set0   = order_sets[26+:13];
+  wire [12:0] orig_set1   = order_sets[39+:13];
 
   p_client_sets: assert property (@(posedge clk) disable iff (!rst_n)
     order_p0 |-> op_sets_p0[0+:SET_W] == client_set0[SET_W-1:0] && op_sets_p0[13+:SET_W] == client_set1[SET_W-1:0]);

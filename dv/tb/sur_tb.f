@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/checkers
 +incdir+dv/tb
 -f rtl/sur.f
 -f dv/models/models.f

@@ -198,18 +198,11 @@ function automatic int unsigned sur_fold(bit [127:0] key, int width, int w);
   return acc;
 endfunction
 
-// set of a key in sub-table sub of a hashed table: bit j is the parity of the
-// key AND bits [j+width-1:j] of SUR_HASH_T0 or SUR_HASH_T1
+`include "sur_hash_ref.svh"
+
+// set of a key in sub-table sub of a hashed table
 function automatic int unsigned sur_hash(bit [127:0] key, int width, int w, int sub);
-  bit [127:0]  toeplitz;
-  bit [127:0]  mask;
-  int unsigned set;
-  toeplitz = sub ? SUR_HASH_T1 : SUR_HASH_T0;
-  mask     = (width >= 128) ? '1 : ((128'd1 << width) - 1);
-  set      = 0;
-  for (int j = 0; j < w; j++)
-    set |= (^(key & (toeplitz >> j) & mask)) << j;
-  return set;
+  return hash_ref(key, width, w, sub);
 endfunction
 
 function automatic int sur_popcount(bit [15:0] value);

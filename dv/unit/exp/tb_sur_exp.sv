@@ -257,7 +257,7 @@ module tb_sur_exp;
     return (int'(symbol[SUR_SYM_W-1:0]) << SUR_ACCT_W) | int'(account[SUR_ACCT_W-1:0]);
   endfunction
 
-  `include "hash_ref.svh"
+  `include "sur_hash_ref.svh"
 
   function automatic int hash_at(int key, bit sub, int width);
     return hash_ref(KEY_W'(key), KEY_W, width, sub);

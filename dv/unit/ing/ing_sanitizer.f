@@ -1,5 +1,5 @@
 +incdir+rtl/include
-+incdir+dv/unit/mem
++incdir+dv/checkers
 rtl/sur_crc32.v
 rtl/sur_ing_residue.v
 rtl/sur_hash.v

@@ -299,7 +299,7 @@ module tb_sur_ing;
   bit          finished_valid;
   verdict_t    expected[$];
 
-  `include "hash_ref.svh"
+  `include "sur_hash_ref.svh"
 
   function automatic logic [SUR_SETS_W-1:0] order_sets(logic [SUR_SESSION_W-1:0] session,
                                                        logic [SUR_DESC_KEEP_W-1:0] desc);

@@ -249,7 +249,7 @@ module tb_sur_frame;
     end
   endfunction
 
-  `include "hash_ref.svh"
+  `include "sur_hash_ref.svh"
 
   // knobs of the current phase
   int unsigned gap_percent;

@@ -267,7 +267,7 @@ module tb_sur_wot;
   int        take_cycle[ORDERS];
   bit        reject_applied;
 
-  `include "hash_ref.svh"
+  `include "sur_hash_ref.svh"
 
   function automatic int bucket(bit [67:0] key, int sub);
     return hash_ref(key, 68, SET_W, sub);

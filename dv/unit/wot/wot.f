@@ -1,5 +1,5 @@
 +incdir+rtl/include
-+incdir+dv/unit/mem
++incdir+dv/checkers
 -f dv/models/models.f
 rtl/sur_ram_sp.v
 rtl/sur_ram_1r1w.v

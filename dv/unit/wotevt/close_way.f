@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/checkers
 +incdir+dv/unit/mem
 -f dv/models/models.f
 rtl/sur_ram_sp.v

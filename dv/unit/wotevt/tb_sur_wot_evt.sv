@@ -359,7 +359,7 @@ module tb_sur_wot_evt;
     s.filter[f] = set;
   endfunction
 
-  `include "hash_ref.svh"
+  `include "sur_hash_ref.svh"
 
   function automatic void check_hash();
     if (!index_example_ok(13) || !index_example_ok($clog2(INDEX_SETS)))

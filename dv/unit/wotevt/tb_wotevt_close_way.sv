@@ -101,7 +101,7 @@ module tb_wotevt_close_way;
     .wot_ecc_addr       (wot_ecc_addr)
   );
 
-  `include "hash_ref.svh"
+  `include "sur_hash_ref.svh"
 
   function automatic int toeplitz(logic [KEY_W-1:0] key, int sub, int width);
     return hash_ref(key, KEY_W, width, sub);

@@ -244,7 +244,7 @@ module tb_sur_wsh;
   int        live_place[ORDERS];
   bit [31:0] op_token[int];
 
-  `include "hash_ref.svh"
+  `include "sur_hash_ref.svh"
 
   function automatic int hash_bits(bit [KEY_W-1:0] key, int sub, int width);
     return hash_ref(key, KEY_W, width, sub);

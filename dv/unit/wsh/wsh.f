@@ -1,6 +1,6 @@
 +incdir+rtl/include
++incdir+dv/checkers
 +incdir+dv/unit/wsh
-+incdir+dv/unit/mem
 -f dv/models/models.f
 rtl/sur_ram_sp.v
 rtl/sur_ram_1r1w.v
