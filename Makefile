@@ -62,7 +62,7 @@ help:
 	@echo "make synth             synthesis and timing at full size, layout size and per unit"
 	@echo "                       (SYNTH_RUNS=\"sur_map ...\" picks runs)"
 	@echo "make synth-one RUN=... one synthesis run, NAME:TOP[:PARAMS.f] (SYNTH_SDC, SYNTH_TIMEOUT)"
-	@echo "make pnr               layout of the blocks in PNR_BLOCKS, one after another, and their table"
+	@echo "make pnr               layout of every unit (PNR_BLOCKS, PNR_JOBS at a time) and their table"
 	@echo "make pnr-one BLOCK=B   synthesis, layout and equivalence proof of one block"
 	@echo "make pnr-layout BLOCK=B synthesis and layout of one block alone"
 	@echo "make pnr-equiv BLOCK=B equivalence proof of the routed netlist of one block against its RTL"
@@ -333,19 +333,25 @@ eq-one:
 
 # Layout
 
-# Blocks laid out, each at the size of pnr/params/BLOCK.f if there is
-# one and at full size otherwise
+# Every unit is laid out, each at the depths of pnr/params/BLOCK.f if there
+# is one and at full size otherwise. The longest layouts come first, so that
+# PNR_JOBS blocks at a time end close together.
 PNR_HOME   := pnr
-PNR_BLOCKS ?= sur_evt sur_ing sur_arith sur_vdt sur_map sur_csr sur_thr
+PNR_BLOCKS ?= sur_exp sur_wot sur_wsh sur_thr sur_arith sur_vdt sur_map sur_csr sur_tbl sur_ing sur_evt
+PNR_JOBS   ?= 2
 PNR_CORES  ?= 3
 PNR_OUT     = $(BUILD)/pnr/$(1)
 pnr_params  = $(wildcard $(PNR_HOME)/params/$(1).f)
 pnr_sdc     = $(or $(wildcard syn/$(1).sdc),$(SDC))
 pnr_result  = $(call PNR_OUT,$(1))/results/asap7/$(1)/base
 
+# A block that fails still lets the others run, and then fails make pnr.
 pnr:
-	@for block in $(PNR_BLOCKS); do $(MAKE) pnr-one BLOCK=$$block; done; \
-	  $(MAKE) pnr-table
+	@status=0; $(MAKE) -j$(PNR_JOBS) $(addprefix pnr-block-,$(PNR_BLOCKS)) || status=1; \
+	  $(MAKE) pnr-table || status=1; exit $$status
+
+pnr-block-%:
+	@$(MAKE) pnr-one BLOCK=$*
 
 pnr-one: pnr-layout
 	@$(MAKE) pnr-equiv BLOCK=$(BLOCK)
