@@ -25,5 +25,6 @@ package sur_tb_pkg;
 `include "sur_tb_tests_wash_rules.svh"
 `include "sur_tb_tests_fill.svh"
 `include "sur_tb_tests_dense.svh"
+`include "sur_tb_tests_wbuf.svh"
 
 endpackage

@@ -2117,6 +2117,7 @@ function automatic sur_test sur_make_test(string name, sur_env env);
       if (test == null) test = sur_make_wash_rules_test(name, env);
       if (test == null) test = sur_make_fill_test(name, env);
       if (test == null) test = sur_make_dense_test(name, env);
+      if (test == null) test = sur_make_wbuf_test(name, env);
       return test;
     end
   endcase

@@ -552,6 +552,23 @@ top_cover_wbuf_C := dv/c/sur_dpi.c
 top_cover_wbuf_ARGS := +test=cover_wbuf $(REDUCED_SIZES)
 top_cover_wbuf_SEEDS := 1
 
+# Write buffers of the banked tables: a hot account and pair coalescing at distances 1 to 12 among
+# writes parked in bank 0, and fills picked by the bank of their handle so that several banks
+# hold entries and drain together
+TESTS += top_wbuf_coalesce
+top_wbuf_coalesce_FILES := dv/tb/sur_tb.f
+top_wbuf_coalesce_TOP := tb_top
+top_wbuf_coalesce_C := dv/c/sur_dpi.c
+top_wbuf_coalesce_ARGS := +test=wbuf_coalesce $(REDUCED_SIZES)
+top_wbuf_coalesce_SEEDS := 1
+
+TESTS += top_wbuf_banks
+top_wbuf_banks_FILES := dv/tb/sur_tb.f
+top_wbuf_banks_TOP := tb_top
+top_wbuf_banks_C := dv/c/sur_dpi.c
+top_wbuf_banks_ARGS := +test=wbuf_banks $(REDUCED_SIZES)
+top_wbuf_banks_SEEDS := 1
+
 # Hashed tables filled with dense keys: consecutive client order IDs in every session, accounts
 # each in a group of their own, and groups with one account each. Every order must be accepted.
 TESTS += top_fill_index
