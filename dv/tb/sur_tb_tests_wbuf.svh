@@ -161,24 +161,39 @@ virtual class sur_wbuf_test extends sur_evt_test;
                       stalls.falls[name]));
   endfunction
 
-  // Every order record the model holds, read back from the memory
+  // Every order record the model holds, read back from the memory. A cancel or replace sets its
+  // target's pending word and leaves the state and link of the record as they were, so those two
+  // fields of its targets are left out here. Every cancelled target and every eighth replaced one
+  // is read through the control port as well, which merges the pending word.
   task peek_orders(string label);
     bit [511:0] data;
     bit         ok;
     int         differences = 0;
+    int         merged[$];
+    int         replaced = 0;
+    sur_cmd     cmd;
     env.wait_quiet();
     foreach (env.model.ord[handle]) begin
-      sur_order_rec want = env.model.ord[handle];
-      bit           same;
+      sur_order_rec       want = env.model.ord[handle];
+      bit [SUR_ORD_W-1:0] mask = '1;
+      bit                 same;
       env.peek_mem(SUR_TID_ORDER, handle, data, ok);
       if (!ok) begin
         error("no read-back path for ORDER");
         return;
       end
+      if (want.state == SUR_ST_CANCEL_SENT)
+        merged.push_back(handle);
+      if (want.state == SUR_ST_REPLACE_SENT && replaced++ % 8 == 0)
+        merged.push_back(handle);
+      if (want.state == SUR_ST_CANCEL_SENT || want.state == SUR_ST_REPLACE_SENT) begin
+        mask[SUR_ORD_STATE +: 3] = '0;
+        mask[SUR_ORD_LINK +: 16] = '0;
+      end
       if (want.state == SUR_ST_FREE)
         same = data[SUR_ORD_STATE +: 3] == SUR_ST_FREE && data[SUR_ORD_GEN +: 17] == want.gen;
       else
-        same = data[SUR_ORD_W-1:0] == want.pack();
+        same = (data[SUR_ORD_W-1:0] & mask) == (want.pack() & mask);
       if (!same) begin
         differences++;
         if (differences <= 10)
@@ -186,16 +201,22 @@ virtual class sur_wbuf_test extends sur_evt_test;
                           want.pack()));
       end
     end
-    $display("[%0d] %s: %0d order records read back from the memory, %0d differences", env.vif.cycle, label,
-             env.model.ord.size(), differences);
+    foreach (merged[i])
+      env.table_read(SUR_TID_ORDER, 16'(merged[i]), cmd);
+    env.wait_quiet();
+    $display("[%0d] %s: %0d order records read back from the memory, %0d differences, %0d of them also through the control port",
+             env.vif.cycle, label, env.model.ord.size(), differences, merged.size());
   endtask
 
-  task read_back(string label);
+  // The positions go through the control port only when there are few of them, because the memory
+  // read-back compares every one at no cost in cycles.
+  task read_back(string label, bit position_reads);
     stalls.active = 1'b0;
     stalls.report(label);
     check_ports(label);
     env.check_exposures();
-    env.check_positions();
+    if (position_reads)
+      env.check_positions();
     peek_orders(label);
     sur_book_check::compare(env, label);
     env.check_registers();
@@ -463,7 +484,7 @@ class sur_test_wbuf_coalesce extends sur_wbuf_test;
       error("the hot account never met both sides of its open buy limit");
     require_stall("EXPOSURE", "coalescing rounds");
     require_stall("POSITION", "coalescing rounds");
-    read_back("coalescing rounds");
+    read_back("coalescing rounds", 1'b1);
   endtask
 endclass
 
@@ -471,13 +492,16 @@ endclass
 // one bank parks ORDER writes until the stall, a hot handle filled every d fills coalesces, runs
 // that move from bank to bank and patterns of period 11 leave entries of several banks that drain
 // together, and closing fills on wash entries whose payload words lie in one bank do the same for
-// the wash payload. LOCATE commands on the pairs being filled launch beside the fills.
+// the wash payload. Last, replaces on bank-0 index keys park the index inserts while cancels and
+// duplicates read them. LOCATE commands on the pairs being filled launch beside the traffic.
 class sur_test_wbuf_banks extends sur_wbuf_test;
   localparam int     ACCOUNTS  = 64;
   localparam int     SYMBOLS   = 20;
   localparam int     RESTING   = 320;
   localparam int     ENTRIES   = 24;
   localparam int     WASH_GROUP = 5;
+  localparam int     REPLACES  = 32;
+  localparam int     INDEX_SYMBOLS = 40;
   localparam longint PRICE     = 10_000_000;
 
   sur_evt_order by_bank[4][$];
@@ -692,6 +716,72 @@ class sur_test_wbuf_banks extends sur_wbuf_test;
     run_done("closing fills of two orders of one entry at distances 1 to 12");
   endtask
 
+  function bit aligned_index(bit [67:0] key);
+    for (int sub = 0; sub < 2; sub++) begin
+      int set = env.model.index_set(key, sub);
+      if (bank_of(set) != 0 || env.model.index_ways_of(sub, set) == 4'hF)
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function void align(sur_order_fields fields);
+    while (!aligned_index(env.model.index_key(fields.session, fields.clordid)))
+      fields.clordid = env.sessions[fields.session].fresh_id();
+  endfunction
+
+  // Replaces back to back whose old and new keys have both index sets in bank 0, so that bank 0 of
+  // every way is read in every cycle and the inserts park. A new order on such a key goes in d
+  // order slots ahead of its cancel and of a second new order with its ID, which find its insert
+  // in flight for small d and in the buffer from d = 6 on.
+  task index_runs();
+    int              distances[$] = '{1, 2, 3, 4, 5, 6, 8, 12};
+    sur_order_fields placed[$];
+    sur_evt_order    targets[$];
+    int              next = 0;
+    for (int s = 0; s < INDEX_SYMBOLS; s++)
+      env.simple_symbol(440 + s, 0, 0, PRICE, 1000);
+    env.wait_quiet();
+    for (int i = 0; i < REPLACES * distances.size(); i++) begin
+      sur_order_fields fields = buy(account_of(i), 440 + i % INDEX_SYMBOLS);
+      align(fields);
+      placed.push_back(fields);
+      expect_order(fields, -1, "resting order on a bank-0 index key");
+    end
+    env.wait_quiet();
+    foreach (placed[i]) begin
+      sur_evt_order order = live_order(placed[i]);
+      if (order != null)
+        targets.push_back(order);
+    end
+    if (targets.size() < REPLACES * distances.size()) begin
+      error($sformatf("%0d of %0d orders on bank-0 index keys accepted", targets.size(), placed.size()));
+      return;
+    end
+
+    foreach (distances[r]) begin
+      sur_order_fields probe = buy(account_of(r), 440 + r);
+      align(probe);
+      for (int slot = 0; slot < REPLACES + 3; slot++) begin
+        if (slot == 2)
+          expect_order(probe, SUR_RSN_NONE, "new order on a bank-0 index key");
+        else if (slot == 2 + distances[r]) begin
+          sur_order_fields cancel = env.cancel_of(probe);
+          align(cancel);
+          expect_order(cancel, SUR_RSN_NONE, $sformatf("cancel %0d order slots after its target", distances[r]));
+        end else if (slot == 3 + distances[r])
+          expect_order(probe.copy(), SUR_RSN_DUPLICATE_ID, "second new order with the target's ID");
+        else begin
+          sur_order_fields fields = env.replace_of(targets[next].fields, 100, 9_990_000);
+          align(fields);
+          expect_order(fields, -1, "replace with a bank-0 index key");
+          next++;
+        end
+      end
+      run_done($sformatf("replaces on bank-0 index keys, cancel %0d slots after its target", distances[r]));
+    end
+  endtask
+
   task read_wash();
     sur_cmd cmd;
     foreach (wash_symbols[j]) begin
@@ -716,13 +806,14 @@ class sur_test_wbuf_banks extends sur_wbuf_test;
     bank_runs();
     period_runs();
     wash_runs();
+    index_runs();
     foreach (marks[unit])
       $display("[%0d] cycles with the stall of %s raised: %0d", env.vif.cycle, env.sb.cov.unit_bin(unit),
                env.sb.cov.hits[{"cg_stall.cp_unit.", env.sb.cov.unit_bin(unit)}] - marks[unit]);
     if (env.sb.cov.hits[{"cg_stall.cp_unit.", env.sb.cov.unit_bin(4)}] == marks[4])
       error("closing fills on one payload bank, but sur_wsh never asked for a stall");
     read_wash();
-    read_back("bank runs");
+    read_back("bank runs", 1'b0);
   endtask
 endclass
 
