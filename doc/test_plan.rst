@@ -738,6 +738,38 @@ Tests
                                each unit see one word or a spread of banks. Each phase must
                                raise the stall request of its own table, which ``tb_top``
                                reads per table.
+   ``top_wbuf_coalesce``       48 accounts whose EXPOSURE words lie in bank 0, each on a
+                               symbol whose two position sets with it lie in bank 0 and are
+                               taken by no other pair. In 24 rounds of 28 orders, their buys
+                               on index keys with both sets in bank 0 take every order slot
+                               and one-share fills of their resting orders every free slot,
+                               so every write meets a read of its bank. A hot account on such
+                               a pair takes a write every d slots, d from 1 to 12, and sits
+                               on its open buy limit, so each of its one-share buys passes
+                               only if every fill ahead of it was applied. A quiet account
+                               that takes only orders does the same at other distances, and
+                               reads of its EXPOSURE and POSITION words and ``LOCATE``
+                               commands launch beside the traffic. EXPOSURE and POSITION must
+                               each reach the mark and fall back, no stall request may be
+                               left raised after a round, every event beat must be taken
+                               once and every verdict must leave at c24. At the end the
+                               exposures, positions and order records are read back through
+                               the control port and from the memory.
+   ``top_wbuf_banks``          Fills alone, one a cycle, on 320 resting orders picked by the
+                               bank of their handle: runs of 36 distinct handles of bank 0
+                               with a hot handle after every d of them (d from 1 to 16), runs
+                               of 2 to 40 fills moving over the four banks, with and without
+                               idle gaps, and four bank patterns of period 11, under which
+                               every record write meets a read of its own bank. Then closing
+                               fills on 24 wash entries whose payload words lie in bank 0, one
+                               per entry and then the other two of each entry 1 to 12 fills
+                               apart, which removes the entries. Last, replaces back to back
+                               on index keys with both sets in bank 0, and a new order on such
+                               a key followed 1 to 12 order slots later by its cancel and by a
+                               second new order with its ID. ``LOCATE`` commands on the pairs
+                               being filled launch beside the traffic. ORDER must reach its
+                               mark, ``sur_wsh`` must ask for a stall, and the checks and
+                               read-back are those of ``top_wbuf_coalesce``.
    ==========================  ==============================================================
 
 Design-review cases
@@ -941,6 +973,40 @@ clear launched between the orders writes at P11 in an even cycle and takes that 
 drain, so each clear on an account of the same bank leaves one more entry behind. The
 test also passed at the sizes of the common coverage set (``POS_SETS`` 256, ``ACCOUNTS``
 512), with the same stall cycles.
+
+The two write-buffer tests choose their words from the stages of the design. An event reads
+its ORDER record at launch and writes it at P11, so a run of *n* fills in one bank parks at
+most *n* - 11 writes, and only a run of 28 or more can reach the mark. An order reads EXPOSURE
+and POSITION at P5, six slots ahead of its write, so a hot word written every *d* slots is
+read from the buffer from *d* = 7 on and from the pipeline below that. The stamps do not resolve the
+place of a table command among the events between two packets (the specification leaves an
+EXPOSURE, POSITION or ORDER read while events flow free within the stamp bounds), and the
+scoreboard puts such a command ahead of the events taken after its ``TBL_CMD`` write, while
+the gate launches every queued event ahead of a pending command. The
+reads that launch beside the traffic therefore go to words that only packets change, and
+the other commands are ``LOCATE`` grants, which commute with buy fills. The ORDER read-back
+from the memory leaves out the state and link of a record whose pending word is set, because
+a cancel or replace writes only the pending word, and reads those records through the control
+port as well.
+
+.. table:: Stall requests in one run of each write-buffer test (``REDUCED_SIZES``)
+
+   =======================  =========  ==========================  ==========
+   Test                     Table      Times raised (and fallen)   Longest
+   =======================  =========  ==========================  ==========
+   ``top_wbuf_coalesce``    EXPOSURE   43                          20 cycles
+   ``top_wbuf_coalesce``    POSITION   49                          21 cycles
+   ``top_wbuf_banks``       ORDER      49                          14 cycles
+   ``top_wbuf_banks``       INDEX      2                           9 cycles
+   =======================  =========  ==========================  ==========
+
+In ``top_wbuf_coalesce`` INDEX never reached its mark with new orders alone, so the index
+phase of ``top_wbuf_banks`` uses replaces, as ``top_cover_wbuf`` does. In ``top_wbuf_banks``
+the hot runs with *d* of 1 and 2 did not reach
+the ORDER mark, although ``STAMP``, polled in a trial run, showed the 72 fills of each
+launching one a cycle. Half of those fills are of the hot record, and the specification bounds
+the rate at one operation every two cycles only for distinct keys. ``sur_wsh`` asked for a
+stall in 21 cycles of the closing fills on one payload bank.
 
 ``top_cover_arith`` reaches the ``sur_arith`` bin only through a departure of the RTL
 (known issues, section Failing tests). With one part of each SYMBOL word bad, the 512

@@ -793,7 +793,8 @@ class sur_test_wbuf_banks extends sur_wbuf_test;
   endtask
 
   task body();
-    int marks[6];
+    int    marks[6];
+    string wsh = {"cg_stall.cp_unit.", env.sb.cov.unit_bin(4)};
     env.reset();
     env.wait_init();
     setup();
@@ -805,13 +806,20 @@ class sur_test_wbuf_banks extends sur_wbuf_test;
     require_stall("ORDER", "bank-0 runs");
     bank_runs();
     period_runs();
+
+    // the wash store asks for its stall through its unit, which tb_top does not split by table
+    marks[4] = env.sb.cov.hits[wsh];
     wash_runs();
+    $display("[%0d] closing fills on one payload bank: %0d cycles with the stall of %s raised", env.vif.cycle,
+             env.sb.cov.hits[wsh] - marks[4], env.sb.cov.unit_bin(4));
+    if (env.sb.cov.hits[wsh] == marks[4])
+      error("closing fills on one payload bank, but sur_wsh never asked for a stall");
+
     index_runs();
     foreach (marks[unit])
-      $display("[%0d] cycles with the stall of %s raised: %0d", env.vif.cycle, env.sb.cov.unit_bin(unit),
-               env.sb.cov.hits[{"cg_stall.cp_unit.", env.sb.cov.unit_bin(unit)}] - marks[unit]);
-    if (env.sb.cov.hits[{"cg_stall.cp_unit.", env.sb.cov.unit_bin(4)}] == marks[4])
-      error("closing fills on one payload bank, but sur_wsh never asked for a stall");
+      if (unit != 4)
+        $display("[%0d] cycles with the stall of %s raised: %0d", env.vif.cycle, env.sb.cov.unit_bin(unit),
+                 env.sb.cov.hits[{"cg_stall.cp_unit.", env.sb.cov.unit_bin(unit)}] - marks[unit]);
     read_wash();
     read_back("bank runs", 1'b0);
   endtask
