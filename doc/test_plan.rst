@@ -1168,7 +1168,8 @@ because each set costs a build.
    suite's reduced     ``REDUCED_SIZES``                            ``top_locate_cmd``,
                                                                     ``top_fill_positions``,
                                                                     ``top_fill_wash``,
-                                                                    ``top_dense_traffic_reduced``
+                                                                    ``top_dense_traffic_reduced``,
+                                                                    ``top_wbuf_coalesce``
    ==================  ===========================================  ===================================
 
 The common set holds the 1,920 working orders of ``top_throughput_spread``, and it has
@@ -1184,6 +1185,11 @@ tests that the common set cannot run:
 - ``top_fill_positions`` and ``top_fill_wash`` place 2,048 positions, the nominal load of
   the suite's 1,024 position sets and every way of the common set's 256, and the dense
   traffic runs name accounts and symbols up to 1,023, so they keep the suite's sizes.
+- ``top_wbuf_coalesce`` needs 57 pairs whose two position sets lie in bank 0 and are taken
+  by no other pair. The common set's 256 position sets hold 64 sets of bank 0 in each
+  sub-table, and a trial run there found 49 of the pairs and not the quiet account's eight,
+  so it keeps the suite's sizes.
+  ``top_wbuf_banks`` passed in a trial run at the common set's sizes.
 - ``top_reason_counts`` keeps its own sizes, because it must fill its position and
   index sets, and at 256 position sets it filled none.
 - ``top_wash_set_full`` builds wash keys of every group and symbol that hash to chosen

@@ -36,11 +36,13 @@ COVERAGE_SIZES := -GACCOUNTS=512 -GGROUPS=128 -GLIMITS=128 -GSYMBOLS=1024 -GORDE
 # among the 512 accounts of the common set only 6 pairs share both position sets of its first pair,
 # and it needs 9. top_fill_positions and top_fill_wash place 2,048 positions, the nominal load of
 # the 1,024 position sets of the suite and all the ways of the common set's 256, and the dense
-# traffic runs name accounts and symbols up to 1,023.
+# traffic runs name accounts and symbols up to 1,023. top_wbuf_coalesce needs 57 pairs whose two
+# position sets lie in bank 0 and are taken by no other pair, and among the 64 such sets in each
+# sub-table of the common set's 256 it found 49 and not the quiet account's eight.
 COVERAGE_OWN_SIZES := top_full top_evt_recycle top_model_check top_tbl_writes top_close_reuse \
   top_index_overtaken top_reason_counts top_cover_wash top_cover_limits top_wash_tag_double \
   top_wash_set_full top_locate_cmd top_fill_positions top_fill_wash top_dense_traffic \
-  top_dense_traffic_reduced
+  top_dense_traffic_reduced top_wbuf_coalesce
 
 # Tests that need full-size accounts, groups or symbols join the two cover tests, whose order,
 # index, position and wash tables are the only ones reduced. top_dbe_recovery names accounts

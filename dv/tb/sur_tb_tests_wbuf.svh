@@ -62,6 +62,12 @@ class sur_wbuf_watch;
     high[name] = now;
   endfunction
 
+  function int total_rises();
+    total_rises = 0;
+    foreach (tables[i])
+      total_rises += rises[tables[i]];
+  endfunction
+
   function bit any_high();
     foreach (tables[i])
       if (high[tables[i]])
@@ -82,11 +88,13 @@ endclass
 virtual class sur_wbuf_test extends sur_evt_test;
   sur_wbuf_watch stalls;
   bit            streaming;
+  bit            ready;
   int            commands;
 
   function new(sur_env env);
     super.new(env);
     commands = 0;
+    ready    = 1'b0;
   endfunction
 
   // the XOR of the 2-bit chunks of a word address
@@ -370,7 +378,8 @@ class sur_test_wbuf_coalesce extends sur_wbuf_test;
         end
       end
     if (streamers.size() < STREAMERS || hot_symbol < 0 || quiet < 0) begin
-      error($sformatf("only %0d accounts of bank 0 with both position sets in bank 0", streamers.size()));
+      error($sformatf("pairs with both position sets in bank 0 found for %0d streaming accounts of %0d, %0s hot account and %0s quiet account",
+                      streamers.size(), STREAMERS, hot_symbol < 0 ? "no" : "the", quiet < 0 ? "no" : "the"));
       return;
     end
 
@@ -419,6 +428,7 @@ class sur_test_wbuf_coalesce extends sur_wbuf_test;
       streamer_left.push_back(1000);
     foreach (hot_rest[i])
       hot_left.push_back(1000);
+    ready = 1'b1;
   endtask
 
   // Slot s of a round is an order when even and a fill when odd. The hot account takes slots
@@ -472,6 +482,8 @@ class sur_test_wbuf_coalesce extends sur_wbuf_test;
     env.reset();
     env.wait_init();
     setup();
+    if (!ready)
+      return;
     stalls = new(env);
     stalls.start();
     env.mon.offered = 0;
@@ -605,10 +617,14 @@ class sur_test_wbuf_banks extends sur_wbuf_test;
       end
     foreach (by_bank[bank]) begin
       $display("[%0d] %0d resting orders with their handle in bank %0d", env.vif.cycle, by_bank[bank].size(), bank);
-      if (by_bank[bank].size() < 40)
+      if (by_bank[bank].size() < 40) begin
         error($sformatf("only %0d resting orders with their handle in bank %0d", by_bank[bank].size(), bank));
+        return;
+      end
       next_of_bank[bank] = 1;
     end
+    if (wash_symbols.size() < ENTRIES)
+      return;
     hot     = by_bank[0][0];
     watched = hot;
 
@@ -625,6 +641,7 @@ class sur_test_wbuf_banks extends sur_wbuf_test;
         error($sformatf("the entry of symbol %0d took sub-table %0d, set 0x%03h, way %0d, outside bank 0 of sub-table 0",
                         wash_symbols[j], entry.sub, entry.set, entry.way));
     end
+    ready = 1'b1;
   endtask
 
   // Events read their record at launch and write it 11 slots later, so a run of n fills in one
@@ -673,14 +690,18 @@ class sur_test_wbuf_banks extends sur_wbuf_test;
 
   // Banks of period 11 put every fill's record write in the cycle in which the fill 11 slots
   // later reads the same bank, so every write parks. The entries of the banks not read in a
-  // cycle drain in it, several banks at once, and the heavier patterns also reach the mark.
+  // cycle drain in it, several banks at once, and the heavier patterns also reach the mark. The
+  // first pattern spreads the fills evenly over the banks, which must never be held.
   task period_runs();
     int patterns[4][11] = '{'{0, 1, 2, 3, 0, 1, 2, 3, 0, 1, 2}, '{0, 0, 0, 0, 0, 0, 0, 0, 1, 2, 3},
                             '{0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 3}, '{0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1}};
     foreach (patterns[p]) begin
+      int raised = stalls.total_rises();
       for (int slot = 0; slot < 88; slot++)
         share(next_in(patterns[p][slot % 11]));
       run_done($sformatf("banks of period 11, pattern %0d", p));
+      if (p == 0 && stalls.total_rises() != raised)
+        error("fills spread evenly over the four banks were held by a write-buffer stall");
     end
   endtask
 
@@ -798,6 +819,8 @@ class sur_test_wbuf_banks extends sur_wbuf_test;
     env.reset();
     env.wait_init();
     setup();
+    if (!ready)
+      return;
     stalls = new(env);
     stalls.start();
     foreach (marks[unit])
