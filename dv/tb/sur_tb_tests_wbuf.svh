@@ -148,7 +148,7 @@ virtual class sur_wbuf_test extends sur_evt_test;
       error($sformatf("%s: a stall request is still raised with the gate quiet", label));
   endtask
 
-  // Every event beat taken once, every verdict at c24 and no stall left raised
+  // every event beat taken once and every verdict at c24
   function void check_ports(string label);
     if (evt_cycles.size() != events_sent.size())
       error($sformatf("%s: %0d event beats taken at the port, %0d sent", label, evt_cycles.size(),
@@ -754,7 +754,7 @@ class sur_test_wbuf_banks extends sur_wbuf_test;
   // Replaces back to back whose old and new keys have both index sets in bank 0, so that bank 0 of
   // every way is read in every cycle and the inserts park. A new order on such a key goes in d
   // order slots ahead of its cancel and of a second new order with its ID, which find its insert
-  // in flight for small d and in the buffer from d = 6 on.
+  // in flight for small d and already written, parked or not, from d = 6 on.
   task index_runs();
     int              distances[$] = '{1, 2, 3, 4, 5, 6, 8, 12};
     sur_order_fields placed[$];
