@@ -753,8 +753,8 @@ Tests
                                each reach the mark and fall back, no stall request may be
                                left raised after a round, every event beat must be taken
                                once and every verdict must leave at c24. At the end the
-                               exposures, positions and order records are read back through
-                               the control port and from the memory.
+                               exposures and positions are read through the control port,
+                               and they and the order records from the memory.
    ``top_wbuf_banks``          Fills alone, one a cycle, on 320 resting orders picked by the
                                bank of their handle: runs of 36 distinct handles of bank 0
                                with a hot handle after every d of them (d from 1 to 16), runs
@@ -768,8 +768,13 @@ Tests
                                a key followed 1 to 12 order slots later by its cancel and by a
                                second new order with its ID. ``LOCATE`` commands on the pairs
                                being filled launch beside the traffic. ORDER must reach its
-                               mark, ``sur_wsh`` must ask for a stall, and the checks and
-                               read-back are those of ``top_wbuf_coalesce``.
+                               mark, ``sur_wsh`` must ask for a stall, and the pattern that
+                               spreads the fills evenly over the banks must raise no stall
+                               request. The hot record and the last one filled are read
+                               after every run. At the end the tables are read back from the
+                               memory, and the cancelled and every eighth replaced record
+                               through the control port as well. The other checks are those
+                               of ``top_wbuf_coalesce``.
    ==========================  ==============================================================
 
 Design-review cases

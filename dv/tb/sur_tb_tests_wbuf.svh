@@ -216,15 +216,16 @@ virtual class sur_wbuf_test extends sur_evt_test;
              env.vif.cycle, label, env.model.ord.size(), differences, merged.size());
   endtask
 
-  // The positions go through the control port only when there are few of them, because the memory
-  // read-back compares every one at no cost in cycles.
-  task read_back(string label, bit position_reads);
+  // Exposures and positions go through the control port only in the shorter test, because the
+  // memory read-back compares every one of them at no cost in cycles.
+  task read_back(string label, bit control_reads);
     stalls.active = 1'b0;
     stalls.report(label);
     check_ports(label);
-    env.check_exposures();
-    if (position_reads)
+    if (control_reads) begin
+      env.check_exposures();
       env.check_positions();
+    end
     peek_orders(label);
     sur_book_check::compare(env, label);
     env.check_registers();
@@ -560,7 +561,6 @@ class sur_test_wbuf_banks extends sur_wbuf_test;
     sur_cmd cmd;
     env.table_read(SUR_TID_ORDER, 16'(hot.handle()), cmd);
     env.table_read(SUR_TID_ORDER, 16'(watched.handle()), cmd);
-    env.table_read(SUR_TID_EXPOSURE, 16'(watched.fields.account), cmd);
   endtask
 
   task run_done(string label);
