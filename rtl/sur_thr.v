@@ -146,6 +146,8 @@ module sur_thr #(
   reg     [      SUR_TIME_W-1:0] next_q;
   wire    [      SUR_TIME_W-1:0] interval;
   wire    [      SUR_TIME_W-1:0] overdue;
+  wire    [      SUR_TIME_W-1:0] load_next;
+  wire    [      SUR_TIME_W-1:0] step_next;
   wire                           init_rise;
   wire                           refill;
 
@@ -264,6 +266,35 @@ module sur_thr #(
     end
   endfunction
 
+  // Kogge-Stone sum of two words and a carry. Synthesis builds the `+` of the
+  // load and of the step as one carry chain whose operands the late strobes
+  // pick, and it is not read back from gates, so we write the sums out to give
+  // each its own network and pick among the results.
+  function [SUR_TIME_W-1:0] prefix_sum;
+    input [SUR_TIME_W-1:0] a;
+    input [SUR_TIME_W-1:0] b;
+    input carry_in;
+    reg [SUR_TIME_W-1:0] half;
+    reg [SUR_TIME_W-1:0] g;
+    reg [SUR_TIME_W-1:0] p;
+    integer span;
+    integer index;
+    begin
+      half = a ^ b;
+      g    = a & b;
+      g[0] = g[0] | (half[0] & carry_in);
+      p    = half;
+      for (span = 1; span < SUR_TIME_W; span = span * 2) begin
+        // downwards, so that g and p below index still hold the last level
+        for (index = SUR_TIME_W - 1; index >= span; index = index - 1) begin
+          g[index] = g[index] | (p[index] & g[index-span]);
+          p[index] = p[index] & p[index-span];
+        end
+      end
+      prefix_sum = half ^ {g[SUR_TIME_W-2:0], carry_in};
+    end
+  endfunction
+
   // P0 decode
   assign order_p0 = op_valid_p0 & ((op_kind_p0 == SUR_OP_NEW) | (op_kind_p0 == SUR_OP_REPLACE));
   assign clear_p0 = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_CLEAR) & (ctl_table_p0 == SUR_TID_BUCKET);
@@ -281,9 +312,12 @@ module sur_thr #(
   // Refill counter. The time_ns port carries a large input delay, so we
   // register it first and the refill runs one cycle behind it. Setting N in a
   // cycle leaves no refill due in it, since time_q - N is then minus the
-  // interval.
+  // interval. The strobes and the compare only pick the next N among the
+  // load, the step and the hold, and pass through no carry network.
   assign interval = {{(SUR_TIME_W - CW) {1'b0}}, csr_thr_interval};
-  assign overdue = time_q - next_q;
+  assign load_next = prefix_sum(time_q, interval, 1'b0);
+  assign step_next = prefix_sum(next_q, interval, 1'b0);
+  assign overdue = prefix_sum(time_q, ~next_q, 1'b1);
   assign init_rise = evt_init_done & ~running_q;
   assign refill = running_q & (csr_thr_interval != {CW{1'b0}}) & ~overdue[SUR_TIME_W-1];
 
@@ -304,12 +338,12 @@ module sur_thr #(
       running_q <= evt_init_done;
       if (init_rise) begin
         count_q <= {CW{1'b0}};
-        next_q  <= time_q + interval;
+        next_q  <= load_next;
       end else if (csr_thr_interval_we) begin
-        next_q <= time_q + interval;
+        next_q <= load_next;
       end else if (refill) begin
         count_q <= count_q + 1'b1;
-        next_q  <= next_q + interval;
+        next_q  <= step_next;
       end
     end
   end
