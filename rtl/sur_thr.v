@@ -107,6 +107,10 @@ module sur_thr #(
   localparam CW = SUR_BUCKET_W;
   localparam AGE_W = 3 * SUR_TIME_W / 2 + 1;
 
+  // halves of the refill counter's sums, with the interval and R in the low one
+  localparam HALF = SUR_TIME_W / 2;
+  localparam SUM_W = HALF + 1;
+
   // An operation sees a full bucket once its mark is 2^31 refills old. We
   // rewrite a bucket from 3 x 2^30 on, far enough past that for every
   // operation in flight, and 2^30 refills before the counter wraps onto it.
@@ -144,10 +148,22 @@ module sur_thr #(
   reg     [              CW-1:0] count_q;
   reg     [      SUR_TIME_W-1:0] time_q;
   reg     [      SUR_TIME_W-1:0] next_q;
-  wire    [      SUR_TIME_W-1:0] interval;
-  wire    [      SUR_TIME_W-1:0] overdue;
+  wire    [           SUM_W-1:0] interval;
+  wire    [           SUM_W-1:0] load_low;
+  wire    [           SUM_W-1:0] step_low;
+  // The increments of the high halves and of R wrap, so their top bits are
+  // never read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [           SUM_W-1:0] time_high_next;
+  wire    [           SUM_W-1:0] next_high_next;
+  wire    [           SUM_W-1:0] count_step;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire    [      SUR_TIME_W-1:0] load_next;
   wire    [      SUR_TIME_W-1:0] step_next;
+  wire    [           SUM_W-1:0] gap_low;
+  wire    [           SUM_W-1:0] gap_high;
+  wire    [           SUM_W-1:0] gap_high_borrow;
+  wire                           early;
   wire                           init_rise;
   wire                           refill;
 
@@ -266,17 +282,17 @@ module sur_thr #(
     end
   endfunction
 
-  // Kogge-Stone sum of two words and a carry. Synthesis builds the `+` of the
-  // load and of the step as one carry chain whose operands the late strobes
-  // pick, and it is not read back from gates, so we write the sums out to give
-  // each its own network and pick among the results.
-  function [SUR_TIME_W-1:0] prefix_sum;
-    input [SUR_TIME_W-1:0] a;
-    input [SUR_TIME_W-1:0] b;
+  // Kogge-Stone sum of two words and a carry. Synthesis builds a `+` of the
+  // load and one of the step as one carry chain whose operands the strobes
+  // pick, and a choice between x and x + 1 as a carry into x. It does not read
+  // sums back from gates, so the counter writes its sums out.
+  function [SUM_W-1:0] prefix_sum;
+    input [SUM_W-1:0] a;
+    input [SUM_W-1:0] b;
     input carry_in;
-    reg [SUR_TIME_W-1:0] half;
-    reg [SUR_TIME_W-1:0] g;
-    reg [SUR_TIME_W-1:0] p;
+    reg [SUM_W-1:0] half;
+    reg [SUM_W-1:0] g;
+    reg [SUM_W-1:0] p;
     integer span;
     integer index;
     begin
@@ -284,14 +300,14 @@ module sur_thr #(
       g    = a & b;
       g[0] = g[0] | (half[0] & carry_in);
       p    = half;
-      for (span = 1; span < SUR_TIME_W; span = span * 2) begin
+      for (span = 1; span < SUM_W; span = span * 2) begin
         // downwards, so that g and p below index still hold the last level
-        for (index = SUR_TIME_W - 1; index >= span; index = index - 1) begin
+        for (index = SUM_W - 1; index >= span; index = index - 1) begin
           g[index] = g[index] | (p[index] & g[index-span]);
           p[index] = p[index] & p[index-span];
         end
       end
-      prefix_sum = half ^ {g[SUR_TIME_W-2:0], carry_in};
+      prefix_sum = half ^ {g[SUM_W-2:0], carry_in};
     end
   endfunction
 
@@ -312,14 +328,30 @@ module sur_thr #(
   // Refill counter. The time_ns port carries a large input delay, so we
   // register it first and the refill runs one cycle behind it. Setting N in a
   // cycle leaves no refill due in it, since time_q - N is then minus the
-  // interval. The strobes and the compare only pick the next N among the
-  // load, the step and the hold, and pass through no carry network.
-  assign interval = {{(SUR_TIME_W - CW) {1'b0}}, csr_thr_interval};
-  assign load_next = prefix_sum(time_q, interval, 1'b0);
-  assign step_next = prefix_sum(next_q, interval, 1'b0);
-  assign overdue = prefix_sum(time_q, ~next_q, 1'b1);
+  // interval.
+  //
+  // No carry runs across more than a half word in one cycle. The interval is
+  // added to the low halves, and their carries pick the high half or its
+  // increment, both from registers. The compare takes the borrow of the low
+  // halves to pick between the two high differences. The strobes and the
+  // refill only pick among the results.
+  assign interval = {{(SUM_W - CW) {1'b0}}, csr_thr_interval};
+  assign load_low = prefix_sum({1'b0, time_q[HALF-1:0]}, interval, 1'b0);
+  assign step_low = prefix_sum({1'b0, next_q[HALF-1:0]}, interval, 1'b0);
+  assign time_high_next = prefix_sum({1'b0, time_q[SUR_TIME_W-1:HALF]}, {SUM_W{1'b0}}, 1'b1);
+  assign next_high_next = prefix_sum({1'b0, next_q[SUR_TIME_W-1:HALF]}, {SUM_W{1'b0}}, 1'b1);
+  assign load_next = {load_low[HALF] ? time_high_next[HALF-1:0] : time_q[SUR_TIME_W-1:HALF], load_low[HALF-1:0]};
+  assign step_next = {step_low[HALF] ? next_high_next[HALF-1:0] : next_q[SUR_TIME_W-1:HALF], step_low[HALF-1:0]};
+
+  // time_q - N below zero, N not reached
+  assign gap_low = prefix_sum({1'b0, time_q[HALF-1:0]}, {1'b0, ~next_q[HALF-1:0]}, 1'b1);
+  assign gap_high = prefix_sum({1'b0, time_q[SUR_TIME_W-1:HALF]}, {1'b0, ~next_q[SUR_TIME_W-1:HALF]}, 1'b1);
+  assign gap_high_borrow = prefix_sum({1'b0, time_q[SUR_TIME_W-1:HALF]}, {1'b0, ~next_q[SUR_TIME_W-1:HALF]}, 1'b0);
+  assign early = gap_low[HALF] ? gap_high[HALF-1] : gap_high_borrow[HALF-1];
+
+  assign count_step = prefix_sum({{(SUM_W - CW) {1'b0}}, count_q}, {SUM_W{1'b0}}, 1'b1);
   assign init_rise = evt_init_done & ~running_q;
-  assign refill = running_q & (csr_thr_interval != {CW{1'b0}}) & ~overdue[SUR_TIME_W-1];
+  assign refill = running_q & (csr_thr_interval != {CW{1'b0}}) & ~early;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,7 +374,7 @@ module sur_thr #(
       end else if (csr_thr_interval_we) begin
         next_q <= load_next;
       end else if (refill) begin
-        count_q <= count_q + 1'b1;
+        count_q <= count_step[CW-1:0];
         next_q  <= step_next;
       end
     end
