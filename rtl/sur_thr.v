@@ -110,6 +110,7 @@ module sur_thr #(
   // halves of the refill counter's sums, with the interval and R in the low one
   localparam HALF = SUR_TIME_W / 2;
   localparam SUM_W = HALF + 1;
+  localparam QUARTER = HALF / 2;
 
   // An operation sees a full bucket once its mark is 2^31 refills old. We
   // rewrite a bucket from 3 x 2^30 on, far enough past that for every
@@ -311,6 +312,26 @@ module sur_thr #(
     end
   endfunction
 
+  // The same sum with the upper part built for both carries, so that the late
+  // interval runs through a quarter word and a select.
+  function [SUM_W-1:0] select_sum;
+    input [SUM_W-1:0] a;
+    input [SUM_W-1:0] b;
+    // The parts are summed at full width, so the top bits stay zero.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [SUM_W-1:0] low;
+    reg [SUM_W-1:0] upper;
+    reg [SUM_W-1:0] upper_carry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      low =
+          prefix_sum({{(SUM_W - QUARTER) {1'b0}}, a[QUARTER-1:0]}, {{(SUM_W - QUARTER) {1'b0}}, b[QUARTER-1:0]}, 1'b0);
+      upper = prefix_sum({{QUARTER{1'b0}}, a[SUM_W-1:QUARTER]}, {{QUARTER{1'b0}}, b[SUM_W-1:QUARTER]}, 1'b0);
+      upper_carry = prefix_sum({{QUARTER{1'b0}}, a[SUM_W-1:QUARTER]}, {{QUARTER{1'b0}}, b[SUM_W-1:QUARTER]}, 1'b1);
+      select_sum = {low[QUARTER] ? upper_carry[SUM_W-QUARTER-1:0] : upper[SUM_W-QUARTER-1:0], low[QUARTER-1:0]};
+    end
+  endfunction
+
   // P0 decode
   assign order_p0 = op_valid_p0 & ((op_kind_p0 == SUR_OP_NEW) | (op_kind_p0 == SUR_OP_REPLACE));
   assign clear_p0 = op_valid_p0 & (op_kind_p0 == SUR_OP_CTL_CLEAR) & (ctl_table_p0 == SUR_TID_BUCKET);
@@ -336,8 +357,8 @@ module sur_thr #(
   // halves to pick between the two high differences. The strobes and the
   // refill only pick among the results.
   assign interval = {{(SUM_W - CW) {1'b0}}, csr_thr_interval};
-  assign load_low = prefix_sum({1'b0, time_q[HALF-1:0]}, interval, 1'b0);
-  assign step_low = prefix_sum({1'b0, next_q[HALF-1:0]}, interval, 1'b0);
+  assign load_low = select_sum({1'b0, time_q[HALF-1:0]}, interval);
+  assign step_low = select_sum({1'b0, next_q[HALF-1:0]}, interval);
   assign time_high_next = prefix_sum({1'b0, time_q[SUR_TIME_W-1:HALF]}, {SUM_W{1'b0}}, 1'b1);
   assign next_high_next = prefix_sum({1'b0, next_q[SUR_TIME_W-1:HALF]}, {SUM_W{1'b0}}, 1'b1);
   assign load_next = {load_low[HALF] ? time_high_next[HALF-1:0] : time_q[SUR_TIME_W-1:HALF], load_low[HALF-1:0]};
