@@ -120,7 +120,7 @@ module sur_wot #(
   // launch decode
   wire [                OP_W-1:0] p0_op;
   wire                            p0_event;
-  wire                            p0_fixed_ok;
+  wire                            p0_token_ok;
   wire [           HANDLE_AW-1:0] p0_rec_addr;
   wire                            p0_found;
   wire [        SUR_HANDLE_W-1:0] p0_handle;
@@ -241,7 +241,7 @@ module sur_wot #(
       .p1_set1      (cur_op[OP_W+OP_SET1+:SET_W]),
       .p0_op        (p0_op),
       .p0_event     (p0_event),
-      .p0_fixed_ok  (p0_fixed_ok),
+      .p0_token_ok  (p0_token_ok),
       .p0_rec_addr  (p0_rec_addr),
       .p0_found     (p0_found),
       .p0_handle    (p0_handle),
@@ -334,7 +334,7 @@ module sur_wot #(
       .op_kind_p0     (op_kind_p0),
       .p0_op          (p0_op),
       .p0_event       (p0_event),
-      .p0_fixed_ok    (p0_fixed_ok),
+      .p0_token_ok    (p0_token_ok),
       .p0_rec_addr    (p0_rec_addr),
       .p0_found       (p0_found),
       .p0_handle      (p0_handle),

@@ -33,6 +33,8 @@ module sur_wot_commit (
   ari_price_p9,
   d_valid,
   d_kind,
+  d_key_a,
+  d_key_b,
   d_set0,
   d_set1,
   d_rec,
@@ -162,6 +164,8 @@ module sur_wot_commit (
   // P10
   input d_valid;
   input [SUR_OP_W-1:0] d_kind;
+  input [KEY_W-1:0] d_key_a;
+  input [KEY_W-1:0] d_key_b;
   input [SET_W-1:0] d_set0;
   input [SET_W-1:0] d_set1;
   input [SUR_ORD_W-1:0] d_rec;
@@ -497,6 +501,8 @@ module sur_wot_commit (
   reg  [     WAYS-1:0] wr_idx_ways;
   reg  [SUR_GEN_W-1:0] wr_next_gen;
   reg  [SUR_ORD_W-1:0] wr_ev_rec;
+  reg  [    KEY_W-1:0] wr_idx_key;
+  reg  [SUR_GEN_W-1:0] retire_next_gen;
   wire                 y_applied;
 
   // the operation one ahead commits in this cycle
@@ -538,8 +544,18 @@ module sur_wot_commit (
     end
   end
 
+  // The snoops of every stage compare the index key of the P11 write, so we
+  // pick it at P10 and they see a register. Only an order that passes
+  // writes the index, so the key of one that fails goes unread.
   always @(posedge clk) begin
-    wr_ev_rec <= d_ev_rec;
+    wr_ev_rec  <= d_ev_rec;
+    wr_idx_key <= (d_new | d_replace) ? (d_new ? d_key_a : d_key_b) : d_retire ? retire_key : d_close_key;
+  end
+
+  // The retire generation holds still from the launch, so its increment is
+  // a register by P11.
+  always @(posedge clk) begin
+    retire_next_gen <= retire_gen + {{(SUR_GEN_W - 1) {1'b0}}, 1'b1};
   end
 
   // ---------------------------------------------------------------------
@@ -576,8 +592,7 @@ module sur_wot_commit (
   assign bus_idx_ways = wr_idx_ways;
   assign bus_idx_clear = wr_clear;
   assign bus_idx_set = wr_idx_set;
-  assign bus_idx_key     = wr_alloc ? l_new_key : wr_retire ? retire_key
-                         : {l_rec[SUR_ORD_SESSION +: SUR_SESSION_W], l_rec[SUR_ORD_CLORDID +: SUR_CLORDID_W]};
+  assign bus_idx_key = wr_idx_key;
   assign bus_idx_handle = wr_alloc ? spare_handle : l_handle;
   assign bus_idx_word = wr_alloc ? {spare_handle, l_new_key, 1'b1} : wr_clear ? {{SUR_HANDLE_W{1'b0}}, fence_key, 1'b1}
                       : {IDX_W{1'b0}};
@@ -608,7 +623,7 @@ module sur_wot_commit (
       bus_rec_data[SUR_ORD_CLORDID+:SUR_CLORDID_W]    = l_new_key[SUR_CLORDID_W-1:0];
     end else if (wr_retire) begin
       bus_rec_data[SUR_ORD_STATE+:SUR_STATE_W] = SUR_ST_FREE;
-      bus_rec_data[SUR_ORD_GEN+:SUR_GEN_W]     = retire_gen + {{(SUR_GEN_W - 1) {1'b0}}, 1'b1};
+      bus_rec_data[SUR_ORD_GEN+:SUR_GEN_W]     = retire_next_gen;
     end else begin
       bus_rec_data = wr_ev_rec;
     end

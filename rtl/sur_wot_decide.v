@@ -326,6 +326,8 @@ module sur_wot_decide #(
       .ari_price_p9      (ari_price_p9),
       .d_valid           (cur_valid[D]),
       .d_kind            (d_kind),
+      .d_key_a           (cur_op[D*OP_W+OP_KEY_A+:KEY_W]),
+      .d_key_b           (cur_op[D*OP_W+OP_KEY_B+:KEY_W]),
       .d_set0            (d_set0),
       .d_set1            (d_set1),
       .d_rec             (nxt_rec[D*SUR_ORD_W+:SUR_ORD_W]),

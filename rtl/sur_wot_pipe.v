@@ -15,7 +15,7 @@ module sur_wot_pipe #(
   op_kind_p0,
   p0_op,
   p0_event,
-  p0_fixed_ok,
+  p0_token_ok,
   p0_rec_addr,
   p0_found,
   p0_handle,
@@ -80,7 +80,7 @@ module sur_wot_pipe #(
   input [SUR_OP_W-1:0] op_kind_p0;
   input [OP_W-1:0] p0_op;
   input p0_event;
-  input p0_fixed_ok;
+  input p0_token_ok;
   input [HANDLE_AW-1:0] p0_rec_addr;
   input p0_found;
   input [SUR_HANDLE_W-1:0] p0_handle;
@@ -248,10 +248,10 @@ module sur_wot_pipe #(
   assign rd_order = cur_valid[ST_REC_READ] & cur_a_found[ST_REC_READ]
                                & ((rd_kind == SUR_OP_CANCEL) | (rd_kind == SUR_OP_REPLACE)
                                   | (rd_kind == SUR_OP_CTL_ORDER_READ));
-  assign rd_event = op_valid_p0 & p0_event & p0_fixed_ok;
+  assign rd_event = op_valid_p0 & p0_event & p0_token_ok;
 
   assign rec_rd_en = rd_order | rd_event;
-  assign rec_rd_addr = rd_event ? p0_rec_addr : cur_a_handle[ST_REC_READ*SUR_HANDLE_W+:HANDLE_AW];
+  assign rec_rd_addr = rd_order ? cur_a_handle[ST_REC_READ*SUR_HANDLE_W+:HANDLE_AW] : p0_rec_addr;
 
   // merge read data, then apply the commit at P11
   generate
