@@ -202,14 +202,10 @@ module sur_wot #(
   wire                            bus_idx_clear;
   wire [               SET_W-1:0] bus_idx_set;
   wire [               KEY_W-1:0] bus_idx_key;
-  wire [               KEY_W-1:0] next_idx_key;
   wire [        SUR_HANDLE_W-1:0] bus_idx_handle;
   wire [               IDX_W-1:0] bus_idx_word;
   wire                            bus_rec_we;
-  // the handle bits above the record table's depth go unread at small sizes
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [        SUR_HANDLE_W-1:0] bus_rec_handle;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [           SUR_ORD_W-1:0] bus_rec_data;
   wire                            bus_pend_we;
   wire [        SUR_HANDLE_W-1:0] bus_pend_handle;
@@ -361,10 +357,9 @@ module sur_wot #(
       .bus_idx_clear  (bus_idx_clear),
       .bus_idx_set    (bus_idx_set),
       .bus_idx_key    (bus_idx_key),
-      .next_idx_key   (next_idx_key),
       .bus_idx_handle (bus_idx_handle),
       .bus_rec_we     (bus_rec_we),
-      .spare_handle   (spare_token[SUR_HANDLE_W-1:0]),
+      .bus_rec_handle (bus_rec_handle),
       .bus_rec_data   (bus_rec_data),
       .bus_pend_we    (bus_pend_we),
       .bus_pend_handle(bus_pend_handle),
@@ -514,7 +509,6 @@ module sur_wot #(
       .bus_idx_clear     (bus_idx_clear),
       .bus_idx_set       (bus_idx_set),
       .bus_idx_key       (bus_idx_key),
-      .next_idx_key      (next_idx_key),
       .bus_idx_handle    (bus_idx_handle),
       .bus_idx_word      (bus_idx_word),
       .bus_rec_we        (bus_rec_we),

@@ -35,13 +35,6 @@ module sur_wot_commit (
   d_kind,
   d_key_a,
   d_key_b,
-  d_account,
-  d_symbol,
-  d_sell,
-  d_short,
-  d_market,
-  d_qty,
-  d_handle,
   d_set0,
   d_set1,
   d_rec,
@@ -57,6 +50,12 @@ module sur_wot_commit (
   l_kind,
   l_key_a,
   l_key_b,
+  l_account,
+  l_symbol,
+  l_sell,
+  l_short,
+  l_market,
+  l_qty,
   l_rec,
   l_pend,
   l_handle,
@@ -84,7 +83,6 @@ module sur_wot_commit (
   bus_idx_clear,
   bus_idx_set,
   bus_idx_key,
-  next_idx_key,
   bus_idx_handle,
   bus_idx_word,
   bus_rec_we,
@@ -168,13 +166,6 @@ module sur_wot_commit (
   input [SUR_OP_W-1:0] d_kind;
   input [KEY_W-1:0] d_key_a;
   input [KEY_W-1:0] d_key_b;
-  input [SUR_ACCT_FIELD_W-1:0] d_account;
-  input [SUR_SYM_FIELD_W-1:0] d_symbol;
-  input d_sell;
-  input d_short;
-  input d_market;
-  input [SUR_QTY_W-1:0] d_qty;
-  input [SUR_HANDLE_W-1:0] d_handle;
   input [SET_W-1:0] d_set0;
   input [SET_W-1:0] d_set1;
   input [SUR_ORD_W-1:0] d_rec;
@@ -192,6 +183,12 @@ module sur_wot_commit (
   input [SUR_OP_W-1:0] l_kind;
   input [KEY_W-1:0] l_key_a;
   input [KEY_W-1:0] l_key_b;
+  input [SUR_ACCT_FIELD_W-1:0] l_account;
+  input [SUR_SYM_FIELD_W-1:0] l_symbol;
+  input l_sell;
+  input l_short;
+  input l_market;
+  input [SUR_QTY_W-1:0] l_qty;
   input [SUR_ORD_W-1:0] l_rec;
   input [PEND_W-1:0] l_pend;
   input [SUR_HANDLE_W-1:0] l_handle;
@@ -226,7 +223,6 @@ module sur_wot_commit (
   output bus_idx_clear;
   output [SET_W-1:0] bus_idx_set;
   output [KEY_W-1:0] bus_idx_key;
-  output [KEY_W-1:0] next_idx_key;
   output [SUR_HANDLE_W-1:0] bus_idx_handle;
   output [IDX_W-1:0] bus_idx_word;
   output bus_rec_we;
@@ -328,7 +324,6 @@ module sur_wot_commit (
   wire             d_new = d_valid & (d_kind == SUR_OP_NEW);
   wire             d_cancel = d_valid & (d_kind == SUR_OP_CANCEL);
   wire             d_replace = d_valid & (d_kind == SUR_OP_REPLACE);
-  wire [KEY_W-1:0] d_new_key = d_new ? d_key_a : d_key_b;
   wire [      2:0] d_count0 = ways_taken(d_taken[WAYS-1:0]);
   wire [      2:0] d_count1 = ways_taken(d_taken[2*WAYS-1:WAYS]);
   wire             d_place_sub = (d_count1 < d_count0);
@@ -492,24 +487,23 @@ module sur_wot_commit (
   // P10 results and P11 write intents
   // ---------------------------------------------------------------------
 
-  reg                     wr_idx;
-  reg                     wr_idx_sub;
-  reg  [             1:0] wr_idx_way;
-  reg  [       SET_W-1:0] wr_idx_set;
-  reg                     wr_rec;
-  reg                     wr_pend;
-  reg                     wr_close;
-  reg                     wr_alloc;
-  reg                     wr_event;
-  reg                     wr_retire;
-  reg                     wr_clear;
-  reg  [        WAYS-1:0] wr_idx_ways;
-  reg  [   SUR_GEN_W-1:0] wr_next_gen;
-  reg  [       KEY_W-1:0] wr_idx_key;
-  reg  [   SUR_ORD_W-1:0] wr_rec_data;
-  reg  [   SUR_ORD_W-1:0] next_rec_data;
-  reg  [SUR_HANDLE_W-1:0] wr_pend_handle;
-  wire                    y_applied;
+  reg                  wr_idx;
+  reg                  wr_idx_sub;
+  reg  [          1:0] wr_idx_way;
+  reg  [    SET_W-1:0] wr_idx_set;
+  reg                  wr_rec;
+  reg                  wr_pend;
+  reg                  wr_close;
+  reg                  wr_alloc;
+  reg                  wr_event;
+  reg                  wr_retire;
+  reg                  wr_clear;
+  reg  [     WAYS-1:0] wr_idx_ways;
+  reg  [SUR_GEN_W-1:0] wr_next_gen;
+  reg  [SUR_ORD_W-1:0] wr_ev_rec;
+  reg  [    KEY_W-1:0] wr_idx_key;
+  reg  [SUR_GEN_W-1:0] retire_next_gen;
+  wire                 y_applied;
 
   // the operation one ahead commits in this cycle
   assign y_applied      = l_valid & vdt_commit_p11;
@@ -550,46 +544,18 @@ module sur_wot_commit (
     end
   end
 
-  // The index key of the P11 write is picked at P10, and the stages compare
-  // it with their keys there. Only an order that passes writes the index, so
-  // the key of one that fails goes unread.
-  assign next_idx_key = (d_new | d_replace) ? d_new_key : d_retire ? retire_key : d_close_key;
-
-  // The record of the P11 write is built at P10 too: a new order or a
-  // replacement (whose generation comes from the spare at P11), a retired
-  // record with the generation of the held command plus one, or the record
-  // an event leaves. An order that fails writes no record.
-  always @* begin
-    next_rec_data = d_ev_rec;
-    if (d_new | d_replace) begin
-      next_rec_data                                    = {SUR_ORD_W{1'b0}};
-      next_rec_data[SUR_ORD_STATE+:SUR_STATE_W]        = SUR_ST_SENT;
-      next_rec_data[SUR_ORD_SESSION+:SUR_SESSION_W]    = d_new_key[SUR_CLORDID_W+:SUR_SESSION_W];
-      next_rec_data[SUR_ORD_SIDE]                      = d_sell;
-      next_rec_data[SUR_ORD_SHORT]                     = d_short;
-      next_rec_data[SUR_ORD_IS_MARKET]                 = d_market;
-      next_rec_data[SUR_ORD_REPLACEMENT]               = d_replace;
-      next_rec_data[SUR_ORD_ACCOUNT+:SUR_ACCT_FIELD_W] = d_account;
-      next_rec_data[SUR_ORD_SYMBOL+:SUR_SYM_FIELD_W]   = d_symbol;
-      next_rec_data[SUR_ORD_LINK+:SUR_HANDLE_W]        = d_replace ? d_handle : {SUR_HANDLE_W{1'b0}};
-      next_rec_data[SUR_ORD_INDEX_WAY+:2]              = d_place_way;
-      next_rec_data[SUR_ORD_INDEX_WAY+WAY_SUB]         = d_place_sub;
-      next_rec_data[SUR_ORD_QTY+:SUR_QTY_W]            = d_qty;
-      next_rec_data[SUR_ORD_LEAVES+:SUR_QTY_W]         = d_qty;
-      next_rec_data[SUR_ORD_PRICE+:SUR_PRICE_W]        = order_price;
-      next_rec_data[SUR_ORD_RESERVED+:SUR_NOTIONAL_W]  = order_notional;
-      next_rec_data[SUR_ORD_CLORDID+:SUR_CLORDID_W]    = d_new_key[SUR_CLORDID_W-1:0];
-    end else if (d_retire) begin
-      next_rec_data                             = {SUR_ORD_W{1'b0}};
-      next_rec_data[SUR_ORD_STATE+:SUR_STATE_W] = SUR_ST_FREE;
-      next_rec_data[SUR_ORD_GEN+:SUR_GEN_W]     = retire_gen + {{(SUR_GEN_W - 1) {1'b0}}, 1'b1};
-    end
+  // The snoops of every stage compare the index key of the P11 write, so we
+  // pick it at P10 and they see a register. Only an order that passes
+  // writes the index, so the key of one that fails goes unread.
+  always @(posedge clk) begin
+    wr_ev_rec  <= d_ev_rec;
+    wr_idx_key <= (d_new | d_replace) ? (d_new ? d_key_a : d_key_b) : d_retire ? retire_key : d_close_key;
   end
 
+  // The retire generation holds still from the launch, so its increment is
+  // a register by P11.
   always @(posedge clk) begin
-    wr_idx_key     <= next_idx_key;
-    wr_rec_data    <= next_rec_data;
-    wr_pend_handle <= d_retire ? retire_handle : d_handle;
+    retire_next_gen <= retire_gen + {{(SUR_GEN_W - 1) {1'b0}}, 1'b1};
   end
 
   // ---------------------------------------------------------------------
@@ -632,15 +598,39 @@ module sur_wot_commit (
                       : {IDX_W{1'b0}};
 
   assign bus_rec_we = bus_commit & wr_rec;
-  assign bus_rec_handle = wr_alloc ? spare_handle : wr_pend_handle;
+  assign bus_rec_handle = wr_alloc ? spare_handle : wr_retire ? retire_handle : l_handle;
 
+  // new record of a new order or a replacement, or the record an event leaves
   always @* begin
-    bus_rec_data = wr_rec_data;
-    if (wr_alloc) bus_rec_data[SUR_ORD_GEN+:SUR_GEN_W] = spare_gen;
+    bus_rec_data = {SUR_ORD_W{1'b0}};
+    if (wr_alloc) begin
+      bus_rec_data[SUR_ORD_STATE+:SUR_STATE_W]        = SUR_ST_SENT;
+      bus_rec_data[SUR_ORD_GEN+:SUR_GEN_W]            = spare_gen;
+      bus_rec_data[SUR_ORD_SESSION+:SUR_SESSION_W]    = l_new_key[SUR_CLORDID_W+:SUR_SESSION_W];
+      bus_rec_data[SUR_ORD_SIDE]                      = l_sell;
+      bus_rec_data[SUR_ORD_SHORT]                     = l_short;
+      bus_rec_data[SUR_ORD_IS_MARKET]                 = l_market;
+      bus_rec_data[SUR_ORD_REPLACEMENT]               = l_replace;
+      bus_rec_data[SUR_ORD_ACCOUNT+:SUR_ACCT_FIELD_W] = l_account;
+      bus_rec_data[SUR_ORD_SYMBOL+:SUR_SYM_FIELD_W]   = l_symbol;
+      bus_rec_data[SUR_ORD_LINK+:SUR_HANDLE_W]        = l_replace ? l_handle : {SUR_HANDLE_W{1'b0}};
+      bus_rec_data[SUR_ORD_INDEX_WAY+:2]              = wr_idx_way;
+      bus_rec_data[SUR_ORD_INDEX_WAY+WAY_SUB]         = wr_idx_sub;
+      bus_rec_data[SUR_ORD_QTY+:SUR_QTY_W]            = l_qty;
+      bus_rec_data[SUR_ORD_LEAVES+:SUR_QTY_W]         = l_qty;
+      bus_rec_data[SUR_ORD_PRICE+:SUR_PRICE_W]        = order_price;
+      bus_rec_data[SUR_ORD_RESERVED+:SUR_NOTIONAL_W]  = order_notional;
+      bus_rec_data[SUR_ORD_CLORDID+:SUR_CLORDID_W]    = l_new_key[SUR_CLORDID_W-1:0];
+    end else if (wr_retire) begin
+      bus_rec_data[SUR_ORD_STATE+:SUR_STATE_W] = SUR_ST_FREE;
+      bus_rec_data[SUR_ORD_GEN+:SUR_GEN_W]     = retire_next_gen;
+    end else begin
+      bus_rec_data = wr_ev_rec;
+    end
   end
 
   assign bus_pend_we = bus_commit & wr_pend;
-  assign bus_pend_handle = wr_pend_handle;
+  assign bus_pend_handle = wr_retire ? retire_handle : l_handle;
   assign bus_pend_data   = (wr_event | wr_retire) ? {PEND_W{1'b0}}
                          : {l_replace ? spare_handle : {SUR_HANDLE_W{1'b0}}, l_replace, 1'b1};
 

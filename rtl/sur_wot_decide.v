@@ -51,7 +51,6 @@ module sur_wot_decide #(
   bus_idx_clear,
   bus_idx_set,
   bus_idx_key,
-  next_idx_key,
   bus_idx_handle,
   bus_idx_word,
   bus_rec_we,
@@ -132,7 +131,6 @@ module sur_wot_decide #(
   output bus_idx_clear;
   output [SET_W-1:0] bus_idx_set;
   output [KEY_W-1:0] bus_idx_key;
-  output [KEY_W-1:0] next_idx_key;
   output [SUR_HANDLE_W-1:0] bus_idx_handle;
   output [IDX_W-1:0] bus_idx_word;
   output bus_rec_we;
@@ -173,6 +171,7 @@ module sur_wot_decide #(
   wire [       SET_W-1:0] d_set0 = cur_op[D*OP_W+OP_SET0+:SET_W];
   wire [       SET_W-1:0] d_set1 = cur_op[D*OP_W+OP_SET1+:SET_W];
   wire [    SUR_OP_W-1:0] l_kind = cur_kind[L*SUR_OP_W+:SUR_OP_W];
+  wire [        OP_W-1:0] l_op = cur_op[L*OP_W+:OP_W];
 
   // the writes of the operation at P10, as the view at P9 will see them
   // ---------------------------------------------------------------------
@@ -329,13 +328,6 @@ module sur_wot_decide #(
       .d_kind            (d_kind),
       .d_key_a           (cur_op[D*OP_W+OP_KEY_A+:KEY_W]),
       .d_key_b           (cur_op[D*OP_W+OP_KEY_B+:KEY_W]),
-      .d_account         (cur_op[D*OP_W+OP_ACCOUNT+:SUR_ACCT_FIELD_W]),
-      .d_symbol          (cur_op[D*OP_W+OP_SYMBOL+:SUR_SYM_FIELD_W]),
-      .d_sell            (cur_op[D*OP_W+OP_SELL]),
-      .d_short           (cur_op[D*OP_W+OP_SHORT]),
-      .d_market          (cur_op[D*OP_W+OP_MARKET]),
-      .d_qty             (cur_op[D*OP_W+OP_QTY+:SUR_QTY_W]),
-      .d_handle          (nxt_a_handle[D*SUR_HANDLE_W+:SUR_HANDLE_W]),
       .d_set0            (d_set0),
       .d_set1            (d_set1),
       .d_rec             (nxt_rec[D*SUR_ORD_W+:SUR_ORD_W]),
@@ -349,8 +341,14 @@ module sur_wot_decide #(
       .d_ev_pend_clear   (d_ev_pend_clear),
       .l_valid           (cur_valid[L]),
       .l_kind            (l_kind),
-      .l_key_a           (cur_op[L*OP_W+OP_KEY_A+:KEY_W]),
-      .l_key_b           (cur_op[L*OP_W+OP_KEY_B+:KEY_W]),
+      .l_key_a           (l_op[OP_KEY_A+:KEY_W]),
+      .l_key_b           (l_op[OP_KEY_B+:KEY_W]),
+      .l_account         (l_op[OP_ACCOUNT+:SUR_ACCT_FIELD_W]),
+      .l_symbol          (l_op[OP_SYMBOL+:SUR_SYM_FIELD_W]),
+      .l_sell            (l_op[OP_SELL]),
+      .l_short           (l_op[OP_SHORT]),
+      .l_market          (l_op[OP_MARKET]),
+      .l_qty             (l_op[OP_QTY+:SUR_QTY_W]),
       .l_rec             (cur_rec[L*SUR_ORD_W+:SUR_ORD_W]),
       .l_pend            (cur_pend[L*PEND_W+:PEND_W]),
       .l_handle          (cur_a_handle[L*SUR_HANDLE_W+:SUR_HANDLE_W]),
@@ -378,7 +376,6 @@ module sur_wot_decide #(
       .bus_idx_clear     (bus_idx_clear),
       .bus_idx_set       (bus_idx_set),
       .bus_idx_key       (bus_idx_key),
-      .next_idx_key      (next_idx_key),
       .bus_idx_handle    (bus_idx_handle),
       .bus_idx_word      (bus_idx_word),
       .bus_rec_we        (bus_rec_we),

@@ -38,10 +38,9 @@ module sur_wot_pipe #(
   bus_idx_clear,
   bus_idx_set,
   bus_idx_key,
-  next_idx_key,
   bus_idx_handle,
   bus_rec_we,
-  spare_handle,
+  bus_rec_handle,
   bus_rec_data,
   bus_pend_we,
   bus_pend_handle,
@@ -104,10 +103,9 @@ module sur_wot_pipe #(
   input bus_idx_clear;
   input [SET_W-1:0] bus_idx_set;
   input [KEY_W-1:0] bus_idx_key;
-  input [KEY_W-1:0] next_idx_key;
   input [SUR_HANDLE_W-1:0] bus_idx_handle;
   input bus_rec_we;
-  input [SUR_HANDLE_W-1:0] spare_handle;
+  input [SUR_HANDLE_W-1:0] bus_rec_handle;
   input [SUR_ORD_W-1:0] bus_rec_data;
   input bus_pend_we;
   input [SUR_HANDLE_W-1:0] bus_pend_handle;
@@ -186,8 +184,6 @@ module sur_wot_pipe #(
   wire [              2*WAYS-1:0] idx_hit_a;
   wire [              2*WAYS-1:0] idx_hit_b;
   reg  [        SUR_HANDLE_W-1:0] idx_handle_a;
-  reg  [             ST_LAST-2:0] st_key_a_match;
-  reg  [             ST_LAST-2:0] st_key_b_match;
   reg  [                     2:0] idx_place_a;
   wire                            idx_found_a;
   wire                            idx_found_b;
@@ -257,17 +253,6 @@ module sur_wot_pipe #(
   assign rec_rd_en = rd_order | rd_event;
   assign rec_rd_addr = rd_order ? cur_a_handle[ST_REC_READ*SUR_HANDLE_W+:HANDLE_AW] : p0_rec_addr;
 
-  // The keys ride the stages unchanged, so each stage compares its keys with
-  // the next index write a cycle ahead and its snoop takes a register.
-  integer match_stage;
-
-  always @(posedge clk) begin
-    for (match_stage = 0; match_stage < ST_LAST - 1; match_stage = match_stage + 1) begin
-      st_key_a_match[match_stage] <= (next_idx_key == cur_op[match_stage*OP_W+OP_KEY_A+:KEY_W]);
-      st_key_b_match[match_stage] <= (next_idx_key == cur_op[match_stage*OP_W+OP_KEY_B+:KEY_W]);
-    end
-  end
-
   // merge read data, then apply the commit at P11
   generate
     for (k = 0; k < ST_LAST; k = k + 1) begin : gen_stage
@@ -298,16 +283,6 @@ module sur_wot_pipe #(
       wire mrg_pend_override;
       wire [SUR_ORD_W-1:0] mrg_rec;
       wire [PEND_W-1:0] mrg_pend;
-      wire key_a_match;
-      wire key_b_match;
-
-      if (k == 0) begin : gen_launch_match
-        assign key_a_match = (bus_idx_key == cur_op[OP_KEY_A+:KEY_W]);
-        assign key_b_match = (bus_idx_key == cur_op[OP_KEY_B+:KEY_W]);
-      end else begin : gen_held_match
-        assign key_a_match = st_key_a_match[k-1];
-        assign key_b_match = st_key_b_match[k-1];
-      end
 
       assign mrg_a_found = (a_data & ~a_override) ? idx_found_a : cur_a_found[k];
       assign mrg_a_handle = (a_data & ~a_override) ? idx_handle_a : cur_a_handle[k*SUR_HANDLE_W+:SUR_HANDLE_W];
@@ -336,7 +311,7 @@ module sur_wot_pipe #(
       // after the report, so the report may have to give up (early report).
       assign nxt_ev_taken[k] = cur_ev_taken[k]
                              | ((k >= ST_EV_KEYS) & is_event & bus_take
-                                & (spare_handle == cur_a_handle[k*SUR_HANDLE_W+:SUR_HANDLE_W]));
+                                & (bus_rec_handle == cur_a_handle[k*SUR_HANDLE_W+:SUR_HANDLE_W]));
 
       // A word written after its read is taken from the write, so a
       // double-bit error in what was read decides nothing.
@@ -348,13 +323,14 @@ module sur_wot_pipe #(
 
       sur_wot_snoop #(
           .SET_W (SET_W),
+          .KEY_W (KEY_W),
           .PEND_W(PEND_W)
       ) u_snoop (
           .track_a           (is_keyed),
           .track_b           (is_replace),
           .track_bucket      (is_new | is_replace | is_clear),
-          .key_a_match       (key_a_match),
-          .key_b_match       (key_b_match),
+          .key_a             (cur_op[k*OP_W+OP_KEY_A+:KEY_W]),
+          .key_b             (cur_op[k*OP_W+OP_KEY_B+:KEY_W]),
           .set0              (cur_op[k*OP_W+OP_SET0+:SET_W]),
           .set1              (cur_op[k*OP_W+OP_SET1+:SET_W]),
           .bus_idx_we        (bus_idx_we),
@@ -364,9 +340,10 @@ module sur_wot_pipe #(
           .bus_idx_ways      (bus_idx_ways),
           .bus_idx_clear     (bus_idx_clear),
           .bus_idx_set       (bus_idx_set),
+          .bus_idx_key       (bus_idx_key),
           .bus_idx_handle    (bus_idx_handle),
           .bus_rec_we        (bus_rec_we),
-          .spare_handle      (spare_handle),
+          .bus_rec_handle    (bus_rec_handle),
           .bus_rec_data      (bus_rec_data),
           .bus_pend_we       (bus_pend_we),
           .bus_pend_handle   (bus_pend_handle),

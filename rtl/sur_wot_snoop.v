@@ -8,8 +8,8 @@ module sur_wot_snoop (
   track_a,
   track_b,
   track_bucket,
-  key_a_match,
-  key_b_match,
+  key_a,
+  key_b,
   set0,
   set1,
   bus_idx_we,
@@ -19,9 +19,10 @@ module sur_wot_snoop (
   bus_idx_ways,
   bus_idx_clear,
   bus_idx_set,
+  bus_idx_key,
   bus_idx_handle,
   bus_rec_we,
-  spare_handle,
+  bus_rec_handle,
   bus_rec_data,
   bus_pend_we,
   bus_pend_handle,
@@ -55,6 +56,7 @@ module sur_wot_snoop (
   `include "sur_defs.vh"
 
   parameter SET_W = 13;
+  parameter KEY_W = 68;
   parameter PEND_W = 17;
 
   localparam WAYS = SUR_INDEX_WAYS;
@@ -62,8 +64,8 @@ module sur_wot_snoop (
   input track_a;
   input track_b;
   input track_bucket;
-  input key_a_match;
-  input key_b_match;
+  input [KEY_W-1:0] key_a;
+  input [KEY_W-1:0] key_b;
   input [SET_W-1:0] set0;
   input [SET_W-1:0] set1;
   input bus_idx_we;
@@ -73,9 +75,10 @@ module sur_wot_snoop (
   input [WAYS-1:0] bus_idx_ways;
   input bus_idx_clear;
   input [SET_W-1:0] bus_idx_set;
+  input [KEY_W-1:0] bus_idx_key;
   input [SUR_HANDLE_W-1:0] bus_idx_handle;
   input bus_rec_we;
-  input [SUR_HANDLE_W-1:0] spare_handle;
+  input [SUR_HANDLE_W-1:0] bus_rec_handle;
   input [SUR_ORD_W-1:0] bus_rec_data;
   input bus_pend_we;
   input [SUR_HANDLE_W-1:0] bus_pend_handle;
@@ -110,23 +113,19 @@ module sur_wot_snoop (
   wire              hit_b;
   wire              hit_rec;
   wire              hit_pend;
-  wire              pend_match;
   wire [       1:0] hit_set;
   wire [2*WAYS-1:0] hit_way;
 
   // key matches, none for a clear, whose key field means nothing
-  assign hit_a      = bus_idx_we & ~bus_idx_clear & track_a & key_a_match;
-  assign hit_b      = bus_idx_we & ~bus_idx_clear & track_b & key_b_match;
+  assign hit_a      = bus_idx_we & ~bus_idx_clear & track_a & (bus_idx_key == key_a);
+  assign hit_b      = bus_idx_we & ~bus_idx_clear & track_b & (bus_idx_key == key_b);
 
   // An insert of key A brings its own fresh record and an empty pending word.
   assign moved      = hit_a & bus_idx_insert;
 
-  // Record and pending word of the handle held so far. An insert writes its
-  // record at the spare handle and every other write at the pending word's
-  // handle, so we compare with both and let the insert flag pick last.
-  assign pend_match = (bus_pend_handle == in_a_handle);
-  assign hit_rec    = bus_rec_we & (bus_idx_insert ? (spare_handle == in_a_handle) : pend_match);
-  assign hit_pend   = bus_pend_we & pend_match;
+  // record and pending word of the handle held so far
+  assign hit_rec    = bus_rec_we & (bus_rec_handle == in_a_handle);
+  assign hit_pend   = bus_pend_we & (bus_pend_handle == in_a_handle);
 
   // way claims and releases in the two insert buckets
   assign hit_set[0] = bus_idx_we & track_bucket & ~bus_idx_sub & (bus_idx_set == set0);
