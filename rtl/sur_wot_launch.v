@@ -145,7 +145,6 @@ module sur_wot_launch #(
       .set1(retire_set1)
   );
 
-
   // the insert buckets are those of the client order ID, key A of a new order
   // and key B of a replace, and an INDEX clear watches its own bucket
   assign p0_op[OP_KEY_A+:KEY_W] = p0_key_a;
