@@ -168,6 +168,15 @@ module sur_wot_chk #(
   p_orig_sets: assert property (@(posedge clk) disable iff (!rst_n)
     order_p0 |-> op_sets_p0[26+:SET_W] == orig_set0[SET_W-1:0] && op_sets_p0[39+:SET_W] == orig_set1[SET_W-1:0]);
 
+  // The launch picks the index read set by bits 4, 1 and 0 of the kinds that
+  // read the index, so those bits must keep parting the five codes.
+  initial begin
+    if (SUR_OP_NEW[4] || SUR_OP_NEW[1] || SUR_OP_CANCEL[4] || !SUR_OP_CANCEL[1] || SUR_OP_REPLACE[4]
+        || !SUR_OP_REPLACE[1] || !SUR_OP_CTL_ORDER_RETIRE[4] || SUR_OP_CTL_ORDER_RETIRE[0]
+        || !SUR_OP_CTL_CLEAR[4] || !SUR_OP_CTL_CLEAR[0])
+      $error("sur_wot_chk: the kind codes no longer part by bits 4, 1 and 0, which the index read set of the launch relies on");
+  end
+
 endmodule
 
 bind sur_wot sur_wot_chk #(
