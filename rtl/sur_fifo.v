@@ -76,7 +76,14 @@ module sur_fifo (
         end
       end
 
-      assign pop_data = memory[read_pointer];
+      // A pointer past the last entry is never reached from reset, but a
+      // netlist proved from any start state reads something there, so the
+      // RTL reads zero rather than x.
+      if (DEPTH == (1 << PW)) begin : whole
+        assign pop_data = memory[read_pointer];
+      end else begin : clamped
+        assign pop_data = (read_pointer > LAST) ? {WIDTH{1'b0}} : memory[read_pointer];
+      end
     end else begin : macros
       // The RAM never holds more than DEPTH - 2 words, because the buffer and
       // the read in flight hold two words whenever the RAM holds any.
