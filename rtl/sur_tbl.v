@@ -183,7 +183,6 @@ module sur_tbl (
   wire                    rd_hit;
   wire [      WORD_W-1:0] rd_hit_word;
   wire                    wr_hit;
-  wire                    wr_collide;
   wire                    wr_park;
   wire                    scrub_req;
   reg  [          AW-1:0] scrub_addr;
@@ -207,13 +206,28 @@ module sur_tbl (
   wire [      DATA_W-1:0] rewrite_word;
 
   // bank use in the request cycle
+  wire [       BANKS-1:0] rd_select;
+  wire [       BANKS-1:0] wr_select;
+  wire [       BANKS-1:0] wr_wants;
+  wire [       BANKS-1:0] wb_select;
+  wire [       BANKS-1:0] scrub_select;
+  wire                    scrub_want;
+  wire [       BANKS-1:0] scrub_asks;
+  wire                    scrub_rd_clash;
+  wire                    scrub_wr_clash;
+  wire                    scrub_rd_hit;
+  wire                    scrub_wr_hit;
+  wire                    scrub_bank_free;
   wire [       BANKS-1:0] bank_read;
   wire [       BANKS-1:0] bank_write;
   wire [       BANKS-1:0] drain_ready;
   wire [       BANKS-1:0] bank_drain;
   wire [       BANKS-1:0] bank_writeback;
-  wire [       BANKS-1:0] bank_idle;
+  // The bank pins take the scrub read from scrub_asks, ahead of the idle
+  // check, so bank_scrub only names the grant for the bound assertions.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [       BANKS-1:0] bank_scrub;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [ BANKS*ROW_W-1:0] drain_row;
   wire [BANKS*WORD_W-1:0] drain_word;
   wire [BANKS*WORD_W-1:0] bank_rdata;
@@ -367,6 +381,7 @@ module sur_tbl (
       .rst_n       (rst_n),
       .rd_lookup   (rd_go),
       .rd_addr     (rd_addr),
+      .rd_bank     (rd_bank),
       .rd_hit      (rd_hit),
       .rd_word     (rd_hit_word),
       .wr_lookup   (wr_go),
@@ -377,7 +392,10 @@ module sur_tbl (
       .wr_park     (wr_park),
       .scrub_lookup(scrub_req & init_done_q),
       .scrub_addr  (scrub_addr),
+      .scrub_bank  (scrub_bank),
       .scrub_hit   (scrub_hit),
+      .scrub_rd_hit(scrub_rd_hit),
+      .scrub_wr_hit(scrub_wr_hit),
       .drain_ready (drain_ready),
       .drain_grant (bank_drain),
       .drain_row   (drain_row),
@@ -387,42 +405,63 @@ module sur_tbl (
 
   // Bank arbitration in priority order: the read, the direct write, one
   // drain, the scrub write-back, then the scrub read. A read that hits the
-  // buffer leaves its bank to the others.
-  assign bank_read       = {BANKS{rd_go & ~rd_hit}} & bank_select(rd_bank);
-  assign wr_collide      = bank_read[wr_bank];
-  assign wr_park         = wr_go & ~wr_hit & wr_collide;
-  assign bank_write      = {BANKS{wr_go & ~wr_hit & ~wr_collide}} & bank_select(wr_bank);
-  assign bank_drain      = drain_ready & ~bank_read & ~bank_write;
-  assign bank_writeback  = {BANKS{wb_valid}} & bank_select(wb_bank) & ~bank_read & ~bank_write & ~drain_ready;
-  assign bank_idle       = ~(bank_read | bank_write | bank_drain | bank_writeback);
+  // buffer leaves its bank to the others. The buffer lookups settle last, so
+  // every bank pin below takes the hits in its last one or two gates.
+  assign rd_select = {BANKS{rd_go}} & bank_select(rd_bank);
+  assign wr_select = {BANKS{wr_go}} & bank_select(wr_bank);
+  assign wb_select = {BANKS{wb_valid}} & bank_select(wb_bank);
+  assign scrub_select = bank_select(scrub_bank);
+  assign bank_read = rd_select & {BANKS{~rd_hit}};
+  assign wr_wants = wr_select & {BANKS{~wr_hit}};
+  assign wr_park = |(bank_read & wr_wants);
+  assign bank_write = wr_wants & ~bank_read;
+  assign bank_drain = drain_ready & ~bank_read & ~bank_write;
+  assign bank_writeback = wb_select & ~bank_read & ~wr_wants & ~drain_ready;
 
-  assign scrub_ready_now = scrub_req & init_done_q & scrub_room & (scrub_hit | bank_idle[scrub_bank]);
-  assign scrub_take      = scrub_ready_now & walk_joined;
-  assign bank_scrub      = {BANKS{scrub_take & ~scrub_hit}} & bank_select(scrub_bank);
+  // The scrub read needs its bank idle, which it is unless the read or the
+  // write takes it, or it drains or writes back. The bank compares and the
+  // buffer hits are made apart from those of the bank pins, whose selects
+  // drive every word bit, because scrub_ready leaves the table in the same
+  // cycle.
+  assign scrub_want = scrub_req & init_done_q & scrub_room;
+  assign scrub_rd_clash = rd_go & (rd_bank == scrub_bank);
+  assign scrub_wr_clash = wr_go & (wr_bank == scrub_bank);
+  assign scrub_bank_free = ~drain_ready[scrub_bank] & ~wb_select[scrub_bank]
+                         & ~(scrub_rd_clash & ~scrub_rd_hit) & ~(scrub_wr_clash & ~scrub_wr_hit);
+  assign scrub_ready_now = scrub_want & (scrub_hit | scrub_bank_free);
+  assign scrub_take = scrub_ready_now & walk_joined;
+  assign scrub_asks = {BANKS{scrub_want & walk_joined & ~scrub_hit}} & scrub_select;
+  assign bank_scrub = {BANKS{scrub_take & ~scrub_hit}} & scrub_select;
 
   // banks
   genvar g;
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : gen_bank
+      wire              queued;
       wire              enable;
       wire              write;
+      wire [ ROW_W-1:0] queued_row;
       wire [ ROW_W-1:0] row;
+      wire [WORD_W-1:0] queued_word;
       wire [WORD_W-1:0] word;
 
-      assign enable = init_active | bank_read[g] | bank_write[g] | bank_drain[g] | bank_writeback[g] | bank_scrub[g];
-      assign write = init_active | bank_write[g] | bank_drain[g] | bank_writeback[g];
+      // A bank that neither the read nor the write takes serves the init
+      // sweep, its drain, the write-back or the scrub read, one at a time.
+      // The scrub read is taken only in a bank that none of the others use,
+      // so its enable needs no check of them.
+      assign queued = drain_ready[g] | wb_select[g];
+      assign enable = init_active | bank_read[g] | wr_wants[g] | queued | scrub_asks[g];
+      assign write = init_active | ~bank_read[g] & (wr_wants[g] | queued);
 
-      // sources are one-hot per bank
-      assign row  = ({ROW_W{init_active}} & init_row)
-                  | ({ROW_W{bank_read[g]}} & rd_row)
-                  | ({ROW_W{bank_write[g]}} & wr_row)
-                  | ({ROW_W{bank_drain[g]}} & drain_row[g*ROW_W +: ROW_W])
-                  | ({ROW_W{bank_writeback[g]}} & wb_row)
-                  | ({ROW_W{bank_scrub[g]}} & scrub_row);
-      assign word = ({WORD_W{init_active}} & init_word)
-                  | ({WORD_W{bank_write[g]}} & wr_word)
-                  | ({WORD_W{bank_drain[g]}} & drain_word[g*WORD_W +: WORD_W])
-                  | ({WORD_W{bank_writeback[g]}} & wb_word);
+      assign queued_row  = init_active ? init_row
+                         : drain_ready[g] ? drain_row[g*ROW_W +: ROW_W]
+                         : wb_select[g] ? wb_row : scrub_row;
+      assign row = bank_read[g] ? rd_row : wr_wants[g] ? wr_row : queued_row;
+
+      // The word matters only on a write, so a bank that reads may take the
+      // word of the write it refuses.
+      assign queued_word = init_active ? init_word : drain_ready[g] ? drain_word[g*WORD_W+:WORD_W] : wb_word;
+      assign word = wr_wants[g] ? wr_word : queued_word;
 
       sur_ram_sp #(
           .DEPTH   (BANK_DEPTH),

@@ -140,6 +140,7 @@ module sur_tbl_scrub #(
   reg     [           AW-1:0] s2_addr;
   reg     [       BANK_W-1:0] s2_bank;
   reg     [       WORD_W-1:0] s2_word;
+  reg     [      CHECK_W-1:0] s2_syndrome_word;
 
   // error queue
   reg     [        QUEUE-1:0] queue_valid;
@@ -160,6 +161,13 @@ module sur_tbl_scrub #(
   wire                        s2_single;
   wire                        s2_double;
   wire    [      2*LANES-1:0] unused_lane_flags;
+  wire    [      CHECK_W-1:0] unused_syndrome;
+  wire                        unused_single;
+  wire                        unused_double;
+  wire    [       DATA_W-1:0] unused_flip;
+  wire    [      2*LANES-1:0] unused_flag_lanes;
+  wire    [       WORD_W-1:0] s1_word;
+  wire    [      CHECK_W-1:0] s1_check;
   wire                        s2_read;
   wire                        s2_correct;
   wire                        s2_error;
@@ -176,6 +184,7 @@ module sur_tbl_scrub #(
   wire    [      CHECK_W-1:0] wb_check;
   wire    [      CHECK_W-1:0] wb_error;
   wire    [      COUNT_W-1:0] in_flight;
+  reg     [      COUNT_W-1:0] count_next;
 
   integer                     i;
 
@@ -234,8 +243,22 @@ module sur_tbl_scrub #(
     end
   end
 
+  assign s1_word = bank_rdata[s1_bank*WORD_W+:WORD_W];
+
+  // The syndrome is worked out a stage early and registered, because the
+  // part flags leave the table in the decode cycle and come back as word
+  // flags. The flags are then classified from the registered syndrome alone,
+  // by a decoder with zero data, and the full decoder only corrects the data.
+  sur_ecc_enc #(
+      .DATA_W(DATA_W)
+  ) syndrome_encoder (
+      .data (s1_word[DATA_W-1:0]),
+      .check(s1_check)
+  );
+
   always @(posedge clk) begin
-    s2_word <= bank_rdata[s1_bank*WORD_W+:WORD_W];
+    s2_word          <= s1_word;
+    s2_syndrome_word <= s1_check ^ s1_word[WORD_W-1:DATA_W];
   end
 
   // decode
@@ -245,9 +268,22 @@ module sur_tbl_scrub #(
       .data       (s2_word[DATA_W-1:0]),
       .check      (s2_word[WORD_W-1:DATA_W]),
       .data_fixed (s2_fixed),
-      .syndrome   (s2_syndrome),
+      .syndrome   (unused_syndrome),
       .lane_single(unused_lane_flags[0+:LANES]),
       .lane_double(unused_lane_flags[LANES+:LANES]),
+      .single     (unused_single),
+      .double     (unused_double)
+  );
+
+  sur_ecc_dec #(
+      .DATA_W(DATA_W)
+  ) flag_decoder (
+      .data       ({DATA_W{1'b0}}),
+      .check      (s2_syndrome_word),
+      .data_fixed (unused_flip),
+      .syndrome   (s2_syndrome),
+      .lane_single(unused_flag_lanes[0+:LANES]),
+      .lane_double(unused_flag_lanes[LANES+:LANES]),
       .single     (s2_single),
       .double     (s2_double)
   );
@@ -319,6 +355,18 @@ module sur_tbl_scrub #(
                    + {{(COUNT_W - 1) {1'b0}}, s2_valid};
   assign room = (count + in_flight) <= QUEUE_LAST;
 
+  // The head leaves late, behind the report port and the bank grants, so it
+  // only picks one of the counts worked out ahead.
+  always @* begin
+    case ({
+      s2_push, head_done
+    })
+      2'b10:   count_next = count + 1'b1;
+      2'b01:   count_next = count - 1'b1;
+      default: count_next = count;
+    endcase
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_valid      <= {QUEUE{1'b0}};
@@ -353,7 +401,7 @@ module sur_tbl_scrub #(
         queue_syndrome[tail*CHECK_W+:CHECK_W] <= s2_syndrome;
         tail                                  <= tail + 1'b1;
       end
-      count <= count + {{(COUNT_W - 1) {1'b0}}, s2_push} - {{(COUNT_W - 1) {1'b0}}, head_done};
+      count <= count_next;
     end
   end
 

@@ -4,8 +4,8 @@
 // address. The read, the write and the scrub each look the buffer up every
 // cycle, and a write that hits an entry rewrites it. Each bank has a one-hot
 // drain register that holds the entry it offers, picked a cycle ahead in
-// round-robin order, and the row and word are read from that entry. The stall
-// request is registered from the occupancy that the next cycle will see.
+// round-robin order, with a copy of that entry's address. The stall request is
+// registered from the occupancy that the next cycle will see.
 module sur_tbl_wbuf #(
     parameter AW          = 14,
     parameter WORD_W      = 144,
@@ -18,6 +18,7 @@ module sur_tbl_wbuf #(
   rst_n,
   rd_lookup,
   rd_addr,
+  rd_bank,
   rd_hit,
   rd_word,
   wr_lookup,
@@ -28,7 +29,10 @@ module sur_tbl_wbuf #(
   wr_park,
   scrub_lookup,
   scrub_addr,
+  scrub_bank,
   scrub_hit,
+  scrub_rd_hit,
+  scrub_wr_hit,
   drain_ready,
   drain_grant,
   drain_row,
@@ -42,6 +46,7 @@ module sur_tbl_wbuf #(
   // read lookup
   input rd_lookup;
   input [AW-1:0] rd_addr;
+  input [BANK_W-1:0] rd_bank;
   output rd_hit;
   output [WORD_W-1:0] rd_word;
 
@@ -56,7 +61,11 @@ module sur_tbl_wbuf #(
   // scrub lookup
   input scrub_lookup;
   input [AW-1:0] scrub_addr;
+  input [BANK_W-1:0] scrub_bank;
   output scrub_hit;
+  // the read and the write hit an entry of the scrub's bank
+  output scrub_rd_hit;
+  output scrub_wr_hit;
 
   // drain
   output [BANKS-1:0] drain_ready;
@@ -68,17 +77,18 @@ module sur_tbl_wbuf #(
 
   localparam ROW_W = AW - BANK_W;
   localparam COUNT_W = $clog2(BUF_DEPTH + 1);
-  localparam [COUNT_W-1:0] LEVEL = STALL_LEVEL[COUNT_W-1:0];
-  localparam [BUF_DEPTH-1:0] ONE = 1;
+  localparam OUTCOMES = 4;
+  localparam [2:0] BASE = BANKS;
 
   // entries
   reg     [       BUF_DEPTH-1:0] entry_valid;
   reg     [    BUF_DEPTH*AW-1:0] entry_addr;
   reg     [ BUF_DEPTH*BANKS-1:0] entry_bank;
   reg     [BUF_DEPTH*WORD_W-1:0] entry_word;
-  reg     [ BANKS*BUF_DEPTH-1:0] drain_after;
+  reg     [ BANKS*BUF_DEPTH-1:0] drain_last;
   reg     [           BANKS-1:0] drain_valid;
   reg     [ BANKS*BUF_DEPTH-1:0] drain_entry;
+  reg     [        BANKS*AW-1:0] drain_addr;
   reg     [         COUNT_W-1:0] count;
   reg                            stall_q;
 
@@ -86,31 +96,42 @@ module sur_tbl_wbuf #(
   reg     [       BUF_DEPTH-1:0] rd_match;
   reg     [       BUF_DEPTH-1:0] wr_match;
   reg     [       BUF_DEPTH-1:0] scrub_match;
+  reg     [       BUF_DEPTH-1:0] in_scrub_bank;
+  reg     [           BANKS-1:0] entry_banks;
   reg     [          WORD_W-1:0] rd_select;
-  wire                           wr_coalesce;
   wire    [       BUF_DEPTH-1:0] rewritten;
 
+  // banks of the read and the write
+  reg     [           BANKS-1:0] rd_bank_select;
+  reg     [           BANKS-1:0] wr_bank_select;
+
   // drain
+  reg     [ BANKS*BUF_DEPTH-1:0] drain_after;
   reg     [       BUF_DEPTH-1:0] candidate;
   reg     [       BUF_DEPTH-1:0] upper;
   reg     [       BUF_DEPTH-1:0] pick;
   reg     [ BANKS*BUF_DEPTH-1:0] drain_pick;
+  reg     [        BANKS*AW-1:0] drain_pick_addr;
   reg     [           BANKS-1:0] picked;
   reg     [           BANKS-1:0] drain_rewritten;
   reg     [           BANKS-1:0] taken;
   reg     [           BANKS-1:0] kept;
-  reg     [     BANKS*ROW_W-1:0] drain_row_select;
   reg     [    BANKS*WORD_W-1:0] drain_word_select;
   reg     [       BUF_DEPTH-1:0] drained;
-  reg     [           BANKS-1:0] released;
-  reg     [                 2:0] release_count;
+  wire    [           BANKS-1:0] released;
 
   // allocation
   wire    [       BUF_DEPTH-1:0] free_entries;
+  wire    [       BUF_DEPTH-1:0] lowest_free;
+  wire                           any_free;
   wire    [       BUF_DEPTH-1:0] alloc;
   wire    [       BUF_DEPTH-1:0] load;
-  reg     [           BANKS-1:0] wr_bank_select;
-  wire    [         COUNT_W-1:0] count_next;
+
+  // occupancy
+  wire    [           BANKS+1:0] over;
+  wire    [OUTCOMES*COUNT_W-1:0] outcome_count;
+  wire    [        OUTCOMES-1:0] outcome_stall;
+  wire    [                 1:0] outcome;
 
   integer                        i;
   integer                        b;
@@ -135,6 +156,17 @@ module sur_tbl_wbuf #(
     end
   endfunction
 
+  function [2:0] ones;
+    input [BANKS-1:0] bits;
+    integer n;
+    begin
+      ones = 3'd0;
+      for (n = 0; n < BANKS; n = n + 1) begin
+        ones = ones + {2'b00, bits[n]};
+      end
+    end
+  endfunction
+
   // address compare
   always @* begin
     for (i = 0; i < BUF_DEPTH; i = i + 1) begin
@@ -144,11 +176,23 @@ module sur_tbl_wbuf #(
     end
   end
 
-  assign rd_hit      = |rd_match;
-  assign wr_hit      = |wr_match;
-  assign scrub_hit   = |scrub_match;
-  assign wr_coalesce = wr_lookup & wr_hit;
-  assign rewritten   = {BUF_DEPTH{wr_coalesce}} & wr_match;
+  assign rd_hit    = |rd_match;
+  assign wr_hit    = |wr_match;
+  assign scrub_hit = |scrub_match;
+  assign rewritten = wr_match;
+
+  // A hit in the scrub's bank stands for rd_hit or wr_hit wherever the read
+  // or the write is in that bank. It has its own OR tree, away from the wide
+  // loads of rd_hit and wr_hit, for scrub_ready.
+  always @* begin
+    for (i = 0; i < BUF_DEPTH; i = i + 1) begin
+      entry_banks      = entry_bank[i*BANKS+:BANKS];
+      in_scrub_bank[i] = entry_banks[scrub_bank];
+    end
+  end
+
+  assign scrub_rd_hit = |(rd_match & in_scrub_bank);
+  assign scrub_wr_hit = |(wr_match & in_scrub_bank);
 
   // read merge word
   always @* begin
@@ -160,15 +204,25 @@ module sur_tbl_wbuf #(
 
   assign rd_word = rd_select;
 
-  // Next drain per bank. The entry offered this cycle is left out of the
-  // pick, so an entry that drains now is never offered again. The bank grant
+  always @* begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      rd_bank_select[b] = rd_lookup & (rd_bank == b[BANK_W-1:0]);
+      wr_bank_select[b] = wr_lookup & (wr_bank == b[BANK_W-1:0]);
+    end
+  end
+
+  // Next drain per bank, in round-robin order after the last pick. The entry
+  // offered this cycle is left out of the pick, so an entry that drains now is
+  // never offered again. The bank grant
   // arrives late and only chooses between the pick and the current offer at
   // the register: a refused offer stays, and a granted one gives way to the
   // pick. An entry that the write rewrote as it drained stays valid and can
   // be offered again.
   always @* begin
-    drain_pick = {BANKS * BUF_DEPTH{1'b0}};
+    drain_pick      = {BANKS * BUF_DEPTH{1'b0}};
+    drain_pick_addr = {BANKS * AW{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
+      drain_after[b*BUF_DEPTH+:BUF_DEPTH] = below_any(drain_last[b*BUF_DEPTH+:BUF_DEPTH]);
       for (i = 0; i < BUF_DEPTH; i = i + 1) begin
         candidate[i] = entry_valid[i] & entry_bank[i*BANKS+b] & ~drain_entry[b*BUF_DEPTH+i];
       end
@@ -178,68 +232,109 @@ module sur_tbl_wbuf #(
       end else begin
         pick = lowest(candidate);
       end
+      for (i = 0; i < BUF_DEPTH; i = i + 1) begin
+        drain_pick_addr[b*AW+:AW] = drain_pick_addr[b*AW+:AW] | ({AW{pick[i]}} & entry_addr[i*AW+:AW]);
+      end
       drain_pick[b*BUF_DEPTH+:BUF_DEPTH] = pick;
       picked[b]                          = |candidate;
-      drain_rewritten[b]                 = |(rewritten & drain_entry[b*BUF_DEPTH+:BUF_DEPTH]);
     end
   end
 
-  // The offered row and word come from the entry itself, through the
-  // registered one-hot drain_entry. A write that rewrites the entry loads the
-  // entry, so the bank always takes its newest word. The late bank grant then
-  // steers only the drain state and no register per word bit.
+  // The offered row comes from the address copy and the word from the entry
+  // itself, through the registered one-hot drain_entry. A write that rewrites
+  // the entry loads the entry, so the bank always takes its newest word. The
+  // late bank grant then steers only the drain state and no register per word
+  // bit. An offered entry stays valid and keeps its address, so the write
+  // compares with the copy to see whether it rewrites the offer.
   always @* begin
-    drain_row_select  = {BANKS * ROW_W{1'b0}};
     drain_word_select = {BANKS * WORD_W{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
       for (i = 0; i < BUF_DEPTH; i = i + 1) begin
-        drain_row_select[b*ROW_W +: ROW_W] = drain_row_select[b*ROW_W +: ROW_W]
-                                           | ({ROW_W{drain_entry[b*BUF_DEPTH+i]}} & entry_addr[i*AW+BANK_W +: ROW_W]);
         drain_word_select[b*WORD_W +: WORD_W] = drain_word_select[b*WORD_W +: WORD_W]
                                               | ({WORD_W{drain_entry[b*BUF_DEPTH+i]}} & entry_word[i*WORD_W +: WORD_W]);
       end
+      drain_rewritten[b] = wr_lookup & (drain_addr[b*AW+:AW] == wr_addr);
     end
   end
 
   assign drain_ready = drain_valid;
-  assign drain_row   = drain_row_select;
   assign drain_word  = drain_word_select;
+
+  genvar g;
+  generate
+    for (g = 0; g < BANKS; g = g + 1) begin : gen_drain_row
+      assign drain_row[g*ROW_W+:ROW_W] = drain_addr[g*AW+BANK_W+:ROW_W];
+    end
+  endgenerate
 
   // Drained entries are released, except one that the write of the same cycle
   // rewrites. That entry stays valid with the new word, so the bank takes the
   // old word now and the new one on a later drain.
+  assign released = drain_grant & ~drain_rewritten;
+
   always @* begin
-    drained       = {BUF_DEPTH{1'b0}};
-    release_count = 3'd0;
+    drained = {BUF_DEPTH{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
-      drained       = drained | ({BUF_DEPTH{drain_grant[b]}} & drain_entry[b*BUF_DEPTH+:BUF_DEPTH]);
-      released[b]   = drain_grant[b] & ~drain_rewritten[b];
-      taken[b]      = picked[b] & (~drain_valid[b] | drain_grant[b]);
-      kept[b]       = drain_valid[b] & ~taken[b] & ~released[b];
-      release_count = release_count + {2'b00, released[b]};
+      drained  = drained | ({BUF_DEPTH{drain_grant[b]}} & drain_entry[b*BUF_DEPTH+:BUF_DEPTH]);
+      taken[b] = picked[b] & (~drain_valid[b] | drain_grant[b]);
+      kept[b]  = drain_valid[b] & ~taken[b] & ~released[b];
     end
   end
 
-  // allocation of the lowest free entry
+  // Allocation of the lowest free entry. The address, bank and word of a free
+  // entry are never used, so the lowest free entry takes those of every write
+  // and the late park decides only its valid bit.
   assign free_entries = ~entry_valid;
-  assign alloc        = {BUF_DEPTH{wr_park}} & free_entries & (~free_entries + ONE);
-  assign load         = alloc | rewritten;
+  assign lowest_free  = lowest(free_entries);
+  assign any_free     = |free_entries;
+  assign alloc        = {BUF_DEPTH{wr_park}} & lowest_free;
+  assign load         = lowest_free | rewritten;
 
-  always @* begin
-    for (b = 0; b < BANKS; b = b + 1) begin
-      wr_bank_select[b] = (wr_bank == b[BANK_W-1:0]);
+  // Occupancy and stall for each outcome of the read and write lookups, which
+  // settle last, so the hits only pick one of four results. In each outcome
+  // the read takes its bank on a miss, the write takes its bank on a miss and
+  // parks if the read has it, and the other banks drain as the table grants
+  // them. The stall is read off thresholds of the count register.
+  generate
+    for (g = 0; g <= BANKS + 1; g = g + 1) begin : gen_over
+      localparam integer MARK = STALL_LEVEL + BANKS - g;
+
+      if (MARK <= 0) begin : gen_low
+        assign over[g] = 1'b1;
+      end else if (MARK > BUF_DEPTH) begin : gen_high
+        assign over[g] = 1'b0;
+      end else begin : gen_mark
+        localparam [31:0] COUNT_MARK = MARK;
+
+        assign over[g] = (count >= COUNT_MARK[COUNT_W-1:0]);
+      end
     end
-  end
 
-  // occupancy and stall
-  assign count_next = count + {{(COUNT_W - 1) {1'b0}}, |alloc} - {{(COUNT_W - 3) {1'b0}}, release_count};
+    for (g = 0; g < OUTCOMES; g = g + 1) begin : gen_outcome
+      localparam [31:0] HITS = g;
+
+      wire [BANKS-1:0] rd_takes = HITS[0] ? {BANKS{1'b0}} : rd_bank_select;
+      wire [BANKS-1:0] wr_takes = HITS[1] ? {BANKS{1'b0}} : wr_bank_select;
+      wire [BANKS-1:0] grant = drain_valid & ~rd_takes & ~wr_takes;
+      wire [      2:0] leaving = ones(grant & ~drain_rewritten);
+      wire             parks = |(rd_takes & wr_takes) & any_free;
+      wire [      2:0] step = BASE + {2'b00, parks} - leaving;
+
+      assign outcome_count[g*COUNT_W+:COUNT_W] = count + {{(COUNT_W - 1) {1'b0}}, parks}
+                                               - {{(COUNT_W - 3) {1'b0}}, leaving};
+      assign outcome_stall[g] = over[step];
+    end
+  endgenerate
+
+  assign outcome = {wr_hit, rd_hit};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid <= {BUF_DEPTH{1'b0}};
-      drain_after <= {BANKS * BUF_DEPTH{1'b0}};
+      drain_last  <= {BANKS * BUF_DEPTH{1'b0}};
       drain_valid <= {BANKS{1'b0}};
       drain_entry <= {BANKS * BUF_DEPTH{1'b0}};
+      drain_addr  <= {BANKS * AW{1'b0}};
       count       <= {COUNT_W{1'b0}};
       stall_q     <= 1'b0;
     end else begin
@@ -248,21 +343,22 @@ module sur_tbl_wbuf #(
         if (taken[b]) begin
           drain_valid[b]                      <= 1'b1;
           drain_entry[b*BUF_DEPTH+:BUF_DEPTH] <= drain_pick[b*BUF_DEPTH+:BUF_DEPTH];
-          drain_after[b*BUF_DEPTH+:BUF_DEPTH] <= below_any(drain_pick[b*BUF_DEPTH+:BUF_DEPTH]);
+          drain_last[b*BUF_DEPTH+:BUF_DEPTH]  <= drain_pick[b*BUF_DEPTH+:BUF_DEPTH];
+          drain_addr[b*AW+:AW]                <= drain_pick_addr[b*AW+:AW];
         end else if (!kept[b]) begin
           drain_valid[b]                      <= 1'b0;
           drain_entry[b*BUF_DEPTH+:BUF_DEPTH] <= {BUF_DEPTH{1'b0}};
         end
       end
-      count   <= count_next;
-      stall_q <= (count_next >= LEVEL);
+      count   <= outcome_count[outcome*COUNT_W+:COUNT_W];
+      stall_q <= outcome_stall[outcome];
     end
   end
 
   // entry payload
   always @(posedge clk) begin
     for (i = 0; i < BUF_DEPTH; i = i + 1) begin
-      if (alloc[i]) begin
+      if (lowest_free[i]) begin
         entry_addr[i*AW+:AW]       <= wr_addr;
         entry_bank[i*BANKS+:BANKS] <= wr_bank_select;
       end
