@@ -299,6 +299,15 @@ module sur_wsh #(
 
   wire [                  WAYS-1:0] bus_tag_ways;
 
+  // the commit bus for either value of vdt_commit_p11, index 1 for a commit
+  wire [                       1:0] tag_we_by_commit;
+  wire [                       1:0] tag_new_by_commit;
+  wire [                       1:0] loc_we_by_commit;
+  wire [                 KEY_W-1:0] commit_key;
+  wire [                       1:0] pay_we_by_commit;
+  wire [                       1:0] sweep_by_commit;
+  wire [               2*FOC_W-1:0] pay_focus_by_commit;
+
   // payload write port, shared by the commit bus and the sweep
   wire                              pay_wr_en;
   wire [                 FOC_W-1:0] pay_wr_focus;
@@ -332,6 +341,7 @@ module sur_wsh #(
 
   genvar k;
   genvar g;
+  genvar c;
 
   // ---------------------------------------------------------------------
   // launch
@@ -495,11 +505,14 @@ module sur_wsh #(
       wire [TAGS-1:0] base_taken = (take_read & tag_rd_valid) | (~take_read & cur_taken[k*TAGS+:TAGS]);
       wire [TAGS-1:0] base_match = (take_read & tag_rd_match) | (~take_read & cur_match[k*TAGS+:TAGS]);
       wire [TAGS-1:0] base_dbe = (take_read & tag_rd_double) | (~take_read & cur_tdbe[k*TAGS+:TAGS]);
+      wire [TAGS-1:0] tag_place;
       wire [TAGS-1:0] tag_hit;
       wire [TAGS-1:0] after_match;
       wire [3:0] sel = {op[OP_CTL_SUB], op[OP_CTL_WAY+:WAY_W]};
       wire [KEY_W-1:0] base_rkey;
       wire [SUR_WASH_LOC_W-1:0] base_loc;
+      wire base_ldbe;
+      wire loc_same;
       wire loc_hit;
       wire [SUR_WASH_LOC_W-1:0] after_loc;
       wire after_ldbe;
@@ -507,16 +520,72 @@ module sur_wsh #(
       wire fvalid;
       wire [OP_W-1:0] next_op;
 
+      // forwarding for either value of vdt_commit_p11
+      wire [2*TAGS-1:0] hit_by_commit;
+      wire [2*TAGS-1:0] match_by_commit;
+      wire [1:0] loc_hit_by_commit;
+      wire [2*SUR_WASH_LOC_W-1:0] loc_by_commit;
+      wire [1:0] ldbe_by_commit;
+      wire [1:0] gone_by_commit;
+      wire [2*FOC_W-1:0] focus_by_commit;
+      wire [1:0] fvalid_by_commit;
+
       for (g = 0; g < TAGS; g = g + 1) begin : gen_hit
         localparam SUB = g / WAYS;
         localparam WAY = g % WAYS;
         localparam [0:0] SUB_CODE = SUB[0];
-        assign tag_hit[g] = bus_tag_we & (bus_focus[FOC_SUB] == SUB_CODE) & bus_tag_ways[WAY]
-                          & (bus_focus[FOC_SET+:SET_W] == ((g < WAYS) ? set0 : set1));
+        assign tag_place[g] = (bus_focus[FOC_SUB] == SUB_CODE) & bus_tag_ways[WAY]
+                            & (bus_focus[FOC_SET+:SET_W] == ((g < WAYS) ? set0 : set1));
       end
 
-      assign after_match = (base_match & ~tag_hit)
-                         | (tag_hit & {TAGS{bus_tag_word[TAG_VALID] & (bus_tag_word[TAG_KEY+:KEY_W] == key)}});
+      assign base_loc  = ((k == ST_LOC_DATA) & ~cur_lovr[k]) ? loc_rd_data : cur_loc[k*SUR_WASH_LOC_W+:SUR_WASH_LOC_W];
+      assign base_ldbe = ((k == ST_LOC_DATA) & ~cur_lovr[k]) ? loc_rd_double : cur_ldbe[k];
+      assign loc_same  = (bus_loc_handle == op[OP_HANDLE+:SUR_HANDLE_W]);
+
+      // The place at P5 is the payload read address, so the whole view of
+      // the stage is worked out for a commit and for none, and the late
+      // vdt_commit_p11 picks one just before the table.
+      for (c = 0; c < 2; c = c + 1) begin : gen_commit
+        wire [TAGS-1:0] hit = {TAGS{tag_we_by_commit[c]}} & tag_place;
+        wire [TAGS-1:0] match = (base_match & ~hit) | (hit & {TAGS{tag_new_by_commit[c] & (commit_key == key)}});
+        wire lhit = loc_we_by_commit[c] & loc_same;
+        wire [SUR_WASH_LOC_W-1:0] loc = lhit ? bus_loc_word : base_loc;
+        wire ldbe = ~lhit & base_ldbe;
+        // A retire writes the WASH_LOC word without a payload word at the
+        // place it names. An event that learns of it after its payload read
+        // has no word to act on, so it loses its place.
+        wire gone = cur_lgone[k] | (lhit & retire11 & (k > ST_PAY_READ));
+        wire found;
+
+        if (LOC_PAD_W > 0) begin : gen_loc_range
+          wire loc_in_range = (loc[LOC_SET+SET_W+:LOC_PAD_W] == {LOC_PAD_W{1'b0}});
+          assign found = (op[OP_ORDER] & known & (|match))
+                       | (op[OP_EVENT] & op[OP_HANDLE_OK] & ~ldbe & ~gone & loc_in_range) | is_read;
+        end else begin : gen_loc_full
+          assign found = (op[OP_ORDER] & known & (|match)) | (op[OP_EVENT] & op[OP_HANDLE_OK] & ~ldbe & ~gone) | is_read;
+        end
+
+        assign hit_by_commit[c*TAGS+:TAGS] = hit;
+        assign match_by_commit[c*TAGS+:TAGS] = match;
+        assign loc_hit_by_commit[c] = lhit;
+        assign loc_by_commit[c*SUR_WASH_LOC_W+:SUR_WASH_LOC_W] = loc;
+        assign ldbe_by_commit[c] = ldbe;
+        assign gone_by_commit[c] = gone;
+        assign fvalid_by_commit[c] = found;
+        assign focus_by_commit[c*FOC_W+:FOC_W] = op[OP_ORDER] ? {
+          |match[TAGS-1:WAYS], (|match[TAGS-1:WAYS]) ? set1 : set0, way_of(
+            match[WAYS-1:0] | match[TAGS-1:WAYS]
+        )} : op[OP_EVENT] ? {loc[LOC_SUB], loc[LOC_SET+:SET_W], loc[LOC_WAY+:WAY_W]} :
+            {op[OP_CTL_SUB], op[OP_SET0+:SET_W], op[OP_CTL_WAY+:WAY_W]};
+      end
+
+      assign tag_hit = vdt_commit_p11 ? hit_by_commit[TAGS+:TAGS] : hit_by_commit[0+:TAGS];
+      assign after_match = vdt_commit_p11 ? match_by_commit[TAGS+:TAGS] : match_by_commit[0+:TAGS];
+      assign loc_hit = vdt_commit_p11 ? loc_hit_by_commit[1] : loc_hit_by_commit[0];
+      assign after_loc = vdt_commit_p11 ? loc_by_commit[SUR_WASH_LOC_W+:SUR_WASH_LOC_W] : loc_by_commit[0+:SUR_WASH_LOC_W];
+      assign after_ldbe = vdt_commit_p11 ? ldbe_by_commit[1] : ldbe_by_commit[0];
+      assign focus = vdt_commit_p11 ? focus_by_commit[FOC_W+:FOC_W] : focus_by_commit[0+:FOC_W];
+      assign fvalid = vdt_commit_p11 ? fvalid_by_commit[1] : fvalid_by_commit[0];
 
       assign nxt_taken[k*TAGS+:TAGS] = {TAGS{tag_tracked}}
                                      & ((base_taken & ~tag_hit) | (tag_hit & {TAGS{bus_tag_word[TAG_VALID]}}));
@@ -533,36 +602,14 @@ module sur_wsh #(
       assign nxt_rkey[k*KEY_W+:KEY_W] = tag_hit[sel] ? bus_tag_word[TAG_KEY+:KEY_W] : base_rkey;
 
       // WASH_LOC view, forwarded by handle
-      assign base_loc = ((k == ST_LOC_DATA) & ~cur_lovr[k]) ? loc_rd_data : cur_loc[k*SUR_WASH_LOC_W+:SUR_WASH_LOC_W];
-      assign loc_hit = bus_loc_we & (bus_loc_handle == op[OP_HANDLE+:SUR_HANDLE_W]);
-      assign after_loc = loc_hit ? bus_loc_word : base_loc;
-      assign after_ldbe = ~loc_hit & (((k == ST_LOC_DATA) & ~cur_lovr[k]) ? loc_rd_double : cur_ldbe[k]);
       assign nxt_loc[k*SUR_WASH_LOC_W+:SUR_WASH_LOC_W] = after_loc;
       assign nxt_lovr[k] = cur_lovr[k] | loc_hit;
-
-      // A retire writes the WASH_LOC word without a payload word at the place
-      // it names. An event that learns of it after its payload read has no
-      // word to act on, so it loses its place.
-      assign nxt_lgone[k] = cur_lgone[k] | (loc_hit & retire11 & (k > ST_PAY_READ));
+      assign nxt_lgone[k] = vdt_commit_p11 ? gone_by_commit[1] : gone_by_commit[0];
       assign nxt_lrsbe[k] = (k == ST_LOC_DATA) ? loc_rd_single : cur_lrsbe[k];
       assign nxt_lrdbe[k] = (k == ST_LOC_DATA) ? loc_rd_double : cur_lrdbe[k];
       assign nxt_ldbe[k] = after_ldbe;
 
       // place of the entry after this cycle's commit
-      if (LOC_PAD_W > 0) begin : gen_loc_range
-        wire loc_in_range = (after_loc[LOC_SET+SET_W+:LOC_PAD_W] == {LOC_PAD_W{1'b0}});
-        assign fvalid = (op[OP_ORDER] & known & (|after_match))
-                      | (op[OP_EVENT] & op[OP_HANDLE_OK] & ~after_ldbe & ~nxt_lgone[k] & loc_in_range) | is_read;
-      end else begin : gen_loc_full
-        assign fvalid = (op[OP_ORDER] & known & (|after_match))
-                      | (op[OP_EVENT] & op[OP_HANDLE_OK] & ~after_ldbe & ~nxt_lgone[k])
-                      | is_read;
-      end
-
-      assign focus = op[OP_ORDER] ? {|after_match[TAGS-1:WAYS], (|after_match[TAGS-1:WAYS]) ? set1 : set0, way_of(
-          after_match[WAYS-1:0] | after_match[TAGS-1:WAYS]
-      )} : op[OP_EVENT] ? {after_loc[LOC_SUB], after_loc[LOC_SET+:SET_W], after_loc[LOC_WAY+:WAY_W]} :
-          {op[OP_CTL_SUB], op[OP_SET0+:SET_W], op[OP_CTL_WAY+:WAY_W]};
       assign nxt_focus[k*FOC_W+:FOC_W] = focus;
       assign nxt_fvalid[k] = fvalid;
 
@@ -694,7 +741,10 @@ module sur_wsh #(
   wire [OP_W-1:0] op10 = cur_op[ST_DECIDE*OP_W+:OP_W];
   wire [OP_W-1:0] op11 = cur_op[ST_LAST*OP_W+:OP_W];
 
-  assign retire11 = op11[OP_RETIRE] & op11[OP_HANDLE_OK];
+  assign retire11          = op11[OP_RETIRE] & op11[OP_HANDLE_OK];
+  assign commit_key        = op11[OP_SYMBOL+:KEY_W];
+  assign tag_new_by_commit = {op11[OP_ORDER] & op11[OP_KNOWN], 1'b0};
+  assign loc_we_by_commit  = {tag_new_by_commit[1] | retire11, retire11};
   wire applies9 = op9[OP_ORDER] & op9[OP_KNOWN];
   wire applies10 = op10[OP_ORDER] & op10[OP_KNOWN];
   // A retire always commits, so it frees nothing when its payload word is double.
@@ -765,9 +815,11 @@ module sur_wsh #(
       .wsh_cancel_mask_p11 (wsh_cancel_mask_p11),
       .wsh_cancel_slots_p11(wsh_cancel_slots_p11),
       .bus_tag_we          (bus_tag_we),
+      .bus_tag_we_by_commit(tag_we_by_commit),
       .bus_tag_ways        (bus_tag_ways),
       .bus_tag_word        (bus_tag_word),
       .bus_pay_we          (bus_pay_we),
+      .bus_pay_we_by_commit(pay_we_by_commit),
       .bus_pay_word        (bus_pay_word),
       .bus_focus           (bus_focus),
       .bus_loc_we          (bus_loc_we),
@@ -784,7 +836,7 @@ module sur_wsh #(
   // launch, but they see the set through its zero tags, and a way that one of
   // them writes leaves the sweep.
   assign sweep_first = sweep_ways & (~sweep_ways + {{(WAYS - 1) {1'b0}}, 1'b1});
-  assign sweep_we = (|sweep_ways) & ~bus_pay_we;
+  assign sweep_we = vdt_commit_p11 ? sweep_by_commit[1] : sweep_by_commit[0];
   assign sweep_hit = {WAYS{bus_pay_we & (bus_focus[FOC_SUB] == sweep_sub) & (bus_focus[FOC_SET+:SET_W] == sweep_set)}}
                    & ({{(WAYS - 1) {1'b0}}, 1'b1} << bus_focus[FOC_WAY+:WAY_W]);
 
@@ -802,8 +854,19 @@ module sur_wsh #(
     end
   end
 
-  assign pay_wr_en    = bus_pay_we | sweep_we;
-  assign pay_wr_focus = sweep_we ? {sweep_sub, sweep_set, way_of(sweep_first)} : bus_focus;
+  // The write port is worked out for either value of vdt_commit_p11, which
+  // picks just before the table, since the table looks the write address up
+  // in its write buffer in the same cycle.
+  generate
+    for (c = 0; c < 2; c = c + 1) begin : gen_pay_write
+      wire sweep_turn = (|sweep_ways) & ~pay_we_by_commit[c];
+      assign sweep_by_commit[c] = sweep_turn;
+      assign pay_focus_by_commit[c*FOC_W+:FOC_W] = sweep_turn ? {sweep_sub, sweep_set, way_of(sweep_first)} : bus_focus;
+    end
+  endgenerate
+
+  assign pay_wr_en    = bus_pay_we | (|sweep_ways);
+  assign pay_wr_focus = vdt_commit_p11 ? pay_focus_by_commit[FOC_W+:FOC_W] : pay_focus_by_commit[0+:FOC_W];
   assign pay_wr_word  = bus_pay_word & {WORD_W{~sweep_we}};
 
   generate

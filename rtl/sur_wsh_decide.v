@@ -61,9 +61,11 @@ module sur_wsh_decide (
   wsh_cancel_mask_p11,
   wsh_cancel_slots_p11,
   bus_tag_we,
+  bus_tag_we_by_commit,
   bus_tag_ways,
   bus_tag_word,
   bus_pay_we,
+  bus_pay_we_by_commit,
   bus_pay_word,
   bus_focus,
   bus_loc_we,
@@ -145,9 +147,11 @@ module sur_wsh_decide (
   output [SIDE_SLOTS-1:0] wsh_cancel_mask_p11;
   output [SIDE_SLOTS*SUR_GC_W-1:0] wsh_cancel_slots_p11;
   output bus_tag_we;
+  output [1:0] bus_tag_we_by_commit;
   output [WAYS-1:0] bus_tag_ways;
   output [TAG_W-1:0] bus_tag_word;
   output bus_pay_we;
+  output [1:0] bus_pay_we_by_commit;
   output [WORD_W-1:0] bus_pay_word;
   output [FOC_W-1:0] bus_focus;
   output bus_loc_we;
@@ -285,7 +289,8 @@ module sur_wsh_decide (
   reg                     w11_clear;
   reg                     w11_clear_all;
   reg  [       FOC_W-1:0] w11_focus;
-  reg  [      WORD_W-1:0] bus_pay_word;
+  reg  [      WORD_W-1:0] word_commit;
+  reg  [      WORD_W-1:0] word_idle;
 
   genvar g;
 
@@ -484,28 +489,44 @@ module sur_wsh_decide (
   assign new_slot11[SUR_WS_PRICE+:SUR_WS_PRICE_W]  = commit_price;
   assign new_slot11[SUR_WS_SHORT]                  = commit_short;
 
+  // The bus is built twice, as it stands when the operation at P11 commits
+  // (index 1) and when it does not (index 0), and vdt_commit_p11 only picks
+  // between the two. It arrives late, and the payload table looks its write
+  // address up in the write buffer within the same cycle.
+  wire tag_we_commit = (commit_order & w11_create) | (w11_close & (|w11_hold) & w11_last) | clear11;
+  wire pay_we_commit = commit_order | (w11_close & (|w11_hold)) | (w11_unmark & (|(w11_hold & pending11))) | clear11;
+  wire pay_we_idle = (mark11 & (|w11_mark)) | clear11;
+
   integer slot_index;
 
   always @* begin
-    bus_pay_word = commit_word;
+    word_commit = commit_word;
+    word_idle   = commit_word;
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
-      if (insert11 && w11_ins[slot_index]) begin
-        bus_pay_word[slot_index*SUR_WS_W+:SUR_WS_W] = new_slot11;
+      if (commit_order && w11_ins[slot_index]) begin
+        word_commit[slot_index*SUR_WS_W+:SUR_WS_W] = new_slot11;
       end else begin
-        bus_pay_word[slot_index*SUR_WS_W+SUR_WS_VALID] = commit_word[slot_index*SUR_WS_W+SUR_WS_VALID]
-                                                       & ~(free11 & w11_hold[slot_index]);
-        bus_pay_word[slot_index*SUR_WS_W+SUR_WS_PENDING] = (commit_word[slot_index*SUR_WS_W+SUR_WS_PENDING]
-                                                          | (mark11 & w11_mark[slot_index]))
-                                                         & ~(unmark11 & w11_hold[slot_index]);
+        word_commit[slot_index*SUR_WS_W+SUR_WS_VALID] = commit_word[slot_index*SUR_WS_W+SUR_WS_VALID]
+                                                      & ~(w11_close & w11_hold[slot_index]);
+        word_commit[slot_index*SUR_WS_W+SUR_WS_PENDING] = (commit_word[slot_index*SUR_WS_W+SUR_WS_PENDING]
+                                                         | (mark11 & w11_mark[slot_index]))
+                                                        & ~(w11_unmark & w11_hold[slot_index]);
       end
+      word_idle[slot_index*SUR_WS_W+SUR_WS_PENDING] = commit_word[slot_index*SUR_WS_W+SUR_WS_PENDING]
+                                                    | (mark11 & w11_mark[slot_index]);
     end
-    if (clear11) bus_pay_word = {WORD_W{1'b0}};
+    if (clear11) begin
+      word_commit = {WORD_W{1'b0}};
+      word_idle   = {WORD_W{1'b0}};
+    end
   end
 
-  assign bus_pay_we = insert11 | (mark11 & (|w11_mark)) | (free11 & (|w11_hold))
-                    | (unmark11 & (|(w11_hold & pending11))) | clear11;
+  assign bus_tag_we_by_commit = {tag_we_commit, clear11};
+  assign bus_pay_we_by_commit = {pay_we_commit, pay_we_idle};
+  assign bus_pay_word = vdt_commit_p11 ? word_commit : word_idle;
+  assign bus_pay_we = vdt_commit_p11 ? pay_we_commit : pay_we_idle;
   assign bus_focus = w11_focus;
-  assign bus_tag_we = (insert11 & w11_create) | remove11 | clear11;
+  assign bus_tag_we = vdt_commit_p11 ? tag_we_commit : clear11;
   assign bus_tag_ways = {WAYS{w11_clear_all}} | ({{(WAYS - 1) {1'b0}}, 1'b1} << w11_focus[FOC_WAY+:WAY_W]);
   assign bus_tag_word = {TAG_W{insert11}} & {commit_key, 1'b1};
   assign bus_loc_we = insert11 | commit_retire;
