@@ -243,8 +243,12 @@ module sur_wsh #(
 
   // P2 key and tag reads
   wire [                 KEY_W-1:0] p2_key;
-  wire [                 SET_W-1:0] p2_hash0;
-  wire [                 SET_W-1:0] p2_hash1;
+  wire                              p2_read;
+  wire [           SUR_GROUP_W-1:0] p2_group;
+  wire [                 SET_W-1:0] group_hash0;
+  wire [                 SET_W-1:0] group_hash1;
+  wire [                 SET_W-1:0] symbol_hash0;
+  wire [                 SET_W-1:0] symbol_hash1;
   wire                              p2_known;
   wire                              tag_rd_en;
   wire [                 SET_W-1:0] tag_rd_set0;
@@ -285,7 +289,13 @@ module sur_wsh #(
   wire [                 FOC_W-1:0] pw_read_place;
   wire                              pw_read_sbe11;
   wire                              pw_read_dbe11;
+  wire                              pw_view_dbe10;
   wire                              pw_dbe10;
+
+  // the P10 place as if no WASH_LOC write hit it, for the double at P10
+  wire [                 FOC_W-1:0] stay_focus10;
+  wire                              stay_fvalid10;
+  wire                              loc_hit10;
 
   // commit bus at P11
   wire                              bus_tag_we;
@@ -294,7 +304,10 @@ module sur_wsh #(
   wire [                 FOC_W-1:0] bus_focus;
   wire [                WORD_W-1:0] bus_pay_word;
   wire                              bus_loc_we;
+  // the WASH_LOC table takes the address bits of the handle only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [          SUR_HANDLE_W-1:0] bus_loc_handle;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [        SUR_WASH_LOC_W-1:0] bus_loc_word;
 
   wire [                  WAYS-1:0] bus_tag_ways;
@@ -304,6 +317,7 @@ module sur_wsh #(
   wire [                       1:0] tag_new_by_commit;
   wire [                       1:0] loc_we_by_commit;
   wire [                 KEY_W-1:0] commit_key;
+  wire [          SUR_HANDLE_W-1:0] commit_handle;
   wire [                       1:0] pay_we_by_commit;
   wire [                       1:0] sweep_by_commit;
   wire [               2*FOC_W-1:0] pay_focus_by_commit;
@@ -436,18 +450,34 @@ module sur_wsh #(
   assign p2_key   = {map_group_p2, cur_op[ST_TAG_READ*OP_W+OP_SYMBOL+:SUR_SYM_W]};
   assign p2_known = cur_op[ST_TAG_READ*OP_W+OP_ORDER] & cur_op[ST_TAG_READ*OP_W+OP_SYM_OK] & map_group_known_p2;
 
+  // The hash is linear over GF(2), so the symbol, which comes from a
+  // register, is hashed apart from the late group and the two are added last.
+  // A WASH read masks the group off and puts its own sets in place of the
+  // symbol's hash, which keeps the read mux off the path of the group.
+  assign p2_read  = cur_op[ST_TAG_READ*OP_W+OP_READ];
+  assign p2_group = map_group_p2 & {SUR_GROUP_W{~p2_read}};
+
   sur_hash #(
       .KEY_W(KEY_W),
       .SET_W(SET_W)
-  ) u_hash (
-      .key (p2_key),
-      .set0(p2_hash0),
-      .set1(p2_hash1)
+  ) u_hash_group (
+      .key ({p2_group, {SUR_SYM_W{1'b0}}}),
+      .set0(group_hash0),
+      .set1(group_hash1)
   );
 
-  assign tag_rd_en   = p2_known | (cur_op[ST_TAG_READ*OP_W+OP_READ] & ~cur_op[ST_TAG_READ*OP_W+OP_BAD]);
-  assign tag_rd_set0 = cur_op[ST_TAG_READ*OP_W+OP_READ] ? cur_op[ST_TAG_READ*OP_W+OP_SET0+:SET_W] : p2_hash0;
-  assign tag_rd_set1 = cur_op[ST_TAG_READ*OP_W+OP_READ] ? cur_op[ST_TAG_READ*OP_W+OP_SET1+:SET_W] : p2_hash1;
+  sur_hash #(
+      .KEY_W(KEY_W),
+      .SET_W(SET_W)
+  ) u_hash_symbol (
+      .key ({{SUR_GROUP_W{1'b0}}, cur_op[ST_TAG_READ*OP_W+OP_SYMBOL+:SUR_SYM_W]}),
+      .set0(symbol_hash0),
+      .set1(symbol_hash1)
+  );
+
+  assign tag_rd_en   = p2_known | (p2_read & ~cur_op[ST_TAG_READ*OP_W+OP_BAD]);
+  assign tag_rd_set0 = (p2_read ? cur_op[ST_TAG_READ*OP_W+OP_SET0+:SET_W] : symbol_hash0) ^ group_hash0;
+  assign tag_rd_set1 = (p2_read ? cur_op[ST_TAG_READ*OP_W+OP_SET1+:SET_W] : symbol_hash1) ^ group_hash1;
 
   sur_wsh_tags #(
       .WASH_SETS(WASH_SETS),
@@ -528,6 +558,10 @@ module sur_wsh #(
       wire [1:0] ldbe_by_commit;
       wire [1:0] gone_by_commit;
       wire [2*FOC_W-1:0] focus_by_commit;
+      // only the stage at P10 reads the place of an order apart
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [2*FOC_W-1:0] order_focus_by_commit;
+      /* verilator lint_on UNUSEDSIGNAL */
       wire [1:0] fvalid_by_commit;
 
       for (g = 0; g < TAGS; g = g + 1) begin : gen_hit
@@ -538,9 +572,10 @@ module sur_wsh #(
                             & (bus_focus[FOC_SET+:SET_W] == ((g < WAYS) ? set0 : set1));
       end
 
-      assign base_loc  = ((k == ST_LOC_DATA) & ~cur_lovr[k]) ? loc_rd_data : cur_loc[k*SUR_WASH_LOC_W+:SUR_WASH_LOC_W];
+      assign base_loc = ((k == ST_LOC_DATA) & ~cur_lovr[k]) ? loc_rd_data : cur_loc[k*SUR_WASH_LOC_W+:SUR_WASH_LOC_W];
       assign base_ldbe = ((k == ST_LOC_DATA) & ~cur_lovr[k]) ? loc_rd_double : cur_ldbe[k];
-      assign loc_same  = (bus_loc_handle == op[OP_HANDLE+:SUR_HANDLE_W]);
+      assign loc_same  = retire11 ? (commit_handle == op[OP_HANDLE+:SUR_HANDLE_W])
+                                  : (wot_token_p11[SUR_HANDLE_W-1:0] == op[OP_HANDLE+:SUR_HANDLE_W]);
 
       // The place at P5 is the payload read address, so the whole view of
       // the stage is worked out for a commit and for none, and the late
@@ -556,6 +591,9 @@ module sur_wsh #(
         // has no word to act on, so it loses its place.
         wire gone = cur_lgone[k] | (lhit & retire11 & (k > ST_PAY_READ));
         wire found;
+        wire [FOC_W-1:0] order_focus = {
+          |match[TAGS-1:WAYS], (|match[TAGS-1:WAYS]) ? set1 : set0, way_of(match[WAYS-1:0] | match[TAGS-1:WAYS])
+        };
 
         if (LOC_PAD_W > 0) begin : gen_loc_range
           wire loc_in_range = (loc[LOC_SET+SET_W+:LOC_PAD_W] == {LOC_PAD_W{1'b0}});
@@ -572,11 +610,10 @@ module sur_wsh #(
         assign ldbe_by_commit[c] = ldbe;
         assign gone_by_commit[c] = gone;
         assign fvalid_by_commit[c] = found;
-        assign focus_by_commit[c*FOC_W+:FOC_W] = op[OP_ORDER] ? {
-          |match[TAGS-1:WAYS], (|match[TAGS-1:WAYS]) ? set1 : set0, way_of(
-            match[WAYS-1:0] | match[TAGS-1:WAYS]
-        )} : op[OP_EVENT] ? {loc[LOC_SUB], loc[LOC_SET+:SET_W], loc[LOC_WAY+:WAY_W]} :
-            {op[OP_CTL_SUB], op[OP_SET0+:SET_W], op[OP_CTL_WAY+:WAY_W]};
+        assign order_focus_by_commit[c*FOC_W+:FOC_W] = order_focus;
+        assign focus_by_commit[c*FOC_W+:FOC_W] = op[OP_ORDER] ? order_focus
+                                               : op[OP_EVENT] ? {loc[LOC_SUB], loc[LOC_SET+:SET_W], loc[LOC_WAY+:WAY_W]}
+                                               : {op[OP_CTL_SUB], op[OP_SET0+:SET_W], op[OP_CTL_WAY+:WAY_W]};
       end
 
       assign tag_hit = vdt_commit_p11 ? hit_by_commit[TAGS+:TAGS] : hit_by_commit[0+:TAGS];
@@ -586,6 +623,25 @@ module sur_wsh #(
       assign after_ldbe = vdt_commit_p11 ? ldbe_by_commit[1] : ldbe_by_commit[0];
       assign focus = vdt_commit_p11 ? focus_by_commit[FOC_W+:FOC_W] : focus_by_commit[0+:FOC_W];
       assign fvalid = vdt_commit_p11 ? fvalid_by_commit[1] : fvalid_by_commit[0];
+
+      if (k == ST_DECIDE) begin : gen_stay
+        wire [FOC_W-1:0] order_focus = vdt_commit_p11 ? order_focus_by_commit[FOC_W+:FOC_W]
+                                                      : order_focus_by_commit[0+:FOC_W];
+        wire stay_event;
+
+        if (LOC_PAD_W > 0) begin : gen_loc_range
+          assign stay_event = op[OP_EVENT] & op[OP_HANDLE_OK] & ~base_ldbe & ~cur_lgone[k]
+                            & (base_loc[LOC_SET+SET_W+:LOC_PAD_W] == {LOC_PAD_W{1'b0}});
+        end else begin : gen_loc_full
+          assign stay_event = op[OP_EVENT] & op[OP_HANDLE_OK] & ~base_ldbe & ~cur_lgone[k];
+        end
+
+        assign stay_focus10 = op[OP_ORDER] ? order_focus
+                            : op[OP_EVENT] ? {base_loc[LOC_SUB], base_loc[LOC_SET+:SET_W], base_loc[LOC_WAY+:WAY_W]}
+                            : {op[OP_CTL_SUB], op[OP_SET0+:SET_W], op[OP_CTL_WAY+:WAY_W]};
+        assign stay_fvalid10 = (op[OP_ORDER] & known & (|after_match)) | stay_event | is_read;
+        assign loc_hit10 = loc_hit;
+      end
 
       assign nxt_taken[k*TAGS+:TAGS] = {TAGS{tag_tracked}}
                                      & ((base_taken & ~tag_hit) | (tag_hit & {TAGS{bus_tag_word[TAG_VALID]}}));
@@ -730,7 +786,7 @@ module sur_wsh #(
       .read_place10(pw_read_place),
       .read_sbe11  (pw_read_sbe11),
       .read_dbe11  (pw_read_dbe11),
-      .dbe10       (pw_dbe10)
+      .view_dbe10  (pw_view_dbe10)
   );
 
   // ---------------------------------------------------------------------
@@ -743,11 +799,21 @@ module sur_wsh #(
 
   assign retire11          = op11[OP_RETIRE] & op11[OP_HANDLE_OK];
   assign commit_key        = op11[OP_SYMBOL+:KEY_W];
+  assign commit_handle     = op11[OP_HANDLE+:SUR_HANDLE_W];
   assign tag_new_by_commit = {op11[OP_ORDER] & op11[OP_KNOWN], 1'b0};
   assign loc_we_by_commit  = {tag_new_by_commit[1] | retire11, retire11};
   wire applies9 = op9[OP_ORDER] & op9[OP_KNOWN];
   wire applies10 = op10[OP_ORDER] & op10[OP_KNOWN];
   // A retire always commits, so it frees nothing when its payload word is double.
+  // A double in the P10 view decides unless the write of this cycle replaces
+  // the word. An event whose handle the WASH_LOC write of this cycle hits
+  // has none: an insert also writes the payload word at the place it gives,
+  // and a retire takes the place away. The compare therefore runs on the
+  // place before that forwarding, which keeps the late token of the order at
+  // P11 off the place compare.
+  wire stay_write10 = pay_wr_en & (pay_wr_focus == stay_focus10);
+  assign pw_dbe10 = ~(op10[OP_EVENT] & loc_hit10) & stay_fvalid10 & ~stay_write10 & pw_view_dbe10;
+
   wire close10 = wot_close_p10 | (op10[OP_RETIRE] & ~pw_dbe10);
   wire unmark10 = wot_unmark_p10 & ~op10[OP_RETIRE];
   wire used10 = op10[OP_EVENT] & (wot_close_p10 | wot_unmark_p10 | op10[OP_RETIRE]);

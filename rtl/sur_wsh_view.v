@@ -31,7 +31,7 @@ module sur_wsh_view (
   read_place10,
   read_sbe11,
   read_dbe11,
-  dbe10
+  view_dbe10
 );
 
   parameter FOC_W = 16;
@@ -58,8 +58,8 @@ module sur_wsh_view (
   output [FOC_W-1:0] read_place10;
   output read_sbe11;
   output read_dbe11;
-  // a double at P10 after the write of the cycle, for the event's decision
-  output dbe10;
+  // a double in the P10 view before the write of the cycle
+  output view_dbe10;
 
   reg  [WORD_W-1:0] view9_q;
   reg  [WORD_W-1:0] view10_q;
@@ -81,7 +81,7 @@ module sur_wsh_view (
   wire [WORD_W-1:0] word8;
   wire [WORD_W-1:0] word9;
   wire [WORD_W-1:0] word10;
-  wire [       2:0] dbe;
+  wire [       1:0] dbe;
 
   wire [ FOC_W-1:0] focus8 = focus[0+:FOC_W];
   wire [ FOC_W-1:0] focus9 = focus[FOC_W+:FOC_W];
@@ -111,7 +111,6 @@ module sur_wsh_view (
   assign dbe[1] = fvalid[1] & ~bus9 & dbe_q[0];
 
   assign word10 = ~fvalid[2] ? {WORD_W{1'b0}} : bus10 ? bus_word : view10_q;
-  assign dbe[2] = fvalid[2] & ~bus10 & dbe_q[1];
 
   // views of the next stages and the three writes before the current one
   always @(posedge clk) begin
@@ -153,11 +152,11 @@ module sur_wsh_view (
   assign view10       = view10_q;
   assign view11       = view11_q;
   assign view_dbe9    = dbe_q[0];
+  assign view_dbe10   = dbe_q[1];
   assign read_sbe10   = read_sbe_q[1];
   assign read_dbe10   = read_dbe_q[1];
   assign read_place10 = read_place10_q;
   assign read_sbe11   = read_sbe_q[2];
   assign read_dbe11   = read_dbe_q[2];
-  assign dbe10        = dbe[2];
 
 endmodule
