@@ -4,9 +4,10 @@
 // word the merge can pick we work out the deficit after the refill and the
 // fingerprint's key match and age. Only these differences are registered for
 // P9, which compares them with the depths and REPEAT_NS, so no compare sits
-// behind a pick in this stage. The forwarding hits and the words of the write
-// at P11 one cycle later are worked out at P7 and registered, so that P8 picks
-// by flags from registers.
+// behind a pick in this stage. The forwarding hits, the words of the write at
+// P11 one cycle later and the words of the history are worked out at P7 and
+// registered, so that P8 picks by flags from registers and works on the read
+// word alone.
 module sur_thr_merge #(
     parameter ACCOUNTS = 16384
 ) (
@@ -48,6 +49,9 @@ module sur_thr_merge #(
   session_take11,
   account_take11,
   print_take11,
+  count11,
+  print11,
+  base11,
   base10,
   account_deficit10,
   session_deficit10,
@@ -122,6 +126,9 @@ module sur_thr_merge #(
   input session_take11;
   input account_take11;
   input print_take11;
+  input [CW-1:0] count11;
+  input [SUR_TIME_W+KEY_W-1:0] print11;
+  input [SUR_BK_W-1:0] base11;
   input [SUR_BK_W-1:0] base10;
   input [CW-1:0] account_deficit10;
   input [CW-1:0] session_deficit10;
@@ -193,6 +200,20 @@ module sur_thr_merge #(
   reg     [        AGE_W-1:0] write_taken_age8_q;
   reg     [        AGE_W-1:0] write_base_age8_q;
   reg     [           CW-1:0] written_session8_q;
+
+  // P7 checks of the history as it stands at P8
+  reg     [           CW-1:0] taken_deficit11_q;
+  reg     [           CW-1:0] new_taken_deficit8_q;
+  reg     [           CW-1:0] new_base_deficit8_q;
+  reg                         new_print_key8_q;
+  reg                         new_base_key8_q;
+  reg     [        AGE_W-1:0] new_print_age8_q;
+  reg     [        AGE_W-1:0] new_base_age8_q;
+  reg                         new_taken8_q;
+  reg                         new_printed8_q;
+  reg     [           CW-1:0] old_deficit8_q         [1:HISTORY-1];
+  reg                         old_key8_q             [1:HISTORY-1];
+  reg     [        AGE_W-1:0] old_age8_q             [1:HISTORY-1];
 
   // P7 forwarding hits
   reg     [      HISTORY-1:0] hist_hit8_q;
@@ -269,6 +290,44 @@ module sur_thr_merge #(
     end
   end
 
+  // P7 checks of the history. The write being issued now is its newest entry
+  // at P8, and both of its words are checked because its flags come late. The
+  // taken deficit is incremented a stage early to keep the increment off the
+  // subtract.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_deficit11_q    <= {CW{1'b0}};
+      new_taken_deficit8_q <= {CW{1'b0}};
+      new_base_deficit8_q  <= {CW{1'b0}};
+      new_print_key8_q     <= 1'b0;
+      new_base_key8_q      <= 1'b0;
+      new_print_age8_q     <= {AGE_W{1'b0}};
+      new_base_age8_q      <= {AGE_W{1'b0}};
+      new_taken8_q         <= 1'b0;
+      new_printed8_q       <= 1'b0;
+      for (i = 1; i < HISTORY; i = i + 1) begin
+        old_deficit8_q[i] <= {CW{1'b0}};
+        old_key8_q[i]     <= 1'b0;
+        old_age8_q[i]     <= {AGE_W{1'b0}};
+      end
+    end else begin
+      taken_deficit11_q    <= taken_bucket10[CW-1:0];
+      new_taken_deficit8_q <= deficit_of({count11, taken_deficit11_q}, count7);
+      new_base_deficit8_q  <= deficit_of(base11[BUCKET_PART_W-1:0], count7);
+      new_print_key8_q     <= key_of(print11[KEY_W-1:0], key7);
+      new_base_key8_q      <= key_of(base11[SUR_BK_TIME-1:BUCKET_PART_W], key7);
+      new_print_age8_q     <= age_of(print11[KEY_W+:SUR_TIME_W], time7);
+      new_base_age8_q      <= age_of(base11[SUR_BK_W-1:SUR_BK_TIME], time7);
+      new_taken8_q         <= account_take11;
+      new_printed8_q       <= print_take11;
+      for (i = 1; i < HISTORY; i = i + 1) begin
+        old_deficit8_q[i] <= deficit_of(hist_word[(i-1)*SUR_BK_W+:BUCKET_PART_W], count7);
+        old_key8_q[i]     <= key_of(hist_word[(i-1)*SUR_BK_W+BUCKET_PART_W+:KEY_W], key7);
+        old_age8_q[i]     <= age_of(hist_word[(i-1)*SUR_BK_W+SUR_BK_TIME+:SUR_TIME_W], time7);
+      end
+    end
+  end
+
   // The history moves on by one each cycle, and its newest entry at P8 is
   // the write being issued now.
   always @(posedge clk or negedge rst_n) begin
@@ -309,15 +368,20 @@ module sur_thr_merge #(
   end
 
   // P8 deficits and fingerprints of every word the merge can pick
-  assign read_deficit8 = deficit_of(table_rd_data[BUCKET_PART_W-1:0], count8);
-  assign read_key8     = key_of(table_rd_data[SUR_BK_TIME-1:BUCKET_PART_W], key8);
-  assign read_age8     = age_of(table_rd_data[SUR_BK_W-1:SUR_BK_TIME], time8);
+  assign read_deficit8    = deficit_of(table_rd_data[BUCKET_PART_W-1:0], count8);
+  assign read_key8        = key_of(table_rd_data[SUR_BK_TIME-1:BUCKET_PART_W], key8);
+  assign read_age8        = age_of(table_rd_data[SUR_BK_W-1:SUR_BK_TIME], time8);
+
+  // history, checked at P7
+  assign hist_deficit8[0] = new_taken8_q ? new_taken_deficit8_q : new_base_deficit8_q;
+  assign hist_key8[0]     = new_printed8_q ? new_print_key8_q : new_base_key8_q;
+  assign hist_age8[0]     = new_printed8_q ? new_print_age8_q : new_base_age8_q;
 
   generate
-    for (h = 0; h < HISTORY; h = h + 1) begin : gen_hist_check
-      assign hist_deficit8[h] = deficit_of(hist_word8[h][BUCKET_PART_W-1:0], count8);
-      assign hist_key8[h]     = key_of(hist_word8[h][SUR_BK_TIME-1:BUCKET_PART_W], key8);
-      assign hist_age8[h]     = age_of(hist_word8[h][SUR_BK_W-1:SUR_BK_TIME], time8);
+    for (h = 1; h < HISTORY; h = h + 1) begin : gen_hist_check
+      assign hist_deficit8[h] = old_deficit8_q[h];
+      assign hist_key8[h]     = old_key8_q[h];
+      assign hist_age8[h]     = old_age8_q[h];
     end
   endgenerate
 
