@@ -18,6 +18,7 @@ module sur_thr_merge #(
   csr_repeat_ns,
   account7,
   session7,
+  count6,
   count7,
   key7,
   time7,
@@ -49,7 +50,6 @@ module sur_thr_merge #(
   session_take11,
   account_take11,
   print_take11,
-  count11,
   print11,
   base11,
   base10,
@@ -95,6 +95,7 @@ module sur_thr_merge #(
   input [SUR_TIME_W-1:0] csr_repeat_ns;
   input [AW-1:0] account7;
   input [SUR_SESSION_W-1:0] session7;
+  input [CW-1:0] count6;
   input [CW-1:0] count7;
   input [KEY_W-1:0] key7;
   input [SUR_TIME_W-1:0] time7;
@@ -126,7 +127,6 @@ module sur_thr_merge #(
   input session_take11;
   input account_take11;
   input print_take11;
-  input [CW-1:0] count11;
   input [SUR_TIME_W+KEY_W-1:0] print11;
   input [SUR_BK_W-1:0] base11;
   input [SUR_BK_W-1:0] base10;
@@ -153,14 +153,20 @@ module sur_thr_merge #(
 
   // Deficit after the refill since the mark. A mark 2^31 or more refills
   // old gives a full bucket.
+  function [CW-1:0] deficit_after;
+    input [CW-1:0] deficit;
+    input [CW-1:0] gained;
+    begin
+      if (!gained[CW-1] && deficit > gained) deficit_after = deficit - gained;
+      else deficit_after = {CW{1'b0}};
+    end
+  endfunction
+
   function [CW-1:0] deficit_of;
     input [BUCKET_PART_W-1:0] bucket;
     input [CW-1:0] count;
-    reg [CW-1:0] gained;
     begin
-      gained = count - bucket[SUR_BK_MARK+:CW];
-      if (!gained[CW-1] && bucket[SUR_BK_DEFICIT+:CW] > gained) deficit_of = bucket[SUR_BK_DEFICIT+:CW] - gained;
-      else deficit_of = {CW{1'b0}};
+      deficit_of = deficit_after(bucket[SUR_BK_DEFICIT+:CW], count - bucket[SUR_BK_MARK+:CW]);
     end
   endfunction
 
@@ -203,6 +209,7 @@ module sur_thr_merge #(
 
   // P7 checks of the history as it stands at P8
   reg     [           CW-1:0] taken_deficit11_q;
+  reg     [           CW-1:0] taken_gained11_q;
   reg     [           CW-1:0] new_taken_deficit8_q;
   reg     [           CW-1:0] new_base_deficit8_q;
   reg                         new_print_key8_q;
@@ -292,11 +299,12 @@ module sur_thr_merge #(
 
   // P7 checks of the history. The write being issued now is its newest entry
   // at P8, and both of its words are checked because its flags come late. The
-  // taken deficit is incremented a stage early to keep the increment off the
-  // subtract.
+  // taken word's increment and refill are worked out a stage early, because
+  // the refill count at P11 has a large load.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taken_deficit11_q    <= {CW{1'b0}};
+      taken_gained11_q     <= {CW{1'b0}};
       new_taken_deficit8_q <= {CW{1'b0}};
       new_base_deficit8_q  <= {CW{1'b0}};
       new_print_key8_q     <= 1'b0;
@@ -312,7 +320,8 @@ module sur_thr_merge #(
       end
     end else begin
       taken_deficit11_q    <= taken_bucket10[CW-1:0];
-      new_taken_deficit8_q <= deficit_of({count11, taken_deficit11_q}, count7);
+      taken_gained11_q     <= count6 - count10;
+      new_taken_deficit8_q <= deficit_after(taken_deficit11_q, taken_gained11_q);
       new_base_deficit8_q  <= deficit_of(base11[BUCKET_PART_W-1:0], count7);
       new_print_key8_q     <= key_of(print11[KEY_W-1:0], key7);
       new_base_key8_q      <= key_of(base11[SUR_BK_TIME-1:BUCKET_PART_W], key7);
