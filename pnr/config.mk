@@ -34,10 +34,12 @@ export CORE_UTILIZATION = $(or $(UTILIZATION_$(BLOCK)),$(CORE_UTILIZATION_DEFAUL
 export PLACE_DENSITY    = $(or $(DENSITY_$(BLOCK)),$(PLACE_DENSITY_DEFAULT))
 
 # The free list of sur_wot sits in eight fakeregfile_128x64, whose 210 signal
-# pins line one 33.6 um edge on M4. With the 2 um halo the placer put that edge
-# next to another macro and the router left 1,173 violations there. With 6 um
-# it still leaves 762 at two of them, so routing does not close yet.
+# pins line one 33.6 um edge on M4. Left to the macro placer, with a 2 um or
+# a 6 um halo, that edge ended next to another macro or a supply strap and the
+# router left hundreds of violations there, so these macros are placed by hand.
 HALO_sur_wot = 6 6
+MACROS_sur_wot = $(PNR_HOME)/free_list.tcl
+export MACRO_PLACEMENT_TCL = $(MACROS_$(BLOCK))
 
 # Hold repair after the tree without the cap on new buffers, and a margin for
 # the routed wires against the estimate of placement. With 15 ps, sur_exp

@@ -1,0 +1,58 @@
+# Free list of sur_wot placed by hand, before the macro placer runs
+#
+# The eight fakeregfile_128x64 of u_alloc.u_free bring their 210 signal pins
+# out on one 33.6 um edge, on M4. Placed by the macro placer, that edge faced
+# another macro or lay under a supply strap, and the router left hundreds of
+# violations there. We stack them in one column near the left of the core,
+# turned so that the pin edge faces the open core, with that edge midway
+# between two M5 strap pairs and each pin on an M4 track. A strip beside the
+# pin edge is kept free of cells, so that the wires can fan out.
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_x [expr {double([$core xMin]) / $dbu}]
+set core_y [expr {double([$core yMin]) / $dbu}]
+set core_height [expr {double([$core yMax] - [$core yMin]) / $dbu}]
+
+# The platform's grid puts an M5 pair every 5.4 um, over 0.24 to 0.604 um
+# from the left of the core, so 3.122 um is midway between two pairs.
+set strap_pitch 5.4
+set strap_gap_middle 3.122
+set track_y 0.048
+set gap 2.16
+set strip 5.0
+
+set macros {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] getName] eq "fakeregfile_128x64" &&
+      [string match {u_alloc.u_free.u_ram.rows*} [$inst getName]]} {
+    lappend macros [$inst getName]
+  }
+}
+set macros [lsort -dictionary $macros]
+if {[llength $macros] == 0} {
+  return
+}
+
+set master [[$block findInst [lindex $macros 0]] getMaster]
+set width [expr {double([$master getWidth]) / $dbu}]
+set height [expr {double([$master getHeight]) / $dbu}]
+set column [expr {[llength $macros] * $height + ([llength $macros] - 1) * $gap}]
+
+# The pins sit on the left edge in R0, so MY turns them to the right. The
+# pins lie 0.060 um above a multiple of 0.144 um in the macro, and the M4
+# tracks 0.012 um above a multiple of 0.048 um, so the bottom of each macro
+# goes on a multiple of 0.048 um.
+set pin_edge [expr {$core_x + $strap_gap_middle + 4 * $strap_pitch}]
+set x [expr {$pin_edge - $width}]
+set y [expr {$track_y * ceil(($core_y + ($core_height - $column) / 2) / $track_y)}]
+
+foreach name $macros {
+  place_macro -macro_name $name -location [list $x $y] -orientation MY -exact
+  set y [expr {$y + $height + $gap}]
+}
+
+set bottom [expr {[[[$block findInst [lindex $macros 0]] getBBox] yMin] / double($dbu)}]
+set top [expr {[[[$block findInst [lindex $macros end]] getBBox] yMax] / double($dbu)}]
+create_blockage -region [list $pin_edge [expr {$bottom - 2}] [expr {$pin_edge + $strip}] [expr {$top + 2}]]
