@@ -6,7 +6,8 @@
 # violations there. We stack them in one column near the left of the core,
 # turned so that the pin edge faces the open core, with that edge midway
 # between two M5 strap pairs and each pin on an M4 track. A strip beside the
-# pin edge is kept free of cells, so that the wires can fan out.
+# pin edge is kept free of cells, so that the wires can fan out, and the
+# macro placer gets a fence that keeps the other macros 50 um away from it.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -22,6 +23,7 @@ set strap_gap_middle 3.122
 set track_y 0.048
 set gap 2.16
 set strip 5.0
+set open 50.0
 
 set macros {}
 foreach inst [$block getInsts] {
@@ -56,3 +58,9 @@ foreach name $macros {
 set bottom [expr {[[[$block findInst [lindex $macros 0]] getBBox] yMin] / double($dbu)}]
 set top [expr {[[[$block findInst [lindex $macros end]] getBBox] yMax] / double($dbu)}]
 create_blockage -region [list $pin_edge [expr {$bottom - 2}] [expr {$pin_edge + $strip}] [expr {$top + 2}]]
+
+# fence of the macro placer, which the flow reads after this script
+set ::env(RTLMP_FENCE_LX) [expr {$pin_edge + $open}]
+set ::env(RTLMP_FENCE_LY) $core_y
+set ::env(RTLMP_FENCE_UX) [expr {double([$core xMax]) / $dbu}]
+set ::env(RTLMP_FENCE_UY) [expr {double([$core yMax]) / $dbu}]
