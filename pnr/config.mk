@@ -33,6 +33,11 @@ PLACE_DENSITY_DEFAULT    = 0.60
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(BLOCK)),$(CORE_UTILIZATION_DEFAULT))
 export PLACE_DENSITY    = $(or $(DENSITY_$(BLOCK)),$(PLACE_DENSITY_DEFAULT))
 
+# The 32 fakeram7_2048x39 of a full-size sur_tbl take 107,000 of its 113,000
+# um2, and the port-to-port path from rd_addr to scrub_ready has only 15 ps
+# to spare in synthesis, so its die is packed tighter than the rest.
+UTILIZATION_sur_tbl = 55
+
 # The free list of sur_wot sits in eight fakeregfile_128x64, whose 210 signal
 # pins line one 33.6 um edge on M4. Left to the macro placer, with a 2 um or
 # a 6 um halo, that edge ended next to another macro or a supply strap and the
