@@ -57,7 +57,9 @@ foreach name $macros {
 
 set bottom [expr {[[[$block findInst [lindex $macros 0]] getBBox] yMin] / double($dbu)}]
 set top [expr {[[[$block findInst [lindex $macros end]] getBBox] yMax] / double($dbu)}]
-create_blockage -region [list $pin_edge [expr {$bottom - 2}] [expr {$pin_edge + $strip}] [expr {$top + 2}]]
+# The strip starts past the end caps that tapcell puts beside the macros.
+set strip_x [expr {$pin_edge + $::env(MACRO_ROWS_HALO_X) + 1}]
+create_blockage -region [list $strip_x [expr {$bottom - 2}] [expr {$pin_edge + $strip}] [expr {$top + 2}]]
 
 # fence of the macro placer, which the flow reads after this script
 set ::env(RTLMP_FENCE_LX) [expr {$pin_edge + $open}]
