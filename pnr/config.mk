@@ -49,7 +49,9 @@ export MACRO_PLACEMENT_TCL = $(MACROS_$(BLOCK))
 # Hold repair after the tree without the cap on new buffers, and a margin for
 # the routed wires against the estimate of placement. With 15 ps, sur_exp
 # left short paths into its P9 position merge registers up to 7 ps short of
-# hold at the fast corner after routing, so it repairs with 40 ps.
+# hold at the fast corner after routing, and sur_tbl the write data of its
+# macros up to 11 ps short, so both repair with 40 ps.
 HOLD_MARGIN_sur_exp = 40
+HOLD_MARGIN_sur_tbl = 40
 export POST_CTS_TCL      = $(PNR_HOME)/hold.tcl
 export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(BLOCK)),15)
