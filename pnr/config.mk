@@ -49,9 +49,11 @@ export MACRO_PLACEMENT_TCL = $(MACROS_$(BLOCK))
 # Hold repair after the tree without the cap on new buffers, and a margin for
 # the routed wires against the estimate of placement. With 15 ps, sur_exp
 # left short paths into its P9 position merge registers up to 7 ps short of
-# hold at the fast corner after routing, and sur_tbl the write data of its
-# macros up to 11 ps short, so both repair with 40 ps.
+# hold at the fast corner after routing, so it repairs with 40 ps. sur_tbl
+# left the write data of its fakeram7_2048x39 11 ps short with 15 ps and
+# still 11 ps short with 40 ps, about 50 ps below the estimate of global
+# routing, so it repairs with 80 ps.
 HOLD_MARGIN_sur_exp = 40
-HOLD_MARGIN_sur_tbl = 40
+HOLD_MARGIN_sur_tbl = 80
 export POST_CTS_TCL      = $(PNR_HOME)/hold.tcl
 export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(BLOCK)),15)
