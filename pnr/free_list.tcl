@@ -20,6 +20,7 @@ set core_height [expr {double([$core yMax] - [$core yMin]) / $dbu}]
 # from the left of the core, so 3.122 um is midway between two pairs.
 set strap_pitch 5.4
 set strap_gap_middle 3.122
+set track_x 0.048
 set track_y 0.048
 set gap 2.16
 set strip 5.0
@@ -46,7 +47,14 @@ set column [expr {[llength $macros] * $height + ([llength $macros] - 1) * $gap}]
 # pins lie 0.060 um above a multiple of 0.144 um in the macro, and the M4
 # tracks 0.012 um above a multiple of 0.048 um, so the bottom of each macro
 # goes on a multiple of 0.048 um.
+#
+# Each pin is 0.024 um wide and ends 0.024 um from the end of a supply
+# strip of the macro on M4. A via put on the pin breaks the spacing to that
+# strip, and with an M5 track across the pins the router put one on most of
+# them. The pin edge therefore goes 0.004 um short of an M5 track (tracks at
+# 0.012 um above a multiple of 0.048 um), so that no track crosses a pin.
 set pin_edge [expr {$core_x + $strap_gap_middle + 4 * $strap_pitch}]
+set pin_edge [expr {0.008 + $track_x * round(($pin_edge - 0.008) / $track_x)}]
 set x [expr {$pin_edge - $width}]
 set y [expr {$track_y * ceil(($core_y + ($core_height - $column) / 2) / $track_y)}]
 
@@ -66,3 +74,10 @@ set ::env(RTLMP_FENCE_LX) [expr {$pin_edge + $open}]
 set ::env(RTLMP_FENCE_LY) $core_y
 set ::env(RTLMP_FENCE_UX) [expr {double([$core xMax]) / $dbu}]
 set ::env(RTLMP_FENCE_UY) [expr {double([$core yMax]) / $dbu}]
+
+# M5 is kept clear for 1 um beside the pins, so that each pin leaves on M4
+# before it turns up. Without it the router stacked vias of neighbouring pins
+# on the first M5 tracks and left cut and end-of-line spacing faults there.
+set m5 [[ord::get_db_tech] findLayer M5]
+odb::dbObstruction_create $block $m5 [expr {round($pin_edge * $dbu)}] [expr {round(($bottom - 1) * $dbu)}] \
+  [expr {round(($pin_edge + 1.0) * $dbu)}] [expr {round(($top + 1) * $dbu)}]
