@@ -35,6 +35,7 @@ foreach inst [$block getInsts] {
 }
 set macros [lsort -dictionary $macros]
 if {[llength $macros] == 0} {
+  puts "free_list.tcl: no fakeregfile_128x64 under u_alloc.u_free, so the macro placer places them all"
   return
 }
 
