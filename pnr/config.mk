@@ -39,9 +39,9 @@ export PLACE_DENSITY    = $(or $(DENSITY_$(BLOCK)),$(PLACE_DENSITY_DEFAULT))
 UTILIZATION_sur_tbl = 55
 
 # The free list of sur_wot sits in eight fakeregfile_128x64, whose 210 signal
-# pins line one 33.6 um edge on M4. Left to the macro placer, with a 2 um or
-# a 6 um halo, that edge ended next to another macro or a supply strap and the
-# router left hundreds of violations there, so these macros are placed by hand.
+# pins line one 33.6 um edge on M4, each 0.024 um from a supply strip of the
+# macro. Left to the macro placer, with a 2 um or a 6 um halo, the router left
+# hundreds of violations there, so these macros are placed by hand.
 HALO_sur_wot = 6 6
 MACROS_sur_wot = $(PNR_HOME)/free_list.tcl
 export MACRO_PLACEMENT_TCL = $(MACROS_$(BLOCK))
@@ -52,8 +52,10 @@ export MACRO_PLACEMENT_TCL = $(MACROS_$(BLOCK))
 # hold at the fast corner after routing, so it repairs with 40 ps. sur_tbl
 # left the write data of its fakeram7_2048x39 11 ps short with 15 ps and
 # still 11 ps short with 40 ps, about 50 ps below the estimate of global
-# routing, so it repairs with 80 ps.
+# routing, so it repairs with 80 ps. sur_wot left the write data of one
+# fakeram_256x128 7 ps short with 15 ps, so it repairs with 50 ps.
 HOLD_MARGIN_sur_exp = 40
 HOLD_MARGIN_sur_tbl = 80
+HOLD_MARGIN_sur_wot = 50
 export POST_CTS_TCL      = $(PNR_HOME)/hold.tcl
 export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(BLOCK)),15)
