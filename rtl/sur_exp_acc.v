@@ -384,25 +384,30 @@ module sur_exp_acc (
   // Deltas of this operation. An event has two versions from sur_wot, the
   // first for the record without the operation one ahead and the second
   // with it, which go with our own and chained results.
+  // The close flags from sur_wot arrive late, so each delta is built for
+  // either value of its flag and the flag picks the result last.
   genvar v;
+  genvar c;
   generate
     for (v = 0; v < 2; v = v + 1) begin : gen_delta
-      wire close = rec9[R_EVENT] & close_p9[v];
-      wire set = rec9[R_EVENT] & rec9[R_SET] & ~close;
-      wire release_amount = fill9 & ~close;
-      wire [SUR_NOTIONAL_W-1:0] reserved = reserved_p9[v*SUR_NOTIONAL_W+:SUR_NOTIONAL_W];
+      for (c = 0; c < 2; c = c + 1) begin : gen_close
+        wire close = rec9[R_EVENT] & (c == 1);
+        wire set = rec9[R_EVENT] & rec9[R_SET] & ~close;
+        wire release_amount = fill9 & ~close;
+        wire [SUR_NOTIONAL_W-1:0] reserved = reserved_p9[v*SUR_NOTIONAL_W+:SUR_NOTIONAL_W];
 
-      // An order adds its notional. A report subtracts the reservation, or
-      // the amount, or the reservation and adds the amount back.
-      wire carry = close | release_amount | set;
-      wire [SUR_NOTIONAL_W-1:0] first = rec9[R_ORDER] ? notional_p9
-                                      : (close | set) ? ~reserved
-                                      : release_amount ? ~amount_p9
-                                      : {SUR_NOTIONAL_W{1'b0}};
-      wire [SUR_NOTIONAL_W-1:0] second = set ? amount_p9 : {SUR_NOTIONAL_W{1'b0}};
-      wire [SUR_COUNT_W-1:0] working = rec9[R_ORDER] ? {{(SUR_COUNT_W - 1) {1'b0}}, 1'b1}
-                                     : close ? {SUR_COUNT_W{1'b1}}
-                                     : {SUR_COUNT_W{1'b0}};
+        // An order adds its notional. A report subtracts the reservation, or
+        // the amount, or the reservation and adds the amount back.
+        wire carry = close | release_amount | set;
+        wire [SUR_NOTIONAL_W-1:0] first = rec9[R_ORDER] ? notional_p9
+                                        : (close | set) ? ~reserved
+                                        : release_amount ? ~amount_p9
+                                        : {SUR_NOTIONAL_W{1'b0}};
+        wire [SUR_NOTIONAL_W-1:0] second = set ? amount_p9 : {SUR_NOTIONAL_W{1'b0}};
+        wire [SUR_COUNT_W-1:0] working = rec9[R_ORDER] ? {{(SUR_COUNT_W - 1) {1'b0}}, 1'b1}
+                                       : close ? {SUR_COUNT_W{1'b1}}
+                                       : {SUR_COUNT_W{1'b0}};
+      end
     end
   endgenerate
 
@@ -462,18 +467,31 @@ module sur_exp_acc (
         wire [SUR_NOTIONAL_W-1:0] credit_next = (credit_high_p9 | credit_sum[SUR_NOTIONAL_W]) ?
             {SUR_NOTIONAL_W{1'b1}} : credit_sum[SUR_NOTIONAL_W-1:0];
 
-        wire [SUR_EXP_W-1:0] record = apply(
+        wire [SUR_EXP_W-1:0] open_record = apply(
             start,
             rec9[R_BUY],
             rec9[R_SELL],
-            gen_delta[v].first,
-            gen_delta[v].second,
-            gen_delta[v].carry,
-            gen_delta[v].working,
+            gen_delta[v].gen_close[0].first,
+            gen_delta[v].gen_close[0].second,
+            gen_delta[v].gen_close[0].carry,
+            gen_delta[v].gen_close[0].working,
             rec9[R_ORDER],
             own_group9,
             fill9 ? credit_next : credit
         );
+        wire [SUR_EXP_W-1:0] closed_record = apply(
+            start,
+            rec9[R_BUY],
+            rec9[R_SELL],
+            gen_delta[v].gen_close[1].first,
+            gen_delta[v].gen_close[1].second,
+            gen_delta[v].gen_close[1].carry,
+            gen_delta[v].gen_close[1].working,
+            rec9[R_ORDER],
+            own_group9,
+            fill9 ? credit_next : credit
+        );
+        wire [SUR_EXP_W-1:0] record = close_p9[v] ? closed_record : open_record;
       end
     end
   endgenerate

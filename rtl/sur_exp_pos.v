@@ -340,6 +340,8 @@ module sur_exp_pos (
   reg         [     SUR_POS_W-1:0] hit_record8;
   wire                             ahead_key8;
   reg signed  [         SUM_W-1:0] room8_q;
+  wire        [         SUM_W-1:0] limit7;
+  wire        [       SUR_QTY_W:0] room_low7;
 
   // P9
   reg         [    SET_DATA_W-1:0] merged9_q          [                     0:1];
@@ -579,8 +581,16 @@ module sur_exp_pos (
   assign ahead_key8 = (ahead8[R_RESERVE] | ahead8[R_EVENT] | ahead8[R_WRITE] | ahead8[R_LOCATE])
                     & (ahead8[R_KEY+:KEY_W] == key8);
 
+  // The quantity fills only the low part of the sum, so its borrow picks
+  // the high part of the limit or that less one. Written as one subtract,
+  // synthesis made it a single carry chain that took the whole cycle.
+  assign limit7 = widen_signed(max_position_q[7]);
+  assign room_low7 = {1'b0, limit7[SUR_QTY_W-1:0]} - {1'b0, rec_q[7][R_QTY+:SUR_QTY_W]};
+
   always @(posedge clk) begin
-    room8_q <= widen_signed(max_position_q[7]) - $signed({{(SUM_W - SUR_QTY_W) {1'b0}}, rec_q[7][R_QTY+:SUR_QTY_W]});
+    room8_q <= {
+      room_low7[SUR_QTY_W] ? limit7[SUM_W-1:SUR_QTY_W] - 1'b1 : limit7[SUM_W-1:SUR_QTY_W], room_low7[SUR_QTY_W-1:0]
+    };
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -748,23 +758,28 @@ module sur_exp_pos (
                     : rec9[R_BUY] ? {{(SUR_POSITION_W - SUR_QTY_W) {1'b0}}, rec9[R_QTY+:SUR_QTY_W]}
                     : {SUR_POSITION_W{1'b0}} - {{(SUR_POSITION_W - SUR_QTY_W) {1'b0}}, rec9[R_QTY+:SUR_QTY_W]};
 
+  // The close flags from sur_wot arrive late, so each result is built for
+  // either value of its flag and the flag picks between them last.
   genvar v;
+  genvar c;
   generate
     for (v = 0; v < 2; v = v + 1) begin : gen_delta
-      wire close = rec9[R_EVENT] & close_p9[v];
-      wire set = rec9[R_EVENT] & rec9[R_SET] & ~close;
-      wire release_qty = fill9 & ~close;
-      wire [SUR_QTY_W-1:0] leaves = leaves_p9[v*SUR_QTY_W+:SUR_QTY_W];
-      wire [SUR_QTY_W-1:0] qty = rec9[R_QTY+:SUR_QTY_W];
+      for (c = 0; c < 2; c = c + 1) begin : gen_close
+        wire close = rec9[R_EVENT] & (c == 1);
+        wire set = rec9[R_EVENT] & rec9[R_SET] & ~close;
+        wire release_qty = fill9 & ~close;
+        wire [SUR_QTY_W-1:0] leaves = leaves_p9[v*SUR_QTY_W+:SUR_QTY_W];
+        wire [SUR_QTY_W-1:0] qty = rec9[R_QTY+:SUR_QTY_W];
 
-      // Subtracting the leaves and adding the new ones back keeps the
-      // leaves from sur_wot in front of a single three-input add.
-      wire carry = close | release_qty | set;
-      wire [SUR_QTY_W-1:0] taken = (close | set) ? leaves : qty;
-      wire [SUR_POSITION_W-1:0] first = rec9[R_RESERVE] ? {{(SUR_POSITION_W - SUR_QTY_W) {1'b0}}, qty}
-                                      : carry ? {{(SUR_POSITION_W - SUR_QTY_W) {1'b1}}, ~taken}
-                                      : {SUR_POSITION_W{1'b0}};
-      wire [SUR_POSITION_W-1:0] second = set ? {{(SUR_POSITION_W - SUR_QTY_W) {1'b0}}, qty} : {SUR_POSITION_W{1'b0}};
+        // Subtracting the leaves and adding the new ones back keeps the
+        // leaves from sur_wot in front of a single three-input add.
+        wire carry = close | release_qty | set;
+        wire [SUR_QTY_W-1:0] taken = (close | set) ? leaves : qty;
+        wire [SUR_POSITION_W-1:0] first = rec9[R_RESERVE] ? {{(SUR_POSITION_W - SUR_QTY_W) {1'b0}}, qty}
+                                        : carry ? {{(SUR_POSITION_W - SUR_QTY_W) {1'b1}}, ~taken}
+                                        : {SUR_POSITION_W{1'b0}};
+        wire [SUR_POSITION_W-1:0] second = set ? {{(SUR_POSITION_W - SUR_QTY_W) {1'b0}}, qty} : {SUR_POSITION_W{1'b0}};
+      end
     end
   endgenerate
 
@@ -776,26 +791,46 @@ module sur_exp_pos (
   assign own_locate_next9 = locate_after(base_record9[SUR_POS_LOCATE+:SUR_LOCATE_W], locate_delta9);
   assign chain_locate_next9 = locate_after(chain_start9[SUR_POS_LOCATE+:SUR_LOCATE_W], locate_delta9);
 
-  assign own_record9 = apply(
+  assign own_record9 = close_p9[0] ? apply(
       base_record9,
       net_delta9,
       rec9[R_BUY],
       rec9[R_SELL],
       rec9[R_SHORT],
-      gen_delta[0].first,
-      gen_delta[0].second,
-      gen_delta[0].carry,
+      gen_delta[0].gen_close[1].first,
+      gen_delta[0].gen_close[1].second,
+      gen_delta[0].gen_close[1].carry,
+      own_locate_next9
+  ) : apply(
+      base_record9,
+      net_delta9,
+      rec9[R_BUY],
+      rec9[R_SELL],
+      rec9[R_SHORT],
+      gen_delta[0].gen_close[0].first,
+      gen_delta[0].gen_close[0].second,
+      gen_delta[0].gen_close[0].carry,
       own_locate_next9
   );
-  assign chain_record9 = apply(
+  assign chain_record9 = close_p9[1] ? apply(
       chain_start9,
       net_delta9,
       rec9[R_BUY],
       rec9[R_SELL],
       rec9[R_SHORT],
-      gen_delta[1].first,
-      gen_delta[1].second,
-      gen_delta[1].carry,
+      gen_delta[1].gen_close[1].first,
+      gen_delta[1].gen_close[1].second,
+      gen_delta[1].gen_close[1].carry,
+      chain_locate_next9
+  ) : apply(
+      chain_start9,
+      net_delta9,
+      rec9[R_BUY],
+      rec9[R_SELL],
+      rec9[R_SHORT],
+      gen_delta[1].gen_close[0].first,
+      gen_delta[1].gen_close[0].second,
+      gen_delta[1].gen_close[0].carry,
       chain_locate_next9
   );
 
