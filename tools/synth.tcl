@@ -1,10 +1,10 @@
 # One synthesis run at the slow corner, started by synth_run
 
 # arguments
-set options [dict create threads 1 list {}]
+set options [dict create threads 1 list {} blackbox {} liberty {}]
 foreach {name value} $argv {
-  if {$name eq "list"} {
-    dict lappend options list $value
+  if {$name in {list blackbox liberty}} {
+    dict lappend options $name $value
   } else {
     dict set options $name $value
   }
@@ -36,6 +36,9 @@ foreach lib $macro_libs {
 
 read_liberty {*}$cell_libs
 read_liberty {*}$macro_libs
+foreach lib [dict get $options liberty] {
+  read_liberty $lib
+}
 read_lef $platform/lef/asap7_tech_1x_201209.lef
 read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
 read_lef {*}$macro_lefs
@@ -69,6 +72,12 @@ proc read_list {path} {
 }
 
 read_rtl -top $top -language 1364-2005
+
+# Modules laid out as blocks of their own stay instances, one name for each
+# set of parameters, which is the name of the block
+foreach module [dict get $options blackbox] {
+  read_rtl -blackbox $module -boxes_by_parameters
+}
 foreach list [dict get $options list] {
   read_list $list
 }
