@@ -48,7 +48,7 @@ include dv/tb/coverage.mk
 MUTANT_TABLE := dv/mutants.tsv
 MUTANT_UNITS := arith crc32 csr ecc evt exp fifo hash ing lap map mul ram rec rst tbl thr top vdt wot wsh
 
-.PHONY: all help lint test regress regress-test elab synth synth-one pnr pnr-one pnr-layout pnr-equiv pnr-table \
+.PHONY: all help lint test regress regress-test elab synth synth-one pnr pnr-one pnr-layout pnr-parts pnr-equiv pnr-table \
         mutants mutants-all versions clean
 all: lint test elab
 
@@ -345,6 +345,26 @@ pnr_params  = $(wildcard $(PNR_HOME)/params/$(1).f)
 pnr_sdc     = $(or $(wildcard syn/$(1).sdc),$(SDC))
 pnr_result  = $(call PNR_OUT,$(1))/results/asap7/$(1)/base
 
+# A unit with folders pnr/BLOCK/PART/config.mk is laid out by parts. Each part
+# is a module that synthesis keeps as an instance, named MODULE__HASH by its
+# parameters (pnr/params/PART.f). The parts are laid out first, and the unit
+# is then synthesized against their timing views and laid out around them.
+pnr_parts   = $(notdir $(patsubst %/config.mk,%,$(wildcard $(PNR_HOME)/$(1)/*/config.mk)))
+pnr_module  = $(firstword $(subst __, ,$(1)))
+pnr_boxed   = $(sort $(foreach part,$(call pnr_parts,$(1)),$(call pnr_module,$(part))))
+pnr_config  = $(CURDIR)/$(PNR_HOME)/$(if $(call pnr_parts,$(1)),$(1)/)config.mk
+pnr_part    = $(call PNR_OUT,$(1))/results/asap7/$(1)_$(2)/base
+paren      := (
+pnr_rename  = sed 's/^module $(1)$(paren)/module $(2)$(paren)/' $(3) > $(4)
+pnr_flow    = $(in_tree) $(MAKE) -f $(FLOW_DIR)/Makefile DESIGN_CONFIG=$(call pnr_config,$(BLOCK)) \
+  BLOCK=$(BLOCK) PNR_HOME=$(CURDIR)/$(PNR_HOME) WORK_HOME=$(CURDIR)/$(call PNR_OUT,$(BLOCK)) \
+  PNR_NETLIST=$(CURDIR)/$(call PNR_OUT,$(BLOCK))/synth/$(BLOCK)/netlist.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+
+# The flow asks for a typical view of each part, which a layout at two corners
+# does not write, so make takes it as given (-o).
+pnr_views   = $(foreach part,$(call pnr_parts,$(BLOCK)),--lib $(BLOCK)=$(CURDIR)/$(call pnr_part,$(BLOCK),$(part))/$(part)_WC.lib)
+pnr_typical = $(foreach part,$(call pnr_parts,$(BLOCK)),-o $(CURDIR)/$(call pnr_part,$(BLOCK),$(part))/$(part)_typ.lib)
+
 # A block that fails still lets the others run, and then fails make pnr.
 pnr:
 	@status=0; $(MAKE) -j$(PNR_JOBS) $(addprefix pnr-block-,$(PNR_BLOCKS)) || status=1; \
@@ -361,22 +381,46 @@ pnr-layout:
 	@test -n "$(BLOCK)" || { echo "pnr-layout: give BLOCK=NAME"; exit 1; }
 	@$(call require_file,$(RTL_LIST)) && $(call require_file,$(call pnr_sdc,$(BLOCK)))
 	@rm -rf $(call PNR_OUT,$(BLOCK))
+	@$(if $(call pnr_parts,$(BLOCK)),$(MAKE) --no-print-directory pnr-parts BLOCK=$(BLOCK))
 	@$(in_tree) $(SYNTH_RUN) --stages --files $(RTL_LIST) --sdc $(call pnr_sdc,$(BLOCK)) --platform $(ASAP7_PLATFORM) \
+	  $(foreach module,$(call pnr_boxed,$(BLOCK)),--blackbox $(BLOCK)=$(module)) $(pnr_views) \
 	  --out $(CURDIR)/$(call PNR_OUT,$(BLOCK))/synth --run $(BLOCK):$(BLOCK)$(addprefix :,$(call pnr_params,$(BLOCK)))
 	@echo "      layout of $(BLOCK) in $(call PNR_OUT,$(BLOCK))/flow.log"
 	@start=$$(date +%s); \
-	  ( $(in_tree) $(MAKE) -f $(FLOW_DIR)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_HOME)/config.mk \
-	    BLOCK=$(BLOCK) PNR_HOME=$(CURDIR)/$(PNR_HOME) WORK_HOME=$(CURDIR)/$(call PNR_OUT,$(BLOCK)) \
-	    PNR_NETLIST=$(CURDIR)/$(call PNR_OUT,$(BLOCK))/synth/$(BLOCK)/netlist.v \
-	    OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) ) > $(call PNR_OUT,$(BLOCK))/flow.log 2>&1; \
+	  ( $(pnr_flow) $(pnr_typical) ) > $(call PNR_OUT,$(BLOCK))/flow.log 2>&1; \
 	  status=$$?; echo "$$(( $$(date +%s) - start ))" > $(call PNR_OUT,$(BLOCK))/flow.seconds; \
 	  test $$status -eq 0 || { echo "FAIL  layout $(BLOCK)  (flow exit $$status, $(call PNR_OUT,$(BLOCK))/flow.log)"; exit 1; }
 
+# Parts of a unit: synthesis of each, its top renamed to the part, then the
+# layouts and abstracts by the flow's own target
+pnr-parts:
+	@$(in_tree) $(SYNTH_RUN) --stages --files $(RTL_LIST) --sdc $(SDC) --platform $(ASAP7_PLATFORM) \
+	  --out $(CURDIR)/$(call PNR_OUT,$(BLOCK))/synth \
+	  $(foreach part,$(call pnr_parts,$(BLOCK)),--run $(part):$(call pnr_module,$(part)):$(PNR_HOME)/params/$(part).f)
+	@$(foreach part,$(call pnr_parts,$(BLOCK)),$(call pnr_rename,$(call pnr_module,$(part)),$(part),\
+	  $(call PNR_OUT,$(BLOCK))/synth/$(part)/netlist.v,$(call PNR_OUT,$(BLOCK))/synth/$(part)/block.v) &&) true
+	@echo "      layout of the parts of $(BLOCK) in $(call PNR_OUT,$(BLOCK))/flow-parts.log"
+	@start=$$(date +%s); \
+	  ( $(pnr_flow) build_macros ) > $(call PNR_OUT,$(BLOCK))/flow-parts.log 2>&1; \
+	  status=$$?; echo "$$(( $$(date +%s) - start ))" > $(call PNR_OUT,$(BLOCK))/flow-parts.seconds; \
+	  test $$status -eq 0 || { echo "FAIL  layout of the parts of $(BLOCK)  (flow exit $$status)"; exit 1; }
+
+# Each part is proved against its module with its parameters, under the name
+# of the module again, and the unit with the parts compared at their pins.
 pnr-equiv:
 	@test -n "$(BLOCK)" || { echo "pnr-equiv: give BLOCK=NAME"; exit 1; }
-	@$(eq_command) --x-free --name $(BLOCK) --top $(BLOCK) $(addprefix --params ,$(call pnr_params,$(BLOCK))) \
-	  --netlist $(call pnr_result,$(BLOCK))/6_final.v --stages $(call PNR_OUT,$(BLOCK))/synth/$(BLOCK)/stages \
-	  --out $(call PNR_OUT,$(BLOCK))/equiv
+	@status=0; \
+	  $(foreach part,$(call pnr_parts,$(BLOCK)),mkdir -p $(call PNR_OUT,$(BLOCK))/routed; \
+	    $(call pnr_rename,$(part),$(call pnr_module,$(part)),$(call pnr_part,$(BLOCK),$(part))/6_final.v,\
+	      $(call PNR_OUT,$(BLOCK))/routed/$(part).v); \
+	    $(eq_command) --x-free --name $(BLOCK)_$(part) --top $(call pnr_module,$(part)) \
+	      --params $(PNR_HOME)/params/$(part).f --netlist $(call PNR_OUT,$(BLOCK))/routed/$(part).v \
+	      --stages $(call PNR_OUT,$(BLOCK))/synth/$(part)/stages --out $(call PNR_OUT,$(BLOCK))/equiv_$(part) || status=1;) \
+	  $(eq_command) --x-free --name $(BLOCK) --top $(BLOCK) $(addprefix --params ,$(call pnr_params,$(BLOCK))) \
+	    $(addprefix --blackbox ,$(call pnr_boxed,$(BLOCK))) \
+	    --netlist $(call pnr_result,$(BLOCK))/6_final.v --stages $(call PNR_OUT,$(BLOCK))/synth/$(BLOCK)/stages \
+	    --out $(call PNR_OUT,$(BLOCK))/equiv || status=1; \
+	  exit $$status
 
 pnr-table:
 	@python3 $(PNR_HOME)/pnr_table --build $(BUILD)/pnr $(PNR_BLOCKS)
