@@ -1,9 +1,9 @@
 # One synthesis run at the slow corner, started by synth_run
 
 # arguments
-set options [dict create threads 1 list {} blackbox {} liberty {}]
+set options [dict create threads 1 list {} blackbox {}]
 foreach {name value} $argv {
-  if {$name in {list blackbox liberty}} {
+  if {$name in {list blackbox}} {
     dict lappend options $name $value
   } else {
     dict set options $name $value
@@ -36,9 +36,6 @@ foreach lib $macro_libs {
 
 read_liberty {*}$cell_libs
 read_liberty {*}$macro_libs
-foreach lib [dict get $options liberty] {
-  read_liberty $lib
-}
 read_lef $platform/lef/asap7_tech_1x_201209.lef
 read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
 read_lef {*}$macro_lefs
