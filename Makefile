@@ -348,22 +348,17 @@ pnr_result  = $(call PNR_OUT,$(1))/results/asap7/$(1)/base
 # A unit with folders pnr/BLOCK/PART/config.mk is laid out by parts. Each part
 # is a module that synthesis keeps as an instance, named MODULE__HASH by its
 # parameters (pnr/params/PART.f). The parts are laid out first, and the unit
-# is then synthesized against their timing views and laid out around them.
+# is then synthesized with them as instances and laid out around them.
 pnr_parts   = $(notdir $(patsubst %/config.mk,%,$(wildcard $(PNR_HOME)/$(1)/*/config.mk)))
 pnr_module  = $(firstword $(subst __, ,$(1)))
 pnr_boxed   = $(sort $(foreach part,$(call pnr_parts,$(1)),$(call pnr_module,$(part))))
 pnr_config  = $(CURDIR)/$(PNR_HOME)/$(if $(call pnr_parts,$(1)),$(1)/)config.mk
 pnr_part    = $(call PNR_OUT,$(1))/results/asap7/$(1)_$(2)/base
 paren      := (
-pnr_rename  = sed 's/^module $(1)$(paren)/module $(2)$(paren)/' $(3) > $(4)
+pnr_rename  = sed 's/^module $(1) *$(paren)/module $(2)$(paren)/' $(3) > $(4)
 pnr_flow    = $(in_tree) $(MAKE) -f $(FLOW_DIR)/Makefile DESIGN_CONFIG=$(call pnr_config,$(BLOCK)) \
   BLOCK=$(BLOCK) PNR_HOME=$(CURDIR)/$(PNR_HOME) WORK_HOME=$(CURDIR)/$(call PNR_OUT,$(BLOCK)) \
   PNR_NETLIST=$(CURDIR)/$(call PNR_OUT,$(BLOCK))/synth/$(BLOCK)/netlist.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
-
-# The flow asks for a typical view of each part, which a layout at two corners
-# does not write, so make takes it as given (-o).
-pnr_views   = $(foreach part,$(call pnr_parts,$(BLOCK)),--lib $(BLOCK)=$(CURDIR)/$(call pnr_part,$(BLOCK),$(part))/$(part)_WC.lib)
-pnr_typical = $(foreach part,$(call pnr_parts,$(BLOCK)),-o $(CURDIR)/$(call pnr_part,$(BLOCK),$(part))/$(part)_typ.lib)
 
 # A block that fails still lets the others run, and then fails make pnr.
 pnr:
@@ -383,16 +378,20 @@ pnr-layout:
 	@rm -rf $(call PNR_OUT,$(BLOCK))
 	@$(if $(call pnr_parts,$(BLOCK)),$(MAKE) --no-print-directory pnr-parts BLOCK=$(BLOCK))
 	@$(in_tree) $(SYNTH_RUN) --stages --files $(RTL_LIST) --sdc $(call pnr_sdc,$(BLOCK)) --platform $(ASAP7_PLATFORM) \
-	  $(foreach module,$(call pnr_boxed,$(BLOCK)),--blackbox $(BLOCK)=$(module)) $(pnr_views) \
+	  $(foreach module,$(call pnr_boxed,$(BLOCK)),--blackbox $(BLOCK)=$(module)) \
 	  --out $(CURDIR)/$(call PNR_OUT,$(BLOCK))/synth --run $(BLOCK):$(BLOCK)$(addprefix :,$(call pnr_params,$(BLOCK)))
 	@echo "      layout of $(BLOCK) in $(call PNR_OUT,$(BLOCK))/flow.log"
 	@start=$$(date +%s); \
-	  ( $(pnr_flow) $(pnr_typical) ) > $(call PNR_OUT,$(BLOCK))/flow.log 2>&1; \
+	  ( $(pnr_flow) ) > $(call PNR_OUT,$(BLOCK))/flow.log 2>&1; \
 	  status=$$?; echo "$$(( $$(date +%s) - start ))" > $(call PNR_OUT,$(BLOCK))/flow.seconds; \
 	  test $$status -eq 0 || { echo "FAIL  layout $(BLOCK)  (flow exit $$status, $(call PNR_OUT,$(BLOCK))/flow.log)"; exit 1; }
 
 # Parts of a unit: synthesis of each, its top renamed to the part, then the
-# layouts and abstracts by the flow's own target
+# layouts and abstracts by the flow's own target. The flow's rule for a part
+# also asks for a typical view, which a layout at two corners does not write,
+# and lays the part out again while it is missing. A link to the slow view
+# stands in for it, which no step reads, because each corner of the unit reads
+# its own view (pnr/BLOCK/config.mk).
 pnr-parts:
 	@$(in_tree) $(SYNTH_RUN) --stages --files $(RTL_LIST) --sdc $(SDC) --platform $(ASAP7_PLATFORM) \
 	  --out $(CURDIR)/$(call PNR_OUT,$(BLOCK))/synth \
@@ -404,6 +403,7 @@ pnr-parts:
 	  ( $(pnr_flow) build_macros ) > $(call PNR_OUT,$(BLOCK))/flow-parts.log 2>&1; \
 	  status=$$?; echo "$$(( $$(date +%s) - start ))" > $(call PNR_OUT,$(BLOCK))/flow-parts.seconds; \
 	  test $$status -eq 0 || { echo "FAIL  layout of the parts of $(BLOCK)  (flow exit $$status)"; exit 1; }
+	@$(foreach part,$(call pnr_parts,$(BLOCK)),ln -sfn $(part)_WC.lib $(call pnr_part,$(BLOCK),$(part))/$(part)_typ.lib &&) true
 
 # Each part is proved against its module with its parameters, under the name
 # of the module again, and the unit with the parts compared at their pins.

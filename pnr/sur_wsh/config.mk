@@ -3,6 +3,12 @@
 
 include $(PNR_HOME)/config.mk
 
+# The blocks fill most of the die, so the die is sized for them, and the wires
+# between them run in channels, which the halo keeps open, because a block
+# takes every routing layer over its area.
+UTILIZATION_sur_wsh = 60
+HALO_sur_wsh        = 10 10
+
 BLOCKS = $(notdir $(patsubst %/config.mk,%,$(wildcard $(PNR_HOME)/sur_wsh/*/config.mk)))
 
 # The flow gives every corner the typical view of a block, but a block laid
