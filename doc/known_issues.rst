@@ -223,9 +223,8 @@ Block       Reason
 sur_top     At the sizes of ``syn/layout_params.f`` the wash, order and exposure units alone come to about 3.5
             million cells, far past what one layout can do in the time we have on our machines. It has not been
             laid out with the units as macros either, because not every unit has a layout.
-sur_wsh     2,515,554 cells, 529,286 registers and 264 macros at the sizes of ``pnr/params/sur_wsh.f`` (``make
-            synth-one RUN=sur_wsh:sur_wsh:pnr/params/sur_wsh.f SYNTH_SDC=syn/sur_wsh.sdc``), with the synthesis
-            estimate 124 ps short of the clock. Which parts make up the size was not examined.
+sur_wsh     Laid out by parts, whose blocks are laid out and proved, but the unit around them has not been
+            laid out to the end (below, "Wash store by parts").
 sur_tbl     Not a unit of the chip. Every table unit holds its own copies, and those of ``sur_map`` and
             ``sur_thr`` are laid out inside them.
 ==========  ========================================================================================================
@@ -248,6 +247,31 @@ nothing of the clock tree's glitches.
 The power grid lacks vias between M4 and M5 beside macros in three blocks (PDN-0110 in the grid's log): 165 in
 ``sur_arith``, 55 in ``sur_vdt`` and 55 in ``sur_thr``. The grid is checked by nothing but the router's DRC, and IR
 drop was not looked at.
+
+Wash store by parts
+~~~~~~~~~~~~~~~~~~~
+
+At the depths of ``pnr/params/sur_wsh.f`` the flat unit has 2,530,201 cells, and the floorplan alone took 7 GB,
+so ``sur_wsh`` is laid out around its tables (README, section Layout). The four payload tables hold 440,000 of
+the cells each after synthesis and the sixteen tag tables 45,000 each, which leaves 94,325 cells and 25,214
+registers to the unit itself. Because a black box goes by its module, the location table ``u_loc`` is a block
+too.
+
+Three things keep the unit from a finished layout:
+
+- Each block routes up to M7, and its abstract covers every layer it uses, so the unit's power grid cannot
+  reach the block's M6 pins through M7 and the grid step stops. The flow's own way for hierarchical ASAP7
+  designs routes the blocks up to M5 only, with the block grid of the platform, so that the unit's M6 stripes
+  meet the block's M5 pins. That has not been run, and the payload table, whose global route used M6 more than
+  any other layer, may then need a larger die.
+- With a grid that leaves the blocks unconnected, which was run only to see how far the rest would go, the
+  unit's global placement was still at work after 35 minutes at a die of 2,148 um square.
+- The payload table missed hold at the fast corner by 3.7 ps (README, section Layout), and the 40 ps margin that should
+  mend it has not been run.
+
+A block's timing view cannot serve synthesis of the unit, because gatesyn refuses a box beside a Liberty cell of
+the same name (tools README), so the estimate of the unit takes its guesses for the blocks' ports. Writing the two
+timing views of the payload table took 18 minutes.
 
 Order and exposure units
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -9,6 +9,9 @@ include $(PNR_HOME)/config.mk
 UTILIZATION_sur_wsh = 60
 HALO_sur_wsh        = 10 10
 
+# room for the power ring of the unit, which with blocks lies outside the core
+export CORE_MARGIN = 4
+
 BLOCKS = $(notdir $(patsubst %/config.mk,%,$(wildcard $(PNR_HOME)/sur_wsh/*/config.mk)))
 
 # The flow gives every corner the typical view of a block, but a block laid

@@ -179,8 +179,31 @@ synthesis estimate misses by 180 ps on the P10 loop from `wot_ev_close_p9` at th
 step, the copy of the merged GDS, failed for lack of disk space after the routed netlist and the reports were
 written. `sur_wot` misses the
 synthesis estimate by 99 ps, and its routing left 668 DRC violations, 665 of them within 5 um of the free-list
-macros `fakeregfile_128x64`, whose 210 signal pins sit on one edge. `sur_wsh` and `sur_top`
-were not laid out, and `fakeram7_2048x39` has no layout yet (`doc/known_issues.rst`, section Layout).
+macros `fakeregfile_128x64`, whose 210 signal pins sit on one edge. `sur_top` was not laid out, and
+`fakeram7_2048x39` has no layout yet (`doc/known_issues.rst`, section Layout).
+
+`sur_wsh` is 2.5 M cells at the depths of `pnr/params/sur_wsh.f`, most of them in the write buffers of its
+tables, so it is laid out by parts. Synthesis keeps every `sur_tbl` of the unit as an instance, named by its
+parameters (`sur_tbl__3e5cb1c63f7d1a5e` for the payload table and so on), and each of the three kinds becomes a
+block of its own with its settings in `pnr/sur_wsh/NAME/config.mk` and its parameters in `pnr/params/NAME.f`.
+`make pnr-one BLOCK=sur_wsh` synthesizes the three tables and lets the flow lay them out and write their
+abstracts (`make pnr-parts`), then synthesizes the unit around them and lays it out with the abstracts as
+macros and each block's own timing view at each corner (`pnr/sur_wsh/config.mk`). Each block is proved
+equal to `sur_tbl` with its parameters, and the unit with the blocks compared at their pins. The blocks are
+timed at their ports with the chip's budget, as any unit is.
+
+| Block | Size | Cells | Macros | Die (um2) | Setup WC WNS / TNS (ps) | Hold WC (ps) | Setup BC WNS / TNS (ps) | Hold BC (ps) | DRC | Unrouted | Time (min) | Equivalence |
+|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
+| payload, 4 in the unit | DEPTH=2048, DATA_W=1648 | 738389 | 64 | 611538 | 278 / 0 | 41 | 728 / 0 | -4 | 0 | 0 | 85 | equivalent in 17.1 min |
+| tag, 16 in the unit | DEPTH=256, DATA_W=27 | 71992 | 0 | 17282 | 384 / 0 | 30 | 806 / 0 | 11 | 0 | 0 | 3 | equivalent in 0.4 min |
+| location, 1 in the unit | DEPTH=2048, DATA_W=16 | 17552 | 8 | 11637 | 425 / 0 | 51 | 824 / 0 | 7 | 0 | 0 | 1.5 | equivalent in 0.2 min |
+
+These ran on the RTL of 31d6899 with the settings of commit 731fecb but for the hold margin of the payload
+table, which was 15 ps. Its hold at the fast corner then missed by up to 3.7 ps at three write-data pins of
+its bank macros, and `pnr/sur_wsh/sur_tbl__3e5cb1c63f7d1a5e/config.mk` now asks for 40 ps, which has not
+been run. The payload table took 85 minutes, 18 of them for its two timing views, and up to 10.2 GB in
+detailed routing. The unit itself (94,325 cells around 21 blocks, die 2,148 um square) has not been laid out
+to the end (`doc/known_issues.rst`, section Layout).
 
 ## Documents
 
