@@ -265,7 +265,16 @@ Three things keep the unit from a finished layout:
   meet the block's M5 pins. That has not been run, and the payload table, whose global route used M6 more than
   any other layer, may then need a larger die.
 - With a grid that leaves the blocks unconnected, which was run only to see how far the rest would go, the
-  unit's global placement was still at work after 35 minutes at a die of 2,148 um square.
+  unit misses setup by far. After global routing (overflow of 8 tracks) the estimate at the slow corner gave
+  a worst slack of -2,289 ps, a total of -9,007 ns and 8,198 failing endpoints, while hold was met. The worst
+  endpoints are block inputs on paths that leave one block and come back into it or its neighbours within the
+  cycle: ``scrub_word_single`` of the payload tables, which the unit forms from ``scrub_part_single`` of both
+  halves, ``scrub_join`` of the tag tables, which it forms from ``scrub_ready`` of the eight ways, and
+  ``wr_data`` of the payload tables. Each block met the chip's budget at its ports, but a path through the
+  unit and back into a block crosses two such budgets in one cycle, so these ports need budgets of their
+  own in the blocks' constraints, or registers. Repair after the tree put 126,557 buffers into the unit's
+  long wires. Global placement took 25 minutes, the clock tree 8 minutes at 19.4 GB and global routing
+  5 minutes at 21.7 GB, close to what the machine has. Detailed routing had not ended when this was written.
 - The payload table missed hold at the fast corner by 3.7 ps (README, section Layout), and the 40 ps margin that should
   mend it has not been run.
 

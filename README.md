@@ -203,7 +203,9 @@ table, which was 15 ps. Its hold at the fast corner then missed by up to 3.7 ps 
 its bank macros, and `pnr/sur_wsh/sur_tbl__3e5cb1c63f7d1a5e/config.mk` now asks for 40 ps, which has not
 been run. The payload table took 85 minutes, 18 of them for its two timing views, and up to 10.2 GB in
 detailed routing. The unit itself (94,325 cells around 21 blocks, die 2,148 um square) has not been laid out
-to the end (`doc/known_issues.rst`, section Layout).
+to the end. Its power grid cannot reach blocks that route up to M7, and with the blocks left unconnected it
+missed setup by 2.3 ns on paths that run from one block through the unit back into blocks
+(`doc/known_issues.rst`, section Layout).
 
 ## Documents
 
