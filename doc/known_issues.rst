@@ -274,7 +274,10 @@ Three things keep the unit from a finished layout:
   unit and back into a block crosses two such budgets in one cycle, so these ports need budgets of their
   own in the blocks' constraints, or registers. Repair after the tree put 126,557 buffers into the unit's
   long wires. Global placement took 25 minutes, the clock tree 8 minutes at 19.4 GB and global routing
-  5 minutes at 21.7 GB, close to what the machine has. Detailed routing had not ended when this was written.
+  5 minutes at 21.7 GB, close to what the machine has. Detailed routing ended after 7 minutes with 544
+  violations, most of them spacing and line-end rules on M4 and M5, and 12 shorts, and extraction then kept
+  no parasitics for 21 nets that touch another, so the run stopped before its final timing (52 minutes in
+  all).
 - The payload table missed hold at the fast corner by 3.7 ps (README, section Layout), and the 40 ps margin that should
   mend it has not been run.
 
