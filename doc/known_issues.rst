@@ -281,7 +281,7 @@ Three things keep the unit from a finished layout:
 - The payload table missed hold at the fast corner by 3.7 ps (README, section Layout), and the 40 ps margin that should
   mend it has not been run.
 
-A block's timing view cannot serve synthesis of the unit, because gatesyn refuses a box beside a Liberty cell of
+A block's timing view cannot serve synthesis of the unit, because synthesis refuses a box beside a Liberty cell of
 the same name (tools README), so the estimate of the unit takes its guesses for the blocks' ports. Writing the two
 timing views of the payload table took 18 minutes.
 
