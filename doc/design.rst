@@ -196,6 +196,13 @@ pick. We used to copy the picked word into a drain register, and then the grant 
 of it, which put the read lookup, the grant and that wide enable into one path. That path made the lock table of
 ``sur_map`` miss the clock when timed without buffers (Known issues, section Timing).
 
+The read address comes late in the request cycle, and the two buffer lookups behind it are the deepest logic of the
+cycle. Every bank pin, drain grant and park is therefore built from the bank selects of the read and the write,
+with the read hit and the write hit applied in the last gates. The buffer works out its occupancy and stall for each
+of the four outcomes of the two lookups, reading the stall off thresholds of the count register, and the hits pick
+one. Each bank keeps the address of its offered entry in a register for the rewrite compare, and the lowest free
+entry takes every write's address and word, so the late park only sets its valid bit.
+
 Read data comes three cycles after the request (``SUR_TBL_RD_LAT``). The first cycle is the buffer lookup and the
 bank grant, which go into registers in front of the macros, so that every macro pin is driven by a flop. Each row of
 macros has its own enable, write and address registers, which keeps a flop at a dozen loads or fewer. The second
@@ -297,7 +304,9 @@ nominal load.
 
 Ingress hashes the two index keys of an order in c1 (``ing_sets_c2``), because a 68-bit key gives XOR trees of up
 to 35 inputs, too deep for the cycle in front of the index read at P0. ``sur_exp`` registers the position sets
-at P0 and P4 before it uses them, and ``sur_wsh`` hashes the wash key at P2 in front of the tag read.
+at P0 and P4 before it uses them, and ``sur_wsh`` hashes the wash key at P2 in front of the tag read. The hash is
+linear, so ``sur_wsh`` hashes the symbol apart from the group, which comes late from ``sur_map``, and XORs the two
+sets last.
 
 Forwarding
 ----------
@@ -410,7 +419,8 @@ picked record is written at P11.
 The limit checks are the sign of the limit less the value and the deltas, in 68 bits for exposure and 67 bits for
 positions, so no sum wraps. An event moves each open side by one three-input add (the reservation, the amount, or
 the reservation less the amount, see `Event reconciler`_), and it writes a position only where it finds the key, so
-it never claims a way.
+it never claims a way. The close flags ``wot_ev_close_p9`` arrive late in P9, so each of these results is built for
+both values of its flag and the flag picks last.
 
 Short sales
 ^^^^^^^^^^^
@@ -1129,6 +1139,12 @@ refill, since ``time_q - N`` is then minus the interval. An order takes the valu
 carries it down the pipeline, so it sees the refill of its launch and no later one. The repeat window takes the
 order's own ``op_time_p0`` and not ``time_q``.
 
+No carry of the counter runs across more than half the word in one cycle. The interval is added to the low
+halves of ``time_q`` and *N*, in quarters with the upper quarter built for either carry, and the carry of the low
+half picks the high half as is or plus one. The compare takes the borrow of the low halves to pick between two
+differences of the high halves. Written as plain 64-bit sums, synthesis shared one ripple chain between the load
+and the step behind the strobes' mux, and the counter missed the clock in the layout-size run.
+
 Buckets and fingerprints
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1150,9 +1166,10 @@ stored quantity and compares ``(T - t) mod 2^64`` with ``REPEAT_NS``, where *T* 
 kill switches take ``CTRL.GLOBAL_KILL`` and the session's ``SESSION_KILL`` bit at P0, and the account's kill flag at
 P3.
 
-The checks are split over two stages. At P8 we work out the differences for every word the merge can pick (the read,
-the history words and the words of the order two ahead): ``D'``, the key match and the age ``T - t``. The merge picks
-among these and registers them. At P9 they are compared with the depths and ``REPEAT_NS``, which were registered at P8
+The checks are split over three stages. At P7 we work out the differences of every history word as it will stand at
+P8, the newest entry's two words included (``D'``, the key match and the age ``T - t``), and register them, with the
+refill gain of the newest entry's taken word registered a cycle earlier still. At P8 only the read word's
+differences are worked out, and the forwarding hits pick among registers. The merge registers its pick. At P9 they are compared with the depths and ``REPEAT_NS``, which were registered at P8
 for every check of the order, and the reason is picked by the outcome of the order two ahead. The register-write rule
 of the specification leaves the sampling stage free for orders in flight. No compare follows a pick in the same cycle.
 We split it this way because synthesis, given the finished checks at P8, shared one subtractor among the candidates
@@ -1167,9 +1184,9 @@ Stage   Module                    Work
 P0      ``sur_thr``               Decode, sample *R*, the kill switches and the repeat key.
 P5      ``sur_thr``               Read the BUCKET word of the account.
 P7      ``sur_thr``,              Copy the order's session bucket into a register, compare the account with the
-        ``sur_thr_merge``         history as it will stand at P8, and work out the differences of the word
-                                  written at P11 in the next cycle.
-P8      ``sur_thr_merge``         Differences of every candidate word, and the merge picks one.
+        ``sur_thr_merge``         history as it will stand at P8, and work out the differences of the history
+                                  words as they stand at P8, the word written at P11 in the next cycle included.
+P8      ``sur_thr_merge``         Differences of the read word, and the merge picks one.
 P9      ``sur_thr_check``         Compare with the depths and ``REPEAT_NS``, then select by the outcome of the
                                   order two ahead.
 P10     ``sur_thr_check``         ``thr_fail_p10``, ``thr_reason_p10`` and ``thr_dbe_p10`` from registers.
