@@ -420,7 +420,9 @@ The limit checks are the sign of the limit less the value and the deltas, in 68 
 positions, so no sum wraps. An event moves each open side by one three-input add (the reservation, the amount, or
 the reservation less the amount, see `Event reconciler`_), and it writes a position only where it finds the key, so
 it never claims a way. The close flags ``wot_ev_close_p9`` arrive late in P9, so each of these results is built for
-both values of its flag and the flag picks last.
+both values of its flag and the flag picks last. The room under the position limit is worked out at P7 from the
+low part of the limit less the quantity, whose borrow picks the high part of the limit as is or less one, so no
+carry runs across the whole sum.
 
 Short sales
 ^^^^^^^^^^^

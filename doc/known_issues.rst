@@ -60,100 +60,45 @@ Targets measured in part
 Timing
 ------
 
-The full-size run of ``make synth`` meets the 3,125 ps clock on the synthesis estimate of the layout: with +126 ps
-at 0164e81, the current RTL (3,639,245 cells, 694,050 registers, 4,778 macros), on the path from the retire flag of
-the commit stage of ``sur_wot`` into the P10 exposure record of ``sur_exp``, and with +116 ps at d749da1. Timed as
-written, with an ideal clock and no buffers added, the run at 0164e81 misses by 599 ps from the table kind of the
-command copy (``u_csr.u_cmd.tbl_kind``) into the read-row select of the reference table of ``sur_arith`` (8
-endpoints), the path that the table below gives for release 1.0, and by 271 ps at macro pins. The unrepaired
-figure of this path swings from run to run: the run of release 1.1 (9795bea) met it with +15 ps, and the run at
-d749da1 had its worst register endpoint elsewhere, -83 ps into the amount multiplier of ``sur_wot``.
+``make synth`` passes at 182927d, the current RTL, in a clean clone: every run meets the 3,125 ps clock on the
+synthesis estimate of the layout. The margins below are that run's, made while layouts and the regression shared
+the machine. The estimate moves by tens of picoseconds with small changes anywhere in a unit (the same path of
+``sur_tbl`` gave +118 ps and +29 ps in two runs between small edits), so a margin under about 50 ps is no promise
+that the next change keeps the run passing. The unrepaired figures time the netlist as written, with an ideal
+clock and no buffers added, and are not a pass criterion.
 
-The unit runs of the units that the hash changed, at d749da1: ``sur_ing`` +732 ps, ``sur_exp`` +106 ps and
-``sur_wot`` +71 ps. ``sur_wsh`` misses by 58 ps, from ``vdt_commit_p11`` at its 15% budget
-into the stall request of a payload table's write buffer. The tag read address behind its hash has +195 ps, and
-the same run on the RTL before the change (db0b75a) missed by 101 ps from ``vdt_commit_p11`` into ``wsh_dbe_p10``.
-The ``sur_wot`` run swings with small changes elsewhere in the unit on one path, from ``op_kind_p0`` at its 26%
-budget into the stall request of an index table's write buffer: +111 ps at db0b75a, +92 ps at 2a7f209, +71 ps at
-d749da1 and -156 ps at 0164e81. In the full-size netlist the same ends start at registers. The layout-size run and
-the unit runs of the other units were last made on the RTL of release 1.0, at f2a5645. The table below gives what those release 1.0 runs left unmet as written, with
-no buffers added, which the summary of ``make synth`` gives as the unrepaired slack.
+=========  =============  ==========================================================================  ======================
+Run        Estimate (ps)  Latest path                                                                 Unrepaired, logic (ps)
+=========  =============  ==========================================================================  ======================
+full       +142           ``u_wot.u_decide.u_commit.wr_alloc`` into ``u_exp.u_acc.chain_record10_q``  +307
+layout     +125           Bank row select of a wash payload table into its ``rd_double_q``            +50
+sur_ing    +732           ``evt_order_hold`` into ``ing_busy``                                        +769
+sur_evt    +224           ``ing_valid_c2`` into ``op_stamp_p0``                                       +447
+sur_map    +283           ``u_account.rd_double_q`` into the report queue                             +605
+sur_arith  +88            P5 quantity into the notional multiplier                                    -108
+sur_wot    +67            ``ctl_addr_p0`` into ``u_decide.u_commit.reason_closed_q``                  +10
+sur_exp    +12            ``vdt_commit_p11`` into ``u_acc.chain_record10_q``                          +38
+sur_wsh    +130           Bank row select of a payload table into its ``rd_double_q``                 -83
+sur_thr    +34            ``vdt_reason_p11`` into the BUCKET bank write data                          +257
+sur_vdt    +255           ``map_reason_p10`` into ``reason_p11``                                      -52
+sur_csr    +172           ``u_axil.aw_addr`` into a verdict counter                                   +258
+sur_tbl    +48            ``rd_addr`` into ``scrub_ready``, input to output                           +175
+=========  =============  ==========================================================================  ======================
 
-==============  ===================================  =============  ================================================
-Run             Make target                          Unrepaired     Latest endpoints
-                                                     (ps)
-==============  ===================================  =============  ================================================
-full            ``make synth SYNTH_RUNS=full``       -385           From the table id of the command copy
-                                                                    (``u_csr.u_cmd.tbl_table``) into the read-row
-                                                                    select of the reference table of ``sur_arith``
-                                                                    (8 endpoints). The table id reaches every unit
-                                                                    and is decoded at P0 into the enable of a
-                                                                    ``sur_rec_ram``, which drives its macros and row
-                                                                    select in the same cycle.
-full                                                 -27            ``u_exp.top_q`` into the partial products of
-                                                                    the credit multiplier of ``sur_exp`` (7
-                                                                    endpoints below zero).
-layout          ``make synth SYNTH_RUNS=layout``     -42            Into the partial products of the notional
-                                                                    multiplier of ``sur_arith`` from the quantity
-                                                                    register at P5, and -20 ps into the drain picks
-                                                                    of the LOCK write buffer of ``sur_map`` from its
-                                                                    init flag (4 endpoints in all).
-sur_arith       ``make synth SYNTH_RUNS=sur_arith``  -952           From ``op_kind_p0`` into the read-row select of
-                                                                    the reference table (8 endpoints), the ends of
-                                                                    the chip's -385 ps path, here from inputs at
-                                                                    the 30% budget. Also
-                                                                    -199 ps into the notional multiplier and -24 ps
-                                                                    into the bound multiplier, and -520 ps at the
-                                                                    reference macros' address pins.
-sur_thr         ``make synth SYNTH_RUNS=sur_thr``    -483           From ``csr_thr_interval_we`` into the next
-                                                                    refill time ``next_q`` (38 endpoints), -29 ps
-                                                                    from ``next_q`` into the refill counter
-                                                                    ``count_q``, and -15 ps into a bank write enable
-                                                                    of the BUCKET table.
-sur_wot         ``make synth SYNTH_RUNS=sur_wot``    -141           From ``op_kind_p0`` into the bank address and
-                                                                    write-buffer registers of the INDEX tables and
-                                                                    of ORDER (55 endpoints at the worst).
-sur_tbl         ``make synth SYNTH_RUNS=sur_tbl``    -157           From ``rd_en`` into the bank address, enable
-                                                                    and write-buffer registers (77 endpoints at
-                                                                    the worst), with ``rd_en`` at the 30% budget.
-sur_wsh         ``make synth SYNTH_RUNS=sur_wsh``    -168           From ``map_group_p2`` into the drain picks and
-                                                                    occupancy of the write buffers of the wash tag
-                                                                    tables, and from ``op_valid_p0`` into the bank
-                                                                    address registers of WASH_LOC. All 50 endpoints
-                                                                    of its report miss, so more may.
-==============  ===================================  =============  ================================================
+``make pnr`` synthesizes each block again at its layout depths and stops when that estimate is negative. At
+182927d the layout-depth runs gave ``sur_exp`` +44 ps and, at 0f98401 on the same RTL of ``sur_wot``, ``sur_wot``
++11 ps (``make synth-one RUN=sur_wot:sur_wot:pnr/params/sur_wot.f SYNTH_SDC=syn/sur_wot.sdc``). The thin margins
+of ``sur_exp`` (+12 ps at full size) and ``sur_wot`` (+11 ps at layout depth) sit on the P10 loops between the two
+units, where a late input picks among results worked out for both of its values.
 
-Most of these paths start at an input port with the budget of its constraints and end in the first cycle of a
-table read, where the request is looked up in the write buffer and granted a bank before the registers in front
-of the macros (``sur_wot``, ``sur_wsh``, ``sur_tbl`` and the reference table of ``sur_arith``). In the full-size
-netlist the same ends are driven from registers, and all but the reference table meet there as written: the
-latest endpoint of ``sur_wot`` has +46 ps, of ``sur_thr`` +50 ps and of ``sur_wsh`` +153 ps. The estimate of the
-layout counts wide nets as buffered and the unrepaired timing does not, which is most of the difference between
-the two figures.
+The multipliers are the other kind of unrepaired miss. The first stage of ``sur_mul`` multiplies every pair of
+16-bit operand chunks as 17x17 signed numbers in one cycle, and each operand bit reaches every multiplier of its
+chunk on an unbuffered net, which the estimate counts as buffered.
 
-The multipliers are the other kind of miss. The first stage of ``sur_mul`` multiplies every pair of 16-bit
-operand chunks as 17x17 signed numbers in one cycle, and each operand bit reaches every multiplier of its chunk
-on an unbuffered net, which the estimate counts as buffered.
-
-The refill counter of ``sur_thr`` was seen at -637 ps unrepaired in its unit run before, and at -483 ps at
-f2a5645. With the rewrites of old buckets (RTL of 9e4895e, ``make synth-one RUN=sur_thr:sur_thr
-SYNTH_SDC=syn/sur_thr.sdc``) the same path from ``csr_thr_interval_we`` into ``next_q`` gave -340 ps (33
-endpoints), ``next_q`` into ``count_q`` +17 ps (-29 ps at f2a5645) and the estimate +113 ps. The rewrites add
-no logic to the first path and only the load of a copy register to the second, so the gain on them is not a
-repair, and the counter still misses.
-Synthesis builds one 64-bit ripple adder for the load of *N* (``time_q`` plus the interval) and its step (``N``
-plus the interval). Its operand mux is steered by ``evt_init_done`` and ``csr_thr_interval_we``, inputs at 15% of
-the period, through one select net of 65 loads. In the full-size netlist the same counter meets with +50 ps,
-because both strobes start at registers there. Two restructurings were tried in a copy of the RTL and are not in
-the design. Registering the interval for the step left the adder shared (-382 ps from ``evt_init_done``). Taking
-the loaded *N* from a register that holds ``time_q`` plus the interval in every cycle gave -296 ps, and with the
-step precomputed as well -435 ps from ``csr_thr_interval`` through the ripple adders. Meeting the unit run needs
-the load kept out of the 64-bit carry chain, in the way the repeat window of ``sur_thr_merge`` splits its age into
-halves (design, section Buckets and fingerprints).
-
-The short-sale changes of ``sur_vdt`` and ``sur_csr`` (the short bit in the gate-cancel entry, the merge of reasons
-by rank, the LOCATE command) have been through the full-size run but not through unit runs of their own, so the
-figures of ``sur_vdt`` above come from the RTL before these changes.
+Synthesis trades every picosecond of spare time for area, so an adder that has time builds as a ripple chain and
+a small change elsewhere can leave it too slow. The refill counter of ``sur_thr``, its bucket merge and the
+position room of ``sur_exp`` each missed that way, and each now caps the length of its carry chains (design,
+sections Refill counter, Buckets and fingerprints, and Exposure and positions).
 
 Gate-level simulation
 ---------------------
@@ -183,9 +128,10 @@ Equivalence of synthesized netlists
 macros compared at their pins. The proofs of ``sur_evt``, ``sur_vdt`` and ``sur_wot`` let the netlist take any value
 where the RTL reference holds x (the equivalence checker's option is named in the tools README). In ``sur_evt`` and
 ``sur_vdt`` such an x is the default of a case that gives no value for every arm. In ``sur_wot`` it is also the read
-of the twelve report FIFOs of its ECC merge, whose flop arrays have depths that are no power of two, so that the
-RTL reads x past their end where the netlist reads any value. The pointers wrap at the last entry, so that read is
-not reached. These three passes say less than the others.
+of the twelve report FIFOs of its ECC merge, whose flop arrays have depths that are no power of two. These three
+passes say less than the others. Since 2f2bedf such a FIFO reads zero past its last entry, which no pointer reaches
+from reset, so its x is gone and a routed netlist, proved with every x of the RTL bound, can pass there (tools
+README, section Equivalence).
 
 - Nine of the eleven units were proved on the RTL of release 1.0: ``sur_evt``, ``sur_ing``, ``sur_arith``,
   ``sur_csr``, ``sur_vdt``, ``sur_tbl``, ``sur_map``, ``sur_thr`` and ``sur_wot``. Each was synthesized by ``make
