@@ -158,21 +158,20 @@ README, section Equivalence).
 Layout
 ------
 
-``make pnr`` lays out the blocks of the README's layout table one at a time (section Layout there). ``sur_wot``
-and ``sur_exp`` have been run through the same flow as well (below). ``sur_wot`` does not pass, and ``sur_exp``
-passes only with its flow half run by hand. These blocks have
-not been laid out:
+``make pnr`` lays out every unit (README, section Layout) and fails, because ``sur_wsh`` cannot yet be laid out to
+the end (below, "Wash store by parts"). At 420f6e1, on the RTL of 182927d, the other ten units pass: every net
+routed, no DRC violation, no negative slack at either corner and the routed netlist proved equal to the RTL.
+RESULT_NOTE These blocks are not laid out:
 
 ==========  ========================================================================================================
 Block       Reason
 ==========  ========================================================================================================
 sur_top     At the sizes of ``syn/layout_params.f`` the wash, order and exposure units alone come to about 3.5
-            million cells, far past what one layout can do in the time we have on our machines. It has not been
-            laid out with the units as macros either, because not every unit has a layout.
+            million cells, far past what one layout can do on our machines. It has not been laid out with the
+            units as macros either, because ``sur_wsh`` has no layout. Its own logic is the two flops of the
+            reset synchronizer.
 sur_wsh     Laid out by parts, whose blocks are laid out and proved, but the unit around them has not been
             laid out to the end (below, "Wash store by parts").
-sur_tbl     Not a unit of the chip. Every table unit holds its own copies, and those of ``sur_map`` and
-            ``sur_thr`` are laid out inside them.
 ==========  ========================================================================================================
 
 The layout constraints time a unit's ports from the clock's arrival at one of its own registers, the first by
@@ -180,9 +179,11 @@ name, at each corner (README, section Layout). This stands for a sending or rece
 the same tree. The skew between that register and the rest of the block is timed, but the skew between two units
 of the chip is not, and only a layout of the chip can time it.
 
-Hold repair adds many buffers on short paths, against the 60 ps of clock uncertainty and the skew of the tree:
-9,202 in the flow's own pass after the tree and 14,914 more in ``pnr/hold.tcl`` for ``sur_vdt``. The cell count
-and area of a block in the layout table include them. The hold paths behind them were not sorted by kind.
+Hold repair adds many buffers on short paths, against the 60 ps of clock uncertainty and the skew of the tree, and
+roughly doubles the cells of the table units. The hold margins of ``sur_exp`` (40 ps), ``sur_wot`` (50 ps) and
+``sur_tbl`` (80 ps) are what their macro write-data paths needed after routing, and they leave only 2 to 13 ps of
+hold at the fast corner in the README's table, so a change of the RTL can need more. The hold paths behind the
+buffers were not sorted by kind.
 
 The macro libraries have one timing view, which the flow uses at both corners.
 
@@ -190,9 +191,9 @@ The equivalence proofs of the routed netlists compare registers freely, not one 
 whatever state serves, and compare each macro at its pins only (tools README, section Equivalence). They say
 nothing of the clock tree's glitches.
 
-The power grid lacks vias between M4 and M5 beside macros in three blocks (PDN-0110 in the grid's log): 165 in
-``sur_arith``, 55 in ``sur_vdt`` and 55 in ``sur_thr``. The grid is checked by nothing but the router's DRC, and IR
-drop was not looked at.
+The power grid lacks vias between M4 and M5 beside macros in some blocks (PDN-0110 in the grid's log). In the runs
+of 420f6e1 the log names 434 in ``sur_tbl``, 165 in ``sur_thr`` and PDN_WOT, and none in the other blocks. The
+grid is checked by nothing but the router's DRC, and IR drop was not looked at.
 
 Wash store by parts
 ~~~~~~~~~~~~~~~~~~~
@@ -226,6 +227,9 @@ Three things keep the unit from a finished layout:
   all).
 - The payload table missed hold at the fast corner by 3.7 ps (README, section Layout), and the 40 ps margin that should
   mend it has not been run.
+
+The blocks and the unit ran on the RTL of 31d6899. The request cycle of ``sur_tbl`` and the P5 to P10 logic of
+``sur_wsh`` have changed since, with their ports as before, and none of these layouts was run again.
 
 A block's timing view cannot serve synthesis of the unit, because synthesis refuses a box beside a Liberty cell of
 the same name (tools README), so the estimate of the unit takes its guesses for the blocks' ports. Writing the two
@@ -262,110 +266,8 @@ on the path from ``wot_ev_close_p9`` into the P10 record of ``u_pos`` (``own_rec
 the position word, which made the POSITION word 1,428 bits with its check bits (996 before), so 1,024 sets now take
 48 macros. The synthesis and layout figures of this section are from before that change and were not repeated.
 
-The earlier depths (``ORDERS`` 2,048, ``INDEX_SETS`` 512, ``ACCOUNTS`` 1,024) already kept every table in macros,
-112 in ``sur_wot`` and 36 in ``sur_exp``. The size of the two units does not come from flop banks but from their
-write buffers, whose 32 entries the specification fixes at every depth. Synthesis attributes 61% of the gates of
-``sur_wot`` to its eleven ``sur_tbl_wbuf``, and the three of ``sur_exp`` hold 31,872 register bits. Smaller depths
-therefore save little. The depths below are ``ORDERS`` and ``INDEX_SETS`` for ``sur_wot`` and ``ACCOUNTS`` and
-``POS_SETS`` for ``sur_exp``:
-
-========  ====================  =========  =========  ======  ==========  ==========
-Unit      Depths                    Cells  Registers  Macros  Area (um2)  Slack (ps)
-========  ====================  =========  =========  ======  ==========  ==========
-sur_wot   2,048 / 512             427,807     83,914     112     172,229        -105
-sur_wot   1,024 / 256             420,567     83,191      92     145,770        -133
-sur_exp   1,024 / 1,024           567,689    113,677      36     184,062         +63
-sur_exp   128 / 32                558,703    112,732      36     183,138        -149
-sur_exp   128 / 1,024             567,386    113,527      36     183,930         +37
-========  ====================  =========  =========  ======  ==========  ==========
-
-These are ``make synth-one`` runs under the constraints that ``make pnr-one`` uses (``syn/sur_wot.sdc`` for
-``sur_wot``), and the slack is that of the synthesis estimate.
-
-Results
-~~~~~~~
-
-``make pnr-one`` ran for each block at the depths above, one after the other, on three cores of the shared
-machine. The figures are those of ``make pnr-table PNR_BLOCKS="sur_wot sur_exp"``:
-
-=======================  ===========================  =========================================
-Figure                   sur_wot                      sur_exp
-=======================  ===========================  =========================================
-Size                     ORDERS=1024, INDEX_SETS=256  ACCOUNTS=128, SYMBOLS=1024, POS_SETS=1024
-Cells                    -                            846912
-Macros                   -                            36
-Die (um2)                -                            466253
-Setup WC WNS / TNS (ps)  - / 0                        231 / 0
-Hold WC (ps)             -                            26
-Setup BC WNS / TNS (ps)  - / 0                        944 / 0
-Hold BC (ps)             -                            -13
-DRC                      -                            0
-Unrouted                 -                            0
-Time (min)               32.5                         31.2
-Equivalence              not run                      equivalent in 33.1 min
-=======================  ===========================  =========================================
-
-``sur_exp`` meets every criterion except hold at the fast corner, where 36 endpoints fail by up to 13.4 ps (242
-ps in all). They are all write-data pins (``wd_in``) of two POSITION macros of sub-table 1, column 3 of banks 1
-and 2. The worst path runs from the pin register ``wdata_q[814]`` of bank 1 through one inverter to ``wd_in[46]``
-and arrives at 478 ps. It is needed at 491 ps, which is the macro's clock at 386 ps plus the 60 ps of uncertainty
-and the macro's 50 ps hold time, less 4.6 ps of pessimism. The register's clock comes 13.8 ps before the
-macro's. After global routing hold repair had left no path below its 15 ps margin, so these paths lost some 28
-ps between that estimate and the extraction of the routed wires. Hold repair added 138,111 buffers in the flow's
-own pass after the tree, where it stopped at the flow's cap, 11,068 in ``pnr/hold.tcl`` and 6,973 after global
-routing, which is why the routed block has 846,912 cells against 567,386 in synthesis.
-
-``sur_wot`` was not laid out by ``make pnr-one``, which stops after synthesis because the estimate misses the
-clock by 133 ps, on the path from ``u_pipe.st_valid[10]`` to ``u_decide.u_event.rec_we_q[1]``. To see how far
-the block gets, the flow half of ``make pnr-layout`` was run by hand on that netlist, with the same command and
-settings, and then ``make pnr-equiv``. Routing does not close in either run:
-
-- With the 2 um macro halo of every block, detailed routing ended with 1,242 violations, 1,173 of them within
-  1 um of the free list's ``fakeregfile_128x64`` macros, whose 210 signal pins line one edge on M4 and faced
-  another macro 2 um away, and the flow stopped on unrouted nets after 41.6 minutes. On the estimate of global
-  routing the block had 643,773 cells on a die of 370,816 um2 and met setup by 133 ps and hold by 15 ps.
-- With a 6 um halo (``HALO_sur_wot`` in ``pnr/config.mk``) the free-list macros sit apart, but 762 of the 764
-  violations left are at the pin edges of two of them (``rows[2]`` and ``rows[3]``), which the router reports as
-  pins hemmed in by obstructions or supply wires. Extraction then refused the layout for 7 nets that touch
-  another net's metal (RCX-0577), so the run has no timing after extraction, and ``pnr/pnr_table`` gives no cells
-  or slacks for it. On the estimate of global routing it had 658,327 cells and met setup by 231 ps and hold by
-  15 ps. The flow took 32.5 minutes.
-
-The proof of the routed netlist (``make pnr-equiv BLOCK=sur_wot``) was stopped undecided after 23 minutes, to
-end these runs in time, and ``pnr/pnr_table`` counts it as not run. Hold repair added 106,188, 8,912 and 12,292 buffers in the same three passes as in
-``sur_exp``. The power grid of ``sur_wot`` lacks 263 vias between M4 and M5 beside macros (PDN-0110), and that of
-``sur_exp`` none. Placing the free-list macros by hand, clear of the supply straps, was not tried.
-
-On the Toeplitz hash
-~~~~~~~~~~~~~~~~~~~~
-
-The hash of the tables and the FREE read (RTL of d749da1) changed ``sur_ing``, ``sur_evt``, ``sur_wot``,
-``sur_exp`` and ``sur_wsh``. ``sur_ing`` and ``sur_evt`` were laid out again and pass (README, section Layout), and
-``sur_wsh`` has no layout (above). ``sur_wot`` and ``sur_exp`` were run again at the depths above. Neither
-passes ``make pnr-one``, and ``sur_exp`` meets the layout criteria only when its flow half is run by hand:
-
-- ``make pnr-one BLOCK=sur_wot`` stops after synthesis, whose estimate misses by 99 ps, from the stage kind
-  ``u_pipe.st_kind`` into the event record ``u_decide.u_event.rec_q``. The flow half of ``make pnr-layout`` was run
-  by hand on that netlist with the 6 um halo. It routed in 14.6 minutes and left 668 violations, 665 of them within
-  5 um of a free-list macro (``fakeregfile_128x64``) and 38 of them shorts, and extraction refused the layout for
-  37 nets that touch another net's metal (RCX-0577), so there is no timing after extraction and no proof of the
-  routed netlist. The last change of ``sur_wot_evcheck`` (0164e81) was not laid out.
-- ``make pnr-one BLOCK=sur_exp`` stops after synthesis too, whose estimate misses by 180 ps, from
-  ``wot_ev_close_p9`` at the 30% port budget into the chained position record of P10 (``u_pos.chain_record10_q``).
-  On the RTL before the change (db0b75a) the same run missed by 29 ps, into ``u_acc.chain_record10_q``, so the
-  block did not pass this step on release 1.1 either. The flow half run by hand on that netlist met setup at both
-  corners after extraction (+157 ps at the slow one) and hold at the slow corner (+37 ps), with no DRC violation
-  and every net routed, in 28.2 minutes, on 1,158,354 cells and 52 macros in a die of 654,944 um2. Hold at the fast
-  corner missed by 7.2 ps at three P9 merge registers of the positions (``u_pos.merged9_q``). With the hold
-  margin of ``sur_exp`` raised to 40 ps (``pnr/config.mk``) the same netlist met setup and hold at both corners
-  (+236 ps and +16 ps at the slow corner, +778 ps and +13 ps at the fast one) with no DRC violation, on 1,401,420
-  cells, in 28.0 minutes. Its last step, the copy of the merged GDS, failed because the disk was full, after the
-  routed netlist and the reports were written, so that layout has no GDS. The routed netlist was proved equal to the RTL in 1,111 s (``make pnr-equiv BLOCK=sur_exp``).
-
-The macro kinds ``fakeram_256x128`` and ``fakeregfile_128x64`` have now been placed and routed in ``sur_wot``,
-though not yet without violations, and ``sur_exp`` holds only ``fakeram7_256x256``, which the README's blocks
-already have. ``fakeram7_2048x39`` still has no layout, since no table picks it at the layout depths, and the wash
-pipeline has none either.
+The size of the two units does not come from flop banks but from their write buffers, whose 32 entries the
+specification fixes at every depth, so smaller depths save little.
 
 Checks not run
 --------------
@@ -518,3 +420,21 @@ Weaknesses
 - The simulator restarted some long top-level runs once after an internal fault and finished them, on a loaded
   machine. The runs passed, and no cause is known. A run of ``top_long`` printed the same note at about cycle
   127,000, went on with the same results as a run without it, and took 1.9 times the processor time.
+- The request cycle of ``sur_tbl`` was rebuilt for timing with its ports unchanged (design, section Banked tables).
+  Its identity with the RTL before that change was checked only in a bounded way: a bounded model check of both at
+  16 words, 2 data bits and 8 buffer entries found no difference through 10 cycles with the scrub joined and 11
+  alone, and random co-simulation of both at 64 and 256 words found none in 1.4 M cycles. Neither reached the
+  stall at full buffer depth often. The new buffer picks its occupancy on the premise that no more entries leave
+  than it holds, which the checker of ``sur_tbl`` implies (the count equals the valid entries, and each offer is a
+  valid entry of its own bank) but no assertion states on its own. The changes of ``sur_thr`` were proved equal to
+  the RTL before them by k-induction, those of ``sur_wot``, ``sur_wsh`` and ``sur_exp`` were checked by their
+  unit and top-level tests and the regression only.
+- The launch of ``sur_wot`` picks the index read set by bits 4, 1 and 0 of the operation code. The checker of
+  ``sur_wot`` stops the simulation if the codes stop parting that way, and synthesis would not notice.
+- The write-buffer tests ``top_wbuf_coalesce`` and ``top_wbuf_banks`` see only the stall request of each table.
+  They are built to land a coalescing write in the cycle its entry drains and to drain several banks in one cycle,
+  but nothing at the ports shows that either happened. INDEX reached its mark only twice in them.
+- The scoreboard of the top-level testbench puts a table command ahead of the events taken after its ``TBL_CMD``
+  write, while the gate launches queued events first, which the specification allows within the stamp bounds. The
+  write-buffer tests therefore read back only words that orders alone change, and the memory read-back of ORDER
+  leaves out the state and link of a record with a pending word.
