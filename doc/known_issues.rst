@@ -420,7 +420,7 @@ Weaknesses
 - The simulator restarted some long top-level runs once after an internal fault and finished them, on a loaded
   machine. The runs passed, and no cause is known. A run of ``top_long`` printed the same note at about cycle
   127,000, went on with the same results as a run without it, and took 1.9 times the processor time.
-- The request cycle of ``sur_tbl`` was rebuilt for timing with its ports unchanged (design, section Banked tables).
+- The request cycle of ``sur_tbl`` was rebuilt for timing with its ports unchanged (design, section The banked table, sur_tbl).
   Its identity with the RTL before that change was checked only in a bounded way: a bounded model check of both at
   16 words, 2 data bits and 8 buffer entries found no difference through 10 cycles with the scrub joined and 11
   alone, and random co-simulation of both at 64 and 256 words found none in 1.4 M cycles. Neither reached the
