@@ -356,11 +356,13 @@ pnr_config  = $(CURDIR)/$(PNR_HOME)/$(if $(call pnr_parts,$(1)),$(1)/)config.mk
 pnr_part    = $(call PNR_OUT,$(1))/results/asap7/$(1)_$(2)/base
 paren      := (
 pnr_rename  = sed 's/^module $(1) *$(paren)/module $(2)$(paren)/' $(3) > $(4)
-pnr_flow    = $(in_tree) $(MAKE) -f $(FLOW_DIR)/Makefile DESIGN_CONFIG=$(call pnr_config,$(BLOCK)) \
+pnr_flow    = $(in_tree) $(MAKE) -j1 -f $(FLOW_DIR)/Makefile DESIGN_CONFIG=$(call pnr_config,$(BLOCK)) \
   BLOCK=$(BLOCK) PNR_HOME=$(CURDIR)/$(PNR_HOME) WORK_HOME=$(CURDIR)/$(call PNR_OUT,$(BLOCK)) \
   PNR_NETLIST=$(CURDIR)/$(call PNR_OUT,$(BLOCK))/synth/$(BLOCK)/netlist.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
 
-# A block that fails still lets the others run, and then fails make pnr.
+# A block that fails still lets the others run, and then fails make pnr. The
+# flow of one block runs its steps one after another (-j1), because its
+# rules name some outputs of a step without a rule of their own.
 pnr:
 	@status=0; $(MAKE) -j$(PNR_JOBS) $(addprefix pnr-block-,$(PNR_BLOCKS)) || status=1; \
 	  $(MAKE) pnr-table || status=1; exit $$status
