@@ -79,6 +79,7 @@ module sur_tbl_wbuf #(
   localparam COUNT_W = $clog2(BUF_DEPTH + 1);
   localparam OUTCOMES = 4;
   localparam [2:0] BASE = BANKS;
+  localparam STEPS = 8;
 
   // entries
   reg     [       BUF_DEPTH-1:0] entry_valid;
@@ -128,7 +129,7 @@ module sur_tbl_wbuf #(
   wire    [       BUF_DEPTH-1:0] load;
 
   // occupancy
-  wire    [           BANKS+1:0] over;
+  wire    [           STEPS-1:0] over;
   wire    [OUTCOMES*COUNT_W-1:0] outcome_count;
   wire    [        OUTCOMES-1:0] outcome_stall;
   wire    [                 1:0] outcome;
@@ -294,9 +295,11 @@ module sur_tbl_wbuf #(
   // settle last, so the hits only pick one of four results. In each outcome
   // the read takes its bank on a miss, the write takes its bank on a miss and
   // parks if the read has it, and the other banks drain as the table grants
-  // them. The stall is read off thresholds of the count register.
+  // them. The stall is read off thresholds of the count register. The step
+  // never passes BANKS + 1, but its three bits can name eight thresholds, so
+  // all eight are built and no read of them can give x.
   generate
-    for (g = 0; g <= BANKS + 1; g = g + 1) begin : gen_over
+    for (g = 0; g < STEPS; g = g + 1) begin : gen_over
       localparam integer MARK = STALL_LEVEL + BANKS - g;
 
       if (MARK <= 0) begin : gen_low
