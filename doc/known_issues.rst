@@ -159,9 +159,11 @@ Layout
 ------
 
 ``make pnr`` lays out every unit (README, section Layout) and fails, because ``sur_wsh`` cannot yet be laid out to
-the end (below, "Wash store by parts"). At 420f6e1, on the RTL of 182927d, the other ten units pass: every net
-routed, no DRC violation, no negative slack at either corner and the routed netlist proved equal to the RTL.
-RESULT_NOTE These blocks are not laid out:
+the end (below, "Wash store by parts"). At 420f6e1, on the RTL of 182927d, eight units pass: every net routed, no DRC
+violation, no negative slack at either corner and the routed netlist proved equal to the RTL. ``sur_exp`` and
+``sur_wot`` have no finished layout of the current RTL. Their last layouts, of d749da1 and 31d6899 with the
+settings of ``pnr/`` now, met every criterion, but the routed ``sur_wot`` was not proved, and each was made by the
+flow half of ``make pnr-layout`` run by hand. These blocks are not laid out:
 
 ==========  ========================================================================================================
 Block       Reason
@@ -192,7 +194,7 @@ whatever state serves, and compare each macro at its pins only (tools README, se
 nothing of the clock tree's glitches.
 
 The power grid lacks vias between M4 and M5 beside macros in some blocks (PDN-0110 in the grid's log). In the runs
-of 420f6e1 the log names 434 in ``sur_tbl``, 165 in ``sur_thr`` and PDN_WOT, and none in the other blocks. The
+of 420f6e1 the log names 434 in ``sur_tbl``, 165 in ``sur_thr`` and none in the other six. The layout of ``sur_wot`` at 31d6899 lacked 656. The
 grid is checked by nothing but the router's DRC, and IR drop was not looked at.
 
 Wash store by parts

@@ -114,11 +114,14 @@ their own commits.
 
 ## Layout
 
-The full gate is 3.7 M cells, too large for one layout on our machines, so layout runs unit by unit on the stock
-OpenROAD flow for ASAP7 (`make pnr`, or `make pnr-one BLOCK=sur_evt` for one block). Each block is synthesized
-again with the inner stages kept, laid out from that netlist with the settings in `pnr/`, and its routed netlist
-is proved equal to the RTL of the block by the equivalence checker (`make pnr-equiv BLOCK=...`). The tools that
-run each step are named in `tools/README.rst`.
+The full gate is 3.7 M cells, too large for one layout on our machines, so every unit is laid out on its own on
+the stock OpenROAD flow for ASAP7. `make pnr` runs `make pnr-one` for each unit of `PNR_BLOCKS`, `PNR_JOBS` (2) at
+a time with `PNR_CORES` (3) cores each, the longest first, and then writes the table of all of them to
+`build/pnr/table.md` (`pnr/pnr_table`). A block that fails lets the others run and then fails `make pnr`.
+`make pnr-one BLOCK=sur_evt` runs one block: it synthesizes the unit again with the inner stages kept, lays it out
+from that netlist with the settings in `pnr/`, and proves the routed netlist equal to the RTL of the unit with the
+equivalence checker (`make pnr-equiv BLOCK=...`). It stops when the synthesis estimate of the block misses the
+clock. The tools that run each step are named in `tools/README.rst`.
 
 A block is timed at 3,125 ps at the slow corner (WC: SS, 0.63 V, 100 C) and the fast corner (BC: FF, 0.77 V,
 25 C), setup and hold at both, with the constraints of its synthesis run: the chip's port budget (30% of the
@@ -136,64 +139,67 @@ constraints (`pnr/constraints.sdc`) read that file and change two things for a u
 A block passes when every signal net has wires, the router reports no DRC violation, no setup or hold slack is
 negative at either corner after extraction, and the proof of equivalence ends with a pass.
 
-Tables keep their RTL and macro wrappers at a smaller depth (`pnr/params/`, the sizes of `syn/layout_params.f`).
-Units without tables are laid out at full size.
+Every unit past 40,000 cells with tables is laid out at reduced depths, and the rest whole:
 
-The table gives each block as `make pnr-layout` and `make pnr-equiv` left it (the two halves of `make pnr-one`),
-in the form that `pnr/pnr_table` writes to `build/pnr/table.md`: `sur_ing` at commit d749da1 and `sur_evt` at
-5f74e13, whose RTL has not changed since, both with the Toeplitz hash of the tables, and the others at 2a25453. Slacks are the worst of the
-block at each corner after extraction, and TNS sums the negative ones.
+| Unit | Laid out | Settings beyond the defaults of `pnr/config.mk` |
+|---|---|---|
+| `sur_ing`, `sur_evt`, `sur_vdt`, `sur_csr` | whole, full size | none |
+| `sur_tbl` | whole, full size (the banked table that every table unit holds; its 32 `fakeram7_2048x39` are the only layout of that macro) | core utilization 55%, hold margin 80 ps |
+| `sur_map`, `sur_arith`, `sur_thr` | whole, at the depths of `pnr/params/UNIT.f` | none |
+| `sur_exp`, `sur_wot` | whole, at depths at which every table stays in macros (`pnr/params/UNIT.f`) | `sur_exp`: hold margin 40 ps. `sur_wot`: the eight free-list macros placed by hand in one column with their pin edge to open core, off the M5 tracks and 1 um of M5 kept clear beside it (`pnr/free_list.tcl`), a fence that keeps the other macros 50 um away, a 6 um halo, hold margin 50 ps |
+| `sur_wsh` | by parts: its payload, tag and location tables as blocks, then the unit around them | `pnr/sur_wsh/` |
+
+The hold margins are those that the routed wires needed: write-data paths into the macros lost 22 to 50 ps between
+the estimate after global routing and the extraction of the routed block. `sur_top` itself holds only the unit
+instances and the two flops of the reset synchronizer, which are not laid out on their own.
+
+The first table gives the blocks of `make pnr` at commit 420f6e1 (RTL of 182927d) in a clean clone, on the
+shared eight-core machine while the regression and `make synth` ran beside it, by `make pnr PNR_JOBS=1
+PNR_BLOCKS="sur_evt sur_ing sur_tbl sur_csr sur_map sur_vdt sur_arith sur_thr"`. All eight pass. Slacks are the
+worst of the block at each corner after extraction, and TNS sums the negative ones.
 
 | Block | Size | Cells | Macros | Die (um2) | Setup WC WNS / TNS (ps) | Hold WC (ps) | Setup BC WNS / TNS (ps) | Hold BC (ps) | DRC | Unrouted | Time (min) | Equivalence |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| sur_evt | full | 9747 | 5 | 4979 | 701 / 0 | 22 | 953 / 0 | 11 | 0 | 0 | 0.8 | equivalent in 0.0 min |
-| sur_ing | full | 17556 | 0 | 4972 | 996 / 0 | 35 | 1095 / 0 | 13 | 0 | 0 | 0.9 | equivalent in 0.8 min |
-| sur_arith | SYMBOLS=1024 | 40327 | 24 | 34433 | 684 / 0 | 45 | 1493 / 0 | 9 | 0 | 0 | 14.8 | equivalent in 1.9 min |
-| sur_vdt | full | 70600 | 32 | 22998 | 821 / 0 | 27 | 1496 / 0 | 10 | 0 | 0 | 12.8 | equivalent in 1.9 min |
-| sur_map | ACCOUNTS=1024, GROUPS=256, LIMITS=256 | 92443 | 6 | 43463 | 1213 / 0 | 32 | 1634 / 0 | 9 | 0 | 0 | 9.1 | equivalent in 3.2 min |
-| sur_csr | full | 44282 | 0 | 11556 | 559 / 0 | 19 | 1388 / 0 | 8 | 0 | 0 | 7.0 | equivalent in 1.4 min |
-| sur_thr | ACCOUNTS=1024 | 137701 | 20 | 70157 | 264 / 0 | 46 | 1476 / 0 | 11 | 0 | 0 | 14.1 | equivalent in 2.6 min |
+| sur_evt | full | 9747 | 5 | 4979 | 701 / 0 | 22 | 953 / 0 | 11 | 0 | 0 | 1.8 | equivalent in 0.1 min |
+| sur_ing | full | 17556 | 0 | 4972 | 996 / 0 | 35 | 1095 / 0 | 13 | 0 | 0 | 2.5 | equivalent in 1.4 min |
+| sur_tbl | full | 113979 | 32 | 210064 | 276 / 0 | 105 | 736 / 0 | 8 | 0 | 0 | 9.9 | equivalent in 0.7 min |
+| sur_csr | full | 45077 | 0 | 11529 | 581 / 0 | 39 | 1372 / 0 | 9 | 0 | 0 | 2.8 | equivalent in 0.7 min |
+| sur_map | ACCOUNTS=1024, GROUPS=256, LIMITS=256 | 93352 | 6 | 43857 | 1285 / 0 | 21 | 1689 / 0 | 5 | 0 | 0 | 4.5 | equivalent in 1.0 min |
+| sur_vdt | full | 71460 | 33 | 23353 | 200 / 0 | 27 | 1198 / 0 | 13 | 0 | 0 | 3.0 | equivalent in 0.4 min |
+| sur_arith | SYMBOLS=1024 | 35629 | 24 | 33320 | 709 / 0 | 32 | 1507 / 0 | 2 | 0 | 0 | 1.5 | equivalent in 0.6 min |
+| sur_thr | ACCOUNTS=1024 | 143307 | 20 | 72617 | 757 / 0 | 56 | 1780 / 0 | 6 | 0 | 0 | 6.2 | equivalent in 1.8 min |
 
-Cells are the standard cells of the routed block, buffers, taps and ties included, fillers not. Times are wall
-time on a shared eight-core machine with three cores given to the flow.
-
-These blocks hold the queue macros `fakeregfile_64x64` (`sur_evt`) and `fakeregfile_32x46` (`sur_vdt`) and the
-table macros `fakeram7_256x32`, `fakeram_256x64` and `fakeram7_256x256` (`sur_arith`, `sur_map`, `sur_thr`), so
-both macro wrappers, their tiling and their read steering are laid out at least once. They cover ingress, the
-launch, the symbol, account and verdict units, the throttles and the control port. No path fails timing in them,
-so none is listed for a change of the RTL. The RTL of `sur_thr` and of every banked table has changed since
-2a25453 (the second walk of BUCKET and the joined scrub walk of the wash store), and so has the RTL of `sur_map`,
-`sur_arith`, `sur_vdt` and `sur_csr` with release 1.1. These layouts have not been run again.
-
-`sur_exp` and `sur_wot` were laid out on the RTL of d749da1 (`sur_exp` is unchanged since) with the settings in
-`pnr/` (depths in `pnr/params/` at which every table of the two blocks stays in macros), by the flow half of
-`make pnr-layout` run by hand, because the synthesis estimates at those depths miss the clock and `make pnr-one`
-stops there. Their size comes from the write buffers of their banked tables, which do not shrink with depth.
+`sur_exp` and `sur_wot` were still being laid out by `make pnr PNR_BLOCKS=...` at 4229618 (RTL of 182927d) when
+these figures were written, so neither has a finished layout of the current RTL. The first attempt of both under
+`PNR_JOBS=2` stopped at once, before the flow of each block ran with `-j1`, and the second layout of `sur_wot` was
+ended by the out-of-memory killer in detailed routing while the regression shared the machine. Their last
+finished layouts are of older RTL, with the settings that `pnr/` now gives them:
 
 | Block | Size | Cells | Macros | Die (um2) | Setup WC WNS / TNS (ps) | Hold WC (ps) | Setup BC WNS / TNS (ps) | Hold BC (ps) | DRC | Unrouted | Time (min) | Equivalence |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
 | sur_exp | ACCOUNTS=128, SYMBOLS=1024, POS_SETS=1024 | 1401420 | 52 | 654944 | 236 / 0 | 16 | 778 / 0 | 13 | 0 | 0 | 28.0 | equivalent in 18.5 min |
-| sur_wot | ORDERS=1024, INDEX_SETS=256 | - | 92 | - | - | - | - | - | 668 | 38 shorts | 14.6 | not run |
+| sur_wot | ORDERS=1024, INDEX_SETS=256 | 852658 | 92 | 371727 | 120 / 0 | 65 | 967 / 0 | 12 | 0 | 0 | 24.9 | not run |
 
-`sur_exp` meets setup and hold at both corners after extraction with the 40 ps hold margin of `pnr/config.mk`,
-has no DRC violation and its routed netlist is proved equal to the RTL, so it meets the criteria above
-(with 15 ps it missed hold at the fast corner by 7 ps at three P9 merge registers of the positions), although its
-synthesis estimate misses by 180 ps on the P10 loop from `wot_ev_close_p9` at the port budget. The flow's last
-step, the copy of the merged GDS, failed for lack of disk space after the routed netlist and the reports were
-written. `sur_wot` misses the
-synthesis estimate by 99 ps, and its routing left 668 DRC violations, 665 of them within 5 um of the free-list
-macros `fakeregfile_128x64`, whose 210 signal pins sit on one edge. `sur_top` was not laid out, and
-`fakeram7_2048x39` has no layout yet (`doc/known_issues.rst`, section Layout).
+`sur_exp` is the layout of d749da1, made by the flow half of `make pnr-layout` by hand, because its synthesis
+estimate missed the clock then. `sur_wot` is that of 31d6899, before the timing changes of its launch and of the
+banked tables, also by the flow half run by hand on the netlist of `make synth-one` at the layout depths. Its
+routed netlist was not proved, because the FIFO read past its end, mended since, refuted the proof. Both met
+every other criterion. The last RTL change (b9a1544, thresholds of the write buffer that no state reaches) left
+the synthesis figures of every unit that holds `sur_tbl` as they were and has not been laid out.
+
+Cells are the standard cells of the routed block, buffers, taps and ties included, fillers not. Times are wall
+time of the flow with three cores given to it. Hold repair roughly doubles the cells of the table units (`sur_tbl`
+42,133 after synthesis, 113,979 routed).
 
 `sur_wsh` is 2.5 M cells at the depths of `pnr/params/sur_wsh.f`, most of them in the write buffers of its
-tables, so it is laid out by parts. Synthesis keeps every `sur_tbl` of the unit as an instance, named by its
-parameters (`sur_tbl__3e5cb1c63f7d1a5e` for the payload table and so on), and each of the three kinds becomes a
-block of its own with its settings in `pnr/sur_wsh/NAME/config.mk` and its parameters in `pnr/params/NAME.f`.
-`make pnr-one BLOCK=sur_wsh` synthesizes the three tables and lets the flow lay them out and write their
-abstracts (`make pnr-parts`), then synthesizes the unit around them and lays it out with the abstracts as
-macros and each block's own timing view at each corner (`pnr/sur_wsh/config.mk`). Each block is proved
-equal to `sur_tbl` with its parameters, and the unit with the blocks compared at their pins. The blocks are
-timed at their ports with the chip's budget, as any unit is.
+tables, and the floorplan of the flat unit alone took 7 GB, so it is laid out by parts. Synthesis keeps every
+`sur_tbl` of the unit as an instance, named by its parameters (`sur_tbl__3e5cb1c63f7d1a5e` for the payload table
+and so on), and each of the three kinds becomes a block of its own with its settings in
+`pnr/sur_wsh/NAME/config.mk` and its parameters in `pnr/params/NAME.f`. `make pnr-one BLOCK=sur_wsh` synthesizes
+the three tables and lets the flow lay them out and write their abstracts (`make pnr-parts`), then synthesizes
+the unit around them and lays it out with the abstracts as macros and each block's own timing view at each corner
+(`pnr/sur_wsh/config.mk`). Each block is proved equal to `sur_tbl` with its parameters, and the unit with the
+blocks compared at their pins. The blocks are timed at their ports with the chip's budget, as any unit is.
 
 | Block | Size | Cells | Macros | Die (um2) | Setup WC WNS / TNS (ps) | Hold WC (ps) | Setup BC WNS / TNS (ps) | Hold BC (ps) | DRC | Unrouted | Time (min) | Equivalence |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
@@ -201,14 +207,14 @@ timed at their ports with the chip's budget, as any unit is.
 | tag, 16 in the unit | DEPTH=256, DATA_W=27 | 71992 | 0 | 17282 | 384 / 0 | 30 | 806 / 0 | 11 | 0 | 0 | 3 | equivalent in 0.4 min |
 | location, 1 in the unit | DEPTH=2048, DATA_W=16 | 17552 | 8 | 11637 | 425 / 0 | 51 | 824 / 0 | 7 | 0 | 0 | 1.5 | equivalent in 0.2 min |
 
-These ran on the RTL of 31d6899 with the settings of commit 731fecb but for the hold margin of the payload
-table, which was 15 ps. Its hold at the fast corner then missed by up to 3.7 ps at three write-data pins of
-its bank macros, and `pnr/sur_wsh/sur_tbl__3e5cb1c63f7d1a5e/config.mk` now asks for 40 ps, which has not
-been run. The payload table took 85 minutes, 18 of them for its two timing views, and up to 10.2 GB in
-detailed routing. The unit itself (94,325 cells around 21 blocks, die 2,148 um square) has not been laid out
-to the end. Its power grid cannot reach blocks that route up to M7, and with the blocks left unconnected it
-missed setup by 2.3 ns on paths that run from one block through the unit back into blocks
-(`doc/known_issues.rst`, section Layout).
+These blocks ran on the RTL of 31d6899, before the request cycle of `sur_tbl` changed, with a hold margin of
+15 ps for the payload table, whose hold at the fast corner then missed by up to 3.7 ps at three write-data pins
+of its bank macros. It now asks for 40 ps. Neither change has been laid out. The payload table took 85 minutes,
+18 of them for its two timing views, and up to 10.2 GB. The unit itself (94,325 cells around 21 blocks, die
+2,148 um square) has not been laid out to the end. Its power grid cannot reach blocks that route up to M7, and
+with the blocks left unconnected it missed setup by 2.3 ns on paths that run from one block through the unit back
+into blocks (`doc/known_issues.rst`, section Layout). `make pnr-one BLOCK=sur_wsh`, and with it `make pnr`,
+therefore fails.
 
 ## Documents
 
