@@ -107,7 +107,7 @@ their own commits.
 | Synthesized gate in gate-level simulation | passes one top-level test | full size, 3,469,860 cells and 651,514 registers, with the ASAP7 cell models and our macro models: the `sanitizer` test passed, 130 verdicts all at 24 cycles, in 734 s (322 s of CPU); at layout size (3,761,649 cells) in 213 s; these netlists are of release 1.0, and the gate-level runs were not repeated on release 1.1 | `make gate-sim GATE_NETLIST=build/synth/full/netlist.v GATE_PARAMS=` after `make synth SYNTH_RUNS=full`; at layout size `make gate-sim` after `make synth SYNTH_RUNS=layout` |
 | Control outputs after reset from an unknown start | every control output known | the same full-size netlist from X, with every input unknown until reset: every valid, ready and `irq` low through reset and the two synchronizer cycles and 0 or 1 in every cycle after, the ID read answered during the init sweep, and the sweep ended 8,195 cycles after `rst_n` rose; 721 s (305 s of CPU); at layout size the same in 174 s with a sweep of 1,027 cycles; release 1.0 netlists, not repeated on release 1.1 | `make gate-sim GATE_TESTS=gate_reset_x`, netlists as above |
 | Synthesized netlists equal to the RTL | | on the RTL of the Toeplitz hash, `sur_ing` proved at d749da1 in 51 s and `sur_evt` at 5f74e13 (its RTL since) in 5 s with x of the RTL left open in one place; `sur_wot` gave no answer after 1,253 s at d749da1 and after 1,038 s at 0164e81, on a loaded machine, and was proved at the layout depths in 935 s at 31d6899 with the FIFO read past its end mended; `make eq-synth` was not run after the timing changes of 182927d, whose routed netlists of eight blocks are proved (section Layout); `sur_arith`, `sur_csr`, `sur_vdt`, `sur_tbl`, `sur_map` and `sur_thr` proved on the release 1.0 RTL and not repeated since; `sur_exp` no answer within 3,600 s on release 1.0; `sur_wsh` and the whole gate not proved (`doc/known_issues.rst`) | `make eq-synth EQ_UNITS="sur_ing sur_evt sur_wot"`; the release 1.0 proofs unit by unit as `make synth-one RUN=UNIT:UNIT SYNTH_STAGES=1` and `make eq-one` |
-| CI time | half an hour for all of CI; `.ci/run` within 75 minutes on two cores and 25 on eight | passed in a clean clone (empty `HOME`, `CI=true`) at b9a1544 in 48.0 minutes on eight cores while two layouts took six of them, with `make test` at 24.9 minutes (266 tests, 142.3 min of CPU), so it was not timed alone on the current RTL; earlier, alone but for a layout on three cores, in 14.8 minutes at 3e8c14d, and pinned to two cores (`taskset -c 0,1`) in 33.3 minutes at 60d2281 (tools README, section Run times) | `.ci/run` |
+| CI time | half an hour for all of CI; `.ci/run` within 75 minutes on two cores and 25 on eight | passed in a clean clone (empty `HOME`, `CI=true`) at b9a1544 in 48.0 minutes on eight cores while two layouts took six of them, with `make test` at 22.7 minutes (266 tests, 98.2 min of CPU), so it was not timed alone on the current RTL; earlier, alone but for a layout on three cores, in 14.8 minutes at 3e8c14d, and pinned to two cores (`taskset -c 0,1`) in 33.3 minutes at 60d2281 (tools README, section Run times) | `.ci/run` |
 | Line and branch coverage of the RTL under every top-level test | 90% each | passed at a28d54c: 98.6% of line points (653 of 662) and 98.5% of branch points (1,336 of 1,356), 253 of 254 cover bins (the one left is listed with its reason), at reduced sizes in eight builds, all 75 runs passed in 22.4 minutes on six cores; `top_wash_s5`, `top_place_orders` and the two 32,768-order fill runs are left out (known issues, section Checks not run); not run since the Toeplitz hash and the FREE read | `make coverage` |
 | Clock at the slow corner, synthesis estimate of the layout | 3,125 ps | `make synth` passes at commit 182927d in a clean clone, in 45 minutes while the regression and layouts shared the machine: full size +142 ps (3.67 M cells, 697,634 registers, 4,778 macros), layout size +125 ps (4.03 M cells), and every unit run, the thinnest `sur_exp` +12 ps, `sur_thr` +34 ps, `sur_tbl` +48 ps and `sur_wot` +67 ps (known issues, section Timing) | `make synth` |
 | Area at full size, synthesis | none (the requirements estimate about 11 mm2 in about 4,000 macros) | 14.78 mm2 in 4,778 macros at commit 182927d; the position tables grew from 512 to 592 macros with the locate and open short of release 1.1. The register split of the design document (section Area and timing after synthesis) is that of the release 1.0 run | `make synth SYNTH_RUNS=full` |
