@@ -169,23 +169,20 @@ worst of the block at each corner after extraction, and TNS sums the negative on
 | sur_arith | SYMBOLS=1024 | 35629 | 24 | 33320 | 709 / 0 | 32 | 1507 / 0 | 2 | 0 | 0 | 1.5 | equivalent in 0.6 min |
 | sur_thr | ACCOUNTS=1024 | 143307 | 20 | 72617 | 757 / 0 | 56 | 1780 / 0 | 6 | 0 | 0 | 6.2 | equivalent in 1.8 min |
 
-`sur_exp` and `sur_wot` were still being laid out by `make pnr PNR_BLOCKS=...` at 4229618 (RTL of 182927d) when
-these figures were written, so neither has a finished layout of the current RTL. The first attempt of both under
-`PNR_JOBS=2` stopped at once, before the flow of each block ran with `-j1`, and the second layout of `sur_wot` was
-ended by the out-of-memory killer in detailed routing while the regression shared the machine. Their last
-finished layouts are of older RTL, with the settings that `pnr/` now gives them:
+`sur_exp` and `sur_wot` were laid out by `make pnr PNR_BLOCKS=...` at 4229618 (RTL of 182927d) and do not pass:
 
 | Block | Size | Cells | Macros | Die (um2) | Setup WC WNS / TNS (ps) | Hold WC (ps) | Setup BC WNS / TNS (ps) | Hold BC (ps) | DRC | Unrouted | Time (min) | Equivalence |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| sur_exp | ACCOUNTS=128, SYMBOLS=1024, POS_SETS=1024 | 1401420 | 52 | 654944 | 236 / 0 | 16 | 778 / 0 | 13 | 0 | 0 | 28.0 | equivalent in 18.5 min |
-| sur_wot | ORDERS=1024, INDEX_SETS=256 | 852658 | 92 | 371727 | 120 / 0 | 65 | 967 / 0 | 12 | 0 | 0 | 24.9 | not run |
+| sur_wot | ORDERS=1024, INDEX_SETS=256 | 846081 | 92 | 373806 | 376 / 0 | 38 | 1039 / 0 | -16 | 0 | 0 | 39.5 | not finished |
 
-`sur_exp` is the layout of d749da1, made by the flow half of `make pnr-layout` by hand, because its synthesis
-estimate missed the clock then. `sur_wot` is that of 31d6899, before the timing changes of its launch and of the
-banked tables, also by the flow half run by hand on the netlist of `make synth-one` at the layout depths. Its
-routed netlist was not proved, because the FIFO read past its end, mended since, refuted the proof. Both met
-every other criterion. The last RTL change (b9a1544, thresholds of the write buffer that no state reaches) left
-the synthesis figures of every unit that holds `sur_tbl` as they were and has not been laid out.
+`sur_wot` misses hold at the fast corner by up to 16.5 ps at 45 write-data pins (`wd_in`) of the INDEX macros
+`fakeram_256x128` of ways 6 and 7, with the 50 ps hold margin that the layout of 31d6899 had needed for one such
+pin (-6.6 ps with 15 ps). Its proof was still running when these figures were written. `sur_exp` routed with no DRC
+violation in 96 minutes, but its last step stopped when the disk filled while it wrote the parasitics, so it has no
+timing after extraction and no proof. Its last finished layout, of d749da1 by the flow half of `make pnr-layout`
+run by hand with the 40 ps margin, met every criterion (1,401,420 cells, +236 ps and +16 ps hold at WC, +778 ps
+and +13 ps at BC, proved in 18.5 minutes). The last RTL change (b9a1544, thresholds of the write buffer that no
+state reaches) left the synthesis figures of every unit that holds `sur_tbl` as they were and has not been laid out.
 
 Cells are the standard cells of the routed block, buffers, taps and ties included, fillers not. Times are wall
 time of the flow with three cores given to it. Hold repair roughly doubles the cells of the table units (`sur_tbl`
