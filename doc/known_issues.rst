@@ -162,7 +162,7 @@ Layout
 the end (below, "Wash store by parts"). At 420f6e1, on the RTL of 182927d, eight units pass: every net routed, no DRC
 violation, no negative slack at either corner and the routed netlist proved equal to the RTL. ``sur_exp`` and
 ``sur_wot`` do not pass on it. ``sur_wot`` misses hold at the fast corner by up to 16.5 ps at 45 write-data pins
-of its INDEX macros with a hold margin of 50 ps, and the proof of its routed netlist had not finished. ``sur_exp``
+of its INDEX macros with a hold margin of 50 ps, though its routed netlist is proved equal to the RTL. ``sur_exp``
 routed with no DRC violation, but its last step stopped when the disk filled, so it has no final timing and no
 proof. Its last finished layout, of d749da1 by the flow half of ``make pnr-layout`` run by hand, met every
 criterion. A larger hold margin for ``sur_wot`` and a rerun of ``sur_exp`` with room on the disk were not tried.

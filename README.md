@@ -173,11 +173,11 @@ worst of the block at each corner after extraction, and TNS sums the negative on
 
 | Block | Size | Cells | Macros | Die (um2) | Setup WC WNS / TNS (ps) | Hold WC (ps) | Setup BC WNS / TNS (ps) | Hold BC (ps) | DRC | Unrouted | Time (min) | Equivalence |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| sur_wot | ORDERS=1024, INDEX_SETS=256 | 846081 | 92 | 373806 | 376 / 0 | 38 | 1039 / 0 | -16 | 0 | 0 | 39.5 | not finished |
+| sur_wot | ORDERS=1024, INDEX_SETS=256 | 846081 | 92 | 373806 | 376 / 0 | 38 | 1039 / 0 | -16 | 0 | 0 | 39.5 | equivalent in 10.0 min |
 
 `sur_wot` misses hold at the fast corner by up to 16.5 ps at 45 write-data pins (`wd_in`) of the INDEX macros
 `fakeram_256x128` of ways 6 and 7, with the 50 ps hold margin that the layout of 31d6899 had needed for one such
-pin (-6.6 ps with 15 ps). Its proof was still running when these figures were written. `sur_exp` routed with no DRC
+pin (-6.6 ps with 15 ps). Its routed netlist is proved equal to the RTL. `sur_exp` routed with no DRC
 violation in 96 minutes, but its last step stopped when the disk filled while it wrote the parasitics, so it has no
 timing after extraction and no proof. Its last finished layout, of d749da1 by the flow half of `make pnr-layout`
 run by hand with the 40 ps margin, met every criterion (1,401,420 cells, +236 ps and +16 ps hold at WC, +778 ps
