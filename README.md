@@ -144,7 +144,7 @@ Every unit past 40,000 cells with tables is laid out at reduced depths, and the 
 | Unit | Laid out | Settings beyond the defaults of `pnr/config.mk` |
 |---|---|---|
 | `sur_ing`, `sur_evt`, `sur_vdt`, `sur_csr` | whole, full size | none |
-| `sur_tbl` | whole, full size (the banked table that every table unit holds; its 32 `fakeram7_2048x39` are the only layout of that macro) | core utilization 55%, hold margin 80 ps |
+| `sur_tbl` | whole, full size (the banked table that every table unit holds, with 32 `fakeram7_2048x39`) | core utilization 55%, hold margin 80 ps |
 | `sur_map`, `sur_arith`, `sur_thr` | whole, at the depths of `pnr/params/UNIT.f` | none |
 | `sur_exp`, `sur_wot` | whole, at depths at which every table stays in macros (`pnr/params/UNIT.f`) | `sur_exp`: hold margin 40 ps. `sur_wot`: the eight free-list macros placed by hand in one column with their pin edge to open core, off the M5 tracks and 1 um of M5 kept clear beside it (`pnr/free_list.tcl`), a fence that keeps the other macros 50 um away, a 6 um halo, hold margin 50 ps |
 | `sur_wsh` | by parts: its payload, tag and location tables as blocks, then the unit around them | `pnr/sur_wsh/` |
